@@ -1,0 +1,175 @@
+DRAM structures
+===============
+
+Firmware allocates and lays out these structures in DRAM; the block reads and writes them through
+its AXI4 manager port. Fields are little-endian in DRAM: byte ``b`` of a structure is at its base
+address plus ``b``, and a field of ``n`` bits at bit offset ``o`` of the structure occupies bits
+``o .. o+n-1`` counting bit 0 as the least significant bit of byte 0. The shared definitions
+header names every offset (``OMR_CX_*`` bit offsets, ``OMR_WQE_*``, ``OMR_CQE_*``, ``OMR_KE_*``,
+``OMR_AEV_*`` byte offsets).
+
+QP context line
+---------------
+
+128 bytes at ``CTX_BASE + qid * 128`` for every queue, reliable-connection QPs (``qid`` 0 to
+``NUM_QP - 1``) and raw queues (``NUM_QP`` on). The line is split into field groups, each with
+exactly one writer unit, so that a masked write of a group needs no lock (architecture, Context
+cache). Firmware initialises the whole line in DRAM before it enables the queue, then issues the
+QP command INVAL so that no stale cached copy survives.
+
+=========  ===========  =====================================================
+group      bytes        writer
+=========  ===========  =====================================================
+static     0 .. 55      register block: firmware QP commands and RQ doorbells
+req_tx     56 .. 83     segmenter
+req_rx     84 .. 99     requester retransmission
+resp       100 .. 123,  responder
+           126 .. 127
+err        124 .. 125   error controller in the completion unit
+=========  ===========  =====================================================
+
+Fields (bit offset in the line, width):
+
+=====================  ======  =====  =========================================================
+field                  offset  width  meaning
+=====================  ======  =====  =========================================================
+ENABLE                 0       1      queue enabled
+SR_MODE                1       1      1 selective repeat, 0 Go-Back-N
+VLAN_EN                2       1      send with an 802.1Q tag
+RAW                    3       1      raw Ethernet queue
+MTU_CODE               4       3      0: 256, 1: 512, 2: 1024, 3: 2048, 4: 4096 bytes
+ACK_EVERY              8       8      requester sets ack-request every N packets (0: last only)
+TOS                    16      8      IPv4 TOS byte
+RETRY_LIM              24      4      retransmit retry limit
+RNR_LIM                28      4      RNR retry limit (15: infinite)
+RQPN                   32      24     remote QPN
+PD                     64      16     protection domain
+SQ_CQN                 80      16     CQ of the send queue
+RQ_CQN                 96      16     CQ of the receive queue
+UDP_SPORT              112     16     UDP source port
+RIP                    128     32     remote IPv4 address
+RMAC                   160     48     remote MAC (bits [47:40] are the first byte sent)
+VLAN_VID               208     12     VLAN ID
+VLAN_PCP               220     3      VLAN priority
+TIMEOUT                224     16     retransmit timeout in timer ticks
+TOKEN_RATE             240     16     token bucket refill in bytes per timer tick (0: no limit)
+TOKEN_DEPTH            256     24     token bucket depth in bytes
+WINDOW                 280     8      unacknowledged packets allowed (0: 128)
+SQ_BASE                288     48     SQ ring base (64-byte aligned)
+SQ_LOG                 336     5      SQ ring size: 2^SQ_LOG blocks of 64 bytes
+RQ_BASE                352     48     RQ ring base (64-byte aligned)
+RQ_LOG                 400     5      RQ ring size: 2^RQ_LOG blocks
+RQ_PI                  416     16     RQ producer index (written by the RQ doorbell)
+NPSN                   448     24     next PSN to send
+AR_CNT                 472     8      packets since the last ack request
+SQ_CI                  480     16     SQ block index of the WQE in progress (next to start)
+SGE_IDX                496     4      SGE in progress
+MSG_OFF                512     32     bytes of the message in progress already sent
+SGE_OFF                544     32     bytes of the SGE in progress already sent
+SEND_MSN               576     24     MSN of the next Send or Write with immediate
+TOKENS                 608     24     token bucket level in bytes
+TOKEN_TICK             640     16     timer tick of the last refill
+UNA_PSN                672     24     oldest unacknowledged PSN
+RETRY_CNT              696     4      retries of the oldest unacknowledged packet
+RNR_CNT                700     4      RNR retries
+CPL_IDX                704     16     SQ block index of the oldest uncompleted WQE
+RETX_COUNT             720     16     packets retransmitted (wrapping counter)
+NAK_COUNT              736     16     NAKs received (wrapping counter)
+TMR_DEADLINE           752     16     retransmit timer deadline tick
+TMR_ARMED              768     1      retransmit timer armed
+RNR_WAIT               769     1      waiting out an RNR delay
+SR_BITMAP              800     128    selective repeat: bit i set when EPSN+1+i was received
+EPSN                   928     24     expected PSN
+NAK_SENT               952     1      a NAK sequence was sent for the current gap
+ACK_PEND               953     7      packets received since the last ACK
+RMSN                   960     24     responder MSN: messages completed
+STATE                  992     8      0 reset, 1 ready, 2 error, 3 flushed
+ERR_SYN                1000    8      error syndrome (``OMR_ERR_*``)
+RQ_CI                  1008    16     RQ block index of the next receive WQE
+=====================  ======  =====  =========================================================
+
+SQ and RQ rings and WQEs
+------------------------
+
+A ring is ``2^LOG`` blocks of 64 bytes at ``BASE``; the producer and consumer indices count
+blocks modulo 2^16, and the block of index ``i`` is at ``BASE + (i mod 2^LOG) * 64``. A WQE is
+one control block followed by continuation blocks; it never wraps inside a block but may wrap
+between blocks.
+
+Control block:
+
+======  =====  ===============================================================
+offset  bytes  field
+======  =====  ===============================================================
+0       1      opcode: 0 WRITE, 1 WRITE_IMM, 2 SEND, 3 SEND_IMM, 4 READ, 8 RAW, 16 RECV
+1       1      flags: bit 0 signaled (a CQE on completion), bit 1 solicited, bit 2 fence
+2       1      number of SGEs, 0 to 16
+3       1      reserved
+4       4      total length in bytes (the sum of the SGE lengths; at most 2^31)
+8       8      remote address (Write, Read)
+16      4      remote key (Write, Read)
+20      4      immediate data (with-immediate opcodes)
+24      8      work request identifier, returned in the CQE
+32      16     SGE 0
+48      16     SGE 1
+======  =====  ===============================================================
+
+SGE (16 bytes): address (8), length (4), local key (4). Continuation blocks hold four SGEs each
+at offsets 0, 16, 32, 48. A WQE with ``n`` SGEs takes ``1 + ceil(max(n - 2, 0) / 4)`` blocks:
+five for 16 SGEs. A receive WQE (RQ) has the same layout with opcode RECV; its remote fields are
+unused. A RAW WQE's SGEs gather a whole Ethernet frame, sent as it is.
+
+CQ ring and CQE
+---------------
+
+A CQ is ``2^LOG`` entries of 32 bytes at its base (CQ table, Register map). The phase bit is
+written as 1 in the first pass over the ring and flips on every wrap, so firmware polls the entry
+at its consumer index until the phase matches the pass it expects.
+
+======  =====  ===================================================================
+offset  bytes  field
+======  =====  ===================================================================
+0       8      work request identifier
+8       4      byte count (receive: bytes placed; requester: message length)
+12      4      immediate data (flags bit 0)
+16      4      QPN in bits [23:0]
+20      1      opcode: 0 send, 1 write, 2 read, 3 receive, 4 receive with immediate,
+               5 write-with-immediate receive, 6 raw send, 7 raw receive
+21      1      status: ``OMR_ERR_*`` (0 success, 8 flushed)
+22      2      SQ or RQ block index of the WQE
+24      6      reserved
+30      1      flags: bit 0 immediate present, bit 1 solicited
+31      1      bit 7 phase; bits [6:0] reserved
+======  =====  ===================================================================
+
+Key table and page lists
+------------------------
+
+``KEY_COUNT`` entries of 32 bytes at ``KEY_BASE``. A key is ``{index[23:0], tag[7:0]}``: entry
+``index``, valid only if the entry's tag equals the key's low byte (so that a re-registered
+entry invalidates old keys).
+
+======  =====  ===================================================================
+offset  bytes  field
+======  =====  ===================================================================
+0       8      base virtual address of the region
+8       8      length in bytes
+16      2      protection domain
+18      1      rights: bit 0 local read, bit 1 local write, bit 2 remote read, bit 3 remote write
+19      1      flags: bit 0 valid, bit 1 paged
+20      1      tag
+24      8      physically contiguous: physical address of the region's first byte;
+               paged: address of the page list
+======  =====  ===================================================================
+
+A paged region's page list holds one 8-byte physical address per 4 KB page, the first for the
+page containing the base address: the physical address of virtual address ``va`` is
+``list[(va >> 12) - (base >> 12)] + (va mod 4096)``.
+
+Async event ring
+----------------
+
+``2^LOG`` entries of 16 bytes at the event ring base (completion unit registers), written with a
+phase bit like a CQ: byte 0 type (1 QP error, 2 QP broken, 3 CQ error, 4 event ring overflow),
+byte 1 syndrome, bytes 4..7 the QPN or CQN, byte 15 bit 7 phase. An event that finds the ring
+full is dropped and counted, and the next event written is an overflow event.

@@ -1,0 +1,109 @@
+Register map
+============
+
+The AXI4-Lite subordinate port decodes a 24-bit byte address space of 32-bit registers. The
+shared definitions header names every address (``OMR_RB_*`` regions, ``OMR_R_*`` offsets) and
+``sw/omr_regs.h`` gives the same names to software.
+
+Access rules: an undefined address answers SLVERR and reads as zero; write-only locations
+(doorbells, push windows, ``QP_CMD``) read as zero; writes to read-only registers are ignored.
+Byte strobes apply to register writes; doorbells and push-window words take the whole word.
+An access to a unit block that the unit does not answer within 64 cycles answers SLVERR.
+
+Regions
+-------
+
+==================  =====================  ==========================================================
+base                size                   content
+==================  =====================  ==========================================================
+0x000000            4 KB                   global registers (below)
+0x001000            4 KB                   doorbell scheduler block (*Doorbell scheduler* chapter)
+0x002000            4 KB                   descriptor cache block
+0x003000            4 KB                   key and translation unit block
+0x004000            4 KB                   completion unit block (CQ table, moderation, event ring)
+0x005000            4 KB                   RX parser block (drop counters and log, steering)
+0x006000            4 KB                   observability block (counters, trace, debug window)
+0x007000            4 KB                   requester retransmission and responder block
+0x100000            4 bytes per queue      SQ doorbell of queue ``q`` at ``0x100000 + 4q``:
+                                           bits [15:0] the new SQ producer index
+0x120000            4 bytes per queue      RQ doorbell of queue ``q`` at ``0x120000 + 4q``:
+                                           bits [15:0] the new RQ producer index
+0x140000            8 bytes per CQ         CQ doorbell of CQ ``c``: ``+0`` consumer index in
+                                           bits [15:0]; ``+4`` bit 0 arm
+0x400000            128 bytes per queue    WQE push window of queue ``q`` at ``0x400000 + 128q``:
+                                           bytes 0..63 one WQE block, the word at 64 its SQ index
+==================  =====================  ==========================================================
+
+A doorbell write completes when the doorbell was taken (the scheduler's 64-deep FIFO back-pressures
+through the write response, so no doorbell is lost). An RQ doorbell writes ``RQ_PI`` in the QP
+context through the context cache and completes when that write is done.
+
+WQE push: firmware writes the 16 words of a block and then the index word; the block goes to
+the descriptor cache, which installs it if it is the next block that queue's cell expects and
+drops it otherwise (the DRAM copy, which firmware always writes first, serves a refill). The
+staging buffer is one block for the whole block: pushes from several cores need a lock. An index
+write whose 16 words were not all written for the same queue answers SLVERR and pushes nothing.
+
+Global registers
+----------------
+
+======  ===============  ====  =========  =======================================================
+offset  name             mode  reset      content
+======  ===============  ====  =========  =======================================================
+0x000   ID               RO    0x4F4D5231 "OMR1"
+0x004   VERSION          RO    0x00010000 major.minor
+0x008   CFG0             RO    config     [7:0] data path bytes, [15:8] log2 NUM_QP,
+                                          [23:16] NUM_RAW, [31:24] MAX_MTU / 256
+0x00C   CFG1             RO    config     [15:0] context entries, [19:16] ways, [31:20] ROB
+0x010   CFG2             RO    config     [15:0] SQ cells, [19:16] slots, [31:20] key entries
+0x014   CFG3             RO    config     [15:0] NUM_CQ, [23:16] log2 TX buffer bytes,
+                                          [31:24] log2 RX buffer bytes
+0x020   CTRL             RW    0          [0] enable
+0x024   STATUS           RO    —          [0] every unit finished its reset sweep
+0x030   MAC_LO           RW    0          local MAC bits [31:0]
+0x034   MAC_HI           RW    0          local MAC bits [47:32]
+0x038   IP               RW    0          local IPv4 address
+0x040   UDP_PORT         RW    0x4F52     UDP destination port of the transport
+0x044   TTL              RW    64         IPv4 TTL of sent frames
+0x048   TICK             RW    400        core_clk cycles per timer tick (0 stops the tick)
+0x04C   ACK_EVERY        RW    0          responder ACKs every N packets (0: on ack request only)
+0x060   CTX_BASE_LO      RW    0          QP context table base [31:0] (128-byte aligned)
+0x064   CTX_BASE_HI      RW    0          [15:0] base [47:32]
+0x068   KEY_BASE_LO      RW    0          key table base [31:0] (32-byte aligned)
+0x06C   KEY_BASE_HI      RW    0          [15:0] base [47:32]
+0x070   KEY_COUNT        RW    0          [23:0] entries in the key table
+0x080   DMA_WEIGHTS      RW    0x11111    4 bits each: descriptor, context, gather, scatter,
+                                          completion (0 counts as 1)
+0x0A0   IRQ_STATUS       W1C   0          [7:0] vector fired; write ones to clear
+0x0A4   IRQ_MASK         RW    0xFF       [7:0] 1 masks the vector's irq output
+0x0A8   IRQ_RAW          RO    0          IRQ_STATUS and not IRQ_MASK
+0x100   QP_CMD           WO    —          [2:0] command on queue QP_QID (below)
+0x104   QP_QID           RW    0          [14:0] queue of the next command
+0x108   QP_WORD          RW    0          [4:0] 32-bit word of the line for WRITE_WORD
+0x10C   QP_DATA          RW    0          data for WRITE_WORD; bit 0 for ACCEPT
+0x110   QP_MASK          RW    0xF        byte mask for WRITE_WORD
+0x114   QP_STATUS        RO    0          [0] the last command's context response had an error
+0x180   QP_LINE[0..31]   RO    —          the line returned by the last READ, word 0 first
+======  ===============  ====  =========  =======================================================
+
+QP commands (``QP_CMD`` bits [2:0]); the write completes when the context cache answered:
+
+=====  ===========  ================================================================
+value  name         action
+=====  ===========  ================================================================
+0      READ         read the line into QP_LINE
+1      WRITE_WORD   masked write of QP_DATA into word QP_WORD under QP_MASK
+2      FLUSH        write the line back if dirty and drop it
+3      INVAL        drop the cached line without write-back
+4      ACCEPT       set the RX parser's accept bit of the QP to QP_DATA[0]
+=====  ===========  ================================================================
+
+Firmware sequence to create a QP: write its 128-byte context in DRAM, ``INVAL``, program its
+scheduler queue entry (scheduler block), then ``ACCEPT`` with data 1.
+
+Unit blocks
+-----------
+
+Each unit's microarchitecture chapter tables its own block's registers (offsets within the
+block). The observability block's counter select values are the event numbers
+``16 * unit + bit``, with units numbered as ``OMR_EVU_*`` and bits as each unit's chapter lists.
