@@ -1,0 +1,2 @@
+rtl/csr/omr_csr_axil.v
+rtl/csr/omr_csr.v
