@@ -1,0 +1,158 @@
+Architecture
+============
+
+Omaha-RNIC is an RDMA NIC datapath for Ethernet-attached SSD controllers: reliable connections
+on one Ethernet port, between a 512-bit AXI4 memory port and a MAC client interface. This chapter
+states the units, the paths between them, the ordering, flow-control and error rules, and the
+configurations. *Unit interfaces* fixes the ports; each unit's microarchitecture chapter
+describes its internals.
+
+Configurations
+--------------
+
+Every size is a parameter of ``omr_top`` checked at elaboration; two thin wrappers ship.
+
+=====================================  ================  ==============
+parameter                              enclosure-100g    boot-25g
+=====================================  ================  ==============
+data path (AXI4, AXI4-Stream, inside)  512 bits          128 bits
+reliable QPs / raw queues              16,384 / 64       64 / 4
+completion queues                      1,024             16
+context cache                          512 x 4-way, ROB  16 x 2-way,
+                                       256               ROB 16
+descriptor cache SQ cells x slots      256 x 8           8 x 4
+descriptor cache RQ cells x slots      256 x 4           8 x 4
+key cache / page cache / walks         128 / 256 / 4     16 / 32 / 2
+AXI reads / writes outstanding         64 / 32           8 / 8
+DMA read reorder buffer                16 KB             2 KB
+TX buffer / RX buffer                  32 KB / 64 KB     4 KB / 8 KB
+largest MTU                            4096              1024
+timer wheel slots / read table         1,024 / 256       64 / 16
+trace buffer                           4,096 x 128       256 x 128
+=====================================  ================  ==============
+
+The boot-25g sizes that the requirements leave open (CQs, RQ cells, page cache, walks, writes
+outstanding, timer slots, read table) are this specification's choice: the smallest that keeps
+every mechanism exercised (two walks so that a walk can be pending while another completes, a
+read table of 16 so that several reads overlap).
+
+Queues: QPN 0 to ``NUM_QP - 1`` are reliable connections; raw Ethernet queues follow as queue
+indices ``NUM_QP`` on. Per-queue tables have ``NUM_QP + NUM_RAW`` entries. Raw queues use the
+scheduler, descriptor cache, DMA and completion paths, with no transport header, PSN or
+retransmission.
+
+Clocks and resets
+-----------------
+
+``core_clk`` (400 MHz) runs every unit; ``mac_clk`` (312.5 MHz) runs only the MAC side of the TX
+and RX asynchronous FIFOs. Each has its own active-high synchronous reset. Either may be reset
+while the other runs: the FIFO discards the partial frame on the side being reset and the other
+side sees a clean frame boundary (a frame cut short on its way to the MAC ends with ``tuser``
+set; one cut short from the MAC is dropped as truncated).
+
+Units
+-----
+
+=======================  ======  =============================================================
+unit                     folder  function
+=======================  ======  =============================================================
+register block           csr     AXI4-Lite decode, global registers, doorbells, push windows,
+                                 QP commands, register buses to the unit blocks, interrupts
+doorbell scheduler       sched   doorbell FIFO, active-queue bitmap, DRR over four classes,
+                                 burst re-queue, freeze and single step
+descriptor cache         desc    SQ and RQ cells of 64-byte blocks, threshold refill, owner tag
+                                 and generation, WQE push install
+WQE parser, segmenter    seg     SGE walk, per-packet commands, token bucket, window check
+context cache            ctx     non-blocking QP context cache
+key and translation      ktu     key and page caches, walks, checks, 4 KB split
+DMA engine               dma     five weighted clients, AXI4 manager, read ROB, realignment
+TX frame builder         txb     packet buffer, headers, checksums, CRC, class arbitration
+RX parser and steering   rxp     store-and-forward buffer, parse, checks, dispatch, drops
+responder                resp    PSN check, placement, receive WQEs, ACK generation
+requester retransmission retx    ACK/NAK processing, unacknowledged windows, rewind
+completion unit          cq      CQ contexts, CQE ordering and writes, moderation, events,
+                                 the error controller
+observability            obs     event counters with snapshot, debug window
+common cells             common  FIFOs, asynchronous FIFO, RAM wrappers, arbiters, dynamic
+                                 multi-queue, free list, CRC, checksum
+=======================  ======  =============================================================
+
+Paths
+-----
+
+Requester transmit
+   A doorbell write reaches the scheduler (producer index update; the queue is enqueued only if
+   its active bit was clear). A dispatch reaches the segmenter, which reads the queue's context,
+   then its WQE blocks from the descriptor cache (the ring base comes from the context), and
+   emits per packet a header descriptor to the TX frame builder and the packet's gather pieces,
+   in the same order, to the key unit. The key unit checks and translates them; the DMA engine
+   gathers the payload into the TX buffer; the TX frame builder pairs header and payload by
+   order, builds the frame and sends it. After a burst, at the end of work, on a full window or
+   an empty token bucket, the segmenter writes back its context group and reports the new
+   consumer index; the scheduler alone compares it with its producer index, so a doorbell that
+   lands during service is never lost.
+
+Responder receive
+   The RX parser stores the frame, checks it and, after its verdict, dispatches a descriptor by
+   opcode. The responder reads the context, classifies the PSN, has the key unit check and
+   translate the placement, and the DMA engine scatters the payload straight from the RX buffer.
+   The responder sends ACK descriptors to the TX frame builder and receive CQE requests to the
+   completion unit.
+
+Requester receive
+   ACKs and NAKs go from the RX parser to requester retransmission, which retires window
+   records, requests CQEs for signaled WQEs, and rewinds the segmenter on a NAK sequence.
+
+Completion
+   A CQE request carries the scatter sequence number of its message's last payload write. The
+   completion unit holds it until the DMA engine's retirement pointer passes that number, then
+   checks CQ space and writes the CQE. A requester Write or Send completes when its last PSN is
+   acknowledged.
+
+Ordering
+--------
+
+* Per queue: WQEs start in SQ order; packets leave in PSN order except retransmissions; context
+  operations on one queue complete in issue order (the context cache keeps per-queue order).
+* Per DMA client stream: read data returns in request order, whatever order AXI returns it.
+* A CQE is written only after every payload write before it has its write response.
+* ACKs and read responses never wait behind request data: whole frames are arbitrated by class,
+  ACK first, then read responses, then requests; a frame is eligible only with all its payload
+  in the buffer; ACKs need no buffer space; the gather client's response stream is served first.
+* RX never waits on TX: an ACK descriptor carries every field it needs.
+* A context write-back is ordered before any later fill of the same line.
+
+Flow control
+------------
+
+Valid/ready between units; credits where a pipeline latency sits between request and response.
+Every shared resource is reserved before the request that needs it is issued: DMA ROB space,
+TX buffer space (credits from the TX frame builder to the segmenter and the responder), context
+cache response slots (each client issues only with space for the response), RX buffer blocks (a
+frame that finds none is dropped as buffer full). An error never removes an element from an
+ordered stream; it marks it, so header and payload streams stay paired.
+
+Errors
+------
+
+Access violations, retry or RNR-retry exhaustion, fatal NAKs and AXI errors on any DMA done for
+a QP reach the error controller in the completion unit. It writes the QP's error group (state
+ERROR and the syndrome), kicks the scheduler so the segmenter flushes the SQ from its oldest
+uncompleted WQE (one CQE with the cause, flush CQEs for the rest), asks the responder to flush
+the RQ, and posts an async event. Other QPs keep running. A context fill error cannot flush (the
+context is unknown): the QP is reported broken by an async event. Errors on CQE or event writes
+put the CQ in error and raise an async event. Every RX drop is counted by reason and logged.
+
+Decisions taken by this specification
+-------------------------------------
+
+* One fixed 32-byte transport header for every opcode (*Transport format*): parse and build
+  need no opcode-dependent shifting, at a cost of up to 28 header bytes per packet.
+* The segmenter requests WQE blocks only after the queue's context has returned, because a
+  refill needs the SQ ring base, which is in the context. This serialises one context hit
+  (a few cycles) before the descriptor lookup.
+* An RQ doorbell is a masked write of ``RQ_PI`` in the context through the context cache; the
+  register block is the writer of the static group.
+* The register block forwards every access inside a unit's 4 KB block on that unit's register
+  bus; units own their registers.
+* The key unit parks a client on its own miss (one walk per client); other clients proceed.

@@ -1,0 +1,60 @@
+Integration guide
+=================
+
+Deliverable
+-----------
+
+``rtl/`` holds one folder per unit with its file list ``<unit>.f``; ``rtl/omr.f`` lists every
+unit's list; ``rtl/top`` holds ``omr_top`` and the two configuration wrappers
+``omr_enclosure_100g`` and ``omr_boot_25g``. The include path is ``rtl/include``. Bound
+assertion checkers are in ``dv/checkers``: include them in simulation, never in synthesis.
+
+Clocks and resets
+-----------------
+
+==========  =========  ================================================================
+port        clock      notes
+==========  =========  ================================================================
+core_clk    400 MHz    every unit, the AXI4 and AXI4-Lite ports, ``irq``
+core_rst    core_clk   active high, synchronous; hold at least 4 cycles
+mac_clk     312.5 MHz  the MAC side of the TX and RX FIFOs and the AXI4-Stream ports
+mac_rst     mac_clk    active high, synchronous; may be asserted while core_clk runs
+==========  =========  ================================================================
+
+The two clocks are asynchronous to each other; every crossing is inside ``omr_async_fifo`` and
+``omr_sync``, which the constraint file declares as asynchronous clock groups. After
+``core_rst`` some units clear their RAM-held state with a reset sweep; ``STATUS[0]`` reads 1 when
+every sweep is done, and firmware waits for it before it creates queues.
+
+Port timing
+-----------
+
+All ports are registered at the block boundary on the output side except the combinational
+``ready`` signals of valid/ready channels, which follow AXI rules. The SDC in ``syn/`` puts input
+and output delays on every port. ``irq`` is a registered level.
+
+AXI4 manager: INCR bursts of at most 1 KB that never cross 4 KB, always the full bus width,
+``AXI_RD_OUT`` reads and ``AXI_WR_OUT`` writes outstanding with distinct IDs, read data accepted
+out of order across IDs. The interconnect must return SLVERR or DECERR rather than hang.
+
+AXI4-Stream TX: once a frame has begun, its beats follow on every cycle the MAC asserts
+``tready``; ``tuser`` on the last beat marks an aborted frame. RX: the MAC may send a beat on any
+cycle; there is no ``tready``.
+
+Memory map
+----------
+
+The AXI4-Lite port decodes 24 address bits (*Register map*). Firmware places in DRAM the QP
+context table, the key table and page lists, SQ and RQ rings, CQ rings and the async event ring
+(*DRAM structures*), and programs their bases. ``sw/omr_regs.h`` and ``sw/omr_drv.c`` are a
+reference register header and driver.
+
+Bring-up sequence
+-----------------
+
+1. Release ``core_rst`` and ``mac_rst``; poll ``STATUS[0]``.
+2. Program ``MAC_LO/HI``, ``IP``, ``UDP_PORT``, ``TTL``, ``TICK``, ``CTX_BASE``, ``KEY_BASE``,
+   ``KEY_COUNT``, ``DMA_WEIGHTS``; unmask the interrupt vectors in use.
+3. Create CQs (completion unit block), register memory (key table entries), create QPs
+   (context in DRAM, ``QP_CMD`` INVAL, scheduler queue entry, ``QP_CMD`` ACCEPT).
+4. Set ``CTRL[0]``.

@@ -1,0 +1,1 @@
+rtl/obs/omr_obs.v

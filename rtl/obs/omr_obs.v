@@ -1,0 +1,246 @@
+// omr_obs: observability unit. 64 event counters of 48 bits, each selecting one bit of the
+//   256-bit event bus; one register write copies all 64 into snapshot registers and clears them
+//   in the same cycle; and the debug window's context path, which reads a context line by queue
+//   or by set and way through the context cache's debug client port.
+// Timing: the event bus is registered, each counter's 256-to-1 select is registered, and the
+//   48-bit increment is the last stage, so an event is counted three cycles after its pulse. A
+//   snapshot takes the counters' values including every event counted up to its cycle; the
+//   events still in the two pipeline stages are counted after the clear.
+// Register bus: every access answers on the next cycle. The debug window starts a context read
+//   on a write of DBG_CMD; DBG_STATUS[0] is high until the response arrived in DBG_DATA.
+// The trace buffer is not built; its block offsets are reserved and answer an error.
+`include "omr_defs.vh"
+
+module omr_obs #(
+    parameter integer QID_W = 15
+) (
+    input  wire                       clk,
+    input  wire                       rst,
+    // Event bus: unit u at bits [16*u +: 16]
+    input  wire [   `OMR_EVBUS_W-1:0] ev_bus,
+    // Register bus of the observability block
+    input  wire                       s_reg_valid,
+    input  wire                       s_reg_we,
+    input  wire [`OMR_RB_BLOCK_W-1:0] s_reg_addr,
+    input  wire [               31:0] s_reg_wdata,
+    output wire                       m_reg_ack,
+    output wire [               31:0] m_reg_rdata,
+    output wire                       m_reg_err,
+    // Debug client of the context cache
+    output wire                       m_ctx_req_valid,
+    input  wire                       m_ctx_req_ready,
+    output wire [          QID_W-1:0] m_ctx_req_qid,
+    output wire [  `OMR_CTX_OP_W-1:0] m_ctx_req_op,
+    output wire [     `OMR_TAG_W-1:0] m_ctx_req_tag,
+    output wire [`OMR_CTX_LINE_W-1:0] m_ctx_req_wdata,
+    output wire [`OMR_CTX_MASK_W-1:0] m_ctx_req_wmask,
+    input  wire                       s_ctx_rsp_valid,
+    input  wire [     `OMR_TAG_W-1:0] s_ctx_rsp_tag,
+    input  wire [`OMR_CTX_LINE_W-1:0] s_ctx_rsp_data,
+    input  wire                       s_ctx_rsp_err,
+    input  wire [`OMR_CTX_INFO_W-1:0] s_ctx_rsp_info,
+    // Own events
+    output wire [      `OMR_EV_W-1:0] ev_pulse
+);
+
+  localparam integer NCNT = 64;
+  localparam integer CNT_W = 48;
+  localparam integer SEL_W = 8;
+  localparam integer LINE_WORDS = `OMR_CTX_LINE_W / 32;
+  // Register offsets in the block
+  localparam [3:0] R_SEL_PAGE = 4'h0;  // 0x000..0x0FC counter selects
+  localparam [11:0] R_SNAPSHOT = 12'h100;
+  localparam [3:0] R_SNAP_PAGE0 = 4'h2;  // 0x200..0x3FC snapshots, lo/hi pairs
+  localparam [3:0] R_SNAP_PAGE1 = 4'h3;
+  localparam [11:0] R_DBG_TARGET = 12'h500;
+  localparam [11:0] R_DBG_INDEX = 12'h504;
+  localparam [11:0] R_DBG_CMD = 12'h508;
+  localparam [11:0] R_DBG_STATUS = 12'h50C;
+  localparam [11:0] R_DBG_INFO = 12'h510;
+  localparam [4:0] R_DBG_DATA_PAGE = 5'h0B;  // 0x580..0x5FC: 32 words of the line
+  // Debug targets
+  localparam [1:0] DBG_CTX_QID = 2'd0;
+  localparam [1:0] DBG_CTX_WAY = 2'd1;
+  // Events
+  localparam integer EV_SNAPSHOT = 0;
+  localparam integer EV_DBG_READ = 1;
+
+  generate
+    if (QID_W > 24) begin : g_bad_qid
+      $error("omr_obs: QID_W above the 24-bit debug index");
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------------------------
+  // Counters
+  // -------------------------------------------------------------------------------------------
+  reg [`OMR_EVBUS_W-1:0] ev_bus_reg;
+  reg [SEL_W-1:0] sel_reg[0:NCNT-1];
+  reg [NCNT-1:0] hit_reg;
+  reg [CNT_W-1:0] cnt_reg[0:NCNT-1];
+  reg [CNT_W-1:0] snap_reg[0:NCNT-1];
+
+  wire reg_wr = s_reg_valid && s_reg_we;
+  wire sel_wr = reg_wr && (s_reg_addr[11:8] == R_SEL_PAGE);
+  wire [5:0] sel_idx = s_reg_addr[7:2];
+  wire snapshot = reg_wr && (s_reg_addr == R_SNAPSHOT) && s_reg_wdata[0];
+
+  always @(posedge clk) begin
+    if (rst) ev_bus_reg <= {`OMR_EVBUS_W{1'b0}};
+    else ev_bus_reg <= ev_bus;
+  end
+
+  genvar i;
+  generate
+    for (i = 0; i < NCNT; i = i + 1) begin : g_cnt
+      always @(posedge clk) begin
+        if (rst) begin
+          sel_reg[i] <= {SEL_W{1'b0}};
+          hit_reg[i] <= 1'b0;
+          cnt_reg[i] <= {CNT_W{1'b0}};
+        end else begin
+          if (sel_wr && sel_idx == i) sel_reg[i] <= s_reg_wdata[SEL_W-1:0];
+          hit_reg[i] <= ev_bus_reg[sel_reg[i]];
+          if (snapshot) cnt_reg[i] <= {CNT_W{1'b0}};
+          else if (hit_reg[i]) cnt_reg[i] <= cnt_reg[i] + 1'b1;
+        end
+      end
+      // The snapshot copies the value before this cycle's clear.
+      always @(posedge clk) begin
+        if (snapshot) snap_reg[i] <= cnt_reg[i];
+      end
+    end
+  endgenerate
+
+  // -------------------------------------------------------------------------------------------
+  // Debug window: context lines
+  // -------------------------------------------------------------------------------------------
+  reg [1:0] dbg_target_reg;
+  reg [23:0] dbg_index_reg;
+  reg dbg_req_reg;
+  reg dbg_busy_reg;
+  reg dbg_err_reg;
+  reg [`OMR_CTX_INFO_W-1:0] dbg_info_reg;
+  reg [31:0] dbg_data_reg[0:LINE_WORDS-1];
+
+  wire dbg_start = reg_wr && (s_reg_addr == R_DBG_CMD) && s_reg_wdata[0] && !dbg_busy_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dbg_target_reg <= DBG_CTX_QID;
+      dbg_index_reg  <= 24'd0;
+      dbg_req_reg    <= 1'b0;
+      dbg_busy_reg   <= 1'b0;
+      dbg_err_reg    <= 1'b0;
+    end else begin
+      if (reg_wr && s_reg_addr == R_DBG_TARGET) dbg_target_reg <= s_reg_wdata[1:0];
+      if (reg_wr && s_reg_addr == R_DBG_INDEX) dbg_index_reg <= s_reg_wdata[23:0];
+      if (dbg_start) begin
+        dbg_req_reg  <= 1'b1;
+        dbg_busy_reg <= 1'b1;
+      end else begin
+        if (dbg_req_reg && m_ctx_req_ready) dbg_req_reg <= 1'b0;
+        if (s_ctx_rsp_valid) begin
+          dbg_busy_reg <= 1'b0;
+          dbg_err_reg  <= s_ctx_rsp_err;
+        end
+      end
+    end
+  end
+
+  genvar w;
+  generate
+    for (w = 0; w < LINE_WORDS; w = w + 1) begin : g_dbg_data
+      always @(posedge clk) begin
+        if (s_ctx_rsp_valid) dbg_data_reg[w] <= s_ctx_rsp_data[32*w+:32];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (s_ctx_rsp_valid) dbg_info_reg <= s_ctx_rsp_info;
+  end
+
+  assign m_ctx_req_valid = dbg_req_reg;
+  assign m_ctx_req_qid   = dbg_index_reg[QID_W-1:0];
+  assign m_ctx_req_op    = (dbg_target_reg == DBG_CTX_WAY) ? `OMR_CTX_OP_DBG_WAY : `OMR_CTX_OP_READ;
+  assign m_ctx_req_tag   = {`OMR_TAG_W{1'b0}};
+  assign m_ctx_req_wdata = {`OMR_CTX_LINE_W{1'b0}};
+  assign m_ctx_req_wmask = {`OMR_CTX_MASK_W{1'b0}};
+
+  // -------------------------------------------------------------------------------------------
+  // Register reads
+  // -------------------------------------------------------------------------------------------
+  reg         ack_reg;
+  reg         err_reg;
+  reg  [31:0] rdata_reg;
+  reg  [31:0] rdata_next;
+  reg         err_next;
+
+  wire [ 5:0] snap_idx = s_reg_addr[8:3];
+  wire [47:0] snap_val = snap_reg[snap_idx];
+
+  always @* begin
+    rdata_next = 32'd0;
+    err_next   = 1'b0;
+    if (s_reg_addr[11:8] == R_SEL_PAGE) begin
+      rdata_next = {{(32 - SEL_W) {1'b0}}, sel_reg[sel_idx]};
+    end else if (s_reg_addr[11:8] == R_SNAP_PAGE0 || s_reg_addr[11:8] == R_SNAP_PAGE1) begin
+      rdata_next = s_reg_addr[2] ? {16'd0, snap_val[47:32]} : snap_val[31:0];
+      err_next   = s_reg_we;
+    end else if (s_reg_addr[11:7] == R_DBG_DATA_PAGE) begin
+      rdata_next = dbg_data_reg[s_reg_addr[6:2]];
+      err_next   = s_reg_we;
+    end else begin
+      case (s_reg_addr)
+        R_SNAPSHOT:   rdata_next = 32'd0;
+        R_DBG_TARGET: rdata_next = {30'd0, dbg_target_reg};
+        R_DBG_INDEX:  rdata_next = {8'd0, dbg_index_reg};
+        R_DBG_CMD:    rdata_next = 32'd0;
+        R_DBG_STATUS: rdata_next = {30'd0, dbg_err_reg, dbg_busy_reg};
+        R_DBG_INFO: begin
+          rdata_next = {{(32 - `OMR_CTX_INFO_W) {1'b0}}, dbg_info_reg};
+          err_next   = s_reg_we;
+        end
+        default:      err_next = 1'b1;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ack_reg <= 1'b0;
+      err_reg <= 1'b0;
+    end else begin
+      ack_reg <= s_reg_valid;
+      err_reg <= s_reg_valid && err_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_reg_valid) rdata_reg <= s_reg_we ? 32'd0 : rdata_next;
+  end
+
+  assign m_reg_ack   = ack_reg;
+  assign m_reg_rdata = rdata_reg;
+  assign m_reg_err   = err_reg;
+
+  reg [`OMR_EV_W-1:0] ev_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_reg <= {`OMR_EV_W{1'b0}};
+    end else begin
+      ev_reg              <= {`OMR_EV_W{1'b0}};
+      ev_reg[EV_SNAPSHOT] <= snapshot;
+      ev_reg[EV_DBG_READ] <= dbg_start;
+    end
+  end
+  assign ev_pulse = ev_reg;
+
+  // The response tag is constant (one debug read at a time); register write data above the
+  // fields is ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_obs = ^{s_ctx_rsp_tag, s_reg_wdata, s_reg_addr[1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,176 @@
+/* Omaha-RNIC register map and DRAM structure layouts for software.
+ * The names and values are those of the specification's Register map and DRAM structures
+ * chapters (the RTL's shared definitions header carries the same values).
+ */
+#ifndef OMR_REGS_H
+#define OMR_REGS_H
+
+#include <stdint.h>
+
+/* Regions of the 24-bit AXI4-Lite space */
+#define OMR_RB_GLOBAL 0x000000u
+#define OMR_RB_SCHED 0x001000u
+#define OMR_RB_DESC 0x002000u
+#define OMR_RB_KTU 0x003000u
+#define OMR_RB_CQ 0x004000u
+#define OMR_RB_RXP 0x005000u
+#define OMR_RB_OBS 0x006000u
+#define OMR_RB_RETX 0x007000u
+#define OMR_RB_SQDB 0x100000u
+#define OMR_RB_RQDB 0x120000u
+#define OMR_RB_CQDB 0x140000u
+#define OMR_RB_PUSH 0x400000u
+#define OMR_PUSH_STRIDE 128u
+#define OMR_PUSH_IDX_OFF 64u
+
+/* Global block */
+#define OMR_R_ID 0x000u
+#define OMR_R_VERSION 0x004u
+#define OMR_R_CFG0 0x008u
+#define OMR_R_CFG1 0x00Cu
+#define OMR_R_CFG2 0x010u
+#define OMR_R_CFG3 0x014u
+#define OMR_R_CTRL 0x020u
+#define OMR_R_STATUS 0x024u
+#define OMR_R_MAC_LO 0x030u
+#define OMR_R_MAC_HI 0x034u
+#define OMR_R_IP 0x038u
+#define OMR_R_UDP_PORT 0x040u
+#define OMR_R_TTL 0x044u
+#define OMR_R_TICK 0x048u
+#define OMR_R_ACK_EVERY 0x04Cu
+#define OMR_R_CTX_BASE_LO 0x060u
+#define OMR_R_CTX_BASE_HI 0x064u
+#define OMR_R_KEY_BASE_LO 0x068u
+#define OMR_R_KEY_BASE_HI 0x06Cu
+#define OMR_R_KEY_COUNT 0x070u
+#define OMR_R_DMA_WEIGHTS 0x080u
+#define OMR_R_IRQ_STATUS 0x0A0u
+#define OMR_R_IRQ_MASK 0x0A4u
+#define OMR_R_IRQ_RAW 0x0A8u
+#define OMR_R_QP_CMD 0x100u
+#define OMR_R_QP_QID 0x104u
+#define OMR_R_QP_WORD 0x108u
+#define OMR_R_QP_DATA 0x10Cu
+#define OMR_R_QP_MASK 0x110u
+#define OMR_R_QP_STATUS 0x114u
+#define OMR_R_QP_LINE 0x180u
+#define OMR_ID_VALUE 0x4F4D5231u
+
+#define OMR_QPC_READ 0u
+#define OMR_QPC_WRITE_WORD 1u
+#define OMR_QPC_FLUSH 2u
+#define OMR_QPC_INVAL 3u
+#define OMR_QPC_ACCEPT 4u
+
+/* QP context line: 128 bytes; bit offsets of the fields in the line */
+#define OMR_CTX_BYTES 128u
+#define OMR_CX_ENABLE 0
+#define OMR_CX_SR_MODE 1
+#define OMR_CX_VLAN_EN 2
+#define OMR_CX_RAW 3
+#define OMR_CX_MTU_CODE 4
+#define OMR_CX_ACK_EVERY 8
+#define OMR_CX_TOS 16
+#define OMR_CX_RETRY_LIM 24
+#define OMR_CX_RNR_LIM 28
+#define OMR_CX_RQPN 32
+#define OMR_CX_PD 64
+#define OMR_CX_SQ_CQN 80
+#define OMR_CX_RQ_CQN 96
+#define OMR_CX_UDP_SPORT 112
+#define OMR_CX_RIP 128
+#define OMR_CX_RMAC 160
+#define OMR_CX_VLAN_VID 208
+#define OMR_CX_VLAN_PCP 220
+#define OMR_CX_TIMEOUT 224
+#define OMR_CX_TOKEN_RATE 240
+#define OMR_CX_TOKEN_DEPTH 256
+#define OMR_CX_WINDOW 280
+#define OMR_CX_SQ_BASE 288
+#define OMR_CX_SQ_LOG 336
+#define OMR_CX_RQ_BASE 352
+#define OMR_CX_RQ_LOG 400
+#define OMR_CX_RQ_PI 416
+#define OMR_CX_NPSN 448
+#define OMR_CX_SQ_CI 480
+#define OMR_CX_SEND_MSN 576
+#define OMR_CX_TOKENS 608
+#define OMR_CX_UNA_PSN 672
+#define OMR_CX_CPL_IDX 704
+#define OMR_CX_EPSN 928
+#define OMR_CX_RMSN 960
+#define OMR_CX_STATE 992
+#define OMR_CX_ERR_SYN 1000
+#define OMR_CX_RQ_CI 1008
+
+#define OMR_QPS_RESET 0u
+#define OMR_QPS_READY 1u
+#define OMR_QPS_ERROR 2u
+
+/* WQE */
+#define OMR_BLK_BYTES 64u
+#define OMR_WOP_WRITE 0u
+#define OMR_WOP_WRITE_IMM 1u
+#define OMR_WOP_SEND 2u
+#define OMR_WOP_SEND_IMM 3u
+#define OMR_WOP_READ 4u
+#define OMR_WOP_RAW 8u
+#define OMR_WOP_RECV 16u
+#define OMR_WQF_SIGNALED 0x01u
+#define OMR_WQF_SOLICITED 0x02u
+#define OMR_WQE_MAX_SGE 16u
+
+struct omr_sge {
+  uint64_t addr;
+  uint32_t len;
+  uint32_t key;
+};
+
+struct omr_wqe_ctrl {
+  uint8_t opcode;
+  uint8_t flags;
+  uint8_t nsge;
+  uint8_t rsvd;
+  uint32_t len;
+  uint64_t raddr;
+  uint32_t rkey;
+  uint32_t imm;
+  uint64_t wrid;
+  struct omr_sge sge[2];
+};
+
+/* CQE: 32 bytes, phase in bit 7 of byte 31 */
+struct omr_cqe {
+  uint64_t wrid;
+  uint32_t byte_len;
+  uint32_t imm;
+  uint32_t qpn;
+  uint8_t opcode;
+  uint8_t status;
+  uint16_t wqe_idx;
+  uint8_t rsvd[6];
+  uint8_t flags;
+  uint8_t phase;
+};
+
+/* Key table entry: 32 bytes; a key is (index << 8) | tag */
+#define OMR_KR_LOCAL_READ 0x1u
+#define OMR_KR_LOCAL_WRITE 0x2u
+#define OMR_KR_REMOTE_READ 0x4u
+#define OMR_KR_REMOTE_WRITE 0x8u
+#define OMR_KEF_VALID 0x1u
+#define OMR_KEF_PAGED 0x2u
+
+struct omr_key_entry {
+  uint64_t va;
+  uint64_t len;
+  uint16_t pd;
+  uint8_t rights;
+  uint8_t flags;
+  uint8_t tag;
+  uint8_t rsvd[3];
+  uint64_t pa;
+};
+
+#endif
