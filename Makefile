@@ -1,0 +1,88 @@
+# Omaha-RNIC build and CI targets. Every product goes under build/.
+#   make lint                 Verilator -Wall and slang on each configuration, Verible format check
+#   make elab                 Yosys elaboration check of each configuration (syn/elab.ys)
+#   make test [TESTS=glob]    unit and top-level tests of dv/tests.txt (dv/run_tests.py)
+#   make ci                   lint, elab and test, each run even if an earlier one failed
+# Each check prints one line starting with PASS or FAIL. A configuration is its top-level
+# wrapper rtl/top/<top>.v plus rtl/omr.f, the file list of everything else. While a wrapper is
+# missing its checks fail, and the file lists alone are linted and elaborated without a top.
+
+SHELL   := bash
+CONFIGS := omr_enclosure_100g omr_boot_25g
+RTL_F   := rtl/omr.f
+INC     := -Irtl/include
+VLT     := lint/verilator.vlt
+FMT     := verible-verilog-format --verify --flagfile=lint/verible-format.flags
+CHECK   := lint/check.sh
+PYTHON  ?= python3
+JOBS    ?= $(shell nproc)
+TESTS   ?= *
+B       := build
+
+.PHONY: all ci lint elab test clean
+all: ci
+
+# Verilator's -Wno-MULTITOP applies only to the file-list lint without a top, where every
+# unit is its own top by construction.
+lint:
+	@rc=0; missing=0; \
+	for top in $(CONFIGS); do \
+	  f=rtl/top/$$top.v; \
+	  if [[ -f $$f ]]; then \
+	    $(CHECK) lint:verilator:$$top $(B)/lint/verilator-$$top.log verilator --lint-only \
+	      -Wall $(INC) $(VLT) -f $(RTL_F) $$f --top-module $$top || rc=1; \
+	    $(CHECK) lint:slang:$$top $(B)/lint/slang-$$top.log slang -Werror $(INC) \
+	      -f $(RTL_F) $$f --top $$top || rc=1; \
+	  else \
+	    echo "FAIL            lint:verilator:$$top  (top-level wrapper $$f is missing)"; \
+	    echo "FAIL            lint:slang:$$top  (top-level wrapper $$f is missing)"; \
+	    rc=1; missing=1; \
+	  fi; \
+	done; \
+	if [[ $$missing == 1 ]]; then \
+	  $(CHECK) lint:verilator:$(RTL_F) $(B)/lint/verilator-filelists.log verilator \
+	    --lint-only -Wall -Wno-MULTITOP $(INC) $(VLT) -f $(RTL_F) || rc=1; \
+	  $(CHECK) lint:slang:$(RTL_F) $(B)/lint/slang-filelists.log slang -Werror $(INC) \
+	    -f $(RTL_F) || rc=1; \
+	fi; \
+	mkdir -p $(B)/lint; \
+	find rtl dv -type f \( -name '*.v' -o -name '*.sv' \) | sort >$(B)/lint/format.files; \
+	if [[ -s $(B)/lint/format.files ]]; then \
+	  $(CHECK) --silent lint:format $(B)/lint/format.log \
+	    xargs -n 1 -a $(B)/lint/format.files $(FMT) || \
+	    { rc=1; grep -E 'Needs formatting|error' $(B)/lint/format.log | sed 's/^/    /'; }; \
+	else \
+	  echo "FAIL            lint:format  (no .v or .sv file under rtl/ or dv/)"; rc=1; \
+	fi; \
+	exit $$rc
+
+elab:
+	@rc=0; missing=0; \
+	for top in $(CONFIGS); do \
+	  f=rtl/top/$$top.v; \
+	  if [[ -f $$f ]]; then \
+	    $(CHECK) elab:$$top $(B)/elab/$$top.log yosys -p \
+	      "read_slang $(INC) -f $(RTL_F) $$f --top $$top; script syn/elab.ys" || rc=1; \
+	  else \
+	    echo "FAIL            elab:$$top  (top-level wrapper $$f is missing)"; \
+	    rc=1; missing=1; \
+	  fi; \
+	done; \
+	if [[ $$missing == 1 ]]; then \
+	  $(CHECK) elab:$(RTL_F) $(B)/elab/filelists.log yosys -p \
+	    "read_slang $(INC) -f $(RTL_F); script syn/elab.ys" || rc=1; \
+	fi; \
+	exit $$rc
+
+test:
+	@$(PYTHON) dv/run_tests.py -j $(JOBS) --tests '$(TESTS)'
+
+ci:
+	@rc=0; \
+	$(MAKE) --no-print-directory lint || rc=1; \
+	$(MAKE) --no-print-directory elab || rc=1; \
+	$(MAKE) --no-print-directory test || rc=1; \
+	exit $$rc
+
+clean:
+	rm -rf $(B)

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f dv/unit/common/common_chk.f
+dv/unit/common/omr_fifo_tb.sv
