@@ -1,0 +1,1 @@
+rtl/top/omr_top.v
