@@ -443,9 +443,9 @@ Segmenter (``omr_seg``)
      ``amt[10]`` 64-byte buffer blocks returned; the segmenter takes
      ``ceil((74 + 4 + 4 + payload)/64)`` blocks before it emits a packet.
    * ``wrec`` to requester retransmission: ``qid, sq_idx[16], first_psn[24], last_psn[24],
-     wqe_opc[8], signaled, wrid[64], len[32], cqn[16]``, one per message, sent with its first
-     packet.
-   * ``rwd`` from requester retransmission: ``qid, psn[24], sq_idx[16], msg_off[32]``: resume
+     wqe_opc[8], signaled, wrid[64], len[32], cqn[16], msn[24]``, one per message, sent with
+     its first packet (``msn``: the message's MSN, which a rewind restores).
+   * ``rwd`` from requester retransmission: ``qid, psn[24], sq_idx[16], msg_off[32], msn[24]``: resume
      the queue at that packet (Go-Back-N and selective-repeat replay); applied before the
      queue's next service. ``rwd_done`` (pulse) tells the sender the rewind was written.
    * ``cqe`` to the completion unit (flush CQEs when the context state is ERROR); ``err`` to
@@ -456,7 +456,7 @@ Key and translation unit (``omr_ktu``)
      ``addr[48], len[13], first, last, err``, split at 4 KB pages, in order.
    * ``rrd`` in from the responder's read-response generator (remote read rights), ``grsp``
      out to the DMA gather response stream.
-   * ``rpl`` in from the responder: ``qid, pd, key, va[64], len[32], acc[2], tag[8]``
+   * ``rpl`` in from the responder: ``qid, pd, key, va[64], len[13], acc[2], tag[8]``
      (``OMR_ACC_*``: remote write for Write packets, local write for receive SGEs); ``rplr``
      back (no ready): ``tag, addr[48], len[13], last, err, syn[8]``, one per 4 KB piece.
    * ``rtx`` in / ``rtxr`` back: the same for requester RX (read response placement).

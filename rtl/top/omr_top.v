@@ -1586,6 +1586,7 @@ module omr_top #(
       .s_wrec_wrid     (wrec_wrid),
       .s_wrec_len      (wrec_len),
       .s_wrec_cqn      (wrec_cqn),
+      .s_wrec_msn      (wrec_msn),
       .m_ctx_req_valid (ctx_retx_req_valid),
       .m_ctx_req_ready (ctx_retx_req_ready),
       .m_ctx_req_qid   (ctx_retx_req_qid),
@@ -1604,6 +1605,7 @@ module omr_top #(
       .m_rwd_psn       (rwd_psn),
       .m_rwd_sq_idx    (rwd_sq_idx),
       .m_rwd_msg_off   (rwd_msg_off),
+      .m_rwd_msn       (rwd_msn),
       .s_rwd_done      (rwd_done),
       .m_kick_valid    (kick_valid),
       .m_kick_ready    (kick_ready),
@@ -1769,7 +1771,7 @@ module omr_top #(
   // of each window record and the fill level of the context error FIFO.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_top = ^{cfg_enable, reqcr_init, rspcr_init, dma_rd_outstanding, dma_wr_outstanding,
-                     wrec_msn, ctx_err_count, ctx_err_fifo_ready};
+                     ctx_err_count, ctx_err_fifo_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,0 +1,222 @@
+Completion unit and error controller
+====================================
+
+``omr_cq`` (``rtl/cq``, file list ``rtl/cq/cq.f``) writes CQEs: it merges the CQE requests of
+the segmenter, the responder and requester retransmission, holds each until its payload writes
+have their write responses, checks CQ space and writes the 32-byte CQE with its phase bit
+through the DMA completion write client. It moderates interrupts per vector, writes the async
+event ring and contains the error controller that moves queues to the error state. Ports are in
+the *Unit interfaces* chapter; the CQE and event entry layouts in *DRAM structures*.
+
+.. contents::
+   :local:
+
+Parameters and ports
+--------------------
+
+Parameters ``DATA_W``, ``QID_W``, ``NUM_CQ`` (a power of two, at most 32768), checked at
+elaboration. Internal sizes: the CQE request FIFO holds 64 requests when ``NUM_CQ >= 256``
+(enclosure-100g) and 16 otherwise (boot-25g); 16 DMA writes outstanding.
+
+Channels: ``s_cqe_seg``, ``s_cqe_resp``, ``s_cqe_retx`` (CQE request bus, ``_desc``),
+``scat_retire[16]``, ``m_dma_wr`` / ``m_dma_wrd`` / ``s_dma_wrc`` (completion write client),
+``s_cqdb`` (CQ doorbells), ``s_err_valid[7]``, ``s_err_ready[7]``, ``s_err_qid[7*16]``,
+``s_err_code[7*8]`` (order ``OMR_ESRC_*``), ``m_ctx_req`` / ``s_ctx_rsp`` (context client),
+``m_ekick``, ``m_rqflush``, the register bus of block 0x004000, ``vec_fire[8]``, ``cfg_tick``,
+``init_done``, ``ev_pulse[16]``.
+
+Structure
+---------
+
+``omr_cq_in``
+   Round-robin over the three request ports into one FIFO (RAM, ``omr_ram_fifo``); the head
+   moves to an output register once its scatter has retired: SEQ has retired when
+   ``(scat_retire - SEQ) mod 2^16`` is in ``1 .. 2^15 - 1``; a request with SEQ_VALID = 0 goes
+   at once.
+
+``omr_cq_tbl``
+   The CQ context table: ``NUM_CQ`` entries of 128 bits in one single-port RAM
+   (``omr_ram_1rw``) with 16 byte lanes, cleared by a reset sweep of ``NUM_CQ`` cycles.
+
+   ======  =====================================================================
+   bytes   field
+   ======  =====================================================================
+   0-1     producer index PI (CQEs written, mod 2^16)
+   2-3     consumer index CI (doorbell)
+   4       bit 7 enable, bits 2:0 vector
+   5       bits 4:0 log2 of the ring size in CQEs (at most 15)
+   6       bit 0 armed, bit 1 counted toward its vector since armed
+   7       bit 0 error
+   8-9     epoch of its vector when it counted
+   10-15   ring base address (32-byte aligned)
+   ======  =====================================================================
+
+   The phase of a CQE is ``not PI[log]``: 1 on the first pass over the ring, flipped on every
+   wrap (a CQ is created with PI = 0).
+
+``omr_cq_wr``
+   The DMA write client and the moderation counters.
+
+``omr_cq_eq``
+   The async event ring.
+
+``omr_cq_err``
+   The error controller.
+
+``omr_cq_reg``
+   The register block.
+
+CQE ordering
+------------
+
+All CQE requests keep one global order from the input FIFO to the DMA write client: a request
+waiting for its scatter holds every later one, whatever its CQ. This gives the required order
+per CQ across queues (a later request for a CQ never passes an earlier one) with one FIFO and
+one compare. It costs latency, not throughput: the responder's sequence numbers enter in
+increasing order and flush and requester CQEs carry none, so when the head retires most entries
+behind it have retired too. It cannot deadlock: the retirement pointer advances on write
+responses of scatters, which never wait for a CQE. The DMA engine completes writes of one
+client in request order, so CQEs of one CQ also land in order.
+
+CQE path through the table
+--------------------------
+
+A CQE request is a read-modify-write of its CQ's entry, in three cycles:
+
+* R: read the entry.
+* C: merge it, lane by lane, with the write-back of the CQE just ahead when both are of one CQ
+  (that write-back happens after C's read), and decide: drop when the CQ is disabled or in
+  error; overflow when ``PI - CI >= 2^log`` (the error lane is set, an overflow event is queued,
+  the CQE is not written); otherwise write: address ``base + (PI mod 2^log) * 32``, phase,
+  PI + 1.
+* W: write the changed lanes back and queue the CQE for the DMA write client.
+
+Reads may be issued in consecutive cycles and their write-backs follow in the next two, so two
+CQEs take four cycles. Space in the CQE-write and overflow-event FIFOs is reserved before the
+read.
+
+The port serves, in priority order: the write-back due this cycle, the reset sweep, a register
+command, an error mark (a failed CQE write), a doorbell, a new CQE read. Doorbells (CI lanes and
+the arm lane), error marks and commands write only their own lanes without reading, and each
+waits while the CQE in C is of its CQ, since C's write-back next cycle would overwrite the arm
+lane. A CQE for a CQ number at or above ``NUM_CQ`` is dropped; a doorbell or command for one does
+nothing.
+
+Moderation and interrupts
+-------------------------
+
+Each vector has a count of CQEs and a timer in ``cfg_tick`` ticks that runs while the count is
+not zero. An armed CQ's CQE counts toward its vector when its DMA write completes (never
+before, so an interrupt never announces a CQE not yet in memory), and the CQ records the
+vector's epoch. The vector fires (``vec_fire`` pulse) when the count reaches VEC_CNT (0 counts
+as 1) or the timer reaches VEC_TMR (0: no timer). A fire clears count and timer and advances
+the epoch: every CQ that counted under the old epoch is disarmed (lazily, at its next CQE)
+until a doorbell arms it again. A CQ armed but not yet counted stays armed. An event ring entry
+fires the event ring's vector when its write completes.
+
+Async event ring
+----------------
+
+Entries of 16 bytes (*DRAM structures*, Async event ring) at ``EQ_BASE + (PI mod 2^log) * 16``.
+Sources, in priority order: the error controller (QP error, QP broken), CQ overflow
+(``OMR_AEV_CQ_ERROR`` with ``OMR_ERR_CQ_OVERFLOW``), failed CQE writes (``OMR_AEV_CQ_ERROR`` with
+``OMR_ERR_CQ_WRITE``). The ring has room while it is enabled and ``PI - CI < 2^log``. An event
+that finds no room is dropped and sets the sticky overflow status, and the next entry written is
+an ``OMR_AEV_EQ_OVERFLOW`` entry. A failed event entry write sets the sticky write-error status
+(it cannot be reported through the ring).
+
+Error controller
+----------------
+
+One report at a time, round-robin over the seven sources:
+
+* From the context cache (fill or write-back error): the context is unknown; an
+  ``OMR_AEV_QP_BROKEN`` event names the queue and nothing is written.
+* Otherwise: READ the queue's context. A queue already in ERROR or FLUSHED keeps its first
+  syndrome and the report is dropped (event 9). Else WRITE the error group (bytes 124..125:
+  STATE = ERROR, ERR_SYN = the code); after the write's response (so every later context read
+  of the queue sees ERROR) kick the scheduler (``m_ekick``, the segmenter then flushes the SQ),
+  ask the responder to flush the RQ (``m_rqflush``) and post ``OMR_AEV_QP_ERROR`` with the code.
+  A READ that returns a fill error reports the queue broken instead.
+
+Errors are rare; a report costs two context round trips and the three hand-offs.
+
+Registers (block 0x004000)
+--------------------------
+
+=======  ============  ====  ======  ========================================================
+offset   name          mode  reset   content
+=======  ============  ====  ======  ========================================================
+0x000    CQ_CMD        WO    —       [1:0] 1 CREATE: write the entry from the staging
+                                     registers (not armed, no error); 2 READ: load the staging
+                                     registers from the entry; 3 DESTROY: clear enable. The
+                                     write is answered when the table has executed it.
+0x004    CQ_NUM        RW    0       [15:0] CQ of the next command
+0x008    CQ_BASE_LO    RW    0       ring base [31:0]
+0x00C    CQ_BASE_HI    RW    0       [15:0] ring base [47:32]
+0x010    CQ_CFG        RW    0       [4:0] log2 entries, [10:8] vector, [16] enable;
+                                     after READ also [17] armed, [18] error (read only)
+0x014    CQ_PI         RW    0       producer index (staging; READ loads it)
+0x018    CQ_CI         RW    0       consumer index (staging; READ loads it)
+0x040    VEC_CNT[v]    RW    1       at 0x040 + 8v: [15:0] CQEs per interrupt of vector v
+0x044    VEC_TMR[v]    RW    0       at 0x044 + 8v: [15:0] timer ticks (0: no timer)
+0x080    EQ_BASE_LO    RW    0       event ring base [31:0]
+0x084    EQ_BASE_HI    RW    0       [15:0] event ring base [47:32]
+0x088    EQ_CFG        RW    0       [4:0] log2 entries, [10:8] vector, [16] enable
+0x08C    EQ_PI         RW    0       producer index (firmware sets it when it sets up the ring)
+0x090    EQ_CI         RW    0       consumer index, written by firmware
+0x094    EQ_STATUS     W1C   0       [0] an event was dropped, [1] an entry write failed
+0x0A0    STATUS        RO    —       [0] table sweep done, [1] error controller busy,
+                                     [23:16] CQE requests held in the input FIFO
+=======  ============  ====  ======  ========================================================
+
+Other offsets answer with ``m_reg_err``. Every access is answered in the next cycle except a
+CQ_CMD write, answered when the table has executed it (commands come before CQE reads at the
+table port, so within a few cycles).
+
+Latency and throughput
+----------------------
+
+A request whose scatter has retired (or that has none) reaches the table two cycles after it is
+taken (FIFO bypass, hold register) and ``m_dma_wr`` four cycles later. Two CQEs per four cycles
+through the table; one DMA write per cycle. These figures come from the design and the
+designer's smoke runs; no test measures them yet.
+
+Events
+------
+
+=====  ====================================================================
+bit    event (``ev_pulse``, registered)
+=====  ====================================================================
+0      CQE written (its DMA write completed without error)
+1      a CQE request starts waiting for its scatter to retire
+2      a cycle in which the head request waits for its scatter
+3      CQ overflow
+4      an interrupt vector fired
+5      async event entry written
+6      async event dropped: ring full or disabled
+7      queue moved to ERROR by the error controller
+8      queue reported broken
+9      error report for a queue already in error, dropped
+10     CQE dropped: CQ disabled, in error or beyond NUM_CQ
+11     CQE or event entry write failed
+12     CQ doorbell taken
+=====  ====================================================================
+
+Checkers
+--------
+
+``dv/checkers/omr_cq_chk.sv`` (ports: channel rules, one-hot port grants, DMA data beats per
+request length, completion tags in order, context writes only of the error group, one context
+request outstanding, every register access answered within 64 cycles), ``omr_cq_in_chk``
+(release only after retirement), ``omr_cq_tbl_chk`` (one-hot RAM port, write-back timing, no
+blind write to the CQ in C, FIFOs never overflow), ``omr_cq_wr_chk`` (outstanding writes,
+reserved FIFO space), ``omr_cq_eq_chk`` (writes only with room), ``omr_cq_err_chk`` (one report
+at a time, kick only after the write).
+
+Not built
+---------
+
+* CQ resize and a modify command: a CQ is changed by DESTROY and CREATE.
+* The event ring has no arm bit or moderation: every entry written fires its vector.
+* Debug reads of the table other than CQ_CMD READ.

@@ -1,0 +1,281 @@
+Responder
+=========
+
+``omr_resp`` (``rtl/resp``, file list ``rtl/resp/resp.f``) receives Write and Send packets and
+raw-queue frames from the RX parser, checks each packet's PSN against the queue's expected PSN,
+places the payload through the key unit and the DMA scatter client straight from the RX buffer,
+consumes receive WQEs, answers with ACK, NAK and RNR NAK header descriptors to the TX frame
+builder, requests receive CQEs from the completion unit and flushes a queue's RQ when the error
+controller asks. Ports are in the *Unit interfaces* chapter (section Channels by unit); the
+header, opcodes and syndromes in *Transport format*; the context fields, WQE and CQE layouts in
+*DRAM structures*.
+
+.. contents::
+   :local:
+
+Parameters and ports
+--------------------
+
+Parameters ``DATA_W``, ``QID_W``, ``NUM_QP``, ``NUM_RAW``, ``RXBUF_BYTES``, ``MAX_MTU`` and
+``RXH_W = $clog2(RXBUF_BYTES / 256)``, checked at elaboration. Internal sizes (localparams of
+``omr_resp``): 16 context tags (READs outstanding), 32 forwarding entries (packets inside the
+unit), 8 placement-result credits, a 16-entry tail FIFO. Both configurations use the same
+internal sizes.
+
+Channels (names as in the unit): ``s_req``, ``s_raw`` (RX packet descriptors, bus ``_desc``),
+``m_ctx_req`` / ``s_ctx_rsp`` (context client), ``m_rreq`` / ``s_rrsp`` (RQ blocks),
+``m_rpl`` / ``s_rplr`` (key unit placement), ``m_scr``, ``s_scr_seq``, ``s_scr_cpl`` (DMA
+scatter client), ``m_free``, ``m_ackhd`` (header descriptor bus), ``m_cqe`` (CQE request bus),
+``m_err``, ``s_rqflush``, ``cfg_ack_every[8]``, ``init_done``, ``ev_pulse[16]``. The read path
+ports ``m_rrd``, ``m_rsphd`` and ``s_rspcr`` are declared and idle (see Not built). The
+responder has no register block: block 7 of the register map is answered by requester
+retransmission.
+
+Structure
+---------
+
+Packets flow through six stages in one order from classification on::
+
+   s_req/s_raw/s_rqflush -> adm -> [context READ] -> cls (R, C0, C1) -> eng -> [key unit]
+                                                                          -> scr -> tail
+   (each stage one file: omr_resp_adm, _cls, _eng, _scr, _tail; omr_resp_fwd is shared)
+
+``omr_resp_adm`` (admission, context port)
+   Selects one input per cycle (RQ flush first, then the RX packet and raw ports alternately)
+   into a skid buffer of the compact descriptor (opcode, flags, PSN, header bytes 12..19, key,
+   length, immediate, payload length and offset, frame handle). Admission takes a context tag
+   from a free list, looks the queue up in the forwarding table, writes the descriptor into a
+   RAM at the tag and issues one context READ. The same port carries the tail's masked writes
+   of the responder group from a four-entry write queue.
+
+``omr_resp_fwd`` (forwarding table)
+   32 entries, each a queue with packets inside the unit: qid, packet count, the classify state
+   (EPSN, NAK_SENT, ACK_PEND, RMSN, count of WQE-consuming messages completed by classify,
+   state-valid bit), the engine state (speculative RQ index, messages applied), the committed
+   RQ index and a queue-failed bit. Each field group has one writer (classify, engine, tail,
+   scatter stage). The lookup is 32 qid comparators on flops; the total number of packets in
+   the unit is bounded to 32, so an entry is always free.
+
+``omr_resp_cls`` (classify)
+   Context responses are written by tag into two small RAMs holding only the fields the
+   responder uses (ACK addressing: TOS, remote QPN, UDP source port, remote IP and MAC, VLAN;
+   and PD, RQ CQN, RQ ring, RQ_PI, responder group, STATE, ERR_SYN, fill error); their tags
+   queue in arrival order. R reads the descriptor and context RAMs, C0 selects the packet's
+   state, C1 classifies and writes the new state into the forwarding entry.
+
+``omr_resp_eng`` (placement engine)
+   Emits key-unit placement requests, request-info entries for the scatter stage and tail
+   entries, in packet order. Writes take one cycle; Sends, raw frames and Writes with
+   immediate read their receive WQE from the descriptor cache (one block outstanding) and
+   Sends walk the SGE list.
+
+``omr_resp_scr`` (scatter)
+   Pairs the key unit's pieces with the request-info entries and issues one DMA scatter per
+   piece, releases frames, and reports each packet's result (last scatter number, failure,
+   suppression) to the tail. Scatter completion errors are looked up by tag (256-entry RAM) and
+   reported.
+
+``omr_resp_tail`` (retirement)
+   Pairs tail entries and results in order and in one cycle sends the ACK/NAK, requests the CQE,
+   reports the error, queues the context write, commits the RQ index and releases the packet's
+   forwarding count.
+
+PSN classification
+------------------
+
+``d = (PSN - EPSN) mod 2^24``: zero is the expected packet, ``d >= 2^23`` a duplicate, anything
+else out of sequence (*Transport format*, PSN arithmetic).
+
+====================  =================================================================
+case                  action
+====================  =================================================================
+expected, accepted    placement; EPSN + 1, NAK_SENT cleared; ACK when the ack-request flag
+                      is set or ACK_PEND + 1 reaches ``cfg_ack_every`` (0: only on request),
+                      with PSN = the packet's PSN, MSN = RMSN after the packet; ACK_PEND
+                      counts packets since the last ACK (saturating at 127)
+duplicate             re-ACK with PSN = EPSN - 1 and the current RMSN; frame freed
+out of sequence       NAK sequence with PSN = EPSN if NAK_SENT is clear, then NAK_SENT set
+                      (one NAK per gap); frame freed
+expected, RQ empty    (Send first/only, Write with immediate last/only, raw frame) RNR NAK
+                      with PSN = the packet's PSN, EPSN kept, NAK_SENT set; frame freed; a raw
+                      frame is dropped and counted
+expected, opcode      neither Write nor Send (a Read request: not built; any other opcode):
+invalid               NAK invalid, error ``OMR_ERR_REM_INV`` to the error controller
+queue not ready       STATE not READY or ENABLE clear: frame freed, nothing sent
+context fill error    frame freed, nothing sent, no state kept
+====================  =================================================================
+
+Forwarding of the newest state
+------------------------------
+
+The responder issues one context READ per packet and one masked WRITE of its group (bytes
+116..122 and 126..127: EPSN, NAK_SENT, ACK_PEND, RMSN, RQ_CI) per packet that changed it, at
+the tail. It never waits for its own write: a packet of a queue that has an earlier packet
+inside the unit takes its state from the forwarding entry instead of from its READ.
+
+* Admission order. A READ is admitted only while the write queue is empty, and once admitted
+  it is held on the port (writes wait) until taken. So a READ follows every write queued
+  before it. A write queued after it belongs to an entry that is valid at the READ's admission
+  (a write is queued in the cycle its entry's count drops, and a lookup in that cycle still
+  hits), so the READ's packet hits that entry and uses its state, never the READ's.
+* Entry state. The first packet of a new entry (no state yet) uses its READ data and loads the
+  entry; later packets use the entry. A packet's C0 state is the result of the packet in C1 of
+  the same entry when that packet leaves C1 in the same cycle (bypass), else the entry (which
+  already holds every earlier packet's write), else the READ.
+* RQ index. Which receive WQE a message consumes is known only after the engine reads the
+  previous WQE's SGE count (a WQE takes 1 to 5 blocks). Classify keeps a count of messages it
+  completed (mod 4) and the engine a count it applied; with ``m`` messages pending, the WQE for
+  a new message surely exists when ``RQ_PI - RQ_index > 5m``. With ``m = 0`` the test is exact
+  and failing it gives RNR NAK; with ``m > 0`` C1 waits until the engine catches up (the
+  classify stage's only wait), which happens only when the RQ holds few blocks beyond the
+  message in progress. At most three messages are pending per queue.
+
+Because packets of one queue leave the context cache in request order, every stage after C1
+sees one queue's packets in PSN order; packets of different queues may be reordered by the
+context cache, which the transport allows.
+
+Placement
+---------
+
+Write
+   One placement request: key = the packet's rkey, PD from the context, access remote write,
+   VA = the packet's remote address, length = payload. Each resulting piece (at most two, split
+   at 4 KB by the key unit) becomes a scatter with the piece's address and length, the frame
+   handle, source offset = PAYOFF + the bytes of the request already placed, and free on the
+   packet's last piece. A Write without payload places nothing; its frame is freed on
+   ``m_free``.
+
+Send and raw frame
+   The receive WQE is at the speculative RQ index (exact for in-order delivery; the index from
+   ``RQ_CI + (MSN - RMSN)`` in the *Transport format* chapter is the same number when packets
+   arrive in order and is needed only by selective repeat). The engine reads the control block
+   (SGE count, wrid) and continuation blocks as the walk reaches them, and walks the SGEs from
+   the start of the message: each SGE ``[s, s + len)`` overlapping the packet's bytes
+   ``[OFFSET, OFFSET + PAYLEN)`` gives one placement request with the SGE's lkey, access local
+   write, VA = SGE address + (overlap start - s), length = overlap, and source offset PAYOFF +
+   (overlap start - OFFSET). A raw frame is a Send of offset 0 into its raw queue's RQ.
+   Payload beyond the SGEs is a local length error (NAK invalid, ``OMR_ERR_LOC_LEN``); an SGE
+   count above 16 is a bad WQE (NAK operational, ``OMR_ERR_BAD_WQE``); a refill error is NAK
+   operational with ``OMR_ERR_AXI_DESC``.
+
+Write with immediate
+   The last or only packet first reads the receive WQE's control block, then places as a Write
+   and consumes the WQE.
+
+Completion
+   The packet that ends a WQE-consuming message (Send last/only, Write with immediate
+   last/only, raw frame) requests a receive CQE at the tail: CQN = RQ_CQN, WRID from the WQE,
+   BYTES = OFFSET + PAYLEN (Send), LENGTH (Write with immediate) or the frame length (raw),
+   the immediate and flag bit 0 when present, flag bit 1 = the solicited flag, WQE_IDX = the
+   WQE's RQ block index, opcode RECV, RECV_IMM, WRITE_IMM_RECV or RAW_RECV, SEQ = the scatter
+   sequence number of the message's last scatter and SEQ_VALID = 1. A message end that placed
+   nothing (no payload) issues a zero-length scatter with free to get that number. The engine
+   advances the speculative RQ index by the WQE's block count and the tail commits the same
+   value (RQ_CI in the context) when the message ends without error; RMSN counts messages that
+   consumed a WQE.
+
+Failures and ordering
+---------------------
+
+A piece refused by the key unit (rkey, PD, bounds or rights; walk error) fails its packet: its
+later pieces are not placed, the NAK is NAK access for ``OMR_ERR_REM_ACC`` and NAK operational
+otherwise, and the code goes to the error controller (``OMR_ERR_REM_ACC`` for a Write,
+``OMR_ERR_LOC_PROT`` for an SGE lkey, ``OMR_ERR_KEY_WALK``). The scatter stage marks the
+forwarding entry failed, so every later packet of the queue still inside the unit is
+suppressed: not placed, not acknowledged, frame freed. The failing packet's context write sets
+EPSN back to its PSN and NAK_SENT, so packets arriving before the error controller's STATE
+write are out of sequence and silently dropped; no CQE is requested for it and the committed
+RQ index stays at its WQE, which the RQ flush then completes with the cause.
+
+ACKs leave in packet order from the tail, after every earlier packet's fate is known, so a
+cumulative ACK never covers a packet that later fails. A frame whose earlier pieces were
+scattered is released with a zero-length scatter with free, which the DMA engine orders after
+those reads; a frame with no scatter is released on ``m_free``.
+
+RQ flush
+--------
+
+``s_rqflush`` is admitted like a packet (one context READ). The engine waits until every packet
+it passed on has retired at the tail, so the committed RQ index is final and no failure is
+unknown (packets behind the flush cannot pass it, so the wait ends), then reads each WQE from
+the committed index up to RQ_PI and requests one CQE per WQE with SEQ_VALID = 0: status =
+ERR_SYN from the context for the first (when not zero), ``OMR_ERR_FLUSH`` for the rest, opcode
+RECV (RAW_RECV for a raw queue). RQ_CI is then written as RQ_PI. A WQE whose blocks run past
+RQ_PI ends the walk.
+
+Hazards and flow control
+------------------------
+
+* Context responses have no ready: each READ holds a tag and its response space (tag FIFO and
+  RAM entries); write responses carry tag bit 7 and are discarded.
+* Key-unit pieces have no ready: a placement request takes two credits of the 8-entry piece
+  FIFO (a request yields at most two pieces); the scatter stage returns one per piece consumed
+  and one more for a request of one piece.
+* RQ blocks have no ready: one block request is outstanding at a time into a block register.
+* Scatter tags are a running 8-bit count with at most 256 scatters outstanding, so the
+  tag-to-queue RAM entry read at a completion is that scatter's.
+* Engine-to-scatter and engine/scatter-to-tail hand-offs push into FIFOs only while they show
+  space; every external output comes from a registered buffer.
+
+Latency and throughput
+----------------------
+
+From a descriptor in the skid buffer: admission 1 cycle, READ on the port the next cycle, then
+the context cache's latency; R, C0, C1 take three cycles; a Write reaches the key unit one
+cycle later; after the key unit (5 cycles on a hit) the scatter is issued in the cycle the piece
+reaches the piece FIFO head; the ACK leaves the tail once the packet's last scatter is taken.
+These figures come from the design and the designer's smoke runs; no test measures them yet.
+Admission and classification take one packet per cycle, back to back on one queue. A Send
+walks one SGE per three cycles plus one descriptor round trip per WQE block, one packet at a
+time in the engine; packets behind it wait.
+
+Events
+------
+
+=====  =============================================================================
+bit    event (``ev_pulse``, registered)
+=====  =============================================================================
+0      expected packet accepted
+1      duplicate packet
+2      out-of-sequence packet
+3      NAK sequence decided
+4      RNR NAK decided
+5      ACK sent
+6      NAK or RNR NAK sent (any syndrome other than ACK)
+7      receive CQE requested
+8      error reported to the error controller
+9      packet dropped: queue not ready, context fill error or suppressed after a failure
+10     raw frame dropped: RQ empty
+11     key-unit refusal, invalid opcode or local length error
+12     scatter write error (or its report merged or lost, see Not built)
+13     WQE block read
+14     flush CQE requested
+15     stall: classify waits for the engine, or admission waits for a tag or entry
+=====  =============================================================================
+
+Checkers
+--------
+
+``dv/checkers/omr_resp_chk.sv`` (ports: channel rules both ways, context requests only READ or
+a responder-group WRITE, response channels only while requests are outstanding, ACK
+descriptors header-only, CQE SEQ already issued, read path idle) and one checker per stage
+(``omr_resp_adm_chk``: READ only with an empty write queue; ``_fwd_chk``: one-hot match, writes
+to valid entries; ``_cls_chk``: tag FIFO never full, held payload; ``_eng_chk``: credits,
+one block outstanding; ``_scr_chk``: piece FIFO never full, one release per frame;
+``_tail_chk``: paired retirement, suppressed packets silent).
+
+Not built
+---------
+
+* Read requests (the read-request table, duplicate Read replay, the read-response generator):
+  a Read request is refused with NAK invalid and ``OMR_ERR_REM_INV``; ``m_rrd`` and ``m_rsphd``
+  stay idle and ``s_rspcr`` is ignored.
+* Selective-repeat placement and the SR bitmap: a queue with SR_MODE set runs Go-Back-N.
+* RNR delay: the RNR NAK carries delay code 0; there is no ACK coalescing timer (an ACK waits
+  for the ack-request flag or the count).
+* A scatter write error (SLVERR/DECERR) is reported as ``OMR_ERR_AXI_SCATTER`` after the fact:
+  the CQE of that message may already have been requested with success status. Consecutive
+  reports for one queue are merged; a report that finds the four-entry report FIFO full is
+  lost (counted in event 12).
+* Opcode sequence checks (a middle packet without a first) are not made.
+* The engine walks one Send at a time; a Send stalls the Writes behind it.

@@ -1,0 +1,183 @@
+Requester retransmission
+========================
+
+``omr_retx`` (``rtl/retx``, file list ``rtl/retx/retx.f``) keeps the unacknowledged window of
+every QP as records of its messages and processes the ACKs and NAKs the RX parser delivers: it
+retires acknowledged messages with CQEs for signaled WQEs, advances the QP's unacknowledged PSN
+and completion index, rewinds the segmenter on a NAK sequence, reports fatal NAKs, kicks the
+scheduler and releases the frames. Ports are in the *Unit interfaces* chapter; ACK syndromes
+and PSN arithmetic in *Transport format*; the requester RX group of the context in *DRAM
+structures*.
+
+.. contents::
+   :local:
+
+Parameters and ports
+--------------------
+
+Parameters ``DATA_W``, ``QID_W``, ``NUM_QP`` (a power of two), ``NUM_RAW``, ``RXBUF_BYTES``,
+``TIMER_SLOTS``, ``WIN_DEPTH`` (record slots shared by all QPs, a power of two; default 1024
+when ``NUM_QP >= 1024``, else 64) and ``RXH_W``, checked at elaboration. Internal sizes: 8
+context tags, 16 forwarding entries.
+
+Channels: ``s_ack`` (RX packet descriptors: ACK, NAK, read responses), ``s_wrec`` (window
+records from the segmenter), ``m_ctx_req`` / ``s_ctx_rsp``, ``m_rwd`` and ``s_rwd_done``,
+``m_kick``, ``m_cqe``, ``m_err``, ``m_free``, the register bus of block 0x007000, ``cfg_tick``,
+``init_done``, ``ev_pulse[16]``. The read-response ports ``m_rtx`` / ``s_rtxr`` (key unit) and
+``m_sct`` / ``s_sct_*`` (DMA scatter) are declared and idle (see Not built).
+
+Window records
+--------------
+
+One record per message, sent by the segmenter with the message's first packet, enqueued in
+``omr_dmq`` (``NUM_QP`` queues, ``WIN_DEPTH`` slots, latency 2): 209 bits.
+
+=========  =====  ====================================================
+field      bits   content
+=========  =====  ====================================================
+MSN        24     the message's MSN, returned with a rewind so that the segmenter
+                  restarts the message with its own MSN
+SQ index   16     SQ block index of the WQE's control block
+first PSN  24     first PSN of the message
+last PSN   24     last PSN of the message
+opcode     8      ``OMR_WOP_*`` of the WQE
+signaled   1      a CQE on completion
+wrid       64     work request identifier
+length     32     message length in bytes
+cqn        16     SQ completion queue
+=========  =====  ====================================================
+
+``s_wrec_ready`` is the multi-queue's free slot; the segmenter holds a record while the window
+store is full. A record for a raw queue (queue number at or above ``NUM_QP``) is taken and
+discarded: raw queues have no retransmission.
+
+Structure
+---------
+
+``omr_retx_adm``
+   Takes descriptors into a skid buffer. An ACK (opcode ACK) is admitted with a context tag,
+   a forwarding entry and one context READ; its PSN, syndrome and frame wait in a RAM by tag.
+   Another opcode (read responses, not built) releases its frame at once. Context responses
+   write UNA_PSN .. NAK_COUNT (bytes 84..93), MTU_CODE and STATE into a RAM by tag; their
+   tags queue in the context cache's response order. The port carries the processing stage's
+   masked writes of bytes 84..93 from a write queue; a READ is admitted only while that queue
+   is empty and is held until taken, exactly as in the responder.
+
+``omr_retx_fwd``
+   16 entries of queues with ACKs in flight, holding the newest requester RX state the
+   processing stage wrote, so that an ACK whose READ was issued before the previous ACK's write
+   landed uses the newer state (the same argument as the responder's forwarding table). The
+   processing stage is serial, so a write is always visible to the next ACK's load.
+
+``omr_retx_proc``
+   One ACK at a time; the record walk below.
+
+ACK and NAK processing
+----------------------
+
+With ``A`` the last PSN acknowledged (the ACK's PSN; for a NAK, its PSN - 1):
+
+1. Peek the queue's oldest record. While its last PSN is not after ``A`` (24-bit serial),
+   dequeue it and, if signaled, request a CQE: CQN, QID, WRID, BYTES = message length,
+   WQE_IDX = SQ index, opcode SEND, WRITE, READ or RAW_SEND from the WQE opcode, status 0,
+   SEQ_VALID = 0 (no local payload write to wait for).
+2. The first record not covered is the oldest unfinished WQE: CPL_IDX = its SQ index.
+3. NAK sequence or RNR NAK for PSN ``n`` inside that record: rewind (``m_rwd``) to ``n``, its SQ
+   index, message offset ``(n - first PSN) << (8 + MTU_CODE)``; RETX_COUNT + 1. A NAK with no
+   record containing ``n`` is stale and only counted.
+4. NAK access, invalid or operational: the covered records retire with CQEs as above; the code
+   ``OMR_ERR_REM_ACC``, ``_REM_INV`` or ``_REM_OP`` goes to the error controller; the queue's
+   remaining records are dropped without CQEs (the segmenter's SQ flush completes those WQEs).
+5. UNA_PSN = ``A + 1`` when that is after it; RETRY_CNT and RNR_CNT reset on that progress;
+   RNR_CNT + 1 on an RNR NAK (saturating), NAK_COUNT + 1 on every NAK. The group is written to
+   the forwarding entry and to the context (masked write of bytes 84..93; the timer fields in
+   bytes 94..96 are left alone). The scheduler is kicked on progress or a rewind, and the
+   frame is released.
+
+An ACK for a queue whose STATE is not READY drops all the queue's records without CQEs and
+writes nothing; an ACK whose READ returned a fill error only releases its frame. A ``DRAIN``
+register write drops every record of a queue without CQEs: firmware uses it when it destroys or
+resets a QP whose records may remain (a queue moved to ERROR by another unit's report keeps its
+records until an ACK or a drain removes them).
+
+Ordering and hazards
+--------------------
+
+* ACKs of one queue reach processing in arrival order (the context cache keeps per-queue
+  order); records of one queue leave the multi-queue in message order, so CQEs of one SQ are
+  requested in WQE order.
+* The multi-queue takes one dequeue or peek per cycle and answers two cycles later. A covered
+  record's dequeue is issued in the cycle its peek answers and the next peek in the cycle after
+  the dequeue is taken; the multi-queue orders an operation after every earlier one on the same
+  queue, so that peek sees the next record. The dequeue's own response (the same record) is
+  not waited for.
+* Every output is pushed into a buffer only when it shows space, so the walk never loses a
+  CQE; the CQE's buffer is checked before the record's dequeue is issued.
+
+Latency and throughput
+----------------------
+
+An ACK starts its walk two cycles after its context response; each retired record costs three
+cycles (multi-queue latency two, plus the next peek), the first peek and the finish about four
+more per ACK. At one single-packet message per packet and one ACK per four packets that is
+about 16 cycles per 4 packets; no test measures it yet. These figures come from the design and
+the designer's smoke runs.
+
+Registers (block 0x007000)
+--------------------------
+
+The block is shared with the responder, which has no registers; this unit answers it.
+
+=======  ==========  ====  ======  ==========================================================
+offset   name        mode  reset   content
+=======  ==========  ====  ======  ==========================================================
+0x000    DRAIN       RW    0       write [14:0] a queue: drop its records without CQEs; read
+                                   [31] busy, [14:0] the queue
+0x004    WIN_FREE    RO    —       free window record slots
+0x008    STATUS      RO    —       [0] reset sweeps done, [1] an ACK or drain in progress
+=======  ==========  ====  ======  ==========================================================
+
+Other offsets answer with ``m_reg_err``; every access is answered in the next cycle.
+
+Events
+------
+
+=====  ===============================================================
+bit    event (``ev_pulse``, registered)
+=====  ===============================================================
+0      ACK processed
+1      NAK sequence processed
+2      RNR NAK processed
+3      fatal NAK (access, invalid, operational) processed
+4      record retired
+5      CQE requested
+6      rewind issued
+7      scheduler kick
+8      ACK dropped (context error, unknown syndrome) or NAK without a record
+9      read response released unread (not built)
+10     window record taken
+11     window record waits: no free slot
+12     drain command finished
+13     rewind applied by the segmenter (``s_rwd_done``)
+=====  ===============================================================
+
+Checkers
+--------
+
+``dv/checkers/omr_retx_chk.sv`` (ports: channel rules, records with last PSN not before the
+first, context writes only of the requester RX group, rewind offsets MTU multiples, read path
+idle, register answers), ``omr_retx_adm_chk`` (READ only with an empty write queue, tag FIFO
+never full), ``omr_retx_fwd_chk`` (one-hot match), ``omr_retx_proc_chk`` (one multi-queue
+request at a time, dequeue only after a non-empty peek, outputs only with room).
+
+Not built
+---------
+
+* The retransmit timer wheel, the timeout and the retry limit: ``cfg_tick`` is unused and
+  RETRY_CNT is only reset; TMR_DEADLINE and TMR_ARMED are not written.
+* RNR retry: an RNR NAK rewinds at once, without the delay the syndrome asks for and without
+  the RNR retry limit.
+* Selective-repeat replay (SR_MODE queues are rewound Go-Back-N).
+* Read responses, their placement (``m_rtx``, ``m_sct`` idle) and implied NAKs; a read
+  response's frame is released unread. Read WQEs would be retired by ACKs like Writes.
+* Records of a queue moved to ERROR by another unit stay until an ACK or a ``DRAIN``.

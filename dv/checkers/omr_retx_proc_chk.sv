@@ -1,0 +1,104 @@
+// omr_retx_proc_chk: bound checker of omr_retx_proc (ACK/NAK record walk).
+// Peek and dequeue never requested together; a dequeue only of a head just peeked (in the
+// cycle its peek answers, or repeated while not taken); a peek answered only when awaited and
+// each dequeue answered once; outputs pushed only with room; a CQE only with its dequeue.
+module omr_retx_proc_chk (
+    input logic       clk,
+    input logic       rst,
+    input logic [2:0] st_reg,
+    input logic       m_peek_valid,
+    input logic       m_peek_ready,
+    input logic       s_peek_valid,
+    input logic       s_peek_empty,
+    input logic       m_deq_valid,
+    input logic       m_deq_ready,
+    input logic       s_deq_valid,
+    input logic       m_cqe_push,
+    input logic       m_cqe_ready,
+    input logic       m_rwd_push,
+    input logic       m_rwd_ready,
+    input logic       m_kick_push,
+    input logic       m_kick_ready,
+    input logic       m_err_push,
+    input logic       m_err_ready,
+    input logic       m_free_push,
+    input logic       m_free_ready,
+    input logic       m_wq_push,
+    input logic       m_wq_ready
+);
+
+  localparam logic [2:0] S_PEEK = 3'd1;
+  localparam logic [2:0] S_PWAIT = 3'd2;
+  localparam logic [2:0] S_DEQ = 3'd3;
+
+  int deq_out;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      deq_out <= 0;
+    end else begin
+      deq_out <= deq_out + int'(m_deq_valid && m_deq_ready) - int'(s_deq_valid);
+    end
+  end
+
+  a_peek_due :
+  assert property (@(posedge clk) disable iff (rst) s_peek_valid |-> st_reg == S_PWAIT)
+  else $error("omr_retx_proc_chk: peek response while none is awaited");
+
+  a_deq_due :
+  assert property (@(posedge clk) disable iff (rst) s_deq_valid |-> deq_out > 0)
+  else $error("omr_retx_proc_chk: dequeue response without a dequeue");
+
+  a_deq_out :
+  assert property (@(posedge clk) disable iff (rst) deq_out <= 2)
+  else $error("omr_retx_proc_chk: more dequeues outstanding than the multi-queue latency");
+
+  a_deq_after_peek :
+  assert property (@(posedge clk) disable iff (rst)
+      m_deq_valid |-> (st_reg == S_PWAIT && s_peek_valid && !s_peek_empty) || st_reg == S_DEQ)
+  else $error("omr_retx_proc_chk: dequeue without a non-empty peek");
+
+  a_deq_hold :
+  assert property (@(posedge clk) disable iff (rst) m_deq_valid && !m_deq_ready |=> m_deq_valid)
+  else $error("omr_retx_proc_chk: dequeue request withdrawn");
+
+  a_one_req :
+  assert property (@(posedge clk) disable iff (rst) !(m_peek_valid && m_deq_valid))
+  else $error("omr_retx_proc_chk: peek and dequeue requested together");
+
+  a_rooms :
+  assert property (@(posedge clk) disable iff (rst)
+      (!m_cqe_push || m_cqe_ready) && (!m_rwd_push || m_rwd_ready) &&
+      (!m_kick_push || m_kick_ready) && (!m_err_push || m_err_ready) &&
+      (!m_free_push || m_free_ready) && (!m_wq_push || m_wq_ready))
+  else $error("omr_retx_proc_chk: output pushed without room");
+
+  a_cqe_with_deq :
+  assert property (@(posedge clk) disable iff (rst) m_cqe_push |-> m_deq_valid && m_deq_ready)
+  else $error("omr_retx_proc_chk: CQE without the dequeue of its record");
+
+endmodule
+
+bind omr_retx_proc omr_retx_proc_chk u_omr_retx_proc_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .st_reg      (st_reg),
+    .m_peek_valid(m_peek_valid),
+    .m_peek_ready(m_peek_ready),
+    .s_peek_valid(s_peek_valid),
+    .s_peek_empty(s_peek_empty),
+    .m_deq_valid (m_deq_valid),
+    .m_deq_ready (m_deq_ready),
+    .s_deq_valid (s_deq_valid),
+    .m_cqe_push  (m_cqe_push),
+    .m_cqe_ready (m_cqe_ready),
+    .m_rwd_push  (m_rwd_push),
+    .m_rwd_ready (m_rwd_ready),
+    .m_kick_push (m_kick_push),
+    .m_kick_ready(m_kick_ready),
+    .m_err_push  (m_err_push),
+    .m_err_ready (m_err_ready),
+    .m_free_push (m_free_push),
+    .m_free_ready(m_free_ready),
+    .m_wq_push   (m_wq_push),
+    .m_wq_ready  (m_wq_ready)
+);

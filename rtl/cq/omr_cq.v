@@ -1,0 +1,451 @@
+// omr_cq: completion unit and error controller. Merges the CQE requests of the segmenter,
+//   the responder and requester retransmission, holds each until its scatter writes have
+//   retired, checks CQ space and writes the 32-byte CQE with its phase bit; moderates
+//   interrupts per vector by count and timer; writes the async event ring; and moves queues
+//   to the error state on error reports.
+// Structure: omr_cq_in (merge, FIFO, retirement hold), omr_cq_tbl (CQ context table in a
+//   single-port RAM, doorbells, commands, CQE read-modify-write), omr_cq_wr (DMA completion
+//   write client, moderation), omr_cq_eq (event ring), omr_cq_err (error controller),
+//   omr_cq_reg (register block).
+// Ordering: CQE requests keep one global order from the input ports to the DMA write client,
+//   so CQEs of one CQ are written in request order (omr_cq_in explains why this is enough).
+// Latency: a CQE request whose scatter has retired is on m_dma_wr about six cycles after it
+//   is taken. Throughput: two CQEs per four cycles through the table.
+// Handshakes: valid/ready on every channel but s_dma_wrc and s_ctx_rsp (reserved).
+`include "omr_defs.vh"
+
+module omr_cq #(
+    parameter integer DATA_W = 512,
+    parameter integer QID_W  = 15,
+    parameter integer NUM_CQ = 1024
+) (
+    input  wire                       clk,               // clock
+    input  wire                       rst,               // synchronous reset, active high
+    // CQE requests
+    input  wire                       s_cqe_seg_valid,   // segmenter request offered
+    output wire                       s_cqe_seg_ready,   // taken
+    input  wire [     `OMR_CQR_W-1:0] s_cqe_seg_desc,    // CQE request
+    input  wire                       s_cqe_resp_valid,  // responder request offered
+    output wire                       s_cqe_resp_ready,  // taken
+    input  wire [     `OMR_CQR_W-1:0] s_cqe_resp_desc,   // CQE request
+    input  wire                       s_cqe_retx_valid,  // retransmission request offered
+    output wire                       s_cqe_retx_ready,  // taken
+    input  wire [     `OMR_CQR_W-1:0] s_cqe_retx_desc,   // CQE request
+    // scatter retirement from the DMA engine
+    input  wire [     `OMR_SEQ_W-1:0] scat_retire,       // scatters before it are done
+    // DMA completion write client
+    output wire                       m_dma_wr_valid,    // request offered
+    input  wire                       m_dma_wr_ready,    // taken
+    output wire [    `OMR_ADDR_W-1:0] m_dma_wr_addr,     // address
+    output wire [ `OMR_DMA_LEN_W-1:0] m_dma_wr_len,      // bytes
+    output wire [     `OMR_TAG_W-1:0] m_dma_wr_tag,      // tag
+    output wire                       m_dma_wrd_valid,   // data beat offered
+    input  wire                       m_dma_wrd_ready,   // taken
+    output wire [         DATA_W-1:0] m_dma_wrd_data,    // beat
+    output wire                       m_dma_wrd_last,    // last beat
+    input  wire                       s_dma_wrc_valid,   // request done (no ready)
+    input  wire [     `OMR_TAG_W-1:0] s_dma_wrc_tag,     // its tag
+    input  wire                       s_dma_wrc_err,     // write error
+    // CQ doorbells from the register block
+    input  wire                       s_cqdb_valid,      // doorbell offered
+    output wire                       s_cqdb_ready,      // taken
+    input  wire [     `OMR_CQN_W-1:0] s_cqdb_cqn,        // CQ
+    input  wire [     `OMR_IDX_W-1:0] s_cqdb_ci,         // consumer index
+    input  wire                       s_cqdb_ci_valid,   // write the consumer index
+    input  wire                       s_cqdb_arm,        // arm value
+    input  wire                       s_cqdb_arm_valid,  // write the arm bit
+    // error reports, packed by source (OMR_ESRC_*)
+    input  wire [    `OMR_ESRC_N-1:0] s_err_valid,       // report offered
+    output wire [    `OMR_ESRC_N-1:0] s_err_ready,       // taken
+    input  wire [ 16*`OMR_ESRC_N-1:0] s_err_qid,         // queue of source s in [16s +: 16]
+    input  wire [  8*`OMR_ESRC_N-1:0] s_err_code,        // OMR_ERR_* of source s
+    // context cache client (error group)
+    output wire                       m_ctx_req_valid,   // request offered
+    input  wire                       m_ctx_req_ready,   // taken
+    output wire [          QID_W-1:0] m_ctx_req_qid,     // queue
+    output wire [  `OMR_CTX_OP_W-1:0] m_ctx_req_op,      // READ or WRITE
+    output wire [     `OMR_TAG_W-1:0] m_ctx_req_tag,     // tag
+    output wire [`OMR_CTX_LINE_W-1:0] m_ctx_req_wdata,   // write data
+    output wire [`OMR_CTX_MASK_W-1:0] m_ctx_req_wmask,   // byte mask
+    input  wire                       s_ctx_rsp_valid,   // response (no ready)
+    input  wire [     `OMR_TAG_W-1:0] s_ctx_rsp_tag,     // its tag
+    input  wire [`OMR_CTX_LINE_W-1:0] s_ctx_rsp_data,    // the line
+    input  wire                       s_ctx_rsp_err,     // fill error
+    input  wire [`OMR_CTX_INFO_W-1:0] s_ctx_rsp_info,    // debug information (unused)
+    // scheduler kick and RQ flush
+    output wire                       m_ekick_valid,     // kick offered
+    input  wire                       m_ekick_ready,     // taken
+    output wire [          QID_W-1:0] m_ekick_qid,       // queue
+    output wire                       m_rqflush_valid,   // flush request offered
+    input  wire                       m_rqflush_ready,   // taken
+    output wire [          QID_W-1:0] m_rqflush_qid,     // queue
+    // register bus of the completion unit block
+    input  wire                       s_reg_valid,       // access (pulse)
+    input  wire                       s_reg_we,          // write
+    input  wire [`OMR_RB_BLOCK_W-1:0] s_reg_addr,        // byte offset
+    input  wire [               31:0] s_reg_wdata,       // write data
+    output wire                       m_reg_ack,         // answered (pulse)
+    output wire [               31:0] m_reg_rdata,       // read data
+    output wire                       m_reg_err,         // undefined address
+    // interrupts, tick, status, events
+    output wire [   `OMR_NUM_VEC-1:0] vec_fire,          // vector fired (pulse)
+    input  wire                       cfg_tick,          // timer tick (pulse)
+    output wire                       init_done,         // CQ table sweep finished
+    output wire [      `OMR_EV_W-1:0] ev_pulse           // events (doc: Completion unit)
+);
+
+  localparam integer CQF_D = (NUM_CQ >= 256) ? 64 : 16;
+  localparam integer OUT_D = 16;
+  localparam integer NV = `OMR_NUM_VEC;
+  // Event bits
+  localparam integer EV_CQE = 0;
+  localparam integer EV_WAIT = 1;
+  localparam integer EV_WAIT_CYCLE = 2;
+  localparam integer EV_OVF = 3;
+  localparam integer EV_FIRE = 4;
+  localparam integer EV_AEV = 5;
+  localparam integer EV_AEV_DROP = 6;
+  localparam integer EV_ERR = 7;
+  localparam integer EV_BROKEN = 8;
+  localparam integer EV_ERR_DUP = 9;
+  localparam integer EV_CQE_DROP = 10;
+  localparam integer EV_CQE_WERR = 11;
+  localparam integer EV_DB = 12;
+
+  generate
+    if (QID_W < 1 || QID_W > 15) begin : g_bad_qid
+      $error("omr_cq: QID_W must be 1 to 15");
+    end
+    if (CQF_D > 127) begin : g_bad_cqf
+      $error("omr_cq: the CQE FIFO count must fit the 8-bit status field");
+    end
+  endgenerate
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The context response's debug information is for DBG_WAY only.
+  wire unused_info;
+  assign unused_info = &{1'b0, s_ctx_rsp_info};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire                       rq_valid;
+  wire                       rq_ready;
+  wire [     `OMR_CQR_W-1:0] rq_desc;
+  wire [$clog2(CQF_D+1)-1:0] in_count;
+  wire                       cmd_valid;
+  wire                       cmd_we;
+  wire [     `OMR_CQN_W-1:0] cmd_cqn;
+  wire [              127:0] cmd_wdata;
+  wire [               15:0] cmd_wmask;
+  wire                       cmd_done;
+  wire [              127:0] cmd_rdata;
+  wire                       es_valid;
+  wire                       es_ready;
+  wire [     `OMR_CQN_W-1:0] es_cqn;
+  wire                       ce_valid;
+  wire                       ce_ready;
+  wire [     `OMR_CQN_W-1:0] ce_cqn;
+  wire [          16*NV-1:0] vec_epoch;
+  wire [          16*NV-1:0] vec_cnt_thr;
+  wire [          16*NV-1:0] vec_tmr_thr;
+  wire                       cw_valid;
+  wire                       cw_ready;
+  wire [    `OMR_ADDR_W-1:0] cw_addr;
+  wire [     `OMR_CQE_W-1:0] cw_data;
+  wire [     `OMR_CQN_W-1:0] cw_cqn;
+  wire [                2:0] cw_vec;
+  wire                       cw_counted;
+  wire                       ov_valid;
+  wire                       ov_ready;
+  wire [     `OMR_CQN_W-1:0] ov_cqn;
+  wire                       ew_valid;
+  wire                       ew_ready;
+  wire [    `OMR_ADDR_W-1:0] ew_addr;
+  wire [              127:0] ew_data;
+  wire [                2:0] ew_vec;
+  wire                       qe_valid;
+  wire                       qe_ready;
+  wire [                7:0] qe_type;
+  wire [                7:0] qe_syn;
+  wire [               31:0] qe_id;
+  wire [    `OMR_ADDR_W-1:0] eq_base;
+  wire [                4:0] eq_log;
+  wire [                2:0] eq_vec;
+  wire                       eq_en;
+  wire [               15:0] eq_ci;
+  wire                       eq_pi_we;
+  wire [               15:0] eq_pi_wdata;
+  wire [               15:0] eq_pi;
+  wire                       eq_ovf_clr;
+  wire                       eq_ovf;
+  wire                       eq_werr;
+  wire                       err_busy;
+  wire                       ev_wait;
+  wire                       ev_wait_cycle;
+  wire                       ev_drop;
+  wire                       ev_ovf;
+  wire                       ev_cqe;
+  wire                       ev_cqe_err;
+  wire                       ev_event;
+  wire                       ev_fire;
+  wire                       ev_posted;
+  wire                       ev_dropped;
+  wire                       ev_handled;
+  wire                       ev_broken;
+  wire                       ev_dup;
+
+  omr_cq_in #(
+      .CQF_D(CQF_D)
+  ) u_in (
+      .clk             (clk),
+      .rst             (rst),
+      .s_cqe_seg_valid (s_cqe_seg_valid),
+      .s_cqe_seg_ready (s_cqe_seg_ready),
+      .s_cqe_seg_desc  (s_cqe_seg_desc),
+      .s_cqe_resp_valid(s_cqe_resp_valid),
+      .s_cqe_resp_ready(s_cqe_resp_ready),
+      .s_cqe_resp_desc (s_cqe_resp_desc),
+      .s_cqe_retx_valid(s_cqe_retx_valid),
+      .s_cqe_retx_ready(s_cqe_retx_ready),
+      .s_cqe_retx_desc (s_cqe_retx_desc),
+      .scat_retire     (scat_retire),
+      .m_req_valid     (rq_valid),
+      .m_req_ready     (rq_ready),
+      .m_req_desc      (rq_desc),
+      .fifo_count      (in_count),
+      .ev_wait         (ev_wait),
+      .ev_wait_cycle   (ev_wait_cycle)
+  );
+
+  omr_cq_tbl #(
+      .NUM_CQ(NUM_CQ)
+  ) u_tbl (
+      .clk           (clk),
+      .rst           (rst),
+      .s_req_valid   (rq_valid),
+      .s_req_ready   (rq_ready),
+      .s_req_desc    (rq_desc),
+      .cmd_valid     (cmd_valid),
+      .cmd_we        (cmd_we),
+      .cmd_cqn       (cmd_cqn),
+      .cmd_wdata     (cmd_wdata),
+      .cmd_wmask     (cmd_wmask),
+      .cmd_done      (cmd_done),
+      .cmd_rdata     (cmd_rdata),
+      .s_db_valid    (s_cqdb_valid),
+      .s_db_ready    (s_cqdb_ready),
+      .s_db_cqn      (s_cqdb_cqn),
+      .s_db_ci       (s_cqdb_ci),
+      .s_db_ci_valid (s_cqdb_ci_valid),
+      .s_db_arm      (s_cqdb_arm),
+      .s_db_arm_valid(s_cqdb_arm_valid),
+      .s_es_valid    (es_valid),
+      .s_es_ready    (es_ready),
+      .s_es_cqn      (es_cqn),
+      .vec_epoch     (vec_epoch),
+      .m_cw_valid    (cw_valid),
+      .m_cw_ready    (cw_ready),
+      .m_cw_addr     (cw_addr),
+      .m_cw_data     (cw_data),
+      .m_cw_cqn      (cw_cqn),
+      .m_cw_vec      (cw_vec),
+      .m_cw_counted  (cw_counted),
+      .m_ov_valid    (ov_valid),
+      .m_ov_ready    (ov_ready),
+      .m_ov_cqn      (ov_cqn),
+      .init_done     (init_done),
+      .ev_drop       (ev_drop),
+      .ev_ovf        (ev_ovf)
+  );
+
+  omr_cq_wr #(
+      .DATA_W(DATA_W),
+      .OUT_D (OUT_D)
+  ) u_wr (
+      .clk            (clk),
+      .rst            (rst),
+      .cfg_tick       (cfg_tick),
+      .s_cw_valid     (cw_valid),
+      .s_cw_ready     (cw_ready),
+      .s_cw_addr      (cw_addr),
+      .s_cw_data      (cw_data),
+      .s_cw_cqn       (cw_cqn),
+      .s_cw_vec       (cw_vec),
+      .s_cw_counted   (cw_counted),
+      .s_ew_valid     (ew_valid),
+      .s_ew_ready     (ew_ready),
+      .s_ew_addr      (ew_addr),
+      .s_ew_data      (ew_data),
+      .s_ew_vec       (ew_vec),
+      .m_dma_wr_valid (m_dma_wr_valid),
+      .m_dma_wr_ready (m_dma_wr_ready),
+      .m_dma_wr_addr  (m_dma_wr_addr),
+      .m_dma_wr_len   (m_dma_wr_len),
+      .m_dma_wr_tag   (m_dma_wr_tag),
+      .m_dma_wrd_valid(m_dma_wrd_valid),
+      .m_dma_wrd_ready(m_dma_wrd_ready),
+      .m_dma_wrd_data (m_dma_wrd_data),
+      .m_dma_wrd_last (m_dma_wrd_last),
+      .s_dma_wrc_valid(s_dma_wrc_valid),
+      .s_dma_wrc_tag  (s_dma_wrc_tag),
+      .s_dma_wrc_err  (s_dma_wrc_err),
+      .vec_cnt_thr    (vec_cnt_thr),
+      .vec_tmr_thr    (vec_tmr_thr),
+      .vec_epoch      (vec_epoch),
+      .vec_fire       (vec_fire),
+      .m_es_valid     (es_valid),
+      .m_es_ready     (es_ready),
+      .m_es_cqn       (es_cqn),
+      .m_ce_valid     (ce_valid),
+      .m_ce_ready     (ce_ready),
+      .m_ce_cqn       (ce_cqn),
+      .eq_werr        (eq_werr),
+      .ev_cqe         (ev_cqe),
+      .ev_cqe_err     (ev_cqe_err),
+      .ev_event       (ev_event),
+      .ev_fire        (ev_fire)
+  );
+
+  omr_cq_eq u_eq (
+      .clk        (clk),
+      .rst        (rst),
+      .eq_base    (eq_base),
+      .eq_log     (eq_log),
+      .eq_vec     (eq_vec),
+      .eq_en      (eq_en),
+      .eq_ci      (eq_ci),
+      .eq_pi_we   (eq_pi_we),
+      .eq_pi_wdata(eq_pi_wdata),
+      .eq_pi      (eq_pi),
+      .eq_ovf_clr (eq_ovf_clr),
+      .eq_ovf     (eq_ovf),
+      .s_qe_valid (qe_valid),
+      .s_qe_ready (qe_ready),
+      .s_qe_type  (qe_type),
+      .s_qe_syn   (qe_syn),
+      .s_qe_id    (qe_id),
+      .s_ov_valid (ov_valid),
+      .s_ov_ready (ov_ready),
+      .s_ov_cqn   (ov_cqn),
+      .s_ce_valid (ce_valid),
+      .s_ce_ready (ce_ready),
+      .s_ce_cqn   (ce_cqn),
+      .m_ew_valid (ew_valid),
+      .m_ew_ready (ew_ready),
+      .m_ew_addr  (ew_addr),
+      .m_ew_data  (ew_data),
+      .m_ew_vec   (ew_vec),
+      .ev_posted  (ev_posted),
+      .ev_dropped (ev_dropped)
+  );
+
+  omr_cq_err #(
+      .QID_W(QID_W)
+  ) u_err (
+      .clk            (clk),
+      .rst            (rst),
+      .s_err_valid    (s_err_valid),
+      .s_err_ready    (s_err_ready),
+      .s_err_qid      (s_err_qid),
+      .s_err_code     (s_err_code),
+      .m_ctx_req_valid(m_ctx_req_valid),
+      .m_ctx_req_ready(m_ctx_req_ready),
+      .m_ctx_req_qid  (m_ctx_req_qid),
+      .m_ctx_req_op   (m_ctx_req_op),
+      .m_ctx_req_tag  (m_ctx_req_tag),
+      .m_ctx_req_wdata(m_ctx_req_wdata),
+      .m_ctx_req_wmask(m_ctx_req_wmask),
+      .s_ctx_rsp_valid(s_ctx_rsp_valid),
+      .s_ctx_rsp_tag  (s_ctx_rsp_tag),
+      .s_ctx_rsp_data (s_ctx_rsp_data),
+      .s_ctx_rsp_err  (s_ctx_rsp_err),
+      .m_ekick_valid  (m_ekick_valid),
+      .m_ekick_ready  (m_ekick_ready),
+      .m_ekick_qid    (m_ekick_qid),
+      .m_rqflush_valid(m_rqflush_valid),
+      .m_rqflush_ready(m_rqflush_ready),
+      .m_rqflush_qid  (m_rqflush_qid),
+      .m_qe_valid     (qe_valid),
+      .m_qe_ready     (qe_ready),
+      .m_qe_type      (qe_type),
+      .m_qe_syn       (qe_syn),
+      .m_qe_id        (qe_id),
+      .busy           (err_busy),
+      .ev_handled     (ev_handled),
+      .ev_broken      (ev_broken),
+      .ev_dup         (ev_dup)
+  );
+
+  wire [7:0] cqe_count8 = {{(8 - $clog2(CQF_D + 1)) {1'b0}}, in_count};
+
+  omr_cq_reg u_reg (
+      .clk        (clk),
+      .rst        (rst),
+      .s_reg_valid(s_reg_valid),
+      .s_reg_we   (s_reg_we),
+      .s_reg_addr (s_reg_addr),
+      .s_reg_wdata(s_reg_wdata),
+      .m_reg_ack  (m_reg_ack),
+      .m_reg_rdata(m_reg_rdata),
+      .m_reg_err  (m_reg_err),
+      .cmd_valid  (cmd_valid),
+      .cmd_we     (cmd_we),
+      .cmd_cqn    (cmd_cqn),
+      .cmd_wdata  (cmd_wdata),
+      .cmd_wmask  (cmd_wmask),
+      .cmd_done   (cmd_done),
+      .cmd_rdata  (cmd_rdata),
+      .vec_cnt_thr(vec_cnt_thr),
+      .vec_tmr_thr(vec_tmr_thr),
+      .eq_base    (eq_base),
+      .eq_log     (eq_log),
+      .eq_vec     (eq_vec),
+      .eq_en      (eq_en),
+      .eq_ci      (eq_ci),
+      .eq_pi_we   (eq_pi_we),
+      .eq_pi_wdata(eq_pi_wdata),
+      .eq_pi      (eq_pi),
+      .eq_ovf_clr (eq_ovf_clr),
+      .eq_ovf     (eq_ovf),
+      .eq_werr    (eq_werr),
+      .init_done  (init_done),
+      .err_busy   (err_busy),
+      .cqe_count  (cqe_count8)
+  );
+
+  // Events, registered
+  reg [`OMR_EV_W-1:0] ev_reg;
+  reg [`OMR_EV_W-1:0] ev_next;
+  always @* begin
+    ev_next                = {`OMR_EV_W{1'b0}};
+    ev_next[EV_CQE]        = ev_cqe;
+    ev_next[EV_WAIT]       = ev_wait;
+    ev_next[EV_WAIT_CYCLE] = ev_wait_cycle;
+    ev_next[EV_OVF]        = ev_ovf;
+    ev_next[EV_FIRE]       = ev_fire;
+    ev_next[EV_AEV]        = ev_event;
+    ev_next[EV_AEV_DROP]   = ev_dropped;
+    ev_next[EV_ERR]        = ev_handled;
+    ev_next[EV_BROKEN]     = ev_broken;
+    ev_next[EV_ERR_DUP]    = ev_dup;
+    ev_next[EV_CQE_DROP]   = ev_drop;
+    ev_next[EV_CQE_WERR]   = ev_cqe_err || eq_werr;
+    ev_next[EV_DB]         = s_cqdb_valid && s_cqdb_ready;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // ev_posted (entry queued) is covered by EV_AEV at its completion.
+  wire unused_ev;
+  assign unused_ev = &{1'b0, ev_posted};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_reg <= {`OMR_EV_W{1'b0}};
+    end else begin
+      ev_reg <= ev_next;
+    end
+  end
+
+  assign ev_pulse = ev_reg;
+
+endmodule

@@ -1,0 +1,904 @@
+// omr_resp: responder. Receives Write and Send packets (and raw-queue frames) from the RX
+//   parser, checks their PSN against the queue's expected PSN, places their payload through the
+//   key unit and the DMA scatter client straight from the RX buffer, consumes receive WQEs,
+//   sends ACK/NAK/RNR NAK header descriptors to the TX frame builder and receive CQE requests to
+//   the completion unit, and flushes the RQ on the error controller's request.
+// Structure: omr_resp_adm (input selection, admission, context port), omr_resp_fwd (forwarding
+//   table of the queues in flight), omr_resp_cls (context responses, PSN classification),
+//   omr_resp_eng (placement requests, WQE fetch and SGE walk, flush walk), omr_resp_scr
+//   (scatter, frame release), omr_resp_tail (ACK, CQE, error, context write, retirement).
+//   Packets stay in one order from classification to the tail.
+// Latency: with context and key hits, a Write packet reaches the key unit about seven cycles
+//   after its descriptor, and its ACK leaves the tail in the cycle its last scatter is taken.
+// Throughput: one packet per cycle through admission and classification, back to back on one
+//   queue (own newest state forwarded); Sends walk their SGE list in the engine.
+// Handshakes: valid/ready on every channel except the response channels (s_ctx_rsp, s_rrsp,
+//   s_rplr, s_scr_cpl), whose space is reserved before the request is issued.
+// Not built here: read requests and read responses (m_rrd, m_rsphd are idle and s_rspcr
+//   ignored; a Read request is refused with NAK invalid), selective-repeat placement (SR_MODE
+//   queues run Go-Back-N), RNR delay values (the RNR NAK carries delay code 0).
+`include "omr_defs.vh"
+
+module omr_resp #(
+    parameter integer DATA_W      = 512,
+    parameter integer QID_W       = 15,
+    parameter integer NUM_QP      = 16384,
+    parameter integer NUM_RAW     = 64,
+    parameter integer RXBUF_BYTES = 65536,
+    parameter integer MAX_MTU     = 4096,
+    parameter integer RXH_W       = $clog2(RXBUF_BYTES / 256)
+) (
+    input  wire                          clk,              // clock
+    input  wire                          rst,              // synchronous reset, active high
+    // RX packet descriptors from the RX parser (Write, Send, Read request)
+    input  wire                          s_req_valid,      // descriptor offered
+    output wire                          s_req_ready,      // descriptor taken
+    input  wire [        `OMR_RPD_W-1:0] s_req_desc,       // RX packet descriptor
+    // raw-queue frames from the RX parser
+    input  wire                          s_raw_valid,      // descriptor offered
+    output wire                          s_raw_ready,      // descriptor taken
+    input  wire [        `OMR_RPD_W-1:0] s_raw_desc,       // RX packet descriptor of the frame
+    // context cache client
+    output wire                          m_ctx_req_valid,  // request offered
+    input  wire                          m_ctx_req_ready,  // request taken
+    output wire [             QID_W-1:0] m_ctx_req_qid,    // queue
+    output wire [     `OMR_CTX_OP_W-1:0] m_ctx_req_op,     // READ or WRITE
+    output wire [        `OMR_TAG_W-1:0] m_ctx_req_tag,    // tag
+    output wire [   `OMR_CTX_LINE_W-1:0] m_ctx_req_wdata,  // write data
+    output wire [   `OMR_CTX_MASK_W-1:0] m_ctx_req_wmask,  // byte mask (responder group)
+    input  wire                          s_ctx_rsp_valid,  // response (no ready)
+    input  wire [        `OMR_TAG_W-1:0] s_ctx_rsp_tag,    // its tag
+    input  wire [   `OMR_CTX_LINE_W-1:0] s_ctx_rsp_data,   // the line
+    input  wire                          s_ctx_rsp_err,    // fill error
+    input  wire [   `OMR_CTX_INFO_W-1:0] s_ctx_rsp_info,   // debug information (unused)
+    // descriptor cache, RQ blocks
+    output wire                          m_rreq_valid,     // block request
+    input  wire                          m_rreq_ready,     // taken
+    output wire [             QID_W-1:0] m_rreq_qid,       // queue
+    output wire [        `OMR_IDX_W-1:0] m_rreq_idx,       // RQ block index
+    output wire [        `OMR_IDX_W-1:0] m_rreq_pi,        // RQ producer index
+    output wire [       `OMR_ADDR_W-1:0] m_rreq_base,      // RQ ring base
+    output wire [`OMR_CX_RING_LOG_W-1:0] m_rreq_log,       // RQ ring size log
+    output wire [        `OMR_TAG_W-1:0] m_rreq_tag,       // tag
+    input  wire                          s_rrsp_valid,     // block (no ready)
+    input  wire [        `OMR_TAG_W-1:0] s_rrsp_tag,       // its tag
+    input  wire [        `OMR_BLK_W-1:0] s_rrsp_data,      // the block
+    input  wire                          s_rrsp_err,       // refill error
+    // key unit placement
+    output wire                          m_rpl_valid,      // request
+    input  wire                          m_rpl_ready,      // taken
+    output wire [             QID_W-1:0] m_rpl_qid,        // queue
+    output wire [         `OMR_PD_W-1:0] m_rpl_pd,         // protection domain
+    output wire [        `OMR_KEY_W-1:0] m_rpl_key,        // rkey or lkey
+    output wire [         `OMR_VA_W-1:0] m_rpl_va,         // virtual address
+    output wire [       `OMR_FLEN_W-1:0] m_rpl_len,        // bytes
+    output wire [                   1:0] m_rpl_acc,        // OMR_ACC_*
+    output wire [        `OMR_TAG_W-1:0] m_rpl_tag,        // tag
+    input  wire                          s_rplr_valid,     // piece (no ready)
+    input  wire [        `OMR_TAG_W-1:0] s_rplr_tag,       // request tag
+    input  wire [       `OMR_ADDR_W-1:0] s_rplr_addr,      // physical address
+    input  wire [       `OMR_FLEN_W-1:0] s_rplr_len,       // bytes
+    input  wire                          s_rplr_last,      // last piece of the request
+    input  wire                          s_rplr_err,       // refused
+    input  wire [        `OMR_ERR_W-1:0] s_rplr_syn,       // OMR_ERR_* of the refusal
+    // key unit read-response gather (read responses: not built, idle)
+    output wire                          m_rrd_valid,      // gather piece
+    input  wire                          m_rrd_ready,      // taken
+    output wire [             QID_W-1:0] m_rrd_qid,        // queue
+    output wire [         `OMR_PD_W-1:0] m_rrd_pd,         // protection domain
+    output wire [        `OMR_KEY_W-1:0] m_rrd_key,        // rkey
+    output wire [         `OMR_VA_W-1:0] m_rrd_va,         // virtual address
+    output wire [       `OMR_FLEN_W-1:0] m_rrd_len,        // bytes
+    output wire                          m_rrd_first,      // first piece of the packet
+    output wire                          m_rrd_last,       // last piece of the packet
+    // DMA scatter client
+    output wire                          m_scr_valid,      // scatter request
+    input  wire                          m_scr_ready,      // taken
+    output wire [       `OMR_ADDR_W-1:0] m_scr_addr,       // destination
+    output wire [       `OMR_FLEN_W-1:0] m_scr_len,        // bytes
+    output wire [             RXH_W-1:0] m_scr_handle,     // source frame
+    output wire [       `OMR_FLEN_W-1:0] m_scr_off,        // source offset in the frame
+    output wire                          m_scr_free,       // free the frame after this read
+    output wire [        `OMR_TAG_W-1:0] m_scr_tag,        // tag
+    input  wire [        `OMR_SEQ_W-1:0] s_scr_seq,        // sequence number of the taken request
+    input  wire                          s_scr_cpl_valid,  // completion (no ready)
+    input  wire [        `OMR_TAG_W-1:0] s_scr_cpl_tag,    // its tag
+    input  wire                          s_scr_cpl_err,    // write error
+    // frames consumed without placement, to the RX parser
+    output wire                          m_free_valid,     // release
+    input  wire                          m_free_ready,     // taken
+    output wire [             RXH_W-1:0] m_free_handle,    // frame
+    // ACK header descriptors to the TX frame builder
+    output wire                          m_ackhd_valid,    // descriptor offered
+    input  wire                          m_ackhd_ready,    // taken
+    output wire [         `OMR_HD_W-1:0] m_ackhd_desc,     // header descriptor
+    // read-response header descriptors (not built, idle) and their buffer credits
+    output wire                          m_rsphd_valid,    // descriptor offered
+    input  wire                          m_rsphd_ready,    // taken
+    output wire [         `OMR_HD_W-1:0] m_rsphd_desc,     // header descriptor
+    input  wire                          s_rspcr_valid,    // credits returned (no ready)
+    input  wire [                   9:0] s_rspcr_amt,      // 64-byte blocks
+    // receive CQE requests to the completion unit
+    output wire                          m_cqe_valid,      // request offered
+    input  wire                          m_cqe_ready,      // taken
+    output wire [        `OMR_CQR_W-1:0] m_cqe_desc,       // CQE request
+    // error reports to the error controller
+    output wire                          m_err_valid,      // report offered
+    input  wire                          m_err_ready,      // taken
+    output wire [             QID_W-1:0] m_err_qid,        // queue
+    output wire [        `OMR_ERR_W-1:0] m_err_code,       // OMR_ERR_*
+    // RQ flush requests from the error controller
+    input  wire                          s_rqflush_valid,  // request offered
+    output wire                          s_rqflush_ready,  // taken
+    input  wire [             QID_W-1:0] s_rqflush_qid,    // queue
+    // configuration and status
+    input  wire [                   7:0] cfg_ack_every,    // ACK every N packets (0: on request)
+    output wire                          init_done,        // reset sweep finished
+    output wire [         `OMR_EV_W-1:0] ev_pulse          // events (doc: Responder, Events)
+);
+
+  localparam integer CTX_TAGS = 16;
+  localparam integer FE_N = 32;
+  localparam integer FE_W = $clog2(FE_N);
+  localparam integer TAG_IW = $clog2(CTX_TAGS);
+  localparam integer RPLR_D = 8;
+  localparam integer TL_D = 16;
+
+  // Event bits
+  localparam integer EV_ACCEPT = 0;
+  localparam integer EV_DUP = 1;
+  localparam integer EV_OOS = 2;
+  localparam integer EV_NAK_SEQ = 3;
+  localparam integer EV_RNR = 4;
+  localparam integer EV_ACK = 5;
+  localparam integer EV_NAK = 6;
+  localparam integer EV_CQE = 7;
+  localparam integer EV_ERR = 8;
+  localparam integer EV_DROP = 9;
+  localparam integer EV_RAW_DROP = 10;
+  localparam integer EV_KEY_ERR = 11;
+  localparam integer EV_SCR_ERR = 12;
+  localparam integer EV_WQE_BLK = 13;
+  localparam integer EV_FLUSH_CQE = 14;
+  localparam integer EV_STALL = 15;
+
+  generate
+    if (QID_W != $clog2(NUM_QP + NUM_RAW) || QID_W > 15) begin : g_bad_qid_w
+      $error("omr_resp: QID_W must be $clog2(NUM_QP + NUM_RAW) and below 16");
+    end
+    if (RXH_W != $clog2(RXBUF_BYTES / 256) || RXH_W > 8) begin : g_bad_rxh_w
+      $error("omr_resp: RXH_W must be $clog2(RXBUF_BYTES / 256), at most 8");
+    end
+    if (MAX_MTU > 4096 || MAX_MTU < 256) begin : g_bad_mtu
+      $error("omr_resp: MAX_MTU must be 256 to 4096 (a placement request is one 13-bit length)");
+    end
+    if (DATA_W != 128 && DATA_W != 256 && DATA_W != 512) begin : g_bad_data_w
+      $error("omr_resp: DATA_W must be 128, 256 or 512");
+    end
+  endgenerate
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read-response ports are declared for the read path and not used yet; the context
+  // response's debug information is for DBG_WAY only; DATA_W does not shape this unit.
+  wire unused_ports;
+  assign unused_ports = &{1'b0, s_ctx_rsp_info, m_rrd_ready, m_rsphd_ready, s_rspcr_valid,
+                          s_rspcr_amt};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m_rrd_valid = 1'b0;
+  assign m_rrd_qid = {QID_W{1'b0}};
+  assign m_rrd_pd = {`OMR_PD_W{1'b0}};
+  assign m_rrd_key = {`OMR_KEY_W{1'b0}};
+  assign m_rrd_va = {`OMR_VA_W{1'b0}};
+  assign m_rrd_len = {`OMR_FLEN_W{1'b0}};
+  assign m_rrd_first = 1'b0;
+  assign m_rrd_last = 1'b0;
+  assign m_rsphd_valid = 1'b0;
+  assign m_rsphd_desc = {`OMR_HD_W{1'b0}};
+
+  // ------------------------------------------------------------------------------------------
+  // Interconnect
+  // ------------------------------------------------------------------------------------------
+  // forwarding table
+  wire [         QID_W-1:0] lk_qid;
+  wire                      lk_hit;
+  wire [          FE_W-1:0] lk_idx;
+  wire                      lk_free;
+  wire                      adm_inc;
+  wire [          FE_W-1:0] c0_idx;
+  wire                      c0_sv;
+  wire [              23:0] c0_epsn;
+  wire                      c0_nak_sent;
+  wire [               6:0] c0_ack_pend;
+  wire [              23:0] c0_rmsn;
+  wire [               1:0] c0_pinc;
+  wire                      c0_fail;
+  wire [          FE_W-1:0] c1_idx;
+  wire [              15:0] c1_rqb;
+  wire [               1:0] c1_pdec;
+  wire                      cls_we;
+  wire                      cls_init;
+  wire [              23:0] cls_epsn;
+  wire                      cls_nak_sent;
+  wire [               6:0] cls_ack_pend;
+  wire [              23:0] cls_rmsn;
+  wire [               1:0] cls_pinc;
+  wire [              15:0] cls_rqb;
+  wire [          FE_W-1:0] eng_idx;
+  wire [              15:0] eng_rqb_rd;
+  wire                      eng_we;
+  wire [              15:0] eng_rqb;
+  wire [               1:0] eng_pdec;
+  wire [               1:0] eng_pdec_rd;
+  wire [              15:0] eng_rqc_rd;
+  wire [          FE_W-1:0] scr_idx;
+  wire                      scr_fail;
+  wire                      scr_set_fail;
+  wire [          FE_W-1:0] tl_idx;
+  wire [              23:0] tl_epsn;
+  wire                      tl_nak_sent;
+  wire [               6:0] tl_ack_pend;
+  wire [              23:0] tl_rmsn;
+  wire [              15:0] tl_rqc_rd;
+  wire                      tl_rqc_we;
+  wire [              15:0] tl_rqc;
+  wire                      tl_dec;
+  // admission to classify
+  wire                      pd_we;
+  wire [        TAG_IW-1:0] pd_tag;
+  wire [               1:0] pd_kind;
+  wire [         QID_W-1:0] pd_qid;
+  wire [               7:0] pd_opc;
+  wire                      pd_ackreq;
+  wire                      pd_solic;
+  wire [              23:0] pd_psn;
+  wire [              63:0] pd_w12;
+  wire [              31:0] pd_rkey;
+  wire [              31:0] pd_mlen;
+  wire [              31:0] pd_imm;
+  wire [              12:0] pd_paylen;
+  wire [              12:0] pd_payoff;
+  wire [         RXH_W-1:0] pd_handle;
+  wire [          FE_W-1:0] pd_fe;
+  wire                      tag_free_valid;
+  wire [        TAG_IW-1:0] tag_free_idx;
+  // tail to admission
+  wire                      wq_push;
+  wire                      wq_ready;
+  wire [         QID_W-1:0] wq_qid;
+  wire [              23:0] wq_epsn;
+  wire                      wq_nak_sent;
+  wire [               6:0] wq_ack_pend;
+  wire [              23:0] wq_rmsn;
+  wire [              15:0] wq_rq_ci;
+  // classify to engine
+  wire                      pk_valid;
+  wire                      pk_ready;
+  wire [               1:0] pk_act;
+  wire                      pk_raw;
+  wire [         QID_W-1:0] pk_qid;
+  wire [          FE_W-1:0] pk_fe;
+  wire [               7:0] pk_opc;
+  wire [              23:0] pk_psn;
+  wire                      pk_solic;
+  wire                      pk_imm_en;
+  wire                      pk_need_wqe;
+  wire                      pk_msg_end;
+  wire [              63:0] pk_w12;
+  wire [              31:0] pk_rkey;
+  wire [              31:0] pk_mlen;
+  wire [              31:0] pk_imm;
+  wire [              12:0] pk_paylen;
+  wire [              12:0] pk_payoff;
+  wire [         RXH_W-1:0] pk_handle;
+  wire                      pk_has_frame;
+  wire                      pk_ack_en;
+  wire [              23:0] pk_ack_psn;
+  wire [               7:0] pk_ack_syn;
+  wire [              23:0] pk_ack_msn;
+  wire                      pk_fail;
+  wire [               7:0] pk_fail_syn;
+  wire [               7:0] pk_fail_code;
+  wire                      pk_wr;
+  wire [             143:0] pk_cxa;
+  wire [              15:0] pk_pd;
+  wire [              15:0] pk_rq_cqn;
+  wire [              47:0] pk_rq_base;
+  wire [               4:0] pk_rq_log;
+  wire [              15:0] pk_rq_pi;
+  wire [               7:0] pk_err_syn;
+  // engine to scatter stage
+  wire                      crd_give;
+  wire [               1:0] crd_amt;
+  wire                      ri_push;
+  wire                      ri_ready;
+  wire                      ri_no_req;
+  wire                      ri_last;
+  wire                      ri_has_frame;
+  wire                      ri_need_seq;
+  wire [         RXH_W-1:0] ri_handle;
+  wire [              12:0] ri_off;
+  wire [          FE_W-1:0] ri_fe;
+  wire [         QID_W-1:0] ri_qid;
+  wire                      ri_fail;
+  wire [               7:0] ri_fail_syn;
+  wire [               7:0] ri_fail_code;
+  // engine to tail
+  wire                      tl_push;
+  wire                      tl_ready;
+  wire [         QID_W-1:0] tl_qid;
+  wire [          FE_W-1:0] tl_fe;
+  wire                      tl_pkt_end;
+  wire [             143:0] tl_cxa;
+  wire                      tl_ack_en;
+  wire [              23:0] tl_ack_psn;
+  wire [               7:0] tl_ack_syn;
+  wire [              23:0] tl_ack_msn;
+  wire [              23:0] tl_psn;
+  wire                      tl_wr;
+  wire                      tl_cqe_en;
+  wire                      tl_seq_en;
+  wire [              15:0] tl_cqn;
+  wire [              63:0] tl_wrid;
+  wire [              31:0] tl_bytes;
+  wire [              31:0] tl_imm;
+  wire [               7:0] tl_opc;
+  wire [               7:0] tl_status;
+  wire [               7:0] tl_flags;
+  wire [              15:0] tl_wqe_idx;
+  wire                      tl_rqc_we_e;
+  wire [              15:0] tl_rq_next;
+  // scatter stage to tail
+  wire                      dn_push;
+  wire                      dn_ready;
+  wire [              15:0] dn_seq;
+  wire                      dn_fail;
+  wire [               7:0] dn_fail_syn;
+  wire [               7:0] dn_fail_code;
+  wire                      dn_supp;
+  wire                      cerr_valid;
+  wire                      cerr_ready;
+  wire [         QID_W-1:0] cerr_qid;
+  // events
+  wire                      ev_admit_stall;
+  wire                      ev_accept;
+  wire                      ev_dup;
+  wire                      ev_oos;
+  wire                      ev_nak_seq;
+  wire                      ev_rnr;
+  wire                      ev_drop;
+  wire                      ev_ctx_err;
+  wire                      ev_raw_drop;
+  wire                      ev_inv;
+  wire                      ev_stall;
+  wire                      ev_wqe_blk;
+  wire                      ev_len_err;
+  wire                      ev_flush_cqe;
+  wire                      ev_piece;
+  wire                      ev_zls;
+  wire                      ev_free;
+  wire                      ev_key_err;
+  wire                      ev_cpl_err;
+  wire                      ev_cerr_lost;
+  wire                      ev_ack;
+  wire                      ev_nak;
+  wire                      ev_cqe;
+  wire                      ev_err;
+  wire                      ev_supp;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Forwarding-table occupancy is for the checker and debug.
+  wire [$clog2(FE_N+1)-1:0] fe_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ------------------------------------------------------------------------------------------
+  // Stages
+  // ------------------------------------------------------------------------------------------
+  omr_resp_adm #(
+      .QID_W   (QID_W),
+      .RXH_W   (RXH_W),
+      .CTX_TAGS(CTX_TAGS),
+      .FE_N    (FE_N)
+  ) u_adm (
+      .clk            (clk),
+      .rst            (rst),
+      .s_req_valid    (s_req_valid),
+      .s_req_ready    (s_req_ready),
+      .s_req_desc     (s_req_desc),
+      .s_raw_valid    (s_raw_valid),
+      .s_raw_ready    (s_raw_ready),
+      .s_raw_desc     (s_raw_desc),
+      .s_rqflush_valid(s_rqflush_valid),
+      .s_rqflush_ready(s_rqflush_ready),
+      .s_rqflush_qid  (s_rqflush_qid),
+      .lk_qid         (lk_qid),
+      .lk_hit         (lk_hit),
+      .lk_idx         (lk_idx),
+      .lk_free        (lk_free),
+      .adm_inc        (adm_inc),
+      .pd_we          (pd_we),
+      .pd_tag         (pd_tag),
+      .pd_kind        (pd_kind),
+      .pd_qid         (pd_qid),
+      .pd_opc         (pd_opc),
+      .pd_ackreq      (pd_ackreq),
+      .pd_solic       (pd_solic),
+      .pd_psn         (pd_psn),
+      .pd_w12         (pd_w12),
+      .pd_rkey        (pd_rkey),
+      .pd_mlen        (pd_mlen),
+      .pd_imm         (pd_imm),
+      .pd_paylen      (pd_paylen),
+      .pd_payoff      (pd_payoff),
+      .pd_handle      (pd_handle),
+      .pd_fe          (pd_fe),
+      .tag_free_valid (tag_free_valid),
+      .tag_free_idx   (tag_free_idx),
+      .retire         (tl_dec),
+      .s_wq_valid     (wq_push),
+      .s_wq_ready     (wq_ready),
+      .s_wq_qid       (wq_qid),
+      .s_wq_epsn      (wq_epsn),
+      .s_wq_nak_sent  (wq_nak_sent),
+      .s_wq_ack_pend  (wq_ack_pend),
+      .s_wq_rmsn      (wq_rmsn),
+      .s_wq_rq_ci     (wq_rq_ci),
+      .m_ctx_req_valid(m_ctx_req_valid),
+      .m_ctx_req_ready(m_ctx_req_ready),
+      .m_ctx_req_qid  (m_ctx_req_qid),
+      .m_ctx_req_op   (m_ctx_req_op),
+      .m_ctx_req_tag  (m_ctx_req_tag),
+      .m_ctx_req_wdata(m_ctx_req_wdata),
+      .m_ctx_req_wmask(m_ctx_req_wmask),
+      .init_done      (init_done),
+      .ev_admit_stall (ev_admit_stall)
+  );
+
+  omr_resp_fwd #(
+      .QID_W(QID_W),
+      .FE_N (FE_N)
+  ) u_fwd (
+      .clk         (clk),
+      .rst         (rst),
+      .lk_qid      (lk_qid),
+      .lk_hit      (lk_hit),
+      .lk_idx      (lk_idx),
+      .lk_free     (lk_free),
+      .adm_inc     (adm_inc),
+      .c0_idx      (c0_idx),
+      .c0_sv       (c0_sv),
+      .c0_epsn     (c0_epsn),
+      .c0_nak_sent (c0_nak_sent),
+      .c0_ack_pend (c0_ack_pend),
+      .c0_rmsn     (c0_rmsn),
+      .c0_pinc     (c0_pinc),
+      .c0_fail     (c0_fail),
+      .c1_idx      (c1_idx),
+      .c1_rqb      (c1_rqb),
+      .c1_pdec     (c1_pdec),
+      .cls_we      (cls_we),
+      .cls_init    (cls_init),
+      .cls_epsn    (cls_epsn),
+      .cls_nak_sent(cls_nak_sent),
+      .cls_ack_pend(cls_ack_pend),
+      .cls_rmsn    (cls_rmsn),
+      .cls_pinc    (cls_pinc),
+      .cls_rqb     (cls_rqb),
+      .eng_idx     (eng_idx),
+      .eng_rqb_rd  (eng_rqb_rd),
+      .eng_we      (eng_we),
+      .eng_rqb     (eng_rqb),
+      .eng_pdec    (eng_pdec),
+      .eng_pdec_rd (eng_pdec_rd),
+      .eng_rqc_rd  (eng_rqc_rd),
+      .scr_idx     (scr_idx),
+      .scr_fail    (scr_fail),
+      .scr_set_fail(scr_set_fail),
+      .tl_idx      (tl_idx),
+      .tl_epsn     (tl_epsn),
+      .tl_nak_sent (tl_nak_sent),
+      .tl_ack_pend (tl_ack_pend),
+      .tl_rmsn     (tl_rmsn),
+      .tl_rqc_rd   (tl_rqc_rd),
+      .tl_rqc_we   (tl_rqc_we),
+      .tl_rqc      (tl_rqc),
+      .tl_dec      (tl_dec),
+      .busy_count  (fe_busy)
+  );
+
+  omr_resp_cls #(
+      .QID_W   (QID_W),
+      .RXH_W   (RXH_W),
+      .CTX_TAGS(CTX_TAGS),
+      .FE_N    (FE_N)
+  ) u_cls (
+      .clk            (clk),
+      .rst            (rst),
+      .cfg_ack_every  (cfg_ack_every),
+      .pd_we          (pd_we),
+      .pd_tag         (pd_tag),
+      .pd_kind        (pd_kind),
+      .pd_qid         (pd_qid),
+      .pd_opc         (pd_opc),
+      .pd_ackreq      (pd_ackreq),
+      .pd_solic       (pd_solic),
+      .pd_psn         (pd_psn),
+      .pd_w12         (pd_w12),
+      .pd_rkey        (pd_rkey),
+      .pd_mlen        (pd_mlen),
+      .pd_imm         (pd_imm),
+      .pd_paylen      (pd_paylen),
+      .pd_payoff      (pd_payoff),
+      .pd_handle      (pd_handle),
+      .pd_fe          (pd_fe),
+      .s_ctx_rsp_valid(s_ctx_rsp_valid),
+      .s_ctx_rsp_tag  (s_ctx_rsp_tag),
+      .s_ctx_rsp_data (s_ctx_rsp_data),
+      .s_ctx_rsp_err  (s_ctx_rsp_err),
+      .tag_free_valid (tag_free_valid),
+      .tag_free_idx   (tag_free_idx),
+      .c0_idx         (c0_idx),
+      .c0_sv          (c0_sv),
+      .c0_epsn        (c0_epsn),
+      .c0_nak_sent    (c0_nak_sent),
+      .c0_ack_pend    (c0_ack_pend),
+      .c0_rmsn        (c0_rmsn),
+      .c0_pinc        (c0_pinc),
+      .c0_fail        (c0_fail),
+      .c1_idx         (c1_idx),
+      .c1_rqb         (c1_rqb),
+      .c1_pdec        (c1_pdec),
+      .cls_we         (cls_we),
+      .cls_init       (cls_init),
+      .cls_epsn       (cls_epsn),
+      .cls_nak_sent   (cls_nak_sent),
+      .cls_ack_pend   (cls_ack_pend),
+      .cls_rmsn       (cls_rmsn),
+      .cls_pinc       (cls_pinc),
+      .cls_rqb        (cls_rqb),
+      .m_pk_valid     (pk_valid),
+      .m_pk_ready     (pk_ready),
+      .m_pk_act       (pk_act),
+      .m_pk_raw       (pk_raw),
+      .m_pk_qid       (pk_qid),
+      .m_pk_fe        (pk_fe),
+      .m_pk_opc       (pk_opc),
+      .m_pk_psn       (pk_psn),
+      .m_pk_solic     (pk_solic),
+      .m_pk_imm_en    (pk_imm_en),
+      .m_pk_need_wqe  (pk_need_wqe),
+      .m_pk_msg_end   (pk_msg_end),
+      .m_pk_w12       (pk_w12),
+      .m_pk_rkey      (pk_rkey),
+      .m_pk_mlen      (pk_mlen),
+      .m_pk_imm       (pk_imm),
+      .m_pk_paylen    (pk_paylen),
+      .m_pk_payoff    (pk_payoff),
+      .m_pk_handle    (pk_handle),
+      .m_pk_has_frame (pk_has_frame),
+      .m_pk_ack_en    (pk_ack_en),
+      .m_pk_ack_psn   (pk_ack_psn),
+      .m_pk_ack_syn   (pk_ack_syn),
+      .m_pk_ack_msn   (pk_ack_msn),
+      .m_pk_fail      (pk_fail),
+      .m_pk_fail_syn  (pk_fail_syn),
+      .m_pk_fail_code (pk_fail_code),
+      .m_pk_wr        (pk_wr),
+      .m_pk_cxa       (pk_cxa),
+      .m_pk_pd        (pk_pd),
+      .m_pk_rq_cqn    (pk_rq_cqn),
+      .m_pk_rq_base   (pk_rq_base),
+      .m_pk_rq_log    (pk_rq_log),
+      .m_pk_rq_pi     (pk_rq_pi),
+      .m_pk_err_syn   (pk_err_syn),
+      .ev_accept      (ev_accept),
+      .ev_dup         (ev_dup),
+      .ev_oos         (ev_oos),
+      .ev_nak_seq     (ev_nak_seq),
+      .ev_rnr         (ev_rnr),
+      .ev_drop        (ev_drop),
+      .ev_ctx_err     (ev_ctx_err),
+      .ev_raw_drop    (ev_raw_drop),
+      .ev_inv         (ev_inv),
+      .ev_stall       (ev_stall)
+  );
+
+  omr_resp_eng #(
+      .QID_W (QID_W),
+      .RXH_W (RXH_W),
+      .FE_N  (FE_N),
+      .RPLR_D(RPLR_D)
+  ) u_eng (
+      .clk           (clk),
+      .rst           (rst),
+      .s_pk_valid    (pk_valid),
+      .s_pk_ready    (pk_ready),
+      .s_pk_act      (pk_act),
+      .s_pk_raw      (pk_raw),
+      .s_pk_qid      (pk_qid),
+      .s_pk_fe       (pk_fe),
+      .s_pk_opc      (pk_opc),
+      .s_pk_psn      (pk_psn),
+      .s_pk_solic    (pk_solic),
+      .s_pk_imm_en   (pk_imm_en),
+      .s_pk_need_wqe (pk_need_wqe),
+      .s_pk_msg_end  (pk_msg_end),
+      .s_pk_w12      (pk_w12),
+      .s_pk_rkey     (pk_rkey),
+      .s_pk_mlen     (pk_mlen),
+      .s_pk_imm      (pk_imm),
+      .s_pk_paylen   (pk_paylen),
+      .s_pk_payoff   (pk_payoff),
+      .s_pk_handle   (pk_handle),
+      .s_pk_has_frame(pk_has_frame),
+      .s_pk_ack_en   (pk_ack_en),
+      .s_pk_ack_psn  (pk_ack_psn),
+      .s_pk_ack_syn  (pk_ack_syn),
+      .s_pk_ack_msn  (pk_ack_msn),
+      .s_pk_fail     (pk_fail),
+      .s_pk_fail_syn (pk_fail_syn),
+      .s_pk_fail_code(pk_fail_code),
+      .s_pk_wr       (pk_wr),
+      .s_pk_cxa      (pk_cxa),
+      .s_pk_pd       (pk_pd),
+      .s_pk_rq_cqn   (pk_rq_cqn),
+      .s_pk_rq_base  (pk_rq_base),
+      .s_pk_rq_log   (pk_rq_log),
+      .s_pk_rq_pi    (pk_rq_pi),
+      .s_pk_err_syn  (pk_err_syn),
+      .eng_idx       (eng_idx),
+      .eng_rqb_rd    (eng_rqb_rd),
+      .eng_pdec_rd   (eng_pdec_rd),
+      .eng_rqc_rd    (eng_rqc_rd),
+      .eng_we        (eng_we),
+      .eng_rqb       (eng_rqb),
+      .eng_pdec      (eng_pdec),
+      .m_rreq_valid  (m_rreq_valid),
+      .m_rreq_ready  (m_rreq_ready),
+      .m_rreq_qid    (m_rreq_qid),
+      .m_rreq_idx    (m_rreq_idx),
+      .m_rreq_pi     (m_rreq_pi),
+      .m_rreq_base   (m_rreq_base),
+      .m_rreq_log    (m_rreq_log),
+      .m_rreq_tag    (m_rreq_tag),
+      .s_rrsp_valid  (s_rrsp_valid),
+      .s_rrsp_tag    (s_rrsp_tag),
+      .s_rrsp_data   (s_rrsp_data),
+      .s_rrsp_err    (s_rrsp_err),
+      .m_rpl_valid   (m_rpl_valid),
+      .m_rpl_ready   (m_rpl_ready),
+      .m_rpl_qid     (m_rpl_qid),
+      .m_rpl_pd      (m_rpl_pd),
+      .m_rpl_key     (m_rpl_key),
+      .m_rpl_va      (m_rpl_va),
+      .m_rpl_len     (m_rpl_len),
+      .m_rpl_acc     (m_rpl_acc),
+      .m_rpl_tag     (m_rpl_tag),
+      .crd_give      (crd_give),
+      .crd_amt       (crd_amt),
+      .retire        (tl_dec),
+      .m_ri_push     (ri_push),
+      .m_ri_ready    (ri_ready),
+      .m_ri_no_req   (ri_no_req),
+      .m_ri_last     (ri_last),
+      .m_ri_has_frame(ri_has_frame),
+      .m_ri_need_seq (ri_need_seq),
+      .m_ri_handle   (ri_handle),
+      .m_ri_off      (ri_off),
+      .m_ri_fe       (ri_fe),
+      .m_ri_qid      (ri_qid),
+      .m_ri_fail     (ri_fail),
+      .m_ri_fail_syn (ri_fail_syn),
+      .m_ri_fail_code(ri_fail_code),
+      .m_tl_push     (tl_push),
+      .m_tl_ready    (tl_ready),
+      .m_tl_qid      (tl_qid),
+      .m_tl_fe       (tl_fe),
+      .m_tl_pkt_end  (tl_pkt_end),
+      .m_tl_cxa      (tl_cxa),
+      .m_tl_ack_en   (tl_ack_en),
+      .m_tl_ack_psn  (tl_ack_psn),
+      .m_tl_ack_syn  (tl_ack_syn),
+      .m_tl_ack_msn  (tl_ack_msn),
+      .m_tl_psn      (tl_psn),
+      .m_tl_wr       (tl_wr),
+      .m_tl_cqe_en   (tl_cqe_en),
+      .m_tl_seq_en   (tl_seq_en),
+      .m_tl_cqn      (tl_cqn),
+      .m_tl_wrid     (tl_wrid),
+      .m_tl_bytes    (tl_bytes),
+      .m_tl_imm      (tl_imm),
+      .m_tl_opc      (tl_opc),
+      .m_tl_status   (tl_status),
+      .m_tl_flags    (tl_flags),
+      .m_tl_wqe_idx  (tl_wqe_idx),
+      .m_tl_rqc_we   (tl_rqc_we_e),
+      .m_tl_rq_next  (tl_rq_next),
+      .ev_wqe_blk    (ev_wqe_blk),
+      .ev_len_err    (ev_len_err),
+      .ev_flush_cqe  (ev_flush_cqe)
+  );
+
+  omr_resp_scr #(
+      .QID_W (QID_W),
+      .RXH_W (RXH_W),
+      .FE_N  (FE_N),
+      .RPLR_D(RPLR_D)
+  ) u_scr (
+      .clk            (clk),
+      .rst            (rst),
+      .s_ri_push      (ri_push),
+      .s_ri_ready     (ri_ready),
+      .s_ri_no_req    (ri_no_req),
+      .s_ri_last      (ri_last),
+      .s_ri_has_frame (ri_has_frame),
+      .s_ri_need_seq  (ri_need_seq),
+      .s_ri_handle    (ri_handle),
+      .s_ri_off       (ri_off),
+      .s_ri_fe        (ri_fe),
+      .s_ri_qid       (ri_qid),
+      .s_ri_fail      (ri_fail),
+      .s_ri_fail_syn  (ri_fail_syn),
+      .s_ri_fail_code (ri_fail_code),
+      .s_rplr_valid   (s_rplr_valid),
+      .s_rplr_tag     (s_rplr_tag),
+      .s_rplr_addr    (s_rplr_addr),
+      .s_rplr_len     (s_rplr_len),
+      .s_rplr_last    (s_rplr_last),
+      .s_rplr_err     (s_rplr_err),
+      .s_rplr_syn     (s_rplr_syn),
+      .crd_give       (crd_give),
+      .crd_amt        (crd_amt),
+      .scr_idx        (scr_idx),
+      .scr_fail       (scr_fail),
+      .scr_set_fail   (scr_set_fail),
+      .m_scr_valid    (m_scr_valid),
+      .m_scr_ready    (m_scr_ready),
+      .m_scr_addr     (m_scr_addr),
+      .m_scr_len      (m_scr_len),
+      .m_scr_handle   (m_scr_handle),
+      .m_scr_off      (m_scr_off),
+      .m_scr_free     (m_scr_free),
+      .m_scr_tag      (m_scr_tag),
+      .s_scr_seq      (s_scr_seq),
+      .s_scr_cpl_valid(s_scr_cpl_valid),
+      .s_scr_cpl_tag  (s_scr_cpl_tag),
+      .s_scr_cpl_err  (s_scr_cpl_err),
+      .m_free_valid   (m_free_valid),
+      .m_free_ready   (m_free_ready),
+      .m_free_handle  (m_free_handle),
+      .m_dn_push      (dn_push),
+      .m_dn_ready     (dn_ready),
+      .m_dn_seq       (dn_seq),
+      .m_dn_fail      (dn_fail),
+      .m_dn_fail_syn  (dn_fail_syn),
+      .m_dn_fail_code (dn_fail_code),
+      .m_dn_supp      (dn_supp),
+      .m_cerr_valid   (cerr_valid),
+      .m_cerr_ready   (cerr_ready),
+      .m_cerr_qid     (cerr_qid),
+      .ev_piece       (ev_piece),
+      .ev_zls         (ev_zls),
+      .ev_free        (ev_free),
+      .ev_key_err     (ev_key_err),
+      .ev_cpl_err     (ev_cpl_err),
+      .ev_cerr_lost   (ev_cerr_lost)
+  );
+
+  omr_resp_tail #(
+      .QID_W(QID_W),
+      .FE_N (FE_N),
+      .TL_D (TL_D)
+  ) u_tail (
+      .clk           (clk),
+      .rst           (rst),
+      .s_tl_push     (tl_push),
+      .s_tl_ready    (tl_ready),
+      .s_tl_qid      (tl_qid),
+      .s_tl_fe       (tl_fe),
+      .s_tl_pkt_end  (tl_pkt_end),
+      .s_tl_cxa      (tl_cxa),
+      .s_tl_ack_en   (tl_ack_en),
+      .s_tl_ack_psn  (tl_ack_psn),
+      .s_tl_ack_syn  (tl_ack_syn),
+      .s_tl_ack_msn  (tl_ack_msn),
+      .s_tl_psn      (tl_psn),
+      .s_tl_wr       (tl_wr),
+      .s_tl_cqe_en   (tl_cqe_en),
+      .s_tl_seq_en   (tl_seq_en),
+      .s_tl_cqn      (tl_cqn),
+      .s_tl_wrid     (tl_wrid),
+      .s_tl_bytes    (tl_bytes),
+      .s_tl_imm      (tl_imm),
+      .s_tl_opc      (tl_opc),
+      .s_tl_status   (tl_status),
+      .s_tl_flags    (tl_flags),
+      .s_tl_wqe_idx  (tl_wqe_idx),
+      .s_tl_rqc_we   (tl_rqc_we_e),
+      .s_tl_rq_next  (tl_rq_next),
+      .s_dn_push     (dn_push),
+      .s_dn_ready    (dn_ready),
+      .s_dn_seq      (dn_seq),
+      .s_dn_fail     (dn_fail),
+      .s_dn_fail_syn (dn_fail_syn),
+      .s_dn_fail_code(dn_fail_code),
+      .s_dn_supp     (dn_supp),
+      .s_cerr_valid  (cerr_valid),
+      .s_cerr_ready  (cerr_ready),
+      .s_cerr_qid    (cerr_qid),
+      .tl_idx        (tl_idx),
+      .tl_epsn       (tl_epsn),
+      .tl_nak_sent   (tl_nak_sent),
+      .tl_ack_pend   (tl_ack_pend),
+      .tl_rmsn       (tl_rmsn),
+      .tl_rqc_rd     (tl_rqc_rd),
+      .tl_rqc_we     (tl_rqc_we),
+      .tl_rqc        (tl_rqc),
+      .tl_dec        (tl_dec),
+      .m_wq_push     (wq_push),
+      .m_wq_ready    (wq_ready),
+      .m_wq_qid      (wq_qid),
+      .m_wq_epsn     (wq_epsn),
+      .m_wq_nak_sent (wq_nak_sent),
+      .m_wq_ack_pend (wq_ack_pend),
+      .m_wq_rmsn     (wq_rmsn),
+      .m_wq_rq_ci    (wq_rq_ci),
+      .m_ackhd_valid (m_ackhd_valid),
+      .m_ackhd_ready (m_ackhd_ready),
+      .m_ackhd_desc  (m_ackhd_desc),
+      .m_cqe_valid   (m_cqe_valid),
+      .m_cqe_ready   (m_cqe_ready),
+      .m_cqe_desc    (m_cqe_desc),
+      .m_err_valid   (m_err_valid),
+      .m_err_ready   (m_err_ready),
+      .m_err_qid     (m_err_qid),
+      .m_err_code    (m_err_code),
+      .ev_ack        (ev_ack),
+      .ev_nak        (ev_nak),
+      .ev_cqe        (ev_cqe),
+      .ev_err        (ev_err),
+      .ev_supp       (ev_supp)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Events, registered
+  // ------------------------------------------------------------------------------------------
+  reg [`OMR_EV_W-1:0] ev_reg;
+  reg [`OMR_EV_W-1:0] ev_next;
+
+  always @* begin
+    ev_next               = {`OMR_EV_W{1'b0}};
+    ev_next[EV_ACCEPT]    = ev_accept;
+    ev_next[EV_DUP]       = ev_dup;
+    ev_next[EV_OOS]       = ev_oos;
+    ev_next[EV_NAK_SEQ]   = ev_nak_seq;
+    ev_next[EV_RNR]       = ev_rnr;
+    ev_next[EV_ACK]       = ev_ack;
+    ev_next[EV_NAK]       = ev_nak;
+    ev_next[EV_CQE]       = ev_cqe;
+    ev_next[EV_ERR]       = ev_err;
+    ev_next[EV_DROP]      = ev_drop || ev_ctx_err || ev_supp;
+    ev_next[EV_RAW_DROP]  = ev_raw_drop;
+    ev_next[EV_KEY_ERR]   = ev_key_err || ev_inv || ev_len_err;
+    ev_next[EV_SCR_ERR]   = ev_cpl_err || ev_cerr_lost;
+    ev_next[EV_WQE_BLK]   = ev_wqe_blk;
+    ev_next[EV_FLUSH_CQE] = ev_flush_cqe;
+    ev_next[EV_STALL]     = ev_stall || ev_admit_stall;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Scatter-stage pulses kept for the checker: pieces, zero-length scatters, frees.
+  wire unused_ev;
+  assign unused_ev = &{1'b0, ev_piece, ev_zls, ev_free};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_reg <= {`OMR_EV_W{1'b0}};
+    end else begin
+      ev_reg <= ev_next;
+    end
+  end
+
+  assign ev_pulse = ev_reg;
+
+endmodule

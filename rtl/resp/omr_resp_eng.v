@@ -1,0 +1,867 @@
+// omr_resp_eng: responder placement engine. Takes classified packets in order and emits, in
+//   the same order, key-unit placement requests (rpl), one request-info entry per request for
+//   the scatter stage (ri) and one tail entry per packet (tl).
+//   - Write: one rpl (rkey, remote write, VA = the packet's address, length = payload) in the
+//     cycle the packet is at the FIFO head. Write with immediate (last, only) first reads its
+//     receive WQE's control block (wrid, SGE count) and ends with a receive CQE.
+//   - Send, raw frame: reads the WQE at the speculative RQ index block by block and walks its
+//     SGEs from the start, one per three cycles; each SGE overlapping the packet's bytes
+//     [offset, offset + payload) gives one rpl (lkey, local write).
+//   - RQ flush: waits until every packet it passed on has retired (the committed RQ index is
+//     then final; packets behind the flush cannot pass it), walks the WQEs from the committed
+//     index to RQ_PI with one flush CQE each (the first with ERR_SYN), commits RQ_CI = RQ_PI.
+//   The end of a WQE-consuming message advances the speculative RQ index and the count of
+//   messages applied, which releases classify's RQ test.
+// Latency: a Write leaves in its first cycle at the FIFO head; a Send costs one descriptor
+//   round trip per WQE block read plus three cycles per SGE walked.
+// Handshakes: s_pk valid/ready; m_rpl and m_rreq from output registers; placement results are
+//   reserved by credits (two per request, at most two 4 KB pieces), returned by the scatter
+//   stage; one RQ block outstanding, s_rrsp without ready; m_ri and m_tl push into FIFOs only
+//   while they show space (registered ready), so they have no valid/ready handshake.
+`include "omr_defs.vh"
+
+module omr_resp_eng #(
+    parameter integer QID_W  = 15,
+    parameter integer RXH_W  = 8,
+    parameter integer FE_N   = 32,
+    parameter integer RPLR_D = 8
+) (
+    input  wire                    clk,             // clock
+    input  wire                    rst,             // synchronous reset, active high
+    // classified packets
+    input  wire                    s_pk_valid,      // packet offered
+    output wire                    s_pk_ready,      // packet taken
+    input  wire [             1:0] s_pk_act,        // action
+    input  wire                    s_pk_raw,        // raw frame
+    input  wire [       QID_W-1:0] s_pk_qid,        // queue
+    input  wire [$clog2(FE_N)-1:0] s_pk_fe,         // forwarding entry
+    input  wire [             7:0] s_pk_opc,        // opcode
+    input  wire [            23:0] s_pk_psn,        // PSN
+    input  wire                    s_pk_solic,      // solicited
+    input  wire                    s_pk_imm_en,     // immediate present
+    input  wire                    s_pk_need_wqe,   // Write with immediate at its end
+    input  wire                    s_pk_msg_end,    // completes a WQE-consuming message
+    input  wire [            63:0] s_pk_w12,        // header bytes 12..19
+    input  wire [            31:0] s_pk_rkey,       // key
+    input  wire [            31:0] s_pk_mlen,       // message length
+    input  wire [            31:0] s_pk_imm,        // immediate
+    input  wire [ `OMR_FLEN_W-1:0] s_pk_paylen,     // payload bytes
+    input  wire [ `OMR_FLEN_W-1:0] s_pk_payoff,     // payload offset
+    input  wire [       RXH_W-1:0] s_pk_handle,     // frame
+    input  wire                    s_pk_has_frame,  // a frame to place or free
+    input  wire                    s_pk_ack_en,     // ACK or NAK
+    input  wire [            23:0] s_pk_ack_psn,    // its PSN
+    input  wire [             7:0] s_pk_ack_syn,    // its syndrome
+    input  wire [            23:0] s_pk_ack_msn,    // responder MSN
+    input  wire                    s_pk_fail,       // refused by classify
+    input  wire [             7:0] s_pk_fail_syn,   // its NAK syndrome
+    input  wire [             7:0] s_pk_fail_code,  // its error code
+    input  wire                    s_pk_wr,         // responder state changed
+    input  wire [           143:0] s_pk_cxa,        // ACK addressing fields
+    input  wire [            15:0] s_pk_pd,         // protection domain
+    input  wire [            15:0] s_pk_rq_cqn,     // RQ completion queue
+    input  wire [            47:0] s_pk_rq_base,    // RQ ring base
+    input  wire [             4:0] s_pk_rq_log,     // RQ ring size log
+    input  wire [            15:0] s_pk_rq_pi,      // RQ producer index
+    input  wire [             7:0] s_pk_err_syn,    // context error syndrome
+    // forwarding table, engine fields
+    output wire [$clog2(FE_N)-1:0] eng_idx,         // entry read and written
+    input  wire [            15:0] eng_rqb_rd,      // speculative RQ index
+    input  wire [             1:0] eng_pdec_rd,     // messages applied
+    input  wire [            15:0] eng_rqc_rd,      // committed RQ index
+    output wire                    eng_we,          // write the engine fields
+    output wire [            15:0] eng_rqb,         // new speculative RQ index
+    output wire [             1:0] eng_pdec,        // new messages-applied count
+    // descriptor cache, RQ blocks
+    output wire                    m_rreq_valid,    // block request
+    input  wire                    m_rreq_ready,    // taken
+    output wire [       QID_W-1:0] m_rreq_qid,      // queue
+    output wire [            15:0] m_rreq_idx,      // RQ block index
+    output wire [            15:0] m_rreq_pi,       // RQ producer index (refill)
+    output wire [ `OMR_ADDR_W-1:0] m_rreq_base,     // ring base
+    output wire [             4:0] m_rreq_log,      // ring size log
+    output wire [  `OMR_TAG_W-1:0] m_rreq_tag,      // tag
+    input  wire                    s_rrsp_valid,    // block returned (no ready)
+    input  wire [  `OMR_TAG_W-1:0] s_rrsp_tag,      // its tag
+    input  wire [  `OMR_BLK_W-1:0] s_rrsp_data,     // the block
+    input  wire                    s_rrsp_err,      // refill error
+    // key unit placement requests
+    output wire                    m_rpl_valid,     // request
+    input  wire                    m_rpl_ready,     // taken
+    output wire [       QID_W-1:0] m_rpl_qid,       // queue
+    output wire [   `OMR_PD_W-1:0] m_rpl_pd,        // protection domain
+    output wire [  `OMR_KEY_W-1:0] m_rpl_key,       // rkey or lkey
+    output wire [   `OMR_VA_W-1:0] m_rpl_va,        // virtual address
+    output wire [ `OMR_FLEN_W-1:0] m_rpl_len,       // bytes
+    output wire [             1:0] m_rpl_acc,       // OMR_ACC_*
+    output wire [  `OMR_TAG_W-1:0] m_rpl_tag,       // tag
+    // placement-result credits from the scatter stage (no ready)
+    input  wire                    crd_give,        // credits returned
+    input  wire [             1:0] crd_amt,         // amount
+    // packets retired by the tail (no ready)
+    input  wire                    retire,          // a packet left the tail
+    // request info to the scatter stage (push into its FIFO while it has space)
+    output wire                    m_ri_push,       // entry written
+    input  wire                    m_ri_ready,      // FIFO has space (registered)
+    output wire                    m_ri_no_req,     // no placement request behind it
+    output wire                    m_ri_last,       // last entry of the packet
+    output wire                    m_ri_has_frame,  // the packet has a frame
+    output wire                    m_ri_need_seq,   // a CQE needs a scatter sequence number
+    output wire [       RXH_W-1:0] m_ri_handle,     // frame
+    output wire [ `OMR_FLEN_W-1:0] m_ri_off,        // frame offset of the request's bytes
+    output wire [$clog2(FE_N)-1:0] m_ri_fe,         // forwarding entry
+    output wire [       QID_W-1:0] m_ri_qid,        // queue
+    output wire                    m_ri_fail,       // the packet failed here
+    output wire [             7:0] m_ri_fail_syn,   // NAK syndrome
+    output wire [             7:0] m_ri_fail_code,  // error code
+    // tail entries (push into the tail's FIFO while it has space)
+    output wire                    m_tl_push,       // entry written
+    input  wire                    m_tl_ready,      // FIFO has space (registered)
+    output wire [       QID_W-1:0] m_tl_qid,        // queue
+    output wire [$clog2(FE_N)-1:0] m_tl_fe,         // forwarding entry
+    output wire                    m_tl_pkt_end,    // the packet retires with this entry
+    output wire [           143:0] m_tl_cxa,        // ACK addressing fields
+    output wire                    m_tl_ack_en,     // ACK or NAK
+    output wire [            23:0] m_tl_ack_psn,    // its PSN
+    output wire [             7:0] m_tl_ack_syn,    // its syndrome
+    output wire [            23:0] m_tl_ack_msn,    // responder MSN
+    output wire [            23:0] m_tl_psn,        // packet PSN (NAK of a failure)
+    output wire                    m_tl_wr,         // write the responder group
+    output wire                    m_tl_cqe_en,     // request a CQE
+    output wire                    m_tl_seq_en,     // the CQE waits for its scatter
+    output wire [            15:0] m_tl_cqn,        // CQE fields
+    output wire [            63:0] m_tl_wrid,       // work request id
+    output wire [            31:0] m_tl_bytes,      // byte count
+    output wire [            31:0] m_tl_imm,        // immediate
+    output wire [             7:0] m_tl_opc,        // CQE opcode
+    output wire [             7:0] m_tl_status,     // CQE status
+    output wire [             7:0] m_tl_flags,      // CQE flags
+    output wire [            15:0] m_tl_wqe_idx,    // RQ index of the WQE
+    output wire                    m_tl_rqc_we,     // commit the RQ consumer index
+    output wire [            15:0] m_tl_rq_next,    // committed value
+    // events
+    output wire                    ev_wqe_blk,      // a WQE block was read
+    output wire                    ev_len_err,      // a Send overran its receive WQE
+    output wire                    ev_flush_cqe     // a flush CQE was requested
+);
+
+  localparam integer FE_W = $clog2(FE_N);
+  localparam integer CRD_W = $clog2(RPLR_D + 1);
+  localparam integer DN_W = 8;
+  localparam [1:0] A_WRITE = 2'd1;
+  localparam [1:0] A_SEND = 2'd2;
+  localparam [1:0] A_FLUSH = 2'd3;
+  localparam [3:0] E_IDLE = 4'd0;
+  localparam [3:0] E_BLK = 4'd1;
+  localparam [3:0] E_SGE_A = 4'd2;
+  localparam [3:0] E_SGE_B = 4'd3;
+  localparam [3:0] E_SGE_C = 4'd4;
+  localparam [3:0] E_EMIT = 4'd5;
+  localparam [3:0] E_NEXT = 4'd6;
+  localparam [3:0] E_FIN = 4'd7;
+  localparam [3:0] E_FL_QUIET = 4'd8;
+  localparam [3:0] E_FL_NEXT = 4'd9;
+  localparam [3:0] E_FL_CQE = 4'd10;
+  localparam [3:0] E_FL_END = 4'd11;
+  localparam integer PK_W = 2 + 1 + QID_W + FE_W + 8 + 24 + 4 + 64 + 96 + 26 + RXH_W + 1 +
+      1 + 24 + 8 + 24 + 1 + 16 + 1 + 144 + 16 + 16 + 48 + 5 + 16 + 8;
+  localparam [4:0] MAX_SGE = `OMR_WQE_MAX_SGE;
+
+  generate
+    if (RPLR_D < 2) begin : g_bad_rplr
+      $error("omr_resp_eng: RPLR_D must be at least 2 (two pieces per request)");
+    end
+    if (FE_N > 255) begin : g_bad_fe_n
+      $error("omr_resp_eng: FE_N must be below 256 (downstream packet count)");
+    end
+  endgenerate
+
+  // ------------------------------------------------------------------------------------------
+  // Input FIFO
+  // ------------------------------------------------------------------------------------------
+  wire [PK_W-1:0] pk_s_data;
+  wire [PK_W-1:0] pk;
+  wire            pk_valid;
+  wire            pk_pop;
+
+  assign pk_s_data = {
+    s_pk_act,
+    s_pk_raw,
+    s_pk_qid,
+    s_pk_fe,
+    s_pk_opc,
+    s_pk_psn,
+    s_pk_solic,
+    s_pk_imm_en,
+    s_pk_need_wqe,
+    s_pk_msg_end,
+    s_pk_w12,
+    s_pk_rkey,
+    s_pk_mlen,
+    s_pk_imm,
+    s_pk_paylen,
+    s_pk_payoff,
+    s_pk_handle,
+    s_pk_has_frame,
+    s_pk_ack_en,
+    s_pk_ack_psn,
+    s_pk_ack_syn,
+    s_pk_ack_msn,
+    s_pk_fail,
+    {s_pk_fail_syn, s_pk_fail_code},
+    s_pk_wr,
+    s_pk_cxa,
+    s_pk_pd,
+    s_pk_rq_cqn,
+    s_pk_rq_base,
+    s_pk_rq_log,
+    s_pk_rq_pi,
+    s_pk_err_syn
+  };
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The FIFO count is not needed.
+  omr_ram_fifo #(
+      .WIDTH(PK_W),
+      .DEPTH(8)
+  ) u_pkq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_pk_valid),
+      .s_ready(s_pk_ready),
+      .s_data (pk_s_data),
+      .m_valid(pk_valid),
+      .m_ready(pk_pop),
+      .m_data (pk),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Head fields, from the least significant end
+  localparam integer Q_ERRSYN = 0;
+  localparam integer Q_RQPI = Q_ERRSYN + 8;
+  localparam integer Q_RQLOG = Q_RQPI + 16;
+  localparam integer Q_RQBASE = Q_RQLOG + 5;
+  localparam integer Q_RQCQN = Q_RQBASE + 48;
+  localparam integer Q_PD = Q_RQCQN + 16;
+  localparam integer Q_CXA = Q_PD + 16;
+  localparam integer Q_WR = Q_CXA + 144;
+  localparam integer Q_FCODE = Q_WR + 1;
+  localparam integer Q_FSYN = Q_FCODE + 8;
+  localparam integer Q_FAIL = Q_FSYN + 8;
+  localparam integer Q_AMSN = Q_FAIL + 1;
+  localparam integer Q_ASYN = Q_AMSN + 24;
+  localparam integer Q_APSN = Q_ASYN + 8;
+  localparam integer Q_AEN = Q_APSN + 24;
+  localparam integer Q_FRAME = Q_AEN + 1;
+  localparam integer Q_HANDLE = Q_FRAME + 1;
+  localparam integer Q_PAYOFF = Q_HANDLE + RXH_W;
+  localparam integer Q_PAYLEN = Q_PAYOFF + 13;
+  localparam integer Q_IMM = Q_PAYLEN + 13;
+  localparam integer Q_MLEN = Q_IMM + 32;
+  localparam integer Q_RKEY = Q_MLEN + 32;
+  localparam integer Q_W12 = Q_RKEY + 32;
+  localparam integer Q_MEND = Q_W12 + 64;
+  localparam integer Q_NWQE = Q_MEND + 1;
+  localparam integer Q_IMMEN = Q_NWQE + 1;
+  localparam integer Q_SOLIC = Q_IMMEN + 1;
+  localparam integer Q_PSN = Q_SOLIC + 1;
+  localparam integer Q_OPC = Q_PSN + 24;
+  localparam integer Q_FE = Q_OPC + 8;
+  localparam integer Q_QID = Q_FE + FE_W;
+  localparam integer Q_RAW = Q_QID + QID_W;
+  localparam integer Q_ACT = Q_RAW + 1;
+
+  wire [      1:0] h_act = pk[Q_ACT+:2];
+  wire             h_raw = pk[Q_RAW];
+  wire [QID_W-1:0] h_qid = pk[Q_QID+:QID_W];
+  wire [ FE_W-1:0] h_fe = pk[Q_FE+:FE_W];
+  wire [     23:0] h_psn = pk[Q_PSN+:24];
+  wire             h_solic = pk[Q_SOLIC];
+  wire             h_imm_en = pk[Q_IMMEN];
+  wire             h_need_wqe = pk[Q_NWQE];
+  wire             h_msg_end = pk[Q_MEND];
+  wire [     63:0] h_w12 = pk[Q_W12+:64];
+  wire [     31:0] h_rkey = pk[Q_RKEY+:32];
+  wire [     31:0] h_mlen = pk[Q_MLEN+:32];
+  wire [     31:0] h_imm = pk[Q_IMM+:32];
+  wire [     12:0] h_paylen = pk[Q_PAYLEN+:13];
+  wire [     12:0] h_payoff = pk[Q_PAYOFF+:13];
+  wire [RXH_W-1:0] h_handle = pk[Q_HANDLE+:RXH_W];
+  wire             h_frame = pk[Q_FRAME];
+  wire             h_fail = pk[Q_FAIL];
+  wire [     15:0] h_pd = pk[Q_PD+:16];
+  wire [     15:0] h_rq_cqn = pk[Q_RQCQN+:16];
+  wire [     15:0] h_rq_pi = pk[Q_RQPI+:16];
+  wire [      7:0] h_err_syn = pk[Q_ERRSYN+:8];
+  // Send: message offset of this packet's payload (header bytes 16..19).
+  wire [     31:0] h_send_off = h_raw ? 32'd0 : h_w12[31:0];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The opcode is carried for trace and checks only; the Send MSN in bytes 13..15 selects the
+  // WQE only under selective repeat (in-order arrival makes it equal to RMSN).
+  wire             unused_pk;
+  assign unused_pk = &{1'b0, pk[Q_OPC+:8], h_w12[63:32]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ------------------------------------------------------------------------------------------
+  // State
+  // ------------------------------------------------------------------------------------------
+  reg  [           3:0] st_reg;
+  reg  [           3:0] st_next;
+  reg  [          15:0] wqe_idx_reg;  // RQ index of the WQE (flush: of the WQE being flushed)
+  reg  [           2:0] blk_n_reg;  // blocks of the WQE
+  reg  [           2:0] cur_blk_reg;  // block number held in blk_reg
+  reg  [`OMR_BLK_W-1:0] blk_reg;  // the block
+  reg  [           4:0] nsge_reg;
+  reg  [           4:0] k_reg;  // SGE being walked
+  reg  [          32:0] s_reg;  // message offset of SGE k
+  reg  [          32:0] e_reg;  // end offset of SGE k
+  reg                   cov_reg;  // SGE k reaches the end of the payload
+  reg                   ov_reg;  // SGE k overlaps the payload
+  reg  [          31:0] offin_reg;  // offset inside SGE k of the piece
+  reg  [          12:0] prel_reg;  // payload offset of the piece
+  reg  [          12:0] plen_reg;  // piece length
+  reg  [          63:0] wrid_reg;
+  reg                   fail_reg;
+  reg  [           7:0] fsyn_reg;
+  reg  [           7:0] fcode_reg;
+  reg                   lastri_reg;  // the final request-info entry has been pushed
+  reg                   fl_first_reg;
+  reg  [          15:0] fl_idx_reg;
+  reg                   rreq_v_reg;
+  reg  [          15:0] rreq_idx_reg;
+  reg                   rpl_v_reg;
+  reg  [`OMR_KEY_W-1:0] rpl_key_reg;
+  reg  [ `OMR_VA_W-1:0] rpl_va_reg;
+  reg  [          12:0] rpl_len_reg;
+  reg  [           1:0] rpl_acc_reg;
+  reg  [`OMR_TAG_W-1:0] rpl_tag_reg;
+  reg  [     CRD_W-1:0] crd_reg;
+  reg  [     CRD_W-1:0] crd_next;
+
+  reg  [      DN_W-1:0] dn_cnt_reg;  // packets passed to the tail and not yet retired
+  reg  [      DN_W-1:0] dn_cnt_next;
+  wire                  rpl_slot;  // the rpl output register can take a request
+  wire                  rpl_load;
+  wire                  crd_ok;
+  wire                  rreq_load;
+  wire                  blk_in;
+
+  assign rpl_slot = !rpl_v_reg || m_rpl_ready;
+  assign crd_ok   = (crd_reg >= 2);
+  assign blk_in   = s_rrsp_valid;
+
+  // Payload range of the packet in the message
+  wire [ 32:0] pay_lo = {1'b0, h_send_off};
+  wire [ 32:0] pay_hi = {1'b0, h_send_off} + {20'd0, h_paylen};
+
+  // SGE k in the held block: block 0 holds SGEs 0 and 1 in slots 2 and 3, continuation block
+  // j holds SGEs 2 + 4(j-1) .. 5 + 4(j-1) in slots 0 to 3.
+  wire [  1:0] slot = (k_reg < 5'd2) ? (k_reg[1:0] + 2'd2) : (k_reg[1:0] - 2'd2);
+  wire [127:0] sge = blk_reg[128*slot+:128];
+  wire [ 63:0] sge_addr = sge[8*`OMR_SGE_ADDR+:64];
+  wire [ 31:0] sge_len = sge[8*`OMR_SGE_LEN+:32];
+  wire [ 31:0] sge_key = sge[8*`OMR_SGE_KEY+:32];
+  // SGE count and block count of a WQE from its control block
+  wire [  7:0] blk_nsge = s_rrsp_data[8*`OMR_WQE_NSGE+:8];
+  wire         blk_bad = (blk_nsge > {3'd0, MAX_SGE});
+  wire [  4:0] blk_nsge_c = blk_bad ? MAX_SGE : blk_nsge[4:0];
+  // 1 + ceil((n - 2) / 4) for n above 2: (n + 1) / 4 rounded down, plus one.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The low two bits are the remainder of the division by four.
+  wire [  4:0] nsge_p1 = blk_nsge_c + 5'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  2:0] blk_cnt = (blk_nsge_c > 5'd2) ? (3'd1 + nsge_p1[4:2]) : 3'd1;
+  // Next SGE starts a continuation block
+  wire [  4:0] k_inc = k_reg + 5'd1;
+  wire         k_newblk = (k_inc >= 5'd2) && (k_inc[1:0] == 2'd2);
+
+  // ------------------------------------------------------------------------------------------
+  // Next state
+  // ------------------------------------------------------------------------------------------
+  reg          ri_push;
+  reg          ri_no_req;
+  reg          ri_last;
+  reg          ri_need_seq;
+  reg  [ 12:0] ri_off;
+  reg          ri_fail;
+  reg          tl_push;
+  reg          tl_fl_cqe;  // the tail entry is a flush CQE
+  reg          do_pop;
+  reg          rpl_from_write;  // load the rpl register with the packet's Write
+  reg          rpl_from_sge;  // load it with the current SGE piece
+  reg          apply_rq;
+  reg  [ 15:0] blk_req_idx;
+  reg          blk_req;
+
+  wire         ri_ok = m_ri_ready;
+  wire         tl_ok = m_tl_ready;
+  wire         write_pl = (h_paylen != 13'd0);
+
+  always @* begin
+    st_next        = st_reg;
+    ri_push        = 1'b0;
+    ri_no_req      = 1'b1;
+    ri_last        = 1'b1;
+    ri_need_seq    = 1'b0;
+    ri_off         = h_payoff;
+    ri_fail        = 1'b0;
+    tl_push        = 1'b0;
+    tl_fl_cqe      = 1'b0;
+    do_pop         = 1'b0;
+    rpl_from_write = 1'b0;
+    rpl_from_sge   = 1'b0;
+    apply_rq       = 1'b0;
+    blk_req        = 1'b0;
+    blk_req_idx    = eng_rqb_rd;
+    case (st_reg)
+      E_IDLE: begin
+        if (pk_valid) begin
+          case (h_act)
+            A_WRITE: begin
+              if (h_need_wqe) begin
+                blk_req     = 1'b1;
+                blk_req_idx = eng_rqb_rd;
+                st_next     = E_BLK;
+              end else if (ri_ok && tl_ok && (!write_pl || (rpl_slot && crd_ok))) begin
+                ri_push        = 1'b1;
+                ri_no_req      = !write_pl;
+                tl_push        = 1'b1;
+                rpl_from_write = write_pl;
+                do_pop         = 1'b1;
+              end
+            end
+            A_SEND: begin
+              blk_req     = 1'b1;
+              blk_req_idx = eng_rqb_rd;
+              st_next     = E_BLK;
+            end
+            A_FLUSH: begin
+              st_next = E_FL_QUIET;
+            end
+            default: begin
+              if (ri_ok && tl_ok) begin
+                ri_push = 1'b1;
+                ri_fail = h_fail;
+                tl_push = 1'b1;
+                do_pop  = 1'b1;
+              end
+            end
+          endcase
+        end
+      end
+      E_BLK: begin
+        if (blk_in) begin
+          if (h_act == A_FLUSH) begin
+            st_next = (s_rrsp_err || ({13'd0, blk_cnt} > (h_rq_pi - fl_idx_reg))) ? E_FL_END :
+                E_FL_CQE;
+          end else if (s_rrsp_err || (cur_blk_reg == 3'd0 && blk_bad)) begin
+            st_next = E_FIN;
+          end else if (h_act == A_WRITE) begin
+            st_next = E_FIN;
+          end else if (cur_blk_reg == 3'd0 && h_paylen == 13'd0) begin
+            st_next = E_FIN;
+          end else if (cur_blk_reg == 3'd0 && blk_nsge_c == 5'd0) begin
+            // A payload with no SGE to take it: length error at E_FIN.
+            st_next = E_FIN;
+          end else begin
+            st_next = E_SGE_A;
+          end
+        end
+      end
+      E_SGE_A: st_next = E_SGE_B;
+      E_SGE_B: st_next = E_SGE_C;
+      E_SGE_C: st_next = ov_reg ? E_EMIT : E_NEXT;
+      E_EMIT: begin
+        if (rpl_slot && crd_ok && ri_ok) begin
+          rpl_from_sge = 1'b1;
+          ri_push      = 1'b1;
+          ri_no_req    = 1'b0;
+          ri_last      = cov_reg;
+          ri_off       = h_payoff + prel_reg;
+          st_next      = E_NEXT;
+        end
+      end
+      E_NEXT: begin
+        if (cov_reg || (k_inc == nsge_reg)) begin
+          st_next = E_FIN;
+        end else if (k_newblk) begin
+          blk_req     = 1'b1;
+          blk_req_idx = wqe_idx_reg + {13'd0, cur_blk_reg} + 16'd1;
+          st_next     = E_BLK;
+        end else begin
+          st_next = E_SGE_A;
+        end
+      end
+      E_FIN: begin
+        // Final request info unless the last piece already carried it; a Write with immediate
+        // issues its Write here.
+        if (tl_ok && (lastri_reg || ri_ok) &&
+            (!(h_act == A_WRITE && write_pl && !fail_reg) || (rpl_slot && crd_ok))) begin
+          ri_push        = !lastri_reg;
+          ri_no_req      = !(h_act == A_WRITE && write_pl && !fail_reg);
+          ri_need_seq    = h_msg_end && !fail_reg;
+          ri_fail        = fail_reg;
+          rpl_from_write = (h_act == A_WRITE) && write_pl && !fail_reg;
+          tl_push        = 1'b1;
+          apply_rq       = h_msg_end;
+          do_pop         = 1'b1;
+          st_next        = E_IDLE;
+        end
+      end
+      E_FL_QUIET: begin
+        if (dn_cnt_reg == {DN_W{1'b0}}) begin
+          st_next = E_FL_NEXT;
+        end
+      end
+      E_FL_NEXT: begin
+        if (h_rq_pi == fl_idx_reg) begin
+          st_next = E_FL_END;
+        end else begin
+          blk_req     = 1'b1;
+          blk_req_idx = fl_idx_reg;
+          st_next     = E_BLK;
+        end
+      end
+      E_FL_CQE: begin
+        if (ri_ok && tl_ok) begin
+          ri_push   = 1'b1;
+          tl_push   = 1'b1;
+          tl_fl_cqe = 1'b1;
+          st_next   = E_FL_NEXT;
+        end
+      end
+      E_FL_END: begin
+        if (ri_ok && tl_ok) begin
+          ri_push  = 1'b1;
+          tl_push  = 1'b1;
+          apply_rq = 1'b1;
+          do_pop   = 1'b1;
+          st_next  = E_IDLE;
+        end
+      end
+      default: st_next = E_IDLE;
+    endcase
+  end
+
+  assign pk_pop    = do_pop;
+  assign rpl_load  = rpl_from_write || rpl_from_sge;
+  assign rreq_load = blk_req;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      st_reg <= E_IDLE;
+    end else begin
+      st_reg <= st_next;
+    end
+  end
+
+  // Packets downstream of the engine; the responder holds at most FE_N packets.
+  always @* begin
+    dn_cnt_next = dn_cnt_reg;
+    if (tl_push && !tl_fl_cqe && !retire) begin
+      dn_cnt_next = dn_cnt_reg + 1'b1;
+    end else if (retire && !(tl_push && !tl_fl_cqe)) begin
+      dn_cnt_next = dn_cnt_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dn_cnt_reg <= {DN_W{1'b0}};
+    end else begin
+      dn_cnt_reg <= dn_cnt_next;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Walk datapath
+  // ------------------------------------------------------------------------------------------
+  // A packet's first block request sets the WQE index; the flush sets its own.
+  always @(posedge clk) begin
+    if (st_reg == E_IDLE && pk_valid && (h_act == A_SEND || (h_act == A_WRITE && h_need_wqe))) begin
+      wqe_idx_reg <= eng_rqb_rd;
+    end else if (st_reg == E_FL_NEXT && h_rq_pi != fl_idx_reg) begin
+      wqe_idx_reg <= fl_idx_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (st_reg == E_IDLE) begin
+      cur_blk_reg <= 3'd0;
+      k_reg       <= 5'd0;
+      s_reg       <= 33'd0;
+      lastri_reg  <= 1'b0;
+    end else begin
+      if (st_reg == E_NEXT && k_newblk && !cov_reg && k_inc != nsge_reg) begin
+        cur_blk_reg <= cur_blk_reg + 3'd1;
+      end
+      if (st_reg == E_FL_NEXT) begin
+        cur_blk_reg <= 3'd0;
+      end
+      if (st_reg == E_NEXT) begin
+        k_reg <= k_inc;
+        s_reg <= e_reg;
+      end
+      if (ri_push && ri_last) begin
+        lastri_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (st_reg == E_BLK && blk_in) begin
+      blk_reg <= s_rrsp_data;
+      if (cur_blk_reg == 3'd0) begin
+        nsge_reg  <= blk_nsge_c;
+        blk_n_reg <= blk_cnt;
+        wrid_reg  <= s_rrsp_data[8*`OMR_WQE_WRID+:64];
+      end
+    end
+  end
+
+  // E_SGE_A: end offset and coverage; E_SGE_B: overlap, offsets and length; E_SGE_C: address.
+  always @(posedge clk) begin
+    case (st_reg)
+      E_SGE_A: begin
+        e_reg   <= s_reg + {1'b0, sge_len};
+        cov_reg <= ((s_reg + {1'b0, sge_len}) >= pay_hi);
+      end
+      E_SGE_B: begin
+        ov_reg <= (sge_len != 32'd0) && (e_reg > pay_lo) && (s_reg < pay_hi);
+        offin_reg <= (pay_lo > s_reg) ? (pay_lo[31:0] - s_reg[31:0]) : 32'd0;
+        prel_reg <= (s_reg > pay_lo) ? (s_reg[12:0] - pay_lo[12:0]) : 13'd0;
+        plen_reg  <= ((e_reg < pay_hi) ? e_reg[12:0] : pay_hi[12:0]) -
+            ((s_reg > pay_lo) ? s_reg[12:0] : pay_lo[12:0]);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Failure of the packet inside the engine
+  always @(posedge clk) begin
+    if (st_reg == E_IDLE) begin
+      fail_reg  <= 1'b0;
+      fsyn_reg  <= `OMR_SYN_NAK_OP;
+      fcode_reg <= `OMR_ERR_NONE;
+    end else if (st_reg == E_BLK && blk_in && h_act != A_FLUSH) begin
+      if (s_rrsp_err) begin
+        fail_reg  <= 1'b1;
+        fsyn_reg  <= `OMR_SYN_NAK_OP;
+        fcode_reg <= `OMR_ERR_AXI_DESC;
+      end else if (cur_blk_reg == 3'd0 && blk_bad) begin
+        fail_reg  <= 1'b1;
+        fsyn_reg  <= `OMR_SYN_NAK_OP;
+        fcode_reg <= `OMR_ERR_BAD_WQE;
+      end else if (h_act == A_SEND && cur_blk_reg == 3'd0 && h_paylen != 13'd0 &&
+                   blk_nsge_c == 5'd0) begin
+        fail_reg  <= 1'b1;
+        fsyn_reg  <= `OMR_SYN_NAK_INV;
+        fcode_reg <= `OMR_ERR_LOC_LEN;
+      end
+    end else if (st_reg == E_NEXT && !cov_reg && k_inc == nsge_reg) begin
+      // The SGEs end before the payload does.
+      fail_reg  <= 1'b1;
+      fsyn_reg  <= `OMR_SYN_NAK_INV;
+      fcode_reg <= `OMR_ERR_LOC_LEN;
+    end
+  end
+
+  // Flush walk position
+  always @(posedge clk) begin
+    if (st_reg == E_FL_QUIET) begin
+      fl_idx_reg   <= eng_rqc_rd;
+      fl_first_reg <= 1'b1;
+    end else if (st_reg == E_FL_CQE && ri_ok && tl_ok) begin
+      fl_idx_reg   <= fl_idx_reg + {13'd0, blk_n_reg};
+      fl_first_reg <= 1'b0;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Descriptor request register: one block outstanding.
+  // ------------------------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst) begin
+      rreq_v_reg <= 1'b0;
+    end else if (rreq_load) begin
+      rreq_v_reg <= 1'b1;
+    end else if (m_rreq_ready) begin
+      rreq_v_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rreq_load) begin
+      rreq_idx_reg <= blk_req_idx;
+    end
+  end
+
+  assign m_rreq_valid = rreq_v_reg;
+  assign m_rreq_qid   = h_qid;
+  assign m_rreq_idx   = rreq_idx_reg;
+  assign m_rreq_pi    = h_rq_pi;
+  assign m_rreq_base  = pk[Q_RQBASE+:48];
+  assign m_rreq_log   = pk[Q_RQLOG+:5];
+  assign m_rreq_tag   = {5'd0, cur_blk_reg};
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // One block is outstanding at a time, so the response's tag is not needed to match it.
+  wire unused_rrsp;
+  assign unused_rrsp = &{1'b0, s_rrsp_tag};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ------------------------------------------------------------------------------------------
+  // Placement request register and credits
+  // ------------------------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst) begin
+      rpl_v_reg   <= 1'b0;
+      rpl_tag_reg <= {`OMR_TAG_W{1'b0}};
+    end else begin
+      if (rpl_load) begin
+        rpl_v_reg   <= 1'b1;
+        rpl_tag_reg <= rpl_tag_reg + 1'b1;
+      end else if (m_rpl_ready) begin
+        rpl_v_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rpl_from_write) begin
+      rpl_key_reg <= h_rkey;
+      rpl_va_reg  <= h_w12;
+      rpl_len_reg <= h_paylen;
+      rpl_acc_reg <= `OMR_ACC_REMOTE_WRITE;
+    end else if (rpl_from_sge) begin
+      rpl_key_reg <= sge_key;
+      rpl_va_reg  <= sge_addr + {32'd0, offin_reg};
+      rpl_len_reg <= plen_reg;
+      rpl_acc_reg <= `OMR_ACC_LOCAL_WRITE;
+    end
+  end
+
+  // The rpl register holds the queue and PD of the head packet: it is loaded for that packet
+  // and the head changes only after the packet's last request is loaded, so they are latched.
+  reg [QID_W-1:0] rpl_qid_reg;
+  reg [     15:0] rpl_pd_reg;
+  always @(posedge clk) begin
+    if (rpl_load) begin
+      rpl_qid_reg <= h_qid;
+      rpl_pd_reg  <= h_pd;
+    end
+  end
+
+  always @* begin
+    crd_next = crd_reg;
+    if (rpl_load) begin
+      crd_next = crd_next - {{(CRD_W - 2) {1'b0}}, 2'd2};
+    end
+    if (crd_give) begin
+      crd_next = crd_next + {{(CRD_W - 2) {1'b0}}, crd_amt};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      crd_reg <= RPLR_D[CRD_W-1:0];
+    end else begin
+      crd_reg <= crd_next;
+    end
+  end
+
+  assign m_rpl_valid = rpl_v_reg;
+  assign m_rpl_qid = rpl_qid_reg;
+  assign m_rpl_pd = rpl_pd_reg;
+  assign m_rpl_key = rpl_key_reg;
+  assign m_rpl_va = rpl_va_reg;
+  assign m_rpl_len = rpl_len_reg;
+  assign m_rpl_acc = rpl_acc_reg;
+  assign m_rpl_tag = rpl_tag_reg;
+
+  // ------------------------------------------------------------------------------------------
+  // Forwarding entry update at the end of a WQE-consuming message (or of a flush)
+  // ------------------------------------------------------------------------------------------
+  assign eng_idx = h_fe;
+  assign eng_we = apply_rq;
+  assign eng_rqb  = (h_act == A_FLUSH) ? h_rq_pi :
+      (fail_reg ? eng_rqb_rd : (wqe_idx_reg + {13'd0, blk_n_reg}));
+  assign eng_pdec = (h_act == A_FLUSH) ? eng_pdec_rd : (eng_pdec_rd + 2'd1);
+
+  // ------------------------------------------------------------------------------------------
+  // Request info and tail entries
+  // ------------------------------------------------------------------------------------------
+  assign m_ri_push = ri_push;
+  assign m_ri_no_req = ri_no_req;
+  assign m_ri_last = ri_last;
+  assign m_ri_has_frame = h_frame;
+  assign m_ri_need_seq = ri_need_seq;
+  assign m_ri_handle = h_handle;
+  assign m_ri_off = ri_off;
+  assign m_ri_fe = h_fe;
+  assign m_ri_qid = h_qid;
+  assign m_ri_fail = ri_fail;
+  assign m_ri_fail_syn = (st_reg == E_IDLE) ? pk[Q_FSYN+:8] : fsyn_reg;
+  assign m_ri_fail_code = (st_reg == E_IDLE) ? pk[Q_FCODE+:8] : fcode_reg;
+
+  // CQE of the message end
+  reg [ 7:0] cqe_opc;
+  reg [31:0] cqe_bytes;
+  always @* begin
+    if (tl_fl_cqe) begin
+      cqe_opc = h_raw ? `OMR_CQE_OPC_RAW_RECV : `OMR_CQE_OPC_RECV;
+    end else if (h_raw) begin
+      cqe_opc = `OMR_CQE_OPC_RAW_RECV;
+    end else if (h_act == A_WRITE) begin
+      cqe_opc = `OMR_CQE_OPC_WRITE_IMM_RECV;
+    end else begin
+      cqe_opc = h_imm_en ? `OMR_CQE_OPC_RECV_IMM : `OMR_CQE_OPC_RECV;
+    end
+  end
+
+  always @* begin
+    if (tl_fl_cqe) begin
+      cqe_bytes = 32'd0;
+    end else if (h_act == A_WRITE) begin
+      cqe_bytes = h_mlen;
+    end else begin
+      cqe_bytes = h_send_off + {19'd0, h_paylen};
+    end
+  end
+
+  wire [7:0] fl_status = (fl_first_reg && h_err_syn != `OMR_ERR_NONE) ? h_err_syn : `OMR_ERR_FLUSH;
+
+  assign m_tl_push = tl_push;
+  assign m_tl_qid = h_qid;
+  assign m_tl_fe = h_fe;
+  assign m_tl_pkt_end = !tl_fl_cqe;
+  assign m_tl_cxa = pk[Q_CXA+:144];
+  assign m_tl_ack_en = pk[Q_AEN] && !tl_fl_cqe && (h_act != A_FLUSH);
+  assign m_tl_ack_psn = pk[Q_APSN+:24];
+  assign m_tl_ack_syn = pk[Q_ASYN+:8];
+  assign m_tl_ack_msn = pk[Q_AMSN+:24];
+  assign m_tl_psn = h_psn;
+  assign m_tl_wr = pk[Q_WR] && !tl_fl_cqe;
+  assign m_tl_cqe_en  = tl_fl_cqe || (h_msg_end && (h_act != A_FLUSH) && !fail_reg &&
+                                      (st_reg != E_IDLE));
+  assign m_tl_seq_en = !tl_fl_cqe;
+  assign m_tl_cqn = h_rq_cqn;
+  assign m_tl_wrid = wrid_reg;
+  assign m_tl_bytes = cqe_bytes;
+  assign m_tl_imm = h_imm_en ? h_imm : 32'd0;
+  assign m_tl_opc = cqe_opc;
+  assign m_tl_status = tl_fl_cqe ? fl_status : `OMR_ERR_NONE;
+  assign m_tl_flags = tl_fl_cqe ? 8'd0 : {6'd0, h_solic, h_imm_en};
+  assign m_tl_wqe_idx = wqe_idx_reg;
+  assign m_tl_rqc_we  = !tl_fl_cqe && ((h_act == A_FLUSH) || (h_msg_end && !fail_reg &&
+                                                                 (st_reg != E_IDLE)));
+  assign m_tl_rq_next = (h_act == A_FLUSH) ? h_rq_pi : (wqe_idx_reg + {13'd0, blk_n_reg});
+
+  assign ev_wqe_blk = (st_reg == E_BLK) && blk_in;
+  assign ev_len_err = (st_reg == E_NEXT) && !cov_reg && (k_inc == nsge_reg);
+  assign ev_flush_cqe = tl_push && tl_fl_cqe;
+
+endmodule

@@ -1,0 +1,7 @@
+rtl/resp/omr_resp_fwd.v
+rtl/resp/omr_resp_adm.v
+rtl/resp/omr_resp_cls.v
+rtl/resp/omr_resp_eng.v
+rtl/resp/omr_resp_scr.v
+rtl/resp/omr_resp_tail.v
+rtl/resp/omr_resp.v

@@ -1,0 +1,659 @@
+// omr_retx: requester retransmission. Keeps per-QP unacknowledged-window records (one per
+//   message, from the segmenter) in a dynamic multi-queue; processes ACKs and NAKs from the RX
+//   parser: retires acknowledged records with CQEs for signaled WQEs, advances UNA_PSN and the
+//   completion index in the context (requester RX group), rewinds the segmenter on a NAK
+//   sequence (Go-Back-N) or RNR NAK, reports fatal NAKs to the error controller, kicks the
+//   scheduler, and releases the frames.
+// Structure: omr_retx_adm (admission, context port), omr_retx_fwd (forwarding of the newest
+//   requester RX state per queue in flight), omr_retx_proc (record walk per ACK), omr_dmq
+//   (window records: NUM_QP queues in WIN_DEPTH slots), output buffers, register block.
+// Latency: an ACK with a context hit starts its record walk about five cycles after it is
+//   taken; each record retired costs three cycles (multi-queue latency two).
+// Handshakes: valid/ready on every channel except the response channels (s_ctx_rsp, s_rtxr,
+//   s_sct_cpl), whose space is reserved; s_rwd_done is a pulse.
+// Not built here: the retransmit timer wheel (cfg_tick unused), retry limits, RNR delay (an
+//   RNR NAK rewinds at once), selective-repeat replay, implied NAKs and read responses (the
+//   rtx and sct ports are idle; a read response's frame is released unread).
+`include "omr_defs.vh"
+
+module omr_retx #(
+    parameter integer DATA_W      = 512,
+    parameter integer QID_W       = 15,
+    parameter integer NUM_QP      = 16384,
+    parameter integer NUM_RAW     = 64,
+    parameter integer RXBUF_BYTES = 65536,
+    parameter integer TIMER_SLOTS = 1024,
+    parameter integer WIN_DEPTH   = (NUM_QP >= 1024) ? 1024 : 64,
+    parameter integer RXH_W       = $clog2(RXBUF_BYTES / 256)
+) (
+    input  wire                       clk,               // clock
+    input  wire                       rst,               // synchronous reset, active high
+    // ACK, NAK and read-response descriptors from the RX parser
+    input  wire                       s_ack_valid,       // descriptor offered
+    output wire                       s_ack_ready,       // taken
+    input  wire [     `OMR_RPD_W-1:0] s_ack_desc,        // RX packet descriptor
+    // window records from the segmenter, one per message
+    input  wire                       s_wrec_valid,      // record offered
+    output wire                       s_wrec_ready,      // taken (a slot is free)
+    input  wire [          QID_W-1:0] s_wrec_qid,        // queue
+    input  wire [     `OMR_IDX_W-1:0] s_wrec_sq_idx,     // SQ index of the WQE
+    input  wire [     `OMR_PSN_W-1:0] s_wrec_first_psn,  // first PSN of the message
+    input  wire [     `OMR_PSN_W-1:0] s_wrec_last_psn,   // last PSN of the message
+    input  wire [                7:0] s_wrec_wqe_opc,    // OMR_WOP_*
+    input  wire                       s_wrec_signaled,   // CQE on completion
+    input  wire [               63:0] s_wrec_wrid,       // work request id
+    input  wire [    `OMR_MLEN_W-1:0] s_wrec_len,        // message length
+    input  wire [     `OMR_CQN_W-1:0] s_wrec_cqn,        // SQ completion queue
+    input  wire [     `OMR_MSN_W-1:0] s_wrec_msn,        // MSN of the message
+    // context cache client
+    output wire                       m_ctx_req_valid,   // request offered
+    input  wire                       m_ctx_req_ready,   // taken
+    output wire [          QID_W-1:0] m_ctx_req_qid,     // queue
+    output wire [  `OMR_CTX_OP_W-1:0] m_ctx_req_op,      // READ or WRITE
+    output wire [     `OMR_TAG_W-1:0] m_ctx_req_tag,     // tag
+    output wire [`OMR_CTX_LINE_W-1:0] m_ctx_req_wdata,   // write data
+    output wire [`OMR_CTX_MASK_W-1:0] m_ctx_req_wmask,   // byte mask (requester RX group)
+    input  wire                       s_ctx_rsp_valid,   // response (no ready)
+    input  wire [     `OMR_TAG_W-1:0] s_ctx_rsp_tag,     // its tag
+    input  wire [`OMR_CTX_LINE_W-1:0] s_ctx_rsp_data,    // the line
+    input  wire                       s_ctx_rsp_err,     // fill error
+    input  wire [`OMR_CTX_INFO_W-1:0] s_ctx_rsp_info,    // debug information (unused)
+    // rewind to the segmenter
+    output wire                       m_rwd_valid,       // rewind offered
+    input  wire                       m_rwd_ready,       // taken
+    output wire [          QID_W-1:0] m_rwd_qid,         // queue
+    output wire [     `OMR_PSN_W-1:0] m_rwd_psn,         // PSN to resume at
+    output wire [     `OMR_IDX_W-1:0] m_rwd_sq_idx,      // SQ index of its WQE
+    output wire [    `OMR_MLEN_W-1:0] m_rwd_msg_off,     // byte offset in the message
+    output wire [     `OMR_MSN_W-1:0] m_rwd_msn,         // MSN of that message
+    input  wire                       s_rwd_done,        // a rewind was applied (pulse)
+    // scheduler kick
+    output wire                       m_kick_valid,      // kick offered
+    input  wire                       m_kick_ready,      // taken
+    output wire [          QID_W-1:0] m_kick_qid,        // queue
+    // CQE requests to the completion unit
+    output wire                       m_cqe_valid,       // request offered
+    input  wire                       m_cqe_ready,       // taken
+    output wire [     `OMR_CQR_W-1:0] m_cqe_desc,        // CQE request
+    // error reports to the error controller
+    output wire                       m_err_valid,       // report offered
+    input  wire                       m_err_ready,       // taken
+    output wire [          QID_W-1:0] m_err_qid,         // queue
+    output wire [     `OMR_ERR_W-1:0] m_err_code,        // OMR_ERR_*
+    // key unit read-response placement (not built, idle)
+    output wire                       m_rtx_valid,       // request
+    input  wire                       m_rtx_ready,       // taken
+    output wire [          QID_W-1:0] m_rtx_qid,         // queue
+    output wire [      `OMR_PD_W-1:0] m_rtx_pd,          // protection domain
+    output wire [     `OMR_KEY_W-1:0] m_rtx_key,         // lkey
+    output wire [      `OMR_VA_W-1:0] m_rtx_va,          // virtual address
+    output wire [    `OMR_FLEN_W-1:0] m_rtx_len,         // bytes
+    output wire [                1:0] m_rtx_acc,         // OMR_ACC_*
+    output wire [     `OMR_TAG_W-1:0] m_rtx_tag,         // tag
+    input  wire                       s_rtxr_valid,      // piece (no ready)
+    input  wire [     `OMR_TAG_W-1:0] s_rtxr_tag,        // its tag
+    input  wire [    `OMR_ADDR_W-1:0] s_rtxr_addr,       // physical address
+    input  wire [    `OMR_FLEN_W-1:0] s_rtxr_len,        // bytes
+    input  wire                       s_rtxr_last,       // last piece
+    input  wire                       s_rtxr_err,        // refused
+    input  wire [     `OMR_ERR_W-1:0] s_rtxr_syn,        // its code
+    // DMA scatter client for read responses (not built, idle)
+    output wire                       m_sct_valid,       // scatter request
+    input  wire                       m_sct_ready,       // taken
+    output wire [    `OMR_ADDR_W-1:0] m_sct_addr,        // destination
+    output wire [    `OMR_FLEN_W-1:0] m_sct_len,         // bytes
+    output wire [          RXH_W-1:0] m_sct_handle,      // source frame
+    output wire [    `OMR_FLEN_W-1:0] m_sct_off,         // source offset
+    output wire                       m_sct_free,        // free the frame after this read
+    output wire [     `OMR_TAG_W-1:0] m_sct_tag,         // tag
+    input  wire [     `OMR_SEQ_W-1:0] s_sct_seq,         // sequence number
+    input  wire                       s_sct_cpl_valid,   // completion (no ready)
+    input  wire [     `OMR_TAG_W-1:0] s_sct_cpl_tag,     // its tag
+    input  wire                       s_sct_cpl_err,     // write error
+    // frames to release, to the RX parser
+    output wire                       m_free_valid,      // release offered
+    input  wire                       m_free_ready,      // taken
+    output wire [          RXH_W-1:0] m_free_handle,     // frame
+    // register bus of block 7 (requester retransmission and responder)
+    input  wire                       s_reg_valid,       // access (pulse)
+    input  wire                       s_reg_we,          // write
+    input  wire [`OMR_RB_BLOCK_W-1:0] s_reg_addr,        // byte offset
+    input  wire [               31:0] s_reg_wdata,       // write data
+    output wire                       m_reg_ack,         // answered (pulse)
+    output wire [               31:0] m_reg_rdata,       // read data
+    output wire                       m_reg_err,         // undefined address
+    // timer tick, status, events
+    input  wire                       cfg_tick,          // timer tick (timer wheel not built)
+    output wire                       init_done,         // reset sweeps finished
+    output wire [      `OMR_EV_W-1:0] ev_pulse           // events (doc: Requester retransmission)
+);
+
+  localparam integer QP_W = $clog2(NUM_QP);
+  localparam integer CTX_TAGS = 8;
+  localparam integer FE_N = 16;
+  localparam integer FE_W = $clog2(FE_N);
+  localparam integer REC_W = 209;
+  // Register block
+  localparam [11:0] R_DRAIN = 12'h000;
+  localparam [11:0] R_WIN_FREE = 12'h004;
+  localparam [11:0] R_STATUS = 12'h008;
+  // Event bits
+  localparam integer EV_ACK = 0;
+  localparam integer EV_NAK_SEQ = 1;
+  localparam integer EV_RNR = 2;
+  localparam integer EV_NAK_FATAL = 3;
+  localparam integer EV_RETIRE = 4;
+  localparam integer EV_CQE = 5;
+  localparam integer EV_REWIND = 6;
+  localparam integer EV_KICK = 7;
+  localparam integer EV_STALE = 8;
+  localparam integer EV_RDRSP = 9;
+  localparam integer EV_WREC = 10;
+  localparam integer EV_WREC_STALL = 11;
+  localparam integer EV_DRAIN = 12;
+  localparam integer EV_RWD_DONE = 13;
+
+  generate
+    if (QID_W != $clog2(NUM_QP + NUM_RAW) || QID_W > 15) begin : g_bad_qid_w
+      $error("omr_retx: QID_W must be $clog2(NUM_QP + NUM_RAW) and below 16");
+    end
+    if (NUM_QP < 2 || (NUM_QP & (NUM_QP - 1)) != 0) begin : g_bad_num_qp
+      $error("omr_retx: NUM_QP must be a power of two");
+    end
+    if (WIN_DEPTH < 4 || (WIN_DEPTH & (WIN_DEPTH - 1)) != 0) begin : g_bad_win
+      $error("omr_retx: WIN_DEPTH must be a power of two, at least 4");
+    end
+    if (RXH_W != $clog2(RXBUF_BYTES / 256) || RXH_W > 8) begin : g_bad_rxh_w
+      $error("omr_retx: RXH_W must be $clog2(RXBUF_BYTES / 256), at most 8");
+    end
+    if (DATA_W != 128 && DATA_W != 256 && DATA_W != 512) begin : g_bad_data_w
+      $error("omr_retx: DATA_W must be 128, 256 or 512");
+    end
+    if (TIMER_SLOTS < 2) begin : g_bad_timer
+      $error("omr_retx: TIMER_SLOTS must be at least 2");
+    end
+  endgenerate
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read-response placement and the timer tick serve parts not built yet; register write
+  // data above the queue number is ignored.
+  wire unused_ports;
+  assign unused_ports = &{1'b0, s_ctx_rsp_info, m_rtx_ready, s_rtxr_valid, s_rtxr_tag,
+                          s_rtxr_addr, s_rtxr_len, s_rtxr_last, s_rtxr_err, s_rtxr_syn,
+                          m_sct_ready, s_sct_seq, s_sct_cpl_valid, s_sct_cpl_tag,
+                          s_sct_cpl_err, cfg_tick, s_reg_wdata[31:QID_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m_rtx_valid = 1'b0;
+  assign m_rtx_qid = {QID_W{1'b0}};
+  assign m_rtx_pd = {`OMR_PD_W{1'b0}};
+  assign m_rtx_key = {`OMR_KEY_W{1'b0}};
+  assign m_rtx_va = {`OMR_VA_W{1'b0}};
+  assign m_rtx_len = {`OMR_FLEN_W{1'b0}};
+  assign m_rtx_acc = 2'd0;
+  assign m_rtx_tag = {`OMR_TAG_W{1'b0}};
+  assign m_sct_valid = 1'b0;
+  assign m_sct_addr = {`OMR_ADDR_W{1'b0}};
+  assign m_sct_len = {`OMR_FLEN_W{1'b0}};
+  assign m_sct_handle = {RXH_W{1'b0}};
+  assign m_sct_off = {`OMR_FLEN_W{1'b0}};
+  assign m_sct_free = 1'b0;
+  assign m_sct_tag = {`OMR_TAG_W{1'b0}};
+
+  // ------------------------------------------------------------------------------------------
+  // Window records
+  // ------------------------------------------------------------------------------------------
+  wire                           enq_ready;
+  wire                           peek_valid;
+  wire                           peek_ready;
+  wire [               QP_W-1:0] peek_qid;
+  wire                           peek_rvalid;
+  wire                           peek_empty;
+  wire [              REC_W-1:0] peek_data;
+  wire                           deq_valid;
+  wire                           deq_ready;
+  wire [               QP_W-1:0] deq_qid;
+  wire                           deq_rvalid;
+  wire [$clog2(WIN_DEPTH+1)-1:0] win_free;
+  wire                           dmq_init;
+  // Raw queues have no retransmission: a record for one would alias a QP and is discarded.
+  wire                           wrec_raw = (s_wrec_qid >= NUM_QP[QID_W-1:0]);
+
+  assign s_wrec_ready = wrec_raw || enq_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The dequeue response's data equals the peeked head and its queue is known; only its
+  // timing is used.
+  omr_dmq #(
+      .NUM_Q(NUM_QP),
+      .DEPTH(WIN_DEPTH),
+      .WIDTH(REC_W)
+  ) u_win (
+      .clk(clk),
+      .rst(rst),
+      .s_enq_valid(s_wrec_valid && !wrec_raw),
+      .s_enq_ready(enq_ready),
+      .s_enq_qid(s_wrec_qid[QP_W-1:0]),
+      .s_enq_data({
+        s_wrec_msn,
+        s_wrec_sq_idx,
+        s_wrec_first_psn,
+        s_wrec_last_psn,
+        s_wrec_wqe_opc,
+        s_wrec_signaled,
+        s_wrec_wrid,
+        s_wrec_len,
+        s_wrec_cqn
+      }),
+      .s_deq_valid(deq_valid),
+      .s_deq_ready(deq_ready),
+      .s_deq_qid(deq_qid),
+      .m_deq_valid(deq_rvalid),
+      .m_deq_empty(),
+      .m_deq_qid(),
+      .m_deq_data(),
+      .s_peek_valid(peek_valid),
+      .s_peek_ready(peek_ready),
+      .s_peek_qid(peek_qid),
+      .m_peek_valid(peek_rvalid),
+      .m_peek_empty(peek_empty),
+      .m_peek_qid(),
+      .m_peek_data(peek_data),
+      .free_count(win_free),
+      .init_done(dmq_init)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ------------------------------------------------------------------------------------------
+  // Admission, forwarding, processing
+  // ------------------------------------------------------------------------------------------
+  wire [QID_W-1:0] lk_qid;
+  wire             lk_hit;
+  wire [ FE_W-1:0] lk_idx;
+  wire             lk_free;
+  wire             adm_inc;
+  wire [ FE_W-1:0] p_idx;
+  wire             p_sv;
+  wire [     79:0] p_st;
+  wire             p_we;
+  wire [     79:0] p_wst;
+  wire             p_dec;
+  wire             wq_push;
+  wire             wq_ready;
+  wire [QID_W-1:0] wq_qid;
+  wire [     79:0] wq_grp;
+  wire             ak_valid;
+  wire             ak_ready;
+  wire [QID_W-1:0] ak_qid;
+  wire [     23:0] ak_psn;
+  wire [      7:0] ak_syn;
+  wire [RXH_W-1:0] ak_handle;
+  wire [ FE_W-1:0] ak_fe;
+  wire             ak_err;
+  wire [      2:0] ak_mtu;
+  wire [      7:0] ak_state;
+  wire [     79:0] ak_grp;
+  wire             nf_valid;
+  wire             nf_ready;
+  wire [RXH_W-1:0] nf_handle;
+  wire             adm_init;
+
+  omr_retx_adm #(
+      .QID_W   (QID_W),
+      .RXH_W   (RXH_W),
+      .CTX_TAGS(CTX_TAGS),
+      .FE_N    (FE_N)
+  ) u_adm (
+      .clk            (clk),
+      .rst            (rst),
+      .s_ack_valid    (s_ack_valid),
+      .s_ack_ready    (s_ack_ready),
+      .s_ack_desc     (s_ack_desc),
+      .lk_qid         (lk_qid),
+      .lk_hit         (lk_hit),
+      .lk_idx         (lk_idx),
+      .lk_free        (lk_free),
+      .adm_inc        (adm_inc),
+      .retire         (p_dec),
+      .s_wq_push      (wq_push),
+      .s_wq_ready     (wq_ready),
+      .s_wq_qid       (wq_qid),
+      .s_wq_grp       (wq_grp),
+      .m_ctx_req_valid(m_ctx_req_valid),
+      .m_ctx_req_ready(m_ctx_req_ready),
+      .m_ctx_req_qid  (m_ctx_req_qid),
+      .m_ctx_req_op   (m_ctx_req_op),
+      .m_ctx_req_tag  (m_ctx_req_tag),
+      .m_ctx_req_wdata(m_ctx_req_wdata),
+      .m_ctx_req_wmask(m_ctx_req_wmask),
+      .s_ctx_rsp_valid(s_ctx_rsp_valid),
+      .s_ctx_rsp_tag  (s_ctx_rsp_tag),
+      .s_ctx_rsp_data (s_ctx_rsp_data),
+      .s_ctx_rsp_err  (s_ctx_rsp_err),
+      .m_ak_valid     (ak_valid),
+      .m_ak_ready     (ak_ready),
+      .m_ak_qid       (ak_qid),
+      .m_ak_psn       (ak_psn),
+      .m_ak_syn       (ak_syn),
+      .m_ak_handle    (ak_handle),
+      .m_ak_fe        (ak_fe),
+      .m_ak_err       (ak_err),
+      .m_ak_mtu       (ak_mtu),
+      .m_ak_state     (ak_state),
+      .m_ak_grp       (ak_grp),
+      .m_nf_valid     (nf_valid),
+      .m_nf_ready     (nf_ready),
+      .m_nf_handle    (nf_handle),
+      .init_done      (adm_init)
+  );
+
+  omr_retx_fwd #(
+      .QID_W(QID_W),
+      .FE_N (FE_N),
+      .ST_W (80)
+  ) u_fwd (
+      .clk    (clk),
+      .rst    (rst),
+      .lk_qid (lk_qid),
+      .lk_hit (lk_hit),
+      .lk_idx (lk_idx),
+      .lk_free(lk_free),
+      .adm_inc(adm_inc),
+      .p_idx  (p_idx),
+      .p_sv   (p_sv),
+      .p_st   (p_st),
+      .p_we   (p_we),
+      .p_wst  (p_wst),
+      .p_dec  (p_dec)
+  );
+
+  // Output buffers of the processing stage
+  wire                  cqe_push;
+  wire                  cqe_s_ready;
+  wire [`OMR_CQR_W-1:0] cqe_desc;
+  wire                  rwd_push;
+  wire                  rwd_s_ready;
+  wire [     QID_W-1:0] rwd_qid;
+  wire [          23:0] rwd_psn;
+  wire [          15:0] rwd_sq_idx;
+  wire [          31:0] rwd_msg_off;
+  wire [          23:0] rwd_msn;
+  wire                  kick_push;
+  wire                  kick_s_ready;
+  wire [     QID_W-1:0] kick_qid;
+  wire                  err_push;
+  wire                  err_s_ready;
+  wire [     QID_W-1:0] err_qid;
+  wire [           7:0] err_code;
+  wire                  free_push;
+  wire                  free_s_ready;
+  wire [     RXH_W-1:0] free_handle;
+  wire                  drain_valid;
+  wire [     QID_W-1:0] drain_qid;
+  wire                  drain_done;
+  wire                  proc_busy;
+  wire                  ev_ack;
+  wire                  ev_nak_seq;
+  wire                  ev_rnr;
+  wire                  ev_nak_fatal;
+  wire                  ev_retire;
+  wire                  ev_cqe;
+  wire                  ev_rewind;
+  wire                  ev_stale;
+
+  omr_retx_proc #(
+      .QID_W(QID_W),
+      .QP_W (QP_W),
+      .RXH_W(RXH_W),
+      .FE_N (FE_N),
+      .REC_W(REC_W)
+  ) u_proc (
+      .clk          (clk),
+      .rst          (rst),
+      .s_ak_valid   (ak_valid),
+      .s_ak_ready   (ak_ready),
+      .s_ak_qid     (ak_qid),
+      .s_ak_psn     (ak_psn),
+      .s_ak_syn     (ak_syn),
+      .s_ak_handle  (ak_handle),
+      .s_ak_fe      (ak_fe),
+      .s_ak_err     (ak_err),
+      .s_ak_mtu     (ak_mtu),
+      .s_ak_state   (ak_state),
+      .s_ak_grp     (ak_grp),
+      .drain_valid  (drain_valid),
+      .drain_qid    (drain_qid),
+      .drain_done   (drain_done),
+      .p_idx        (p_idx),
+      .p_sv         (p_sv),
+      .p_st         (p_st),
+      .p_we         (p_we),
+      .p_wst        (p_wst),
+      .p_dec        (p_dec),
+      .m_peek_valid (peek_valid),
+      .m_peek_ready (peek_ready),
+      .m_peek_qid   (peek_qid),
+      .s_peek_valid (peek_rvalid),
+      .s_peek_empty (peek_empty),
+      .s_peek_data  (peek_data),
+      .m_deq_valid  (deq_valid),
+      .m_deq_ready  (deq_ready),
+      .m_deq_qid    (deq_qid),
+      .s_deq_valid  (deq_rvalid),
+      .m_cqe_push   (cqe_push),
+      .m_cqe_ready  (cqe_s_ready),
+      .m_cqe_desc   (cqe_desc),
+      .m_wq_push    (wq_push),
+      .m_wq_ready   (wq_ready),
+      .m_wq_qid     (wq_qid),
+      .m_wq_grp     (wq_grp),
+      .m_rwd_push   (rwd_push),
+      .m_rwd_ready  (rwd_s_ready),
+      .m_rwd_qid    (rwd_qid),
+      .m_rwd_psn    (rwd_psn),
+      .m_rwd_sq_idx (rwd_sq_idx),
+      .m_rwd_msg_off(rwd_msg_off),
+      .m_rwd_msn    (rwd_msn),
+      .m_kick_push  (kick_push),
+      .m_kick_ready (kick_s_ready),
+      .m_kick_qid   (kick_qid),
+      .m_err_push   (err_push),
+      .m_err_ready  (err_s_ready),
+      .m_err_qid    (err_qid),
+      .m_err_code   (err_code),
+      .m_free_push  (free_push),
+      .m_free_ready (free_s_ready),
+      .m_free_handle(free_handle),
+      .busy         (proc_busy),
+      .ev_ack       (ev_ack),
+      .ev_nak_seq   (ev_nak_seq),
+      .ev_rnr       (ev_rnr),
+      .ev_nak_fatal (ev_nak_fatal),
+      .ev_retire    (ev_retire),
+      .ev_cqe       (ev_cqe),
+      .ev_rewind    (ev_rewind),
+      .ev_stale     (ev_stale)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Output FIFOs: counts not needed.
+  omr_sync_fifo #(
+      .WIDTH(`OMR_CQR_W),
+      .DEPTH(4)
+  ) u_cqeq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(cqe_push),
+      .s_ready(cqe_s_ready),
+      .s_data (cqe_desc),
+      .m_valid(m_cqe_valid),
+      .m_ready(m_cqe_ready),
+      .m_data (m_cqe_desc),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  omr_skid_buf #(
+      .WIDTH(QID_W + 24 + 16 + 32 + 24)
+  ) u_rwdq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rwd_push),
+      .s_ready(rwd_s_ready),
+      .s_data ({rwd_qid, rwd_psn, rwd_sq_idx, rwd_msg_off, rwd_msn}),
+      .m_valid(m_rwd_valid),
+      .m_ready(m_rwd_ready),
+      .m_data ({m_rwd_qid, m_rwd_psn, m_rwd_sq_idx, m_rwd_msg_off, m_rwd_msn})
+  );
+
+  omr_skid_buf #(
+      .WIDTH(QID_W)
+  ) u_kickq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(kick_push),
+      .s_ready(kick_s_ready),
+      .s_data (kick_qid),
+      .m_valid(m_kick_valid),
+      .m_ready(m_kick_ready),
+      .m_data (m_kick_qid)
+  );
+
+  omr_skid_buf #(
+      .WIDTH(QID_W + 8)
+  ) u_errq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(err_push),
+      .s_ready(err_s_ready),
+      .s_data ({err_qid, err_code}),
+      .m_valid(m_err_valid),
+      .m_ready(m_err_ready),
+      .m_data ({m_err_qid, m_err_code})
+  );
+
+  // Frame release: processed ACKs first, then frames of other opcodes, through a register.
+  wire             fq_valid;
+  wire [RXH_W-1:0] fq_handle;
+  reg              fo_valid_reg;
+  reg  [RXH_W-1:0] fo_handle_reg;
+  wire             fo_load = !fo_valid_reg || m_free_ready;
+
+  omr_skid_buf #(
+      .WIDTH(RXH_W)
+  ) u_freeq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(free_push),
+      .s_ready(free_s_ready),
+      .s_data (free_handle),
+      .m_valid(fq_valid),
+      .m_ready(fo_load),
+      .m_data (fq_handle)
+  );
+
+  assign nf_ready = fo_load && !fq_valid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fo_valid_reg <= 1'b0;
+    end else if (fo_load) begin
+      fo_valid_reg <= fq_valid || nf_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fo_load) begin
+      fo_handle_reg <= fq_valid ? fq_handle : nf_handle;
+    end
+  end
+
+  assign m_free_valid  = fo_valid_reg;
+  assign m_free_handle = fo_handle_reg;
+
+  // ------------------------------------------------------------------------------------------
+  // Register block: DRAIN (write a queue number: drop its records without CQEs; read bit 31
+  // busy), WIN_FREE (free record slots), STATUS.
+  // ------------------------------------------------------------------------------------------
+  reg drain_v_reg;
+  reg [QID_W-1:0] drain_q_reg;
+  reg ack_reg;
+  reg rerr_reg;
+  reg [31:0] rdata_reg;
+  wire r_known = (s_reg_addr == R_DRAIN) || (s_reg_addr == R_WIN_FREE) || (s_reg_addr == R_STATUS);
+  reg [31:0] r_data;
+
+  always @* begin
+    case (s_reg_addr)
+      R_DRAIN:    r_data = {drain_v_reg, {(31 - QID_W) {1'b0}}, drain_q_reg};
+      R_WIN_FREE: r_data = {{(32 - $clog2(WIN_DEPTH + 1)) {1'b0}}, win_free};
+      R_STATUS:   r_data = {30'd0, proc_busy, init_done};
+      default:    r_data = 32'd0;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drain_v_reg <= 1'b0;
+      drain_q_reg <= {QID_W{1'b0}};
+      ack_reg     <= 1'b0;
+      rerr_reg    <= 1'b0;
+    end else begin
+      ack_reg  <= s_reg_valid;
+      rerr_reg <= s_reg_valid && !r_known;
+      if (s_reg_valid && s_reg_we && s_reg_addr == R_DRAIN && !drain_v_reg) begin
+        drain_v_reg <= 1'b1;
+        drain_q_reg <= s_reg_wdata[QID_W-1:0];
+      end else if (drain_done) begin
+        drain_v_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_reg_valid) begin
+      rdata_reg <= (s_reg_we || !r_known) ? 32'd0 : r_data;
+    end
+  end
+
+  assign drain_valid = drain_v_reg;
+  assign drain_qid   = drain_q_reg;
+  assign m_reg_ack   = ack_reg;
+  assign m_reg_rdata = rdata_reg;
+  assign m_reg_err   = rerr_reg;
+  assign init_done   = dmq_init && adm_init;
+
+  // ------------------------------------------------------------------------------------------
+  // Events, registered
+  // ------------------------------------------------------------------------------------------
+  reg [`OMR_EV_W-1:0] ev_reg;
+  reg [`OMR_EV_W-1:0] ev_next;
+  always @* begin
+    ev_next                = {`OMR_EV_W{1'b0}};
+    ev_next[EV_ACK]        = ev_ack;
+    ev_next[EV_NAK_SEQ]    = ev_nak_seq;
+    ev_next[EV_RNR]        = ev_rnr;
+    ev_next[EV_NAK_FATAL]  = ev_nak_fatal;
+    ev_next[EV_RETIRE]     = ev_retire;
+    ev_next[EV_CQE]        = ev_cqe;
+    ev_next[EV_REWIND]     = ev_rewind;
+    ev_next[EV_KICK]       = kick_push;
+    ev_next[EV_STALE]      = ev_stale;
+    ev_next[EV_RDRSP]      = nf_valid && nf_ready;
+    ev_next[EV_WREC]       = s_wrec_valid && s_wrec_ready;
+    ev_next[EV_WREC_STALL] = s_wrec_valid && !s_wrec_ready;
+    ev_next[EV_DRAIN]      = drain_done;
+    ev_next[EV_RWD_DONE]   = s_rwd_done;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_reg <= {`OMR_EV_W{1'b0}};
+    end else begin
+      ev_reg <= ev_next;
+    end
+  end
+
+  assign ev_pulse = ev_reg;
+
+endmodule

@@ -1,0 +1,332 @@
+// omr_retx_adm: requester retransmission admission and context port.
+// Function: takes RX packet descriptors on the ack channel into a skid buffer. An ACK/NAK is
+//   admitted with a context tag, a forwarding-table entry and one context READ; its
+//   descriptor waits in a RAM by tag. Other opcodes (read responses: not built) release their
+//   frame at once. Context responses write the fields the processing stage needs into a RAM by
+//   tag and queue their tags; the head tag is read out to the processing stage, in the
+//   context cache's response order (per queue in request order). The context port also
+//   carries the processing stage's masked writes of the requester RX group.
+// Ordering: a READ is admitted only while the write queue is empty and is held on the port
+//   until taken (writes wait behind it), as in the responder: a write queued after the READ
+//   belongs to an entry the READ's ACK hits, so the ACK forwards from it.
+// Latency: an ACK's READ is on the port the cycle after admission; a response reaches the
+//   processing stage two cycles after it returns.
+// Handshakes: s_ack valid/ready; m_ctx_req valid/ready; context responses without ready (one
+//   tag per outstanding READ); s_wq push while it shows space; m_ak, m_nf valid/ready.
+`include "omr_defs.vh"
+
+module omr_retx_adm #(
+    parameter integer QID_W    = 15,
+    parameter integer RXH_W    = 8,
+    parameter integer CTX_TAGS = 8,
+    parameter integer FE_N     = 16
+) (
+    input  wire                       clk,              // clock
+    input  wire                       rst,              // synchronous reset, active high
+    // ACK, NAK and read-response descriptors from the RX parser
+    input  wire                       s_ack_valid,      // descriptor offered
+    output wire                       s_ack_ready,      // taken
+    input  wire [     `OMR_RPD_W-1:0] s_ack_desc,       // RX packet descriptor
+    // forwarding table lookup
+    output wire [          QID_W-1:0] lk_qid,           // queue of the skid head
+    input  wire                       lk_hit,           // entry found
+    input  wire [   $clog2(FE_N)-1:0] lk_idx,           // entry used
+    input  wire                       lk_free,          // a free entry exists
+    output wire                       adm_inc,          // admitted
+    // packets finished by the processing stage (no ready)
+    input  wire                       retire,           // one ACK finished
+    // responder-group writes from the processing stage
+    input  wire                       s_wq_push,        // write queued
+    output wire                       s_wq_ready,       // queue has space
+    input  wire [          QID_W-1:0] s_wq_qid,         // queue
+    input  wire [               79:0] s_wq_grp,         // bytes 84..93 of the line
+    // context cache client
+    output wire                       m_ctx_req_valid,  // request offered
+    input  wire                       m_ctx_req_ready,  // taken
+    output wire [          QID_W-1:0] m_ctx_req_qid,    // queue
+    output wire [  `OMR_CTX_OP_W-1:0] m_ctx_req_op,     // READ or WRITE
+    output wire [     `OMR_TAG_W-1:0] m_ctx_req_tag,    // tag (bit 7: write)
+    output wire [`OMR_CTX_LINE_W-1:0] m_ctx_req_wdata,  // write data
+    output wire [`OMR_CTX_MASK_W-1:0] m_ctx_req_wmask,  // byte mask
+    input  wire                       s_ctx_rsp_valid,  // response (no ready)
+    input  wire [     `OMR_TAG_W-1:0] s_ctx_rsp_tag,    // its tag
+    input  wire [`OMR_CTX_LINE_W-1:0] s_ctx_rsp_data,   // the line
+    input  wire                       s_ctx_rsp_err,    // fill error
+    // admitted ACKs with their context fields, to the processing stage
+    output wire                       m_ak_valid,       // ACK offered
+    input  wire                       m_ak_ready,       // taken
+    output wire [          QID_W-1:0] m_ak_qid,         // queue
+    output wire [               23:0] m_ak_psn,         // PSN of the ACK
+    output wire [                7:0] m_ak_syn,         // syndrome
+    output wire [          RXH_W-1:0] m_ak_handle,      // frame
+    output wire [   $clog2(FE_N)-1:0] m_ak_fe,          // forwarding entry
+    output wire                       m_ak_err,         // context fill error
+    output wire [                2:0] m_ak_mtu,         // MTU code
+    output wire [                7:0] m_ak_state,       // QP state
+    output wire [               79:0] m_ak_grp,         // context bytes 84..93
+    // frames of other opcodes to release
+    output wire                       m_nf_valid,       // release offered
+    input  wire                       m_nf_ready,       // taken
+    output wire [          RXH_W-1:0] m_nf_handle,      // frame
+    // status
+    output wire                       init_done         // tag list ready
+);
+
+  localparam integer TAG_IW = $clog2(CTX_TAGS);
+  localparam integer FE_W = $clog2(FE_N);
+  localparam integer INF_W = $clog2(FE_N + 1);
+  localparam integer SK_W = 1 + QID_W + 24 + 8 + RXH_W;
+  localparam integer PD_W = QID_W + 24 + 8 + RXH_W + FE_W;
+  localparam integer CX_W = 1 + 3 + 8 + 80;
+  localparam integer WQ_W = QID_W + 80;
+  localparam [`OMR_TAG_W-1:0] WR_TAG = 8'h80;
+  localparam integer B_LO = `OMR_CX_REQRX_LO;
+  localparam integer N_GRP = 10;
+
+  generate
+    if (CTX_TAGS < 2 || CTX_TAGS > 128 || (CTX_TAGS & (CTX_TAGS - 1)) != 0) begin : g_bad_tags
+      $error("omr_retx_adm: CTX_TAGS must be a power of two from 2 to 128");
+    end
+    if (`OMR_CX_RETX_COUNT != 8 * (B_LO + 6) || `OMR_CX_NAK_COUNT != 8 * (B_LO + 8)) begin : g_bad
+      $error("omr_retx_adm: requester RX group layout differs from bytes 84..93 assumed here");
+    end
+  endgenerate
+
+  // ------------------------------------------------------------------------------------------
+  // Input skid buffer: kind (1: ACK), queue, PSN, syndrome, handle
+  // ------------------------------------------------------------------------------------------
+  wire [`OMR_TH_W-1:0] th = s_ack_desc[`OMR_RPD_TH+:`OMR_TH_W];
+  wire in_ack = (th[8*`OMR_TH_OPCODE+:8] == `OMR_OPC_ACK);
+  wire [23:0] in_psn = {th[8*`OMR_TH_PSN+:8], th[8*(`OMR_TH_PSN+1)+:8], th[8*(`OMR_TH_PSN+2)+:8]};
+  wire [SK_W-1:0] sk_m_data;
+  wire sk_m_valid;
+  wire sk_m_ready;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Descriptor fields not used here: addresses, payload length and offset, VLAN, the other
+  // header bytes (the ACK's MSN matters only for reads, not built).
+  wire unused_desc;
+  assign unused_desc = &{1'b0, s_ack_desc, th};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  omr_skid_buf #(
+      .WIDTH(SK_W)
+  ) u_skid (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_ack_valid),
+      .s_ready(s_ack_ready),
+      .s_data({
+        in_ack,
+        s_ack_desc[`OMR_RPD_QID+:QID_W],
+        in_psn,
+        th[8*`OMR_TH_SYNDROME+:8],
+        s_ack_desc[`OMR_RPD_HANDLE+:RXH_W]
+      }),
+      .m_valid(sk_m_valid),
+      .m_ready(sk_m_ready),
+      .m_data(sk_m_data)
+  );
+
+  wire h_ack = sk_m_data[SK_W-1];
+  wire [QID_W-1:0] h_qid = sk_m_data[RXH_W+32+:QID_W];
+  wire [31:0] h_psn_syn = sk_m_data[RXH_W+:32];
+  wire [RXH_W-1:0] h_handle = sk_m_data[0+:RXH_W];
+
+  // ------------------------------------------------------------------------------------------
+  // Admission
+  // ------------------------------------------------------------------------------------------
+  wire tag_valid;
+  wire [TAG_IW-1:0] tag_idx;
+  wire tag_init;
+  wire tag_free;
+  wire [TAG_IW-1:0] tag_free_idx;
+  wire wq_m_valid;
+  wire [WQ_W-1:0] wq_m_data;
+  reg rd_hold_reg;
+  reg [QID_W-1:0] rd_qid_reg;
+  reg [TAG_IW-1:0] rd_tag_reg;
+  reg [INF_W-1:0] infl_reg;
+  wire rd_take = rd_hold_reg && m_ctx_req_ready;
+  wire port_free = !rd_hold_reg || rd_take;
+  wire              adm_go = sk_m_valid && h_ack && tag_init && tag_valid && port_free &&
+      !wq_m_valid && (infl_reg != FE_N[INF_W-1:0]) && (lk_hit || lk_free);
+  wire nf_go = sk_m_valid && !h_ack && m_nf_ready;
+
+  assign sk_m_ready  = adm_go || nf_go;
+  assign lk_qid      = h_qid;
+  assign adm_inc     = adm_go;
+  assign m_nf_valid  = sk_m_valid && !h_ack;
+  assign m_nf_handle = h_handle;
+
+  omr_free_list #(
+      .DEPTH     (CTX_TAGS),
+      .FLOP_DEPTH(CTX_TAGS)
+  ) u_tags (
+      .clk        (clk),
+      .rst        (rst),
+      .alloc_valid(tag_valid),
+      .alloc_ready(adm_go),
+      .alloc_idx  (tag_idx),
+      .free_valid (tag_free),
+      .free_idx   (tag_free_idx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The count is not needed.
+      .free_count (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .init_done  (tag_init)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_hold_reg <= 1'b0;
+      infl_reg    <= {INF_W{1'b0}};
+    end else begin
+      if (adm_go) begin
+        rd_hold_reg <= 1'b1;
+      end else if (rd_take) begin
+        rd_hold_reg <= 1'b0;
+      end
+      if (adm_go && !retire) begin
+        infl_reg <= infl_reg + 1'b1;
+      end else if (retire && !adm_go) begin
+        infl_reg <= infl_reg - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adm_go) begin
+      rd_qid_reg <= h_qid;
+      rd_tag_reg <= tag_idx;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Write queue and port
+  // ------------------------------------------------------------------------------------------
+  /* verilator lint_off PINCONNECTEMPTY */
+  omr_sync_fifo #(
+      .WIDTH(WQ_W),
+      .DEPTH(4)
+  ) u_wq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_wq_push),
+      .s_ready(s_wq_ready),
+      .s_data ({s_wq_qid, s_wq_grp}),
+      .m_valid(wq_m_valid),
+      .m_ready(!rd_hold_reg && m_ctx_req_ready),
+      .m_data (wq_m_data),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  reg [`OMR_CTX_LINE_W-1:0] wline;
+  reg [`OMR_CTX_MASK_W-1:0] wmask;
+  always @* begin
+    wline                  = {`OMR_CTX_LINE_W{1'b0}};
+    wline[8*B_LO+:8*N_GRP] = wq_m_data[0+:80];
+    wmask                  = {`OMR_CTX_MASK_W{1'b0}};
+    wmask[B_LO+:N_GRP]     = {N_GRP{1'b1}};
+  end
+
+  assign m_ctx_req_valid = rd_hold_reg || wq_m_valid;
+  assign m_ctx_req_qid   = rd_hold_reg ? rd_qid_reg : wq_m_data[80+:QID_W];
+  assign m_ctx_req_op    = rd_hold_reg ? `OMR_CTX_OP_READ : `OMR_CTX_OP_WRITE;
+  assign m_ctx_req_tag   = rd_hold_reg ? {{(`OMR_TAG_W - TAG_IW) {1'b0}}, rd_tag_reg} : WR_TAG;
+  assign m_ctx_req_wdata = wline;
+  assign m_ctx_req_wmask = rd_hold_reg ? {`OMR_CTX_MASK_W{1'b0}} : wmask;
+
+  // ------------------------------------------------------------------------------------------
+  // Responses: RAMs by tag, tags in arrival order, read out to the processing stage
+  // ------------------------------------------------------------------------------------------
+  wire                       rsp_rd = s_ctx_rsp_valid && !s_ctx_rsp_tag[`OMR_TAG_W-1];
+  wire                       tq_m_valid;
+  wire [         TAG_IW-1:0] tq_m_data;
+  reg                        out_v_reg;
+  wire                       rd_go = tq_m_valid && (!out_v_reg || m_ak_ready);
+  wire [           PD_W-1:0] pd_rdata;
+  wire [           CX_W-1:0] cx_rdata;
+  wire [`OMR_CTX_LINE_W-1:0] cl = s_ctx_rsp_data;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Fields of other groups, and the write-tag bit of the response tag.
+  wire                       unused_cl;
+  assign unused_cl = &{1'b0, cl, s_ctx_rsp_tag};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  omr_ram_1r1w #(
+      .WIDTH(PD_W),
+      .DEPTH(CTX_TAGS)
+  ) u_pd_ram (
+      .clk    (clk),
+      .wr_en  (adm_go),
+      .wr_mask(1'b1),
+      .wr_addr(tag_idx),
+      .wr_data({h_qid, h_psn_syn, h_handle, lk_idx}),
+      .rd_en  (rd_go),
+      .rd_addr(tq_m_data),
+      .rd_data(pd_rdata)
+  );
+
+  omr_ram_1r1w #(
+      .WIDTH(CX_W),
+      .DEPTH(CTX_TAGS)
+  ) u_cx_ram (
+      .clk    (clk),
+      .wr_en  (rsp_rd),
+      .wr_mask(1'b1),
+      .wr_addr(s_ctx_rsp_tag[TAG_IW-1:0]),
+      .wr_data({s_ctx_rsp_err, cl[`OMR_CX_MTU_CODE+:3], cl[`OMR_CX_STATE+:8], cl[8*B_LO+:80]}),
+      .rd_en  (rd_go),
+      .rd_addr(tq_m_data),
+      .rd_data(cx_rdata)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // At most CTX_TAGS READs are outstanding, so the tag FIFO never refuses a tag.
+  omr_sync_fifo #(
+      .WIDTH(TAG_IW),
+      .DEPTH(CTX_TAGS)
+  ) u_tagq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rsp_rd),
+      .s_ready(),
+      .s_data (s_ctx_rsp_tag[TAG_IW-1:0]),
+      .m_valid(tq_m_valid),
+      .m_ready(rd_go),
+      .m_data (tq_m_data),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign tag_free     = rd_go;
+  assign tag_free_idx = tq_m_data;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_v_reg <= 1'b0;
+    end else if (rd_go) begin
+      out_v_reg <= 1'b1;
+    end else if (m_ak_ready) begin
+      out_v_reg <= 1'b0;
+    end
+  end
+
+  // The RAM outputs hold until the next read, which waits for m_ak_ready.
+  assign m_ak_valid  = out_v_reg;
+  assign m_ak_qid    = pd_rdata[PD_W-1-:QID_W];
+  assign m_ak_psn    = pd_rdata[FE_W+RXH_W+8+:24];
+  assign m_ak_syn    = pd_rdata[FE_W+RXH_W+:8];
+  assign m_ak_handle = pd_rdata[FE_W+:RXH_W];
+  assign m_ak_fe     = pd_rdata[0+:FE_W];
+  assign m_ak_err    = cx_rdata[CX_W-1];
+  assign m_ak_mtu    = cx_rdata[88+:3];
+  assign m_ak_state  = cx_rdata[80+:8];
+  assign m_ak_grp    = cx_rdata[0+:80];
+
+  assign init_done   = tag_init;
+
+endmodule
