@@ -14,4 +14,5 @@
 -f rtl/desc/desc.f
 -f rtl/rxp/rxp.f
 -f rtl/retx/retx.f
+-f rtl/sched/sched.f
 -f rtl/top/top.f

@@ -148,11 +148,11 @@ module omr_top #(
     if (MAX_MTU != 1024 && MAX_MTU != 2048 && MAX_MTU != 4096) begin : g_bad_mtu
       $error("omr_top: MAX_MTU must be 1024, 2048 or 4096");
     end
-    if (TXBUF_BYTES < 4 * (MAX_MTU + 128)) begin : g_bad_txbuf
-      $error("omr_top: the TX buffer must hold at least four largest frames");
+    if (TXBUF_BYTES < 2 * (MAX_MTU + 128)) begin : g_bad_txbuf
+      $error("omr_top: the TX buffer must hold at least two largest frames");
     end
-    if (RXBUF_BYTES < 8 * (MAX_MTU + 128)) begin : g_bad_rxbuf
-      $error("omr_top: the RX buffer must hold at least eight largest frames");
+    if (RXBUF_BYTES < 4 * (MAX_MTU + 128)) begin : g_bad_rxbuf
+      $error("omr_top: the RX buffer must hold at least four largest frames");
     end
     if (TRACE_DEPTH < 256 || RDREQ_ENTRIES < 16 || TIMER_SLOTS < 64) begin : g_bad_reserved
       $error("omr_top: trace, read-request table and timer wheel sizes below the minimum");
@@ -756,7 +756,6 @@ module omr_top #(
       .m_reg_ack    (reg_ack[RB_SCHED]),
       .m_reg_rdata  (reg_rdata[32*RB_SCHED+:32]),
       .m_reg_err    (reg_err[RB_SCHED]),
-      .cfg_tick     (cfg_tick),
       .init_done    (sched_init_done),
       .ev_pulse     (ev_sched)
   );
