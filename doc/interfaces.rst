@@ -295,8 +295,8 @@ Gather (requester stream ``greq`` and response stream ``grsp``, from the key uni
    fragment with ``err`` set is not read; it contributes ``len`` zero bytes and marks the packet.
    A zero-length fragment with ``first`` and ``last`` is a packet without payload and produces
    no data beat. Payload out, per stream, to the TX frame builder:
-   ``m_gX_data_valid, m_gX_data_ready, m_gX_data[DATA_W], m_gX_keep[KEEP_W], m_gX_last,
-   m_gX_err``: each packet's fragments concatenated byte-contiguously from lane 0 of its first
+   ``m_gX_data_valid, m_gX_data_ready, m_gX_data_data[DATA_W], m_gX_data_keep[KEEP_W],
+   m_gX_data_last, m_gX_data_err``: each packet's fragments concatenated byte-contiguously from lane 0 of its first
    beat, ``keep`` all ones but on the last beat, ``err`` on the last beat if any fragment was
    marked or returned SLVERR/DECERR. The response stream has priority at the AXI read port. A
    gather error reaches the rest of the block only through ``m_gX_err``: the TX frame builder,
@@ -326,9 +326,11 @@ AXI4 manager
    The top-level ``m_axi_*`` ports. IDs: reads use ``AXI_RD_OUT`` distinct IDs, writes
    ``AXI_WR_OUT`` distinct IDs.
 
-Configuration
+Configuration and gauges
    ``cfg_weight[5*4]`` (descriptor, context, gather, scatter, completion; weights 0 to 15,
-   0 counts as 1). ``ev_pulse[16]``.
+   0 counts as 1; they drive one weighted arbiter for reads and one for writes).
+   ``ev_pulse[16]``; ``rd_outstanding[$clog2(AXI_RD_OUT+1)]`` and
+   ``wr_outstanding[$clog2(AXI_WR_OUT+1)]``, the bursts in flight.
 
 Internal descriptor buses
 -------------------------
