@@ -28,6 +28,12 @@
 `define OMR_EVBUS_W 256
 `define OMR_SEQ_W 16
 
+// Fixed latencies of the pipelined common cells (each cell checks its own value against these)
+`define OMR_CRC32_LATENCY 4
+`define OMR_CSUM16_LATENCY 4
+`define OMR_DMQ_LATENCY 2
+`define OMR_TOEPLITZ_LATENCY 2
+
 // ---------------------------------------------------------------------------------------------
 // Transport opcodes (byte 0 of the transport header)
 // ---------------------------------------------------------------------------------------------
