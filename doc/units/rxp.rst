@@ -1,0 +1,269 @@
+RX parser and steering
+======================
+
+``omr_rxp`` (``rtl/rxp``) receives frames from the MAC, stores them, checks them and
+dispatches an RX packet descriptor per accepted frame: Write, Send and Read requests on
+``m_req`` (responder), ACKs and read responses on ``m_ack`` (requester retransmission), raw
+frames on ``m_raw`` (responder). Every other frame is dropped with a reason that is counted and
+logged. The DMA engine reads stored payload through the RX buffer read port; a frame's blocks
+are freed by the DMA engine after placement, by the responder or requester retransmission when
+they consume a frame without placement, or by the drop itself. Ports are in the *Unit
+interfaces* chapter.
+
+Parameters
+----------
+
+============  ===============================================================================
+parameter     meaning
+============  ===============================================================================
+DATA_W        128 or 512
+RXBUF_BYTES   buffer bytes: 256-byte blocks, a power of two of them, 8 to 256 blocks
+MAX_MTU       largest transport payload, 256 to 4096
+NUM_QP        reliable-connection QPs (a power of two)
+NUM_RAW       raw queues (``QID_W = clog2(NUM_QP + NUM_RAW)`` is checked)
+QID_W         queue index width
+============  ===============================================================================
+
+The handle width is ``RXH_W = clog2(RXBUF_BYTES / 256)``: 8 at enclosure-100g, 5 at boot-25g.
+The largest frame stored is ``MAX_FRAME = MAX_MTU + 82`` bytes (headers with a tag, payload,
+trailer); elaboration checks that the buffer holds two of them.
+
+Structure
+---------
+
+RX FIFO
+   ``omr_async_fifo`` with ``COMMIT = 0``, 16 entries of data, keep and tuser. The core side
+   takes a beat in every cycle (``m_ready`` tied high), faster than mac_clk delivers them, so
+   the FIFO never fills; if it did, or if a reset cut a frame, the frame ends with an abort beat
+   and is dropped as truncated.
+
+Writer (``omr_rxp_wr``)
+   Never stalls. At a frame's first beat it reserves one of 16 descriptor slots; a frame
+   without a slot is not stored (see Overload). It takes a block from ``omr_free_list`` at the
+   first beat and at every 256 bytes, writes the beats as rows ``{block, row}``, and writes the
+   block chain in the link table: at each new block, ``{last = 0, next}`` into the block before;
+   one cycle after the frame's last stored beat, ``{last = 1}`` into its last block (that cycle
+   never has another link write). It captures the first 80 header bytes. A frame that finds no
+   free block, or passes ``MAX_FRAME`` bytes, stops being stored (tail-drop); its chain ends at
+   its last stored block and it is dropped at its verdict. The frame handle is its first block.
+
+Feeds (``omr_rxp_feed``)
+   CRC-32: the bytes from the transport header to the end of the UDP datagram (transport header,
+   payload and trailer), realigned to lane 0 by merging each beat with the previous one (the
+   transport header starts at lane 42 or 46 at 512 bits, 10 or 14 at 128). An intact frame
+   gives the CRC-32 residue 0x2144DF1C, so the trailer is never extracted. The stream ends on
+   the beat that holds the datagram's last byte, or in the cycle after the frame's last beat
+   with the rest of that beat (that cycle's input is idle or the next frame's first beat, which
+   merges nothing). UDP checksum: the frame delayed two beats, bytes outside the datagram
+   zeroed in the first delay stage. The limits of both (tag, datagram start and end) are
+   registered with the beat that holds the UDP length, so no keep or mask is computed from
+   the header in the cycle it feeds a cell. Every frame gives exactly one result of each; a token per frame, written at its
+   first beat (a datagram shorter than the frame ends its CRC stream before the frame ends),
+   drops the results of frames without a slot and queues the others.
+
+Parser (``omr_rxp_parse``)
+   Four stages after the frame's last beat. P0 registers the frame end; P1 extracts the
+   fields for both layouts (with and without tag) and compares; P2 sums and classifies; P3
+   folds the IPv4 header sum. It outputs the descriptor fields, the pseudo-header sum and the
+   first drop reason known from the header and the writer.
+
+Verdict (``omr_rxp_vrd``)
+   The slots are two ``omr_ram_fifo`` of 16 entries (transport header, 4 Kbit; the rest,
+   3.7 Kbit). V0 pops a frame with its CRC and checksum results and reads the accept table; V1
+   checks the UDP checksum (datagram sum plus pseudo-header folds to 0xFFFF), the CRC residue
+   and the accept bit; V2 dispatches to the class queue (a skid buffer per class) or drops. The
+   three stages stall together while V2's class queue is full.
+
+Accept table
+   One bit per QP in an ``omr_ram_1r1w`` of ``NUM_QP / 64`` rows of 64 one-bit lanes
+   (16 Kbit at enclosure-100g, two rows of 32 at boot-25g). A sweep clears it after reset
+   (256 cycles at enclosure-100g); ``s_accept`` writes during the sweep are lost (the checker
+   flags them) and frames during the sweep count as not accepted.
+
+Read port (``omr_rxp_rd``) and release (``omr_rxp_free``)
+   Below.
+
+Register block (``omr_rxp_regs``)
+   Below.
+
+Buffer organisation and the RAM rule
+------------------------------------
+
+The buffer is one single-port ``omr_ram_1rw`` of two-beat rows: 512 rows of 1024 bits at
+enclosure-100g (64 KB), 256 rows of 256 bits at boot-25g (8 KB); a 256-byte block is 2 rows at
+512 bits and 8 at 128. The writer needs at most one row per two beats and has the port whenever
+it writes (the MAC cannot wait); the read port uses the other cycles, at least every other one,
+and serves both beats of a row from one read, so it sustains one beat per cycle on in-order
+reads while the writer runs at full rate.
+
+Blocks come from ``omr_free_list`` and return in any order, one per cycle. The link table
+(``{last, next}`` per block, ``RXH_W + 1`` bits) has two ``omr_ram_1r1w`` copies written
+together by the writer: one read by the read port, one by the release walker.
+
+Read port
+---------
+
+A request ``(handle, off)`` names a beat; ``off`` is beat-aligned. The block number is
+``off / 256``. A cursor keeps ``(handle, block number, block)`` of the last request and the
+link of that block, read ahead; a request in the same block, or in the next one, is resolved
+in the cycle it is seen, so a payload read in order runs at one beat per cycle. Any other
+request walks the chain from the handle, one block per cycle (at most 16 cycles for the largest
+frame at enclosure-100g). The row read last stays on the RAM output: the second beat of a row is
+served without a second read, until a write to that row. Data comes out two cycles after issue,
+in request order, on ``m_rxb_rd_*`` without ready. When a frame's release starts, a cursor on
+that handle is dropped. A request past the frame's last block is a requester error; it is
+answered from the last block (the checker flags it).
+
+Release
+-------
+
+Four queues (DMA engine, responder, requester retransmission, verdict drops), each
+``omr_ram_fifo`` of one entry per handle, so no source ever finds its queue full (a frame is
+freed once: the checker asserts it). A round-robin arbiter picks a handle; the walker frees its
+first block and reads its link, then frees one block per cycle until the block marked last;
+the next handle starts in the cycle the last block is found.
+
+Classification and checks
+-------------------------
+
+* Ethernet II with an optional 802.1Q tag (TPID 0x8100).
+* EtherType 0x0800 is IPv4; version 4 and IHL 5 only, no fragment (MF clear, offset zero; DF is
+  allowed), else dropped as unsupported IP. The IPv4 header checksum is checked for every
+  IPv4 frame; the datagram must fit the frame (Ethernet padding after it is allowed).
+* IPv4 UDP to ``cfg_udp_port`` is a transport frame: the destination MAC must be
+  ``cfg_local_mac`` and the destination IP ``cfg_local_ip``; the UDP length must cover UDP
+  header, transport header and trailer (44 bytes) and the payload must not exceed ``MAX_MTU``;
+  the opcode must be one of the *Transport format* chapter's; the UDP checksum must be nonzero
+  and right; the CRC trailer must be right; the destination QPN must be below ``NUM_QP`` and
+  its accept bit set.
+* Every other frame (non-IPv4, IPv4 not UDP, UDP to another port) is a raw frame: the
+  destination MAC must be ``cfg_local_mac`` or broadcast; a UDP checksum, if nonzero, must be
+  right; it goes to raw queue 0 (``QID = NUM_QP``) when ``CTRL.RAW0_EN`` is set. The Toeplitz
+  hash over the 5-tuple and the 128-entry indirection table that spread raw frames over the
+  ``NUM_RAW`` queues are not built yet; their registers are reserved.
+* Requests (opcodes 0x00 to 0x05, 0x08 to 0x0D, 0x10) go to ``m_req``; read responses (0x11 to
+  0x14) and ACK (0x18) to ``m_ack``.
+
+Descriptor fields (``OMR_RPD_*``): transport header (zero for raw), source IP (IPv4 frames),
+source MAC, UDP source port (UDP frames), ``PAYLEN`` (transport: UDP length minus 44; raw: the
+frame length), ``PAYOFF`` (74, or 78 with a tag; raw: 0), handle, tag flag and TCI, and ``QID``.
+
+Drop reasons
+------------
+
+One reason per frame, the first that applies in the order of the second column:
+
+====  =====  ============  ===================================================================
+code  order  name          meaning
+====  =====  ============  ===================================================================
+1     1      BUF_FULL      no free block for the frame, or no descriptor slot
+2     2      MAC_ERR       tuser on the last beat
+11    3      TOO_LONG      frame longer than ``MAX_FRAME`` bytes
+6     4      MALFORMED     runt (shorter than its Ethernet header) or cut by the RX FIFO
+7     5      IP_UNSUP      IPv4 EtherType with another version, IHL other than 5, or a fragment
+6     6      MALFORMED     IPv4 header or datagram longer than the frame
+8     7      WRONG_DST     destination MAC (transport: not ours; raw: not ours nor broadcast),
+                           or transport destination IP not ours
+6     8      MALFORMED     UDP length below 8 or past the IPv4 datagram; transport UDP length
+                           below 44; unknown opcode
+11    9      TOO_LONG      transport payload above ``MAX_MTU``
+5     10     BAD_UDPCSUM   transport UDP checksum zero
+4     11     BAD_IPCSUM    IPv4 header checksum wrong
+5     12     BAD_UDPCSUM   UDP checksum wrong (raw UDP with checksum zero is not checked)
+3     13     BAD_CRC       transport CRC-32 trailer wrong
+9     14     QPN           destination QPN at or above ``NUM_QP``, or its accept bit clear
+10    15     RAW_DIS       raw frame while raw queue 0 is disabled
+====  =====  ============  ===================================================================
+
+Orders 1 to 10 are decided by the parser, 11 at its last stage, 12 to 15 by the verdict.
+
+Overload
+--------
+
+The MAC cannot be stalled; the buffer absorbs bursts. A frame is tail-dropped as BUF_FULL when
+the free list is empty at one of its block starts, or when all 16 descriptor slots are taken at
+its first beat. Slots fill only while a class queue is full (a consumer that does not take its
+descriptors): the verdict stalls, so a busy consumer also holds back the frames of the other
+classes behind it. A frame without a slot is reported by the parser, not by the verdict: both
+are counted, and the log takes the verdict's drop first; a parser drop arriving in the same
+cycle waits one cycle, and a second one while it waits replaces it in the log.
+
+Register block
+--------------
+
+Offsets in the RX parser's 4 KB block (``OMR_RB_RXP``). Undefined offsets answer with an error
+and read as zero; writes to read-only registers are ignored. Every access is answered two
+cycles after it arrives.
+
+===========  =========  ====  ================================================================
+offset       name       type  content
+===========  =========  ====  ================================================================
+0x000        CTRL       RW    bit 0 RAW0_EN: dispatch raw frames to raw queue 0 (reset 0)
+0x004        STATUS     RO    bit 0 accept table cleared; bit 1 free list initialised;
+                              bits [31:16] free blocks
+0x008        CLEAR      WO    bit 0: clear every counter and the drop log
+0x010        PASS_REQ   RO    frames dispatched on ``m_req``
+0x014        PASS_ACK   RO    frames dispatched on ``m_ack``
+0x018        PASS_RAW   RO    frames dispatched on ``m_raw``
+0x01C        LOG_COUNT  RO    drop log entries written; the latest is entry
+                              ``(LOG_COUNT - 1) mod 16``
+0x040 + 4r   DROP_r     RO    frames dropped for reason ``r`` (1 to 11); 0x040 reads zero
+0x100 + 16i  LOG_i      RO    drop log entry ``i`` (0 to 15), four words:
+                              +0 bit 31 valid, bits [15:8] opcode, bits [3:0] reason;
+                              +4 destination QPN; +8 source IPv4 address; +12 frame length
+                              (saturated at 8191); opcode and QPN are zero for raw frames
+0x400..0x424 KEY        RAZ   reserved: Toeplitz key, 10 words
+0x440        HASH_CTRL  RAZ   reserved: steering control
+0x800..0x9FC INDIR      RAZ   reserved: 128-entry indirection table
+===========  =========  ====  ================================================================
+
+Counters are 32 bits and wrap. RAZ: reads as zero, writes are ignored, no error.
+
+Events
+------
+
+``ev_pulse`` bits, registered:
+
+===  ==========  ===============================================================
+bit  name        meaning
+===  ==========  ===============================================================
+0    FRAME       a frame ended at the writer
+1    REQ         a frame was dispatched on ``m_req``
+2    ACK         a frame was dispatched on ``m_ack``
+3    RAW         a frame was dispatched on ``m_raw``
+4    DROP        a frame was dropped (any reason)
+5    DROP_FULL   a frame was dropped as BUF_FULL
+6    DROP_CRC    a frame was dropped as BAD_CRC
+7    DROP_CSUM   a frame was dropped as BAD_IPCSUM or BAD_UDPCSUM
+8    DROP_QPN    a frame was dropped as QPN
+9    DROP_OTHER  a frame was dropped for another reason
+10   WR_BEAT     a beat came from the RX FIFO
+11   RD_BEAT     a beat was returned on the read port
+12   FREE_BLK    a block went back to the free list
+13   WALK        a read request missed the cursor and started a chain walk
+===  ==========  ===============================================================
+
+Bits 14 and 15 are zero. The names are to be listed as ``OMR_EV_RXP_*`` in the shared
+definitions header.
+
+Throughput and latency
+----------------------
+
+The writer, feeds, parser and verdict each take one frame per cycle and the writer one beat per
+cycle, so line rate is limited only by the MAC and by the consumers. By the pipeline's
+structure (not measured), the descriptor reaches ``m_req``/``m_ack`` about 11 core cycles after
+the frame's last beat leaves the RX FIFO: checksum delay (2), checksum latency (4), result
+queue (1), V0 to V2 (3), class queue (1); the CRC result is ready a cycle earlier. No make target measures the RX figures yet; the top-level tests
+of the *Test plan* chapter (the last RX beat to the ACK's first TX beat) are to measure them.
+
+Checkers
+--------
+
+``dv/checkers/omr_rxp_chk.sv`` (ports: dispatch and read hold rules, beat-aligned offsets,
+read data never ahead of requests, frees only of dispatched frames and only once, accept writes
+after the sweep, one register access at a time answered within 64 cycles, MAC keep shape),
+``omr_rxp_wr_chk.sv`` (slots, one link write per cycle, block offers), ``omr_rxp_feed_chk.sv``
+(CRC stream shape, a token for every result, queue room), ``omr_rxp_vrd_chk.sv`` (slot queue
+room, complete pops, one outcome per frame, stall hold), ``omr_rxp_rd_chk.sv`` (one action per
+request, issue only when resolved, one beat per issue), ``omr_rxp_free_chk.sv`` (one-hot grant,
+queue room, walker hand-over) and ``omr_rxp_regs_chk.sv`` (answer timing, log pointer).

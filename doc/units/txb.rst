@@ -1,0 +1,210 @@
+TX frame builder
+================
+
+``omr_txb`` (``rtl/txb``) builds the frames the block sends: Ethernet II, optional 802.1Q,
+IPv4, UDP, the 32-byte transport header, the payload and the CRC-32 trailer, as the *Transport
+format* chapter lays them out. It takes three classes of frame: requests (``reqhd`` header
+descriptors from the segmenter, payload on ``greq_data`` from the DMA gather request stream),
+read responses (``rsphd`` from the responder, payload on ``grsp_data``) and ACKs (``ackhd``,
+header only). Ports are in the *Unit interfaces* chapter; this chapter adds the parameters,
+credits and events.
+
+Parameters
+----------
+
+=============  ==============================================================================
+parameter      meaning
+=============  ==============================================================================
+DATA_W         128 or 512 (checked at elaboration)
+TXBUF_BYTES    packet buffer bytes
+MAX_MTU        largest payload, 256 to 4096
+QID_W          queue index width (``m_err_qid``)
+RSP_CREDITS    response class credits in 64-byte blocks; default: a quarter of the buffer, but
+               at least one largest frame (``ceil((82 + MAX_MTU) / 64)``), rounded up to even
+REQ_CREDITS    request class credits; default: the rest of the buffer
+=============  ==============================================================================
+
+With the defaults, enclosure-100g has 384 request and 128 response credits and boot-25g 46 and
+18. Elaboration checks that each class holds at least one largest frame, that both fit the
+buffer, that each fills whole buffer rows and that each fits the 10-bit credit field.
+
+Credits
+-------
+
+A sender takes ``ceil((74 + 4 + 4 + PAYLEN) / 64)`` blocks of its class before it sends a
+header descriptor (the segmenter for requests, the responder for read responses), the same
+formula for transport and raw frames. The builder returns exactly that amount on
+``m_reqcr_*`` or ``m_rspcr_*`` when the frame's last buffer row is read, or when the frame is
+dropped or has no payload. The initial credits are the parameters ``REQ_CREDITS`` and
+``RSP_CREDITS``; the top level passes the same values to the senders' counters, and the
+constant outputs ``reqcr_init`` and ``rspcr_init`` carry them for the senders' checkers. ACKs
+take no credit: ``ackhd`` back-pressures instead.
+
+Structure
+---------
+
+Ingress, one ``omr_txb_ing`` per class
+   * ``omr_txb_hsum``: a skid buffer and four stall-together stages compute, from the
+     descriptor and the configuration, the IPv4 header checksum and the folded sum of the UDP
+     pseudo-header, UDP header (checksum zero) and transport header, before the frame starts.
+   * The current frame takes payload beats in order. Pairing is by order within the class: the
+     next descriptor becomes current in the cycle the current frame finishes.
+   * Payload beats are assembled into rows of two beats and queued (two rows) for the buffer.
+   * The CRC stream (transport header, then payload) goes to ``omr_crc32``; the payload to
+     ``omr_csum16``.
+   * Per frame, queues of ``PEND_DEPTH`` entries (8 for payload classes, 4 for ACKs) hold the
+     descriptor and first row, the header sum, the CRC result, the payload sum and the
+     finished checksum; the number of frames between frame start and departure is limited to
+     ``PEND_DEPTH``, so none of these queues can overflow (the checker asserts it).
+   * ``omr_txb_fin`` (three stages) adds header, payload and trailer sums into the UDP checksum.
+   * A frame is offered to egress (``m_frm_valid``) when its CRC and checksum are known and, if
+     it has payload, its last row has been written to the buffer (a count of committed frames;
+     rows are written in frame order, so a non-zero count covers the head frame).
+
+   The ACK instance has no payload port: its ``PAYLEN`` is forced to zero.
+
+Packet buffer
+   One ``omr_ram_1rw`` of two-beat rows, two write lanes (one per beat).
+
+Egress, ``omr_txb_egr`` and ``omr_txb_beat``
+   * Whole-frame arbitration (fixed priority ACK, read response, request) moves the chosen
+     class head to stage S1.
+   * S1 computes, each as the payload length plus a constant chosen by frame type, the beat
+     count, payload beat count, the CRC trailer's beat and lane, the last beat's byte count,
+     the row count, the credit amount, the IPv4 total length and the UDP length, and writes a
+     beat job (2 deep), a read job (4 deep) and, for a dropped frame, an error report (2 deep).
+   * The read issuer reads the frame's rows into a 4-row FIFO against a row credit (entries
+     free minus reads in flight), one row per cycle, and returns the credits.
+   * The beat generator builds the header (74 or 78 bytes) from the job and the configuration,
+     then merges each payload beat with the top of the previous one, shifted by the header
+     length modulo the beat width (10 bytes, 14 with the tag), overlays the four CRC bytes at
+     their lane (spilling into the next beat when needed) and zeroes the bytes past the end.
+     An output skid buffer registers the beat.
+
+TX FIFO
+   ``omr_async_fifo`` with ``COMMIT = 1``, 128 entries of data and keep: the MAC side sees a
+   frame only once its last beat is in, so ``tvalid`` never drops inside a frame. 128 entries
+   hold the largest frame (66 beats at 512 bits, 70 at 128) and half of the next one, so the
+   core side fills the next frame while the MAC drains one. ``m_abort`` drives ``tuser``
+   (frames cut by a reset of one side).
+
+Buffer organisation and the RAM rule
+------------------------------------
+
+The buffer is a single-port array, as the RAM rule asks: 256 rows of 1024 bits at
+enclosure-100g (32 KB), 128 rows of 256 bits at boot-25g (4 KB). A row holds two beats, so each
+payload stream writes at most one row every two cycles and egress reads at most one row every
+two beats it sends. The port is given by priority: egress read, then response write, then
+request write. Egress reads are limited by the row FIFO, so they take at most half the cycles
+over time, and the two payload streams together cannot exceed the gather bandwidth of one AXI
+read port (one beat per cycle, half a row per cycle); a write that waits for the port is held
+in its two-row queue and the stream is back-pressured.
+
+The two classes share the array as two rings: request rows from 0, response rows after them.
+Each class frees its frames in the order it writes them (frames of one class leave in order,
+dropped frames included), and the senders reserve space per class by credits, so a block free
+list would give no more capacity than a ring; the rings need no link table and let two beats
+of a frame share a row. A frame's rows start at a row boundary and use
+``ceil(PAYLEN / (2 * KEEP_W))`` rows; this never exceeds the bytes the sender reserved: at
+512 bits, ``128 * ceil(L / 128) <= 64 * ceil((82 + L) / 64)`` for every ``L``, since 82 bytes
+exceed the largest rounding of the payload to a row, less one block. Each ring is exactly its
+class's credits in bytes, so a ring never overflows.
+
+Header, checksums and CRC timing
+--------------------------------
+
+The header fields come from the descriptor (destination MAC, destination IP, source port, TOS,
+tag, transport header) and the configuration (source MAC, source IP, UDP destination port,
+TTL); identification is 0 and DF is set. ``cfg_*`` must be stable while frames are in flight:
+the sums are taken at frame start and the header bytes at departure.
+
+CRC-32 stream: at 512 bits the 32-byte transport header fills half a beat, so the stream is
+the payload shifted by half a beat: beat ``b`` is the low half of payload beat ``b`` above the
+upper half of beat ``b - 1`` (the transport header for ``b = 0``). When the last payload beat
+has more than 32 bytes, one more half beat follows in the next cycle, during which no payload
+is taken (a 64-byte Write costs two ingress cycles). A frame without payload sends the
+transport header as one half beat. At 128 bits the header is two whole beats ahead of the
+payload (two ingress cycles per frame).
+
+The UDP checksum is the ones'-complement sum of three parts: the header part (``omr_txb_hsum``,
+before the frame), the payload (``omr_csum16``; the payload starts at UDP offset 40, so beat
+lanes match word halves) and the trailer. The trailer follows the payload, so with an odd
+payload length its bytes sit at odd offsets and its sum is byte-swapped. The result is
+inverted; zero is sent as 0xFFFF. Each stage holds at most two additions of up to 21 bits.
+
+Arbitration and ordering
+------------------------
+
+Frames leave whole, ACK first, then read responses, then requests, each class in order. A frame
+competes only once it is complete (CRC, checksums, payload in the buffer), so a frame whose
+payload is still arriving never holds up another class. Requests can wait behind a steady
+stream of ACKs and responses; that is the ordering the architecture asks for. Beat jobs are
+queued ahead, so the next frame's first beat follows the previous frame's last beat.
+
+Gather errors
+-------------
+
+A gather error (``err`` on the last payload beat) marks the frame. It still completes ingress
+(its rows are written), and at arbitration it is dropped: no beat enters the TX FIFO, its rows
+are skipped, its credits are returned and ``(qid, OMR_ERR_AXI_GATHER)`` is queued on ``m_err``.
+A frame therefore never needs ``tuser``; only a reset of one side of the TX FIFO cuts a frame.
+
+Raw frames
+----------
+
+A descriptor with ``RAW`` set sends its payload as the whole frame: no header, no CRC trailer,
+no shift. ``PAYLEN`` is the frame length and must not exceed ``MAX_MTU + 82`` (the largest
+frame, so that it fits the TX FIFO; the checker asserts it).
+
+Events
+------
+
+``ev_pulse`` bits, registered (one cycle after the event):
+
+===  ============  ================================================================
+bit  name          meaning
+===  ============  ================================================================
+0    ACK_FRAME     an ACK frame's last beat entered the TX FIFO
+1    RSP_FRAME     a read-response frame's last beat entered the TX FIFO
+2    REQ_FRAME     a request frame's last beat entered the TX FIFO
+3    ACK_BEAT      a beat of an ACK frame entered the TX FIFO
+4    RSP_BEAT      a beat of a read-response frame entered the TX FIFO
+5    REQ_BEAT      a beat of a request frame entered the TX FIFO
+6    DROP          a frame was dropped for a gather error
+7    IDLE          no beat although a frame was in progress or queued, and the TX FIFO had room
+8    STALL         a beat was ready but the TX FIFO was full (MAC back-pressure)
+9    REQ_IN        a request payload beat was taken from the gather stream
+10   RSP_IN        a response payload beat was taken from the gather stream
+===  ============  ================================================================
+
+Bits 11 to 15 are zero. The event names are to be listed as ``OMR_EV_TXB_*`` in the shared
+definitions header.
+
+Throughput
+----------
+
+The targets are the requirements': 4 KB Writes with the MAC paced at 100 Gb/s idle under 3% of
+the cycles with tready high and work pending, and one 64-byte Write frame per 5 core_clk cycles
+with the MAC always ready. The argument for the design:
+
+* A 64-byte Write is 142 bytes, three beats at 512 bits. Ingress takes two cycles per frame
+  (payload beat, CRC half beat); the read issuer one; the beat generator three, with no gap
+  between frames. The limit is the MAC side: three mac_clk cycles per frame, 3.84 core_clk
+  cycles.
+* A 4 KB Write frame is 66 beats. The core side produces one beat per cycle (400 MHz x 512 bits
+  against 100 Gb/s of MAC pacing), reads half a row per cycle and writes at most half a row per
+  cycle, within the buffer port. With 128 TX FIFO entries the next frame is stored before the
+  current one has drained, so the MAC finds a frame whenever one is complete.
+
+No make target measures these figures yet; the top-level performance tests of the *Test plan*
+chapter are to measure them.
+
+Checkers
+--------
+
+``dv/checkers/omr_txb_chk.sv`` (ports: channel rules, pairing of payload beats with ``PAYLEN``,
+credits returned never above those taken, raw length, no TX FIFO overflow, MAC port hold and
+no underrun, keep shape, tuser only on tlast), ``omr_txb_ing_chk.sv`` (frames in flight, queue
+room, commit count, phases), ``omr_txb_egr_chk.sv`` (one-hot priority grant, job queue room,
+row credit identity, one credit return per cycle) and ``omr_txb_beat_chk.sv`` (job and row
+handshakes, counters within the frame, keep shape).

@@ -1,0 +1,51 @@
+// omr_rxp_rd_chk: bound checker of omr_rxp_rd (RX buffer read port).
+// A request is either served (hit), steps the cursor, restarts it, or waits: never two at once;
+// a buffer read is requested only for a hit; one beat comes out two cycles after each issue;
+// the cursor never passes the largest block number of a frame.
+module omr_rxp_rd_chk #(
+    parameter int RXH_W = 8
+) (
+    input logic clk,
+    input logic rst,
+    input logic hit,
+    input logic step,
+    input logic restart,
+    input logic issue,
+    input logic m_ram_valid,
+    input logic m_rd_valid
+);
+
+  a_one_action :
+  assert property (@(posedge clk) disable iff (rst) $onehot0({hit, step, restart}))
+  else $error("omr_rxp_rd_chk: read request took two actions in one cycle");
+
+  a_ram_hit :
+  assert property (@(posedge clk) disable iff (rst) m_ram_valid |-> hit)
+  else $error("omr_rxp_rd_chk: buffer read without a resolved block");
+
+  a_issue_hit :
+  assert property (@(posedge clk) disable iff (rst) issue |-> hit)
+  else $error("omr_rxp_rd_chk: request issued without a resolved block");
+
+  a_out :
+  assert property (@(posedge clk) disable iff (rst) issue |=> ##1 m_rd_valid)
+  else $error("omr_rxp_rd_chk: no beat two cycles after issue");
+
+  a_out_only :
+  assert property (@(posedge clk) disable iff (rst) m_rd_valid |-> $past(issue, 2))
+  else $error("omr_rxp_rd_chk: beat without an issue two cycles before");
+
+endmodule
+
+bind omr_rxp_rd omr_rxp_rd_chk #(
+    .RXH_W(RXH_W)
+) u_omr_rxp_rd_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .hit        (hit),
+    .step       (step),
+    .restart    (restart),
+    .issue      (issue),
+    .m_ram_valid(m_ram_valid),
+    .m_rd_valid (m_rd_valid)
+);

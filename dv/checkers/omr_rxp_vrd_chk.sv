@@ -1,0 +1,71 @@
+// omr_rxp_vrd_chk: bound checker of omr_rxp_vrd (RX verdict and dispatch).
+// The slot queues are never written while full; a frame leaves V0 only with both results;
+// V2 either drops or dispatches to exactly one class queue that has room; drop and pass are
+// exclusive; the V2 stage holds its frame while stalled.
+`include "omr_defs.vh"
+
+module omr_rxp_vrd_chk (
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  s_info_valid,
+    input logic                  thq_s_ready,
+    input logic                  rsq_s_ready,
+    input logic                  v0_pop,
+    input logic                  thq_valid,
+    input logic                  rsq_valid,
+    input logic                  s_crc_valid,
+    input logic                  s_sum_valid,
+    input logic                  v2_valid_reg,
+    input logic                  v2_go,
+    input logic [           3:0] v2_reason_reg,
+    input logic [           1:0] v2_cls_reg,
+    input logic [`OMR_RPD_W-1:0] v2_rpd_reg,
+    input logic                  m_drop_valid,
+    input logic                  m_pass_valid
+);
+
+  a_info_room :
+  assert property (@(posedge clk) disable iff (rst) s_info_valid |-> thq_s_ready && rsq_s_ready)
+  else $error("omr_rxp_vrd_chk: slot queue written while full");
+
+  a_pop_complete :
+  assert property (@(posedge clk) disable iff (rst) v0_pop |->
+      thq_valid && rsq_valid && s_crc_valid && s_sum_valid)
+  else $error("omr_rxp_vrd_chk: frame left V0 without its parts");
+
+  a_outcome :
+  assert property (@(posedge clk) disable iff (rst) v2_go |-> (m_drop_valid != m_pass_valid))
+  else $error("omr_rxp_vrd_chk: a frame both dropped and dispatched, or neither");
+
+  a_cls :
+  assert property (@(posedge clk) disable iff (rst) m_pass_valid |-> v2_cls_reg != 2'd3)
+  else $error("omr_rxp_vrd_chk: dispatch to no class");
+
+  a_v2_hold :
+  assert property (@(posedge clk) disable iff (rst) v2_valid_reg && !v2_go |=>
+      v2_valid_reg && $stable(
+      {v2_reason_reg, v2_cls_reg, v2_rpd_reg}
+  ))
+  else $error("omr_rxp_vrd_chk: stalled V2 frame changed");
+
+endmodule
+
+bind omr_rxp_vrd omr_rxp_vrd_chk u_omr_rxp_vrd_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .s_info_valid (s_info_valid),
+    .thq_s_ready  (thq_s_ready),
+    .rsq_s_ready  (rsq_s_ready),
+    .v0_pop       (v0_pop),
+    .thq_valid    (thq_valid),
+    .rsq_valid    (rsq_valid),
+    .s_crc_valid  (s_crc_valid),
+    .s_sum_valid  (s_sum_valid),
+    .v2_valid_reg (v2_valid_reg),
+    .v2_go        (v2_go),
+    .v2_reason_reg(v2_reason_reg),
+    .v2_cls_reg   (v2_cls_reg),
+    .v2_rpd_reg   (v2_rpd_reg),
+    .m_drop_valid (m_drop_valid),
+    .m_pass_valid (m_pass_valid)
+);

@@ -1,0 +1,340 @@
+// omr_rxp_regs: RX parser register block (4 KB, see the RX parser chapter's register table).
+// Function: control (raw queue 0 enable) and status, one 32-bit counter per drop reason and
+//   per dispatch class, and a log of the latest 16 drops (reason, opcode, destination QPN,
+//   source IPv4 address, frame length). Steering registers (Toeplitz key, indirection table)
+//   are reserved: they read as zero and ignore writes. Other addresses answer with m_reg_err.
+// Latency: every access is answered two cycles after s_reg_valid.
+// Handshakes: s_reg_valid pulse in, m_reg_ack pulse out (one access at a time); drop and pass
+//   events are pulses. Two drop sources: the verdict (any reason) and the parser (buffer full
+//   for frames without a descriptor slot); both are counted. The log takes the verdict's drop
+//   first; a parser drop in the same cycle waits one cycle in a register, and a second one
+//   arriving while it waits replaces it in the log (it is still counted).
+`include "omr_defs.vh"
+
+module omr_rxp_regs #(
+    parameter RXH_W = 8  // frame handle width (free block count width follows)
+) (
+    input  wire                   clk,           // core clock
+    input  wire                   rst,           // synchronous reset, active high
+    // register bus
+    input  wire                   s_reg_valid,   // access (pulse)
+    input  wire                   s_reg_we,      // write
+    input  wire [           11:0] s_reg_addr,    // byte offset, word aligned
+    input  wire [           31:0] s_reg_wdata,   // write data
+    output wire                   m_reg_ack,     // answer (pulse)
+    output wire [           31:0] m_reg_rdata,   // read data
+    output wire                   m_reg_err,     // undefined address
+    // drops from the verdict
+    input  wire                   s_vd_valid,    // drop
+    input  wire [            3:0] s_vd_reason,   // reason code
+    input  wire [           23:0] s_vd_qpn,      // destination QPN
+    input  wire [            7:0] s_vd_opcode,   // opcode
+    input  wire [           31:0] s_vd_sip,      // source IPv4 address
+    input  wire [`OMR_FLEN_W-1:0] s_vd_len,      // frame length
+    // drops from the parser (buffer full: no descriptor slot)
+    input  wire                   s_pd_valid,    // drop
+    input  wire [           23:0] s_pd_qpn,      // destination QPN
+    input  wire [            7:0] s_pd_opcode,   // opcode
+    input  wire [           31:0] s_pd_sip,      // source IPv4 address
+    input  wire [`OMR_FLEN_W-1:0] s_pd_len,      // frame length
+    // dispatched frames
+    input  wire                   s_pass_valid,  // frame dispatched
+    input  wire [            1:0] s_pass_cls,    // 0 request, 1 ACK/response, 2 raw
+    // status
+    input  wire [        RXH_W:0] free_count,    // free blocks
+    input  wire                   free_ready,    // free list initialised
+    input  wire                   acc_ready,     // accept table cleared
+    // control
+    output wire                   cfg_raw_en     // raw queue 0 enabled
+);
+
+  localparam NREASON = 12;  // codes 1 .. 11; code 0 is no drop
+  localparam LOG_N = 16;
+  localparam LOG_W = 128;
+  localparam [3:0] R_BUF_FULL = 4'd1;
+  // Register offsets.
+  localparam [11:0] A_CTRL = 12'h000;
+  localparam [11:0] A_STATUS = 12'h004;
+  localparam [11:0] A_CLEAR = 12'h008;
+  localparam [11:0] A_PASS_REQ = 12'h010;
+  localparam [11:0] A_PASS_ACK = 12'h014;
+  localparam [11:0] A_PASS_RAW = 12'h018;
+  localparam [11:0] A_LOG_COUNT = 12'h01C;
+  localparam [11:0] A_DROP = 12'h040;  // + 4 * reason, reasons 1 .. 11
+  localparam [11:0] A_LOG = 12'h100;  // + 16 * entry + 4 * word
+  localparam [11:0] A_KEY = 12'h400;  // reserved: Toeplitz key, 10 words
+  localparam [11:0] A_HASH_CTRL = 12'h440;  // reserved: steering control
+  localparam [11:0] A_INDIR = 12'h800;  // reserved: 128-entry indirection table
+
+  // ------------------------------------------------------------------------------------------
+  // Control.
+  // ------------------------------------------------------------------------------------------
+  reg  raw_en_reg;
+  wire wr_ctrl;
+  wire wr_clear;
+
+  assign wr_ctrl  = s_reg_valid && s_reg_we && (s_reg_addr == A_CTRL);
+  assign wr_clear = s_reg_valid && s_reg_we && (s_reg_addr == A_CLEAR) && s_reg_wdata[0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      raw_en_reg <= 1'b0;
+    end else if (wr_ctrl) begin
+      raw_en_reg <= s_reg_wdata[0];
+    end
+  end
+
+  assign cfg_raw_en = raw_en_reg;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Control and clear registers use bit 0 only; the other bits are reserved.
+  wire unused_wdata;
+  assign unused_wdata = &{1'b0, s_reg_wdata[31:1]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ------------------------------------------------------------------------------------------
+  // Counters: events registered first, then one increment per counter per cycle (the
+  // buffer-full counter may take two).
+  // ------------------------------------------------------------------------------------------
+  reg       ev_vd_reg;
+  reg [3:0] ev_reason_reg;
+  reg       ev_pd_reg;
+  reg       ev_pass_reg;
+  reg [1:0] ev_cls_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_vd_reg   <= 1'b0;
+      ev_pd_reg   <= 1'b0;
+      ev_pass_reg <= 1'b0;
+    end else begin
+      ev_vd_reg   <= s_vd_valid;
+      ev_pd_reg   <= s_pd_valid;
+      ev_pass_reg <= s_pass_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_vd_valid) begin
+      ev_reason_reg <= s_vd_reason;
+    end
+    if (s_pass_valid) begin
+      ev_cls_reg <= s_pass_cls;
+    end
+  end
+
+  reg [31:0] drop_cnt_reg[1:NREASON-1];
+  reg [31:0] pass_cnt_reg[        0:2];
+
+  genvar r;
+  generate
+    for (r = 1; r < NREASON; r = r + 1) begin : g_drop_cnt
+      wire [1:0] inc;
+      assign inc = {1'b0, ev_vd_reg && (ev_reason_reg == r)} +
+          {1'b0, ev_pd_reg && (r == R_BUF_FULL)};
+      always @(posedge clk) begin
+        if (rst || wr_clear) begin
+          drop_cnt_reg[r] <= 32'd0;
+        end else if (inc != 2'd0) begin
+          drop_cnt_reg[r] <= drop_cnt_reg[r] + {30'd0, inc};
+        end
+      end
+    end
+    for (r = 0; r < 3; r = r + 1) begin : g_pass_cnt
+      always @(posedge clk) begin
+        if (rst || wr_clear) begin
+          pass_cnt_reg[r] <= 32'd0;
+        end else if (ev_pass_reg && (ev_cls_reg == r)) begin
+          pass_cnt_reg[r] <= pass_cnt_reg[r] + 32'd1;
+        end
+      end
+    end
+  endgenerate
+
+  // ------------------------------------------------------------------------------------------
+  // Drop log: a ring of 16 entries in a small two-port RAM, valid bits in flops.
+  // ------------------------------------------------------------------------------------------
+  reg              pd_pend_reg;
+  reg  [LOG_W-1:0] pd_entry_reg;
+  reg  [      3:0] log_ptr_reg;
+  reg  [LOG_N-1:0] log_valid_reg;
+  reg  [     31:0] log_count_reg;
+  wire             log_wr;
+  wire [LOG_W-1:0] log_entry;
+  wire [LOG_W-1:0] vd_entry;
+  wire [LOG_W-1:0] pd_entry;
+
+  // Entry words: 0 {valid, opcode[15:8], reason[3:0]}, 1 destination QPN, 2 source IPv4
+  // address, 3 frame length.
+  assign vd_entry = {
+    {(32 - `OMR_FLEN_W) {1'b0}},
+    s_vd_len,
+    s_vd_sip,
+    8'd0,
+    s_vd_qpn,
+    1'b1,
+    15'd0,
+    s_vd_opcode,
+    4'd0,
+    s_vd_reason
+  };
+  assign pd_entry = {
+    {(32 - `OMR_FLEN_W) {1'b0}},
+    s_pd_len,
+    s_pd_sip,
+    8'd0,
+    s_pd_qpn,
+    1'b1,
+    15'd0,
+    s_pd_opcode,
+    4'd0,
+    R_BUF_FULL
+  };
+  assign log_wr = s_vd_valid || s_pd_valid || pd_pend_reg;
+  assign log_entry = s_vd_valid ? vd_entry : pd_pend_reg ? pd_entry_reg : pd_entry;
+
+  always @(posedge clk) begin
+    if (rst || wr_clear) begin
+      pd_pend_reg   <= 1'b0;
+      log_ptr_reg   <= 4'd0;
+      log_valid_reg <= {LOG_N{1'b0}};
+      log_count_reg <= 32'd0;
+    end else begin
+      // A parser drop waits while the verdict's drop takes the log; a waiting one goes next.
+      if (s_pd_valid && (s_vd_valid || pd_pend_reg)) begin
+        pd_pend_reg <= 1'b1;
+      end else if (!s_vd_valid) begin
+        pd_pend_reg <= 1'b0;
+      end
+      if (log_wr) begin
+        log_ptr_reg                <= log_ptr_reg + 1'b1;
+        log_valid_reg[log_ptr_reg] <= 1'b1;
+        log_count_reg              <= log_count_reg + 32'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_pd_valid && (s_vd_valid || pd_pend_reg)) begin
+      pd_entry_reg <= pd_entry;
+    end
+  end
+
+  wire [LOG_W-1:0] log_rd_data;
+  wire             log_rd;
+
+  assign log_rd = s_reg_valid && !s_reg_we && (s_reg_addr[11:8] == A_LOG[11:8]);
+
+  omr_ram_1r1w #(
+      .WIDTH(LOG_W),
+      .DEPTH(LOG_N),
+      .LANES(1)
+  ) u_log (
+      .clk    (clk),
+      .wr_en  (log_wr),
+      .wr_mask(1'b1),
+      .wr_addr(log_ptr_reg),
+      .wr_data(log_entry),
+      .rd_en  (log_rd),
+      .rd_addr(s_reg_addr[7:4]),
+      .rd_data(log_rd_data)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Register reads: stage A decodes and reads flops, stage B selects the log word.
+  // ------------------------------------------------------------------------------------------
+  reg  [31:0] a_data;
+  reg         a_err;
+  reg         a_valid_reg;
+  reg         a_log_reg;
+  reg  [ 3:0] a_entry_reg;
+  reg  [ 1:0] a_word_reg;
+  reg  [31:0] a_data_reg;
+  reg         a_err_reg;
+  reg         b_valid_reg;
+  reg  [31:0] b_data_reg;
+  reg         b_err_reg;
+  wire [ 3:0] drop_idx;
+  reg  [31:0] drop_rd;
+
+  assign drop_idx = s_reg_addr[5:2];
+
+  integer d;
+  always @* begin
+    drop_rd = 32'd0;
+    for (d = 1; d < NREASON; d = d + 1) begin
+      if (drop_idx == d[3:0]) begin
+        drop_rd = drop_cnt_reg[d];
+      end
+    end
+  end
+
+  always @* begin
+    a_data = 32'd0;
+    a_err  = 1'b0;
+    if (s_reg_addr == A_CTRL) begin
+      a_data = {31'd0, raw_en_reg};
+    end else if (s_reg_addr == A_STATUS) begin
+      a_data = {{(15 - RXH_W) {1'b0}}, free_count, 14'd0, free_ready, acc_ready};
+    end else if (s_reg_addr == A_CLEAR) begin
+      a_data = 32'd0;
+    end else if (s_reg_addr == A_PASS_REQ) begin
+      a_data = pass_cnt_reg[0];
+    end else if (s_reg_addr == A_PASS_ACK) begin
+      a_data = pass_cnt_reg[1];
+    end else if (s_reg_addr == A_PASS_RAW) begin
+      a_data = pass_cnt_reg[2];
+    end else if (s_reg_addr == A_LOG_COUNT) begin
+      a_data = log_count_reg;
+    end else if ((s_reg_addr[11:6] == A_DROP[11:6]) && (drop_idx != 4'd0) &&
+                 (drop_idx < NREASON)) begin
+      a_data = drop_rd;
+    end else if (s_reg_addr[11:8] == A_LOG[11:8]) begin
+      a_data = 32'd0;
+    end else if ((s_reg_addr[11:6] == A_KEY[11:6]) && (s_reg_addr[5:2] < 4'd10)) begin
+      a_data = 32'd0;
+    end else if (s_reg_addr == A_HASH_CTRL) begin
+      a_data = 32'd0;
+    end else if (s_reg_addr[11:9] == A_INDIR[11:9]) begin
+      a_data = 32'd0;
+    end else begin
+      a_err = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      a_valid_reg <= 1'b0;
+      b_valid_reg <= 1'b0;
+    end else begin
+      a_valid_reg <= s_reg_valid;
+      b_valid_reg <= a_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_reg_valid) begin
+      a_log_reg   <= (s_reg_addr[11:8] == A_LOG[11:8]);
+      a_entry_reg <= s_reg_addr[7:4];
+      a_word_reg  <= s_reg_addr[3:2];
+      a_data_reg  <= a_data;
+      a_err_reg   <= a_err;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a_valid_reg) begin
+      if (a_log_reg) begin
+        b_data_reg <= log_valid_reg[a_entry_reg] ? log_rd_data[32*a_word_reg+:32] : 32'd0;
+      end else begin
+        b_data_reg <= a_data_reg;
+      end
+      b_err_reg <= a_err_reg;
+    end
+  end
+
+  assign m_reg_ack   = b_valid_reg;
+  assign m_reg_rdata = b_data_reg;
+  assign m_reg_err   = b_err_reg;
+
+endmodule

@@ -1,0 +1,369 @@
+// omr_rxp_vrd: RX parser verdict and dispatch.
+// Function: joins each parsed frame (in frame order) with its CRC and UDP checksum results,
+//   looks up the destination QP's accept bit, decides accept or drop (reason in priority
+//   order after the parser's), and dispatches accepted frames by class: Write, Send and Read
+//   request to m_req, ACK and read responses to m_ack, raw frames to m_raw. Every drop is
+//   reported once on m_drop_* with its handle, to be freed, counted and logged. Holds the
+//   accept table (one bit per QP, cleared by a sweep after reset).
+// Latency: three stages V0 (pop, table read), V1 (checks), V2 (dispatch); one frame per
+//   cycle. All stages stall while V2's class queue is full, so a busy consumer holds back
+//   only the frames behind it; the writer's slot reservation bounds the frames waiting here.
+// Handshakes: s_info pushes without ready (room reserved); s_crc_*, s_sum_* FIFO heads;
+//   m_req/m_ack/m_raw valid/ready (registered, from skid buffers); m_drop_* and m_pass_*
+//   pulses; s_accept_* writes without ready (ignored during the sweep).
+`include "omr_defs.vh"
+
+module omr_rxp_vrd #(
+    parameter RXH_W      = 8,      // frame handle width
+    parameter NUM_QP     = 16384,  // reliable-connection QPs (power of two)
+    parameter QID_W      = 15,     // queue index width
+    parameter INFO_DEPTH = 16,     // descriptor slots
+    parameter VINFO_W    = 70      // verdict input width (omr_rxp_parse layout)
+) (
+    input  wire                   clk,             // core clock
+    input  wire                   rst,             // synchronous reset, active high
+    // parsed frames with a slot
+    input  wire                   s_info_valid,    // frame parsed
+    input  wire [ `OMR_RPD_W-1:0] s_info_rpd,      // packet descriptor
+    input  wire [    VINFO_W-1:0] s_info_vrd,      // verdict inputs
+    // CRC and checksum results, in the same frame order
+    input  wire                   s_crc_valid,     // CRC result available
+    output wire                   s_crc_ready,     // CRC result taken
+    input  wire [           31:0] s_crc,           // CRC over header, payload, trailer
+    input  wire                   s_sum_valid,     // checksum result available
+    output wire                   s_sum_ready,     // checksum result taken
+    input  wire [           15:0] s_sum,           // folded UDP datagram sum
+    // slot release to the writer
+    output wire                   m_release,       // a frame left the slot queue (pulse)
+    // accept table writes
+    input  wire                   s_accept_valid,  // write an accept bit
+    input  wire [      QID_W-1:0] s_accept_qid,    // QP
+    input  wire                   s_accept_en,     // 1: accept frames for it
+    output wire                   acc_ready,       // the reset sweep is done
+    // configuration
+    input  wire                   cfg_raw_en,      // raw queue 0 enabled
+    // dispatch
+    output wire                   m_req_valid,     // request descriptor
+    input  wire                   m_req_ready,     // taken
+    output wire [ `OMR_RPD_W-1:0] m_req_desc,      // descriptor
+    output wire                   m_ack_valid,     // ACK / read response descriptor
+    input  wire                   m_ack_ready,     // taken
+    output wire [ `OMR_RPD_W-1:0] m_ack_desc,      // descriptor
+    output wire                   m_raw_valid,     // raw frame descriptor
+    input  wire                   m_raw_ready,     // taken
+    output wire [ `OMR_RPD_W-1:0] m_raw_desc,      // descriptor
+    // outcome per frame
+    output wire                   m_drop_valid,    // frame dropped (pulse)
+    output wire [            3:0] m_drop_reason,   // reason code
+    output wire [           23:0] m_drop_qpn,      // destination QPN (transport)
+    output wire [            7:0] m_drop_opcode,   // opcode (transport)
+    output wire [           31:0] m_drop_sip,      // source IPv4 address
+    output wire [`OMR_FLEN_W-1:0] m_drop_len,      // frame length
+    output wire                   m_drop_has_blk,  // the frame holds blocks to free
+    output wire [      RXH_W-1:0] m_drop_handle,   // its handle
+    output wire                   m_pass_valid,    // frame dispatched (pulse)
+    output wire [            1:0] m_pass_cls       // 0 request, 1 ACK/response, 2 raw
+);
+
+  localparam LEN_W = `OMR_FLEN_W;
+  localparam TH_W = `OMR_TH_W;
+  localparam REST_W = `OMR_RPD_W - TH_W + VINFO_W;
+  localparam QPN_AW = $clog2(NUM_QP);
+  localparam ACC_W = (NUM_QP >= 128) ? 64 : NUM_QP / 2;
+  localparam ACC_LOG = $clog2(ACC_W);
+  localparam ACC_D = NUM_QP / ACC_W;
+  localparam ACC_AW = $clog2(ACC_D);
+  localparam [31:0] CRC_RESIDUE = 32'h2144DF1C;
+  localparam [3:0] R_NONE = 4'd0;
+  localparam [3:0] R_BAD_CRC = 4'd3;
+  localparam [3:0] R_BAD_UDPCSUM = 4'd5;
+  localparam [3:0] R_QPN = 4'd9;
+  localparam [3:0] R_RAW_DIS = 4'd10;
+  localparam [1:0] CLS_REQ = 2'd0;
+  localparam [1:0] CLS_ACK = 2'd1;
+  localparam [1:0] CLS_RAW = 2'd2;
+
+  generate
+    if (NUM_QP < 4 || (1 << QPN_AW) != NUM_QP) begin : g_bad_num_qp
+      $error("omr_rxp_vrd: NUM_QP must be a power of two, at least 4");
+    end
+    if (QID_W <= QPN_AW - 1 || QID_W > 16) begin : g_bad_qid_w
+      $error("omr_rxp_vrd: QID_W must cover NUM_QP and fit 16 bits");
+    end
+    if (VINFO_W != 70) begin : g_bad_vinfo
+      $error("omr_rxp_vrd: VINFO_W must match omr_rxp_parse (70)");
+    end
+  endgenerate
+
+  // ------------------------------------------------------------------------------------------
+  // Slot queue: the transport header and the rest in two small two-port RAM FIFOs.
+  // ------------------------------------------------------------------------------------------
+  wire                            thq_valid;
+  wire [                TH_W-1:0] thq_data;
+  wire                            rsq_valid;
+  wire [              REST_W-1:0] rsq_data;
+  wire                            thq_s_ready;
+  wire                            rsq_s_ready;
+  wire [$clog2(INFO_DEPTH+1)-1:0] thq_count;
+  wire [$clog2(INFO_DEPTH+1)-1:0] rsq_count;
+  wire                            adv;
+  wire                            v0_pop;
+
+  omr_ram_fifo #(
+      .WIDTH(TH_W),
+      .DEPTH(INFO_DEPTH)
+  ) u_thq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_info_valid),
+      .s_ready(thq_s_ready),
+      .s_data (s_info_rpd[`OMR_RPD_TH+:TH_W]),
+      .m_valid(thq_valid),
+      .m_ready(v0_pop),
+      .m_data (thq_data),
+      .count  (thq_count)
+  );
+
+  omr_ram_fifo #(
+      .WIDTH(REST_W),
+      .DEPTH(INFO_DEPTH)
+  ) u_rsq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_info_valid),
+      .s_ready(rsq_s_ready),
+      .s_data ({s_info_vrd, s_info_rpd[`OMR_RPD_W-1:TH_W]}),
+      .m_valid(rsq_valid),
+      .m_ready(v0_pop),
+      .m_data (rsq_data),
+      .count  (rsq_count)
+  );
+
+  wire [`OMR_RPD_W-1:0] h_rpd;
+  wire [   VINFO_W-1:0] h_vrd;
+  wire                  h_transport;
+  wire                  h_udp_ck;
+  wire [          23:0] h_qpn;
+
+  assign h_rpd       = {rsq_data[`OMR_RPD_W-TH_W-1:0], thq_data};
+  assign h_vrd       = rsq_data[REST_W-1-:VINFO_W];
+  assign h_transport = h_vrd[4];
+  assign h_udp_ck    = h_vrd[5];
+  assign h_qpn       = h_vrd[48:25];
+
+  // A frame leaves V0 when it and both its results are present and the pipeline moves.
+  assign v0_pop      = adv && thq_valid && rsq_valid && s_crc_valid && s_sum_valid;
+  assign s_crc_ready = v0_pop;
+  assign s_sum_ready = v0_pop;
+  assign m_release   = v0_pop;
+
+  // ------------------------------------------------------------------------------------------
+  // Accept table: NUM_QP bits in rows of ACC_W, written bit by bit; cleared by a sweep.
+  // ------------------------------------------------------------------------------------------
+  reg  [ACC_AW-1:0] sweep_reg;
+  reg               sweeping_reg;
+  wire              acc_wr;
+  wire              acc_in_range;
+  wire [ACC_AW-1:0] acc_wr_addr;
+  wire [ ACC_W-1:0] acc_wr_mask;
+  wire [ ACC_W-1:0] acc_wr_data;
+  wire [ ACC_W-1:0] acc_rd_data;
+
+  assign acc_in_range = (s_accept_qid[QID_W-1:QPN_AW] == {(QID_W - QPN_AW) {1'b0}});
+  assign acc_wr = sweeping_reg || (s_accept_valid && acc_in_range);
+  assign acc_wr_addr = sweeping_reg ? sweep_reg : s_accept_qid[QPN_AW-1:ACC_LOG];
+  assign acc_wr_mask  = sweeping_reg ? {ACC_W{1'b1}} :
+      ({{(ACC_W - 1) {1'b0}}, 1'b1} << s_accept_qid[ACC_LOG-1:0]);
+  assign acc_wr_data = sweeping_reg ? {ACC_W{1'b0}} : {ACC_W{s_accept_en}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_reg    <= {ACC_AW{1'b0}};
+      sweeping_reg <= 1'b1;
+    end else if (sweeping_reg) begin
+      sweep_reg <= sweep_reg + 1'b1;
+      if (sweep_reg == ACC_D[ACC_AW-1:0] - 1'b1) begin
+        sweeping_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign acc_ready = !sweeping_reg;
+
+  omr_ram_1r1w #(
+      .WIDTH(ACC_W),
+      .DEPTH(ACC_D),
+      .LANES(ACC_W)
+  ) u_acc (
+      .clk    (clk),
+      .wr_en  (acc_wr),
+      .wr_mask(acc_wr_mask),
+      .wr_addr(acc_wr_addr),
+      .wr_data(acc_wr_data),
+      .rd_en  (v0_pop),
+      .rd_addr(h_qpn[QPN_AW-1:ACC_LOG]),
+      .rd_data(acc_rd_data)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // V1: checksum and CRC checks, accept bit.
+  // ------------------------------------------------------------------------------------------
+  reg                   v1_valid_reg;
+  reg  [`OMR_RPD_W-1:0] v1_rpd_reg;
+  reg  [   VINFO_W-1:0] v1_vrd_reg;
+  reg  [          16:0] v1_usum_reg;
+  reg                   v1_crc_ok_reg;
+  reg  [   ACC_LOG-1:0] v1_bit_reg;
+  reg                   v1_acc_ready_reg;
+
+  reg                   v2_valid_reg;
+  reg  [`OMR_RPD_W-1:0] v2_rpd_reg;
+  reg  [          23:0] v2_qpn_reg;
+  reg  [           7:0] v2_opcode_reg;
+  reg  [     LEN_W-1:0] v2_len_reg;
+  reg                   v2_has_blk_reg;
+  reg  [           3:0] v2_reason_reg;
+  reg  [           1:0] v2_cls_reg;
+  wire                  v2_go;
+
+  assign adv = !v2_valid_reg || v2_go;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      v1_valid_reg <= 1'b0;
+      v2_valid_reg <= 1'b0;
+    end else if (adv) begin
+      v1_valid_reg <= v0_pop;
+      v2_valid_reg <= v1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (v0_pop) begin
+      v1_rpd_reg       <= h_rpd;
+      v1_vrd_reg       <= h_vrd;
+      v1_usum_reg      <= {1'b0, s_sum} + {1'b0, h_vrd[21:6]};
+      v1_crc_ok_reg    <= (s_crc == CRC_RESIDUE);
+      v1_bit_reg       <= h_qpn[ACC_LOG-1:0];
+      v1_acc_ready_reg <= !sweeping_reg;
+    end
+  end
+
+  // The datagram sum with the pseudo-header folds to 0xFFFF when the checksum is right.
+  wire [15:0] usum_folded;
+  wire        udp_ok;
+  wire        acc_bit;
+  wire        v1_transport;
+  wire        v1_ack;
+  wire        v1_qpn_ok;
+  wire [ 3:0] v1_early;
+  reg  [ 3:0] v1_reason;
+
+  assign usum_folded  = v1_usum_reg[15:0] + {15'd0, v1_usum_reg[16]};
+  assign udp_ok       = !v1_vrd_reg[5] || (usum_folded == 16'hFFFF);
+  assign acc_bit      = acc_rd_data[v1_bit_reg] && v1_acc_ready_reg;
+  assign v1_transport = v1_vrd_reg[4];
+  assign v1_ack       = v1_vrd_reg[22];
+  assign v1_qpn_ok    = v1_vrd_reg[23];
+  assign v1_early     = v1_vrd_reg[3:0];
+
+  always @* begin
+    v1_reason = v1_early;
+    if (v1_early == R_NONE) begin
+      if (!udp_ok) begin
+        v1_reason = R_BAD_UDPCSUM;
+      end else if (v1_transport && !v1_crc_ok_reg) begin
+        v1_reason = R_BAD_CRC;
+      end else if (v1_transport && !(v1_qpn_ok && acc_bit)) begin
+        v1_reason = R_QPN;
+      end else if (!v1_transport && !cfg_raw_en) begin
+        v1_reason = R_RAW_DIS;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adv && v1_valid_reg) begin
+      v2_rpd_reg     <= v1_rpd_reg;
+      v2_qpn_reg     <= v1_vrd_reg[48:25];
+      v2_opcode_reg  <= v1_vrd_reg[56:49];
+      v2_len_reg     <= v1_vrd_reg[VINFO_W-1-:LEN_W];
+      v2_has_blk_reg <= v1_vrd_reg[24];
+      v2_reason_reg  <= v1_reason;
+      v2_cls_reg     <= !v1_transport ? CLS_RAW : v1_ack ? CLS_ACK : CLS_REQ;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // V2: dispatch or drop.
+  // ------------------------------------------------------------------------------------------
+  wire v2_drop;
+  wire req_s_ready;
+  wire ack_s_ready;
+  wire raw_s_ready;
+  wire cls_ready;
+
+  assign v2_drop = (v2_reason_reg != R_NONE);
+  assign cls_ready = (v2_cls_reg == CLS_REQ) ? req_s_ready :
+      (v2_cls_reg == CLS_ACK) ? ack_s_ready : raw_s_ready;
+  assign v2_go = v2_valid_reg && (v2_drop || cls_ready);
+
+  omr_skid_buf #(
+      .WIDTH(`OMR_RPD_W)
+  ) u_reqq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(v2_go && !v2_drop && (v2_cls_reg == CLS_REQ)),
+      .s_ready(req_s_ready),
+      .s_data (v2_rpd_reg),
+      .m_valid(m_req_valid),
+      .m_ready(m_req_ready),
+      .m_data (m_req_desc)
+  );
+
+  omr_skid_buf #(
+      .WIDTH(`OMR_RPD_W)
+  ) u_ackq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(v2_go && !v2_drop && (v2_cls_reg == CLS_ACK)),
+      .s_ready(ack_s_ready),
+      .s_data (v2_rpd_reg),
+      .m_valid(m_ack_valid),
+      .m_ready(m_ack_ready),
+      .m_data (m_ack_desc)
+  );
+
+  omr_skid_buf #(
+      .WIDTH(`OMR_RPD_W)
+  ) u_rawq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(v2_go && !v2_drop && (v2_cls_reg == CLS_RAW)),
+      .s_ready(raw_s_ready),
+      .s_data (v2_rpd_reg),
+      .m_valid(m_raw_valid),
+      .m_ready(m_raw_ready),
+      .m_data (m_raw_desc)
+  );
+
+  assign m_drop_valid   = v2_go && v2_drop;
+  assign m_drop_reason  = v2_reason_reg;
+  assign m_drop_qpn     = v2_qpn_reg;
+  assign m_drop_opcode  = v2_opcode_reg;
+  assign m_drop_sip     = v2_rpd_reg[`OMR_RPD_SIP+:32];
+  assign m_drop_len     = v2_len_reg;
+  assign m_drop_has_blk = v2_has_blk_reg;
+  assign m_drop_handle  = v2_rpd_reg[`OMR_RPD_HANDLE+:RXH_W];
+  assign m_pass_valid   = v2_go && !v2_drop;
+  assign m_pass_cls     = v2_cls_reg;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Slot queue flags and counts: the writer's reservation keeps them from filling (the bound
+  // checker asserts it); h_udp_ck and h_transport are read from the registered copy in V1.
+  wire unused_q;
+  assign unused_q = &{1'b0, thq_s_ready, rsq_s_ready, thq_count, rsq_count, h_transport,
+                      h_udp_ck, h_qpn[23:QPN_AW], v1_vrd_reg[21:6]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
