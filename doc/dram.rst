@@ -64,11 +64,18 @@ NPSN                   448     24     next PSN to send
 AR_CNT                 472     8      packets since the last ack request
 SQ_CI                  480     16     SQ block index of the WQE in progress (next to start)
 SGE_IDX                496     4      SGE in progress
+HWM_VALID              510     1      HWM holds a value
+SQ_FLUSHED             511     1      the SQ was flushed after an error (no second set of flush
+                                      CQEs)
 MSG_OFF                512     32     bytes of the message in progress already sent
 SGE_OFF                544     32     bytes of the SGE in progress already sent
 SEND_MSN               576     24     MSN of the next Send or Write with immediate
 TOKENS                 608     24     token bucket level in bytes
+HWM_HI                 632     8      high-water PSN bits [23:16]
 TOKEN_TICK             640     16     timer tick of the last refill
+HWM_LO                 656     16     high-water PSN bits [15:0]: the next PSN never sent before;
+                                      a packet below it is a retransmission (flag bit 5) and
+                                      opens no second window record
 UNA_PSN                672     24     oldest unacknowledged PSN
 RETRY_CNT              696     4      retries of the oldest unacknowledged packet
 RNR_CNT                700     4      RNR retries

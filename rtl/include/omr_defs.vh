@@ -158,6 +158,13 @@
 `define OMR_CX_SEND_MSN 576
 `define OMR_CX_TOKENS 608
 `define OMR_CX_TOKEN_TICK 640
+// Segmenter markers in spare bits of its group: the SQ was flushed after an error (so a second
+// service of an errored queue posts no second set of flush CQEs); the high-water PSN (the next
+// PSN never sent before), split over two spare fields: bits [15:0] at HWM_LO, [23:16] at HWM_HI.
+`define OMR_CX_SQ_FLUSHED 511
+`define OMR_CX_HWM_VALID 510
+`define OMR_CX_HWM_LO 656
+`define OMR_CX_HWM_HI 632
 `define OMR_CX_REQTX_LO 56
 `define OMR_CX_REQTX_HI 83
 // requester RX group

@@ -1,0 +1,187 @@
+Descriptor cache
+================
+
+``omr_desc`` (``rtl/desc``) holds 64-byte WQE blocks on chip so that the segmenter and the
+responder read them without a DRAM round trip: the queue cache of cells and slots with threshold
+refill of *JingZhao: A Framework for Rapid NIC Prototyping in the Domain-Specific-Network Era*,
+section 4.1.2, with an owner tag and a generation per cell. An SQ cell array serves the
+segmenter (``dreq`` / ``drsp``) and WQE pushes; an RQ cell array serves the responder (``rreq``
+/ ``rrsp``); one refill engine reads both through the DMA descriptor client. Ports are in the
+*Unit interfaces* chapter.
+
+.. contents::
+   :local:
+
+Parameters and ports
+--------------------
+
+=========================  ===============  ==========  ======================================
+parameter                  enclosure-100g   boot-25g    meaning
+=========================  ===============  ==========  ======================================
+DESC_CELLS x DESC_SLOTS    256 x 8          8 x 4       SQ cells and 64-byte slots per cell
+RQ_CELLS x RQ_SLOTS        256 x 4          8 x 4       RQ cells and slots
+DATA_W                     512              128         DMA beat width (512 / DATA_W beats per
+                                                        block)
+QID_W, NUM_QP, NUM_RAW     15, 16384, 64    7, 64, 4    queue numbering (``QID_W`` checked)
+=========================  ===============  ==========  ======================================
+
+Internal sizes: 16 pending requests per array, 4-bit generations, 8 DMA reads in flight.
+
+Channels: ``s_dreq`` / ``m_drsp``, ``s_rreq`` / ``m_rrsp``, ``s_push``, ``m_dma_rd`` /
+``s_dma_rd``, ``m_err`` (``OMR_ERR_AXI_DESC``), the register bus of block 0x002000,
+``init_done`` (reset sweep finished) and ``ev_pulse[16]``.
+
+Cells and records
+-----------------
+
+Queue ``q`` uses cell ``q mod CELLS``; the owner tag is ``q / CELLS``. Each cell's record, in a
+single-port RAM of ``CELLS`` entries, holds valid, owner, generation and three block indices
+(16-bit ring indices, serial arithmetic):
+
+``start``
+   the oldest block still wanted: a request for index ``i`` frees every block before ``i``;
+``end``
+   one after the newest installed block: blocks ``[start, end)`` are cached (when ``start`` is
+   not after ``end``);
+``fend``
+   one after the newest block requested from DRAM: blocks ``[end, fend)`` are in flight.
+
+Block ``i`` lives in slot ``i mod SLOTS`` of its cell. The refill sizing keeps
+``fend - start <= SLOTS``, so no two live blocks share a slot: a cell is a ring window on its
+queue, and a WQE longer than the cell streams through it as its blocks are asked for. Blocks in
+``[end, start)`` (in flight, already passed by the requester) land into slots no live block uses.
+After reset a sweep writes every record invalid (``CELLS`` cycles, ``init_done``).
+
+Pipeline
+--------
+
+One operation every two cycles from round-robin over requests, landing blocks, pushes and
+debug reads: P0 reads the record, P1 decides, writes the record and reads or writes the block
+RAM, P2 answers. The record RAM is single-port (the RAM rule of the architecture), so an
+operation's read and write take alternate cycles; no forwarding is needed, as the next operation
+reads after the write. A request hit is answered three cycles after it is taken. At the 64-byte
+Write target (one WQE block per packet, one packet every five cycles) an array needs one request
+and one landing per five cycles, 0.4 operations per cycle of its 0.5.
+
+Requests
+--------
+
+A request (queue, index, producer index, ring base and size, tag) is, in P1:
+
+* a **hit** when the queue owns the cell, ``start <= i < end`` and none of the queue's requests
+  is pending: answered from the block RAM;
+* **in flight** when the queue owns the cell, ``i`` is not before ``start`` and
+  ``end <= i <= fend``: it waits in a pending entry;
+* else a **claim or replay**: the cell restarts at ``i`` for the queue (owner, generation + 1,
+  ``start = end = fend = i``) and the request waits in a pending entry.
+
+Every request sets ``start = i``. It then refills when the block it asked for is neither cached
+nor in flight (``i == fend``: mandatory) or when fewer than ``SQ_THRESH`` / ``RQ_THRESH`` blocks
+are cached or in flight at or after ``i``: ``n = min(SLOTS - (fend - i), pi - fend)`` blocks from
+``fend`` (``pi - fend`` taken as zero when not in 1 .. 2^15 - 1; a mandatory refill fetches one
+block even past the producer index), and ``fend += n``. A request is taken only while the array
+has a free pending entry and room for a refill command, so the decision never stalls.
+
+Pending requests are kept in age order with a compare on every entry (``omr_desc_pend``). A
+landing block answers the oldest pending entry of its queue, index and generation (and passes
+again for a second one waiting for the same block). Matching the generation keeps a queue's
+responses in request order: a block of an older refill of the same index could otherwise answer
+a request that waits behind older requests of the new refill. A request of a queue with requests
+pending never hits (its block, if cached, would be answered before theirs); it is in flight or
+restarts the window behind them. A request before ``start`` always restarts the window, so its
+block comes from a refill issued after every refill the queue's pending requests wait for.
+
+Non-blocking: a pending request occupies only its entry; the pipeline goes on with other
+queues' requests, landings and pushes. A pending request whose cell is claimed by another queue
+is still answered, from its own refill's block when it lands (the block is then not installed).
+
+Refill engine
+-------------
+
+``omr_desc_fill`` takes refill commands from both arrays (round-robin), splits each at the ring
+end and at 4 KB boundaries (``min(n, ring blocks left, blocks to the next 4 KB)``), and issues one
+DMA read per piece (address ``base + (index mod 2^log) * 64``, at most ``SLOTS`` blocks), tracking
+each read in order. Beats are assembled into blocks (four beats at 128 bits); each block is handed
+to its array with queue, generation and index, one at a time: a beat is taken only while the
+landing register is free.
+
+Landing: the block is installed when the queue still owns the cell with the same generation and
+the block is the window end (``end += 1``); otherwise it is a stale refill, dropped and counted
+(``STALE_CNT``, event 5). A block with an AXI error answers its pending requests with ``err``, is
+not installed, and cancels the rest of its cell's refills (generation + 1, ``fend = end``); the
+refill's first errored block reports ``(qid, OMR_ERR_AXI_DESC)`` on ``m_err``, once per read.
+
+Pushes
+------
+
+A pushed block (queue, index, data; SQ array only) is installed when the queue owns the cell,
+the index is the window end, nothing is in flight and the cell has room; or when the cell is idle
+(invalid, or nothing cached ahead and nothing in flight) and no request waits in it: the cell is
+claimed for the queue with the block as its only one. Otherwise it is dropped and counted. The
+DRAM copy, which firmware always writes first, serves refills and replays.
+
+Registers (block 0x002000)
+--------------------------
+
+======  ============  ====  =========  ===================================================
+offset  name          mode  reset      content
+======  ============  ====  =========  ===================================================
+0x000   SQ_THRESH     RW    SLOTS / 2  refill below this many blocks ahead (capped at SLOTS)
+0x004   RQ_THRESH     RW    SLOTS / 2  the same for the RQ array
+0x008   STATUS        RO    —          [0] reset sweep done, [12:8] SQ pending requests,
+                                       [20:16] RQ pending requests, [27:24] reads in flight
+0x010   DBG_CMD       WO    —          [15:0] cell, [23:16] slot, [31] array (1: RQ): read the
+                                       cell's record and the slot's block
+0x014   DBG_STATUS    RO    0          [0] read pending, [1] result held
+0x018   DBG_OWN       RO    —          [31] valid, [23:16] generation, [15:0] owner tag
+0x01C   DBG_WIN       RO    —          [15:0] start, [31:16] end
+0x020   DBG_FEND      RO    —          [15:0] fill end
+0x040   DBG_DATA      RO    —          16 words: the block, byte 0 in bits [7:0] of word 0
+0x080   STALE_CNT     RO    0          stale refill blocks dropped (wrapping)
+0x084   PUSH_DROP     RO    0          pushes dropped (wrapping)
+0x088   PUSH_OK       RO    0          pushes installed (wrapping)
+======  ============  ====  =========  ===================================================
+
+Registers answer the cycle after the access; other offsets answer with an error. A debug read
+is an operation of the pipeline's round-robin, so it completes within a few cycles under
+traffic; the result stays until the next ``DBG_CMD``.
+
+Events
+------
+
+=====  ==========================================================
+bit    event
+=====  ==========================================================
+0      SQ request hit
+1      SQ request missed (waits for a refill)
+2      RQ request hit
+3      RQ request missed
+4      DMA read issued
+5      stale refill block dropped
+6      push installed
+7      push dropped
+8      refill AXI error reported
+9      debug read done
+10     SQ refill command
+11     RQ refill command
+=====  ==========================================================
+
+Checkers
+--------
+
+``dv/checkers/omr_desc_chk.sv`` (ports: channel rules, never more responses than requests, DMA
+reads of whole blocks within 4 KB and at most 1 KB, register answers), ``omr_desc_array_chk``
+(record read and write never in one cycle, one-hot source grant, pending entries and refill
+commands only with room, window invariants after every request), ``omr_desc_pend_chk`` (entries a
+compact prefix of the table, no add and remove in one cycle), ``omr_desc_fill_chk`` (beats per
+read, landing register never overwritten, one error report at a time).
+
+Not built and limits
+--------------------
+
+* Refills are triggered by requests only: a cell whose requester stops asking is not topped up.
+* With 16 pending requests per array, a requester with more misses outstanding stalls the
+  array's request input (the segmenter keeps at most 16 in flight; the responder is expected to
+  do the same).
+* Two active queues that share a cell evict each other on every request (each is a claim):
+  correct, but every block then comes from DRAM.

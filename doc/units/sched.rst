@@ -1,0 +1,164 @@
+Doorbell scheduler
+==================
+
+``omr_sched`` (``rtl/sched``) decides which send queue the segmenter serves next: it takes SQ
+doorbells through a 64-deep FIFO, coalesces them through the per-queue active bits, keeps each
+queue's producer index, service class, enable and burst, schedules the four classes by deficit
+round-robin with round-robin inside each class, and re-queues, idles or parks a queue when the
+segmenter reports the end of its service (the queue scheduler of *JingZhao: A Framework for
+Rapid NIC Prototyping in the Domain-Specific-Network Era*, section 4.1.2). Ports are in the
+*Unit interfaces* chapter.
+
+.. contents::
+   :local:
+
+Parameters and ports
+--------------------
+
+``QID_W`` (checked to be ``$clog2(NUM_QP + NUM_RAW)``), ``NUM_QP``, ``NUM_RAW``. At most
+``OMR_SCHED_AHEAD`` (8) dispatches are outstanding.
+
+Channels: ``s_sqdb`` (queue, producer index), ``m_dsp`` (queue, producer index, burst, class),
+``s_rpt`` (queue, consumer index, bytes, packets, reason), ``s_kick`` (requester
+retransmission), ``s_ekick`` (error controller), the register bus of block 0x001000,
+``init_done`` (reset sweep finished) and ``ev_pulse[16]``. The report's packet count is not used.
+
+Structure
+---------
+
+Doorbell FIFO
+   ``omr_ram_fifo``, 64 entries of {queue, producer index}. Its ready back-pressures the
+   register block, so no doorbell is dropped.
+
+Per-queue tables (``omr_sched_tab``)
+   Two single-port RAMs of ``NUM_QP + NUM_RAW`` entries: the state RAM {active, parked, kick,
+   enable, class} (its active bits are the active-queue bitmap) and the producer-index RAM
+   {producer index, burst} with byte lanes. A sweep clears both after reset (one entry per
+   cycle: 16,448 cycles at enclosure-100g, 68 at boot-25g); nothing is scheduled before it ends.
+
+Class queues and DRR (``omr_sched_drr``)
+   One ``omr_dmq`` with four queues (the classes) and one slot per queue index, so it can never
+   run out: a queue is in at most one class queue. A count per class says whether the class has
+   queues waiting. Deficit round-robin picks the class; inside it the class queue's FIFO order is
+   round-robin among its queues.
+
+Table operations
+----------------
+
+One operation at a time from round-robin over doorbells, reports, kicks, error kicks and queue
+table commands. The tables run in two phases: in a phase-0 cycle the operation reads the state
+(and writes or reads the producer-index RAM), in the following phase-1 cycle it decides and
+writes the state back. Phase-1 cycles give the producer-index RAM to the dispatch read. One
+operation therefore takes two cycles and the next one reads after the previous one's write: no
+forwarding is needed, and all operations on a queue take effect in the order they were taken.
+
+=================  =====================================================================
+operation          effect
+=================  =====================================================================
+doorbell           producer index written; an enabled queue that is not active becomes
+                   active and is enqueued in its class; an active queue (queued, in service or
+                   parked) only gets the new index (coalesced)
+report             class charged with the bytes; one dispatch credit back; then: disabled
+                   queue: idle. Window full or error: parked, unless a kick arrived during the
+                   service (then enqueued). Burst done, no work, no tokens: enqueued if the
+                   reported consumer index differs from the producer index or a kick arrived,
+                   else idle
+kick, error kick   an enabled idle or parked queue becomes active and is enqueued; an active
+                   queue (queued or in service) has its kick bit set
+table write        enable, class and burst written; enabling a queue that is not active makes it
+                   active and enqueues it (its service reports no work if there is none)
+table read         producer index, burst, class and state into ``QT_RESULT``
+=================  =====================================================================
+
+A doorbell that lands while its queue is in service only updates the producer index; the
+scheduler alone compares it with the reported consumer index, so the doorbell is never lost. A
+queue is enqueued only when it becomes active or when its service ends, and dispatched only out
+of its class queue, so it is never dispatched twice at once. A kick during a service (window
+progress or a rewind while the segmenter still saw the old window) is remembered in the kick
+bit, so the window-full report of that service does not park the queue for good. No tokens
+re-queues the queue at the tail (busy retry: the next service refills the bucket from the
+elapsed ticks and reports no tokens again if it is still empty); it is not parked until the next
+tick.
+
+Deficit round-robin
+-------------------
+
+Each class has a quantum (``QUANTUM0..3``, bytes, 0 counts as 1) and a signed deficit. In each
+phase-1 cycle the class in turn dispatches its head queue if it has queues waiting and a
+positive deficit; otherwise the turn passes to the next class, which gains its quantum if it has
+queues waiting, or else keeps at most one quantum (a class whose queues are all in service keeps
+its share for when they return). Reports charge their bytes (frame bytes: payload plus headers
+and CRC) in phase-0 cycles, so each deficit sees one add per cycle. A charge arrives after the
+service, up to eight services late: a class may overdraw, and its next turns pay the debt, but a
+deficit never goes below minus four quanta, so a service far longer than the quantum (a long
+burst) cannot stall its class for many rounds and the scheduler stays work-conserving. The
+shares follow the quanta when each is large against the bytes of one service times the services
+in flight; firmware should set a quantum of at least a burst of MTU-sized packets.
+
+Dispatch: the class queue answers two cycles after the dequeue (again in phase 1), the producer
+index and burst are read in that cycle, and the dispatch enters a 4-entry FIFO the cycle after
+(room and the credit are checked before the dequeue). One dispatch every two cycles at most.
+Freeze (``CTRL[0]``) stops dequeues; a write of ``CTRL[1]`` allows exactly one while frozen.
+
+Latency: a doorbell of an idle queue is enqueued two cycles after the table took it from the
+FIFO, and its dispatch is at the dispatch FIFO's output about seven cycles after that table
+operation when its class has the turn.
+
+Registers (block 0x001000)
+--------------------------
+
+======  ===========  ====  =======  =========================================================
+offset  name         mode  reset    content
+======  ===========  ====  =======  =========================================================
+0x000   CTRL         RW    0        [0] freeze; [1] write 1: one dispatch while frozen
+0x004   STATUS       RO    —        [0] reset sweep done, [1] frozen, [2] step pending,
+                                    [15:8] dispatches outstanding, [22:16] doorbell FIFO count
+0x010   QUANTUM0..3  RW    8192     [23:0] bytes per turn of class 0..3 (0x010, 0x014, ...)
+0x020   DEFICIT0..3  RO    0        signed deficit of class 0..3
+0x040   QT_QID       RW    0        [14:0] queue of the next table command
+0x044   QT_DATA      RW    0        [7:0] burst (0 counts as 1), [9:8] class, [16] enable
+0x048   QT_CMD       WO    —        [0] 1: write QT_DATA to the queue's entry, 0: read it
+0x04C   QT_RESULT    RO    —        [15:0] producer index, [23:16] burst, [25:24] class,
+                                    [26] enable, [27] active, [28] parked, [29] kick
+0x050   LAST_DSP     RO    0        [QID_W-1:0] queue and [QID_W+1:QID_W] class of the last
+                                    dispatch, [31] a dispatch happened
+0x054   DSP_COUNT    RO    0        dispatches (wrapping)
+======  ===========  ====  =======  =========================================================
+
+Registers answer the cycle after the access; a ``QT_CMD`` write answers when the command has
+been executed (within 16 cycles), or at once with an error before the reset sweep has finished.
+Other offsets answer with an error. After reset every queue is disabled: firmware programs a
+queue's entry (enable, class, burst) when it creates the QP (*Register map*, QP creation).
+
+Events
+------
+
+=====  ==========================================================
+bit    event
+=====  ==========================================================
+0      doorbell taken from the FIFO
+1      doorbell of an active queue (coalesced)
+2..5   dispatch of class 0..3
+6..10  report: burst done, no work, window full, no tokens, error
+11     kick
+12     error kick
+13     queue parked
+=====  ==========================================================
+
+Checkers
+--------
+
+``dv/checkers/omr_sched_chk.sv`` (ports: channel rules, no queue dispatched while in service,
+reports only for queues in service, at most eight outstanding, register answers within 64
+cycles), ``omr_sched_tab_chk`` (phase discipline of the single-port tables, one-hot grant),
+``omr_sched_drr_chk`` (enqueues always accepted, dequeues only of classes with queues and a
+positive deficit, never an empty answer, dispatch FIFO room, credits).
+
+Not built and limits
+--------------------
+
+* A queue disabled while it waits in its class queue is still dispatched once; the report of
+  that service makes it idle.
+* Changing a queued queue's class takes effect at its next enqueue; its report charges the new
+  class.
+* No tokens is a busy retry, not a park until the next timer tick.

@@ -1,0 +1,311 @@
+WQE parser and segmenter
+========================
+
+``omr_seg`` (``rtl/seg``) serves the queues the scheduler dispatches: it reads each queue's
+context, then its WQE blocks from the descriptor cache, cuts each message into packets at the
+queue's MTU, and emits per packet a header descriptor for the TX frame builder and the packet's
+gather pieces for the key unit, in the same order. Before every packet it checks the dispatch's
+burst, the window and the token bucket, and takes the packet's TX buffer blocks. At the end of a
+service it writes back its context group and reports to the scheduler. It flushes the SQ of a
+queue in the ERROR state, applies rewinds from requester retransmission, and reports malformed
+WQEs. Ports are in the *Unit interfaces* chapter; fields in *Transport format* and *DRAM
+structures*.
+
+.. contents::
+   :local:
+
+Parameters and ports
+--------------------
+
+=================  =======================================================================
+parameter          meaning
+=================  =======================================================================
+QID_W              queue index width, ``$clog2(NUM_QP + NUM_RAW)`` (checked)
+NUM_QP, NUM_RAW    queue counts (a queue at or above ``NUM_QP`` is raw)
+MAX_MTU            largest MTU; a context MTU code above it is capped
+REQ_CREDIT_INIT    initial TX request credits in 64-byte blocks: the integrator sets it to the
+                   TX frame builder's ``REQ_CREDITS`` (384 at enclosure-100g, 46 at boot-25g);
+                   checked to hold one frame of ``MAX_MTU``
+=================  =======================================================================
+
+Internal sizes: ``NSLOT = OMR_SCHED_AHEAD`` (8) service slots, ``DREQ_MAX`` = 16 descriptor
+requests in flight, storage for one WQE per slot (its control block header and 16 SGEs).
+
+Channels: ``s_dsp``, ``m_rpt``, ``m_ctx_req`` / ``s_ctx_rsp``, ``m_dreq`` / ``s_drsp``, ``m_gat``,
+``m_reqhd_data[OMR_HD_W]``, ``s_reqcr``, ``m_wrec`` (with ``m_wrec_msn[24]``: the message's
+MSN), ``s_rwd`` (with ``s_rwd_msn[24]``) and the pulse ``s_rwd_done``, ``m_cqe_data[OMR_CQR_W]``,
+``m_err``, ``cfg_tick`` (the timer tick pulse of the register block), ``ev_pulse[16]``. The
+segmenter has no register block (the *Register map* chapter gives it none). ``s_dsp_cls`` and
+``s_ctx_rsp_info`` are not used.
+
+Structure
+---------
+
+::
+
+   s_dsp -> ctl (8 slots) -> m_ctx_req            s_ctx_rsp -> intake -> slots, load constants
+            ctl -> m_dreq                          s_drsp -> wqe store -> slots
+            ctl ready queue -> load (LD0..LD2) -> engine -> m_reqhd, m_gat, m_wrec, raw CQEs
+            engine store-back -> slots -> write-back, m_rpt, m_err, flush CQEs -> m_cqe
+
+``omr_seg_ctl`` and ``omr_seg_slot``
+   One slot per service in flight. A dispatch takes the lowest free slot. Each slot runs a small
+   state machine (READ the context; request block 0 of the WQE at the consumer index, then its
+   continuation blocks; hand the slot to the engine; after each message either fetch the next
+   WQE or end the service; write back; report). The control block arbitrates the slots
+   round-robin onto one register each for the context request, the block request, the report
+   and the error report, and pushes ready slots into the ready queue (one per cycle, lowest
+   index first). It also matches rewinds against the slots.
+
+``omr_seg_intake``
+   The context READ response (the tag carries the slot; write responses, tag bit 7, are
+   ignored). Stage 1 extracts the service fields (state, ring, indices, PSN, MSN, offset,
+   markers) and the per-message constants; the slot uses them the next cycle, so its first
+   block request does not wait for the token arithmetic. Stages 2..4 refill the token bucket
+   (subtract, 16 x 16 multiply, add and clamp: one operation per stage) and compute the window
+   room.
+
+``omr_seg_wqe``
+   The block responses (tag: block number, slot, flush flag). Bytes 0..31 of a control block go
+   to a header RAM (one entry per slot); the SGEs go to four 1R1W banks, SGE ``g`` in bank
+   ``g mod 4`` at row ``{slot, g / 4}``, so a continuation block writes its four SGEs in one
+   cycle. It checks the WQE (below) and reports it complete after its last block.
+
+``omr_seg_load``
+   The load pipeline of the engine: LD0 pops the ready queue and reads the header RAM, SGEs 0
+   and 1 and the per-message constants; LD1 parses the control block and takes the slot's
+   state, computing the remaining length; LD2 computes the packets left
+   (``ceil(remaining / MTU)``, a shift), the last packet's payload, the TX blocks per packet,
+   the remote address at the resume offset and the PSNs still to replay. The result waits in the
+   next-message register.
+
+``omr_seg_eng``
+   The active message: packet checks, header descriptors (``omr_seg_hdr``, combinational, into a
+   2-entry FIFO), gather pieces (4-entry FIFO), window records (2-entry FIFO), raw-frame CQE
+   requests (2-entry FIFO). An SGE walker holds the current SGE and a 2-entry prefetch queue
+   filled from the SGE banks (read port B; the load's port A has banks 0 and 1 in its LD0
+   cycle). At a message end or a stop the engine stores the slot's state back and swaps in the
+   next message in the same cycle.
+
+Service flow
+------------
+
+1. Dispatch (queue, producer index, burst; burst 0 counts as 1): the slot issues a context READ.
+2. Context response: a fill error ends the service with reason ERROR and no write-back. A queue
+   in state ERROR or FLUSHED, or with the flushed marker, is flushed (below). A queue whose
+   state is not READY, or that is not enabled, reports ERROR with no write-back (the scheduler
+   parks it until the error controller kicks it). A consumer index at the dispatch's producer
+   index reports NO_WORK; otherwise the block request of the first WQE goes out at once.
+3. NEXT (after each message): burst exhausted: report BURST (NO_WORK if the consumer index reached the dispatch's
+   producer index); consumer index at the producer index: NO_WORK; window room zero: WINDOW;
+   else request block 0 of the WQE at the consumer index, the ring base and size from the
+   context and the dispatch's producer index.
+4. Block 0 parsed: the block count ``1 + (nsge + 1) / 4`` is known; the slot requests the
+   continuation blocks in order. After the last block, the check: a malformed WQE goes to the
+   error report, a block with an AXI error ends the service with ERROR; a good WQE, once the
+   late intake fields are in, enters the ready queue.
+5. The engine sends the message's packets, or stops at a packet boundary (burst, window,
+   tokens), and stores the state back. A completed message returns the slot to NEXT (the next
+   WQE of the same service), a stop goes to the write-back with that reason.
+6. Write-back: a masked WRITE of bytes 56..83 (``OMR_CX_REQTX_LO`` .. ``HI``) with NPSN,
+   AR_CNT, SQ_CI, SGE_IDX, MSG_OFF, SGE_OFF, SEND_MSN, TOKENS, TOKEN_TICK and the two markers
+   below. The report (queue, consumer index, frame bytes, packets, reason) is presented only
+   after the WRITE was taken by the context cache, which keeps per-queue order: the queue's
+   next service, dispatched after the report, reads the written state.
+
+A slot holds at most one context READ (its response space), at most five block requests (its
+WQE storage) and never a request after its report. The frame bytes of a report are
+``payload + 82`` per packet (headers, tag and CRC: the DRR charge).
+
+Context fields of this unit
+---------------------------
+
+The segmenter reads the static group (MTU code, ACK_EVERY, TOS, RQPN, PD, SQ_CQN, UDP_SPORT,
+RIP, RMAC, VLAN fields, token rate and depth, WINDOW, SQ_BASE, SQ_LOG, RAW, ENABLE), UNA_PSN and
+CPL_IDX of the requester RX group and STATE and ERR_SYN of the error group, and writes only its
+own group. Two markers use bits of its group that the *DRAM structures* chapter leaves unused;
+they are named here (and in ``omr_seg_intake`` / ``omr_seg_ctl``) until the shared definitions
+header names them:
+
+=============  ======  =====  ==============================================================
+field          offset  width  meaning
+=============  ======  =====  ==============================================================
+SQ_FLUSHED     511     1      the SQ was flushed once: a later flush starts at SQ_CI with
+                              flush CQEs only
+HWM_VALID      510     1      HWM is valid (firmware's zero initialisation: not valid)
+HWM[15:0]      656     16     high-water PSN: the PSN after the newest packet ever sent
+HWM[23:16]     632     8
+=============  ======  =====  ==============================================================
+
+Packets
+-------
+
+For a Write, Write with immediate, Send or Send with immediate of length ``L`` at MTU ``M``
+(``256 << MTU_CODE``, at most ``MAX_MTU``): ``max(1, ceil(L / M))`` packets, all of ``M`` bytes
+but the last; opcodes FIRST / MIDDLE / LAST / ONLY (with IMM on the last or only one); PSN from
+NPSN, one per packet, wrapping at 2^24. Every Write packet carries its own remote address
+(``raddr + offset``) and the rkey; every Send packet its MSN (SEND_MSN: Sends and Writes with
+immediate count, the *Transport format* chapter) and byte offset. The length field carries the
+message length; the immediate is in every packet of a with-immediate message. The ack-request
+flag is set on a message's last packet and when ``ACK_EVERY`` (not zero) packets have passed
+since the last one (AR_CNT counts them). The solicited flag is set on the last packet of a
+message that consumes a receive WQE when the WQE asks for it. The retransmission flag is set on
+a packet whose PSN was sent before (below).
+
+A Read WQE sends one READ_REQ packet without payload (remote address, rkey, length = bytes to
+read) and advances NPSN by ``max(1, ceil(L / M))``, the PSNs of its responses. A raw WQE sends one
+frame of ``L`` bytes (14 to ``MAX_MTU + 82``): header descriptor with RAW set, an all-zero
+transport header and PAYLEN = ``L``; no PSN, window or window record; tokens and credits apply.
+
+Gather pieces: each piece is one SGE's part of one packet (``qid``, the context's PD, the SGE's
+lkey, its address, length), pieces in SGE order with ``first`` / ``last`` of the packet; a packet
+without payload is one zero-length piece. The header descriptor's frame fields come from the
+static group (DMAC = RMAC, DIP = RIP, SPORT, TOS, VTCI = {PCP, 0, VID}, VLAN = VLAN_EN, QID).
+
+Window records: one per message with its first packet (queue, SQ index, first and last PSN,
+opcode, signaled, wrid, length, CQN, MSN), except raw messages and messages whose first packet
+is a retransmission (their record exists). A signaled raw frame's CQE request (opcode RAW_SEND,
+status NONE, byte count = length) is sent with its header descriptor.
+
+Checks before every packet
+--------------------------
+
+In this order, at each packet boundary:
+
+* burst: the dispatch's packet count is used up: stop, reason BURST;
+* window (not raw): the room ``WINDOW - (NPSN - UNA_PSN)`` (24-bit serial distance; WINDOW 0
+  means 128; a distance of 2^23 or more counts as nothing in flight), taken at the context read
+  and decremented by the PSNs each packet uses, is zero: stop, WINDOW;
+* tokens: with TOKEN_RATE not zero, the level is below the payload and below the depth: stop,
+  TOKENS. A packet takes its payload bytes (floored at zero). The level is refilled once per
+  service: ``min(TOKEN_DEPTH, TOKENS + elapsed * TOKEN_RATE)`` with ``elapsed`` the 16-bit tick
+  count since TOKEN_TICK (ticks counted from ``cfg_tick``; an idle time of 2^16 ticks or more
+  wraps). A depth below the MTU still lets a full bucket send one packet;
+* resources: TX credits ``ceil((74 + 4 + 4 + payload) / 64)`` (the same formula for raw frames,
+  with the frame length) and room in every FIFO the packet uses; otherwise the packet waits.
+
+A stop ends the service at a packet boundary; the offset of the message in progress stays in
+MSG_OFF and the next service resumes there.
+
+WQE checks
+----------
+
+A WQE is malformed when its opcode is not one of WRITE, WRITE_IMM, SEND, SEND_IMM, READ on a
+reliable-connection queue or RAW on a raw queue, when it has more than 16 SGEs, when its length
+exceeds 2^31, when a raw frame is shorter than 14 or longer than ``MAX_MTU + 82`` bytes, or when
+the SGE lengths do not add up to its length (the sum is built as the blocks arrive, two adder
+levels and one accumulate). None of its packets is sent: ``(qid, OMR_ERR_BAD_WQE)`` goes on
+``m_err``, the service writes back (SQ_CI at the bad WQE) and reports ERROR. A block with an AXI
+error (``s_drsp_err``; the descriptor cache reports it to the error controller) ends the service
+with ERROR the same way.
+
+Flush
+-----
+
+A queue in ERROR (or FLUSHED, or with SQ_FLUSHED set) is flushed instead of served: the slot
+walks the SQ from CPL_IDX (from SQ_CI for a raw queue, whose frames completed when sent, or when
+the queue was flushed before) to the dispatch's producer index, reading each WQE's control block
+(block requests with the flush flag; a flush CQE slot is reserved before each request) and
+sending one CQE request per WQE: CQN, QID, WRID, byte count = length, opcode from the WQE
+opcode, status ERR_SYN for the first WQE of the first flush and ``OMR_ERR_FLUSH`` for the rest,
+WQE index, no sequence wait. Then SQ_CI = producer index, MSG_OFF = 0, SQ_FLUSHED = 1, and the
+report says ERROR. A control block with an AXI error ends the walk there (SQ_CI = that WQE,
+SQ_FLUSHED = 1). WQEs posted later are flushed by the next service the same way.
+
+Rewinds and retransmissions
+---------------------------
+
+A rewind (queue, PSN, SQ index, message offset, MSN) for a queue in a slot (not yet at its
+report) is attached to the slot and applied by its write-back, which writes NPSN, SQ_CI,
+MSG_OFF and SEND_MSN from the rewind, AR_CNT, SGE_IDX, SGE_OFF zero, and the service's tokens;
+the report carries the rewound consumer index, so the scheduler re-queues the queue. A second
+rewind for the same slot waits until the first is written. A rewind for any other queue is
+loaded into the context request register at once, as a masked write of bytes 56..75 without the
+SQ_FLUSHED byte (tokens and HWM untouched); slot requests are held off in that cycle, so a READ
+of a later service of the queue follows it. ``s_rwd_done`` pulses when the rewind's write is
+taken.
+
+The resume offset need not be reached through SGE_IDX / SGE_OFF: the engine skips whole SGEs
+from the message start (one per cycle) until the offset falls inside one, so a rewind only gives
+the offset. An offset past the message, or inside a Read or raw frame, restarts the message.
+
+HWM is the PSN after the newest packet sent. At a load, ``HWM - NPSN`` (when below 2^23) is the
+number of PSNs to replay: those packets carry the retransmission flag and a message whose first
+packet is among them sends no window record (requester retransmission keeps the original one).
+The write-back stores HWM once the replay is over, NPSN after it.
+
+Ordering and hazards
+--------------------
+
+* One queue is in at most one slot (the scheduler never dispatches a queue twice at once), so
+  slots never share state. Its context operations go through one request register in order:
+  READ, then the write-back, then the next service's READ after the report.
+* The descriptor cache answers one queue in request order; a slot's blocks therefore arrive in
+  index order and the control block precedes its continuation blocks.
+* A slot's WQE storage is rewritten only by its next WQE's blocks, requested after the engine
+  stored the previous message back; the engine's prefetched SGEs of a finished message are
+  dropped with the walker state (a read landing in the finishing cycle is not queued).
+* The engine loads the next message while the active one emits. The next message is always of
+  another slot: a slot enters the ready queue only after its store-back and a new block fetch.
+* Header descriptors and gather pieces leave in the same packet order (both are pushed by the
+  one active message, a header with or before its first piece), as the TX frame builder pairs
+  them by order.
+* Per queue, WQEs start in SQ order and packets leave in PSN order.
+
+Throughput and latency
+----------------------
+
+By construction (not measured by a make target yet): the engine emits a header and its first
+piece in the same cycle and one piece per cycle after that, so a single-piece packet takes one
+cycle; a new message waits for the load pipeline (one load in flight, overlapped with the active
+message: about three cycles per message when messages are one packet each). Eight slots fetch
+contexts and WQEs while the engine emits, so with context and descriptor hits the service
+latency (about 20 cycles plus the context cache's hit latency: READ, intake, block request and
+response, store, check, load) is
+covered for a 64-byte Write every five cycles over many queues, and a 4 KB packet (64 beats at
+512 bits) keeps the engine idle most of the time. A message of more than two SGEs needs its
+continuation blocks after its control block (requested back to back once block 0 is parsed).
+Latencies: dispatch to context request 2 cycles; context response to block request 3 cycles;
+block response to the first header descriptor about 9 cycles.
+
+Events
+------
+
+=====  ==========================================================
+bit    event
+=====  ==========================================================
+0      packet started (header descriptor pushed)
+1      message completed
+2      service ended by its burst
+3      service ended by the token bucket
+4      service ended by a full window
+5      malformed WQE reported
+6      report sent
+7      flush CQE built
+8      rewind taken
+9      raw-frame CQE request sent
+10     context fill error
+=====  ==========================================================
+
+Checkers
+--------
+
+``dv/checkers/omr_seg_chk.sv`` (ports: channel rules on every channel, no queue dispatched
+twice, reports only for services, at most 8 services and 16 block requests outstanding,
+credits never overdrawn, headers and packets paired, writes only inside the group, zero-length
+pieces whole packets), ``omr_seg_ctl_chk`` (one-hot allocation, grants, rewind match; one READ
+per slot; flush CQEs only into reserved space), ``omr_seg_eng_chk`` (pieces within their packet,
+FIFO room, no bank conflict, finish and swap rules), ``omr_seg_load_chk`` (one load at a time,
+next-message register not overwritten).
+
+Not built and limits
+--------------------
+
+* The fence flag of a WQE is ignored (a Read is sent in SQ order like every request).
+* A signaled raw frame's CQE request is sent with its header descriptor, before its payload has
+  been gathered; a CQE written quickly could let firmware reuse the buffer before the gather
+  read it. The completion should follow the TX frame builder's payload read.
+* Token refill wraps after 2^16 ticks of idleness (TOKEN_TICK is 16 bits); TOKENS busy-retries
+  through the scheduler.
+* A resumed multi-block WQE is fetched again from its control block; the descriptor cache freed
+  it when the continuation blocks were requested, so the restart is a refill from DRAM.

@@ -1,0 +1,87 @@
+// omr_desc_array_chk: bound checker of omr_desc_array (one descriptor cell array).
+// The record RAM's read and write never share a cycle (operations alternate), the source
+// grant is one-hot, pending entries and refill commands are added only with room, a landing
+// block is released only while it is offered, and the window invariants of the record hold
+// after every request (start at the request, fill end at most SLOTS blocks past the start).
+module omr_desc_array_chk #(
+    parameter int SLOTS = 8,
+    parameter int PEND  = 16
+) (
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      init_reg,
+    input logic                      p0_go,
+    input logic                      p1_v_reg,
+    input logic                      rec_we,
+    input logic [               3:0] src_gnt,
+    input logic                      pend_add,
+    input logic [$clog2(PEND+1)-1:0] pend_count,
+    input logic                      refill,
+    input logic                      cmd_room,
+    input logic                      s_land_pop,
+    input logic                      s_land_valid,
+    input logic                      is_req,
+    input logic [              15:0] p1_idx,
+    input logic [              15:0] rec_wr_start,
+    input logic [              15:0] rec_wr_fend
+);
+
+  a_alternate :
+  assert property (@(posedge clk) disable iff (rst) !(p0_go && (p1_v_reg || init_reg)))
+  else $error("omr_desc_array_chk: record RAM read in a write cycle");
+
+  a_write_p1 :
+  assert property (@(posedge clk) disable iff (rst) rec_we |-> p1_v_reg)
+  else $error("omr_desc_array_chk: record write outside an operation");
+
+  a_grant :
+  assert property (@(posedge clk) disable iff (rst) p0_go |-> $onehot(src_gnt))
+  else $error("omr_desc_array_chk: source grant not one-hot");
+
+  a_pend_room :
+  assert property (@(posedge clk) disable iff (rst) pend_add |-> 32'(pend_count) < PEND)
+  else $error("omr_desc_array_chk: pending entry added while full");
+
+  a_cmd_room :
+  assert property (@(posedge clk) disable iff (rst) refill |-> cmd_room)
+  else $error("omr_desc_array_chk: refill command without room");
+
+  a_land_pop :
+  assert property (@(posedge clk) disable iff (rst) s_land_pop |-> s_land_valid)
+  else $error("omr_desc_array_chk: landing popped while none is offered");
+
+  a_window :
+  assert property (@(posedge clk) disable iff (rst)
+      is_req |-> rec_wr_start == p1_idx && 32'(16'(rec_wr_fend - rec_wr_start)) <= SLOTS)
+  else
+    $error(
+        "omr_desc_array_chk: window start %0d fill end %0d after request %0d",
+        rec_wr_start,
+        rec_wr_fend,
+        p1_idx
+    );
+
+endmodule
+
+bind omr_desc_array omr_desc_array_chk #(
+    .SLOTS(SLOTS),
+    .PEND (PEND)
+) u_omr_desc_array_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .init_reg    (init_reg),
+    .p0_go       (p0_go),
+    .p1_v_reg    (p1_v_reg),
+    .rec_we      (rec_we),
+    .src_gnt     (src_gnt),
+    .pend_add    (pend_add),
+    .pend_count  (pend_count),
+    .refill      (refill),
+    .cmd_room    (cmd_room),
+    .s_land_pop  (s_land_pop),
+    .s_land_valid(s_land_valid),
+    .is_req      (is_req),
+    .p1_idx      (p1_idx),
+    .rec_wr_start(rec_wr[R_START+:16]),
+    .rec_wr_fend (rec_wr[R_FEND+:16])
+);

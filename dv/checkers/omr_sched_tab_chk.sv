@@ -1,0 +1,43 @@
+// omr_sched_tab_chk: bound checker of omr_sched_tab (the scheduler's table pipeline).
+// Operations read in phase 0 and write in phase 1 (the single-port RAMs never see two
+// accesses in a cycle), the dispatch read only in phase 1, one-hot source grants, no
+// operation before the reset sweep ends.
+module omr_sched_tab_chk (
+    input logic       clk,
+    input logic       rst,
+    input logic       phase_reg,
+    input logic       init_reg,
+    input logic       p0_go,
+    input logic       p1_v_reg,
+    input logic       dr_en,
+    input logic [4:0] src_gnt
+);
+
+  a_p0_phase :
+  assert property (@(posedge clk) disable iff (rst) p0_go |-> !phase_reg && !init_reg)
+  else $error("omr_sched_tab_chk: operation taken outside phase 0 or during the sweep");
+
+  a_p1_phase :
+  assert property (@(posedge clk) disable iff (rst) p1_v_reg |-> phase_reg)
+  else $error("omr_sched_tab_chk: write-back outside phase 1");
+
+  a_dr_phase :
+  assert property (@(posedge clk) disable iff (rst) dr_en |-> phase_reg && !init_reg)
+  else $error("omr_sched_tab_chk: dispatch read outside phase 1");
+
+  a_grant :
+  assert property (@(posedge clk) disable iff (rst) p0_go |-> $onehot(src_gnt))
+  else $error("omr_sched_tab_chk: source grant not one-hot");
+
+endmodule
+
+bind omr_sched_tab omr_sched_tab_chk u_omr_sched_tab_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .phase_reg(phase_reg),
+    .init_reg (init_reg),
+    .p0_go    (p0_go),
+    .p1_v_reg (p1_v_reg),
+    .dr_en    (dr_en),
+    .src_gnt  (src_gnt)
+);

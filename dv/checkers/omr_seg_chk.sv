@@ -1,0 +1,268 @@
+// omr_seg_chk: bound checker of omr_seg (the segmenter's ports).
+// Channel rules on every valid/ready channel (valid held with a stable payload until ready),
+// dispatch and report accounting (a queue is never dispatched twice at once; at most one
+// service per slot), descriptor requests in flight within the limit, TX credits never
+// overdrawn, and header descriptors paired with the gather pieces of their packets.
+module omr_seg_chk #(
+    parameter int QID_W = 15
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             s_dsp_valid,
+    input logic             s_dsp_ready,
+    input logic [QID_W-1:0] s_dsp_qid,
+    input logic [     15:0] s_dsp_pi,
+    input logic             m_rpt_valid,
+    input logic             m_rpt_ready,
+    input logic [QID_W-1:0] m_rpt_qid,
+    input logic [     15:0] m_rpt_ci,
+    input logic [      2:0] m_rpt_reason,
+    input logic             m_ctx_req_valid,
+    input logic             m_ctx_req_ready,
+    input logic [QID_W-1:0] m_ctx_req_qid,
+    input logic [      2:0] m_ctx_req_op,
+    input logic [      7:0] m_ctx_req_tag,
+    input logic [   1023:0] m_ctx_req_wdata,
+    input logic [    127:0] m_ctx_req_wmask,
+    input logic             m_dreq_valid,
+    input logic             m_dreq_ready,
+    input logic [QID_W-1:0] m_dreq_qid,
+    input logic [     15:0] m_dreq_idx,
+    input logic [      7:0] m_dreq_tag,
+    input logic             s_drsp_valid,
+    input logic             m_gat_valid,
+    input logic             m_gat_ready,
+    input logic [QID_W-1:0] m_gat_qid,
+    input logic [     63:0] m_gat_va,
+    input logic [     12:0] m_gat_len,
+    input logic             m_gat_first,
+    input logic             m_gat_last,
+    input logic             m_reqhd_valid,
+    input logic             m_reqhd_ready,
+    input logic [    407:0] m_reqhd_data,
+    input logic             m_wrec_valid,
+    input logic             m_wrec_ready,
+    input logic [QID_W-1:0] m_wrec_qid,
+    input logic [     23:0] m_wrec_first_psn,
+    input logic [     23:0] m_wrec_last_psn,
+    input logic             s_rwd_valid,
+    input logic             s_rwd_ready,
+    input logic [QID_W-1:0] s_rwd_qid,
+    input logic             m_cqe_valid,
+    input logic             m_cqe_ready,
+    input logic [    239:0] m_cqe_data,
+    input logic             m_err_valid,
+    input logic             m_err_ready,
+    input logic [QID_W-1:0] m_err_qid,
+    input logic             cr_take,
+    input logic [     15:0] cr_take_amt,
+    input logic [     15:0] cr_avail
+);
+
+  localparam int NSLOT = 8;
+  localparam int DREQ_MAX = 16;
+  localparam logic [2:0] WRITE = 3'd1;
+
+  logic [2**QID_W-1:0] in_svc;
+  int                  n_svc;
+  int                  n_dreq;
+  int                  hd_minus_pkt;
+  logic                dsp_fire;
+  logic                rpt_fire;
+
+  assign dsp_fire = s_dsp_valid && s_dsp_ready;
+  assign rpt_fire = m_rpt_valid && m_rpt_ready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < 2 ** QID_W; i++) begin
+        in_svc[i] <= 1'b0;
+      end
+      n_svc        <= 0;
+      n_dreq       <= 0;
+      hd_minus_pkt <= 0;
+    end else begin
+      if (rpt_fire) begin
+        in_svc[m_rpt_qid] <= 1'b0;
+      end
+      if (dsp_fire) begin
+        in_svc[s_dsp_qid] <= 1'b1;
+      end
+      n_svc <= n_svc + int'(dsp_fire) - int'(rpt_fire);
+      n_dreq <= n_dreq + int'(m_dreq_valid && m_dreq_ready) - int'(s_drsp_valid);
+      hd_minus_pkt <= hd_minus_pkt + int'(m_reqhd_valid && m_reqhd_ready) -
+          int'(m_gat_valid && m_gat_ready && m_gat_last);
+    end
+  end
+
+  // Channel rules on the outputs.
+  a_rpt_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_rpt_valid && !m_rpt_ready |=> m_rpt_valid && $stable(
+      {m_rpt_qid, m_rpt_ci, m_rpt_reason}
+  ))
+  else $error("omr_seg_chk: report dropped or changed before ready");
+
+  a_ctx_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_ctx_req_valid && !m_ctx_req_ready |=> m_ctx_req_valid && $stable(
+      {m_ctx_req_qid, m_ctx_req_op, m_ctx_req_tag, m_ctx_req_wdata, m_ctx_req_wmask}
+  ))
+  else $error("omr_seg_chk: context request dropped or changed before ready");
+
+  a_dreq_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_dreq_valid && !m_dreq_ready |=> m_dreq_valid && $stable(
+      {m_dreq_qid, m_dreq_idx, m_dreq_tag}
+  ))
+  else $error("omr_seg_chk: descriptor request dropped or changed before ready");
+
+  a_gat_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_gat_valid && !m_gat_ready |=> m_gat_valid && $stable(
+      {m_gat_qid, m_gat_va, m_gat_len, m_gat_first, m_gat_last}
+  ))
+  else $error("omr_seg_chk: gather piece dropped or changed before ready");
+
+  a_hd_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_reqhd_valid && !m_reqhd_ready |=> m_reqhd_valid && $stable(
+      m_reqhd_data
+  ))
+  else $error("omr_seg_chk: header descriptor dropped or changed before ready");
+
+  a_wrec_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_wrec_valid && !m_wrec_ready |=> m_wrec_valid && $stable(
+      {m_wrec_qid, m_wrec_first_psn, m_wrec_last_psn}
+  ))
+  else $error("omr_seg_chk: window record dropped or changed before ready");
+
+  a_cqe_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_cqe_valid && !m_cqe_ready |=> m_cqe_valid && $stable(
+      m_cqe_data
+  ))
+  else $error("omr_seg_chk: CQE request dropped or changed before ready");
+
+  a_err_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_err_valid && !m_err_ready |=> m_err_valid && $stable(
+      m_err_qid
+  ))
+  else $error("omr_seg_chk: error report dropped or changed before ready");
+
+  // Channel rules the senders of the inputs keep.
+  a_dsp_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      s_dsp_valid && !s_dsp_ready |=> s_dsp_valid && $stable(
+      {s_dsp_qid, s_dsp_pi}
+  ))
+  else $error("omr_seg_chk: dispatch dropped or changed before ready (scheduler side)");
+
+  a_rwd_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      s_rwd_valid && !s_rwd_ready |=> s_rwd_valid && $stable(
+      s_rwd_qid
+  ))
+  else $error("omr_seg_chk: rewind dropped or changed before ready (sender side)");
+
+  // Services: one per queue at a time, at most one per slot, a report only for a service.
+  a_dsp_twice :
+  assert property (@(posedge clk) disable iff (rst) dsp_fire |-> !in_svc[s_dsp_qid])
+  else $error("omr_seg_chk: queue %0d dispatched while in service", s_dsp_qid);
+
+  a_rpt_svc :
+  assert property (@(posedge clk) disable iff (rst) rpt_fire |-> in_svc[m_rpt_qid])
+  else $error("omr_seg_chk: report for queue %0d that is not in service", m_rpt_qid);
+
+  a_svc_max :
+  assert property (@(posedge clk) disable iff (rst) n_svc >= 0 && n_svc <= NSLOT)
+  else $error("omr_seg_chk: %0d services outstanding", n_svc);
+
+  // Descriptor requests in flight within the descriptor cache's pending capacity.
+  a_dreq_max :
+  assert property (@(posedge clk) disable iff (rst) n_dreq >= 0 && n_dreq <= DREQ_MAX)
+  else $error("omr_seg_chk: %0d descriptor requests in flight", n_dreq);
+
+  // Credits: never taken beyond what is available.
+  a_credit :
+  assert property (@(posedge clk) disable iff (rst) cr_take |-> cr_take_amt <= cr_avail)
+  else $error("omr_seg_chk: took %0d TX blocks with %0d available", cr_take_amt, cr_avail);
+
+  // Headers and packets pair by order: a packet's pieces follow its header, so the headers
+  // accepted minus the packets ended stays within the two FIFOs' depths.
+  a_pairing :
+  assert property (@(posedge clk) disable iff (rst) hd_minus_pkt >= -6 && hd_minus_pkt <= 6)
+  else $error("omr_seg_chk: %0d headers ahead of packets", hd_minus_pkt);
+
+  // A write request carries a mask inside the requester TX group only.
+  a_wmask :
+  assert property (@(posedge clk) disable iff (rst)
+      m_ctx_req_valid && m_ctx_req_op == WRITE |->
+      (m_ctx_req_wmask & ~(128'(((1 << 28) - 1)) << 56)) == '0)
+  else $error("omr_seg_chk: write outside the requester TX group");
+
+  // A zero-length piece is the whole packet.
+  a_zero_piece :
+  assert property (@(posedge clk) disable iff (rst)
+      m_gat_valid && m_gat_len == 0 |-> m_gat_first && m_gat_last)
+  else $error("omr_seg_chk: zero-length piece inside a packet");
+
+endmodule
+
+bind omr_seg omr_seg_chk #(
+    .QID_W(QID_W)
+) u_omr_seg_chk (
+    .clk             (clk),
+    .rst             (rst),
+    .s_dsp_valid     (s_dsp_valid),
+    .s_dsp_ready     (s_dsp_ready),
+    .s_dsp_qid       (s_dsp_qid),
+    .s_dsp_pi        (s_dsp_pi),
+    .m_rpt_valid     (m_rpt_valid),
+    .m_rpt_ready     (m_rpt_ready),
+    .m_rpt_qid       (m_rpt_qid),
+    .m_rpt_ci        (m_rpt_ci),
+    .m_rpt_reason    (m_rpt_reason),
+    .m_ctx_req_valid (m_ctx_req_valid),
+    .m_ctx_req_ready (m_ctx_req_ready),
+    .m_ctx_req_qid   (m_ctx_req_qid),
+    .m_ctx_req_op    (m_ctx_req_op),
+    .m_ctx_req_tag   (m_ctx_req_tag),
+    .m_ctx_req_wdata (m_ctx_req_wdata),
+    .m_ctx_req_wmask (m_ctx_req_wmask),
+    .m_dreq_valid    (m_dreq_valid),
+    .m_dreq_ready    (m_dreq_ready),
+    .m_dreq_qid      (m_dreq_qid),
+    .m_dreq_idx      (m_dreq_idx),
+    .m_dreq_tag      (m_dreq_tag),
+    .s_drsp_valid    (s_drsp_valid),
+    .m_gat_valid     (m_gat_valid),
+    .m_gat_ready     (m_gat_ready),
+    .m_gat_qid       (m_gat_qid),
+    .m_gat_va        (m_gat_va),
+    .m_gat_len       (m_gat_len),
+    .m_gat_first     (m_gat_first),
+    .m_gat_last      (m_gat_last),
+    .m_reqhd_valid   (m_reqhd_valid),
+    .m_reqhd_ready   (m_reqhd_ready),
+    .m_reqhd_data    (m_reqhd_data),
+    .m_wrec_valid    (m_wrec_valid),
+    .m_wrec_ready    (m_wrec_ready),
+    .m_wrec_qid      (m_wrec_qid),
+    .m_wrec_first_psn(m_wrec_first_psn),
+    .m_wrec_last_psn (m_wrec_last_psn),
+    .s_rwd_valid     (s_rwd_valid),
+    .s_rwd_ready     (s_rwd_ready),
+    .s_rwd_qid       (s_rwd_qid),
+    .m_cqe_valid     (m_cqe_valid),
+    .m_cqe_ready     (m_cqe_ready),
+    .m_cqe_data      (m_cqe_data),
+    .m_err_valid     (m_err_valid),
+    .m_err_ready     (m_err_ready),
+    .m_err_qid       (m_err_qid),
+    .cr_take         (cr_take),
+    .cr_take_amt     (cr_take_amt),
+    .cr_avail        (cr_avail)
+);

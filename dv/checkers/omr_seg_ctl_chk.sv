@@ -1,0 +1,109 @@
+// omr_seg_ctl_chk: bound checker of omr_seg_ctl (the segmenter's service control).
+// One-hot selects (allocation, grants, ready-queue push, rewind attach), one READ in flight
+// per slot, flush CQE pushes only into reserved space, rewinds attached to at most one slot.
+module omr_seg_ctl_chk #(
+    parameter int NSLOT = 8
+) (
+    input logic                     clk,
+    input logic                     rst,
+    input logic [        NSLOT-1:0] alloc,
+    input logic [        NSLOT-1:0] busy,
+    input logic [        NSLOT-1:0] ctx_grant,
+    input logic [        NSLOT-1:0] dq_grant,
+    input logic [        NSLOT-1:0] rdy_grant,
+    input logic [        NSLOT-1:0] rpt_grant,
+    input logic [        NSLOT-1:0] err_grant,
+    input logic [        NSLOT-1:0] rw_att,
+    input logic [        NSLOT-1:0] rw_match,
+    input logic [        NSLOT-1:0] fc_push,
+    input logic [              1:0] fcq_count,
+    input logic [              1:0] fres_reg,
+    input logic                     m_ctx_req_valid,
+    input logic                     m_ctx_req_ready,
+    input logic [              7:0] m_ctx_req_tag,
+    input logic                     e_valid,
+    input logic [$clog2(NSLOT)-1:0] e_slot
+);
+
+  localparam int FCQ_DEPTH = 2;
+
+  bit rd_out[NSLOT];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < NSLOT; i++) rd_out[i] <= 1'b0;
+    end else begin
+      if (m_ctx_req_valid && m_ctx_req_ready && !m_ctx_req_tag[7]) begin
+        rd_out[m_ctx_req_tag[$clog2(NSLOT)-1:0]] <= 1'b1;
+      end
+      if (e_valid) begin
+        rd_out[e_slot] <= 1'b0;
+      end
+    end
+  end
+
+  a_alloc_onehot :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(alloc) && (alloc & busy) == '0)
+  else $error("omr_seg_ctl_chk: allocation not one-hot or of a busy slot");
+
+  a_grants_onehot :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      ctx_grant
+  ) && $onehot0(
+      dq_grant
+  ) && $onehot0(
+      rdy_grant
+  ) && $onehot0(
+      rpt_grant
+  ) && $onehot0(
+      err_grant
+  ) && $onehot0(
+      fc_push
+  ))
+  else $error("omr_seg_ctl_chk: a grant is not one-hot");
+
+  a_rwd_onehot :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(rw_match) && $onehot0(rw_att))
+  else $error("omr_seg_ctl_chk: a queue matched in two slots");
+
+  a_read_once :
+  assert property (@(posedge clk) disable iff (rst)
+      m_ctx_req_valid && m_ctx_req_ready && !m_ctx_req_tag[7] && m_ctx_req_tag != 8'hFF |->
+      !rd_out[m_ctx_req_tag[$clog2(
+      NSLOT
+  )-1:0]])
+  else $error("omr_seg_ctl_chk: second READ of a slot in flight (response space)");
+
+  a_fcqe_space :
+  assert property (@(posedge clk) disable iff (rst) 32'(fcq_count) + 32'(fres_reg) <= FCQ_DEPTH)
+  else $error("omr_seg_ctl_chk: flush CQE reservations beyond the FIFO");
+
+  a_fcqe_push :
+  assert property (@(posedge clk) disable iff (rst) fc_push != '0 |-> 32'(fcq_count) < FCQ_DEPTH)
+  else $error("omr_seg_ctl_chk: flush CQE pushed into a full FIFO");
+
+endmodule
+
+bind omr_seg_ctl omr_seg_ctl_chk #(
+    .NSLOT(NSLOT)
+) u_omr_seg_ctl_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .alloc          (alloc),
+    .busy           (busy),
+    .ctx_grant      (ctx_grant),
+    .dq_grant       (dq_grant),
+    .rdy_grant      (rdy_grant),
+    .rpt_grant      (rpt_grant),
+    .err_grant      (err_grant),
+    .rw_att         (rw_att),
+    .rw_match       (rw_match),
+    .fc_push        (fc_push),
+    .fcq_count      (fcq_count),
+    .fres_reg       (fres_reg),
+    .m_ctx_req_valid(m_ctx_req_valid),
+    .m_ctx_req_ready(m_ctx_req_ready),
+    .m_ctx_req_tag  (m_ctx_req_tag),
+    .e_valid        (e_valid),
+    .e_slot         (e_slot)
+);

@@ -1,0 +1,84 @@
+// omr_seg_eng_chk: bound checker of omr_seg_eng (the segmenter's packet engine).
+// Pieces within their packet, no read-port bank conflict with the load, FIFO pushes only with
+// room, a finish only of an active message, a swap only of a prepared message.
+module omr_seg_eng_chk (
+    input logic        clk,
+    input logic        rst,
+    input logic        hdr_go,
+    input logic        piece_go,
+    input logic        zero_pkt,
+    input logic [12:0] piece_len,
+    input logic [12:0] plen_src,
+    input logic        open_reg,
+    input logic        hd_ready,
+    input logic        gat_ready,
+    input logic        gat_push,
+    input logic        sa_busy,
+    input logic        sb_en,
+    input logic        sb_idx1,
+    input logic        fin,
+    input logic        stop_go,
+    input logic        msg_done,
+    input logic        ac_v_reg,
+    input logic        swap,
+    input logic        nx_v_reg
+);
+
+  a_piece_len :
+  assert property (@(posedge clk) disable iff (rst)
+      piece_go |-> piece_len != 0 && piece_len <= plen_src)
+  else $error("omr_seg_eng_chk: piece of %0d bytes for %0d left", piece_len, plen_src);
+
+  a_piece_packet :
+  assert property (@(posedge clk) disable iff (rst) piece_go |-> open_reg || hdr_go)
+  else $error("omr_seg_eng_chk: piece outside a packet");
+
+  a_hd_room :
+  assert property (@(posedge clk) disable iff (rst) hdr_go |-> hd_ready)
+  else $error("omr_seg_eng_chk: header FIFO push without room");
+
+  a_gat_room :
+  assert property (@(posedge clk) disable iff (rst) gat_push |-> gat_ready)
+  else $error("omr_seg_eng_chk: gather FIFO push without room");
+
+  a_bank_conflict :
+  assert property (@(posedge clk) disable iff (rst) sa_busy && sb_en |-> sb_idx1)
+  else $error("omr_seg_eng_chk: SGE read ports on one bank");
+
+  a_fin :
+  assert property (@(posedge clk) disable iff (rst)
+      fin |-> ac_v_reg && !(stop_go && msg_done) && !(stop_go && hdr_go))
+  else $error("omr_seg_eng_chk: finish without an active message, or stop with a packet");
+
+  a_zero :
+  assert property (@(posedge clk) disable iff (rst) zero_pkt |-> !piece_go && hdr_go)
+  else $error("omr_seg_eng_chk: zero-length packet with a piece");
+
+  a_swap :
+  assert property (@(posedge clk) disable iff (rst) swap |-> nx_v_reg && (fin || !ac_v_reg))
+  else $error("omr_seg_eng_chk: swap without a next message or over an active one");
+
+endmodule
+
+bind omr_seg_eng omr_seg_eng_chk u_omr_seg_eng_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .hdr_go   (hdr_go),
+    .piece_go (piece_go),
+    .zero_pkt (zero_pkt),
+    .piece_len(piece_len),
+    .plen_src (plen_src),
+    .open_reg (open_reg),
+    .hd_ready (hd_ready),
+    .gat_ready(gat_ready),
+    .gat_push (gat_push),
+    .sa_busy  (sa_busy),
+    .sb_en    (sb_en),
+    .sb_idx1  (sb_idx[1]),
+    .fin      (fin),
+    .stop_go  (stop_go),
+    .msg_done (msg_done),
+    .ac_v_reg (ac_v_reg),
+    .swap     (swap),
+    .nx_v_reg (nx_v_reg)
+);

@@ -1,0 +1,4 @@
+rtl/desc/omr_desc_pend.v
+rtl/desc/omr_desc_array.v
+rtl/desc/omr_desc_fill.v
+rtl/desc/omr_desc.v

@@ -1,0 +1,564 @@
+// omr_desc: descriptor cache.
+// Function: an SQ cell array (DESC_CELLS x DESC_SLOTS blocks of 64 bytes) serving the
+//   segmenter's block requests and the register block's WQE pushes, an RQ cell array
+//   (RQ_CELLS x RQ_SLOTS) serving the responder, and one refill engine on the DMA descriptor
+//   read client for both. Registers: refill thresholds, status, debug read of any cell, drop
+//   counters (Descriptor cache chapter of the specification).
+// Latency: a hit is answered three cycles after its request is taken; a miss when its refill
+//   block lands. Register accesses are answered the cycle after they arrive.
+// Handshakes: valid/ready on requests, pushes, the DMA client and errors; responses have no
+//   ready (the requester reserved the space). Responses of one queue keep request order;
+//   a request waiting for a refill never holds up other queues' requests.
+`include "omr_defs.vh"
+module omr_desc #(
+    parameter QID_W      = 15,
+    parameter NUM_QP     = 16384,
+    parameter NUM_RAW    = 64,
+    parameter DESC_CELLS = 256,
+    parameter DESC_SLOTS = 8,
+    parameter RQ_CELLS   = 256,
+    parameter RQ_SLOTS   = 4,
+    parameter DATA_W     = 512
+) (
+    input  wire                          clk,             // clock
+    input  wire                          rst,             // synchronous reset
+    // SQ block requests from the segmenter
+    input  wire                          s_dreq_valid,    // request valid
+    output wire                          s_dreq_ready,    // taken
+    input  wire [             QID_W-1:0] s_dreq_qid,      // queue
+    input  wire [        `OMR_IDX_W-1:0] s_dreq_idx,      // block index
+    input  wire [        `OMR_IDX_W-1:0] s_dreq_pi,       // producer index
+    input  wire [       `OMR_ADDR_W-1:0] s_dreq_base,     // ring base
+    input  wire [`OMR_CX_RING_LOG_W-1:0] s_dreq_log,      // ring size log2
+    input  wire [        `OMR_TAG_W-1:0] s_dreq_tag,      // tag
+    output wire                          m_drsp_valid,    // response (no ready)
+    output wire [        `OMR_TAG_W-1:0] m_drsp_tag,      // tag
+    output wire [        `OMR_BLK_W-1:0] m_drsp_data,     // block
+    output wire                          m_drsp_err,      // refill AXI error
+    // RQ block requests from the responder
+    input  wire                          s_rreq_valid,
+    output wire                          s_rreq_ready,
+    input  wire [             QID_W-1:0] s_rreq_qid,
+    input  wire [        `OMR_IDX_W-1:0] s_rreq_idx,
+    input  wire [        `OMR_IDX_W-1:0] s_rreq_pi,
+    input  wire [       `OMR_ADDR_W-1:0] s_rreq_base,
+    input  wire [`OMR_CX_RING_LOG_W-1:0] s_rreq_log,
+    input  wire [        `OMR_TAG_W-1:0] s_rreq_tag,
+    output wire                          m_rrsp_valid,
+    output wire [        `OMR_TAG_W-1:0] m_rrsp_tag,
+    output wire [        `OMR_BLK_W-1:0] m_rrsp_data,
+    output wire                          m_rrsp_err,
+    // WQE pushes from the register block
+    input  wire                          s_push_valid,    // push valid
+    output wire                          s_push_ready,    // taken
+    input  wire [             QID_W-1:0] s_push_qid,      // queue
+    input  wire [        `OMR_IDX_W-1:0] s_push_idx,      // block index
+    input  wire [        `OMR_BLK_W-1:0] s_push_data,     // block
+    // DMA descriptor read client
+    output wire                          m_dma_rd_valid,  // read valid
+    input  wire                          m_dma_rd_ready,  // taken
+    output wire [       `OMR_ADDR_W-1:0] m_dma_rd_addr,   // address
+    output wire [    `OMR_DMA_LEN_W-1:0] m_dma_rd_len,    // bytes
+    output wire [        `OMR_TAG_W-1:0] m_dma_rd_tag,    // tag
+    input  wire                          s_dma_rd_valid,  // beat valid
+    output wire                          s_dma_rd_ready,  // beat taken
+    input  wire [            DATA_W-1:0] s_dma_rd_data,   // beat
+    input  wire [        `OMR_TAG_W-1:0] s_dma_rd_tag,    // tag
+    input  wire                          s_dma_rd_last,   // last beat
+    input  wire                          s_dma_rd_err,    // AXI error
+    // errors to the error controller
+    output wire                          m_err_valid,     // error valid
+    input  wire                          m_err_ready,     // taken
+    output wire [             QID_W-1:0] m_err_qid,       // queue
+    output wire [        `OMR_ERR_W-1:0] m_err_code,      // OMR_ERR_AXI_DESC
+    // register bus of the descriptor cache block
+    input  wire                          s_reg_valid,     // access (pulse)
+    input  wire                          s_reg_we,        // write
+    input  wire [   `OMR_RB_BLOCK_W-1:0] s_reg_addr,      // byte offset in the block
+    input  wire [                  31:0] s_reg_wdata,     // write data
+    output reg                           m_reg_ack,       // answer (pulse)
+    output reg  [                  31:0] m_reg_rdata,     // read data
+    output reg                           m_reg_err,       // undefined address
+    // status and events
+    output wire                          init_done,       // reset sweeps done
+    output wire [         `OMR_EV_W-1:0] ev_pulse         // event pulses
+);
+
+  localparam GEN_W = 4;
+  localparam PEND = 16;
+  localparam TRK = 8;
+  localparam N_W = 5;
+  localparam SQ_NW = $clog2(DESC_SLOTS + 1);
+  localparam RQ_NW = $clog2(RQ_SLOTS + 1);
+  localparam SQ_CW = $clog2(DESC_CELLS);
+  localparam RQ_CW = $clog2(RQ_CELLS);
+  localparam SQ_SW = $clog2(DESC_SLOTS);
+  localparam RQ_SW = $clog2(RQ_SLOTS);
+  localparam PC_W = $clog2(PEND + 1);
+  // Registers (byte offsets in the block).
+  localparam [11:0] R_SQ_THRESH = 12'h000;
+  localparam [11:0] R_RQ_THRESH = 12'h004;
+  localparam [11:0] R_STATUS = 12'h008;
+  localparam [11:0] R_DBG_CMD = 12'h010;
+  localparam [11:0] R_DBG_STATUS = 12'h014;
+  localparam [11:0] R_DBG_OWN = 12'h018;
+  localparam [11:0] R_DBG_WIN = 12'h01C;
+  localparam [11:0] R_DBG_FEND = 12'h020;
+  localparam [11:0] R_DBG_DATA = 12'h040;
+  localparam [11:0] R_DBG_DATA_END = 12'h07C;
+  localparam [11:0] R_STALE = 12'h080;
+  localparam [11:0] R_PUSH_DROP = 12'h084;
+  localparam [11:0] R_PUSH_OK = 12'h088;
+  localparam DBG_ARR_BIT = 31;
+  // Event bits (Descriptor cache chapter, Events).
+  localparam EV_SQ_HIT = 0;
+  localparam EV_SQ_MISS = 1;
+  localparam EV_RQ_HIT = 2;
+  localparam EV_RQ_MISS = 3;
+  localparam EV_READ = 4;
+  localparam EV_STALE = 5;
+  localparam EV_PUSH_OK = 6;
+  localparam EV_PUSH_DROP = 7;
+  localparam EV_AXI_ERR = 8;
+  localparam EV_DBG = 9;
+  localparam EV_SQ_REFILL = 10;
+  localparam EV_RQ_REFILL = 11;
+
+  generate
+    if (QID_W != $clog2(NUM_QP + NUM_RAW)) begin : g_bad_qid_w
+      $error("omr_desc: QID_W must be $clog2(NUM_QP + NUM_RAW)");
+    end
+    if (DESC_SLOTS > 16 || RQ_SLOTS > 16) begin : g_bad_slots
+      $error("omr_desc: at most 16 slots per cell");
+    end
+    if (SQ_CW > 16 || RQ_CW > 16) begin : g_bad_cells
+      $error("omr_desc: at most 65536 cells");
+    end
+  endgenerate
+
+  // ------------------------------------------------------------------------------------------
+  // Registers.
+  // ------------------------------------------------------------------------------------------
+  reg  [        SQ_NW-1:0] sq_thresh_reg;
+  reg  [        RQ_NW-1:0] rq_thresh_reg;
+  reg                      dbg_pend_reg;
+  reg                      dbg_done_reg;
+  reg                      dbg_arr_reg;
+  reg  [             15:0] dbg_cell_reg;
+  reg  [              7:0] dbg_slot_reg;
+  reg  [             31:0] dbg_own_reg;
+  reg  [             31:0] dbg_win_reg;
+  reg  [             15:0] dbg_fend_reg;
+  reg  [   `OMR_BLK_W-1:0] dbg_data_reg;
+  reg  [             31:0] stale_cnt_reg;
+  reg  [             31:0] pdrop_cnt_reg;
+  reg  [             31:0] pok_cnt_reg;
+  reg  [             31:0] rd_word;
+  reg                      rd_ok;
+  wire                     wr_acc;
+  wire                     sq_init_done;
+  wire                     rq_init_done;
+  wire [         PC_W-1:0] sq_pend;
+  wire [         PC_W-1:0] rq_pend;
+  wire [$clog2(TRK+1)-1:0] fly;
+
+  assign wr_acc    = s_reg_valid && s_reg_we;
+  assign init_done = sq_init_done && rq_init_done;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sq_thresh_reg <= DESC_SLOTS[SQ_NW-1:0] >> 1;
+      rq_thresh_reg <= RQ_SLOTS[RQ_NW-1:0] >> 1;
+    end else if (wr_acc) begin
+      if (s_reg_addr == R_SQ_THRESH) begin
+        sq_thresh_reg <= (s_reg_wdata > DESC_SLOTS) ? DESC_SLOTS[SQ_NW-1:0] :
+            s_reg_wdata[SQ_NW-1:0];
+      end
+      if (s_reg_addr == R_RQ_THRESH) begin
+        rq_thresh_reg <= (s_reg_wdata > RQ_SLOTS) ? RQ_SLOTS[RQ_NW-1:0] : s_reg_wdata[RQ_NW-1:0];
+      end
+    end
+  end
+
+  // Debug read: a DBG_CMD write asks the array for one cell's record and one block; the result
+  // is held for register reads until the next command.
+  wire                  sq_dbg_ready;
+  wire                  rq_dbg_ready;
+  wire                  sq_dbg_valid;
+  wire                  rq_dbg_valid;
+  wire [          31:0] sq_dbg_own;
+  wire [          31:0] rq_dbg_own;
+  wire [          31:0] sq_dbg_win;
+  wire [          31:0] rq_dbg_win;
+  wire [          15:0] sq_dbg_fend;
+  wire [          15:0] rq_dbg_fend;
+  wire [`OMR_BLK_W-1:0] sq_dbg_data;
+  wire [`OMR_BLK_W-1:0] rq_dbg_data;
+  wire                  dbg_cmd;
+
+  assign dbg_cmd = wr_acc && (s_reg_addr == R_DBG_CMD);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dbg_pend_reg <= 1'b0;
+      dbg_done_reg <= 1'b0;
+    end else if (dbg_cmd) begin
+      dbg_pend_reg <= 1'b1;
+      dbg_done_reg <= 1'b0;
+    end else begin
+      if ((dbg_arr_reg ? rq_dbg_ready : sq_dbg_ready) && dbg_pend_reg) begin
+        dbg_pend_reg <= 1'b0;
+      end
+      if (sq_dbg_valid || rq_dbg_valid) begin
+        dbg_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dbg_cmd) begin
+      dbg_arr_reg  <= s_reg_wdata[DBG_ARR_BIT];
+      dbg_cell_reg <= s_reg_wdata[15:0];
+      dbg_slot_reg <= s_reg_wdata[23:16];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sq_dbg_valid || rq_dbg_valid) begin
+      dbg_own_reg  <= sq_dbg_valid ? sq_dbg_own : rq_dbg_own;
+      dbg_win_reg  <= sq_dbg_valid ? sq_dbg_win : rq_dbg_win;
+      dbg_fend_reg <= sq_dbg_valid ? sq_dbg_fend : rq_dbg_fend;
+      dbg_data_reg <= sq_dbg_valid ? sq_dbg_data : rq_dbg_data;
+    end
+  end
+
+  // Drop and install counters (wrapping).
+  wire sq_stale;
+  wire rq_stale;
+  wire push_ok;
+  wire push_drop;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stale_cnt_reg <= 32'd0;
+      pdrop_cnt_reg <= 32'd0;
+      pok_cnt_reg   <= 32'd0;
+    end else begin
+      stale_cnt_reg <= stale_cnt_reg + {31'd0, sq_stale} + {31'd0, rq_stale};
+      pdrop_cnt_reg <= pdrop_cnt_reg + {31'd0, push_drop};
+      pok_cnt_reg   <= pok_cnt_reg + {31'd0, push_ok};
+    end
+  end
+
+  // Read decode.
+  always @* begin
+    rd_ok   = 1'b1;
+    rd_word = 32'd0;
+    case (s_reg_addr)
+      R_SQ_THRESH: rd_word = {{(32 - SQ_NW) {1'b0}}, sq_thresh_reg};
+      R_RQ_THRESH: rd_word = {{(32 - RQ_NW) {1'b0}}, rq_thresh_reg};
+      R_STATUS:
+      rd_word = {
+        4'd0,
+        {(4 - $clog2(TRK + 1)) {1'b0}},
+        fly,
+        3'd0,
+        {(5 - PC_W) {1'b0}},
+        rq_pend,
+        3'd0,
+        {(5 - PC_W) {1'b0}},
+        sq_pend,
+        7'd0,
+        init_done
+      };
+      R_DBG_CMD: rd_word = 32'd0;
+      R_DBG_STATUS: rd_word = {30'd0, dbg_done_reg, dbg_pend_reg};
+      R_DBG_OWN: rd_word = dbg_own_reg;
+      R_DBG_WIN: rd_word = dbg_win_reg;
+      R_DBG_FEND: rd_word = {16'd0, dbg_fend_reg};
+      R_STALE: rd_word = stale_cnt_reg;
+      R_PUSH_DROP: rd_word = pdrop_cnt_reg;
+      R_PUSH_OK: rd_word = pok_cnt_reg;
+      default: begin
+        if (s_reg_addr >= R_DBG_DATA && s_reg_addr <= R_DBG_DATA_END) begin
+          rd_word = dbg_data_reg[32*s_reg_addr[5:2]+:32];
+        end else begin
+          rd_ok = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_reg_ack <= 1'b0;
+    end else begin
+      m_reg_ack <= s_reg_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_reg_valid) begin
+      m_reg_rdata <= s_reg_we ? 32'd0 : rd_word;
+      m_reg_err   <= !rd_ok;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Cell arrays and the refill engine.
+  // ------------------------------------------------------------------------------------------
+  wire                          c0_valid;
+  wire                          c0_ready;
+  wire [             QID_W-1:0] c0_qid;
+  wire [             GEN_W-1:0] c0_gen;
+  wire [        `OMR_IDX_W-1:0] c0_idx;
+  wire [             SQ_NW-1:0] c0_n;
+  wire [       `OMR_ADDR_W-1:0] c0_base;
+  wire [`OMR_CX_RING_LOG_W-1:0] c0_log;
+  wire                          c1_valid;
+  wire                          c1_ready;
+  wire [             QID_W-1:0] c1_qid;
+  wire [             GEN_W-1:0] c1_gen;
+  wire [        `OMR_IDX_W-1:0] c1_idx;
+  wire [             RQ_NW-1:0] c1_n;
+  wire [       `OMR_ADDR_W-1:0] c1_base;
+  wire [`OMR_CX_RING_LOG_W-1:0] c1_log;
+  wire                          l0_valid;
+  wire                          l1_valid;
+  wire                          l0_pop;
+  wire                          l1_pop;
+  wire [             QID_W-1:0] l_qid;
+  wire [             GEN_W-1:0] l_gen;
+  wire [        `OMR_IDX_W-1:0] l_idx;
+  wire [        `OMR_BLK_W-1:0] l_data;
+  wire                          l_err;
+  wire [                   5:0] ev_sq;
+  wire [                   5:0] ev_rq;
+  wire                          ev_read;
+  wire                          ev_axi_err;
+  wire                          rq_push_ready;
+
+  omr_desc_array #(
+      .QID_W  (QID_W),
+      .CELLS  (DESC_CELLS),
+      .SLOTS  (DESC_SLOTS),
+      .PUSH_EN(1),
+      .PEND   (PEND),
+      .GEN_W  (GEN_W)
+  ) u_sq (
+      .clk         (clk),
+      .rst         (rst),
+      .s_req_valid (s_dreq_valid),
+      .s_req_ready (s_dreq_ready),
+      .s_req_qid   (s_dreq_qid),
+      .s_req_idx   (s_dreq_idx),
+      .s_req_pi    (s_dreq_pi),
+      .s_req_base  (s_dreq_base),
+      .s_req_log   (s_dreq_log),
+      .s_req_tag   (s_dreq_tag),
+      .m_rsp_valid (m_drsp_valid),
+      .m_rsp_tag   (m_drsp_tag),
+      .m_rsp_data  (m_drsp_data),
+      .m_rsp_err   (m_drsp_err),
+      .s_push_valid(s_push_valid),
+      .s_push_ready(s_push_ready),
+      .s_push_qid  (s_push_qid),
+      .s_push_idx  (s_push_idx),
+      .s_push_data (s_push_data),
+      .m_cmd_valid (c0_valid),
+      .m_cmd_ready (c0_ready),
+      .m_cmd_qid   (c0_qid),
+      .m_cmd_gen   (c0_gen),
+      .m_cmd_idx   (c0_idx),
+      .m_cmd_n     (c0_n),
+      .m_cmd_base  (c0_base),
+      .m_cmd_log   (c0_log),
+      .s_land_valid(l0_valid),
+      .s_land_qid  (l_qid),
+      .s_land_gen  (l_gen),
+      .s_land_idx  (l_idx),
+      .s_land_data (l_data),
+      .s_land_err  (l_err),
+      .s_land_pop  (l0_pop),
+      .s_dbg_valid (dbg_pend_reg && !dbg_arr_reg),
+      .s_dbg_ready (sq_dbg_ready),
+      .s_dbg_cell  (dbg_cell_reg[SQ_CW-1:0]),
+      .s_dbg_slot  (dbg_slot_reg[SQ_SW-1:0]),
+      .m_dbg_valid (sq_dbg_valid),
+      .m_dbg_own   (sq_dbg_own),
+      .m_dbg_win   (sq_dbg_win),
+      .m_dbg_fend  (sq_dbg_fend),
+      .m_dbg_data  (sq_dbg_data),
+      .cfg_thresh  (sq_thresh_reg),
+      .init_done   (sq_init_done),
+      .pend_count  (sq_pend),
+      .ev_hit      (ev_sq[0]),
+      .ev_miss     (ev_sq[1]),
+      .ev_refill   (ev_sq[2]),
+      .ev_stale    (ev_sq[3]),
+      .ev_push_ok  (ev_sq[4]),
+      .ev_push_drop(ev_sq[5])
+  );
+
+  // The RQ array takes no pushes (receive WQEs come by refill only).
+  omr_desc_array #(
+      .QID_W  (QID_W),
+      .CELLS  (RQ_CELLS),
+      .SLOTS  (RQ_SLOTS),
+      .PUSH_EN(0),
+      .PEND   (PEND),
+      .GEN_W  (GEN_W)
+  ) u_rq (
+      .clk         (clk),
+      .rst         (rst),
+      .s_req_valid (s_rreq_valid),
+      .s_req_ready (s_rreq_ready),
+      .s_req_qid   (s_rreq_qid),
+      .s_req_idx   (s_rreq_idx),
+      .s_req_pi    (s_rreq_pi),
+      .s_req_base  (s_rreq_base),
+      .s_req_log   (s_rreq_log),
+      .s_req_tag   (s_rreq_tag),
+      .m_rsp_valid (m_rrsp_valid),
+      .m_rsp_tag   (m_rrsp_tag),
+      .m_rsp_data  (m_rrsp_data),
+      .m_rsp_err   (m_rrsp_err),
+      .s_push_valid(1'b0),
+      .s_push_ready(rq_push_ready),
+      .s_push_qid  ({QID_W{1'b0}}),
+      .s_push_idx  ({`OMR_IDX_W{1'b0}}),
+      .s_push_data ({`OMR_BLK_W{1'b0}}),
+      .m_cmd_valid (c1_valid),
+      .m_cmd_ready (c1_ready),
+      .m_cmd_qid   (c1_qid),
+      .m_cmd_gen   (c1_gen),
+      .m_cmd_idx   (c1_idx),
+      .m_cmd_n     (c1_n),
+      .m_cmd_base  (c1_base),
+      .m_cmd_log   (c1_log),
+      .s_land_valid(l1_valid),
+      .s_land_qid  (l_qid),
+      .s_land_gen  (l_gen),
+      .s_land_idx  (l_idx),
+      .s_land_data (l_data),
+      .s_land_err  (l_err),
+      .s_land_pop  (l1_pop),
+      .s_dbg_valid (dbg_pend_reg && dbg_arr_reg),
+      .s_dbg_ready (rq_dbg_ready),
+      .s_dbg_cell  (dbg_cell_reg[RQ_CW-1:0]),
+      .s_dbg_slot  (dbg_slot_reg[RQ_SW-1:0]),
+      .m_dbg_valid (rq_dbg_valid),
+      .m_dbg_own   (rq_dbg_own),
+      .m_dbg_win   (rq_dbg_win),
+      .m_dbg_fend  (rq_dbg_fend),
+      .m_dbg_data  (rq_dbg_data),
+      .cfg_thresh  (rq_thresh_reg),
+      .init_done   (rq_init_done),
+      .pend_count  (rq_pend),
+      .ev_hit      (ev_rq[0]),
+      .ev_miss     (ev_rq[1]),
+      .ev_refill   (ev_rq[2]),
+      .ev_stale    (ev_rq[3]),
+      .ev_push_ok  (ev_rq[4]),
+      .ev_push_drop(ev_rq[5])
+  );
+
+  omr_desc_fill #(
+      .QID_W (QID_W),
+      .GEN_W (GEN_W),
+      .N_W   (N_W),
+      .DATA_W(DATA_W),
+      .TRK   (TRK)
+  ) u_fill (
+      .clk           (clk),
+      .rst           (rst),
+      .s_cmd0_valid  (c0_valid),
+      .s_cmd0_ready  (c0_ready),
+      .s_cmd0_qid    (c0_qid),
+      .s_cmd0_gen    (c0_gen),
+      .s_cmd0_idx    (c0_idx),
+      .s_cmd0_n      ({{(N_W - SQ_NW) {1'b0}}, c0_n}),
+      .s_cmd0_base   (c0_base),
+      .s_cmd0_log    (c0_log),
+      .s_cmd1_valid  (c1_valid),
+      .s_cmd1_ready  (c1_ready),
+      .s_cmd1_qid    (c1_qid),
+      .s_cmd1_gen    (c1_gen),
+      .s_cmd1_idx    (c1_idx),
+      .s_cmd1_n      ({{(N_W - RQ_NW) {1'b0}}, c1_n}),
+      .s_cmd1_base   (c1_base),
+      .s_cmd1_log    (c1_log),
+      .m_dma_rd_valid(m_dma_rd_valid),
+      .m_dma_rd_ready(m_dma_rd_ready),
+      .m_dma_rd_addr (m_dma_rd_addr),
+      .m_dma_rd_len  (m_dma_rd_len),
+      .m_dma_rd_tag  (m_dma_rd_tag),
+      .s_dma_rd_valid(s_dma_rd_valid),
+      .s_dma_rd_ready(s_dma_rd_ready),
+      .s_dma_rd_data (s_dma_rd_data),
+      .s_dma_rd_tag  (s_dma_rd_tag),
+      .s_dma_rd_last (s_dma_rd_last),
+      .s_dma_rd_err  (s_dma_rd_err),
+      .m_land0_valid (l0_valid),
+      .m_land1_valid (l1_valid),
+      .m_land_qid    (l_qid),
+      .m_land_gen    (l_gen),
+      .m_land_idx    (l_idx),
+      .m_land_data   (l_data),
+      .m_land_err    (l_err),
+      .s_land0_pop   (l0_pop),
+      .s_land1_pop   (l1_pop),
+      .m_err_valid   (m_err_valid),
+      .m_err_ready   (m_err_ready),
+      .m_err_qid     (m_err_qid),
+      .m_err_code    (m_err_code),
+      .fly_count     (fly),
+      .ev_read       (ev_read),
+      .ev_axi_err    (ev_axi_err)
+  );
+
+  assign sq_stale  = ev_sq[3];
+  assign rq_stale  = ev_rq[3];
+  assign push_ok   = ev_sq[4];
+  assign push_drop = ev_sq[5];
+
+  // The RQ array's push port is tied off; its ready and push events are not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok;
+  assign unused_ok = &{1'b0, rq_push_ready, ev_rq[5:4], dbg_cell_reg, dbg_slot_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ------------------------------------------------------------------------------------------
+  // Events (registered in the arrays; the refill engine's here).
+  // ------------------------------------------------------------------------------------------
+  reg ev_read_reg;
+  reg ev_axi_reg;
+  reg ev_dbg_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_read_reg <= 1'b0;
+      ev_axi_reg  <= 1'b0;
+      ev_dbg_reg  <= 1'b0;
+    end else begin
+      ev_read_reg <= ev_read;
+      ev_axi_reg  <= ev_axi_err;
+      ev_dbg_reg  <= sq_dbg_valid || rq_dbg_valid;
+    end
+  end
+
+  assign ev_pulse[EV_SQ_HIT]    = ev_sq[0];
+  assign ev_pulse[EV_SQ_MISS]   = ev_sq[1];
+  assign ev_pulse[EV_RQ_HIT]    = ev_rq[0];
+  assign ev_pulse[EV_RQ_MISS]   = ev_rq[1];
+  assign ev_pulse[EV_READ]      = ev_read_reg;
+  assign ev_pulse[EV_STALE]     = sq_stale || rq_stale;
+  assign ev_pulse[EV_PUSH_OK]   = push_ok;
+  assign ev_pulse[EV_PUSH_DROP] = push_drop;
+  assign ev_pulse[EV_AXI_ERR]   = ev_axi_reg;
+  assign ev_pulse[EV_DBG]       = ev_dbg_reg;
+  assign ev_pulse[EV_SQ_REFILL] = ev_sq[2];
+  assign ev_pulse[EV_RQ_REFILL] = ev_rq[2];
+  assign ev_pulse[15:12]        = 4'd0;
+
+endmodule

@@ -1,0 +1,560 @@
+// omr_desc_array: one descriptor cell array (SQ or RQ) of the descriptor cache.
+// Function: CELLS cells of SLOTS 64-byte blocks; a queue uses cell qid mod CELLS, owner tag
+//   qid / CELLS. A cell record (valid, owner, generation, window start, end, fill end) makes
+//   each cell a ring window: blocks [start, end) are cached, [end, fend) are being refilled.
+//   A request for index idx moves start to idx (frees the blocks before it) and is a hit
+//   (answered from the cell), waits for an in-flight block (pending entry, answered when the
+//   block lands), or restarts the window at idx for its queue (claim or replay, a new
+//   generation). A request refills when fewer than cfg_thresh blocks are ahead of idx, or must
+//   (its block is not held or on its way), up to the producer index and the cell's room. A
+//   landing block is installed only if owner, generation and index (the window end) match;
+//   else it is counted stale. A push installs a block at the window end, or claims an idle
+//   cell. A debug read returns a cell's record and one block.
+// Latency: P0 reads the record, P1 decides and writes record and block RAMs, P2 answers (a
+//   request hit three cycles after acceptance). One operation every two cycles: the record RAM
+//   is single-port and each operation reads then writes it.
+// Handshakes: s_req, s_push, s_dbg valid/ready; s_land is a peek with s_land_pop; m_rsp and
+//   m_dbg have no ready; m_cmd valid/ready (space checked before a request is taken).
+`include "omr_defs.vh"
+module omr_desc_array #(
+    parameter QID_W   = 15,
+    parameter CELLS   = 256,
+    parameter SLOTS   = 8,
+    parameter PUSH_EN = 1,
+    parameter PEND    = 16,
+    parameter GEN_W   = 4
+) (
+    input  wire                          clk,           // clock
+    input  wire                          rst,           // synchronous reset
+    // block requests
+    input  wire                          s_req_valid,   // request valid
+    output wire                          s_req_ready,   // taken
+    input  wire [             QID_W-1:0] s_req_qid,     // queue
+    input  wire [        `OMR_IDX_W-1:0] s_req_idx,     // ring index of the block
+    input  wire [        `OMR_IDX_W-1:0] s_req_pi,      // producer index
+    input  wire [       `OMR_ADDR_W-1:0] s_req_base,    // ring base
+    input  wire [`OMR_CX_RING_LOG_W-1:0] s_req_log,     // ring size log2
+    input  wire [        `OMR_TAG_W-1:0] s_req_tag,     // requester's tag
+    // responses (no ready)
+    output wire                          m_rsp_valid,   // response valid
+    output wire [        `OMR_TAG_W-1:0] m_rsp_tag,     // tag
+    output wire [        `OMR_BLK_W-1:0] m_rsp_data,    // block
+    output wire                          m_rsp_err,     // the refill had an AXI error
+    // pushed blocks
+    input  wire                          s_push_valid,  // push valid
+    output wire                          s_push_ready,  // taken
+    input  wire [             QID_W-1:0] s_push_qid,    // queue
+    input  wire [        `OMR_IDX_W-1:0] s_push_idx,    // ring index
+    input  wire [        `OMR_BLK_W-1:0] s_push_data,   // block
+    // refill commands to the refill engine
+    output wire                          m_cmd_valid,   // command valid
+    input  wire                          m_cmd_ready,   // taken
+    output wire [             QID_W-1:0] m_cmd_qid,     // queue (cell in the low bits)
+    output wire [             GEN_W-1:0] m_cmd_gen,     // cell generation
+    output wire [        `OMR_IDX_W-1:0] m_cmd_idx,     // first block
+    output wire [   $clog2(SLOTS+1)-1:0] m_cmd_n,       // blocks
+    output wire [       `OMR_ADDR_W-1:0] m_cmd_base,    // ring base
+    output wire [`OMR_CX_RING_LOG_W-1:0] m_cmd_log,     // ring size log2
+    // landing refill blocks (peek; popped when done)
+    input  wire                          s_land_valid,  // a block landed
+    input  wire [             QID_W-1:0] s_land_qid,    // its queue
+    input  wire [             GEN_W-1:0] s_land_gen,    // generation it was fetched for
+    input  wire [        `OMR_IDX_W-1:0] s_land_idx,    // ring index
+    input  wire [        `OMR_BLK_W-1:0] s_land_data,   // block
+    input  wire                          s_land_err,    // AXI error
+    output wire                          s_land_pop,    // the block is done with
+    // debug reads
+    input  wire                          s_dbg_valid,   // debug read valid
+    output wire                          s_dbg_ready,   // taken
+    input  wire [     $clog2(CELLS)-1:0] s_dbg_cell,    // cell
+    input  wire [     $clog2(SLOTS)-1:0] s_dbg_slot,    // slot
+    output wire                          m_dbg_valid,   // result valid (no ready)
+    output wire [                  31:0] m_dbg_own,     // [31] valid, [15:0] owner, gen
+    output wire [                  31:0] m_dbg_win,     // [15:0] start, [31:16] end
+    output wire [        `OMR_IDX_W-1:0] m_dbg_fend,    // fill end
+    output wire [        `OMR_BLK_W-1:0] m_dbg_data,    // the block
+    // configuration and status
+    input  wire [   $clog2(SLOTS+1)-1:0] cfg_thresh,    // refill below this many ahead
+    output wire                          init_done,     // record sweep after reset done
+    output wire [    $clog2(PEND+1)-1:0] pend_count,    // requests waiting
+    // events
+    output reg                           ev_hit,        // request answered from the cell
+    output reg                           ev_miss,       // request waits for a refill
+    output reg                           ev_refill,     // refill command issued
+    output reg                           ev_stale,      // landing block dropped
+    output reg                           ev_push_ok,    // push installed
+    output reg                           ev_push_drop   // push dropped
+);
+
+  localparam CELL_W = $clog2(CELLS);
+  localparam SLOT_W = $clog2(SLOTS);
+  localparam N_W = $clog2(SLOTS + 1);
+  localparam OWN_W = QID_W - CELL_W;
+  localparam IW = `OMR_IDX_W;
+  localparam PC_W = $clog2(PEND + 1);
+  // Record layout.
+  localparam R_OV = 0;
+  localparam R_OWN = 1;
+  localparam R_GEN = R_OWN + OWN_W;
+  localparam R_START = R_GEN + GEN_W;
+  localparam R_END = R_START + IW;
+  localparam R_FEND = R_END + IW;
+  localparam REC_W = R_FEND + IW;
+  localparam CMD_W = QID_W + GEN_W + IW + N_W + `OMR_ADDR_W + `OMR_CX_RING_LOG_W;
+  // Operations and the round-robin order of their sources.
+  localparam OP_REQ = 0;
+  localparam OP_LAND = 1;
+  localparam OP_PUSH = 2;
+  localparam OP_DBG = 3;
+  localparam [N_W-1:0] SLOTS_N = SLOTS[N_W-1:0];
+  localparam [IW-1:0] SLOTS_I = SLOTS[IW-1:0];
+
+  generate
+    if (CELLS < 2 || (1 << CELL_W) != CELLS) begin : g_bad_cells
+      $error("omr_desc_array: CELLS must be a power of two, at least 2");
+    end
+    if (SLOTS < 2 || SLOTS > 16 || (1 << SLOT_W) != SLOTS) begin : g_bad_slots
+      $error("omr_desc_array: SLOTS must be a power of two from 2 to 16");
+    end
+    if (OWN_W < 1) begin : g_bad_own
+      $error("omr_desc_array: QID_W must exceed log2(CELLS)");
+    end
+    if (GEN_W < 2 || PEND < 2) begin : g_bad_gen
+      $error("omr_desc_array: GEN_W and PEND must be at least 2");
+    end
+  endgenerate
+
+  // ------------------------------------------------------------------------------------------
+  // Reset sweep: every record is written invalid before the first operation.
+  // ------------------------------------------------------------------------------------------
+  reg              init_reg;
+  reg [CELL_W-1:0] init_cell_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      init_reg      <= 1'b1;
+      init_cell_reg <= {CELL_W{1'b0}};
+    end else if (init_reg) begin
+      init_cell_reg <= init_cell_reg + 1'b1;
+      if (init_cell_reg == {CELL_W{1'b1}}) begin
+        init_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done = !init_reg;
+
+  // ------------------------------------------------------------------------------------------
+  // P0: one operation every two cycles (the record RAM's read and write alternate).
+  // ------------------------------------------------------------------------------------------
+  reg                           p1_v_reg;
+  reg  [                   1:0] p1_op;
+  reg  [             QID_W-1:0] p1_qid;
+  reg  [                IW-1:0] p1_idx;
+  reg  [                IW-1:0] p1_pi;
+  reg  [       `OMR_ADDR_W-1:0] p1_base;
+  reg  [`OMR_CX_RING_LOG_W-1:0] p1_log;
+  reg  [        `OMR_TAG_W-1:0] p1_tag;
+  reg  [             GEN_W-1:0] p1_gen;
+  reg                           p1_err;
+  reg                           p1_rep;
+  reg  [        `OMR_BLK_W-1:0] p1_data;
+  reg  [            SLOT_W-1:0] p1_slot;
+  reg                           land_rep_reg;
+  wire                          cmd_room;
+  wire [                   3:0] src_req;
+  wire [                   3:0] src_gnt;
+  wire [                   1:0] src_idx;
+  wire                          p0_go;
+  wire [            CELL_W-1:0] p0_cell;
+
+  assign src_req[OP_REQ]  = s_req_valid && cmd_room && (pend_count < PEND[PC_W-1:0]);
+  assign src_req[OP_LAND] = s_land_valid;
+  assign src_req[OP_PUSH] = s_push_valid && (PUSH_EN != 0);
+  assign src_req[OP_DBG]  = s_dbg_valid;
+  assign p0_go            = !init_reg && !p1_v_reg && (src_req != 4'd0);
+
+  omr_rr_arb #(
+      .N(4)
+  ) u_src_arb (
+      .clk      (clk),
+      .rst      (rst),
+      .req      (src_req),
+      .grant    (src_gnt),
+      .grant_idx(src_idx),
+      .accept   (p0_go)
+  );
+
+  assign s_req_ready = p0_go && src_gnt[OP_REQ];
+  assign s_push_ready = p0_go && src_gnt[OP_PUSH];
+  assign s_dbg_ready = p0_go && src_gnt[OP_DBG];
+  assign p0_cell      = src_gnt[OP_REQ] ? s_req_qid[CELL_W-1:0] :
+      src_gnt[OP_LAND] ? s_land_qid[CELL_W-1:0] :
+      src_gnt[OP_PUSH] ? s_push_qid[CELL_W-1:0] : s_dbg_cell;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      p1_v_reg <= 1'b0;
+    end else begin
+      p1_v_reg <= p0_go;
+    end
+  end
+
+  // Operation fields. For a debug read the cell is carried in the queue field's low bits.
+  always @(posedge clk) begin
+    if (p0_go) begin
+      p1_op <= src_idx;
+      p1_qid <= src_gnt[OP_REQ] ? s_req_qid : src_gnt[OP_LAND] ? s_land_qid :
+          src_gnt[OP_PUSH] ? s_push_qid : {{OWN_W{1'b0}}, s_dbg_cell};
+      p1_idx <= src_gnt[OP_REQ] ? s_req_idx : src_gnt[OP_LAND] ? s_land_idx : s_push_idx;
+      p1_pi <= s_req_pi;
+      p1_base <= s_req_base;
+      p1_log <= s_req_log;
+      p1_tag <= s_req_tag;
+      p1_gen <= s_land_gen;
+      p1_err <= s_land_err;
+      p1_rep <= land_rep_reg;
+      p1_data <= src_gnt[OP_LAND] ? s_land_data : s_push_data;
+      p1_slot <= s_dbg_slot;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // P1: decision.
+  // ------------------------------------------------------------------------------------------
+  wire [     REC_W-1:0] rec_rd;
+  wire                  r_ov;
+  wire [     OWN_W-1:0] r_own;
+  wire [     GEN_W-1:0] r_gen;
+  wire [        IW-1:0] r_start;
+  wire [        IW-1:0] r_end;
+  wire [        IW-1:0] r_fend;
+  wire [     OWN_W-1:0] own_tag;
+  wire [    CELL_W-1:0] p1_cell;
+  wire                  mine;
+  wire [        IW-1:0] d_s;
+  wire [        IW-1:0] cnt;
+  wire [        IW-1:0] d_e;
+  wire [        IW-1:0] fl;
+  wire                  pq_match;
+  wire                  pc_match;
+  wire                  ph_hit;
+  wire                  ph_more;
+  wire [`OMR_TAG_W-1:0] ph_tag;
+  wire                  is_req;
+  wire                  is_land;
+  wire                  is_push;
+  wire                  is_dbg;
+
+  assign r_ov    = rec_rd[R_OV];
+  assign r_own   = rec_rd[R_OWN+:OWN_W];
+  assign r_gen   = rec_rd[R_GEN+:GEN_W];
+  assign r_start = rec_rd[R_START+:IW];
+  assign r_end   = rec_rd[R_END+:IW];
+  assign r_fend  = rec_rd[R_FEND+:IW];
+  assign own_tag = p1_qid[QID_W-1:CELL_W];
+  assign p1_cell = p1_qid[CELL_W-1:0];
+  assign mine    = r_ov && (r_own == own_tag);
+  assign d_s     = p1_idx - r_start;
+  assign cnt     = r_end - r_start;
+  assign d_e     = p1_idx - r_end;
+  assign fl      = r_fend - r_end;
+  assign is_req  = p1_v_reg && (p1_op == OP_REQ);
+  assign is_land = p1_v_reg && (p1_op == OP_LAND);
+  assign is_push = p1_v_reg && (p1_op == OP_PUSH);
+  assign is_dbg  = p1_v_reg && (p1_op == OP_DBG);
+
+  // Request. The window [start, end) holds at most SLOTS blocks; a larger distance means the
+  // start passed the end (the queue asked ahead of its refill) and nothing is cached.
+  wire           cnt_ok;
+  wire           in_win;
+  wire           in_fly;
+  wire           claim;
+  wire [ IW-1:0] fend0;
+  wire [ IW-1:0] ahead;
+  wire [ IW-1:0] work;
+  wire           mand;
+  reg  [N_W-1:0] room;
+  reg  [N_W-1:0] n0;
+  wire [N_W-1:0] n_fill;
+  wire           want;
+  wire           refill;
+
+  assign cnt_ok = (cnt <= SLOTS_I);
+  assign in_win = mine && cnt_ok && (d_s < cnt) && !pq_match;
+  // In flight: idx in [end, fend], not before the window start (a request before the start is
+  // a replay: its block would land before those of waiting requests issued earlier). Blocks in
+  // [end, start) are still in flight but already freed; they land into slots no live block
+  // uses (fend - start stays at most SLOTS). Distances are serial: below 2^15.
+  assign in_fly = mine && !in_win && !d_s[IW-1] && !fl[IW-1] && (d_e <= fl);
+  assign claim  = !in_win && !in_fly;
+  assign fend0  = claim ? p1_idx : r_fend;
+  assign ahead  = fend0 - p1_idx;
+  assign work   = p1_pi - fend0;
+  assign mand   = !in_win && (fend0 == p1_idx);
+
+  // Room in the cell after this request (ahead is at most SLOTS) and blocks posted beyond the
+  // fill end (work in 1 .. 2^15-1; zero or negative: none).
+  always @* begin
+    room = SLOTS_N - ahead[N_W-1:0];
+    if (work[IW-1] || work == {IW{1'b0}}) begin
+      n0 = {N_W{1'b0}};
+    end else if (work < {{(IW - N_W) {1'b0}}, room}) begin
+      n0 = work[N_W-1:0];
+    end else begin
+      n0 = room;
+    end
+  end
+
+  // A request whose block is neither held nor on its way fetches it even past the producer
+  // index (the requester's index is then wrong; the block is whatever DRAM holds).
+  assign n_fill = (mand && n0 == {N_W{1'b0}}) ? {{(N_W - 1) {1'b0}}, 1'b1} : n0;
+  assign want   = mand || (ahead < {{(IW - N_W) {1'b0}}, cfg_thresh});
+  assign refill = is_req && want && (n_fill != {N_W{1'b0}});
+
+  // Landing.
+  wire l_mine;
+  wire l_inst;
+  wire l_cancel;
+  wire l_stale;
+
+  assign l_mine   = mine && (r_gen == p1_gen) && (p1_idx == r_end);
+  assign l_inst   = is_land && !p1_rep && l_mine && !p1_err;
+  assign l_cancel = is_land && !p1_rep && l_mine && p1_err;
+  assign l_stale  = is_land && !p1_rep && !l_mine;
+
+  // Push: at the window end with nothing in flight and room, or claiming an idle cell.
+  wire p_app;
+  wire p_idle;
+  wire p_clm;
+  wire p_inst;
+
+  assign p_app  = mine && (p1_idx == r_end) && (r_fend == r_end) && (cnt < SLOTS_I);
+  assign p_idle = !r_ov || ((r_fend == r_end) && (r_start == r_end));
+  assign p_clm  = !p_app && p_idle;
+  assign p_inst = is_push && !pc_match && (p_app || p_clm);
+
+  // Record next state.
+  reg             rec_we;
+  reg [REC_W-1:0] rec_wr;
+
+  always @* begin
+    rec_we = 1'b0;
+    rec_wr = rec_rd;
+    if (is_req) begin
+      rec_we               = 1'b1;
+      rec_wr[R_OV]         = 1'b1;
+      rec_wr[R_OWN+:OWN_W] = own_tag;
+      rec_wr[R_START+:IW]  = p1_idx;
+      rec_wr[R_FEND+:IW]   = fend0 + (refill ? {{(IW - N_W) {1'b0}}, n_fill} : {IW{1'b0}});
+      if (claim) begin
+        rec_wr[R_GEN+:GEN_W] = r_gen + 1'b1;
+        rec_wr[R_END+:IW]    = p1_idx;
+      end
+    end
+    if (l_inst) begin
+      rec_we            = 1'b1;
+      rec_wr[R_END+:IW] = r_end + 1'b1;
+    end
+    if (l_cancel) begin
+      // The rest of this refill is dropped as stale: a new generation, nothing in flight.
+      rec_we               = 1'b1;
+      rec_wr[R_GEN+:GEN_W] = r_gen + 1'b1;
+      rec_wr[R_FEND+:IW]   = r_end;
+    end
+    if (p_inst) begin
+      rec_we             = 1'b1;
+      rec_wr[R_END+:IW]  = p1_idx + 1'b1;
+      rec_wr[R_FEND+:IW] = p1_idx + 1'b1;
+      if (p_clm) begin
+        rec_wr[R_OV]         = 1'b1;
+        rec_wr[R_OWN+:OWN_W] = own_tag;
+        rec_wr[R_GEN+:GEN_W] = r_gen + 1'b1;
+        rec_wr[R_START+:IW]  = p1_idx;
+      end
+    end
+  end
+
+  omr_ram_1rw #(
+      .WIDTH(REC_W),
+      .DEPTH(CELLS),
+      .LANES(1)
+  ) u_rec_ram (
+      .clk  (clk),
+      .en   (init_reg || p0_go || rec_we),
+      .we   (init_reg || rec_we),
+      .wmask(1'b1),
+      .addr (init_reg ? init_cell_reg : rec_we ? p1_cell : p0_cell),
+      .wdata(init_reg ? {REC_W{1'b0}} : rec_wr),
+      .rdata(rec_rd)
+  );
+
+  // Pending requests.
+  wire pend_add;
+  wire pend_rem;
+
+  assign pend_add = is_req && !in_win;
+  assign pend_rem = is_land && ph_hit;
+
+  omr_desc_pend #(
+      .DEPTH (PEND),
+      .QID_W (QID_W),
+      .CELL_W(CELL_W),
+      .GEN_W (GEN_W)
+  ) u_pend (
+      .clk       (clk),
+      .rst       (rst),
+      .add       (pend_add),
+      .add_qid   (p1_qid),
+      .add_idx   (p1_idx),
+      .add_tag   (p1_tag),
+      .add_gen   (rec_wr[R_GEN+:GEN_W]),
+      .lk_qid    (p1_qid),
+      .lk_idx    (p1_idx),
+      .lk_gen    (p1_gen),
+      .q_match   (pq_match),
+      .cell_match(pc_match),
+      .hit       (ph_hit),
+      .more      (ph_more),
+      .hit_tag   (ph_tag),
+      .rem       (pend_rem),
+      .count     (pend_count)
+  );
+
+  // A landing block that answered one of several waiting requests for it stays at the head
+  // and passes again (answer only) for the next.
+  assign s_land_pop = is_land && !(ph_hit && ph_more);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      land_rep_reg <= 1'b0;
+    end else if (is_land) begin
+      land_rep_reg <= ph_hit && ph_more;
+    end
+  end
+
+  // Block RAM: hit and debug reads, landing and push writes.
+  wire                  blk_en;
+  wire                  blk_we;
+  wire [    SLOT_W-1:0] blk_slot;
+  wire [`OMR_BLK_W-1:0] blk_rd;
+
+  assign blk_en   = in_win && is_req || l_inst || p_inst || is_dbg;
+  assign blk_we   = l_inst || p_inst;
+  assign blk_slot = is_dbg ? p1_slot : p1_idx[SLOT_W-1:0];
+
+  omr_ram_1rw #(
+      .WIDTH(`OMR_BLK_W),
+      .DEPTH(CELLS * SLOTS),
+      .LANES(1)
+  ) u_blk_ram (
+      .clk  (clk),
+      .en   (blk_en),
+      .we   (blk_we),
+      .wmask(1'b1),
+      .addr ({p1_cell, blk_slot}),
+      .wdata(p1_data),
+      .rdata(blk_rd)
+  );
+
+  // Refill commands.
+  wire [CMD_W-1:0] cmd_word;
+  wire [CMD_W-1:0] cmd_out;
+
+  assign cmd_word = {p1_qid, rec_wr[R_GEN+:GEN_W], fend0, n_fill, p1_base, p1_log};
+
+  // The command FIFO's registered s_ready is the room check; its count is not needed.
+  /* verilator lint_off PINCONNECTEMPTY */
+  omr_sync_fifo #(
+      .WIDTH(CMD_W),
+      .DEPTH(2)
+  ) u_cmd_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(refill),
+      .s_ready(cmd_room),
+      .s_data (cmd_word),
+      .m_valid(m_cmd_valid),
+      .m_ready(m_cmd_ready),
+      .m_data (cmd_out),
+      .count  ()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign {m_cmd_qid, m_cmd_gen, m_cmd_idx, m_cmd_n, m_cmd_base, m_cmd_log} = cmd_out;
+
+  // ------------------------------------------------------------------------------------------
+  // P2: response and debug result. A hit answers from the block RAM; a waiting request from the
+  // landing block, still in the P1 registers (the next operation loads them one cycle later).
+  // ------------------------------------------------------------------------------------------
+  reg                  rsp_v_reg;
+  reg                  rsp_land_reg;
+  reg [`OMR_TAG_W-1:0] rsp_tag_reg;
+  reg                  rsp_err_reg;
+  reg                  dbg_v_reg;
+  reg [     REC_W-1:0] dbg_rec_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rsp_v_reg <= 1'b0;
+      dbg_v_reg <= 1'b0;
+    end else begin
+      rsp_v_reg <= (is_req && in_win) || pend_rem;
+      dbg_v_reg <= is_dbg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((is_req && in_win) || pend_rem) begin
+      rsp_land_reg <= is_land;
+      rsp_tag_reg  <= is_land ? ph_tag : p1_tag;
+      rsp_err_reg  <= is_land && p1_err;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (is_dbg) begin
+      dbg_rec_reg <= rec_rd;
+    end
+  end
+
+  assign m_rsp_valid = rsp_v_reg;
+  assign m_rsp_tag = rsp_tag_reg;
+  assign m_rsp_data = rsp_land_reg ? p1_data : blk_rd;
+  assign m_rsp_err = rsp_err_reg;
+  assign m_dbg_valid = dbg_v_reg;
+  assign m_dbg_own = {
+    dbg_rec_reg[R_OV],
+    7'd0,
+    {(8 - GEN_W) {1'b0}},
+    dbg_rec_reg[R_GEN+:GEN_W],
+    {(16 - OWN_W) {1'b0}},
+    dbg_rec_reg[R_OWN+:OWN_W]
+  };
+  assign m_dbg_win = {dbg_rec_reg[R_END+:IW], dbg_rec_reg[R_START+:IW]};
+  assign m_dbg_fend = dbg_rec_reg[R_FEND+:IW];
+  assign m_dbg_data = blk_rd;
+
+  // ------------------------------------------------------------------------------------------
+  // Events.
+  // ------------------------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_hit       <= 1'b0;
+      ev_miss      <= 1'b0;
+      ev_refill    <= 1'b0;
+      ev_stale     <= 1'b0;
+      ev_push_ok   <= 1'b0;
+      ev_push_drop <= 1'b0;
+    end else begin
+      ev_hit       <= is_req && in_win;
+      ev_miss      <= is_req && !in_win;
+      ev_refill    <= refill;
+      ev_stale     <= l_stale;
+      ev_push_ok   <= p_inst;
+      ev_push_drop <= is_push && !p_inst;
+    end
+  end
+
+endmodule

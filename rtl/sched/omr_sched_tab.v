@@ -1,0 +1,381 @@
+// omr_sched_tab: per-queue tables of the scheduler and the operations on them.
+// Function: a state RAM (per queue: active, parked, kick, enable, class; the active bits are
+//   the active-queue bitmap) and a producer-index RAM (per queue: SQ producer index, burst),
+//   both single-port, NUM_QP + NUM_RAW entries, cleared by a sweep after reset. One operation
+//   at a time from round-robin over doorbells, reports, kicks, error kicks and queue table
+//   commands: read in a phase-0 cycle, decide and write back in the next (phase-1) cycle. The
+//   decision may enqueue the queue in its class list (enq_*, one cycle later), charge its class
+//   (chg_*) and return a dispatch credit (rpt_done). Phase-1 cycles leave the producer-index
+//   RAM to the dispatch read port (dr_*).
+// Latency: an operation completes two cycles after it is taken; one every two cycles.
+// Handshakes: sources valid/ready (ready in the phase-0 cycle that takes them); dr_en only in
+//   phase-1 cycles, data the next cycle; enq_valid and chg_valid are strobes (the class lists
+//   always have room: a queue is in at most one list).
+// Ordering: operations on one queue are serialised through this one pipeline, so a doorbell
+//   and a report of the same queue see each other's writes in acceptance order.
+`include "omr_defs.vh"
+module omr_sched_tab #(
+    parameter QID_W = 15,
+    parameter NQ    = 16448
+) (
+    input  wire                   clk,          // clock
+    input  wire                   rst,          // synchronous reset
+    output wire                   phase,        // 0: operation read cycle, 1: write cycle
+    output wire                   init_done,    // reset sweep finished
+    // doorbells
+    input  wire                   db_valid,     // doorbell valid
+    output wire                   db_ready,     // taken
+    input  wire [      QID_W-1:0] db_qid,       // queue
+    input  wire [ `OMR_IDX_W-1:0] db_pi,        // new producer index
+    // reports from the segmenter
+    input  wire                   rpt_valid,    // report valid
+    output wire                   rpt_ready,    // taken
+    input  wire [      QID_W-1:0] rpt_qid,      // queue
+    input  wire [ `OMR_IDX_W-1:0] rpt_ci,       // new consumer index
+    input  wire [`OMR_MLEN_W-1:0] rpt_bytes,    // bytes sent
+    input  wire [ `OMR_RPT_W-1:0] rpt_reason,   // reason
+    // kicks from requester retransmission and the error controller
+    input  wire                   kick_valid,   // kick valid
+    output wire                   kick_ready,   // taken
+    input  wire [      QID_W-1:0] kick_qid,     // queue
+    input  wire                   ekick_valid,  // error kick valid
+    output wire                   ekick_ready,  // taken
+    input  wire [      QID_W-1:0] ekick_qid,    // queue
+    // queue table commands from the register block
+    input  wire                   qt_valid,     // command valid
+    output wire                   qt_ready,     // taken
+    input  wire                   qt_we,        // write (else read)
+    input  wire [      QID_W-1:0] qt_qid,       // queue
+    input  wire                   qt_en,        // enable to write
+    input  wire [            1:0] qt_cls,       // class to write
+    input  wire [            7:0] qt_burst,     // burst to write
+    output reg                    qt_done,      // command finished (pulse)
+    output reg  [           31:0] qt_result,    // read result (Scheduler chapter)
+    // dispatch read of producer index and burst (phase-1 cycles)
+    input  wire                   dr_en,        // read enable
+    input  wire [      QID_W-1:0] dr_qid,       // queue
+    output wire [ `OMR_IDX_W-1:0] dr_pi,        // producer index, next cycle
+    output wire [            7:0] dr_burst,     // burst, next cycle
+    // results
+    output reg                    enq_valid,    // enqueue in a class list
+    output reg  [            1:0] enq_cls,      // class
+    output reg  [      QID_W-1:0] enq_qid,      // queue
+    output reg                    chg_valid,    // charge a class
+    output reg  [            1:0] chg_cls,      // class
+    output reg  [`OMR_MLEN_W-1:0] chg_bytes,    // bytes
+    output reg                    rpt_done,     // a report finished (credit back)
+    // events
+    output reg                    ev_db,        // doorbell that enqueued or updated
+    output reg                    ev_coal,      // doorbell of an active queue (coalesced)
+    output reg  [            4:0] ev_rpt,       // report by reason (OMR_RPT_*)
+    output reg                    ev_kick,      // kick taken
+    output reg                    ev_ekick,     // error kick taken
+    output reg                    ev_park       // queue parked
+);
+
+  localparam QA_W = $clog2(NQ);
+  localparam ST_W = 6;
+  localparam S_ACT = 0;
+  localparam S_PARK = 1;
+  localparam S_KICK = 2;
+  localparam S_EN = 3;
+  localparam S_CLS = 4;
+  localparam PI_W = 24;
+  localparam NSRC = 5;
+  localparam SRC_DB = 0;
+  localparam SRC_RPT = 1;
+  localparam SRC_KICK = 2;
+  localparam SRC_EKICK = 3;
+  localparam SRC_QT = 4;
+
+  generate
+    if (NQ < 2 || QA_W > QID_W) begin : g_bad_nq
+      $error("omr_sched_tab: NQ must be 2 to 2^QID_W");
+    end
+  endgenerate
+
+  // ------------------------------------------------------------------------------------------
+  // Phase and reset sweep.
+  // ------------------------------------------------------------------------------------------
+  reg            phase_reg;
+  reg            init_reg;
+  reg [QA_W-1:0] init_q_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      phase_reg <= 1'b0;
+    end else begin
+      phase_reg <= !phase_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      init_reg   <= 1'b1;
+      init_q_reg <= {QA_W{1'b0}};
+    end else if (init_reg) begin
+      init_q_reg <= init_q_reg + 1'b1;
+      if (init_q_reg == NQ[QA_W-1:0] - 1'b1) begin
+        init_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign phase     = phase_reg;
+  assign init_done = !init_reg;
+
+  // ------------------------------------------------------------------------------------------
+  // P0 (phase 0): pick a source, read the state, access the producer-index RAM.
+  // ------------------------------------------------------------------------------------------
+  wire [ NSRC-1:0] src_req;
+  wire [ NSRC-1:0] src_gnt;
+  wire [      2:0] src_idx;
+  wire             p0_go;
+  reg  [QID_W-1:0] p0_qid;
+
+  assign src_req = {qt_valid, ekick_valid, kick_valid, rpt_valid, db_valid};
+  assign p0_go   = !init_reg && !phase_reg && (src_req != {NSRC{1'b0}});
+
+  omr_rr_arb #(
+      .N(NSRC)
+  ) u_src_arb (
+      .clk      (clk),
+      .rst      (rst),
+      .req      (src_req),
+      .grant    (src_gnt),
+      .grant_idx(src_idx),
+      .accept   (p0_go)
+  );
+
+  assign db_ready    = p0_go && src_gnt[SRC_DB];
+  assign rpt_ready   = p0_go && src_gnt[SRC_RPT];
+  assign kick_ready  = p0_go && src_gnt[SRC_KICK];
+  assign ekick_ready = p0_go && src_gnt[SRC_EKICK];
+  assign qt_ready    = p0_go && src_gnt[SRC_QT];
+
+  always @* begin
+    case (src_idx)
+      SRC_DB[2:0]:    p0_qid = db_qid;
+      SRC_RPT[2:0]:   p0_qid = rpt_qid;
+      SRC_KICK[2:0]:  p0_qid = kick_qid;
+      SRC_EKICK[2:0]: p0_qid = ekick_qid;
+      default:        p0_qid = qt_qid;
+    endcase
+  end
+
+  // Operation registers for P1.
+  reg                   p1_v_reg;
+  reg [            2:0] p1_src;
+  reg [      QID_W-1:0] p1_qid;
+  reg [ `OMR_IDX_W-1:0] p1_ci;
+  reg [`OMR_MLEN_W-1:0] p1_bytes;
+  reg [ `OMR_RPT_W-1:0] p1_reason;
+  reg                   p1_qt_we;
+  reg                   p1_qt_en;
+  reg [            1:0] p1_qt_cls;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      p1_v_reg <= 1'b0;
+    end else begin
+      p1_v_reg <= p0_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p0_go) begin
+      p1_src    <= src_idx;
+      p1_qid    <= p0_qid;
+      p1_ci     <= rpt_ci;
+      p1_bytes  <= rpt_bytes;
+      p1_reason <= rpt_reason;
+      p1_qt_we  <= qt_we;
+      p1_qt_en  <= qt_en;
+      p1_qt_cls <= qt_cls;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // RAMs. Producer-index RAM lanes: [15:0] producer index (two lanes), [23:16] burst.
+  // ------------------------------------------------------------------------------------------
+  wire [ST_W-1:0] st_rd;
+  reg  [ST_W-1:0] st_wr;
+  wire [PI_W-1:0] pi_rd;
+  wire            pi_en;
+  wire            pi_we;
+  wire [     2:0] pi_mask;
+  wire [QA_W-1:0] pi_addr;
+  wire [PI_W-1:0] pi_wdata;
+  wire            db_wr;
+  wire            qt_wr;
+
+  assign db_wr    = p0_go && src_gnt[SRC_DB];
+  assign qt_wr    = p0_go && src_gnt[SRC_QT] && qt_we;
+  assign pi_en    = init_reg || p0_go || (phase_reg && dr_en);
+  assign pi_we    = init_reg || db_wr || qt_wr;
+  assign pi_mask  = init_reg ? 3'b111 : db_wr ? 3'b011 : 3'b100;
+  assign pi_addr  = init_reg ? init_q_reg : phase_reg ? dr_qid[QA_W-1:0] : p0_qid[QA_W-1:0];
+  assign pi_wdata = init_reg ? {PI_W{1'b0}} : {qt_burst, db_pi};
+
+  omr_ram_1rw #(
+      .WIDTH(PI_W),
+      .DEPTH(NQ),
+      .LANES(3)
+  ) u_pi_ram (
+      .clk  (clk),
+      .en   (pi_en),
+      .we   (pi_we),
+      .wmask(pi_mask),
+      .addr (pi_addr),
+      .wdata(pi_wdata),
+      .rdata(pi_rd)
+  );
+
+  assign dr_pi    = pi_rd[15:0];
+  assign dr_burst = pi_rd[23:16];
+
+  omr_ram_1rw #(
+      .WIDTH(ST_W),
+      .DEPTH(NQ),
+      .LANES(1)
+  ) u_st_ram (
+      .clk  (clk),
+      .en   (init_reg || p0_go || p1_v_reg),
+      .we   (init_reg || p1_v_reg),
+      .wmask(1'b1),
+      .addr (init_reg ? init_q_reg : p1_v_reg ? p1_qid[QA_W-1:0] : p0_qid[QA_W-1:0]),
+      .wdata(init_reg ? {ST_W{1'b0}} : st_wr),
+      .rdata(st_rd)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // P1 (phase 1): decision and write-back.
+  // ------------------------------------------------------------------------------------------
+  wire       s_act;
+  wire       s_park;
+  wire       s_kick;
+  wire       s_en;
+  wire [1:0] s_cls;
+  wire       is_db;
+  wire       is_rpt;
+  wire       is_kick;
+  wire       is_qt;
+  wire       work;
+  wire       hold;
+  reg        enq;
+
+  assign s_act   = st_rd[S_ACT];
+  assign s_park  = st_rd[S_PARK];
+  assign s_kick  = st_rd[S_KICK];
+  assign s_en    = st_rd[S_EN];
+  assign s_cls   = st_rd[S_CLS+:2];
+  assign is_db   = p1_v_reg && (p1_src == SRC_DB[2:0]);
+  assign is_rpt  = p1_v_reg && (p1_src == SRC_RPT[2:0]);
+  assign is_kick = p1_v_reg && (p1_src == SRC_KICK[2:0] || p1_src == SRC_EKICK[2:0]);
+  assign is_qt   = p1_v_reg && (p1_src == SRC_QT[2:0]);
+  // The scheduler owns the producer index: work remains when the reported consumer index
+  // differs from it, whatever the reason (a doorbell during the service is never lost).
+  assign work    = (p1_ci != pi_rd[15:0]);
+  // Window full and error park the queue until a kick (one that came during the service
+  // counts).
+  assign hold    = (p1_reason == `OMR_RPT_WINDOW) || (p1_reason == `OMR_RPT_ERROR);
+
+  always @* begin
+    st_wr = st_rd;
+    enq   = 1'b0;
+    if (is_db) begin
+      if (!s_act && s_en) begin
+        st_wr[S_ACT] = 1'b1;
+        enq          = 1'b1;
+      end
+    end
+    if (is_rpt) begin
+      st_wr[S_KICK] = 1'b0;
+      if (!s_en) begin
+        st_wr[S_ACT]  = 1'b0;
+        st_wr[S_PARK] = 1'b0;
+      end else if (hold && !s_kick) begin
+        st_wr[S_PARK] = 1'b1;
+      end else if (hold || work || s_kick) begin
+        st_wr[S_PARK] = 1'b0;
+        enq           = 1'b1;
+      end else begin
+        st_wr[S_ACT]  = 1'b0;
+        st_wr[S_PARK] = 1'b0;
+      end
+    end
+    if (is_kick) begin
+      if (s_en && (!s_act || s_park)) begin
+        st_wr[S_ACT]  = 1'b1;
+        st_wr[S_PARK] = 1'b0;
+        enq           = 1'b1;
+      end else if (s_act) begin
+        st_wr[S_KICK] = 1'b1;
+      end
+    end
+    if (is_qt && p1_qt_we) begin
+      st_wr[S_EN]     = p1_qt_en;
+      st_wr[S_CLS+:2] = p1_qt_cls;
+      // Enabling an idle queue makes it eligible; its service reports no work if there is none.
+      if (p1_qt_en && !s_act) begin
+        st_wr[S_ACT] = 1'b1;
+        enq          = 1'b1;
+      end
+    end
+  end
+
+  // Results, one cycle after the decision.
+  always @(posedge clk) begin
+    if (rst) begin
+      enq_valid <= 1'b0;
+      chg_valid <= 1'b0;
+      rpt_done  <= 1'b0;
+      qt_done   <= 1'b0;
+    end else begin
+      enq_valid <= enq;
+      chg_valid <= is_rpt;
+      rpt_done  <= is_rpt;
+      qt_done   <= is_qt;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enq) begin
+      enq_cls <= st_wr[S_CLS+:2];
+      enq_qid <= p1_qid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (is_rpt) begin
+      chg_cls   <= s_cls;
+      chg_bytes <= p1_bytes;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (is_qt) begin
+      qt_result <= {2'b00, s_kick, s_park, s_act, s_en, s_cls, pi_rd[23:16], pi_rd[15:0]};
+    end
+  end
+
+  // Events.
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_db    <= 1'b0;
+      ev_coal  <= 1'b0;
+      ev_rpt   <= 5'd0;
+      ev_kick  <= 1'b0;
+      ev_ekick <= 1'b0;
+      ev_park  <= 1'b0;
+    end else begin
+      ev_db    <= is_db;
+      ev_coal  <= is_db && s_act;
+      ev_rpt   <= is_rpt ? (5'd1 << p1_reason) : 5'd0;
+      ev_kick  <= p1_v_reg && (p1_src == SRC_KICK[2:0]);
+      ev_ekick <= p1_v_reg && (p1_src == SRC_EKICK[2:0]);
+      ev_park  <= is_rpt && s_en && hold && !s_kick;
+    end
+  end
+
+endmodule

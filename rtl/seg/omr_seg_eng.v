@@ -1,0 +1,854 @@
+// omr_seg_eng: packet engine of the segmenter.
+// Function: takes the messages the load pipeline prepared (slots with context and WQE in hand, in
+//   ready order) and cuts each into packets at the MTU: per packet a header descriptor, the
+//   gather pieces split at SGE boundaries, a window record with a message's first packet and a
+//   CQE request for a signaled raw frame. Before every packet it checks the burst, the window
+//   and the token bucket (a failed check ends the service: the slot is stored back with the
+//   reason) and takes the packet's TX buffer blocks. At a message end or a stop it stores the
+//   slot's state back to the control block.
+// Latency: the load pipeline (omr_seg_load) prepares the next message while the active one
+//   emits; the swap costs no cycle. The active message emits a header and its first piece in
+//   the same cycle, then one piece per cycle: one packet per cycle for single-piece packets.
+// Handshakes: the next message is taken with swap; the m_* outputs leave through FIFOs
+//   (valid/ready); a packet starts only when every FIFO it uses has room and the credit counter
+//   covers it.
+`include "omr_defs.vh"
+module omr_seg_eng #(
+    parameter NSLOT   = 8,
+    parameter QID_W   = 15,
+    parameter MAX_MTU = 4096,
+    parameter CR_W    = 16
+) (
+    input  wire                             clk,               // clock
+    input  wire                             rst,               // synchronous reset
+    // next message from the load pipeline
+    output wire                             swap,              // take the next message
+    input  wire                             sa_busy,           // the load reads banks 0, 1
+    input  wire                             nx_v_reg,          // next message valid
+    input  wire [        $clog2(NSLOT)-1:0] nx_slot,           // its slot
+    input  wire [                QID_W-1:0] nx_qid,            // queue
+    input  wire [                      1:0] nx_typ,            // kind
+    input  wire                             nx_imm,            // with immediate
+    input  wire                             nx_rwqe,           // consumes a receive WQE
+    input  wire [                      7:0] nx_flags,          // WQE flags
+    input  wire [           `OMR_OPC_W-1:0] nx_opc,            // WQE opcode
+    input  wire [          `OMR_MLEN_W-1:0] nx_len,            // message length
+    input  wire [          `OMR_MLEN_W-1:0] nx_off,            // resume offset
+    input  wire [            `OMR_VA_W-1:0] nx_raddr,          // remote address
+    input  wire [           `OMR_KEY_W-1:0] nx_rkey,           // remote key
+    input  wire [                     31:0] nx_immd,           // immediate data
+    input  wire [                     63:0] nx_wrid,           // work request identifier
+    input  wire [                      4:0] nx_nsge,           // SGEs
+    input  wire [                    127:0] nx_sge0,           // SGE 0
+    input  wire [                    127:0] nx_sge1,           // SGE 1
+    input  wire [           `OMR_IDX_W-1:0] nx_sq_ci,          // SQ index of the WQE
+    input  wire [                      2:0] nx_nblk,           // blocks of the WQE
+    input  wire [           `OMR_PSN_W-1:0] nx_npsn,           // service state
+    input  wire [                      7:0] nx_ar_cnt,
+    input  wire [           `OMR_MSN_W-1:0] nx_msn,
+    input  wire [`OMR_CX_TOKEN_DEPTH_W-1:0] nx_tokens,
+    input  wire [                      8:0] nx_win_left,
+    input  wire [                      8:0] nx_burst_left,
+    input  wire [                      7:0] nx_pkts,
+    input  wire [          `OMR_MLEN_W-1:0] nx_bytes,
+    input  wire [           `OMR_PSN_W-1:0] nx_hwm,            // high-water PSN
+    input  wire [           `OMR_PSN_W-1:0] nx_replay,         // PSNs to resend before it
+    input  wire [                     23:0] nx_npk,            // packets left
+    input  wire [                     23:0] nx_rd_psns,        // PSNs of a Read
+    input  wire [          `OMR_FLEN_W-1:0] nx_mtu,            // MTU
+    input  wire [          `OMR_FLEN_W-1:0] nx_last_pay,       // last payload
+    input  wire [                      7:0] nx_blk_mtu,        // TX blocks, full packet
+    input  wire [                      7:0] nx_blk_last,       // TX blocks, last packet
+    input  wire [           `OMR_QPN_W-1:0] nx_rqpn,           // per-message constants
+    input  wire [            `OMR_PD_W-1:0] nx_pd,
+    input  wire [                     47:0] nx_rmac,
+    input  wire [                     31:0] nx_rip,
+    input  wire [                     15:0] nx_sport,
+    input  wire [                      7:0] nx_tos,
+    input  wire                             nx_vlan,
+    input  wire [                     15:0] nx_vtci,
+    input  wire [           `OMR_CQN_W-1:0] nx_cqn,
+    input  wire [                      7:0] nx_ack_every,
+    input  wire                             nx_tok_lim,
+    input  wire [`OMR_CX_TOKEN_DEPTH_W-1:0] nx_depth,
+    // SGE reads from the WQE store (port B)
+    output wire                             sb_en,             // single SGE read
+    output wire [        $clog2(NSLOT)-1:0] sb_slot,           // its slot
+    output wire [                      3:0] sb_idx,            // SGE index
+    input  wire [                    127:0] sb_sge,            // the SGE
+    // store back to the control block
+    output reg                              st_valid,          // store strobe
+    output reg  [        $clog2(NSLOT)-1:0] st_slot,           // slot
+    output reg                              st_done,           // the message is complete
+    output reg  [           `OMR_RPT_W-1:0] st_reason,         // stop reason if not done
+    output reg  [           `OMR_PSN_W-1:0] st_npsn,           // next PSN
+    output reg  [                      7:0] st_ar_cnt,         // packets since ack request
+    output reg  [           `OMR_IDX_W-1:0] st_sq_ci,          // SQ index of next WQE
+    output reg  [          `OMR_MLEN_W-1:0] st_msg_off,        // message bytes sent
+    output reg  [           `OMR_MSN_W-1:0] st_msn,            // next MSN
+    output reg  [`OMR_CX_TOKEN_DEPTH_W-1:0] st_tokens,         // token level
+    output reg  [                      8:0] st_win_left,       // window room
+    output reg  [                      8:0] st_burst_left,     // burst left
+    output reg  [                      7:0] st_pkts,           // packets of the service
+    output reg  [          `OMR_MLEN_W-1:0] st_bytes,          // frame bytes of the service
+    output reg  [                      3:0] st_sge_idx,        // SGE reached
+    output reg  [          `OMR_MLEN_W-1:0] st_sge_off,        // offset in that SGE
+    output reg  [           `OMR_PSN_W-1:0] st_hwm,            // high-water PSN
+    // TX buffer credits
+    input  wire [                 CR_W-1:0] cr_avail,          // blocks available
+    output wire                             cr_take,           // take blocks
+    output wire [                 CR_W-1:0] cr_take_amt,       // blocks taken
+    // gather pieces to the key unit
+    output wire                             m_gat_valid,       // piece valid
+    input  wire                             m_gat_ready,       // piece taken
+    output wire [                QID_W-1:0] m_gat_qid,         // queue
+    output wire [            `OMR_PD_W-1:0] m_gat_pd,          // protection domain
+    output wire [           `OMR_KEY_W-1:0] m_gat_key,         // local key
+    output wire [            `OMR_VA_W-1:0] m_gat_va,          // virtual address
+    output wire [          `OMR_FLEN_W-1:0] m_gat_len,         // bytes
+    output wire                             m_gat_first,       // first piece of packet
+    output wire                             m_gat_last,        // last piece of packet
+    // header descriptors to the TX frame builder
+    output wire                             m_reqhd_valid,     // descriptor valid
+    input  wire                             m_reqhd_ready,     // descriptor taken
+    output wire [            `OMR_HD_W-1:0] m_reqhd_data,      // descriptor
+    // window records to requester retransmission
+    output wire                             m_wrec_valid,      // record valid
+    input  wire                             m_wrec_ready,      // record taken
+    output wire [                QID_W-1:0] m_wrec_qid,        // queue
+    output wire [           `OMR_IDX_W-1:0] m_wrec_sq_idx,     // SQ index of the WQE
+    output wire [           `OMR_PSN_W-1:0] m_wrec_first_psn,  // first PSN
+    output wire [           `OMR_PSN_W-1:0] m_wrec_last_psn,   // last PSN
+    output wire [           `OMR_OPC_W-1:0] m_wrec_wqe_opc,    // WQE opcode
+    output wire                             m_wrec_signaled,   // CQE wanted
+    output wire [                     63:0] m_wrec_wrid,       // work request identifier
+    output wire [          `OMR_MLEN_W-1:0] m_wrec_len,        // message length
+    output wire [           `OMR_CQN_W-1:0] m_wrec_cqn,        // CQ of the SQ
+    output wire [           `OMR_MSN_W-1:0] m_wrec_msn,        // MSN the message carries
+    // CQE requests of signaled raw frames
+    output wire                             m_rcqe_valid,      // request valid
+    input  wire                             m_rcqe_ready,      // request taken
+    output wire [           `OMR_CQR_W-1:0] m_rcqe_data,       // CQE request
+    // events
+    output wire                             ev_pkt,            // a packet was started
+    output wire                             ev_msg,            // a message was completed
+    output wire                             ev_stop_burst,     // burst ended a service
+    output wire                             ev_stop_win,       // full window ended one
+    output wire                             ev_stop_tok        // empty bucket ended one
+);
+
+  localparam SLOT_W = $clog2(NSLOT);
+  localparam TYP_READ = 2'd2;
+  localparam TYP_RAW = 2'd3;
+  localparam PKT_W = 24;
+  localparam PAY_W = `OMR_FLEN_W;
+  localparam BLKC_W = 8;
+  localparam TOK_W = `OMR_CX_TOKEN_DEPTH_W;
+  localparam SGE_W = 128;
+  localparam SGE_LEN_LSB = 64;
+  localparam SGE_KEY_LSB = 96;
+  // Frame bytes besides the payload: headers, an optional tag and the CRC trailer.
+  localparam FRAME_OVH = `OMR_HDRS_LEN + `OMR_VLAN_LEN + `OMR_CRC_LEN;
+  localparam MTU_MIN = 256;
+  localparam GAT_W = QID_W + `OMR_PD_W + `OMR_KEY_W + `OMR_VA_W + PAY_W + 2;
+  localparam WREC_W = QID_W + `OMR_IDX_W + 2 * `OMR_PSN_W + `OMR_OPC_W + 1 + 64 +
+      `OMR_MLEN_W + `OMR_CQN_W + `OMR_MSN_W;
+
+  generate
+    if (NSLOT < 2 || NSLOT > 16 || (1 << SLOT_W) != NSLOT) begin : g_bad_nslot
+      $error("omr_seg_eng: NSLOT must be a power of two from 2 to 16");
+    end
+    if (QID_W < 2 || QID_W > `OMR_QIDF_W) begin : g_bad_qid_w
+      $error("omr_seg_eng: QID_W must be 2 to 16");
+    end
+    if (CR_W < BLKC_W || CR_W > 32) begin : g_bad_cr_w
+      $error("omr_seg_eng: CR_W must be 7 to 32");
+    end
+    if (MAX_MTU < MTU_MIN || MAX_MTU > 4096) begin : g_bad_mtu
+      $error("omr_seg_eng: MAX_MTU must be 256 to 4096");
+    end
+  endgenerate
+
+  // ==========================================================================================
+  // Active message.
+  // ==========================================================================================
+  reg                    ac_v_reg;
+  reg  [     SLOT_W-1:0] ac_slot;
+  reg  [      QID_W-1:0] ac_qid;
+  reg  [            1:0] ac_typ;
+  reg                    ac_imm;
+  reg                    ac_rwqe;
+  reg  [            7:0] ac_flags;
+  reg  [ `OMR_OPC_W-1:0] ac_opc;
+  reg  [`OMR_MLEN_W-1:0] ac_len;
+  reg  [ `OMR_KEY_W-1:0] ac_rkey;
+  reg  [           31:0] ac_immd;
+  reg  [           63:0] ac_wrid;
+  reg  [            4:0] ac_nsge;
+  reg  [ `OMR_QPN_W-1:0] ac_rqpn;
+  reg  [  `OMR_PD_W-1:0] ac_pd;
+  reg  [           47:0] ac_rmac;
+  reg  [           31:0] ac_rip;
+  reg  [           15:0] ac_sport;
+  reg  [            7:0] ac_tos;
+  reg                    ac_vlan;
+  reg  [           15:0] ac_vtci;
+  reg  [ `OMR_CQN_W-1:0] ac_cqn;
+  reg  [            7:0] ac_ack_every;
+  reg                    ac_tok_lim;
+  reg  [      TOK_W-1:0] ac_depth;
+  reg  [ `OMR_IDX_W-1:0] ac_sq_ci;
+  reg  [            2:0] ac_nblk;
+  reg  [      PKT_W-1:0] ac_rd_psns;
+  reg  [      PAY_W-1:0] ac_mtu;
+  reg  [      PAY_W-1:0] ac_last_pay;
+  reg  [     BLKC_W-1:0] ac_blk_mtu;
+  reg  [     BLKC_W-1:0] ac_blk_last;
+
+  // Mutable state of the active message, with next-state values.
+  reg  [ `OMR_PSN_W-1:0] npsn_reg;
+  reg  [ `OMR_PSN_W-1:0] npsn_next;
+  reg  [            7:0] ar_reg;
+  reg  [            7:0] ar_next;
+  reg  [ `OMR_MSN_W-1:0] msn_reg;
+  reg  [ `OMR_PSN_W-1:0] hwm_reg;
+  reg  [ `OMR_PSN_W-1:0] rpl_reg;
+  reg  [ `OMR_PSN_W-1:0] rpl_next;
+  reg  [      TOK_W-1:0] tok_reg;
+  reg  [      TOK_W-1:0] tok_next;
+  reg  [            8:0] win_reg;
+  reg  [            8:0] win_next;
+  reg  [            8:0] burst_reg;
+  reg  [            8:0] burst_next;
+  reg  [            7:0] pkts_reg;
+  reg  [            7:0] pkts_next;
+  reg  [`OMR_MLEN_W-1:0] bytes_reg;
+  reg  [`OMR_MLEN_W-1:0] bytes_next;
+  reg  [`OMR_MLEN_W-1:0] off_reg;
+  reg  [`OMR_MLEN_W-1:0] off_next;
+  reg  [  `OMR_VA_W-1:0] raddr_reg;
+  reg  [  `OMR_VA_W-1:0] raddr_next;
+  reg  [      PKT_W-1:0] npk_reg;
+  reg  [      PKT_W-1:0] npk_next;
+  reg  [      PAY_W-1:0] pay_reg;
+  reg  [      PAY_W-1:0] pay_next;
+  reg                    lastp_reg;
+  reg                    lastp_next;
+  reg                    firstp_reg;
+  reg                    firstp_next;
+
+  // Packet in progress.
+  reg                    open_reg;
+  reg                    open_next;
+  reg  [      PAY_W-1:0] prem_reg;
+  reg  [      PAY_W-1:0] prem_next;
+  reg                    pfirst_reg;
+  reg                    pfirst_next;
+  reg                    plast_reg;
+  reg                    plast_next;
+
+  // SGE walker: current SGE, a two-entry prefetch queue, the reader and the resume seek.
+  reg                    cur_v_reg;
+  reg                    cur_v_next;
+  reg  [  `OMR_VA_W-1:0] cur_va_reg;
+  reg  [  `OMR_VA_W-1:0] cur_va_next;
+  reg  [`OMR_MLEN_W-1:0] cur_rem_reg;
+  reg  [`OMR_MLEN_W-1:0] cur_rem_next;
+  reg  [ `OMR_KEY_W-1:0] cur_key_reg;
+  reg  [ `OMR_KEY_W-1:0] cur_key_next;
+  reg  [            3:0] cur_idx_reg;
+  reg  [            3:0] cur_idx_next;
+  reg  [`OMR_MLEN_W-1:0] cur_off_reg;
+  reg  [`OMR_MLEN_W-1:0] cur_off_next;
+  reg  [      SGE_W-1:0] q0_reg;
+  reg  [      SGE_W-1:0] q1_reg;
+  reg  [      SGE_W-1:0] q0_next;
+  reg  [      SGE_W-1:0] q1_next;
+  reg  [            1:0] qn_reg;
+  reg  [            1:0] qn_next;
+  reg  [            4:0] rd_next_reg;
+  reg  [            4:0] rd_next_next;
+  reg                    rd_fly_reg;
+  reg                    seek_reg;
+  reg                    seek_next;
+  reg  [`OMR_MLEN_W-1:0] skip_reg;
+  reg  [`OMR_MLEN_W-1:0] skip_next;
+
+  wire                   ac_raw;
+  wire                   ac_read;
+
+  assign ac_raw  = (ac_typ == TYP_RAW);
+  assign ac_read = (ac_typ == TYP_READ);
+
+  // ------------------------------------------------------------------------------------------
+  // Packet start: checks in order burst, window, tokens; then resources.
+  // ------------------------------------------------------------------------------------------
+  wire              hd_ready;
+  wire              gat_ready;
+  wire              wrec_ready;
+  wire              rcqe_ready;
+  wire              run;
+  wire              bnd;
+  wire              stop_burst;
+  wire              stop_win;
+  wire              stop_tok;
+  wire              stop_go;
+  wire [BLKC_W-1:0] blk_need;
+  wire              need_wrec;
+  wire              need_rcqe;
+  wire              res_ok;
+  wire              hdr_go;
+  wire              ackreq;
+  wire [       8:0] ar_inc;
+  wire [ PKT_W-1:0] psn_adv;
+
+  assign run = ac_v_reg && !seek_reg;
+  assign bnd = run && !open_reg;
+  assign stop_burst = (burst_reg == 9'd0);
+  assign stop_win = !ac_raw && (win_reg == 9'd0);
+  assign stop_tok   = ac_tok_lim && (tok_reg < {{(TOK_W - PAY_W) {1'b0}}, pay_reg}) &&
+      (tok_reg < ac_depth);
+  assign stop_go = bnd && (stop_burst || stop_win || stop_tok);
+  assign blk_need = lastp_reg ? ac_blk_last : ac_blk_mtu;
+  // A message whose first packet is a retransmission has its window record already.
+  assign need_wrec = firstp_reg && !ac_raw && (rpl_reg == {`OMR_PSN_W{1'b0}});
+  assign need_rcqe = ac_raw && ac_flags[`OMR_WQF_SIGNALED];
+  assign res_ok     = (cr_avail >= {{(CR_W - BLKC_W) {1'b0}}, blk_need}) && hd_ready &&
+      gat_ready && (!need_wrec || wrec_ready) && (!need_rcqe || rcqe_ready);
+  assign hdr_go = bnd && !stop_burst && !stop_win && !stop_tok && res_ok;
+  assign ar_inc = {1'b0, ar_reg} + 9'd1;
+  assign ackreq = lastp_reg || ((ac_ack_every != 8'd0) && (ar_inc >= {1'b0, ac_ack_every}));
+  assign psn_adv = ac_raw ? {PKT_W{1'b0}} : ac_read ? ac_rd_psns : {{(PKT_W - 1) {1'b0}}, 1'b1};
+
+  assign cr_take = hdr_go;
+  assign cr_take_amt = {{(CR_W - BLKC_W) {1'b0}}, blk_need};
+
+  // ------------------------------------------------------------------------------------------
+  // Pieces: min(SGE remainder, packet remainder). At a packet start the packet remainder is
+  // the payload of the packet; a packet without payload is one zero-length piece.
+  // ------------------------------------------------------------------------------------------
+  wire [PAY_W-1:0] plen_src;
+  wire             zero_pkt;
+  wire             sge_use;
+  wire             piece_try;
+  wire             piece_go;
+  wire             cur_small;
+  wire             cur_lt;
+  wire             cur_le;
+  wire [PAY_W-1:0] piece_len;
+  wire             piece_last;
+  wire             this_last;
+  wire             msg_done;
+  wire             fin;
+  wire             skip_adv;
+
+  assign plen_src   = open_reg ? prem_reg : pay_reg;
+  assign zero_pkt   = hdr_go && (pay_reg == {PAY_W{1'b0}});
+  assign sge_use    = cur_v_reg && (cur_rem_reg != {`OMR_MLEN_W{1'b0}});
+  assign piece_try  = (hdr_go && !zero_pkt) || (run && open_reg && gat_ready);
+  assign piece_go   = piece_try && sge_use;
+  assign cur_small  = (cur_rem_reg[`OMR_MLEN_W-1:PAY_W] == {(`OMR_MLEN_W - PAY_W) {1'b0}});
+  assign cur_lt     = cur_small && (cur_rem_reg[PAY_W-1:0] < plen_src);
+  assign cur_le     = cur_small && (cur_rem_reg[PAY_W-1:0] <= plen_src);
+  assign piece_len  = cur_lt ? cur_rem_reg[PAY_W-1:0] : plen_src;
+  assign piece_last = piece_go && !cur_lt;
+  assign this_last  = open_reg ? plast_reg : lastp_reg;
+  assign msg_done   = (zero_pkt && lastp_reg) || (piece_last && this_last);
+  assign fin        = msg_done || stop_go;
+  // Seek on resume: skip whole SGEs while the skip covers them.
+  assign skip_adv   = seek_reg && cur_v_reg && (cur_rem_reg <= skip_reg);
+
+  // The active slot is replaced at a finish, or filled when empty.
+  assign swap       = nx_v_reg && (fin || !ac_v_reg);
+
+  // ------------------------------------------------------------------------------------------
+  // Mutable state updates at a packet start.
+  // ------------------------------------------------------------------------------------------
+  always @* begin
+    npsn_next   = npsn_reg;
+    rpl_next    = rpl_reg;
+    ar_next     = ar_reg;
+    tok_next    = tok_reg;
+    win_next    = win_reg;
+    burst_next  = burst_reg;
+    pkts_next   = pkts_reg;
+    bytes_next  = bytes_reg;
+    off_next    = off_reg;
+    raddr_next  = raddr_reg;
+    npk_next    = npk_reg;
+    pay_next    = pay_reg;
+    lastp_next  = lastp_reg;
+    firstp_next = firstp_reg;
+    if (hdr_go) begin
+      npsn_next = npsn_reg + psn_adv;
+      burst_next = burst_reg - 9'd1;
+      pkts_next = pkts_reg + 8'd1;
+      bytes_next  = bytes_reg + {{(`OMR_MLEN_W - PAY_W) {1'b0}}, pay_reg} +
+          FRAME_OVH[`OMR_MLEN_W-1:0];
+      off_next = off_reg + {{(`OMR_MLEN_W - PAY_W) {1'b0}}, pay_reg};
+      raddr_next = raddr_reg + {{(`OMR_VA_W - PAY_W) {1'b0}}, pay_reg};
+      npk_next = npk_reg - 1'b1;
+      pay_next = (npk_reg == 24'd2) ? ac_last_pay : ac_mtu;
+      lastp_next = (npk_reg == 24'd2);
+      firstp_next = 1'b0;
+      if (!ac_raw) begin
+        ar_next = ackreq ? 8'd0 : ar_inc[7:0];
+        if ({{(PKT_W - 9) {1'b0}}, win_reg} > psn_adv) begin
+          win_next = win_reg - psn_adv[8:0];
+        end else begin
+          win_next = 9'd0;
+        end
+      end
+      if (ac_tok_lim) begin
+        if (tok_reg > {{(TOK_W - PAY_W) {1'b0}}, pay_reg}) begin
+          tok_next = tok_reg - {{(TOK_W - PAY_W) {1'b0}}, pay_reg};
+        end else begin
+          tok_next = {TOK_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // Packet in progress.
+  always @* begin
+    open_next   = open_reg;
+    prem_next   = prem_reg;
+    pfirst_next = pfirst_reg;
+    plast_next  = plast_reg;
+    if (hdr_go) begin
+      open_next   = !zero_pkt && !piece_last;
+      prem_next   = pay_reg - (piece_go ? piece_len : {PAY_W{1'b0}});
+      pfirst_next = !piece_go;
+      plast_next  = lastp_reg;
+    end else if (piece_go) begin
+      open_next   = !piece_last;
+      prem_next   = prem_reg - piece_len;
+      pfirst_next = 1'b0;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // SGE walker. The reader keeps the prefetch queue filled (at most two entries plus one read
+  // in flight); a read returning after its message ended is stale and dropped.
+  // ------------------------------------------------------------------------------------------
+  wire             cur_adv;
+  wire             pop;
+  wire             rd_go;
+  wire             rd_land;
+  wire [SGE_W-1:0] q_head;
+
+  // The current SGE is used up by this cycle's piece, or is empty (zero length), or is skipped.
+  assign cur_adv  = (piece_go && cur_le) ||
+      (run && cur_v_reg && cur_rem_reg == {`OMR_MLEN_W{1'b0}}) || skip_adv;
+  assign pop = (cur_adv || (ac_v_reg && !cur_v_reg)) && (qn_reg != 2'd0) && !fin;
+  // SGEs 0 and 1 come with the load; the reader fetches SGE 2 on. Port A (the load) takes
+  // banks 0 and 1 in an LD0 cycle, so the reader waits for those banks then.
+  assign rd_go    = ac_v_reg && !fin && (rd_next_reg < ac_nsge) &&
+      ({1'b0, qn_reg} + {2'b00, rd_fly_reg} < 3'd2) && !(sa_busy && !rd_next_reg[1]);
+  // A read lands one cycle after it was issued; one landing in the cycle its message finishes
+  // is dropped with the walker state (rd_go is never high in a finishing cycle).
+  assign rd_land = rd_fly_reg;
+  assign q_head = q0_reg;
+  assign sb_en = rd_go;
+  assign sb_slot = ac_slot;
+  assign sb_idx = rd_next_reg[3:0];
+
+  always @* begin
+    cur_v_next   = cur_v_reg;
+    cur_va_next  = cur_va_reg;
+    cur_rem_next = cur_rem_reg;
+    cur_key_next = cur_key_reg;
+    cur_idx_next = cur_idx_reg;
+    cur_off_next = cur_off_reg;
+    skip_next    = skip_reg;
+    seek_next    = seek_reg;
+    if (piece_go) begin
+      cur_va_next  = cur_va_reg + {{(`OMR_VA_W - PAY_W) {1'b0}}, piece_len};
+      cur_rem_next = cur_rem_reg - {{(`OMR_MLEN_W - PAY_W) {1'b0}}, piece_len};
+      cur_off_next = cur_off_reg + {{(`OMR_MLEN_W - PAY_W) {1'b0}}, piece_len};
+    end
+    if (seek_reg && cur_v_reg) begin
+      if (skip_adv) begin
+        skip_next = skip_reg - cur_rem_reg;
+      end else begin
+        cur_va_next  = cur_va_reg + {{(`OMR_VA_W - `OMR_MLEN_W) {1'b0}}, skip_reg};
+        cur_rem_next = cur_rem_reg - skip_reg;
+        cur_off_next = skip_reg;
+        skip_next    = {`OMR_MLEN_W{1'b0}};
+        seek_next    = 1'b0;
+      end
+    end
+    if (cur_adv || (ac_v_reg && !cur_v_reg)) begin
+      if (pop) begin
+        cur_v_next   = 1'b1;
+        cur_va_next  = q_head[0+:`OMR_VA_W];
+        cur_rem_next = q_head[SGE_LEN_LSB+:`OMR_MLEN_W];
+        cur_key_next = q_head[SGE_KEY_LSB+:`OMR_KEY_W];
+        cur_idx_next = cur_idx_reg + 4'd1;
+        cur_off_next = {`OMR_MLEN_W{1'b0}};
+      end else begin
+        cur_v_next = 1'b0;
+      end
+    end
+  end
+
+  // Prefetch queue: pop from the head, push the landing read at the tail.
+  always @* begin
+    q0_next = q0_reg;
+    q1_next = q1_reg;
+    qn_next = qn_reg;
+    if (pop) begin
+      q0_next = q1_reg;
+      qn_next = qn_reg - 2'd1;
+    end
+    if (rd_land && !fin) begin
+      if (qn_next == 2'd0) begin
+        q0_next = sb_sge;
+      end else begin
+        q1_next = sb_sge;
+      end
+      qn_next = qn_next + 2'd1;
+    end
+  end
+
+  always @* begin
+    rd_next_next = rd_next_reg;
+    if (rd_go) begin
+      rd_next_next = rd_next_reg + 5'd1;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Registers of the active message: loaded from the next-message register at a swap.
+  // ------------------------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst) begin
+      ac_v_reg <= 1'b0;
+    end else if (swap) begin
+      ac_v_reg <= 1'b1;
+    end else if (fin) begin
+      ac_v_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (swap) begin
+      ac_slot      <= nx_slot;
+      ac_qid       <= nx_qid;
+      ac_typ       <= nx_typ;
+      ac_imm       <= nx_imm;
+      ac_rwqe      <= nx_rwqe;
+      ac_flags     <= nx_flags;
+      ac_opc       <= nx_opc;
+      ac_len       <= nx_len;
+      ac_rkey      <= nx_rkey;
+      ac_immd      <= nx_immd;
+      ac_wrid      <= nx_wrid;
+      ac_nsge      <= nx_nsge;
+      ac_rqpn      <= nx_rqpn;
+      ac_pd        <= nx_pd;
+      ac_rmac      <= nx_rmac;
+      ac_rip       <= nx_rip;
+      ac_sport     <= nx_sport;
+      ac_tos       <= nx_tos;
+      ac_vlan      <= nx_vlan;
+      ac_vtci      <= nx_vtci;
+      ac_cqn       <= nx_cqn;
+      ac_ack_every <= nx_ack_every;
+      ac_tok_lim   <= nx_tok_lim;
+      ac_depth     <= nx_depth;
+      ac_sq_ci     <= nx_sq_ci;
+      ac_nblk      <= nx_nblk;
+      ac_rd_psns   <= nx_rd_psns;
+      ac_mtu       <= nx_mtu;
+      ac_last_pay  <= nx_last_pay;
+      ac_blk_mtu   <= nx_blk_mtu;
+      ac_blk_last  <= nx_blk_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (swap) begin
+      npsn_reg   <= nx_npsn;
+      rpl_reg    <= nx_replay;
+      hwm_reg    <= (nx_replay != {`OMR_PSN_W{1'b0}}) ? nx_hwm : nx_npsn;
+      ar_reg     <= nx_ar_cnt;
+      msn_reg    <= nx_msn;
+      tok_reg    <= nx_tokens;
+      win_reg    <= nx_win_left;
+      burst_reg  <= nx_burst_left;
+      pkts_reg   <= nx_pkts;
+      bytes_reg  <= nx_bytes;
+      off_reg    <= nx_off;
+      raddr_reg  <= nx_raddr;
+      npk_reg    <= nx_npk;
+      pay_reg    <= (nx_npk == 24'd1) ? nx_last_pay : nx_mtu;
+      lastp_reg  <= (nx_npk == 24'd1);
+      firstp_reg <= (nx_off == {`OMR_MLEN_W{1'b0}});
+    end else if (ac_v_reg) begin
+      npsn_reg   <= npsn_next;
+      rpl_reg    <= rpl_next;
+      ar_reg     <= ar_next;
+      tok_reg    <= tok_next;
+      win_reg    <= win_next;
+      burst_reg  <= burst_next;
+      pkts_reg   <= pkts_next;
+      bytes_reg  <= bytes_next;
+      off_reg    <= off_next;
+      raddr_reg  <= raddr_next;
+      npk_reg    <= npk_next;
+      pay_reg    <= pay_next;
+      lastp_reg  <= lastp_next;
+      firstp_reg <= firstp_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      open_reg   <= 1'b0;
+      seek_reg   <= 1'b0;
+      cur_v_reg  <= 1'b0;
+      qn_reg     <= 2'd0;
+      rd_fly_reg <= 1'b0;
+    end else if (swap) begin
+      open_reg   <= 1'b0;
+      seek_reg   <= (nx_off != {`OMR_MLEN_W{1'b0}});
+      cur_v_reg  <= (nx_nsge != 5'd0);
+      qn_reg     <= (nx_nsge > 5'd1) ? 2'd1 : 2'd0;
+      rd_fly_reg <= 1'b0;
+    end else if (fin) begin
+      open_reg   <= 1'b0;
+      seek_reg   <= 1'b0;
+      cur_v_reg  <= 1'b0;
+      qn_reg     <= 2'd0;
+      rd_fly_reg <= 1'b0;
+    end else begin
+      open_reg   <= open_next;
+      seek_reg   <= seek_next;
+      cur_v_reg  <= cur_v_next;
+      qn_reg     <= qn_next;
+      rd_fly_reg <= rd_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (swap) begin
+      prem_reg    <= {PAY_W{1'b0}};
+      pfirst_reg  <= 1'b0;
+      plast_reg   <= 1'b0;
+      skip_reg    <= nx_off;
+      cur_va_reg  <= nx_sge0[0+:`OMR_VA_W];
+      cur_rem_reg <= nx_sge0[SGE_LEN_LSB+:`OMR_MLEN_W];
+      cur_key_reg <= nx_sge0[SGE_KEY_LSB+:`OMR_KEY_W];
+      cur_idx_reg <= 4'd0;
+      cur_off_reg <= {`OMR_MLEN_W{1'b0}};
+      q0_reg      <= nx_sge1;
+      rd_next_reg <= 5'd2;
+    end else if (ac_v_reg) begin
+      prem_reg    <= prem_next;
+      pfirst_reg  <= pfirst_next;
+      plast_reg   <= plast_next;
+      skip_reg    <= skip_next;
+      cur_va_reg  <= cur_va_next;
+      cur_rem_reg <= cur_rem_next;
+      cur_key_reg <= cur_key_next;
+      cur_idx_reg <= cur_idx_next;
+      cur_off_reg <= cur_off_next;
+      q0_reg      <= q0_next;
+      q1_reg      <= q1_next;
+      rd_next_reg <= rd_next_next;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Store back at a finish.
+  // ------------------------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst) begin
+      st_valid <= 1'b0;
+    end else begin
+      st_valid <= fin;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fin) begin
+      st_slot       <= ac_slot;
+      st_done       <= msg_done;
+      st_reason     <= stop_burst ? `OMR_RPT_BURST : stop_win ? `OMR_RPT_WINDOW : `OMR_RPT_TOKENS;
+      st_npsn       <= npsn_next;
+      st_hwm        <= (rpl_next != {`OMR_PSN_W{1'b0}}) ? hwm_reg : npsn_next;
+      st_ar_cnt     <= ar_next;
+      st_sq_ci      <= msg_done ? ac_sq_ci + {13'd0, ac_nblk} : ac_sq_ci;
+      st_msg_off    <= msg_done ? {`OMR_MLEN_W{1'b0}} : off_next;
+      st_msn        <= (msg_done && ac_rwqe) ? msn_reg + 1'b1 : msn_reg;
+      st_tokens     <= tok_next;
+      st_win_left   <= win_next;
+      st_burst_left <= burst_next;
+      st_pkts       <= pkts_next;
+      st_bytes      <= bytes_next;
+      st_sge_idx    <= cur_idx_reg;
+      st_sge_off    <= cur_off_next;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Output FIFOs.
+  // ------------------------------------------------------------------------------------------
+  wire [ `OMR_HD_W-1:0] hd_word;
+  wire [     GAT_W-1:0] gat_word;
+  wire [     GAT_W-1:0] gat_out;
+  wire [    WREC_W-1:0] wrec_word;
+  wire [    WREC_W-1:0] wrec_out;
+  reg  [`OMR_CQR_W-1:0] rcqe_word;
+  wire                  gat_push;
+  wire [`OMR_PSN_W-1:0] last_psn;
+
+  omr_seg_hdr #(
+      .QID_W(QID_W)
+  ) u_hdr (
+      .typ      (ac_typ),
+      .with_imm (ac_imm),
+      .first    (firstp_reg),
+      .last     (lastp_reg),
+      .ackreq   (!ac_raw && ackreq),
+      .retry    (rpl_reg != {`OMR_PSN_W{1'b0}}),
+      .solicited(lastp_reg && ac_rwqe && ac_flags[`OMR_WQF_SOLICITED]),
+      .dqpn     (ac_rqpn),
+      .psn      (npsn_reg),
+      .raddr    (raddr_reg),
+      .msn      (msn_reg),
+      .offset   (off_reg),
+      .rkey     (ac_rkey),
+      .length   (ac_len),
+      .imm      (ac_immd),
+      .dmac     (ac_rmac),
+      .dip      (ac_rip),
+      .sport    (ac_sport),
+      .tos      (ac_tos),
+      .vtci     (ac_vtci),
+      .vlan     (ac_vlan),
+      .paylen   (pay_reg),
+      .qid      (ac_qid),
+      .hd       (hd_word)
+  );
+
+  // The FIFO occupancy counts are not needed: their registered s_ready is the room check.
+  /* verilator lint_off PINCONNECTEMPTY */
+  omr_sync_fifo #(
+      .WIDTH(`OMR_HD_W),
+      .DEPTH(2)
+  ) u_hd_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(hdr_go),
+      .s_ready(hd_ready),
+      .s_data (hd_word),
+      .m_valid(m_reqhd_valid),
+      .m_ready(m_reqhd_ready),
+      .m_data (m_reqhd_data),
+      .count  ()
+  );
+
+  assign gat_push = piece_go || zero_pkt;
+  assign gat_word = {
+    ac_qid,
+    ac_pd,
+    zero_pkt ? {`OMR_KEY_W{1'b0}} : cur_key_reg,
+    zero_pkt ? {`OMR_VA_W{1'b0}} : cur_va_reg,
+    zero_pkt ? {PAY_W{1'b0}} : piece_len,
+    zero_pkt || hdr_go || pfirst_reg,
+    zero_pkt || piece_last
+  };
+
+  omr_sync_fifo #(
+      .WIDTH(GAT_W),
+      .DEPTH(4)
+  ) u_gat_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(gat_push),
+      .s_ready(gat_ready),
+      .s_data (gat_word),
+      .m_valid(m_gat_valid),
+      .m_ready(m_gat_ready),
+      .m_data (gat_out),
+      .count  ()
+  );
+
+  assign {m_gat_qid, m_gat_pd, m_gat_key, m_gat_va, m_gat_len, m_gat_first, m_gat_last} = gat_out;
+
+  // Last PSN of the message, sent with its first packet: every packet, or every PSN of a Read.
+  assign last_psn = npsn_reg + (ac_read ? ac_rd_psns : npk_reg) - 1'b1;
+  assign wrec_word = {
+    ac_qid,
+    ac_sq_ci,
+    npsn_reg,
+    last_psn,
+    ac_opc,
+    ac_flags[`OMR_WQF_SIGNALED],
+    ac_wrid,
+    ac_len,
+    ac_cqn,
+    msn_reg
+  };
+
+  omr_sync_fifo #(
+      .WIDTH(WREC_W),
+      .DEPTH(2)
+  ) u_wrec_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(hdr_go && need_wrec),
+      .s_ready(wrec_ready),
+      .s_data (wrec_word),
+      .m_valid(m_wrec_valid),
+      .m_ready(m_wrec_ready),
+      .m_data (wrec_out),
+      .count  ()
+  );
+
+  assign {m_wrec_qid, m_wrec_sq_idx, m_wrec_first_psn, m_wrec_last_psn, m_wrec_wqe_opc,
+          m_wrec_signaled, m_wrec_wrid, m_wrec_len, m_wrec_cqn, m_wrec_msn} = wrec_out;
+
+  // CQE request of a signaled raw frame, sent when its header descriptor is emitted.
+  always @* begin
+    rcqe_word                               = {`OMR_CQR_W{1'b0}};
+    rcqe_word[`OMR_CQR_CQN+:`OMR_CQN_W]     = ac_cqn;
+    rcqe_word[`OMR_CQR_QID+:QID_W]          = ac_qid;
+    rcqe_word[`OMR_CQR_WRID+:64]            = ac_wrid;
+    rcqe_word[`OMR_CQR_BYTES+:`OMR_MLEN_W]  = ac_len;
+    rcqe_word[`OMR_CQR_OPC+:8]              = `OMR_CQE_OPC_RAW_SEND;
+    rcqe_word[`OMR_CQR_STATUS+:`OMR_ERR_W]  = `OMR_ERR_NONE;
+    rcqe_word[`OMR_CQR_WQE_IDX+:`OMR_IDX_W] = ac_sq_ci;
+  end
+
+  omr_sync_fifo #(
+      .WIDTH(`OMR_CQR_W),
+      .DEPTH(2)
+  ) u_rcqe_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(hdr_go && need_rcqe),
+      .s_ready(rcqe_ready),
+      .s_data (rcqe_word),
+      .m_valid(m_rcqe_valid),
+      .m_ready(m_rcqe_ready),
+      .m_data (m_rcqe_data),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign ev_pkt        = hdr_go;
+  assign ev_msg        = msg_done;
+  assign ev_stop_burst = stop_go && stop_burst;
+  assign ev_stop_win   = stop_go && !stop_burst && stop_win;
+  assign ev_stop_tok   = stop_go && !stop_burst && !stop_win;
+
+  // The fence flag is not needed: a Read is sent in SQ order like every request.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok;
+  assign unused_ok = &{1'b0, ac_flags[7:2]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

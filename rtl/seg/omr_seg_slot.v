@@ -1,0 +1,525 @@
+// omr_seg_slot: one service slot of the segmenter (one dispatched queue).
+// Function: holds a service from dispatch to report: context READ, WQE block requests, the
+//   hand-over to the packet engine and its store-backs, the next WQE of the burst, the flush
+//   walk of a queue in the ERROR state (one CQE per WQE), a pending rewind, the masked context
+//   write-back of the requester TX group and the report to the scheduler.
+// Latency: one state step per cycle; every request is a level held until its grant.
+// Handshakes: *_req levels towards the control block's arbiters, *_grant one-cycle grants back;
+//   the *_hit strobes are the intake, WQE store and engine results for this slot.
+// Ordering: one READ, then block requests in index order (the descriptor cache answers one
+//   queue in order), the write-back request only after every block response and store of the
+//   service, and the report only after the write-back was accepted, so the queue's next
+//   service reads the written state.
+`include "omr_defs.vh"
+module omr_seg_slot #(
+    parameter QID_W = 15
+) (
+    input  wire                             clk,           // clock
+    input  wire                             rst,           // synchronous reset
+    // allocation by a dispatch
+    input  wire                             alloc,         // take this dispatch
+    input  wire [                QID_W-1:0] a_qid,         // queue
+    input  wire [           `OMR_IDX_W-1:0] a_pi,          // producer index
+    input  wire [                      7:0] a_burst,       // burst packets (0 counts as 1)
+    output wire                             busy,          // slot in use
+    output wire                             rw_match_ok,   // a rewind for qid may attach
+    output wire                             rw_pend,       // a rewind is attached
+    output reg  [                QID_W-1:0] qid,           // queue of the service
+    output reg  [           `OMR_IDX_W-1:0] pi,            // producer index of the dispatch
+    // context request
+    output wire                             ctx_req,       // READ or write-back wanted
+    output wire                             ctx_wr,        // the request is the write-back
+    input  wire                             ctx_grant,     // the request was taken
+    // early intake fields (with e_hit)
+    input  wire                             e_hit,         // READ response for this slot
+    input  wire                             e_err,         // fill error
+    input  wire [      `OMR_CX_STATE_W-1:0] e_state,       // QP state
+    input  wire                             e_enable,      // queue enabled
+    input  wire                             e_raw,         // raw queue
+    input  wire [          `OMR_ADDR_W-1:0] e_sq_base,     // ring base
+    input  wire [   `OMR_CX_RING_LOG_W-1:0] e_sq_log,      // ring size log2
+    input  wire [           `OMR_IDX_W-1:0] e_sq_ci,       // consumer index
+    input  wire [           `OMR_IDX_W-1:0] e_cpl_idx,     // oldest uncompleted WQE
+    input  wire                             e_flushed,     // flushed marker
+    input  wire [           `OMR_ERR_W-1:0] e_err_syn,     // error syndrome
+    input  wire [           `OMR_PSN_W-1:0] e_npsn,        // next PSN
+    input  wire [                      7:0] e_ar_cnt,      // packets since ack request
+    input  wire [          `OMR_MLEN_W-1:0] e_msg_off,     // message offset
+    input  wire [           `OMR_MSN_W-1:0] e_msn,         // next MSN
+    input  wire [           `OMR_CQN_W-1:0] e_cqn,         // CQ of the SQ
+    input  wire                             e_hwm_v,       // high-water PSN valid
+    input  wire [           `OMR_PSN_W-1:0] e_hwm,         // high-water PSN
+    // late intake fields (with l_hit)
+    input  wire                             l_hit,         // late fields for this slot
+    input  wire [`OMR_CX_TOKEN_DEPTH_W-1:0] l_tokens,      // refilled tokens
+    input  wire [                     15:0] l_tick,        // tick of the refill
+    input  wire [                      8:0] l_win_left,    // window room
+    // descriptor requests
+    output wire                             dq_req,        // a block request is wanted
+    output wire                             dq_flush,      // it is a flush walk request
+    output reg  [           `OMR_IDX_W-1:0] dq_idx,        // its ring index
+    output wire [                      2:0] dq_blk,        // its block number in the WQE
+    output reg  [          `OMR_ADDR_W-1:0] sq_base,       // ring base
+    output reg  [   `OMR_CX_RING_LOG_W-1:0] sq_log,        // ring size log2
+    input  wire                             dq_grant,      // the request was taken
+    // WQE store results
+    input  wire                             b0_hit,        // control block parsed
+    input  wire                             b0_err,        // it had an AXI error
+    input  wire [                      2:0] b0_nblk,       // blocks of the WQE
+    input  wire                             dn_hit,        // WQE complete
+    input  wire                             dn_bad,        // malformed
+    input  wire                             dn_err,        // AXI error on a block
+    // hand-over to the engine
+    output wire                             rdy_req,       // WQE and context ready
+    input  wire                             rdy_grant,     // pushed to the ready queue
+    // engine store-back (with s_hit)
+    input  wire                             s_hit,         // store for this slot
+    input  wire                             s_done,        // message complete
+    input  wire [           `OMR_RPT_W-1:0] s_reason,      // stop reason
+    input  wire [           `OMR_PSN_W-1:0] s_npsn,        // fields stored back
+    input  wire [                      7:0] s_ar_cnt,
+    input  wire [           `OMR_IDX_W-1:0] s_sq_ci,
+    input  wire [          `OMR_MLEN_W-1:0] s_msg_off,
+    input  wire [           `OMR_MSN_W-1:0] s_msn,
+    input  wire [`OMR_CX_TOKEN_DEPTH_W-1:0] s_tokens,
+    input  wire [                      8:0] s_win_left,
+    input  wire [                      8:0] s_burst_left,
+    input  wire [                      7:0] s_pkts,
+    input  wire [          `OMR_MLEN_W-1:0] s_bytes,
+    input  wire [                      3:0] s_sge_idx,
+    input  wire [          `OMR_MLEN_W-1:0] s_sge_off,
+    input  wire [           `OMR_PSN_W-1:0] s_hwm,
+    // rewind attach
+    input  wire                             rw_att,        // attach this rewind
+    input  wire [           `OMR_PSN_W-1:0] rw_psn,        // resume PSN
+    input  wire [           `OMR_IDX_W-1:0] rw_idx,        // resume SQ index
+    input  wire [          `OMR_MLEN_W-1:0] rw_off,        // resume message offset
+    input  wire [           `OMR_MSN_W-1:0] rw_msn,        // resume MSN
+    // malformed WQE report
+    output wire                             err_req,       // report BAD_WQE
+    input  wire                             err_grant,     // taken
+    // flush CQE (strobe, built by the control block with the parsed control block)
+    output wire                             fc_push,       // a flush CQE for this slot
+    output wire [           `OMR_ERR_W-1:0] fc_status,     // its status
+    output reg  [           `OMR_CQN_W-1:0] cqn,           // CQ of the SQ
+    // report
+    output wire                             rpt_req,       // report wanted
+    input  wire                             rpt_grant,     // taken
+    output wire [           `OMR_IDX_W-1:0] rpt_ci,        // new consumer index
+    output reg  [          `OMR_MLEN_W-1:0] bytes,         // frame bytes of the service
+    output reg  [                      7:0] pkts,          // packets of the service
+    output reg  [           `OMR_RPT_W-1:0] reason,        // reason
+    // state the engine loads and the write-back sends
+    output reg                              raw,           // raw queue
+    output reg  [           `OMR_IDX_W-1:0] sq_ci,         // SQ index of the next WQE
+    output reg  [           `OMR_PSN_W-1:0] npsn,          // next PSN
+    output reg  [                      7:0] ar_cnt,        // packets since ack request
+    output reg  [          `OMR_MLEN_W-1:0] msg_off,       // message offset
+    output reg  [           `OMR_MSN_W-1:0] msn,           // next MSN
+    output reg  [`OMR_CX_TOKEN_DEPTH_W-1:0] tokens,        // token level
+    output reg  [                     15:0] tick,          // tick of the last refill
+    output reg  [                      8:0] win_left,      // window room
+    output reg  [                      8:0] burst_left,    // burst left
+    output reg  [                      2:0] nblk,          // blocks of the current WQE
+    output reg  [                      3:0] sge_idx,       // SGE reached
+    output reg  [          `OMR_MLEN_W-1:0] sge_off,       // offset in that SGE
+    output reg                              flushed,       // flushed marker
+    output reg                              hwm_v,         // high-water PSN valid
+    output reg  [           `OMR_PSN_W-1:0] hwm,           // high-water PSN
+    output reg                              rwd_v,         // rewind attached
+    output reg  [           `OMR_PSN_W-1:0] rwd_psn,       // its PSN
+    output reg  [           `OMR_IDX_W-1:0] rwd_idx,       // its SQ index
+    output reg  [          `OMR_MLEN_W-1:0] rwd_off,       // its message offset
+    output reg  [           `OMR_MSN_W-1:0] rwd_msn        // its MSN
+);
+
+  localparam ST_W = 4;
+  localparam S_FREE = 4'd0;
+  localparam S_RD = 4'd1;
+  localparam S_RDW = 4'd2;
+  localparam S_NEXT = 4'd3;
+  localparam S_F0 = 4'd4;
+  localparam S_W0 = 4'd5;
+  localparam S_FN = 4'd6;
+  localparam S_WN = 4'd7;
+  localparam S_ENG = 4'd8;
+  localparam S_ERR = 4'd9;
+  localparam S_FLQ = 4'd10;
+  localparam S_FLW = 4'd11;
+  localparam S_WB = 4'd12;
+  localparam S_RPT = 4'd13;
+
+  generate
+    if (QID_W < 2 || QID_W > `OMR_QIDF_W) begin : g_bad_qid_w
+      $error("omr_seg_slot: QID_W must be 2 to 16");
+    end
+  endgenerate
+
+  reg  [      ST_W-1:0] st_reg;
+  reg  [      ST_W-1:0] st_next;
+  reg  [           2:0] blk_reg;
+  reg  [           2:0] blk_next;
+  reg                   late_reg;
+  reg                   late_next;
+  reg                   wqe_ok_reg;
+  reg                   wqe_ok_next;
+  reg                   wb_skip_reg;
+  reg                   wb_skip_next;
+  reg                   ffirst_reg;
+  reg                   ffirst_next;
+  reg  [`OMR_IDX_W-1:0] fidx_next;
+  reg  [`OMR_ERR_W-1:0] err_syn;
+  reg  [`OMR_RPT_W-1:0] reason_next;
+  wire                  fl_end;
+  wire [`OMR_IDX_W-1:0] fl_room;
+  wire [`OMR_IDX_W-1:0] fl_step;
+
+  assign busy = (st_reg != S_FREE);
+  assign rw_match_ok = (st_reg != S_FREE) && (st_reg != S_RPT);
+  assign rw_pend = rwd_v;
+  assign ctx_req = (st_reg == S_RD) || ((st_reg == S_WB) && late_reg && !wb_skip_reg);
+  assign ctx_wr = (st_reg == S_WB);
+  assign dq_req = (st_reg == S_F0) || (st_reg == S_FN) || ((st_reg == S_FLQ) && !fl_end);
+  assign dq_flush = (st_reg == S_FLQ);
+  // A flush walk reads control blocks only (block number 0).
+  assign dq_blk = (st_reg == S_FLQ) ? 3'd0 : blk_reg;
+  // A WQE goes to the ready queue in the cycle its check completes (or later, once the late
+  // intake fields are in).
+  assign rdy_req = (st_reg == S_WN) && late_reg && (wqe_ok_reg || (dn_hit && !dn_bad && !dn_err));
+  assign err_req = (st_reg == S_ERR);
+  // The report waits for the late intake fields, so that none lands after the slot is freed.
+  assign rpt_req = (st_reg == S_RPT) && late_reg;
+  assign rpt_ci = rwd_v ? rwd_idx : sq_ci;
+  assign fc_push = (st_reg == S_FLW) && b0_hit && !b0_err;
+  assign fc_status = ffirst_reg ? err_syn : `OMR_ERR_FLUSH;
+  // The flush walk ends at the producer index; a WQE whose blocks would pass it ends it too.
+  assign fl_end = (dq_idx == pi);
+  assign fl_room = pi - dq_idx;
+  assign fl_step = ({13'd0, b0_nblk} > fl_room) ? fl_room : {13'd0, b0_nblk};
+
+  // ------------------------------------------------------------------------------------------
+  // State machine.
+  // ------------------------------------------------------------------------------------------
+  always @* begin
+    st_next     = st_reg;
+    reason_next = reason;
+    case (st_reg)
+      S_FREE: begin
+        if (alloc) begin
+          st_next = S_RD;
+        end
+      end
+      S_RD: begin
+        if (ctx_grant) begin
+          st_next = S_RDW;
+        end
+      end
+      S_RDW: begin
+        if (e_hit) begin
+          if (e_err) begin
+            st_next     = S_RPT;
+            reason_next = `OMR_RPT_ERROR;
+          end else if (e_state == `OMR_QPS_ERROR || e_state == `OMR_QPS_FLUSHED || e_flushed) begin
+            st_next = S_FLQ;
+          end else if (e_state != `OMR_QPS_READY || !e_enable) begin
+            st_next     = S_RPT;
+            reason_next = `OMR_RPT_ERROR;
+          end else if (e_sq_ci == pi) begin
+            st_next     = S_WB;
+            reason_next = `OMR_RPT_NO_WORK;
+          end else begin
+            // The first WQE needs no NEXT decision (the burst is at least one packet; the
+            // window is checked by the engine): its block request goes out at once.
+            st_next = S_F0;
+          end
+        end
+      end
+      S_NEXT: begin
+        if (burst_left == 9'd0) begin
+          st_next     = S_WB;
+          reason_next = (sq_ci == pi) ? `OMR_RPT_NO_WORK : `OMR_RPT_BURST;
+        end else if (sq_ci == pi) begin
+          st_next     = S_WB;
+          reason_next = `OMR_RPT_NO_WORK;
+        end else if (!raw && late_reg && win_left == 9'd0) begin
+          st_next     = S_WB;
+          reason_next = `OMR_RPT_WINDOW;
+        end else begin
+          st_next = S_F0;
+        end
+      end
+      S_F0: begin
+        if (dq_grant) begin
+          st_next = S_W0;
+        end
+      end
+      S_W0: begin
+        if (b0_hit) begin
+          st_next = (b0_nblk > 3'd1) ? S_FN : S_WN;
+        end
+      end
+      S_FN: begin
+        if (dq_grant && (blk_reg + 3'd1 == nblk)) begin
+          st_next = S_WN;
+        end
+      end
+      S_WN: begin
+        if (dn_hit && dn_err) begin
+          st_next     = S_WB;
+          reason_next = `OMR_RPT_ERROR;
+        end else if (dn_hit && dn_bad) begin
+          st_next = S_ERR;
+        end else if (rdy_grant) begin
+          st_next = S_ENG;
+        end
+      end
+      S_ENG: begin
+        if (s_hit) begin
+          st_next     = s_done ? S_NEXT : S_WB;
+          reason_next = s_reason;
+        end
+      end
+      S_ERR: begin
+        if (err_grant) begin
+          st_next     = S_WB;
+          reason_next = `OMR_RPT_ERROR;
+        end
+      end
+      S_FLQ: begin
+        if (fl_end) begin
+          st_next     = S_WB;
+          reason_next = `OMR_RPT_ERROR;
+        end else if (dq_grant) begin
+          st_next = S_FLW;
+        end
+      end
+      S_FLW: begin
+        if (b0_hit) begin
+          if (b0_err) begin
+            st_next     = S_WB;
+            reason_next = `OMR_RPT_ERROR;
+          end else begin
+            st_next = S_FLQ;
+          end
+        end
+      end
+      S_WB: begin
+        if (late_reg && (wb_skip_reg || ctx_grant)) begin
+          st_next = S_RPT;
+        end
+      end
+      default: begin
+        if (rpt_grant) begin
+          st_next = S_FREE;
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      st_reg <= S_FREE;
+    end else begin
+      st_reg <= st_next;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Control flags: late intake landed, WQE checked good, write-back skipped (context unknown),
+  // first flush CQE still to send, block counter.
+  // ------------------------------------------------------------------------------------------
+  always @* begin
+    late_next    = late_reg;
+    wqe_ok_next  = wqe_ok_reg;
+    wb_skip_next = wb_skip_reg;
+    ffirst_next  = ffirst_reg;
+    blk_next     = blk_reg;
+    if (alloc) begin
+      late_next    = 1'b0;
+      wb_skip_next = 1'b0;
+      blk_next     = 3'd0;
+      wqe_ok_next  = 1'b0;
+    end
+    if (l_hit) begin
+      late_next = 1'b1;
+    end
+    if (st_reg == S_RDW && e_hit) begin
+      wb_skip_next = e_err || ((e_state == `OMR_QPS_READY) && !e_enable) ||
+          ((e_state != `OMR_QPS_READY) && (e_state != `OMR_QPS_ERROR) &&
+           (e_state != `OMR_QPS_FLUSHED) && !e_flushed);
+      ffirst_next = !(e_state == `OMR_QPS_FLUSHED || e_flushed);
+    end
+    if (st_reg == S_NEXT) begin
+      blk_next    = 3'd0;
+      wqe_ok_next = 1'b0;
+    end
+    if (st_reg == S_W0 && b0_hit) begin
+      blk_next = 3'd1;
+    end
+    if (st_reg == S_FN && dq_grant) begin
+      blk_next = blk_reg + 3'd1;
+    end
+    if (st_reg == S_WN && dn_hit && !dn_err && !dn_bad) begin
+      wqe_ok_next = 1'b1;
+    end
+    if (fc_push) begin
+      ffirst_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      late_reg    <= 1'b0;
+      wqe_ok_reg  <= 1'b0;
+      wb_skip_reg <= 1'b0;
+      ffirst_reg  <= 1'b0;
+      blk_reg     <= 3'd0;
+    end else begin
+      late_reg    <= late_next;
+      wqe_ok_reg  <= wqe_ok_next;
+      wb_skip_reg <= wb_skip_next;
+      ffirst_reg  <= ffirst_next;
+      blk_reg     <= blk_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reason <= `OMR_RPT_NO_WORK;
+    end else begin
+      reason <= reason_next;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Service fields: set at allocation and intake, updated by engine stores and the flush walk.
+  // ------------------------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (alloc) begin
+      qid        <= a_qid;
+      pi         <= a_pi;
+      burst_left <= (a_burst == 8'd0) ? 9'd1 : {1'b0, a_burst};
+      pkts       <= 8'd0;
+      bytes      <= {`OMR_MLEN_W{1'b0}};
+    end else if (s_hit) begin
+      burst_left <= s_burst_left;
+      pkts       <= s_pkts;
+      bytes      <= s_bytes;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (st_reg == S_RDW && e_hit) begin
+      raw     <= e_raw;
+      sq_base <= e_sq_base;
+      sq_log  <= e_sq_log;
+      cqn     <= e_cqn;
+      err_syn <= e_err_syn;
+      flushed <= e_flushed;
+    end else if (st_reg == S_FLQ && fl_end) begin
+      flushed <= 1'b1;
+    end else if (st_reg == S_FLW && b0_hit && b0_err) begin
+      flushed <= 1'b1;
+    end
+  end
+
+  // Block index: a service starts at the consumer index and steps through the WQE's blocks.
+  // The flush walk starts at the oldest uncompleted WQE (at the consumer index for a raw
+  // queue, whose frames completed when sent, or once the queue was flushed) and steps over one
+  // WQE per control block.
+  always @* begin
+    fidx_next = dq_idx;
+    if (st_reg == S_RDW && e_hit) begin
+      fidx_next = (e_state == `OMR_QPS_ERROR && !e_raw && !e_flushed) ? e_cpl_idx : e_sq_ci;
+    end else if (st_reg == S_NEXT) begin
+      fidx_next = sq_ci;
+    end else if ((st_reg == S_F0 || st_reg == S_FN) && dq_grant) begin
+      fidx_next = dq_idx + 1'b1;
+    end else if (st_reg == S_FLW && b0_hit && !b0_err) begin
+      fidx_next = dq_idx + fl_step;
+    end
+  end
+
+  always @(posedge clk) begin
+    dq_idx <= fidx_next;
+  end
+
+  always @(posedge clk) begin
+    if (st_reg == S_RDW && e_hit) begin
+      npsn    <= e_npsn;
+      ar_cnt  <= e_ar_cnt;
+      sq_ci   <= e_sq_ci;
+      msg_off <= e_msg_off;
+      msn     <= e_msn;
+      sge_idx <= 4'd0;
+      sge_off <= {`OMR_MLEN_W{1'b0}};
+    end else if (s_hit) begin
+      npsn    <= s_npsn;
+      ar_cnt  <= s_ar_cnt;
+      sq_ci   <= s_sq_ci;
+      msg_off <= s_msg_off;
+      msn     <= s_msn;
+      sge_idx <= s_sge_idx;
+      sge_off <= s_sge_off;
+    end else if (st_reg == S_FLQ && fl_end) begin
+      sq_ci   <= pi;
+      msg_off <= {`OMR_MLEN_W{1'b0}};
+      sge_idx <= 4'd0;
+      sge_off <= {`OMR_MLEN_W{1'b0}};
+    end else if (st_reg == S_FLW && b0_hit && b0_err) begin
+      sq_ci   <= dq_idx;
+      msg_off <= {`OMR_MLEN_W{1'b0}};
+    end
+  end
+
+  // High-water PSN: the PSN after the newest packet ever sent (valid once a service stored it).
+  always @(posedge clk) begin
+    if (st_reg == S_RDW && e_hit) begin
+      hwm_v <= e_hwm_v;
+      hwm   <= e_hwm;
+    end else if (s_hit) begin
+      hwm_v <= 1'b1;
+      hwm   <= s_hwm;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (l_hit) begin
+      tokens   <= l_tokens;
+      tick     <= l_tick;
+      win_left <= l_win_left;
+    end else if (s_hit) begin
+      tokens   <= s_tokens;
+      win_left <= s_win_left;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (st_reg == S_W0 && b0_hit) begin
+      nblk <= b0_nblk;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Rewind: attached while the service runs, applied by the write-back.
+  // ------------------------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst) begin
+      rwd_v <= 1'b0;
+    end else if (alloc) begin
+      rwd_v <= 1'b0;
+    end else if (rw_att) begin
+      rwd_v <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rw_att) begin
+      rwd_psn <= rw_psn;
+      rwd_idx <= rw_idx;
+      rwd_off <= rw_off;
+      rwd_msn <= rw_msn;
+    end
+  end
+
+endmodule
