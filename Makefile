@@ -45,6 +45,8 @@ lint:
 	  $(CHECK) lint:slang:$(RTL_F) $(B)/lint/slang-filelists.log slang -Werror $(INC) \
 	    -f $(RTL_F) || rc=1; \
 	fi; \
+	$(CHECK) lint:sw $(B)/lint/sw.log gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only \
+	  sw/omr_drv.c || rc=1; \
 	mkdir -p $(B)/lint; \
 	find rtl dv -type f \( -name '*.v' -o -name '*.sv' \) | sort >$(B)/lint/format.files; \
 	if [[ -s $(B)/lint/format.files ]]; then \

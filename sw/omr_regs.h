@@ -141,6 +141,7 @@ struct omr_wqe_ctrl {
 };
 
 /* CQE: 32 bytes, phase in bit 7 of byte 31 */
+#define OMR_CQE_BYTES 32u
 struct omr_cqe {
   uint64_t wrid;
   uint32_t byte_len;
