@@ -1,0 +1,393 @@
+Context cache
+=============
+
+``omr_ctx`` (``rtl/ctx``, file list ``rtl/ctx/ctx.f``) caches the 128-byte QP context lines
+held in DRAM at ``cfg_ctx_base + qid*128``. Its ports are those of the *Unit interfaces*
+chapter, section Context cache, with the DMA read and write client ports of section DMA client
+ports. This chapter describes the microarchitecture: stages, structures and their sizes,
+hazards, the ordering argument, the write-back and fill race, errors, events and the measured
+throughput and latency.
+
+The design follows the non-blocking resource access of *JingZhao: A Framework for Rapid NIC
+Prototyping in the Domain-Specific-Network Era*, section 4.1.1 (Resource Subsystem): lookup
+results go to a hit FIFO or to the fill path, waiting requests sit in per-QP logical queues of
+a dynamic multi-queue (the same paper, Appendix A; the common cell ``omr_dmq``), and a miss
+blocks only its own QP.
+
+.. contents::
+   :local:
+
+Modules
+-------
+
+==================  ===========================================================================
+module              function
+==================  ===========================================================================
+``omr_ctx``         top: ports, submodules, ``omr_dmq``, error report and event registers
+``omr_ctx_arb``     arbitration stage A: retry head, restarts and the six clients (round-robin)
+``omr_ctx_rob``     reorder buffer: one entry per request in flight, write payload storage
+``omr_ctx_lookup``  decision stage U: tag RAM, line state, replacement, all lookup decisions
+``omr_ctx_retry``   retry queue of requests that cannot be decided yet
+``omr_ctx_exec``    execute stages E1/E2: hit FIFO, data RAM banks, merge, responses
+``omr_ctx_fill``    miss FIFO, DMA read, line assembly, drain of a filled line's queue
+``omr_ctx_wb``      write-back table, evicted line buffer, DMA write, write completions
+==================  ===========================================================================
+
+Structures and sizes
+--------------------
+
+``SETS = CTX_ENTRIES / CTX_WAYS``; the set of a qid is its low ``log2(SETS)`` bits, the tag
+the remaining ``QID_W - log2(SETS)`` bits.
+
+=========================  ==================================  ==========  ========
+structure                  implementation                      enclosure   boot
+=========================  ==================================  ==========  ========
+sets x ways                                                    128 x 4     8 x 2
+tag array                  ``omr_ram_1r1w``, one lane per way  128 x 32 b  8 x 8 b
+line state                 flops: state (2 b), dirty, write-   512 x 5 b   16 x 5 b
+                           back wait, NRU bit; reset clears
+restart pointer            flops, one per set                  128 x 2 b   8 x 1 b
+data array                 ``omr_ram_1rw``, one bank per way   4 x 128 x   2 x 8 x
+                                                               1024 b      1024 b
+reorder buffer (ROB)       two ``omr_ram_1rw`` banks of        2 x 128 x   2 x 8 x
+                           payload (1024 b data, 128 b mask),  1152 b      1152 b
+                           one ``omr_free_list`` per bank
+logical queues             ``omr_dmq``, one queue per line     512 q, 256  16 q, 16
+                                                               slots       slots
+hit FIFO                   ``omr_sync_fifo``                   4 x 84 b    4 x 59 b
+drain FIFO                 ``omr_sync_fifo``                   6 x 20 b    6 x 16 b
+miss FIFO                  ``omr_sync_fifo`` (address, qid,    4 x 65 b    4 x 56 b
+                           way)
+fill FIFO                  ``omr_ram_fifo`` above 16 sets,     128 x 17 b  8 x 8 b
+                           else ``omr_sync_fifo``
+fill assembly, drain line  flops                               2 x 1024 b  2 x 1024 b
+write-back table           flops, FIFO with qid compare        32          8
+evicted line buffer        ``omr_sync_fifo`` (address, line)   2 x 1072 b  2 x 1072 b
+retry queue                flops, FIFO with qid compare        8           8
+=========================  ==================================  ==========  ========
+
+The logical queues are named by cache line, not by qid: every qid with waiting requests owns a
+line in WAIT or FILL state (below), and a line's queue is empty whenever the line is VALID or
+INV, so the line index names the QP's queue one to one while it has waiting requests. This
+keeps the ``omr_dmq`` head and tail tables at ``CTX_ENTRIES`` entries instead of
+``2^QID_W``.
+
+The ROB holds every request from its acceptance to its response (all operations but DBG_WAY,
+which reads no payload and takes no entry): its write payload, and through its index the
+request's place in the hit FIFO, a logical queue or the retry queue. Up to ``CTX_ROB - 1``
+requests are in flight (an allocation needs a free entry in each bank). The response data is
+not stored in the ROB: it is produced in E2 from the line, which the ordering below keeps
+unchanged until the request executes.
+
+Line states
+-----------
+
+=========  ===================================================================================
+state      meaning
+=========  ===================================================================================
+INV        free; may be allocated
+VALID      holds the qid's line; hits execute from the data array; may be replaced
+WAIT       allocated to a qid that missed; its fill has not started because the set has a
+           fill in flight, a WAIT line of the set goes first, or (write-back wait bit) the
+           qid's write-back has no write response yet. Requests of the qid queue on the line.
+FILL       the set's one fill is in flight or its queue is being drained. Requests queue on it.
+=========  ===================================================================================
+
+Only the decision stage moves a line out of INV, VALID or WAIT; only the drain end (FILL to
+VALID, or to INV after a fill error) moves it out of FILL; a write completion only clears the
+write-back wait bit of a WAIT line. These three never target one line in one cycle (asserted
+by the checker), so the per-line flops need no priority between them.
+
+Pipeline
+--------
+
+For a request accepted in cycle t (valid and ready high in t):
+
+====  ========  =================================================================================
+cyc.  stage     work
+====  ========  =================================================================================
+t     A         grant (retry head, then a restart, then the clients round-robin); ROB entry
+                allocated and the payload written; tag RAM read of the set
+t+1   U         tag compare, line state read from flops, decision, line/tag/NRU update; hit
+                FIFO push, retry push, write-back table allocation; dmq enqueue registered
+t+2   E1        hit FIFO or drain FIFO head selected; data bank read; ROB payload read
+t+3   E2        merge; bank write (WRITE, INSTALL); evicted line to the write-back buffer; fill
+                request to the miss FIFO; ROB entry freed; response register loaded
+t+4             response valid on ``m_<client>_rsp_*``
+====  ========  =================================================================================
+
+A hit is answered 4 cycles after its acceptance when the hit FIFO is empty; the requirement of
+at most 8 is met. U never stalls: the arbitration stage accepts a request only while every
+resource U may consume has room for the request in U and the new one (a hit FIFO entry, a
+write-back table entry, a retry entry, four dmq slots and the dmq reset sweep finished); these
+conditions come from registered counts.
+
+Decisions in U, per operation (``hit``: a VALID line of the qid; ``pending``: a WAIT or FILL
+line of the qid; ``parked``: an older request of the qid is in the retry queue, which takes
+precedence over everything else):
+
+=========  =====================================  ===========================================
+op         hit / pending                          neither
+=========  =====================================  ===========================================
+READ       execute / enqueue on the line (merge)  allocate a victim, enqueue on it; FILL if
+WRITE                                             the set's fill slot is free, else WAIT;
+                                                  park if no way can be replaced
+INSTALL    write the line / park                  allocate, write the line VALID and dirty;
+                                                  park if the qid has a write-back in flight
+FLUSH      clean: invalidate and respond; dirty:  respond; park if the qid has a write-back
+           invalidate, write back, park / park    in flight
+INVAL      invalidate and respond / park          respond
+DBG_WAY    read the way ``{set, way}``            the same, whatever the way holds; no state
+                                                  change
+=========  =====================================  ===========================================
+
+A replaced VALID victim that is dirty is written back: U allocates its write-back table entry
+and the hit FIFO entry carries an eviction, which reads the victim in E1 and pushes it to the
+write-back buffer in E2. Victim choice: an INV way (searched from the way numbered by the low
+set bits, so that a cache that is not full spreads its lines over all banks), else the first
+VALID way whose NRU bit is clear, else the first VALID way; WAIT and FILL lines are never
+replaced. NRU: a hit or an allocation sets the way's bit; when all bits of the set would be
+set, only this way's stays set. DBG_WAY does not touch the NRU bits. Undefined operation codes
+(6, 7) get a response with zero data.
+
+Fill and drain
+--------------
+
+A fill starts when U allocates a line in FILL state, or when a restart reaches U. The fill's
+hit FIFO entry pushes the request into the miss FIFO in E2, after any eviction of the same
+line, so the DMA read is issued only after the victim was read. The fill FIFO keeps the qid
+and way of every accepted read (data returns in request order); the DMA read tag is the set.
+``ceil(128/(DATA_W/8))`` beats are assembled into one line (a beat with ``s_dma_rd_err`` marks
+the fill failed).
+
+The drain loads the assembled line into the line register of the execute stage and dequeues
+the line's queue in ``omr_dmq`` (latency 2), one request per cycle ahead of the results and
+within the room of the drain FIFO. Drained READ and WRITE requests share E1 with the hit FIFO
+(alternating when both are ready) and execute on the line register. The drain ends when the
+last dequeue result said empty, no dequeue is in flight, the drain FIFO is empty and no request
+was enqueued on the line since the last dequeue was issued: a dequeue sees enqueues made before
+its issue cycle, so an enqueue in the issue cycle or a decision in it or later sets a flag that
+makes the drain dequeue again. At its end the line becomes VALID (dirty if a WRITE was
+drained) in the same cycle, so the next lookup hits, and the line register is written to its
+bank in the next cycle (the fin write); E1 does not use that bank while the fin write is
+pending, and the fin write yields only to an E2 write, so it waits one cycle at most. The next
+drain may load the line register in the cycle of the fin write.
+
+Restarts: a set whose fill slot is free and which has a WAIT line without write-back wait is
+flagged in a registered vector; a round-robin arbiter over the sets injects a restart into the
+arbitration stage (at most every third cycle). U re-checks the set (a stale restart does
+nothing) and starts the first startable WAIT way at or after the set's restart pointer, which
+then moves past it, so a WAIT line waits for at most ``CTX_WAYS - 1`` other fills of its set.
+A new miss of a set with a startable WAIT line waits too, so it cannot take the fill slot first.
+
+Write-back and the fill race
+----------------------------
+
+The write-back table holds every write-back from its allocation in U until its write
+completion. Allocation order, hit FIFO order, write request order and completion order are the
+same, so the table is a FIFO and the write tag is its entry index. At most one write-back per
+qid is in flight: a line is written back only from VALID, and a qid becomes VALID again only
+through a fill or an INSTALL, which both wait for its write-back to complete.
+
+A miss whose qid is in the table allocates its line in WAIT with the write-back wait bit set
+and registers the line with the table entry; the completion clears the bit, and the fill (a
+restart) reads DRAM only after the write response. The compare excludes the entry whose
+completion arrives in the same cycle, so a miss in that cycle goes straight to FILL instead of
+waiting for a completion that has already happened. INSTALL and FLUSH park while the qid has a
+write-back in flight; a dirty FLUSH invalidates the line, allocates the write-back and parks
+until its completion, so its response follows the write response. Reads never come from stale
+DRAM, and the DRAM model of the unit testbench checks it (no read of a qid while a write of it
+is outstanding).
+
+Retry queue
+-----------
+
+A request parks when its set has no replaceable way, when an INSTALL, FLUSH or INVAL meets a
+pending line, when an INSTALL or FLUSH meets a write-back in flight, after a dirty FLUSH, and
+whenever an older request of its qid is parked. The head is offered to the arbitration stage
+again after a wake event (a drain ended, a write completed, the previous head left); a wake
+that arrives while the head is in flight causes one more try. The head itself ignores younger
+parked requests of its qid. While the head waits for a way of its set, requests of other qids
+that would allocate in that set park behind it, so the next freed way goes to the head.
+
+Ordering argument
+-----------------
+
+Responses for one qid leave in acceptance order:
+
+* One request per cycle passes A and U in order. Every decision for a qid is taken in U in that
+  order.
+* While a qid has a parked request, every later request of the qid parks behind it (the retry
+  queue is a FIFO and only its head is re-tried), so no later request is decided first.
+* While a qid has a pending line, READ and WRITE enqueue on it in order and the others park;
+  the queue drains in order, and the line becomes VALID (so later requests hit) only in the
+  cycle its drain ends, after every queued request left the drain FIFO.
+* Hits go through the hit FIFO in decision order. A later fill of the same qid (after its line
+  was replaced or invalidated) is requested from E2 of a hit FIFO entry behind every earlier
+  hit of the qid, so the drain of that fill, and its responses, come after those hits; the
+  bank port rule (E1 waits for an E2 write of its bank) makes every hit see the writes of the
+  hits before it.
+* The execute stage produces one response per cycle from its response register.
+
+Other qids are not held: a miss waits in its line's queue, a parked request in the retry queue,
+and hits of other qids pass both (the retry queue orders only parked requests among themselves).
+
+Hazards
+-------
+
+* Tag RAM: U writes a tag in the cycle A reads the next request's set; the write of the
+  previous cycle is bypassed into U.
+* Data banks (single-port): E1 waits while E2 writes its bank in that cycle or a fin write is
+  pending on it. A WRITE or INSTALL hit followed by an operation on the same way therefore
+  costs one cycle.
+* ROB banks (single-port): the payload write of a new WRITE or INSTALL goes to the bank E1
+  does not read in that cycle; other allocations take the emptier bank.
+* A line being replaced keeps its data until its eviction and every earlier hit executed: both
+  are ahead of the fill request in the hit FIFO.
+
+Errors
+------
+
+A fill with ``s_dma_rd_err`` on any beat completes every request queued on the line with
+``m_<client>_rsp_err`` and zero data (the payloads of queued WRITEs are dropped), leaves the line
+INV, and reports ``OMR_ERR_CTX_FILL`` for the qid when its drain starts. A write completion
+with ``s_dma_wrc_err`` reports ``OMR_ERR_CTX_WB`` for the qid of that write-back; the line is
+already gone from the cache and DRAM keeps its old value; the FLUSH that caused it, if any,
+still answers without ``rsp_err`` (the interface defines ``rsp_err`` for fill errors only).
+``m_err_code`` carries the low four bits of the 8-bit codes (0xC and 0xD). The report is a
+one-cycle pulse; a write-back error and a fill error never meet, since the drain of a failed
+fill does not start in a cycle that reports a write-back error.
+
+Events
+------
+
+``ev_pulse`` bits, registered (one cycle after the event):
+
+===  ===============  ============================================================================
+bit  name             meaning
+===  ===============  ============================================================================
+0    HIT              a READ, WRITE or INSTALL found its line VALID
+1    MISS             a READ or WRITE allocated a line (one fill follows)
+2    MERGE            a READ or WRITE was queued on its qid's pending line (no second fill)
+3    EVICT            an allocation replaced a VALID line
+4    WRITE_BACK       a write-back request was accepted by the DMA write client
+5    SET_WAIT         a miss allocated a WAIT line for its set's fill slot, or parked because its
+                      set had no replaceable way (counted at every try)
+6    FILL_ERR         a fill error was reported
+7    WB_ERR           a write-back error was reported
+8    DEBUG_READ       a DBG_WAY read was executed
+9    PARK             a request was parked or re-parked in the retry queue
+10   WB_WAIT          a miss allocated a WAIT line for its qid's write-back
+===  ===============  ============================================================================
+
+Bits 11 to 15 are zero. The names are to be listed as ``OMR_EV_CTX_*`` in the shared
+definitions header.
+
+Debug reads
+-----------
+
+DBG_WAY returns the data bank content of ``{set, way}`` and ``m_<client>_rsp_info``:
+
+=======  ========================================================================
+bits     meaning
+=======  ========================================================================
+15       valid: the way is VALID
+14       dirty
+13       waiting: the way is WAIT or FILL (its data is not yet the owner's)
+12:0     owner tag, the qid bits above the set index; owner qid = tag x SETS + set
+=======  ========================================================================
+
+The *Unit interfaces* chapter names the fields (valid, dirty, owner qid) but gives no layout,
+and a 15-bit qid with two flags does not fit its 16 bits; this layout stands until that chapter
+fixes one.
+
+The debug port is a client of the same arbiter. A DBG_WAY needs only a hit FIFO entry (no ROB,
+write-back, retry or dmq space). Internal requests (retry, restart) never take two slots in a
+row while a client is eligible, and the clients are served round-robin, so a client that stays
+eligible is granted within 12 cycles (at most five other clients and six internal grants before
+it; ``omr_ctx_arb_chk`` asserts it). Cycles in which no hit FIFO entry is free extend this;
+they occur only while E1 waits: one cycle per bank conflict, or while an eviction or a fill
+waits for the DMA write data or read request channel.
+
+Reset
+-----
+
+Every control flop is reset and every line is INV; no RAM content is relied on. Requests are
+accepted once the ROB free lists (``CTX_ROB/2`` cycles) and the ``omr_dmq`` sweep (its
+``NUM_Q`` = ``CTX_ENTRIES`` and ``DEPTH`` = ``CTX_ROB`` cycles, the longer of the two) are
+done: 512 cycles at enclosure-100g, 16 at boot-25g. DBG_WAY is accepted earlier.
+
+Throughput and latency
+----------------------
+
+The requirement is one lookup per cycle sustained with all hits, a hit latency of at most 8
+cycles, and up to ``CTX_ROB`` misses in flight with a 200-cycle memory latency. Measured by
+``make test`` (tests of ``dv/unit/ctx/tests.txt``, the *Context cache unit testbench*
+chapter), at both configurations:
+
+======================================  ==================  ==================  =================
+figure                                  enclosure-100g      boot-25g            test
+======================================  ==================  ==================  =================
+lookups per cycle, READ hits, six       1.0000              1.0000              ``ctx_all_hit_rd``
+clients
+lookups per cycle, hits with 40 %       0.9098 (target      0.8360 (target      ``ctx_all_hit``
+WRITE                                   1.0: not met)       1.0: not met)
+hit latency (acceptance to response)    4 (min, mean, max)  4                   ``ctx_all_hit_rd``
+miss latency, 200-cycle memory, one     214                 220                 ``ctx_miss_lat``
+at a time
+======================================  ==================  ==================  =================
+
+Per-cycle argument: A accepts one request per cycle while the registered resource conditions
+hold; U decides one per cycle and never stalls; E1 takes one per cycle unless the bank
+conflict above or a full write-back buffer or miss FIFO holds it, and drained requests share
+E1 with hits. A READ hit never conflicts, so READ hits run at one per cycle. A WRITE or INSTALL
+hit is a read and a write of the single-port bank of its way; when the next operation uses the
+same way it waits one cycle, which is why the mixed figure is below one (with random lines
+spread over ``B`` ways and a WRITE share ``w`` the expected rate is about ``1/(1 + w/B)``). The
+architecture's RAM rule (single-port arrays above about 4 Kbit) leaves two ways to reach one
+WRITE hit per cycle on every sequence: a two-port data array, or a duplicated data array with
+a per-line table of which copy holds the newest data; neither is built.
+
+Misses: fills are limited to one per set in flight (128 and 8), and one drain runs at a time,
+taking about ``n + 4`` cycles for a line with ``n`` queued requests, with the next drain
+starting one or two cycles after the previous one ends. ``CTX_ROB - 1`` requests (255 and 15)
+can wait for fills; ``ctx_miss_tput`` prints the rate under the clients' credit.
+
+Limits of this design
+---------------------
+
+* WRITE-hit throughput below one per cycle on same-way sequences (above); ``ctx_all_hit_enc``
+  and ``ctx_all_hit_boot`` fail their target of 1.0.
+* The retry queue is one FIFO: a parked request waits behind older parked requests of other
+  sets. Clients (not DBG_WAY) are accepted only while two retry entries, two write-back
+  entries and four dmq slots are free; with seven requests parked every client but DBG_WAY
+  waits until the head leaves.
+* INSTALL, FLUSH and INVAL of a qid with a pending fill park until the fill has drained.
+* One drain at a time: a fill of the 512-bit configuration can arrive every two cycles, a drain
+  of one request takes about six.
+* FLUSH and INVAL responses carry zero data.
+* Timing at 400 MHz has not been checked by synthesis for this unit; the decision stage (a
+  128-to-1 state read, the tag compare, the decision and the per-line update) is its longest
+  path.
+
+Checkers
+--------
+
+``dv/checkers/omr_ctx_chk.sv`` (ports: ready only with valid, one acceptance and one response
+per cycle, no response without an outstanding request, DMA requests and write data held with
+stable payload, length 128, address ``cfg_ctx_base`` plus whole lines, write data after its
+request and
+``ceil(128/KEEP_W)`` beats, error codes, dmq enqueue always taken, dequeue result for the
+drained line), ``omr_ctx_arb_chk.sv`` (one-hot grant to eligible clients, one source, no two
+internal grants in a row while a client waits, 12-cycle bound), ``omr_ctx_rob_chk.sv``
+(allocation only of free entries and only with both banks offering one, no free of a free
+entry, no payload read of a free entry, write and read in different banks),
+``omr_ctx_lookup_chk.sv`` (one decision per request, one line per qid in a set, one fill per
+set, no update of a FILL line, drain end on a FILL line, write-back wait cleared on a waiting
+line, restart only in a set without a fill, enqueue only on a pending line),
+``omr_ctx_retry_chk.sv`` (no overflow, grant on request, decision only in flight, count and
+valid bits), ``omr_ctx_exec_chk.sv`` (one source, one access per bank per cycle, no FIFO or
+buffer overflow, no load of the line register during a drained WRITE, fin write within two
+cycles) and ``omr_ctx_fill_chk.sv`` / ``omr_ctx_wb_chk.sv`` (read beats with a fill in flight,
+tag and last flag, no FIFO overflow, dequeue results only in flight; write-back table overflow,
+completion tag, one write-back per qid, waiter on a live entry).

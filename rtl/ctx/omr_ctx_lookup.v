@@ -1,0 +1,804 @@
+// omr_ctx_lookup: tag and line-state arrays and the lookup decision stage of the context cache.
+// Function: registers the request granted in the arbitration stage (A) into the decision stage
+//   (U) while the tag RAM reads its set. In U it compares tags, reads the per-line state flops
+//   (INV, VALID, WAIT, FILL, dirty, write-back wait, NRU bit) and decides: hit, merge into the
+//   line's logical queue, allocate a victim (fill now, or WAIT for the set's fill slot or for a
+//   write-back of the same qid), park in the retry queue, or a response without line access.
+//   It updates the line and tag state in the same cycle, so the next request sees it. It also
+//   picks sets whose WAIT line may start its fill (restart requests, round-robin over sets).
+// Latency: the request enters U one cycle after acceptance; the hit FIFO entry, the retry and
+//   write-back table updates are written at the end of U; the dmq enqueue one cycle later.
+// Handshakes: none inside; the arbitration stage reserves every resource U may consume (hit
+//   FIFO entry, write-back entry, retry entry, dmq slot), so U never stalls.
+// Ordering: only U writes tags; the tag RAM read in A misses the write of the request in U in
+//   the same cycle, so that write is bypassed. Line state is read from flops in U directly.
+//   A line leaves FILL only through drain termination (term_*), which never targets a line U
+//   updates in the same cycle (U does not update FILL lines); wbc_clr_* targets WAIT lines with
+//   the write-back wait bit, which U does not update either.
+`include "omr_defs.vh"
+
+module omr_ctx_lookup #(
+    parameter QID_W = 15,
+    parameter SET_W = 7,
+    parameter WAY_W = 2,
+    parameter ROB_W = 8,
+    parameter WB_W  = 5
+) (
+    input  wire                       clk,             // clock
+    input  wire                       rst,             // synchronous reset, active high
+    // A stage: request granted this cycle
+    input  wire                       a_valid,         // a request is granted
+    input  wire [                1:0] a_kind,          // client, retry or restart
+    input  wire [  `OMR_CTX_OP_W-1:0] a_op,            // operation
+    input  wire [          QID_W-1:0] a_qid,           // qid, {set, way} or restart set
+    input  wire [                2:0] a_client,        // client port index
+    input  wire [     `OMR_TAG_W-1:0] a_tag,           // client tag
+    input  wire [          ROB_W-1:0] a_idx,           // ROB entry of the request
+    // U stage request, to the write-back and retry CAMs
+    output wire [          QID_W-1:0] u_qid,           // qid in U
+    output wire                       u_from_rty,      // the request in U is the retry head
+    input  wire                       wb_match,        // qid has a write-back in flight
+    input  wire [           WB_W-1:0] wb_match_idx,    // its write-back table entry
+    input  wire                       rty_match,       // qid has a parked request
+    input  wire                       rty_noway,       // the retry head waits for a way
+    input  wire [          SET_W-1:0] rty_set,         // in this set
+    // hit FIFO entry (execute stage)
+    output wire                       hq_push,         // push an entry
+    output wire                       hq_rd,           // read the line at E1
+    output wire                       hq_wr,           // write the line at E2
+    output wire                       hq_pay,          // read the ROB payload at E1
+    output wire                       hq_mask,         // merge under the byte mask
+    output wire                       hq_evict,        // send the read line to write-back
+    output wire                       hq_fill,         // issue the fill of hq_qid
+    output wire                       hq_rsp,          // produce a response
+    output wire                       hq_rsp_line,     // the response carries the line
+    output wire                       hq_free,         // release the ROB entry
+    output wire                       hq_dbg,          // debug read
+    output wire [          SET_W-1:0] hq_set,          // set
+    output wire [          WAY_W-1:0] hq_way,          // way
+    output wire [          QID_W-1:0] hq_qid,          // qid of the fill
+    output wire [          QID_W-1:0] hq_vqid,         // qid of the written-back line
+    output wire [                2:0] hq_client,       // client port index
+    output wire [     `OMR_TAG_W-1:0] hq_tag,          // client tag
+    output wire [          ROB_W-1:0] hq_idx,          // ROB entry
+    output wire [`OMR_CTX_INFO_W-1:0] hq_info,         // debug information
+    // dmq enqueue (registered)
+    output wire                       enq_valid,       // enqueue a waiting request
+    output wire [    SET_W+WAY_W-1:0] enq_line,        // logical queue: the line
+    output wire [         ROB_W+11:0] enq_data,        // {idx, client, tag, write}
+    output wire                       u_enq_now,       // U enqueues in the next cycle
+    output wire [    SET_W+WAY_W-1:0] u_enq_line,      // line of that enqueue
+    // retry queue
+    output wire                       rty_push,        // park the request in U
+    output wire                       rty_pop,         // the retry head completed
+    output wire                       rty_repark,      // the retry head stays parked
+    output wire                       u_noway,         // parked for want of a way
+    output wire [  `OMR_CTX_OP_W-1:0] u_op,            // fields of the parked request
+    output wire [                2:0] u_client,        // client
+    output wire [     `OMR_TAG_W-1:0] u_tag,           // tag
+    output wire [          ROB_W-1:0] u_idx,           // ROB entry
+    // write-back table
+    output wire                       wb_alloc,        // a dirty line is written back
+    output wire [          QID_W-1:0] wb_alloc_qid,    // its qid
+    output wire                       wb_waiter,       // a WAIT line waits on wb_match_idx
+    output wire [           WB_W-1:0] wb_waiter_idx,   // write-back entry
+    output wire [    SET_W+WAY_W-1:0] wb_waiter_line,  // waiting line
+    // drain termination and write-back completion
+    input  wire                       term_valid,      // a drained line leaves FILL
+    input  wire [    SET_W+WAY_W-1:0] term_line,       // that line
+    input  wire                       term_ok,         // 1: VALID, 0: INV (fill error)
+    input  wire                       term_dirty,      // a drained WRITE made it dirty
+    input  wire                       wbc_clr_valid,   // clear a write-back wait bit
+    input  wire [    SET_W+WAY_W-1:0] wbc_clr_line,    // that line
+    // restart requests to the arbiter
+    output wire                       rs_req,          // a set may start a WAIT fill
+    output wire [          QID_W-1:0] rs_qid,          // the set, in the low bits
+    input  wire                       rs_grant,        // the restart was granted
+    // events
+    output wire                       ev_hit,          // READ/WRITE/INSTALL hit
+    output wire                       ev_miss,         // READ/WRITE allocated a line
+    output wire                       ev_merge,        // merged into a pending line
+    output wire                       ev_evict,        // a valid line was replaced
+    output wire                       ev_setwait,      // a miss waits for its set
+    output wire                       ev_park,         // a request was parked
+    output wire                       ev_wbwait        // a miss waits for a write-back
+);
+
+  localparam WAYS = 1 << WAY_W;
+  localparam SETS = 1 << SET_W;
+  localparam LINES = SETS * WAYS;
+  localparam LINE_W = SET_W + WAY_W;
+  localparam TAG_W = QID_W - SET_W;
+  localparam INFO_W = `OMR_CTX_INFO_W;
+  localparam OP_W = `OMR_CTX_OP_W;
+  // Request kinds from the arbitration stage
+  localparam [1:0] KIND_RETRY = 2'd1;
+  localparam [1:0] KIND_RESTART = 2'd2;
+  // Line states
+  localparam [1:0] ST_INV = 2'd0;
+  localparam [1:0] ST_VALID = 2'd1;
+  localparam [1:0] ST_WAIT = 2'd2;
+  localparam [1:0] ST_FILL = 2'd3;
+  // Debug information fields
+  localparam INFO_VALID = 15;
+  localparam INFO_DIRTY = 14;
+  localparam INFO_PEND = 13;
+  localparam [OP_W-1:0] OP_READ = `OMR_CTX_OP_READ;
+  localparam [OP_W-1:0] OP_WRITE = `OMR_CTX_OP_WRITE;
+  localparam [OP_W-1:0] OP_INSTALL = `OMR_CTX_OP_INSTALL;
+  localparam [OP_W-1:0] OP_FLUSH = `OMR_CTX_OP_FLUSH;
+  localparam [OP_W-1:0] OP_INVAL = `OMR_CTX_OP_INVAL;
+  localparam [OP_W-1:0] OP_DBG = `OMR_CTX_OP_DBG_WAY;
+
+  generate
+    if (TAG_W < 1 || TAG_W > INFO_PEND) begin : g_bad_tag_w
+      $error("omr_ctx_lookup: QID_W - SET_W must be 1 .. 13 (the debug owner field)");
+    end
+    if (WAY_W < 1 || SET_W < WAY_W) begin : g_bad_geom
+      $error("omr_ctx_lookup: at least two ways and at least as many sets as ways");
+    end
+  endgenerate
+
+  // ------------------------------------------------------------------------------------------
+  // U-stage request registers
+  // ------------------------------------------------------------------------------------------
+  reg             u_valid_reg;
+  reg [      1:0] u_kind_reg;
+  reg [ OP_W-1:0] u_op_reg;
+  reg [QID_W-1:0] u_qid_reg;
+  reg [      2:0] u_client_reg;
+  reg [      7:0] u_tag_reg;
+  reg [ROB_W-1:0] u_idx_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      u_valid_reg <= 1'b0;
+    end else begin
+      u_valid_reg <= a_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a_valid) begin
+      u_kind_reg   <= a_kind;
+      u_op_reg     <= a_op;
+      u_qid_reg    <= a_qid;
+      u_client_reg <= a_client;
+      u_tag_reg    <= a_tag;
+      u_idx_reg    <= a_idx;
+    end
+  end
+
+  wire             u_rs;
+  wire             u_rty;
+  wire             u_is_dbg;
+  wire [SET_W-1:0] u_set;
+  wire [TAG_W-1:0] u_qtag;
+  wire             a_is_dbg;
+  wire [SET_W-1:0] a_set;
+
+  assign u_rs     = (u_kind_reg == KIND_RESTART);
+  assign u_rty    = (u_kind_reg == KIND_RETRY);
+  assign u_is_dbg = !u_rs && (u_op_reg == OP_DBG);
+  // DBG_WAY addresses {set, way}; a restart carries its set in the low qid bits.
+  assign u_set    = u_is_dbg ? u_qid_reg[WAY_W+:SET_W] : u_qid_reg[SET_W-1:0];
+  assign u_qtag   = u_qid_reg[QID_W-1:SET_W];
+  assign a_is_dbg = (a_kind != KIND_RESTART) && (a_op == OP_DBG);
+  assign a_set    = a_is_dbg ? a_qid[WAY_W+:SET_W] : a_qid[SET_W-1:0];
+
+  // ------------------------------------------------------------------------------------------
+  // Tag RAM: read in A, written in U on allocation; the write of the cycle before is bypassed.
+  // ------------------------------------------------------------------------------------------
+  wire [WAYS*TAG_W-1:0] tag_rdata;
+  wire                  tag_wr;
+  wire [      WAYS-1:0] tag_wr_mask;
+  reg                   byp_valid_reg;
+  reg  [     SET_W-1:0] byp_set_reg;
+  reg  [     WAY_W-1:0] byp_way_reg;
+  reg  [     TAG_W-1:0] byp_tag_reg;
+  reg  [     WAY_W-1:0] vic_way;
+
+  omr_ram_1r1w #(
+      .WIDTH(WAYS * TAG_W),
+      .DEPTH(SETS),
+      .LANES(WAYS)
+  ) u_tag_ram (
+      .clk    (clk),
+      .wr_en  (tag_wr),
+      .wr_mask(tag_wr_mask),
+      .wr_addr(u_set),
+      .wr_data({WAYS{u_qtag}}),
+      .rd_en  (a_valid),
+      .rd_addr(a_set),
+      .rd_data(tag_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      byp_valid_reg <= 1'b0;
+    end else begin
+      byp_valid_reg <= tag_wr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tag_wr) begin
+      byp_set_reg <= u_set;
+      byp_way_reg <= vic_way;
+      byp_tag_reg <= u_qtag;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Line state flops, read for the set in U
+  // ------------------------------------------------------------------------------------------
+  wire [2*LINES-1:0] st_flat;
+  wire [  LINES-1:0] dirty_flat;
+  wire [  LINES-1:0] wbw_flat;
+  wire [  LINES-1:0] ref_flat;
+
+  wire [ 2*WAYS-1:0] s_st;
+  wire [   WAYS-1:0] s_dirty;
+  wire [   WAYS-1:0] s_wbw;
+  wire [   WAYS-1:0] s_ref;
+  reg  [  TAG_W-1:0] s_tag      [0:WAYS-1];
+
+  assign s_st    = st_flat[{u_set, {(WAY_W+1) {1'b0}}}+:2*WAYS];
+  assign s_dirty = dirty_flat[{u_set, {WAY_W{1'b0}}}+:WAYS];
+  assign s_wbw   = wbw_flat[{u_set, {WAY_W{1'b0}}}+:WAYS];
+  assign s_ref   = ref_flat[{u_set, {WAY_W{1'b0}}}+:WAYS];
+
+  integer w1;
+  always @* begin
+    for (w1 = 0; w1 < WAYS; w1 = w1 + 1) begin
+      s_tag[w1] = tag_rdata[w1*TAG_W+:TAG_W];
+      if (byp_valid_reg && (byp_set_reg == u_set) && (byp_way_reg == w1[WAY_W-1:0])) begin
+        s_tag[w1] = byp_tag_reg;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Tag compare and way selection
+  // ------------------------------------------------------------------------------------------
+  reg     [ WAYS-1:0] v_hit;
+  reg     [ WAYS-1:0] v_pend;
+  reg     [ WAYS-1:0] v_inv;
+  reg     [ WAYS-1:0] v_valid;
+  reg     [ WAYS-1:0] v_fill;
+  reg     [ WAYS-1:0] v_start;
+  reg     [WAY_W-1:0] hit_way;
+  reg     [WAY_W-1:0] pend_way;
+  reg     [WAY_W-1:0] rs_way;
+
+  integer             w2;
+  always @* begin
+    for (w2 = 0; w2 < WAYS; w2 = w2 + 1) begin
+      v_inv[w2]   = (s_st[2*w2+:2] == ST_INV);
+      v_valid[w2] = (s_st[2*w2+:2] == ST_VALID);
+      v_fill[w2]  = (s_st[2*w2+:2] == ST_FILL);
+      v_start[w2] = (s_st[2*w2+:2] == ST_WAIT) && !s_wbw[w2];
+      v_hit[w2]   = v_valid[w2] && (s_tag[w2] == u_qtag);
+      v_pend[w2]  = !v_inv[w2] && !v_valid[w2] && (s_tag[w2] == u_qtag);
+    end
+  end
+
+  // A qid owns at most one line, so v_hit and v_pend are one-hot or zero: OR the indices.
+  integer w3;
+  always @* begin
+    hit_way  = {WAY_W{1'b0}};
+    pend_way = {WAY_W{1'b0}};
+    for (w3 = 0; w3 < WAYS; w3 = w3 + 1) begin
+      if (v_hit[w3]) begin
+        hit_way = hit_way | w3[WAY_W-1:0];
+      end
+      if (v_pend[w3]) begin
+        pend_way = pend_way | w3[WAY_W-1:0];
+      end
+    end
+  end
+
+  // Victim: an invalid way, else the first valid way not recently used, else the first valid
+  // way. WAIT and FILL lines are never replaced. Among invalid ways the search starts at the
+  // way numbered by the low set bits, so a cache that is not full spreads its lines over all
+  // data RAM banks (one bank per way) instead of filling way 0 of every set first.
+  reg     [WAYS-1:0] v_nru;
+  reg     [WAYS-1:0] v_inv_hi;
+  integer            w6;
+  always @* begin
+    for (w6 = 0; w6 < WAYS; w6 = w6 + 1) begin
+      v_inv_hi[w6] = v_inv[w6] && (w6[WAY_W-1:0] >= u_set[WAY_W-1:0]);
+    end
+  end
+  reg     vic_found;
+  reg     nru_found;
+  integer w4;
+  always @* begin
+    v_nru     = v_valid & ~s_ref;
+    vic_way   = {WAY_W{1'b0}};
+    vic_found = 1'b0;
+    nru_found = 1'b0;
+    for (w4 = WAYS - 1; w4 >= 0; w4 = w4 - 1) begin
+      if (v_valid[w4]) begin
+        vic_way   = w4[WAY_W-1:0];
+        vic_found = 1'b1;
+      end
+    end
+    for (w4 = WAYS - 1; w4 >= 0; w4 = w4 - 1) begin
+      if (v_nru[w4]) begin
+        vic_way   = w4[WAY_W-1:0];
+        nru_found = 1'b1;
+      end
+    end
+    for (w4 = WAYS - 1; w4 >= 0; w4 = w4 - 1) begin
+      if (v_inv[w4]) begin
+        vic_way   = w4[WAY_W-1:0];
+        vic_found = 1'b1;
+      end
+    end
+    for (w4 = WAYS - 1; w4 >= 0; w4 = w4 - 1) begin
+      if (v_inv_hi[w4]) begin
+        vic_way = w4[WAY_W-1:0];
+      end
+    end
+    vic_found = vic_found | nru_found;
+  end
+
+  // Restart: the first startable way at or after the set's round-robin pointer, so a WAIT
+  // line waits for at most WAYS-1 other fills of its set.
+  reg     [WAY_W-1:0] rs_ptr;
+  reg     [ WAYS-1:0] v_start_hi;
+  integer             w5;
+  always @* begin
+    for (w5 = 0; w5 < WAYS; w5 = w5 + 1) begin
+      v_start_hi[w5] = v_start[w5] && (w5[WAY_W-1:0] >= rs_ptr);
+    end
+    rs_way = {WAY_W{1'b0}};
+    for (w5 = WAYS - 1; w5 >= 0; w5 = w5 - 1) begin
+      if (v_start[w5]) begin
+        rs_way = w5[WAY_W-1:0];
+      end
+    end
+    for (w5 = WAYS - 1; w5 >= 0; w5 = w5 - 1) begin
+      if (v_start_hi[w5]) begin
+        rs_way = w5[WAY_W-1:0];
+      end
+    end
+  end
+
+  wire             any_hit;
+  wire             any_pend;
+  wire             fill_busy;
+  wire             rs_ok;
+  wire             vic_valid;
+  wire             vic_dirty;
+  wire             hit_dirty;
+  wire [TAG_W-1:0] vic_tag;
+  wire [TAG_W-1:0] rs_tag;
+
+  assign any_hit   = |v_hit;
+  assign any_pend  = |v_pend;
+  assign fill_busy = |v_fill;
+  assign rs_ok     = !fill_busy && (|v_start);
+  assign vic_valid = !v_inv[vic_way];
+  assign vic_dirty = vic_valid && s_dirty[vic_way];
+  assign hit_dirty = s_dirty[hit_way];
+  assign vic_tag   = s_tag[vic_way];
+  assign rs_tag    = s_tag[rs_way];
+
+  // A request parked for want of a way in this set gets the next free way: other requests
+  // that would allocate in the set park behind it.
+  wire set_held;
+  assign set_held = rty_noway && !u_rty && (rty_set == u_set);
+
+  // ------------------------------------------------------------------------------------------
+  // Decision
+  // ------------------------------------------------------------------------------------------
+  reg d_hit;
+  reg d_merge;
+  reg d_alloc_rw;
+  reg d_alloc_inst;
+  reg d_flush_dirty;
+  reg d_inv;
+  reg d_rsp;
+  reg d_dbg;
+  reg d_restart;
+  reg d_park;
+  reg d_park_noway;
+
+  always @* begin
+    d_hit         = 1'b0;
+    d_merge       = 1'b0;
+    d_alloc_rw    = 1'b0;
+    d_alloc_inst  = 1'b0;
+    d_flush_dirty = 1'b0;
+    d_inv         = 1'b0;
+    d_rsp         = 1'b0;
+    d_dbg         = 1'b0;
+    d_restart     = 1'b0;
+    d_park        = 1'b0;
+    d_park_noway  = 1'b0;
+    if (u_valid_reg) begin
+      if (u_rs) begin
+        d_restart = rs_ok;
+      end else if (u_is_dbg) begin
+        d_dbg = 1'b1;
+      end else if (rty_match) begin
+        // An older request of this qid is parked: keep the order behind it.
+        d_park = 1'b1;
+      end else begin
+        case (u_op_reg)
+          OP_READ, OP_WRITE: begin
+            if (any_hit) begin
+              d_hit = 1'b1;
+            end else if (any_pend) begin
+              d_merge = 1'b1;
+            end else if (!vic_found || set_held) begin
+              d_park       = 1'b1;
+              d_park_noway = 1'b1;
+            end else begin
+              d_alloc_rw = 1'b1;
+            end
+          end
+          OP_INSTALL: begin
+            if (any_hit) begin
+              d_hit = 1'b1;
+            end else if (any_pend || wb_match || !vic_found || set_held) begin
+              d_park       = 1'b1;
+              d_park_noway = !any_pend && !wb_match;
+            end else begin
+              d_alloc_inst = 1'b1;
+            end
+          end
+          OP_FLUSH: begin
+            if (any_hit && hit_dirty) begin
+              d_flush_dirty = 1'b1;
+            end else if (any_hit) begin
+              d_inv = 1'b1;
+            end else if (any_pend || wb_match) begin
+              d_park = 1'b1;
+            end else begin
+              d_rsp = 1'b1;
+            end
+          end
+          OP_INVAL: begin
+            if (any_hit) begin
+              d_inv = 1'b1;
+            end else if (any_pend) begin
+              d_park = 1'b1;
+            end else begin
+              d_rsp = 1'b1;
+            end
+          end
+          default: begin
+            // Undefined operation codes get an empty response so that the client's reserved
+            // response slot is returned.
+            d_rsp = 1'b1;
+          end
+        endcase
+      end
+    end
+  end
+
+  wire u_write;
+  wire u_install;
+  wire alloc_wait;
+  wire alloc_fill;
+  wire vic_evict;
+  wire park_any;
+
+  assign u_write    = (u_op_reg == OP_WRITE);
+  assign u_install  = (u_op_reg == OP_INSTALL);
+  // A new miss waits if its qid's write-back has no write response yet (never a fill from
+  // stale DRAM), if its set already has a fill in flight (one fill per set), or if a WAIT line
+  // of the set may start (it goes first: restarts serve the set's WAIT lines in turn).
+  assign alloc_wait = wb_match || fill_busy || (|v_start);
+  assign alloc_fill = d_alloc_rw && !alloc_wait;
+  assign vic_evict  = (d_alloc_rw || d_alloc_inst) && vic_dirty;
+  // A dirty FLUSH writes back now and waits parked for the write response.
+  assign park_any   = d_park || d_flush_dirty;
+
+  // ------------------------------------------------------------------------------------------
+  // Line, NRU and tag updates
+  // ------------------------------------------------------------------------------------------
+  reg              upd_en;
+  reg  [WAY_W-1:0] upd_way;
+  reg              upd_st_en;
+  reg  [      1:0] upd_st;
+  reg              upd_dirty_en;
+  reg              upd_dirty;
+  reg              upd_wbw_en;
+  reg              upd_wbw;
+  wire             ref_en;
+  wire [ WAYS-1:0] ref_or;
+  wire [ WAYS-1:0] ref_new;
+
+  always @* begin
+    upd_way = hit_way;
+    if (d_alloc_rw || d_alloc_inst) begin
+      upd_way = vic_way;
+    end else if (d_restart) begin
+      upd_way = rs_way;
+    end
+  end
+
+  always @* begin
+    upd_st_en = d_alloc_rw || d_alloc_inst || d_flush_dirty || d_inv || d_restart;
+    upd_st    = ST_INV;
+    if (d_alloc_rw) begin
+      upd_st = alloc_wait ? ST_WAIT : ST_FILL;
+    end else if (d_alloc_inst) begin
+      upd_st = ST_VALID;
+    end else if (d_restart) begin
+      upd_st = ST_FILL;
+    end
+  end
+
+  always @* begin
+    upd_dirty_en = d_alloc_rw || d_alloc_inst || d_flush_dirty || d_inv ||
+        (d_hit && (u_write || u_install));
+    upd_dirty = d_alloc_inst || d_hit;
+  end
+
+  always @* begin
+    upd_wbw_en = d_alloc_rw;
+    upd_wbw    = wb_match;
+    upd_en     = upd_st_en || upd_dirty_en || upd_wbw_en;
+  end
+
+  // NRU: mark the way used; once every way of the set is marked, keep only this one.
+  assign ref_en      = d_hit || d_alloc_rw || d_alloc_inst;
+  assign ref_or      = s_ref | ({{(WAYS - 1) {1'b0}}, 1'b1} << upd_way);
+  assign ref_new     = (&ref_or) ? ({{(WAYS - 1) {1'b0}}, 1'b1} << upd_way) : ref_or;
+
+  assign tag_wr      = d_alloc_rw || d_alloc_inst;
+  assign tag_wr_mask = {{(WAYS - 1) {1'b0}}, 1'b1} << vic_way;
+
+  wire [LINE_W-1:0] upd_line;
+  assign upd_line = {u_set, upd_way};
+
+  genvar l;
+  generate
+    for (l = 0; l < LINES; l = l + 1) begin : g_line
+      localparam [LINE_W-1:0] LIDX = l;
+      reg [1:0] st_reg;
+      reg [1:0] st_next;
+      reg       dirty_reg;
+      reg       dirty_next;
+      reg       wbw_reg;
+      reg       wbw_next;
+      reg       ref_reg;
+      reg       ref_next;
+
+      always @* begin
+        st_next    = st_reg;
+        dirty_next = dirty_reg;
+        if (upd_en && (upd_line == LIDX)) begin
+          if (upd_st_en) begin
+            st_next = upd_st;
+          end
+          if (upd_dirty_en) begin
+            dirty_next = upd_dirty;
+          end
+        end
+        if (term_valid && (term_line == LIDX)) begin
+          st_next    = term_ok ? ST_VALID : ST_INV;
+          dirty_next = term_ok && term_dirty;
+        end
+      end
+
+      always @* begin
+        wbw_next = wbw_reg;
+        if (upd_en && upd_wbw_en && (upd_line == LIDX)) begin
+          wbw_next = upd_wbw;
+        end
+        if (wbc_clr_valid && (wbc_clr_line == LIDX)) begin
+          wbw_next = 1'b0;
+        end
+      end
+
+      always @* begin
+        ref_next = ref_reg;
+        if (ref_en && (u_set == LIDX[LINE_W-1:WAY_W])) begin
+          ref_next = ref_new[LIDX[WAY_W-1:0]];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          st_reg    <= ST_INV;
+          dirty_reg <= 1'b0;
+          wbw_reg   <= 1'b0;
+          ref_reg   <= 1'b0;
+        end else begin
+          st_reg    <= st_next;
+          dirty_reg <= dirty_next;
+          wbw_reg   <= wbw_next;
+          ref_reg   <= ref_next;
+        end
+      end
+
+      assign st_flat[2*l+:2] = st_reg;
+      assign dirty_flat[l]   = dirty_reg;
+      assign wbw_flat[l]     = wbw_reg;
+      assign ref_flat[l]     = ref_reg;
+    end
+  endgenerate
+
+  // ------------------------------------------------------------------------------------------
+  // Restart requests: sets with no fill in flight and a WAIT line free to start. The vector is
+  // registered, so a set picked here may already be started when its restart reaches U; U then
+  // does nothing. A granted restart blocks the next two cycles, until the vector reflects it.
+  // ------------------------------------------------------------------------------------------
+  localparam RS_HOLD = 2;
+  reg     [ SETS-1:0] rs_vec;
+  reg     [ SETS-1:0] rs_vec_reg;
+  reg     [      1:0] rs_hold_reg;
+  reg     [      1:0] rs_hold_next;
+  wire    [SET_W-1:0] rs_arb_idx;
+  // The restart carries the granted index; the one-hot grant is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [ SETS-1:0] rs_arb_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg                 set_fill;
+  reg                 set_start;
+  integer             s1;
+  integer             sw1;
+  always @* begin
+    for (s1 = 0; s1 < SETS; s1 = s1 + 1) begin
+      set_fill  = 1'b0;
+      set_start = 1'b0;
+      for (sw1 = 0; sw1 < WAYS; sw1 = sw1 + 1) begin
+        set_fill = set_fill || (st_flat[2*(s1*WAYS+sw1)+:2] == ST_FILL);
+        set_start = set_start ||
+            ((st_flat[2*(s1*WAYS+sw1)+:2] == ST_WAIT) && !wbw_flat[s1*WAYS+sw1]);
+      end
+      rs_vec[s1] = !set_fill && set_start;
+    end
+  end
+
+  always @* begin
+    rs_hold_next = rs_hold_reg;
+    if (rs_grant) begin
+      rs_hold_next = RS_HOLD[1:0];
+    end else if (rs_hold_reg != 2'd0) begin
+      rs_hold_next = rs_hold_reg - 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rs_vec_reg  <= {SETS{1'b0}};
+      rs_hold_reg <= 2'd0;
+    end else begin
+      rs_vec_reg  <= rs_vec;
+      rs_hold_reg <= rs_hold_next;
+    end
+  end
+
+  omr_rr_arb #(
+      .N(SETS)
+  ) u_rs_arb (
+      .clk      (clk),
+      .rst      (rst),
+      .req      (rs_vec_reg),
+      .grant    (rs_arb_grant),
+      .grant_idx(rs_arb_idx),
+      .accept   (rs_grant)
+  );
+
+  // Per-set restart pointer: moves past the way a restart started.
+  reg [WAY_W-1:0] rs_ptr_reg[0:SETS-1];
+  always @* begin
+    rs_ptr = rs_ptr_reg[u_set];
+  end
+  integer p1;
+  always @(posedge clk) begin
+    if (rst) begin
+      for (p1 = 0; p1 < SETS; p1 = p1 + 1) begin
+        rs_ptr_reg[p1] <= {WAY_W{1'b0}};
+      end
+    end else if (d_restart) begin
+      rs_ptr_reg[u_set] <= rs_way + 1'b1;
+    end
+  end
+
+  assign rs_req = (rs_vec_reg != {SETS{1'b0}}) && (rs_hold_reg == 2'd0);
+  assign rs_qid = {{(QID_W - SET_W) {1'b0}}, rs_arb_idx};
+
+  // ------------------------------------------------------------------------------------------
+  // dmq enqueue, one cycle after the decision
+  // ------------------------------------------------------------------------------------------
+  reg               enq_valid_reg;
+  reg  [LINE_W-1:0] enq_line_reg;
+  reg  [ROB_W+11:0] enq_data_reg;
+  wire              enq_now;
+  wire [LINE_W-1:0] enq_now_line;
+
+  assign enq_now      = d_merge || d_alloc_rw;
+  assign enq_now_line = {u_set, d_merge ? pend_way : vic_way};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      enq_valid_reg <= 1'b0;
+    end else begin
+      enq_valid_reg <= enq_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enq_now) begin
+      enq_line_reg <= enq_now_line;
+      enq_data_reg <= {u_idx_reg, u_client_reg, u_tag_reg, u_write};
+    end
+  end
+
+  assign enq_valid  = enq_valid_reg;
+  assign enq_line   = enq_line_reg;
+  assign enq_data   = enq_data_reg;
+  assign u_enq_now  = enq_now;
+  assign u_enq_line = enq_now_line;
+
+  // ------------------------------------------------------------------------------------------
+  // Hit FIFO entry
+  // ------------------------------------------------------------------------------------------
+  reg [INFO_W-1:0] dbg_info;
+  always @* begin
+    dbg_info             = {INFO_W{1'b0}};
+    dbg_info[TAG_W-1:0]  = s_tag[u_qid_reg[WAY_W-1:0]];
+    dbg_info[INFO_VALID] = (s_st[2*u_qid_reg[WAY_W-1:0]+:2] == ST_VALID);
+    dbg_info[INFO_DIRTY] = s_dirty[u_qid_reg[WAY_W-1:0]];
+    dbg_info[INFO_PEND]  = s_st[2*u_qid_reg[WAY_W-1:0]+1];
+  end
+
+  assign hq_push = d_hit || d_alloc_inst || d_flush_dirty || d_inv || d_rsp || d_dbg ||
+      d_restart || (d_alloc_rw && (vic_dirty || !alloc_wait));
+  assign hq_rd = (d_hit && !u_install) || d_dbg || vic_evict || d_flush_dirty;
+  assign hq_wr = (d_hit && (u_write || u_install)) || d_alloc_inst;
+  assign hq_pay = hq_wr;
+  assign hq_mask = d_hit && u_write;
+  assign hq_evict = vic_evict || d_flush_dirty;
+  assign hq_fill = alloc_fill || d_restart;
+  assign hq_rsp = d_hit || d_alloc_inst || d_inv || d_rsp || d_dbg;
+  assign hq_rsp_line = d_hit || d_alloc_inst || d_dbg;
+  assign hq_free = d_hit || d_alloc_inst || d_inv || d_rsp;
+  assign hq_dbg = d_dbg;
+  assign hq_set = u_set;
+  assign hq_way = d_dbg ? u_qid_reg[WAY_W-1:0] : upd_way;
+  assign hq_qid = d_restart ? {rs_tag, u_set} : u_qid_reg;
+  assign hq_vqid = d_flush_dirty ? u_qid_reg : {vic_tag, u_set};
+  assign hq_client = u_client_reg;
+  assign hq_tag = u_tag_reg;
+  assign hq_idx = u_idx_reg;
+  assign hq_info = d_dbg ? dbg_info : {INFO_W{1'b0}};
+
+  // ------------------------------------------------------------------------------------------
+  // Retry queue, write-back table and events
+  // ------------------------------------------------------------------------------------------
+  assign u_qid = u_qid_reg;
+  assign u_from_rty = u_valid_reg && u_rty;
+  assign rty_push = park_any && !u_rty;
+  assign rty_repark = park_any && u_rty;
+  assign rty_pop = u_valid_reg && u_rty && !park_any;
+  assign u_noway = d_park_noway && !rty_match;
+  assign u_op = u_op_reg;
+  assign u_client = u_client_reg;
+  assign u_tag = u_tag_reg;
+  assign u_idx = u_idx_reg;
+
+  assign wb_alloc = vic_evict || d_flush_dirty;
+  assign wb_alloc_qid = hq_vqid;
+  assign wb_waiter = d_alloc_rw && wb_match;
+  assign wb_waiter_idx = wb_match_idx;
+  assign wb_waiter_line = {u_set, vic_way};
+
+  assign ev_hit = d_hit;
+  assign ev_miss = d_alloc_rw;
+  assign ev_merge = d_merge;
+  assign ev_evict = (d_alloc_rw || d_alloc_inst) && vic_valid;
+  assign ev_setwait = (d_alloc_rw && alloc_wait && !wb_match) || d_park_noway;
+  assign ev_park = park_any;
+  assign ev_wbwait = d_alloc_rw && wb_match;
+
+endmodule
