@@ -249,7 +249,8 @@ Client request ports
 Client response ports (no ready)
    ``m_c_rsp_valid``, ``m_c_rsp_tag[8]``, ``m_c_rsp_data[1024]``, ``m_c_rsp_err`` (the fill
    returned SLVERR or DECERR: the data is not valid and the line was left invalid),
-   ``m_c_rsp_info[16]`` (DBG_WAY only: valid, dirty, owner qid). A client issues only while it
+   ``m_c_rsp_info[16]`` (DBG_WAY only: [15] valid, [14] dirty, [13] fill pending, [12:0] the
+   owner's tag; the owner qid is ``tag * (CTX_ENTRIES / CTX_WAYS) + set``). A client issues only while it
    has space for the response. Responses for one qid leave in request order across all clients;
    responses for different qids may overtake each other.
 
@@ -260,8 +261,9 @@ DMA side
 Configuration and status
    ``cfg_ctx_base[48]`` (register). ``m_err_valid, m_err_qid, m_err_code[4]`` to the error
    controller: a write-back error (``OMR_ERR_CTX_WB``) or a fill error (``OMR_ERR_CTX_FILL``) for
-   a qid. ``ev_pulse[16]``: hit, miss, merge, evict, write-back, set-conflict wait, fill error,
-   write-back error, debug read.
+   a qid (``m_err_code`` carries the low four bits of the 8-bit code). ``ev_pulse[16]``, bits 0
+   to 10: hit, miss, merge, evict, write-back, set-conflict wait, fill error, write-back error,
+   debug read, park in the retry queue, write-back wait.
 
 DMA client ports
 ----------------

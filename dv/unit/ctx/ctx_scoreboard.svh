@@ -309,7 +309,7 @@ class ctx_scoreboard;
       return;
     end
     cov.hit("dbg_way_valid");
-    owner = dbg_info_owner(o.rsp_info);
+    owner = dbg_info_owner(o.rsp_info, set);
     if ((owner % NSETS) != set) begin
       ctx_report::fail(
           $sformatf(

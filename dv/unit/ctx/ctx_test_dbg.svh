@@ -27,7 +27,7 @@ class ctx_test_dbg extends ctx_test;
       int          owner;
       bit [1023:0] v;
       if (!dbg_info_valid(ops[i].rsp_info)) continue;
-      owner = dbg_info_owner(ops[i].rsp_info);
+      owner = dbg_info_owner(ops[i].rsp_info, ops[i].qid >> WAY_W);
       if (!expect_dirty.exists(owner)) begin
         ctx_report::fail($sformatf("%s: qid %0d is cached, expected not", ops[i].str(), owner));
         continue;

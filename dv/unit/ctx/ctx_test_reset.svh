@@ -23,7 +23,7 @@ class ctx_test_reset extends ctx_test;
                         "after reset, %s shows a valid line of qid %0d",
                         sweep[i].str(),
                         dbg_info_owner(
-                            sweep[i].rsp_info
+                            sweep[i].rsp_info, sweep[i].qid >> WAY_W
                         )
                         ));
     end

@@ -64,11 +64,11 @@ package omr_ctx_tb_cfg_pkg;
     endcase
   endfunction
 
-  // DBG_WAY response info (m_c_rsp_info: valid, dirty, owner qid). The bit layout is given by
-  // the unit's microarchitecture chapter; dbg_info_defined() is 0 while the bench has no layout
-  // from the specification, and then the info field is not checked.
+  // DBG_WAY response info (m_c_rsp_info), as the Unit interfaces chapter lays it out: [15]
+  // valid, [14] dirty, [13] fill pending, [12:0] owner tag; the owner qid is
+  // tag * NSETS + set.
   function automatic bit dbg_info_defined();
-    return 1'b0;
+    return 1'b1;
   endfunction
 
   function automatic bit dbg_info_valid(logic [INFO_W-1:0] info);
@@ -79,20 +79,19 @@ package omr_ctx_tb_cfg_pkg;
     return info[INFO_W-2];
   endfunction
 
-  function automatic int dbg_info_owner(logic [INFO_W-1:0] info);
-    return int'(info[INFO_W-3:0]);
+  function automatic int dbg_info_owner(logic [INFO_W-1:0] info, int set);
+    return int'(info[12:0]) * NSETS + set;
   endfunction
 
-  // ev_pulse bits whose counts the bench can predict exactly (the unit's microarchitecture
-  // chapter gives the bit order). ev_order_defined() is 0 while the bench has no order from the
-  // specification; then the event counts are printed but not checked.
+  // ev_pulse bits whose counts the bench can predict exactly, in the order the Unit interfaces
+  // chapter lists the context cache's events.
   localparam int EV_WRITE_BACK = 4;
   localparam int EV_FILL_ERROR = 6;
   localparam int EV_WB_ERROR = 7;
   localparam int EV_DEBUG_READ = 8;
 
   function automatic bit ev_order_defined();
-    return 1'b0;
+    return 1'b1;
   endfunction
 
 endpackage
