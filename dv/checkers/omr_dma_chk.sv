@@ -330,7 +330,7 @@ module omr_dma_chk #(
 
   a_seq :
   assert property (@(posedge clk) disable iff (rst) scr_seq == sct_seq &&
-      int'(scr_seq) == (seq_cnt & 16'hFFFF))
+      int'(scr_seq) == int'(seq_cnt[15:0]))
   else $error("omr_dma_chk: scatter sequence number %0d, expected %0d", scr_seq, seq_cnt);
 
   a_retire_step :

@@ -75,7 +75,7 @@ module omr_dma_split_chk #(
 
   a_beats :
   assert property (@(posedge clk) disable iff (rst) m_valid |-> int'(m_beats) ==
-      (m_bytes == 0 ? 0 : (int'(m_addr) % KEEP_W + int'(m_bytes) + KEEP_W - 1) / KEEP_W))
+      (m_bytes == 0 ? 0 : (int'(m_addr[9:0]) % KEEP_W + int'(m_bytes) + KEEP_W - 1) / KEEP_W))
   else $error("omr_dma_split_chk: beat count %0d wrong", m_beats);
 
   a_has_req :
