@@ -21,8 +21,11 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD_ROOT = os.path.join("build", "test")
+# The C++ of a top-level build is large; light optimisation keeps its compile within minutes
+# (the simulations are short, so their run time matters less than the compile).
 VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "-Irtl/include", "-Idv",
-                   "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique"]
+                   "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
+                   "--MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 BAD_LINE = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed")
 PASS_LINE = re.compile(r"^TEST PASSED\b", re.M)
 
