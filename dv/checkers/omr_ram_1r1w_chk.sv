@@ -47,16 +47,22 @@ module omr_ram_1r1w_chk #(
     end
   end
 
+  // The wrapper has no reset: its users' control registers take their reset values at the
+  // first clock edges, so the checks start after two edges (a testbench-only initial value).
+  bit [1:0] armed = 2'd0;
+  always @(posedge clk) if (armed != 2'd3) armed <= armed + 2'd1;
+
   a_wr_addr_range :
-  assert property (@(posedge clk) wr_en |-> 32'(wr_addr) < DEPTH)
+  assert property (@(posedge clk) disable iff (armed != 2'd3) wr_en |-> 32'(wr_addr) < DEPTH)
   else $error("omr_ram_1r1w_chk: write address %0d beyond DEPTH %0d", wr_addr, DEPTH);
 
   a_rd_addr_range :
-  assert property (@(posedge clk) rd_en |-> 32'(rd_addr) < DEPTH)
+  assert property (@(posedge clk) disable iff (armed != 2'd3) rd_en |-> 32'(rd_addr) < DEPTH)
   else $error("omr_ram_1r1w_chk: read address %0d beyond DEPTH %0d", rd_addr, DEPTH);
 
   a_rd_data :
-  assert property (@(posedge clk) ((rd_data ^ exp_rdata) & known_bits) == '0)
+  assert property (@(posedge clk) disable iff (armed != 2'd3)
+      ((rd_data ^ exp_rdata) & known_bits) == '0)
   else $error("omr_ram_1r1w_chk: read data differs from the last written data");
 
 endmodule

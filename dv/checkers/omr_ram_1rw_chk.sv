@@ -45,13 +45,19 @@ module omr_ram_1rw_chk #(
     end
   end
 
+  // The wrapper has no reset: its users' control registers take their reset values at the
+  // first clock edges, so the checks start after two edges (a testbench-only initial value).
+  bit [1:0] armed = 2'd0;
+  always @(posedge clk) if (armed != 2'd3) armed <= armed + 2'd1;
+
   a_addr_range :
-  assert property (@(posedge clk) en |-> 32'(addr) < DEPTH)
+  assert property (@(posedge clk) disable iff (armed != 2'd3) en |-> 32'(addr) < DEPTH)
   else $error("omr_ram_1rw_chk: address %0d beyond DEPTH %0d", addr, DEPTH);
 
   // rdata holds between reads, so the last read's expected word stays valid until the next.
   a_rdata :
-  assert property (@(posedge clk) ((rdata ^ exp_rdata) & known_bits) == '0)
+  assert property (@(posedge clk) disable iff (armed != 2'd3)
+      ((rdata ^ exp_rdata) & known_bits) == '0)
   else $error("omr_ram_1rw_chk: read data differs from the last written data");
 
 endmodule
