@@ -252,15 +252,37 @@ Modes
    room for the frame being read and the frame being written.
 
    ``COMMIT = 0`` (RX from the MAC): the Gray write pointer crosses; beats are visible as written.
-   The writer has no ready (``s_ready`` only tells that a non-last beat would fit). One entry is
-   kept for an abort beat: a non-last beat is written only if at least two entries are free, a
-   last beat if one is. A non-last beat that finds no room pulses ``wr_overflow``; if its frame
-   has beats in the FIFO, an abort beat (``last = abort = 1``) is written into the kept entry in
-   the same cycle, and the rest of the frame is dropped up to and including its last beat. A
-   frame whose first beat finds no room is dropped whole with one ``wr_overflow`` pulse. The
-   write side sees the read pointer about ``STAGES+2`` write cycles late, so at one beat per
-   write cycle the FIFO needs ``DEPTH >= 8`` (with ``STAGES = 2``) not to overflow while the read
-   side keeps up.
+   The writer has no ready (``s_ready`` only tells that a non-last beat would be written). One
+   entry is kept for an abort beat: a non-last beat is written only if at least two entries are
+   free, a last beat if one is. Every frame that loses a beat, except one cut by a reset of the
+   write side (below), gets one ``wr_overflow`` pulse and ends at the read side with one abort
+   beat (``last = abort = 1``), and the rest of it is dropped up to and including its last beat:
+
+   * a non-last beat of a frame being written that finds fewer than two entries free: the
+     abort beat goes into the kept entry in the same cycle (inside a frame being written an
+     entry is always free; asserted);
+   * a frame's first beat that finds no room, or arrives while abort beats are owed: the frame
+     is dropped whole and owes a lone abort beat (an abort beat with no beat of its frame before
+     it);
+   * a frame's first beat that arrives during a flush, and a frame being written when a flush
+     requested by the read side starts: the frame owes an abort beat, written after the flush.
+
+   Owed abort beats are counted in ``w_pend_reg`` (``PEND_W = 16`` bits). One is written in a
+   cycle that writes no data beat, when an entry is free and the write side is running; none is
+   written while a flush freezes the pointers or in the cycle a flush starts (the flush would
+   discard it), so they outlast a flush, and only ``wr_rst`` clears them. A frame's first beat
+   is written only when no abort beat is owed, so the read side sees abort beats and frames in
+   the order the frames arrived. A data beat and an abort beat cannot share a cycle: the Gray
+   write pointer moves by at most one step per cycle. While abort beats are owed every new
+   frame is dropped too, and owed beats are written in cycles without a data beat; a writer that
+   starts a one-beat frame on every cycle keeps them owed until it pauses or sends a longer
+   frame (a MAC's inter-frame gap gives such cycles). At ``2**PEND_W - 1`` owed beats further
+   overflowed frames share the last owed abort beat; ``wr_overflow`` still pulses for each. The
+   checker asserts that ``wr_overflow`` pulses and abort beats written or owed match (below that
+   limit), that a frame starts only when none is owed, and that an owed beat is written in the
+   first running cycle with a free entry and no beat offered. The write side sees the read
+   pointer about ``STAGES+2`` write cycles late, so at one beat per write cycle the FIFO needs
+   ``DEPTH >= 8`` (with ``STAGES = 2``) not to overflow while the read side keeps up.
 
 Clock-domain crossings
    Every crossing signal is a flop output in its source domain and passes through its own
@@ -275,6 +297,7 @@ Clock-domain crossings
    rd_gray_reg     R to W     Gray read pointer
    r_rreq_reg      R to W     the read side asks for a flush (it was reset)
    r_ack_reg       R to W     the read side has cleared its pointers and ignores the write side
+   r_rst_reg       R to W     ``rd_rst``, registered: the read side is in reset
    ==============  =========  ================================================================
 
    Pointers change by at most one Gray bit per source cycle (asserted), except when the flush
@@ -284,6 +307,14 @@ Clock-domain crossings
    frees it has crossed back. The data array read path from ``wr_clk`` flops into ``rd_clk``
    logic, and the first stage of every ``omr_sync``, need a maximum-delay constraint (about one
    period of the faster clock) instead of a normal timing path in the SDC.
+
+   ``r_rst_reg`` is a single-bit level and is used by the write side only while ``wr_rst`` is
+   high, to tell a joint reset from a reset of the write side alone (below); no ordering with the
+   pointers or the handshake signals is needed. Its synchronizer ``u_sync_rrst`` is the one
+   crossing not reset by its destination reset, because it must be seen while ``wr_rst`` is
+   high; ``STAGES`` write cycles after power-up its output depends only on ``r_rst_reg``. A read
+   reset that overlaps ``wr_rst`` by less than the synchronizer latency may count as joint or
+   not, as a bit sampled during its transition resolves either way.
 
 Reset of either side: the flush handshake
    Neither side's pointers are reset by its ``rst``; they hold while ``rst`` is high and are
@@ -304,7 +335,8 @@ Reset of either side: the flush handshake
       ``m_last = m_abort = 1`` in the next cycle, so the frame ends without a gap. It then clears
       its pointers (entering ``R_CLR``), drops ``rreq`` if it was high, and one cycle later raises
       ``ack`` (``R_ACK``). ``rreq`` falls before ``ack`` rises, so the write side never sees a
-      stale ``rreq`` after it has seen ``ack``.
+      stale ``rreq`` after it has seen ``ack``. ``R_TERM`` waits for ``m_ready``, so a flush lasts
+      as long as the reader holds the output beat.
    4. The write side sees ``ack``: the read side has cleared and ignores the write pointers, and
       it stays in ``R_ACK`` until ``req`` falls. The write side clears its pointers and raises
       ``live`` (``W_REL``), and one cycle later drops ``req`` (``W_WAITLOW``), where it may
@@ -318,11 +350,45 @@ Reset of either side: the flush handshake
 
    Data: frames complete in the FIFO at a flush are discarded with the partial one. A write side
    inside a frame when a flush requested by the read side starts drops beats up to and including
-   that frame's last beat (``wr_overflow`` pulses for it with ``COMMIT = 0``). With ``COMMIT = 0``
-   beats arriving during a flush are dropped with one ``wr_overflow`` pulse per frame. After
-   reset both sides run the handshake once before traffic flows: three synchronizer crossings
-   plus a few cycles, 10 to 20 write-clock cycles at the clock ratios of this design;
-   ``s_ready`` is low until then.
+   that frame's last beat. With ``COMMIT = 0`` a frame whose first beat arrives during a flush is
+   dropped, and it and the cut frame each get a ``wr_overflow`` pulse and an owed abort beat
+   (above); with ``COMMIT = 1`` the writer offers no beat during a flush. After reset both
+   sides run the handshake once before traffic flows: three synchronizer crossings plus a few
+   cycles, 10 to 20 write-clock cycles at the clock ratios of this design, longer while the
+   reader holds an output beat; ``s_ready`` is low until then unless the write side is dropping
+   the rest of a frame.
+
+The writer's framing across a reset of the write side
+   ``w_open_reg`` follows the writer's frames: a transfer without ``s_last`` sets it, one with
+   ``s_last`` clears it. Transfers count in every cycle, during ``wr_rst`` too: with
+   ``COMMIT = 1`` ``s_ready`` (a register) may still be high in the first cycle of ``wr_rst``,
+   and with ``COMMIT = 0`` every valid beat is a transfer. ``w_in_frame_reg`` (reset by
+   ``wr_rst``) says that the open frame is being written; ``w_open_reg && !w_in_frame_reg`` is
+   the drop state, shared by the overflow and flush cuts. ``w_open_reg`` is not reset by
+   ``wr_rst``, so that after a reset of the write side alone the write side still knows whether
+   the writer was inside a frame, and drops beats up to and including that frame's last beat, as
+   the interface requires; with ``COMMIT = 1`` ``s_ready`` is high for them, so a holding writer
+   can finish the frame. The checker follows the writer's frames with its own flag and asserts
+   that no frame starts while the writer is inside one.
+
+   A writer reset with the write side that starts a new frame loses it: the write side cannot
+   tell that frame from the rest of the old one. On the TX path a reset of the write side alone
+   is ``core_rst``, which also resets the TX frame builder; the first frame it sends after a
+   ``core_rst`` that hit a frame is therefore dropped.
+
+   A flop that is not reset has no defined value after power-up, and power-up is a reset of both
+   sides. Both resets high together are therefore a full reset: while ``wr_rst`` and the
+   synchronized ``r_rst_reg`` are both high, ``w_open_reg`` is cleared, and beats seen then do
+   not set it. After power-up it is 0 and the first frame is written whatever the flops held. The
+   integration must hold both resets high together at power-up: ``rd_rst`` high at a ``rd_clk``
+   edge and ``wr_rst`` still high for ``STAGES + 2`` ``wr_clk`` edges after it (the top-level
+   and TX frame builder test environments hold both for 16 cycles of their clocks). Otherwise
+   ``w_open_reg`` keeps its power-up value, and the first frame is dropped if that value was 1.
+
+   Limit: a writer that goes on with a frame through a joint reset (both sides reset at once,
+   as the write side sees them) has the rest of that frame written as a new frame that starts in
+   the middle. The interface specifies a reset of either side while the other runs; a joint
+   reset cannot be told from power-up, when no frame is open.
 
 omr_dmq
 -------

@@ -1,14 +1,15 @@
 // omr_async_fifo: Gray-pointer asynchronous frame FIFO between wr_clk and rd_clk.
 // Function: DEPTH entries of {abort, last, data} in flops, written on wr_clk, read on rd_clk.
 //   COMMIT = 1: store and forward; the read side sees a frame once its last beat is written
-//   (a Gray frame count crosses); the writer obeys s_ready; a frame may hold at most DEPTH
-//   beats. COMMIT = 0: streaming; beats cross as written (the Gray write pointer crosses); the
-//   writer has no ready, one entry is kept for an abort beat, and a beat that finds no room
-//   ends the frame with an abort beat, drops the rest of it and pulses wr_overflow.
+//   (a Gray frame count crosses); the writer obeys s_ready; a frame holds at most DEPTH beats.
+//   COMMIT = 0: streaming; beats cross as written (the Gray write pointer crosses); the writer
+//   has no ready. A frame that finds no room pulses wr_overflow, ends with an abort beat
+//   (m_last = m_abort = 1; one entry is kept for it) and has the rest of its beats dropped.
 // Reset: either side may be reset while the other runs. A four-phase flush handshake (req from
 //   the write side; rreq, ack from the read side) clears both pointers while the other side
-//   ignores them; a read side inside a frame ends it with m_last = m_abort = 1 first, and a
-//   write side inside a frame drops beats up to and including its last beat.
+//   ignores them. A read side inside a frame ends it with an abort beat; the write side keeps
+//   the writer's framing through wr_rst and drops the rest of a frame it was inside. Both
+//   resets high together are a full reset (as at power-up): the framing is cleared.
 // Latency: about STAGES+2 cycles of rd_clk from the write (of the last beat, COMMIT = 1) to
 //   m_valid. Handshakes: s_ and m_ are valid/ready channels; m_valid, m_data, m_last, m_abort
 //   and s_ready are registers. m_data is undefined on a beat with m_abort = 1.
@@ -38,6 +39,10 @@ module omr_async_fifo #(
 
   localparam AW = $clog2(DEPTH);
   localparam PW = AW + 1;
+  // COMMIT = 0: abort beats owed to overflowed frames while no entry is free. At the maximum,
+  // further overflowed frames share the last owed abort beat (wr_overflow still pulses).
+  localparam PEND_W = 16;
+  localparam [PEND_W-1:0] PEND_MAX = {PEND_W{1'b1}};
 
   // Write-side states.
   localparam [2:0] W_WAIT0 = 3'd0;  // after reset: wait for ack low before requesting
@@ -71,48 +76,68 @@ module omr_async_fifo #(
   // Storage: written on wr_clk, read on rd_clk. An entry is read only after the Gray value
   // that publishes it has crossed, at least STAGES rd_clk cycles after it was written, and it
   // is written again only after the read pointer that frees it has crossed back.
-  reg  [WIDTH+1:0] mem_reg         [0:DEPTH-1];
+  reg  [ WIDTH+1:0] mem_reg         [0:DEPTH-1];
 
   // ---------------------------------------------------------------------------------------
   // Write side
   // ---------------------------------------------------------------------------------------
-  reg  [      2:0] w_state_reg;
-  reg  [      2:0] w_state_next;
-  reg              w_req_reg;
-  reg              w_live_reg;
-  reg  [   PW-1:0] wr_bin_reg;
-  reg  [   PW-1:0] wr_bin_next;
-  reg  [   PW-1:0] wr_gray_reg;
-  reg  [   PW-1:0] wfrm_bin_reg;
-  reg  [   PW-1:0] wfrm_bin_next;
-  reg  [   PW-1:0] wfrm_gray_reg;
-  reg  [   PW-1:0] rd_sync_bin_reg;
-  reg              w_in_frame_reg;
-  reg              w_in_frame_next;
-  reg              w_discard_reg;
-  reg              w_discard_next;
-  reg              w_ready_reg;
-  reg              w_ready_next;
-  reg              w_ovf_reg;
-  reg              w_ovf_next;
-  reg              w_write;
-  reg              w_write_abort;
-  reg              w_clear;
+  reg  [       2:0] w_state_reg;
+  reg  [       2:0] w_state_next;
+  reg               w_req_reg;
+  reg               w_live_reg;
+  reg  [    PW-1:0] wr_bin_reg;
+  reg  [    PW-1:0] wr_bin_next;
+  reg  [    PW-1:0] wr_gray_reg;
+  reg  [    PW-1:0] wfrm_bin_reg;
+  reg  [    PW-1:0] wfrm_bin_next;
+  reg  [    PW-1:0] wfrm_gray_reg;
+  reg  [    PW-1:0] rd_sync_bin_reg;
+  reg               w_open_reg;
+  reg               w_open_next;
+  reg               w_in_frame_reg;
+  reg               w_in_frame_next;
+  reg  [PEND_W-1:0] w_pend_reg;
+  reg  [PEND_W-1:0] w_pend_next;
+  reg               w_ready_reg;
+  reg               w_ready_next;
+  reg               w_ovf_reg;
+  reg               w_ovf_next;
+  reg               w_write_data;
+  reg               w_abort_new;
+  reg               w_write_abort;
+  reg               w_clear;
 
-  wire             ack_w_sync;
-  wire             rreq_w_sync;
-  wire [   PW-1:0] rd_gray_w_sync;
-  wire             w_normal;
-  wire             w_beat;
-  wire [   PW-1:0] w_count;
-  wire [   PW-1:0] w_count_next;
-  wire [   PW-1:0] rd_sync_bin;
+  wire              ack_w_sync;
+  wire              rreq_w_sync;
+  wire              rrst_w_sync;
+  wire [    PW-1:0] rd_gray_w_sync;
+  wire              w_normal;
+  wire              w_beat;
+  wire              w_write;
+  wire              w_discard;
+  wire              w_discard_next;
+  wire              w_joint_rst;
+  wire              w_flush_start;
+  wire              w_room1;
+  wire              w_room2;
+  wire [    PW-1:0] w_count;
+  wire [    PW-1:0] w_count_next;
+  wire [    PW-1:0] rd_sync_bin;
 
-  assign w_normal = (w_state_reg == W_RUN) || (w_state_reg == W_WAITLOW);
-  // COMMIT = 1: a beat is a transfer. COMMIT = 0: every valid beat arrives, ready or not.
-  assign w_beat   = s_valid && ((COMMIT == 0) || w_ready_reg);
+  assign w_normal      = (w_state_reg == W_RUN) || (w_state_reg == W_WAITLOW);
+  // A transfer at the s_ channel: COMMIT = 1 needs s_ready; COMMIT = 0 takes every valid beat.
+  // It counts in reset too: s_ready may be high in the first cycle of wr_rst.
+  assign w_beat        = s_valid && ((COMMIT == 0) || w_ready_reg);
   // Entries in use as seen from the write side: never below the true count.
-  assign w_count  = wr_bin_reg - rd_sync_bin_reg;
+  assign w_count       = wr_bin_reg - rd_sync_bin_reg;
+  assign w_room1       = (w_count != DEPTH[PW-1:0]);
+  assign w_room2       = (w_count < DEPTH[PW-1:0] - 1'b1);
+  // Inside a frame whose beats are not written: the rest of it is dropped up to its last beat.
+  assign w_discard     = w_open_reg && !w_in_frame_reg;
+  // Both resets at once: the write side sees the read side's reset while its own is high.
+  assign w_joint_rst   = wr_rst && rrst_w_sync;
+  // The last running cycle before a flush requested by the read side.
+  assign w_flush_start = (w_state_reg == W_RUN) && rreq_w_sync && !wr_rst;
   // Gray to binary: bit k is the XOR of Gray bits k and above.
   genvar gk;
   generate
@@ -156,52 +181,80 @@ module omr_async_fifo #(
     endcase
   end
 
-  // Write datapath decisions for the beat of this cycle.
+  // The writer's framing: inside a frame after a beat without s_last. It is held through
+  // wr_rst, so that after a reset of the write side alone the rest of the frame the writer was
+  // inside is dropped. A joint reset clears it; that also defines it after power-up.
   always @* begin
-    w_write         = 1'b0;
-    w_write_abort   = 1'b0;
-    w_in_frame_next = w_in_frame_reg;
-    w_discard_next  = w_discard_reg;
-    w_ovf_next      = 1'b0;
-    if (w_beat) begin
-      if (w_discard_reg) begin
-        // Rest of a frame whose head was aborted or flushed.
-        w_discard_next = !s_last;
-      end else if (!w_normal) begin
-        // Flush in progress: the beat has no place. COMMIT = 1 never gets here (s_ready low).
-        w_ovf_next     = 1'b1;
-        w_discard_next = !s_last;
-      end else if (COMMIT != 0) begin
-        w_write         = 1'b1;
-        w_in_frame_next = !s_last;
-      end else if (s_last) begin
-        // A last beat may take the entry kept for an abort beat.
-        if (w_count != DEPTH[PW-1:0]) begin
-          w_write         = 1'b1;
-          w_in_frame_next = 1'b0;
-        end else begin
-          w_ovf_next = 1'b1;
-        end
-      end else if (w_count < DEPTH[PW-1:0] - 1'b1) begin
-        w_write         = 1'b1;
-        w_in_frame_next = 1'b1;
-      end else begin
-        // No room: end an open frame with an abort beat in the kept entry (inside a frame the
-        // count is at most DEPTH-1), and drop the rest of the frame.
-        w_ovf_next      = 1'b1;
-        w_write         = w_in_frame_reg;
-        w_write_abort   = w_in_frame_reg;
-        w_in_frame_next = 1'b0;
-        w_discard_next  = 1'b1;
-      end
-    end
-    // A flush requested by the read side while a frame is open: drop the rest of the frame.
-    if (w_state_reg == W_RUN && rreq_w_sync && w_in_frame_next) begin
-      w_in_frame_next = 1'b0;
-      w_discard_next  = 1'b1;
-      w_ovf_next      = (COMMIT == 0);
+    w_open_next = w_open_reg;
+    if (w_joint_rst) begin
+      w_open_next = 1'b0;
+    end else if (w_beat) begin
+      w_open_next = !s_last;
     end
   end
+
+  // Write datapath decisions for the beat of this cycle. Nothing is written during wr_rst.
+  always @* begin
+    w_write_data    = 1'b0;
+    w_abort_new     = 1'b0;
+    w_in_frame_next = w_in_frame_reg;
+    w_ovf_next      = 1'b0;
+    if (w_beat && !wr_rst) begin
+      if (w_discard) begin
+        // Rest of a frame cut by an overflow or a flush, or open at a reset of the write side.
+      end else if (!w_normal) begin
+        // Flush in progress (w_in_frame is clear): a frame's first beat has no place, and the
+        // frame is dropped. Its abort beat is owed and written after the flush. COMMIT = 1
+        // never gets here (s_ready low).
+        w_ovf_next  = 1'b1;
+        w_abort_new = 1'b1;
+      end else if (COMMIT != 0) begin
+        w_write_data    = 1'b1;
+        w_in_frame_next = !s_last;
+      end else if ((w_in_frame_reg || (w_pend_reg == {PEND_W{1'b0}})) &&
+                   (s_last ? w_room1 : w_room2)) begin
+        // A non-last beat leaves the entry kept for an abort beat; a last beat may take it. A
+        // frame starts only after every owed abort beat, so that frames stay in order.
+        w_write_data    = 1'b1;
+        w_in_frame_next = !s_last;
+      end else begin
+        // No room, or abort beats are owed: the frame ends with an abort beat, the rest of it
+        // is dropped. Inside a frame an entry is always free, so its abort beat is written now.
+        w_ovf_next      = 1'b1;
+        w_abort_new     = 1'b1;
+        w_in_frame_next = 1'b0;
+      end
+    end
+    // A flush requested by the read side while a frame is written: drop the rest of it. With
+    // COMMIT = 0 its abort beat is owed and written after the flush.
+    if (w_flush_start && w_in_frame_next) begin
+      w_in_frame_next = 1'b0;
+      w_ovf_next      = (COMMIT == 0);
+      w_abort_new     = (COMMIT == 0);
+    end
+  end
+
+  // Abort beats (COMMIT = 0): one is written in a cycle that writes no data beat while one is
+  // owed (from earlier cycles or this one) and an entry is free. None is written while the
+  // pointers are frozen by a flush, nor in the cycle a flush starts (the flush would discard
+  // it): owed abort beats outlast a flush, and only wr_rst clears them.
+  always @* begin
+    w_write_abort = (w_abort_new || (w_pend_reg != {PEND_W{1'b0}})) && !w_write_data &&
+        w_room1 && w_normal && !w_flush_start && !wr_rst;
+  end
+
+  always @* begin
+    w_pend_next = w_pend_reg;
+    if (w_abort_new && !w_write_abort) begin
+      if (w_pend_reg != PEND_MAX) begin
+        w_pend_next = w_pend_reg + 1'b1;
+      end
+    end else if (!w_abort_new && w_write_abort) begin
+      w_pend_next = w_pend_reg - 1'b1;
+    end
+  end
+
+  assign w_write = w_write_data || w_write_abort;
 
   always @* begin
     wr_bin_next   = wr_bin_reg;
@@ -218,12 +271,15 @@ module omr_async_fifo #(
   end
 
   // COMMIT = 1: ready when running with room for one more beat, or while dropping a frame.
-  assign w_count_next = wr_bin_next - rd_sync_bin;
+  // COMMIT = 0: a non-last beat would be written.
+  assign w_count_next   = wr_bin_next - rd_sync_bin;
+  assign w_discard_next = w_open_next && !w_in_frame_next;
   always @* begin
     w_ready_next = w_discard_next ||
         (((w_state_next == W_RUN) || (w_state_next == W_WAITLOW)) &&
          ((COMMIT != 0) ? (w_count_next != DEPTH[PW-1:0]) :
-                          (w_count_next < DEPTH[PW-1:0] - 1'b1)));
+                          ((w_count_next < DEPTH[PW-1:0] - 1'b1) &&
+                           (w_pend_next == {PEND_W{1'b0}}))));
   end
 
   always @(posedge wr_clk) begin
@@ -232,7 +288,7 @@ module omr_async_fifo #(
       w_req_reg      <= 1'b0;
       w_live_reg     <= 1'b0;
       w_in_frame_reg <= 1'b0;
-      w_discard_reg  <= 1'b0;
+      w_pend_reg     <= {PEND_W{1'b0}};
       w_ready_reg    <= 1'b0;
       w_ovf_reg      <= 1'b0;
     end else begin
@@ -243,10 +299,15 @@ module omr_async_fifo #(
       w_live_reg     <= (w_state_next == W_REL) || (w_state_next == W_WAITLOW) ||
           (w_state_next == W_RUN);
       w_in_frame_reg <= w_in_frame_next;
-      w_discard_reg <= w_discard_next;
+      w_pend_reg <= w_pend_next;
       w_ready_reg <= w_ready_next;
       w_ovf_reg <= w_ovf_next;
     end
+  end
+
+  // The writer's framing is not reset by wr_rst (see w_open_next): a joint reset defines it.
+  always @(posedge wr_clk) begin
+    w_open_reg <= w_open_next;
   end
 
   // Pointers are not reset by wr_rst: they are frozen while a flush is pending and cleared
@@ -266,7 +327,7 @@ module omr_async_fifo #(
   end
 
   always @(posedge wr_clk) begin
-    if (w_write && !wr_rst) begin
+    if (w_write) begin
       mem_reg[wr_bin_reg[AW-1:0]] <= {w_write_abort, s_last || w_write_abort, s_data};
     end
   end
@@ -283,6 +344,7 @@ module omr_async_fifo #(
   wire [PW-1:0] pub_gray;
   reg           r_rreq_reg;
   reg           r_ack_reg;
+  reg           r_rst_reg;
   reg  [PW-1:0] rd_gray_reg;
 
   // COMMIT = 1 publishes the frame count (one step per committed frame, at most one per
@@ -340,6 +402,18 @@ module omr_async_fifo #(
       .rst(wr_rst),
       .d  (r_rreq_reg),
       .q  (rreq_w_sync)
+  );
+
+  // Not reset by wr_rst: the write side must see rd_rst while its own reset is high. Its
+  // output depends only on r_rst_reg after STAGES cycles of wr_clk.
+  omr_sync #(
+      .WIDTH (1),
+      .STAGES(STAGES)
+  ) u_sync_rrst (
+      .clk(wr_clk),
+      .rst(1'b0),
+      .d  (r_rst_reg),
+      .q  (rrst_w_sync)
   );
 
   omr_sync #(
@@ -485,6 +559,11 @@ module omr_async_fifo #(
       out_valid_reg  <= out_valid_next;
       r_in_frame_reg <= r_in_frame_next;
     end
+  end
+
+  // rd_rst as a flop output, for the write side's joint-reset detection.
+  always @(posedge rd_clk) begin
+    r_rst_reg <= rd_rst;
   end
 
   // Pointers are not reset by rd_rst, and hold while it is high: see the write side.
