@@ -117,7 +117,13 @@ Streams and arbitration
    beat count from the bus-aligned start. Arbitration is per burst: weighted round-robin
    (``omr_wrr_arb``) over descriptor, context and gather with the weights of ``cfg_weight``;
    inside context, round-robin (``omr_rr_arb``) between the context cache and the key unit;
-   inside gather, the response stream whenever it has an eligible burst. A gather fragment with
+   inside gather, the response stream first (*Architecture*, *Ordering*): the request stream
+   is eligible only in a cycle in which the response stream has no burst at the head of its
+   splitter, whatever that burst waits for (ROB chunks, a read ID, a record slot or the issue
+   stage). So no request-stream burst is granted, and none takes ROB space, a read ID or the
+   issue stage, while a response burst waits; the request stream is served whenever the
+   response stream has nothing to issue, and without response traffic it is arbitrated like
+   any other stream. A gather fragment with
    ``err`` is split the same way into zero bursts, which hold a record but no ROB space and no
    AR. A zero-length gather packet (``first`` and ``last``, length 0) is consumed with no burst.
 
@@ -140,6 +146,18 @@ ROB reservation at issue
    are granted only chunks beyond the holder's need, so a four-chunk burst is not starved by a
    stream of one-chunk bursts. The holder's need cannot change (its split head is fixed) and its
    cap cannot close (its held count only falls), so the token is always released by its grant.
+
+   The wait token never puts the request stream ahead of the response stream. A token held by
+   the gather request stream does not apply to the response stream: a response burst is
+   granted as soon as its own chunks are free. A response burst that waits for chunks while
+   the request stream holds the token takes the token over in the next cycle, so the other
+   streams then leave the response burst's need free, and every chunk freed goes to the
+   response stream first. The request stream cannot be granted while a response burst waits
+   (above), so it loses nothing it could have used; it takes the token again, if its burst
+   still waits for chunks, after the response burst's grant releases it. Towards the
+   descriptor, context and key unit streams the request stream's token works as described
+   above. The request stream can wait for as long as response bursts keep arriving; it is
+   never starved while the response stream is idle.
 
 ROB storage
    The ROB is two single-port banks (``omr_ram_1rw``, RAM rule of the architecture) of
@@ -237,6 +255,10 @@ Write data engine
    a flush slot outputs the overflow of the request's last source beat. W beats wait in an
    eight-beat FIFO (credits reserve its space); ``wvalid`` needs an entry in the burst queue,
    so a burst's W beats never precede its AW, and ``wlast`` comes from that entry's beat count.
+   The burst queue (eight entries) is filled from the AW port: its entry for a burst is
+   reserved by a credit when the burst enters the AW output buffer and written in the first
+   cycle that the burst's AW is presented on ``m_axi_aw*`` (the beat count is ``awlen + 1``).
+   The entry is freed by the burst's last W beat.
 
 Ordering
 --------
@@ -255,7 +277,11 @@ ROB space never overwritten
 W in AW order, never ahead of AW
    The data engine's request queue is filled at the write grant and the AW bursts come from the
    same grant order through one splitter, so W data follow AW order; the burst queue entry that
-   gates ``wvalid`` is pushed in the cycle the AW enters the AW output buffer.
+   gates ``wvalid`` is pushed in the first cycle the burst's AW is presented on the port, so
+   ``wvalid`` for a burst's first beat comes at the earliest one cycle after its ``awvalid``.
+   An AW may wait in the output buffer behind an AW that ``awready`` holds; its W beats wait
+   with it, also when the memory takes W beats before the AW handshake (AXI allows that order
+   of handshakes, and the engine relies on neither order).
 
 Completions and the retirement pointer
    The ring retires in AW order, which is request order for each client, and scatters enter the
@@ -293,15 +319,19 @@ Events
 ------
 
 ``ev_pulse`` is registered (one cycle after the event). In the event bus it is unit
-``OMR_EVU_DMA``.
+``OMR_EVU_DMA``. Bits 0 to 3, 12 and 15 are port events and pulse in the cycle after the
+handshake named below: for bit 2 the last R beat's handshake (the burst's error so far comes
+from the read ID table, with the beat waiting in R0 forwarded if it has the same ID), for bit 3
+the B handshake itself, not its registered copy. The other bits pulse in the cycle after the
+internal condition named.
 
 ===  =====================  ==============================================================
 bit  name                   one pulse per
 ===  =====================  ==============================================================
 0    read burst             AR handshake
 1    write burst            AW handshake
-2    read error             read burst whose last beat closes with SLVERR or DECERR seen
-3    write error            B with SLVERR or DECERR
+2    read error             last R beat handshake of a burst with SLVERR or DECERR on a beat
+3    write error            B handshake with SLVERR or DECERR
 4    ROB full stall         cycle in which some stream's next burst waits for ROB chunks
 5    read ID stall          cycle in which a burst waits and no read ID is free
 6    write ID stall         cycle in which a write burst waits for a free write ID
@@ -326,8 +356,9 @@ them yet (the DMA unit testbench of the *Test plan* chapter is to do so).
   stage, AR skid buffer). R handshake to the client's first beat: 7 cycles without a bank
   conflict (R0, bank write, slot, S1 read, two rotator stages, merge into the output FIFO).
   Store-and-forward streams add the rest of the burst's beats.
-* Write request to AW valid: 4 cycles; a source beat to its W beat: 4 cycles; B handshake to the
-  completion pulse: 3 cycles; scatter request to its first RX buffer read: 3 cycles.
+* Write request to AW valid: 4 cycles; a source beat to its W beat: 4 cycles, and a burst's
+  first W beat at the earliest one cycle after its AW valid; B handshake to the completion
+  pulse: 3 cycles; scatter request to its first RX buffer read: 3 cycles.
 * Gather: one output beat per cycle per stream with the client and AXI ready; a packet whose
   fragments start unaligned takes one more AXI beat than output beats, and a packet whose last
   input beat overflows costs one flush cycle. Back-to-back 4 KB packets need no gap between
@@ -348,13 +379,17 @@ Bound checkers
 ``omr_dma_rd_drain_chk``, ``omr_dma_rd_out_chk``, ``omr_dma_scat_chk``, ``omr_dma_wr_ctl_chk``,
 ``omr_dma_wr_data_chk``), each with its ``bind``. They assert with concurrent SVA: AXI channel
 stability, burst size, alignment and 4 KB rule, distinct outstanding IDs, W length and order
-against AW, no W before its AW, outstanding counts and gauges; client channel stability, gather
-``keep`` and ``err`` placement, one scatter per cycle, consecutive sequence numbers, retirement
-steps; one-hot grants and completions; space in every internal queue and FIFO at each push; no
-ROB overwrite or read of an invalid beat; chunk and ID allocation rules; write data ``last``
-flags against the request lengths; the fragment beat count of the RX reads. The rotator and
-merge stages have no handshake and no checker of their own; the common cells' checkers cover
-their FIFOs, credit counters, free lists and arbiters.
+against AW (W bursts matched to AWs in the order the AWs are presented, whichever handshake
+comes first), no W beat presented before its burst's AW is presented, outstanding counts and
+gauges; event bits 0 to 3, 12 and 15 one cycle after their port events; no gather request
+grant while a gather response burst waits, and the wait token passed from the request stream
+to a waiting response burst; burst queue entries reserved before they are pushed; client
+channel stability, gather ``keep`` and ``err`` placement, one scatter per cycle, consecutive
+sequence numbers, retirement steps; one-hot grants and completions; space in every internal
+queue and FIFO at each push; no ROB overwrite or read of an invalid beat; chunk and ID
+allocation rules; write data ``last`` flags against the request lengths; the fragment beat
+count of the RX reads. The rotator and merge stages have no handshake and no checker of their
+own; the common cells' checkers cover their FIFOs, credit counters, free lists and arbiters.
 
 Restrictions and known limits
 -----------------------------
@@ -362,6 +397,12 @@ Restrictions and known limits
 * A zero-length gather fragment must be a whole packet (``first`` and ``last``); inside a
   packet it is not supported (asserted by the bound checker).
 * Request lengths above 4096 bytes are not supported (asserted).
+* The gather request stream waits while the response stream has a burst waiting, for any
+  reason, including a response client that holds its payload channel until the response
+  stream's record queue is full. A stalled response client therefore also stops request-stream
+  reads. In the block the TX frame builder does not hold the response payload channel that
+  long, since its buffer space is reserved before a gather is issued (*Architecture*, *Flow
+  control*).
 * Reset: ``rst`` must be applied with no AXI transaction outstanding at the memory side (the
   engine forgets its IDs); the DMA engine does not drain or abort bursts in flight.
 * Scatter throughput depends on the RX buffer's read latency: above seven cycles the

@@ -1,8 +1,11 @@
 // omr_dma_chk: bound checker of omr_dma, on its ports.
 // AXI4 manager rules: address and data channels held until accepted, INCR full-width bursts of
 // at most 1 KB that never cross 4 KB, bus-aligned addresses, distinct IDs among outstanding
-// bursts, W beats and wlast matching AW order and lengths, no W burst before its AW, bready
-// always high, outstanding counts and gauges within AXI_RD_OUT / AXI_WR_OUT. Client rules:
+// bursts, W beats and wlast matching AW order and lengths, no W beat presented before its
+// burst's AW has been presented, bready always high, outstanding counts and gauges within
+// AXI_RD_OUT / AXI_WR_OUT. W bursts are matched to AWs in presentation order, whichever of the
+// AW and W handshakes comes first (the memory may take W beats before AW). Event bits 0 to 3,
+// 12 and 15 one cycle after their port events. Client rules:
 // response channels held, gather keep and err placement, one scatter accepted per cycle with
 // consecutive sequence numbers, the retirement pointer moving by at most one and never past
 // the sequence count, completions one-hot. Request assumptions of the interface chapter
@@ -50,6 +53,8 @@ module omr_dma_chk #(
     input logic [                          15:0] sct_seq,
     input logic [                          15:0] scat_retire,
     input logic [                           3:0] cpl_valid,
+    input logic                                  rxb_free_valid,
+    input logic [                          15:0] ev_pulse,
     // RX buffer read port
     input logic                                  rxb_rd_valid,
     input logic                                  rxb_rd_ready,
@@ -69,6 +74,7 @@ module omr_dma_chk #(
     input logic                                  wvalid,
     input logic                                  wready,
     input logic [                  AXI_ID_W-1:0] bid,
+    input logic [                           1:0] bresp,
     input logic                                  bvalid,
     input logic                                  bready,
     input logic [                  AXI_ID_W-1:0] arid,
@@ -79,6 +85,7 @@ module omr_dma_chk #(
     input logic                                  arvalid,
     input logic                                  arready,
     input logic [                  AXI_ID_W-1:0] rid,
+    input logic [                           1:0] rresp,
     input logic                                  rlast,
     input logic                                  rvalid,
     input logic                                  rready,
@@ -92,29 +99,55 @@ module omr_dma_chk #(
   // ------------------------------------------------------------------------------------------
   // Shadow state: outstanding IDs, AW lengths awaiting W, W bursts started
   // ------------------------------------------------------------------------------------------
-  bit   rd_busy                    [1<<AXI_ID_W];
-  int   rd_beats                   [1<<AXI_ID_W];
-  int   rd_cnt;
-  bit   wr_busy                    [1<<AXI_ID_W];
-  int   wr_cnt;
-  int   aw_len_q                   [          $];
-  int   w_beat;
-  int   aw_seen;
-  int   w_bursts;
-  int   seq_cnt;
-  logic aw_pend_q;
-  logic r_end_q;
-  logic b_q;
-  logic aw_new;
+  // aw_len_q holds the lengths of the AWs presented whose W burst has not ended, oldest first;
+  // w_done_q the lengths of W bursts that ended before their AW was presented (only if the
+  // engine broke a_w_after_aw; kept so that the lengths are still compared in order).
+  bit         rd_busy                    [1<<AXI_ID_W];
+  int         rd_beats                   [1<<AXI_ID_W];
+  bit         rd_err                     [1<<AXI_ID_W];
+  int         rd_cnt;
+  bit         wr_busy                    [1<<AXI_ID_W];
+  int         wr_cnt;
+  int         aw_len_q                   [          $];
+  int         w_done_q                   [          $];
+  int         w_beat;
+  int         w_len;
+  int         aw_seen;
+  int         w_bursts;
+  int         seq_cnt;
+  logic       aw_pend_q;
+  logic       r_end_q;
+  logic       b_q;
+  logic       aw_new;
+  logic [5:0] ev_exp;
+  logic [5:0] ev_exp_q;
 
-  wire  ar_hs = arvalid && arready;
-  wire  r_hs = rvalid && rready;
-  wire  aw_hs = awvalid && awready;
-  wire  w_hs = wvalid && wready;
-  wire  b_hs = bvalid && bready;
+  wire        ar_hs = arvalid && arready;
+  wire        r_hs = rvalid && rready;
+  wire        aw_hs = awvalid && awready;
+  wire        w_hs = wvalid && wready;
+  wire        b_hs = bvalid && bready;
 
   // An AW presented in this cycle for the first time (not held from an earlier cycle).
   assign aw_new = awvalid && !aw_pend_q;
+
+  // Length of the AW of the W burst in progress (its first beat is the next W beat when
+  // w_beat is 0), or 0 while that AW has not been presented.
+  always_comb begin
+    w_len = 0;
+    if (aw_len_q.size() > 0) w_len = aw_len_q[0];
+    else if (aw_new && w_done_q.size() == 0) w_len = int'(awlen) + 1;
+  end
+
+  // Port events of ev_pulse bits 0 to 3, 12 and 15, in the cycle they happen.
+  assign ev_exp = {
+    rxb_free_valid,
+    |(sc_valid & sc_ready),
+    b_hs && bresp[1],
+    r_hs && rlast && (rresp[1] || rd_err[rid]),
+    aw_hs,
+    ar_hs
+  };
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -125,6 +158,8 @@ module omr_dma_chk #(
       rd_cnt <= 0;
       wr_cnt <= 0;
       aw_len_q.delete();
+      w_done_q.delete();
+      ev_exp_q  <= '0;
       w_beat    <= 0;
       aw_seen   <= 0;
       w_bursts  <= 0;
@@ -136,27 +171,35 @@ module omr_dma_chk #(
       aw_pend_q <= awvalid && !awready;
       r_end_q   <= r_hs && rlast;
       b_q       <= b_hs;
+      ev_exp_q  <= ev_exp;
       if (ar_hs) begin
         rd_busy[arid]  <= 1'b1;
         rd_beats[arid] <= int'(arlen) + 1;
+        rd_err[arid]   <= 1'b0;
       end
       if (r_hs) begin
         rd_beats[rid] <= rd_beats[rid] - 1;
+        if (rresp[1]) rd_err[rid] <= 1'b1;
         if (rlast) rd_busy[rid] <= 1'b0;
       end
       rd_cnt <= rd_cnt + int'(ar_hs) - int'(r_hs && rlast);
-      if (aw_hs) begin
-        wr_busy[awid] <= 1'b1;
-        aw_len_q.push_back(int'(awlen) + 1);
-      end
+      if (aw_hs) wr_busy[awid] <= 1'b1;
       if (b_hs) wr_busy[bid] <= 1'b0;
       wr_cnt <= wr_cnt + int'(aw_hs) - int'(b_hs);
-      if (aw_new) aw_seen <= aw_seen + 1;
+      // The AW matches the oldest W burst without one: an ended one (w_done_q) or else the
+      // one in progress or the next one (aw_len_q). Handled before the W beat of this cycle,
+      // so that an AW presented in the cycle of its burst's last W beat is matched to it.
+      if (aw_new) begin
+        aw_seen <= aw_seen + 1;
+        if (w_done_q.size() > 0) void'(w_done_q.pop_front());
+        else aw_len_q.push_back(int'(awlen) + 1);
+      end
       if (w_hs) begin
         if (w_beat == 0) w_bursts <= w_bursts + 1;
         if (wlast) begin
           w_beat <= 0;
-          void'(aw_len_q.pop_front());
+          if (aw_len_q.size() > 0) void'(aw_len_q.pop_front());
+          else w_done_q.push_back(w_beat + 1);
         end else w_beat <= w_beat + 1;
       end
       seq_cnt <= seq_cnt + int'(|(sc_valid & sc_ready));
@@ -225,16 +268,23 @@ module omr_dma_chk #(
   ))
   else $error("omr_dma_chk: W changed or dropped before wready");
 
-  // A W burst starts only after its AW has been presented.
+  // The engine presents a W burst's first beat (and so every beat) only once the burst's AW
+  // has been presented, in this cycle at the latest (DMA chapter); the handshakes may come
+  // in either order.
   a_w_after_aw :
   assert property (@(posedge clk) disable iff (rst) wvalid && w_beat == 0 |->
       aw_seen + int'(aw_new) > w_bursts)
   else $error("omr_dma_chk: W burst presented before its AW");
 
   a_wlast :
-  assert property (@(posedge clk) disable iff (rst) w_hs && aw_len_q.size() > 0 |->
-      wlast == (w_beat == aw_len_q[0] - 1))
+  assert property (@(posedge clk) disable iff (rst) w_hs && w_len > 0 |->
+      wlast == (w_beat == w_len - 1))
   else $error("omr_dma_chk: wlast does not match the AW length");
+
+  a_wlen_done :
+  assert property (@(posedge clk) disable iff (rst) aw_new && w_done_q.size() > 0 |->
+      w_done_q[0] == int'(awlen) + 1)
+  else $error("omr_dma_chk: W burst ended before its AW with a length other than the AW's");
 
   a_w_strb :
   assert property (@(posedge clk) disable iff (rst) wvalid |-> wstrb != '0)
@@ -345,6 +395,19 @@ module omr_dma_chk #(
   assert property (@(posedge clk) disable iff (rst) 16'(scr_seq - scat_retire) < 16'h8000)
   else $error("omr_dma_chk: retirement pointer passed the sequence count");
 
+  // ev_pulse is registered: each port event shows one cycle after it (DMA chapter, Events).
+  a_ev_port :
+  assert property (@(posedge clk) disable iff (rst) {
+      ev_pulse[15], ev_pulse[12], ev_pulse[3:0]} == ev_exp_q)
+  else
+    $error(
+        "omr_dma_chk: ev_pulse bits 0-3/12/15 %b, events one cycle earlier %b",
+        {
+          ev_pulse[15], ev_pulse[12], ev_pulse[3:0]
+        },
+        ev_exp_q
+    );
+
   a_cpl_onehot :
   assert property (@(posedge clk) disable iff (rst) $onehot0(cpl_valid))
   else $error("omr_dma_chk: two write completions in one cycle");
@@ -425,6 +488,8 @@ bind omr_dma omr_dma_chk #(
     .sct_seq(m_sct_seq),
     .scat_retire(m_scat_retire),
     .cpl_valid({m_sct_cpl_valid, m_scr_cpl_valid, m_cpl_wrc_valid, m_ctx_wrc_valid}),
+    .rxb_free_valid(m_rxb_free_valid),
+    .ev_pulse(ev_pulse),
     .rxb_rd_valid(m_rxb_rd_valid),
     .rxb_rd_ready(m_rxb_rd_ready),
     .rxb_rd_payload({m_rxb_rd_handle, m_rxb_rd_off}),
@@ -442,6 +507,7 @@ bind omr_dma omr_dma_chk #(
     .wvalid(m_axi_wvalid),
     .wready(m_axi_wready),
     .bid(m_axi_bid),
+    .bresp(m_axi_bresp),
     .bvalid(m_axi_bvalid),
     .bready(m_axi_bready),
     .arid(m_axi_arid),
@@ -452,6 +518,7 @@ bind omr_dma omr_dma_chk #(
     .arvalid(m_axi_arvalid),
     .arready(m_axi_arready),
     .rid(m_axi_rid),
+    .rresp(m_axi_rresp),
     .rlast(m_axi_rlast),
     .rvalid(m_axi_rvalid),
     .rready(m_axi_rready),

@@ -3,8 +3,10 @@
 // stream grants within the top-level grant; chunk pops only with an offered chunk and only up
 // to the burst's need; an issue only once all chunks and, for an AXI burst, an ID are held;
 // the chunk list of a burst free of duplicates; held chunks per stream within the caps; the
-// wait token held by a requesting stream; AR held until accepted; ROB and ID reservations
-// never exceed what the credit counters hold (their own checkers check the counters).
+// wait token held by a requesting stream; no gather request burst granted while a gather
+// response burst waits, and a response burst that waits for chunks never left behind a token
+// held by the request stream; AR held until accepted; ROB and ID reservations never exceed
+// what the credit counters hold (their own checkers check the counters).
 module omr_dma_rd_issue_chk #(
     parameter int DATA_W     = 512,
     parameter int AXI_RD_OUT = 64,
@@ -28,6 +30,7 @@ module omr_dma_rd_issue_chk #(
     input logic                                   tok_v,
     input logic [                            2:0] tok_s,
     input logic [                            4:0] sb_valid,
+    input logic [                            4:0] blocked,
     input logic [5*($clog2(ROB_BYTES/256)+1)-1:0] held,
     input logic                                   arvalid,
     input logic                                   arready,
@@ -87,6 +90,17 @@ module omr_dma_rd_issue_chk #(
   assert property (@(posedge clk) disable iff (rst) tok_v |-> tok_s < 5 && sb_valid[tok_s])
   else $error("omr_dma_rd_issue_chk: wait token held by a stream without a burst");
 
+  // The gather response stream is served first (architecture, Ordering).
+  a_rsp_first :
+  assert property (@(posedge clk) disable iff (rst) grant[3] |-> !sb_valid[4])
+  else $error("omr_dma_rd_issue_chk: gather request burst granted while a response burst waits");
+
+  // A token of the request stream passes to a response burst that waits for chunks.
+  a_tok_rsp :
+  assert property (@(posedge clk) disable iff (rst) tok_v && tok_s == 3'd3 && blocked[4] |=>
+      tok_v && tok_s == 3'd4)
+  else $error("omr_dma_rd_issue_chk: request stream kept the wait token from the response");
+
   a_ar_hold :
   assert property (@(posedge clk) disable iff (rst) arvalid && !arready |=> arvalid && $stable(
       ar_payload
@@ -118,6 +132,7 @@ bind omr_dma_rd_issue omr_dma_rd_issue_chk #(
     .tok_v(tok_v_reg),
     .tok_s(tok_s_reg),
     .sb_valid(sb_valid),
+    .blocked(blocked),
     .held({
       g_stream[4].held_reg,
       g_stream[3].held_reg,

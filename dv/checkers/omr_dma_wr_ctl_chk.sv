@@ -1,9 +1,10 @@
 // omr_dma_wr_ctl_chk: bound checker of omr_dma_wr_ctl.
-// Grants one-hot and only with splitter and data-queue space; data and burst queue pushes
-// find space; AW held until accepted; B only for an issued write ID and only to a ring entry
-// with bursts outstanding; the ring count within its size; a retirement only of a complete
-// entry; at most one completion per cycle; the retirement pointer steps by one per retired
-// scatter.
+// Grants one-hot and only with splitter and data-queue space; data queue pushes find space;
+// burst queue entries reserved only with a credit and pushed after their reservation, with at
+// most the AW output buffer's two bursts reserved and not pushed; AW held until accepted; B
+// only for an issued write ID and only to a ring entry with bursts outstanding; the ring count
+// within its size; a retirement only of a complete entry; at most one completion per cycle;
+// the retirement pointer steps by one per retired scatter.
 module omr_dma_wr_ctl_chk #(
     parameter int AXI_ID_W   = 6,
     parameter int AXI_WR_OUT = 32
@@ -14,8 +15,9 @@ module omr_dma_wr_ctl_chk #(
     input logic                            spl_ready,
     input logic                            wq_valid,
     input logic                            wq_ready,
-    input logic                            bb_valid,
+    input logic                            bb_rsv,
     input logic                            bb_ready,
+    input logic                            bb_valid,
     input logic                            awvalid,
     input logic                            awready,
     input logic [                    63:0] aw_payload,
@@ -33,12 +35,15 @@ module omr_dma_wr_ctl_chk #(
     input logic [                     3:0] cv
 );
 
-  bit wid_live[AXI_WR_OUT];
+  bit wid_live [AXI_WR_OUT];
+  int rsv_pend;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       for (int i = 0; i < AXI_WR_OUT; i++) wid_live[i] <= 1'b0;
+      rsv_pend <= 0;
     end else begin
+      rsv_pend <= rsv_pend + int'(bb_rsv) - int'(bb_valid);
       if (b0_valid) wid_live[b0_id] <= 1'b0;
       if (bh_take && bh_nonzero) wid_live[wid_idx] <= 1'b1;
     end
@@ -55,8 +60,13 @@ module omr_dma_wr_ctl_chk #(
   else $error("omr_dma_wr_ctl_chk: data request queue overflow");
 
   a_bb :
-  assert property (@(posedge clk) disable iff (rst) bb_valid |-> bb_ready)
-  else $error("omr_dma_wr_ctl_chk: burst queue overflow");
+  assert property (@(posedge clk) disable iff (rst) bb_rsv |-> bb_ready)
+  else $error("omr_dma_wr_ctl_chk: burst queue entry reserved without a credit");
+
+  // Reserved bursts not yet pushed wait in the two-entry AW output buffer.
+  a_bb_push :
+  assert property (@(posedge clk) disable iff (rst) rsv_pend <= 2 && (bb_valid -> rsv_pend >= 1))
+  else $error("omr_dma_wr_ctl_chk: burst queue push without a reservation, or too many pending");
 
   a_aw_hold :
   assert property (@(posedge clk) disable iff (rst) awvalid && !awready |=> awvalid && $stable(
@@ -96,8 +106,9 @@ bind omr_dma_wr_ctl omr_dma_wr_ctl_chk #(
     .spl_ready (spl_ready),
     .wq_valid  (wq_valid),
     .wq_ready  (wq_ready),
-    .bb_valid  (bb_valid),
+    .bb_rsv    (bb_rsv),
     .bb_ready  (bb_ready),
+    .bb_valid  (bb_valid),
     .awvalid   (m_axi_awvalid),
     .awready   (m_axi_awready),
     .aw_payload(64'({m_axi_awid, m_axi_awaddr, m_axi_awlen})),

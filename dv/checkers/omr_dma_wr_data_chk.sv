@@ -2,7 +2,8 @@
 // The clients' last flags agree with the request lengths (a source beat with last is the
 // request's final source beat and the reverse); source beats are taken only for the head
 // request's client; every merged W beat finds space in the W FIFO; W held until accepted;
-// every W beat has at least one strobe; wvalid only with a burst entry (its AW presented).
+// every W beat has at least one strobe; wvalid only with a burst entry (its AW presented);
+// every burst queue push finds space.
 module omr_dma_wr_data_chk #(
     parameter int DATA_W = 512
 ) (
@@ -20,6 +21,8 @@ module omr_dma_wr_data_chk #(
     input logic                wvalid,
     input logic                wready,
     input logic                bq_valid,
+    input logic                bb_valid,
+    input logic                bq_space,
     input logic [  DATA_W-1:0] wdata,
     input logic [DATA_W/8-1:0] wstrb,
     input logic                wlast
@@ -51,6 +54,10 @@ module omr_dma_wr_data_chk #(
   ))
   else $error("omr_dma_wr_data_chk: W dropped or changed before wready");
 
+  a_bq :
+  assert property (@(posedge clk) disable iff (rst) bb_valid |-> bq_space)
+  else $error("omr_dma_wr_data_chk: burst queue overflow");
+
   a_strb :
   assert property (@(posedge clk) disable iff (rst) wvalid |-> wstrb != '0 && bq_valid)
   else $error("omr_dma_wr_data_chk: W beat without strobes or without its burst");
@@ -74,6 +81,8 @@ bind omr_dma_wr_data omr_dma_wr_data_chk #(
     .wvalid  (m_axi_wvalid),
     .wready  (m_axi_wready),
     .bq_valid(bq_valid),
+    .bb_valid(bb_valid),
+    .bq_space(bq_space),
     .wdata   (m_axi_wdata),
     .wstrb   (m_axi_wstrb),
     .wlast   (m_axi_wlast)

@@ -496,6 +496,7 @@ module omr_dma #(
   wire [LANE_W-1:0] wq_slane;
   wire [LANE_W-1:0] wq_dlane;
   wire [      12:0] wq_len;
+  wire              bb_rsv;
   wire              bb_valid;
   wire              bb_ready;
   wire [      JB:0] bb_beats;
@@ -582,8 +583,9 @@ module omr_dma #(
       .wq_slane       (wq_slane),
       .wq_dlane       (wq_dlane),
       .wq_len         (wq_len),
-      .bb_valid       (bb_valid),
+      .bb_rsv         (bb_rsv),
       .bb_ready       (bb_ready),
+      .bb_valid       (bb_valid),
       .bb_beats       (bb_beats),
       .m_axi_awvalid  (m_axi_awvalid),
       .m_axi_awready  (m_axi_awready),
@@ -624,8 +626,9 @@ module omr_dma #(
       .wq_slane       (wq_slane),
       .wq_dlane       (wq_dlane),
       .wq_len         (wq_len),
-      .bb_valid       (bb_valid),
+      .bb_rsv         (bb_rsv),
       .bb_ready       (bb_ready),
+      .bb_valid       (bb_valid),
       .bb_beats       (bb_beats),
       .s_ctx_wrd_valid(s_ctx_wrd_valid),
       .s_ctx_wrd_ready(s_ctx_wrd_ready),

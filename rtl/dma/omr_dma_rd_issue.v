@@ -3,7 +3,8 @@
 //   4 gather response) each split into bursts (omr_dma_split). A burst is eligible only when
 //   everything it needs is reserved at grant: a slot in its stream queue, a read ID, and ROB
 //   chunks (256 bytes each) for all its beats, within the stream's cap. Weighted round-robin
-//   over descriptor, context (round-robin of streams 1 and 2) and gather (stream 4 before 3).
+//   over descriptor, context (round-robin of streams 1 and 2) and gather; inside gather the
+//   request stream (3) is eligible only while the response stream (4) has no burst waiting.
 //   The issue stage then takes the chunks from the free list one per cycle, writes the chunk
 //   list to the ID table, pushes the burst's record to its stream queue and presents AR. A
 //   gather fragment marked in error becomes zero bursts: a queue record only, no AR.
@@ -12,7 +13,8 @@
 // Handshakes: s_* valid/ready per stream; AR valid/ready; the other ports are strobes.
 // Reservation: a stream that waits for ROB space takes the wait token; while it is held,
 //   other streams may only use chunks beyond the holder's need, so a large burst is not
-//   starved by small ones.
+//   starved by small ones. The response stream ignores a token held by the request stream
+//   and takes it over when it waits for chunks itself, so freed chunks go to it first.
 `include "omr_defs.vh"
 
 module omr_dma_rd_issue #(
@@ -75,6 +77,8 @@ module omr_dma_rd_issue #(
   localparam S_KTU = 2;
   localparam S_GREQ = 3;
   localparam S_GRSP = 4;
+  localparam [2:0] GREQ_IDX = S_GREQ;
+  localparam [2:0] GRSP_IDX = S_GRSP;
   localparam KEEP_W = DATA_W / 8;
   localparam LANE_W = $clog2(KEEP_W);
   localparam CHUNK_BYTES = 256;
@@ -111,21 +115,22 @@ module omr_dma_rd_issue #(
   // ------------------------------------------------------------------------------------------
   wire [     NS-1:0] sb_valid;
   wire [     NS-1:0] sb_ready;
-  wire [       47:0] sb_addr    [0:NS-1];
-  wire [       10:0] sb_bytes   [0:NS-1];
-  wire [BEATS_W-1:0] sb_beats   [0:NS-1];
+  wire [       47:0] sb_addr     [0:NS-1];
+  wire [       10:0] sb_bytes    [0:NS-1];
+  wire [BEATS_W-1:0] sb_beats    [0:NS-1];
   wire [     NS-1:0] sb_first;
   wire [     NS-1:0] sb_last;
-  wire [ SIDE_W-1:0] sb_side    [0:NS-1];
-  wire [ NEED_W-1:0] need       [0:NS-1];
+  wire [ SIDE_W-1:0] sb_side     [0:NS-1];
+  wire [ NEED_W-1:0] need        [0:NS-1];
   wire [     NS-1:0] zero;
   wire [     NS-1:0] cap_ok;
   wire [     NS-1:0] space0;
   wire [     NS-1:0] space_ok;
   wire [     NS-1:0] blocked;
+  wire               rsp_pending;
   wire [     NS-1:0] ok;
   wire [     NS-1:0] grant;
-  wire [   QC_W-1:0] qcred      [0:NS-1];
+  wire [   QC_W-1:0] qcred       [0:NS-1];
 
   wire [  CHC_W-1:0] chcred;
   wire [  IDC_W-1:0] idcred;
@@ -182,12 +187,17 @@ module omr_dma_rd_issue #(
       assign held_need = held_reg + {{(CHC_W - NEED_W) {1'b0}}, need[s]};
       assign cap_ok[s] = (held_need <= CAP[CHC_W-1:0]);
       assign space0[s] = (chcred >= {{(CHC_W - NEED_W) {1'b0}}, need[s]});
-      assign tok_extra = (tok_v_reg && (tok_s_reg != SIDX)) ?
+      // A token held by the request stream does not hold back the response stream.
+      assign tok_extra = (tok_v_reg && (tok_s_reg != SIDX) &&
+          !((s == S_GRSP) && (tok_s_reg == GREQ_IDX))) ?
           {{(CHC_W - NEED_W) {1'b0}}, tok_need} : {CHC_W{1'b0}};
       assign space_need = {1'b0, held_need - held_reg} + {1'b0, tok_extra};
       assign space_ok[s] = ({1'b0, chcred} >= space_need);
       assign blocked[s] = sb_valid[s] && !zero[s] && cap_ok[s] && !space0[s];
-      assign ok[s] = sb_valid[s] && stage_free && (qcred[s] != {QC_W{1'b0}}) &&
+      // The request stream waits while any response burst waits, whatever that burst waits
+      // for, so it never takes chunks, an ID or the issue stage that the response could use.
+      assign ok[s] = sb_valid[s] && !((s == S_GREQ) && rsp_pending) && stage_free &&
+          (qcred[s] != {QC_W{1'b0}}) &&
           (zero[s] || ((idcred != {IDC_W{1'b0}}) && cap_ok[s] && space_ok[s]));
       assign sb_ready[s] = grant[s];
 
@@ -226,6 +236,8 @@ module omr_dma_rd_issue #(
     end
   endgenerate
 
+  assign rsp_pending = sb_valid[S_GRSP];
+
   // ------------------------------------------------------------------------------------------
   // Wait token for ROB space
   // ------------------------------------------------------------------------------------------
@@ -241,7 +253,10 @@ module omr_dma_rd_issue #(
 
   // The holder keeps its head burst until it is granted (a split head does not change), and
   // its cap cannot close meanwhile, since its held count only falls. The higher stream index
-  // wins the token, so the gather response stream goes first.
+  // wins the token, so the gather response stream goes first; a response burst that waits for
+  // chunks also takes the token from the request stream, which cannot be granted meanwhile
+  // (it waits), so the response stream is then protected from the other streams' small
+  // bursts in the same way. The request stream waits for it only while response bursts wait.
   // u is set on every path so that it is not inferred as storage.
   integer u;
   always @* begin
@@ -250,6 +265,8 @@ module omr_dma_rd_issue #(
     tok_s_next = tok_s_reg;
     if (tok_v_reg && (grant[tok_s_reg])) begin
       tok_v_next = 1'b0;
+    end else if (tok_v_reg && (tok_s_reg == GREQ_IDX) && blocked[S_GRSP]) begin
+      tok_s_next = GRSP_IDX;
     end else if (!tok_v_reg) begin
       for (u = 0; u < NS; u = u + 1) begin
         if (blocked[u]) begin
@@ -271,8 +288,8 @@ module omr_dma_rd_issue #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Arbitration: WRR over descriptor, context, gather; RR inside context; response first
-  // inside gather.
+  // Arbitration: WRR over descriptor, context, gather; RR inside context; inside gather the
+  // response stream, the request stream only while no response burst waits (rsp_pending).
   // ------------------------------------------------------------------------------------------
   wire [2:0] top_req;
   wire [2:0] top_grant;

@@ -8,7 +8,7 @@
 //   wins unless that bank's queue holds two or more beats, then the write wins and rd_go is
 //   low. rready is registered and falls before either queue could overflow.
 // Latency: R handshake to beat valid two cycles without a bank conflict; rd_data one cycle
-//   after rd_go.
+//   after rd_go; ev_burst_err in the cycle of the burst's last R handshake.
 // Handshakes: AXI R valid/ready; rd_valid/rd_go (the read happens in a cycle with both);
 //   idt_wr and id_free are strobes (the ID is released with the burst's last beat).
 `include "omr_defs.vh"
@@ -147,7 +147,16 @@ module omr_dma_rd_rob #(
 
   assign id_free_valid = r0_valid_reg && r0_last_reg;
   assign id_free_idx   = r0_id_reg;
-  assign ev_burst_err  = r0_valid_reg && r0_last_reg && r0_eacc;
+
+  // The error event is taken from the last beat's handshake itself, so that the registered
+  // event pulse follows the handshake by one cycle. The burst's error so far is the table's,
+  // plus the beat in R0 if it has the same ID (its table write lands at the end of this cycle).
+  wire [RID_W-1:0] rp_id;
+  wire             rp_err_before;
+
+  assign rp_id         = m_axi_rid[RID_W-1:0];
+  assign rp_err_before = idt_err_reg[rp_id] || (r0_valid_reg && (r0_id_reg == rp_id) && r0_eacc);
+  assign ev_burst_err  = r_hs && m_axi_rlast && (m_axi_rresp[1] || rp_err_before);
 
   // ------------------------------------------------------------------------------------------
   // Banks with write queues

@@ -2,8 +2,9 @@
 // Function: weighted round-robin over the context write-back, scatter and completion write
 //   clients, one request per grant. A granted request goes to the burst splitter and, with a
 //   non-zero length, to the data engine's request queue (omr_dma_wr_data), so both see the
-//   requests in the same order. Each burst takes a write ID and presents AW; its beat count
-//   goes to the data engine's burst queue at the same time, which keeps W in AW order and
+//   requests in the same order. Each burst takes a write ID and a burst queue entry of the
+//   data engine (reserved) and goes to the AW output buffer; its beat count is pushed to that
+//   queue in the first cycle its AW is presented on the port, which keeps W in AW order and
 //   never ahead of its AW. Every request holds an entry of the request ring, in AW order: the
 //   count of its bursts without B, its error and whether all bursts are issued. B looks the
 //   entry up by ID. The ring head retires when all its bursts have B responses, which gives
@@ -51,8 +52,9 @@ module omr_dma_wr_ctl #(
     output wire [    $clog2(DATA_W/8)-1:0] wq_dlane,         // destination lane of the first byte
     output wire [                    12:0] wq_len,           // length
     // burst queue of omr_dma_wr_data
-    output wire                            bb_valid,         // burst beat count pushed
-    input  wire                            bb_ready,         // space (registered)
+    output wire                            bb_rsv,           // entry reserved, burst taken
+    input  wire                            bb_ready,         // an entry free (registered)
+    output wire                            bb_valid,         // beat count pushed, AW presented
     output wire [   $clog2(8192/DATA_W):0] bb_beats,         // beats of the burst
     // AXI write address channel
     output wire                            m_axi_awvalid,    // address valid
@@ -81,7 +83,7 @@ module omr_dma_wr_ctl #(
     output wire [                    15:0] m_scat_retire,    // scatters before this are done
     // status and events
     output wire [$clog2(AXI_WR_OUT+1)-1:0] wr_outstanding,   // write bursts outstanding
-    output wire                            ev_wr_err,        // B with SLVERR or DECERR
+    output wire                            ev_wr_err,        // B handshake, SLVERR/DECERR
     output wire                            ev_id_stall,      // a burst waits for a write ID
     output wire [                     2:0] ev_grant          // context, scatter, completion
 );
@@ -225,6 +227,8 @@ module omr_dma_wr_ctl #(
   wire [   AW_W-1:0] aw_out;
   wire [  WID_W-1:0] aw_id;
   wire [BEATS_W-1:0] bh_beats_m1;
+  reg                aw_pend_reg;
+  wire               aw_new;
   wire               ring_ok;
   wire [   RG_W-1:0] cur_idx;
   reg  [   RG_W-1:0] cur_reg;
@@ -300,8 +304,23 @@ module omr_dma_wr_ctl #(
   );
 
   assign aw_id    = aw_out[AW_W-1-:WID_W];
-  assign bb_valid = bh_take && bh_nonzero;
-  assign bb_beats = bh_beats;
+
+  // The burst queue entry is reserved when the burst enters the AW output buffer and filled
+  // in the first cycle its AW is on the port (aw_new), so wvalid, which needs the entry, never
+  // comes before the AW is presented, also when the memory takes W ahead of AW. A burst has at
+  // most MAX_BEATS beats, so awlen fits in BEATS_W - 1 bits.
+  assign aw_new   = aw_valid && !aw_pend_reg;
+  assign bb_rsv   = bh_take && bh_nonzero;
+  assign bb_valid = aw_new;
+  assign bb_beats = {1'b0, aw_out[BEATS_W-2:0]} + 1'b1;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      aw_pend_reg <= 1'b0;
+    end else begin
+      aw_pend_reg <= aw_valid && !m_axi_awready;
+    end
+  end
 
   always @(posedge clk) begin
     if (bh_take && bh_first) begin
@@ -534,7 +553,7 @@ module omr_dma_wr_ctl #(
   assign m_scat_retire   = retire_cnt_reg;
 
   assign wr_outstanding  = outst_reg;
-  assign ev_wr_err       = b0_valid_reg && b0_err_reg;
+  assign ev_wr_err       = m_axi_bvalid && m_axi_bready && m_axi_bresp[1];
   assign ev_id_stall     = bh_valid && bh_nonzero && !wid_valid;
   assign ev_grant        = grant;
 

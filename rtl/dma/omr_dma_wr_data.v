@@ -6,11 +6,14 @@
 //   into W beats whose strobes cover exactly the destination bytes. A source beat whose bytes
 //   spill past a full W beat leaves the spill in the accumulator; the request's last source
 //   beat may need one flush slot for it. wlast comes from the burst queue, filled by
-//   omr_dma_wr_ctl when it presents each AW, so a burst's W beats never precede its AW.
-// Latency: source beat to W valid four cycles; one source beat per cycle (a flush slot costs
-//   one cycle at the end of a request whose last source beat overflows).
+//   omr_dma_wr_ctl when it presents each AW, so a burst's W beats never precede its AW. Its
+//   entries are reserved earlier, when a burst enters the AW output buffer (bb_rsv, credits).
+// Latency: source beat to W valid four cycles, and a burst's first W valid one cycle after
+//   its AW valid at the earliest; one source beat per cycle (a flush slot costs one cycle at
+//   the end of a request whose last source beat overflows).
 // Handshakes: source channels and W valid/ready (source ready does not depend on its valid);
-//   the request and burst queues have registered s_ready, checked by omr_dma_wr_ctl.
+//   the request queue's registered s_ready and the burst queue's credits are checked by
+//   omr_dma_wr_ctl before it pushes.
 `include "omr_defs.vh"
 
 module omr_dma_wr_data #(
@@ -26,8 +29,9 @@ module omr_dma_wr_data #(
     input  wire [ $clog2(DATA_W/8)-1:0] wq_dlane,         // destination lane of the first byte
     input  wire [                 12:0] wq_len,           // length, 1 to 4096
     // burst queue, one entry per AW presented
-    input  wire                         bb_valid,         // burst pushed
-    output wire                         bb_ready,         // space (registered)
+    input  wire                         bb_rsv,           // entry reserved
+    output wire                         bb_ready,         // an entry free to reserve (reg.)
+    input  wire                         bb_valid,         // burst pushed, its AW presented
     input  wire [$clog2(8192/DATA_W):0] bb_beats,         // beats of the burst
     // context write-back data
     input  wire                         s_ctx_wrd_valid,  // beat valid
@@ -57,6 +61,8 @@ module omr_dma_wr_data #(
   localparam BEATS_W = $clog2(MAX_BEATS) + 1;
   localparam WQ_W = 2 + 2 * LANE_W + 13;
   localparam WF_D = 8;
+  localparam BQ_D = 8;
+  localparam BQC_W = $clog2(BQ_D + 1);
   localparam WC_W = $clog2(WF_D + 1);
   localparam SRC_CTX = 2'd0;
   localparam SRC_CPL = 2'd1;
@@ -76,7 +82,9 @@ module omr_dma_wr_data #(
   wire               bq_valid;
   wire [BEATS_W-1:0] bq_beats;
   wire               bq_pop;
-  wire [        3:0] bq_count;
+  wire               bq_space;
+  wire [  BQC_W-1:0] bq_count;
+  wire [  BQC_W-1:0] bq_cred;
 
   omr_sync_fifo #(
       .WIDTH(WQ_W),
@@ -93,14 +101,32 @@ module omr_dma_wr_data #(
       .count  (wq_count)
   );
 
+  // Burst queue credits: an entry is reserved at bb_rsv and returned when its burst's last W
+  // beat leaves. Entries held plus reservations not yet pushed never exceed BQ_D, so the push
+  // of a reserved burst (when its AW is presented) always finds space.
+  omr_credit_cnt #(
+      .WIDTH(BQC_W),
+      .INIT (BQ_D)
+  ) u_bq_cred (
+      .clk     (clk),
+      .rst     (rst),
+      .take    (bb_rsv),
+      .take_amt({{(BQC_W - 1) {1'b0}}, 1'b1}),
+      .give    (bq_pop),
+      .give_amt({{(BQC_W - 1) {1'b0}}, 1'b1}),
+      .avail   (bq_cred)
+  );
+
+  assign bb_ready = (bq_cred != {BQC_W{1'b0}});
+
   omr_sync_fifo #(
       .WIDTH(BEATS_W),
-      .DEPTH(8)
+      .DEPTH(BQ_D)
   ) u_bq (
       .clk    (clk),
       .rst    (rst),
       .s_valid(bb_valid),
-      .s_ready(bb_ready),
+      .s_ready(bq_space),
       .s_data (bb_beats),
       .m_valid(bq_valid),
       .m_ready(bq_pop),
@@ -321,7 +347,7 @@ module omr_dma_wr_data #(
   // only compared with them by the bound checker; FIFO space follows from the credits.
   // verilator lint_off UNUSEDSIGNAL
   wire unused_wd = s_ctx_wrd_last | s_cpl_wrd_last | mg_stream | wf_ready | (|wf_count) |
-      (|wq_count) | (|bq_count);
+      (|wq_count) | (|bq_count) | bq_space;
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
