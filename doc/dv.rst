@@ -1,0 +1,359 @@
+Verification environment
+========================
+
+The top-level verification environment runs two instances of a configuration wrapper joined by
+a link model, each with its own AXI4 memory model, MAC model and firmware agent. It is written
+from the specification (*Architecture*, *Unit interfaces*, *Transport format*, *DRAM
+structures*, *Register map*, *Integration guide*); no expected value comes from the RTL. It is
+layered and class-based on the project's own base classes (no UVM, no factory, phases or
+configuration database), one class per file. The transaction-level reference model, the
+end-to-end scoreboard and the covergroups are not written yet; this chapter is the API they
+build on.
+
+.. contents::
+   :local:
+
+Running
+-------
+
+The test lines are in ``dv/tests/tests.txt``, in the runner's format (``<name> <top> <file
+list> [+plusarg ...] [-Ddefine ...]`` or ``<name> pytest <path>``); ``dv/run_tests.py`` (and so
+``make test``) reads it with every other ``dv/**/tests.txt``. The top-level tests alone::
+
+   python3 dv/run_tests.py --list dv/tests/tests.txt [--tests 'e2e_write*']
+
+The runner starts pytest lines before the simulations, so ``e2e_tx_pcap`` checks the dumps of
+the previous simulations (or finds none and fails on a clean tree); every simulation also runs
+the same check on its own dumps before its verdict, so no dump goes unchecked.
+
+Top: ``omr_tb_top``; file
+list ``dv/tb/omr_tb.f`` (the RTL through ``rtl/omr.f``, both wrappers, every bound checker
+through ``dv/tb/omr_tb_chk.f``, then the environment). ``-DCFG_BOOT`` selects boot-25g; without
+it the bench is enclosure-100g.
+
+Plusargs of every test: ``+test=NAME``, ``+seed=N`` (every random choice of the environment;
+default 1), ``+verbose=N`` (messages up to level N; 3 prints every frame and link decision),
+``+max_errors=N`` (errors printed, default 30), ``+max_cycles=N`` (watchdog, core_clk cycles),
+``+link_drop_pm``, ``+link_dup_pm``, ``+link_reorder_pm``, ``+link_corrupt_pm`` (the link
+model's per-mille rates, default 0), ``+mem_rd_lat``, ``+mem_wr_lat`` (both memory models),
+``+pcap_dir=DIR``, ``+pcap_prefix=P``, ``+pcap_check=0``. Each test's own plusargs are listed
+with the test.
+
+Verdict: the run ends with ``TEST PASSED: <n> checks`` (exit 0) when no check failed and at
+least one check ran, or ``TEST FAILED: <reason>`` and ``$fatal``. The cycle watchdog prints
+``TEST FAILED: watchdog`` with what the test was waiting for. Every error is printed as ``ERROR
+<component>: <message>``; bound assertions print ``%Error`` lines, which the runner also counts
+as a failure. Figures are printed as ``MEASURE <name> <value> <unit>``; they do not decide the
+verdict.
+
+Clocks and sampling
+   core_clk 400 MHz (period 2.5 ns), mac_clk 312.5 MHz (3.2 ns) starting 0.7 ns in, so the two
+   never line up; both instances share the two clocks. Every component samples at the rising
+   edge of its clock and drives with nonblocking assignments. ``omr_clk_if.cycle`` counts
+   core_clk edges from time 0; every stamp in the environment is a core_clk cycle count.
+
+Structure
+---------
+
+================  ===========================================================================
+folder            content
+================  ===========================================================================
+``dv/base``       base classes (package ``omr_base_pkg``) and ``omr_clk_if``
+``dv/models``     AXI4 memory model, MAC model, link model, frame decoding, pcap writer
+``dv/agents``     AXI4-Lite driver and the firmware agent with its objects (QP, CQ, region,
+                  WQE, CQE, DRAM allocator)
+``dv/tb``         configuration package, interfaces, node and environment classes (package
+                  ``omr_dv_pkg`` with models and agents), the DUT shell, the top, file lists
+``dv/tests``      test classes and their registry (package ``omr_tests_pkg``), test lines;
+                  ``dv/tests/cases`` holds generated test inputs
+``dv/checkers``   ``omr_axi4_chk``, ``omr_axil_chk``, ``omr_axis_chk`` (bound to the wrappers)
+``dv/py``         scapy and zlib checks of the TX dumps, the malformed-frame generator
+================  ===========================================================================
+
+Compilation order (``dv/tb/omr_tb.f``): ``omr_tb_cfg_pkg``, interfaces, ``omr_base_pkg``,
+``omr_dv_pkg``, ``omr_tests_pkg``, ``omr_tb_dut``, ``omr_tb_top``. A reference-model or
+scoreboard package goes between ``omr_dv_pkg`` and ``omr_tests_pkg`` (it imports the first and
+the tests import it).
+
+Base classes (``dv/base``)
+--------------------------
+
+``omr_seed``
+   ``get()``: the test seed from ``+seed=N`` (default 1).
+``omr_rng``
+   xorshift64* generator: ``new(seed, name)``, ``next()``, ``next64()``, ``range(lo, hi)``
+   (inclusive), ``chance(pct)``, ``chance_pm(per_mille)``, ``next_byte()``. Every component
+   owns one seeded from the test seed and its full name, so adding a component leaves the
+   others' streams unchanged. ``randomize()`` is not used (slow in Verilator).
+``omr_report``
+   Static counts and the verdict: ``info(src, msg, level)``, ``warning``, ``error``,
+   ``check(cond, src, msg)`` (counts a check; an unmet one is an error; returns ``cond``),
+   ``measure(name, value, unit)``, ``fatal(src, msg)`` (error and verdict now) and
+   ``finish(why_not)`` (prints the verdict; ``$finish`` on a pass, ``$fatal`` on a fail).
+   A run with no check fails.
+``omr_transaction``
+   Base of every item passed between components: unique ``id``, ``created`` time,
+   ``convert2string()``.
+``omr_channel #(T)``
+   FIFO between components: ``put`` (blocks when ``depth`` is set and reached), ``try_put``,
+   ``get``, ``try_get``, ``peek``, ``size``, ``wait_empty``.
+``omr_publisher #(T)``
+   One-to-many broadcast from a monitor: ``subscribe(name)`` returns a new unbounded channel
+   that receives every later ``write(item)``. Items are shared: subscribers must not modify
+   them (copy first, as the link model does).
+``omr_component``
+   Base of every component: ``name``, ``parent``, ``full_name()``, ``rng``, ``info``,
+   ``warning``, ``error``, ``check``, ``fatal``, the static helpers ``plusarg_int`` and
+   ``plusarg_str``, and two methods its owner calls: ``run()`` (started once, runs for the whole
+   test) and ``end_check()`` (end-of-test conditions). An owner builds its children in its
+   constructor; there are no other phases.
+``omr_watchdog``
+   ``new(name, parent, clk_vif, limit)``; ``run()`` fails the test after ``limit`` cycles
+   (``+max_cycles`` overrides); ``extend(n)``; ``set_note(s)`` says what is awaited, printed
+   when it fires.
+
+Models (``dv/models``)
+----------------------
+
+``omr_axi_mem`` (AXI4 memory model, one per instance)
+   Subordinate on the instance's ``m_axi_*`` port through ``omr_axi4_if``. Sparse byte memory
+   (associative array). Backdoor, taking no time: ``write8``, ``read8``, ``write_bytes``,
+   ``read_bytes``, ``fill``, ``write32``, ``write64``, ``read32``, ``read64``,
+   ``is_written``. A byte never written reads as ``uninit_val`` (default 0) and is counted in
+   ``n_uninit``. Knobs, changeable at any time: ``rd_lat`` (cycles from AR acceptance to the
+   first cycle its data may be sent, default 20), ``wr_lat`` (last W beat to B, default 10),
+   ``rd_beat_pct`` (read bandwidth: percent of cycles a beat may start), ``w_ready_pct``,
+   ``aw_ready_pct``, ``ar_ready_pct``, ``rd_max_pending`` (arready low at that many reads
+   pending), ``rd_reorder`` (default on: random pick among the oldest eligible burst of each
+   ID, so data of different IDs returns out of order; one ID stays in order),
+   ``rd_interleave`` (the same choice on every beat, interleaving bursts), ``wr_reorder`` (B
+   out of order across IDs). Errors: ``add_err_range(lo, hi, resp, on_read, on_write)``
+   answers every burst touching ``[lo, hi)`` with SLVERR (2) or DECERR (3), on every R beat
+   (data zero) or as the B (the memory is then left unchanged); ``rd_err_at[n]`` /
+   ``wr_err_at[n]`` give the response of the n-th read or write burst (from 0). Write data may
+   precede its AW. A ``core_rst`` of the instance drops every pending burst and keeps the
+   memory. Publishers: ``rd_pub`` (each ``omr_axi_burst`` at its AR), ``wr_pub`` (each write
+   burst once applied, with data and strobes). Statistics: burst and beat counts, error counts,
+   most reads and writes pending.
+``omr_mac_model`` (one per instance)
+   TX sink on ``m_axis_tx_*``: ``tready`` high on ``tx_ready_pct`` percent of cycles and, with
+   ``tx_pace_gbps`` set, paced to that wire rate: a credit of ``tx_pace_gbps`` bits per ns is
+   earned per mac_clk cycle (capped at one beat), each beat taken spends its bytes and each
+   frame ``ifg_bytes`` more (20: preamble and inter-frame gap; the MAC's FCS is not counted),
+   ``tready`` is high while the credit is not negative. Every TX frame is published on
+   ``tx_pub`` (``omr_frame``, ``aborted`` set by ``tuser``). RX source on ``s_axis_rx_*``:
+   ``send_rx(frame)`` (the link) and ``inject_rx(frame)`` (a test's own frames, the hook for
+   malformed frames) queue frames, driven one beat per cycle, or paced with ``rx_pace_gbps``,
+   ``rx_gap_cycles`` idle cycles apart (default 1); ``frame.mac_err`` sets ``tuser`` on the last
+   beat; each frame driven is published on ``rx_pub``. ``rx_idle()``, ``wait_rx_idle()``.
+   Statistics in mac_clk cycles: ``cyc_ready``, ``cyc_ready_idle`` (tready high, tvalid low),
+   ``cyc_underrun`` (the same inside a frame), frame and beat counts.
+``omr_link_model``
+   Joins instance 0's TX to instance 1's RX and back. Per frame, by seed: ``drop_pm``,
+   ``dup_pm``, ``reorder_pm`` (held behind the next frame, released after ``hold_cycles``
+   mac_clk cycles if none follows), ``corrupt_pm`` (one bit flipped at a byte from
+   ``corrupt_from``, default 14). Frames the instance aborted are discarded. ``enabled[d]``
+   switches direction d off. Every decision is published on ``ev_pub`` (``omr_link_event``:
+   action, the frame, copies delivered, corrupted byte), which is what the reference model
+   needs to know what the peer received.
+``omr_frame``, ``omr_pkt``, ``omr_wire``
+   A frame's bytes with stamps (``first_cycle``, ``last_cycle`` in core_clk cycles);
+   ``omr_wire::parse(bytes)`` decodes Ethernet, 802.1Q, IPv4, UDP, the transport header,
+   payload and trailer into an ``omr_pkt`` with ``ip_csum_ok``, ``udp_csum_ok`` and
+   ``crc_ok`` computed from the bytes; ``omr_wire::crc32`` and ``csum16``.
+``omr_pcap_writer``
+   pcap file (nanosecond timestamps, Ethernet), flushed after each frame.
+
+Firmware agent (``dv/agents``)
+------------------------------
+
+``omr_axil_driver``
+   AXI4-Lite manager on ``s_axil_*``: ``write(addr, data, strb, resp)``, ``read(addr, data,
+   resp)``, ``write32`` / ``read32`` (anything but OKAY is an error), one access at a time,
+   ``timeout`` cycles per access (an error). ``last_wr_cycle``: the core_clk cycle on which the
+   last write's address and data had both been taken (when a doorbell reached the block).
+``omr_fw_agent`` (mirrors ``sw/omr_regs.h``)
+   * ``bring_up()``: Integration guide, Bring-up sequence, steps 1 and 2: polls ``STATUS[0]``
+     (``status_timeout``), checks ``ID``, ``VERSION`` and ``CFG0..CFG3`` against the
+     configuration table, allocates the context table (``NUM_QP + NUM_RAW`` lines) and the key
+     table (``key_count`` entries), programs ``MAC_LO/HI``, ``IP``, ``UDP_PORT``, ``TTL``,
+     ``TICK``, ``ACK_EVERY``, ``CTX_BASE``, ``KEY_BASE``, ``KEY_COUNT``, ``DMA_WEIGHTS``,
+     ``IRQ_MASK`` from its fields, and reads three back. ``enable()``: step 4 (``CTRL[0]``).
+   * ``create_cq(cqn, log_n, vec, cq)``: ring of ``2^log_n`` entries, zeroed, then
+     ``cq_table_write``. ``poll_cq(cq, cqe, timeout)``: polls the entry at the consumer index
+     through the backdoor every ``poll_interval`` cycles until its phase is the expected one,
+     consumes it and rings the CQ doorbell; ``cq_peek`` without waiting; ``cq_doorbell``,
+     ``cq_arm``.
+   * ``register_region(va, n, pd, rights, paged, key_index, tag)``: an ``omr_mr`` with its key
+     table entry written through the backdoor; contiguous (va's offset within 4 KB kept) or
+     paged (each 4 KB page placed separately, with a page list).
+   * ``create_qp(qp, cls)``: rings, the 128-byte context line in DRAM (``omr_qp::context_line``),
+     ``QP_CMD`` INVAL, ``sched_queue_setup``, ``QP_CMD`` ACCEPT 1. ``qp_cmd(cmd, qid, data)``
+     checks ``QP_STATUS[0]``; ``qp_read_line(qid, line)`` reads ``QP_LINE``.
+   * ``post_send(qp, wqe, push, idx)``: the WQE's blocks into the SQ ring at the producer index
+     (DRAM, always), with ``push`` its first block through the push window
+     (``push_block``: 16 words, then the index word). ``ring_sq(qp)`` writes the SQ doorbell and
+     records ``last_db_cycle``. ``post_recv``, ``ring_rq`` likewise for the RQ.
+   * ``wait_irq(vec, timeout, got)``: waits for the level and clears the vector in
+     ``IRQ_STATUS``.
+   * ``rx_drop_counters(cnt)``: the RX parser's counters by name (``drop_reasons`` lists the
+     reason names by code).
+   * ``classify(addr)``: which firmware structure an address belongs to (for diagnosis).
+``omr_qp``, ``omr_cq``, ``omr_mr``, ``omr_wqe``, ``omr_cqe``, ``omr_dram_alloc``
+   Firmware's objects. ``omr_qp`` holds the static context fields and the initial values of
+   the other groups (``npsn0``, the first PSN sent; ``epsn0``, the first expected; the rest
+   zero; ``STATE`` READY; ``TOKENS`` the bucket depth), ``sq_pi`` and ``rq_pi``. ``omr_wqe``
+   builds the control and continuation blocks (``add_sge``, ``nblocks``, ``to_bytes``).
+   ``omr_cqe::from_bytes`` decodes an entry.
+
+Unit register blocks
+   The agent programs three unit blocks from their chapters: the scheduler queue entry
+   (*Doorbell scheduler*, Registers: ``QT_QID``, ``QT_DATA`` with burst ``sched_burst``, the
+   class and enable, ``QT_CMD`` 1, then read back through ``QT_CMD`` 0 and ``QT_RESULT``), the CQ
+   table (*Completion unit*, Registers: staging registers, ``CQ_CMD`` CREATE, then READ to check
+   the entry) and the RX parser's counters (*RX parser*, Register block: ``DROP_r`` by reason
+   name, ``PASS_REQ``, ``PASS_ACK``, ``PASS_RAW``, ``LOG_COUNT``).
+
+Environment (``dv/tb``)
+-----------------------
+
+``omr_tb_cfg_pkg``
+   The configuration's sizes (``CFG_NAME``, ``DATA_W``, ``NUM_QP``, ``NUM_CQ``, ``MAX_MTU``,
+   ``LINK_GBPS`` = 100 or 25, and the rest of the configuration table).
+Interfaces
+   ``omr_axi4_if``, ``omr_axil_if`` (with ``irq``), ``omr_axis_if`` (one per direction),
+   ``omr_rst_if``, ``omr_clk_if``; widths from the configuration package.
+``omr_tb_dut``
+   One wrapper instance connected by name to the interfaces.
+``omr_node``
+   Everything attached to one instance: ``mem``, ``mac``, ``axil``, ``fw``, the pcap dump, and
+   ``reset(cycles)`` (both resets, released synchronously). Addresses: A (``node[0]``) MAC
+   02:00:00:00:00:01, IP 10.0.0.1; B (``node[1]``) 02:00:00:00:00:02, 10.0.0.2. It counts AXI4
+   bursts by the firmware structure they touch (``print_traffic``).
+``omr_env``
+   ``node[2]``, ``link``, ``wd``. ``start()``, ``reset()``, ``bring_up()``, ``enable()``,
+   ``wait_core(n)``, ``finish()`` (every ``end_check``, the pcap check, the verdict).
+   ``add_extension(component)`` before ``start()`` adds a reference model, scoreboard or
+   coverage collector: its ``run()`` is started with the environment and its ``end_check()``
+   runs in ``finish()``. The traffic an extension observes: ``node[i].mem.rd_pub`` and
+   ``wr_pub`` (AXI4 bursts), ``node[i].mac.tx_pub`` and ``rx_pub`` (frames),
+   ``link.ev_pub`` (link decisions); the firmware agents' objects (``fw.qps``, ``fw.cqs``,
+   ``fw.mrs``) give the configuration. A scoreboard that must see every WQE posted can wrap
+   ``post_send`` in a test base of its own or subscribe once a publisher is added to the agent.
+
+Tests (``dv/tests``)
+--------------------
+
+``omr_test_base``
+   ``run_test()``: ``configure()`` (knobs), ``env.start()``, ``env.reset()``,
+   ``env.bring_up()``, ``body()``, ``env.drain()`` (until no frame is in flight on either MAC
+   port for 200 cycles), ``env.finish()``. Channels ``tx[i]`` and ``rx[i]`` gather
+   every frame sent by and driven into instance i from the start. Helpers: ``connect_qps``
+   (a QP on each side, crosswise remote QPN, MAC, IP and PSNs), ``fill_random``,
+   ``compare_va``, ``check_guard``, ``wait_cqe`` (an error and a diagnosis on a time-out),
+   ``drain``, ``diagnose`` (per instance, AXI4 bursts by structure and frame counts: where
+   traffic stopped). A new test: a class here, included by ``omr_tests_pkg``, one case in
+   ``create_test``, a line in ``dv/tests/tests.txt``.
+
+``omr_test_write`` (``+test=write``)
+   RDMA Writes on QP 5 of A to QP 9 of B, MTU ``+mtu_code`` (default 1024 bytes), ``+len``
+   bytes (default 200), ``+writes`` messages (default 2: the first with its WQE in DRAM only,
+   the others with the first block pushed and the context hot from the first), ``+sges=2``
+   (the source split over two regions), ``+unaligned=1`` (source and remote addresses off any
+   64-byte boundary), ``+pace=1`` (both MACs paced, TX and RX, at the configuration's port
+   rate), ``+viol_msg=M`` (message M's first SGE uses the key of a region without local read;
+   its CQE must carry its work request id and SQ index with status ``OMR_ERR_LOC_PROT``, none of
+   its payload may reach B, and the test ends there). Checks per message: the CQE on A (work
+   request id, byte count, QPN, opcode write,
+   status 0, SQ index, phase); B's destination bytes equal A's source and 64 guard bytes on
+   either side are untouched; A's frames (count ``ceil(len/MTU)``, opcodes FIRST/MIDDLE/LAST
+   or ONLY, consecutive PSNs from the first, destination QPN, each packet's own remote address,
+   rkey, message length, payload, ack request on the last packet only); B's ACK (QPN, last PSN,
+   syndrome 0); no CQE on B. Measures ``doorbell_to_tx_<config>`` (pushed messages: doorbell
+   taken to A's first TX beat) and ``rx_to_ack_<config>`` (last RX beat of the message at B to
+   the ACK's first TX beat), in core_clk cycles.
+``omr_test_rx_malformed`` (``+test=rx_malformed``)
+   Frames from ``dv/tests/cases/malformed_rx_<config>.txt`` injected into B's RX port (link
+   off), each to be dropped with its reason, and a valid Write last. Checks: each ``DROP_r``
+   moved by its frames' count and no other moved, ``PASS_REQ`` by one and ``LOG_COUNT`` by the
+   number of drops; the valid frame's payload is in B's memory and B sent exactly one frame, its
+   ACK; no dropped frame's payload reached memory.
+
+Test lines (``dv/tests/tests.txt``)
+   ``e2e_write1`` (one packet, 2 messages), ``e2e_write_multi`` (several MTUs, unaligned, two
+   SGEs), ``e2e_write_paced`` (the same with paced MACs), ``e2e_rx_malformed``,
+   ``e2e_write_viol`` (3000-byte Writes, the second with a local read violation); each with
+   ``_enc`` (enclosure-100g, MTU 4096 for the multi-packet lines) and ``_boot`` (boot-25g, MTU
+   1024); ``e2e_tx_pcap`` and ``e2e_rx_cases_current`` (Python).
+
+Protocol checkers (``dv/checkers``)
+-----------------------------------
+
+Bound by module name to both wrappers, with the wrapper's port names; parameters per wrapper.
+
+``omr_axi4_chk``
+   AW, W, AR held with payload until ready; INCR only; full-width size; at most 1 KB per burst;
+   no 4 KB crossing; wlast on the last beat of each AW's burst in AW order (data may lead its
+   AW); at most ``AXI_RD_OUT`` reads and ``AXI_WR_OUT`` writes outstanding; distinct IDs among
+   outstanding reads and among outstanding writes (Integration guide, Port timing); valid and
+   ready never unknown. On the memory model's side: R and B held, and only for an outstanding
+   ID.
+``omr_axil_chk``
+   AW, W, AR, B, R held until the handshake; a B only for a write whose address and data were
+   both accepted and not answered, an R only for an accepted, unanswered read; no unknown
+   ready, valid or response.
+``omr_axis_chk``
+   TX: beat held until ``tready``; once a frame's first beat is taken, ``tvalid`` high on every
+   cycle ``tready`` is high until its last beat; ``tkeep`` all ones before the last beat and
+   contiguous from bit 0, not empty, on it. RX (the MAC model): the same ``tkeep`` rules.
+
+Python checks (``dv/py``)
+-------------------------
+
+``test_tx_pcap.py``
+   Reads every dump (``<prefix>_A.pcap``, ``<prefix>_B.pcap``, each with a ``.cfg`` written by
+   the simulation: the node's addresses and each QP's fields) and checks with scapy every
+   non-aborted frame's Ethernet, 802.1Q, IPv4 and UDP fields and both checksums, the
+   transport header's defined fields, the payload size the opcode allows, and with zlib the CRC
+   trailer. Under pytest it checks every run under ``$OMR_PCAP_DIR`` (default
+   ``build/test/pcap``); no dump, or a run without frames, fails. As a script it checks the
+   files named: every top-level test runs it on its own dumps at the end (a test that cannot
+   run it fails).
+``gen_malformed_rx.py``
+   Writes ``dv/tests/cases/malformed_rx_enclosure_100g.txt`` and ``..._boot_25g.txt``
+   (generated files, with that note in their header): a valid single-packet Write spoiled in
+   one way per frame, each with the reason the *RX parser* chapter (Drop reasons) gives it: bad
+   IPv4 checksum (BAD_IPCSUM), bad UDP checksum (BAD_UDPCSUM), bad CRC (BAD_CRC), IHL 6 and a
+   fragment with MF (IP_UNSUP), wrong destination MAC and wrong destination IP (WRONG_DST),
+   unknown QPN 11, not accepted (QPN), truncated by 20 bytes (MALFORMED: datagram longer than
+   the frame), payload of MTU + 64 bytes (TOO_LONG), MAC error on ``tuser`` (MAC_ERR), then the
+   valid frame.
+``test_rx_cases.py``
+   The committed case files equal the generator's output, and each frame is spoiled as its
+   reason says and in no other way (checksums and CRC rechecked with scapy and zlib).
+
+Interpretations
+---------------
+
+Where the specification is silent, the environment assumes the following.
+
+* Pacing: the MAC model paces at the configuration's port rate, 100 Gb/s at enclosure-100g and
+  25 Gb/s at boot-25g (at 100 Gb/s a 128-bit port at 312.5 MHz, 40 Gb/s, is never paced), with
+  20 bytes of preamble and inter-frame gap per frame and no FCS.
+* A write answered with SLVERR or DECERR leaves the memory model's bytes unchanged.
+* The context line firmware writes: the requester's ``UNA_PSN`` equals ``NPSN`` (nothing
+  unacknowledged), ``TOKENS`` starts at the bucket depth, ``STATE`` is READY; other fields of
+  the non-static groups are zero.
+* A Write without immediate completes nothing at the responder: B's CQ stays empty.
+* The ACK of a single message arrives before or shortly after the requester's CQE (the test
+  waits 200 core_clk cycles after the CQE before comparing frames).
+* Doorbell time is the cycle its AXI4-Lite address and data have both been taken; a TX beat's
+  time is the core_clk count at the mac_clk edge that takes it.
+
+Not built yet
+-------------
+
+The transaction-level reference model, the end-to-end scoreboard and the covergroups; the
+corner-case tests of the requirements; Send, Read, raw queues, interrupts and error injection
+tests (the firmware agent and models have the hooks: ``post_recv``, ``wait_irq``,
+``add_err_range``, the link's drop, duplicate, reorder and corrupt knobs).

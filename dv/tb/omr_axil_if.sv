@@ -1,0 +1,27 @@
+// omr_axil_if: the AXI4-Lite subordinate port of one instance (s_axil_*) and its interrupt
+// outputs, seen from the firmware agent's driver.
+interface omr_axil_if (
+    input logic clk,
+    input logic rst
+);
+  logic [23:0] awaddr;
+  logic [ 2:0] awprot;
+  logic        awvalid;
+  logic        awready;
+  logic [31:0] wdata;
+  logic [ 3:0] wstrb;
+  logic        wvalid;
+  logic        wready;
+  logic [ 1:0] bresp;
+  logic        bvalid;
+  logic        bready;
+  logic [23:0] araddr;
+  logic [ 2:0] arprot;
+  logic        arvalid;
+  logic        arready;
+  logic [31:0] rdata;
+  logic [ 1:0] rresp;
+  logic        rvalid;
+  logic        rready;
+  logic [ 7:0] irq;
+endinterface

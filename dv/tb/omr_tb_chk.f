@@ -1,0 +1,58 @@
+// Bound checkers compiled into the top-level testbench: the three port checkers of the
+// configuration wrappers and every unit and common-cell checker in dv/checkers that binds to
+// an RTL module. A new bound checker gets a line here.
+dv/checkers/omr_async_fifo_chk.sv
+dv/checkers/omr_axi4_chk.sv
+dv/checkers/omr_axil_chk.sv
+dv/checkers/omr_axis_chk.sv
+dv/checkers/omr_clk_gate_chk.sv
+dv/checkers/omr_cq_chk.sv
+dv/checkers/omr_cq_eq_chk.sv
+dv/checkers/omr_cq_err_chk.sv
+dv/checkers/omr_cq_in_chk.sv
+dv/checkers/omr_cq_tbl_chk.sv
+dv/checkers/omr_cq_wr_chk.sv
+dv/checkers/omr_crc32_chk.sv
+dv/checkers/omr_credit_cnt_chk.sv
+dv/checkers/omr_csr_chk.sv
+dv/checkers/omr_csum16_chk.sv
+dv/checkers/omr_dma_chk.sv
+dv/checkers/omr_dma_rd_drain_chk.sv
+dv/checkers/omr_dma_rd_issue_chk.sv
+dv/checkers/omr_dma_rd_out_chk.sv
+dv/checkers/omr_dma_rd_rob_chk.sv
+dv/checkers/omr_dma_scat_chk.sv
+dv/checkers/omr_dma_split_chk.sv
+dv/checkers/omr_dma_wr_ctl_chk.sv
+dv/checkers/omr_dma_wr_data_chk.sv
+dv/checkers/omr_dmq_chk.sv
+dv/checkers/omr_free_list_chk.sv
+dv/checkers/omr_ktu_chk.sv
+dv/checkers/omr_ram_1r1w_chk.sv
+dv/checkers/omr_ram_1rw_chk.sv
+dv/checkers/omr_ram_fifo_chk.sv
+dv/checkers/omr_reset_sync_chk.sv
+dv/checkers/omr_resp_adm_chk.sv
+dv/checkers/omr_resp_chk.sv
+dv/checkers/omr_resp_cls_chk.sv
+dv/checkers/omr_resp_eng_chk.sv
+dv/checkers/omr_resp_fwd_chk.sv
+dv/checkers/omr_resp_scr_chk.sv
+dv/checkers/omr_resp_tail_chk.sv
+dv/checkers/omr_retx_adm_chk.sv
+dv/checkers/omr_retx_chk.sv
+dv/checkers/omr_retx_fwd_chk.sv
+dv/checkers/omr_retx_proc_chk.sv
+dv/checkers/omr_rr_arb_chk.sv
+dv/checkers/omr_seg_chk.sv
+dv/checkers/omr_seg_ctl_chk.sv
+dv/checkers/omr_seg_eng_chk.sv
+dv/checkers/omr_skid_buf_chk.sv
+dv/checkers/omr_sync_chk.sv
+dv/checkers/omr_sync_fifo_chk.sv
+dv/checkers/omr_toeplitz_chk.sv
+dv/checkers/omr_txb_beat_chk.sv
+dv/checkers/omr_txb_chk.sv
+dv/checkers/omr_txb_egr_chk.sv
+dv/checkers/omr_txb_ing_chk.sv
+dv/checkers/omr_wrr_arb_chk.sv
