@@ -1,0 +1,389 @@
+Reference model, scoreboard and coverage
+========================================
+
+This chapter describes the transaction-level reference model of the reliable connections, the
+end-to-end scoreboard that checks both instances against it, the covergroups of the top-level
+tests, the end-to-end tests built on them, and the unit test of the TX frame builder's
+checksums and CRC. Everything here is written from the specification (*Architecture*,
+*Transport format*, *DRAM structures*, *Register map*, *Unit interfaces*, *Test plan* and the
+unit chapters' register blocks and event bits); no expected value comes from the RTL. It
+builds on the environment of the *Verification environment* chapter (base classes, models,
+firmware agent, bench) and does not change it.
+
+.. contents::
+   :local:
+
+Files and packages
+------------------
+
+==================  ===========================================================================
+folder              content
+==================  ===========================================================================
+``dv/ref``          package ``omr_ref_pkg``: the reference model, the scoreboard, the frame
+                    checker and the progress tracer, one class per file
+``dv/cov``          package ``omr_cov_pkg``: the covergroups and their collector, and the
+                    context cache probe ``omr_cov_ctx_probe`` (bound into every ``omr_ctx``)
+``dv/e2e``          package ``omr_e2e_pkg``: the end-to-end tests, their registry
+                    ``create_e2e_test``, the top ``omr_e2e_top``, the file list ``omr_e2e.f``
+                    and the test lines ``tests.txt``
+``dv/unit/txb``     the TX frame builder unit test: top ``omr_txb_tb``, package
+                    ``omr_txb_tb_pkg``, file list ``omr_txb_tb.f``, test lines ``tests.txt``
+==================  ===========================================================================
+
+Compilation order of ``dv/e2e/omr_e2e.f``: the whole of ``dv/tb/omr_tb.f`` (RTL, both
+wrappers, bound checkers, ``omr_dv_pkg``, ``omr_tests_pkg``, the bench's own top), then
+``omr_ref_pkg``, ``omr_cov_pkg``, ``omr_cov_ctx_probe``, ``omr_e2e_pkg`` and ``omr_e2e_top``.
+``omr_e2e_top`` is the bench of ``omr_tb_top`` with the registry of ``omr_e2e_pkg``; the
+end-to-end tests extend ``omr_test_base`` of ``omr_tests_pkg``.
+
+Running
+-------
+
+The runner picks up ``dv/e2e/tests.txt`` and ``dv/unit/txb/tests.txt`` with every other
+``dv/**/tests.txt``::
+
+   make test TESTS='rc_*'            # end-to-end tests, both configurations
+   make test TESTS='rc_*_boot'       # boot-25g only
+   make test TESTS='txb_*'           # TX frame builder unit test, both widths
+
+Plusargs common to the end-to-end tests: ``+test=NAME`` (``traffic``, ``key_err``,
+``gather_err``, ``cq_overflow``, ``perf_rate``, ``perf_idle``), ``+seed=N``, the environment's
+(``+verbose``, ``+max_cycles``, ``+pcap_dir`` ...) and the knobs of ``omr_e2e_base``:
+``+bp=1`` (random AXI ready at 70%, read bandwidth 70%, read reordering and interleaving,
+write response reordering, read latency 20 to 200 and write latency 10 to 200 cycles drawn
+per instance, MAC tready on 80% of cycles), ``+rd_lat=N``, ``+wr_lat=N``, ``+tx_ready_pct=N``,
+``+dup_pm=N`` and ``+reorder_pm=N`` (link), ``+drain_cycles=N`` (how long the test waits for the
+expected CQEs before it diagnoses, default 1,000,000 core_clk cycles).
+
+Reference model
+---------------
+
+``omr_ref_model`` is told every WQE a test posts and predicts, without timing, everything a
+reliable connection must produce. A connection is a QP on A and a QP on B (``add_conn``); the
+model keeps per QP the next PSN and Send MSN, the receive WQEs posted and not consumed, the
+state (READY or ERROR with its first syndrome) and the map from PSN to message.
+
+``post_send(node, qp, wqe, idx)`` (Write, Write with immediate, Send, Send with immediate)
+   Reads the payload through the WQE's SGEs at post time (the local key's region and its
+   contiguous or paged translation, *DRAM structures*, Key table and page lists), so a test must
+   not change a source buffer after posting. The message takes ``max(1, ceil(len / MTU))`` PSNs
+   from the QP's next PSN (24-bit, wrapping) and, if it consumes a receive WQE (Send, Write with
+   immediate), the next MSN. Its packets are then placed in order at the responder:
+
+   * Write packet ``k``: ``MTU`` bytes (the last ``len - k * MTU``) at the WQE's remote address
+     plus ``k * MTU``, checked against the rkey's key entry (index below ``KEY_COUNT``, valid,
+     tag, protection domain of the responder's QP, remote write, bounds) and translated byte by
+     byte;
+   * Send packet ``k``: its bytes ``[k * MTU, k * MTU + n)`` of the message scattered over the
+     receive WQE's SGEs from the start of the message, one placement per SGE overlap, each
+     checked against the SGE's lkey (local write) and translated;
+   * a length of zero places nothing and is not checked (*key and translation unit*, Clients).
+
+   The placed bytes become the responder's expected memory. On success the model predicts the
+   requester's CQE for a signaled WQE (opcode send or write, status 0, byte count the message
+   length, wrid, QPN, SQ index, immediate and flags zero) and, for a message that consumed a
+   receive WQE, the responder's receive CQE (opcode receive, receive with immediate or
+   write-with-immediate receive; byte count the message length; the immediate with flag bit 0;
+   flag bit 1 when the WQE was solicited; the receive WQE's wrid and RQ index; the responder's
+   QPN).
+``post_recv(node, qp, wqe, idx)``
+   A receive WQE, consumed in RQ order.
+``track_pa``, ``track_va``
+   Snapshot bytes of a node's memory as bytes the block must not change (unless the model
+   predicts them as payload) and add them to the areas compared at the end. The tests track
+   every destination area with 32 guard bytes either side, filled with a pattern before
+   posting.
+``add_gather_err(node, lo, hi)``
+   A physical range on which the memory model answers reads with SLVERR (the test programs
+   both).
+``set_unpolled(node, cqn)``
+   A CQ firmware does not consume: the model predicts its ring contents and its overflow.
+
+Errors the model predicts
+   *Key violation at the responder* (Write rkey; receive SGE lkey; a Send longer than the
+   receive WQE): the packets before the refused one are placed, later ones are not. Requester
+   QP to ERROR with ``OMR_ERR_REM_ACC`` (NAK access, from a Write's rkey), ``OMR_ERR_REM_OP`` (NAK
+   operational, from an SGE's lkey: the responder's ``OMR_ERR_LOC_PROT``) or ``OMR_ERR_REM_INV``
+   (NAK invalid, from ``OMR_ERR_LOC_LEN``); responder QP to ERROR with its own syndrome; a QP
+   error event (type 1, the syndrome, the QPN) on each side; the failed WQE completes with the
+   requester's syndrome and every later WQE of the QP with ``OMR_ERR_FLUSH``; the responder's RQ
+   is flushed: each posted, unconsumed receive WQE completes (opcode receive, byte count 0),
+   the first with the responder's syndrome, the rest with ``OMR_ERR_FLUSH`` (*Responder*, RQ
+   flush).
+
+   *SLVERR or DECERR on a gather*: the first packet whose gather touches the range is dropped
+   by the TX frame builder (never sent); the packets before it are placed; the requester QP
+   moves to ERROR with ``OMR_ERR_AXI_GATHER`` (a QP error event), the WQE completes with that
+   status, later WQEs with ``OMR_ERR_FLUSH``, and the requester's RQ is flushed as above. The
+   responder stays READY; a Send's receive WQE stays unconsumed (no CQE). AXI reads cover
+   whole beats, so the model computes the failing packet twice, from the exact byte ranges and
+   from ranges widened to beat boundaries, and reports a precondition failure when the two
+   differ (the test put the range within a beat of a packet boundary).
+
+   *CQ overflow* on an unpolled CQ of ``2^log`` entries: the first ``2^log`` CQEs are written
+   (phase 1), the next one puts the CQ in error with a CQ error event (type 3,
+   ``OMR_ERR_CQ_OVERFLOW``, the CQN) and it and every later CQE of that CQ are dropped; the QP
+   is not affected.
+
+Preconditions
+   The model reports a violated precondition as an error of the test (``reference model
+   precondition: ...``), which fails it: a failing WQE must be the oldest uncompleted WQE of its
+   QP when it fails (the fault tests wait for the QP's completions first) and its connection
+   must carry no traffic the other way; a consuming message must find its receive WQE posted
+   (RNR is not modeled); no receive WQE may be posted to a QP in error; a local protection
+   error on a gather is not modeled; an unpolled CQ must carry one completion stream (else its
+   order is not determined); WQE opcodes other than the four above are not modeled.
+
+Interpretations
+   Where the specification is silent the model assumes the following; each is a check that
+   will fail if the design decided otherwise, and is to be settled in the specification.
+
+   * A receive flush CQE has byte count 0 (nothing was placed), immediate and flags zero. (The
+     SQ flush is specified: one CQE per WQE, signaled or not, byte count the message length,
+     opcode from the WQE, status ERR_SYN for the first and ``OMR_ERR_FLUSH`` for the rest,
+     *Segmenter*, Flush.)
+   * The receive CQE's solicited flag (bit 1) is the send WQE's solicited flag, which the
+     segmenter puts on the message's last packet (*Segmenter*, Packets).
+   * A message posted behind a failed one takes its PSNs as if sent (it may have been sent
+     before the flush reached the segmenter); its packets may appear on the wire but are never
+     placed.
+   * With ``ACK_EVERY`` 0 in the QP context, only the last packet of a message carries the
+     ack-request flag.
+   * An ACK's MSN is the number of completed receive-consuming messages whose last PSN is not
+     after the ACK's PSN; a NAK sequence's MSN counts those whose last PSN is before it.
+
+Scoreboard
+----------
+
+``omr_ref_scoreboard`` is an environment extension. The test hands it each polled CQ
+(``start_poll``): one thread per CQ polls it with the firmware agent's ``poll_cq`` (phase bit,
+consumer index, CQ doorbell) and hands every CQE to the comparison, which takes the model's
+next expected CQE of the same stream (node, CQ, QPN, SQ or RQ completions: the order the
+requirements fix is per CQ for one QP) and compares wrid, byte count, immediate, QPN, opcode,
+status, WQE index and flags. A CQE of a stream with nothing expected is unexpected; a field
+difference is a mismatch (both reported field by field); anything still expected at the end
+is missing. ``finish_checks`` (called by the test once traffic has drained) then compares:
+
+* memory: every tracked area of both instances, through the memory models' backdoors, with the
+  model's image (payload placed and bytes that must not change), one check per area;
+* CQ rings: for each polled CQ, every slot's phase bit against the number of CQEs polled (1 on
+  the first pass, flipped on every wrap, never-written slots 0), which also catches a CQE
+  written beyond those polled; for each unpolled CQ, every entry against the model's and the
+  slot after the last one unwritten;
+* async events: the entries of each instance's event ring (first pass) as a multiset against
+  the model's events; an entry not predicted and a predicted one missing both fail.
+
+While traffic runs, every AXI4 write burst of both instances is checked as it is applied: a
+byte the model tracks may be written only if it is payload, and then only with its final
+value (so even a transient wrong write fails); any other byte only inside the context table, a
+CQ ring or the event ring.
+
+``omr_ref_pkt_chk`` checks every frame both instances send: Ethernet, 802.1Q, IPv4 and UDP
+fields and both checksums, the CRC trailer; for a data packet the message its PSN belongs to,
+its opcode (first, middle, last, only, with-immediate variants), destination QPN, ack-request
+flag, solicited flag (the last packet of a consuming message whose WQE asks for it), the
+retransmission flag (clear on a packet's first copy, set on a repeat; *Segmenter*, Packets),
+remote address and rkey (Write) or MSN and byte offset (Send), length, immediate, zero unused
+fields and payload; for an ACK a defined syndrome, zero unused fields and the expected
+MSN. A retransmitted packet is compared again. At the end every packet a message must have
+sent was sent (for a failed message the packets before the failure; never the packet whose
+gather failed).
+
+``omr_ref_tracer`` stamps each message's progress from the AXI bursts (SQ block read, payload
+read, payload write at the responder) and the frame checker stamps its packets on both MAC
+ports and its ACK; the scoreboard stamps its CQEs. They check nothing; they name where traffic
+stopped. For a missing CQE (the first three) the scoreboard prints the stamps and the first
+step not reached, for instance::
+
+   diagnosis of msg #12 node 0 QP 3->36 SQ[0] opc 0 len 200 1 SGEs 1 pkts PSN 0x0a1b2c OK
+     doorbell 4120; SQ block read by A (descriptor fetch) 4131; payload read by A (gather) -
+     ...
+     traffic stops after "doorbell on A": payload read by A (scheduler, descriptor cache,
+     context cache, segmenter, key unit, DMA gather) not seen
+
+On a drain time-out the test also prints each instance's AXI traffic by firmware structure
+(``omr_test_base::diagnose``) and the context lines of the first stopped connection on both
+sides (``QP_CMD`` READ: STATE, ERR_SYN, NPSN, SQ_CI, UNA_PSN, CPL_IDX, EPSN, RMSN, RQ_PI,
+RQ_CI).
+
+A test passes only if every expected CQE matched, nothing unexpected came, every memory area,
+ring and event matched, no model precondition was violated and the frame and write checks
+passed; the counts are printed (``scoreboard: ... CQEs expected ... matched ...``).
+
+Covergroups
+-----------
+
+``omr_cov_collector`` samples, during every end-to-end test:
+
+==============  ==========================  ==================================================
+class           covergroup                  sampled from
+==============  ==========================  ==================================================
+omr_cov_wqe     cg_wqe: opcode x MTU x SGE  every message the model predicts (the WQEs
+                count (cross), message      posted); SGE bins 0, 1, 2, 3-4, 5-8, 9-15, 16
+                size, unaligned source and
+                destination
+omr_cov_psn     cg_msg: message crosses     every message (its first PSN and packet count)
+                2^24, ends on 2^24 - 1,
+                starts on 0, no wrap
+omr_cov_psn     cg_wire: a data packet of   the TX frames of both instances
+                PSN 0 after PSN 2^24 - 1
+omr_cov_ctx     cg_ctx: hit, miss, merge,   the context cache's ``ev_pulse`` (bits 0 to 5,
+                evict, write-back, set-     *Context cache*, Events), through
+                conflict wait               ``omr_cov_ctx_probe`` bound into every
+                                            ``omr_ctx`` (it reads only the unit's ports)
+omr_cov_nak     cg_nak: ACK, RNR NAK, NAK   every ACK frame the link model handled (its
+                sequence, invalid, access,  syndrome) and what the link did with it
+                operational; link action
+omr_cov_cqe     cg_cqe: CQE opcode x        every CQE the scoreboard polled, and whether its
+                status (success, flush,     CQ had wrapped
+                error);
+                ring pass
+==============  ==========================  ==================================================
+
+The collector prints its sample counts at the end of a test (``coverage samples: ...``).
+Verilator returns 0 from ``get_coverage()`` and ignores ``binsof``, so coverage is read from
+the coverage data file only, and the crosses are plain. The normal test builds (``make test``)
+compile the covergroups without ``--coverage-user`` and record nothing. To record them, build
+with ``--coverage-user`` (the coming ``make coverage`` target adds it) and run each test with
+``+verilator+coverage+file+<file>.dat`` so that runs do not overwrite each other; then::
+
+   verilator_coverage --write merged.dat build/coverage/*.dat      # merge the runs
+   verilator_coverage --annotate build/coverage/annotated merged.dat
+   grep -E "cg_wqe|cg_psn|cg_ctx|cg_nak|cg_cqe" merged.dat
+
+Each bin is one line ``C '<...>h<covergroup>.<coverpoint>.<bin>' <count>`` of the data file;
+cross bins are named ``<cross>.<bin>_x_<bin>_x_<bin>`` (for instance
+``x_opc_mtu_sge.write_x_mtu_4096_x_sge_16``). A bin with count 0 is a hole. No coverage figure
+has been collected yet: no make target records them, and no end-to-end test has run to
+completion (see Status).
+
+End-to-end tests
+----------------
+
+All tests set up an event ring (64 entries) on both instances and CQs 0 (SQ completions) and 1
+(RQ completions) of 4,096 entries on both, polled by the scoreboard; QPs have SQ and RQ rings of
+256 blocks, B's QP numbers differ from A's, and connection ``i`` uses QP ``3 + i`` on A.
+
+``traffic`` (``omr_e2e_traffic``)
+   Random messages on every connection, each sender in its own thread with flow control (SQ
+   ring space and at most ``+outstanding`` messages in flight, from the completions the
+   scoreboard matched), doorbells after one to three WQEs, 20% of WQEs pushed through the push
+   window; receive WQEs (1 to ``+max_sge`` SGEs, up to 64 bytes of slack) posted and rung before
+   the sends. Plusargs: ``+qps``, ``+msgs``, ``+ops`` (``w``, ``wi``, ``s``, ``si``),
+   ``+mtu_code`` (-1 random per connection, -2 every MTU in turn), ``+min_len``, ``+max_len``
+   (with weight on 0, 1, MTU multiples and the extremes), ``+max_sge`` (1 to 16),
+   ``+unaligned``, ``+psn_wrap`` (first PSNs 0xFFFFF9 to 0xFFFFFF), ``+bidir``, ``+paged_pct``,
+   ``+vlan``, ``+unsignaled_pct``, ``+outstanding``.
+``key_err`` (``omr_e2e_key_err``, ``+mode=bounds|tag|pd|rights``)
+   A responder key violation on connection 0 after two completed Writes, two Writes behind it,
+   background traffic on the other connections into the same CQs (``+qps``, default 4).
+``gather_err`` (``omr_e2e_gather_err``, ``+op=write|send``)
+   The requirements' corner case: an SLVERR in mid-gather (32 bytes in the middle of packet 2
+   of a 4-MTU message, reads only) on connection 0 while the other connections' completions are
+   bound for the same CQ (``+qps``, default 8 in the test lines).
+``cq_overflow`` (``omr_e2e_cq_overflow``)
+   12 signaled Writes completing into an unpolled CQ of 8 entries.
+``perf_rate`` and ``perf_idle``
+   The measurements below.
+
+Test lines (``dv/e2e/tests.txt``), each in both configurations (``_enc``, ``_boot``) unless
+noted: ``rc_write``, ``rc_write_imm``, ``rc_send``, ``rc_send_imm`` (16 connections of one
+opcode), ``rc_mix_64qp`` (64 connections, all opcodes), ``rc_sge16`` (up to 16 SGEs,
+unaligned), ``rc_mtu_sweep`` (every MTU of the configuration: 256 to 4096, 256 to 1024 at
+boot-25g), ``rc_tiny`` (0 to 3 bytes), ``rc_big`` (100 KB to 400 KB, 300 KB at boot-25g),
+``rc_psn_wrap``, ``rc_gbn`` (link duplicates and reorders 3% of frames each: duplicate and
+out-of-sequence packets, NAK sequence and Go-Back-N replay), ``rc_bp`` (back-pressure and memory
+latency), ``rc_bidir`` (both directions, tagged frames, half the regions paged, 20%
+unsignaled), ``rc_key_bounds``, ``rc_key_tag``, ``rc_key_pd``, ``rc_key_rights``,
+``rc_gather_err``, ``rc_gather_err_send``, ``rc_cq_overflow``, and ``rc_perf_rate_enc``,
+``rc_perf_idle_enc`` (enclosure-100g only: the targets are stated for it). Link drops and
+corruption are not used: without the retransmit timer (not built, *Requester
+retransmission*) a lost last packet is never resent.
+
+Measurements
+------------
+
+Printed by the tests as ``MEASURE <name> <value> <unit>`` (three decimals); they do not decide
+the verdict, and each test prints its comparison with the target. The targets are the
+requirements'; the figures are measured by ``make test TESTS='rc_perf_*'``.
+
+=======================================  ===================================================
+figure                                   definition
+=======================================  ===================================================
+``write64_core_cycles_per_frame_<cfg>``  ``rc_perf_rate_enc``: 256 connections x 16 Writes of
+``write64_frames_per_core_cycle_<cfg>``  64 bytes, MAC always ready, all WQEs in DRAM before
+                                         one doorbell per connection; core_clk cycles between
+                                         the last beats of A's data frames at the 10th and
+                                         90th percentile, per frame. Target: at most 5 cycles
+                                         per frame (at least 0.2 frames per cycle).
+``tx_idle_pct_4k_<cfg>``                 ``rc_perf_idle_enc``: 64 connections x 16 Writes of
+                                         4 KB (MTU 4096), both MACs paced at 100 Gb/s; over
+                                         the window from 10% to 90% of A's data frames, the
+                                         mac_clk cycles with tready high, work pending and
+                                         tvalid low, in percent of the cycles with tready
+                                         high and work pending. Work is pending while a
+                                         message whose doorbell was rung has a packet the
+                                         MAC has not taken. Target: under 3%.
+=======================================  ===================================================
+
+Reference model self-test
+-------------------------
+
+``omr_ref_selftest_top`` (file list ``dv/ref/omr_ref_selftest.f``, lines in
+``dv/ref/tests.txt``, both configurations) checks the model itself without the design: an
+environment is built but never started, and the model's predictions for directed cases are
+compared with values worked out in the test by another route (each destination byte
+translated through the page list read back from memory, offsets by hand): a two-packet Write;
+a three-packet Send scattered over three receive SGEs, one paged across a page boundary; a
+zero-length Write with immediate; a message across PSN 2^24; a Write refused at packet 2 by the
+region's bounds (placement, error and flush CQEs, both QPs' events, the responder's RQ flush);
+a wrong rkey tag; a gather error in packet 1; an unpolled CQ overflowing.
+
+TX frame builder unit test
+--------------------------
+
+``omr_txb_tb`` drives ``omr_txb`` alone (file list ``rtl/txb/txb.f`` with
+``rtl/common/common.f``, its bound checkers and those of the common cells it uses), at
+``DATA_W`` 512 (32 KB buffer, MTU 4096, ``QID_W`` 15) or, with ``-DTB_DATA_W=128``, 128 (4 KB,
+MTU 1024, ``QID_W`` 7); core_clk 400 MHz, mac_clk 312.5 MHz.
+
+Stimulus (``txb_test``)
+   Header descriptors of the three classes (ACK, read response, request) with random fields,
+   40% with an 802.1Q tag, a random transport header carrying the class's opcode; payloads of 0
+   to ``MAX_MTU`` bytes weighted on 0, 1 to 16, beat boundaries and the MTU; 10% of requests
+   raw frames (14 to ``MAX_MTU + 82`` bytes); 6% of payload frames with a gather error (``err``
+   on the last beat); ACK descriptors with a random ``PAYLEN`` (ignored). Senders take
+   ``ceil((82 + PAYLEN) / 64)`` blocks of their class's credits before offering a descriptor and
+   the payload of a frame starts only once its credits are taken; inputs have random gaps and
+   the MAC a random tready. Phases: random (MAC ready 70%); a new configuration (MAC, IP, UDP
+   port, TTL) and full rate; 200 back-to-back 64-byte requests (``MEASURE
+   txb_core_cycles_per_frame_64b``, a figure only); priority (below); heavy back-pressure (MAC
+   ready 15%).
+Independent model (``txb_frame_model``, ``txb_crc32``)
+   The expected frame from the *Transport format* chapter alone: Ethernet II, tag, IPv4 (with
+   its header checksum), UDP (checksum over the pseudo-header, UDP header, transport header,
+   payload and trailer; 0xFFFF for a zero sum), the transport header, the payload and the CRC-32
+   trailer least significant byte first. The CRC is an unreflected shift register written from
+   the IEEE 802.3 definition (preset to ones, G(x) = 0x04C11DB7, complemented remainder sent
+   x^31 first), checked at start against the CRC catalogue's check value (``123456789`` gives
+   0xCBF43926); a raw frame is its payload.
+Checks
+   Every frame on the MAC port equals the head of one class's queue byte for byte (a mismatch
+   is reported field by field); a frame with a gather error never appears and its report
+   ``(qid, OMR_ERR_AXI_GATHER)`` comes on ``m_err``; each credit return equals the blocks of the
+   oldest frame of its class with blocks out, comes after that frame's descriptor and payload
+   were taken, and never lifts the account above its initial value, and at the end every block
+   is back; ``reqcr_init`` and ``rspcr_init`` equal the chapter's defaults (384 and 128 at 512
+   bits, 46 and 18 at 128); on the MAC port no bubble inside a frame, ``tkeep`` full but on the
+   last beat and contiguous, ``tuser`` never set. Priority: with the MAC stalled, requests are
+   submitted until the buffer holds some, then responses and ACKs; once released, the frames
+   after those already committed to egress must be every ACK, then every response, then the
+   remaining requests, and at least one request must still have been waiting (so the check
+   cannot pass vacuously). The bench prints ``TEST PASSED`` only after frames were checked.
+
+Status
+------
+
+What was run, and what was not, is stated in the project's known-issues list and the README
+once the integrator lands these files; at the time of writing no end-to-end test has reached
+traffic (see the known-issues entries for the end-to-end and TX frame builder lines).

@@ -1,0 +1,61 @@
+// omr_e2e_pkg: the end-to-end tests checked by the reference model (dv/e2e), one class per
+// file, and their registry: create_e2e_test maps +test=NAME to a test object. A new test: its
+// .svh here, one case below and its lines in dv/e2e/tests.txt.
+`include "omr_defs.vh"
+
+package omr_e2e_pkg;
+  import omr_base_pkg::*;
+  import omr_dv_pkg::*;
+  import omr_tests_pkg::*;
+  import omr_ref_pkg::*;
+  import omr_cov_pkg::*;
+
+  `include "e2e/omr_e2e_conn.svh"
+  `include "e2e/omr_e2e_eq.svh"
+  `include "e2e/omr_e2e_base.svh"
+  `include "e2e/omr_e2e_traffic.svh"
+  `include "e2e/omr_e2e_fault_base.svh"
+  `include "e2e/omr_e2e_key_err.svh"
+  `include "e2e/omr_e2e_gather_err.svh"
+  `include "e2e/omr_e2e_cq_overflow.svh"
+  `include "e2e/omr_e2e_tx_idle_mon.svh"
+  `include "e2e/omr_e2e_perf_rate.svh"
+  `include "e2e/omr_e2e_perf_idle.svh"
+
+  // The test named by +test=NAME; null for an unknown name.
+  function automatic omr_test_base create_e2e_test(string name, omr_env env);
+    omr_e2e_traffic     t_traffic;
+    omr_e2e_key_err     t_key_err;
+    omr_e2e_gather_err  t_gather_err;
+    omr_e2e_cq_overflow t_cq_overflow;
+    omr_e2e_perf_rate   t_perf_rate;
+    omr_e2e_perf_idle   t_perf_idle;
+    case (name)
+      "traffic": begin
+        t_traffic = new(name, env);
+        return t_traffic;
+      end
+      "key_err": begin
+        t_key_err = new(name, env);
+        return t_key_err;
+      end
+      "gather_err": begin
+        t_gather_err = new(name, env);
+        return t_gather_err;
+      end
+      "cq_overflow": begin
+        t_cq_overflow = new(name, env);
+        return t_cq_overflow;
+      end
+      "perf_rate": begin
+        t_perf_rate = new(name, env);
+        return t_perf_rate;
+      end
+      "perf_idle": begin
+        t_perf_idle = new(name, env);
+        return t_perf_idle;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage

@@ -1,0 +1,63 @@
+// omr_ref_exp_cqe: one CQE the reference model predicts (DRAM structures, CQ ring and CQE):
+// node and CQ, the QPN and whether it is a receive completion (its stream: completions of
+// one QP's SQ, or of its RQ, keep their order within a CQ), and every field firmware reads.
+// compare() lists the fields in which a polled CQE differs.
+class omr_ref_exp_cqe extends omr_transaction;
+  int                     node;
+  int unsigned            cqn;
+  bit                     is_recv;
+  bit              [63:0] wrid;
+  bit              [31:0] byte_len;
+  bit              [31:0] imm;
+  bit              [23:0] qpn;
+  bit              [ 7:0] opcode;
+  bit              [ 7:0] status;
+  bit              [15:0] wqe_idx;
+  bit              [ 7:0] flags;
+  string                  what;
+  omr_ref_msg             msg;
+  longint unsigned        t_match;
+
+  // Receive completions are the CQE opcodes RECV, RECV_IMM, WRITE_IMM_RECV and RAW_RECV.
+  static function bit opcode_is_recv(bit [7:0] opc);
+    return opc == `OMR_CQE_OPC_RECV || opc == `OMR_CQE_OPC_RECV_IMM ||
+        opc == `OMR_CQE_OPC_WRITE_IMM_RECV || opc == `OMR_CQE_OPC_RAW_RECV;
+  endfunction
+
+  static function string stream_key(int node, int unsigned cqn, bit [23:0] qpn, bit is_recv);
+    return $sformatf("%s/CQ%0d/QP%0d/%s", (node == 0) ? "A" : "B", cqn, qpn, is_recv ? "RQ" : "SQ");
+  endfunction
+
+  function string key();
+    return stream_key(node, cqn, qpn, is_recv);
+  endfunction
+
+  function string compare(omr_cqe e);
+    string d = "";
+    if (e.wrid != wrid) d = {d, $sformatf(" wrid 0x%0h (exp 0x%0h)", e.wrid, wrid)};
+    if (e.byte_len != byte_len)
+      d = {d, $sformatf(" byte count %0d (exp %0d)", e.byte_len, byte_len)};
+    if (e.imm != imm) d = {d, $sformatf(" immediate 0x%0h (exp 0x%0h)", e.imm, imm)};
+    if (e.qpn != qpn) d = {d, $sformatf(" QPN %0d (exp %0d)", e.qpn, qpn)};
+    if (e.opcode != opcode) d = {d, $sformatf(" opcode %0d (exp %0d)", e.opcode, opcode)};
+    if (e.status != status) d = {d, $sformatf(" status 0x%02h (exp 0x%02h)", e.status, status)};
+    if (e.wqe_idx != wqe_idx) d = {d, $sformatf(" WQE index %0d (exp %0d)", e.wqe_idx, wqe_idx)};
+    if (e.flags != flags) d = {d, $sformatf(" flags 0x%02h (exp 0x%02h)", e.flags, flags)};
+    return d;
+  endfunction
+
+  virtual function string convert2string();
+    return $sformatf(
+        "%s: %s wrid 0x%0h len %0d imm 0x%0h opc %0d status 0x%02h idx %0d flags 0x%02h",
+        key(),
+        what,
+        wrid,
+        byte_len,
+        imm,
+        opcode,
+        status,
+        wqe_idx,
+        flags
+    );
+  endfunction
+endclass

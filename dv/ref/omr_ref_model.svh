@@ -1,0 +1,591 @@
+// omr_ref_model: the transaction-level reference model of Omaha-RNIC's reliable connections,
+// written from the specification (Transport format; DRAM structures; Architecture, Paths and
+// Errors; the responder, requester retransmission, key unit and completion unit chapters).
+// It is told every WQE a test posts (post_send, post_recv) and predicts, in the order the
+// protocol fixes and without timing:
+//   * the responder's memory after each message, byte for byte: a Write's packets at their
+//     remote addresses through the rkey's region; a Send scattered over the receive WQE's
+//     SGEs from the start of the message; every byte through the region's translation
+//     (contiguous or paged) of the DRAM structures chapter;
+//   * the requester's CQE for each signaled WQE: opcode, status, byte count (the message
+//     length), wrid, QPN, SQ index;
+//   * the responder's receive CQE for each Send and Write with immediate: opcode, byte count,
+//     immediate, flags (bit 0 immediate present, bit 1 solicited), wrid, RQ index;
+//   * the CQ ring contents of a CQ firmware does not poll (CQ overflow) and the async events.
+// Errors it knows:
+//   * a key violation at the responder (rkey of a Write packet; lkey of a receive SGE; a Send
+//     longer than the receive WQE): the packets before the refused one are placed; both QPs
+//     move to ERROR (requester: NAK access gives OMR_ERR_REM_ACC, NAK operational
+//     OMR_ERR_REM_OP, NAK invalid OMR_ERR_REM_INV; responder: OMR_ERR_REM_ACC, _LOC_PROT or
+//     _LOC_LEN), each with a QP error event; the failed WQE completes with the requester's
+//     syndrome and every later one with OMR_ERR_FLUSH; the responder's RQ is flushed (the
+//     first WQE with its syndrome, the rest OMR_ERR_FLUSH);
+//   * SLVERR or DECERR on a gather (add_gather_err): the packet whose gather touches the range
+//     is dropped by the TX frame builder, the packets before it are placed, the requester's QP
+//     moves to ERROR with OMR_ERR_AXI_GATHER, the WQE completes with that status and the later
+//     ones with OMR_ERR_FLUSH, and its RQ is flushed;
+//   * CQ overflow on a CQ that is not polled (set_unpolled): the first 2^log CQEs are written,
+//     the next one puts the CQ in error with a CQ error event (OMR_ERR_CQ_OVERFLOW) and it and
+//     every later CQE of that CQ are dropped.
+// Preconditions, checked where the model can (a violation is an error of the test, reported
+// as such): a failing WQE is the oldest uncompleted WQE of its QP when it fails (the test
+// drains the QP first) and its connection carries no traffic the other way; a Send or Write
+// with immediate finds its receive WQE posted (RNR is not modeled); no receive WQE is posted
+// to a QP in error; a local protection error on a gather is not modeled; an unpolled CQ has
+// one completion stream. Interpretations where the specification is silent are in the
+// reference model chapter of the documentation.
+class omr_ref_model extends omr_component;
+  omr_env                                env;
+  omr_ref_qp                             qps[string];
+  omr_ref_msg                            msgs                [$];
+  omr_ref_exp_cqe                        cqes                [$];
+  omr_ref_exp_event                      events              [$];
+  // Expected memory, per node: the predicted final value of every tracked byte, and its kind:
+  // 1 payload placed by the block (it may be written, with this value), 2 tracked and not to
+  // be written.
+  byte unsigned                          exp_mem             [2][longint unsigned];
+  bit                              [1:0] kind                [2][longint unsigned];
+  // Areas compared at the end of the test
+  int                                    area_node           [$];
+  longint unsigned                       area_pa             [$];
+  int unsigned                           area_n              [$];
+  string                                 area_what           [$];
+  // Gather error ranges, physical, per node
+  longint unsigned                       gerr_lo             [2]                   [$];
+  longint unsigned                       gerr_hi             [2]                   [$];
+  // CQs firmware does not poll: written entries in order, count, error
+  bit                                    cq_unpolled[string];
+  int unsigned                           cq_count[string];
+  bit                                    cq_err[string];
+  omr_ref_exp_cqe                        cq_ring[string]                           [$];
+  omr_ref_exp_cqe                        cq_dropped[string]                        [$];
+  // Observers: every message predicted (coverage) and every expected CQE (scoreboard)
+  omr_publisher #(omr_ref_msg)           msg_pub;
+  omr_publisher #(omr_ref_exp_cqe)       cqe_pub;
+  int unsigned                           n_placed_bytes;
+  int unsigned                           n_test_errors;
+
+  function new(string name, omr_component parent, omr_env env);
+    super.new(name, parent);
+    this.env = env;
+    msg_pub  = new({name, ".msg"});
+    cqe_pub  = new({name, ".cqe"});
+  endfunction
+
+  static function string qkey(int node, int unsigned qid);
+    return $sformatf("%0d/%0d", node, qid);
+  endfunction
+
+  static function string ckey(int node, int unsigned cqn);
+    return $sformatf("%0d/%0d", node, cqn);
+  endfunction
+
+  // A violated precondition: the test asked for something the model cannot predict.
+  function void test_error(string msg);
+    n_test_errors++;
+    error({"reference model precondition: ", msg});
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Set-up
+  // ---------------------------------------------------------------------------------------
+  // A connection: QP a on node na and QP b on the other node.
+  function void add_conn(int na, omr_qp a, omr_qp b);
+    omr_ref_qp ra = new(na, a);
+    omr_ref_qp rb = new(1 - na, b);
+    ra.peer                = rb;
+    rb.peer                = ra;
+    qps[qkey(na, a.qid)]   = ra;
+    qps[qkey(1-na, b.qid)] = rb;
+  endfunction
+
+  function omr_ref_qp find_qp(int node, int unsigned qid);
+    string k = qkey(node, qid);
+    if (!qps.exists(k)) return null;
+    return qps[k];
+  endfunction
+
+  // Snapshots n bytes at physical address pa of a node as bytes the block must not change
+  // (bytes already predicted as payload keep their prediction), and compares them at the end.
+  function void track_pa(int node, longint unsigned pa, int unsigned n, string what);
+    for (int unsigned i = 0; i < n; i++) begin
+      if (kind[node].exists(pa + 64'(i)) && kind[node][pa+64'(i)] == 2'd1) continue;
+      exp_mem[node][pa+64'(i)] = env.node[node].mem.read8(pa + 64'(i));
+      kind[node][pa+64'(i)]    = 2'd2;
+    end
+    add_area(node, pa, n, what);
+  endfunction
+
+  // The same for n bytes of region mr from virtual address va (each byte translated).
+  function void track_va(int node, omr_mr mr, bit [63:0] va, int unsigned n, string what);
+    longint unsigned pa;
+    int unsigned     run = 0;
+    longint unsigned run_pa;
+    for (int unsigned i = 0; i <= n; i++) begin
+      if (i < n) pa = mr.va2pa(va + 64'(i));
+      if (i == n || (run != 0 && pa != run_pa + 64'(run))) begin
+        if (run != 0) track_pa(node, run_pa, run, what);
+        run = 0;
+      end
+      if (i < n) begin
+        if (run == 0) run_pa = pa;
+        run++;
+      end
+    end
+  endfunction
+
+  protected function void add_area(int node, longint unsigned pa, int unsigned n, string what);
+    area_node.push_back(node);
+    area_pa.push_back(pa);
+    area_n.push_back(n);
+    area_what.push_back(what);
+  endfunction
+
+  function void add_gather_err(int node, longint unsigned lo, longint unsigned hi);
+    gerr_lo[node].push_back(lo);
+    gerr_hi[node].push_back(hi);
+  endfunction
+
+  function void set_unpolled(int node, int unsigned cqn);
+    cq_unpolled[ckey(node, cqn)] = 1'b1;
+    cq_count[ckey(node, cqn)]    = 0;
+    cq_err[ckey(node, cqn)]      = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Key checks (DRAM structures, Key table; key and translation unit, Checks and syndromes)
+  // ---------------------------------------------------------------------------------------
+  // Returns the region when key grants `right` (OMR_KR_* bit) to [va, va + n) in protection
+  // domain pd on node `node`, else null. A zero length passes unchecked.
+  function omr_mr key_check(int node, bit [31:0] key, bit [15:0] pd, int right, bit [63:0] va,
+                            int unsigned n, output bit ok);
+    omr_fw_agent fw = env.node[node].fw;
+    int unsigned idx = int'(key[31:8]);
+    omr_mr       mr;
+    ok = 1'b0;
+    if (n == 0) begin
+      ok = 1'b1;
+      return null;
+    end
+    if (idx >= fw.key_count || !fw.mrs.exists(idx)) return null;
+    mr = fw.mrs[idx];
+    if (mr.tag != key[7:0] || mr.pd != pd || !mr.rights[right]) return null;
+    if (va < mr.va || va + 64'(n) > mr.va + mr.len || va + 64'(n) < va) return null;
+    ok = 1'b1;
+    return mr;
+  endfunction
+
+  // Places n bytes of m's payload from message offset off at virtual address va of region mr
+  // on the peer node.
+  protected function void place(omr_ref_msg m, omr_mr mr, bit [63:0] va, int unsigned off,
+                                int unsigned n);
+    longint unsigned pa;
+    int unsigned     run = 0;
+    longint unsigned run_pa;
+    for (int unsigned i = 0; i <= n; i++) begin
+      if (i < n) begin
+        pa                  = mr.va2pa(va + 64'(i));
+        exp_mem[m.peer][pa] = m.data[off+i];
+        kind[m.peer][pa]    = 2'd1;
+      end
+      if (i == n || (run != 0 && pa != run_pa + 64'(run))) begin
+        if (run != 0) begin
+          m.dst_pa.push_back(run_pa);
+          m.dst_n.push_back(run);
+          add_area(m.peer, run_pa, run, $sformatf("payload of msg #%0d", m.id));
+        end
+        run = 0;
+      end
+      if (i < n) begin
+        if (run == 0) run_pa = pa;
+        run++;
+      end
+    end
+    n_placed_bytes += n;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // CQE predictions
+  // ---------------------------------------------------------------------------------------
+  protected function void emit_cqe(omr_ref_exp_cqe e);
+    string       k = ckey(e.node, e.cqn);
+    int unsigned size;
+    if (!cq_unpolled.exists(k)) begin
+      cqes.push_back(e);
+      cqe_pub.write(e);
+      return;
+    end
+    if (!env.node[e.node].fw.cqs.exists(e.cqn)) begin
+      test_error($sformatf("CQ %0d of node %0d does not exist", e.cqn, e.node));
+      return;
+    end
+    size = env.node[e.node].fw.cqs[e.cqn].entries();
+    if (cq_ring[k].size() != 0 && cq_ring[k][0].key() != e.key())
+      test_error(
+          $sformatf(
+          "unpolled CQ %s has two completion streams (%s, %s)", k, cq_ring[k][0].key(), e.key()));
+    if (cq_err[k]) begin
+      cq_dropped[k].push_back(e);
+    end else if (cq_count[k] < size) begin
+      cq_ring[k].push_back(e);
+      cq_count[k]++;
+    end else begin
+      cq_err[k] = 1'b1;
+      cq_dropped[k].push_back(e);
+      add_event(e.node, `OMR_AEV_CQ_ERROR, `OMR_ERR_CQ_OVERFLOW, e.cqn, $sformatf(
+                "overflow of CQ %0d", e.cqn));
+    end
+  endfunction
+
+  protected function void add_event(int node, bit [7:0] typ, bit [7:0] syn, bit [31:0] ident,
+                                    string what);
+    omr_ref_exp_event ev = new(node, typ, syn, ident, what);
+    events.push_back(ev);
+  endfunction
+
+  protected function omr_ref_exp_cqe new_cqe(int node, int unsigned cqn, bit [23:0] qpn,
+                                             string what, omr_ref_msg m);
+    omr_ref_exp_cqe e = new();
+    e.node = node;
+    e.cqn  = cqn;
+    e.qpn  = qpn;
+    e.what = what;
+    e.msg  = m;
+    return e;
+  endfunction
+
+  // The requester's CQE of message m with a status (success, the error's cause or flush).
+  protected function void requester_cqe(omr_ref_msg m, bit [7:0] status);
+    omr_ref_exp_cqe e = new_cqe(
+        m.node,
+        32'(m.qp.sq_cqn),
+        24'(m.qp.qid),
+        (status == 0) ? "requester completion" : $sformatf(
+            "requester completion, status 0x%02h", status
+        ),
+        m
+    );
+    e.is_recv  = 1'b0;
+    e.wrid     = m.wqe.wrid;
+    e.byte_len = m.len;
+    e.opcode   = m.is_send() ? `OMR_CQE_OPC_SEND : `OMR_CQE_OPC_WRITE;
+    e.status   = status;
+    e.wqe_idx  = m.sq_idx;
+    emit_cqe(e);
+  endfunction
+
+  // The responder's receive CQE of message m, which consumed r.
+  protected function void receive_cqe(omr_ref_msg m, omr_ref_recv r);
+    omr_ref_exp_cqe e = new_cqe(m.peer, 32'(m.pqp.rq_cqn), 24'(m.pqp.qid), "receive completion", m);
+    e.is_recv  = 1'b1;
+    e.wrid     = r.wqe.wrid;
+    e.byte_len = m.len;
+    if (m.is_send()) e.opcode = m.has_imm() ? `OMR_CQE_OPC_RECV_IMM : `OMR_CQE_OPC_RECV;
+    else e.opcode = `OMR_CQE_OPC_WRITE_IMM_RECV;
+    e.status = `OMR_ERR_NONE;
+    e.imm = m.has_imm() ? m.wqe.imm : 32'h0;
+    e.flags = (m.has_imm() ? 8'(1 << `OMR_CQE_F_IMM) : 8'h00) |
+        (m.wqe.flags[`OMR_WQF_SOLICITED] ? 8'(1 << `OMR_CQE_F_SOLICITED) : 8'h00);
+    e.wqe_idx = r.rq_idx;
+    emit_cqe(e);
+  endfunction
+
+  // Moves a QP to ERROR with syndrome syn (the first syndrome stays): QP error event; the
+  // failing message, if any, completes with the cause; the RQ is flushed.
+  protected function void qp_error(omr_ref_qp q, bit [7:0] syn, omr_ref_msg failing);
+    omr_ref_exp_cqe e;
+    bit             first = 1'b1;
+    if (q.in_error()) return;
+    q.state   = `OMR_QPS_ERROR;
+    q.err_syn = syn;
+    add_event(q.node, `OMR_AEV_QP_ERROR, syn, q.qp.qid, $sformatf("%s to ERROR", q.name()));
+    if (failing != null) begin
+      failing.status = syn;
+      requester_cqe(failing, syn);
+    end
+    foreach (q.rq[i]) begin
+      e          = new_cqe(q.node, 32'(q.qp.rq_cqn), 24'(q.qp.qid), "receive flush", null);
+      e.is_recv  = 1'b1;
+      e.wrid     = q.rq[i].wqe.wrid;
+      e.byte_len = 0;
+      e.opcode   = `OMR_CQE_OPC_RECV;
+      e.status   = (first && syn != 0) ? syn : `OMR_ERR_FLUSH;
+      e.wqe_idx  = q.rq[i].rq_idx;
+      first      = 1'b0;
+      emit_cqe(e);
+    end
+    q.rq.delete();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Posting
+  // ---------------------------------------------------------------------------------------
+  function void post_recv(int node, omr_qp qp, omr_wqe w, bit [15:0] idx);
+    omr_ref_qp   q = find_qp(node, qp.qid);
+    omr_ref_recv r;
+    if (q == null) begin
+      test_error($sformatf("receive WQE on unknown QP %0d of node %0d", qp.qid, node));
+      return;
+    end
+    if (q.in_error()) begin
+      test_error($sformatf("receive WQE posted to %s in error (not specified)", q.name()));
+      return;
+    end
+    r = new(node, qp, w, idx);
+    q.rq.push_back(r);
+  endfunction
+
+  // Gathers m's payload at post time through the local keys; returns 0 on a local protection
+  // error (not modeled).
+  protected function bit gather(omr_ref_msg m);
+    omr_mr           mr;
+    bit              ok;
+    longint unsigned pa;
+    int unsigned     run;
+    longint unsigned run_pa;
+    foreach (m.wqe.sge_addr[s]) begin
+      mr = key_check(
+          m.node,
+          m.wqe.sge_key[s],
+          m.qp.pd,
+          `OMR_KR_LOCAL_READ,
+          m.wqe.sge_addr[s],
+          m.wqe.sge_len[s],
+          ok
+      );
+      if (!ok) begin
+        test_error($sformatf(
+                   "%s: SGE %0d fails its local key check (not modeled)", m.convert2string(), s));
+        return 1'b0;
+      end
+      run = 0;
+      for (int unsigned i = 0; i <= m.wqe.sge_len[s]; i++) begin
+        if (i < m.wqe.sge_len[s]) begin
+          pa = mr.va2pa(m.wqe.sge_addr[s] + 64'(i));
+          m.data.push_back(env.node[m.node].mem.read8(pa));
+        end
+        if (i == m.wqe.sge_len[s] || (run != 0 && pa != run_pa + 64'(run))) begin
+          if (run != 0) begin
+            m.src_pa.push_back(run_pa);
+            m.src_n.push_back(run);
+          end
+          run = 0;
+        end
+        if (i < m.wqe.sge_len[s]) begin
+          if (run == 0) run_pa = pa;
+          run++;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // The first packet whose gather touches an error range of the requester, or -1. A range is
+  // touched by a packet's piece [lo, hi) when it overlaps it; AXI reads cover whole beats, so
+  // the model also computes the overlap of the piece widened to beat boundaries and requires
+  // both to give the same first packet (else the test placed the range too near a packet's
+  // edge for the outcome to be determined).
+  protected function int gather_fail_pkt(omr_ref_msg m);
+    int              tight = -1;
+    int              loose = -1;
+    longint unsigned bb = 64'(omr_tb_cfg_pkg::KEEP_W);
+    int unsigned     moff = 0;  // message offset at the start of piece j
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned a;
+    longint unsigned b;
+    int unsigned     k0;
+    int unsigned     nxt;
+    if (gerr_lo[m.node].size() == 0) return -1;
+    foreach (m.src_pa[j]) begin
+      // Split the piece at packet boundaries.
+      a = 0;
+      while (a < 64'(m.src_n[j])) begin
+        k0  = (moff + 32'(a)) / m.mtu;
+        nxt = (k0 + 1) * m.mtu - moff;
+        b   = 64'(nxt);
+        if (b > 64'(m.src_n[j])) b = 64'(m.src_n[j]);
+        lo = m.src_pa[j] + a;
+        hi = m.src_pa[j] + b;
+        foreach (gerr_lo[m.node][r]) begin
+          if (lo < gerr_hi[m.node][r] && hi > gerr_lo[m.node][r] && (tight < 0 || int'(k0) < tight))
+            tight = int'(k0);
+          if ((lo & ~(bb - 1)) < gerr_hi[m.node][r] && ((hi + bb - 1) & ~(bb - 1)) >
+              gerr_lo[m.node][r] && (loose < 0 || int'(k0) < loose))
+            loose = int'(k0);
+        end
+        a = b;
+      end
+      moff += m.src_n[j];
+    end
+    if (tight != loose)
+      test_error($sformatf(
+                 "%s: gather error range within a beat of a packet boundary", m.convert2string()));
+    return tight;
+  endfunction
+
+  // Places packet k of m at the responder. Returns 1 on success; on a refusal, the
+  // responder's syndrome and the requester's.
+  protected function bit place_pkt(omr_ref_msg m, int unsigned k, output bit [7:0] resp_syn,
+                                   output bit [7:0] req_syn);
+    omr_mr           mr;
+    bit              ok;
+    int unsigned     off = k * m.mtu;
+    int unsigned     n = m.pkt_len(k);
+    omr_ref_recv     r;
+    longint unsigned s_off;
+    longint unsigned lo;
+    longint unsigned hi;
+    resp_syn = 0;
+    req_syn  = 0;
+    if (!m.is_send()) begin
+      mr = key_check(m.peer, m.wqe.rkey, m.pqp.pd, `OMR_KR_REMOTE_WRITE, m.wqe.raddr + 64'(off), n,
+                     ok);
+      if (!ok) begin
+        resp_syn = `OMR_ERR_REM_ACC;
+        req_syn  = `OMR_ERR_REM_ACC;
+        return 1'b0;
+      end
+      if (n != 0) place(m, mr, m.wqe.raddr + 64'(off), off, n);
+      return 1'b1;
+    end
+    // Send: the receive WQE's SGEs from the start of the message.
+    r     = m.rwqe;
+    s_off = 0;
+    foreach (r.wqe.sge_addr[s]) begin
+      lo = (64'(off) > s_off) ? 64'(off) : s_off;
+      hi = (64'(off + n) < s_off + 64'(r.wqe.sge_len[s])) ? 64'(off + n) :
+          s_off + 64'(r.wqe.sge_len[s]);
+      if (lo < hi) begin
+        mr = key_check(
+            m.peer,
+            r.wqe.sge_key[s],
+            m.pqp.pd,
+            `OMR_KR_LOCAL_WRITE,
+            r.wqe.sge_addr[s] + (lo - s_off),
+            32'(hi - lo),
+            ok
+        );
+        if (!ok) begin
+          resp_syn = `OMR_ERR_LOC_PROT;
+          req_syn  = `OMR_ERR_REM_OP;
+          return 1'b0;
+        end
+        place(m, mr, r.wqe.sge_addr[s] + (lo - s_off), 32'(lo), 32'(hi - lo));
+      end
+      s_off += 64'(r.wqe.sge_len[s]);
+    end
+    if (64'(off + n) > r.cap) begin
+      resp_syn = `OMR_ERR_LOC_LEN;
+      req_syn  = `OMR_ERR_REM_INV;
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // A send WQE (Write, Write with immediate, Send, Send with immediate) posted at SQ index idx
+  // of QP qp on node `node`; the source bytes are read now. Returns the message.
+  function omr_ref_msg post_send(int node, omr_qp qp, omr_wqe w, bit [15:0] idx);
+    omr_ref_qp        q = find_qp(node, qp.qid);
+    omr_ref_msg       m = new();
+    int               f;
+    bit         [7:0] resp_syn;
+    bit         [7:0] req_syn;
+    if (q == null) begin
+      test_error($sformatf("send WQE on unknown QP %0d of node %0d", qp.qid, node));
+      return m;
+    end
+    m.node    = node;
+    m.peer    = 1 - node;
+    m.qp      = qp;
+    m.pqp     = q.peer.qp;
+    m.wqe     = w;
+    m.sq_idx  = idx;
+    m.nblocks = w.nblocks();
+    m.len     = w.total_len();
+    m.mtu     = qp.mtu();
+    m.t_post  = (env.core == null) ? 0 : env.core.cycle;
+    if (w.opcode > `OMR_WOP_SEND_IMM) begin
+      test_error($sformatf("WQE opcode %0d is not modeled", w.opcode));
+      return m;
+    end
+    m.npkts     = (m.len == 0) ? 1 : (m.len + m.mtu - 1) / m.mtu;
+    m.first_psn = q.npsn;
+    m.consumes  = m.is_send() || w.opcode == `OMR_WOP_WRITE_IMM;
+    m.msn       = q.send_msn;
+    repeat (m.npkts) begin
+      m.pkt_tx.push_back(1'b0);
+      m.pkt_rx.push_back(1'b0);
+    end
+    void'(gather(m));
+    if (m.data.size() != m.len)
+      test_error($sformatf("%s: WQE length differs from its SGEs' sum", m.convert2string()));
+    msgs.push_back(m);
+    q.msgs.push_back(m);
+    // PSNs and the MSN are taken in SQ order. A message posted behind a failed one may still
+    // have been sent before the flush reached the segmenter, with these PSNs.
+    q.npsn = 24'(q.npsn + 24'(m.npkts));
+    if (m.consumes) q.send_msn = 24'(q.send_msn + 1);
+    for (int unsigned k = 0; k < m.npkts; k++) q.by_psn[24'(m.first_psn+24'(k))] = m;
+    if (q.in_error()) begin
+      m.fate   = omr_ref_msg::FLUSHED;
+      m.status = `OMR_ERR_FLUSH;
+      requester_cqe(m, `OMR_ERR_FLUSH);
+      msg_pub.write(m);
+      return m;
+    end
+    if (q.peer.in_error())
+      test_error($sformatf(
+                 "%s: the responder %s is in error (not modeled)", m.convert2string(), q.peer.name()
+                 ));
+    if (m.consumes) begin
+      if (q.peer.rq.size() == 0) begin
+        test_error($sformatf(
+                   "%s: no receive WQE posted at %s (RNR is not modeled)",
+                   m.convert2string(),
+                   q.peer.name()
+                   ));
+        msg_pub.write(m);
+        return m;
+      end
+      m.rwqe = q.peer.rq[0];
+    end
+    f = gather_fail_pkt(m);
+    for (int unsigned k = 0; k < m.npkts; k++) begin
+      if (f >= 0 && int'(k) == f) begin
+        m.fate     = omr_ref_msg::GATHER;
+        m.fail_pkt = f;
+        qp_error(q, `OMR_ERR_AXI_GATHER, m);
+        msg_pub.write(m);
+        return m;
+      end
+      if (!place_pkt(m, k, resp_syn, req_syn)) begin
+        m.fate     = omr_ref_msg::REMOTE;
+        m.fail_pkt = int'(k);
+        qp_error(q.peer, resp_syn, null);
+        qp_error(q, req_syn, m);
+        msg_pub.write(m);
+        return m;
+      end
+      m.placed_pkts++;
+    end
+    m.fate = omr_ref_msg::OK;
+    if (m.consumes) begin
+      void'(q.peer.rq.pop_front());
+      m.rwqe.msg = m;
+      q.peer.rq_done.push_back(m.rwqe);
+      receive_cqe(m, m.rwqe);
+    end
+    if (w.signaled()) requester_cqe(m, `OMR_ERR_NONE);
+    msg_pub.write(m);
+    return m;
+  endfunction
+
+  // The message of packet PSN psn sent by QP qid of node `node`, or null.
+  function omr_ref_msg msg_of_psn(int node, int unsigned qid, bit [23:0] psn);
+    omr_ref_qp q = find_qp(node, qid);
+    if (q == null || !q.by_psn.exists(psn)) return null;
+    return q.by_psn[psn];
+  endfunction
+
+endclass

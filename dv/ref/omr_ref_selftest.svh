@@ -1,0 +1,302 @@
+// omr_ref_selftest: directed checks of the reference model itself, with no design: an
+// environment whose instances are never started (only the memory models' backdoors and the
+// firmware agents' region and CQ objects are used) is given WQEs, and the model's predictions
+// are compared with values worked out here from the specification by a different route
+// (translation through the page list read back from memory, offsets by hand), so that a model
+// mistake on the cases the end-to-end tests rely on shows without a working design. Cases:
+//   1 a two-packet Write: placement and the requester CQE, PSNs;
+//   2 a three-packet Send scattered over three receive SGEs, one in a paged region across a
+//     page boundary: placement, receive and requester CQEs, MSN;
+//   3 a zero-length Write with immediate: its receive CQE, opcode, MSN;
+//   4 PSN wrap: a message across 2^24, the next message's first PSN;
+//   5 a Write whose region ends inside packet 2: packets 0 and 1 placed, the error and flush
+//     CQEs, both QPs' events, the responder's RQ flush;
+//   6 a Write whose rkey tag is wrong: nothing placed;
+//   7 a gather error in packet 1: placement of packet 0, status, packets required and
+//     forbidden on the wire;
+//   8 CQ overflow of an unpolled CQ.
+class omr_ref_selftest extends omr_component;
+  omr_env       env;
+  omr_ref_model model;
+  int unsigned  next_qid = 10;
+
+  function new(string name, omr_env env);
+    super.new(name, null);
+    this.env = env;
+    model    = new("model", this, env);
+  endfunction
+
+  function omr_qp make_qp(int node, int unsigned qid, bit [2:0] mtu_code, bit [23:0] npsn,
+                          bit [15:0] pd);
+    omr_qp q = new();
+    q.qid      = qid;
+    q.mtu_code = mtu_code;
+    q.npsn0    = npsn;
+    q.pd       = pd;
+    q.sq_cqn   = 0;
+    q.rq_cqn   = 1;
+    q.sq_base  = env.node[node].fw.dram.alloc(64 * 256, 4096);
+    q.rq_base  = env.node[node].fw.dram.alloc(64 * 256, 4096);
+    q.sq_log   = 8;
+    q.rq_log   = 8;
+    return q;
+  endfunction
+
+  // A connection A -> B of the given MTU code and first PSN.
+  function void conn(bit [2:0] mtu_code, bit [23:0] npsn, output omr_qp a, output omr_qp b);
+    a        = make_qp(0, next_qid, mtu_code, npsn, 16'h0042);
+    b        = make_qp(1, next_qid + 100, mtu_code, 24'h00_0100, 16'h0042);
+    a.rqpn   = 24'(b.qid);
+    b.rqpn   = 24'(a.qid);
+    b.epsn0  = npsn;
+    next_qid = next_qid + 1;
+    model.add_conn(0, a, b);
+  endfunction
+
+  // The physical address of va in region mr, through the DRAM structures chapter's rules:
+  // contiguous, the region's physical base plus the offset; paged, the page list entry read
+  // back from memory plus the offset in the page.
+  function longint unsigned translate(int node, omr_mr mr, bit [63:0] va);
+    longint unsigned e;
+    if (!mr.paged) return mr.pa + (va - mr.va);
+    e = env.node[node].mem.read64(mr.page_list + 8 * ((va >> 12) - (mr.va >> 12)));
+    return e + (va & 64'hFFF);
+  endfunction
+
+  function void fill(int node, omr_mr mr, int unsigned n, ref byte unsigned b[$]);
+    b.delete();
+    for (int unsigned i = 0; i < n; i++) begin
+      b.push_back(rng.next_byte());
+      env.node[node].mem.write8(translate(node, mr, mr.va + 64'(i)), b[i]);
+    end
+  endfunction
+
+  // Checks that byte i of the payload b lands at va + i of region mr on B.
+  function void check_placed(omr_mr mr, bit [63:0] va, const ref byte unsigned b[$],
+                             input int unsigned from, input int unsigned n, input string what);
+    int unsigned     bad = 0;
+    longint unsigned pa;
+    for (int unsigned i = 0; i < n; i++) begin
+      pa = translate(1, mr, va + 64'(i));
+      if (!model.kind[1].exists(pa) || model.kind[1][pa] != 2'd1 ||
+          model.exp_mem[1][pa] != b[from+i])
+        bad++;
+    end
+    void'(check(bad == 0, $sformatf("%s: %0d of %0d bytes not predicted as placed", what, bad, n)));
+  endfunction
+
+  function void check_not_placed(omr_mr mr, bit [63:0] va, int unsigned n, string what);
+    int unsigned bad = 0;
+    for (int unsigned i = 0; i < n; i++)
+    if (model.kind[1].exists(translate(1, mr, va + 64'(i))) &&
+        model.kind[1][translate(1, mr, va+64'(i))] == 2'd1)
+      bad++;
+    void'(check(bad == 0, $sformatf("%s: %0d of %0d bytes predicted as placed", what, bad, n)));
+  endfunction
+
+  function void check_cqe(omr_ref_exp_cqe e, int node, int unsigned cqn, bit [23:0] qpn,
+                          bit [7:0] opc, bit [7:0] status, bit [31:0] len, bit [63:0] wrid,
+                          bit [15:0] idx, bit [7:0] flags, bit [31:0] imm, string what);
+    if (!check(e != null, {what, ": CQE predicted"})) return;
+    void'(check(e.node == node && e.cqn == cqn && e.qpn == qpn && e.opcode == opc &&
+                e.status == status && e.byte_len == len && e.wrid == wrid && e.wqe_idx == idx &&
+                e.flags == flags && e.imm == imm, {what, ": ", e.convert2string()}));
+  endfunction
+
+  function omr_wqe wqe(bit [7:0] opc, bit [63:0] wrid);
+    omr_wqe w = new();
+    w.opcode = opc;
+    w.flags  = 8'(1 << `OMR_WQF_SIGNALED);
+    w.wrid   = wrid;
+    return w;
+  endfunction
+
+  function void run_cases();
+    omr_fw_agent    fa = env.node[0].fw;
+    omr_fw_agent    fb = env.node[1].fw;
+    omr_qp          a;
+    omr_qp          b;
+    omr_mr          src;
+    omr_mr          dst;
+    omr_mr          pg;
+    omr_mr          short_mr;
+    omr_wqe         w;
+    omr_wqe         r;
+    omr_ref_msg     m;
+    byte unsigned   s  [$];
+    int unsigned    n0;
+    int unsigned    ne;
+    omr_cq          cq;
+    longint unsigned lo;
+    fa.key_base = fa.dram.alloc(64 * 32, 4096);
+    fb.key_base = fb.dram.alloc(64 * 32, 4096);
+    src   = fa.register_region(64'h7F00_0000_1234, 65536, 16'h0042, 8'h01);
+    dst   = fb.register_region(64'h5500_0000_0777, 65536, 16'h0042, 8'h0A);
+    pg    = fb.register_region(64'h5600_0000_0F80, 16384, 16'h0042, 8'h0A, 1'b1);
+    short_mr = fb.register_region(64'h5700_0000_0000, 600, 16'h0042, 8'h0A);
+    fill(0, src, 65536, s);
+
+    // 1: Write of 300 bytes, MTU 256, from src+5 to dst+0x21.
+    conn(`OMR_MTU_256, 24'h00_1000, a, b);
+    w       = wqe(`OMR_WOP_WRITE, 64'h11);
+    w.raddr = dst.va + 64'h21;
+    w.rkey  = dst.key();
+    w.add_sge(src.va + 5, 300, src.key());
+    n0 = model.cqes.size();
+    m  = model.post_send(0, a, w, 16'd0);
+    void'(check(m.fate == omr_ref_msg::OK && m.npkts == 2 && m.first_psn == 24'h00_1000,
+                {"case 1: ", m.convert2string()}));
+    check_placed(dst, dst.va + 64'h21, s, 5, 300, "case 1 Write");
+    void'(check(model.cqes.size() == n0 + 1, "case 1: one CQE"));
+    check_cqe(model.cqes[n0], 0, 0, 24'(a.qid), `OMR_CQE_OPC_WRITE, 0, 300, 64'h11, 16'd0, 0, 0,
+              "case 1 requester CQE");
+
+    // 2: Send of 700 bytes (3 packets of 256) over receive SGEs of 100, 450 (paged, across a
+    // page boundary at va 0x...1000) and 200 bytes; solicited.
+    r = wqe(`OMR_WOP_RECV, 64'h21);
+    r.add_sge(dst.va + 64'h400, 100, dst.key());
+    r.add_sge(pg.va + 64'h10, 450, pg.key());
+    r.add_sge(dst.va + 64'h900, 200, dst.key());
+    model.post_recv(1, b, r, 16'd0);
+    w = wqe(`OMR_WOP_SEND, 64'h22);
+    w.flags |= 8'(1 << `OMR_WQF_SOLICITED);
+    w.add_sge(src.va + 64'h100, 700, src.key());
+    n0 = model.cqes.size();
+    m  = model.post_send(0, a, w, 16'd1);
+    void'(check(m.fate == omr_ref_msg::OK && m.npkts == 3 && m.msn == 0 &&
+                m.first_psn == 24'h00_1002, {"case 2: ", m.convert2string()}));
+    check_placed(dst, dst.va + 64'h400, s, 32'h100, 100, "case 2 SGE 0");
+    check_placed(pg, pg.va + 64'h10, s, 32'h100 + 100, 450, "case 2 SGE 1 (paged)");
+    check_placed(dst, dst.va + 64'h900, s, 32'h100 + 550, 150, "case 2 SGE 2");
+    check_not_placed(dst, dst.va + 64'h900 + 150, 50, "case 2 SGE 2 beyond the message");
+    void'(check(model.cqes.size() == n0 + 2, "case 2: two CQEs"));
+    check_cqe(model.cqes[n0], 1, 1, 24'(b.qid), `OMR_CQE_OPC_RECV, 0, 700, 64'h21, 16'd0, 8'h02,
+              0, "case 2 receive CQE");
+    check_cqe(model.cqes[n0+1], 0, 0, 24'(a.qid), `OMR_CQE_OPC_SEND, 0, 700, 64'h22, 16'd1, 0, 0,
+              "case 2 requester CQE");
+
+    // 3: zero-length Write with immediate: consumes a receive WQE (RQ index 1: the first took
+    // one block), MSN 1.
+    r = wqe(`OMR_WOP_RECV, 64'h31);
+    model.post_recv(1, b, r, 16'd1);
+    w       = wqe(`OMR_WOP_WRITE_IMM, 64'h32);
+    w.imm   = 32'hCAFE_0001;
+    w.raddr = dst.va;
+    w.rkey  = dst.key();
+    n0      = model.cqes.size();
+    m       = model.post_send(0, a, w, 16'd2);
+    void'(check(m.fate == omr_ref_msg::OK && m.npkts == 1 && m.msn == 1 &&
+                m.pkt_opcode(0) == `OMR_OPC_WRITE_ONLY_IMM, {"case 3: ", m.convert2string()}));
+    check_cqe(model.cqes[n0], 1, 1, 24'(b.qid), `OMR_CQE_OPC_WRITE_IMM_RECV, 0, 0, 64'h31, 16'd1,
+              8'h01, 32'hCAFE_0001, "case 3 receive CQE");
+
+    // 4: PSN wrap: 4 packets from 0xFFFFFE, then a message from 2.
+    conn(`OMR_MTU_256, 24'hFF_FFFE, a, b);
+    w       = wqe(`OMR_WOP_WRITE, 64'h41);
+    w.raddr = dst.va + 64'h2000;
+    w.rkey  = dst.key();
+    w.add_sge(src.va, 1024, src.key());
+    m = model.post_send(0, a, w, 16'd0);
+    void'(check(m.first_psn == 24'hFF_FFFE && m.last_psn() == 24'h00_0001 &&
+                model.msg_of_psn(0, a.qid, 24'h00_0000) == m &&
+                model.msg_of_psn(0, a.qid, 24'hFF_FFFF) == m, "case 4: PSNs across 2^24"));
+    w       = wqe(`OMR_WOP_WRITE, 64'h42);
+    w.raddr = dst.va + 64'h3000;
+    w.rkey  = dst.key();
+    w.add_sge(src.va, 10, src.key());
+    m = model.post_send(0, a, w, 16'd1);
+    void'(check(m.first_psn == 24'h00_0002, "case 4: the next message starts at PSN 2"));
+
+    // 5: Write of 1000 bytes (4 packets) into a 600-byte region: packets 0 and 1 placed, 2
+    // refused (bounds); B has two receive WQEs posted, flushed with REM_ACC then FLUSH.
+    conn(`OMR_MTU_256, 24'h00_5000, a, b);
+    r = wqe(`OMR_WOP_RECV, 64'h51);
+    model.post_recv(1, b, r, 16'd0);
+    r = wqe(`OMR_WOP_RECV, 64'h52);
+    model.post_recv(1, b, r, 16'd1);
+    w       = wqe(`OMR_WOP_WRITE, 64'h53);
+    w.raddr = short_mr.va;
+    w.rkey  = short_mr.key();
+    w.add_sge(src.va + 64'h40, 1000, src.key());
+    n0 = model.cqes.size();
+    ne = model.events.size();
+    m  = model.post_send(0, a, w, 16'd0);
+    void'(check(m.fate == omr_ref_msg::REMOTE && m.fail_pkt == 2 && m.placed_pkts == 2,
+                {"case 5: ", m.convert2string()}));
+    check_placed(short_mr, short_mr.va, s, 32'h40, 512, "case 5 packets 0 and 1");
+    check_not_placed(short_mr, short_mr.va + 512, 88, "case 5 packet 2");
+    void'(check(model.cqes.size() == n0 + 3, "case 5: three CQEs"));
+    check_cqe(model.cqes[n0], 1, 1, 24'(b.qid), `OMR_CQE_OPC_RECV, `OMR_ERR_REM_ACC, 0, 64'h51,
+              16'd0, 0, 0, "case 5 RQ flush, first");
+    check_cqe(model.cqes[n0+1], 1, 1, 24'(b.qid), `OMR_CQE_OPC_RECV, `OMR_ERR_FLUSH, 0, 64'h52,
+              16'd1, 0, 0, "case 5 RQ flush, second");
+    check_cqe(model.cqes[n0+2], 0, 0, 24'(a.qid), `OMR_CQE_OPC_WRITE, `OMR_ERR_REM_ACC, 1000,
+              64'h53, 16'd0, 0, 0, "case 5 requester error CQE");
+    void'(check(model.events.size() == ne + 2 &&
+                model.events[ne].same(`OMR_AEV_QP_ERROR, `OMR_ERR_REM_ACC, b.qid) &&
+                model.events[ne+1].same(`OMR_AEV_QP_ERROR, `OMR_ERR_REM_ACC, a.qid),
+                "case 5: QP error events on B and A"));
+    w       = wqe(`OMR_WOP_WRITE, 64'h54);
+    w.raddr = dst.va;
+    w.rkey  = dst.key();
+    w.add_sge(src.va, 8, src.key());
+    m = model.post_send(0, a, w, 16'd1);
+    void'(check(m.fate == omr_ref_msg::FLUSHED && model.cqes[$].status == `OMR_ERR_FLUSH &&
+                model.cqes[$].wrid == 64'h54 && model.cqes[$].byte_len == 8,
+                "case 5: the next WQE is flushed"));
+
+    // 6: wrong rkey tag: packet 0 refused, nothing placed.
+    conn(`OMR_MTU_512, 24'h00_6000, a, b);
+    w       = wqe(`OMR_WOP_WRITE, 64'h61);
+    w.raddr = dst.va + 64'h5000;
+    w.rkey  = {dst.key()[31:8], dst.key()[7:0] ^ 8'h01};
+    w.add_sge(src.va, 100, src.key());
+    m = model.post_send(0, a, w, 16'd0);
+    void'(check(m.fate == omr_ref_msg::REMOTE && m.fail_pkt == 0 && m.placed_pkts == 0,
+                "case 6: wrong tag refused at packet 0"));
+    check_not_placed(dst, dst.va + 64'h5000, 100, "case 6");
+
+    // 7: gather error 32 bytes into the middle of packet 1 (MTU 512) of a 1536-byte Write.
+    conn(`OMR_MTU_512, 24'h00_7000, a, b);
+    lo = translate(0, src, src.va + 64'h1000 + 512 + 200);
+    model.add_gather_err(0, lo, lo + 32);
+    w       = wqe(`OMR_WOP_WRITE, 64'h71);
+    w.raddr = dst.va + 64'h6000;
+    w.rkey  = dst.key();
+    w.add_sge(src.va + 64'h1000, 1536, src.key());
+    n0 = model.cqes.size();
+    m  = model.post_send(0, a, w, 16'd0);
+    void'(check(m.fate == omr_ref_msg::GATHER && m.fail_pkt == 1 && m.placed_pkts == 1 &&
+                m.pkt_required(0) && m.pkt_forbidden(1) && !m.pkt_required(2),
+                {"case 7: ", m.convert2string()}));
+    check_placed(dst, dst.va + 64'h6000, s, 32'h1000, 512, "case 7 packet 0");
+    check_not_placed(dst, dst.va + 64'h6000 + 512, 1024, "case 7 packets 1 and 2");
+    check_cqe(model.cqes[n0], 0, 0, 24'(a.qid), `OMR_CQE_OPC_WRITE, `OMR_ERR_AXI_GATHER, 1536,
+              64'h71, 16'd0, 0, 0, "case 7 requester error CQE");
+    model.gerr_lo[0].delete();
+    model.gerr_hi[0].delete();
+
+    // 8: unpolled CQ 5 of 4 entries, six signaled Writes: four in the ring, one overflow event.
+    cq = new();
+    cq.cqn = 5;
+    cq.log_n = 2;
+    fa.cqs[5] = cq;
+    model.set_unpolled(0, 5);
+    conn(`OMR_MTU_1024, 24'h00_8000, a, b);
+    a.sq_cqn = 5;
+    ne = model.events.size();
+    for (int k = 0; k < 6; k++) begin
+      w       = wqe(`OMR_WOP_WRITE, 64'h80 + 64'(k));
+      w.raddr = dst.va + 64'h8000 + 64'(64 * k);
+      w.rkey  = dst.key();
+      w.add_sge(src.va, 16, src.key());
+      void'(model.post_send(0, a, w, 16'(k)));
+    end
+    void'(check(model.cq_ring["0/5"].size() == 4 && model.cq_dropped["0/5"].size() == 2 &&
+                model.cq_ring["0/5"][3].wrid == 64'h83, "case 8: four CQEs in the ring"));
+    void'(check(model.events.size() == ne + 1 &&
+                model.events[ne].same(`OMR_AEV_CQ_ERROR, `OMR_ERR_CQ_OVERFLOW, 5),
+                "case 8: one CQ error event"));
+    void'(check(model.n_test_errors == 0, "no model precondition reported"));
+  endfunction
+endclass

@@ -1,0 +1,82 @@
+// txb_pay_driver: drives one payload class's gather data stream (s_greq_data or
+// s_grsp_data) as the DMA engine does (Unit interfaces, DMA client ports, Gather): each
+// frame's payload from lane 0 of its first beat, keep all ones but on the last beat, err on
+// the last beat of a frame whose gather failed; a frame without payload has no beat. A
+// frame's beats start only once its sender has taken its credits (the gather is requested
+// after that in the block). A beat once offered is held until taken; gap_pct is the share of
+// cycles without a new beat.
+class txb_pay_driver extends omr_component;
+  vif_t            vif;
+  int              cls;
+  txb_item         q       [$];
+  txb_item         cur;
+  int unsigned     beat;
+  int unsigned     gap_pct      = 20;
+  longint unsigned n_beats;
+
+  function new(string name, omr_component parent, vif_t vif, int cls);
+    super.new(name, parent);
+    this.vif = vif;
+    this.cls = cls;
+  endfunction
+
+  function bit idle();
+    return q.size() == 0 && cur == null;
+  endfunction
+
+  protected function int unsigned nbeats(txb_item it);
+    return (it.paylen() + KEEP_W - 1) / KEEP_W;
+  endfunction
+
+  protected task drive_beat();
+    logic        [DATA_W-1:0] d = '0;
+    logic        [KEEP_W-1:0] k = '0;
+    int unsigned              at = beat * KEEP_W;
+    bit                       last = (beat == nbeats(cur) - 1);
+    for (int i = 0; i < KEEP_W; i++) begin
+      if (at + i < cur.paylen()) begin
+        d[8*i+:8] = cur.payload[at+i];
+        k[i]      = 1'b1;
+      end
+    end
+    vif.pay_valid[cls] <= 1'b1;
+    vif.pay_data[cls]  <= d;
+    vif.pay_keep[cls]  <= k;
+    vif.pay_last[cls]  <= last;
+    vif.pay_err[cls]   <= last && cur.err;
+  endtask
+
+  virtual task run();
+    bit offered = 1'b0;
+    vif.pay_valid[cls] <= 1'b0;
+    vif.pay_data[cls]  <= '0;
+    vif.pay_keep[cls]  <= '0;
+    vif.pay_last[cls]  <= 1'b0;
+    vif.pay_err[cls]   <= 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.rst) continue;
+      if (offered && vif.pay_ready[cls]) begin
+        offered = 1'b0;
+        n_beats++;
+        beat++;
+        if (beat == nbeats(cur)) begin
+          cur.pay_done = 1'b1;
+          cur          = null;
+        end
+      end
+      if (offered) continue;  // held until taken
+      while (cur == null && q.size() != 0 && q[0].paylen() == 0) void'(q.pop_front());
+      if (cur == null && q.size() != 0 && q[0].cr_taken) begin
+        cur  = q.pop_front();
+        beat = 0;
+      end
+      if (cur != null && !rng.chance(gap_pct)) begin
+        drive_beat();
+        offered = 1'b1;
+      end else begin
+        vif.pay_valid[cls] <= 1'b0;
+      end
+    end
+  endtask
+endclass
