@@ -6,8 +6,9 @@ Ethernet port, RDMA Write, Read and Send over a proprietary transport in UDP/IPv
 verification environment on Verilator, and the specification in `doc/`.
 
 This is a development snapshot: the units of the Write and Send paths are in RTL and connected in
-the final top level; the end-to-end tests through them do not pass yet, and several features are
-not built. The known-issues list below says what is missing or failing.
+the final top level, and a Write crosses two linked instances, but the end-to-end tests do not
+pass yet and several features are not built. The known-issues list below says what is missing
+or failing.
 
 ## Block diagram
 
@@ -131,22 +132,21 @@ Failing tests stay in the suite; each is listed in `dv/known_failing.txt` with i
 reported there as KNOWN-FAIL (not counted as a failure) until it passes.
 
 Failing tests
-- `omr_async_fifo`: after a write-side reset inside a frame, the rest of that frame is delivered
-  as a new frame; in streaming mode a frame whose first beat finds no room ends without an
-  abort beat (`async_fifo_c1_tx`, `async_fifo_c1_rx`, `async_fifo_c0_*`).
 - Context cache: all-hit throughput with 40% masked writes is 0.91 lookups per cycle at
   enclosure-100g and 0.84 at boot-25g, below one per cycle: a write hit reads and writes its
   way's single-port bank (`ctx_all_hit_enc`, `ctx_all_hit_boot`). Reads alone reach 1.00.
-- DMA engine: the gather request stream can win a read burst while the response stream waits
-  (`dma_gat_prio_*`); the write-error event pulses a cycle late (`dma_ev_b_err_*`); its bound
-  checker misfires when memory takes W before AW (`dma_w_early_enc`).
-- End-to-end tests on two linked instances: see the list of `e2e_*` entries in
-  `dv/known_failing.txt`.
+- End-to-end tests on two linked instances (`e2e_*`, `rc_*`): an RDMA Write of one or several
+  packets runs from one instance to the other through every unit of the path (doorbell,
+  descriptor, context, segmenter, key check, gather, TX, link, RX, placement, ACK), and the
+  memory and ACK checks run; the tests still fail, on the Python check of the TX dump (it cannot
+  parse the dump's configuration line) and, for the scoreboard tests, on faults not yet
+  diagnosed. Each is listed in `dv/known_failing.txt`.
 
 Targets not yet measured or at risk
-- Doorbell to first TX beat (target 40 cycles plus one memory read): the scheduler, descriptor
-  cache and segmenter alone take about 30 cycles with hits, by the designer's scratch runs.
-- The other top-level targets are not measured (the end-to-end tests do not pass yet).
+- Doorbell to first TX beat (target 40 cycles plus one memory read) and last RX beat to the ACK
+  (target 60 cycles) are printed by the end-to-end Write tests, which do not pass yet, so no
+  figure is claimed; the first runs printed values above both targets at boot-25g.
+- The other top-level targets are not measured.
 
 Weaknesses found by reasoning or probes
 - The RX parser holds every class's dispatch while one class's consumer is full (its 16
