@@ -349,8 +349,9 @@ bit  name                   one pulse per
 Latency and throughput
 ----------------------
 
-The figures in this section are counted from the RTL's register stages; no make target measures
-them yet (the DMA unit testbench of the *Test plan* chapter is to do so).
+The figures in this section are counted from the RTL's register stages, except the last item,
+which names the make target that measured it; no make target measures the others yet (the DMA
+unit testbench of the *Test plan* chapter is to do so).
 
 * Read request transfer to AR valid: 4 cycles (splitter register and output FIFO, grant, issue
   stage, AR skid buffer). R handshake to the client's first beat: 7 cycles without a bank
@@ -370,6 +371,11 @@ them yet (the DMA unit testbench of the *Test plan* chapter is to do so).
   request whose last source beat overflows costs one flush cycle.
 * The drain reads one ROB beat per cycle in total over all streams; a bank conflict with a
   write that has waited twice delays it by a cycle.
+* With both gather streams busy, the request stream gets only the grants the response stream
+  leaves, and free chunks stay unused while a response burst waits for more of them than are
+  free. ``make test TESTS='dma_perf_gather_*'`` reports the mixed figure
+  (``gather_both_random_bytes_per_cycle``, not judged against a target): 60.03 bytes per cycle
+  at enclosure-100g and 12.02 at boot-25g.
 
 Bound checkers
 --------------
