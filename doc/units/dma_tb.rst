@@ -309,30 +309,27 @@ Where the specification leaves a point open, the bench takes the reading below.
   memory side.
 * Frames are scattered through one port each, with ``free`` on the last scatter of the frame.
 
-Failing tests
--------------
+Tests that found defects
+------------------------
 
-These tests fail against the current RTL and checkers and stay in the suite; each belongs in
-the known-issues list.
+These tests failed on the first RTL and checkers and pass since the fixes; they stay in the
+suite.
 
 ``dma_gat_prio_enc``, ``dma_gat_prio_boot``
-   Request-stream AR bursts are issued while the response stream waits: 230 times in
-   ``dma_gat_prio_enc`` (first at cycle 229), and the response stream gets 87.8% of the AR
-   bursts while both streams are backlogged. Against the reading above, the response stream
-   waits behind request data.
+   Request-stream AR bursts were issued while the response stream waited (230 times in
+   ``dma_gat_prio_enc``, first at cycle 229). The engine now grants the request stream only
+   while no response burst waits.
 ``dma_ev_b_err_enc``, ``dma_ev_b_err_boot``
-   ``ev_pulse[3]`` pulses two cycles after the B handshake with SLVERR/DECERR, not one (first
-   at cycle 238 and 223).
+   ``ev_pulse[3]`` pulsed two cycles after the B handshake with SLVERR/DECERR; it now pulses one
+   cycle after.
 ``dma_w_early_enc``
-   With W taken before AW, the bound checker ``omr_dma_chk`` (``a_w_after_aw``) fails at cycle
-   1055: a burst's first W beat is presented before its AW is presented. AXI allows W ahead
-   of AW, and the DMA chapter says that W beats never precede their AW; one of the two needs to
-   change. The same checker's ``a_wlast`` also misjudges bursts whose W beats complete before
-   the AW handshake. ``dma_w_early_boot`` passes with its seed.
+   With W taken before AW, the bound checker ``omr_dma_chk`` (``a_w_after_aw``) fired at cycle
+   1055: the engine presented W beats of a burst whose AW waited behind another AW. The engine
+   now presents W only after its AW, and the checker matches W bursts to AWs in presentation
+   order whichever handshake comes first.
 ``dma_addr_bit31_enc``, ``dma_addr_bit31_boot``
-   The bound checker ``omr_dma_split_chk`` (``a_beats``) fails on the first burst at an address
-   with bit 31 set: it converts the 48-bit address to a signed 32-bit ``int`` before taking the
-   lane offset.
+   The bound checker ``omr_dma_split_chk`` (``a_beats``) converted the 48-bit address to a signed
+   32-bit ``int``; it now takes the lane offset from the low address bits.
 
 Known limits
 ------------
