@@ -21,6 +21,9 @@ mac_clk     312.5 MHz  the MAC side of the TX and RX FIFOs and the AXI4-Stream p
 mac_rst     mac_clk    active high, synchronous; may be asserted while core_clk runs
 ==========  =========  ================================================================
 
+At power-up hold ``core_rst`` and ``mac_rst`` high together for at least four cycles of the
+slower clock: the asynchronous FIFOs take overlapping resets as a full reset.
+
 The two clocks are asynchronous to each other; every crossing is inside ``omr_async_fifo`` and
 ``omr_sync``, which the constraint file declares as asynchronous clock groups. After
 ``core_rst`` some units clear their RAM-held state with a reset sweep; ``STATUS[0]`` reads 1 when

@@ -149,6 +149,11 @@ Targets not yet measured or at risk
 - The other top-level targets are not measured.
 
 Weaknesses found by reasoning or probes
+- Asynchronous FIFO: when both resets overlap while the writer is inside a frame, the rest of
+  that frame is delivered as a new frame (an overlapping reset is treated as the power-up reset,
+  which must let the next frame through); a seed sweep of the unit bench showed it in about 9% of
+  its resume-mode runs. After a `core_rst` that cuts a TX frame, the next TX frame is dropped.
+  The unit bench does not yet compile the FIFO's bound checker.
 - The RX parser holds every class's dispatch while one class's consumer is full (its 16
   descriptor slots absorb it); ACK processing can wait behind responder back-pressure.
 - The dynamic multi-queue and the free list use the two-port RAM wrapper at sizes above the
