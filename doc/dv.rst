@@ -256,22 +256,27 @@ Tests (``dv/tests``)
    ``create_test``, a line in ``dv/tests/tests.txt``.
 
 ``omr_test_write`` (``+test=write``)
-   RDMA Writes on QP 5 of A to QP 9 of B, MTU ``+mtu_code`` (default 1024 bytes), ``+len``
-   bytes (default 200), ``+writes`` messages (default 2: the first with its WQE in DRAM only,
-   the others with the first block pushed and the context hot from the first), ``+sges=2``
-   (the source split over two regions), ``+unaligned=1`` (source and remote addresses off any
-   64-byte boundary), ``+pace=1`` (both MACs paced, TX and RX, at the configuration's port
-   rate), ``+viol_msg=M`` (message M's first SGE uses the key of a region without local read;
-   its CQE must carry its work request id and SQ index with status ``OMR_ERR_LOC_PROT``, none of
-   its payload may reach B, and the test ends there). Checks per message: the CQE on A (work
-   request id, byte count, QPN, opcode write,
-   status 0, SQ index, phase); B's destination bytes equal A's source and 64 guard bytes on
-   either side are untouched; A's frames (count ``ceil(len/MTU)``, opcodes FIRST/MIDDLE/LAST
-   or ONLY, consecutive PSNs from the first, destination QPN, each packet's own remote address,
-   rkey, message length, payload, ack request on the last packet only); B's ACK (QPN, last PSN,
-   syndrome 0); no CQE on B. Measures ``doorbell_to_tx_<config>`` (pushed messages: doorbell
-   taken to A's first TX beat) and ``rx_to_ack_<config>`` (last RX beat of the message at B to
-   the ACK's first TX beat), in core_clk cycles.
+   RDMA Writes on QP 5 of A to QP 9 of B, MTU ``+mtu_code`` (default 1024 bytes), ``+len`` bytes
+   (default 200), ``+writes`` messages (default 2: the first with its WQE in DRAM only, the
+   others with the first block pushed and the context hot from the first), ``+sges=2`` (the
+   source split over two regions), ``+unaligned=1`` (source and remote addresses off any 64-byte
+   boundary), ``+pace=1`` (both MACs paced, TX and RX, at the configuration's port rate),
+   ``+viol_msg=M`` (message M's first SGE uses the key of a region without local read; its CQE
+   must carry its work request id and SQ index with status ``OMR_ERR_LOC_PROT``, none of its
+   payload may reach B, and the test ends there). Checks per message: the CQE on A (work request
+   id, byte count, QPN, opcode write, status 0, SQ index; an entry is taken only with the
+   expected phase); B's destination bytes equal A's source and 64 guard bytes on either side are
+   untouched; A's frames, each checked against the packet its PSN names (opcode
+   FIRST/MIDDLE/LAST or ONLY, destination QPN, the packet's own remote address, rkey, message
+   length, payload), with every PSN of the message present; on a loss-free link also exactly
+   ``ceil(len/MTU)`` frames in PSN order from the QP's first PSN, ack request on the last packet
+   only, and B's only frame an ACK; B's ACK of the last PSN (QPN, syndrome 0); no CQE on B. With
+   link impairments (``+link_*_pm``) retransmitted frames are legal and only those loss-free
+   extras are relaxed. Measures, in core_clk cycles, ``doorbell_to_tx_<config>`` (pushed
+   single-packet messages, context hot: doorbell taken to A's first TX beat;
+   ``doorbell_to_tx_<n>pkt_<config>`` for longer messages) and ``rx_to_ack_<config>`` (last RX
+   beat of the message at B to the ACK's first TX beat, on a loss-free link only;
+   ``rx_to_ack_cold_<config>`` for a single-packet first message, whose context misses at B).
 ``omr_test_rx_malformed`` (``+test=rx_malformed``)
    Frames from ``dv/tests/cases/malformed_rx_<config>.txt`` injected into B's RX port (link
    off), each to be dropped with its reason, and a valid Write last. Checks: each ``DROP_r``
@@ -282,7 +287,9 @@ Tests (``dv/tests``)
 Test lines (``dv/tests/tests.txt``)
    ``e2e_write1`` (one packet, 2 messages), ``e2e_write_multi`` (several MTUs, unaligned, two
    SGEs), ``e2e_write_paced`` (the same with paced MACs), ``e2e_rx_malformed``,
-   ``e2e_write_viol`` (3000-byte Writes, the second with a local read violation); each with
+   ``e2e_write_viol`` (3000-byte Writes, the second with a local read violation),
+   ``e2e_write_drop`` (three multi-packet Writes, the link dropping 20% of frames) and
+   ``e2e_write_reorder`` (the same with 30% of frames reordered and 20% duplicated); each with
    ``_enc`` (enclosure-100g, MTU 4096 for the multi-packet lines) and ``_boot`` (boot-25g, MTU
    1024); ``e2e_tx_pcap`` and ``e2e_rx_cases_current`` (Python).
 

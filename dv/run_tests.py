@@ -212,9 +212,6 @@ def main():
         keys = list(builds)
         pending = {pool.submit(do_build, key, jobs): ("build", key) for key in keys[:1]}
         waiting = keys[1:]
-        for t in tests:
-            if t.top == "pytest":
-                pending[pool.submit(do_test, t, None)] = ("test", t)
         while pending:
             done, _ = cf.wait(pending, return_when=cf.FIRST_COMPLETED)
             for fut in done:
@@ -231,6 +228,10 @@ def main():
                             report(t, False, "build failed", log, 0.0)
                 else:
                     report(*fut.result())
+        # Python checks read the dumps the simulations write, so they run after every simulation.
+        py = [pool.submit(do_test, t, None) for t in tests if t.top == "pytest"]
+        for fut in py:
+            report(*fut.result())
 
     for e in errors:
         print(f"FAIL            {e}")

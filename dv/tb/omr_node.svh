@@ -2,21 +2,23 @@
 // AXI4-Lite driver and firmware agent, its resets and its pcap dump of TX frames.
 // Instance 0 is "A", instance 1 is "B".
 class omr_node extends omr_component;
-  int                index;
-  string             label;
-  omr_axi_mem        mem;
-  omr_mac_model      mac;
-  omr_axil_driver    axil;
-  omr_fw_agent       fw;
+  int index;
+  string label;
+  omr_axi_mem mem;
+  omr_mac_model mac;
+  omr_axil_driver axil;
+  omr_fw_agent fw;
   virtual omr_rst_if rst_vif;
   virtual omr_clk_if core;
-  omr_pcap_writer    pcap;
-  string             pcap_path;
-  int unsigned       pcap_aborted          [$];  // dump indices of aborted frames
+  omr_pcap_writer pcap;
+  string pcap_path;
+  int unsigned pcap_aborted[$];  // dump indices of aborted frames
+  int unsigned cfg_qps;  // QPs and aborted frames in the cfg file
+  int unsigned cfg_aborted;
   // AXI4 bursts by the firmware structure they touched: count and first and last cycle.
-  longint unsigned   traffic_n[string];
-  longint unsigned   traffic_first[string];
-  longint unsigned   traffic_last[string];
+  longint unsigned traffic_n[string];
+  longint unsigned traffic_first[string];
+  longint unsigned traffic_last[string];
 
   function new(string name, omr_component parent, int index, omr_axi_mem::vif_t axi_vif,
                virtual omr_axil_if axil_vif, omr_mac_model::vif_t tx_vif,
@@ -57,6 +59,12 @@ class omr_node extends omr_component;
           if (f.aborted) pcap_aborted.push_back(pcap.n_frames);
           pcap.write(f);
         end
+      end
+      // Keeps the dump's configuration file current, so that the dump of a run that stops
+      // early (watchdog, $fatal) can still be checked.
+      forever begin
+        repeat (1000) @(posedge core.clk);
+        if (fw.qps.size() != cfg_qps || pcap_aborted.size() != cfg_aborted) write_pcap_cfg();
       end
       forever begin
         rd_ch.get(b);
@@ -107,7 +115,9 @@ class omr_node extends omr_component;
   function void write_pcap_cfg();
     int fd;
     if (pcap_path == "") return;
-    fd = $fopen({pcap_path, ".cfg"}, "w");
+    cfg_qps     = fw.qps.size();
+    cfg_aborted = pcap_aborted.size();
+    fd          = $fopen({pcap_path, ".cfg"}, "w");
     if (fd == 0) begin
       error({"cannot write ", pcap_path, ".cfg"});
       return;

@@ -173,27 +173,48 @@ class omr_test_write extends omr_test_base;
   function void check_frames(omr_qp qa, omr_qp qb, omr_wqe w, const ref byte unsigned data[$],
                              input bit [23:0] psn0, input int unsigned npkts, input int m,
                              input bit push, input longint unsigned db_cycle);
-    omr_frame           fa             [$];
-    omr_frame           fb             [$];
-    omr_frame           rb             [$];
-    omr_pkt             p;
-    omr_pkt             ack;
-    bit           [7:0] exp_opc;
-    byte unsigned       got            [$];
-    int unsigned        mtu = qa.mtu();
-    string              t;
+    omr_frame fa[$];
+    omr_frame fb[$];
+    omr_frame rb[$];
+    omr_pkt p;
+    omr_pkt ack;
+    bit [7:0] exp_opc;
+    byte unsigned got[$];
+    int unsigned mtu = qa.mtu();
+    string t;
+    int unsigned k;
+    bit [23:0] last_psn;
+    bit seen[int unsigned];
+    bit lossless = env.link.drop_pm == 0 && env.link.dup_pm == 0 && env.link.reorder_pm == 0 &&
+        env.link.corrupt_pm == 0;
     drain(tx[0], fa);
     drain(tx[1], fb);
     drain(rx[1], rb);
-    void'(check(
-        fa.size() == npkts,
-        $sformatf(
-            "write %0d: A sent %0d frames, expected %0d", m, fa.size(), npkts)
-    ));
-    foreach (fa[k]) begin
-      t = $sformatf("write %0d packet %0d", m, k);
-      p = omr_wire::parse(fa[k].data);
+    // On a loss-free link A sends each packet once, in PSN order; with link impairments
+    // (+link_*_pm) retransmissions are legal, so each frame is checked against the packet its
+    // PSN names and every PSN of the message must appear.
+    if (lossless)
+      void'(check(
+          fa.size() == npkts,
+          $sformatf(
+              "write %0d: A sent %0d frames, expected %0d", m, fa.size(), npkts)
+      ));
+    seen.delete();
+    foreach (fa[i]) begin
+      p = omr_wire::parse(fa[i].data);
+      t = $sformatf("write %0d frame %0d", m, i);
       if (!check(p.is_transport, $sformatf("%s: not a transport frame", t))) continue;
+      k = int'(24'(p.psn[23:0] - psn0));
+      if (lossless)
+        void'(check(k == i, $sformatf("%s: PSN 0x%0h, expected 0x%0h", t, p.psn, 24'(psn0 + i))));
+      if (!check(
+              k < npkts,
+              $sformatf(
+                  "%s: PSN 0x%0h outside the message (first 0x%0h)", t, p.psn, psn0)
+          ))
+        continue;
+      seen[k] = 1'b1;
+      t       = $sformatf("write %0d packet %0d", m, k);
       if (npkts == 1) exp_opc = `OMR_OPC_WRITE_ONLY;
       else if (k == 0) exp_opc = `OMR_OPC_WRITE_FIRST;
       else if (k == npkts - 1) exp_opc = `OMR_OPC_WRITE_LAST;
@@ -207,11 +228,6 @@ class omr_test_write extends omr_test_base;
               "%s: destination QPN %0d, expected %0d", t, p.dqpn, qb.qid)
       ));
       void'(check(
-          p.psn == 32'(24'(psn0 + k)),
-          $sformatf(
-              "%s: PSN 0x%0h, expected 0x%0h", t, p.psn, 24'(psn0 + k))
-      ));
-      void'(check(
           p.raddr == w.raddr + 64'(k * mtu),
           $sformatf(
               "%s: remote address 0x%0h, expected 0x%0h", t, p.raddr, w.raddr + k * mtu)
@@ -220,9 +236,10 @@ class omr_test_write extends omr_test_base;
           p.rkey == w.rkey, $sformatf("%s: rkey 0x%0h, expected 0x%0h", t, p.rkey, w.rkey)
       ));
       void'(check(p.length == len, $sformatf("%s: length %0d, expected %0d", t, p.length, len)));
-      void'(check(
-          p.ack_req() == (k == npkts - 1), $sformatf("%s: ack request %0d", t, p.ack_req())
-      ));
+      if (lossless)
+        void'(check(
+            p.ack_req() == (k == npkts - 1), $sformatf("%s: ack request %0d", t, p.ack_req())
+        ));
       got = data[k*mtu : k*mtu+((k==npkts-1)?len-k*mtu : mtu)-1];
       void'(check(
           p.payload == got,
@@ -230,46 +247,61 @@ class omr_test_write extends omr_test_base;
               "%s: payload (%0d bytes) differs from the source", t, p.payload.size())
       ));
     end
+    void'(check(
+        seen.size() == npkts, $sformatf("write %0d: %0d of %0d PSNs sent", m, seen.size(), npkts)
+    ));
     // Doorbell to first TX beat: pushed WQE, context hot (every message after the first);
     // the target's case is a single-packet Write, other sizes are named by their packets.
     if (fa.size() != 0 && push)
       omr_report::measure((npkts == 1) ? $sformatf("doorbell_to_tx_%s", omr_tb_cfg_pkg::CFG_NAME
                           ) : $sformatf("doorbell_to_tx_%0dpkt_%s", npkts, omr_tb_cfg_pkg::CFG_NAME
                           ), real'(fa[0].first_cycle - db_cycle), "core_cycles");
-    // B's ACK for the last PSN.
-    ack = null;
-    foreach (fb[k]) begin
-      p = omr_wire::parse(fb[k].data);
-      if (p.is_transport && p.opcode == `OMR_OPC_ACK) begin
-        ack = p;
-        if (rb.size() != 0)
-          // The first message finds B's context cold (a miss): named apart.
-          omr_report::measure(
-          $sformatf(
-              "rx_to_ack%s_%s", (m == 0) ? "_cold" : "", omr_tb_cfg_pkg::CFG_NAME
-          ),
-          real'(fb[k].first_cycle - rb[rb.size()-1].last_cycle),
-          "core_cycles");
-        break;
+    // B's ACK for the last PSN (with link impairments B may also have sent ACKs of earlier
+    // PSNs, duplicates or NAKs: the matching ACK is searched for).
+    ack      = null;
+    last_psn = 24'(32'(psn0) + npkts - 1);
+    foreach (fb[j]) begin
+      p = omr_wire::parse(fb[j].data);
+      if (!p.is_transport || p.opcode != `OMR_OPC_ACK) continue;
+      if (lossless) begin
+        void'(check(
+            p.psn == 32'(last_psn) && p.syndrome == `OMR_SYN_ACK && p.dqpn == 32'(qa.qid),
+            $sformatf(
+                "write %0d ACK: PSN 0x%0h syndrome 0x%02h QPN %0d, expected 0x%0h 0 %0d",
+                m,
+                p.psn,
+                p.syndrome,
+                p.dqpn,
+                last_psn,
+                qa.qid)
+        ));
+      end else if (p.psn != 32'(last_psn) || p.syndrome != `OMR_SYN_ACK) begin
+        continue;
       end
+      ack = p;
+      // Measured on a loss-free link only (a late duplicate would be taken as the last RX beat).
+      if (rb.size() != 0 && lossless) begin
+        // A single-packet first message finds B's context cold (a miss): named apart.
+        if (m == 0 && npkts == 1)
+          omr_report::measure($sformatf("rx_to_ack_cold_%s", omr_tb_cfg_pkg::CFG_NAME),
+                              real'(fb[j].first_cycle - rb[rb.size()-1].last_cycle), "core_cycles");
+        else
+          omr_report::measure($sformatf("rx_to_ack_%s", omr_tb_cfg_pkg::CFG_NAME),
+                              real'(fb[j].first_cycle - rb[rb.size()-1].last_cycle), "core_cycles");
+      end
+      break;
     end
-    if (!check(
-            ack != null, $sformatf("write %0d: no ACK from B (B sent %0d frames)", m, fb.size())
-        ))
-      return;
     void'(check(
-        ack.dqpn == 32'(qa.qid),
+        ack != null,
         $sformatf(
-            "write %0d ACK: QPN %0d, expected %0d", m, ack.dqpn, qa.qid)
+            "write %0d: no ACK of PSN 0x%0h from B (B sent %0d frames)", m, last_psn, fb.size())
     ));
-    void'(check(
-        ack.psn == 32'(24'(32'(psn0) + npkts - 1)),
-        $sformatf(
-            "write %0d ACK: PSN 0x%0h, expected 0x%0h", m, ack.psn, 24'(32'(psn0) + npkts - 1))
-    ));
-    void'(check(
-        ack.syndrome == `OMR_SYN_ACK, $sformatf("write %0d ACK: syndrome 0x%02h", m, ack.syndrome)
-    ));
+    if (lossless)
+      void'(check(
+          fb.size() == 1,
+          $sformatf(
+              "write %0d: B sent %0d frames, expected 1 (the ACK)", m, fb.size())
+      ));
   endfunction
 
   // Message m's first SGE names a region without local read (Requirements, Errors: an access
