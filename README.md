@@ -135,12 +135,12 @@ Failing tests
 - Context cache: all-hit throughput with 40% masked writes is 0.91 lookups per cycle at
   enclosure-100g and 0.84 at boot-25g, below one per cycle: a write hit reads and writes its
   way's single-port bank (`ctx_all_hit_enc`, `ctx_all_hit_boot`). Reads alone reach 1.00.
-- End-to-end tests on two linked instances (`e2e_*`, `rc_*`): an RDMA Write of one or several
-  packets runs from one instance to the other through every unit of the path (doorbell,
-  descriptor, context, segmenter, key check, gather, TX, link, RX, placement, ACK), and the
-  memory and ACK checks run; the tests still fail, on the Python check of the TX dump (it cannot
-  parse the dump's configuration line) and, for the scoreboard tests, on faults not yet
-  diagnosed. Each is listed in `dv/known_failing.txt`.
+- End-to-end tests on two linked instances: single- and multi-packet RDMA Writes, paced, with
+  link reordering, duplication and mid-message drops (Go-Back-N recovery), and malformed RX
+  frames passed in their last runs before landing; they stay listed in `dv/known_failing.txt`
+  until a full run of the final code confirms them. Failing: the error CQE of a local-protection
+  failure names the previous WQE (`e2e_write_viol_*`); a dropped last packet is never resent
+  (no retransmit timer, `e2e_write_drop_enc`); the scoreboard tests (`rc_*`) are undiagnosed.
 
 Targets not yet measured or at risk
 - Doorbell to first TX beat (target 40 cycles plus one memory read) and last RX beat to the ACK
