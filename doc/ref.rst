@@ -52,8 +52,11 @@ Plusargs common to the end-to-end tests: ``+test=NAME`` (``traffic``, ``key_err`
 ``+bp=1`` (random AXI ready at 70%, read bandwidth 70%, read reordering and interleaving,
 write response reordering, read latency 20 to 200 and write latency 10 to 200 cycles drawn
 per instance, MAC tready on 80% of cycles), ``+rd_lat=N``, ``+wr_lat=N``, ``+tx_ready_pct=N``,
-``+dup_pm=N`` and ``+reorder_pm=N`` (link), ``+drain_cycles=N`` (how long the test waits for the
-expected CQEs before it diagnoses, default 1,000,000 core_clk cycles).
+``+dup_pm=N`` and ``+reorder_pm=N`` (link), ``+ack_every=N`` (the QPs' ``ACK_EVERY``),
+``+stall_cycles=N`` (traffic has stalled when CQEs are outstanding and neither a CQE nor a
+doorbell came for N core_clk cycles, default 50,000: every wait of the test then gives up, and
+the test diagnoses and fails instead of running into the watchdog), ``+drain_cycles=N`` (the
+longest wait for the last CQEs, default 2,000,000).
 
 Reference model
 ---------------
@@ -201,10 +204,10 @@ step not reached, for instance::
      traffic stops after "doorbell on A": payload read by A (scheduler, descriptor cache,
      context cache, segmenter, key unit, DMA gather) not seen
 
-On a drain time-out the test also prints each instance's AXI traffic by firmware structure
-(``omr_test_base::diagnose``) and the context lines of the first stopped connection on both
-sides (``QP_CMD`` READ: STATE, ERR_SYN, NPSN, SQ_CI, UNA_PSN, CPL_IDX, EPSN, RMSN, RQ_PI,
-RQ_CI).
+On a stall the test also prints each instance's AXI traffic by firmware structure
+(``omr_test_base::diagnose``), the RX parser's drop and pass counters of both instances, and
+the context lines of the first stopped connection on both sides (``QP_CMD`` READ: STATE,
+ERR_SYN, NPSN, SQ_CI, UNA_PSN, CPL_IDX, EPSN, RMSN, RQ_PI, RQ_CI).
 
 A test passes only if every expected CQE matched, nothing unexpected came, every memory area,
 ring and event matched, no model precondition was violated and the frame and write checks
@@ -251,11 +254,12 @@ with ``--coverage-user`` (the coming ``make coverage`` target adds it) and run e
    verilator_coverage --annotate build/coverage/annotated merged.dat
    grep -E "cg_wqe|cg_psn|cg_ctx|cg_nak|cg_cqe" merged.dat
 
-Each bin is one line ``C '<...>h<covergroup>.<coverpoint>.<bin>' <count>`` of the data file;
-cross bins are named ``<cross>.<bin>_x_<bin>_x_<bin>`` (for instance
-``x_opc_mtu_sge.write_x_mtu_4096_x_sge_16``). A bin with count 0 is a hole. No coverage figure
-has been collected yet: no make target records them, and no end-to-end test has run to
-completion (see Status).
+Each bin is one line ``C '<...>h__vlAnonCG_<covergroup>.<coverpoint>.<bin>' <count>`` of the
+data file; cross bins are named ``<cross>.<bin>_x_<bin>_x_<bin>`` (for instance
+``__vlAnonCG_cg_wqe.x_opc_mtu_sge.write_x_mtu_4096_x_sge_16``). A bin with count 0 is a hole.
+These commands and names were checked on a small ``--coverage-user`` build of the coverage
+package alone; no top-level test has been built with ``--coverage-user`` yet, so no coverage
+figure of the tests exists.
 
 End-to-end tests
 ----------------
@@ -298,7 +302,10 @@ unsignaled), ``rc_key_bounds``, ``rc_key_tag``, ``rc_key_pd``, ``rc_key_rights``
 ``rc_gather_err``, ``rc_gather_err_send``, ``rc_cq_overflow``, and ``rc_perf_rate_enc``,
 ``rc_perf_idle_enc`` (enclosure-100g only: the targets are stated for it). Link drops and
 corruption are not used: without the retransmit timer (not built, *Requester
-retransmission*) a lost last packet is never resent.
+retransmission*) a lost last packet is never resent. ``rc_big`` sets ``ACK_EVERY`` 32: with
+``ACK_EVERY`` 0 only a message's last packet asks for an ACK, so a message longer than the
+window (128 packets) fills the window with no ACK requested and, without the timer, stops.
+The frame checker checks the ack-request flag only on QPs with ``ACK_EVERY`` 0.
 
 Measurements
 ------------

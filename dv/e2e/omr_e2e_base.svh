@@ -17,9 +17,11 @@
 //   finish_e2e     the scoreboard's end-of-traffic checks.
 // Knob plusargs: +bp=1 (random AXI ready, read bandwidth and reordering, write response
 // reordering, memory latency 20 to 200 cycles, MAC tready on 80% of cycles), +rd_lat=N,
-// +wr_lat=N, +tx_ready_pct=N, +dup_pm=N, +reorder_pm=N (link), +stall_cycles=N (traffic has
-// stalled when CQEs are outstanding and neither a CQE nor a doorbell came for N core_clk
-// cycles, default 100,000: every wait then gives up and the test diagnoses and fails),
+// +wr_lat=N, +tx_ready_pct=N, +pace=1 (both MACs paced at the configuration's port rate,
+// TX and RX), +dup_pm=N, +reorder_pm=N (link), +ack_every=N (the QPs'
+// ACK_EVERY: an ack request every N packets besides each message's last), +stall_cycles=N
+// (traffic has stalled when CQEs are outstanding and neither a CQE nor a doorbell came for N
+// core_clk cycles, default 50,000: every wait then gives up and the test diagnoses and fails),
 // +drain_cycles=N (the longest wait for the CQEs after the last post, default 2,000,000),
 // +max_cycles=N (watchdog).
 virtual class omr_e2e_base extends omr_test_base;
@@ -45,6 +47,7 @@ virtual class omr_e2e_base extends omr_test_base;
   int unsigned              unsignaled_pct          = 0;
   int unsigned              solicited_pct           = 30;
   bit                       bp;
+  int unsigned              ack_every;
   longint unsigned          next_wrid               = 1;
 
   function new(string name, omr_env env);
@@ -55,8 +58,9 @@ virtual class omr_e2e_base extends omr_test_base;
     env.add_extension(sb);
     env.add_extension(cov);
     drain_cycles = plusarg_int("drain_cycles", 2_000_000);
-    stall_cycles = plusarg_int("stall_cycles", 100_000);
+    stall_cycles = plusarg_int("stall_cycles", 50_000);
     bp           = plusarg_int("bp", 0) != 0;
+    ack_every    = plusarg_int("ack_every", 0);
     env.wd.limit = longint'(plusarg_int("max_cycles", 3_000_000));
   endfunction
 
@@ -83,6 +87,12 @@ virtual class omr_e2e_base extends omr_test_base;
              m.rd_lat,
              m.wr_lat
              ));
+      end
+    end
+    if (plusarg_int("pace", 0) != 0) begin
+      for (int i = 0; i < 2; i++) begin
+        env.node[i].mac.tx_pace_gbps = omr_tb_cfg_pkg::LINK_GBPS;
+        env.node[i].mac.rx_pace_gbps = omr_tb_cfg_pkg::LINK_GBPS;
       end
     end
     env.link.dup_pm     = plusarg_int("dup_pm", 0);
@@ -168,6 +178,7 @@ virtual class omr_e2e_base extends omr_test_base;
         c.qp[s].udp_sport = 16'hC000 + 16'(c.qp[s].qid);
         c.qp[s].tos = rng.next_byte() & 8'hFC;
         c.qp[s].vlan_en = vlan;
+        c.qp[s].ack_every = 8'(ack_every);
         c.qp[s].vlan_vid = 12'(rng.range(1, 4094));
         c.qp[s].vlan_pcp = 3'(rng.range(0, 7));
         c.qp[s].sq_log = 5'd8;
@@ -399,6 +410,18 @@ virtual class omr_e2e_base extends omr_test_base;
          ));
   endtask
 
+  // The RX parser's drop and pass counters of both instances (those not zero).
+  task dump_rx_counters();
+    int unsigned cnt  [string];
+    string       line;
+    for (int i = 0; i < 2; i++) begin
+      env.node[i].fw.rx_drop_counters(cnt);
+      line = "";
+      foreach (cnt[k]) if (cnt[k] != 0) line = {line, $sformatf(" %s %0d", k, cnt[k])};
+      info({"  ", env.node[i].label, " RX parser counters:", line});
+    end
+  endtask
+
   task drain_traffic(string what);
     bit ok;
     env.wd.set_note({what, ": every expected CQE"});
@@ -408,6 +431,7 @@ virtual class omr_e2e_base extends omr_test_base;
       stalled_now({what, ": waiting for the last CQEs"});
       error($sformatf("%s: %0d expected CQEs outstanding", what, sb.outstanding()));
       diagnose();
+      dump_rx_counters();
       // The first connection with a completion outstanding: its contexts on both sides.
       foreach (conns[i]) begin
         if (sb.outstanding_stream(

@@ -78,8 +78,9 @@ class omr_ref_selftest extends omr_component;
     longint unsigned pa;
     for (int unsigned i = 0; i < n; i++) begin
       pa = translate(1, mr, va + 64'(i));
-      if (!model.kind[1].exists(pa) || model.kind[1][pa] != 2'd1 ||
-          model.exp_mem[1][pa] != b[from+i])
+      if (!model.kind[1].exists(
+              pa
+          ) || model.kind[1][pa] != 2'd1 || model.exp_mem[1][pa] != b[from+i])
         bad++;
     end
     void'(check(bad == 0, $sformatf("%s: %0d of %0d bytes not predicted as placed", what, bad, n)));
@@ -88,8 +89,11 @@ class omr_ref_selftest extends omr_component;
   function void check_not_placed(omr_mr mr, bit [63:0] va, int unsigned n, string what);
     int unsigned bad = 0;
     for (int unsigned i = 0; i < n; i++)
-    if (model.kind[1].exists(translate(1, mr, va + 64'(i))) &&
-        model.kind[1][translate(1, mr, va+64'(i))] == 2'd1)
+    if (model.kind[1].exists(
+            translate(1, mr, va + 64'(i))
+        ) && model.kind[1][translate(
+            1, mr, va+64'(i)
+        )] == 2'd1)
       bad++;
     void'(check(bad == 0, $sformatf("%s: %0d of %0d bytes predicted as placed", what, bad, n)));
   endfunction
@@ -98,9 +102,14 @@ class omr_ref_selftest extends omr_component;
                           bit [7:0] opc, bit [7:0] status, bit [31:0] len, bit [63:0] wrid,
                           bit [15:0] idx, bit [7:0] flags, bit [31:0] imm, string what);
     if (!check(e != null, {what, ": CQE predicted"})) return;
-    void'(check(e.node == node && e.cqn == cqn && e.qpn == qpn && e.opcode == opc &&
+    void'(check(
+        e.node == node && e.cqn == cqn && e.qpn == qpn && e.opcode == opc &&
                 e.status == status && e.byte_len == len && e.wrid == wrid && e.wqe_idx == idx &&
-                e.flags == flags && e.imm == imm, {what, ": ", e.convert2string()}));
+                e.flags == flags && e.imm == imm,
+        {
+          what, ": ", e.convert2string()
+        }
+    ));
   endfunction
 
   function omr_wqe wqe(bit [7:0] opc, bit [63:0] wrid);
@@ -112,28 +121,28 @@ class omr_ref_selftest extends omr_component;
   endfunction
 
   function void run_cases();
-    omr_fw_agent    fa = env.node[0].fw;
-    omr_fw_agent    fb = env.node[1].fw;
-    omr_qp          a;
-    omr_qp          b;
-    omr_mr          src;
-    omr_mr          dst;
-    omr_mr          pg;
-    omr_mr          short_mr;
-    omr_wqe         w;
-    omr_wqe         r;
-    omr_ref_msg     m;
-    byte unsigned   s  [$];
-    int unsigned    n0;
-    int unsigned    ne;
-    omr_cq          cq;
+    omr_fw_agent     fa = env.node[0].fw;
+    omr_fw_agent     fb = env.node[1].fw;
+    omr_qp           a;
+    omr_qp           b;
+    omr_mr           src;
+    omr_mr           dst;
+    omr_mr           pg;
+    omr_mr           short_mr;
+    omr_wqe          w;
+    omr_wqe          r;
+    omr_ref_msg      m;
+    byte unsigned    s                   [$];
+    int unsigned     n0;
+    int unsigned     ne;
+    omr_cq           cq;
     longint unsigned lo;
     fa.key_base = fa.dram.alloc(64 * 32, 4096);
     fb.key_base = fb.dram.alloc(64 * 32, 4096);
-    src   = fa.register_region(64'h7F00_0000_1234, 65536, 16'h0042, 8'h01);
-    dst   = fb.register_region(64'h5500_0000_0777, 65536, 16'h0042, 8'h0A);
-    pg    = fb.register_region(64'h5600_0000_0F80, 16384, 16'h0042, 8'h0A, 1'b1);
-    short_mr = fb.register_region(64'h5700_0000_0000, 600, 16'h0042, 8'h0A);
+    src         = fa.register_region(64'h7F00_0000_1234, 65536, 16'h0042, 8'h01);
+    dst         = fb.register_region(64'h5500_0000_0777, 65536, 16'h0042, 8'h0A);
+    pg          = fb.register_region(64'h5600_0000_0F80, 16384, 16'h0042, 8'h0A, 1'b1);
+    short_mr    = fb.register_region(64'h5700_0000_0000, 600, 16'h0042, 8'h0A);
     fill(0, src, 65536, s);
 
     // 1: Write of 300 bytes, MTU 256, from src+5 to dst+0x21.
@@ -144,8 +153,12 @@ class omr_ref_selftest extends omr_component;
     w.add_sge(src.va + 5, 300, src.key());
     n0 = model.cqes.size();
     m  = model.post_send(0, a, w, 16'd0);
-    void'(check(m.fate == omr_ref_msg::OK && m.npkts == 2 && m.first_psn == 24'h00_1000,
-                {"case 1: ", m.convert2string()}));
+    void'(check(
+        m.fate == omr_ref_msg::OK && m.npkts == 2 && m.first_psn == 24'h00_1000,
+        {
+          "case 1: ", m.convert2string()
+        }
+    ));
     check_placed(dst, dst.va + 64'h21, s, 5, 300, "case 1 Write");
     void'(check(model.cqes.size() == n0 + 1, "case 1: one CQE"));
     check_cqe(model.cqes[n0], 0, 0, 24'(a.qid), `OMR_CQE_OPC_WRITE, 0, 300, 64'h11, 16'd0, 0, 0,
@@ -163,15 +176,19 @@ class omr_ref_selftest extends omr_component;
     w.add_sge(src.va + 64'h100, 700, src.key());
     n0 = model.cqes.size();
     m  = model.post_send(0, a, w, 16'd1);
-    void'(check(m.fate == omr_ref_msg::OK && m.npkts == 3 && m.msn == 0 &&
-                m.first_psn == 24'h00_1002, {"case 2: ", m.convert2string()}));
+    void'(check(
+        m.fate == omr_ref_msg::OK && m.npkts == 3 && m.msn == 0 && m.first_psn == 24'h00_1002,
+        {
+          "case 2: ", m.convert2string()
+        }
+    ));
     check_placed(dst, dst.va + 64'h400, s, 32'h100, 100, "case 2 SGE 0");
     check_placed(pg, pg.va + 64'h10, s, 32'h100 + 100, 450, "case 2 SGE 1 (paged)");
     check_placed(dst, dst.va + 64'h900, s, 32'h100 + 550, 150, "case 2 SGE 2");
     check_not_placed(dst, dst.va + 64'h900 + 150, 50, "case 2 SGE 2 beyond the message");
     void'(check(model.cqes.size() == n0 + 2, "case 2: two CQEs"));
-    check_cqe(model.cqes[n0], 1, 1, 24'(b.qid), `OMR_CQE_OPC_RECV, 0, 700, 64'h21, 16'd0, 8'h02,
-              0, "case 2 receive CQE");
+    check_cqe(model.cqes[n0], 1, 1, 24'(b.qid), `OMR_CQE_OPC_RECV, 0, 700, 64'h21, 16'd0, 8'h02, 0,
+              "case 2 receive CQE");
     check_cqe(model.cqes[n0+1], 0, 0, 24'(a.qid), `OMR_CQE_OPC_SEND, 0, 700, 64'h22, 16'd1, 0, 0,
               "case 2 requester CQE");
 
@@ -185,8 +202,14 @@ class omr_ref_selftest extends omr_component;
     w.rkey  = dst.key();
     n0      = model.cqes.size();
     m       = model.post_send(0, a, w, 16'd2);
-    void'(check(m.fate == omr_ref_msg::OK && m.npkts == 1 && m.msn == 1 &&
-                m.pkt_opcode(0) == `OMR_OPC_WRITE_ONLY_IMM, {"case 3: ", m.convert2string()}));
+    void'(check(
+        m.fate == omr_ref_msg::OK && m.npkts == 1 && m.msn == 1 && m.pkt_opcode(
+            0
+        ) == `OMR_OPC_WRITE_ONLY_IMM,
+        {
+          "case 3: ", m.convert2string()
+        }
+    ));
     check_cqe(model.cqes[n0], 1, 1, 24'(b.qid), `OMR_CQE_OPC_WRITE_IMM_RECV, 0, 0, 64'h31, 16'd1,
               8'h01, 32'hCAFE_0001, "case 3 receive CQE");
 
@@ -197,9 +220,14 @@ class omr_ref_selftest extends omr_component;
     w.rkey  = dst.key();
     w.add_sge(src.va, 1024, src.key());
     m = model.post_send(0, a, w, 16'd0);
-    void'(check(m.first_psn == 24'hFF_FFFE && m.last_psn() == 24'h00_0001 &&
-                model.msg_of_psn(0, a.qid, 24'h00_0000) == m &&
-                model.msg_of_psn(0, a.qid, 24'hFF_FFFF) == m, "case 4: PSNs across 2^24"));
+    void'(check(
+        m.first_psn == 24'hFF_FFFE && m.last_psn() == 24'h00_0001 && model.msg_of_psn(
+            0, a.qid, 24'h00_0000
+        ) == m && model.msg_of_psn(
+            0, a.qid, 24'hFF_FFFF
+        ) == m,
+        "case 4: PSNs across 2^24"
+    ));
     w       = wqe(`OMR_WOP_WRITE, 64'h42);
     w.raddr = dst.va + 64'h3000;
     w.rkey  = dst.key();
@@ -221,8 +249,12 @@ class omr_ref_selftest extends omr_component;
     n0 = model.cqes.size();
     ne = model.events.size();
     m  = model.post_send(0, a, w, 16'd0);
-    void'(check(m.fate == omr_ref_msg::REMOTE && m.fail_pkt == 2 && m.placed_pkts == 2,
-                {"case 5: ", m.convert2string()}));
+    void'(check(
+        m.fate == omr_ref_msg::REMOTE && m.fail_pkt == 2 && m.placed_pkts == 2,
+        {
+          "case 5: ", m.convert2string()
+        }
+    ));
     check_placed(short_mr, short_mr.va, s, 32'h40, 512, "case 5 packets 0 and 1");
     check_not_placed(short_mr, short_mr.va + 512, 88, "case 5 packet 2");
     void'(check(model.cqes.size() == n0 + 3, "case 5: three CQEs"));
@@ -232,28 +264,36 @@ class omr_ref_selftest extends omr_component;
               16'd1, 0, 0, "case 5 RQ flush, second");
     check_cqe(model.cqes[n0+2], 0, 0, 24'(a.qid), `OMR_CQE_OPC_WRITE, `OMR_ERR_REM_ACC, 1000,
               64'h53, 16'd0, 0, 0, "case 5 requester error CQE");
-    void'(check(model.events.size() == ne + 2 &&
-                model.events[ne].same(`OMR_AEV_QP_ERROR, `OMR_ERR_REM_ACC, b.qid) &&
-                model.events[ne+1].same(`OMR_AEV_QP_ERROR, `OMR_ERR_REM_ACC, a.qid),
-                "case 5: QP error events on B and A"));
+    void'(check(
+        model.events.size() == ne + 2 && model.events[ne].same(
+            `OMR_AEV_QP_ERROR, `OMR_ERR_REM_ACC, b.qid
+        ) && model.events[ne+1].same(
+            `OMR_AEV_QP_ERROR, `OMR_ERR_REM_ACC, a.qid
+        ),
+        "case 5: QP error events on B and A"
+    ));
     w       = wqe(`OMR_WOP_WRITE, 64'h54);
     w.raddr = dst.va;
     w.rkey  = dst.key();
     w.add_sge(src.va, 8, src.key());
     m = model.post_send(0, a, w, 16'd1);
-    void'(check(m.fate == omr_ref_msg::FLUSHED && model.cqes[$].status == `OMR_ERR_FLUSH &&
+    void'(check(
+        m.fate == omr_ref_msg::FLUSHED && model.cqes[$].status == `OMR_ERR_FLUSH &&
                 model.cqes[$].wrid == 64'h54 && model.cqes[$].byte_len == 8,
-                "case 5: the next WQE is flushed"));
+        "case 5: the next WQE is flushed"
+    ));
 
     // 6: wrong rkey tag: packet 0 refused, nothing placed.
     conn(`OMR_MTU_512, 24'h00_6000, a, b);
     w       = wqe(`OMR_WOP_WRITE, 64'h61);
     w.raddr = dst.va + 64'h5000;
-    w.rkey  = {dst.key()[31:8], dst.key()[7:0] ^ 8'h01};
+    w.rkey  = {dst.key() [31:8], dst.key() [7:0] ^ 8'h01};
     w.add_sge(src.va, 100, src.key());
     m = model.post_send(0, a, w, 16'd0);
-    void'(check(m.fate == omr_ref_msg::REMOTE && m.fail_pkt == 0 && m.placed_pkts == 0,
-                "case 6: wrong tag refused at packet 0"));
+    void'(check(
+        m.fate == omr_ref_msg::REMOTE && m.fail_pkt == 0 && m.placed_pkts == 0,
+        "case 6: wrong tag refused at packet 0"
+    ));
     check_not_placed(dst, dst.va + 64'h5000, 100, "case 6");
 
     // 7: gather error 32 bytes into the middle of packet 1 (MTU 512) of a 1536-byte Write.
@@ -266,9 +306,18 @@ class omr_ref_selftest extends omr_component;
     w.add_sge(src.va + 64'h1000, 1536, src.key());
     n0 = model.cqes.size();
     m  = model.post_send(0, a, w, 16'd0);
-    void'(check(m.fate == omr_ref_msg::GATHER && m.fail_pkt == 1 && m.placed_pkts == 1 &&
-                m.pkt_required(0) && m.pkt_forbidden(1) && !m.pkt_required(2),
-                {"case 7: ", m.convert2string()}));
+    void'(check(
+        m.fate == omr_ref_msg::GATHER && m.fail_pkt == 1 && m.placed_pkts == 1 && m.pkt_required(
+            0
+        ) && m.pkt_forbidden(
+            1
+        ) && !m.pkt_required(
+            2
+        ),
+        {
+          "case 7: ", m.convert2string()
+        }
+    ));
     check_placed(dst, dst.va + 64'h6000, s, 32'h1000, 512, "case 7 packet 0");
     check_not_placed(dst, dst.va + 64'h6000 + 512, 1024, "case 7 packets 1 and 2");
     check_cqe(model.cqes[n0], 0, 0, 24'(a.qid), `OMR_CQE_OPC_WRITE, `OMR_ERR_AXI_GATHER, 1536,
@@ -277,14 +326,14 @@ class omr_ref_selftest extends omr_component;
     model.gerr_hi[0].delete();
 
     // 8: unpolled CQ 5 of 4 entries, six signaled Writes: four in the ring, one overflow event.
-    cq = new();
-    cq.cqn = 5;
-    cq.log_n = 2;
+    cq        = new();
+    cq.cqn    = 5;
+    cq.log_n  = 2;
     fa.cqs[5] = cq;
     model.set_unpolled(0, 5);
     conn(`OMR_MTU_1024, 24'h00_8000, a, b);
     a.sq_cqn = 5;
-    ne = model.events.size();
+    ne       = model.events.size();
     for (int k = 0; k < 6; k++) begin
       w       = wqe(`OMR_WOP_WRITE, 64'h80 + 64'(k));
       w.raddr = dst.va + 64'h8000 + 64'(64 * k);
@@ -292,11 +341,17 @@ class omr_ref_selftest extends omr_component;
       w.add_sge(src.va, 16, src.key());
       void'(model.post_send(0, a, w, 16'(k)));
     end
-    void'(check(model.cq_ring["0/5"].size() == 4 && model.cq_dropped["0/5"].size() == 2 &&
-                model.cq_ring["0/5"][3].wrid == 64'h83, "case 8: four CQEs in the ring"));
-    void'(check(model.events.size() == ne + 1 &&
-                model.events[ne].same(`OMR_AEV_CQ_ERROR, `OMR_ERR_CQ_OVERFLOW, 5),
-                "case 8: one CQ error event"));
+    void'(check(
+        model.cq_ring["0/5"].size() == 4 && model.cq_dropped["0/5"].size() == 2 &&
+                model.cq_ring["0/5"][3].wrid == 64'h83,
+        "case 8: four CQEs in the ring"
+    ));
+    void'(check(
+        model.events.size() == ne + 1 && model.events[ne].same(
+            `OMR_AEV_CQ_ERROR, `OMR_ERR_CQ_OVERFLOW, 5
+        ),
+        "case 8: one CQ error event"
+    ));
     void'(check(model.n_test_errors == 0, "no model precondition reported"));
   endfunction
 endclass
