@@ -1,0 +1,59 @@
+# OpenROAD flow design configuration: boot-25g, the smallest configuration, on ASAP7.
+# Used by syn/synth.sh (make synth-boot, make pnr). It names the configuration's wrapper and
+# macros and takes every other synthesis setting from syn/config_enclosure.mk; the layout
+# settings below apply to make pnr.
+
+OMR_CONFIG_TOP := omr_boot_25g
+# Macros: the fakeram and fakeregfile shapes that the RAM wrappers pick at this configuration.
+OMR_MACROS := fakeram7_128x64 fakeram7_64x256 fakeram_256x128 fakeregfile_64x64
+# Largest array allowed in flops: the TX asynchronous FIFO, 128 x 146 bits here (see
+# syn/config_enclosure.mk).
+OMR_MEMORY_MAX_BITS := 18688
+
+# Top-level sizes (omr_boot_25g's parameters of omr_top) and omr_top's derived values, for
+# unit-by-unit runs; see syn/config_enclosure.mk.
+OMR_DATA_W         := 128
+OMR_NUM_QP         := 64
+OMR_NUM_RAW        := 4
+OMR_QID_W          := 7
+OMR_NUM_CQ         := 16
+OMR_CTX_ENTRIES    := 16
+OMR_CTX_WAYS       := 2
+OMR_CTX_ROB        := 16
+OMR_DESC_CELLS     := 8
+OMR_DESC_SLOTS     := 4
+OMR_RQ_CELLS       := 8
+OMR_RQ_SLOTS       := 4
+OMR_KEY_ENTRIES    := 16
+OMR_PAGE_ENTRIES   := 32
+OMR_KTU_WALKS      := 2
+OMR_AXI_RD_OUT     := 8
+OMR_AXI_WR_OUT     := 8
+OMR_ROB_BYTES      := 2048
+OMR_TXBUF_BYTES    := 4096
+OMR_RXBUF_BYTES    := 8192
+OMR_MAX_MTU        := 1024
+OMR_TIMER_SLOTS    := 64
+OMR_TX_RSP_CREDITS := 18
+OMR_TX_REQ_CREDITS := 46
+
+include $(dir $(lastword $(MAKEFILE_LIST)))config_enclosure.mk
+
+# ---- layout (make pnr), not yet run ----------------------------------------------------------
+# The requirements take the smallest configuration through the flow whole or, past 40,000
+# cells, unit by unit (OMR_UNIT) from this file and the one SDC. boot-25g synthesizes to far more
+# than 40,000 cells (doc/synthesis.rst), so the layout is unit by unit. Each unit keeps the
+# settings below; a unit that needs others names them here with its reason.
+#
+# Floorplan from the cell area: 45 % of the core, so that macros (fakeram, fakeregfile) and the
+# flop arrays of the asynchronous FIFOs leave room for routing on ASAP7's M2 to M7.
+export CORE_UTILIZATION ?= 45
+export CORE_MARGIN      ?= 2
+export PLACE_DENSITY    ?= 0.60
+# MACRO_PLACE_HALO (2 2) comes from syn/config_enclosure.mk. This flow puts no tap cells in rows
+# shorter than 14 um beside a macro: the first layout must be checked for such rows.
+# Global routing's incremental repair fails with DRT-9419 after a clock missed by far; it is
+# skipped, and the post-route repair and report still run.
+export SKIP_INCREMENTAL_REPAIR ?= 1
+# Hold is fixed after clock tree synthesis at the fast corner with a small margin (ps).
+export HOLD_SLACK_MARGIN ?= 10
