@@ -1,20 +1,20 @@
-// omr_ctx_exec: execute stage of the context cache: hit FIFO, data RAM banks, drain line
+// omr_ctx_exec: execute stage of the context cache: hit FIFO, data array, drain line
 // register, merge and the response register.
 // Function: takes one operation per cycle, round-robin between the hit FIFO (lookup results)
 //   and the drain FIFO (requests of a filled line, dequeued from its logical queue). E1 reads
-//   the data RAM bank of the way (hit FIFO) and the ROB payload (WRITE, INSTALL); E2 merges the
-//   payload under the byte mask, writes the line back (hits) or into the drain line register
-//   (drain), pushes evicted lines to the write-back buffer and fill requests to the miss FIFO,
-//   frees the ROB entry and registers the response. The drain line register is loaded from the
-//   fill assembly register and, when the drain ends, written to its bank (fin write).
+//   the data array bank of the way (one 1R1W bank per way) and the ROB payload; E2 merges the
+//   payload under the byte mask, writes the line (hits) or the drain line register (drain),
+//   pushes evicted lines and fill requests, frees the ROB entry and registers the response.
+//   The drain line register is loaded from the fill assembly register and, when the drain
+//   ends, written to its bank (fin write).
 // Latency: a hit FIFO entry written in cycle t is in E1 at t+1 at the earliest and its response
 //   is on the response register outputs at t+3.
 // Handshakes: hit FIFO push has no ready (the arbitration stage reserved the entry); drain FIFO
 //   m_valid/m_ready; the write-back and miss FIFO pushes are reserved at E1 from their counts.
-// Hazards: one data RAM bank per way, one access per cycle. E1 waits while E2 writes its bank
-//   (read after write of a line and port conflict) and while a fin write is pending on its bank;
-//   the fin write yields only to an E2 write, so it waits at most one cycle. ROB payload reads
-//   never meet the ROB write of a new request: omr_ctx_rob writes the other bank.
+// Hazards: an E1 read of the line E2 writes in the same cycle returns the old word; the read is
+//   flagged and E2 takes the written line from the forwarding register. Write port: an E2 write
+//   wins; a fin write waits at most one cycle, as E1 holds back writes to its bank meanwhile,
+//   and E1 holds back reads of the fin line until the fin write is done.
 `include "omr_defs.vh"
 
 module omr_ctx_exec #(
@@ -203,6 +203,7 @@ module omr_ctx_exec #(
   // ------------------------------------------------------------------------------------------
   reg              e2_valid_reg;
   reg              e2_drn_reg;
+  reg              e2_fwd_reg;
   reg  [ HQ_W-1:0] e2_op_reg;
   reg              fin_pend_reg;
   reg  [SET_W-1:0] fin_set_reg;
@@ -212,14 +213,20 @@ module omr_ctx_exec #(
 
   wire             e2_wr;
   wire [WAY_W-1:0] e2_way;
+  wire [SET_W-1:0] e2_set;
+  wire             fin_go;
 
   assign e2_wr  = e2_valid_reg && !e2_drn_reg && e2_op_reg[F_WR];
   assign e2_way = e2_op_reg[F_WAY+:WAY_W];
+  assign e2_set = e2_op_reg[F_SET+:SET_W];
+  // Write port: the E2 write takes its bank; the fin write takes it in any other cycle.
+  assign fin_go = fin_pend_reg && !(e2_wr && (e2_way == fin_way_reg));
 
   // ------------------------------------------------------------------------------------------
   // E1: select the hit FIFO head or the drain FIFO head
   // ------------------------------------------------------------------------------------------
-  wire h_bank_busy;
+  wire h_fin_hold;
+  wire h_fwd;
   wire wbq_space;
   wire mf_space;
   wire h_ok;
@@ -241,9 +248,15 @@ module omr_ctx_exec #(
   )) {1'b0}}, e2_mf_push}) < MF_D[$clog2(
       MF_D+1
   ):0];
-  assign h_bank_busy = (h_rd || h_wr) &&
-      ((e2_wr && (e2_way == h_way)) || (fin_pend_reg && (fin_way_reg == h_way)));
-  assign h_ok = hq_m_valid && !h_bank_busy && (!h_evict || wbq_space) && (!h_fill || mf_space);
+  // A read of the fin line waits until its fin write is done (the bank holds the old line
+  // until then); a write to the fin bank waits while the fin write waits, so that the fin
+  // write finds its port free in the next cycle.
+  assign h_fin_hold = fin_pend_reg &&
+      ((h_rd && (fin_way_reg == h_way) && (fin_set_reg == h_set)) ||
+       (h_wr && !fin_go && (fin_way_reg == h_way)));
+  // The bank returns the old word for a read of the line E2 writes in this cycle.
+  assign h_fwd = e2_wr && (e2_way == h_way) && (e2_set == h_set);
+  assign h_ok = hq_m_valid && !h_fin_hold && (!h_evict || wbq_space) && (!h_fill || mf_space);
   assign sel_h = h_ok && (!df_valid || !prio_drn_reg);
   assign sel_d = df_valid && !sel_h;
   assign hq_m_ready = sel_h;
@@ -287,22 +300,17 @@ module omr_ctx_exec #(
   always @(posedge clk) begin
     if (sel_h || sel_d) begin
       e2_drn_reg <= sel_d;
+      e2_fwd_reg <= sel_h && h_rd && h_fwd;
       e2_op_reg  <= sel_h ? hq_m_data : d_op;
     end
   end
 
   // ------------------------------------------------------------------------------------------
-  // Data RAM banks, one per way
+  // Data array: one 1R1W bank per way, read in E1, written in E2 (hits) or by the fin write
   // ------------------------------------------------------------------------------------------
   wire [LINE_W-1:0] bank_rdata[0:WAYS-1];
   wire [LINE_W-1:0] new_line;
   wire [LINE_W-1:0] drn_line;
-  wire              fin_go;
-  wire [ SET_W-1:0] e2_set;
-
-  assign e2_set = e2_op_reg[F_SET+:SET_W];
-  // The fin write takes its bank unless E2 writes that bank in this cycle.
-  assign fin_go = fin_pend_reg && !(e2_wr && (e2_way == fin_way_reg));
 
   genvar b;
   generate
@@ -311,30 +319,40 @@ module omr_ctx_exec #(
       wire              rd_b;
       wire              wr_b;
       wire              fin_b;
-      wire [ SET_W-1:0] addr_b;
+      wire [ SET_W-1:0] waddr_b;
       wire [LINE_W-1:0] wdata_b;
 
       assign rd_b    = sel_h && h_rd && (h_way == BW);
       assign wr_b    = e2_wr && (e2_way == BW);
       assign fin_b   = fin_go && (fin_way_reg == BW);
-      assign addr_b  = rd_b ? h_set : (wr_b ? e2_set : fin_set_reg);
+      assign waddr_b = wr_b ? e2_set : fin_set_reg;
       assign wdata_b = wr_b ? new_line : drn_line;
 
-      omr_ram_1rw #(
+      omr_ram_1r1w #(
           .WIDTH(LINE_W),
           .DEPTH(1 << SET_W),
           .LANES(1)
       ) u_data_ram (
-          .clk  (clk),
-          .en   (rd_b || wr_b || fin_b),
-          .we   (wr_b || fin_b),
-          .wmask(1'b1),
-          .addr (addr_b),
-          .wdata(wdata_b),
-          .rdata(bank_rdata[b])
+          .clk    (clk),
+          .wr_en  (wr_b || fin_b),
+          .wr_mask(1'b1),
+          .wr_addr(waddr_b),
+          .wr_data(wdata_b),
+          .rd_en  (rd_b),
+          .rd_addr(h_set),
+          .rd_data(bank_rdata[b])
       );
     end
   endgenerate
+
+  // Forwarding register: the line E2 wrote in the previous cycle, for the operation that read
+  // the same line in that cycle (e2_fwd_reg).
+  reg [LINE_W-1:0] fwd_line_reg;
+  always @(posedge clk) begin
+    if (e2_wr) begin
+      fwd_line_reg <= new_line;
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // E2: merge
@@ -357,7 +375,7 @@ module omr_ctx_exec #(
   end
 
   assign drn_line = drn_line_reg;
-  assign old_line = e2_drn_reg ? drn_line_reg : bank_rdata[e2_way];
+  assign old_line = e2_drn_reg ? drn_line_reg : (e2_fwd_reg ? fwd_line_reg : bank_rdata[e2_way]);
   assign merged   = (old_line & ~mask_bits) | (rob_wdata & mask_bits);
   assign e2_pay   = e2_op_reg[F_PAY];
   assign new_line = e2_pay ? (e2_op_reg[F_MASK] ? merged : rob_wdata) : old_line;
