@@ -2,7 +2,7 @@
 // Function: six client ports share one lookup per cycle (omr_ctx_arb). A lookup
 //   (omr_ctx_lookup) hits, merges into the line's logical queue in omr_dmq, allocates a victim
 //   and fills it by DMA read (omr_ctx_fill; one fill per set, dirty victims written back by
-//   omr_ctx_wb), or parks in the retry queue (omr_ctx_retry). Hits and drained requests of a
+//   omr_ctx_wb), or parks in its set's queue (omr_ctx_park). Hits and drained requests of a
 //   filled line execute in omr_ctx_exec; the ROB (omr_ctx_rob) holds every request in flight.
 //   Responses for one qid leave in request order; different qids overtake.
 // Latency: a hit is answered 4 cycles after its request is accepted (response valid in cycle
@@ -147,11 +147,12 @@ module omr_ctx #(
   localparam MASK_W = `OMR_CTX_MASK_W;
   localparam EV_W = `OMR_EV_W;
   localparam ENQ_W = ROB_W + 12;
-  // Internal sizes: hit FIFO, write-back buffer and table, retry queue, miss and drain FIFOs.
+  // Internal sizes: hit FIFO, write-back buffer and table, miss and drain FIFOs.
   localparam HQ_DEPTH = 4;
   localparam WBQ_D = 2;
   localparam WB_W = (CTX_ROB >= 128) ? 5 : 3;
-  localparam RTY_DEPTH = 8;
+  // Parked qids tracked per set before the set parks every request (one per way).
+  localparam PARK_PQ = CTX_WAYS;
   localparam MF_D = 4;
   localparam DF_D = 6;
   localparam DMQ_RES = 4;
@@ -285,151 +286,152 @@ module omr_ctx #(
   // Internal nets
   // ------------------------------------------------------------------------------------------
   // arbitration stage
-  wire                           a_valid;
-  wire [                    1:0] a_kind;
-  wire [               OP_W-1:0] a_op;
-  wire [              QID_W-1:0] a_qid;
-  wire [                    2:0] a_client;
-  wire [             TAG8_W-1:0] a_tag;
-  wire [              ROB_W-1:0] a_idx;
-  wire                           a_rob_alloc;
-  wire                           a_rob_wr;
-  wire [             LINE_W-1:0] a_wdata;
-  wire [             MASK_W-1:0] a_wmask;
-  wire                           hq_ok;
-  wire                           wb_ok;
-  wire                           rty_ok;
-  wire                           rob_ok;
-  wire [              ROB_W-1:0] rob_alloc_idx;
-  // retry queue
-  wire                           rty_req;
-  wire [              QID_W-1:0] rty_qid;
-  wire [               OP_W-1:0] rty_op;
-  wire [                    2:0] rty_client;
-  wire [             TAG8_W-1:0] rty_tag;
-  wire [              ROB_W-1:0] rty_idx;
-  wire                           rty_grant;
-  wire                           rty_match;
-  wire                           rty_push;
-  wire                           rty_pop;
-  wire                           rty_repark;
-  wire                           rty_noway;
-  wire                           u_noway;
-  wire [$clog2(RTY_DEPTH+1)-1:0] rty_free;
+  wire                          a_valid;
+  wire [                   1:0] a_kind;
+  wire [              OP_W-1:0] a_op;
+  wire [             QID_W-1:0] a_qid;
+  wire [                   2:0] a_client;
+  wire [            TAG8_W-1:0] a_tag;
+  wire [             ROB_W-1:0] a_idx;
+  wire                          a_rob_alloc;
+  wire                          a_rob_wr;
+  wire [            LINE_W-1:0] a_wdata;
+  wire [            MASK_W-1:0] a_wmask;
+  wire                          hq_ok;
+  wire                          wb_ok;
+  wire                          rty_ok;
+  wire                          rob_ok;
+  wire [             ROB_W-1:0] rob_alloc_idx;
+  // parking
+  wire                          rty_req;
+  wire [             QID_W-1:0] rty_qid;
+  wire [              OP_W-1:0] rty_op;
+  wire [                   2:0] rty_client;
+  wire [            TAG8_W-1:0] rty_tag;
+  wire [             ROB_W-1:0] rty_idx;
+  wire                          rty_grant;
+  wire                          park_match;
+  wire                          park_busy;
+  wire                          rty_push;
+  wire                          rty_pop;
+  wire                          rty_repark;
+  wire                          park_init_done;
   // restart
-  wire                           rs_req;
-  wire [              QID_W-1:0] rs_qid;
-  wire                           rs_grant;
+  wire                          rs_req;
+  wire [             QID_W-1:0] rs_qid;
+  wire                          rs_grant;
   // lookup stage
-  wire [              QID_W-1:0] u_qid;
-  wire                           u_from_rty;
-  wire [               OP_W-1:0] u_op;
-  wire [                    2:0] u_client;
-  wire [             TAG8_W-1:0] u_tag;
-  wire [              ROB_W-1:0] u_idx;
-  wire                           hq_push;
-  wire                           hq_rd;
-  wire                           hq_wr;
-  wire                           hq_pay;
-  wire                           hq_mask;
-  wire                           hq_evict;
-  wire                           hq_fill;
-  wire                           hq_rsp;
-  wire                           hq_rsp_line;
-  wire                           hq_free;
-  wire                           hq_dbg;
-  wire [              SET_W-1:0] hq_set;
-  wire [              WAY_W-1:0] hq_way;
-  wire [              QID_W-1:0] hq_qid;
-  wire [              QID_W-1:0] hq_vqid;
-  wire [                    2:0] hq_client;
-  wire [             TAG8_W-1:0] hq_tag;
-  wire [              ROB_W-1:0] hq_idx;
-  wire [    `OMR_CTX_INFO_W-1:0] hq_info;
-  wire [ $clog2(HQ_DEPTH+1)-1:0] hq_count;
-  wire                           enq_valid;
-  wire [         LINE_IDX_W-1:0] enq_line;
-  wire [              ENQ_W-1:0] enq_data;
-  wire                           u_enq_now;
-  wire [         LINE_IDX_W-1:0] u_enq_line;
+  wire                          u_valid;
+  wire [             QID_W-1:0] u_qid;
+  wire                          u_from_rty;
+  wire [              OP_W-1:0] u_op;
+  wire [                   2:0] u_client;
+  wire [            TAG8_W-1:0] u_tag;
+  wire [             ROB_W-1:0] u_idx;
+  wire                          hq_push;
+  wire                          hq_rd;
+  wire                          hq_wr;
+  wire                          hq_pay;
+  wire                          hq_mask;
+  wire                          hq_evict;
+  wire                          hq_fill;
+  wire                          hq_rsp;
+  wire                          hq_rsp_line;
+  wire                          hq_free;
+  wire                          hq_dbg;
+  wire [             SET_W-1:0] hq_set;
+  wire [             WAY_W-1:0] hq_way;
+  wire [             QID_W-1:0] hq_qid;
+  wire [             QID_W-1:0] hq_vqid;
+  wire [                   2:0] hq_client;
+  wire [            TAG8_W-1:0] hq_tag;
+  wire [             ROB_W-1:0] hq_idx;
+  wire [   `OMR_CTX_INFO_W-1:0] hq_info;
+  wire [$clog2(HQ_DEPTH+1)-1:0] hq_count;
+  wire                          enq_valid;
+  wire [        LINE_IDX_W-1:0] enq_line;
+  wire [             ENQ_W-1:0] enq_data;
+  wire                          u_enq_now;
+  wire [        LINE_IDX_W-1:0] u_enq_line;
   // write-back
-  wire                           wb_match;
-  wire [               WB_W-1:0] wb_match_idx;
-  wire                           wb_alloc;
-  wire [              QID_W-1:0] wb_alloc_qid;
-  wire                           wb_waiter;
-  wire [               WB_W-1:0] wb_waiter_idx;
-  wire [         LINE_IDX_W-1:0] wb_waiter_line;
-  wire [                 WB_W:0] wb_free;
-  wire                           wbq_push;
-  wire [        `OMR_ADDR_W-1:0] wbq_addr;
-  wire [             LINE_W-1:0] wbq_line;
-  wire [    $clog2(WBQ_D+1)-1:0] wbq_count;
-  wire                           wbc_clr_valid;
-  wire [         LINE_IDX_W-1:0] wbc_clr_line;
-  wire                           werr_valid;
-  wire [              QID_W-1:0] werr_qid;
+  wire                          wb_match;
+  wire [              WB_W-1:0] wb_match_idx;
+  wire                          wb_alloc;
+  wire [             QID_W-1:0] wb_alloc_qid;
+  wire                          wb_waiter;
+  wire [              WB_W-1:0] wb_waiter_idx;
+  wire [        LINE_IDX_W-1:0] wb_waiter_line;
+  wire [                WB_W:0] wb_free;
+  wire                          wbq_push;
+  wire [       `OMR_ADDR_W-1:0] wbq_addr;
+  wire [            LINE_W-1:0] wbq_line;
+  wire [   $clog2(WBQ_D+1)-1:0] wbq_count;
+  wire                          wbc_clr_valid;
+  wire [        LINE_IDX_W-1:0] wbc_clr_line;
+  wire                          werr_valid;
+  wire [             QID_W-1:0] werr_qid;
   // fill and drain
-  wire                           mf_push;
-  wire [        `OMR_ADDR_W-1:0] mf_addr;
-  wire [              QID_W-1:0] mf_qid;
-  wire [              WAY_W-1:0] mf_way;
-  wire [     $clog2(MF_D+1)-1:0] mf_count;
-  wire                           df_valid;
-  wire                           df_ready;
-  wire [              ROB_W-1:0] df_idx;
-  wire [                    2:0] df_client;
-  wire [             TAG8_W-1:0] df_tag;
-  wire                           df_write;
-  wire                           drn_load;
-  wire [             LINE_W-1:0] asm_line;
-  wire                           drn_err;
-  wire                           fin_req;
-  wire [              SET_W-1:0] fin_set;
-  wire [              WAY_W-1:0] fin_way;
-  wire                           fin_done;
-  wire                           drn_dirty;
-  wire                           term_valid;
-  wire [         LINE_IDX_W-1:0] term_line;
-  wire                           term_ok;
-  wire                           term_dirty;
-  wire                           ferr_valid;
-  wire [              QID_W-1:0] ferr_qid;
+  wire                          mf_push;
+  wire [       `OMR_ADDR_W-1:0] mf_addr;
+  wire [             QID_W-1:0] mf_qid;
+  wire [             WAY_W-1:0] mf_way;
+  wire [    $clog2(MF_D+1)-1:0] mf_count;
+  wire                          df_valid;
+  wire                          df_ready;
+  wire [             ROB_W-1:0] df_idx;
+  wire [                   2:0] df_client;
+  wire [            TAG8_W-1:0] df_tag;
+  wire                          df_write;
+  wire                          drn_load;
+  wire [            LINE_W-1:0] asm_line;
+  wire                          drn_err;
+  wire                          fin_req;
+  wire [             SET_W-1:0] fin_set;
+  wire [             WAY_W-1:0] fin_way;
+  wire                          fin_done;
+  wire                          drn_dirty;
+  wire                          term_valid;
+  wire [        LINE_IDX_W-1:0] term_line;
+  wire                          term_ok;
+  wire                          term_dirty;
+  wire                          ferr_valid;
+  wire [             QID_W-1:0] ferr_qid;
   // dmq
-  wire                           deq_valid;
-  wire                           deq_ready;
-  wire [         LINE_IDX_W-1:0] deq_line;
-  wire                           m_deq_valid;
-  wire [              ENQ_W-1:0] m_deq_data;
-  wire                           m_deq_empty;
-  wire [  $clog2(CTX_ROB+1)-1:0] dmq_free;
-  wire                           dmq_init_done;
+  wire                          deq_valid;
+  wire                          deq_ready;
+  wire [        LINE_IDX_W-1:0] deq_line;
+  wire                          m_deq_valid;
+  wire [             ENQ_W-1:0] m_deq_data;
+  wire                          m_deq_empty;
+  wire [ $clog2(CTX_ROB+1)-1:0] dmq_free;
+  wire                          dmq_init_done;
   // ROB
-  wire                           rob_rd_en;
-  wire [              ROB_W-1:0] rob_rd_idx;
-  wire [             LINE_W-1:0] rob_wdata;
-  wire [             MASK_W-1:0] rob_wmask;
-  wire                           rob_free_en;
-  wire [              ROB_W-1:0] rob_free_idx;
+  wire                          rob_rd_en;
+  wire [             ROB_W-1:0] rob_rd_idx;
+  wire [            LINE_W-1:0] rob_wdata;
+  wire [            MASK_W-1:0] rob_wmask;
+  wire                          rob_free_en;
+  wire [             ROB_W-1:0] rob_free_idx;
   // events
-  wire                           ev_hit;
-  wire                           ev_miss;
-  wire                           ev_merge;
-  wire                           ev_evict;
-  wire                           ev_setwait;
-  wire                           ev_park;
-  wire                           ev_wbwait;
-  wire                           ev_wb;
-  wire                           ev_wb_err;
-  wire                           ev_dbg;
+  wire                          ev_hit;
+  wire                          ev_miss;
+  wire                          ev_merge;
+  wire                          ev_evict;
+  wire                          ev_setwait;
+  wire                          ev_park;
+  wire                          ev_wbwait;
+  wire                          ev_wb;
+  wire                          ev_wb_err;
+  wire                          ev_dbg;
 
-  // The lookup stage takes at most one hit FIFO entry, one write-back entry, one retry entry
-  // and one dmq slot per request; a granted request reaches it one cycle later, so each
+  // The lookup stage takes at most one hit FIFO entry, one write-back entry and one dmq slot
+  // per request; a granted request reaches it one cycle later, so each
   // resource must have room for two (dmq: for the request in U and the enqueue register too).
   // The dmq takes nothing until its reset sweep is done.
   assign hq_ok  = (hq_count <= HQ_DEPTH[$clog2(HQ_DEPTH+1)-1:0] - 2'd2);
   assign wb_ok  = (wb_free >= 2) && (dmq_free >= DMQ_RES) && dmq_init_done;
-  assign rty_ok = (rty_free >= 2);
+  // Parking has a slot for every ROB entry: it needs only its reset sweep.
+  assign rty_ok = park_init_done;
 
   // ------------------------------------------------------------------------------------------
   // Submodules
@@ -510,13 +512,13 @@ module omr_ctx #(
       .a_client      (a_client),
       .a_tag         (a_tag),
       .a_idx         (a_idx),
+      .u_valid       (u_valid),
       .u_qid         (u_qid),
       .u_from_rty    (u_from_rty),
       .wb_match      (wb_match),
       .wb_match_idx  (wb_match_idx),
-      .rty_match     (rty_match),
-      .rty_noway     (rty_noway),
-      .rty_set       (rty_qid[SET_W-1:0]),
+      .park_match    (park_match),
+      .park_busy     (park_busy),
       .hq_push       (hq_push),
       .hq_rd         (hq_rd),
       .hq_wr         (hq_wr),
@@ -544,7 +546,6 @@ module omr_ctx #(
       .rty_push      (rty_push),
       .rty_pop       (rty_pop),
       .rty_repark    (rty_repark),
-      .u_noway       (u_noway),
       .u_op          (u_op),
       .u_client      (u_client),
       .u_tag         (u_tag),
@@ -572,34 +573,42 @@ module omr_ctx #(
       .ev_wbwait     (ev_wbwait)
   );
 
-  omr_ctx_retry #(
+  // Parked requests, one logical queue per set. The write completion names its qid in
+  // werr_qid whether or not it failed.
+  omr_ctx_park #(
       .QID_W(QID_W),
+      .SET_W(SET_W),
       .ROB_W(ROB_W),
-      .DEPTH(RTY_DEPTH)
-  ) u_retry (
+      .PQ   (PARK_PQ)
+  ) u_park (
       .clk        (clk),
       .rst        (rst),
+      .a_valid    (a_valid),
+      .a_set      (a_qid[SET_W-1:0]),
+      .u_valid    (u_valid),
+      .u_qid      (u_qid),
+      .u_is_head  (u_from_rty),
+      .match      (park_match),
+      .busy       (park_busy),
       .push       (rty_push),
       .pop        (rty_pop),
       .repark     (rty_repark),
-      .in_qid     (u_qid),
       .in_op      (u_op),
       .in_client  (u_client),
       .in_tag     (u_tag),
       .in_idx     (u_idx),
-      .in_is_head (u_from_rty),
-      .in_noway   (u_noway),
-      .match      (rty_match),
+      .term_valid (term_valid),
+      .term_set   (term_line[LINE_IDX_W-1:WAY_W]),
+      .wbc_valid  (s_dma_wrc_valid),
+      .wbc_set    (werr_qid[SET_W-1:0]),
       .head_req   (rty_req),
       .head_qid   (rty_qid),
       .head_op    (rty_op),
       .head_client(rty_client),
       .head_tag   (rty_tag),
       .head_idx   (rty_idx),
-      .head_noway (rty_noway),
       .head_grant (rty_grant),
-      .wake       (term_valid || s_dma_wrc_valid),
-      .free_cnt   (rty_free)
+      .init_done  (park_init_done)
   );
 
   omr_ctx_exec #(

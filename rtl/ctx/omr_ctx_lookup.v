@@ -1,15 +1,16 @@
-// omr_ctx_lookup: tag and line-state arrays and the lookup decision stage of the context cache.
+// omr_ctx_lookup: tag array and the lookup decision stage of the context cache.
 // Function: registers the request granted in the arbitration stage (A) into the decision stage
-//   (U) while the tag RAM reads its set. In U it compares tags, reads the per-line state flops
-//   (INV, VALID, WAIT, FILL, dirty, write-back wait, NRU bit) and decides: hit, merge into the
-//   line's logical queue, allocate a victim (fill now, or WAIT for the set's fill slot or for a
-//   write-back of the same qid), park in the retry queue, or a response without line access.
-//   It updates the line and tag state in the same cycle, so the next request sees it. It also
-//   picks sets whose WAIT line may start its fill (restart requests, round-robin over sets).
-// Latency: the request enters U one cycle after acceptance; the hit FIFO entry, the retry and
+//   (U) while the tag RAM reads its set. In U it compares tags, reads the line state of the set
+//   (omr_ctx_lines: INV, VALID, WAIT, FILL, dirty, write-back wait, NRU bit) and decides: hit,
+//   merge into the line's logical queue, allocate a victim (fill now, or WAIT for the set's
+//   fill slot or for a write-back of the same qid), park in the set's queue (omr_ctx_park), or
+//   a response without line access. It updates the line and tag state in the same cycle, so
+//   the next request sees it; omr_ctx_lines also offers restarts of waiting sets.
+// Latency: the request enters U one cycle after acceptance; the hit FIFO entry, the park and
 //   write-back table updates are written at the end of U; the dmq enqueue one cycle later.
 // Handshakes: none inside; the arbitration stage reserves every resource U may consume (hit
-//   FIFO entry, write-back entry, retry entry, dmq slot), so U never stalls.
+//   FIFO entry, write-back entry, dmq slot; a park slot exists for every ROB entry), so U never
+//   stalls.
 // Ordering: only U writes tags; the tag RAM read in A misses the write of the request in U in
 //   the same cycle, so that write is bypassed. Line state is read from flops in U directly.
 //   A line leaves FILL only through drain termination (term_*), which never targets a line U
@@ -34,14 +35,14 @@ module omr_ctx_lookup #(
     input  wire [                2:0] a_client,        // client port index
     input  wire [     `OMR_TAG_W-1:0] a_tag,           // client tag
     input  wire [          ROB_W-1:0] a_idx,           // ROB entry of the request
-    // U stage request, to the write-back and retry CAMs
+    // U stage request, to the write-back table and the park records
+    output wire                       u_valid,         // a request is in U
     output wire [          QID_W-1:0] u_qid,           // qid in U
-    output wire                       u_from_rty,      // the request in U is the retry head
+    output wire                       u_from_rty,      // the request in U is a parked head
     input  wire                       wb_match,        // qid has a write-back in flight
     input  wire [           WB_W-1:0] wb_match_idx,    // its write-back table entry
-    input  wire                       rty_match,       // qid has a parked request
-    input  wire                       rty_noway,       // the retry head waits for a way
-    input  wire [          SET_W-1:0] rty_set,         // in this set
+    input  wire                       park_match,      // an older request of qid is parked
+    input  wire                       park_busy,       // the set has parked requests
     // hit FIFO entry (execute stage)
     output wire                       hq_push,         // push an entry
     output wire                       hq_rd,           // read the line at E1
@@ -68,11 +69,10 @@ module omr_ctx_lookup #(
     output wire [         ROB_W+11:0] enq_data,        // {idx, client, tag, write}
     output wire                       u_enq_now,       // U enqueues in the next cycle
     output wire [    SET_W+WAY_W-1:0] u_enq_line,      // line of that enqueue
-    // retry queue
+    // parking
     output wire                       rty_push,        // park the request in U
-    output wire                       rty_pop,         // the retry head completed
-    output wire                       rty_repark,      // the retry head stays parked
-    output wire                       u_noway,         // parked for want of a way
+    output wire                       rty_pop,         // the parked head was decided
+    output wire                       rty_repark,      // the parked head stays parked
     output wire [  `OMR_CTX_OP_W-1:0] u_op,            // fields of the parked request
     output wire [                2:0] u_client,        // client
     output wire [     `OMR_TAG_W-1:0] u_tag,           // tag
@@ -346,7 +346,7 @@ module omr_ctx_lookup #(
 
   // Restart: the first startable way at or after the set's round-robin pointer, so a WAIT
   // line waits for at most WAYS-1 other fills of its set.
-  reg     [WAY_W-1:0] rs_ptr;
+  wire    [WAY_W-1:0] rs_ptr;
   reg     [ WAYS-1:0] v_start_hi;
   integer             w5;
   always @* begin
@@ -386,10 +386,10 @@ module omr_ctx_lookup #(
   assign vic_tag   = s_tag[vic_way];
   assign rs_tag    = s_tag[rs_way];
 
-  // A request parked for want of a way in this set gets the next free way: other requests
-  // that would allocate in the set park behind it.
+  // Requests parked in this set get the next free way: a new request that would allocate in
+  // the set parks behind them.
   wire set_held;
-  assign set_held = rty_noway && !u_rty && (rty_set == u_set);
+  assign set_held = park_busy;
 
   // ------------------------------------------------------------------------------------------
   // Decision
@@ -423,7 +423,7 @@ module omr_ctx_lookup #(
         d_restart = rs_ok;
       end else if (u_is_dbg) begin
         d_dbg = 1'b1;
-      end else if (rty_match) begin
+      end else if (park_match) begin
         // An older request of this qid is parked: keep the order behind it.
         d_park = 1'b1;
       end else begin
@@ -557,155 +557,41 @@ module omr_ctx_lookup #(
   wire [LINE_W-1:0] upd_line;
   assign upd_line = {u_set, upd_way};
 
-  genvar l;
-  generate
-    for (l = 0; l < LINES; l = l + 1) begin : g_line
-      localparam [LINE_W-1:0] LIDX = l;
-      reg [1:0] st_reg;
-      reg [1:0] st_next;
-      reg       dirty_reg;
-      reg       dirty_next;
-      reg       wbw_reg;
-      reg       wbw_next;
-      reg       ref_reg;
-      reg       ref_next;
-
-      always @* begin
-        st_next    = st_reg;
-        dirty_next = dirty_reg;
-        if (upd_en && (upd_line == LIDX)) begin
-          if (upd_st_en) begin
-            st_next = upd_st;
-          end
-          if (upd_dirty_en) begin
-            dirty_next = upd_dirty;
-          end
-        end
-        if (term_valid && (term_line == LIDX)) begin
-          st_next    = term_ok ? ST_VALID : ST_INV;
-          dirty_next = term_ok && term_dirty;
-        end
-      end
-
-      always @* begin
-        wbw_next = wbw_reg;
-        if (upd_en && upd_wbw_en && (upd_line == LIDX)) begin
-          wbw_next = upd_wbw;
-        end
-        if (wbc_clr_valid && (wbc_clr_line == LIDX)) begin
-          wbw_next = 1'b0;
-        end
-      end
-
-      always @* begin
-        ref_next = ref_reg;
-        if (ref_en && (u_set == LIDX[LINE_W-1:WAY_W])) begin
-          ref_next = ref_new[LIDX[WAY_W-1:0]];
-        end
-      end
-
-      always @(posedge clk) begin
-        if (rst) begin
-          st_reg    <= ST_INV;
-          dirty_reg <= 1'b0;
-          wbw_reg   <= 1'b0;
-          ref_reg   <= 1'b0;
-        end else begin
-          st_reg    <= st_next;
-          dirty_reg <= dirty_next;
-          wbw_reg   <= wbw_next;
-          ref_reg   <= ref_next;
-        end
-      end
-
-      assign st_flat[2*l+:2] = st_reg;
-      assign dirty_flat[l]   = dirty_reg;
-      assign wbw_flat[l]     = wbw_reg;
-      assign ref_flat[l]     = ref_reg;
-    end
-  endgenerate
-
-  // ------------------------------------------------------------------------------------------
-  // Restart requests: sets with no fill in flight and a WAIT line free to start. The vector is
-  // registered, so a set picked here may already be started when its restart reaches U; U then
-  // does nothing. A granted restart blocks the next two cycles, until the vector reflects it.
-  // ------------------------------------------------------------------------------------------
-  localparam RS_HOLD = 2;
-  reg     [ SETS-1:0] rs_vec;
-  reg     [ SETS-1:0] rs_vec_reg;
-  reg     [      1:0] rs_hold_reg;
-  reg     [      1:0] rs_hold_next;
-  wire    [SET_W-1:0] rs_arb_idx;
-  // The restart carries the granted index; the one-hot grant is not needed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire    [ SETS-1:0] rs_arb_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg                 set_fill;
-  reg                 set_start;
-  integer             s1;
-  integer             sw1;
-  always @* begin
-    for (s1 = 0; s1 < SETS; s1 = s1 + 1) begin
-      set_fill  = 1'b0;
-      set_start = 1'b0;
-      for (sw1 = 0; sw1 < WAYS; sw1 = sw1 + 1) begin
-        set_fill = set_fill || (st_flat[2*(s1*WAYS+sw1)+:2] == ST_FILL);
-        set_start = set_start ||
-            ((st_flat[2*(s1*WAYS+sw1)+:2] == ST_WAIT) && !wbw_flat[s1*WAYS+sw1]);
-      end
-      rs_vec[s1] = !set_fill && set_start;
-    end
-  end
-
-  always @* begin
-    rs_hold_next = rs_hold_reg;
-    if (rs_grant) begin
-      rs_hold_next = RS_HOLD[1:0];
-    end else if (rs_hold_reg != 2'd0) begin
-      rs_hold_next = rs_hold_reg - 2'd1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      rs_vec_reg  <= {SETS{1'b0}};
-      rs_hold_reg <= 2'd0;
-    end else begin
-      rs_vec_reg  <= rs_vec;
-      rs_hold_reg <= rs_hold_next;
-    end
-  end
-
-  omr_rr_arb #(
-      .N(SETS)
-  ) u_rs_arb (
-      .clk      (clk),
-      .rst      (rst),
-      .req      (rs_vec_reg),
-      .grant    (rs_arb_grant),
-      .grant_idx(rs_arb_idx),
-      .accept   (rs_grant)
+  omr_ctx_lines #(
+      .QID_W(QID_W),
+      .SET_W(SET_W),
+      .WAY_W(WAY_W)
+  ) u_lines (
+      .clk          (clk),
+      .rst          (rst),
+      .u_set        (u_set),
+      .upd_en       (upd_en),
+      .upd_line     (upd_line),
+      .upd_st_en    (upd_st_en),
+      .upd_st       (upd_st),
+      .upd_dirty_en (upd_dirty_en),
+      .upd_dirty    (upd_dirty),
+      .upd_wbw_en   (upd_wbw_en),
+      .upd_wbw      (upd_wbw),
+      .ref_en       (ref_en),
+      .ref_new      (ref_new),
+      .term_valid   (term_valid),
+      .term_line    (term_line),
+      .term_ok      (term_ok),
+      .term_dirty   (term_dirty),
+      .wbc_clr_valid(wbc_clr_valid),
+      .wbc_clr_line (wbc_clr_line),
+      .st_flat      (st_flat),
+      .dirty_flat   (dirty_flat),
+      .wbw_flat     (wbw_flat),
+      .ref_flat     (ref_flat),
+      .rs_start     (d_restart),
+      .rs_way       (rs_way),
+      .rs_ptr       (rs_ptr),
+      .rs_req       (rs_req),
+      .rs_qid       (rs_qid),
+      .rs_grant     (rs_grant)
   );
-
-  // Per-set restart pointer: moves past the way a restart started.
-  reg [WAY_W-1:0] rs_ptr_reg[0:SETS-1];
-  always @* begin
-    rs_ptr = rs_ptr_reg[u_set];
-  end
-  integer p1;
-  always @(posedge clk) begin
-    if (rst) begin
-      for (p1 = 0; p1 < SETS; p1 = p1 + 1) begin
-        rs_ptr_reg[p1] <= {WAY_W{1'b0}};
-      end
-    end else if (d_restart) begin
-      rs_ptr_reg[u_set] <= rs_way + 1'b1;
-    end
-  end
-
-  assign rs_req = (rs_vec_reg != {SETS{1'b0}}) && (rs_hold_reg == 2'd0);
-  assign rs_qid = {{(QID_W - SET_W) {1'b0}}, rs_arb_idx};
 
   // ------------------------------------------------------------------------------------------
   // dmq enqueue, one cycle after the decision
@@ -776,12 +662,12 @@ module omr_ctx_lookup #(
   // ------------------------------------------------------------------------------------------
   // Retry queue, write-back table and events
   // ------------------------------------------------------------------------------------------
+  assign u_valid = u_valid_reg;
   assign u_qid = u_qid_reg;
   assign u_from_rty = u_valid_reg && u_rty;
   assign rty_push = park_any && !u_rty;
   assign rty_repark = park_any && u_rty;
   assign rty_pop = u_valid_reg && u_rty && !park_any;
-  assign u_noway = d_park_noway && !rty_match;
   assign u_op = u_op_reg;
   assign u_client = u_client_reg;
   assign u_tag = u_tag_reg;
