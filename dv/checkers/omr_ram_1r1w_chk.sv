@@ -1,7 +1,9 @@
 // omr_ram_1r1w_chk: bound checker of omr_ram_1r1w.
-// Checks addresses below DEPTH and compares each read against a shadow copy of the lanes
-// written so far, with the old word returned when the read and the write of one address fall
-// in the same cycle. The RAM has no reset; the shadow starts empty at time zero.
+// Checks known enables, addresses below DEPTH, and compares the read data, in the cycle after
+// each read and in every cycle it is held, against a shadow copy of the lanes written so far,
+// with the old word returned when the read and the write of one address fall in the same
+// cycle. Covers that same-cycle case. The RAM has no reset; the shadow starts empty at time
+// zero.
 module omr_ram_1r1w_chk #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 64,
@@ -59,6 +61,14 @@ module omr_ram_1r1w_chk #(
   a_rd_addr_range :
   assert property (@(posedge clk) disable iff (armed != 2'd3) rd_en |-> 32'(rd_addr) < DEPTH)
   else $error("omr_ram_1r1w_chk: read address %0d beyond DEPTH %0d", rd_addr, DEPTH);
+
+  a_known_en :
+  assert property (@(posedge clk) disable iff (armed != 2'd3) !$isunknown({wr_en, rd_en}))
+  else $error("omr_ram_1r1w_chk: unknown read or write enable");
+
+  c_rd_wr_same :
+  cover property (@(posedge clk) disable iff (armed != 2'd3)
+      rd_en && wr_en && wr_mask != '0 && rd_addr == wr_addr);
 
   a_rd_data :
   assert property (@(posedge clk) disable iff (armed != 2'd3)

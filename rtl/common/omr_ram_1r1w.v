@@ -6,8 +6,9 @@
 //   write returns the new data. Content after reset is undefined.
 // Handshakes: none; every access is accepted.
 // Implementation: a behavioural register array by default. With OMR_ASAP7 defined, arrays above
-//   FLOP_MAX_BITS bits are tiled from the ASAP7 fakeregfile macros by omr_rf_asap7. Two-port
-//   arrays are meant to be small (about 4 Kbit); large buffers use omr_ram_1rw.
+//   FLOP_MAX_BITS bits are tiled from the ASAP7 register-file macros by omr_rf_asap7, in rows
+//   of at most 128 words (the row chosen by the high address bits) and columns of at most 64
+//   bits, so the size is not limited; smaller arrays stay as flops.
 module omr_ram_1r1w #(
     parameter WIDTH         = 32,
     parameter DEPTH         = 64,

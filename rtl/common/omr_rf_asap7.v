@@ -1,11 +1,15 @@
 // omr_rf_asap7: ASAP7 fakeregfile tiling behind omr_ram_1r1w (compiled only with OMR_ASAP7).
-// Function: the same one-read one-write RAM as omr_ram_1r1w, built from the fakeregfile shape
-//   of the asap7 platform with the least macro area (area per macro from the platform's
-//   Liberty files, typed in below). The macros have a per-bit write mask, so the word is
-//   packed across macro columns and the lane mask is expanded to bits; deep arrays stack rows
-//   selected by the high address bits.
+// Function: the same one-read one-write RAM as omr_ram_1r1w, tiled from one register-file
+//   shape of the asap7 platform (fakeregfile 32x46, 64x64 or 128x64, all 1R1W), the one with
+//   the least macro area for WIDTH x DEPTH (area per macro from the platform's Liberty files,
+//   typed in below). The word is split into columns of the macro width (at most 64 bits), and
+//   deep arrays stack rows of the macro depth (at most 128 words), the row chosen by the high
+//   address bits. The macros have a per-bit write mask, so lanes need no columns of their own:
+//   the lane mask is expanded to bits. Only the addressed row is read or written.
 // Latency: one cycle. A hold register keeps rd_data stable from the cycle after a read to the
-//   next read, as the macros do not promise to hold their output.
+//   next read, as the macros do not promise to hold their output. A read of the word written in
+//   the same cycle returns the old word (the behaviour the simulation models in dv/models/asap7
+//   give the macros; the platform has no simulation model to confirm it).
 // Handshakes: none.
 `ifdef OMR_ASAP7
 module omr_rf_asap7 #(
@@ -85,6 +89,12 @@ module omr_rf_asap7 #(
       end
     end
   endfunction
+
+  generate
+    if (WIDTH < 1 || DEPTH < 2 || LANES < 1 || LANE_W * LANES != WIDTH) begin : g_bad_geom
+      $error("omr_rf_asap7: WIDTH >= 1, DEPTH >= 2 and LANES dividing WIDTH are required");
+    end
+  endgenerate
 
   localparam MACRO = best_shape(0);
   localparam MACRO_D = shape_depth(MACRO);
