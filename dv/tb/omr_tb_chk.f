@@ -16,6 +16,14 @@ dv/checkers/omr_crc32_chk.sv
 dv/checkers/omr_credit_cnt_chk.sv
 dv/checkers/omr_csr_chk.sv
 dv/checkers/omr_csum16_chk.sv
+dv/checkers/omr_ctx_arb_chk.sv
+dv/checkers/omr_ctx_chk.sv
+dv/checkers/omr_ctx_exec_chk.sv
+dv/checkers/omr_ctx_fill_chk.sv
+dv/checkers/omr_ctx_lookup_chk.sv
+dv/checkers/omr_ctx_park_chk.sv
+dv/checkers/omr_ctx_rob_chk.sv
+dv/checkers/omr_ctx_wb_chk.sv
 dv/checkers/omr_dma_chk.sv
 dv/checkers/omr_dma_rd_drain_chk.sv
 dv/checkers/omr_dma_rd_issue_chk.sv
