@@ -12,7 +12,8 @@ The design follows the non-blocking resource access of *JingZhao: A Framework fo
 Prototyping in the Domain-Specific-Network Era*, section 4.1.1 (Resource Subsystem): lookup
 results go to a hit FIFO or to the fill path, waiting requests sit in per-QP logical queues of
 a dynamic multi-queue (the same paper, Appendix A; the common cell ``omr_dmq``), and a miss
-blocks only its own QP.
+blocks only its own QP. Requests that cannot be decided yet park in one logical queue per set
+of a second ``omr_dmq``, so one set's conflicts hold only that set.
 
 .. contents::
    :local:
@@ -24,11 +25,12 @@ Modules
 module              function
 ==================  ===========================================================================
 ``omr_ctx``         top: ports, submodules, ``omr_dmq``, error report and event registers
-``omr_ctx_arb``     arbitration stage A: retry head, restarts and the six clients (round-robin)
+``omr_ctx_arb``     arbitration stage A: parked heads, restarts and the six clients (round-robin)
 ``omr_ctx_rob``     reorder buffer: one entry per request in flight, write payload storage
-``omr_ctx_lookup``  decision stage U: tag RAM, line state, replacement, all lookup decisions
-``omr_ctx_retry``   retry queue of requests that cannot be decided yet
-``omr_ctx_exec``    execute stages E1/E2: hit FIFO, data RAM banks, merge, responses
+``omr_ctx_lookup``  decision stage U: tag RAM, tag compare, replacement, all lookup decisions
+``omr_ctx_lines``   per-line state flops and the restart requests of waiting sets
+``omr_ctx_park``    per-set queues of parked requests, park records, re-try of set heads
+``omr_ctx_exec``    execute stages E1/E2: hit FIFO, data array, forwarding, merge, responses
 ``omr_ctx_fill``    miss FIFO, DMA read, line assembly, drain of a filled line's queue
 ``omr_ctx_wb``      write-back table, evicted line buffer, DMA write, write completions
 ==================  ===========================================================================
@@ -47,8 +49,9 @@ tag array                  ``omr_ram_1r1w``, one lane per way  128 x 32 b  8 x 8
 line state                 flops: state (2 b), dirty, write-   512 x 5 b   16 x 5 b
                            back wait, NRU bit; reset clears
 restart pointer            flops, one per set                  128 x 2 b   8 x 1 b
-data array                 ``omr_ram_1rw``, one bank per way   4 x 128 x   2 x 8 x
-                                                               1024 b      1024 b
+data array                 ``omr_ram_1r1w``, one bank per      4 x 128 x   2 x 8 x
+                           way                                 1024 b      1024 b
+forwarding register        flops: the line E2 wrote last       1024 b      1024 b
 reorder buffer (ROB)       two ``omr_ram_1rw`` banks of        2 x 128 x   2 x 8 x
                            payload (1024 b data, 128 b mask),  1152 b      1152 b
                            one ``omr_free_list`` per bank
@@ -63,8 +66,22 @@ fill FIFO                  ``omr_ram_fifo`` above 16 sets,     128 x 17 b  8 x 8
 fill assembly, drain line  flops                               2 x 1024 b  2 x 1024 b
 write-back table           flops, FIFO with qid compare        32          8
 evicted line buffer        ``omr_sync_fifo`` (address, line)   2 x 1072 b  2 x 1072 b
-retry queue                flops, FIFO with qid compare        8           8
+parked requests            ``omr_dmq``, one queue per set      128 q, 256  8 q, 16
+                           (qid tag, op, client, tag, ROB      slots x     slots x
+                           index)                              30 b        22 b
+park records               ``omr_ram_1r1w``, one per set       128 x 82 b  8 x 26 b
+                           (count, overflow, one tracked qid
+                           per way with its count)
+park flags                 flops per set: non-empty, wake,     3 x 128 b   3 x 8 b
+                           head in flight
+candidate FIFO             ``omr_sync_fifo`` of peeked heads   4 x 37 b    4 x 25 b
 =========================  ==================================  ==========  ========
+
+With ``OMR_ASAP7`` each data array bank is 16 ``fakeregfile_128x64`` macros at enclosure-100g
+(one row of 128 sets, 16 columns of 64 bits: 64 macros for the four ways) and 16
+``fakeregfile_64x64`` at boot-25g (8 of 64 words used); the park records at enclosure-100g are
+two ``fakeregfile_128x64`` columns; the smaller arrays stay flops (*Common cells* chapter,
+two-port RAM wrapper).
 
 The logical queues are named by cache line, not by qid: every qid with waiting requests owns a
 line in WAIT or FILL state (below), and a line's queue is empty whenever the line is VALID or
@@ -74,7 +91,7 @@ keeps the ``omr_dmq`` head and tail tables at ``CTX_ENTRIES`` entries instead of
 
 The ROB holds every request from its acceptance to its response (all operations but DBG_WAY,
 which reads no payload and takes no entry): its write payload, and through its index the
-request's place in the hit FIFO, a logical queue or the retry queue. Up to ``CTX_ROB - 1``
+request's place in the hit FIFO, a logical queue or a set's park queue. Up to ``CTX_ROB - 1``
 requests are in flight (an allocation needs a free entry in each bank). The response data is
 not stored in the ROB: it is produced in E2 from the line, which the ordering below keeps
 unchanged until the request executes.
@@ -106,12 +123,14 @@ For a request accepted in cycle t (valid and ready high in t):
 ====  ========  =================================================================================
 cyc.  stage     work
 ====  ========  =================================================================================
-t     A         grant (retry head, then a restart, then the clients round-robin); ROB entry
-                allocated and the payload written; tag RAM read of the set
-t+1   U         tag compare, line state read from flops, decision, line/tag/NRU update; hit
-                FIFO push, retry push, write-back table allocation; dmq enqueue registered
-t+2   E1        hit FIFO or drain FIFO head selected; data bank read; ROB payload read
-t+3   E2        merge; bank write (WRITE, INSTALL); evicted line to the write-back buffer; fill
+t     A         grant (parked head, then a restart, then the clients round-robin); ROB entry
+                allocated and the payload written; tag RAM and park record RAM read of the set
+t+1   U         tag compare, line state read from flops, park record of the set, decision,
+                line/tag/NRU and park record update; hit FIFO push, park push, write-back
+                table allocation; dmq enqueue registered
+t+2   E1        hit FIFO or drain FIFO head selected; data bank read port; ROB payload read
+t+3   E2        line from the bank, the forwarding register or the drain line register; merge;
+                bank write port (WRITE, INSTALL); evicted line to the write-back buffer; fill
                 request to the miss FIFO; ROB entry freed; response register loaded
 t+4             response valid on ``m_<client>_rsp_*``
 ====  ========  =================================================================================
@@ -119,12 +138,13 @@ t+4             response valid on ``m_<client>_rsp_*``
 A hit is answered 4 cycles after its acceptance when the hit FIFO is empty; the requirement of
 at most 8 is met. U never stalls: the arbitration stage accepts a request only while every
 resource U may consume has room for the request in U and the new one (a hit FIFO entry, a
-write-back table entry, a retry entry, four dmq slots and the dmq reset sweep finished); these
-conditions come from registered counts.
+write-back table entry, four dmq slots, and the reset sweeps of both ``omr_dmq`` finished);
+these conditions come from registered counts. Parking needs no reservation: its queues have a
+slot for every ROB entry, and a parked request holds its ROB entry.
 
 Decisions in U, per operation (``hit``: a VALID line of the qid; ``pending``: a WAIT or FILL
-line of the qid; ``parked``: an older request of the qid is in the retry queue, which takes
-precedence over everything else):
+line of the qid; ``parked``: an older request of the qid is parked, which takes precedence over
+everything else; an allocation also parks while its set has parked requests, below):
 
 =========  =====================================  ===========================================
 op         hit / pending                          neither
@@ -199,16 +219,48 @@ until its completion, so its response follows the write response. Reads never co
 DRAM, and the DRAM model of the unit testbench checks it (no read of a qid while a write of it
 is outstanding).
 
-Retry queue
------------
+Parking
+-------
 
 A request parks when its set has no replaceable way, when an INSTALL, FLUSH or INVAL meets a
-pending line, when an INSTALL or FLUSH meets a write-back in flight, after a dirty FLUSH, and
-whenever an older request of its qid is parked. The head is offered to the arbitration stage
-again after a wake event (a drain ended, a write completed, the previous head left); a wake
-that arrives while the head is in flight causes one more try. The head itself ignores younger
-parked requests of its qid. While the head waits for a way of its set, requests of other qids
-that would allocate in that set park behind it, so the next freed way goes to the head.
+pending line, when an INSTALL or FLUSH meets a write-back in flight, after a dirty FLUSH, when
+an older request of its qid is parked, and when it would allocate a line in a set that has
+parked requests (so the next freed way goes to the oldest of them). It waits in the logical
+queue of its set in ``omr_ctx_park``'s ``omr_dmq`` (``NUM_Q`` = sets, ``DEPTH`` = ``CTX_ROB``,
+an element of qid tag, operation, client, tag and ROB index). All requests of a qid fall in
+one set, so the queue keeps their order.
+
+Park records. U must know, for the request in it, whether an older request of its qid is
+parked. Each set has a record: the number of its parked requests, an overflow bit, and
+``CTX_WAYS`` slots of (qid tag, count) for the distinct qids parked in it. A push counts the
+request in its qid's slot (taking a free slot for a new qid; with none free the overflow bit
+is set); a pop of a head takes it out; the last pop clears the record. While the overflow bit
+is set every request of the set counts as matching, which keeps the order at the cost of
+parking requests of other qids of that set until the set's queue is empty. The records are a
+``omr_ram_1r1w`` read in A at the request's set with the tag RAM and written in U; the write
+of the previous cycle is bypassed, and a flop per set marks it non-empty, so a record is taken
+as zero while its flag is clear and the RAM needs no reset sweep.
+
+Re-try. A set's head is re-tried after a wake of that set: a drain of one of its lines ended
+(a way may be free, a pending line is VALID), a write-back of one of its qids completed, or its
+previous head left. A wake is kept while the set has parked requests and its head is not in
+flight; a wake that arrives while the head is in flight causes one more try. A round-robin
+arbiter over the woken sets peeks the head of one set per cycle (``omr_dmq`` peek, 2 cycles)
+into the candidate FIFO, from which the arbitration stage takes it as an internal request; a
+peek result is offered in its own cycle while the FIFO is empty. U pops the head (decided: the
+park record is updated, the queue is dequeued from a register in the next cycle, ahead of any
+peek) or leaves it parked. One head per set is in flight, heads of different sets together, up
+to the four of the candidate FIFO and those in A and U. The head ignores the match and busy
+flags of its own set, being its oldest parked request.
+
+A head that waits for a way keeps the set's next free way: new allocations of the set park
+behind it while the set has parked requests, and the way freed by a drain end is offered to
+the head first (the wake of the drain end). Hits and merges of other qids of the set are not
+held, unless the set's record overflowed.
+
+A pop wakes the set again, so a chain of parked requests on one set leaves at one request about
+every five cycles (pop in U, dequeue, peek, offer, grant, U); sets work in parallel, one peek or
+dequeue per cycle in all.
 
 Ordering argument
 -----------------
@@ -217,29 +269,43 @@ Responses for one qid leave in acceptance order:
 
 * One request per cycle passes A and U in order. Every decision for a qid is taken in U in that
   order.
-* While a qid has a parked request, every later request of the qid parks behind it (the retry
-  queue is a FIFO and only its head is re-tried), so no later request is decided first.
+* While a qid has a parked request, every later request of the qid parks behind it in the same
+  set's queue (the park record matches it, or the set overflowed and everything of the set
+  parks), and only the head of a set is re-tried, one at a time, so no later request is
+  decided first.
 * While a qid has a pending line, READ and WRITE enqueue on it in order and the others park;
   the queue drains in order, and the line becomes VALID (so later requests hit) only in the
   cycle its drain ends, after every queued request left the drain FIFO.
 * Hits go through the hit FIFO in decision order. A later fill of the same qid (after its line
   was replaced or invalidated) is requested from E2 of a hit FIFO entry behind every earlier
-  hit of the qid, so the drain of that fill, and its responses, come after those hits; the
-  bank port rule (E1 waits for an E2 write of its bank) makes every hit see the writes of the
-  hits before it.
+  hit of the qid, so the drain of that fill, and its responses, come after those hits; every
+  hit reads the writes of the hits before it, from the bank or the forwarding register
+  (Hazards).
 * The execute stage produces one response per cycle from its response register.
 
-Other qids are not held: a miss waits in its line's queue, a parked request in the retry queue,
-and hits of other qids pass both (the retry queue orders only parked requests among themselves).
+Other qids are not held: a miss waits in its line's queue, a parked request in its set's queue,
+and hits of other qids pass both (a set's queue orders only its parked requests among
+themselves, and other sets' queues not at all).
 
 Hazards
 -------
 
-* Tag RAM: U writes a tag in the cycle A reads the next request's set; the write of the
-  previous cycle is bypassed into U.
-* Data banks (single-port): E1 waits while E2 writes its bank in that cycle or a fin write is
-  pending on it. A WRITE or INSTALL hit followed by an operation on the same way therefore
-  costs one cycle.
+* Tag RAM and park record RAM: U writes the set of its request in the cycle A reads the next
+  request's set; the write of the previous cycle is bypassed into U.
+* Data array (one ``omr_ram_1r1w`` bank per way): an E1 read and an E2 write use different
+  ports, so hits of one way need no stall. A read of the line that E2 writes in the same cycle
+  returns the old word (the wrapper's rule); E1 flags it, and E2 takes the line from the
+  forwarding register, which holds the line of the last E2 write. A read in the cycle after a
+  write sees the bank's new word. So a WRITE followed by any operation on the same line, back
+  to back, reads the newest data.
+* Write port, one per bank, two writers: the E2 write of a WRITE or INSTALL hit, and the fin
+  write of a drained line. The E2 write always wins. The fin write takes the port in the first
+  cycle in which E2 does not write its bank; while it waits, E1 holds back operations that
+  would write that bank, so it waits one cycle at most. E1 also holds back a read of the fin
+  line until the fin write is done (the bank still holds the line as before the drain). These
+  holds occur only in the one or two cycles after a drain ends; a hit is never starved. The
+  fill and the drain write no bank otherwise: the fill assembles the line in a register, the
+  drain updates the drain line register.
 * ROB banks (single-port): the payload write of a new WRITE or INSTALL goes to the bank E1
   does not read in that cycle; other allocations take the emptier bank.
 * A line being replaced keeps its data until its eviction and every earlier hit executed: both
@@ -276,7 +342,7 @@ bit  name             meaning
 6    FILL_ERR         a fill error was reported
 7    WB_ERR           a write-back error was reported
 8    DEBUG_READ       a DBG_WAY read was executed
-9    PARK             a request was parked or re-parked in the retry queue
+9    PARK             a request was parked or re-parked in its set's queue
 10   WB_WAIT          a miss allocated a WAIT line for its qid's write-back
 ===  ===============  ============================================================================
 
@@ -302,73 +368,82 @@ and a 15-bit qid with two flags does not fit its 16 bits; this layout stands unt
 fixes one.
 
 The debug port is a client of the same arbiter. A DBG_WAY needs only a hit FIFO entry (no ROB,
-write-back, retry or dmq space). Internal requests (retry, restart) never take two slots in a
+write-back or dmq space). Internal requests (parked heads, restarts) never take two slots in a
 row while a client is eligible, and the clients are served round-robin, so a client that stays
 eligible is granted within 12 cycles (at most five other clients and six internal grants before
 it; ``omr_ctx_arb_chk`` asserts it). Cycles in which no hit FIFO entry is free extend this;
-they occur only while E1 waits: one cycle per bank conflict, or while an eviction or a fill
-waits for the DMA write data or read request channel.
+they occur only while E1 waits: for a fin write (one or two cycles after a drain end), or while
+an eviction or a fill waits for the DMA write data or read request channel.
 
 Reset
 -----
 
-Every control flop is reset and every line is INV; no RAM content is relied on. Requests are
-accepted once the ROB free lists (``CTX_ROB/2`` cycles) and the ``omr_dmq`` sweep (its
-``NUM_Q`` = ``CTX_ENTRIES`` and ``DEPTH`` = ``CTX_ROB`` cycles, the longer of the two) are
-done: 512 cycles at enclosure-100g, 16 at boot-25g. DBG_WAY is accepted earlier.
+Every control flop is reset and every line is INV; no RAM content is relied on (a park record
+is read only while its set's non-empty flag is set). Requests are accepted once the ROB free
+lists (``CTX_ROB/2`` cycles) and the sweeps of both ``omr_dmq`` are done (line queues:
+``NUM_Q`` = ``CTX_ENTRIES`` and ``DEPTH`` = ``CTX_ROB`` cycles, the longer of the two; park
+queues: the sets and ``CTX_ROB``): 512 cycles at enclosure-100g, 16 at boot-25g. DBG_WAY is
+accepted earlier.
 
 Throughput and latency
 ----------------------
 
-The requirement is one lookup per cycle sustained with all hits, a hit latency of at most 8
-cycles, and up to ``CTX_ROB`` misses in flight with a 200-cycle memory latency. Measured by
-``make test`` (tests of ``dv/unit/ctx/tests.txt``, the *Context cache unit testbench*
-chapter), at both configurations:
+The requirement is one lookup per cycle sustained on every hit sequence, a hit latency of at
+most 8 cycles, and up to ``CTX_ROB`` misses in flight with a 200-cycle memory latency.
+Measured by ``make test TESTS='ctx_*'`` (tests of ``dv/unit/ctx/tests.txt``, the *Context
+cache unit testbench* chapter), at both configurations:
 
-======================================  ==================  ==================  =================
-figure                                  enclosure-100g      boot-25g            test
-======================================  ==================  ==================  =================
-lookups per cycle, READ hits, six       1.0000              1.0000              ``ctx_all_hit_rd``
+====================================  ================  ================  ======================
+figure                                enclosure-100g    boot-25g          test
+====================================  ================  ================  ======================
+lookups per cycle, READ hits, six     1.0000            1.0000            ``ctx_all_hit_rd_*``
 clients
-lookups per cycle, hits with 40 %       0.9098 (target      0.8360 (target      ``ctx_all_hit``
-WRITE                                   1.0: not met)       1.0: not met)
-hit latency (acceptance to response)    4 (min, mean, max)  4                   ``ctx_all_hit_rd``
-miss latency, 200-cycle memory, one     214                 220                 ``ctx_miss_lat``
+lookups per cycle, hits with 40 %     1.0000            1.0000            ``ctx_all_hit_enc``,
+WRITE, six clients                                                        ``ctx_all_hit_boot``
+hit latency, acceptance to response,  4 / 4.0 / 4       4 / 4.0 / 4       ``ctx_all_hit_*``
+all hits (min / mean / max)
+miss latency, 200-cycle memory, one   214               220               ``ctx_miss_lat_*``
 at a time
-======================================  ==================  ==================  =================
+lookups per cycle, misses over 1,024  0.2691            0.0360            ``ctx_miss_tput_*``
+(enclosure) or 32 (boot) qids,
+200-cycle memory, client credit 96
+latency of hits in other sets during  4 / 4.1 / 9       4 / 4.0 / 5       ``ctx_set_conflict_*``
+set conflicts (min / mean / max)
+====================================  ================  ================  ======================
 
 Per-cycle argument: A accepts one request per cycle while the registered resource conditions
-hold; U decides one per cycle and never stalls; E1 takes one per cycle unless the bank
-conflict above or a full write-back buffer or miss FIFO holds it, and drained requests share
-E1 with hits. A READ hit never conflicts, so READ hits run at one per cycle. A WRITE or INSTALL
-hit is a read and a write of the single-port bank of its way; when the next operation uses the
-same way it waits one cycle, which is why the mixed figure is below one (with random lines
-spread over ``B`` ways and a WRITE share ``w`` the expected rate is about ``1/(1 + w/B)``). The
-architecture's RAM rule (single-port arrays above about 4 Kbit) leaves two ways to reach one
-WRITE hit per cycle on every sequence: a two-port data array, or a duplicated data array with
-a per-line table of which copy holds the newest data; neither is built.
+hold; U decides one per cycle and never stalls; E1 takes one per cycle unless a fin write holds
+it (one or two cycles after a drain end, only for operations of the fin line or writes of its
+bank) or a full write-back buffer or miss FIFO holds an eviction or a fill, and drained
+requests share E1 with hits. Reads and writes of the data array use separate ports and
+back-to-back operations on one line forward from the write stage, so READ, WRITE and INSTALL
+hits run at one per cycle in any order of ways and lines.
 
 Misses: fills are limited to one per set in flight (128 and 8), and one drain runs at a time,
 taking about ``n + 4`` cycles for a line with ``n`` queued requests, with the next drain
 starting one or two cycles after the previous one ends. ``CTX_ROB - 1`` requests (255 and 15)
-can wait for fills; ``ctx_miss_tput`` prints the rate under the clients' credit.
+can wait for fills or in park queues; ``ctx_miss_tput`` prints the rate under the clients'
+credit. That test keeps up to 96 requests outstanding, and its rate is that credit over the
+mean latency of its requests (about 360 cycles at enclosure-100g): the miss latency, not the
+cache's acceptance, sets it. The fraction of cycles in which a client is refused is not
+measured by these tests.
 
 Limits of this design
 ---------------------
 
-* WRITE-hit throughput below one per cycle on same-way sequences (above); ``ctx_all_hit_enc``
-  and ``ctx_all_hit_boot`` fail their target of 1.0.
-* The retry queue is one FIFO: a parked request waits behind older parked requests of other
-  sets. Clients (not DBG_WAY) are accepted only while two retry entries, two write-back
-  entries and four dmq slots are free; with seven requests parked every client but DBG_WAY
-  waits until the head leaves.
+* A chain of parked requests on one set leaves at about one request every five cycles
+  (Parking); a qid that many clients address while it has parked requests waits behind that
+  chain. No test measures this rate by itself.
+* A set whose park record overflows (more distinct parked qids than ways) parks every new
+  request of that set, hits included, until its park queue is empty.
 * INSTALL, FLUSH and INVAL of a qid with a pending fill park until the fill has drained.
 * One drain at a time: a fill of the 512-bit configuration can arrive every two cycles, a drain
   of one request takes about six.
 * FLUSH and INVAL responses carry zero data.
 * Timing at 400 MHz has not been checked by synthesis for this unit; the decision stage (a
-  128-to-1 state read, the tag compare, the decision and the per-line update) is its longest
-  path.
+  128-to-1 state read, the tag and park record compares, the decision and the per-line and
+  park record updates) is its longest path, and E2 (a data array read, the forwarding and way
+  multiplexers, the byte merge into the bank write data) the next.
 
 Checkers
 --------
@@ -376,18 +451,26 @@ Checkers
 ``dv/checkers/omr_ctx_chk.sv`` (ports: ready only with valid, one acceptance and one response
 per cycle, no response without an outstanding request, DMA requests and write data held with
 stable payload, length 128, address ``cfg_ctx_base`` plus whole lines, write data after its
-request and
-``ceil(128/KEEP_W)`` beats, error codes, dmq enqueue always taken, dequeue result for the
-drained line), ``omr_ctx_arb_chk.sv`` (one-hot grant to eligible clients, one source, no two
-internal grants in a row while a client waits, 12-cycle bound), ``omr_ctx_rob_chk.sv``
+request and ``ceil(128/KEEP_W)`` beats, error codes, dmq enqueue always taken, dequeue result
+for the drained line), ``omr_ctx_arb_chk.sv`` (one-hot grant to eligible clients, one source,
+no two internal grants in a row while a client waits, 12-cycle bound), ``omr_ctx_rob_chk.sv``
 (allocation only of free entries and only with both banks offering one, no free of a free
 entry, no payload read of a free entry, write and read in different banks),
 ``omr_ctx_lookup_chk.sv`` (one decision per request, one line per qid in a set, one fill per
 set, no update of a FILL line, drain end on a FILL line, write-back wait cleared on a waiting
 line, restart only in a set without a fill, enqueue only on a pending line),
-``omr_ctx_retry_chk.sv`` (no overflow, grant on request, decision only in flight, count and
-valid bits), ``omr_ctx_exec_chk.sv`` (one source, one access per bank per cycle, no FIFO or
-buffer overflow, no load of the line register during a drained WRITE, fin write within two
-cycles) and ``omr_ctx_fill_chk.sv`` / ``omr_ctx_wb_chk.sv`` (read beats with a fill in flight,
-tag and last flag, no FIFO overflow, dequeue results only in flight; write-back table overflow,
-completion tag, one write-back per qid, waiter on a live entry).
+``omr_ctx_park_chk.sv`` (its own model of the per-set park queues: an offered or popped head
+is the oldest parked request of its set; match set whenever an older request of the qid is
+parked, and only then unless the set overflowed; busy exactly when the set has parked
+requests; push only with a free slot, pop and re-park only of a head, the pop's dequeue
+accepted when issued, no peek of an empty queue, no candidate FIFO overflow),
+``omr_ctx_exec_chk.sv`` (one source, one write per bank per cycle, no read of the fin line
+before its fin write, every line E2 reads equal to a shadow copy of the data array kept from
+the write ports, which catches a missing forward; no FIFO or buffer overflow, no load of the
+line register during a drained WRITE, fin write within two cycles) and ``omr_ctx_fill_chk.sv``
+/ ``omr_ctx_wb_chk.sv`` (read beats with a fill in flight, tag and last flag, no FIFO
+overflow, dequeue results only in flight; write-back table overflow, completion tag, one
+write-back per qid, waiter on a live entry). They are compiled into the top-level bench
+(``dv/tb/omr_tb_chk.f``); the unit bench's file list does not name them, so the ``ctx_*``
+tests run without them. All of them passed with the 38 ``ctx_*`` tests compiled with them in
+a local build (a file list of the unit bench plus these checkers, not committed).
