@@ -155,9 +155,9 @@ parameters at elaboration. ``clk``/``rst`` as above.
 
 ``omr_ram_1r1w #(WIDTH, DEPTH, LANES)``
    ``clk, wr_en, wr_mask[LANES], wr_addr, wr_data, rd_en, rd_addr, rd_data``; one-cycle read
-   latency; a read of the address written in the same cycle returns the old data. Small arrays
-   (at most about 4 Kbit) only, per the RAM rule; larger ones with ``OMR_ASAP7`` map to
-   fakeregfile macros.
+   latency; a read of the address written in the same cycle returns the old data. Any size,
+   per the RAM rule; with ``OMR_ASAP7`` arrays above 4 Kbit are tiled from fakeregfile macros
+   in rows and columns.
 
 ``omr_clk_gate``
    ``clk, en, test_en, gclk``: latch-based integrated clock gate; ASAP7 ICG cell under

@@ -87,11 +87,13 @@ ASAP7 mapping
    has its own macro columns and a write enables only the macros of the lanes it writes.
    ``omr_ram_1r1w`` uses the ``fakeregfile`` macros (pins ``wclk, rclk, wen_in, waddr_in,
    wdata_in, wmask_in, ren_in, raddr_in, rdata_out``), which have a per-bit write mask, so the
-   whole word is packed across columns and the lane mask is expanded to bits. Arrays deeper
-   than the macro stack rows of macros; the high address bits select the row, and a registered
-   copy of them selects the read row. The read port of the macros is not promised to hold its
-   output in cycles without a read, so the tiling adds a hold register of ``WIDTH`` flops that
-   captures the word in the cycle after each read.
+   whole word is packed across columns and the lane mask is expanded to bits. A word wider
+   than the macro takes several columns (at most 64 bits each); an array deeper than the macro
+   stacks rows of macros (at most 128 words each), the high address bits select the row, only
+   the addressed row's macros are enabled, and a registered copy of the read row selects the
+   read data. The size of a two-port array is not limited. The read port of the macros is not
+   promised to hold its output in cycles without a read, so the tiling adds a hold register of
+   ``WIDTH`` flops that captures the word in the cycle after each read.
 
    The shape is chosen at elaboration by a constant function: for every macro shape, the
    number of macros (rows times columns, per lane for ``fakeram``) times the macro area from the
@@ -136,22 +138,43 @@ ASAP7 mapping
    omr_ram_1r1w 64 x 100, 2                        1 x fakeregfile_128x64
    omr_ram_1r1w 37 x 300, 1                        3 x fakeregfile_128x64
    omr_ram_1r1w 37 x 16448, 1                      129 x fakeregfile_128x64
+   omr_ram_1r1w 1024 x 128, 1 (1)                  16 x fakeregfile_128x64 (1 row, 16 columns)
+   omr_ram_1r1w 1024 x 8, 1 (1)                    16 x fakeregfile_64x64 (1 row, 16 columns)
+   omr_ram_1r1w 82 x 128, 1 (1)                    2 x fakeregfile_128x64 (1 row, 2 columns)
+   omr_ram_1r1w 50 x 520, 5 (1)                    5 x fakeregfile_128x64 (5 rows, 1 column)
    ==============================================  ==========================================
+
+   (1) Shape, rows and columns as printed by the ``ram_1r1w_asap7_*`` tests (Verilator
+   elaboration with the behavioural models below), not by Yosys. The first three are the
+   context cache's data array bank at enclosure-100g and boot-25g and its park records.
 
    Byte lanes are expensive without a write mask: a 512-bit RAM with 64 lanes needs 64 macro
    columns. Units should use lanes only where a partial write is needed.
 
+   Simulation models: the platform's Verilog for the macros is not a simulation model, so
+   ``dv/models/asap7`` holds behavioural models of the three ``fakeregfile`` shapes with the
+   LEF's ports: a write at the ``wclk`` edge under the per-bit mask; a read at the ``rclk`` edge
+   returns the word as it was before that edge (the old word when it is written at the same
+   edge); after an edge without a read the output is unknown, so the hold register is needed
+   and tested. The ``ram_1r1w_*`` tests (``dv/unit/ram``) run random reads and writes, against
+   a model array, on the flop array and on tilings over these models; with ``OMR_ASAP7`` the
+   ``fakeram`` macros of ``omr_ram_1rw`` still have no model, so no other bench is run tiled.
+
    The read of a ``fakeregfile`` word in the cycle it is written is assumed to return the old
-   word, as the behavioural model does; the platform gives no simulation model to confirm it.
-   Users of ``omr_ram_1r1w`` that depend on this case (``omr_ram_fifo`` never does; ``omr_dmq``
-   never does, see below) should not.
+   word, as the models do; the platform gives nothing to confirm it. Users of ``omr_ram_1r1w``
+   should not depend on this case: ``omr_ram_fifo`` and ``omr_dmq`` never read a word in the
+   cycle it is written (see below), and the context cache forwards the written word instead
+   of using the bank's output in that cycle (*Context cache* chapter, Hazards).
 
 RAM rule
-   The architecture keeps two-port arrays to about 4 Kbit. ``omr_ram_fifo``, the index FIFO
-   of ``omr_free_list`` above 16 entries and the tables of ``omr_dmq`` use ``omr_ram_1r1w`` at
-   any size, which the interface chapter allows (larger arrays map to ``fakeregfile``). At the
-   largest sizes this is area-heavy (the last line of the table above); a single-port
-   organisation with even/odd banks is not built.
+   The architecture's RAM rule puts an array that needs a read and a write in the same cycle
+   (a read-modify-write at one per cycle, a FIFO or linked list taking one push and one pop per
+   cycle) behind the two-port wrapper, tiled from register-file macros in rows and columns, at
+   any size. ``omr_ram_fifo``, the index FIFO of ``omr_free_list`` above 16 entries and the
+   tables of ``omr_dmq`` are such arrays, so they are within the rule; so are the context
+   cache's data array, tag array and park records. At the largest sizes this is area-heavy
+   (the 16448-deep line of the table above: 129 macros per table); a single-port organisation
+   with even/odd banks is not built.
 
 omr_sync_fifo
 -------------
@@ -218,7 +241,9 @@ registered ``m_data``), a free pushes the index. The FIFO holds ``DEPTH`` entrie
 ``DEPTH`` indices exist, so a legal free always finds room (asserted). ``free_count`` is the
 FIFO ``count``. A freed index can be allocated again one cycle later at the earliest, three
 cycles later through the RAM path of ``omr_ram_fifo``. Freeing an index that is free, or before
-``init_done``, is flagged by the checker from a shadow bitmap.
+``init_done``, is flagged by the checker from a shadow bitmap. Above 16 entries the index FIFO
+is an ``omr_ram_fifo`` on ``omr_ram_1r1w``, taking an allocation and a free in the same cycle:
+a two-port array within the architecture's RAM rule, at any depth.
 
 omr_sync and omr_reset_sync
 ---------------------------
@@ -398,7 +423,8 @@ Function
    of *JingZhao: A Framework for Rapid NIC Prototyping in the Domain-Specific-Network Era*,
    section 4.1.3 and Appendix A). One enqueue and one dequeue or peek per cycle, to any queues,
    including the same queue back to back. Dequeue and peek share one slot; when both ask they
-   alternate.
+   alternate. Every table takes a read and a write in the same cycle, so all of them are
+   ``omr_ram_1r1w``: two-port arrays within the architecture's RAM rule, at any size.
 
 Tables
    Per-queue state is split by writer so that every table has one write port, and each table
@@ -561,8 +587,8 @@ Known limitations
 -----------------
 
 * ``omr_dmq`` tables, ``omr_ram_fifo`` and the free list above 16 entries use two-port RAMs at
-  any size; at ``NUM_Q = 16448`` each per-queue table is 129 ``fakeregfile`` macros. A
-  single-port banked organisation is not built.
+  any size, as the RAM rule allows; at ``NUM_Q = 16448`` each per-queue table is 129
+  ``fakeregfile`` macros, which is area-heavy. A single-port banked organisation is not built.
 * The ``omr_dmq`` list-chasing path (link RAM output to RAM address) and the stage-1 forwarding
   have not been through synthesis or timing.
 * ``omr_async_fifo`` discards complete frames along with the partial one at a flush; with
@@ -571,5 +597,7 @@ Known limitations
 * ``omr_sync_fifo`` with ``DEPTH = 1`` passes one word every two cycles.
 * ``omr_reset_sync`` can miss a request shorter than two cycles of its clock.
 * With ``OMR_ASAP7`` every tiled RAM adds a ``WIDTH``-bit hold register, and the
-  read-during-write result of ``fakeregfile`` is assumed, not modelled by the platform.
+  read-during-write result of ``fakeregfile`` is assumed (the behavioural models give it), not
+  confirmed by the platform. No ``fakeram`` simulation model exists, so ``omr_ram_1rw`` has not
+  been simulated tiled.
 * No formal proof of these cells has been run, and no timing of them has been measured.
