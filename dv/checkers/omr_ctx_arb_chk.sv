@@ -1,5 +1,5 @@
 // omr_ctx_arb_chk: bound checker of omr_ctx_arb (arbitration stage of the context cache).
-// The client grant is one-hot or zero and only to an eligible client; at most one of retry,
+// The client grant is one-hot or zero and only to an eligible client; at most one of parked head,
 // restart and client is granted, an internal grant only on its request, never two internal
 // grants in a row while a client is eligible, and a client that stays eligible is granted
 // within 12 cycles (at most five other clients and six internal grants before it).
@@ -44,7 +44,7 @@ module omr_ctx_arb_chk (
 
   a_rty_req :
   assert property (@(posedge clk) disable iff (rst) g_rty |-> rty_req)
-  else $error("omr_ctx_arb_chk: retry granted without a request");
+  else $error("omr_ctx_arb_chk: parked head granted without a request");
 
   a_rs_req :
   assert property (@(posedge clk) disable iff (rst) g_rs |-> rs_req)

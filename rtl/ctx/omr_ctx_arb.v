@@ -1,12 +1,12 @@
 // omr_ctx_arb: arbitration stage (A) of the context cache.
-// Function: grants one lookup per cycle to the retry-queue head, to a restart of a waiting set,
-//   or, round-robin (omr_rr_arb), to one of the six client ports. A client is eligible only
-//   while every resource its request may need in the lookup stage is free: a hit FIFO entry
-//   for every operation, and for all but DBG_WAY also a ROB entry in each bank, a write-back
-//   table entry, a retry entry and dmq slots. Internal requests take a slot only if the
-//   previous grant went to a client or no client is eligible, so clients get every other
-//   cycle at least. The granted request's fields are muxed to the lookup stage; a client's
-//   payload is written into its ROB entry in this cycle.
+// Function: grants one lookup per cycle to a parked head re-tried by omr_ctx_park, to a restart
+//   of a waiting set, or, round-robin (omr_rr_arb), to one of the six client ports. A client is
+//   eligible only while every resource its request may need in the lookup stage is free: a hit
+//   FIFO entry for every operation, and for all but DBG_WAY also a ROB entry in each bank, a
+//   write-back table entry, dmq slots and parking (ready after its reset sweep). Internal
+//   requests take a slot only if the previous grant went to a client or no client is eligible,
+//   so clients get every other cycle at least. The granted request's fields are muxed to the
+//   lookup stage; a client's payload is written into its ROB entry in this cycle.
 // Latency: combinational: ready and the A-stage outputs depend on valid in the same cycle (the
 //   channel rules allow ready to depend on valid); every other input is registered.
 // Handshakes: s_*_req valid/ready per client (cl_valid/cl_ready here).
@@ -27,25 +27,25 @@ module omr_ctx_arb #(
     input  wire [6*`OMR_CTX_LINE_W-1:0] cl_wdata,     // write data
     input  wire [6*`OMR_CTX_MASK_W-1:0] cl_wmask,     // byte mask
     // internal requesters
-    input  wire                         rty_req,      // retry head
+    input  wire                         rty_req,      // parked head re-tried
     input  wire [            QID_W-1:0] rty_qid,      // its fields
     input  wire [    `OMR_CTX_OP_W-1:0] rty_op,       // operation
     input  wire [                  2:0] rty_client,   // client
     input  wire [       `OMR_TAG_W-1:0] rty_tag,      // tag
     input  wire [            ROB_W-1:0] rty_idx,      // ROB entry
-    output wire                         rty_grant,    // retry head granted
+    output wire                         rty_grant,    // parked head granted
     input  wire                         rs_req,       // restart of a waiting set
     input  wire [            QID_W-1:0] rs_qid,       // the set, in the low bits
     output wire                         rs_grant,     // restart granted
     // resources
     input  wire                         hq_ok,        // the hit FIFO can take an entry
     input  wire                         wb_ok,        // write-back table and dmq space
-    input  wire                         rty_ok,       // retry queue space
+    input  wire                         rty_ok,       // parking ready
     input  wire                         rob_ok,       // a ROB entry in each bank
     input  wire [            ROB_W-1:0] rob_idx,      // the ROB entry offered
     // A-stage request to the lookup stage and the ROB
     output wire                         a_valid,      // a request is granted
-    output wire [                  1:0] a_kind,       // client, retry or restart
+    output wire [                  1:0] a_kind,       // client, parked head or restart
     output wire [    `OMR_CTX_OP_W-1:0] a_op,         // operation
     output wire [            QID_W-1:0] a_qid,        // qid
     output wire [                  2:0] a_client,     // client port
@@ -86,8 +86,8 @@ module omr_ctx_arb #(
     end
   end
 
-  // The retry head never parks a second entry (it stays at the head), so it needs no retry
-  // space; a restart only pushes a fill into the hit FIFO.
+  // A re-tried head never takes a second park slot (it stays at the head of its set), so it
+  // needs no parking check; a restart only pushes a fill into the hit FIFO.
   assign int_allowed = !last_int_reg || (elig == {NCL{1'b0}});
   assign g_rty       = rty_req && hq_ok && wb_ok && int_allowed;
   assign g_rs        = rs_req && hq_ok && int_allowed && !g_rty;

@@ -29,7 +29,7 @@ module omr_ctx_lookup #(
     input  wire                       rst,             // synchronous reset, active high
     // A stage: request granted this cycle
     input  wire                       a_valid,         // a request is granted
-    input  wire [                1:0] a_kind,          // client, retry or restart
+    input  wire [                1:0] a_kind,          // client, parked head or restart
     input  wire [  `OMR_CTX_OP_W-1:0] a_op,            // operation
     input  wire [          QID_W-1:0] a_qid,           // qid, {set, way} or restart set
     input  wire [                2:0] a_client,        // client port index
@@ -660,7 +660,7 @@ module omr_ctx_lookup #(
   assign hq_info = d_dbg ? dbg_info : {INFO_W{1'b0}};
 
   // ------------------------------------------------------------------------------------------
-  // Retry queue, write-back table and events
+  // Parking, write-back table and events
   // ------------------------------------------------------------------------------------------
   assign u_valid = u_valid_reg;
   assign u_qid = u_qid_reg;

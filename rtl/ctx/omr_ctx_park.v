@@ -231,8 +231,9 @@ module omr_ctx_park #(
 
   always @* begin
     ne_next = ne_reg;
+    // A push leaves the set non-empty; only its last pop empties it.
     if (pr_wr) begin
-      ne_next[u_set] = (pr_new[PQ*SLOT_W+:CNT_W] != {CNT_W{1'b0}});
+      ne_next[u_set] = !last_pop;
     end
   end
 

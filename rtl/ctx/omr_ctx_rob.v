@@ -2,7 +2,7 @@
 // Function: CTX_ROB entries in two banks of CTX_ROB/2, each a single-port RAM of write payload
 //   (1024-bit data, 128-bit byte mask) with its own free list. Every request but DBG_WAY takes
 //   an entry when it is accepted and keeps it until its response; WRITE and INSTALL store their
-//   payload in it, so the lookup, the logical queues and the retry queue carry only the index.
+//   payload in it, so the lookup, the logical queues and the park queues carry only the index.
 // Latency: alloc_idx is valid in the cycle of alloc_en (free list head); a read in cycle t
 //   returns its payload in t+1; a freed entry can be allocated again two cycles later.
 // Handshakes: alloc_ok is high when both banks have a free entry; the caller allocates only

@@ -68,9 +68,10 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 - Segmenter: eight services in flight, SGE walk (up to 16), per-packet commands at the QP's MTU,
   Write, Write with immediate, Send, Send with immediate, raw frames, Read request packets, PSN
   wrap, token bucket, window check, context write-back, window records, rewinds, error flush.
-- Context cache: one lookup per cycle for reads, per-line logical queues in the dynamic
-  multi-queue, ROB, miss merging, one fill per set, write-back buffer with the write-back/miss race
-  handled, masked writes, fill and write-back errors, debug reads.
+- Context cache: one lookup per cycle for reads and masked writes (two-port data array with
+  forwarding), per-line logical queues in the dynamic multi-queue, per-set queues of parked
+  requests, ROB, miss merging, one fill per set, write-back buffer with the write-back/miss race
+  handled, fill and write-back errors, debug reads.
 - Key and translation unit: key and page caches, walks through the DMA context client, PD,
   bounds and rights checks, 4 KB split, violations marked in their stream.
 - DMA engine: five weighted clients, bursts of at most 1 KB never crossing 4 KB, read ROB
@@ -119,7 +120,7 @@ Each figure names the make target that measured it; targets are the requirements
 | figure | target | measured | make target |
 |---|---|---|---|
 | context cache lookups per cycle, all hits, reads only | 1 per cycle | 1.00 (both configurations) | `make test TESTS='ctx_all_hit_rd_*'` |
-| context cache lookups per cycle, all hits, 40% masked writes | 1 per cycle | 0.91 enclosure, 0.84 boot | `make test TESTS='ctx_all_hit_*'` |
+| context cache lookups per cycle, all hits, 40% masked writes | 1 per cycle | 1.00 (both configurations) | `make test TESTS='ctx_all_hit_*'` |
 | context cache miss latency, 200-cycle memory | — | 214 cycles enclosure, 220 boot | `make test TESTS='ctx_miss_lat_*'` |
 
 The top-level figures (doorbell to first TX beat, last RX beat to ACK, 64-byte Write frame rate,
@@ -132,9 +133,6 @@ Failing tests stay in the suite; each is listed in `dv/known_failing.txt` with i
 reported there as KNOWN-FAIL (not counted as a failure) until it passes.
 
 Failing tests
-- Context cache: all-hit throughput with 40% masked writes is 0.91 lookups per cycle at
-  enclosure-100g and 0.84 at boot-25g, below one per cycle: a write hit reads and writes its
-  way's single-port bank (`ctx_all_hit_enc`, `ctx_all_hit_boot`). Reads alone reach 1.00.
 - End-to-end tests on two linked instances: single- and multi-packet RDMA Writes, paced, with
   link reordering, duplication and mid-message drops (Go-Back-N recovery), and malformed RX
   frames passed in their last runs before landing; they stay listed in `dv/known_failing.txt`
