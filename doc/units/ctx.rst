@@ -436,6 +436,9 @@ Limits of this design
   chain. No test measures this rate by itself.
 * A set whose park record overflows (more distinct parked qids than ways) parks every new
   request of that set, hits included, until its park queue is empty.
+* A miss of another qid that would allocate in a set with parked requests parks behind them,
+  also when they wait for something other than a way (a pending fill of their own qid, a
+  write-back): the record does not keep the park reasons.
 * INSTALL, FLUSH and INVAL of a qid with a pending fill park until the fill has drained.
 * One drain at a time: a fill of the 512-bit configuration can arrive every two cycles, a drain
   of one request takes about six.
