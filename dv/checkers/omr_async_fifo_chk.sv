@@ -5,18 +5,20 @@
 // The Gray checks start at a side's first clear after its reset: before it, a Gray register
 // may still hold a power-up value that does not match its binary pointer (the other side
 // ignores it until the clear).
-// Framing: the checker follows the writer's frames through wr_rst (a joint reset clears them)
-// and flags a frame's first beat written while the writer is inside a frame. COMMIT = 0: every
+// Framing: the checker follows the writer's frames, through wr_rst with WR_RST_FRAMING = 0 (a
+// joint reset clears them), cleared by wr_rst with WR_RST_FRAMING = 1 (the writer is reset with
+// the write side), and flags a frame's first beat written while the writer is inside a frame. COMMIT = 0: every
 // wr_overflow pulse is matched by one abort beat, written or owed; a frame starts only when no
 // abort beat is owed; inside a frame an entry is free for its abort beat; an owed abort beat
 // is written in the first running cycle with a free entry and no beat offered.
 // Read side (rd_clk): channel rule, m_abort only with m_last, no gap inside a frame for
 // COMMIT = 1, Gray read pointer stepping by at most one bit, rreq and ack never both high.
 module omr_async_fifo_chk #(
-    parameter int WIDTH  = 32,
-    parameter int DEPTH  = 16,
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 16,
     parameter int COMMIT = 1,
-    parameter int PEND_W = 16
+    parameter int PEND_W = 16,
+    parameter int WR_RST_FRAMING = 0
 ) (
     input logic                   wr_clk,
     input logic                   wr_rst,
@@ -83,10 +85,11 @@ module omr_async_fifo_chk #(
   end
 
   // The writer's framing as the interface defines it: a transfer (every valid beat with
-  // COMMIT = 0) without s_last opens a frame. It is followed through a reset of the write side
-  // alone; both resets at once (rd_rst seen by the write side during wr_rst) are a full reset.
+  // COMMIT = 0) without s_last opens a frame. WR_RST_FRAMING = 0: it is followed through a
+  // reset of the write side alone; both resets at once (rd_rst seen by the write side during
+  // wr_rst) are a full reset. WR_RST_FRAMING = 1: the writer is reset with the write side.
   always_ff @(posedge wr_clk) begin
-    if (wr_rst && rrst_w_sync) begin
+    if (wr_rst && (rrst_w_sync || WR_RST_FRAMING != 0)) begin
       wr_open <= 1'b0;
     end else if (s_valid && (COMMIT == 0 || s_ready)) begin
       wr_open <= !s_last;
@@ -212,10 +215,11 @@ module omr_async_fifo_chk #(
 endmodule
 
 bind omr_async_fifo omr_async_fifo_chk #(
-    .WIDTH (WIDTH),
-    .DEPTH (DEPTH),
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH),
     .COMMIT(COMMIT),
-    .PEND_W(PEND_W)
+    .PEND_W(PEND_W),
+    .WR_RST_FRAMING(WR_RST_FRAMING)
 ) u_omr_async_fifo_chk (
     .wr_clk        (wr_clk),
     .wr_rst        (wr_rst),

@@ -1,5 +1,6 @@
 // omr_async_fifo: Gray-pointer asynchronous frame FIFO between wr_clk and rd_clk.
-// Function: DEPTH entries of {abort, last, data} in flops, written on wr_clk, read on rd_clk.
+// Function: DEPTH entries written on wr_clk, read on rd_clk: data in an omr_ram_2clk (macros
+//   with OMR_ASAP7 above its flop threshold), {abort, last} in flops.
 //   COMMIT = 1: store and forward; the read side sees a frame once its last beat is written
 //   (a Gray frame count crosses); the writer obeys s_ready; a frame holds at most DEPTH beats.
 //   COMMIT = 0: streaming; beats cross as written (the Gray write pointer crosses); the writer
@@ -7,17 +8,19 @@
 //   (m_last = m_abort = 1; one entry is kept for it) and has the rest of its beats dropped.
 // Reset: either side may be reset while the other runs. A four-phase flush handshake (req from
 //   the write side; rreq, ack from the read side) clears both pointers while the other side
-//   ignores them. A read side inside a frame ends it with an abort beat; the write side keeps
-//   the writer's framing through wr_rst and drops the rest of a frame it was inside. Both
-//   resets high together are a full reset (as at power-up): the framing is cleared.
+//   ignores them. A read side inside a frame ends it with an abort beat. WR_RST_FRAMING = 1:
+//   the writer is reset with the write side, so wr_rst clears the writer's framing. 0: the
+//   writer runs through wr_rst; the framing is kept and the rest of an open frame is dropped;
+//   both resets high together are a full reset (as at power-up) and clear it.
 // Latency: about STAGES+2 cycles of rd_clk from the write (of the last beat, COMMIT = 1) to
-//   m_valid. Handshakes: s_ and m_ are valid/ready channels; m_valid, m_data, m_last, m_abort
-//   and s_ready are registers. m_data is undefined on a beat with m_abort = 1.
+//   m_valid. Handshakes: s_ and m_ are valid/ready channels; m_valid, m_last, m_abort and
+//   s_ready are registers, m_data the RAM's read port. m_data is undefined with m_abort = 1.
 module omr_async_fifo #(
-    parameter WIDTH  = 32,
-    parameter DEPTH  = 16,
+    parameter WIDTH = 32,
+    parameter DEPTH = 16,
     parameter COMMIT = 1,
-    parameter STAGES = 2
+    parameter STAGES = 2,
+    parameter WR_RST_FRAMING = 0
 ) (
     // write side, wr_clk domain
     input  wire             wr_clk,       // write clock
@@ -71,12 +74,17 @@ module omr_async_fifo #(
     if (STAGES < 2) begin : g_bad_stages
       $error("omr_async_fifo: STAGES must be at least 2");
     end
+    if (WR_RST_FRAMING != 0 && WR_RST_FRAMING != 1) begin : g_bad_framing
+      $error("omr_async_fifo: WR_RST_FRAMING must be 0 or 1");
+    end
   endgenerate
 
   // Storage: written on wr_clk, read on rd_clk. An entry is read only after the Gray value
   // that publishes it has crossed, at least STAGES rd_clk cycles after it was written, and it
-  // is written again only after the read pointer that frees it has crossed back.
-  reg  [ WIDTH+1:0] mem_reg         [0:DEPTH-1];
+  // is written again only after the read pointer that frees it has crossed back. The data
+  // sits in a two-clock RAM whose registered read port is the output data register; the
+  // {abort, last} flags stay in flops, read as the entry is loaded, for the frame count.
+  reg  [       1:0] flag_reg        [0:DEPTH-1];
 
   // ---------------------------------------------------------------------------------------
   // Write side
@@ -181,12 +189,14 @@ module omr_async_fifo #(
     endcase
   end
 
-  // The writer's framing: inside a frame after a beat without s_last. It is held through
-  // wr_rst, so that after a reset of the write side alone the rest of the frame the writer was
-  // inside is dropped. A joint reset clears it; that also defines it after power-up.
+  // The writer's framing: inside a frame after a beat without s_last. WR_RST_FRAMING = 1: the
+  // writer is reset with the write side and starts a new frame after wr_rst, so wr_rst clears
+  // it. 0: it is held through wr_rst, so that after a reset of the write side alone the rest of
+  // the frame the writer was inside is dropped; a joint reset clears it, which also defines it
+  // after power-up.
   always @* begin
     w_open_next = w_open_reg;
-    if (w_joint_rst) begin
+    if (w_joint_rst || ((WR_RST_FRAMING != 0) && wr_rst)) begin
       w_open_next = 1'b0;
     end else if (w_beat) begin
       w_open_next = !s_last;
@@ -305,7 +315,8 @@ module omr_async_fifo #(
     end
   end
 
-  // The writer's framing is not reset by wr_rst (see w_open_next): a joint reset defines it.
+  // The writer's framing is not reset by wr_rst alone with WR_RST_FRAMING = 0 (see
+  // w_open_next): a joint reset defines it.
   always @(posedge wr_clk) begin
     w_open_reg <= w_open_next;
   end
@@ -328,7 +339,7 @@ module omr_async_fifo #(
 
   always @(posedge wr_clk) begin
     if (w_write) begin
-      mem_reg[wr_bin_reg[AW-1:0]] <= {w_write_abort, s_last || w_write_abort, s_data};
+      flag_reg[wr_bin_reg[AW-1:0]] <= {w_write_abort, s_last || w_write_abort};
     end
   end
 
@@ -438,7 +449,6 @@ module omr_async_fifo #(
   reg  [   PW-1:0] rfrm_gray_reg;
   reg              out_valid_reg;
   reg              out_valid_next;
-  reg  [WIDTH-1:0] out_data_reg;
   reg              out_last_reg;
   reg              out_abort_reg;
   reg              r_in_frame_reg;
@@ -450,12 +460,13 @@ module omr_async_fifo #(
   wire             out_fire;
   wire             out_free;
   wire             r_avail;
-  wire [WIDTH+1:0] r_entry;
+  wire [      1:0] r_flags;
+  wire [WIDTH-1:0] out_data;
 
   assign out_fire = out_valid_reg && m_ready;
   assign out_free = !out_valid_reg || m_ready;
   assign r_avail  = (COMMIT != 0) ? (pub_r_sync != rfrm_gray_reg) : (pub_r_sync != rd_gray_reg);
-  assign r_entry  = mem_reg[rd_bin_reg[AW-1:0]];
+  assign r_flags  = flag_reg[rd_bin_reg[AW-1:0]];
 
   // Open frame at the m_ interface after this cycle's transfer.
   always @* begin
@@ -537,7 +548,7 @@ module omr_async_fifo #(
       rfrm_bin_next = {PW{1'b0}};
     end else if (r_load) begin
       rd_bin_next = rd_bin_reg + 1'b1;
-      if (r_entry[WIDTH]) begin
+      if (r_flags[0]) begin
         rfrm_bin_next = rfrm_bin_reg + 1'b1;
       end
     end
@@ -576,11 +587,27 @@ module omr_async_fifo #(
     end
   end
 
+  // Data storage. An abort beat writes s_data as it is; m_data is undefined on it. The read
+  // port loads with the flags below (r_load) and holds until the next load, so it is the
+  // output data register.
+  omr_ram_2clk #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_data (
+      .wr_clk (wr_clk),
+      .wr_en  (w_write),
+      .wr_addr(wr_bin_reg[AW-1:0]),
+      .wr_data(s_data),
+      .rd_clk (rd_clk),
+      .rd_en  (r_load),
+      .rd_addr(rd_bin_reg[AW-1:0]),
+      .rd_data(out_data)
+  );
+
   always @(posedge rd_clk) begin
     if (r_load) begin
-      out_data_reg  <= r_entry[WIDTH-1:0];
-      out_last_reg  <= r_entry[WIDTH];
-      out_abort_reg <= r_entry[WIDTH+1];
+      out_last_reg  <= r_flags[0];
+      out_abort_reg <= r_flags[1];
     end else if (r_load_term) begin
       out_last_reg  <= 1'b1;
       out_abort_reg <= 1'b1;
@@ -588,7 +615,7 @@ module omr_async_fifo #(
   end
 
   assign m_valid = out_valid_reg;
-  assign m_data  = out_data_reg;
+  assign m_data  = out_data;
   assign m_last  = out_last_reg;
   assign m_abort = out_abort_reg;
 

@@ -12,7 +12,7 @@ module omr_ram_1rw #(
     parameter WIDTH         = 32,
     parameter DEPTH         = 256,
     parameter LANES         = 1,
-    parameter FLOP_MAX_BITS = 4096
+    parameter FLOP_MAX_BITS = 1024
 ) (
     input  wire                     clk,    // clock
     input  wire                     en,     // access enable

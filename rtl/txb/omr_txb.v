@@ -393,9 +393,10 @@ module omr_txb #(
   // Store and forward (COMMIT = 1): the MAC side sees a frame only once its last beat is in,
   // so it never waits inside a frame.
   omr_async_fifo #(
-      .WIDTH (TXF_W),
-      .DEPTH (TXF_DEPTH),
-      .COMMIT(1)
+      .WIDTH(TXF_W),
+      .DEPTH(TXF_DEPTH),
+      .COMMIT(1),
+      .WR_RST_FRAMING(1)
   ) u_txf (
       .wr_clk     (clk),
       .wr_rst     (rst),

@@ -13,7 +13,9 @@
 // paths. Random frames and gaps, random read backpressure, resets of either side under
 // traffic. After a write-side reset inside a frame, the writer goes on with that frame
 // (+wr_rst_resume=1, the default: the FIFO must drop the rest of it) or starts a new frame
-// (+wr_rst_resume=0: the FIFO may drop that one, taking it for the rest of the old one).
+// (+wr_rst_resume=0: the FIFO may drop that one, taking it for the rest of the old one, unless
+// -DTB_WR_RST_FRAMING=1 tells the FIFO that the writer is reset with the write side: then that
+// frame must arrive whole, and with a holding writer no guard time follows a write-side reset).
 // Beat data carries its frame number and beat index, so every delivered beat names the frame
 // and position it came from. Checked:
 //   - every delivered frame is either complete and intact (all its beats, in order, m_last on
@@ -36,10 +38,14 @@
 `ifndef TB_DEPTH
 `define TB_DEPTH 16
 `endif
+`ifndef TB_WR_RST_FRAMING
+`define TB_WR_RST_FRAMING 0
+`endif
 module omr_async_fifo_tb;
   localparam int WIDTH = 32;
   localparam int DEPTH = `TB_DEPTH;
   localparam int COMMIT = `TB_COMMIT;
+  localparam int WR_RST_FRAMING = `TB_WR_RST_FRAMING;
   localparam real GUARD_NS = 100.0;  // test's bound: re-synchronisation time after a reset
   localparam int MAX_RD_CYCLES = 400000;
 
@@ -61,9 +67,10 @@ module omr_async_fifo_tb;
   logic             m_abort;
 
   omr_async_fifo #(
-      .WIDTH (WIDTH),
-      .DEPTH (DEPTH),
-      .COMMIT(COMMIT)
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH),
+      .COMMIT(COMMIT),
+      .WR_RST_FRAMING(WR_RST_FRAMING)
   ) u_dut (
       .wr_clk     (wr_clk),
       .wr_rst     (wr_rst),
@@ -97,6 +104,9 @@ module omr_async_fifo_tb;
     if (!$value$plusargs("frames=%d", frames_target)) frames_target = 3000;
     if ($value$plusargs("src_hold=%d", ps)) src_hold = (ps != 0);
     if ($value$plusargs("wr_rst_resume=%d", ps)) wr_rst_resume = (ps != 0);
+    if (WR_RST_FRAMING != 0 && wr_rst_resume) begin
+      tb_fail("-DTB_WR_RST_FRAMING=1 needs +wr_rst_resume=0: the writer is reset with the FIFO");
+    end
     // Start the read clock at an unrelated phase.
     #(0.37);
     forever #(rd_half_ns) rd_clk = ~rd_clk;
@@ -180,14 +190,16 @@ module omr_async_fifo_tb;
       if (wr_rst_left == 0) begin
         wr_rst    = 1'b0;
         wr_in_rst = 0;
-        reset_ends();
+        // A holding writer reset with the write side waits for s_ready, so its next frame is
+        // never cut: no guard time.
+        if (WR_RST_FRAMING == 0 || !src_hold) reset_ends();
         src_idle = tb_range(0, 100);
         // Either the writer goes on with the frame it was inside (the FIFO must drop the rest
         // of it), or it starts a new frame (which the FIFO may drop, since it cannot tell it
         // from the rest of the old one).
         if (src_in_frame && !wr_rst_resume) begin
           src_in_frame = 0;
-          next_damaged = 1;
+          next_damaged = (WR_RST_FRAMING == 0);
         end
       end
     end else if (wr_cycle > 20 && !stop && tb_chance(1) && tb_chance(5)) begin
