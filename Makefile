@@ -3,6 +3,8 @@
 #   make elab                 Yosys elaboration check of each configuration (syn/elab.ys)
 #   make test [TESTS=glob]    unit and top-level tests of dv/tests.txt (dv/run_tests.py)
 #   make ci                   lint, elab and test, each run even if an earlier one failed
+#   make synth, synth-boot    synthesis and slow-corner timing with the OpenROAD flow on ASAP7
+#                             (syn/flow.mk; not part of make ci)
 # Each check prints one line starting with PASS or FAIL. A configuration is its top-level
 # wrapper rtl/top/<top>.v plus rtl/omr.f, the file list of everything else. While a wrapper is
 # missing its checks fail, and the file lists alone are linted and elaborated without a top.
@@ -21,6 +23,8 @@ B       := build
 
 .PHONY: all ci lint elab test clean
 all: ci
+
+include syn/flow.mk
 
 # Verilator's -Wno-MULTITOP applies only to the file-list lint without a top, where every
 # unit is its own top by construction.

@@ -1,15 +1,9 @@
 # OpenROAD flow design configuration: boot-25g, the smallest configuration, on ASAP7.
-# Used by syn/synth.sh (make synth-boot, make pnr). It names the configuration's wrapper and
-# macros and takes every other synthesis setting from syn/config_enclosure.mk; the layout
-# settings below apply to make pnr.
+# Used by make synth-boot and make pnr. It names the configuration's wrapper and sizes and takes
+# every other synthesis setting, the macro list among them, from syn/config_enclosure.mk; the
+# layout settings below apply to make pnr.
 
 OMR_CONFIG_TOP := omr_boot_25g
-# Macros: the fakeram and fakeregfile shapes that the RAM wrappers pick at this configuration.
-OMR_MACROS := fakeram7_128x64 fakeram7_64x256 fakeram_256x128 fakeregfile_64x64
-# Largest array allowed in flops: the TX asynchronous FIFO, 128 x 146 bits here (see
-# syn/config_enclosure.mk).
-OMR_MEMORY_MAX_BITS := 18688
-
 # Top-level sizes (omr_boot_25g's parameters of omr_top) and omr_top's derived values, for
 # unit-by-unit runs; see syn/config_enclosure.mk.
 OMR_DATA_W         := 128

@@ -13,15 +13,13 @@ OMR_UNIT ?=
 export PLATFORM         = asap7
 
 OMR_CONFIG_TOP ?= omr_enclosure_100g
-# Macros: the fakeram and fakeregfile shapes that the RAM wrappers pick at this configuration.
-OMR_MACROS ?= fakeram7_128x64 fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram_512x8 \
-              fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
-# Largest array allowed in flops. Every RAM over 4,096 bits sits behind the RAM wrappers and
-# maps to macros; the two asynchronous FIFOs (omr_async_fifo in the TX frame builder and the RX
-# parser) keep their entries in flops, as no two-clock RAM wrapper exists. The largest is the
-# TX FIFO, 128 x 578 bits here, which the flow would otherwise refuse. doc/synthesis.rst lists
-# this as an open RTL item.
-OMR_MEMORY_MAX_BITS ?= 73984
+# Macros: every fakeram and fakeregfile shape that the RAM wrappers (omr_ram_asap7,
+# omr_rf_asap7, omr_rf2_asap7) can pick; each configuration uses a subset (area.txt of make synth
+# counts them). A shape missing here would be an unknown module and stop synthesis.
+OMR_MACROS ?= fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
+              fakeram7_256x34 fakeram7_256x32 fakeram7_128x64 fakeram_512x8 fakeram7_64x28 \
+              fakeram7_64x25 fakeram_64x22 fakeram7_64x21 fakeram_64x20 fakeram_32x46 \
+              fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
 # Top-level sizes of the configuration (omr_enclosure_100g's parameters of omr_top) and the
 # values that omr_top derives from them: QID_W = clog2(NUM_QP + NUM_RAW), and the TX buffer's
@@ -99,11 +97,21 @@ ifneq ($(OMR_UNIT),)
   endif
   export VERILOG_TOP_PARAMS = $(omr_params_$(OMR_UNIT))
 endif
+# A whole configuration keeps each unit (omr_top's u_* instances) as its own module, so that
+# the flow's synth_stat.txt counts cells per unit and timing paths name their units; read_slang
+# names a module by its instance path. Nothing crosses a unit boundary in optimization, as in
+# a unit-by-unit layout.
+OMR_TOP_UNITS = csr sched desc seg ctx ktu dma txb rxp resp retx cq obs
+ifeq ($(OMR_UNIT),)
+  export SYNTH_KEEP_MODULES = $(foreach u,$(OMR_TOP_UNITS),omr_$(u)$$$(OMR_CONFIG_TOP).u_top.u_$(u))
+endif
 # OMR_ASAP7 selects the RAM wrappers' fakeram/fakeregfile tilings and omr_clk_gate's ICG cell.
 export VERILOG_DEFINES      = -D OMR_ASAP7
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
-export SYNTH_MEMORY_MAX_BITS = $(OMR_MEMORY_MAX_BITS)
+# The flow's limit on an array kept in flops stays at its default, 4,096 bits: every larger
+# array sits behind a RAM wrapper and maps to macros.
+export SYNTH_MEMORY_MAX_BITS = 4096
 # OMR_SDC names another constraint file for a trial run; the default is the project's one.
 OMR_SDC                    ?= $(OMR_ROOT)/syn/omr.sdc
 export SDC_FILE             = $(OMR_SDC)

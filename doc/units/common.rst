@@ -33,9 +33,10 @@ All additions have defaults, so an instance written from the interface chapter i
 =================  ================================  ============================================
 cell               addition                          meaning
 =================  ================================  ============================================
-omr_ram_1rw        parameter ``FLOP_MAX_BITS=4096``  with ``OMR_ASAP7``, arrays of at most this
+omr_ram_1rw        parameter ``FLOP_MAX_BITS=1024``  with ``OMR_ASAP7``, arrays of at most this
                                                      many bits stay flops
 omr_ram_1r1w       parameter ``FLOP_MAX_BITS=4096``  as above
+omr_ram_2clk       a cell of its own (below)         two-clock 1R1W RAM, ``FLOP_MAX_BITS=1024``
 omr_free_list      parameter ``FLOP_DEPTH=16``       up to this depth the index FIFO is
                                                      ``omr_sync_fifo``, above it ``omr_ram_fifo``
 omr_free_list      output ``init_done``              the reset sweep has finished
@@ -45,6 +46,8 @@ omr_dmq            ``m_peek_empty``                  the peeked queue is empty (
 omr_sync           parameter ``RST_VAL=0``           value loaded into every stage by ``rst``
 omr_reset_sync     parameter ``STAGES=2``            length of the flop chain
 omr_async_fifo     parameter ``STAGES=2``            synchronizer length of every crossing
+omr_async_fifo     parameter ``WR_RST_FRAMING=0``    1: the writer is reset with the write side
+                                                     (see *The writer's framing*)
 omr_crc32          parameter ``GROUP_LANES=16``      byte lanes per first-stage XOR group
 omr_toeplitz       parameter ``GROUP_BITS=32``       input bits per first-stage XOR group
 =================  ================================  ============================================
@@ -146,6 +149,27 @@ ASAP7 mapping
    Users of ``omr_ram_1r1w`` that depend on this case (``omr_ram_fifo`` never does; ``omr_dmq``
    never does, see below) should not.
 
+Flop threshold
+   ``omr_ram_1rw`` keeps arrays of up to 1,024 bits in flops (``FLOP_MAX_BITS``); larger ones
+   become ``fakeram`` macros. A macro stores a bit in about a tenth of the area of a flop
+   (``fakeram_32x46``: 62 um2 for 1,472 bits; the same bits as DFFHQx4 flops about 540 um2), so
+   above about 1 Kbit the macro, its 300 um2 placement allowance and the hold register of the
+   tiling together are smaller than the flop array and its read multiplexer. The threshold was
+   4,096 bits; at boot-25g that kept SGE, key, page and queue-table RAMs of 1.4 to 4 Kbit in
+   flops. ``omr_ram_1r1w`` keeps 4,096 bits.
+
+omr_ram_2clk
+   A one-read one-write RAM with a write port on ``wr_clk`` and a read port on ``rd_clk``
+   (``wr_en, wr_addr, wr_data``; ``rd_en, rd_addr, rd_data``), whole-word writes, read latency
+   one ``rd_clk`` cycle, read data held until the next read, content undefined after reset. The
+   caller orders each write before the reads of its address by a handshake across the clocks,
+   as ``omr_async_fifo`` does with its Gray pointers; the RAM itself synchronizes nothing. The
+   behavioural model is a register array written on ``wr_clk`` and read into a register on
+   ``rd_clk``. With ``OMR_ASAP7`` an array above ``FLOP_MAX_BITS`` (1,024) bits is tiled by
+   ``omr_rf2_asap7`` from the ``fakeregfile`` shapes, whose ``wclk`` and ``rclk`` are separate
+   pins: the shape choice, rows and hold register are those of ``omr_ram_1r1w`` above, with the
+   bit mask tied high and the hold register and read-row register on ``rd_clk``.
+
 RAM rule
    The architecture keeps two-port arrays to about 4 Kbit. ``omr_ram_fifo``, the index FIFO
    of ``omr_free_list`` above 16 entries and the tables of ``omr_dmq`` use ``omr_ram_1r1w`` at
@@ -236,10 +260,30 @@ omr_async_fifo
 --------------
 
 Structure
-   ``DEPTH`` (a power of two, at least 4) entries of ``{abort, last, data}`` in flops, written
-   on ``wr_clk`` and read on ``rd_clk`` through a read multiplexer. Pointers are ``log2(DEPTH)+1``
-   bits, binary in their own domain and Gray-coded in a register for crossing. The read side
-   loads an output register (``m_valid``, ``m_data``, ``m_last``, ``m_abort``).
+   ``DEPTH`` (a power of two, at least 4) entries, written on ``wr_clk`` and read on ``rd_clk``.
+   The data of an entry is a word of an ``omr_ram_2clk`` (``u_data``); its ``{abort, last}``
+   flags are flops, read through a multiplexer when the entry is loaded, since the frame count
+   of the read side needs ``last`` in that cycle. Pointers are ``log2(DEPTH)+1`` bits, binary in
+   their own domain and Gray-coded in a register for crossing. The read side loads its output
+   registers (``m_valid``, ``m_last``, ``m_abort``) and issues the RAM read in the same cycle, so
+   the RAM's read port is the ``m_data`` register: it loads on every entry loaded and holds
+   until the next, which the ``m_`` channel rule needs. An abort beat written by the write side
+   stores whatever ``s_data`` holds; a read-side abort beat loads no data.
+
+Depth and storage
+   The frame is complete in the TX packet buffer before it is eligible, and the core side writes
+   a beat per ``core_clk`` cycle (400 MHz) while the MAC reads one per ``mac_clk`` cycle (312.5
+   MHz), so a cut-through FIFO a few synchronizer latencies deep would not underrun while the
+   TX frame builder delivers a frame's beats without bubbles. That condition depends on the
+   frame builder's packet-buffer reads and header insertion, which this cell cannot check, and
+   a missed beat inside a frame is an underrun that the MAC client interface forbids. The TX
+   FIFO therefore stays store and forward (``COMMIT = 1``) at its depth, one largest frame and
+   half of the next (128 entries at both configurations), and its storage moves to macros: 128
+   x 576 bits are 9 ``fakeregfile_128x64`` at enclosure-100g and 128 x 144 bits 3 at boot-25g,
+   instead of 73,728 and 18,432 data flops. The RX FIFO keeps 16 entries (the core side reads
+   every cycle and is faster than the MAC); its 16 x 577 and 16 x 145 data bits are above the
+   threshold and map to ``fakeregfile_32x46`` columns. Per FIFO there remain the flags (2 x
+   ``DEPTH``), the pointers and synchronizers, and the tiling's hold register (``WIDTH``).
 
 Modes
    ``COMMIT = 1`` (TX toward the MAC): the write side counts committed frames, and the Gray
@@ -371,10 +415,21 @@ The writer's framing across a reset of the write side
    can finish the frame. The checker follows the writer's frames with its own flag and asserts
    that no frame starts while the writer is inside one.
 
-   A writer reset with the write side that starts a new frame loses it: the write side cannot
-   tell that frame from the rest of the old one. On the TX path a reset of the write side alone
-   is ``core_rst``, which also resets the TX frame builder; the first frame it sends after a
-   ``core_rst`` that hit a frame is therefore dropped.
+   Whether the writer is reset with the write side is the instance's to say
+   (``WR_RST_FRAMING``), since no beat tells a frame's first beat from a later one:
+
+   * ``WR_RST_FRAMING = 1``: the writer shares ``wr_rst`` and starts at a frame boundary after it,
+     so ``wr_rst`` (alone or with ``rd_rst``) clears ``w_open_reg``, and the first frame after it
+     is written whole. The TX frame builder's FIFO is built so: its write side and the frame
+     builder are both reset by ``core_rst``. Its read side ends a frame open at the MAC with an
+     abort beat (``tuser``), so after a ``core_rst``, a ``mac_rst`` or both overlapping in either
+     order the MAC sees a clean frame boundary, both sides are empty, and the next frame arrives
+     whole. A read-side reset alone leaves the writer running; the rest of its frame is dropped
+     as above.
+   * ``WR_RST_FRAMING = 0`` (the default; the RX parser's FIFO, whose writer is the MAC): the
+     writer runs through ``wr_rst``, so ``w_open_reg`` is kept and the rest of a frame open at
+     ``wr_rst`` is dropped. A writer of this kind that does start a new frame after ``wr_rst``
+     loses that frame.
 
    A flop that is not reset has no defined value after power-up, and power-up is a reset of both
    sides. Both resets high together are therefore a full reset: while ``wr_rst`` and the
@@ -385,10 +440,13 @@ The writer's framing across a reset of the write side
    and TX frame builder test environments hold both for 16 cycles of their clocks). Otherwise
    ``w_open_reg`` keeps its power-up value, and the first frame is dropped if that value was 1.
 
-   Limit: a writer that goes on with a frame through a joint reset (both sides reset at once,
-   as the write side sees them) has the rest of that frame written as a new frame that starts in
-   the middle. The interface specifies a reset of either side while the other runs; a joint
-   reset cannot be told from power-up, when no frame is open.
+   Limit (``WR_RST_FRAMING = 0`` only): a writer that goes on with a frame through a joint
+   reset (both sides reset at once, as the write side sees them) has the rest of that frame
+   written as a new frame that starts in the middle. A joint reset cannot be told from
+   power-up, when the framing flop holds no defined value, and no other reset exists to define
+   it. On the RX path such a fragment reaches the RX parser as a frame and fails its length or
+   CRC check, which drops it with a reason. The unit bench shows the case in a small share of
+   seeds of its resume mode (``+wr_rst_resume=1``).
 
 omr_dmq
 -------
