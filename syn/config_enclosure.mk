@@ -1,11 +1,12 @@
 # OpenROAD flow design configuration: enclosure-100g, the main configuration, on ASAP7.
-# Used by syn/synth.sh (make synth). syn/config_boot.mk sets OMR_CONFIG_TOP and OMR_MACROS for
+# Used by make synth (syn/flow.mk). syn/config_boot.mk sets OMR_CONFIG_TOP and the sizes for
 # boot-25g and includes this file, so both configurations share every flow setting below. Paths
 # are taken from this file's place in its tree, so a copy of the tree under build/syn runs alone.
 #
-# OMR_UNIT selects one unit instead of the whole configuration: a unit's module is the top and
-# VERILOG_TOP_PARAMS carries the parameters that omr_top gives it at enclosure-100g (see
-# doc/synthesis.rst, Unit-by-unit synthesis). Empty means the whole configuration.
+# OMR_UNIT selects one unit instead of the whole configuration, for the unit-by-unit layout of
+# make pnr: a unit's module is the top and VERILOG_TOP_PARAMS carries the parameters that
+# omr_top gives it. Empty means the whole configuration. No make target uses it yet, and
+# syn/omr.sdc names the top level's ports, not a unit's (doc/synthesis.rst, What was not run).
 
 OMR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 OMR_UNIT ?=

@@ -22,8 +22,9 @@ set_min_delay 0 -ignore_clock_latency -from [get_clocks mac_clk] -to [get_clocks
 # mac_clk, every other port on core_clk.
 set core_io [expr {$core_period / 5}]
 set mac_io [expr {$mac_period / 5}]
-set_input_delay $core_io -clock core_clk [get_ports {core_rst m_axi_* s_axil_*}]
-set_output_delay $core_io -clock core_clk [get_ports {m_axi_* s_axil_* irq*}]
-set_input_delay $mac_io -clock mac_clk [get_ports {mac_rst s_axis_rx_* m_axis_tx_tready}]
-set_output_delay $mac_io -clock mac_clk [get_ports {m_axis_tx_tdata* m_axis_tx_tkeep*
-  m_axis_tx_tlast m_axis_tx_tuser m_axis_tx_tvalid}]
+set core_ports {core_rst m_axi_* s_axil_* irq*}
+set mac_ports {mac_rst s_axis_rx_* m_axis_tx_*}
+set_input_delay $core_io -clock core_clk [get_ports -filter "direction == input" $core_ports]
+set_output_delay $core_io -clock core_clk [get_ports -filter "direction == output" $core_ports]
+set_input_delay $mac_io -clock mac_clk [get_ports -filter "direction == input" $mac_ports]
+set_output_delay $mac_io -clock mac_clk [get_ports -filter "direction == output" $mac_ports]
