@@ -2,10 +2,10 @@ Synthesis and timing
 ====================
 
 This chapter gives the settings of the OpenROAD flow on ASAP7, the results of synthesis and of
-static timing at the slow corner with the make target that produced each figure, the worst paths
-and what the RTL should do about them, and what has not been run. The targets are those of the
-requirements: core_clk at 400 MHz (2,500 ps) and mac_clk at 312.5 MHz (3,200 ps) at the ASAP7
-slow corner, with delays on every port. The clocks are never relaxed to meet them.
+static timing with the make target that produced each figure, the worst paths and what the RTL
+should do about them, and what has not been run. The targets are those of the requirements:
+core_clk at 400 MHz (2,500 ps) and mac_clk at 312.5 MHz (3,200 ps) at the ASAP7 slow corner,
+with delays on every port. The clocks are never relaxed to meet them.
 
 .. contents::
    :local:
@@ -13,254 +13,262 @@ slow corner, with delays on every port. The clocks are never relaxed to meet the
 Targets
 -------
 
-=================  =========================================================================
-target             what runs it
-=================  =========================================================================
-``make synth``     enclosure-100g, the main configuration: synthesis, then setup timing at
-                   the slow corner WC and hold at the fast corner BC of the synthesized netlist
-``make synth-boot``  boot-25g, the same
-``make synth-unit``  one unit alone, ``UNIT=omr_<unit>``, with the parameters ``omr_top`` gives
-                   it in ``SYN_CONFIG=enclosure`` (default) or ``boot``
-=================  =========================================================================
+======================  ======================================================================
+target                  what it runs
+======================  ======================================================================
+``make synth``          enclosure-100g (``syn/config_enclosure.mk``): synthesis, timing,
+                        report, in ``build/syn/enclosure``
+``make synth-boot``     boot-25g (``syn/config_boot.mk``), the same, in ``build/syn/boot``
+``make synth-timing``   timing and report again on the netlist of the last run of
+                        ``SYN_CONFIG=enclosure|boot``, with the SDC of the work tree
+======================  ======================================================================
 
-The targets are in ``syn/flow.mk`` and call ``syn/synth.sh``. They need ``FLOW_HOME`` (the
-OpenROAD flow scripts) and run outside the per-landing CI. Each step prints a PASS or FAIL
-line: ``synth:<name>`` (the flow's synthesis), ``synth:<name>:timing`` (the reports were
-written) and ``synth:<name>:setup-WC`` (the goal: no negative setup slack in either clock group
-at the slow corner). A run that cannot reach a step, or a report that lacks its section, is a
-FAIL, and the script exits non-zero.
+The targets are in ``syn/flow.mk``, included by the Makefile, and are not part of ``make ci``.
+They need ``FLOW_HOME`` (the OpenROAD flow scripts); ``NUM_CORES`` sets the flow's parallel
+jobs (default 2). Each step prints one PASS or FAIL line and a failing step stops the target:
 
-``syn/synth.sh`` copies ``rtl/`` and ``syn/`` to ``build/syn/tree-<name>`` with the revision and
-the list of uncommitted files (``SOURCE``), goes on with that copy of itself, and runs the flow
-in ``build/syn/<name>`` with ``nice -n 15`` and at most 4 parallel jobs. Reports land in
-``build/syn/<name>/timing``:
-
-=============================  ==========================================================
-file                           content
-=============================  ==========================================================
-``area.txt``                   instances and LEF area by unit and kind, macros by master
-``setup_synth.txt``            worst slack per clock group at WC, failing endpoint count,
-                               failing endpoints by unit, path classes (start and end
-                               register with bit indices folded), worst first
-``setup_synth.paths.txt``      the ten worst setup paths in full
-``setup_synth.endpoints.txt``  every listed failing endpoint: slack, clock, units, registers
-``hold_synth*``                the same for hold at BC
-``erc_synth.txt``              slew, capacitance and fanout limit violations
-=============================  ==========================================================
-
-The flow names its standard cells by number after mapping; a flop is reported under the RTL
-name of the net its output drives, macros and ports under their own names. The unit of a
-register is the first ``u_*`` level under ``u_top``. Combinational cells cannot be given to a
-unit in a flattened netlist, so the area table counts them in one line.
+1. ``rtl/`` and ``syn/`` are copied to ``build/syn/tree-<config>`` with the revision and the
+   uncommitted files (``SOURCE``), so that edits during a run do not reach it.
+2. ``synth:<config>``: the flow's ``make synth`` (Yosys with the slang front end), niced.
+3. ``synth:<config>:timing``: ``syn/timing.tcl`` through the flow's ``make run``, whose
+   ``load_design`` reads the netlist, both corners' libraries, the macros and the SDC.
+   OpenSTA writes the reports to ``build/syn/<config>/timing``.
+4. ``synth:<config>:report``: ``syn/report.sh`` reads the reports and writes
+   ``timing/summary.txt``: cells, flops and macros per unit from the flow's ``synth_stat.txt``,
+   the worst slack per path group, the 20 worst setup paths by start and end point, the
+   crossing check and the ``check_setup`` findings. It fails on a missing report, a report it
+   cannot parse, a path between the clocks that does not start and end in an asynchronous FIFO
+   (``u_txf``, ``u_rxf``), any ``check_setup`` finding, and negative setup slack in any path
+   group. Hold slack before clock tree synthesis (ideal clocks) is listed, not checked.
 
 Flow settings
 -------------
 
-``syn/config_enclosure.mk`` holds every setting; ``syn/config_boot.mk`` names boot-25g's wrapper,
-its macros and its sizes and includes it.
+``syn/config_enclosure.mk`` holds every setting; ``syn/config_boot.mk`` names boot-25g's wrapper
+and sizes and includes it.
 
-==============================  ===============================================================
-setting                         value and reason
-==============================  ===============================================================
-``VERILOG_FILES``               the files of ``rtl/omr.f``, expanded in make (``-f`` lines
-                                followed, comments dropped), and the configuration wrapper
-``VERILOG_INCLUDE_DIRS``        ``rtl/include``
-``VERILOG_DEFINES``             ``-D OMR_ASAP7``: the RAM wrappers tile the platform's macros,
-                                ``omr_clk_gate`` instantiates ``ICGx1_ASAP7_75t_R``
-``SYNTH_HDL_FRONTEND``          ``slang`` (the flow adds ``-D SYNTHESIS``, ``--ignore-assertions``
-                                and black-boxes every cell of ``ADDITIONAL_LIBS``)
-``SYNTH_ARGS``                  ``-noabc``: Yosys's own ABC pass is skipped; the flow's mapping
-                                ABC pass (speed script) maps to the library
-``ABC_CLOCK_PERIOD_IN_PS``      2500: the SDC sets its periods through Tcl variables, which the
-                                flow's scan of the SDC for a period cannot read
-``CORNER``, ``CORNERS``         ``WC`` for synthesis; ``WC BC`` for timing, with
-                                ``WC_LIB_FILES`` and ``BC_LIB_FILES`` the platform's SS and FF
-                                libraries plus the macros' Liberty files
-``ADDER_MAP_FILE``              empty: the platform's full-adder map is not used; the flow's
-                                Kogge-Stone carry map stays
-``MACRO_PLACE_HALO``            ``2 2``
-``ADDITIONAL_LEFS``, ``_LIBS``  the macro shapes the RAM wrappers pick at the configuration
-                                (below)
-``SYNTH_MEMORY_MAX_BITS``       73,984 (enclosure-100g), 18,688 (boot-25g): see *Flop arrays
-                                over 4,096 bits*
-``SDC_FILE``                    ``syn/omr.sdc``
-==============================  ===============================================================
+===============================  ==============================================================
+setting                          value and reason
+===============================  ==============================================================
+``VERILOG_FILES``                the files of ``rtl/omr.f``, expanded in make (``-f`` lines
+                                 followed, comments dropped), and the configuration wrapper
+``VERILOG_DEFINES``              ``-D OMR_ASAP7``: the RAM wrappers tile the platform's macros,
+                                 ``omr_clk_gate`` instantiates ``ICGx1_ASAP7_75t_R``
+``SYNTH_HDL_FRONTEND``           ``slang``
+``SYNTH_ARGS``                   ``-noabc``: Yosys's own ABC pass is skipped; the flow's mapping
+                                 ABC pass (speed script) maps to the library
+``SYNTH_KEEP_MODULES``           the thirteen units under ``omr_top`` (``u_csr`` to ``u_obs``):
+                                 each stays a module, so ``synth_stat.txt`` counts cells per
+                                 unit and path names carry the unit; nothing is optimized across
+                                 a unit boundary, as in a unit-by-unit layout
+``SYNTH_MEMORY_MAX_BITS``        4,096, the flow's default: every larger array is behind a RAM
+                                 wrapper and maps to macros
+``ABC_CLOCK_PERIOD_IN_PS``       2500: the SDC sets its periods through Tcl variables, which the
+                                 flow's scan of the SDC cannot read
+``CORNER``, ``CORNERS``          ``WC`` for synthesis; ``WC BC`` for timing, with the platform's
+                                 SS and FF libraries plus the macros' Liberty files
+``ADDER_MAP_FILE``               empty: the flow's Kogge-Stone carry map stays
+``ADDITIONAL_LEFS``, ``_LIBS``   every ``fakeram`` and ``fakeregfile`` shape the wrappers can pick
+                                 (``OMR_MACROS``); each configuration uses a subset
+``SDC_FILE``                     ``syn/omr.sdc``
+===============================  ==============================================================
 
-The platform gives one Liberty view per macro (0.7 V, 25 C, time in ns); the flow uses it at
-both corners, so macro timing is not derated for the slow corner.
+The platform gives one Liberty view per macro (0.7 V, 25 C); the flow uses it at both corners,
+so macro timing is not derated for the slow corner.
+
+Constraints
+-----------
+
+``syn/omr.sdc``: ``core_clk`` 2,500 ps and ``mac_clk`` 3,200 ps. Every port has an input or
+output delay of a fifth of its clock's period (500 ps, 640 ps): the MAC client ports and
+``mac_rst`` on ``mac_clk``, every other port on ``core_clk``; ``check_setup`` reports no
+unconstrained endpoint.
+
+The clocks are asynchronous, and every crossing is inside the two asynchronous FIFOs (the
+Gray pointers, the flush handshake levels and the read of an entry's flags into the read side).
+They are not cut: every path from one clock to the other has a maximum delay of 2,500 ps, one
+period of the faster clock, with clock latency ignored, so that the bits of a Gray value arrive
+within one sampling period of each other; it forms its own path group (``path delay``). The
+hold check between unrelated edges is replaced by a zero minimum delay. There is no false path
+and no clock group. The FIFO's data crosses inside the ``fakeregfile`` macros (write port on the
+write clock, read port on the read clock) and is read only after the Gray pointer that
+publishes it has crossed. The report's crossing check lists every path between the clocks and
+fails on one that does not start and end inside ``u_txf`` or ``u_rxf``.
 
 Memory macros
 -------------
 
-With ``OMR_ASAP7`` the RAM wrappers tile arrays over 4,096 bits from the platform's macros
-(*Common cells*, *RAM wrappers*). The instance pins of ``rtl/common/omr_ram_asap7.v``
-(``clk, ce_in, we_in, addr_in, wd_in, rd_out``) and ``rtl/common/omr_rf_asap7.v`` (``wclk, rclk,
-wen_in, waddr_in, wdata_in, wmask_in, ren_in, raddr_in, rdata_out``) were compared with the
-platform's Liberty and LEF files of every shape the wrappers list: names and bus widths agree
-(address width ``clog2`` of the words). The synthesized netlists link in OpenROAD against the
-LEF and Liberty views with no missing or unconnected macro pin reported.
+Arrays above a wrapper's flop threshold are tiled from the platform's macros (*Common cells*,
+*RAM wrappers*): ``omr_ram_1rw`` above 1,024 bits from ``fakeram``, ``omr_ram_1r1w`` above
+4,096 bits from ``fakeregfile``, ``omr_ram_2clk`` (the asynchronous FIFOs' data) above 1,024
+bits from ``fakeregfile`` with separate write and read clocks. Macros at boot-25g, counted in
+``synth_stat.txt`` of ``make synth-boot``:
 
-Macros per configuration, counted in the synthesized netlist (``area.txt``):
+======================  =====  =====================================================
+macro                   count  units
+======================  =====  =====================================================
+fakeram7_64x256         22     ``u_ctx``, ``u_desc``
+fakeregfile_64x64       20     ``u_resp``, ``u_retx``
+fakeram_64x20           16     ``u_cq`` (CQ table)
+fakeram7_128x64         8      ``u_dma``, ``u_txb`` (TX packet buffer)
+fakeram_32x46           8      ``u_ktu`` (key and page RAMs)
+fakeregfile_32x46       4      ``u_rxp`` (RX FIFO)
+fakeregfile_128x64      3      ``u_txb`` (TX FIFO)
+fakeram_512x8           3      ``u_sched`` (queue tables)
+fakeram_256x128         2      ``u_rxp`` (RX buffer)
+======================  =====  =====================================================
 
-========================  ==============  ==============
-macro                     enclosure-100g  boot-25g
-========================  ==============  ==============
-fakeram7_128x64           120 (1)         8
-fakeram7_256x256          36 (1)          --
-fakeram7_64x256           --              22
-fakeram_256x128           1 (1)           2
-fakeram_256x64            2 (1)           --
-fakeram_512x8             164 (1)         --
-fakeregfile_128x64        1095 (1)        --
-fakeregfile_32x46         23 (1)          --
-fakeregfile_64x64         4 (1)           20
-========================  ==============  ==============
-
-(1) Counted by Yosys on the elaborated design (read_slang with ``OMR_ASAP7``, flattened, macros
-as black boxes), not yet in a synthesized netlist; see *Results*.
-
-boot-25g by unit: ``u_ctx`` 18 fakeram7_64x256, ``u_desc`` 4 fakeram7_64x256, ``u_dma`` 4
-fakeram7_128x64, ``u_txb`` 4 fakeram7_128x64, ``u_rxp`` 2 fakeram_256x128, ``u_resp`` 16
-fakeregfile_64x64, ``u_retx`` 4 fakeregfile_64x64.
-
-``omr_clk_gate`` is instantiated by no unit, so its ICG path was not exercised by synthesis.
-
-Flop arrays over 4,096 bits
----------------------------
-
-The flow refuses an array over ``SYNTH_MEMORY_MAX_BITS`` (4,096 by default) that stays in
-flops. Every RAM over 4,096 bits is behind the RAM wrappers, but ``omr_async_fifo`` keeps its
-entries in flops, as no two-clock RAM wrapper exists:
-
-=========================  ==============================  ==============================
-instance                   enclosure-100g                  boot-25g
-=========================  ==============================  ==============================
-``u_txb.u_txf`` (TX FIFO)  128 x 578 = 73,984 bits         128 x 146 = 18,688 bits
-``u_rxp.u_rxf`` (RX FIFO)  16 x 579 = 9,264 bits           16 x 147 = 2,352 bits
-=========================  ==============================  ==============================
-
-``SYNTH_MEMORY_MAX_BITS`` is set to the TX FIFO's size in each configuration so that synthesis
-runs with the RTL as it is; this is a waiver of the flow's memory check for these two arrays,
-and an open RTL item (*Recommendations*). Any other array over 4,096 bits in flops still stops
-synthesis.
+Macros per unit: ``u_ctx`` 18, ``u_cq`` 16, ``u_resp`` 16, ``u_ktu`` 8, ``u_txb`` 7, ``u_rxp``
+6, ``u_desc`` 4, ``u_dma`` 4, ``u_retx`` 4, ``u_sched`` 3; 86 in all. Before the single-port
+threshold was lowered from 4,096 to 1,024 bits and the FIFOs' data moved to macros, the earlier
+run below counted 52.
 
 Results
 -------
 
-Sources: revision 397fa82 of the repository with the uncommitted RTL of the working tree at
-that time (the context cache's ``rtl/ctx`` among it), as recorded in ``SOURCE``.
-
 boot-25g
 ~~~~~~~~
 
-Measured by the two steps of ``make synth-boot``: the flow's synthesis (the command that
-``syn/synth.sh`` runs, on the same configuration file) and the timing step
-(``OMR_TIMING_ONLY=1 syn/synth.sh boot``). Synthesis took 62 minutes on a shared, loaded
-machine, most of it in the flow's ABC mapping.
+``make synth-boot`` on the RTL of revision 4e5fb43 with the flow settings of the next revision
+(recorded in ``SOURCE``), timed by ``make synth-timing SYN_CONFIG=boot`` with the SDC as
+committed. Synthesis took 27 minutes with 2 jobs on the shared machine, most of it in ABC.
 
-====================================  ==================================================
-figure                                value
-====================================  ==================================================
-standard cells and macros             1,046,809 instances (1,046,757 cells, 52 macros)
-flops                                 193,658 (DFFHQx4)
-area (Yosys, Liberty)                 190,557 um2
-area (LEF outlines, macros included)  191,698 um2: logic 76,496, flops 70,588, macros 44,614
-setup WNS at WC, core_clk             +645.6 ps (no failing endpoint)
-setup WNS at WC, mac_clk              +1,990.5 ps (no failing endpoint)
-hold WNS at BC (ideal clocks)         -1.9 ps, 2,031 endpoints (flop to macro data pins)
-max slew violations                   a few nets above the 320 ps limit (``erc_synth.txt``)
-====================================  ==================================================
+==========================================  ==============================================
+figure                                      value
+==========================================  ==============================================
+standard cells                              1,009,279
+macros                                      86
+flops                                       182,184 (DFFHQx4)
+area (Yosys, Liberty, macros included)      187,834 um2
+setup WNS at WC, core_clk                   +870.3 ps (no failing endpoint)
+setup WNS at WC, mac_clk                    +1,865.7 ps
+setup WNS at WC, crossings (max delay)      +1,775.7 ps; 54 crossing endpoints, all in
+                                            ``u_txf`` and ``u_rxf``
+hold WNS at BC (ideal clocks)               core_clk -1.9 ps (a ``fakeram_32x46`` data pin
+                                            of ``u_ktu``, 50 ps macro hold), mac_clk +4.5,
+                                            crossings +36.7
+slew and capacitance limits                 55 pins over the limits (``erc.txt``), worst a
+                                            1,129 ps slew in ``u_cq``
+==========================================  ==============================================
 
-Flops by unit (LEF area of the flops in parentheses, um2): ``u_txb`` 35,969 (13,111), ``u_seg``
-33,372 (12,164), ``u_resp`` 22,432 (8,177), ``u_rxp`` 17,656 (6,436), ``u_dma`` 17,282
-(6,299), ``u_cq`` 11,864 (4,324), ``u_ctx`` 11,760 (4,287), ``u_ktu`` 11,277 (4,111),
-``u_obs`` 7,967 (2,904), ``u_retx`` 7,791 (2,840), ``u_desc`` 6,461 (2,355), ``u_sched``
-6,103 (2,225), ``u_csr`` 3,341 (1,218), ``omr_top``'s error FIFO 143, unnamed 240 (flops whose
-output net lost its RTL name in synthesis, such as re-encoded state registers).
+Per unit (``timing/units.txt``), with the flops of the earlier run for comparison:
 
-The largest flop arrays: ``u_txb.u_txf`` 18,688 (the TX asynchronous FIFO);
-``u_seg.u_wqe.g_bank[*].u_sge_ram`` 16,384 (four 32 x 128 SGE RAMs of exactly 4,096 bits, so
-below the wrappers' macro threshold); then RAMs of 2 to 4 Kbit in flops in ``u_resp.u_cls``,
-``u_ktu``, ``u_cq``, ``u_rxp.u_vrd``, ``u_dma.u_rd_drain``, and the counter and snapshot arrays
-of ``u_obs`` (3,072 each).
+==========  ==============  =======  ======  ================================
+unit        standard cells  flops    macros  flops in the earlier run (below)
+==========  ==============  =======  ======  ================================
+u_seg       182,492         33,551   0       33,372
+u_txb       133,913         27,223   7       35,969
+u_resp      128,622         22,748   16      22,432
+u_rxp       106,576         20,605   6       17,656
+u_dma       99,394          18,426   4       17,282
+u_ctx       70,811          11,903   18      11,760
+u_obs       70,102          8,081    0       7,967
+u_cq        55,611          10,544   16      11,864
+u_retx      45,530          7,807    4       7,791
+u_desc      37,067          6,641    4       6,461
+u_ktu       33,673          6,632    8       11,277
+u_sched     28,442          4,484    3       6,103
+u_csr       16,005          3,344    0       3,341
+top glue    1,041           195      0       143 (and 240 unnamed)
+total       1,009,279       182,184  86      193,658
+==========  ==============  =======  ======  ================================
 
-Ten worst setup paths at WC (``setup_synth.paths.txt``), all met:
+The earlier run synthesized revision 397fa82 with uncommitted RTL of its time, flattened;
+units have changed since, so only the rows of ``u_txb``, ``u_rxp``, ``u_ktu``, ``u_sched`` and
+``u_cq`` differ mainly by this revision's changes. The TX FIFO (``u_txb.u_txf``) went from
+18,688 flops to about 520 (256 flag flops, the tiling's 144-bit hold register, pointers and
+synchronizers; counted by the register names in the netlist); the RX FIFO (``u_rxp.u_rxf``)
+from 2,352 to about 270. The lower single-port
+threshold moved the key and page RAMs of ``u_ktu``, the scheduler tables and the CQ table to
+macros. ``u_rxp`` grew by its own changes since the earlier run.
 
-=====  ======================================  ==============================================
-slack  startpoint                              endpoint
-=====  ======================================  ==============================================
-645.6  an unnamed flop (``u_resp``)            ``u_resp.u_eng.u_pkq.ram_cnt_reg[1]``
-647.7  ``u_desc.u_sq.u_rec_ram.rdata[26]``     ``u_desc.u_sq.u_rec_ram.mem_reg[7][49]``, and
-                                               the same register's words 1 to 6 (6 paths)
-650.7  ``u_desc.u_sq.u_rec_ram.rdata[26]``     ``u_desc.u_sq.u_rec_ram.mem_reg[0][49]``
-657.0  ``u_desc.u_sq.u_rec_ram.rdata[26]``     ``u_desc.u_sq.u_rec_ram.mem_reg[7][54]``
-=====  ======================================  ==============================================
+The 20 worst setup paths at WC (``timing/setup_top20.txt``) are three classes, all met:
 
-The worst path is a control flop of the responder's packet queue driving a buffer chain of ten
-stages (fanout about 10 each) into the queue's RAM write enable ``u_resp.u_eng.u_pkq.ram_write``
-(fanout 14, 349 ps slew) and from there the RAM count register. The next are the descriptor
-cache's SQ record RAM, a flop array, written from its own read data through the record update
-logic. The worst mac_clk path is ``m_axis_tx_tready`` (input delay 640 ps) to the TX FIFO's
-Gray frame pointer.
+=========  =====================================================  =============================
+slack      startpoint                                             endpoint
+=========  =====================================================  =============================
+870, 887   ``u_seg/u_load.ld_slot[0]``                            ``u_seg/u_load.l2_rem[30]``,
+                                                                  ``[29]``
+896        ``u_desc/u_rq.p1_idx[2]``                              ``u_desc/u_rq.u_rec_ram``
+                                                                  flop array, bit 50 of every
+                                                                  word (8 paths)
+898 - 899  ``u_desc/u_sq.u_rec_ram.rdata[18]``                   ``u_desc/u_sq.u_rec_ram`` flop
+                                                                  array (10 paths)
+=========  =====================================================  =============================
+
+The worst mac_clk endpoint is the RX FIFO's owed-abort counter ``u_rxp/u_rxf.w_pend_reg``; the
+worst crossing ends at the TX FIFO's Gray frame count ``u_txb/u_txf.rfrm_gray_reg`` (from the
+flag flops through the read side's frame count).
 
 enclosure-100g
 ~~~~~~~~~~~~~~
 
 Not finished at the time of writing: see *What was not run*.
 
+Layout size
+-----------
+
+The requirements take the smallest configuration through the layout whole or, past 40,000
+cells, unit by unit. boot-25g has 1,009,279 standard cells, so ``make pnr`` must run it unit by
+unit (``syn/config_boot.mk`` records this). Only ``u_csr`` (16,005), ``u_sched`` (28,442),
+``u_ktu`` (33,673) and ``u_desc`` (37,067) are under 40,000 cells on their own; the other nine
+units are 45,000 to 182,000 cells, beyond what this flow routes on the shared machines (about
+30,000 cells an hour, 18 GB for 60,000). Their size has to come down first (below).
+
 Recommendations
 ---------------
 
-By unit and path, for the RTL owners. At synthesis boot-25g meets both clocks with about 650 ps
-of setup margin before wires; the items below are about size, which decides whether the layout
-(``make pnr``) is possible at all, and about the paths that will lose their margin first once
-wires and clock skew are added.
+By unit, for the RTL owners. boot-25g meets both clocks at synthesis with 870 ps of margin
+before wires, so the items are about size first.
 
-``u_txb.u_txf`` (TX asynchronous FIFO, ``rtl/txb/omr_txb.v`` ``TXF_DEPTH``)
-   128 entries of a whole beat in flops: 18,688 flops at boot-25g (half of the unit's flops)
-   and 73,984 at enclosure-100g, and a 128-way read multiplexer of 146 or 578 bits on mac_clk.
-   The frame is complete in the TX packet buffer before it is eligible, and core_clk moves more
-   bytes per second than mac_clk, so the FIFO can run cut-through at the frame's first beat with
-   a depth that covers the synchronizer latency and the packet buffer's read bubbles (16 to 32
-   entries), or its storage can go to the ``fakeregfile`` macros, which have separate write and
-   read clocks, through a two-clock RAM wrapper in ``rtl/common``. The same holds, at 16
-   entries, for ``u_rxp.u_rxf``.
+Two-port wrapper threshold (``rtl/common/omr_ram_1r1w.v``, ``FLOP_MAX_BITS``)
+   At 4,096 bits it keeps 44,664 flops of boot-25g in sixteen flop arrays of 1.3 to 4 Kbit,
+   each with its read multiplexer: the four SGE banks of ``u_seg.u_wqe`` (4,096 each),
+   ``u_seg.u_wqe.u_hdr_ram`` (1,912), ``u_seg.u_load.u_stat_ram`` (1,696),
+   ``u_rxp.u_vrd.u_thq`` (4,096) and ``u_rsq`` (3,360), ``u_rxp.u_regs.u_log`` (1,296),
+   ``u_resp.u_cls.u_pd_ram`` (3,824), ``u_cxb_ram`` (3,056), ``u_cxa_ram`` (2,304),
+   ``u_resp.u_scr.u_tag_qid`` (1,792), ``u_cq.u_in.u_fifo`` (3,472), ``u_sched.u_db_fifo``
+   (1,472). A threshold of 1,024 bits, as the single-port wrapper now has, maps them to
+   ``fakeregfile`` macros (``fakeregfile_32x46`` holds 1,472 bits in 82 um2; the same bits in
+   flops take about 540 um2).
 
-``u_seg.u_wqe`` (SGE RAMs) and the other RAMs of 1 to 4 Kbit
-   ``FLOP_MAX_BITS = 4096`` keeps every array up to 4 Kbit in flops. A macro is about ten times
-   denser than DFFHQx4 flops (fakeregfile_32x46: 82 um2 for 1,472 bits; the same bits in flops:
-   537 um2), so lowering the wrappers' threshold to 1 Kbit would move 19 wrapper RAMs of 1.4 to
-   4 Kbit at boot-25g (55,472 bits: the four SGE banks, ``u_rxp.u_vrd``, ``u_resp.u_cls``,
-   ``u_cq``, ``u_ktu``, ``u_seg``, ``u_sched``, ``u_rxp.u_regs``, ``u_resp.u_scr``) to macros,
-   less the hold register each tiling adds, with their read multiplexers. Arrays outside the
-   wrappers of 1 to 4 Kbit: ``u_cq.u_wr.u_df`` and ``u_txb.u_ing_req.u_pendq`` (``omr_sync_fifo``
-   rings), ``u_obs`` counters and snapshots, ``u_retx.u_fwd.st_reg``.
+Flop-ring FIFOs over 1 Kbit (``omr_sync_fifo``)
+   ``u_txb.u_ing_req.u_pendq`` and ``u_ing_rsp.u_pendq`` (2,954 flops each),
+   ``u_txb.u_ing_ack.u_pendq`` (1,203), ``u_cq.u_wr.u_df`` (2,790),
+   ``u_ctx.u_wb.u_line_fifo`` (1,072): ``omr_ram_fifo`` keeps the same channel with the
+   entries in a RAM (latency three cycles when not empty).
 
-``u_resp.u_eng.u_pkq`` (worst setup path)
-   The RAM write enable is decoded from a high-fanout control register through a ten-stage
-   buffer chain and then drives 14 loads at 349 ps slew. Register the write enable (and the
-   count update it gates) one cycle earlier, or duplicate the source register, so the decode
-   and the fanout sit in different cycles.
+``u_txb`` descriptor pipeline
+   The ingress paths carry the whole 398-bit frame descriptor through every stage of the
+   header checksum (``u_hsum.in_desc``, ``a_desc_reg``, ``b_desc_reg``, ``c_desc_reg``,
+   ``u_skid.skid_data_reg``, ``hs_desc``, ``cur_desc_reg``): about 2,800 flops per ingress. The
+   stages need only the fields they compute on; the rest can wait in one FIFO beside the
+   pipeline.
 
-``u_desc.u_sq.u_rec_ram`` (SQ record RAM, read-modify-write in one cycle)
-   The record is read, updated and written back through flops with the update logic between
-   ``rdata`` and the write port. Above 4 Kbit this RAM becomes a macro, whose read takes about
-   220 ps of its own; the update should then get its own pipeline stage (read, update register,
-   write) with a bypass for back-to-back updates of one record.
+``u_seg`` (182,492 cells, the largest unit)
+   Besides the SGE banks above, the worst setup path: ``u_load.ld_slot`` selects a slot's
+   remaining length into ``l2_rem`` (870 ps margin at synthesis). Register the selected slot's
+   fields before the subtract if the margin goes after placement.
+
+``u_desc.u_sq`` and ``u_rq`` record RAM (read-modify-write in one cycle)
+   The record is read, updated and written back through a flop array in one cycle; this is the
+   next class of paths (896 to 899 ps margin). When the array becomes a macro (its size is at
+   the wrappers' threshold), the update needs its own stage (read, update register, write) with
+   a bypass for back-to-back updates of one record.
+
+Slew
+   55 pins exceed the 320 ps slew limit before buffering (worst 1,129 ps in ``u_cq``, 663 ps on
+   the read-enable fan-out of ``u_resp.u_eng.u_pkq``'s macro); the placement stage's repair
+   buffers them, and high-fanout enables of wide macro buses are the first paths to check after
+   placement.
 
 What was not run
 ----------------
 
-- enclosure-100g: see its section above.
-- No layout (``make pnr``): ``syn/config_boot.mk`` carries the layout settings, not yet run.
-  boot-25g has 1,046,809 cells, far past the requirements' 40,000, so the layout is unit by unit;
-  at the sizes above even single units (``u_txb``, ``u_seg``) are 150,000 to 200,000 cells,
-  beyond what this flow routes in a working session on the shared machines. The size
-  recommendations above come first.
-- Unit-by-unit synthesis (``make synth-unit``) was not run. It needs ``syn/omr.sdc`` to accept a
-  unit's clock port ``clk``, which it does not yet do.
-- No timing with wires: figures are of the synthesized netlist with ideal clocks and no wire
-  load; ASAP7 wires add delay after placement. The resizer's pre-placement repair of the slew
-  violations was tried on boot-25g and stopped for lack of memory on the shared machine; it is
-  not part of the targets.
+- enclosure-100g with this revision's RTL: see its section above.
+- No layout (``make pnr``); see *Layout size*.
+- No unit-by-unit synthesis: ``syn/config_enclosure.mk`` can make one unit the top
+  (``OMR_UNIT``), but ``syn/omr.sdc`` names the top level's ports and no make target runs it.
+- No timing with wires or propagated clocks, and no buffering after synthesis: the figures
+  are of the synthesized netlist with ideal clocks.
 - No gate-level simulation of the synthesized netlist.

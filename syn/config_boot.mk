@@ -34,13 +34,16 @@ OMR_TX_REQ_CREDITS := 46
 include $(dir $(lastword $(MAKEFILE_LIST)))config_enclosure.mk
 
 # ---- layout (make pnr), not yet run ----------------------------------------------------------
-# The requirements take the smallest configuration through the flow whole or, past 40,000
-# cells, unit by unit (OMR_UNIT) from this file and the one SDC. boot-25g synthesizes to far more
-# than 40,000 cells (doc/synthesis.rst), so the layout is unit by unit. Each unit keeps the
-# settings below; a unit that needs others names them here with its reason.
+# Decision: unit by unit. The requirements take the smallest configuration through the flow
+# whole or, past 40,000 cells, unit by unit (OMR_UNIT) from this file and the one SDC.
+# make synth-boot counts 1,009,279 standard cells at boot-25g (doc/synthesis.rst, Layout size).
+# Per unit, only u_csr (16,005), u_sched (28,442), u_ktu (33,673) and u_desc (37,067) are under
+# 40,000; the other nine units (45,530 to 182,492) must shrink before their layout is
+# practical. Each unit keeps the settings below; a unit that needs others names them here with
+# its reason.
 #
-# Floorplan from the cell area: 45 % of the core, so that macros (fakeram, fakeregfile) and the
-# flop arrays of the asynchronous FIFOs leave room for routing on ASAP7's M2 to M7.
+# Floorplan from the cell area: 45 % of the core, so that macros (fakeram, fakeregfile) leave
+# room for routing on ASAP7's M2 to M7.
 export CORE_UTILIZATION ?= 45
 export CORE_MARGIN      ?= 2
 export PLACE_DENSITY    ?= 0.60
