@@ -203,7 +203,30 @@ flag flops through the read side's frame count).
 enclosure-100g
 ~~~~~~~~~~~~~~
 
-Not finished at the time of writing: see *What was not run*.
+A synthesis of the revision before this one's RTL changes (6c0d7e2, with the flow settings of
+the earlier chapter: the FIFOs' entries in flops, the flop-array limit raised to 73,984 bits,
+the design flattened) finished its synthesis step; from its ``synth_stat.txt``:
+
+=============================  ============================================================
+figure                         value
+=============================  ============================================================
+cells                          1,889,553, of which 1,445 macros
+flops                          327,973; by the register names in the netlist
+                               ``u_txb.u_txf`` 74,121 and ``u_rxp.u_rxf`` 9,351 (the
+                               asynchronous FIFOs), ``u_dma`` 51,141, ``u_ctx`` 32,684,
+                               ``u_seg`` 32,279, ``u_rxp`` 29,269 and ``u_txb`` 27,146 besides
+                               their FIFOs, ``u_resp`` 24,446, ``u_obs`` 7,922, ``u_cq``
+                               7,111, ``u_desc`` 5,858, ``u_retx`` 5,268, ``u_ktu`` 5,223,
+                               ``u_sched`` 3,582, ``u_csr`` 1,289, others 11,283 (flops whose
+                               output net carries no unit name)
+area (Yosys, Liberty)          732,634 um2
+macros                         fakeregfile_128x64 1,095, fakeram_512x8 164, fakeram7_128x64
+                               120, fakeram7_256x256 36, fakeregfile_32x46 23,
+                               fakeregfile_64x64 4, fakeram_256x64 2, fakeram_256x128 1
+=============================  ============================================================
+
+Its timing was not part of this chapter's targets (it ran the earlier script). The synthesis of
+this revision (``make synth``): see *What was not run*.
 
 Layout size
 -----------
