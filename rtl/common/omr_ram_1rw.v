@@ -6,7 +6,7 @@
 //   port). The content after reset is undefined: no caller may rely on it.
 // Handshakes: none; every access is accepted.
 // Implementation: a behavioural register array by default. With OMR_ASAP7 defined, arrays above
-//   FLOP_MAX_BITS bits are tiled from the ASAP7 fakeram macros by omr_ram_macro (one macro column
+//   FLOP_MAX_BITS bits are tiled from the ASAP7 fakeram macros by omr_ram_asap7 (one macro column
 //   set per lane, since the macros have no write mask); smaller arrays stay as flops.
 module omr_ram_1rw #(
     parameter WIDTH         = 32,

@@ -3,6 +3,7 @@
 // warning (WIDTHEXPAND on its INIT comparison), and warnings stop the build.
 dv/checkers/omr_ram_1rw_chk.sv
 dv/checkers/omr_ram_1r1w_chk.sv
+dv/checkers/omr_ram_2clk_chk.sv
 dv/checkers/omr_sync_fifo_chk.sv
 dv/checkers/omr_ram_fifo_chk.sv
 dv/checkers/omr_skid_buf_chk.sv
