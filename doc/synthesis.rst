@@ -225,8 +225,11 @@ macros                         fakeregfile_128x64 1,095, fakeram_512x8 164, fake
                                fakeregfile_64x64 4, fakeram_256x64 2, fakeram_256x128 1
 =============================  ============================================================
 
-Its timing was not part of this chapter's targets (it ran the earlier script). The synthesis of
-this revision (``make synth``): see *What was not run*.
+Its timing was not measured: the run's own timing step, then ``syn/timing.tcl`` through the
+flow and OpenSTA alone on its netlist were each stopped for lack of memory on the shared
+machine (the first two by a memory guard at under 700 MB free, the last by the kernel's
+out-of-memory killer), so no enclosure-100g slack is claimed. The synthesis of this revision
+(``make synth``): see *What was not run*.
 
 Layout size
 -----------
@@ -288,7 +291,10 @@ Slew
 What was not run
 ----------------
 
-- enclosure-100g with this revision's RTL: see its section above.
+- enclosure-100g with this revision's RTL: ``make synth`` was started and had not finished
+  its synthesis step when this chapter was written; no cell count or slack of it is claimed.
+  No enclosure-100g timing exists (see its section above), so its failing paths, if any, are
+  not known.
 - No layout (``make pnr``); see *Layout size*.
 - No unit-by-unit synthesis: ``syn/config_enclosure.mk`` can make one unit the top
   (``OMR_UNIT``), but ``syn/omr.sdc`` names the top level's ports and no make target runs it.
