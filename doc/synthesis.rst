@@ -19,8 +19,12 @@ target                  what it runs
 ``make synth``          enclosure-100g (``syn/config_enclosure.mk``): synthesis, timing,
                         report, in ``build/syn/enclosure``
 ``make synth-boot``     boot-25g (``syn/config_boot.mk``), the same, in ``build/syn/boot``
-``make synth-timing``   timing and report again on the netlist of the last run of
-                        ``SYN_CONFIG=enclosure|boot``, with the SDC of the work tree
+``make synth-unit``     one unit alone, ``UNIT=omr_<unit>``, with the parameters ``omr_top``
+                        gives it in ``SYN_CONFIG=enclosure`` (default) or ``boot``, in
+                        ``build/syn/<config>-<unit>``, as the unit-by-unit layout takes it
+``make synth-timing``   timing and report again on the netlist of the last run named by
+                        ``SYN_CONFIG`` (``enclosure``, ``boot``, ``boot-omr_csr``, ...), with
+                        the SDC of the work tree
 ======================  ======================================================================
 
 The targets are in ``syn/flow.mk``, included by the Makefile, and are not part of ``make ci``.
@@ -79,10 +83,12 @@ so macro timing is not derated for the slow corner.
 Constraints
 -----------
 
-``syn/omr.sdc``: ``core_clk`` 2,500 ps and ``mac_clk`` 3,200 ps. Every port has an input or
-output delay of a fifth of its clock's period (500 ps, 640 ps): the MAC client ports and
-``mac_rst`` on ``mac_clk``, every other port on ``core_clk``; ``check_setup`` reports no
-unconstrained endpoint.
+``syn/omr.sdc``: ``core_clk`` 2,500 ps and ``mac_clk`` 3,200 ps, on the ports ``core_clk`` and
+``mac_clk`` of a configuration or ``clk`` and ``mac_clk`` of a unit alone (only the TX frame
+builder and the RX parser have ``mac_clk``). Every port has an input or output delay of a
+fifth of its clock's period (500 ps, 640 ps): the MAC client ports (``s_axis_rx_*``,
+``m_axis_tx_*``) and ``mac_rst`` on ``mac_clk``, every other port on ``core_clk``;
+``check_setup`` reports no unconstrained endpoint.
 
 The clocks are asynchronous, and every crossing is inside the two asynchronous FIFOs (the
 Gray pointers, the flush handshake levels and the read of an entry's flags into the read side).
@@ -296,8 +302,9 @@ What was not run
   No enclosure-100g timing exists (see its section above), so its failing paths, if any, are
   not known.
 - No layout (``make pnr``); see *Layout size*.
-- No unit-by-unit synthesis: ``syn/config_enclosure.mk`` can make one unit the top
-  (``OMR_UNIT``), but ``syn/omr.sdc`` names the top level's ports and no make target runs it.
+- Unit by unit, only ``make synth-unit UNIT=omr_csr SYN_CONFIG=boot`` was run, to try the
+  target: 15,952 standard cells, 3,344 flops, setup WNS +1,515.5 ps at WC, hold WNS +48.8 ps
+  at BC. No other unit was synthesized alone.
 - No timing with wires or propagated clocks, and no buffering after synthesis: the figures
   are of the synthesized netlist with ideal clocks.
 - No gate-level simulation of the synthesized netlist.

@@ -3,10 +3,9 @@
 # boot-25g and includes this file, so both configurations share every flow setting below. Paths
 # are taken from this file's place in its tree, so a copy of the tree under build/syn runs alone.
 #
-# OMR_UNIT selects one unit instead of the whole configuration, for the unit-by-unit layout of
-# make pnr: a unit's module is the top and VERILOG_TOP_PARAMS carries the parameters that
-# omr_top gives it. Empty means the whole configuration. No make target uses it yet, and
-# syn/omr.sdc names the top level's ports, not a unit's (doc/synthesis.rst, What was not run).
+# OMR_UNIT selects one unit instead of the whole configuration (make synth-unit, and the
+# unit-by-unit layout of make pnr): a unit's module is the top and VERILOG_TOP_PARAMS carries
+# the parameters that omr_top gives it. Empty means the whole configuration.
 
 OMR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 OMR_UNIT ?=

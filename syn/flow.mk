@@ -2,7 +2,11 @@
 # make ci. Each step prints one PASS or FAIL line and a failing step stops the target.
 #   make synth          enclosure-100g (syn/config_enclosure.mk), in build/syn/enclosure
 #   make synth-boot     boot-25g (syn/config_boot.mk), in build/syn/boot
-#   make synth-timing SYN_CONFIG=enclosure|boot
+#   make synth-unit UNIT=omr_<unit> [SYN_CONFIG=enclosure|boot]
+#                       one unit alone with the parameters omr_top gives it in that
+#                       configuration (OMR_UNIT), in build/syn/<config>-<unit>, as the
+#                       unit-by-unit layout will take it
+#   make synth-timing SYN_CONFIG=enclosure|boot|<config>-<unit>
 #                       timing and report again on the netlist of the last run, with the SDC
 #                       of the work tree
 # Steps: rtl/ and syn/ are copied to build/syn/tree-<config>, so that edits during a run do not
@@ -14,14 +18,22 @@
 NUM_CORES  ?= 2
 SYN_CONFIG ?= enclosure
 SYN_DIR     = $(CURDIR)/$(B)/syn
-# The flow's own make, without this make's flags and variables.
+# The flow's own make, without this make's flags and variables. A run name is a configuration,
+# or a configuration and a unit joined by '-' (boot-omr_csr).
+syn_cfg  = $(firstword $(subst -, ,$(1)))
+syn_unit = $(word 2,$(subst -, ,$(1)))
 syn_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS nice -n 15 make --no-print-directory \
-  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/tree-$(1)/syn/config_$(1).mk \
-  WORK_HOME=$(SYN_DIR)/$(1) NUM_CORES=$(NUM_CORES)
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/tree-$(1)/syn/config_$(call syn_cfg,$(1)).mk \
+  WORK_HOME=$(SYN_DIR)/$(1) NUM_CORES=$(NUM_CORES) \
+  $(if $(call syn_unit,$(1)),OMR_UNIT=$(call syn_unit,$(1)))
 
-.PHONY: synth synth-boot synth-timing
+.PHONY: synth synth-boot synth-unit synth-timing
 synth:
 	@$(MAKE) --no-print-directory syn-run SYN_CONFIG=enclosure
+
+synth-unit:
+	@if [[ -z "$(UNIT)" ]]; then echo "FAIL            synth-unit  (UNIT is not set)"; exit 1; fi
+	@$(MAKE) --no-print-directory syn-run SYN_CONFIG=$(SYN_CONFIG)-$(UNIT)
 
 synth-boot:
 	@$(MAKE) --no-print-directory syn-run SYN_CONFIG=boot

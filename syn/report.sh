@@ -43,8 +43,11 @@ worst() {
 }
 worst "$t/setup_worst.txt" >"$t/setup_groups.txt"
 worst "$t/hold_worst.txt" >"$t/hold_groups.txt"
-grep -q core_clk "$t/setup_groups.txt" && grep -q mac_clk "$t/setup_groups.txt" ||
-  fail "worst setup slack of core_clk or mac_clk not parsed"
+one_clock=0
+grep -q '^one clock' "$t/cdc_core_mac.txt" && one_clock=1
+grep -q core_clk "$t/setup_groups.txt" || fail "worst setup slack of core_clk not parsed"
+[[ $one_clock == 1 ]] || grep -q mac_clk "$t/setup_groups.txt" ||
+  fail "worst setup slack of mac_clk not parsed"
 
 # Summary rows: startpoint, endpoint, slack (last field numeric).
 rows() { awk 'NF >= 5 && $(NF) ~ /^-?[0-9.]+$/ && $2 ~ /^\(/ { print $1, $3, $(NF) }' "$1"; }
@@ -54,10 +57,10 @@ rows "$t/cdc_core_mac.txt" >"$t/cdc.txt"
 rows "$t/cdc_mac_core.txt" >>"$t/cdc.txt"
 pat=$(echo "$cdc" | sed 's/ /|/g')
 bad_cdc=$(awk -v p="(^|[./])($pat)[./]" '!($1 ~ p && $2 ~ p)' "$t/cdc.txt" | wc -l)
-[[ -s $t/cdc.txt ]] || fail "no path between the clocks found: crossings not timed"
+[[ $one_clock == 1 || -s $t/cdc.txt ]] || fail "no path between the clocks: crossings not timed"
 
 {
-  echo "synthesis and timing of $name (make synth / make synth-boot), slow corner WC setup"
+  echo "synthesis and timing of $name (syn/flow.mk): setup at the slow corner WC"
   echo
   echo "cells per unit (synth_stat.txt): unit, standard cells, flops, macros, area (um2)"
   cat "$t/units.txt"
@@ -70,7 +73,11 @@ bad_cdc=$(awk -v p="(^|[./])($pat)[./]" '!($1 ~ p && $2 ~ p)' "$t/cdc.txt" | wc 
   echo "20 worst setup paths: startpoint endpoint slack (ps)"
   sed 's/^/  /' "$t/setup_top20.txt"
   echo
-  echo "paths between the clocks: $(wc -l <"$t/cdc.txt"), outside the FIFOs ($cdc): $bad_cdc"
+  if [[ $one_clock == 1 ]]; then
+    echo "paths between the clocks: none, the design has one clock (crossing check not run)"
+  else
+    echo "paths between the clocks: $(wc -l <"$t/cdc.txt"), outside the FIFOs ($cdc): $bad_cdc"
+  fi
   echo "check_setup findings (lines): $(grep -c . "$t/check_setup.txt")"
 } >"$out"
 

@@ -17,11 +17,22 @@ report_checks -path_delay min -scenes BC -group_path_count 1 -format end > $d/ho
 report_checks -path_delay min -scenes BC -group_path_count 20 -endpoint_path_count 1 \
   -sort_by_slack -format summary > $d/hold_paths.txt
 
-# Every path between the two clocks, one per endpoint, for the crossing check.
-report_checks -path_delay max -scenes WC -from [get_clocks core_clk] -to [get_clocks mac_clk] \
-  -group_path_count 100000 -endpoint_path_count 1 -format summary > $d/cdc_core_mac.txt
-report_checks -path_delay max -scenes WC -from [get_clocks mac_clk] -to [get_clocks core_clk] \
-  -group_path_count 100000 -endpoint_path_count 1 -format summary > $d/cdc_mac_core.txt
+# Every path between the two clocks, one per endpoint, for the crossing check. A unit without
+# mac_clk has no crossing; the files then say so, and syn/report.sh prints it.
+if {[llength [get_clocks -quiet mac_clk]]} {
+  report_checks -path_delay max -scenes WC -from [get_clocks core_clk] \
+    -to [get_clocks mac_clk] -group_path_count 100000 -endpoint_path_count 1 -format summary \
+    > $d/cdc_core_mac.txt
+  report_checks -path_delay max -scenes WC -from [get_clocks mac_clk] \
+    -to [get_clocks core_clk] -group_path_count 100000 -endpoint_path_count 1 -format summary \
+    > $d/cdc_mac_core.txt
+} else {
+  foreach f {cdc_core_mac cdc_mac_core} {
+    set fh [open $d/$f.txt w]
+    puts $fh "one clock: no mac_clk in this design"
+    close $fh
+  }
+}
 
 # Unconstrained endpoints, unclocked registers, missing port delays; slew and load limits.
 check_setup -verbose > $d/check_setup.txt
