@@ -297,10 +297,11 @@ Slew
 What was not run
 ----------------
 
-- enclosure-100g with this revision's RTL: ``make synth`` was started and had not finished
-  its synthesis step when this chapter was written; no cell count or slack of it is claimed.
-  No enclosure-100g timing exists (see its section above), so its failing paths, if any, are
-  not known.
+- enclosure-100g with this revision's RTL: ``make synth`` ran for 68 minutes and was stopped
+  during the ABC mapping of the last of its fourteen modules (``u_txb``), after the shared
+  machine had stayed at 25 to 200 MB of free memory for a quarter of an hour; no cell count or
+  slack of it is claimed. No enclosure-100g timing exists (see its section above), so its
+  failing paths, if any, are not known.
 - No layout (``make pnr``); see *Layout size*.
 - Unit by unit, only ``make synth-unit UNIT=omr_csr SYN_CONFIG=boot`` was run, to try the
   target: 15,952 standard cells, 3,344 flops, setup WNS +1,515.5 ps at WC, hold WNS +48.8 ps
