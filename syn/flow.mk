@@ -56,6 +56,9 @@ syn-flow:
 
 # The timing step reads the SDC of the work tree, copied over the run's copy of it.
 synth-timing:
+	@if ! ls $(SYN_DIR)/$(SYN_CONFIG)/results/asap7/*/base/1_synth.odb >/dev/null 2>&1; then \
+	  echo "FAIL            synth:$(SYN_CONFIG):timing  (no synthesized netlist of this run)"; \
+	  exit 1; fi
 	@cp syn/omr.sdc syn/timing.tcl $(SYN_DIR)/tree-$(SYN_CONFIG)/syn/
 	@cp syn/omr.sdc $(SYN_DIR)/$(SYN_CONFIG)/results/asap7/*/base/1_synth.sdc
 	@rm -rf $(SYN_DIR)/$(SYN_CONFIG)/timing && mkdir -p $(SYN_DIR)/$(SYN_CONFIG)/timing
