@@ -279,8 +279,9 @@ Depth and storage
    a missed beat inside a frame is an underrun that the MAC client interface forbids. The TX
    FIFO therefore stays store and forward (``COMMIT = 1``) at its depth, one largest frame and
    half of the next (128 entries at both configurations), and its storage moves to macros: 128
-   x 576 bits are 9 ``fakeregfile_128x64`` at enclosure-100g and 128 x 144 bits 3 at boot-25g,
-   instead of 73,728 and 18,432 data flops. The RX FIFO keeps 16 entries (the core side reads
+   x 576 bits are 9 ``fakeregfile_128x64`` at enclosure-100g (by the shape choice; that
+   configuration's synthesis did not finish) and 128 x 144 bits 3 at boot-25g (counted by
+   ``make synth-boot``), instead of 73,728 and 18,432 data flops. The RX FIFO keeps 16 entries (the core side reads
    every cycle and is faster than the MAC); its 16 x 577 and 16 x 145 data bits are above the
    threshold and map to ``fakeregfile_32x46`` columns. Per FIFO there remain the flags (2 x
    ``DEPTH``), the pointers and synchronizers, and the tiling's hold register (``WIDTH``).
