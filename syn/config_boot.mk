@@ -1,15 +1,9 @@
 # OpenROAD flow design configuration: boot-25g, the smallest configuration, on ASAP7.
-# Used by syn/synth.sh (make synth-boot, make pnr). It names the configuration's wrapper and
-# macros and takes every other synthesis setting from syn/config_enclosure.mk; the layout
-# settings below apply to make pnr.
+# Used by make synth-boot and make pnr. It names the configuration's wrapper and sizes and takes
+# every other synthesis setting, the macro list among them, from syn/config_enclosure.mk; the
+# layout settings below apply to make pnr.
 
 OMR_CONFIG_TOP := omr_boot_25g
-# Macros: the fakeram and fakeregfile shapes that the RAM wrappers pick at this configuration.
-OMR_MACROS := fakeram7_128x64 fakeram7_64x256 fakeram_256x128 fakeregfile_64x64
-# Largest array allowed in flops: the TX asynchronous FIFO, 128 x 146 bits here (see
-# syn/config_enclosure.mk).
-OMR_MEMORY_MAX_BITS := 18688
-
 # Top-level sizes (omr_boot_25g's parameters of omr_top) and omr_top's derived values, for
 # unit-by-unit runs; see syn/config_enclosure.mk.
 OMR_DATA_W         := 128
@@ -40,13 +34,16 @@ OMR_TX_REQ_CREDITS := 46
 include $(dir $(lastword $(MAKEFILE_LIST)))config_enclosure.mk
 
 # ---- layout (make pnr), not yet run ----------------------------------------------------------
-# The requirements take the smallest configuration through the flow whole or, past 40,000
-# cells, unit by unit (OMR_UNIT) from this file and the one SDC. boot-25g synthesizes to far more
-# than 40,000 cells (doc/synthesis.rst), so the layout is unit by unit. Each unit keeps the
-# settings below; a unit that needs others names them here with its reason.
+# Decision: unit by unit. The requirements take the smallest configuration through the flow
+# whole or, past 40,000 cells, unit by unit (OMR_UNIT) from this file and the one SDC.
+# make synth-boot counts 1,009,279 standard cells at boot-25g (doc/synthesis.rst, Layout size).
+# Per unit, only u_csr (16,005), u_sched (28,442), u_ktu (33,673) and u_desc (37,067) are under
+# 40,000; the other nine units (45,530 to 182,492) must shrink before their layout is
+# practical. Each unit keeps the settings below; a unit that needs others names them here with
+# its reason.
 #
-# Floorplan from the cell area: 45 % of the core, so that macros (fakeram, fakeregfile) and the
-# flop arrays of the asynchronous FIFOs leave room for routing on ASAP7's M2 to M7.
+# Floorplan from the cell area: 45 % of the core, so that macros (fakeram, fakeregfile) leave
+# room for routing on ASAP7's M2 to M7.
 export CORE_UTILIZATION ?= 45
 export CORE_MARGIN      ?= 2
 export PLACE_DENSITY    ?= 0.60
