@@ -1,0 +1,171 @@
+Key and translation unit testbench
+==================================
+
+The unit testbench of the key and translation unit ``omr_ktu`` (top ``omr_ktu_tb``, files in
+``dv/unit/ktu``, file list ``dv/unit/ktu/omr_ktu_tb.f``, test lines in
+``dv/unit/ktu/tests.txt``). Its stimulus, reference model and checks are written from the
+specification: the *Key and translation unit* chapter (Clients, Non-blocking behaviour and
+ordering, Invalidation, Checks and syndromes, Latency and throughput, Registers, Events), the
+*Unit interfaces* chapter (Conventions, Configuration parameters, Key and translation unit, DMA
+client ports, Register bus) and the *DRAM structures* chapter (Key table and page lists). From
+the RTL it takes only the port list; no expected value comes from the design.
+
+.. contents::
+   :local:
+
+Running
+-------
+
+Each line of ``dv/unit/ktu/tests.txt`` is one test in the runner format; ``make test
+TESTS='ktu_*'`` builds and runs them. ``-DCFG_BOOT`` selects boot-25g (128-bit data, QID_W 7,
+16 keys, 32 pages, 2 walks), otherwise enclosure-100g (512 bits, QID_W 15, 128 keys, 256
+pages, 4 walks). Plusargs: ``+test=NAME``, ``+seed=N`` (every random choice), ``+n=N``,
+``+max_cycles=N`` (cycle watchdog), ``+verbose=2`` (every accepted request, result piece and
+walk read) and the test's own plusargs below.
+
+A test passes when it exits 0 and prints ``TEST PASSED: <n> checks`` (the base classes'
+verdict: no failed check, and at least one check ran). Every test prints ``RESULT``,
+``PREDICTED`` (the reference model's outcomes: translated, split, violation, walk error,
+zero-length), ``WALKS`` (walk reads by kind, with errors, and the most outstanding at once),
+``EVENTS`` and the latency of each client.
+
+Structure
+---------
+
+On the project's base classes (``omr_base_pkg``), one class per file, collected by the package
+``omr_ktu_tb_pkg``; every component drives at the rising edge with non-blocking assignments and
+samples the values before it.
+
+``omr_ktu_tb``, ``omr_ktu_tb_if``
+   Top (clock at 400 MHz, the DUT, the test chosen by ``+test``) and one interface with every
+   port. Clients are indexed as in the chapter's client table: 0 ``gat``, 1 ``rrd``, 2
+   ``rpl``, 3 ``rtx``; index ``c`` of the result arrays is client ``c``'s result port.
+``ktu_client_agent`` (four)
+   Offers queued requests in order, holds each until taken; random idle cycles.
+``ktu_out_mon`` (four)
+   Takes result pieces: random ready on ``greq`` and ``grsp``; ``rplr`` and ``rtxr`` have no
+   ready and are taken every valid cycle.
+``ktu_err_mon``
+   ``m_err`` with random ready.
+``ktu_reg_driver``
+   Register bus accesses, one at a time; an access without ack within 64 cycles fails.
+``ktu_dram_model``
+   The DMA context client over a byte memory holding the key table and page lists (fields
+   little-endian). Read latency per test (acceptance to first beat), random request ready,
+   responses in request order, ``ceil(len/KEEP_W)`` beats from lane 0, held until ready. Error
+   ranges: a read that overlaps one returns ``err`` on every beat. Every read must be a whole key
+   entry below ``KEY_COUNT`` or one page-list entry of a written list, else the check fails.
+``ktu_ref_model``
+   The checks and the translation (below), given the key table the test wrote, ``KEY_BASE``,
+   ``KEY_COUNT`` and the error ranges.
+``ktu_scoreboard``
+   One expected queue per client, in that client's acceptance order (the chapter orders results
+   per client; clients overtake each other). Each piece is compared field by field; a
+   placement piece with ``last`` or any errored piece ends its request, so one mismatch does not
+   misalign the rest. ``m_err`` reports are matched as a multiset of (qid, syndrome), since no
+   order across clients is stated. Latency: acceptance to the transfer of a request's last
+   piece.
+``ktu_test`` and one class per test
+   The key table (``KEY_COUNT`` = 8 x ``KEY_ENTRIES``, 32-byte aligned base, page lists after
+   it), regions (contiguous or paged, any base VA, lengths from one byte to 2^40), requests inside
+   or around them, each predicted before it is queued.
+
+Reference model
+---------------
+
+* Length zero: one zero-length piece, no error, address not checked.
+* A violation: key index not below ``KEY_COUNT``; entry not written or not valid; key tag
+  (low byte of the key) differs; PD differs; the right missing (``gat`` local read, ``rrd``
+  remote read, ``rpl``/``rtx`` the request's ``acc``); ``[va, va + len)`` not inside
+  ``[base, base + length)`` (65-bit arithmetic).
+* A key-entry read error, or a page-list read error for the request's page, gives
+  ``OMR_ERR_KEY_WALK``.
+* An error is one piece of the whole length, ``err`` set, address zero; syndrome
+  ``OMR_ERR_LOC_PROT`` for local and ``OMR_ERR_REM_ACC`` for remote accesses (compared on
+  ``rplr``/``rtxr``), and a report (qid, syndrome) on ``m_err`` for ``gat`` and ``rrd``.
+* Contiguous: ``pa + (va - base)``, split where the physical address crosses 4 KB. Paged:
+  ``list[(va >> 12) - (base >> 12)] + va mod 4096``, split where the virtual address crosses
+  4 KB, the second piece at the next list entry. ``first``/``last`` of a gather piece follow
+  the packet; a placement piece has ``last`` on the request's last piece.
+* The specification leaves one case open: a crossing request whose second page-list read
+  errors after its first piece went out. The tests make no such request.
+
+Also checked: event pulses (one walk-issued pulse per walk read, one walk-error pulse per
+errored walk read), walk reads outstanding never above ``KTU_WALKS``, every accepted request
+complete and every expected report received at the end, the unit's bound checker
+``omr_ktu_chk`` (held outputs, output space, walks), and the cycle watchdog.
+
+Tests
+-----
+
+Each runs on both configurations (``_enc``, ``_boot``), seeds fixed in the test list.
+
+``ktu_random``
+   Mixed hits and misses on all clients: three times as many keys as the key cache holds (a
+   tenth not valid), 40% paged, 70% of requests to a hot half-cache set; gather packets of one to
+   three pieces; 8% of requests made to violate one check; 4% zero-length gathers; random gaps
+   and backpressure; walk latency 20 to 200 cycles.
+``ktu_viol``
+   Every violation kind on every client, each between valid requests: index beyond
+   ``KEY_COUNT``, entry never written, not valid, tag, PD, each right missing (each of the four
+   accesses on ``rpl``/``rtx``), start below the base, end past the region, one byte past the
+   end, a request exactly ending at the region's end (no violation), a zero-length request with
+   a bad key (passes).
+``ktu_split``
+   Requests that end exactly at a 4 KB boundary, cross it by one byte, start one byte before it,
+   start at it, or are 4096 bytes unaligned, over contiguous regions with page-aligned, last-byte
+   and random physical bases and paged regions with aligned and unaligned bases.
+``ktu_walk_err``
+   A quarter of the key entries and a quarter of the paged regions' page lists in error ranges;
+   every request on them fails with ``OMR_ERR_KEY_WALK`` (the error is not cached), the rest pass.
+``ktu_nonblock``
+   One QP with a cold key among 16 QPs with hot keys (hot keys in distinct key cache slots,
+   warmed on every client; the cold key in a slot of its own). Walks take ``+walk_lat`` cycles
+   (1000). The cold QP's request goes to ``+cold_client`` (default ``rpl``) while the hot QPs'
+   requests stream on the clients of ``+hot_mask`` (default all others). Each hot request
+   offered while the walk is pending must have its result within 64 cycles of being offered
+   (a request held at its port counts); the cold request must take at least the walk latency. Prints ``MEASURE ktu_hot_lat_during_walk_mean`` and
+   ``_max``. ``ktu_nonblock_same`` puts the cold QP on ``gat`` with hot QPs on every client,
+   ``gat`` included.
+``ktu_walks``
+   Each round, every client asks for its own cold key with 400-cycle walks: the walk reads
+   outstanding at once must reach ``KTU_WALKS`` (the requirement's four walks in flight at
+   enclosure-100g) and never exceed it. Prints ``MEASURE ktu_walks_in_flight_max``.
+``ktu_inval``
+   Six rounds: traffic, drain, then changed entries (tag, rights, PD, physical address) with
+   ``INVAL_KEY`` for each, the same with one ``INVAL_ALL``, or changed page-list entries with
+   ``INVAL_PAGES``; the next round's traffic, old keys included, must see only the new entries.
+
+Results
+-------
+
+Runs of ``make test TESTS='ktu_*'`` on the current RTL:
+
+==========================  ===========================================================
+test                        result
+==========================  ===========================================================
+``ktu_nonblock_enc``        passes: hot latency during the walk mean 13.4, max 17 cycles
+``ktu_nonblock_boot``       passes: mean 13.7, max 20 cycles
+``ktu_walks_enc``           passes: 4 walk reads outstanding at most (``KTU_WALKS`` 4)
+``ktu_nonblock_same_*``     fails: hot ``gat`` requests behind the cold one wait for its walk
+                            (about 1,013 cycles)
+other ``ktu_*``             fail: valid requests refused as violations (below)
+==========================  ===========================================================
+
+Failures, with the diagnosis from ``+verbose=2`` traces (listed in the known-issues list):
+
+* Valid requests refused. A request whose key hit and whose page missed (or whose key was
+  fetched) is refused with ``OMR_ERR_LOC_PROT`` or ``OMR_ERR_REM_ACC`` when another request's key
+  fill, for a key in the same direct-mapped slot, lands between its walk and its replay. The
+  replay then misses the key, and the chapter's rule "a walk completed and still missing is a
+  violation" makes it refuse a key that is valid in DRAM. Seen in every test with more keys than
+  slots (most often at boot-25g, 16 slots). The rule needs to tell a tag mismatch in the walked
+  entry apart from a slot lost to another fill (for instance, by comparing the walk's own data).
+* Same-client non-blocking. The chapter orders results per client and lists hit-under-miss
+  within one client as not built; since the gather stream pairs with the header stream by
+  order, a hot QP's gather behind a cold one on the same client waits for the walk.
+* ``ktu_walks_boot``: the refusal above (the two-slot walk queue itself reached 2).
+
+A check was shown to fail on a deliberately wrong expectation once, in a scratch copy not
+committed: one byte added to the model's contiguous translation made ``ktu_nonblock_enc`` fail
+on its first piece.

@@ -1,0 +1,68 @@
+// ktu_client_agent: drives one request port of the key unit (s_gat, s_rrd, s_rpl or s_rtx).
+// Requests queued by the test are offered in order; once valid, a request is held with its
+// payload unchanged until it is taken (Unit interfaces, Channel handshake). gap_pct is the
+// share of cycles on which no new request is started; hold stops new ones. At acceptance the
+// request goes to the scoreboard.
+class ktu_client_agent extends omr_component;
+  vif_t              vif;
+  virtual omr_clk_if core;
+  int                c;
+  ktu_scoreboard     sb;
+  ktu_req            q      [$];
+  ktu_req            cur;
+  int unsigned       gap_pct     = 20;
+  bit                hold;
+  longint unsigned   n_acc;
+
+  function new(string name, omr_component parent, vif_t vif, virtual omr_clk_if core, int c,
+               ktu_scoreboard sb);
+    super.new(name, parent);
+    this.vif  = vif;
+    this.core = core;
+    this.c    = c;
+    this.sb   = sb;
+  endfunction
+
+  function bit idle();
+    return q.size() == 0 && cur == null;
+  endfunction
+
+  function void reset_state();
+    q.delete();
+    cur = null;
+  endfunction
+
+  virtual task run();
+    vif.req_valid[c] <= 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.rst) begin
+        vif.req_valid[c] <= 1'b0;
+        cur = null;
+        continue;
+      end
+      if (cur != null && vif.req_valid[c] && vif.req_ready[c]) begin
+        sb.accepted(cur, core.cycle);
+        info($sformatf("accepted %s", cur.convert2string()), 2);
+        n_acc++;
+        cur = null;
+      end
+      if (cur == null && q.size() != 0 && !hold && !rng.chance(gap_pct)) begin
+        cur             = q.pop_front();
+        cur.offer_cycle = core.cycle + 1;
+      end
+      vif.req_valid[c] <= (cur != null);
+      if (cur != null) begin
+        vif.req_qid[c]   <= cur.qid;
+        vif.req_pd[c]    <= cur.pd;
+        vif.req_key[c]   <= cur.key;
+        vif.req_va[c]    <= cur.va;
+        vif.req_len[c]   <= `OMR_FLEN_W'(cur.len);
+        vif.req_first[c] <= cur.first;
+        vif.req_last[c]  <= cur.last;
+        vif.req_acc[c]   <= cur.acc;
+        vif.req_tag[c]   <= cur.tag;
+      end
+    end
+  endtask
+endclass
