@@ -271,6 +271,26 @@ its cover point (below) to be reached: a test whose scenario did not happen fail
    Quiet directed checks of what is written back: FLUSH of a clean line writes nothing; FLUSH
    of a dirty line writes once; WRITE then INVAL writes nothing and a READ returns DRAM's older
    value; evicting clean lines writes nothing.
+``q1024``
+   READ and WRITE (60/40) over 1,024 random qids at enclosure-100g (the requirements' 1,024
+   QPs against 512 entries; 2 x ``CTX_ENTRIES`` = 32 at boot-25g), six clients at credit 16
+   without idle cycles, 200-cycle memory, DMA always ready. After a warm-up pass it prints the
+   lookups per cycle and the fraction of cycles in which some client presents a request the
+   cache refuses. No unit-level figure is specified for this load, so only the generic checks
+   decide the test.
+``hit_pattern``
+   All-hit sequences with 40% WRITE, ``+pattern=``: ``same_line`` (one qid for all clients),
+   ``two_lines`` (two qids of one set), ``same_way`` (one qid per set, each installed into an
+   empty set), ``same_set`` (every way of one set). Six clients at credit 16 without idle
+   cycles. Fails below one lookup per cycle (the target holds on every hit sequence) or on any
+   fill.
+``conflict_hit``
+   Parked misses must not slow hits on other sets. seg, resp and retx READ installed qids of
+   the even sets, each presenting on 20% of cycles; cq, csr and dbg READ many cold qids of a
+   quarter of the sets (the odd ones), at a credit of ``CTX_ROB`` / 8 each (16 at
+   enclosure-100g, 2 at boot-25g), 200-cycle memory. The hit clients' accepted lookups per
+   cycle with the misses running must not fall more than 0.02 below the rate measured with the
+   hit clients alone (windows of at least 4,000 cycles each); a phase without fills fails.
 
 Measurements
 ------------
@@ -288,6 +308,19 @@ Printed as ``MEASURE <name> ...`` lines:
   client_credit_total=96`` (test ``miss_tput``): accepted requests per cycle after a warm-up.
   The clients hold at most 96 requests, so the figure is bounded by 96 over the mean response
   latency: it shows the cache under the clients' credit, not its own limit.
+- ``ctx_q1024_lookups_per_cycle`` and ``ctx_q1024_refused_fraction`` (test ``q1024``). Runs of
+  ``make test TESTS='ctx_q1024_*'`` on the current RTL: 0.271 lookups per cycle with some
+  client refused on 36.7% of cycles at enclosure-100g (1,024 qids); 0.050 and 100% at
+  boot-25g (32 qids over 16 entries, two ways).
+- ``ctx_hit_pattern_lookups_per_cycle value=<v> ... pattern=<p> target=1.0`` (test
+  ``hit_pattern``). Runs of ``make test TESTS='ctx_hit_*'`` on the current RTL, all below the
+  target and listed as known failures: same line 0.72 (both configurations), two lines of one
+  set 0.83 (both), same way 0.91 enclosure-100g and 0.83 boot-25g, same set 0.91 and 0.83.
+- ``ctx_conflict_hit_rate_alone`` and ``ctx_conflict_hit_rate_with_misses`` (test
+  ``conflict_hit``), each with the fraction of the hit clients' presented cycles that were
+  refused (arbitration among the hit clients included). Runs of ``make test
+  TESTS='ctx_conflict_hit_*'`` on the current RTL: enclosure-100g 0.559 alone, 0.507 with 32
+  sets of parked misses (fails, listed as a known failure); boot-25g 0.565 and 0.576 (passes).
 - ``hit_latency_cycles`` and ``miss_latency_cycles`` in every test (a request counts as a miss
   when a fill of its qid was issued while it was outstanding).
 

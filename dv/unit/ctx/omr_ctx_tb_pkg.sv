@@ -22,6 +22,7 @@ package omr_ctx_tb_pkg;
   `include "ctx_dram_model.svh"
   `include "ctx_client_agent.svh"
   `include "ctx_env.svh"
+  `include "ctx_refuse_mon.svh"
   `include "ctx_test.svh"
   `include "ctx_test_random.svh"
   `include "ctx_test_merge.svh"
@@ -38,6 +39,9 @@ package omr_ctx_tb_pkg;
   `include "ctx_test_wb_err.svh"
   `include "ctx_test_wb_policy.svh"
   `include "ctx_test_miss_tput.svh"
+  `include "ctx_test_q1024.svh"
+  `include "ctx_test_hit_pattern.svh"
+  `include "ctx_test_conflict_hit.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic ctx_test create_test(string name, ctx_env env);
@@ -56,6 +60,9 @@ package omr_ctx_tb_pkg;
     ctx_test_wb_err       t_wb_err;
     ctx_test_wb_policy    t_wb_policy;
     ctx_test_miss_tput    t_miss_tput;
+    ctx_test_q1024        t_q1024;
+    ctx_test_hit_pattern  t_hit_pattern;
+    ctx_test_conflict_hit t_conflict_hit;
     case (name)
       "random": begin
         t_random = new(env, name);
@@ -116,6 +123,18 @@ package omr_ctx_tb_pkg;
       "miss_tput": begin
         t_miss_tput = new(env, name);
         return t_miss_tput;
+      end
+      "q1024": begin
+        t_q1024 = new(env, name);
+        return t_q1024;
+      end
+      "hit_pattern": begin
+        t_hit_pattern = new(env, name);
+        return t_hit_pattern;
+      end
+      "conflict_hit": begin
+        t_conflict_hit = new(env, name);
+        return t_conflict_hit;
       end
       default: return null;
     endcase
