@@ -14,6 +14,17 @@
 // traffic. After a write-side reset inside a frame, the writer goes on with that frame
 // (+wr_rst_resume=1, the default: the FIFO must drop the rest of it) or starts a new frame
 // (+wr_rst_resume=0: the FIFO may drop that one, taking it for the rest of the old one).
+// Reset-timing sweep (+sweep=KIND, default 0: resets at random times instead): 1 write side
+// alone, 2 read side alone, 3 both overlapping with the write side first, 4 both overlapping
+// with the read side first. Frames then have +sweep_len=N beats (default 8), and reset number i
+// starts when the first side's position is phase i mod N: at phase 0 between frames, at phase
+// k (1 to N - 1) inside a frame after k of its beats were taken (write side) or delivered (read
+// side).
+// The second reset of a pair starts at its clock's first falling edge at least lag ns after the
+// first, the lag cycling through 0, 1, 2, 4 and 8 ns while both last 8 cycles of their clocks,
+// so the two overlap either way. Resets are at least +sweep_gap=N write cycles apart (default
+// 300); the test runs until +sweep_n=N resets (default 5 x N, every phase at every lag)
+// and frames_target frames. The checks are the ones below.
 // Beat data carries its frame number and beat index, so every delivered beat names the frame
 // and position it came from. Checked:
 //   - every delivered frame is either complete and intact (all its beats, in order, m_last on
@@ -83,12 +94,22 @@ module omr_async_fifo_tb;
 
   // The half periods are plusargs, so Verilator cannot see that they are never zero.
   // verilator lint_off ZERODLY
-  real         wr_half_ns = 1.25;
-  real         rd_half_ns = 1.6;
+  real wr_half_ns = 1.25;
+  real rd_half_ns = 1.6;
   int unsigned frames_target = 3000;
-  bit          src_hold = (COMMIT == 1);
-  bit          wr_rst_resume = 1;
-  bit          next_damaged = 0;
+  bit src_hold = (COMMIT == 1);
+  bit wr_rst_resume = 1;
+  bit next_damaged = 0;
+  // Reset-timing sweep
+  int unsigned sweep_kind = 0;
+  int unsigned sweep_len = 8;
+  int unsigned sweep_gap = 300;
+  int unsigned sweep_n = 0;
+  int unsigned sweep_done = 0;
+  int unsigned sweep_quiet = 0;  // write cycles since the last reset ended
+  real sweep_t2 = -1.0;  // time the second reset of a pair is due (-1: none)
+  bit sweep_second_wr = 0;  // the second reset is the write side's
+  real SWEEP_LAG_NS[5] = '{0.0, 1.0, 2.0, 4.0, 8.0};
 
   initial begin
     int unsigned ps;
@@ -97,6 +118,10 @@ module omr_async_fifo_tb;
     if (!$value$plusargs("frames=%d", frames_target)) frames_target = 3000;
     if ($value$plusargs("src_hold=%d", ps)) src_hold = (ps != 0);
     if ($value$plusargs("wr_rst_resume=%d", ps)) wr_rst_resume = (ps != 0);
+    if ($value$plusargs("sweep=%d", ps)) sweep_kind = ps;
+    if ($value$plusargs("sweep_len=%d", ps)) sweep_len = ps;
+    if ($value$plusargs("sweep_gap=%d", ps)) sweep_gap = ps;
+    if (!$value$plusargs("sweep_n=%d", sweep_n)) sweep_n = 5 * sweep_len;
     // Start the read clock at an unrelated phase.
     #(0.37);
     forever #(rd_half_ns) rd_clk = ~rd_clk;
@@ -153,9 +178,39 @@ module omr_async_fifo_tb;
   int unsigned pulses = 0;
   int unsigned overflows = 0;
 
+  // Sweep: the phase and lag of the next reset, whether the first side is at that phase, and
+  // whether the sweep may start a reset now.
+  function automatic int unsigned sweep_phase();
+    return sweep_done % sweep_len;
+  endfunction
+
+  function automatic real sweep_lag();
+    return SWEEP_LAG_NS[(sweep_done/sweep_len)%5];
+  endfunction
+
+  function automatic bit sweep_ready();
+    return sweep_kind != 0 && sweep_done < sweep_n && sweep_quiet >= sweep_gap && !in_reset() &&
+        sweep_t2 < 0.0;
+  endfunction
+
+  function automatic bit wr_at_phase();
+    if (sweep_phase() == 0) return !src_in_frame;
+    return src_in_frame && src_beat == sweep_phase();
+  endfunction
+
+  // The first reset of a sweep step has started: schedule the second of a pair.
+  function automatic void sweep_started(bit first_wr);
+    if (sweep_kind >= 3) begin
+      sweep_t2        = $realtime + sweep_lag();
+      sweep_second_wr = !first_wr;
+    end
+    sweep_done++;
+  endfunction
+
   function automatic void start_frame();
     int unsigned len;
-    if (src_hold) len = tb_chance(10) ? DEPTH : tb_range(1, DEPTH - 1);
+    if (sweep_kind != 0) len = sweep_len;
+    else if (src_hold) len = tb_chance(10) ? DEPTH : tb_range(1, DEPTH - 1);
     else len = tb_chance(10) ? tb_range(DEPTH, 2 * DEPTH) : tb_range(1, DEPTH - 1);
     f_len.push_back(len);
     f_damaged.push_back(in_reset() || ($realtime < guard_until) || next_damaged);
@@ -175,6 +230,8 @@ module omr_async_fifo_tb;
       pct_beat      = tb_chance(15) ? 100 : tb_range(20, 80);
     end
     wr_phase_left--;
+    if (!in_reset()) sweep_quiet++;
+    else sweep_quiet = 0;
     if (wr_rst_left > 0) begin
       wr_rst_left--;
       if (wr_rst_left == 0) begin
@@ -190,7 +247,21 @@ module omr_async_fifo_tb;
           next_damaged = 1;
         end
       end
-    end else if (wr_cycle > 20 && !stop && tb_chance(1) && tb_chance(5)) begin
+    end else if (sweep_kind != 0 && sweep_t2 >= 0.0 && sweep_second_wr &&
+                 $realtime >= sweep_t2) begin
+      wr_rst      = 1'b1;
+      wr_in_rst   = 1;
+      wr_rst_left = 8;
+      sweep_t2    = -1.0;
+      reset_hits();
+    end else if (sweep_kind != 0 && wr_cycle > 20 && (sweep_kind == 1 || sweep_kind == 3) &&
+                 sweep_ready() && wr_at_phase()) begin
+      wr_rst      = 1'b1;
+      wr_in_rst   = 1;
+      wr_rst_left = 8;
+      reset_hits();
+      sweep_started(1);
+    end else if (sweep_kind == 0 && wr_cycle > 20 && !stop && tb_chance(1) && tb_chance(5)) begin
       wr_rst      = 1'b1;
       wr_in_rst   = 1;
       wr_rst_left = tb_range(1, 8);
@@ -265,6 +336,11 @@ module omr_async_fifo_tb;
   bit                      hold_q = 0;
   logic        [WIDTH+1:0] beat_q;
 
+  function automatic bit rd_at_phase();
+    if (sweep_phase() == 0) return !snk_in_frame;
+    return snk_in_frame && snk_beat == sweep_phase();
+  endfunction
+
   always @(negedge rd_clk) begin
     if (rd_phase_left == 0) begin
       rd_phase_left = tb_range(50, 2000);
@@ -278,7 +354,23 @@ module omr_async_fifo_tb;
         rd_in_rst = 0;
         reset_ends();
       end
-    end else if (rd_cycle > 20 && !stop && tb_chance(1) && tb_chance(5)) begin
+    end else if (sweep_kind != 0 && sweep_t2 >= 0.0 && !sweep_second_wr &&
+                 $realtime >= sweep_t2) begin
+      rd_rst      = 1'b1;
+      rd_in_rst   = 1;
+      rd_rst_left = 8;
+      sweep_t2    = -1.0;
+      reset_hits();
+      rd_resets++;
+    end else if (sweep_kind != 0 && rd_cycle > 20 && (sweep_kind == 2 || sweep_kind == 4) &&
+                 sweep_ready() && rd_at_phase()) begin
+      rd_rst      = 1'b1;
+      rd_in_rst   = 1;
+      rd_rst_left = 8;
+      reset_hits();
+      rd_resets++;
+      sweep_started(0);
+    end else if (sweep_kind == 0 && rd_cycle > 20 && !stop && tb_chance(1) && tb_chance(5)) begin
       rd_rst      = 1'b1;
       rd_in_rst   = 1;
       rd_rst_left = tb_range(1, 8);
@@ -389,6 +481,8 @@ module omr_async_fifo_tb;
   always @(posedge rd_clk) begin
     rd_cycle++;
     if (rd_cycle > MAX_RD_CYCLES) begin
+      $display("%0d frames sent, %0d delivered intact, %0d aborted, %0d of %0d sweep resets",
+               n_frames, intact, aborted, sweep_done, sweep_n);
       $display("TEST FAILED: watchdog at read cycle %0d", rd_cycle);
       $fatal(1, "watchdog");
     end
@@ -422,7 +516,9 @@ module omr_async_fifo_tb;
     m_ready     = 1'b0;
     $display("omr_async_fifo WIDTH %0d DEPTH %0d COMMIT %0d, write %0.1f ns, read %0.1f ns", WIDTH,
              DEPTH, COMMIT, 2 * wr_half_ns, 2 * rd_half_ns);
-    while (n_frames < frames_target) @(posedge rd_clk);
+    while (n_frames < frames_target || (sweep_kind != 0 && sweep_done < sweep_n)) begin
+      @(posedge rd_clk);
+    end
     stop = 1;
     while (src_in_frame || wr_rst || rd_rst) @(posedge rd_clk);
     t_stop = $realtime;
@@ -439,6 +535,10 @@ module omr_async_fifo_tb;
              intact, beats, aborted);
     $display("%0d overflows, %0d wr_overflow pulses, %0d write and %0d read resets", overflows,
              pulses, wr_resets, rd_resets);
+    if (sweep_kind != 0) begin
+      $display("reset sweep kind %0d: %0d resets at %0d phases of %0d-beat frames", sweep_kind,
+               sweep_done, sweep_len, sweep_len);
+    end
     $display("TEST PASSED");
     $finish;
   end
