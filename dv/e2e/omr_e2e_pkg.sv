@@ -21,15 +21,23 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_tx_idle_mon.svh"
   `include "e2e/omr_e2e_perf_rate.svh"
   `include "e2e/omr_e2e_perf_idle.svh"
+  `include "e2e/omr_e2e_cold_key.svh"
+  `include "e2e/omr_e2e_late_scatter_err.svh"
+  `include "e2e/omr_e2e_ack_stall.svh"
+  `include "e2e/omr_e2e_gather_err_sge.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
-    omr_e2e_traffic     t_traffic;
-    omr_e2e_key_err     t_key_err;
-    omr_e2e_gather_err  t_gather_err;
-    omr_e2e_cq_overflow t_cq_overflow;
-    omr_e2e_perf_rate   t_perf_rate;
-    omr_e2e_perf_idle   t_perf_idle;
+    omr_e2e_traffic          t_traffic;
+    omr_e2e_key_err          t_key_err;
+    omr_e2e_gather_err       t_gather_err;
+    omr_e2e_cq_overflow      t_cq_overflow;
+    omr_e2e_perf_rate        t_perf_rate;
+    omr_e2e_perf_idle        t_perf_idle;
+    omr_e2e_cold_key         t_cold_key;
+    omr_e2e_late_scatter_err t_late_scatter_err;
+    omr_e2e_ack_stall        t_ack_stall;
+    omr_e2e_gather_err_sge   t_gather_err_sge;
     case (name)
       "traffic": begin
         t_traffic = new(name, env);
@@ -54,6 +62,22 @@ package omr_e2e_pkg;
       "perf_idle": begin
         t_perf_idle = new(name, env);
         return t_perf_idle;
+      end
+      "cold_key": begin
+        t_cold_key = new(name, env);
+        return t_cold_key;
+      end
+      "late_scatter_err": begin
+        t_late_scatter_err = new(name, env);
+        return t_late_scatter_err;
+      end
+      "ack_stall": begin
+        t_ack_stall = new(name, env);
+        return t_ack_stall;
+      end
+      "gather_err_sge": begin
+        t_gather_err_sge = new(name, env);
+        return t_gather_err_sge;
       end
       default: return null;
     endcase

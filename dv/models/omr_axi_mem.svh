@@ -12,6 +12,7 @@
 // among the oldest eligible burst of each ID (out of order across IDs); with rd_interleave it
 // does so on every beat, interleaving bursts of different IDs. B responses: in order, or
 // with wr_reorder at random across IDs.
+// Delays: every burst that touches an omr_axi_lat_range gets its extra read or write latency.
 // Errors: every burst that touches an omr_axi_err_range gets that range's response on every
 // beat (reads, zero data) or as its B (writes, memory left unchanged); rd_err_at[n] and
 // wr_err_at[n] give the response of the n-th read or write burst (counted from 0) instead.
@@ -39,6 +40,7 @@ class omr_axi_mem extends omr_component;
   bit wr_reorder = 1'b0;
   byte unsigned uninit_val = 8'h00;
   omr_axi_err_range err_ranges[$];
+  omr_axi_lat_range lat_ranges[$];
   bit [1:0] rd_err_at[int unsigned];
   bit [1:0] wr_err_at[int unsigned];
   // Observers: read bursts at AR, write bursts once applied.
@@ -133,6 +135,27 @@ class omr_axi_mem extends omr_component;
     return r;
   endfunction
 
+  function omr_axi_lat_range add_lat_range(longint unsigned lo, longint unsigned hi,
+                                           int unsigned extra_rd, int unsigned extra_wr);
+    omr_axi_lat_range r = new(lo, hi, extra_rd, extra_wr);
+    lat_ranges.push_back(r);
+    return r;
+  endfunction
+
+  // The burst's ready cycle with the largest extra latency of the ranges it touches.
+  protected function longint unsigned delayed(omr_axi_burst b, longint unsigned ready);
+    longint unsigned d = 0;
+    foreach (lat_ranges[i]) begin
+      if (lat_ranges[i].overlaps(b.addr, b.total_bytes())) begin
+        longint unsigned e = 64'(b.is_write ? lat_ranges[i].extra_wr : lat_ranges[i].extra_rd);
+        lat_ranges[i].hits++;
+        if (ready + e > lat_ranges[i].last_ready) lat_ranges[i].last_ready = ready + e;
+        if (e > d) d = e;
+      end
+    end
+    return ready + d;
+  endfunction
+
   function void clear_err_ranges();
     err_ranges.delete();
   endfunction
@@ -215,7 +238,7 @@ class omr_axi_mem extends omr_component;
       b.size_bytes   = 1 << vif.arsize;
       b.burst        = vif.arburst;
       b.accept_cycle = cycle;
-      b.ready_cycle  = cycle + 64'(rd_lat);
+      b.ready_cycle  = delayed(b, cycle + 64'(rd_lat));
       b.resp         = burst_resp(b, int'(n_rd_bursts));
       if (b.resp != 0) n_rd_err++;
       n_rd_bursts++;
@@ -297,7 +320,7 @@ class omr_axi_mem extends omr_component;
           wbuf_strb.pop_front();
         end
       end
-      b.ready_cycle = cycle + 64'(wr_lat);
+      b.ready_cycle = delayed(b, cycle + 64'(wr_lat));
       b_q.push_back(b);
       wr_pub.write(b);
     end

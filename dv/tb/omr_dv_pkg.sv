@@ -7,6 +7,7 @@ package omr_dv_pkg;
 
   // Models
   `include "models/omr_axi_err_range.svh"
+  `include "models/omr_axi_lat_range.svh"
   `include "models/omr_axi_burst.svh"
   `include "models/omr_axi_mem.svh"
   `include "models/omr_frame.svh"
