@@ -54,7 +54,8 @@ samples the values before it.
    little-endian). Read latency per test (acceptance to first beat), random request ready,
    responses in request order, ``ceil(len/KEEP_W)`` beats from lane 0, held until ready. Error
    ranges: a read that overlaps one returns ``err`` on every beat. Every read must be a whole key
-   entry below ``KEY_COUNT`` or one page-list entry of a written list, else the check fails.
+   entry below ``KEY_COUNT``, one page-list entry of a written list or two consecutive entries
+   of one list (both pages of a crossing request), else the check fails.
 ``ktu_ref_model``
    The checks and the translation (below), given the key table the test wrote, ``KEY_BASE``,
    ``KEY_COUNT`` and the error ranges.

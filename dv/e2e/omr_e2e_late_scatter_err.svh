@@ -56,10 +56,8 @@ class omr_e2e_late_scatter_err extends omr_e2e_base;
     bit                          [23:0] qpn;
     info($sformatf("SLVERR on the last scatter write of a Send, its response %0d cycles late", late
          ));
-    for (int i = 0; i < 2; i++) begin
-      eq[i] = new();
-      eq[i].setup(env.node[i].fw, 6, 7);
-    end
+    // Event rings known to the scoreboard (its write checks); their contents are not compared.
+    setup_eq();
     make_cq(0, 0, 8, 1'b0, cq_a);
     make_cq(0, 1, 8, 1'b1, cq);
     make_cq(1, 0, 8, 1'b1, cq);

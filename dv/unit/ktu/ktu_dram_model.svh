@@ -5,7 +5,8 @@
 // with the first requested byte in lane 0 and unused lanes of the last beat zero, each beat
 // held until rdr_ready. A read that overlaps an error range returns err on every beat (the
 // whole read is one burst). Every read must be a whole key entry (32 bytes at KEY_BASE +
-// index * 32, index below KEY_COUNT) or one 8-byte page-list entry of a written list.
+// index * 32, index below KEY_COUNT), one 8-byte page-list entry of a written list, or two
+// consecutive entries of one list (the pages of a crossing request read together).
 class ktu_dram_model extends omr_component;
   typedef struct {
     bit [`OMR_ADDR_W-1:0] addr;
@@ -75,6 +76,9 @@ class ktu_dram_model extends omr_component;
         return "key";
     end
     if (n == PLE_BYTES && ple_ok.exists(a)) return "ple";
+    // Two consecutive entries (a crossing request's pages p and p + 1 in one read).
+    if (n == 2 * PLE_BYTES && ple_ok.exists(a) && ple_ok.exists(a + `OMR_ADDR_W'(PLE_BYTES)))
+      return "ple";
     return "";
   endfunction
 
