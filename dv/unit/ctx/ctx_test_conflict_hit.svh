@@ -1,19 +1,19 @@
-// ctx_test_conflict_hit: misses parked on conflicting sets do not slow hits on other sets (a
-// miss blocks only its own QP; one fill per set, a conflicting miss waits without blocking other
-// sets). Clients seg, resp and retx (the hit clients) READ installed qids of half the sets
-// (+hit_wr_pct=N WRITEs, default 0, so that the write-hit rate of ctx_test_hit_pattern does not
-// enter this figure), each presenting a new request on (100 - +hit_idle)% of cycles (default 80%
-// idle: together about 0.6 lookups per cycle offered, so the cache has room for the misses' own
-// lookups). Clients cq, csr and dbg (the miss clients) READ cold qids of the other half of the
-// sets, +conflict_sets=N sets (default a quarter of the sets, at least one) with many cold qids
-// each, so most of their misses wait for their set's fill, at a credit of CTX_ROB / 8 each (at
-// most 16: 16 at enclosure-100g, 2 at boot-25g, so that their parked misses hold at most
-// 3/8 of the reorder buffer); memory latency +mem_lat=N (default 200). Phase 1 measures the
-// hit clients alone, phase 2 the same traffic with the misses running. Their accepted lookups per cycle in phase 2 must not drop below phase 1 by more than
-// 0.02 (the sampling margin of two windows of at least 4,000 cycles each). Printed: MEASURE
-// ctx_conflict_hit_rate_{alone,with_misses}, with the fraction of the hit clients' presented
-// cycles that were refused (arbitration among the hit clients included, so a figure, not a
-// check) and the miss clients' rate.
+// ctx_test_conflict_hit: misses parked on conflicting sets do not slow hits on other sets (a miss
+// blocks only its own QP; one fill per set, a conflicting miss waits without blocking other sets).
+// Clients seg, resp and retx (the hit clients) READ installed qids of half the sets (+hit_wr_pct=N
+// WRITEs, default 0, so that the write-hit rate of ctx_test_hit_pattern does not enter this
+// figure), each presenting a new request on (100 - +hit_idle)% of cycles (default 80% idle:
+// together about 0.6 lookups per cycle offered, so the cache has room for the misses' own lookups).
+// Clients cq, csr and dbg (the miss clients) READ cold qids of the other half of the sets,
+// +conflict_sets=N sets (default a quarter of the sets, at least one) with many cold qids each, so
+// most of their misses wait for their set's fill, at a credit of CTX_ROB / 8 each (at most 16: 16
+// at enclosure-100g, 2 at boot-25g, so that their parked misses hold at most 3/8 of the reorder
+// buffer); memory latency +mem_lat=N (default 200). Phase 1 measures the hit clients alone, phase 2
+// the same traffic with the misses running. Their accepted lookups per cycle in phase 2 must not
+// drop below phase 1 by more than 0.02 (the sampling margin of two windows of at least 4,000 cycles
+// each). Printed: MEASURE ctx_conflict_hit_rate_{alone,with_misses}, with the fraction of the hit
+// clients' presented cycles that were refused (arbitration among the hit clients included, so a
+// figure, not a check) and the miss clients' rate.
 class ctx_test_conflict_hit extends ctx_test;
   localparam int HIT_MASK = (1 << CL_SEG) | (1 << CL_RESP) | (1 << CL_RETX);
   localparam int MISS_MASK = (1 << CL_CQ) | (1 << CL_CSR) | (1 << CL_DBG);

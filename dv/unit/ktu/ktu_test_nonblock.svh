@@ -1,14 +1,14 @@
-// ktu_test_nonblock: one QP with a cold key among 16 QPs with hot keys. The hot keys (one per
-// QP, at most KEY_ENTRIES - 1 distinct, QPs sharing them round robin) are contiguous regions
-// in distinct key cache slots and are first touched on every client; the cold key maps to a
-// slot no hot key uses. Then, with every walk taking +walk_lat cycles (default 1000), the cold
-// QP's request is issued on client +cold_client (default rpl) while the hot QPs' requests
-// stream on the clients of +hot_mask (default every client but the cold one; bit c is client
-// c), half the cycles idle. Every hot request offered while the walk is pending must have its
-// result within 64 cycles of being offered (a request held back at its port counts) (twelve times the chapter's five-cycle hit latency, far below
-// the walk): a hot request that waited for the walk fails. The hot requests' latency during
-// the walk is printed (MEASURE ktu_hot_lat_during_walk_{mean,max}); the cold request must
-// take at least the walk latency (it did miss).
+// ktu_test_nonblock: one QP with a cold key among 16 QPs with hot keys. The hot keys (one per QP,
+// at most KEY_ENTRIES - 1 distinct, QPs sharing them round robin) are contiguous regions in
+// distinct key cache slots and are first touched on every client; the cold key maps to a slot no
+// hot key uses. Then, with every walk taking +walk_lat cycles (default 1000), the cold QP's request
+// is issued on client +cold_client (default rpl) while the hot QPs' requests stream on the clients
+// of +hot_mask (default every client but the cold one; bit c is client c), half the cycles idle.
+// Every hot request offered while the walk is pending must have its result within 64 cycles of
+// being offered, a request held back at its port included (twelve times the chapter's five-cycle
+// hit latency, far below the walk): a hot request that waited for the walk fails. The hot requests'
+// latency during the walk is printed (MEASURE ktu_hot_lat_during_walk_{mean,max}); the cold request
+// must take at least the walk latency (it did miss).
 class ktu_test_nonblock extends ktu_test;
   localparam int N_HOT_QP = 16;
   localparam int HOT_BOUND = 64;
