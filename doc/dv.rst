@@ -6,9 +6,13 @@ a link model, each with its own AXI4 memory model, MAC model and firmware agent.
 from the specification (*Architecture*, *Unit interfaces*, *Transport format*, *DRAM
 structures*, *Register map*, *Integration guide*); no expected value comes from the RTL. It is
 layered and class-based on the project's own base classes (no UVM, no factory, phases or
-configuration database), one class per file. The transaction-level reference model, the
-end-to-end scoreboard and the covergroups are not written yet; this chapter is the API they
-build on.
+configuration database), one class per file. There is one bench top, ``omr_tb_top``, and one
+environment: every top-level test, directed or random, is a class of ``omr_e2e_pkg`` and is
+checked by the transaction-level reference model and the end-to-end scoreboard (memory of both
+instances, every CQE, every frame sent and every write burst; *Reference model, scoreboard and
+coverage* chapter), with the bound AXI4, AXI4-Lite and AXI4-Stream checkers on. This chapter
+describes the bench, its models and agents and the directed tests; the reference model
+chapter describes the model, the scoreboard and the random and measuring tests.
 
 .. contents::
    :local:
@@ -16,35 +20,48 @@ build on.
 Running
 -------
 
-The test lines are in ``dv/tests/tests.txt``, in the runner's format (``<name> <top> <file
-list> [+plusarg ...] [-Ddefine ...]`` or ``<name> pytest <path>``); ``dv/run_tests.py`` (and so
-``make test``) reads it with every other ``dv/**/tests.txt``. The top-level tests alone::
+Every top-level test line is in ``dv/e2e/tests.txt``, in the runner's format (``<name> <top>
+<file list> [+plusarg ...] [-Ddefine ...]``, or ``<name> pytest <path> [NAME=VALUE ...]`` with
+environment variables for the pytest run); ``dv/run_tests.py`` (and so ``make test``) reads it
+with every other ``dv/**/tests.txt``. The top-level tests alone::
 
-   python3 dv/run_tests.py --list dv/tests/tests.txt [--tests 'e2e_write*']
+   make test TESTS='e2e_*'          # directed tests of this chapter
+   make test TESTS='rc_*'           # random, error, measuring and reset tests
+   python3 dv/run_tests.py --list dv/e2e/tests.txt --tests 'e2e_write*'
 
-The runner starts pytest lines before the simulations, so ``e2e_tx_pcap`` checks the dumps of
-the previous simulations (or finds none and fails on a clean tree); every simulation also runs
-the same check on its own dumps before its verdict, so no dump goes unchecked.
+Top: ``omr_tb_top``; file list ``dv/tb/omr_tb.f`` (the RTL through ``rtl/omr.f``, both wrappers,
+every bound checker through ``dv/tb/omr_tb_chk.f``, the environment, the reference model, the
+coverage package and its probe, the tests). ``-DCFG_BOOT`` selects boot-25g; without it the
+bench is enclosure-100g. Every top-level line names the same top and file list, so the runner
+compiles the bench once per configuration (``build/test/omr_tb_top`` and
+``build/test/omr_tb_top-CFG_BOOT``) and all tests of a configuration run on that binary.
 
-Top: ``omr_tb_top``; file
-list ``dv/tb/omr_tb.f`` (the RTL through ``rtl/omr.f``, both wrappers, every bound checker
-through ``dv/tb/omr_tb_chk.f``, then the environment). ``-DCFG_BOOT`` selects boot-25g; without
-it the bench is enclosure-100g.
+Dumps: the runner gives each simulation ``+pcap_dir=build/test/<build>/<test>``, a folder of its
+own that it empties before the run; the test writes its two TX dumps there and, at its end, runs
+the Python dump check on them (a check that cannot run fails the test). The pytest line
+``e2e_tx_pcap`` runs after every simulation and checks the dumps of the simulations its
+``OMR_PCAP_TESTS`` names (``e2e_write_multi_enc`` and ``e2e_write_multi_boot``); a missing dump
+fails it.
 
 Plusargs of every test: ``+test=NAME``, ``+seed=N`` (every random choice of the environment;
 default 1), ``+verbose=N`` (messages up to level N; 3 prints every frame and link decision),
 ``+max_errors=N`` (errors printed, default 30), ``+max_cycles=N`` (watchdog, core_clk cycles),
 ``+link_drop_pm``, ``+link_dup_pm``, ``+link_reorder_pm``, ``+link_corrupt_pm`` (the link
 model's per-mille rates, default 0), ``+mem_rd_lat``, ``+mem_wr_lat`` (both memory models),
-``+pcap_dir=DIR``, ``+pcap_prefix=P``, ``+pcap_check=0``. Each test's own plusargs are listed
-with the test.
+``+pcap_dir=DIR`` (default ``build/test/pcap`` when run by hand), ``+pcap_prefix=P``,
+``+pcap_check=0`` (skips the dump check, which then counts as a failed check). Each test's own
+plusargs are listed with the test.
 
 Verdict: the run ends with ``TEST PASSED: <n> checks`` (exit 0) when no check failed and at
-least one check ran, or ``TEST FAILED: <reason>`` and ``$fatal``. The cycle watchdog prints
-``TEST FAILED: watchdog`` with what the test was waiting for. Every error is printed as ``ERROR
+least one check ran, or ``TEST FAILED: <reason>`` and ``$fatal``. The cycle watchdog prints what the
+test was waiting for and, from the scoreboard, per instance the oldest outstanding expected CQE
+(its QP and CQ) and the last step of its message's path the monitors saw (doorbell, WQE fetch,
+gather read, TX frame, RX frame, scatter write, ACK, receive CQE, requester CQE) with the
+message's stamps, then ``TEST FAILED: watchdog``. Every error is printed as ``ERROR
 <component>: <message>``; bound assertions print ``%Error`` lines, which the runner also counts
-as a failure. Figures are printed as ``MEASURE <name> <value> <unit>``; they do not decide the
-verdict.
+as a failure. Figures are printed as ``MEASURE <name> <value> <unit>``; a test
+that measures a target checks it (the measuring tests of the reference model chapter), the
+other figures decide nothing.
 
 Clocks and sampling
    core_clk 400 MHz (period 2.5 ns), mac_clk 312.5 MHz (3.2 ns) starting 0.7 ns in, so the two
@@ -63,17 +80,20 @@ folder            content
 ``dv/agents``     AXI4-Lite driver and the firmware agent with its objects (QP, CQ, region,
                   WQE, CQE, DRAM allocator)
 ``dv/tb``         configuration package, interfaces, node and environment classes (package
-                  ``omr_dv_pkg`` with models and agents), the DUT shell, the top, file lists
-``dv/tests``      test classes and their registry (package ``omr_tests_pkg``), test lines;
-                  ``dv/tests/cases`` holds generated test inputs
+                  ``omr_dv_pkg`` with models and agents), the unit-boundary stamps and their
+                  probe, the DUT shell, the top, file lists
+``dv/ref``        reference model, scoreboard, frame checker, tracer (``omr_ref_pkg``)
+``dv/cov``        covergroups and their collector (``omr_cov_pkg``)
+``dv/e2e``        every top-level test and the registry ``create_e2e_test`` (package
+                  ``omr_e2e_pkg``), the test lines ``tests.txt``
+``dv/tests``      ``dv/tests/cases``: generated test inputs (malformed RX frames)
 ``dv/checkers``   ``omr_axi4_chk``, ``omr_axil_chk``, ``omr_axis_chk`` (bound to the wrappers)
 ``dv/py``         scapy and zlib checks of the TX dumps, the malformed-frame generator
 ================  ===========================================================================
 
 Compilation order (``dv/tb/omr_tb.f``): ``omr_tb_cfg_pkg``, interfaces, ``omr_base_pkg``,
-``omr_dv_pkg``, ``omr_tests_pkg``, ``omr_tb_dut``, ``omr_tb_top``. A reference-model or
-scoreboard package goes between ``omr_dv_pkg`` and ``omr_tests_pkg`` (it imports the first and
-the tests import it).
+``omr_dv_pkg``, ``omr_ref_pkg``, ``omr_cov_pkg``, ``omr_cov_ctx_probe``, ``omr_e2e_pkg``,
+``omr_tb_dut``, ``omr_tb_lat_probe``, ``omr_tb_top``.
 
 Base classes (``dv/base``)
 --------------------------
@@ -110,7 +130,8 @@ Base classes (``dv/base``)
 ``omr_watchdog``
    ``new(name, parent, clk_vif, limit)``; ``run()`` fails the test after ``limit`` cycles
    (``+max_cycles`` overrides); ``extend(n)``; ``set_note(s)`` says what is awaited, printed
-   when it fires.
+   when it fires; ``add_reporter(component)``: the component's ``report_hang()`` is called when
+   it fires (the scoreboard's prints the oldest outstanding work per instance).
 
 Models (``dv/models``)
 ----------------------
@@ -241,8 +262,22 @@ Interfaces
    ``fw.mrs``) give the configuration. A scoreboard that must see every WQE posted can wrap
    ``post_send`` in a test base of its own or subscribe once a publisher is added to the agent.
 
-Tests (``dv/tests``)
---------------------
+Unit-boundary stamps (``dv/tb``)
+   ``omr_tb_lat_probe``, two instances in ``omr_tb_top``, each connected by hierarchical
+   reference to one instance's ``omr_top`` (no RTL change), records per core_clk cycle the
+   handshakes at the unit boundaries in ``omr_unit_stamps``: doorbell into the scheduler,
+   dispatch, the context and WQE responses to the segmenter, the first gather piece, the
+   translated gather request, AXI4 AR and R, gather data into the TX frame builder (and its
+   last beat), the request descriptor from the RX parser to the responder, the responder's
+   context response and the ACK descriptor. ``first_at(node, event, cycle)`` gives the first
+   at or after a cycle. The latency test splits its figures with them.
+
+Directed tests (``dv/e2e``)
+---------------------------
+
+Every test extends ``omr_e2e_base`` (reference model chapter), which owns the model, the
+scoreboard and the coverage collector; the directed tests below add their own checks from the
+specification on top of the scoreboard's.
 
 ``omr_test_base``
    ``run_test()``: ``configure()`` (knobs), ``env.start()``, ``env.reset()``,
@@ -252,10 +287,11 @@ Tests (``dv/tests``)
    (a QP on each side, crosswise remote QPN, MAC, IP and PSNs), ``fill_random``,
    ``compare_va``, ``check_guard``, ``wait_cqe`` (an error and a diagnosis on a time-out),
    ``drain``, ``diagnose`` (per instance, AXI4 bursts by structure and frame counts: where
-   traffic stopped). A new test: a class here, included by ``omr_tests_pkg``, one case in
-   ``create_test``, a line in ``dv/tests/tests.txt``.
+   traffic stopped). It is the root of ``omr_e2e_base``; no test extends it directly. A new
+   test: a class in ``dv/e2e``, one include in ``omr_e2e_pkg``, one case in
+   ``create_e2e_test``, a line in ``dv/e2e/tests.txt``.
 
-``omr_test_write`` (``+test=write``)
+``omr_e2e_write`` (``+test=write``)
    RDMA Writes on QP 5 of A to QP 9 of B, MTU ``+mtu_code`` (default 1024 bytes), ``+len`` bytes
    (default 200), ``+writes`` messages (default 2: the first with its WQE in DRAM only, the
    others with the first block pushed and the context hot from the first), ``+sges=2`` (the
@@ -263,9 +299,11 @@ Tests (``dv/tests``)
    boundary), ``+pace=1`` (both MACs paced, TX and RX, at the configuration's port rate),
    ``+viol_msg=M`` (message M's first SGE uses the key of a region without local read; its CQE
    must carry its work request id and SQ index with status ``OMR_ERR_LOC_PROT``, none of its
-   payload may reach B, and the test ends there). Checks per message: the CQE on A (work request
-   id, byte count, QPN, opcode write, status 0, SQ index; an entry is taken only with the
-   expected phase); B's destination bytes equal A's source and 64 guard bytes on either side are
+   payload may reach B, and the test ends there; the model predicts the same, with the QP error
+   event). The connection is told to the model and every WQE posted to it; the scoreboard polls
+   both CQs and the test takes A's CQEs from the scoreboard as they match. Checks per message,
+   beside the scoreboard's: the CQE on A (work request id, byte count, QPN, opcode write,
+   status 0, SQ index); B's destination bytes equal A's source and 64 guard bytes on either side are
    untouched; A's frames, each checked against the packet its PSN names (opcode
    FIRST/MIDDLE/LAST or ONLY, destination QPN, the packet's own remote address, rkey, message
    length, payload), with every PSN of the message present; on a loss-free link also exactly
@@ -277,21 +315,26 @@ Tests (``dv/tests``)
    ``doorbell_to_tx_<n>pkt_<config>`` for longer messages) and ``rx_to_ack_<config>`` (last RX
    beat of the message at B to the ACK's first TX beat, on a loss-free link only;
    ``rx_to_ack_cold_<config>`` for a single-packet first message, whose context misses at B).
-``omr_test_rx_malformed`` (``+test=rx_malformed``)
+``omr_e2e_rx_malformed`` (``+test=rx_malformed``)
    Frames from ``dv/tests/cases/malformed_rx_<config>.txt`` injected into B's RX port (link
-   off), each to be dropped with its reason, and a valid Write last. Checks: each ``DROP_r``
-   moved by its frames' count and no other moved, ``PASS_REQ`` by one and ``LOG_COUNT`` by the
-   number of drops; the valid frame's payload is in B's memory and B sent exactly one frame, its
-   ACK; no dropped frame's payload reached memory.
+   off), each to be dropped with its reason, and a valid Write last. The model knows B's QP 9
+   and its peer QP 5 (in the model only), B's 64 KB region (to stay unchanged) and the valid
+   frame's payload (``expect_placed``): the scoreboard checks every write burst, B's ACK and
+   the region at the end. Checks: each ``DROP_r`` moved by its frames' count and no other moved,
+   ``PASS_REQ`` by one and ``LOG_COUNT`` by the number of drops; the valid frame's payload is in
+   B's memory and B sent exactly one frame, its ACK; no dropped frame's payload reached memory.
+   Then the link is switched on and a 3000-byte Write in two SGEs runs on a connection of its
+   own (a CQE to expect and compare).
 
-Test lines (``dv/tests/tests.txt``)
+Test lines (``dv/e2e/tests.txt``)
    ``e2e_write1`` (one packet, 2 messages), ``e2e_write_multi`` (several MTUs, unaligned, two
    SGEs), ``e2e_write_paced`` (the same with paced MACs), ``e2e_rx_malformed``,
    ``e2e_write_viol`` (3000-byte Writes, the second with a local read violation),
    ``e2e_write_drop`` (three multi-packet Writes, the link dropping 20% of frames) and
    ``e2e_write_reorder`` (the same with 30% of frames reordered and 20% duplicated); each with
    ``_enc`` (enclosure-100g, MTU 4096 for the multi-packet lines) and ``_boot`` (boot-25g, MTU
-   1024); ``e2e_tx_pcap`` and ``e2e_rx_cases_current`` (Python).
+   1024); ``e2e_write_drop`` bounds its run with ``+max_cycles``; ``e2e_tx_pcap`` and
+   ``e2e_rx_cases_current`` (Python).
 
 Protocol checkers (``dv/checkers``)
 -----------------------------------
@@ -322,10 +365,11 @@ Python checks (``dv/py``)
    the simulation: the node's addresses and each QP's fields) and checks with scapy every
    non-aborted frame's Ethernet, 802.1Q, IPv4 and UDP fields and both checksums, the
    transport header's defined fields, the payload size the opcode allows, and with zlib the CRC
-   trailer. Under pytest it checks every run under ``$OMR_PCAP_DIR`` (default
-   ``build/test/pcap``); no dump, or a run without frames, fails. As a script it checks the
-   files named: every top-level test runs it on its own dumps at the end (a test that cannot
-   run it fails).
+   trailer. Under pytest it checks the dumps of the simulations named in ``$OMR_PCAP_TESTS``
+   (comma-separated ``<build>/<test>``, the folders under ``build/test`` the runner gives those
+   tests); an unset variable, a missing dump or a run without frames fails. As a script it
+   checks the files named: every top-level test runs it on its own dumps at the end (a test
+   that cannot run it fails).
 ``gen_malformed_rx.py``
    Writes ``dv/tests/cases/malformed_rx_enclosure_100g.txt`` and ``..._boot_25g.txt``
    (generated files, with that note in their header): a valid single-packet Write spoiled in
@@ -360,7 +404,6 @@ Where the specification is silent, the environment assumes the following.
 Not built yet
 -------------
 
-The transaction-level reference model, the end-to-end scoreboard and the covergroups; the
-corner-case tests of the requirements; Send, Read, raw queues, interrupts and error injection
-tests (the firmware agent and models have the hooks: ``post_recv``, ``wait_irq``,
-``add_err_range``, the link's drop, duplicate, reorder and corrupt knobs).
+Read, raw-queue and interrupt tests (the firmware agent and models have the hooks:
+``wait_irq``, ``add_err_range``, the link's corrupt knob); tests that need the retransmit timer
+(not built in the RTL) to recover lost packets.

@@ -3,8 +3,9 @@ Reference model, scoreboard and coverage
 
 This chapter describes the transaction-level reference model of the reliable connections, the
 end-to-end scoreboard that checks both instances against it, the covergroups of the top-level
-tests, the end-to-end tests built on them, and the unit test of the TX frame builder's
-checksums and CRC. Everything here is written from the specification (*Architecture*,
+tests, the top-level tests built on them, and the unit test of the TX frame builder's
+checksums and CRC. Every top-level test runs on the one bench ``omr_tb_top`` and is checked by
+the model and the scoreboard. Everything here is written from the specification (*Architecture*,
 *Transport format*, *DRAM structures*, *Register map*, *Unit interfaces*, *Test plan* and the
 unit chapters' register blocks and event bits); no expected value comes from the RTL. It
 builds on the environment of the *Verification environment* chapter (base classes, models,
@@ -23,18 +24,18 @@ folder              content
                     checker and the progress tracer, one class per file
 ``dv/cov``          package ``omr_cov_pkg``: the covergroups and their collector, and the
                     context cache probe ``omr_cov_ctx_probe`` (bound into every ``omr_ctx``)
-``dv/e2e``          package ``omr_e2e_pkg``: the end-to-end tests, their registry
-                    ``create_e2e_test``, the top ``omr_e2e_top``, the file list ``omr_e2e.f``
-                    and the test lines ``tests.txt``
+``dv/e2e``          package ``omr_e2e_pkg``: every top-level test (one class per file,
+                    one include per line), the registry ``create_e2e_test`` and the test
+                    lines ``tests.txt`` (one test per line)
 ``dv/unit/txb``     the TX frame builder unit test: top ``omr_txb_tb``, package
                     ``omr_txb_tb_pkg``, file list ``omr_txb_tb.f``, test lines ``tests.txt``
 ==================  ===========================================================================
 
-Compilation order of ``dv/e2e/omr_e2e.f``: the whole of ``dv/tb/omr_tb.f`` (RTL, both
-wrappers, bound checkers, ``omr_dv_pkg``, ``omr_tests_pkg``, the bench's own top), then
-``omr_ref_pkg``, ``omr_cov_pkg``, ``omr_cov_ctx_probe``, ``omr_e2e_pkg`` and ``omr_e2e_top``.
-``omr_e2e_top`` is the bench of ``omr_tb_top`` with the registry of ``omr_e2e_pkg``; the
-end-to-end tests extend ``omr_test_base`` of ``omr_tests_pkg``.
+Compilation order of ``dv/tb/omr_tb.f``: RTL, both wrappers, bound checkers,
+``omr_dv_pkg``, then ``omr_ref_pkg``, ``omr_cov_pkg``, ``omr_cov_ctx_probe``, ``omr_e2e_pkg``,
+``omr_tb_dut``, ``omr_tb_lat_probe`` and the top ``omr_tb_top``, whose registry is
+``omr_e2e_pkg::create_e2e_test``. Every test extends ``omr_e2e_base``, which extends
+``omr_test_base`` (both in ``dv/e2e``).
 
 Running
 -------
@@ -42,17 +43,20 @@ Running
 The runner picks up ``dv/e2e/tests.txt`` and ``dv/unit/txb/tests.txt`` with every other
 ``dv/**/tests.txt``::
 
-   make test TESTS='rc_*'            # end-to-end tests, both configurations
+   make test TESTS='rc_*'            # random, error, measuring and reset tests
+   make test TESTS='e2e_*'           # directed tests (Verification environment chapter)
    make test TESTS='rc_*_boot'       # boot-25g only
    make test TESTS='txb_*'           # TX frame builder unit test, both widths
 
-Plusargs common to the end-to-end tests: ``+test=NAME`` (``traffic``, ``key_err``,
-``gather_err``, ``cq_overflow``, ``perf_rate``, ``perf_idle``), ``+seed=N``, the environment's
+Plusargs common to the top-level tests: ``+test=NAME`` (``traffic``, ``key_err``,
+``gather_err``, ``cq_overflow``, ``perf_rate``, ``perf_idle``, ``latency``, ``ack_count``,
+``reset``, ``write``, ``rx_malformed``), ``+seed=N``, the environment's
 (``+verbose``, ``+max_cycles``, ``+pcap_dir`` ...) and the knobs of ``omr_e2e_base``:
 ``+bp=1`` (random AXI ready at 70%, read bandwidth 70%, read reordering and interleaving,
 write response reordering, read latency 20 to 200 and write latency 10 to 200 cycles drawn
 per instance, MAC tready on 80% of cycles), ``+rd_lat=N``, ``+wr_lat=N``, ``+tx_ready_pct=N``,
-``+dup_pm=N`` and ``+reorder_pm=N`` (link), ``+ack_every=N`` (the QPs' ``ACK_EVERY``),
+``+dup_pm=N`` and ``+reorder_pm=N`` (link; default the environment's ``+link_dup_pm`` and
+``+link_reorder_pm``), ``+ack_every=N`` (the QPs' ``ACK_EVERY``),
 ``+stall_cycles=N`` (traffic has stalled when CQEs are outstanding and neither a CQE nor a
 doorbell came for N core_clk cycles, default 50,000: every wait of the test then gives up, and
 the test diagnoses and fails instead of running into the watchdog), ``+drain_cycles=N`` (the
@@ -96,6 +100,12 @@ state (READY or ERROR with its first syndrome) and the map from PSN to message.
    predicts them as payload) and add them to the areas compared at the end. The tests track
    every destination area with 32 guard bytes either side, filled with a pattern before
    posting.
+``expect_placed(node, mr, va, bytes, what)``
+   Bytes that a frame injected into a node's RX port (not sent by the other instance) must
+   place: predicted and compared like a message's payload.
+``forget()``
+   Drops every connection, message, expected CQE, event and compared area (a reset test, after
+   the reset of both instances); the byte predictions stay.
 ``add_gather_err(node, lo, hi)``
    A physical range on which the memory model answers reads with SLVERR (the test programs
    both).
@@ -123,6 +133,12 @@ Errors the model predicts
    from ranges widened to beat boundaries, and reports a precondition failure when the two
    differ (the test put the range within a beat of a packet boundary).
 
+   *Local key violation at the requester* (an SGE whose lkey fails: index, tag, protection
+   domain, local read or bounds): as for a gather error (the key unit returns the piece with
+   ``err`` and the DMA engine contributes zeros, *Key and translation unit*, Checks and
+   syndromes), on the packet that holds the failing SGE's first byte, with
+   ``OMR_ERR_LOC_PROT``; an earlier gather error range wins.
+
    *CQ overflow* on an unpolled CQ of ``2^log`` entries: the first ``2^log`` CQEs are written
    (phase 1), the next one puts the CQ in error with a CQ error event (type 3,
    ``OMR_ERR_CQ_OVERFLOW``, the CQN) and it and every later CQE of that CQ are dropped; the QP
@@ -133,8 +149,7 @@ Preconditions
    precondition: ...``), which fails it: a failing WQE must be the oldest uncompleted WQE of its
    QP when it fails (the fault tests wait for the QP's completions first) and its connection
    must carry no traffic the other way; a consuming message must find its receive WQE posted
-   (RNR is not modeled); no receive WQE may be posted to a QP in error; a local protection
-   error on a gather is not modeled; an unpolled CQ must carry one completion stream (else its
+   (RNR is not modeled); no receive WQE may be posted to a QP in error; an unpolled CQ must carry one completion stream (else its
    order is not determined); WQE opcodes other than the four above are not modeled.
 
 Interpretations
@@ -203,6 +218,12 @@ step not reached, for instance::
      ...
      traffic stops after "doorbell on A": payload read by A (scheduler, descriptor cache,
      context cache, segmenter, key unit, DMA gather) not seen
+
+When the cycle watchdog fires, the scoreboard (a reporter of the watchdog) prints per
+instance the oldest outstanding expected CQE (by the post cycle of its message), its CQ and QP
+and the last step of the message's path the monitors saw (doorbell, WQE fetch, gather read, TX
+frame, RX frame, scatter write, ACK, receive CQE, requester CQE), then the message's stamps as
+above.
 
 On a stall the test also prints each instance's AXI traffic by firmware structure
 (``omr_test_base::diagnose``), the RX parser's drop and pass counters of both instances, and
@@ -287,6 +308,32 @@ All tests set up an event ring (64 entries) on both instances and CQs 0 (SQ comp
    bound for the same CQ (``+qps``, default 8 in the test lines).
 ``cq_overflow`` (``omr_e2e_cq_overflow``)
    12 signaled Writes completing into an unpolled CQ of 8 entries.
+``write`` and ``rx_malformed``
+   The directed tests of the *Verification environment* chapter.
+``latency`` (``omr_e2e_latency``, ``+path=db|ack``)
+   The two latency targets on one connection: ``+warm`` (4) then ``+samples`` (8) single-packet
+   64-byte Writes, each a pushed WQE on a hot context, one at a time. Per sample, doorbell
+   write to A's first TX beat and B's last RX beat to its ACK's first TX beat; the worst of
+   each is split at the unit boundaries of ``omr_top`` (``omr_unit_stamps``) and printed with
+   the architecture's budget per step (*Architecture*, Targets and their measurement). The
+   path named by ``+path`` decides the verdict at enclosure-100g; at boot-25g both figures are
+   printed with no verdict.
+``ack_count`` (``omr_e2e_ack_count``)
+   ``+qps`` (2) connections x ``+writes`` (8) Writes of 4 KB, QPs' ``ACK_EVERY`` 0 (ack
+   request on each message's last packet only), B's ``ACK_EVERY`` register
+   ``+resp_ack_every`` (3). The responder's rule (*Responder*, PSN check: an ACK when the
+   ack-request flag is set or ``ACK_PEND + 1`` reaches ``ACK_EVERY``) gives, per connection on
+   a loss-free link, an exact number of ACKs; B's ACK frames per connection must be at least
+   one per message, at most that number (the bound) and equal to it.
+``reset`` (``omr_e2e_reset``, ``+mode=core|mac|both``)
+   Writes of 12,000 bytes on ``+qps`` (4) connections; once A's TX port is inside a frame both
+   instances get a core_clk reset, a mac_clk reset, or both overlapping (core first, mac 5
+   cycles later, core released first). The model forgets the traffic before the reset and the
+   frame checker counts the frames of the reset window without checking them; A's port must
+   not be left inside a frame. Then both instances are reset as at power-up and brought up
+   again (*Integration guide*, Bring-up sequence: new DRAM tables, CQs, event rings, regions
+   and connections) and Writes, Writes with immediate and Sends run, each checked by the
+   scoreboard.
 ``perf_rate`` and ``perf_idle``
    The measurements below.
 
@@ -299,7 +346,9 @@ boot-25g), ``rc_tiny`` (0 to 3 bytes), ``rc_big`` (100 KB to 400 KB, 300 KB at b
 out-of-sequence packets, NAK sequence and Go-Back-N replay), ``rc_bp`` (back-pressure and memory
 latency), ``rc_bidir`` (both directions, tagged frames, half the regions paged, 20%
 unsignaled), ``rc_key_bounds``, ``rc_key_tag``, ``rc_key_pd``, ``rc_key_rights``,
-``rc_gather_err``, ``rc_gather_err_send``, ``rc_cq_overflow``, and ``rc_perf_rate_enc``,
+``rc_gather_err``, ``rc_gather_err_send``, ``rc_cq_overflow``, ``rc_ack_count``,
+``rc_reset_core``, ``rc_reset_mac``, ``rc_reset_both``, ``rc_lat_db`` and ``rc_lat_ack``
+(verdict at enclosure-100g, figures only at boot-25g), and ``rc_perf_rate_enc``,
 ``rc_perf_idle_enc`` (enclosure-100g only: the targets are stated for it). Link drops and
 corruption are not used: without the retransmit timer (not built, *Requester
 retransmission*) a lost last packet is never resent. ``rc_big`` sets ``ACK_EVERY`` 32: with
@@ -310,9 +359,9 @@ The frame checker checks the ack-request flag only on QPs with ``ACK_EVERY`` 0.
 Measurements
 ------------
 
-Printed by the tests as ``MEASURE <name> <value> <unit>`` (three decimals); they do not decide
-the verdict, and each test prints its comparison with the target. The targets are the
-requirements'; the figures are measured by ``make test TESTS='rc_perf_*'``.
+Printed by the tests as ``MEASURE <name> <value> <unit>``; each test checks its figure against
+the target and fails on a miss. The targets are the requirements'; the figures are measured by
+``make test TESTS='rc_perf_*'`` and ``make test TESTS='rc_lat_*'``.
 
 =======================================  ===================================================
 figure                                   definition
@@ -331,6 +380,13 @@ figure                                   definition
                                          high and work pending. Work is pending while a
                                          message whose doorbell was rung has a packet the
                                          MAC has not taken. Target: under 3%.
+``lat_doorbell_to_tx_max_<cfg>``         ``rc_lat_db_enc``: the worst of 8 single-packet
+                                         pushed Writes on a hot context, doorbell write to A's
+                                         first TX beat. Target: at most 40 plus the memory
+                                         model's read latency (20).
+``lat_rx_to_ack_max_<cfg>``              ``rc_lat_ack_enc``: the worst of the same 8, B's last
+                                         RX beat to its ACK's first TX beat. Target: at most
+                                         60.
 =======================================  ===================================================
 
 Reference model self-test
@@ -344,7 +400,8 @@ translated through the page list read back from memory, offsets by hand): a two-
 a three-packet Send scattered over three receive SGEs, one paged across a page boundary; a
 zero-length Write with immediate; a message across PSN 2^24; a Write refused at packet 2 by the
 region's bounds (placement, error and flush CQEs, both QPs' events, the responder's RQ flush);
-a wrong rkey tag; a gather error in packet 1; an unpolled CQ overflowing.
+a wrong rkey tag; a gather error in packet 1; an lkey violation on a second SGE that starts in
+packet 1; an unpolled CQ overflowing.
 
 TX frame builder unit test
 --------------------------
@@ -391,6 +448,6 @@ Checks
 Status
 ------
 
-What was run, and what was not, is stated in the project's known-issues list and the README
-once the integrator lands these files; at the time of writing no end-to-end test has reached
-traffic (see the known-issues entries for the end-to-end and TX frame builder lines).
+What was run, and what was not, is stated in the project's known-issues list
+(``dv/known_failing.txt``, each failing test with the symptom and the first wrong event from
+its log) and the README.

@@ -5,7 +5,8 @@ Tests are written from this specification by engineers who did not design the un
 expected values come from the transaction-level reference model, an independent model in the
 testbench, or Python's scapy and zlib, never from the RTL. Every test is self-checking, runs on
 a fixed seed with random initial state and assertions on, and has a cycle watchdog. The list of
-tests that CI runs is ``dv/tests.txt`` with ``dv/unit/*/tests.txt``; tests that fail and stay in
+tests that CI runs is ``dv/tests.txt`` with every ``dv/**/tests.txt`` (the top-level tests in
+``dv/e2e/tests.txt``); tests that fail and stay in
 the suite are listed with their reason in ``dv/known_failing.txt`` and in the README's
 known-issues list. This chapter says what is planned; the README says what exists and passes.
 
@@ -18,9 +19,12 @@ Unit tests
    independent model in a unit test.
 
 Top-level tests
-   Two instances joined by the link model (``dv/tb``), each with its AXI4 memory model, driven by
-   the firmware agent; the scoreboard checks both memories and every CQE against the reference
-   model. Both configurations.
+   One bench (top ``omr_tb_top``, compiled once per configuration): two instances joined by the
+   link model, each with its AXI4 memory model, driven by the firmware agent. Every top-level
+   test, directed or random, is checked by the end-to-end scoreboard against the reference
+   model (both memories, every CQE, every frame sent, every write burst), with the AXI4,
+   AXI4-Lite and AXI4-Stream checkers bound; directed tests add their own checks from the
+   specification. Both configurations.
 
 Features, tests and cover points
 --------------------------------
@@ -41,12 +45,17 @@ TX frame build, checksums, CRC         unit: txb checksum; top: scapy/zlib    VL
 RX parse, drops by reason              top: malformed frames from scapy       every drop reason
 Responder PSN check                    top: link duplicate and reorder        expected, duplicate, out of sequence
 Placement, receive WQEs, CQEs          top: write, write-imm, send, send-imm  CQE kinds, phase wrap
-ACK coalescing, ACK processing         top: all writes                        coalesced ACK, NAK sequence
+ACK coalescing, ACK processing         top: all writes; rc_ack_count (ACK     coalesced ACK, NAK sequence
+                                       frames against ACK_EVERY and the
+                                       ack-request flag)
 CQE ordering after payload writes      top: slow write responses              CQE held on retire pointer
 CQ overflow, moderation, interrupts    top: overflow, moderation              count and timer firing
 Errors and flush                       top: SLVERR on gather, key violation   error CQE, flush CQEs, async event
 Counters and debug window              top: register access under traffic     snapshot, context read
-Reset under traffic                    unit: async FIFO, ctx; top             either domain reset
+Reset under traffic                    unit: async FIFO, ctx; top:            either domain reset
+                                       rc_reset_core, rc_reset_mac,
+                                       rc_reset_both (mid-frame, then
+                                       re-initialisation and new traffic)
 =====================================  =====================================  ======================================
 
 Corner cases of the requirements
@@ -68,16 +77,21 @@ for the same CQ                                          sharing one CQ
 Measurements
 ------------
 
-Each figure is measured in cycles by a testbench monitor and printed in a parseable line; the
-README names the make target that ran it.
+Each figure is measured in cycles by a testbench monitor and printed in a parseable line
+(``MEASURE``); the test that measures a target fails on a miss, and a miss stays listed in
+``dv/known_failing.txt`` with the figure. The README names the make target that ran it.
 
 * Doorbell to first TX beat, descriptor (pushed WQE) and context hits, single-packet Write:
-  target at most 40 core_clk cycles plus the memory model's read latency.
-* Last RX beat to the ACK's first TX beat: target at most 60 core_clk cycles.
+  target at most 40 core_clk cycles plus the memory model's read latency: ``rc_lat_db_enc``
+  (``rc_lat_db_boot`` prints the boot-25g figure beside, with no verdict), with the per-unit
+  split at the unit boundaries of ``omr_top``.
+* Last RX beat to the ACK's first TX beat: target at most 60 core_clk cycles:
+  ``rc_lat_ack_enc`` (``rc_lat_ack_boot`` beside), with the per-unit split.
 * 64-byte Writes over 256 QPs, MAC always ready: target at least one frame per 5 core_clk
-  cycles.
+  cycles: ``rc_perf_rate_enc``.
 * 4 KB Writes over 64 QPs, MAC paced at 100 Gb/s: TX idle under 3% of the cycles with tready
-  high and work pending.
+  high and work pending: ``rc_perf_idle_enc``.
 * 1,024 QPs over 512 context entries, 200-cycle memory latency: 4 KB Write throughput within
-  10% of the all-hit run.
-* Selective repeat at one drop per 1,000 packets: goodput at least 90% of the loss-free run.
+  10% of the all-hit run (no test yet).
+* Selective repeat at one drop per 1,000 packets: goodput at least 90% of the loss-free run
+  (no test yet: needs selective repeat and the retransmit timer).

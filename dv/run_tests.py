@@ -2,8 +2,10 @@
 """Test runner: builds and runs the tests listed in dv/tests.txt and every dv/**/tests.txt.
 
 A test line is `<name> <top> <file list> [+plusarg ...] [-Ddefine ...]` or
-`<name> pytest <path>`; `#` starts a comment. Each distinct (top, file list, defines) is
-compiled once with Verilator into build/test/<build>/. A simulation passes only if it exits 0,
+`<name> pytest <path> [NAME=VALUE ...]` (environment variables of the pytest run); `#` starts
+a comment. Each distinct (top, file list, defines) is compiled once with Verilator into
+build/test/<build>/. A simulation runs with +pcap_dir=build/test/<build>/<name>, a folder of
+its own that is emptied before the run (its dumps and their check). A simulation passes only if it exits 0,
 prints a line `TEST PASSED` and prints no line with `TEST FAILED`, `%Error`, `%Fatal` or
 `Assertion failed`. A pytest line passes if pytest exits 0. Tests named in
 dv/known_failing.txt are run and reported KNOWN-FAIL or UNEXPECTED-PASS, and do not fail the run.
@@ -31,9 +33,10 @@ PASS_LINE = re.compile(r"^TEST PASSED\b", re.M)
 
 
 class Test:
-    def __init__(self, name, top, flist, plusargs, defines):
+    def __init__(self, name, top, flist, plusargs, defines, env=None):
         self.name, self.top, self.flist = name, top, flist
         self.plusargs, self.defines = plusargs, defines
+        self.env = env or {}
         self.build = None
 
 
@@ -46,8 +49,10 @@ def parse_tests(path):
             if not words:
                 continue
             where = f"{path}:{num}"
-            if len(words) == 3 and words[1] == "pytest":
-                tests.append(Test(words[0], "pytest", words[2], [], []))
+            if (len(words) >= 3 and words[1] == "pytest" and
+                    all(re.fullmatch(r"[A-Z_][A-Z0-9_]*=\S+", w) for w in words[3:])):
+                tests.append(Test(words[0], "pytest", words[2], [], [],
+                                  dict(w.split("=", 1) for w in words[3:])))
             elif len(words) >= 3 and all(w[0] == "+" or w.startswith("-D") for w in words[3:]):
                 tests.append(Test(words[0], words[1], words[2],
                                   [w for w in words[3:] if w[0] == "+"],
@@ -117,10 +122,13 @@ def run_test(test, binary, timeout):
         cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", test.flist]
     else:
         log = os.path.join(BUILD_ROOT, test.build, test.name + ".log")
-        cmd = ([binary] + test.plusargs +
+        own = os.path.join(BUILD_ROOT, test.build, test.name)
+        shutil.rmtree(os.path.join(ROOT, own), ignore_errors=True)
+        os.makedirs(os.path.join(ROOT, own))
+        cmd = ([binary] + test.plusargs + ["+pcap_dir=" + own] +
                ["+verilator+seed+" + seed_of(test), "+verilator+rand+reset+2"])
     os.makedirs(os.path.dirname(os.path.join(ROOT, log)), exist_ok=True)
-    env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
+    env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1", **test.env)
     try:
         proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               stdin=subprocess.DEVNULL, timeout=timeout, env=env)

@@ -1,7 +1,8 @@
 // omr_component: base of every testbench component. A component has a hierarchical name, a
 // parent, its own random generator (seeded from the test seed and its name), message
 // helpers, run() (started by its owner, runs for the whole test) and end_check() (called by
-// its owner once the test's traffic is over, for end-of-test conditions). There are no
+// its owner once the test's traffic is over, for end-of-test conditions) and report_hang()
+// (called by the watchdog when it fires). There are no
 // phases beyond these two calls: an owner builds its children in its constructor.
 virtual class omr_component;
   string        name;
@@ -36,6 +37,11 @@ virtual class omr_component;
 
   function void fatal(string msg);
     omr_report::fatal(full_name(), msg);
+  endfunction
+
+  // Called by the watchdog, when it fires, on every component handed to its add_reporter():
+  // prints where the component's outstanding work stands.
+  virtual function void report_hang();
   endfunction
 
   // Reads an integer plusarg +<plus>=N, or returns dflt.

@@ -57,6 +57,7 @@ virtual class omr_e2e_base extends omr_test_base;
     cov   = new("cov", this, env, model, sb);
     env.add_extension(sb);
     env.add_extension(cov);
+    env.wd.add_reporter(sb);
     drain_cycles = plusarg_int("drain_cycles", 2_000_000);
     stall_cycles = plusarg_int("stall_cycles", 50_000);
     bp           = plusarg_int("bp", 0) != 0;
@@ -95,8 +96,9 @@ virtual class omr_e2e_base extends omr_test_base;
         env.node[i].mac.rx_pace_gbps = omr_tb_cfg_pkg::LINK_GBPS;
       end
     end
-    env.link.dup_pm     = plusarg_int("dup_pm", 0);
-    env.link.reorder_pm = plusarg_int("reorder_pm", 0);
+    // +dup_pm and +reorder_pm, else the environment's +link_dup_pm and +link_reorder_pm.
+    env.link.dup_pm     = plusarg_int("dup_pm", env.link.dup_pm);
+    env.link.reorder_pm = plusarg_int("reorder_pm", env.link.reorder_pm);
   endfunction
 
   // s when c is set, else "" (for messages).

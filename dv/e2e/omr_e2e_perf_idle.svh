@@ -6,7 +6,7 @@
 // contents are known. All WQEs are in DRAM before one doorbell per connection; contexts, WQEs
 // and keys fit the caches. The steady-state window runs from 10% to 90% of A's data frames:
 //   MEASURE tx_idle_pct_4k_<config>   (target under 3)
-// The figure does not decide the verdict; the comparison with the target is printed.
+// A figure at or above the target fails the test (the figure is printed either way).
 class omr_e2e_perf_idle extends omr_e2e_base;
   omr_e2e_tx_idle_mon mon;
 
@@ -101,11 +101,8 @@ class omr_e2e_perf_idle extends omr_e2e_base;
            mon.cyc_ready_pending,
            mon.cyc_idle
            ));
-      info($sformatf(
-           "target: under 3%% of those cycles idle; measured %0.3f%%: %s",
-           mon.idle_pct(),
-           (mon.idle_pct() < 3.0) ? string'("met") : string'("MISSED")
-           ));
+      void'(check(mon.idle_pct() < 3.0, $sformatf(
+                  "target: under 3%% of those cycles idle; measured %0.3f%%", mon.idle_pct())));
     end
   endtask
 endclass

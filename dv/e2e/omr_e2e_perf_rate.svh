@@ -6,7 +6,7 @@
 // A's data frames between the 10th and 90th percentile of their last beats:
 //   MEASURE write64_core_cycles_per_frame_<config>   (target at most 5)
 //   MEASURE write64_frames_per_core_cycle_<config>    (target at least 0.2)
-// The figures do not decide the verdict; the comparison with the target is printed.
+// A figure above the target fails the test (the figures are printed either way).
 class omr_e2e_perf_rate extends omr_e2e_base;
   virtual task body();
     omr_cq           cq;
@@ -56,11 +56,8 @@ class omr_e2e_perf_rate extends omr_e2e_base;
                omr_tb_cfg_pkg::CFG_NAME, cpf);
       $display("MEASURE write64_frames_per_core_cycle_%s %0.3f frames_per_cycle",
                omr_tb_cfg_pkg::CFG_NAME, 1.0 / cpf);
-      info($sformatf(
-           "target: at most 5 core_clk cycles per frame; measured %0.3f: %s",
-           cpf,
-           (cpf <= 5.0) ? string'("met") : string'("MISSED")
-           ));
+      void'(check(cpf <= 5.0, $sformatf(
+                  "target: at most 5 core_clk cycles per frame; measured %0.3f", cpf)));
     end
   endtask
 

@@ -1,15 +1,16 @@
-// omr_e2e_pkg: the end-to-end tests checked by the reference model (dv/e2e), one class per
-// file, and their registry: create_e2e_test maps +test=NAME to a test object. A new test: its
-// .svh here, one case below and its lines in dv/e2e/tests.txt.
+// omr_e2e_pkg: every top-level test (dv/e2e), one class per file, each checked by the
+// reference model and the end-to-end scoreboard, and their registry: create_e2e_test maps
+// +test=NAME to a test object. A new test: its .svh here, one case below and its lines in
+// dv/e2e/tests.txt.
 `include "omr_defs.vh"
 
 package omr_e2e_pkg;
   import omr_base_pkg::*;
   import omr_dv_pkg::*;
-  import omr_tests_pkg::*;
   import omr_ref_pkg::*;
   import omr_cov_pkg::*;
 
+  `include "e2e/omr_e2e_test_base.svh"
   `include "e2e/omr_e2e_conn.svh"
   `include "e2e/omr_e2e_eq.svh"
   `include "e2e/omr_e2e_base.svh"
@@ -21,6 +22,11 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_tx_idle_mon.svh"
   `include "e2e/omr_e2e_perf_rate.svh"
   `include "e2e/omr_e2e_perf_idle.svh"
+  `include "e2e/omr_e2e_write.svh"
+  `include "e2e/omr_e2e_rx_malformed.svh"
+  `include "e2e/omr_e2e_latency.svh"
+  `include "e2e/omr_e2e_ack_count.svh"
+  `include "e2e/omr_e2e_reset.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -30,6 +36,11 @@ package omr_e2e_pkg;
     omr_e2e_cq_overflow t_cq_overflow;
     omr_e2e_perf_rate   t_perf_rate;
     omr_e2e_perf_idle   t_perf_idle;
+    omr_e2e_write       t_write;
+    omr_e2e_rx_malformed t_rx_malformed;
+    omr_e2e_latency     t_latency;
+    omr_e2e_ack_count   t_ack_count;
+    omr_e2e_reset       t_reset;
     case (name)
       "traffic": begin
         t_traffic = new(name, env);
@@ -54,6 +65,26 @@ package omr_e2e_pkg;
       "perf_idle": begin
         t_perf_idle = new(name, env);
         return t_perf_idle;
+      end
+      "write": begin
+        t_write = new(name, env);
+        return t_write;
+      end
+      "rx_malformed": begin
+        t_rx_malformed = new(name, env);
+        return t_rx_malformed;
+      end
+      "latency": begin
+        t_latency = new(name, env);
+        return t_latency;
+      end
+      "ack_count": begin
+        t_ack_count = new(name, env);
+        return t_ack_count;
+      end
+      "reset": begin
+        t_reset = new(name, env);
+        return t_reset;
       end
       default: return null;
     endcase

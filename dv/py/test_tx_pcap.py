@@ -11,9 +11,11 @@ header with a defined opcode, zero reserved bits and a 24-bit QPN and PSN, a pay
 opcode allows at the QP's MTU, and a CRC trailer equal to zlib's crc32 of transport header and
 payload, least significant byte first. Frames the instance aborted (tuser) are not checked.
 
-Run by pytest: the dumps under $OMR_PCAP_DIR, default build/test/pcap, one test per run (the
-A and B dumps of one simulation); finding no dump, or a run with no frame, is a failure. Run
-as a script with dump paths: checks those (the simulation does this at its end).
+Run by pytest: the dumps of the simulations named in $OMR_PCAP_TESTS (comma-separated
+<build>/<test>, each the folder build/test/<build>/<test> the test runner gives that test),
+one pytest case per simulation (its A and B dumps); an unset variable, a missing dump or a run
+with no frame is a failure. Run as a script with dump paths: checks those (every top-level
+simulation does this at its end on its own dumps).
 """
 import glob
 import os
@@ -27,13 +29,16 @@ import omr_wire as w
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 
-def dump_runs():
-    """The dumps under the dump folder, grouped by run (<prefix>_A.pcap and <prefix>_B.pcap)."""
-    d = os.environ.get("OMR_PCAP_DIR", os.path.join(ROOT, "build", "test", "pcap"))
-    runs = {}
-    for p in sorted(glob.glob(os.path.join(d, "*.pcap"))):
-        runs.setdefault(p.rsplit("_", 1)[0], []).append(p)
-    return [runs[k] for k in sorted(runs)]
+def named_runs():
+    """(name, [A dump, B dump]) of each simulation named in $OMR_PCAP_TESTS; a name whose
+    folder holds no dump gets the paths it should hold, so that its case fails."""
+    runs = []
+    for name in [n for n in os.environ.get("OMR_PCAP_TESTS", "").split(",") if n]:
+        d = os.path.join(ROOT, "build", "test", name)
+        found = sorted(glob.glob(os.path.join(d, "*_[AB].pcap")))
+        runs.append((name, found or [os.path.join(d, "<missing>_A.pcap"),
+                                     os.path.join(d, "<missing>_B.pcap")]))
+    return runs
 
 
 def _csum_ok(pkt, layer):
@@ -161,10 +166,12 @@ def check_run(paths):
     return checked, problems
 
 
-@pytest.mark.parametrize("paths", dump_runs() or [None],
-                         ids=lambda p: os.path.basename(p[0]).rsplit("_", 1)[0] if p else "none")
-def test_tx_dumps(paths):
-    assert paths is not None, "no TX dump found: run the top-level tests first"
+@pytest.mark.parametrize("run", named_runs() or [None],
+                         ids=lambda r: r[0] if r else "none")
+def test_tx_dumps(run):
+    assert run is not None, "OMR_PCAP_TESTS names no simulation whose dumps to check"
+    name, paths = run
+    assert len(paths) == 2, f"{name}: expected the A and B dumps, found {paths}"
     checked, problems = check_run(paths)
     assert not problems, "\n".join(problems[:20])
 

@@ -31,8 +31,7 @@
 // as such): a failing WQE is the oldest uncompleted WQE of its QP when it fails (the test
 // drains the QP first) and its connection carries no traffic the other way; a Send or Write
 // with immediate finds its receive WQE posted (RNR is not modeled); no receive WQE is posted
-// to a QP in error; a local protection error on a gather is not modeled; an unpolled CQ has
-// one completion stream. Interpretations where the specification is silent are in the
+// to a QP in error; an unpolled CQ has one completion stream. Interpretations where the specification is silent are in the
 // reference model chapter of the documentation.
 class omr_ref_model extends omr_component;
   omr_env                                env;
@@ -134,6 +133,20 @@ class omr_ref_model extends omr_component;
     end
   endfunction
 
+  // Bytes b that a frame injected into node `node`'s RX port (not sent by the other instance)
+  // must place at virtual address va of region mr: payload, compared like a message's.
+  function void expect_placed(int node, omr_mr mr, bit [63:0] va, const ref byte unsigned b[$],
+                              input string what);
+    longint unsigned pa;
+    foreach (b[i]) begin
+      pa                = mr.va2pa(va + 64'(i));
+      exp_mem[node][pa] = b[i];
+      kind[node][pa]    = 2'd1;
+      add_area(node, pa, 1, what);
+    end
+    n_placed_bytes += b.size();
+  endfunction
+
   protected function void add_area(int node, longint unsigned pa, int unsigned n, string what);
     area_node.push_back(node);
     area_pa.push_back(pa);
@@ -150,6 +163,30 @@ class omr_ref_model extends omr_component;
     cq_unpolled[ckey(node, cqn)] = 1'b1;
     cq_count[ckey(node, cqn)]    = 0;
     cq_err[ckey(node, cqn)]      = 1'b0;
+  endfunction
+
+  // Forgets every connection, message, expected CQE and event, every area to compare and every
+  // gather error range: after a reset of both instances the results of the traffic before it
+  // are not defined, and the test starts over. The byte predictions stay (a late write of an
+  // earlier payload byte must still carry its value, a byte to stay unchanged stays so).
+  function void forget();
+    qps.delete();
+    msgs.delete();
+    cqes.delete();
+    events.delete();
+    area_node.delete();
+    area_pa.delete();
+    area_n.delete();
+    area_what.delete();
+    for (int i = 0; i < 2; i++) begin
+      gerr_lo[i].delete();
+      gerr_hi[i].delete();
+    end
+    cq_unpolled.delete();
+    cq_count.delete();
+    cq_err.delete();
+    cq_ring.delete();
+    cq_dropped.delete();
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -335,9 +372,13 @@ class omr_ref_model extends omr_component;
     q.rq.push_back(r);
   endfunction
 
-  // Gathers m's payload at post time through the local keys; returns 0 on a local protection
-  // error (not modeled).
+  // Gathers m's payload at post time through the local keys. An SGE that fails its key check
+  // (key and translation unit, Checks and syndromes: the piece comes back with err and the DMA
+  // engine contributes zeros) contributes zeros, and m.lkey_fail_off is its message offset;
+  // returns 0 then.
   protected function bit gather(omr_ref_msg m);
+    int unsigned moff = 0;
+    bit          good = 1'b1;
     omr_mr           mr;
     bit              ok;
     longint unsigned pa;
@@ -354,10 +395,13 @@ class omr_ref_model extends omr_component;
           ok
       );
       if (!ok) begin
-        test_error($sformatf(
-                   "%s: SGE %0d fails its local key check (not modeled)", m.convert2string(), s));
-        return 1'b0;
+        if (good) m.lkey_fail_off = int'(moff);
+        good = 1'b0;
+        repeat (m.wqe.sge_len[s]) m.data.push_back(8'h00);
+        moff += m.wqe.sge_len[s];
+        continue;
       end
+      moff += m.wqe.sge_len[s];
       run = 0;
       for (int unsigned i = 0; i <= m.wqe.sge_len[s]; i++) begin
         if (i < m.wqe.sge_len[s]) begin
@@ -377,7 +421,7 @@ class omr_ref_model extends omr_component;
         end
       end
     end
-    return 1'b1;
+    return good;
   endfunction
 
   // The first packet whose gather touches an error range of the requester, or -1. A range is
@@ -489,6 +533,7 @@ class omr_ref_model extends omr_component;
     omr_ref_qp        q = find_qp(node, qp.qid);
     omr_ref_msg       m = new();
     int               f;
+    int               lf;
     bit         [7:0] resp_syn;
     bit         [7:0] req_syn;
     if (q == null) begin
@@ -551,7 +596,18 @@ class omr_ref_model extends omr_component;
       m.rwqe = q.peer.rq[0];
     end
     f = gather_fail_pkt(m);
+    // A local key violation fails the packet holding the failing SGE's first byte, like a
+    // gather error (Errors: the TX frame builder drops the marked packet), with
+    // OMR_ERR_LOC_PROT; an earlier gather error range wins.
+    lf = (m.lkey_fail_off < 0) ? -1 : ((m.len == 0) ? 0 : m.lkey_fail_off / int'(m.mtu));
     for (int unsigned k = 0; k < m.npkts; k++) begin
+      if (lf >= 0 && int'(k) == lf && (f < 0 || lf <= f)) begin
+        m.fate     = omr_ref_msg::LOCAL;
+        m.fail_pkt = lf;
+        qp_error(q, `OMR_ERR_LOC_PROT, m);
+        msg_pub.write(m);
+        return m;
+      end
       if (f >= 0 && int'(k) == f) begin
         m.fate     = omr_ref_msg::GATHER;
         m.fail_pkt = f;

@@ -5,6 +5,7 @@
 //   OK         every packet placed, CQEs as for success;
 //   REMOTE     packet fail_pkt refused by the responder (status the requester's syndrome);
 //   GATHER     packet fail_pkt's gather answered SLVERR or DECERR at the requester;
+//   LOCAL      packet fail_pkt holds the first byte of an SGE whose lkey check failed;
 //   FLUSHED    posted behind a failed WQE, or on a QP in error: a flush CQE, nothing placed.
 // Packets below placed_pkts were placed at the responder. Stamps (core_clk cycles, 0: not
 // seen) record how far the message got, for the diagnosis of a stopped test.
@@ -13,6 +14,7 @@ class omr_ref_msg extends omr_transaction;
     OK,
     REMOTE,
     GATHER,
+    LOCAL,
     FLUSHED
   } fate_e;
 
@@ -33,6 +35,7 @@ class omr_ref_msg extends omr_transaction;
   omr_ref_recv            rwqe;
   fate_e                  fate;
   int                     fail_pkt         = -1;
+  int                     lkey_fail_off    = -1;
   bit              [ 7:0] status;
   int unsigned            placed_pkts;
   // Physical ranges: the gather pieces at the requester and the placements at the responder.
@@ -101,13 +104,13 @@ class omr_ref_msg extends omr_transaction;
     case (fate)
       OK: return 1'b1;
       REMOTE: return int'(k) <= fail_pkt;
-      GATHER: return int'(k) < fail_pkt;
+      GATHER, LOCAL: return int'(k) < fail_pkt;
       default: return 1'b0;
     endcase
   endfunction
 
   function bit pkt_forbidden(int unsigned k);
-    return fate == GATHER && int'(k) == fail_pkt;
+    return (fate == GATHER || fate == LOCAL) && int'(k) == fail_pkt;
   endfunction
 
   function string fate_name();

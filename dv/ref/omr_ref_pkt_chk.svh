@@ -18,6 +18,10 @@ class omr_ref_pkt_chk extends omr_component;
   int unsigned         n_nak           [2];
   int unsigned         n_bad           [2];
   int unsigned         n_errors_shown;
+  // Set by a reset test from the reset until both instances are re-initialised: the frames
+  // of that window (cut, aborted, or of traffic the model forgot) are counted, not checked.
+  bit                  ignore;
+  int unsigned         n_ignored       [2];
 
   function new(string name, omr_component parent, omr_env env, omr_ref_model model);
     super.new(name, parent);
@@ -200,8 +204,16 @@ class omr_ref_pkt_chk extends omr_component;
       bad(node, {t, ": sent although its gather failed"});
   endfunction
 
+  function void forget();
+    by_rqpn.delete();
+  endfunction
+
   protected function void tx_frame(int node, omr_frame f);
     omr_pkt p;
+    if (ignore) begin
+      n_ignored[node]++;
+      return;
+    end
     if (!check(!f.aborted, $sformatf("%s TX frame not aborted", (node == 0) ? "A" : "B"))) begin
       bad(node, $sformatf(
           "%s sent an aborted frame (%s)", (node == 0) ? "A" : "B", f.convert2string()));
@@ -227,7 +239,7 @@ class omr_ref_pkt_chk extends omr_component;
     omr_ref_qp   q;
     omr_ref_msg  m;
     int unsigned k;
-    if (!p.is_transport || p.opcode == `OMR_OPC_ACK) return;
+    if (ignore || !p.is_transport || p.opcode == `OMR_OPC_ACK) return;
     q = qp_to(1 - node, p.dqpn);
     if (q == null) return;
     m = model.msg_of_psn(1 - node, q.qp.qid, p.psn[23:0]);
@@ -277,13 +289,17 @@ class omr_ref_pkt_chk extends omr_component;
     ));
     for (int i = 0; i < 2; i++)
     info($sformatf(
-         "%s sent %0d data packets (%0d more retransmitted), %0d ACK frames (%0d NAK), %0d bad",
+         {
+           "%s sent %0d data packets (%0d more retransmitted), %0d ACK frames (%0d NAK), ",
+           "%0d bad; %0d frames of a reset window not checked"
+         },
          (i == 0) ? "A" : "B",
          n_data[i],
          n_retx[i],
          n_ack[i],
          n_nak[i],
-         n_bad[i]
+         n_bad[i],
+         n_ignored[i]
          ));
   endfunction
 endclass

@@ -41,6 +41,7 @@ class omr_ref_scoreboard extends omr_component;
   int unsigned                             n_mem_bad;
   int unsigned                             n_events;
   longint unsigned                         last_progress;  // latest CQE or doorbell
+  int unsigned                             epoch;  // new_epoch() count: pollers of older ones stop
 
   function new(string name, omr_component parent, omr_env env, omr_ref_model model);
     super.new(name, parent);
@@ -70,12 +71,27 @@ class omr_ref_scoreboard extends omr_component;
   endtask
 
   protected task poll(int node, omr_cq cq);
-    omr_cqe e;
-    while (!stop) begin
+    omr_cqe      e;
+    int unsigned my_epoch = epoch;
+    while (!stop && my_epoch == epoch) begin
       env.node[node].fw.poll_cq(cq, e, 1000);
-      if (e != null) cqe_polled(node, e);
+      if (e != null && my_epoch == epoch) cqe_polled(node, e);
     end
   endtask
+
+  // Starts over after a reset of both instances (with the model's forget()): the pollers stop
+  // within their 1,000-cycle poll, every expectation is dropped, the frame checker forgets its
+  // QPs. The counts keep adding up. The test starts new pollers on the CQs it creates next.
+  function void new_epoch();
+    omr_ref_exp_cqe x;
+    while (new_exp.try_get(x));
+    epoch++;
+    streams.delete();
+    polled.delete();
+    poll_cq.delete();
+    poll_node.delete();
+    pkts.forget();
+  endfunction
 
   protected function void sync_expectations();
     omr_ref_exp_cqe x;
@@ -355,6 +371,67 @@ class omr_ref_scoreboard extends omr_component;
       end
     end
     info("  every step was seen");
+  endfunction
+
+  // The last step of message m's path the monitors saw, in path order, with its cycle.
+  function string last_step(omr_ref_msg m);
+    string           names[$];
+    longint unsigned t    [$];
+    string           last = "none (posted, no doorbell seen)";
+    names = '{
+        "doorbell",
+        "WQE fetch",
+        "gather read",
+        "TX frame",
+        "RX frame",
+        "scatter write",
+        "ACK",
+        "receive CQE",
+        "requester CQE"
+    };
+    t = '{m.t_db, m.t_sq_rd, m.t_src_rd, m.t_tx_first, m.t_rx_first, m.t_dst_wr, m.t_ack,
+          m.t_rcqe, m.t_cqe};
+    foreach (t[i]) if (t[i] != 0) last = $sformatf("%s at cycle %0d", names[i], t[i]);
+    return last;
+  endfunction
+
+  // Watchdog report: per instance, the oldest outstanding expected CQE (by the post cycle of
+  // its message), its QP and the last step of its message's path the monitors saw.
+  virtual function void report_hang();
+    omr_ref_exp_cqe oldest[2];
+    longint unsigned t_old[2];
+    int unsigned n[2];
+    sync_expectations();
+    foreach (streams[k]) begin
+      foreach (streams[k][i]) begin
+        omr_ref_exp_cqe x = streams[k][i];
+        longint unsigned t = (x.msg == null) ? 0 : x.msg.t_post;
+        n[x.node]++;
+        if (oldest[x.node] == null || t < t_old[x.node]) begin
+          oldest[x.node] = x;
+          t_old[x.node]  = t;
+        end
+      end
+    end
+    for (int i = 0; i < 2; i++) begin
+      string lbl = (i == 0) ? "A" : "B";
+      if (oldest[i] == null) begin
+        info($sformatf("watchdog: %s has no expected CQE outstanding", lbl));
+        continue;
+      end
+      info($sformatf(
+           "watchdog: %s: %0d expected CQEs outstanding; oldest %s on CQ %0d of QP %0d: %s",
+           lbl,
+           n[i],
+           oldest[i].what,
+           oldest[i].cqn,
+           oldest[i].qpn,
+           (oldest[i].msg == null) ? "no message (flush of a receive WQE)" : {
+             "last step seen: ", last_step(oldest[i].msg)
+           }
+           ));
+      if (oldest[i].msg != null) diagnose_msg(oldest[i].msg);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------------------

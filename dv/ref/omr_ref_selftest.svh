@@ -325,6 +325,27 @@ class omr_ref_selftest extends omr_component;
     model.gerr_lo[0].delete();
     model.gerr_hi[0].delete();
 
+    // 7b: lkey violation on the second SGE, which starts 700 bytes into a 1536-byte Write
+    // (MTU 512): packet 1 holds its first byte and fails with OMR_ERR_LOC_PROT, packet 0 is
+    // placed.
+    conn(`OMR_MTU_512, 24'h00_7800, a, b);
+    w       = wqe(`OMR_WOP_WRITE, 64'h78);
+    w.raddr = dst.va + 64'h7000;
+    w.rkey  = dst.key();
+    w.add_sge(src.va + 64'h1000, 700, src.key());
+    w.add_sge(src.va + 64'h2000, 836, {src.key() [31:8], src.key() [7:0] ^ 8'h01});
+    n0 = model.cqes.size();
+    m  = model.post_send(0, a, w, 16'd0);
+    void'(check(
+        m.fate == omr_ref_msg::LOCAL && m.fail_pkt == 1 && m.placed_pkts == 1 &&
+            m.pkt_required(0) && m.pkt_forbidden(1) && !m.pkt_required(2),
+        {"case 7b: ", m.convert2string()}
+    ));
+    check_placed(dst, dst.va + 64'h7000, s, 32'h1000, 512, "case 7b packet 0");
+    check_not_placed(dst, dst.va + 64'h7000 + 512, 1024, "case 7b packets 1 and 2");
+    check_cqe(model.cqes[n0], 0, 0, 24'(a.qid), `OMR_CQE_OPC_WRITE, `OMR_ERR_LOC_PROT, 1536,
+              64'h78, 16'd0, 0, 0, "case 7b requester error CQE");
+
     // 8: unpolled CQ 5 of 4 entries, six signaled Writes: four in the ring, one overflow event.
     cq        = new();
     cq.cqn    = 5;

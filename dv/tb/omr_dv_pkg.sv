@@ -26,6 +26,7 @@ package omr_dv_pkg;
   `include "agents/omr_qp.svh"
   `include "agents/omr_fw_agent.svh"
   // Environment
+  `include "tb/omr_unit_stamps.svh"
   `include "tb/omr_node.svh"
   `include "tb/omr_env.svh"
 endpackage

@@ -1,5 +1,7 @@
 // File list of the top-level testbench omr_tb_top (both configurations; -DCFG_BOOT selects
-// boot-25g). The RTL, both configuration wrappers, every bound checker, then the environment.
+// boot-25g): one compile per configuration serves every top-level test. The RTL, both
+// configuration wrappers, every bound checker, the environment, the reference model and
+// scoreboard, the coverage package and its context cache probe, the tests, then the top.
 dv/tb/omr_tb.vlt
 -f rtl/omr.f
 rtl/top/omr_enclosure_100g.v
@@ -13,6 +15,10 @@ dv/tb/omr_axil_if.sv
 dv/tb/omr_axis_if.sv
 dv/base/omr_base_pkg.sv
 dv/tb/omr_dv_pkg.sv
-dv/tests/omr_tests_pkg.sv
+dv/ref/omr_ref_pkg.sv
+dv/cov/omr_cov_pkg.sv
+dv/cov/omr_cov_ctx_probe.sv
+dv/e2e/omr_e2e_pkg.sv
 dv/tb/omr_tb_dut.sv
+dv/tb/omr_tb_lat_probe.sv
 dv/tb/omr_tb_top.sv

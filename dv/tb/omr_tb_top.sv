@@ -2,12 +2,13 @@
 // -DCFG_BOOT, enclosure-100g otherwise) with core_clk at 400 MHz and mac_clk at 312.5 MHz
 // (asynchronous: the mac_clk edges start 0.7 ns in and never line up with core_clk's), each
 // instance with its own resets, memory model, MAC model and firmware agent; the link model
-// joins their MAC ports. Plusargs: +test=NAME (omr_tests_pkg::create_test), +seed=N, and
-// those of the environment (omr_env) and of the test.
+// joins their MAC ports. Every test is a class of omr_e2e_pkg, checked by the reference model
+// and the end-to-end scoreboard. Plusargs: +test=NAME (omr_e2e_pkg::create_e2e_test), +seed=N,
+// and those of the environment (omr_env) and of the test.
 module omr_tb_top;
   import omr_base_pkg::*;
   import omr_dv_pkg::*;
-  import omr_tests_pkg::*;
+  import omr_e2e_pkg::*;
   localparam int DATA_W = omr_tb_cfg_pkg::DATA_W;
   localparam int ID_W = omr_tb_cfg_pkg::AXI_ID_W;
 
@@ -104,17 +105,61 @@ module omr_tb_top;
       .rx      (rx_b)
   );
 
+  // Unit-boundary handshakes of each instance, for the latency tests (omr_unit_stamps).
+  omr_tb_lat_probe #(
+      .NODE(0)
+  ) u_lat_a (
+      .clk  (core_clk),
+      .cycle(core_if.cycle),
+      .ev   ({
+          u_a.u_dut.u_top.ackhd_valid && u_a.u_dut.u_top.ackhd_ready,
+          u_a.u_dut.u_top.ctx_resp_rsp_valid,
+          u_a.u_dut.u_top.rxreq_valid && u_a.u_dut.u_top.rxreq_ready,
+          u_a.u_dut.u_top.greq_data_valid && u_a.u_dut.u_top.greq_data_ready && u_a.u_dut.u_top.greq_dlast,
+          u_a.u_dut.u_top.greq_data_valid && u_a.u_dut.u_top.greq_data_ready,
+          u_a.u_dut.u_top.m_axi_rvalid && u_a.u_dut.u_top.m_axi_rready,
+          u_a.u_dut.u_top.m_axi_arvalid && u_a.u_dut.u_top.m_axi_arready,
+          u_a.u_dut.u_top.greq_valid && u_a.u_dut.u_top.greq_ready,
+          u_a.u_dut.u_top.gat_valid && u_a.u_dut.u_top.gat_ready,
+          u_a.u_dut.u_top.drsp_valid,
+          u_a.u_dut.u_top.ctx_seg_rsp_valid,
+          u_a.u_dut.u_top.dsp_valid && u_a.u_dut.u_top.dsp_ready,
+          u_a.u_dut.u_top.sqdb_valid && u_a.u_dut.u_top.sqdb_ready
+      })
+  );
+  omr_tb_lat_probe #(
+      .NODE(1)
+  ) u_lat_b (
+      .clk  (core_clk),
+      .cycle(core_if.cycle),
+      .ev   ({
+          u_b.u_dut.u_top.ackhd_valid && u_b.u_dut.u_top.ackhd_ready,
+          u_b.u_dut.u_top.ctx_resp_rsp_valid,
+          u_b.u_dut.u_top.rxreq_valid && u_b.u_dut.u_top.rxreq_ready,
+          u_b.u_dut.u_top.greq_data_valid && u_b.u_dut.u_top.greq_data_ready && u_b.u_dut.u_top.greq_dlast,
+          u_b.u_dut.u_top.greq_data_valid && u_b.u_dut.u_top.greq_data_ready,
+          u_b.u_dut.u_top.m_axi_rvalid && u_b.u_dut.u_top.m_axi_rready,
+          u_b.u_dut.u_top.m_axi_arvalid && u_b.u_dut.u_top.m_axi_arready,
+          u_b.u_dut.u_top.greq_valid && u_b.u_dut.u_top.greq_ready,
+          u_b.u_dut.u_top.gat_valid && u_b.u_dut.u_top.gat_ready,
+          u_b.u_dut.u_top.drsp_valid,
+          u_b.u_dut.u_top.ctx_seg_rsp_valid,
+          u_b.u_dut.u_top.dsp_valid && u_b.u_dut.u_top.dsp_ready,
+          u_b.u_dut.u_top.sqdb_valid && u_b.u_dut.u_top.sqdb_ready
+      })
+  );
+
   initial begin
     omr_env       env;
     omr_test_base test;
     string        name;
-    if (!$value$plusargs("test=%s", name)) name = "write";
+    if (!$value$plusargs("test=%s", name)) name = "traffic";
     env = new("env");
     env.set_node_vifs(0, axi_a, axil_a, tx_a, rx_a, rst_a);
     env.set_node_vifs(1, axi_b, axil_b, tx_b, rx_b, rst_b);
     env.set_clk_vifs(core_if, mac_if);
     env.build(name);
-    test = create_test(name, env);
+    test = create_e2e_test(name, env);
     if (test == null) begin
       $display("TEST FAILED: unknown test %s", name);
       $fatal(1, "unknown test");

@@ -1,8 +1,9 @@
-// omr_test_base: base of the top-level tests. run_test() calls configure() (knobs, before
-// anything starts), starts the environment, resets both instances, runs bring-up steps 1 and 2
-// on both, then body() (the test: queues, traffic and its checks), then the environment's
-// end-of-test checks and verdict. Helpers create connected QP pairs, buffers and CQs, wait for
-// CQEs and compare memory, each check counted by omr_report.
+// omr_test_base: root of the top-level tests; omr_e2e_base, which every test extends, adds the
+// reference model and the scoreboard. run_test() calls configure() (knobs, before anything
+// starts), starts the environment, resets both instances, runs bring-up steps 1 and 2 on
+// both, then body() (the test: queues, traffic and its checks), then the environment's
+// end-of-test checks and verdict. Helpers create connected QP pairs, buffers and CQs, compare
+// memory and gather frames, each check counted by omr_report.
 // Frames are gathered from the start on the channels tx[i] (sent by instance i) and rx[i]
 // (driven into instance i).
 virtual class omr_test_base extends omr_component;

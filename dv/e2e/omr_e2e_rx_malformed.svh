@@ -1,18 +1,17 @@
-// omr_test_rx_malformed: malformed frames injected into B's RX port, each to be dropped with its
-// reason. The frames come from dv/tests/cases/malformed_rx_<config>.txt (+cases=PATH), written
-// by dv/py/gen_malformed_rx.py for the addresses below; the last frame of the file is a valid
-// single-packet Write (the positive control). The link is switched off: only injected frames
-// reach B.
-// Setup on B (the generator's constants): addresses of omr_node (B 02:00:00:00:00:02,
-// 10.0.0.2; A 02:00:00:00:00:01, 10.0.0.1), UDP port 0x4F52, QP 9 accepting (remote QPN 5,
-// expected PSN 0x000100, PD 0x42), a region of 64 KB at VA 0x5500_0000_0000 with remote write
-// under key index 3, tag 0x5A (rkey 0x0000035A). QP 11 is not created (unknown QPN).
-// Checks: every drop counter (RX parser chapter, DROP_r) moved by the number of frames with
-// its reason and no other moved, PASS_REQ by one and LOG_COUNT by the drops; the valid frame's
-// payload is in B's memory and B sent one ACK for it (PSN
-// 0x000100, syndrome 0, QPN 5); no malformed frame's payload reached memory (its target bytes
-// still hold the guard pattern); B sent no other frame.
-class omr_test_rx_malformed extends omr_test_base;
+// omr_e2e_rx_malformed (+test=rx_malformed): malformed frames injected into B's RX port, each
+// to be dropped with its reason, from dv/tests/cases/malformed_rx_<config>.txt (+cases=PATH),
+// written by dv/py/gen_malformed_rx.py for the addresses below; the file's last frame is a
+// valid one-packet Write (the positive control). The link is off while they are injected.
+// Setup on B (the generator's constants): B 02:00:00:00:00:02, 10.0.0.2; A 02:00:00:00:00:01,
+// 10.0.0.1; UDP port 0x4F52; QP 9 (remote QPN 5, expected PSN 0x000100, PD 0x42); a 64 KB
+// region at VA 0x5500_0000_0000, remote write, key index 3, tag 0x5A. QP 11 is not created.
+// The model knows QP 9 and its peer QP 5 (not created on A), the region (to stay unchanged)
+// and the control frame's payload (to be placed); the scoreboard checks every write burst,
+// B's ACK and, at the end, the region. Directed checks: each drop counter (RX parser chapter,
+// DROP_r) moved by its frames and no other, PASS_REQ by one, LOG_COUNT by the drops; B sent
+// one frame, the ACK of PSN 0x000100 (syndrome 0) to QP 5. Then the link is switched on and a
+// Write with two SGEs on a second connection runs, so that a CQE is expected and compared.
+class omr_e2e_rx_malformed extends omr_e2e_base;
   localparam bit [63:0] REGION_VA = 64'h0000_5500_0000_0000;
   localparam int unsigned REGION_LEN = 65536;
   localparam int unsigned KEY_INDEX = 3;
@@ -33,6 +32,7 @@ class omr_test_rx_malformed extends omr_test_base;
   endfunction
 
   virtual function void configure();
+    super.configure();
     env.link.enabled[0] = 1'b0;
     env.link.enabled[1] = 1'b0;
   endfunction
@@ -81,7 +81,11 @@ class omr_test_rx_malformed extends omr_test_base;
     omr_fw_agent fb = env.node[1].fw;
     omr_cq cqb;
     omr_qp qb;
+    omr_qp qa;
     omr_mr mr;
+    omr_cq cqa;
+    omr_wqe w;
+    omr_ref_msg m;
     omr_frame sent[$];
     omr_pkt p;
     omr_pkt ctl;
@@ -96,7 +100,8 @@ class omr_test_rx_malformed extends omr_test_base;
         "cases", {"dv/tests/cases/malformed_rx_", omr_tb_cfg_pkg::CFG_NAME, ".txt"}
     );
     if (!check(load(path), "case file loaded")) return;
-    fb.create_cq(0, 6, 0, cqb);
+    make_cq(0, 0, 6, 1'b1, cqa);
+    make_cq(1, 0, 6, 1'b1, cqb);
     qb           = new();
     qb.qid       = QPN_B;
     qb.rqpn      = 24'(QPN_A);
@@ -107,6 +112,17 @@ class omr_test_rx_malformed extends omr_test_base;
     qb.pd        = PD;
     qb.udp_sport = 16'hC000 + 16'(QPN_B);
     fb.create_qp(qb);
+    // QP 5 of A exists in the model only: it names the peer whose ACKs the checker expects.
+    qa           = new();
+    qa.qid       = QPN_A;
+    qa.rqpn      = 24'(QPN_B);
+    qa.rmac      = fb.mac;
+    qa.rip       = fb.ip;
+    qa.npsn0     = EPSN;
+    qa.epsn0     = qb.npsn0;
+    qa.pd        = PD;
+    qa.udp_sport = 16'hC000 + 16'(QPN_A);
+    model.add_conn(0, qa, qb);
     mr = fb.register_region(
         REGION_VA,
         64'(REGION_LEN),
@@ -118,6 +134,12 @@ class omr_test_rx_malformed extends omr_test_base;
     );
     repeat (REGION_LEN) g.push_back(8'hA5);
     mr.write_va(env.node[1].mem, REGION_VA, g);
+    model.track_va(1, mr, REGION_VA, REGION_LEN, "B's RX region");
+    foreach (frames[i]) begin
+      p = omr_wire::parse(frames[i].data);
+      if (frames[i].expect_drop == "" && p.is_transport && in_region(p.raddr, p.payload.size()))
+        model.expect_placed(1, mr, p.raddr, p.payload, "control frame payload");
+    end
     env.enable();
     fb.drop_reasons(reasons);
     fb.rx_drop_counters(cnt0);
@@ -193,5 +215,27 @@ class omr_test_rx_malformed extends omr_test_base;
         sent.size() == 1, $sformatf("B sent %0d frames, expected 1 (the ACK)", sent.size())
     ));
     if (sent.size() != 1 || n_acks != 1) diagnose();
+    // Second part: the link on, a Write from A to B on a connection of its own.
+    env.link.enabled[0] = 1'b1;
+    env.link.enabled[1] = 1'b1;
+    connect(1, int'(`OMR_MTU_1024), 1'b0, 0, 0);
+    src[0].push_back(env.node[0].fw.register_region(64'h0000_7F00_0000_0000, 65536, pd,
+                                                    8'(1 << `OMR_KR_LOCAL_READ), 1'b0, 20));
+    fill_random(0, src[0][0], src[0][0].va, 65536, g);
+    dst[1].push_back(env.node[1].fw.register_region(
+                     64'h0000_5600_0000_0000,
+                     65536,
+                     pd,
+                     8'((1 << `OMR_KR_REMOTE_WRITE) | (1 << `OMR_KR_LOCAL_WRITE)),
+                     1'b0,
+                     21
+                     ));
+    dst_used[1].push_back(0);
+    w = write_wqe(conns[0], 0, 1'b0, 3000, 2, 1'b1);
+    w.flags |= 8'(1 << `OMR_WQF_SIGNALED);
+    post(conns[0], 0, w, 1'b0, m);
+    ring(conns[0], 0);
+    drain_traffic("Write after the malformed frames");
+    finish_e2e();
   endtask
 endclass

@@ -1,21 +1,15 @@
-// omr_test_write: RDMA Writes on one QP from A to B, checked end to end from the specification.
-// Plusargs: +len=N (message bytes, default 200: one packet; above the MTU: several packets),
-// +sges=1|2 (the source split into two SGEs in two regions), +unaligned=1 (source and remote
-// addresses off any 64-byte boundary), +writes=N (messages, default 2: the first with the WQE
-// in DRAM only, the rest with its first block pushed, the context then hot), +pace=1 (both MACs
-// paced at the configuration's port rate), +mtu_code=C (default 2: 1024 bytes), +viol_msg=M
-// (message M's first SGE uses the key of a region without local read; the test ends there).
-// Checks, per message: the requester's CQE on A (work request id, byte count, QPN, opcode
-// write, status success, SQ index, phase); B's destination bytes equal A's source bytes, and
-// the 64 bytes on either side are untouched; A sent ceil(len/MTU) frames with the Write opcodes
-// FIRST/MIDDLE.../LAST (ONLY for one packet), consecutive PSNs from the QP's first PSN, the
-// destination QPN, each packet's own remote address and the rkey, the message length, payload
-// equal to the source, ack request on the last packet (ACK_EVERY 0); B answered with an ACK
-// (syndrome 0) for the last PSN to A's QPN; no CQE on B (a Write without immediate completes
-// nothing at the responder). Frames' headers, checksums and CRC: the pcap check at the end.
-// Measurements: doorbell to the first TX beat (pushed messages) and B's last RX beat of the
-// message to its ACK's first TX beat, in core_clk cycles.
-class omr_test_write extends omr_test_base;
+// omr_e2e_write: RDMA Writes on one QP from A to B (+test=write), every result checked by the
+// scoreboard against the reference model (CQEs, both memories, every frame and write burst)
+// and, directly from the specification, per message: the requester's CQE (wrid, byte count,
+// QPN, opcode, status, SQ index); B's destination bytes and the 64 bytes on either side; A's
+// ceil(len/MTU) frames (opcodes, consecutive PSNs, QPN, remote address, rkey, length, payload,
+// ack request on the last); B's ACK of the last PSN; no CQE on B. Plusargs: +len=N [200],
+// +sges=1|2, +unaligned=1, +writes=N [2] (the first WQE in DRAM only, the rest pushed),
+// +pace=1, +mtu_code=C [2: 1024 bytes], +viol_msg=M (message M's first SGE names a region
+// without local read: error CQE OMR_ERR_LOC_PROT naming that WQE, nothing placed, the test
+// ends there). Measurements: MEASURE doorbell_to_tx_<config> (pushed one-packet messages) and
+// rx_to_ack_<config>, core_clk cycles.
+class omr_e2e_write extends omr_e2e_base;
   int unsigned       len;
   int unsigned       sges;
   bit                unaligned;
@@ -36,6 +30,7 @@ class omr_test_write extends omr_test_base;
   endfunction
 
   virtual function void configure();
+    super.configure();
     if (pace) begin
       env.node[0].mac.tx_pace_gbps = omr_tb_cfg_pkg::LINK_GBPS;
       env.node[1].mac.tx_pace_gbps = omr_tb_cfg_pkg::LINK_GBPS;
@@ -66,7 +61,9 @@ class omr_test_write extends omr_test_base;
     int unsigned            mtu;
     int unsigned            npkts;
     longint unsigned        db_cycle;
-    bit              [15:0] pd = 16'h0042;
+    omr_ref_msg             rm;
+    omr_channel #(omr_cqe)  cqe_ch = sb.cqe_pub.subscribe({full_name(), ".cqe"});
+    int unsigned            n_cqe_b = 0;
 
     info($sformatf(
          "%0d writes of %0d bytes, %0d SGEs, unaligned %0d, paced %0d, MTU code %0d",
@@ -77,11 +74,12 @@ class omr_test_write extends omr_test_base;
          pace,
          mtu_code
          ));
-    env.wd.set_note("creating CQs");
-    fa.create_cq(0, 6, 0, cqa);
-    fb.create_cq(0, 6, 0, cqb);
+    setup_eq();
+    make_cq(0, 0, 6, 1'b1, cqa);
+    make_cq(1, 0, 6, 1'b1, cqb);
     connect_qps(5, 9, mtu_code, 24'h00_0100 + 24'(rng.range(0, 255)), 24'h00_0800, pd, 0, 0, qa,
                 qb);
+    model.add_conn(0, qa, qb);
     mtu = qa.mtu();
     // Source regions on A (local read), destination region on B (remote write).
     for (int s = 0; s < 2; s++)
@@ -121,6 +119,7 @@ class omr_test_write extends omr_test_base;
       part.delete();
       repeat (len + 128) part.push_back(8'hA5);
       dst.write_va(env.node[1].mem, rva - 64, part);
+      model.track_va(1, dst, rva - 64, len + 128, $sformatf("write %0d destination", m));
       w        = new();
       w.opcode = `OMR_WOP_WRITE;
       w.flags  = 8'(1 << `OMR_WQF_SIGNALED);
@@ -133,10 +132,13 @@ class omr_test_write extends omr_test_base;
       end
       npkts = (len == 0) ? 1 : (len + mtu - 1) / mtu;
       fa.post_send(qa, w, push, idx);
+      rm = model.post_send(0, qa, w, idx);
       env.wd.set_note($sformatf("write %0d: doorbell, frames, ACK and CQE", m));
       fa.ring_sq(qa);
       db_cycle = fa.last_db_cycle;
-      wait_cqe(0, cqa, e, $sformatf("write %0d: requester CQE on A", m));
+      rm.t_db  = db_cycle;
+      sb.note_progress();
+      wait_sb_cqe(cqe_ch, qa.qid, qb.qid, e, n_cqe_b, $sformatf("write %0d: requester CQE on A", m));
       // Give the ACK and any stray frame time to arrive before frames are compared.
       env.wait_core(200);
       if (m == viol_msg) begin
@@ -150,7 +152,32 @@ class omr_test_write extends omr_test_base;
       check_frames(qa, qb, w, data, psn, npkts, m, push, db_cycle);
       psn = 24'(psn + npkts);
     end
-    check_no_cqe(cqb);
+    drain_traffic("writes");
+    finish_e2e();
+    while (cqe_ch.try_get(e)) if (e.qpn == 24'(qb.qid)) n_cqe_b++;
+    void'(check(
+        n_cqe_b == 0, $sformatf("B wrote %0d CQEs for Writes without immediate", n_cqe_b)
+    ));
+  endtask
+
+  // Waits for the scoreboard to poll A's next CQE of QP qa (the scoreboard polls both CQs and
+  // compares every CQE with the model); counts CQEs of B's QP qb seen meanwhile.
+  task wait_sb_cqe(omr_channel#(omr_cqe) ch, int unsigned qa, int unsigned qb, output omr_cqe e,
+                   ref int unsigned n_b, input string what);
+    omr_cqe got;
+    env.wd.set_note(what);
+    e = null;
+    for (int unsigned n = 0; n < cqe_timeout && e == null; n++) begin
+      @(posedge env.core.clk);
+      while (e == null && ch.try_get(got)) begin
+        if (got.qpn == 24'(qa)) e = got;
+        else if (got.qpn == 24'(qb)) n_b++;
+      end
+    end
+    if (e == null) begin
+      error($sformatf("%s: no CQE of QP %0d within %0d cycles", what, qa, cqe_timeout));
+      diagnose();
+    end
   endtask
 
   function void check_cqe(omr_cqe e, omr_wqe w, omr_qp qa, bit [15:0] idx, int m);
@@ -321,8 +348,4 @@ class omr_test_write extends omr_test_base;
     void'(check_guard(1, dst, rva - 64, len + 128, 8'hA5, {t, ": B's destination untouched"}));
   endfunction
 
-  function void check_no_cqe(omr_cq cq);
-    omr_cqe e;
-    void'(check(!env.node[1].fw.cq_peek(cq, e), "B wrote a CQE for a Write without immediate"));
-  endfunction
 endclass
