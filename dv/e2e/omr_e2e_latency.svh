@@ -47,8 +47,12 @@ class omr_e2e_latency extends omr_e2e_base;
     info($sformatf(
          "    %-58s %5s cycles  (budget %s)",
          what,
-         (d < 0) ? "-" : $sformatf("%0d", d),
-         (budget < 0) ? "-" : $sformatf("%0d", budget)
+         (d < 0) ? "-" : $sformatf(
+             "%0d", d
+         ),
+         (budget < 0) ? "-" : $sformatf(
+             "%0d", budget
+         )
          ));
   endfunction
 
@@ -66,7 +70,7 @@ class omr_e2e_latency extends omr_e2e_base;
     longint unsigned r = omr_unit_stamps::first_at(0, omr_unit_stamps::R, ar);
     longint unsigned gd = omr_unit_stamps::first_at(0, omr_unit_stamps::GDATA, r);
     longint unsigned gdl = omr_unit_stamps::first_at(0, omr_unit_stamps::GDATA_LAST, gd);
-    longint total = span(t_db, m.t_tx_first);
+    longint          total = span(t_db, m.t_tx_first);
     if (ctx == 0 || wqe == 0) both = 0;
     if (show) begin
       info($sformatf("  doorbell to first TX beat, %s: %0d cycles", m.convert2string(), total));
@@ -90,10 +94,10 @@ class omr_e2e_latency extends omr_e2e_base;
     longint unsigned rxreq = omr_unit_stamps::first_at(1, omr_unit_stamps::RXREQ, rl);
     longint unsigned ctx = omr_unit_stamps::first_at(1, omr_unit_stamps::CTX_RESP_RSP, rxreq);
     longint unsigned ackhd = omr_unit_stamps::first_at(1, omr_unit_stamps::ACKHD, ctx);
-    longint total = span(rl, m.t_ack);
+    longint          total = span(rl, m.t_ack);
     if (show) begin
-      info($sformatf("  last RX beat to the ACK's first TX beat, %s: %0d cycles",
-                     m.convert2string(), total));
+      info($sformatf(
+           "  last RX beat to the ACK's first TX beat, %s: %0d cycles", m.convert2string(), total));
       step("RX FIFO, CRC check, parse and dispatch (MAC -> rxp -> resp)", rl, rxreq, 14);
       step("responder context hit (resp -> ctx -> resp)", rxreq, ctx, -1);
       step("PSN check and ACK descriptor (resp -> txb; 12 with the step above)", ctx, ackhd, 12);
@@ -103,18 +107,18 @@ class omr_e2e_latency extends omr_e2e_base;
   endfunction
 
   virtual task body();
-    omr_cq           cq;
-    omr_wqe          w;
-    omr_ref_msg      m;
-    omr_ref_msg      got           [$];
-    longint          db            [$];
-    longint          ack           [$];
-    longint          db_max = -1;
-    longint          ack_max = -1;
-    int              db_worst = -1;
-    int              ack_worst = -1;
-    int unsigned     rd_lat = env.node[0].mem.rd_lat;
-    bit              enc = (omr_tb_cfg_pkg::CFG_NAME == "enclosure_100g");
+    omr_cq       cq;
+    omr_wqe      w;
+    omr_ref_msg  m;
+    omr_ref_msg  got                                                  [$];
+    longint      db                                                   [$];
+    longint      ack                                                  [$];
+    longint      db_max = -1;
+    longint      ack_max = -1;
+    int          db_worst = -1;
+    int          ack_worst = -1;
+    int unsigned rd_lat = env.node[0].mem.rd_lat;
+    bit          enc = (omr_tb_cfg_pkg::CFG_NAME == "enclosure_100g");
     info($sformatf(
          "latency: %0d warm-up and %0d measured single-packet pushed Writes, memory read latency %0d",
          warm,
@@ -167,8 +171,8 @@ class omr_e2e_latency extends omr_e2e_base;
     void'(split_ack(got[ack_worst], 1'b1));
     omr_report::measure($sformatf("lat_doorbell_to_tx_max_%s", omr_tb_cfg_pkg::CFG_NAME),
                         real'(db_max), "core_cycles");
-    omr_report::measure($sformatf("lat_rx_to_ack_max_%s", omr_tb_cfg_pkg::CFG_NAME),
-                        real'(ack_max), "core_cycles");
+    omr_report::measure($sformatf("lat_rx_to_ack_max_%s", omr_tb_cfg_pkg::CFG_NAME), real'(ack_max),
+                        "core_cycles");
     if (!enc) begin
       info({
            "targets are stated for enclosure-100g: the boot-25g figures are printed beside, ",
@@ -178,7 +182,9 @@ class omr_e2e_latency extends omr_e2e_base;
       void'(check(
           db_max <= 64'(40) + longint'(rd_lat),
           $sformatf(
-              "doorbell to first TX beat: worst %0d cycles, target at most 40 + %0d", db_max, rd_lat)
+              "doorbell to first TX beat: worst %0d cycles, target at most 40 + %0d",
+              db_max,
+              rd_lat)
       ));
     end else begin
       void'(check(

@@ -101,8 +101,11 @@ class omr_e2e_perf_idle extends omr_e2e_base;
            mon.cyc_ready_pending,
            mon.cyc_idle
            ));
-      void'(check(mon.idle_pct() < 3.0, $sformatf(
-                  "target: under 3%% of those cycles idle; measured %0.3f%%", mon.idle_pct())));
+      void'(check(
+          mon.idle_pct() < 3.0,
+          $sformatf(
+              "target: under 3%% of those cycles idle; measured %0.3f%%", mon.idle_pct())
+      ));
     end
   endtask
 endclass

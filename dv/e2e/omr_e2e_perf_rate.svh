@@ -56,8 +56,9 @@ class omr_e2e_perf_rate extends omr_e2e_base;
                omr_tb_cfg_pkg::CFG_NAME, cpf);
       $display("MEASURE write64_frames_per_core_cycle_%s %0.3f frames_per_cycle",
                omr_tb_cfg_pkg::CFG_NAME, 1.0 / cpf);
-      void'(check(cpf <= 5.0, $sformatf(
-                  "target: at most 5 core_clk cycles per frame; measured %0.3f", cpf)));
+      void'(check(
+          cpf <= 5.0, $sformatf("target: at most 5 core_clk cycles per frame; measured %0.3f", cpf)
+      ));
     end
   endtask
 

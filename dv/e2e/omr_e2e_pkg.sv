@@ -30,17 +30,17 @@ package omr_e2e_pkg;
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
-    omr_e2e_traffic     t_traffic;
-    omr_e2e_key_err     t_key_err;
-    omr_e2e_gather_err  t_gather_err;
-    omr_e2e_cq_overflow t_cq_overflow;
-    omr_e2e_perf_rate   t_perf_rate;
-    omr_e2e_perf_idle   t_perf_idle;
-    omr_e2e_write       t_write;
+    omr_e2e_traffic      t_traffic;
+    omr_e2e_key_err      t_key_err;
+    omr_e2e_gather_err   t_gather_err;
+    omr_e2e_cq_overflow  t_cq_overflow;
+    omr_e2e_perf_rate    t_perf_rate;
+    omr_e2e_perf_idle    t_perf_idle;
+    omr_e2e_write        t_write;
     omr_e2e_rx_malformed t_rx_malformed;
-    omr_e2e_latency     t_latency;
-    omr_e2e_ack_count   t_ack_count;
-    omr_e2e_reset       t_reset;
+    omr_e2e_latency      t_latency;
+    omr_e2e_ack_count    t_ack_count;
+    omr_e2e_reset        t_reset;
     case (name)
       "traffic": begin
         t_traffic = new(name, env);

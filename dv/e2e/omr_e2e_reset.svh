@@ -120,8 +120,10 @@ class omr_e2e_reset extends omr_e2e_base;
             "reset %s: A's TX port not left inside a frame 3,000 cycles after the reset", mode)
     ));
     info($sformatf(
-         "after the reset: A %0d frames sent, %0d aborted", env.node[0].mac.n_tx_frames,
-         env.node[0].mac.n_tx_aborted));
+         "after the reset: A %0d frames sent, %0d aborted",
+         env.node[0].mac.n_tx_frames,
+         env.node[0].mac.n_tx_aborted
+         ));
   endtask
 
   // Part 2: re-initialisation and traffic that must run whole.

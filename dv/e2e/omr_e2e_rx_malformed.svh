@@ -219,8 +219,8 @@ class omr_e2e_rx_malformed extends omr_e2e_base;
     env.link.enabled[0] = 1'b1;
     env.link.enabled[1] = 1'b1;
     connect(1, int'(`OMR_MTU_1024), 1'b0, 0, 0);
-    src[0].push_back(env.node[0].fw.register_region(64'h0000_7F00_0000_0000, 65536, pd,
-                                                    8'(1 << `OMR_KR_LOCAL_READ), 1'b0, 20));
+    src[0].push_back(env.node[0].fw.register_region(
+                     64'h0000_7F00_0000_0000, 65536, pd, 8'(1 << `OMR_KR_LOCAL_READ), 1'b0, 20));
     fill_random(0, src[0][0], src[0][0].va, 65536, g);
     dst[1].push_back(env.node[1].fw.register_region(
                      64'h0000_5600_0000_0000,

@@ -40,30 +40,30 @@ class omr_e2e_write extends omr_e2e_base;
   endfunction
 
   virtual task body();
-    omr_fw_agent            fa = env.node[0].fw;
-    omr_fw_agent            fb = env.node[1].fw;
-    omr_cq                  cqa;
-    omr_cq                  cqb;
-    omr_qp                  qa;
-    omr_qp                  qb;
-    omr_mr                  src                 [2];
-    omr_mr                  dst;
-    omr_mr                  noread;
-    omr_wqe                 w;
-    omr_cqe                 e;
-    byte unsigned           data                [$];
-    byte unsigned           part                [$];
-    bit              [63:0] sva                 [2];
-    int unsigned            slen                [2];
-    bit              [63:0] rva;
-    bit              [15:0] idx;
-    bit              [23:0] psn;
-    int unsigned            mtu;
-    int unsigned            npkts;
-    longint unsigned        db_cycle;
-    omr_ref_msg             rm;
-    omr_channel #(omr_cqe)  cqe_ch = sb.cqe_pub.subscribe({full_name(), ".cqe"});
-    int unsigned            n_cqe_b = 0;
+    omr_fw_agent                  fa = env.node[0].fw;
+    omr_fw_agent                  fb = env.node[1].fw;
+    omr_cq                        cqa;
+    omr_cq                        cqb;
+    omr_qp                        qa;
+    omr_qp                        qb;
+    omr_mr                        src                                                  [2];
+    omr_mr                        dst;
+    omr_mr                        noread;
+    omr_wqe                       w;
+    omr_cqe                       e;
+    byte unsigned                 data                                                 [$];
+    byte unsigned                 part                                                 [$];
+    bit                    [63:0] sva                                                  [2];
+    int unsigned                  slen                                                 [2];
+    bit                    [63:0] rva;
+    bit                    [15:0] idx;
+    bit                    [23:0] psn;
+    int unsigned                  mtu;
+    int unsigned                  npkts;
+    longint unsigned              db_cycle;
+    omr_ref_msg                   rm;
+    omr_channel #(omr_cqe)        cqe_ch = sb.cqe_pub.subscribe({full_name(), ".cqe"});
+    int unsigned                  n_cqe_b = 0;
 
     info($sformatf(
          "%0d writes of %0d bytes, %0d SGEs, unaligned %0d, paced %0d, MTU code %0d",
@@ -138,7 +138,8 @@ class omr_e2e_write extends omr_e2e_base;
       db_cycle = fa.last_db_cycle;
       rm.t_db  = db_cycle;
       sb.note_progress();
-      wait_sb_cqe(cqe_ch, qa.qid, qb.qid, e, n_cqe_b, $sformatf("write %0d: requester CQE on A", m));
+      wait_sb_cqe(cqe_ch, qa.qid, qb.qid, e, n_cqe_b, $sformatf("write %0d: requester CQE on A", m
+                  ));
       // Give the ACK and any stray frame time to arrive before frames are compared.
       env.wait_core(200);
       if (m == viol_msg) begin
@@ -155,9 +156,7 @@ class omr_e2e_write extends omr_e2e_base;
     drain_traffic("writes");
     finish_e2e();
     while (cqe_ch.try_get(e)) if (e.qpn == 24'(qb.qid)) n_cqe_b++;
-    void'(check(
-        n_cqe_b == 0, $sformatf("B wrote %0d CQEs for Writes without immediate", n_cqe_b)
-    ));
+    void'(check(n_cqe_b == 0, $sformatf("B wrote %0d CQEs for Writes without immediate", n_cqe_b)));
   endtask
 
   // Waits for the scoreboard to poll A's next CQE of QP qa (the scoreboard polls both CQs and
@@ -169,7 +168,9 @@ class omr_e2e_write extends omr_e2e_base;
     e = null;
     for (int unsigned n = 0; n < cqe_timeout && e == null; n++) begin
       @(posedge env.core.clk);
-      while (e == null && ch.try_get(got)) begin
+      while (e == null && ch.try_get(
+          got
+      )) begin
         if (got.qpn == 24'(qa)) e = got;
         else if (got.qpn == 24'(qb)) n_b++;
       end

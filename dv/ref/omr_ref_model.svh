@@ -377,8 +377,8 @@ class omr_ref_model extends omr_component;
   // engine contributes zeros) contributes zeros, and m.lkey_fail_off is its message offset;
   // returns 0 then.
   protected function bit gather(omr_ref_msg m);
-    int unsigned moff = 0;
-    bit          good = 1'b1;
+    int unsigned     moff = 0;
+    bit              good = 1'b1;
     omr_mr           mr;
     bit              ok;
     longint unsigned pa;
@@ -595,7 +595,7 @@ class omr_ref_model extends omr_component;
       end
       m.rwqe = q.peer.rq[0];
     end
-    f = gather_fail_pkt(m);
+    f  = gather_fail_pkt(m);
     // A local key violation fails the packet holding the failing SGE's first byte, like a
     // gather error (Errors: the TX frame builder drops the marked packet), with
     // OMR_ERR_LOC_PROT; an earlier gather error range wins.

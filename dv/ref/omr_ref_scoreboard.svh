@@ -14,34 +14,34 @@
 // table, a CQ ring or the event ring. It owns the tracer and the frame checker. A test passes
 // only with every expectation met and nothing unexpected; the counts are printed.
 class omr_ref_scoreboard extends omr_component;
-  omr_env                                  env;
-  omr_ref_model                            model;
-  omr_ref_tracer                           tracer;
-  omr_ref_pkt_chk                          pkts;
-  omr_publisher #(omr_cqe)                 cqe_pub;
+  omr_env env;
+  omr_ref_model model;
+  omr_ref_tracer tracer;
+  omr_ref_pkt_chk pkts;
+  omr_publisher #(omr_cqe) cqe_pub;
   protected omr_channel #(omr_ref_exp_cqe) new_exp;
-  protected omr_ref_exp_cqe                streams[string]                              [$];
-  protected omr_cq                         poll_cq                                  [$];
-  protected int                            poll_node                                [$];
-  int unsigned                             polled[string];
-  bit                                      stop;
-  bit                                      finished;
-  longint unsigned                         eq_base                                  [2];
-  int unsigned                             eq_log                                   [2];
-  bit                                      eq_set                                   [2];
-  int unsigned                             n_expected;
-  int unsigned                             n_matched;
-  int unsigned                             n_mismatched;
-  int unsigned                             n_unexpected;
-  int unsigned                             n_missing;
-  int unsigned                             n_wr_bursts                              [2];
-  int unsigned                             n_wr_bad                                 [2];
-  int unsigned                             n_mem_areas;
-  int unsigned                             n_mem_bytes;
-  int unsigned                             n_mem_bad;
-  int unsigned                             n_events;
-  longint unsigned                         last_progress;  // latest CQE or doorbell
-  int unsigned                             epoch;  // new_epoch() count: pollers of older ones stop
+  protected omr_ref_exp_cqe streams[string][$];
+  protected omr_cq poll_cq[$];
+  protected int poll_node[$];
+  int unsigned polled[string];
+  bit stop;
+  bit finished;
+  longint unsigned eq_base[2];
+  int unsigned eq_log[2];
+  bit eq_set[2];
+  int unsigned n_expected;
+  int unsigned n_matched;
+  int unsigned n_mismatched;
+  int unsigned n_unexpected;
+  int unsigned n_missing;
+  int unsigned n_wr_bursts[2];
+  int unsigned n_wr_bad[2];
+  int unsigned n_mem_areas;
+  int unsigned n_mem_bytes;
+  int unsigned n_mem_bad;
+  int unsigned n_events;
+  longint unsigned last_progress;  // latest CQE or doorbell
+  int unsigned epoch;  // new_epoch() count: pollers of older ones stop
 
   function new(string name, omr_component parent, omr_env env, omr_ref_model model);
     super.new(name, parent);
@@ -375,8 +375,8 @@ class omr_ref_scoreboard extends omr_component;
 
   // The last step of message m's path the monitors saw, in path order, with its cycle.
   function string last_step(omr_ref_msg m);
-    string           names[$];
-    longint unsigned t    [$];
+    string           names                                    [$];
+    longint unsigned t                                        [$];
     string           last = "none (posted, no doorbell seen)";
     names = '{
         "doorbell",
@@ -389,8 +389,17 @@ class omr_ref_scoreboard extends omr_component;
         "receive CQE",
         "requester CQE"
     };
-    t = '{m.t_db, m.t_sq_rd, m.t_src_rd, m.t_tx_first, m.t_rx_first, m.t_dst_wr, m.t_ack,
-          m.t_rcqe, m.t_cqe};
+    t = '{
+        m.t_db,
+        m.t_sq_rd,
+        m.t_src_rd,
+        m.t_tx_first,
+        m.t_rx_first,
+        m.t_dst_wr,
+        m.t_ack,
+        m.t_rcqe,
+        m.t_cqe
+    };
     foreach (t[i]) if (t[i] != 0) last = $sformatf("%s at cycle %0d", names[i], t[i]);
     return last;
   endfunction
@@ -398,13 +407,13 @@ class omr_ref_scoreboard extends omr_component;
   // Watchdog report: per instance, the oldest outstanding expected CQE (by the post cycle of
   // its message), its QP and the last step of its message's path the monitors saw.
   virtual function void report_hang();
-    omr_ref_exp_cqe oldest[2];
-    longint unsigned t_old[2];
-    int unsigned n[2];
+    omr_ref_exp_cqe  oldest[2];
+    longint unsigned t_old [2];
+    int unsigned     n     [2];
     sync_expectations();
     foreach (streams[k]) begin
       foreach (streams[k][i]) begin
-        omr_ref_exp_cqe x = streams[k][i];
+        omr_ref_exp_cqe  x = streams[k][i];
         longint unsigned t = (x.msg == null) ? 0 : x.msg.t_post;
         n[x.node]++;
         if (oldest[x.node] == null || t < t_old[x.node]) begin
@@ -427,8 +436,9 @@ class omr_ref_scoreboard extends omr_component;
            oldest[i].cqn,
            oldest[i].qpn,
            (oldest[i].msg == null) ? "no message (flush of a receive WQE)" : {
-             "last step seen: ", last_step(oldest[i].msg)
-           }
+             "last step seen: ", last_step(
+               oldest[i].msg
+           )}
            ));
       if (oldest[i].msg != null) diagnose_msg(oldest[i].msg);
     end

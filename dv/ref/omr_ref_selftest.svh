@@ -337,14 +337,21 @@ class omr_ref_selftest extends omr_component;
     n0 = model.cqes.size();
     m  = model.post_send(0, a, w, 16'd0);
     void'(check(
-        m.fate == omr_ref_msg::LOCAL && m.fail_pkt == 1 && m.placed_pkts == 1 &&
-            m.pkt_required(0) && m.pkt_forbidden(1) && !m.pkt_required(2),
-        {"case 7b: ", m.convert2string()}
+        m.fate == omr_ref_msg::LOCAL && m.fail_pkt == 1 && m.placed_pkts == 1 && m.pkt_required(
+            0
+        ) && m.pkt_forbidden(
+            1
+        ) && !m.pkt_required(
+            2
+        ),
+        {
+          "case 7b: ", m.convert2string()
+        }
     ));
     check_placed(dst, dst.va + 64'h7000, s, 32'h1000, 512, "case 7b packet 0");
     check_not_placed(dst, dst.va + 64'h7000 + 512, 1024, "case 7b packets 1 and 2");
-    check_cqe(model.cqes[n0], 0, 0, 24'(a.qid), `OMR_CQE_OPC_WRITE, `OMR_ERR_LOC_PROT, 1536,
-              64'h78, 16'd0, 0, 0, "case 7b requester error CQE");
+    check_cqe(model.cqes[n0], 0, 0, 24'(a.qid), `OMR_CQE_OPC_WRITE, `OMR_ERR_LOC_PROT, 1536, 64'h78,
+              16'd0, 0, 0, "case 7b requester error CQE");
 
     // 8: unpolled CQ 5 of 4 entries, six signaled Writes: four in the ring, one overflow event.
     cq        = new();

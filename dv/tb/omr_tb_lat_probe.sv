@@ -5,9 +5,9 @@ module omr_tb_lat_probe #(
     parameter int NODE = 0,
     parameter int N_EV = omr_dv_pkg::omr_unit_stamps::N_EV
 ) (
-    input logic            clk,
-    input longint unsigned cycle,
-    input logic [N_EV-1:0] ev
+    input logic                       clk,
+    input longint unsigned            cycle,
+    input logic            [N_EV-1:0] ev
 );
   always @(posedge clk) begin
     for (int i = 0; i < N_EV; i++) if (ev[i]) omr_dv_pkg::omr_unit_stamps::put(NODE, i, cycle);

@@ -109,43 +109,43 @@ module omr_tb_top;
   omr_tb_lat_probe #(
       .NODE(0)
   ) u_lat_a (
-      .clk  (core_clk),
+      .clk(core_clk),
       .cycle(core_if.cycle),
-      .ev   ({
-          u_a.u_dut.u_top.ackhd_valid && u_a.u_dut.u_top.ackhd_ready,
-          u_a.u_dut.u_top.ctx_resp_rsp_valid,
-          u_a.u_dut.u_top.rxreq_valid && u_a.u_dut.u_top.rxreq_ready,
-          u_a.u_dut.u_top.greq_data_valid && u_a.u_dut.u_top.greq_data_ready && u_a.u_dut.u_top.greq_dlast,
-          u_a.u_dut.u_top.greq_data_valid && u_a.u_dut.u_top.greq_data_ready,
-          u_a.u_dut.u_top.m_axi_rvalid && u_a.u_dut.u_top.m_axi_rready,
-          u_a.u_dut.u_top.m_axi_arvalid && u_a.u_dut.u_top.m_axi_arready,
-          u_a.u_dut.u_top.greq_valid && u_a.u_dut.u_top.greq_ready,
-          u_a.u_dut.u_top.gat_valid && u_a.u_dut.u_top.gat_ready,
-          u_a.u_dut.u_top.drsp_valid,
-          u_a.u_dut.u_top.ctx_seg_rsp_valid,
-          u_a.u_dut.u_top.dsp_valid && u_a.u_dut.u_top.dsp_ready,
-          u_a.u_dut.u_top.sqdb_valid && u_a.u_dut.u_top.sqdb_ready
+      .ev({
+        u_a.u_dut.u_top.ackhd_valid && u_a.u_dut.u_top.ackhd_ready,
+        u_a.u_dut.u_top.ctx_resp_rsp_valid,
+        u_a.u_dut.u_top.rxreq_valid && u_a.u_dut.u_top.rxreq_ready,
+        u_a.u_dut.u_top.greq_data_valid && u_a.u_dut.u_top.greq_data_ready && u_a.u_dut.u_top.greq_dlast,
+        u_a.u_dut.u_top.greq_data_valid && u_a.u_dut.u_top.greq_data_ready,
+        u_a.u_dut.u_top.m_axi_rvalid && u_a.u_dut.u_top.m_axi_rready,
+        u_a.u_dut.u_top.m_axi_arvalid && u_a.u_dut.u_top.m_axi_arready,
+        u_a.u_dut.u_top.greq_valid && u_a.u_dut.u_top.greq_ready,
+        u_a.u_dut.u_top.gat_valid && u_a.u_dut.u_top.gat_ready,
+        u_a.u_dut.u_top.drsp_valid,
+        u_a.u_dut.u_top.ctx_seg_rsp_valid,
+        u_a.u_dut.u_top.dsp_valid && u_a.u_dut.u_top.dsp_ready,
+        u_a.u_dut.u_top.sqdb_valid && u_a.u_dut.u_top.sqdb_ready
       })
   );
   omr_tb_lat_probe #(
       .NODE(1)
   ) u_lat_b (
-      .clk  (core_clk),
+      .clk(core_clk),
       .cycle(core_if.cycle),
-      .ev   ({
-          u_b.u_dut.u_top.ackhd_valid && u_b.u_dut.u_top.ackhd_ready,
-          u_b.u_dut.u_top.ctx_resp_rsp_valid,
-          u_b.u_dut.u_top.rxreq_valid && u_b.u_dut.u_top.rxreq_ready,
-          u_b.u_dut.u_top.greq_data_valid && u_b.u_dut.u_top.greq_data_ready && u_b.u_dut.u_top.greq_dlast,
-          u_b.u_dut.u_top.greq_data_valid && u_b.u_dut.u_top.greq_data_ready,
-          u_b.u_dut.u_top.m_axi_rvalid && u_b.u_dut.u_top.m_axi_rready,
-          u_b.u_dut.u_top.m_axi_arvalid && u_b.u_dut.u_top.m_axi_arready,
-          u_b.u_dut.u_top.greq_valid && u_b.u_dut.u_top.greq_ready,
-          u_b.u_dut.u_top.gat_valid && u_b.u_dut.u_top.gat_ready,
-          u_b.u_dut.u_top.drsp_valid,
-          u_b.u_dut.u_top.ctx_seg_rsp_valid,
-          u_b.u_dut.u_top.dsp_valid && u_b.u_dut.u_top.dsp_ready,
-          u_b.u_dut.u_top.sqdb_valid && u_b.u_dut.u_top.sqdb_ready
+      .ev({
+        u_b.u_dut.u_top.ackhd_valid && u_b.u_dut.u_top.ackhd_ready,
+        u_b.u_dut.u_top.ctx_resp_rsp_valid,
+        u_b.u_dut.u_top.rxreq_valid && u_b.u_dut.u_top.rxreq_ready,
+        u_b.u_dut.u_top.greq_data_valid && u_b.u_dut.u_top.greq_data_ready && u_b.u_dut.u_top.greq_dlast,
+        u_b.u_dut.u_top.greq_data_valid && u_b.u_dut.u_top.greq_data_ready,
+        u_b.u_dut.u_top.m_axi_rvalid && u_b.u_dut.u_top.m_axi_rready,
+        u_b.u_dut.u_top.m_axi_arvalid && u_b.u_dut.u_top.m_axi_arready,
+        u_b.u_dut.u_top.greq_valid && u_b.u_dut.u_top.greq_ready,
+        u_b.u_dut.u_top.gat_valid && u_b.u_dut.u_top.gat_ready,
+        u_b.u_dut.u_top.drsp_valid,
+        u_b.u_dut.u_top.ctx_seg_rsp_valid,
+        u_b.u_dut.u_top.dsp_valid && u_b.u_dut.u_top.dsp_ready,
+        u_b.u_dut.u_top.sqdb_valid && u_b.u_dut.u_top.sqdb_ready
       })
   );
 
