@@ -149,8 +149,9 @@ Preconditions
    precondition: ...``), which fails it: a failing WQE must be the oldest uncompleted WQE of its
    QP when it fails (the fault tests wait for the QP's completions first) and its connection
    must carry no traffic the other way; a consuming message must find its receive WQE posted
-   (RNR is not modeled); no receive WQE may be posted to a QP in error; an unpolled CQ must carry one completion stream (else its
-   order is not determined); WQE opcodes other than the four above are not modeled.
+   (RNR is not modeled); no receive WQE may be posted to a QP in error; an unpolled CQ must
+   carry one completion stream (else its order is not determined); WQE opcodes other than the
+   four above are not modeled.
 
 Interpretations
    Where the specification is silent the model assumes the following; each is a check that
