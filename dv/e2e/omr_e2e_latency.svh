@@ -41,6 +41,13 @@ class omr_e2e_latency extends omr_e2e_base;
     return longint'(b - a);
   endfunction
 
+  // The samples as decimal figures, "-" for a sample with a stamp missing.
+  static function string fmt_list(const ref longint v[$]);
+    string r = "";
+    foreach (v[i]) r = {r, (v[i] < 0) ? " -" : $sformatf(" %0d", v[i])};
+    return r;
+  endfunction
+
   // One step of a split: its cycles and the architecture's budget (-1: none).
   function void step(string what, longint unsigned a, longint unsigned b, int budget);
     longint d = span(a, b);
@@ -158,8 +165,8 @@ class omr_e2e_latency extends omr_e2e_base;
         ack_worst = i;
       end
     end
-    info($sformatf("doorbell to first TX beat per sample: %p", db));
-    info($sformatf("last RX beat to ACK first TX beat per sample: %p", ack));
+    info({"doorbell to first TX beat per sample:", fmt_list(db)});
+    info({"last RX beat to the ACK's first TX beat per sample:", fmt_list(ack)});
     void'(check(
         db_worst >= 0 && ack_worst >= 0,
         $sformatf(

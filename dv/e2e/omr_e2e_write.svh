@@ -160,14 +160,16 @@ class omr_e2e_write extends omr_e2e_base;
   endtask
 
   // Waits for the scoreboard to poll A's next CQE of QP qa (the scoreboard polls both CQs and
-  // compares every CQE with the model); counts CQEs of B's QP qb seen meanwhile.
+  // compares every CQE with the model); counts CQEs of B's QP qb seen meanwhile. Gives up after
+  // cqe_timeout cycles, or at once when traffic has stalled (+stall_cycles, omr_e2e_base).
   task wait_sb_cqe(omr_channel#(omr_cqe) ch, int unsigned qa, int unsigned qb, output omr_cqe e,
                    ref int unsigned n_b, input string what);
     omr_cqe got;
     env.wd.set_note(what);
     e = null;
-    for (int unsigned n = 0; n < cqe_timeout && e == null; n++) begin
+    for (int unsigned n = 0; n < cqe_timeout && e == null && !stall_seen; n++) begin
       @(posedge env.core.clk);
+      if (sb.stalled(stall_cycles)) stalled_now(what);
       while (e == null && ch.try_get(
           got
       )) begin
