@@ -28,38 +28,38 @@ class omr_e2e_reset extends omr_e2e_base;
     n_msgs = plusarg_int("msgs", 4);
   endfunction
 
-  // Both instances' resets of the chosen mode, asserted at once and released in turn.
+  // Instance k's resets of the chosen mode.
+  task reset_node(int k);
+    virtual omr_rst_if r = env.node[k].rst_vif;
+    case (mode)
+      "core": begin
+        r.core_rst <= 1'b1;
+        repeat (16) @(posedge r.core_clk);
+        r.core_rst <= 1'b0;
+      end
+      "mac": begin
+        r.mac_rst <= 1'b1;
+        repeat (16) @(posedge r.mac_clk);
+        r.mac_rst <= 1'b0;
+      end
+      default: begin
+        r.core_rst <= 1'b1;
+        repeat (5) @(posedge r.core_clk);
+        r.mac_rst <= 1'b1;
+        repeat (11) @(posedge r.core_clk);
+        r.core_rst <= 1'b0;
+        repeat (16) @(posedge r.mac_clk);
+        r.mac_rst <= 1'b0;
+      end
+    endcase
+  endtask
+
+  // Both instances' resets, asserted together.
   task reset_mid_frame();
-    for (int i = 0; i < 2; i++) begin
-      automatic int k = i;
-      fork
-        begin
-          virtual omr_rst_if r = env.node[k].rst_vif;
-          case (mode)
-            "core": begin
-              r.core_rst <= 1'b1;
-              repeat (16) @(posedge r.core_clk);
-              r.core_rst <= 1'b0;
-            end
-            "mac": begin
-              r.mac_rst <= 1'b1;
-              repeat (16) @(posedge r.mac_clk);
-              r.mac_rst <= 1'b0;
-            end
-            default: begin
-              r.core_rst <= 1'b1;
-              repeat (5) @(posedge r.core_clk);
-              r.mac_rst <= 1'b1;
-              repeat (11) @(posedge r.core_clk);
-              r.core_rst <= 1'b0;
-              repeat (16) @(posedge r.mac_clk);
-              r.mac_rst <= 1'b0;
-            end
-          endcase
-        end
-      join_none
-    end
-    wait fork;
+    fork
+      reset_node(0);
+      reset_node(1);
+    join
   endtask
 
   // Part 1: Writes from A to B that the reset cuts.
