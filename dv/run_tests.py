@@ -78,6 +78,22 @@ def parse_known(path):
     return known, errors
 
 
+def flist_size(path, depth=0):
+    """Number of source files a file list names, nested -f lists included (a build's size)."""
+    n = 0
+    try:
+        with open(os.path.join(ROOT, path)) as f:
+            for line in f:
+                words = line.split("//", 1)[0].split()
+                if len(words) == 2 and words[0] == "-f" and depth < 8:
+                    n += flist_size(words[1], depth + 1)
+                elif len(words) == 1 and not words[0].startswith("-"):
+                    n += 1
+    except OSError:
+        pass
+    return n
+
+
 def build_name(top, flist, defines):
     tag = "".join("-" + re.sub(r"[^A-Za-z0-9_]+", "_", d[2:]) for d in defines)
     return top + tag
@@ -192,7 +208,15 @@ def main():
             t.build = name
 
     jobs = max(1, args.jobs)
-    per_build = max(1, jobs // max(1, min(jobs, len(builds))))
+    # Verilator splits a build's C++ into as many compile units as it gets make jobs, so a large
+    # build given one job compiles as one huge unit: the builds at least half the size of the
+    # largest get half the jobs (at least two), start first after the first build, and the
+    # small ones get one each.
+    sizes = {key: flist_size(key[1]) for key in builds}
+    big = max(sizes.values(), default=0)
+
+    def build_jobs(key):
+        return max(2, jobs // 2) if sizes[key] * 2 >= big and len(builds) > 1 else 1
     results = {}
     t_start = time.time()
 
@@ -219,14 +243,14 @@ def main():
         # The first build runs alone, to fill the compiler cache with the runtime library.
         keys = list(builds)
         pending = {pool.submit(do_build, key, jobs): ("build", key) for key in keys[:1]}
-        waiting = keys[1:]
+        waiting = sorted(keys[1:], key=lambda k: -sizes[k])
         while pending:
             done, _ = cf.wait(pending, return_when=cf.FIRST_COMPLETED)
             for fut in done:
                 kind, what = pending.pop(fut)
                 if kind == "build":
                     for key in waiting:
-                        pending[pool.submit(do_build, key, per_build)] = ("build", key)
+                        pending[pool.submit(do_build, key, build_jobs(key))] = ("build", key)
                     waiting = []
                     ok, log, binary = fut.result()
                     for t in builds[what]:
