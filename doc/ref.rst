@@ -390,6 +390,27 @@ figure                                   definition
                                          60.
 =======================================  ===================================================
 
+Figures of the last runs (one run each, fixed seeds; ``make test TESTS='rc_perf_*'`` and
+``make test TESTS='rc_lat_*'``), targets the requirements':
+
+================================================  ========  ================================================
+figure                                            measured  target, verdict
+================================================  ========  ================================================
+``write64_core_cycles_per_frame_enclosure_100g``  5.090     at most 5: missed (``rc_perf_rate_enc``)
+``tx_idle_pct_4k_enclosure_100g``                 0.000     under 3: met (``rc_perf_idle_enc``)
+``lat_doorbell_to_tx_max_enclosure_100g``         97        at most 60 (40 + 20): missed (``rc_lat_db_enc``)
+``lat_rx_to_ack_max_enclosure_100g``              59        at most 60: met (``rc_lat_ack_enc``)
+``lat_doorbell_to_tx_max_boot_25g``               106       no verdict (``rc_lat_db_boot``)
+``lat_rx_to_ack_max_boot_25g``                    62        no verdict (``rc_lat_ack_boot``)
+================================================  ========  ================================================
+
+The doorbell path's worst sample at enclosure-100g, split at the unit boundaries (measured,
+budget in brackets): doorbell write to the scheduler FIFO 3 (2), FIFO to dispatch 14 (4),
+context and descriptor hit 11 (5), first packet command 9 (3), key and page hit 5 (5), DMA
+issue to AR 4 (3), memory 21, read data into the TX buffer 8 (4), frame to egress and TX FIFO
+22 (10). The ACK path: RX FIFO to the responder 13 (14), context hit 6 and PSN check to the
+ACK descriptor 14 (12 for both), ACK frame build and TX FIFO 26 (14).
+
 Reference model self-test
 -------------------------
 

@@ -12,7 +12,8 @@
 // The results of part 1 are not defined by the reset: the model forgets them and the frame
 // checker counts, without checking, the frames until the re-initialisation. Checked: A's TX
 // port was inside a frame at the reset and is not left inside one 3,000 cycles later (a cut
-// frame ends, marked or not); the bound AXI4, AXI4-Lite and AXI4-Stream checkers hold
+// frame ends, marked or not); after a core_clk reset CTRL[0] reads 0 on both instances (its
+// reset value; the count of frames A still sends is printed); the bound checkers hold
 // throughout. Part 2: power-up reset of both instances, bring-up steps 1 and 2, new CQs, event
 // rings, regions and connections, and Writes, Writes with immediate and Sends, each checked by
 // the scoreboard against the model (CQEs, memory, every frame and write burst).
@@ -64,11 +65,13 @@ class omr_e2e_reset extends omr_e2e_base;
 
   // Part 1: Writes from A to B that the reset cuts.
   task part1();
-    omr_cq       cq;
-    omr_wqe      w;
-    omr_ref_msg  m;
-    int unsigned n = 0;
-    bit          in_frame;
+    omr_cq                  cq;
+    omr_wqe                 w;
+    omr_ref_msg             m;
+    int unsigned            n = 0;
+    bit                     in_frame;
+    bit              [31:0] v;
+    longint unsigned        nf;
     setup_eq();
     for (int i = 0; i < 2; i++) begin
       make_cq(i, 0, 10, 1'b1, cq);
@@ -113,7 +116,29 @@ class omr_e2e_reset extends omr_e2e_base;
          ));
     env.wd.set_note($sformatf("reset test: %s reset", mode));
     reset_mid_frame();
+    // A core_clk reset returns CTRL to its reset value (Register map: CTRL reset 0), so the
+    // instance sends nothing new until firmware enables it again.
+    if (mode != "mac") begin
+      for (int i = 0; i < 2; i++) begin
+        env.node[i].axil.init();
+        env.node[i].fw.rd(omr_fw_agent::greg(`OMR_R_CTRL), v);
+        void'(check(
+            v[0] == 1'b0,
+            $sformatf(
+                "reset %s: %s CTRL[0] reads 0 after the core_clk reset (read 0x%08h)",
+                mode,
+                env.node[i].label,
+                v)
+        ));
+      end
+      nf = env.node[0].mac.n_tx_frames;
+    end
     env.wait_core(3000);
+    if (mode != "mac")
+      info($sformatf(
+           "A sent %0d frames in the 3,000 cycles after its core_clk reset and the CTRL read",
+           env.node[0].mac.n_tx_frames - nf
+           ));
     void'(check(
         !env.node[0].mac.tx_in_frame,
         $sformatf(
