@@ -390,19 +390,21 @@ figure                                   definition
                                          60.
 =======================================  ===================================================
 
-Figures of the last runs (one run each, fixed seeds; ``make test TESTS='rc_perf_*'`` and
-``make test TESTS='rc_lat_*'``), targets the requirements':
+Figures of the last runs (one run each, fixed seeds), measured by
+``make test TESTS='rc_perf_*'`` (``rc_perf_rate_enc``, ``rc_perf_idle_enc``) and
+``make test TESTS='rc_lat_*'`` (``rc_lat_db_*``, ``rc_lat_ack_*``); the targets are the
+requirements':
 
-================================================  ========  ================================================
+================================================  ========  ============================
 figure                                            measured  target, verdict
-================================================  ========  ================================================
-``write64_core_cycles_per_frame_enclosure_100g``  5.090     at most 5: missed (``rc_perf_rate_enc``)
-``tx_idle_pct_4k_enclosure_100g``                 0.000     under 3: met (``rc_perf_idle_enc``)
-``lat_doorbell_to_tx_max_enclosure_100g``         97        at most 60 (40 + 20): missed (``rc_lat_db_enc``)
-``lat_rx_to_ack_max_enclosure_100g``              59        at most 60: met (``rc_lat_ack_enc``)
-``lat_doorbell_to_tx_max_boot_25g``               106       no verdict (``rc_lat_db_boot``)
-``lat_rx_to_ack_max_boot_25g``                    62        no verdict (``rc_lat_ack_boot``)
-================================================  ========  ================================================
+================================================  ========  ============================
+``write64_core_cycles_per_frame_enclosure_100g``  5.090     at most 5: missed
+``tx_idle_pct_4k_enclosure_100g``                 0.000     under 3: met
+``lat_doorbell_to_tx_max_enclosure_100g``         97        at most 60 (40 + 20): missed
+``lat_rx_to_ack_max_enclosure_100g``              59        at most 60: met
+``lat_doorbell_to_tx_max_boot_25g``               106       no verdict
+``lat_rx_to_ack_max_boot_25g``                    62        no verdict
+================================================  ========  ============================
 
 The doorbell path's worst sample at enclosure-100g, split at the unit boundaries (measured,
 budget in brackets): doorbell write to the scheduler FIFO 3 (2), FIFO to dispatch 14 (4),
