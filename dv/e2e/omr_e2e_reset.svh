@@ -11,8 +11,8 @@
 //         mac_clk cycles after (overlapping, not together).
 // The results of part 1 are not defined by the reset: the model forgets them and the frame
 // checker counts, without checking, the frames until the re-initialisation. Checked: A's TX
-// port was inside a frame at the reset and is not left inside one 3,000 cycles later (a cut
-// frame ends, marked or not); after a core_clk reset CTRL[0] reads 0 on both instances (its
+// port was inside a frame at the reset and that frame ends within 3,000 cycles (completed,
+// marked or cut); after a core_clk reset CTRL[0] reads 0 on both instances (its
 // reset value; the count of frames A still sends is printed); the bound checkers hold
 // throughout. Part 2: power-up reset of both instances, bring-up steps 1 and 2, new CQs, event
 // rings, regions and connections, and Writes, Writes with immediate and Sends, each checked by
@@ -115,6 +115,7 @@ class omr_e2e_reset extends omr_e2e_base;
          env.node[0].mac.n_tx_aborted
          ));
     env.wd.set_note($sformatf("reset test: %s reset", mode));
+    nf = env.node[0].mac.n_tx_frames;
     reset_mid_frame();
     // A core_clk reset returns CTRL to its reset value (Register map: CTRL reset 0), so the
     // instance sends nothing new until firmware enables it again.
@@ -131,19 +132,23 @@ class omr_e2e_reset extends omr_e2e_base;
                 v)
         ));
       end
-      nf = env.node[0].mac.n_tx_frames;
     end
-    env.wait_core(3000);
+    // The frame in flight at the reset ends (completed, marked or cut at the MAC port).
+    ended = 1'b0;
+    for (int unsigned c = 0; c < 3000; c++) begin
+      @(posedge env.core.clk);
+      if (!env.node[0].mac.tx_in_frame || env.node[0].mac.n_tx_frames != nf) ended = 1'b1;
+    end
+    void'(check(
+        ended,
+        $sformatf(
+            "reset %s: the frame A's TX port was in at the reset ended within 3,000 cycles", mode)
+    ));
     if (mode != "mac")
       info($sformatf(
-           "A sent %0d frames in the 3,000 cycles after its core_clk reset and the CTRL read",
+           "A sent %0d frames from the core_clk reset to 3,000 cycles after the CTRL read",
            env.node[0].mac.n_tx_frames - nf
            ));
-    void'(check(
-        !env.node[0].mac.tx_in_frame,
-        $sformatf(
-            "reset %s: A's TX port not left inside a frame 3,000 cycles after the reset", mode)
-    ));
     info($sformatf(
          "after the reset: A %0d frames sent, %0d aborted",
          env.node[0].mac.n_tx_frames,
