@@ -29,28 +29,28 @@ class omr_e2e_reset extends omr_e2e_base;
     n_msgs = plusarg_int("msgs", 4);
   endfunction
 
-  // Instance k's resets of the chosen mode.
+  // Instance k's resets of the chosen mode (through env.node[k] directly: no local handle is
+  // shared by the two calls that run in parallel).
   task reset_node(int k);
-    virtual omr_rst_if r = env.node[k].rst_vif;
     case (mode)
       "core": begin
-        r.core_rst <= 1'b1;
-        repeat (16) @(posedge r.core_clk);
-        r.core_rst <= 1'b0;
+        env.node[k].rst_vif.core_rst <= 1'b1;
+        repeat (16) @(posedge env.node[k].rst_vif.core_clk);
+        env.node[k].rst_vif.core_rst <= 1'b0;
       end
       "mac": begin
-        r.mac_rst <= 1'b1;
-        repeat (16) @(posedge r.mac_clk);
-        r.mac_rst <= 1'b0;
+        env.node[k].rst_vif.mac_rst <= 1'b1;
+        repeat (16) @(posedge env.node[k].rst_vif.mac_clk);
+        env.node[k].rst_vif.mac_rst <= 1'b0;
       end
       default: begin
-        r.core_rst <= 1'b1;
-        repeat (5) @(posedge r.core_clk);
-        r.mac_rst <= 1'b1;
-        repeat (11) @(posedge r.core_clk);
-        r.core_rst <= 1'b0;
-        repeat (16) @(posedge r.mac_clk);
-        r.mac_rst <= 1'b0;
+        env.node[k].rst_vif.core_rst <= 1'b1;
+        repeat (5) @(posedge env.node[k].rst_vif.core_clk);
+        env.node[k].rst_vif.mac_rst <= 1'b1;
+        repeat (11) @(posedge env.node[k].rst_vif.core_clk);
+        env.node[k].rst_vif.core_rst <= 1'b0;
+        repeat (16) @(posedge env.node[k].rst_vif.mac_clk);
+        env.node[k].rst_vif.mac_rst <= 1'b0;
       end
     endcase
   endtask
