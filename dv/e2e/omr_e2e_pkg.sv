@@ -10,7 +10,7 @@ package omr_e2e_pkg;
   import omr_ref_pkg::*;
   import omr_cov_pkg::*;
 
-  `include "e2e/omr_e2e_test_base.svh"
+  `include "e2e/omr_test_base.svh"
   `include "e2e/omr_e2e_conn.svh"
   `include "e2e/omr_e2e_eq.svh"
   `include "e2e/omr_e2e_base.svh"

@@ -29,38 +29,30 @@ class omr_e2e_reset extends omr_e2e_base;
     n_msgs = plusarg_int("msgs", 4);
   endfunction
 
-  // Instance k's resets of the chosen mode (through env.node[k] directly: no local handle is
-  // shared by the two calls that run in parallel).
-  task reset_node(int k);
+  // Both instances' resets of the chosen mode. The instances share core_clk and mac_clk, so
+  // one sequence drives both (no parallel calls of one task).
+  task reset_mid_frame();
     case (mode)
       "core": begin
-        env.node[k].rst_vif.core_rst <= 1'b1;
-        repeat (16) @(posedge env.node[k].rst_vif.core_clk);
-        env.node[k].rst_vif.core_rst <= 1'b0;
+        foreach (env.node[k]) env.node[k].rst_vif.core_rst <= 1'b1;
+        repeat (16) @(posedge env.node[0].rst_vif.core_clk);
+        foreach (env.node[k]) env.node[k].rst_vif.core_rst <= 1'b0;
       end
       "mac": begin
-        env.node[k].rst_vif.mac_rst <= 1'b1;
-        repeat (16) @(posedge env.node[k].rst_vif.mac_clk);
-        env.node[k].rst_vif.mac_rst <= 1'b0;
+        foreach (env.node[k]) env.node[k].rst_vif.mac_rst <= 1'b1;
+        repeat (16) @(posedge env.node[0].rst_vif.mac_clk);
+        foreach (env.node[k]) env.node[k].rst_vif.mac_rst <= 1'b0;
       end
       default: begin
-        env.node[k].rst_vif.core_rst <= 1'b1;
-        repeat (5) @(posedge env.node[k].rst_vif.core_clk);
-        env.node[k].rst_vif.mac_rst <= 1'b1;
-        repeat (11) @(posedge env.node[k].rst_vif.core_clk);
-        env.node[k].rst_vif.core_rst <= 1'b0;
-        repeat (16) @(posedge env.node[k].rst_vif.mac_clk);
-        env.node[k].rst_vif.mac_rst <= 1'b0;
+        foreach (env.node[k]) env.node[k].rst_vif.core_rst <= 1'b1;
+        repeat (5) @(posedge env.node[0].rst_vif.core_clk);
+        foreach (env.node[k]) env.node[k].rst_vif.mac_rst <= 1'b1;
+        repeat (11) @(posedge env.node[0].rst_vif.core_clk);
+        foreach (env.node[k]) env.node[k].rst_vif.core_rst <= 1'b0;
+        repeat (16) @(posedge env.node[0].rst_vif.mac_clk);
+        foreach (env.node[k]) env.node[k].rst_vif.mac_rst <= 1'b0;
       end
     endcase
-  endtask
-
-  // Both instances' resets, asserted together.
-  task reset_mid_frame();
-    fork
-      reset_node(0);
-      reset_node(1);
-    join
   endtask
 
   // Part 1: Writes from A to B that the reset cuts.
@@ -72,6 +64,7 @@ class omr_e2e_reset extends omr_e2e_base;
     bit                     in_frame;
     bit              [31:0] v;
     longint unsigned        nf;
+    bit                     ended;
     setup_eq();
     for (int i = 0; i < 2; i++) begin
       make_cq(i, 0, 10, 1'b1, cq);
