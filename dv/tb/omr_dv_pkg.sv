@@ -1,5 +1,5 @@
 // omr_dv_pkg: the top-level environment's models, agents and environment classes, one per
-// file (dv/models, dv/agents, dv/tb). Tests are in omr_tests_pkg.
+// file (dv/models, dv/agents, dv/tb). Tests are in omr_e2e_pkg.
 `include "omr_defs.vh"
 
 package omr_dv_pkg;
