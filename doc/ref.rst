@@ -332,7 +332,10 @@ All tests set up an event ring (64 entries) on both instances and CQs 0 (SQ comp
    cycles later, core released first). The model forgets the traffic before the reset and the
    frame checker counts the frames of the reset window without checking them; the frame A's TX
    port was in at the reset must end within 3,000 cycles (completed, marked or cut), and after
-   a core_clk reset CTRL[0] must read 0 on both instances (its reset value). Then both instances are reset as at power-up and brought up
+   a core_clk reset CTRL[0] must read 0 on both instances (its reset value).
+   Not tested: traffic that goes on across a mac_clk reset without a re-initialisation (the
+   frames the reset cuts would need the retransmit timer, not built), and a reset of one
+   instance alone. Then both instances are reset as at power-up and brought up
    again (*Integration guide*, Bring-up sequence: new DRAM tables, CQs, event rings, regions
    and connections) and Writes, Writes with immediate and Sends run, each checked by the
    scoreboard.
