@@ -5,9 +5,9 @@ A test line is `<name> <top> <file list> [+plusarg ...] [-Ddefine ...]` or
 `<name> pytest <path> [NAME=VALUE ...]` (environment variables of the pytest run); `#` starts
 a comment. Each distinct (top, file list, defines) is compiled once with Verilator into
 build/test/<build>/. A simulation runs with +pcap_dir=build/test/<build>/<name>, a folder of
-its own that is emptied before the run (its dumps and their check). A simulation passes only if it exits 0,
-prints a line `TEST PASSED` and prints no line with `TEST FAILED`, `%Error`, `%Fatal` or
-`Assertion failed`. A pytest line passes if pytest exits 0. Tests named in
+its own that is emptied before the run (its dumps and their check). A simulation passes only
+if it exits 0, prints a line `TEST PASSED` and prints no line with `TEST FAILED`, `%Error`,
+`%Fatal` or `Assertion failed`. A pytest line passes if pytest exits 0. Tests named in
 dv/known_failing.txt are run and reported KNOWN-FAIL or UNEXPECTED-PASS, and do not fail the run.
 """
 import argparse

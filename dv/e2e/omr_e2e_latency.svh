@@ -127,7 +127,7 @@ class omr_e2e_latency extends omr_e2e_base;
     int unsigned rd_lat = env.node[0].mem.rd_lat;
     bit          enc = (omr_tb_cfg_pkg::CFG_NAME == "enclosure_100g");
     info($sformatf(
-         "latency: %0d warm-up and %0d measured single-packet pushed Writes, memory read latency %0d",
+         "latency: %0d warm-up and %0d measured one-packet pushed Writes, memory read latency %0d",
          warm,
          samples,
          rd_lat

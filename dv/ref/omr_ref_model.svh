@@ -31,8 +31,8 @@
 // as such): a failing WQE is the oldest uncompleted WQE of its QP when it fails (the test
 // drains the QP first) and its connection carries no traffic the other way; a Send or Write
 // with immediate finds its receive WQE posted (RNR is not modeled); no receive WQE is posted
-// to a QP in error; an unpolled CQ has one completion stream. Interpretations where the specification is silent are in the
-// reference model chapter of the documentation.
+// to a QP in error; an unpolled CQ has one completion stream. Interpretations where the
+// specification is silent are in the reference model chapter of the documentation.
 class omr_ref_model extends omr_component;
   omr_env                                env;
   omr_ref_qp                             qps[string];

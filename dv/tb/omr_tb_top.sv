@@ -115,7 +115,8 @@ module omr_tb_top;
         u_a.u_dut.u_top.ackhd_valid && u_a.u_dut.u_top.ackhd_ready,
         u_a.u_dut.u_top.ctx_resp_rsp_valid,
         u_a.u_dut.u_top.rxreq_valid && u_a.u_dut.u_top.rxreq_ready,
-        u_a.u_dut.u_top.greq_data_valid && u_a.u_dut.u_top.greq_data_ready && u_a.u_dut.u_top.greq_dlast,
+        u_a.u_dut.u_top.greq_data_valid && u_a.u_dut.u_top.greq_data_ready &&
+            u_a.u_dut.u_top.greq_dlast,
         u_a.u_dut.u_top.greq_data_valid && u_a.u_dut.u_top.greq_data_ready,
         u_a.u_dut.u_top.m_axi_rvalid && u_a.u_dut.u_top.m_axi_rready,
         u_a.u_dut.u_top.m_axi_arvalid && u_a.u_dut.u_top.m_axi_arready,
@@ -136,7 +137,8 @@ module omr_tb_top;
         u_b.u_dut.u_top.ackhd_valid && u_b.u_dut.u_top.ackhd_ready,
         u_b.u_dut.u_top.ctx_resp_rsp_valid,
         u_b.u_dut.u_top.rxreq_valid && u_b.u_dut.u_top.rxreq_ready,
-        u_b.u_dut.u_top.greq_data_valid && u_b.u_dut.u_top.greq_data_ready && u_b.u_dut.u_top.greq_dlast,
+        u_b.u_dut.u_top.greq_data_valid && u_b.u_dut.u_top.greq_data_ready &&
+            u_b.u_dut.u_top.greq_dlast,
         u_b.u_dut.u_top.greq_data_valid && u_b.u_dut.u_top.greq_data_ready,
         u_b.u_dut.u_top.m_axi_rvalid && u_b.u_dut.u_top.m_axi_rready,
         u_b.u_dut.u_top.m_axi_arvalid && u_b.u_dut.u_top.m_axi_arready,
