@@ -2,10 +2,12 @@
 """Test runner: builds and runs the tests listed in dv/tests.txt and every dv/**/tests.txt.
 
 A test line is `<name> <top> <file list> [+plusarg ...] [-Ddefine ...]` or
-`<name> pytest <path>`; `#` starts a comment. Each distinct (top, file list, defines) is
-compiled once with Verilator into build/test/<build>/. A simulation passes only if it exits 0,
-prints a line `TEST PASSED` and prints no line with `TEST FAILED`, `%Error`, `%Fatal` or
-`Assertion failed`. A pytest line passes if pytest exits 0. Tests named in
+`<name> pytest <path> [NAME=VALUE ...]` (environment variables of the pytest run); `#` starts
+a comment. Each distinct (top, file list, defines) is compiled once with Verilator into
+build/test/<build>/. A simulation runs with +pcap_dir=build/test/<build>/<name>, a folder of
+its own that is emptied before the run (its dumps and their check). A simulation passes only
+if it exits 0, prints a line `TEST PASSED` and prints no line with `TEST FAILED`, `%Error`,
+`%Fatal` or `Assertion failed`. A pytest line passes if pytest exits 0. Tests named in
 dv/known_failing.txt are run and reported KNOWN-FAIL or UNEXPECTED-PASS, and do not fail the run.
 """
 import argparse
@@ -31,9 +33,10 @@ PASS_LINE = re.compile(r"^TEST PASSED\b", re.M)
 
 
 class Test:
-    def __init__(self, name, top, flist, plusargs, defines):
+    def __init__(self, name, top, flist, plusargs, defines, env=None):
         self.name, self.top, self.flist = name, top, flist
         self.plusargs, self.defines = plusargs, defines
+        self.env = env or {}
         self.build = None
 
 
@@ -46,8 +49,10 @@ def parse_tests(path):
             if not words:
                 continue
             where = f"{path}:{num}"
-            if len(words) == 3 and words[1] == "pytest":
-                tests.append(Test(words[0], "pytest", words[2], [], []))
+            if (len(words) >= 3 and words[1] == "pytest" and
+                    all(re.fullmatch(r"[A-Z_][A-Z0-9_]*=\S+", w) for w in words[3:])):
+                tests.append(Test(words[0], "pytest", words[2], [], [],
+                                  dict(w.split("=", 1) for w in words[3:])))
             elif len(words) >= 3 and all(w[0] == "+" or w.startswith("-D") for w in words[3:]):
                 tests.append(Test(words[0], words[1], words[2],
                                   [w for w in words[3:] if w[0] == "+"],
@@ -71,6 +76,22 @@ def parse_known(path):
                 elif words:
                     known[words[0]] = words[1].strip()
     return known, errors
+
+
+def flist_size(path, depth=0):
+    """Number of source files a file list names, nested -f lists included (a build's size)."""
+    n = 0
+    try:
+        with open(os.path.join(ROOT, path)) as f:
+            for line in f:
+                words = line.split("//", 1)[0].split()
+                if len(words) == 2 and words[0] == "-f" and depth < 8:
+                    n += flist_size(words[1], depth + 1)
+                elif len(words) == 1 and not words[0].startswith("-"):
+                    n += 1
+    except OSError:
+        pass
+    return n
 
 
 def build_name(top, flist, defines):
@@ -117,10 +138,13 @@ def run_test(test, binary, timeout):
         cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", test.flist]
     else:
         log = os.path.join(BUILD_ROOT, test.build, test.name + ".log")
-        cmd = ([binary] + test.plusargs +
+        own = os.path.join(BUILD_ROOT, test.build, test.name)
+        shutil.rmtree(os.path.join(ROOT, own), ignore_errors=True)
+        os.makedirs(os.path.join(ROOT, own))
+        cmd = ([binary] + test.plusargs + ["+pcap_dir=" + own] +
                ["+verilator+seed+" + seed_of(test), "+verilator+rand+reset+2"])
     os.makedirs(os.path.dirname(os.path.join(ROOT, log)), exist_ok=True)
-    env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
+    env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1", **test.env)
     try:
         proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               stdin=subprocess.DEVNULL, timeout=timeout, env=env)
@@ -184,7 +208,15 @@ def main():
             t.build = name
 
     jobs = max(1, args.jobs)
-    per_build = max(1, jobs // max(1, min(jobs, len(builds))))
+    # Verilator splits a build's C++ into as many compile units as it gets make jobs, so a large
+    # build given one job compiles as one huge unit: the builds at least half the size of the
+    # largest get half the jobs (at least two), start first after the first build, and the
+    # small ones get one each.
+    sizes = {key: flist_size(key[1]) for key in builds}
+    big = max(sizes.values(), default=0)
+
+    def build_jobs(key):
+        return max(2, jobs // 2) if sizes[key] * 2 >= big and len(builds) > 1 else 1
     results = {}
     t_start = time.time()
 
@@ -211,14 +243,14 @@ def main():
         # The first build runs alone, to fill the compiler cache with the runtime library.
         keys = list(builds)
         pending = {pool.submit(do_build, key, jobs): ("build", key) for key in keys[:1]}
-        waiting = keys[1:]
+        waiting = sorted(keys[1:], key=lambda k: -sizes[k])
         while pending:
             done, _ = cf.wait(pending, return_when=cf.FIRST_COMPLETED)
             for fut in done:
                 kind, what = pending.pop(fut)
                 if kind == "build":
                     for key in waiting:
-                        pending[pool.submit(do_build, key, per_build)] = ("build", key)
+                        pending[pool.submit(do_build, key, build_jobs(key))] = ("build", key)
                     waiting = []
                     ok, log, binary = fut.result()
                     for t in builds[what]:
