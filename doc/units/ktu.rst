@@ -1,9 +1,13 @@
 Key and translation unit
 ========================
 
-``omr_ktu`` (``rtl/ktu``) checks a buffer range against its key entry and translates it into
-physical pieces that never cross a 4 KB boundary. Ports are in the *Unit interfaces* chapter;
-the key entry and page list layouts are in *DRAM structures*.
+``omr_ktu`` (``rtl/ktu``, file list ``rtl/ktu/ktu.f``) checks a buffer range against its key
+entry and translates it into physical pieces that never cross a 4 KB boundary. Ports are in the
+*Unit interfaces* chapter (section *Key and translation unit*); the key entry and page list
+layouts are in *DRAM structures* (section *Key table and page lists*).
+
+.. contents::
+   :local:
 
 Clients
 -------
@@ -18,80 +22,204 @@ index   port                    access           result
 ======  ======================  ===============  ==========================================
 
 A request covers at most 4096 bytes, so it yields one piece, or two when it crosses a 4 KB page
-(physical pages for a contiguous region, virtual pages, which are also physical page boundaries,
+(physical pages for a contiguous region; virtual pages, which are also physical page boundaries,
 for a paged one). A request of length zero passes through unchecked as one zero-length piece
-(a packet without payload keeps its place in the gather stream).
+with address zero and no error (a packet without payload keeps its place in the gather stream).
+
+Parameters
+----------
+
+=================  ==============  =========  ==================================================
+parameter          enclosure-100g  boot-25g   meaning
+=================  ==============  =========  ==================================================
+``KEY_ENTRIES``    128             16         key cache entries (direct mapped)
+``PAGE_ENTRIES``   256             32         page cache entries (direct mapped, two banks)
+``KTU_WALKS``      4               2          walks in flight on the DMA read client
+=================  ==============  =========  ==================================================
+
+Fixed sizes: eight request entries per client (``REQ_DEPTH``), a two-piece output queue per
+client, a four-entry error queue, and a miss queue of 32 entries (one per request entry of the
+unit). Elaboration stops with ``$error`` unless ``KEY_ENTRIES`` and
+``PAGE_ENTRIES`` are powers of two of at least 2 and 4, ``KTU_WALKS`` is a power of two from 1
+to 8, and ``QID_W`` is at most 16.
+
+Ordering decision
+-----------------
+
+The requirement is that one QP's miss does not stall the other QPs' requests, with results in
+order per QP. Every consumer of the unit's result streams, however, pairs results with
+something else by position in its client stream, and none of them reads a queue number or tag
+from the result:
+
+* ``greq``: the DMA gather engine reads the pieces in stream order and the TX frame builder pairs
+  each packet's payload with the segmenter's header descriptors (``reqhd``) by order. A piece of
+  QP A overtaking a piece of QP B would put B's payload under A's header.
+* ``grsp``: likewise with the responder's read-response headers (``rsphd``).
+* ``rplr``: the responder's scatter stage pairs each result with its own request-information
+  queue by order; the result's ``tag`` is not used.
+* ``rtxr``: requester retransmission does not consume the result yet; its request stream is
+  in order too.
+
+Per-QP release would therefore need a queue number or sequence tag on every result stream and
+reordering in the DMA gather engine, the TX frame builder and the responder. That is not a small
+change, so the unit releases results **in client order**, which implies per-QP order, and gets
+the non-blocking behaviour from the lookup side instead:
+
+* every request gets an entry in its client's request queue, which is also the client's result
+  reorder buffer; a hit's result is written into the entry, a miss leaves its entry waiting;
+* the lookup pipeline never stalls: a miss goes to a miss queue and the pipeline takes the next
+  request (of any client, including the missing one) in the next cycle;
+* walks run concurrently (up to ``KTU_WALKS``) and complete in the order they were issued; the
+  fill of a walk re-enters the pipeline as an operation of its own;
+* each client releases its entries from the head in request order as soon as the head's result
+  is written.
+
+So a miss of one QP delays that client's later results by the walk latency, but other clients
+are never delayed, the lookups of later requests of the same client (other QPs or the same QP)
+proceed under the walk, and their results are ready when the walk completes. Up to
+``KTU_WALKS`` misses of any clients are walked at the same time; further misses wait in the miss
+queue, while the lookup pipeline still runs.
 
 Structure
 ---------
 
-Request queues
-   Four entries per client, with three pointers: head (oldest unresolved), issue (next to enter
-   the pipeline) and tail. An entry leaves at its last piece. Per-entry flags: first piece
-   already emitted (a crossing request that replays emits only its second piece), walk done, and
-   walk error.
+The unit is split into five modules:
 
-Lookup pipeline (shared, one piece per cycle)
-   * P0: round-robin over clients that have an unissued entry, no walk pending and output space
-     for two pieces per entry in flight; reads the key cache (direct mapped on the low bits of
-     the key index).
-   * P1: compares the cached key (index and tag); computes the offset ``va - base`` (65-bit
-     subtract, so a VA below the base borrows) and the page index
-     ``(va >> 12) - (base >> 12)``; compares PD and the right the access needs.
-   * P2: bounds (``offset + len <= length``), the violation decision, the physical address of a
-     contiguous region (``pa + offset``), the 4 KB split, and the page cache read (direct mapped
-     on page index XOR key index) for the piece's page. A crossing request holds P2 for one more
-     cycle to emit its second piece; P0 and P1 stall then.
-   * P3: compares the page cache tag, forms the piece, pushes it to the client's output queue, or
-     requests a walk.
+=====================  ========================================================================
+module                 function
+=====================  ========================================================================
+``omr_ktu``            top: the four clients, the error queue, the register block, events
+``omr_ktu_rq``         one client's request queue (instanced four times): request fields,
+                       tail, issue and head pointers
+``omr_ktu_rob``        one client's result reorder buffer and release (instanced four times):
+                       result fields, done flags, output queue, error report request
+``omr_ktu_look``       the shared lookup pipeline with the key and page caches, their valid
+                       bits and the invalidation generation
+``omr_ktu_walk``       the miss queue and the walk engine on the DMA read client
+=====================  ========================================================================
+
+Request queues (``omr_ktu_rq``)
+   ``REQ_DEPTH = 8`` entries per client. A request is accepted (``s_X_ready`` high) while the
+   client has a free entry; ``s_X_ready`` depends only on registered pointers. Three pointers:
+   tail (next free entry), issue (oldest request not yet sent into the pipeline) and head
+   (oldest request not yet released). An entry is freed when its last piece enters the output
+   queue, and can be reused by a new request in the next cycle.
+
+Lookup pipeline (``omr_ktu_look``)
+   One operation per cycle enters P0 and passes P1 to P5 in order, one stage per cycle, with no
+   stall. P0 chooses, in this priority: a walk's fill (at most one per cycle), a debug read of
+   the key cache when one is pending, then the oldest unissued request of a client, round-robin
+   over the clients that have one. The operation carries its client and entry number and reads
+   the request's fields from the request queue.
+
+   * P0: selection; the request fields and the fill data are registered.
+   * P1: the key cache RAM access: a lookup reads the slot (low bits of the key index), a key
+     fill writes it, a debug read reads the slot in ``ARG``. The slot's valid bit is sampled in
+     the same cycle as the read (so a read and its valid bit always belong to the same
+     content). The key index is compared with ``KEY_COUNT``.
+   * P2: key compare (index and tag) against the RAM output, or against the walked entry for a
+     key fill; ``va - base`` (65-bit, a VA below the base borrows) and the page index
+     ``(va >> 12) - (base >> 12)``; PD compare; the access's right.
+   * P3: bounds (``offset + len <= length``, no borrow, offset below 2^48); the violation
+     decision; the physical address of a contiguous region (``pa + offset``); the 4 KB split
+     (``lo + len > 4096`` with ``lo`` the address bits [11:0] of the first byte: of the VA for a
+     paged region, of the physical address for a contiguous one; the first piece is
+     ``4096 - lo`` bytes); the page cache access: both banks are read for the piece pages
+     ``p`` and ``p + 1``, or written by a page fill.
+   * P4: page cache tag compare (key index and page index) for page ``p`` and, if the request
+     crosses, ``p + 1``; the walk address (``KEY_BASE + index * 32`` or
+     ``page list + p * 8``).
+   * P5: commit. A request whose checks are done writes its result into its entry; a request
+     that misses the key cache, or the page cache for one of its pages, pushes a walk into the
+     miss queue instead and its entry keeps waiting.
+
+   Key cache: ``KEY_ENTRIES`` entries, direct mapped on the low bits of the key index, data in
+   an ``omr_ram_1rw`` wrapper, valid bits in flops. Page cache: ``PAGE_ENTRIES`` entries in two
+   banks of ``PAGE_ENTRIES/2`` (``omr_ram_1rw`` each), direct mapped on
+   ``page index XOR key index``; bit 0 of that slot number selects the bank, and pages ``p`` and
+   ``p + 1`` of one key always fall in different banks, so both pages of a crossing request are
+   looked up (or filled) in one cycle. Each RAM has one access per cycle and only one stage uses
+   it, so there are no port conflicts.
 
 Walks (``omr_ktu_walk``)
-   A key-entry miss reads 32 bytes at ``KEY_BASE + index * 32``; a page miss reads the 8-byte
-   page-list entry. Up to ``KTU_WALKS`` walks are queued; the DMA context client returns them in
-   order. A fill writes the cache RAM (taking the port from P0 for that cycle) and sets the valid
-   bit.
+   The miss queue (32 entries, one per request entry of the unit, so it never overflows) holds
+   walks in P5 order. The walk engine takes the oldest while fewer than ``KTU_WALKS`` walks are
+   in flight, reads it on the DMA read client, and presents its fill to P0 one cycle after the
+   response's last beat. The DMA read client returns responses in request order, so walks
+   complete in issue order. Two kinds:
 
-Non-blocking behaviour and ordering
------------------------------------
+   * key walk: 32 bytes at ``KEY_BASE + index * 32``. The fill re-enters the pipeline with the
+     walked entry: P1 writes it into the key cache, and P2 onwards check the request against
+     the walked entry itself (not the cache, so another fill to the same slot cannot make it
+     miss again). A key whose walked entry has a different tag is a violation; a bad key costs
+     one walk and never loops. A request on a paged region then looks up the page cache in P3
+     and may need a page walk.
+   * page walk: 8 bytes (page ``p``) or, when the request crosses a page, 16 bytes (pages ``p``
+     and ``p + 1``) at ``page list + p * 8``. The fill re-enters the pipeline with both page
+     addresses: P3 writes them into the page cache, and P5 writes the request's result from them
+     (the checks passed before the walk).
 
-A miss at P3 parks only its client: the client's epoch counter advances, so its later entries
-already in P1..P3 are discarded when they reach P3, and its issue pointer returns to the head.
-Once the walk's fill arrives the client issues again from the head, in order. Other clients keep
-issuing and hitting throughout. Each client has at most one walk pending, so four walks cover
-four clients; with fewer walk slots (boot-25g: two) a client whose walk finds the queue full
-replays and retries.
+   A walk whose response carries SLVERR or DECERR on any beat completes its request with a
+   ``OMR_ERR_KEY_WALK`` error and installs nothing.
 
-An entry whose walk completed and still misses (the DRAM entry's tag differs from the key's)
-is a violation, so a bad key costs one walk and never loops.
+Result reorder buffers and release (``omr_ktu_rob``)
+   Each entry holds its result once P5 writes it: error flag and syndrome, split flag, the
+   address and length of the first piece and of the second. The head entry is released when its
+   result is written and the output queue has space: one piece per cycle, the second piece of a
+   crossing request in the cycle after the first. Pieces go through a two-entry output queue
+   (``omr_sync_fifo``, registered outputs) to ``greq``, ``grsp``, ``rplr`` or ``rtxr``; the
+   placement clients have no ready (the responder and retransmission limit their outstanding
+   requests), so their queues drain every cycle.
+
+Ordering guarantee
+   Per client, the pieces leave in request acceptance order, and a request's pieces are
+   consecutive (the first, then the second). Between clients there is no ordering. For one QP
+   this gives request order on every stream.
 
 Invalidation
    ``INVAL_KEY`` clears the valid bit of the key's cache slot (whatever key it holds: a
-   conservative drop) and every page cache entry; ``INVAL_ALL`` and ``INVAL_PAGES`` likewise.
-   Each bumps a generation counter; a walk that returns under an older generation is not
-   installed, and its request replays and walks again, so an entry read before the invalidate
-   is never cached after it.
+   conservative drop) and every page cache valid bit; ``INVAL_ALL`` clears all key and page
+   valid bits, ``INVAL_PAGES`` all page valid bits. Each bumps a generation counter; a walk
+   records the generation when it enters the miss queue, and its fill is not installed in a
+   cache if the generation changed since (the request that walked still uses the walked data).
+   Lookups already past P1 when the command arrives complete with the entries they read.
 
 Checks and syndromes
 --------------------
 
-A violation is any of: key index not below ``KEY_COUNT``; entry not valid; key tag mismatch
-after a walk; PD mismatch; the right missing (local read, local write, remote read, remote write
-bits of the entry); the range outside ``[base, base + length)``. The piece is not removed from
-its stream: one piece covering the whole request is emitted with ``err`` set and address zero
-(the DMA engine contributes zeros and marks the packet). The syndrome is ``OMR_ERR_LOC_PROT`` for
-local accesses and ``OMR_ERR_REM_ACC`` for remote ones; a walk that returns SLVERR or DECERR
-gives ``OMR_ERR_KEY_WALK``. Violations and walk errors on the two gather clients are also
-reported on ``m_err`` with the queue; the placement clients act on the result themselves (the
-responder answers NAK access).
+A violation is any of: key index not below ``KEY_COUNT`` (no walk is made); entry not valid;
+key tag mismatch after a walk; PD mismatch; the right missing (local read, local write, remote
+read, remote write bits of the entry); the range outside ``[base, base + length)``. The piece is
+not removed from its stream: one piece covering the whole request is emitted with ``err`` set
+and address zero (the DMA engine contributes zeros and marks the packet). The syndrome is
+``OMR_ERR_LOC_PROT`` for local accesses and ``OMR_ERR_REM_ACC`` for remote ones; a walk that
+returns SLVERR or DECERR gives ``OMR_ERR_KEY_WALK`` (also one whole-request piece with address
+zero). A key entry whose length field is 2^48 or more is treated as ``2^48 - 1`` bytes long.
+
+Violations and walk errors on the two gather clients are also reported on ``m_err``
+(``qid`` of the request, ``code`` its syndrome), one report per failed request, in release
+order; the release of a failed request waits for space in the four-entry error queue (client 0
+first when both gather clients release a failed request in one cycle). The placement clients act
+on the result themselves (the responder answers NAK access).
 
 Latency and throughput
 ----------------------
 
-A hit takes five cycles from request acceptance to the output queue's head (queue, P0 to P3,
-output queue). The pipeline carries one piece per cycle; a single client issues back to back as
-long as its output space allows (two pieces reserved per entry in flight against an output queue
-of eight). A crossing request costs one extra cycle. These figures come from the design and a
-directed smoke run; no throughput test measures them yet.
+Figures from the design's stage count; no test measures them yet.
+
+* Hit: a request accepted in cycle ``t`` (``s_X_valid`` and ``s_X_ready`` high) is selected in
+  P0 in cycle ``t + 1`` at the earliest, commits in P5 in ``t + 6``, is released in ``t + 7``
+  and its first piece is valid on the result stream in cycle ``t + 8``. P0 may select it later
+  when a fill, a debug read or another client's request takes P0 (round-robin), and the
+  release waits for the earlier requests of the same client.
+* Miss: P5 pushes the walk in ``t + 6``; it is issued on ``m_dma_rd`` two to three cycles later
+  when a walk slot is free; the fill reaches P0 one cycle after the response's last beat, and
+  the result is on the stream eight cycles after that fill (key walk of a contiguous region or
+  page walk). A key walk on a paged region whose page also misses walks a second time.
+* Throughput: one operation per cycle through the pipeline for all clients together (a
+  crossing request is one operation); per client one piece per cycle at the output. With
+  ``REQ_DEPTH = 8`` and an eight-cycle hit latency, one client can keep one request per
+  cycle flowing while its results are taken every cycle.
 
 Registers (block 0x003000)
 --------------------------
@@ -107,25 +235,33 @@ offset  name        mode  content
                           length, va, key index, tag}, least significant word first
 ======  ==========  ====  ===========================================================
 
+A register access is acknowledged in the next cycle; writes to other offsets and reads of
+unlisted offsets set ``m_reg_err``. A debug read takes P0 and P1 as an operation of its own, so
+its data is valid (``DBG_STATUS[0]``) at most a few cycles after the command; the debug data
+is the cache RAM content of the slot whether its valid bit is set or not.
+
 Events
 ------
 
 =====  ==============================================
 bit    event
 =====  ==============================================
-0      key cache hit
-1      key cache miss
-2      page cache hit
-3      page cache miss
-4      walk issued
+0      key cache hit (a lookup found its key in the cache)
+1      key cache miss (a key walk was queued)
+2      page cache hit (a paged lookup found its pages)
+3      page cache miss (a page walk was queued)
+4      walk issued on the DMA read client
 5      walk returned an AXI error
 6      violation
-7      replay after a miss
+7      fill re-entered the pipeline
 8      request split at 4 KB
 =====  ==============================================
 
 Not built
 ---------
 
-Hit-under-miss within one client (a client's later hits wait for its own walk), and per-key
-page invalidation (invalidating one key drops every cached page).
+* Per-QP release (a QP's results overtaking another QP's earlier results of the same client):
+  the consumers pair by client order, see *Ordering decision*.
+* Merging of misses to one key or page: two requests that miss the same key before its fill
+  each walk it.
+* Per-key page invalidation: invalidating one key drops every cached page.
