@@ -1,91 +1,250 @@
-// omr_ktu_chk: bound checker of the key and translation unit. Output handshakes hold valid and
-// payload until ready; reserved output space is never exceeded; the number of clients waiting
-// on a walk never exceeds the walk engine's depth; a placement result never carries an error
-// without a syndrome.
+// omr_ktu_chk: bound checker of the key and translation unit.
+// Handshakes: the gather streams, the error reports and the walk reads hold valid and payload
+// until taken; the pipeline takes at most one request per cycle, only from a client that
+// offers one; a miss is never pushed into a full miss queue. Walks: never more than KTU_WALKS
+// in flight; a walk reads 8, 16 or 32 bytes. Order: per client, a shadow queue of the accepted
+// requests (length, first, last, tag) is matched against the result pieces in order: each
+// request yields pieces whose lengths add up to its length (one piece for a failed request),
+// the first piece carries the request's first flag, only its last carries the last flag, a
+// placement piece carries its request's tag, and a piece without error stays within one 4 KB
+// page. A placement result with an error carries a syndrome.
 module omr_ktu_chk #(
-    parameter integer NCL       = 4,
-    parameter integer KTU_WALKS = 4
+    parameter int NCL       = 4,
+    parameter int QID_W     = 15,
+    parameter int KTU_WALKS = 4,
+    parameter int WCNT_W    = 3
 ) (
-    input wire           clk,
-    input wire           rst,
-    input wire           m_greq_valid,
-    input wire           m_greq_ready,
-    input wire [   47:0] m_greq_addr,
-    input wire [   12:0] m_greq_len,
-    input wire           m_grsp_valid,
-    input wire           m_grsp_ready,
-    input wire [   47:0] m_grsp_addr,
-    input wire           m_err_valid,
-    input wire           m_err_ready,
-    input wire [    7:0] m_err_code,
-    input wire           m_rplr_valid,
-    input wire           m_rplr_err,
-    input wire [    7:0] m_rplr_syn,
-    input wire [NCL-1:0] out_push,
-    input wire [NCL-1:0] out_in_ready,
-    input wire [NCL-1:0] wait_walk_reg,
-    input wire           m_dma_rd_valid,
-    input wire           m_dma_rd_ready,
-    input wire [   47:0] m_dma_rd_addr
+    input logic              clk,
+    input logic              rst,
+    // requests
+    input logic [   NCL-1:0] in_valid,
+    input logic [   NCL-1:0] in_ready,
+    input logic [NCL*13-1:0] in_len,
+    input logic [   NCL-1:0] in_first,
+    input logic [   NCL-1:0] in_last,
+    input logic [ NCL*8-1:0] in_tag,
+    // result pieces
+    input logic [   NCL-1:0] out_valid,
+    input logic [   NCL-1:0] out_ready,
+    input logic [NCL*48-1:0] out_addr,
+    input logic [NCL*13-1:0] out_len,
+    input logic [   NCL-1:0] out_first,
+    input logic [   NCL-1:0] out_last,
+    input logic [   NCL-1:0] out_err,
+    input logic [ NCL*8-1:0] out_syn,
+    input logic [ NCL*8-1:0] out_tag,
+    // pipeline issue and misses
+    input logic [   NCL-1:0] iss_valid,
+    input logic [   NCL-1:0] iss_take,
+    input logic              miss_valid,
+    input logic              miss_ready,
+    input logic [WCNT_W-1:0] walks,
+    // error reports
+    input logic              m_err_valid,
+    input logic              m_err_ready,
+    input logic [ QID_W-1:0] m_err_qid,
+    input logic [       7:0] m_err_code,
+    // walk reads
+    input logic              m_dma_rd_valid,
+    input logic              m_dma_rd_ready,
+    input logic [      47:0] m_dma_rd_addr,
+    input logic [      12:0] m_dma_rd_len
 );
 
-  a_greq_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_greq_valid && !m_greq_ready |=> m_greq_valid && $stable(
-      m_greq_addr
-  ) && $stable(
-      m_greq_len
-  ));
-  a_grsp_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_grsp_valid && !m_grsp_ready |=> m_grsp_valid && $stable(
-      m_grsp_addr
-  ));
+  localparam int SQ_D = 16;
+
+  // Handshakes of the streams with ready
+  for (genvar c = 0; c < 2; c++) begin : g_hold
+    a_out_hold :
+    assert property (@(posedge clk) disable iff (rst)
+        out_valid[c] && !out_ready[c] |=> out_valid[c] && $stable(
+        out_addr[c*48+:48]
+    ) && $stable(
+        out_len[c*13+:13]
+    ) && $stable(
+        out_first[c]
+    ) && $stable(
+        out_last[c]
+    ) && $stable(
+        out_err[c]
+    ))
+    else $error("omr_ktu_chk: result stream %0d changed before it was taken", c);
+  end
+
   a_err_hold :
   assert property (@(posedge clk) disable iff (rst)
       m_err_valid && !m_err_ready |=> m_err_valid && $stable(
       m_err_code
-  ));
+  ) && $stable(
+      m_err_qid
+  ))
+  else $error("omr_ktu_chk: error report changed before it was taken");
+
   a_dma_hold :
   assert property (@(posedge clk) disable iff (rst)
       m_dma_rd_valid && !m_dma_rd_ready |=> m_dma_rd_valid && $stable(
       m_dma_rd_addr
-  ));
-  a_out_space :
-  assert property (@(posedge clk) disable iff (rst) (out_push & ~out_in_ready) == '0);
+  ) && $stable(
+      m_dma_rd_len
+  ))
+  else $error("omr_ktu_chk: walk read changed before it was taken");
+
+  a_dma_len :
+  assert property (@(posedge clk) disable iff (rst)
+      m_dma_rd_valid |-> m_dma_rd_len == 13'd8 || m_dma_rd_len == 13'd16 || m_dma_rd_len == 13'd32)
+  else $error("omr_ktu_chk: walk read of %0d bytes", m_dma_rd_len);
+
+  a_iss_onehot :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(iss_take))
+  else $error("omr_ktu_chk: two requests entered the pipeline in one cycle");
+
+  a_iss_valid :
+  assert property (@(posedge clk) disable iff (rst) (iss_take & ~iss_valid) == '0)
+  else $error("omr_ktu_chk: the pipeline took a request from an empty queue");
+
+  a_miss_space :
+  assert property (@(posedge clk) disable iff (rst) miss_valid |-> miss_ready)
+  else $error("omr_ktu_chk: miss pushed into a full miss queue");
+
   a_walks :
-  assert property (@(posedge clk) disable iff (rst) $countones(wait_walk_reg) <= KTU_WALKS);
+  assert property (@(posedge clk) disable iff (rst) 32'(walks) <= KTU_WALKS)
+  else $error("omr_ktu_chk: %0d walks in flight, more than %0d", walks, KTU_WALKS);
+
   a_rplr_syn :
   assert property (@(posedge clk) disable iff (rst)
-      m_rplr_valid && m_rplr_err |-> m_rplr_syn != 8'd0);
-  a_out_onehot :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(out_push));
+      out_valid[2] && out_err[2] |-> out_syn[2*8+:8] != 8'd0)
+  else $error("omr_ktu_chk: placement result with an error and no syndrome");
+
+  a_rtxr_syn :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid[3] && out_err[3] |-> out_syn[3*8+:8] != 8'd0)
+  else $error("omr_ktu_chk: read-response placement result with an error and no syndrome");
+
+  // Per-client order: shadow queue of accepted requests matched against the pieces.
+  for (genvar c = 0; c < NCL; c++) begin : g_order
+    logic [12:0] sq_len                                     [SQ_D];
+    logic        sq_first                                   [SQ_D];
+    logic        sq_last                                    [SQ_D];
+    logic [ 7:0] sq_tag                                     [SQ_D];
+    logic [ 4:0] wr_ptr;
+    logic [ 4:0] rd_ptr;
+    logic [12:0] done_bytes;
+
+    wire         acc = in_valid[c] && in_ready[c];
+    wire         take = out_valid[c] && out_ready[c];
+    wire  [ 3:0] rd = rd_ptr[3:0];
+    wire  [12:0] p_len = out_len[c*13+:13];
+    wire  [47:0] p_addr = out_addr[c*48+:48];
+    wire  [13:0] p_sum = {1'b0, done_bytes} + {1'b0, p_len};
+    wire         p_end = (p_sum[12:0] == sq_len[rd]);
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        wr_ptr     <= '0;
+        rd_ptr     <= '0;
+        done_bytes <= '0;
+      end else begin
+        if (acc) begin
+          sq_len[wr_ptr[3:0]]   <= in_len[c*13+:13];
+          sq_first[wr_ptr[3:0]] <= in_first[c];
+          sq_last[wr_ptr[3:0]]  <= in_last[c];
+          sq_tag[wr_ptr[3:0]]   <= in_tag[c*8+:8];
+          wr_ptr                <= wr_ptr + 5'd1;
+        end
+        if (take) begin
+          if (p_end) begin
+            rd_ptr     <= rd_ptr + 5'd1;
+            done_bytes <= '0;
+          end else begin
+            done_bytes <= p_sum[12:0];
+          end
+        end
+      end
+    end
+
+    a_sq_space :
+    assert property (@(posedge clk) disable iff (rst) acc |-> 5'(wr_ptr - rd_ptr) < 5'(SQ_D))
+    else $error("omr_ktu_chk: client %0d has more requests in flight than the shadow holds", c);
+
+    a_piece_req :
+    assert property (@(posedge clk) disable iff (rst) take |-> wr_ptr != rd_ptr)
+    else $error("omr_ktu_chk: client %0d piece without an accepted request", c);
+
+    a_piece_len :
+    assert property (@(posedge clk) disable iff (rst)
+        take && wr_ptr != rd_ptr |-> p_sum <= {1'b0, sq_len[rd]})
+    else
+      $error(
+          "omr_ktu_chk: client %0d piece of %0d bytes overruns its request of %0d",
+          c,
+          p_len,
+          sq_len[rd]
+      );
+
+    a_piece_first :
+    assert property (@(posedge clk) disable iff (rst)
+        take && wr_ptr != rd_ptr |-> out_first[c] == (sq_first[rd] && done_bytes == 13'd0))
+    else $error("omr_ktu_chk: client %0d first flag out of order", c);
+
+    a_piece_last :
+    assert property (@(posedge clk) disable iff (rst)
+        take && wr_ptr != rd_ptr |-> out_last[c] == (sq_last[rd] && p_end))
+    else $error("omr_ktu_chk: client %0d last flag out of order", c);
+
+    a_piece_err :
+    assert property (@(posedge clk) disable iff (rst)
+        take && wr_ptr != rd_ptr && out_err[c] |-> done_bytes == 13'd0 && p_end && p_addr == '0)
+    else $error("omr_ktu_chk: client %0d failed request not one piece at address zero", c);
+
+    a_piece_page :
+    assert property (@(posedge clk) disable iff (rst)
+        take && !out_err[c] |-> {1'b0, p_addr[11:0]} + {1'b0, p_len} <= 14'd4096)
+    else $error("omr_ktu_chk: client %0d piece crosses a 4 KB page", c);
+
+    if (c >= 2) begin : g_tag
+      a_piece_tag :
+      assert property (@(posedge clk) disable iff (rst)
+          take && wr_ptr != rd_ptr |-> out_tag[c*8+:8] == sq_tag[rd])
+      else $error("omr_ktu_chk: client %0d result tag out of order", c);
+    end
+  end
 
 endmodule
 
 bind omr_ktu omr_ktu_chk #(
     .NCL      (4),
-    .KTU_WALKS(KTU_WALKS)
+    .QID_W    (QID_W),
+    .KTU_WALKS(KTU_WALKS),
+    .WCNT_W   ($clog2(KTU_WALKS + 1))
 ) u_omr_ktu_chk (
     .clk           (clk),
     .rst           (rst),
-    .m_greq_valid  (m_greq_valid),
-    .m_greq_ready  (m_greq_ready),
-    .m_greq_addr   (m_greq_addr),
-    .m_greq_len    (m_greq_len),
-    .m_grsp_valid  (m_grsp_valid),
-    .m_grsp_ready  (m_grsp_ready),
-    .m_grsp_addr   (m_grsp_addr),
+    .in_valid      (in_valid),
+    .in_ready      (in_ready),
+    .in_len        (in_len),
+    .in_first      (in_first),
+    .in_last       (in_last),
+    .in_tag        (in_tag),
+    .out_valid     (out_valid),
+    .out_ready     (out_ready),
+    .out_addr      (out_addr),
+    .out_len       (out_len),
+    .out_first     (out_first),
+    .out_last      (out_last),
+    .out_err       (out_err),
+    .out_syn       (out_syn),
+    .out_tag       (out_tag),
+    .iss_valid     (iss_valid),
+    .iss_take      (iss_take),
+    .miss_valid    (miss_valid),
+    .miss_ready    (miss_ready),
+    .walks         (walks),
     .m_err_valid   (m_err_valid),
     .m_err_ready   (m_err_ready),
+    .m_err_qid     (m_err_qid),
     .m_err_code    (m_err_code),
-    .m_rplr_valid  (m_rplr_valid),
-    .m_rplr_err    (m_rplr_err),
-    .m_rplr_syn    (m_rplr_syn),
-    .out_push      (out_push),
-    .out_in_ready  (out_in_ready),
-    .wait_walk_reg (wait_walk_reg),
     .m_dma_rd_valid(m_dma_rd_valid),
     .m_dma_rd_ready(m_dma_rd_ready),
-    .m_dma_rd_addr (m_dma_rd_addr)
+    .m_dma_rd_addr (m_dma_rd_addr),
+    .m_dma_rd_len  (m_dma_rd_len)
 );
