@@ -181,8 +181,9 @@ Invalidation
    conservative drop) and every page cache valid bit; ``INVAL_ALL`` clears all key and page
    valid bits, ``INVAL_PAGES`` all page valid bits. Each bumps a generation counter; a walk
    records the generation when it enters the miss queue, and its fill is not installed in a
-   cache if the generation changed since (the request that walked still uses the walked data).
-   Lookups already past P1 when the command arrives complete with the entries they read.
+   cache if the generation changed since, nor when it reaches its cache in the cycle of an
+   invalidation command (the request that walked still uses the walked data). A lookup that
+   read a cache before the command's cycle completes with what it read.
 
 Checks and syndromes
 --------------------
@@ -212,10 +213,11 @@ Figures from the design's stage count; no test measures them yet.
   and its first piece is valid on the result stream in cycle ``t + 8``. P0 may select it later
   when a fill, a debug read or another client's request takes P0 (round-robin), and the
   release waits for the earlier requests of the same client.
-* Miss: P5 pushes the walk in ``t + 6``; it is issued on ``m_dma_rd`` two to three cycles later
-  when a walk slot is free; the fill reaches P0 one cycle after the response's last beat, and
-  the result is on the stream eight cycles after that fill (key walk of a contiguous region or
-  page walk). A key walk on a paged region whose page also misses walks a second time.
+* Miss: P5 pushes the walk into the miss queue in ``t + 6``; with an empty miss queue and a
+  free walk slot, the read is offered on ``m_dma_rd`` in ``t + 8``. The fill is in P0 in the
+  cycle after the response's last beat, say ``f``, and the result is on the stream in
+  ``f + 7`` (key walk of a contiguous region, or page walk), unless a walk is needed again: a
+  key walk on a paged region whose pages miss the page cache is followed by a page walk.
 * Throughput: one operation per cycle through the pipeline for all clients together (a
   crossing request is one operation); per client one piece per cycle at the output. With
   ``REQ_DEPTH = 8`` and an eight-cycle hit latency, one client can keep one request per
