@@ -264,6 +264,9 @@ Not built
 
 * Per-QP release (a QP's results overtaking another QP's earlier results of the same client):
   the consumers pair by client order, see *Ordering decision*.
-* Merging of misses to one key or page: two requests that miss the same key before its fill
-  each walk it.
+* Merging of misses to one key or page: requests that miss the same key before its fill each
+  walk it (at a cold start, one walk per request in flight for that key; the walks run
+  concurrently, up to ``KTU_WALKS``).
+* The generation counter has four bits: a walk that is in flight across sixteen or more
+  invalidation commands may install an entry read before the latest of them.
 * Per-key page invalidation: invalidating one key drops every cached page.
