@@ -107,9 +107,9 @@ Request queues (``omr_ktu_rq``)
 
 Lookup pipeline (``omr_ktu_look``)
    One operation per cycle enters P0 and passes P1 to P5 in order, one stage per cycle, with no
-   stall. P0 chooses, in this priority: a walk's fill (at most one per cycle), a debug read of
-   the key cache when one is pending, then the oldest unissued request of a client, round-robin
-   over the clients that have one. The operation carries its client and entry number and reads
+   stall. P0 chooses, in this priority: a walk's fill (at most one per cycle), a retry from the
+   walk engine (below), a debug read of the key cache when one is pending, then the oldest
+   unissued request of a client, round-robin over the clients that have one. The operation carries its client and entry number and reads
    the request's fields from the request queue.
 
    * P0: selection; the request fields and the fill data are registered.
@@ -143,10 +143,20 @@ Lookup pipeline (``omr_ktu_look``)
 
 Walks (``omr_ktu_walk``)
    The miss queue (32 entries, one per request entry of the unit, so it never overflows) holds
-   walks in P5 order. The walk engine takes the oldest while fewer than ``KTU_WALKS`` walks are
+   misses in P5 order. The walk engine takes the oldest while fewer than ``KTU_WALKS`` walks are
    in flight, reads it on the DMA read client, and presents its fill to P0 one cycle after the
    response's last beat. The DMA read client returns responses in request order, so walks
-   complete in issue order. Two kinds:
+   complete in issue order.
+
+   Retry: a key miss taken from the miss queue whose key index equals that of one of the last
+   four key fills (including a fill in the same cycle) is not walked; it goes back to P0 as a
+   retry, a lookup of the same request, through a one-entry retry register (taken in any cycle
+   without a fill). This avoids walking a key again for requests that missed while its walk was
+   in flight and found all walk slots busy. A miss of a retry is always walked, so a request is
+   retried at most once and every request completes. Misses that leave the queue while their
+   key's walk is still in flight are walked as well (no merging with an outstanding walk).
+
+   Two kinds of walk:
 
    * key walk: 32 bytes at ``KEY_BASE + index * 32``. The fill re-enters the pipeline with the
      walked entry: P1 writes it into the key cache, and P2 onwards check the request against
@@ -255,7 +265,7 @@ bit    event
 4      walk issued on the DMA read client
 5      walk returned an AXI error
 6      violation
-7      fill re-entered the pipeline
+7      fill entered the pipeline
 8      request split at 4 KB
 =====  ==============================================
 
@@ -264,9 +274,10 @@ Not built
 
 * Per-QP release (a QP's results overtaking another QP's earlier results of the same client):
   the consumers pair by client order, see *Ordering decision*.
-* Merging of misses to one key or page: requests that miss the same key before its fill each
-  walk it (at a cold start, one walk per request in flight for that key; the walks run
-  concurrently, up to ``KTU_WALKS``).
+* Merging of misses with an outstanding walk: requests that miss the same key while walk
+  slots are free each walk it (at a cold start, up to ``KTU_WALKS`` concurrent walks of one
+  key); only misses that wait in the miss queue until the key's fill are retried instead. Page
+  misses are never merged.
 * The generation counter has four bits: a walk that is in flight across sixteen or more
   invalidation commands may install an entry read before the latest of them.
 * Per-key page invalidation: invalidating one key drops every cached page.

@@ -1,7 +1,7 @@
 // omr_ktu_chk: bound checker of the key and translation unit.
 // Handshakes: the gather streams, the error reports and the walk reads hold valid and payload
 // until taken; the pipeline takes at most one request per cycle, only from a client that
-// offers one; a miss is never pushed into a full miss queue. Walks: never more than KTU_WALKS
+// offers one; a miss is never pushed into a full miss queue; a retry holds until taken. Walks: never more than KTU_WALKS
 // in flight; a walk reads 8, 16 or 32 bytes. Order: per client, a shadow queue of the accepted
 // requests (length, first, last, tag) is matched against the result pieces in order: each
 // request yields pieces whose lengths add up to its length (one piece for a failed request),
@@ -39,6 +39,9 @@ module omr_ktu_chk #(
     input logic              miss_valid,
     input logic              miss_ready,
     input logic [WCNT_W-1:0] walks,
+    input logic              rty_valid,
+    input logic              rty_ready,
+    input logic [       4:0] rty_ref,
     // error reports
     input logic              m_err_valid,
     input logic              m_err_ready,
@@ -105,6 +108,13 @@ module omr_ktu_chk #(
   a_miss_space :
   assert property (@(posedge clk) disable iff (rst) miss_valid |-> miss_ready)
   else $error("omr_ktu_chk: miss pushed into a full miss queue");
+
+  a_rty_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      rty_valid && !rty_ready |=> rty_valid && $stable(
+      rty_ref
+  ))
+  else $error("omr_ktu_chk: retry changed before it was taken");
 
   a_walks :
   assert property (@(posedge clk) disable iff (rst) 32'(walks) <= KTU_WALKS)
@@ -239,6 +249,9 @@ bind omr_ktu omr_ktu_chk #(
     .miss_valid    (miss_valid),
     .miss_ready    (miss_ready),
     .walks         (walks),
+    .rty_valid     (rty_valid),
+    .rty_ready     (rty_ready),
+    .rty_ref       (rty_ref),
     .m_err_valid   (m_err_valid),
     .m_err_ready   (m_err_ready),
     .m_err_qid     (m_err_qid),
