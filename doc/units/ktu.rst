@@ -40,7 +40,7 @@ parameter          enclosure-100g  boot-25g   meaning
 Fixed sizes: eight request entries per client (``REQ_DEPTH``), a two-piece output queue per
 client, a four-entry error queue, and a miss queue of 32 entries (one per request entry of the
 unit). Elaboration stops with ``$error`` unless ``KEY_ENTRIES`` and
-``PAGE_ENTRIES`` are powers of two of at least 2 and 4, ``KTU_WALKS`` is a power of two from 1
+``PAGE_ENTRIES`` are powers of two of at least 2 and 4, ``KTU_WALKS`` is a power of two from 2
 to 8, and ``QID_W`` is at most 16.
 
 Ordering decision
@@ -148,13 +148,15 @@ Walks (``omr_ktu_walk``)
    response's last beat. The DMA read client returns responses in request order, so walks
    complete in issue order.
 
-   Retry: a key miss taken from the miss queue whose key index equals that of one of the last
-   four key fills (including a fill in the same cycle) is not walked; it goes back to P0 as a
-   retry, a lookup of the same request, through a one-entry retry register (taken in any cycle
-   without a fill). This avoids walking a key again for requests that missed while its walk was
-   in flight and found all walk slots busy. A miss of a retry is always walked, so a request is
-   retried at most once and every request completes. Misses that leave the queue while their
-   key's walk is still in flight are walked as well (no merging with an outstanding walk).
+   Misses of one key: a key miss taken from the miss queue whose key is being walked (a live
+   walk record of the same key index) or was filled recently (one of the last four key fills
+   without error, or the fill of the same cycle) is not walked again. It parks in one of four
+   park entries; when its key's fill arrives (at once if the fill is already recent) it
+   returns to P0 as a retry, a lookup of the same request. P0 takes a ready retry in any cycle
+   without a fill (the lowest ready park entry first). A miss of a retry is always walked, so
+   a request is retried at most once and every request completes, also when the key's walk
+   returned an error or its entry was not installed. With all park entries in use, a key miss
+   is walked. Page misses are always walked.
 
    Two kinds of walk:
 
@@ -274,10 +276,8 @@ Not built
 
 * Per-QP release (a QP's results overtaking another QP's earlier results of the same client):
   the consumers pair by client order, see *Ordering decision*.
-* Merging of misses with an outstanding walk: requests that miss the same key while walk
-  slots are free each walk it (at a cold start, up to ``KTU_WALKS`` concurrent walks of one
-  key); only misses that wait in the miss queue until the key's fill are retried instead. Page
-  misses are never merged.
+* Merging of page misses: two requests that miss the same page each walk it. Key misses beyond
+  the four park entries are walked too.
 * The generation counter has four bits: a walk that is in flight across sixteen or more
   invalidation commands may install an entry read before the latest of them.
 * Per-key page invalidation: invalidating one key drops every cached page.

@@ -171,8 +171,8 @@ module omr_ktu #(
     if (PAGE_ENTRIES < 4 || (PAGE_ENTRIES & (PAGE_ENTRIES - 1)) != 0) begin : g_bad_pages
       $error("omr_ktu: PAGE_ENTRIES must be a power of two of at least 4");
     end
-    if (KTU_WALKS < 1 || KTU_WALKS > 8 || (KTU_WALKS & (KTU_WALKS - 1)) != 0) begin : g_bad_walks
-      $error("omr_ktu: KTU_WALKS must be a power of two from 1 to 8");
+    if (KTU_WALKS < 2 || KTU_WALKS > 8 || (KTU_WALKS & (KTU_WALKS - 1)) != 0) begin : g_bad_walks
+      $error("omr_ktu: KTU_WALKS must be a power of two from 2 to 8");
     end
     if (QID_W > `OMR_QIDF_W) begin : g_bad_qid
       $error("omr_ktu: QID_W exceeds the 16-bit queue field");
