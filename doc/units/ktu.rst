@@ -95,7 +95,8 @@ module                 function
                        result fields, done flags, output queue, error report request
 ``omr_ktu_look``       the shared lookup pipeline with the key and page caches, their valid
                        bits and the invalidation generation
-``omr_ktu_walk``       the miss queue and the walk engine on the DMA read client
+``omr_ktu_walk``       the miss queue, the park entries of retried key misses and the walk
+                       engine on the DMA read client
 =====================  ========================================================================
 
 Request queues (``omr_ktu_rq``)
@@ -109,8 +110,8 @@ Lookup pipeline (``omr_ktu_look``)
    One operation per cycle enters P0 and passes P1 to P5 in order, one stage per cycle, with no
    stall. P0 chooses, in this priority: a walk's fill (at most one per cycle), a retry from the
    walk engine (below), a debug read of the key cache when one is pending, then the oldest
-   unissued request of a client, round-robin over the clients that have one. The operation carries its client and entry number and reads
-   the request's fields from the request queue.
+   unissued request of a client, round-robin over the clients that have one. The operation
+   carries its client and entry number and reads the request's fields from the request queue.
 
    * P0: selection; the request fields and the fill data are registered.
    * P1: the key cache RAM access: a lookup reads the slot (low bits of the key index), a key
