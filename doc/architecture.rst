@@ -155,4 +155,6 @@ Decisions taken by this specification
   register block is the writer of the static group.
 * The register block forwards every access inside a unit's 4 KB block on that unit's register
   bus; units own their registers.
-* The key unit parks a client on its own miss (one walk per client); other clients proceed.
+* The key unit keeps its results in request order per client, because its consumers pair them
+  by stream position; a miss delays only that client's later results, while the lookups of all
+  clients continue and up to ``KTU_WALKS`` walks are in flight.

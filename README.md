@@ -161,7 +161,9 @@ Weaknesses found by reasoning or probes
 - The context cache's ROB holds requests, not response data (responses are built from the line
   at the end of the pipeline); the TX buffer is two rings in one RAM rather than a
   dynamic multi-queue. Both are argued in the units' chapters.
-- The key unit parks a client on its own miss (no hit under miss within one client).
+- The key unit releases results in request order per client, not per QP (its consumers pair
+  results by stream position): a miss delays the same client's later results by its walk,
+  while the lookups of every client continue underneath.
 - The completion unit keeps one global CQE order across CQs.
 - A scatter write error is reported after the message's CQE may have been requested.
 - A signaled raw frame's CQE is requested with its header, before its payload is gathered.
