@@ -230,7 +230,9 @@ Figures from the design's stage count; no test measures them yet.
   free walk slot, the read is offered on ``m_dma_rd`` in ``t + 8``. The fill is in P0 in the
   cycle after the response's last beat, say ``f``, and the result is on the stream in
   ``f + 7`` (key walk of a contiguous region, or page walk), unless a walk is needed again: a
-  key walk on a paged region whose pages miss the page cache is followed by a page walk.
+  key walk on a paged region whose pages miss the page cache is followed by a page walk. A
+  key miss parked on that walk enters P0 as a retry in ``f + 1`` at the earliest (one retry
+  per cycle, none in a cycle with a fill) and hits the cache the fill has just written.
 * Throughput: one operation per cycle through the pipeline for all clients together (a
   crossing request is one operation); per client one piece per cycle at the output. With
   ``REQ_DEPTH = 8`` and an eight-cycle hit latency, one client can keep one request per
