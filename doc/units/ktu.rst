@@ -219,12 +219,12 @@ on the result themselves (the responder answers NAK access).
 Latency and throughput
 ----------------------
 
-Figures from the design's stage count; no test measures them yet.
+Figures from the design's stage count; no test in the repository measures them yet.
 
 * Hit: a request accepted in cycle ``t`` (``s_X_valid`` and ``s_X_ready`` high) is selected in
   P0 in cycle ``t + 1`` at the earliest, commits in P5 in ``t + 6``, is released in ``t + 7``
   and its first piece is valid on the result stream in cycle ``t + 8``. P0 may select it later
-  when a fill, a debug read or another client's request takes P0 (round-robin), and the
+  when a fill, a retry, a debug read or another client's request takes P0 (round-robin), and the
   release waits for the earlier requests of the same client.
 * Miss: P5 pushes the walk into the miss queue in ``t + 6``; with an empty miss queue and a
   free walk slot, the read is offered on ``m_dma_rd`` in ``t + 8``. The fill is in P0 in the
@@ -232,7 +232,8 @@ Figures from the design's stage count; no test measures them yet.
   ``f + 7`` (key walk of a contiguous region, or page walk), unless a walk is needed again: a
   key walk on a paged region whose pages miss the page cache is followed by a page walk. A
   key miss parked on that walk enters P0 as a retry in ``f + 1`` at the earliest (one retry
-  per cycle, none in a cycle with a fill) and hits the cache the fill has just written.
+  per cycle, none in a cycle with a fill) and finds the entry the fill has just written (if
+  the fill was installed).
 * Throughput: one operation per cycle through the pipeline for all clients together (a
   crossing request is one operation); per client one piece per cycle at the output. With
   ``REQ_DEPTH = 8`` and an eight-cycle hit latency, one client can keep one request per
