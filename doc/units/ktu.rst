@@ -95,8 +95,7 @@ module                 function
                        result fields, done flags, output queue, error report request
 ``omr_ktu_look``       the shared lookup pipeline with the key and page caches, their valid
                        bits and the invalidation generation
-``omr_ktu_walk``       the miss queue, the park entries of retried key misses and the walk
-                       engine on the DMA read client
+``omr_ktu_walk``       the miss queue and the walk engine on the DMA read client
 =====================  ========================================================================
 
 Request queues (``omr_ktu_rq``)
@@ -108,9 +107,9 @@ Request queues (``omr_ktu_rq``)
 
 Lookup pipeline (``omr_ktu_look``)
    One operation per cycle enters P0 and passes P1 to P5 in order, one stage per cycle, with no
-   stall. P0 chooses, in this priority: a walk's fill (at most one per cycle), a retry from the
-   walk engine (below), a debug read of the key cache when one is pending, then the oldest
-   unissued request of a client, round-robin over the clients that have one. The operation
+   stall. P0 chooses, in this priority: a walk's fill (at most one per cycle), a debug read of
+   the key cache when one is pending, then the oldest unissued request of a client,
+   round-robin over the clients that have one. The operation
    carries its client and entry number and reads the request's fields from the request queue.
 
    * P0: selection; the request fields and the fill data are registered.
@@ -148,16 +147,6 @@ Walks (``omr_ktu_walk``)
    in flight, reads it on the DMA read client, and presents its fill to P0 one cycle after the
    response's last beat. The DMA read client returns responses in request order, so walks
    complete in issue order.
-
-   Misses of one key: a key miss taken from the miss queue whose key is being walked (a live
-   walk record of the same key index) or was filled recently (one of the last four key fills
-   without error, or the fill of the same cycle) is not walked again. It parks in one of four
-   park entries; when its key's fill arrives (at once if the fill is already recent) it
-   returns to P0 as a retry, a lookup of the same request. P0 takes a ready retry in any cycle
-   without a fill (the lowest ready park entry first). A miss of a retry is always walked, so
-   a request is retried at most once and every request completes, also when the key's walk
-   returned an error or its entry was not installed. With all park entries in use, a key miss
-   is walked. Page misses are always walked.
 
    Two kinds of walk:
 
@@ -224,16 +213,13 @@ Figures from the design's stage count; no test in the repository measures them y
 * Hit: a request accepted in cycle ``t`` (``s_X_valid`` and ``s_X_ready`` high) is selected in
   P0 in cycle ``t + 1`` at the earliest, commits in P5 in ``t + 6``, is released in ``t + 7``
   and its first piece is valid on the result stream in cycle ``t + 8``. P0 may select it later
-  when a fill, a retry, a debug read or another client's request takes P0 (round-robin), and the
+  when a fill, a debug read or another client's request takes P0 (round-robin), and the
   release waits for the earlier requests of the same client.
 * Miss: P5 pushes the walk into the miss queue in ``t + 6``; with an empty miss queue and a
   free walk slot, the read is offered on ``m_dma_rd`` in ``t + 8``. The fill is in P0 in the
   cycle after the response's last beat, say ``f``, and the result is on the stream in
   ``f + 7`` (key walk of a contiguous region, or page walk), unless a walk is needed again: a
-  key walk on a paged region whose pages miss the page cache is followed by a page walk. A
-  key miss parked on that walk enters P0 as a retry in ``f + 1`` at the earliest (one retry
-  per cycle, none in a cycle with a fill) and finds the entry the fill has just written (if
-  the fill was installed).
+  key walk on a paged region whose pages miss the page cache is followed by a page walk.
 * Throughput: one operation per cycle through the pipeline for all clients together (a
   crossing request is one operation); per client one piece per cycle at the output. With
   ``REQ_DEPTH = 8`` and an eight-cycle hit latency, one client can keep one request per
@@ -280,8 +266,9 @@ Not built
 
 * Per-QP release (a QP's results overtaking another QP's earlier results of the same client):
   the consumers pair by client order, see *Ordering decision*.
-* Merging of page misses: two requests that miss the same page each walk it. Key misses beyond
-  the four park entries are walked too.
+* Merging of misses to one key or page: requests that miss the same key or page before its
+  fill each walk it (at a cold start, one walk per request in flight for that key; the walks
+  run concurrently, up to ``KTU_WALKS``, and each request's fill carries its own copy).
 * The generation counter has four bits: a walk that is in flight across sixteen or more
   invalidation commands may install an entry read before the latest of them.
 * Per-key page invalidation: invalidating one key drops every cached page.

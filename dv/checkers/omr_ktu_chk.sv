@@ -1,13 +1,14 @@
 // omr_ktu_chk: bound checker of the key and translation unit.
 // Handshakes: the gather streams, the error reports and the walk reads hold valid and payload
 // until taken; the pipeline takes at most one request per cycle, only from a client that
-// offers one; a miss is never pushed into a full miss queue; a retry holds until taken. Walks: never more than KTU_WALKS
+// offers one; a miss is never pushed into a full miss queue. Walks: never more than KTU_WALKS
 // in flight; a walk reads 8, 16 or 32 bytes. Order: per client, a shadow queue of the accepted
 // requests (length, first, last, tag) is matched against the result pieces in order: each
 // request yields pieces whose lengths add up to its length (one piece for a failed request),
 // the first piece carries the request's first flag, only its last carries the last flag, a
 // placement piece carries its request's tag, and a piece without error stays within one 4 KB
-// page. A placement result with an error carries a syndrome.
+// page. A placement result with an error carries a syndrome. Progress: a client with accepted
+// requests offers a result within STUCK_MAX cycles.
 module omr_ktu_chk #(
     parameter int NCL       = 4,
     parameter int QID_W     = 15,
@@ -39,22 +40,24 @@ module omr_ktu_chk #(
     input logic              miss_valid,
     input logic              miss_ready,
     input logic [WCNT_W-1:0] walks,
-    input logic              rty_valid,
-    input logic              rty_ready,
-    input logic [       4:0] rty_ref,
+
     // error reports
-    input logic              m_err_valid,
-    input logic              m_err_ready,
-    input logic [ QID_W-1:0] m_err_qid,
-    input logic [       7:0] m_err_code,
+    input logic             m_err_valid,
+    input logic             m_err_ready,
+    input logic [QID_W-1:0] m_err_qid,
+    input logic [      7:0] m_err_code,
     // walk reads
-    input logic              m_dma_rd_valid,
-    input logic              m_dma_rd_ready,
-    input logic [      47:0] m_dma_rd_addr,
-    input logic [      12:0] m_dma_rd_len
+    input logic             m_dma_rd_valid,
+    input logic             m_dma_rd_ready,
+    input logic [     47:0] m_dma_rd_addr,
+    input logic [     12:0] m_dma_rd_len
 );
 
   localparam int SQ_D = 16;
+  // Cycles a client may hold accepted requests without offering a result: far above the walk
+  // latency times the miss queue depth of the end-to-end memory models, below the benches'
+  // 50000-cycle stall detection.
+  localparam int STUCK_MAX = 30000;
 
   // Handshakes of the streams with ready
   for (genvar c = 0; c < 2; c++) begin : g_hold
@@ -109,13 +112,6 @@ module omr_ktu_chk #(
   assert property (@(posedge clk) disable iff (rst) miss_valid |-> miss_ready)
   else $error("omr_ktu_chk: miss pushed into a full miss queue");
 
-  a_rty_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      rty_valid && !rty_ready |=> rty_valid && $stable(
-      rty_ref
-  ))
-  else $error("omr_ktu_chk: retry changed before it was taken");
-
   a_walks :
   assert property (@(posedge clk) disable iff (rst) 32'(walks) <= KTU_WALKS)
   else $error("omr_ktu_chk: %0d walks in flight, more than %0d", walks, KTU_WALKS);
@@ -139,6 +135,7 @@ module omr_ktu_chk #(
     logic [ 4:0] wr_ptr;
     logic [ 4:0] rd_ptr;
     logic [12:0] done_bytes;
+    int          idle;
 
     wire         acc = in_valid[c] && in_ready[c];
     wire         take = out_valid[c] && out_ready[c];
@@ -153,7 +150,11 @@ module omr_ktu_chk #(
         wr_ptr     <= '0;
         rd_ptr     <= '0;
         done_bytes <= '0;
+        idle       <= 0;
       end else begin
+        // A client with an accepted request and no piece offered is waiting on the unit.
+        if (wr_ptr == rd_ptr || out_valid[c]) idle <= 0;
+        else idle <= idle + 1;
         if (acc) begin
           sq_len[wr_ptr[3:0]]   <= in_len[c*13+:13];
           sq_first[wr_ptr[3:0]] <= in_first[c];
@@ -175,6 +176,10 @@ module omr_ktu_chk #(
     a_sq_space :
     assert property (@(posedge clk) disable iff (rst) acc |-> 5'(wr_ptr - rd_ptr) < 5'(SQ_D))
     else $error("omr_ktu_chk: client %0d has more requests in flight than the shadow holds", c);
+
+    a_progress :
+    assert property (@(posedge clk) disable iff (rst) idle < STUCK_MAX)
+    else $error("omr_ktu_chk: client %0d has had requests and no result for %0d cycles", c, idle);
 
     a_piece_req :
     assert property (@(posedge clk) disable iff (rst) take |-> wr_ptr != rd_ptr)
@@ -227,31 +232,29 @@ bind omr_ktu omr_ktu_chk #(
     .KTU_WALKS(KTU_WALKS),
     .WCNT_W   ($clog2(KTU_WALKS + 1))
 ) u_omr_ktu_chk (
-    .clk           (clk),
-    .rst           (rst),
-    .in_valid      (in_valid),
-    .in_ready      (in_ready),
-    .in_len        (in_len),
-    .in_first      (in_first),
-    .in_last       (in_last),
-    .in_tag        (in_tag),
-    .out_valid     (out_valid),
-    .out_ready     (out_ready),
-    .out_addr      (out_addr),
-    .out_len       (out_len),
-    .out_first     (out_first),
-    .out_last      (out_last),
-    .out_err       (out_err),
-    .out_syn       (out_syn),
-    .out_tag       (out_tag),
-    .iss_valid     (iss_valid),
-    .iss_take      (iss_take),
-    .miss_valid    (miss_valid),
-    .miss_ready    (miss_ready),
-    .walks         (walks),
-    .rty_valid     (rty_valid),
-    .rty_ready     (rty_ready),
-    .rty_ref       (rty_ref),
+    .clk       (clk),
+    .rst       (rst),
+    .in_valid  (in_valid),
+    .in_ready  (in_ready),
+    .in_len    (in_len),
+    .in_first  (in_first),
+    .in_last   (in_last),
+    .in_tag    (in_tag),
+    .out_valid (out_valid),
+    .out_ready (out_ready),
+    .out_addr  (out_addr),
+    .out_len   (out_len),
+    .out_first (out_first),
+    .out_last  (out_last),
+    .out_err   (out_err),
+    .out_syn   (out_syn),
+    .out_tag   (out_tag),
+    .iss_valid (iss_valid),
+    .iss_take  (iss_take),
+    .miss_valid(miss_valid),
+    .miss_ready(miss_ready),
+    .walks     (walks),
+
     .m_err_valid   (m_err_valid),
     .m_err_ready   (m_err_ready),
     .m_err_qid     (m_err_qid),

@@ -356,11 +356,6 @@ module omr_ktu #(
   wire [           35:0] miss_pidx;
   wire [`OMR_ADDR_W-1:0] miss_addr;
   wire [      GEN_W-1:0] miss_gen;
-  wire [           23:0] miss_kidx;
-  wire                   miss_rty;
-  wire                   rty_valid;
-  wire                   rty_ready;
-  wire [      REF_W-1:0] rty_ref;
   wire [     WCNT_W-1:0] walks;
   wire                   ev_key_hit;
   wire                   ev_key_miss;
@@ -396,9 +391,6 @@ module omr_ktu #(
       .s_fill_gen    (fill_gen),
       .s_fill_data   (fill_data),
       .s_fill_err    (fill_err),
-      .s_rty_valid   (rty_valid),
-      .s_rty_ready   (rty_ready),
-      .s_rty_ref     (rty_ref),
       .m_miss_valid  (miss_valid),
       .m_miss_ref    (miss_ref),
       .m_miss_page   (miss_page),
@@ -406,8 +398,6 @@ module omr_ktu #(
       .m_miss_pidx   (miss_pidx),
       .m_miss_addr   (miss_addr),
       .m_miss_gen    (miss_gen),
-      .m_miss_kidx   (miss_kidx),
-      .m_miss_rty    (miss_rty),
       .m_cm_valid    (cm_valid),
       .m_cm_ref      (cm_ref),
       .m_cm_err      (cm_err),
@@ -453,11 +443,6 @@ module omr_ktu #(
       .s_miss_pidx   (miss_pidx),
       .s_miss_addr   (miss_addr),
       .s_miss_gen    (miss_gen),
-      .s_miss_kidx   (miss_kidx),
-      .s_miss_rty    (miss_rty),
-      .m_rty_valid   (rty_valid),
-      .m_rty_ready   (rty_ready),
-      .m_rty_ref     (rty_ref),
       .m_dma_rd_valid(m_dma_rd_valid),
       .m_dma_rd_ready(m_dma_rd_ready),
       .m_dma_rd_addr (m_dma_rd_addr),

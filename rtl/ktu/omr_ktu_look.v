@@ -1,15 +1,14 @@
 // omr_ktu_look: lookup pipeline of the key and translation unit, with the key and page caches.
-// Function: one operation per cycle, never stalled: a lookup of a client's next request or a
-//   retried one, a walk's fill (key entry: installed and the request checked against it; page
-//   entries: installed and the request's result formed from them; walk error: error result),
-//   or a debug read of a key cache slot. P0 selects (fill, retry, debug read, then round-robin
-//   over the clients); P1 key cache access; P2 key compare, offset and page index; P3 bounds,
-//   violation, 4 KB split and page cache access (two banks: pages p and p+1 in one cycle); P4
-//   page compare, result and walk address; P5 (registered outputs) commit or miss push.
+// Function: one operation per cycle, never stalled: a lookup of a client's next request, a
+//   walk's fill (key entry: installed and the request checked against it; page entries:
+//   installed and the request's result formed from them; walk error: error result), or a debug
+//   read of a key cache slot. P0 selects (fill, then debug read, then round-robin over the
+//   clients); P1 key cache access; P2 key compare, offset and page index; P3 bounds, violation,
+//   4 KB split and page cache access (two banks: pages p and p+1 in one cycle); P4 page compare,
+//   result and walk address; P5 (registered outputs) commit of the result or push of a miss.
 // Latency: an operation selected in P0 in cycle t commits or pushes its miss in cycle t+5.
-// Handshakes: m_iss_take one-hot with the request queues' m_iss_valid; s_rty valid/ready;
-//   s_fill, m_miss and m_cm are pushes without ready (the miss queue and the result entries
-//   are reserved).
+// Handshakes: m_iss_take one-hot with the request queues' m_iss_valid; s_fill, m_miss and m_cm
+//   are pushes without ready (the miss queue and the result entries are reserved).
 // Hazards: each cache RAM has one access per cycle, made by one stage (P1 key, P3 page), and
 //   a valid bit is sampled in the cycle its RAM word is read, so a read never pairs old data
 //   with a new valid bit. A fill issued before an invalidation (older generation) or arriving
@@ -45,10 +44,6 @@ module omr_ktu_look #(
     input  wire [        GEN_W-1:0] s_fill_gen,      // generation at the miss
     input  wire [            255:0] s_fill_data,     // walked data
     input  wire                     s_fill_err,      // AXI error
-    // retries from the walk engine (a miss whose key was filled since it was queued)
-    input  wire                     s_rty_valid,     // retry offered
-    output wire                     s_rty_ready,     // taken (no fill in this cycle)
-    input  wire [       SLOT_W+1:0] s_rty_ref,       // {client, entry}
     // misses to the walk engine
     output wire                     m_miss_valid,    // miss (pulse)
     output wire [       SLOT_W+1:0] m_miss_ref,      // {client, entry}
@@ -57,8 +52,6 @@ module omr_ktu_look #(
     output wire [             35:0] m_miss_pidx,     // first page index
     output wire [  `OMR_ADDR_W-1:0] m_miss_addr,     // DRAM address
     output wire [        GEN_W-1:0] m_miss_gen,      // current generation
-    output wire [             23:0] m_miss_kidx,     // key index
-    output wire                     m_miss_rty,      // the miss is a retry's (walk it)
     // results to the reorder buffers
     output wire                     m_cm_valid,      // result (pulse)
     output wire [       SLOT_W+1:0] m_cm_ref,        // {client, entry}
@@ -128,11 +121,8 @@ module omr_ktu_look #(
   // -------------------------------------------------------------------------------------------
   wire [             1:0] fill_cl = s_fill_ref[REF_W-1:SLOT_W];
   wire [      SLOT_W-1:0] fill_slot = s_fill_ref[SLOT_W-1:0];
-  wire [             1:0] rty_cl = s_rty_ref[REF_W-1:SLOT_W];
-  wire [      SLOT_W-1:0] rty_slot = s_rty_ref[SLOT_W-1:0];
-  wire                    rty_go = !s_fill_valid && s_rty_valid;
-  wire                    dbg_go = !s_fill_valid && !s_rty_valid && dbg_pend_reg;
-  wire                    arb_en = !s_fill_valid && !s_rty_valid && !dbg_pend_reg;
+  wire                    dbg_go = !s_fill_valid && dbg_pend_reg;
+  wire                    arb_en = !s_fill_valid && !dbg_pend_reg;
   wire                    new_go = arb_en && (|s_iss_valid);
   wire [             3:0] arb_grant;
   wire [             1:0] arb_idx;
@@ -154,16 +144,13 @@ module omr_ktu_look #(
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_rd_slot
       assign m_rd_slot[g*SLOT_W+:SLOT_W] = (s_fill_valid && fill_cl == g[1:0]) ? fill_slot :
-          ((rty_go && rty_cl == g[1:0]) ? rty_slot : s_iss_slot[g*SLOT_W+:SLOT_W]);
+          s_iss_slot[g*SLOT_W+:SLOT_W];
     end
   endgenerate
 
-  assign s_rty_ready = !s_fill_valid;
-
-  wire p0_valid = s_fill_valid || rty_go || dbg_go || new_go;
-  wire [1:0] p0_cl = s_fill_valid ? fill_cl : (rty_go ? rty_cl : arb_idx);
-  wire [SLOT_W-1:0] p0_slot = s_fill_valid ? fill_slot :
-      (rty_go ? rty_slot : s_iss_slot[arb_idx*SLOT_W+:SLOT_W]);
+  wire p0_valid = s_fill_valid || dbg_go || new_go;
+  wire [1:0] p0_cl = s_fill_valid ? fill_cl : arb_idx;
+  wire [SLOT_W-1:0] p0_slot = s_fill_valid ? fill_slot : s_iss_slot[arb_idx*SLOT_W+:SLOT_W];
   wire [      2:0] p0_op = s_fill_valid ? (s_fill_err ? OP_WERR : (s_fill_page ? OP_PFILL :
       OP_KFILL)) : (dbg_go ? OP_DBG : OP_LOOK);
   // A debug read carries its slot in the key field.
@@ -177,7 +164,6 @@ module omr_ktu_look #(
   reg [`OMR_VA_W-1:0] r1_va;
   reg [`OMR_FLEN_W-1:0] r1_len;
   reg [1:0] r1_acc;
-  reg r1_rty;
   reg [255:0] r1_data;
   reg [GEN_W-1:0] r1_gen;
   reg [35:0] r1_pidx;
@@ -197,7 +183,6 @@ module omr_ktu_look #(
       r1_va  <= s_rd_va[p0_cl*`OMR_VA_W+:`OMR_VA_W];
       r1_len <= s_rd_len[p0_cl*`OMR_FLEN_W+:`OMR_FLEN_W];
       r1_acc <= s_rd_acc[p0_cl*2+:2];
-      r1_rty <= rty_go;
     end
     if (s_fill_valid) begin
       r1_data <= s_fill_data;
@@ -257,7 +242,6 @@ module omr_ktu_look #(
   reg [  `OMR_VA_W-1:0] r2_va;
   reg [`OMR_FLEN_W-1:0] r2_len;
   reg [            1:0] r2_acc;
-  reg                   r2_rty;
   reg                   r2_kv;
   reg                   r2_kidx_ok;
   reg [       KE_W-1:0] r2_kent;
@@ -281,7 +265,6 @@ module omr_ktu_look #(
       r2_va      <= r1_va;
       r2_len     <= r1_len;
       r2_acc     <= r1_acc;
-      r2_rty     <= r1_rty;
       r2_kv      <= kvalid_reg[k_slot];
       r2_kidx_ok <= (r1_key[31:8] < cfg_key_count);
       r2_gen     <= r1_gen;
@@ -328,7 +311,6 @@ module omr_ktu_look #(
   reg [11:0] r3_va_lo;
   reg [`OMR_FLEN_W-1:0] r3_len;
   reg [`OMR_ERR_W-1:0] r3_syn;
-  reg r3_rty;
   reg r3_nochk;
   reg r3_kidx_ok;
   reg r3_khit;
@@ -362,7 +344,6 @@ module omr_ktu_look #(
       r3_len <= r2_len;
       // Local accesses fail with a local protection error, remote ones with a remote access
       // error.
-      r3_rty <= r2_rty;
       r3_syn       <= (r2_acc == `OMR_ACC_LOCAL_READ || r2_acc == `OMR_ACC_LOCAL_WRITE) ?
           `OMR_ERR_LOC_PROT : `OMR_ERR_REM_ACC;
       r3_nochk <= (r2_len == {`OMR_FLEN_W{1'b0}});
@@ -478,7 +459,6 @@ module omr_ktu_look #(
   reg [           35:0] r4_ppn_b;
   reg                   r4_pv_a;
   reg                   r4_pv_b;
-  reg                   r4_rty;
 
   always @(posedge clk) begin
     if (rst) r4_valid <= 1'b0;
@@ -507,7 +487,6 @@ module omr_ktu_look #(
       r4_bank_a   <= bank_a;
       r4_kpa      <= r3_kpa;
       r4_syn      <= r3_syn;
-      r4_rty      <= r3_rty;
       r4_ppn_a    <= r3_ppn_a;
       r4_ppn_b    <= r3_ppn_b;
       r4_pv_a     <= pvalid_reg[slot_a];
@@ -549,8 +528,6 @@ module omr_ktu_look #(
   reg r5_page;
   reg r5_two;
   reg [35:0] r5_pidx;
-  reg [23:0] r5_kidx;
-  reg r5_rty;
   reg [`OMR_ADDR_W-1:0] r5_walk_addr;
   reg r5_ev_key_hit;
   reg r5_ev_page_hit;
@@ -585,8 +562,6 @@ module omr_ktu_look #(
       r5_page      <= !r4_need_key;
       r5_two       <= r4_cross;
       r5_pidx      <= r4_pg;
-      r5_kidx      <= r4_kidx;
-      r5_rty       <= r4_rty;
       r5_walk_addr <= p4_walk_addr;
     end
   end
@@ -610,8 +585,6 @@ module omr_ktu_look #(
   assign m_miss_pidx    = r5_pidx;
   assign m_miss_addr    = r5_walk_addr;
   assign m_miss_gen     = gen_reg;
-  assign m_miss_kidx    = r5_kidx;
-  assign m_miss_rty     = r5_rty;
 
   assign m_ev_key_hit   = r5_ev_key_hit;
   assign m_ev_key_miss  = r5_miss && !r5_page;
