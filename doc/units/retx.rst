@@ -30,11 +30,13 @@ Window records
 --------------
 
 One record per message, sent by the segmenter with the message's first packet, enqueued in
-``omr_dmq`` (``NUM_QP`` queues, ``WIN_DEPTH`` slots, latency 2): 209 bits.
+``omr_dmq`` (``NUM_QP`` queues, ``WIN_DEPTH`` slots, latency 2): 212 bits.
 
 =========  =====  ====================================================
 field      bits   content
 =========  =====  ====================================================
+blocks     3      SQ blocks of the WQE (1 to 5): the WQE after it starts at
+                  SQ index + blocks
 MSN        24     the message's MSN, returned with a rewind so that the segmenter
                   restarts the message with its own MSN
 SQ index   16     SQ block index of the WQE's control block
@@ -81,7 +83,10 @@ With ``A`` the last PSN acknowledged (the ACK's PSN; for a NAK, its PSN - 1):
    dequeue it and, if signaled, request a CQE: CQN, QID, WRID, BYTES = message length,
    WQE_IDX = SQ index, opcode SEND, WRITE, READ or RAW_SEND from the WQE opcode, status 0,
    SEQ_VALID = 0 (no local payload write to wait for).
-2. The first record not covered is the oldest unfinished WQE: CPL_IDX = its SQ index.
+2. The first record not covered is the oldest unfinished WQE: CPL_IDX = its SQ index. When
+   every record of the queue is covered, the oldest unfinished WQE is the one after the last
+   record retired: CPL_IDX = its SQ index + its blocks. A fatal NAK (step 4) sets CPL_IDX to
+   its first record not covered, the failing WQE. The segmenter's SQ flush starts at CPL_IDX.
 3. NAK sequence or RNR NAK for PSN ``n`` inside that record: rewind (``m_rwd``) to ``n``, its SQ
    index, message offset ``(n - first PSN) << (8 + MTU_CODE)``; RETX_COUNT + 1. A NAK with no
    record containing ``n`` is stale and only counted.

@@ -163,7 +163,7 @@ without payload is one zero-length piece. The header descriptor's frame fields c
 static group (DMAC = RMAC, DIP = RIP, SPORT, TOS, VTCI = {PCP, 0, VID}, VLAN = VLAN_EN, QID).
 
 Window records: one per message with its first packet (queue, SQ index, first and last PSN,
-opcode, signaled, wrid, length, CQN, MSN), except raw messages and messages whose first packet
+opcode, signaled, wrid, length, CQN, MSN, blocks of the WQE), except raw messages and messages whose first packet
 is a retransmission (their record exists). A signaled raw frame's CQE request (opcode RAW_SEND,
 status NONE, byte count = length) is sent with its header descriptor.
 

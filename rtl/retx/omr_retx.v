@@ -45,6 +45,7 @@ module omr_retx #(
     input  wire [    `OMR_MLEN_W-1:0] s_wrec_len,        // message length
     input  wire [     `OMR_CQN_W-1:0] s_wrec_cqn,        // SQ completion queue
     input  wire [     `OMR_MSN_W-1:0] s_wrec_msn,        // MSN of the message
+    input  wire [                2:0] s_wrec_nblk,       // SQ blocks of the WQE
     // context cache client
     output wire                       m_ctx_req_valid,   // request offered
     input  wire                       m_ctx_req_ready,   // taken
@@ -132,7 +133,7 @@ module omr_retx #(
   localparam integer CTX_TAGS = 8;
   localparam integer FE_N = 16;
   localparam integer FE_W = $clog2(FE_N);
-  localparam integer REC_W = 209;
+  localparam integer REC_W = 212;
   // Register block
   localparam [11:0] R_DRAIN = 12'h000;
   localparam [11:0] R_WIN_FREE = 12'h004;
@@ -235,6 +236,7 @@ module omr_retx #(
       .s_enq_ready(enq_ready),
       .s_enq_qid(s_wrec_qid[QP_W-1:0]),
       .s_enq_data({
+        s_wrec_nblk,
         s_wrec_msn,
         s_wrec_sq_idx,
         s_wrec_first_psn,

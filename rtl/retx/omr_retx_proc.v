@@ -23,7 +23,7 @@ module omr_retx_proc #(
     parameter integer QP_W  = 14,
     parameter integer RXH_W = 8,
     parameter integer FE_N  = 16,
-    parameter integer REC_W = 209
+    parameter integer REC_W = 212
 ) (
     input  wire                    clk,            // clock
     input  wire                    rst,            // synchronous reset, active high
@@ -110,7 +110,7 @@ module omr_retx_proc #(
   localparam [2:0] K_DROP = 3'd4;
   localparam [2:0] K_CMD = 3'd5;
   // Window record fields (LSB first): cqn, len, wrid, signaled, opcode, last PSN, first PSN,
-  // SQ index.
+  // SQ index, MSN, SQ blocks of the WQE.
   localparam integer R_CQN = 0;
   localparam integer R_LEN = 16;
   localparam integer R_WRID = 48;
@@ -120,10 +120,11 @@ module omr_retx_proc #(
   localparam integer R_FIRST = 145;
   localparam integer R_SQIDX = 169;
   localparam integer R_MSN = 185;
+  localparam integer R_NBLK = 209;
 
   generate
-    if (REC_W != 209) begin : g_bad_rec
-      $error("omr_retx_proc: REC_W must be 209 (window record layout)");
+    if (REC_W != 212) begin : g_bad_rec
+      $error("omr_retx_proc: REC_W must be 212 (window record layout)");
     end
     if (QP_W > QID_W) begin : g_bad_qp
       $error("omr_retx_proc: QP_W must not exceed QID_W");
@@ -156,6 +157,8 @@ module omr_retx_proc #(
   reg [23:0] stop_first_reg;
   reg [15:0] stop_sqidx_reg;
   reg [23:0] stop_msn_reg;
+  reg next_v_reg;  // a covered record was retired: next_idx_reg follows its WQE
+  reg [15:0] next_idx_reg;
   reg [REC_W-1:0] head_reg;
   reg cqe_pend_reg;  // the record waiting in S_DEQ needs a CQE
   reg qp_ready_reg;  // the queue was READY when its ACK was taken
@@ -257,6 +260,7 @@ module omr_retx_proc #(
       frame_reg      <= 1'b0;
       fe_own_reg     <= 1'b0;
       stop_reg       <= 1'b0;
+      next_v_reg     <= 1'b0;
       qp_ready_reg   <= 1'b0;
     end else if (take) begin
       kind_reg       <= kind_in;
@@ -272,21 +276,28 @@ module omr_retx_proc #(
       mtu_reg        <= s_ak_mtu;
       grp_reg        <= p_sv ? p_st : s_ak_grp;
       stop_reg       <= 1'b0;
+      next_v_reg     <= 1'b0;
       qp_ready_reg   <= in_ready && !s_ak_err;
     end else begin
       if (pw_head) begin
         head_reg     <= s_peek_data;
         cqe_pend_reg <= pw_cqe;
-        // A fatal NAK retires what it covers, then drops the rest without CQEs.
+        // A fatal NAK retires what it covers, then drops the rest without CQEs; its first
+        // record not covered is the failing WQE, where the segmenter's flush starts.
         if (!drain_mode_reg && !not_after(h_last, a_reg)) begin
           if (kind_reg == K_FATAL) begin
             drain_mode_reg <= 1'b1;
-          end else begin
-            stop_reg       <= 1'b1;
-            stop_first_reg <= s_peek_data[R_FIRST+:24];
-            stop_sqidx_reg <= s_peek_data[R_SQIDX+:16];
-            stop_msn_reg   <= s_peek_data[R_MSN+:24];
           end
+          stop_reg       <= 1'b1;
+          stop_first_reg <= s_peek_data[R_FIRST+:24];
+          stop_sqidx_reg <= s_peek_data[R_SQIDX+:16];
+          stop_msn_reg   <= s_peek_data[R_MSN+:24];
+        end
+        // A covered record retires: while no record is left behind it, the oldest WQE not
+        // completed is the one after it.
+        if (!drain_mode_reg && not_after(h_last, a_reg)) begin
+          next_v_reg   <= 1'b1;
+          next_idx_reg <= s_peek_data[R_SQIDX+:16] + {13'd0, s_peek_data[R_NBLK+:3]};
         end
       end
     end
@@ -350,7 +361,8 @@ module omr_retx_proc #(
   wire [3:0] n_retry = progress ? 4'd0 : retry;
   wire [ 3:0] n_rnr = (kind_reg == K_RNR) ? ((rnr == 4'hF) ? rnr : (rnr + 4'd1)) :
       (progress ? 4'd0 : rnr);
-  wire [15:0] n_cpl = stop_reg ? stop_sqidx_reg : cpl;
+  // CPL_IDX: the first record not covered, else the WQE after the last one retired.
+  wire [15:0] n_cpl = stop_reg ? stop_sqidx_reg : (next_v_reg ? next_idx_reg : cpl);
   wire [15:0] n_retx = rewind ? (retx + 16'd1) : retx;
   wire [15:0] n_nak = is_nak ? (nak + 16'd1) : nak;
   wire [79:0] n_grp = {n_nak, n_retx, n_cpl, n_rnr, n_retry, n_una};

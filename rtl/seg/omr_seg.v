@@ -90,6 +90,7 @@ module omr_seg #(
     output wire [       `OMR_MLEN_W-1:0] m_wrec_len,        // message length
     output wire [        `OMR_CQN_W-1:0] m_wrec_cqn,        // CQ of the SQ
     output wire [        `OMR_MSN_W-1:0] m_wrec_msn,        // MSN of the message
+    output wire [                   2:0] m_wrec_nblk,       // blocks of the WQE
     // rewinds from requester retransmission
     input  wire                          s_rwd_valid,       // rewind valid
     output wire                          s_rwd_ready,       // taken
@@ -751,6 +752,7 @@ module omr_seg #(
       .m_wrec_len      (m_wrec_len),
       .m_wrec_cqn      (m_wrec_cqn),
       .m_wrec_msn      (m_wrec_msn),
+      .m_wrec_nblk     (m_wrec_nblk),
       .m_rcqe_valid    (rcqe_valid),
       .m_rcqe_ready    (rcqe_ready),
       .m_rcqe_data     (rcqe_data),

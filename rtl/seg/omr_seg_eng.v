@@ -125,6 +125,7 @@ module omr_seg_eng #(
     output wire [          `OMR_MLEN_W-1:0] m_wrec_len,        // message length
     output wire [           `OMR_CQN_W-1:0] m_wrec_cqn,        // CQ of the SQ
     output wire [           `OMR_MSN_W-1:0] m_wrec_msn,        // MSN the message carries
+    output wire [                      2:0] m_wrec_nblk,       // blocks of the WQE
     // CQE requests of signaled raw frames
     output wire                             m_rcqe_valid,      // request valid
     input  wire                             m_rcqe_ready,      // request taken
@@ -152,7 +153,7 @@ module omr_seg_eng #(
   localparam MTU_MIN = 256;
   localparam GAT_W = QID_W + `OMR_PD_W + `OMR_KEY_W + `OMR_VA_W + PAY_W + 2;
   localparam WREC_W = QID_W + `OMR_IDX_W + 2 * `OMR_PSN_W + `OMR_OPC_W + 1 + 64 +
-      `OMR_MLEN_W + `OMR_CQN_W + `OMR_MSN_W;
+      `OMR_MLEN_W + `OMR_CQN_W + `OMR_MSN_W + 3;
 
   generate
     if (NSLOT < 2 || NSLOT > 16 || (1 << SLOT_W) != NSLOT) begin : g_bad_nslot
@@ -790,7 +791,8 @@ module omr_seg_eng #(
     ac_wrid,
     ac_len,
     ac_cqn,
-    msn_reg
+    msn_reg,
+    ac_nblk
   };
 
   omr_sync_fifo #(
@@ -809,7 +811,8 @@ module omr_seg_eng #(
   );
 
   assign {m_wrec_qid, m_wrec_sq_idx, m_wrec_first_psn, m_wrec_last_psn, m_wrec_wqe_opc,
-          m_wrec_signaled, m_wrec_wrid, m_wrec_len, m_wrec_cqn, m_wrec_msn} = wrec_out;
+          m_wrec_signaled, m_wrec_wrid, m_wrec_len, m_wrec_cqn, m_wrec_msn,
+          m_wrec_nblk} = wrec_out;
 
   // CQE request of a signaled raw frame, sent when its header descriptor is emitted.
   always @* begin

@@ -494,6 +494,7 @@ module omr_top #(
   wire [       `OMR_MLEN_W-1:0] wrec_len;
   wire [        `OMR_CQN_W-1:0] wrec_cqn;
   wire [        `OMR_MSN_W-1:0] wrec_msn;
+  wire [                   2:0] wrec_nblk;
   wire                          rwd_valid;
   wire                          rwd_ready;
   wire [             QID_W-1:0] rwd_qid;
@@ -905,6 +906,7 @@ module omr_top #(
       .m_wrec_len      (wrec_len),
       .m_wrec_cqn      (wrec_cqn),
       .m_wrec_msn      (wrec_msn),
+      .m_wrec_nblk     (wrec_nblk),
       .s_rwd_valid     (rwd_valid),
       .s_rwd_ready     (rwd_ready),
       .s_rwd_qid       (rwd_qid),
@@ -1586,6 +1588,7 @@ module omr_top #(
       .s_wrec_len      (wrec_len),
       .s_wrec_cqn      (wrec_cqn),
       .s_wrec_msn      (wrec_msn),
+      .s_wrec_nblk     (wrec_nblk),
       .m_ctx_req_valid (ctx_retx_req_valid),
       .m_ctx_req_ready (ctx_retx_req_ready),
       .m_ctx_req_qid   (ctx_retx_req_qid),
