@@ -316,7 +316,8 @@ Scatter (responder ``scr``, requester RX ``sct``)
    nothing; it may carry ``free``. Completion ``m_sX_cpl_valid, m_sX_cpl_tag[8],
    m_sX_cpl_err`` (no ready) in request order per port. ``m_scat_retire[16]``: every scatter
    with a sequence number before this value has its write response (wrapping counter; compare with
-   serial-number arithmetic). ``RXH_W = $clog2(RXBUF_BYTES/256)``.
+   serial-number arithmetic); it stops at a responder scatter that failed until
+   ``scat_err_ack`` (a pulse from the completion unit) says its error report was taken. ``RXH_W = $clog2(RXBUF_BYTES/256)``.
 
 RX buffer read port (engine to RX parser)
    ``m_rxb_rd_valid, m_rxb_rd_ready, m_rxb_rd_handle[RXH_W], m_rxb_rd_off[13]`` (a beat-aligned
@@ -507,7 +508,8 @@ Requester retransmission (``omr_retx``)
 
 Completion unit and error controller (``omr_cq``)
    * ``cqe`` from the segmenter, the responder and requester retransmission (three ports,
-     round-robin); the DMA completion write client; ``scat_retire`` from the DMA engine.
+     round-robin); the DMA completion write client; ``scat_retire`` from the DMA engine and
+     ``m_scat_err_ack`` back to it (a responder scatter error report was taken).
    * ``err`` from seven sources as packed vectors ``s_err_valid[7], s_err_ready[7],
      s_err_qid[7*16], s_err_code[7*8]`` in the order ctx, desc, seg, ktu, txb, resp, retx.
    * Context client ``ctx`` (error group writes: state and syndrome); ``ekick`` to the

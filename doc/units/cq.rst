@@ -19,7 +19,8 @@ elaboration. Internal sizes: the CQE request FIFO holds 64 requests when ``NUM_C
 (enclosure-100g) and 16 otherwise (boot-25g); 16 DMA writes outstanding.
 
 Channels: ``s_cqe_seg``, ``s_cqe_resp``, ``s_cqe_retx`` (CQE request bus, ``_desc``),
-``scat_retire[16]``, ``m_dma_wr`` / ``m_dma_wrd`` / ``s_dma_wrc`` (completion write client),
+``scat_retire[16]``, ``m_scat_err_ack`` (to the DMA engine), ``m_dma_wr`` / ``m_dma_wrd`` /
+``s_dma_wrc`` (completion write client),
 ``s_cqdb`` (CQ doorbells), ``s_err_valid[7]``, ``s_err_ready[7]``, ``s_err_qid[7*16]``,
 ``s_err_code[7*8]`` (order ``OMR_ESRC_*``), ``m_ctx_req`` / ``s_ctx_rsp`` (context client),
 ``m_ekick``, ``m_rqflush``, the register bus of block 0x004000, ``vec_fire[8]``, ``cfg_tick``,
@@ -29,10 +30,14 @@ Structure
 ---------
 
 ``omr_cq_in``
-   Round-robin over the three request ports into one FIFO (RAM, ``omr_ram_fifo``); the head
-   moves to an output register once its scatter has retired: SEQ has retired when
-   ``(scat_retire - SEQ) mod 2^16`` is in ``1 .. 2^15 - 1``; a request with SEQ_VALID = 0 goes
-   at once.
+   Round-robin over the three request ports into one FIFO (RAM, ``omr_ram_fifo``, with a bit
+   marking the responder's requests); the head moves to an output register once its scatter
+   has retired: SEQ has retired when ``(scat_retire - SEQ) mod 2^16`` is in ``1 .. 2^15 - 1``;
+   a request with SEQ_VALID = 0 goes at once. The failure table (below) may change its
+   status on the way.
+
+``omr_cq_serr``
+   The scatter error intake (below).
 
 ``omr_cq_tbl``
    The CQ context table: ``NUM_CQ`` entries of 128 bits in one single-port RAM
@@ -77,6 +82,42 @@ increasing order and flush and requester CQEs carry none, so when the head retir
 behind it have retired too. It cannot deadlock: the retirement pointer advances on write
 responses of scatters, which never wait for a CQE. The DMA engine completes writes of one
 client in request order, so CQEs of one CQ also land in order.
+
+Scatter write errors
+--------------------
+
+A CQE is written only after every payload write of its message has its write response, and a
+message one of whose writes failed completes with an error. The responder's CQE request is
+made when its last write is issued, before any response, and the write error reaches the
+completion unit later, as the responder's error report ``(queue, OMR_ERR_AXI_SCATTER)``, one
+per failing scatter. The order is enforced in three steps:
+
+1. The DMA engine holds ``scat_retire`` at a failing responder scatter's sequence number S
+   (*DMA engine*, Scatter errors and the retirement pointer): no request whose SEQ is S or
+   later leaves ``omr_cq_in``.
+2. ``omr_cq_serr`` takes every such report in the cycle it is offered (it does not wait for
+   the error controller, which may itself wait for the responder), pulses ``m_scat_err_ack``
+   and writes ``(queue, S)`` into the failure table of ``omr_cq_in``; S is ``scat_retire`` in
+   that cycle, since reports arrive in the order the engine holds their scatters. It queues
+   the report for the error controller (four entries; a queue already waiting there is not
+   queued again), which is offered ahead of the responder's other reports on the responder's
+   source, so the queue moves to ERROR as for any report. A report is refused only while
+   those four entries hold four other queues.
+3. The failure table has four entries. The first responder request of the queue released with
+   SEQ at or after S (serial), or without SEQ, clears the entry and, if its status is NONE,
+   leaves with ``OMR_ERR_AXI_SCATTER``: for a Send or Write with immediate whose payload
+   failed, that is the message's own CQE. A new failure takes a free entry; with four live, it
+   replaces the one a round-robin pointer names (event 14).
+
+Only then does the engine let the pointer pass S, so every CQE of that message and after it is
+released with the failure known. Limits: the failed message's CQE is the next responder CQE of
+its queue at or after S; a Write without immediate has none, and the mark then goes to the
+queue's next responder CQE (a later message's or a flush CQE, which keeps its own status). An
+entry replaced while its CQE is still ahead loses the mark; it takes five queues failing with
+no CQE between. Requester RX scatters (Read responses) are not held or marked: that path is not
+built. A deadlock would need four failing scatters held in the engine while the four intake
+entries wait for an error controller that waits for the responder: not excluded by design,
+only by the rate of errors.
 
 CQE path through the table
 --------------------------
@@ -201,6 +242,9 @@ bit    event (``ev_pulse``, registered)
 10     CQE dropped: CQ disabled, in error or beyond NUM_CQ
 11     CQE or event entry write failed
 12     CQ doorbell taken
+13     CQE request released with ``OMR_ERR_AXI_SCATTER`` (failure table)
+14     failure table entry replaced while live
+15     scatter error report merged (its queue already waits for the error controller)
 =====  ====================================================================
 
 Checkers
@@ -208,8 +252,12 @@ Checkers
 
 ``dv/checkers/omr_cq_chk.sv`` (ports: channel rules, one-hot port grants, DMA data beats per
 request length, completion tags in order, context writes only of the error group, one context
-request outstanding, every register access answered within 64 cycles), ``omr_cq_in_chk``
-(release only after retirement), ``omr_cq_tbl_chk`` (one-hot RAM port, write-back timing, no
+request outstanding, every register access answered within 64 cycles, error reports taken only
+when offered and one at a time by the error controller besides the scatter intake's,
+``m_scat_err_ack`` exactly when a scatter error report is taken), ``omr_cq_in_chk`` (release
+only after retirement; the released request's status against the checker's own list of
+failures: the first responder request of a failed queue at or after S leaves with
+``OMR_ERR_AXI_SCATTER``, every other with its own status), ``omr_cq_tbl_chk`` (one-hot RAM port, write-back timing, no
 blind write to the CQ in C, FIFOs never overflow), ``omr_cq_wr_chk`` (outstanding writes,
 reserved FIFO space), ``omr_cq_eq_chk`` (writes only with room), ``omr_cq_err_chk`` (one report
 at a time, kick only after the write).

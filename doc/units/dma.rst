@@ -54,7 +54,8 @@ gather request         ``s_greq_{valid,ready,addr,len,first,last,err}``,
 gather response        ``s_grsp_*``, ``m_grsp_data_*`` (as the request stream)
 scatter, responder     ``s_scr_{valid,ready,addr,len,handle,off,free,tag}``, ``m_scr_seq``,
                        ``m_scr_cpl_{valid,tag,err}``
-scatter, requester RX  ``s_sct_*``, ``m_sct_seq``, ``m_sct_cpl_*``; ``m_scat_retire``
+scatter, requester RX  ``s_sct_*``, ``m_sct_seq``, ``m_sct_cpl_*``; ``m_scat_retire``,
+                       ``scat_err_ack`` (from the completion unit)
 completion write       ``s_cpl_wr_*``, ``s_cpl_wrd_*``, ``m_cpl_wrc_*``
 RX buffer              ``m_rxb_rd_{valid,ready,handle,off}``, ``s_rxb_rd_{valid,data}``,
                        ``m_rxb_free_{valid,handle}``
@@ -242,8 +243,8 @@ Request ring, write responses and completions
    always high; B is registered, its ring entry's count falls and its error is collected, and
    the ID is freed. The ring head retires once all its bursts are issued and answered: the
    client's completion (``m_ctx_wrc``, ``m_cpl_wrc``, ``m_scr_cpl`` or ``m_sct_cpl``) is pulsed
-   with the tag and ``err`` (SLVERR or DECERR on any burst), and for a scatter
-   ``m_scat_retire`` counts up by one.
+   with the tag and ``err`` (SLVERR or DECERR on any burst), and for a scatter the count of
+   retired scatters goes up by one.
 
 Write data engine
    ``omr_dma_wr_data`` takes requests from its queue in AW order and, for each, the source beats
@@ -290,6 +291,21 @@ Completions and the retirement pointer
    responses, even though B responses come out of order across IDs. Completions of different
    clients keep the ring's order too (a completion write waits behind an older scatter), which
    the interfaces allow and which the CQE ordering rule does not contradict.
+
+Scatter errors and the retirement pointer
+   A CQE must not be written with success status when a payload write of its message failed,
+   and the completion unit learns of the failure only through the responder's error report,
+   which follows the completion by several cycles. So a responder scatter that retires with
+   an error puts its sequence number into a four-entry queue, and ``m_scat_retire`` stops at
+   the oldest number in it (that scatter and every later one count as not retired) until the
+   completion unit pulses ``scat_err_ack``: it has taken that scatter's report and entered the
+   failure in its CQE hold stage (*Completion unit*, Scatter write errors). The pointer then
+   steps forward, to the next held number or to the count of retired scatters. The ring keeps
+   retiring while a number is held; only a failing responder scatter that finds the queue
+   full waits at the ring head, so at most four failing completions are unacknowledged, which
+   the responder's four-entry report FIFO absorbs. Requester RX scatters (``m_sct_cpl``) are
+   not held: that client has no user yet (the requester's read-response placement is not
+   built), and nothing would acknowledge its errors.
 
 Frame release after the last read
    Release markers are in read order, data returns in read order, so a frame is released only
@@ -391,7 +407,10 @@ gauges; event bits 0 to 3, 12 and 15 one cycle after their port events; no gathe
 grant while a gather response burst waits, and the wait token passed from the request stream
 to a waiting response burst; burst queue entries reserved before they are pushed; client
 channel stability, gather ``keep`` and ``err`` placement, one scatter per cycle, consecutive
-sequence numbers, retirement steps; one-hot grants and completions; space in every internal
+sequence numbers, retirement steps (one per retired scatter, or forward after an
+acknowledge), the retirement pointer against the checker's own count of retired scatters and
+queue of failing responder scatters (it equals the oldest unacknowledged one, else the count;
+at most four held; an acknowledge only while one is held); one-hot grants and completions; space in every internal
 queue and FIFO at each push; no ROB overwrite or read of an invalid beat; chunk and ID
 allocation rules; write data ``last`` flags against the request lengths; the fragment beat
 count of the RX reads. The rotator and merge stages have no handshake and no checker of their

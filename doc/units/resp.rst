@@ -247,7 +247,7 @@ bit    event (``ev_pulse``, registered)
 9      packet dropped: queue not ready, context fill error or suppressed after a failure
 10     raw frame dropped: RQ empty
 11     key-unit refusal, invalid opcode or local length error
-12     scatter write error (or its report merged or lost, see Not built)
+12     scatter write error (or its report lost, see Not built)
 13     WQE block read
 14     flush CQE requested
 15     stall: classify waits for the engine, or admission waits for a tag or entry
@@ -273,9 +273,11 @@ Not built
 * Selective-repeat placement and the SR bitmap: a queue with SR_MODE set runs Go-Back-N.
 * RNR delay: the RNR NAK carries delay code 0; there is no ACK coalescing timer (an ACK waits
   for the ack-request flag or the count).
-* A scatter write error (SLVERR/DECERR) is reported as ``OMR_ERR_AXI_SCATTER`` after the fact:
-  the CQE of that message may already have been requested with success status. Consecutive
-  reports for one queue are merged; a report that finds the four-entry report FIFO full is
-  lost (counted in event 12).
+* A scatter write error (SLVERR/DECERR) is reported as ``OMR_ERR_AXI_SCATTER`` after the fact,
+  one report per failing completion; the CQE of that message may already have been requested
+  with success status, and the completion unit changes it (*Completion unit*, Scatter write
+  errors). The DMA engine leaves at most four failing completions unacknowledged, so the
+  four-entry report FIFO does not overflow; were it full, the report would be lost (counted in
+  event 12). The ACK of that message was sent before the write response.
 * Opcode sequence checks (a middle packet without a first) are not made.
 * The engine walks one Send at a time; a Send stalls the Writes behind it.

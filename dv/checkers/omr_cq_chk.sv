@@ -2,7 +2,10 @@
 // Channel rules on every valid/ready channel, both directions; the DMA write client sends
 // exactly ceil(len / KEEP_W) data beats per request, in request order; completions and context
 // responses only for outstanding requests; the error controller has one context request
-// outstanding; every register access is answered once within 64 cycles.
+// outstanding; every register access is answered once within 64 cycles. Error reports: taken
+// only when offered; one at a time by the error controller, besides a responder scatter
+// error, which is taken at once by the scatter error intake; the DMA engine's held scatter
+// error is acknowledged exactly when such a report is taken.
 `include "omr_defs.vh"
 
 module omr_cq_chk #(
@@ -31,6 +34,8 @@ module omr_cq_chk #(
     input logic [             6:0] s_err_valid,
     input logic [             6:0] s_err_ready,
     input logic [        7*16-1:0] s_err_qid,
+    input logic [         7*8-1:0] s_err_code,
+    input logic                    m_scat_err_ack,
     input logic                    m_ctx_req_valid,
     input logic                    m_ctx_req_ready,
     input logic [       QID_W-1:0] m_ctx_req_qid,
@@ -115,9 +120,17 @@ module omr_cq_chk #(
   assert property (@(posedge clk) disable iff (rst) $onehot0(cqe_ready))
   else $error("omr_cq_chk: two CQE ports taken in one cycle");
 
+  logic [6:0] scat_rpt;
+  assign scat_rpt = 7'(s_err_code[8*`OMR_ESRC_RESP+:8] == `OMR_ERR_AXI_SCATTER) << `OMR_ESRC_RESP;
+
   a_err_onehot :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(s_err_ready))
-  else $error("omr_cq_chk: two error reports taken in one cycle");
+  assert property (@(posedge clk) disable iff (rst) $onehot0(s_err_ready & ~scat_rpt))
+  else $error("omr_cq_chk: two error reports taken by the error controller in one cycle");
+
+  a_scat_ack :
+  assert property (@(posedge clk) disable iff (rst)
+      m_scat_err_ack == |(s_err_valid & s_err_ready & scat_rpt))
+  else $error("omr_cq_chk: scatter error acknowledge without its report taken, or missing");
 
   a_err_ready_valid :
   assert property (@(posedge clk) disable iff (rst) (s_err_ready & ~s_err_valid) == 7'd0)
@@ -236,6 +249,8 @@ bind omr_cq omr_cq_chk #(
     .s_err_valid    (s_err_valid),
     .s_err_ready    (s_err_ready),
     .s_err_qid      (s_err_qid),
+    .s_err_code     (s_err_code),
+    .m_scat_err_ack (m_scat_err_ack),
     .m_ctx_req_valid(m_ctx_req_valid),
     .m_ctx_req_ready(m_ctx_req_ready),
     .m_ctx_req_qid  (m_ctx_req_qid),

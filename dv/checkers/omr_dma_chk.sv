@@ -7,8 +7,9 @@
 // AW and W handshakes comes first (the memory may take W beats before AW). Event bits 0 to 3,
 // 12 and 15 one cycle after their port events. Client rules:
 // response channels held, gather keep and err placement, one scatter accepted per cycle with
-// consecutive sequence numbers, the retirement pointer moving by at most one and never past
-// the sequence count, completions one-hot. Request assumptions of the interface chapter
+// consecutive sequence numbers, the retirement pointer moving by at most one (or forward
+// after an acknowledge of a held scatter error) and never past the sequence count,
+// completions one-hot. Request assumptions of the interface chapter
 // (lengths, gather fragments, clients holding their requests) are asserted as well.
 module omr_dma_chk #(
     parameter int DATA_W      = 512,
@@ -52,6 +53,7 @@ module omr_dma_chk #(
     input logic [                          15:0] scr_seq,
     input logic [                          15:0] sct_seq,
     input logic [                          15:0] scat_retire,
+    input logic                                  scat_err_ack,
     input logic [                           3:0] cpl_valid,
     input logic                                  rxb_free_valid,
     input logic [                          15:0] ev_pulse,
@@ -383,12 +385,18 @@ module omr_dma_chk #(
       int'(scr_seq) == int'(seq_cnt[15:0]))
   else $error("omr_dma_chk: scatter sequence number %0d, expected %0d", scr_seq, seq_cnt);
 
+  // An acknowledge releases the pointer from a held error to the next held one or to the
+  // retired count: a step forward of any size.
   a_retire_step :
   assert property (@(posedge clk) disable iff (rst) 1'b1 |=> scat_retire == $past(
       scat_retire
   ) || scat_retire == $past(
       scat_retire
-  ) + 16'd1)
+  ) + 16'd1 || ($past(
+      scat_err_ack
+  ) && 16'(scat_retire - $past(
+      scat_retire
+  )) < 16'h8000))
   else $error("omr_dma_chk: retirement pointer moved by more than one");
 
   a_retire_bound :
@@ -487,6 +495,7 @@ bind omr_dma omr_dma_chk #(
     .scr_seq(m_scr_seq),
     .sct_seq(m_sct_seq),
     .scat_retire(m_scat_retire),
+    .scat_err_ack(scat_err_ack),
     .cpl_valid({m_sct_cpl_valid, m_scr_cpl_valid, m_cpl_wrc_valid, m_ctx_wrc_valid}),
     .rxb_free_valid(m_rxb_free_valid),
     .ev_pulse(ev_pulse),

@@ -3,8 +3,10 @@
 // burst queue entries reserved only with a credit and pushed after their reservation, with at
 // most the AW output buffer's two bursts reserved and not pushed; AW held until accepted; B
 // only for an issued write ID and only to a ring entry with bursts outstanding; the ring count
-// within its size; a retirement only of a complete entry; at most one completion per cycle;
-// the retirement pointer steps by one per retired scatter.
+// within its size; a retirement only of a complete entry; at most one completion per cycle.
+// Scatter retirement pointer, against the checker's own count of retired scatters and queue
+// of failing responder scatters: it equals the oldest failing one not yet acknowledged, else
+// the count of retired scatters; at most four are held; an acknowledge only while one is.
 module omr_dma_wr_ctl_chk #(
     parameter int AXI_ID_W   = 6,
     parameter int AXI_WR_OUT = 32
@@ -32,8 +34,48 @@ module omr_dma_wr_ctl_chk #(
     input logic                            h_valid,
     input logic                            h_all,
     input logic [                     2:0] h_outst,
-    input logic [                     3:0] cv
+    input logic [                     3:0] cv,
+    input logic [                     1:0] h_client,
+    input logic                            h_err,
+    input logic [                    15:0] scat_retire,
+    input logic                            scat_err_ack
 );
+
+  localparam logic [1:0] CL_SCR = 2'd2;
+  logic [15:0] scat_n;
+  logic [15:0] held_q  [$];
+  logic [15:0] ptr_exp;
+  assign ptr_exp = (held_q.size() != 0) ? held_q[0] : scat_n;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      scat_n <= 16'd0;
+      held_q.delete();
+    end else begin
+      if (scat_err_ack && held_q.size() != 0) void'(held_q.pop_front());
+      if (retire && h_client == CL_SCR && h_err) held_q.push_back(scat_n);
+      if (retire && h_client[1]) scat_n <= scat_n + 16'd1;
+    end
+  end
+
+  a_retire_ptr :
+  assert property (@(posedge clk) disable iff (rst) scat_retire == ptr_exp)
+  else
+    $error(
+        "omr_dma_wr_ctl_chk: scatter retirement pointer %0d, expected %0d (%0d errors held)",
+        scat_retire,
+        ptr_exp,
+        held_q.size()
+    );
+
+  a_held_max :
+  assert property (@(posedge clk) disable iff (rst)
+      retire && h_client == CL_SCR && h_err |-> held_q.size() < 4)
+  else $error("omr_dma_wr_ctl_chk: a fifth failing responder scatter retired while four held");
+
+  a_ack_held :
+  assert property (@(posedge clk) disable iff (rst) scat_err_ack |-> held_q.size() != 0)
+  else $error("omr_dma_wr_ctl_chk: scatter error acknowledged while none is held");
 
   bit wid_live [AXI_WR_OUT];
   int rsv_pend;
@@ -100,28 +142,32 @@ bind omr_dma_wr_ctl omr_dma_wr_ctl_chk #(
     .AXI_ID_W  (AXI_ID_W),
     .AXI_WR_OUT(AXI_WR_OUT)
 ) u_omr_dma_wr_ctl_chk (
-    .clk       (clk),
-    .rst       (rst),
-    .grant     (grant),
-    .spl_ready (spl_ready),
-    .wq_valid  (wq_valid),
-    .wq_ready  (wq_ready),
-    .bb_rsv    (bb_rsv),
-    .bb_ready  (bb_ready),
-    .bb_valid  (bb_valid),
-    .awvalid   (m_axi_awvalid),
-    .awready   (m_axi_awready),
-    .aw_payload(64'({m_axi_awid, m_axi_awaddr, m_axi_awlen})),
-    .b0_valid  (b0_valid_reg),
-    .b0_id     (b0_id_reg),
-    .b0_outst  (rg_outst[b0_idx]),
-    .bh_take   (bh_take),
-    .bh_nonzero(bh_nonzero),
-    .wid_idx   (wid_idx),
-    .cnt       (cnt_reg),
-    .retire    (retire),
-    .h_valid   (rg_valid[head_reg]),
-    .h_all     (rg_all[head_reg]),
-    .h_outst   (rg_outst[head_reg]),
-    .cv        (cv_reg)
+    .clk         (clk),
+    .rst         (rst),
+    .grant       (grant),
+    .spl_ready   (spl_ready),
+    .wq_valid    (wq_valid),
+    .wq_ready    (wq_ready),
+    .bb_rsv      (bb_rsv),
+    .bb_ready    (bb_ready),
+    .bb_valid    (bb_valid),
+    .awvalid     (m_axi_awvalid),
+    .awready     (m_axi_awready),
+    .aw_payload  (64'({m_axi_awid, m_axi_awaddr, m_axi_awlen})),
+    .b0_valid    (b0_valid_reg),
+    .b0_id       (b0_id_reg),
+    .b0_outst    (rg_outst[b0_idx]),
+    .bh_take     (bh_take),
+    .bh_nonzero  (bh_nonzero),
+    .wid_idx     (wid_idx),
+    .cnt         (cnt_reg),
+    .retire      (retire),
+    .h_valid     (rg_valid[head_reg]),
+    .h_all       (rg_all[head_reg]),
+    .h_outst     (rg_outst[head_reg]),
+    .cv          (cv_reg),
+    .h_client    (rg_client[head_reg]),
+    .h_err       (rg_err[head_reg]),
+    .scat_retire (m_scat_retire),
+    .scat_err_ack(scat_err_ack)
 );

@@ -3,7 +3,8 @@
 //   retired, checks CQ space and writes the 32-byte CQE with its phase bit; moderates
 //   interrupts per vector by count and timer; writes the async event ring; and moves queues
 //   to the error state on error reports.
-// Structure: omr_cq_in (merge, FIFO, retirement hold), omr_cq_tbl (CQ context table in a
+// Structure: omr_cq_in (merge, FIFO, retirement hold, failure table), omr_cq_serr (scatter
+//   error intake: acknowledges the DMA engine's hold), omr_cq_tbl (CQ context table in a
 //   single-port RAM, doorbells, commands, CQE read-modify-write), omr_cq_wr (DMA completion
 //   write client, moderation), omr_cq_eq (event ring), omr_cq_err (error controller),
 //   omr_cq_reg (register block).
@@ -33,6 +34,7 @@ module omr_cq #(
     input  wire [     `OMR_CQR_W-1:0] s_cqe_retx_desc,   // CQE request
     // scatter retirement from the DMA engine
     input  wire [     `OMR_SEQ_W-1:0] scat_retire,       // scatters before it are done
+    output wire                       m_scat_err_ack,    // held scatter error known (pulse)
     // DMA completion write client
     output wire                       m_dma_wr_valid,    // request offered
     input  wire                       m_dma_wr_ready,    // taken
@@ -111,6 +113,9 @@ module omr_cq #(
   localparam integer EV_CQE_DROP = 10;
   localparam integer EV_CQE_WERR = 11;
   localparam integer EV_DB = 12;
+  localparam integer EV_SERR_CQE = 13;
+  localparam integer EV_SERR_EVICT = 14;
+  localparam integer EV_SERR_MERGE = 15;
 
   generate
     if (QID_W < 1 || QID_W > 15) begin : g_bad_qid
@@ -192,6 +197,20 @@ module omr_cq #(
   wire                       ev_handled;
   wire                       ev_broken;
   wire                       ev_dup;
+  wire                       ev_fail_cqe;
+  wire                       ev_fail_evict;
+  wire                       ev_serr_merged;
+  wire                       se_rpt_ready;
+  wire                       fail_valid;
+  wire [          QID_W-1:0] fail_qid;
+  wire [     `OMR_SEQ_W-1:0] fail_seq;
+  wire                       se_valid;
+  wire                       se_ready;
+  wire [          QID_W-1:0] se_qid;
+  wire [    `OMR_ESRC_N-1:0] ec_valid;
+  wire [    `OMR_ESRC_N-1:0] ec_ready;
+  wire [ 16*`OMR_ESRC_N-1:0] ec_qid;
+  wire [  8*`OMR_ESRC_N-1:0] ec_code;
 
   omr_cq_in #(
       .CQF_D(CQF_D)
@@ -208,13 +227,78 @@ module omr_cq #(
       .s_cqe_retx_ready(s_cqe_retx_ready),
       .s_cqe_retx_desc (s_cqe_retx_desc),
       .scat_retire     (scat_retire),
+      .s_fail_valid    (fail_valid),
+      .s_fail_qid      ({{(`OMR_QIDF_W - QID_W) {1'b0}}, fail_qid}),
+      .s_fail_seq      (fail_seq),
       .m_req_valid     (rq_valid),
       .m_req_ready     (rq_ready),
       .m_req_desc      (rq_desc),
       .fifo_count      (in_count),
       .ev_wait         (ev_wait),
-      .ev_wait_cycle   (ev_wait_cycle)
+      .ev_wait_cycle   (ev_wait_cycle),
+      .ev_fail_cqe     (ev_fail_cqe),
+      .ev_fail_evict   (ev_fail_evict)
   );
+
+  // ------------------------------------------------------------------------------------------
+  // Scatter write errors from the responder are taken by omr_cq_serr at once (the DMA engine
+  // holds the retirement pointer until then); omr_cq_serr then offers them to the error
+  // controller on the responder's source, ahead of the responder's other reports. A report of
+  // the responder offered to the error controller and not yet taken stays offered.
+  // ------------------------------------------------------------------------------------------
+  localparam integer SR = `OMR_ESRC_RESP;
+  wire [`OMR_ERR_W-1:0] resp_code = s_err_code[8*SR+:8];
+  wire                  resp_scat = (resp_code == `OMR_ERR_AXI_SCATTER);
+  wire                  resp_other = s_err_valid[SR] && !resp_scat;
+  reg                   resp_hold_reg;
+  wire                  sel_se = se_valid && !resp_hold_reg;
+
+  omr_cq_serr #(
+      .QID_W(QID_W)
+  ) u_serr (
+      .clk         (clk),
+      .rst         (rst),
+      .s_rpt_valid (s_err_valid[SR] && resp_scat),
+      .s_rpt_ready (se_rpt_ready),
+      .s_rpt_qid   (s_err_qid[16*SR+:QID_W]),
+      .scat_retire (scat_retire),
+      .m_ack       (m_scat_err_ack),
+      .m_fail_valid(fail_valid),
+      .m_fail_qid  (fail_qid),
+      .m_fail_seq  (fail_seq),
+      .m_err_valid (se_valid),
+      .m_err_ready (se_ready),
+      .m_err_qid   (se_qid),
+      .ev_merged   (ev_serr_merged)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      resp_hold_reg <= 1'b0;
+    end else begin
+      resp_hold_reg <= !sel_se && resp_other && !ec_ready[SR];
+    end
+  end
+
+  genvar s;
+  generate
+    for (s = 0; s < `OMR_ESRC_N; s = s + 1) begin : g_esrc
+      if (s == SR) begin : g_resp
+        assign ec_valid[s] = sel_se || resp_other;
+        assign ec_qid[16*s+:16] = sel_se ? {{(16 - QID_W) {1'b0}}, se_qid} : s_err_qid[16*s+:16];
+        assign ec_code[8*s+:8] = sel_se ? `OMR_ERR_AXI_SCATTER : s_err_code[8*s+:8];
+        assign s_err_ready[s]   = s_err_valid[s] &&
+            (resp_scat ? se_rpt_ready : (ec_ready[s] && !sel_se));
+      end else begin : g_other
+        assign ec_valid[s]      = s_err_valid[s];
+        assign ec_qid[16*s+:16] = s_err_qid[16*s+:16];
+        assign ec_code[8*s+:8]  = s_err_code[8*s+:8];
+        assign s_err_ready[s]   = ec_ready[s];
+      end
+    end
+  endgenerate
+
+  assign se_ready = sel_se && ec_ready[SR];
 
   omr_cq_tbl #(
       .NUM_CQ(NUM_CQ)
@@ -343,10 +427,10 @@ module omr_cq #(
   ) u_err (
       .clk            (clk),
       .rst            (rst),
-      .s_err_valid    (s_err_valid),
-      .s_err_ready    (s_err_ready),
-      .s_err_qid      (s_err_qid),
-      .s_err_code     (s_err_code),
+      .s_err_valid    (ec_valid),
+      .s_err_ready    (ec_ready),
+      .s_err_qid      (ec_qid),
+      .s_err_code     (ec_code),
       .m_ctx_req_valid(m_ctx_req_valid),
       .m_ctx_req_ready(m_ctx_req_ready),
       .m_ctx_req_qid  (m_ctx_req_qid),
@@ -430,6 +514,9 @@ module omr_cq #(
     ev_next[EV_CQE_DROP]   = ev_drop;
     ev_next[EV_CQE_WERR]   = ev_cqe_err || eq_werr;
     ev_next[EV_DB]         = s_cqdb_valid && s_cqdb_ready;
+    ev_next[EV_SERR_CQE]   = ev_fail_cqe;
+    ev_next[EV_SERR_EVICT] = ev_fail_evict;
+    ev_next[EV_SERR_MERGE] = ev_serr_merged;
   end
 
   /* verilator lint_off UNUSEDSIGNAL */

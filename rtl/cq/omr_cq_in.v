@@ -9,7 +9,14 @@
 //   behind it have mostly retired as well. Deadlock is impossible: the retirement pointer
 //   advances on write responses of the scatter client, which never wait for a CQE.
 // Retirement: SEQ has retired when it is before scat_retire in 16-bit serial arithmetic
-//   ((scat_retire - SEQ) mod 2^16 in 1 .. 2^15 - 1).
+//   ((scat_retire - SEQ) mod 2^16 in 1 .. 2^15 - 1). The DMA engine holds the pointer at a
+//   failing responder scatter until its error is in the failure table (s_fail), so a CQE
+//   after it is released only with the error known.
+// Failure table: four entries (queue, sequence number S of a failing scatter), a new one
+//   in the lowest free entry, or, with all four live, in the entry a round-robin victim
+//   pointer names. The first responder CQE of that queue
+//   released with SEQ at or after S (serial), or without SEQ, clears the entry; if its status
+//   is NONE it leaves with OMR_ERR_AXI_SCATTER: the message completes with the error.
 // Latency: a request is at the FIFO head one cycle after it is taken (bypass) and is offered
 //   from a register one cycle after that if its scatter has retired.
 // Handshakes: s_cqe_* valid/ready (one port granted per cycle); m_req valid/ready.
@@ -32,6 +39,10 @@ module omr_cq_in #(
     input  wire [     `OMR_CQR_W-1:0] s_cqe_retx_desc,   // CQE request
     // scatter retirement pointer from the DMA engine
     input  wire [     `OMR_SEQ_W-1:0] scat_retire,       // scatters before this value are done
+    // failing scatters (omr_cq_serr)
+    input  wire                       s_fail_valid,      // entry written (pulse)
+    input  wire [    `OMR_QIDF_W-1:0] s_fail_qid,        // queue
+    input  wire [     `OMR_SEQ_W-1:0] s_fail_seq,        // sequence number of the scatter
     // request to the CQ table
     output wire                       m_req_valid,       // request offered
     input  wire                       m_req_ready,       // taken
@@ -39,11 +50,16 @@ module omr_cq_in #(
     // status and events
     output wire [$clog2(CQF_D+1)-1:0] fifo_count,        // requests held
     output wire                       ev_wait,           // a request starts waiting for its scatter
-    output wire                       ev_wait_cycle      // the head waits this cycle
+    output wire                       ev_wait_cycle,     // the head waits this cycle
+    output wire                       ev_fail_cqe,       // a CQE left with the scatter error
+    output wire                       ev_fail_evict      // a failure entry was replaced
 );
 
-  // Used bits of the CQE request bus: CQN .. SEQ_VALID.
+  // Used bits of the CQE request bus: CQN .. SEQ_VALID; the FIFO adds the responder port bit.
   localparam integer RQ_W = `OMR_CQR_SEQ_VALID + 1;
+  localparam integer FQ_W = RQ_W + 1;
+  localparam integer NF = 4;
+  localparam integer NF_W = $clog2(NF);
 
   generate
     if (CQF_D < 4) begin : g_bad_depth
@@ -56,9 +72,9 @@ module omr_cq_in #(
   wire [     1:0] grant_idx;
   wire            fifo_s_ready;
   wire            fifo_s_valid;
-  reg  [RQ_W-1:0] fifo_s_data;
+  reg  [FQ_W-1:0] fifo_s_data;
   wire            fifo_m_valid;
-  wire [RQ_W-1:0] fifo_m_data;
+  wire [FQ_W-1:0] fifo_m_data;
   wire            fifo_m_ready;
 
   assign req          = {s_cqe_retx_valid, s_cqe_resp_valid, s_cqe_seg_valid};
@@ -81,9 +97,9 @@ module omr_cq_in #(
 
   always @* begin
     case (grant_idx)
-      2'd1: fifo_s_data = s_cqe_resp_desc[RQ_W-1:0];
-      2'd2: fifo_s_data = s_cqe_retx_desc[RQ_W-1:0];
-      default: fifo_s_data = s_cqe_seg_desc[RQ_W-1:0];
+      2'd1: fifo_s_data = {1'b1, s_cqe_resp_desc[RQ_W-1:0]};
+      2'd2: fifo_s_data = {1'b0, s_cqe_retx_desc[RQ_W-1:0]};
+      default: fifo_s_data = {1'b0, s_cqe_seg_desc[RQ_W-1:0]};
     endcase
   end
 
@@ -94,7 +110,7 @@ module omr_cq_in #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   omr_ram_fifo #(
-      .WIDTH(RQ_W),
+      .WIDTH(FQ_W),
       .DEPTH(CQF_D)
   ) u_fifo (
       .clk    (clk),
@@ -122,6 +138,68 @@ module omr_cq_in #(
   wire head_done = !head_sv || ((seq_diff != {`OMR_SEQ_W{1'b0}}) && !seq_diff[`OMR_SEQ_W-1]);
   wire out_load = !out_valid_reg || m_req_ready;
 
+  // ------------------------------------------------------------------------------------------
+  // Failure table and the status of the released head
+  // ------------------------------------------------------------------------------------------
+  reg [NF-1:0] fl_v_reg;
+  reg [`OMR_QIDF_W-1:0] fl_qid_reg[0:NF-1];
+  reg [`OMR_SEQ_W-1:0] fl_seq_reg[0:NF-1];
+  reg [NF_W-1:0] fl_wr_reg;
+  wire [NF-1:0] fl_hit;
+  wire head_resp = fifo_m_data[RQ_W];
+  wire [`OMR_QIDF_W-1:0] head_qid = fifo_m_data[`OMR_CQR_QID+:`OMR_QIDF_W];
+  wire [`OMR_ERR_W-1:0] head_status = fifo_m_data[`OMR_CQR_STATUS+:`OMR_ERR_W];
+
+  genvar f;
+  generate
+    for (f = 0; f < NF; f = f + 1) begin : g_fl
+      // SEQ at or after S: (SEQ - S) mod 2^16 below 2^15.
+      wire at_or_after = ((head_seq - fl_seq_reg[f]) < {1'b1, {(`OMR_SEQ_W - 1) {1'b0}}});
+      assign fl_hit[f] = fl_v_reg[f] && head_resp && (head_qid == fl_qid_reg[f]) &&
+          (!head_sv || at_or_after);
+    end
+  endgenerate
+
+  wire               fl_use = fifo_m_ready && (|fl_hit);
+  wire               fl_full = &fl_v_reg;
+  reg     [NF_W-1:0] fl_free;
+  integer            k;
+  always @* begin
+    fl_free = {NF_W{1'b0}};
+    for (k = NF - 1; k >= 0; k = k - 1) begin
+      if (!fl_v_reg[k]) fl_free = k[NF_W-1:0];
+    end
+  end
+  wire [NF_W-1:0] fl_slot = fl_full ? fl_wr_reg : fl_free;
+  wire            fl_mark = fl_use && (head_status == `OMR_ERR_NONE);
+  reg  [RQ_W-1:0] head_out;
+  always @* begin
+    head_out = fifo_m_data[RQ_W-1:0];
+    if (|fl_hit && (head_status == `OMR_ERR_NONE)) begin
+      head_out[`OMR_CQR_STATUS+:`OMR_ERR_W] = `OMR_ERR_AXI_SCATTER;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fl_v_reg  <= {NF{1'b0}};
+      fl_wr_reg <= {NF_W{1'b0}};
+    end else begin
+      if (s_fail_valid && fl_full) begin
+        fl_wr_reg <= fl_wr_reg + 1'b1;
+      end
+      fl_v_reg <= (fl_v_reg & ~(fl_use ? fl_hit : {NF{1'b0}})) |
+          (s_fail_valid ? ({{(NF - 1) {1'b0}}, 1'b1} << fl_slot) : {NF{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_fail_valid) begin
+      fl_qid_reg[fl_slot] <= s_fail_qid;
+      fl_seq_reg[fl_slot] <= s_fail_seq;
+    end
+  end
+
   assign fifo_m_ready = fifo_m_valid && head_done && out_load;
 
   always @(posedge clk) begin
@@ -144,7 +222,7 @@ module omr_cq_in #(
 
   always @(posedge clk) begin
     if (fifo_m_ready) begin
-      out_data_reg <= fifo_m_data;
+      out_data_reg <= head_out;
     end
   end
 
@@ -152,5 +230,7 @@ module omr_cq_in #(
   assign m_req_desc    = {{(`OMR_CQR_W - RQ_W) {1'b0}}, out_data_reg};
   assign ev_wait       = fifo_m_valid && !head_done && !waited_reg;
   assign ev_wait_cycle = fifo_m_valid && !head_done;
+  assign ev_fail_cqe   = fl_mark;
+  assign ev_fail_evict = s_fail_valid && fl_full;
 
 endmodule

@@ -131,6 +131,7 @@ module omr_dma #(
     output wire [                        7:0] m_sct_cpl_tag,      // request tag
     output wire                               m_sct_cpl_err,      // SLVERR or DECERR
     output wire [                       15:0] m_scat_retire,      // scatters before are done
+    input  wire                               scat_err_ack,       // oldest held error reported
     // completion write client
     input  wire                               s_cpl_wr_valid,     // write request
     output wire                               s_cpl_wr_ready,     // request taken
@@ -609,6 +610,7 @@ module omr_dma #(
       .m_sct_cpl_tag  (m_sct_cpl_tag),
       .m_sct_cpl_err  (m_sct_cpl_err),
       .m_scat_retire  (m_scat_retire),
+      .scat_err_ack   (scat_err_ack),
       .wr_outstanding (wr_outstanding),
       .ev_wr_err      (ev_wr_err),
       .ev_id_stall    (ev_wr_id_stall),

@@ -10,6 +10,11 @@
 //   entry up by ID. The ring head retires when all its bursts have B responses, which gives
 //   completions in request order per client, and the scatter retirement pointer in sequence
 //   order, since scatters enter the ring in sequence order.
+// Scatter errors: a responder scatter that retires with an error is held in a four-entry
+//   queue of sequence numbers; the retirement pointer stops at the oldest of them until
+//   scat_err_ack says its error report has reached the completion unit, so no CQE after it is
+//   released before the error is known. With the queue full, a further failing responder
+//   scatter waits at the ring head. Requester RX scatters are not held.
 // Latency: request to AW valid four cycles at the earliest; B to completion two cycles.
 // Handshakes: request channels and AW valid/ready; bready is always high; completions and
 //   queue pushes are strobes (their space is checked before the grant or the burst).
@@ -81,6 +86,7 @@ module omr_dma_wr_ctl #(
     output wire [                     7:0] m_sct_cpl_tag,    // its tag
     output wire                            m_sct_cpl_err,    // SLVERR or DECERR on a burst
     output wire [                    15:0] m_scat_retire,    // scatters before this are done
+    input  wire                            scat_err_ack,     // oldest held scatter error known
     // status and events
     output wire [$clog2(AXI_WR_OUT+1)-1:0] wr_outstanding,   // write bursts outstanding
     output wire                            ev_wr_err,        // B handshake, SLVERR/DECERR
@@ -429,7 +435,11 @@ module omr_dma_wr_ctl #(
     end
   endgenerate
 
-  assign retire = rg_valid[head_reg] && rg_all[head_reg] && (rg_outst[head_reg] == {OST_W{1'b0}});
+  // A failing responder scatter retires only while the error queue has room.
+  wire eh_full;
+  wire h_scr_err = (rg_client[head_reg] == CL_SCR) && rg_err[head_reg];
+  assign retire = rg_valid[head_reg] && rg_all[head_reg] &&
+      (rg_outst[head_reg] == {OST_W{1'b0}}) && !(h_scr_err && eh_full);
 
   always @* begin
     cnt_next = cnt_reg;
@@ -487,6 +497,42 @@ module omr_dma_wr_ctl #(
     if (retire) begin
       ctag_reg <= rg_tag[head_reg];
       cerr_reg <= rg_err[head_reg];
+    end
+  end
+
+  // Held responder scatter errors: sequence numbers in retirement order. The sequence number
+  // of the scatter retiring now is retire_cnt_reg (scatters retire in sequence order).
+  localparam EH_D = 4;
+  localparam EH_W = $clog2(EH_D);
+  reg  [    15:0] eh_seq_reg                                    [0:EH_D-1];
+  reg  [EH_W-1:0] eh_wr_reg;
+  reg  [EH_W-1:0] eh_rd_reg;
+  reg  [  EH_W:0] eh_cnt_reg;
+  wire            eh_push = retire && h_scr_err;
+  wire            eh_held = (eh_cnt_reg != {(EH_W + 1) {1'b0}});
+  wire            eh_pop = scat_err_ack && eh_held;
+
+  assign eh_full = (eh_cnt_reg == EH_D[EH_W:0]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      eh_wr_reg  <= {EH_W{1'b0}};
+      eh_rd_reg  <= {EH_W{1'b0}};
+      eh_cnt_reg <= {(EH_W + 1) {1'b0}};
+    end else begin
+      if (eh_push) begin
+        eh_wr_reg <= eh_wr_reg + 1'b1;
+      end
+      if (eh_pop) begin
+        eh_rd_reg <= eh_rd_reg + 1'b1;
+      end
+      eh_cnt_reg <= eh_cnt_reg + {{EH_W{1'b0}}, eh_push} - {{EH_W{1'b0}}, eh_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eh_push) begin
+      eh_seq_reg[eh_wr_reg] <= retire_cnt_reg;
     end
   end
 
@@ -550,7 +596,9 @@ module omr_dma_wr_ctl #(
   assign m_sct_cpl_valid = cv_reg[CL_SCT];
   assign m_sct_cpl_tag   = ctag_reg;
   assign m_sct_cpl_err   = cerr_reg;
-  assign m_scat_retire   = retire_cnt_reg;
+  // The pointer stops at the oldest held error (that scatter and every later one count as
+  // not retired).
+  assign m_scat_retire   = eh_held ? eh_seq_reg[eh_rd_reg] : retire_cnt_reg;
 
   assign wr_outstanding  = outst_reg;
   assign ev_wr_err       = m_axi_bvalid && m_axi_bready && m_axi_bresp[1];

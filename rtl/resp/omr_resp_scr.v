@@ -13,7 +13,9 @@
 //   queue still in the responder is suppressed (not placed, not acknowledged). The NAK
 //   syndrome is NAK access for OMR_ERR_REM_ACC and NAK operational otherwise.
 // Scatter completions: an error is looked up (tag to queue RAM) and reported as
-//   OMR_ERR_AXI_SCATTER; consecutive reports for one queue are merged.
+//   OMR_ERR_AXI_SCATTER, one report per failing completion: the DMA engine holds its
+//   retirement pointer at each failing scatter until the completion unit has taken its
+//   report, and lets at most four be held, which the four-entry report FIFO absorbs.
 // Latency: a piece is scattered in the cycle it and its ri entry are at their FIFO heads.
 // Handshakes: s_rplr without ready (the engine reserved RPLR_D entries by credits, returned
 //   here as entries are consumed); s_ri push interface; m_scr, m_free, m_cerr valid/ready;
@@ -371,25 +373,8 @@ module omr_resp_scr #(
     end
   end
 
-  reg              last_ev_reg;
-  reg  [QID_W-1:0] last_qid_reg;
-  wire             ce_s_ready;
-  wire             ce_dup = last_ev_reg && (last_qid_reg == cpl_qid);
-  wire             ce_push = cpl_err_d_reg && !ce_dup && ce_s_ready;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      last_ev_reg <= 1'b0;
-    end else if (ce_push) begin
-      last_ev_reg <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ce_push) begin
-      last_qid_reg <= cpl_qid;
-    end
-  end
+  wire ce_s_ready;
+  wire ce_push = cpl_err_d_reg && ce_s_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The count is not needed.
@@ -414,6 +399,6 @@ module omr_resp_scr #(
   assign ev_free      = end_go && mfree;
   assign ev_key_err   = piece_take && rp_err;
   assign ev_cpl_err   = cpl_err_d_reg;
-  assign ev_cerr_lost = cpl_err_d_reg && !ce_dup && !ce_s_ready;
+  assign ev_cerr_lost = cpl_err_d_reg && !ce_s_ready;
 
 endmodule

@@ -551,6 +551,7 @@ module omr_top #(
   wire [        `OMR_TAG_W-1:0] sct_cpl_tag;
   wire                          sct_cpl_err;
   wire [        `OMR_SEQ_W-1:0] scat_retire;
+  wire                          scat_err_ack;
   // CQE requests
   wire                          cqe_seg_valid;
   wire                          cqe_seg_ready;
@@ -1279,6 +1280,7 @@ module omr_top #(
       .m_sct_cpl_tag    (sct_cpl_tag),
       .m_sct_cpl_err    (sct_cpl_err),
       .m_scat_retire    (scat_retire),
+      .scat_err_ack     (scat_err_ack),
       .s_cpl_wr_valid   (dcpl_wr_valid),
       .s_cpl_wr_ready   (dcpl_wr_ready),
       .s_cpl_wr_addr    (dcpl_wr_addr),
@@ -1682,6 +1684,7 @@ module omr_top #(
       .s_cqe_retx_ready(cqe_retx_ready),
       .s_cqe_retx_desc (cqe_retx_desc),
       .scat_retire     (scat_retire),
+      .m_scat_err_ack  (scat_err_ack),
       .m_dma_wr_valid  (dcpl_wr_valid),
       .m_dma_wr_ready  (dcpl_wr_ready),
       .m_dma_wr_addr   (dcpl_wr_addr),

@@ -26,6 +26,23 @@ module omr_dma_tb;
   omr_dma_sc_if scr_if (.clk(clk));
   omr_dma_sc_if sct_if (.clk(clk));
 
+  // Acknowledge of held responder scatter errors, as the completion unit gives it when the
+  // error report arrives: here one acknowledge per failing responder scatter completion, each
+  // at least eight cycles after it (the report's way through the responder).
+  logic       scat_err_ack;
+  logic [5:0] scat_err_pend;
+  logic [2:0] scat_err_wait;
+  always_ff @(posedge clk) begin
+    if (misc_if.rst) begin
+      scat_err_pend <= '0;
+      scat_err_wait <= '0;
+    end else begin
+      scat_err_pend <= scat_err_pend + 6'(scr_if.cpl_valid && scr_if.cpl_err) - 6'(scat_err_ack);
+      scat_err_wait <= (scat_err_pend != '0) ? scat_err_wait + 3'd1 : 3'd0;
+    end
+  end
+  assign scat_err_ack = (scat_err_pend != '0) && (scat_err_wait == 3'd7);
+
   omr_dma #(
       .DATA_W     (DATA_W),
       .AXI_ID_W   (AXI_ID_W),
@@ -132,6 +149,7 @@ module omr_dma_tb;
       .m_sct_cpl_tag    (sct_if.cpl_tag),
       .m_sct_cpl_err    (sct_if.cpl_err),
       .m_scat_retire    (misc_if.scat_retire),
+      .scat_err_ack     (scat_err_ack),
       .s_cpl_wr_valid   (cplwr_if.req_valid),
       .s_cpl_wr_ready   (cplwr_if.req_ready),
       .s_cpl_wr_addr    (cplwr_if.req_addr),

@@ -163,7 +163,11 @@ Weaknesses found by reasoning or probes
   dynamic multi-queue. Both are argued in the units' chapters.
 - The key unit parks a client on its own miss (no hit under miss within one client).
 - The completion unit keeps one global CQE order across CQs.
-- A scatter write error is reported after the message's CQE may have been requested.
+- A scatter write error holds the DMA retirement pointer until the completion unit knows it, and
+  the queue's next responder CQE then carries the error; a Write without immediate has no CQE
+  of its own, so the mark goes to the next one (the completion unit chapter, Scatter write
+  errors). No top-level test returns a scatter write error yet; the DMA unit bench holds and
+  acknowledges them against its checker.
 - A signaled raw frame's CQE is requested with its header, before its payload is gathered.
 - DRR shares are exact only when the quantum is large against a burst.
 - Nothing has been synthesized or timed yet; the 400 MHz pipelining is argued, not measured.
