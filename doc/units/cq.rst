@@ -182,6 +182,75 @@ One report at a time, round-robin over the seven sources:
 
 Errors are rare; a report costs two context round trips and the three hand-offs.
 
+The SQ flush that the kick starts is the segmenter's (*WQE parser and segmenter*, Flush): from
+CPL_IDX, the oldest WQE not completed (*Requester retransmission*, ACK and NAK processing), it
+sends the CQE with the cause (ERR_SYN) for that WQE and flush-error CQEs for every later WQE
+up to the producer index of its dispatch; the SQ_FLUSHED marker makes every later service of
+the queue flush the WQEs posted afterwards, whose doorbells the scheduler still accepts.
+
+Error sources
+-------------
+
+Which SLVERR/DECERR responses and other errors reach the completion unit, and with what
+result. "Wired" means the path exists in RTL; the last column names the top-level tests that
+run it, where there are any.
+
+===================  =====================================================  ================
+source               result                                                 tests
+===================  =====================================================  ================
+descriptor fetch     wired: the descriptor cache reports ``OMR_ERR_AXI_DESC``  none
+(desc client)        for the queue once per failing refill; QP to ERROR,
+                     SQ flush from CPL_IDX. The failing WQE cannot be read:
+                     the flush walk ends at the control block that fails
+                     again (no CQE for it and none after it in that walk).
+context fill         wired: the context cache reports ``OMR_ERR_CTX_FILL``;  none
+(ctx client)         the error controller posts ``OMR_AEV_QP_BROKEN`` naming
+                     the queue and writes nothing (the context is unknown);
+                     no flush. Every unit's context read of the queue gets
+                     ``rsp_err`` and ends its work on it.
+context write-back   wired: ``OMR_ERR_CTX_WB`` is reported for the queue of   none
+(ctx client)         the write-back; ``OMR_AEV_QP_BROKEN`` with that code
+                     names the queue. The line does not stay dirty: it has
+                     left the cache, and DRAM keeps the context's older
+                     value. The QP is not moved to ERROR (its context line
+                     is not trusted), so it runs on from the next fill.
+key walk (ktu        wired: ``OMR_ERR_KEY_WALK`` for a gather client goes   none
+client)              through the key unit's report; for a placement client
+                     the responder acts on it (NAK, its own report).
+gather (request and  wired: the TX frame builder drops the frame with the   rc_gather_err_*
+response streams)    error and reports ``OMR_ERR_AXI_GATHER``; QP to ERROR;
+                     the failing WQE completes with that status, the later
+                     ones with ``OMR_ERR_FLUSH``. Packets of the message
+                     already sent are never acknowledged as its completion:
+                     its last packet is not sent, and ACKs of a queue not
+                     READY retire nothing.
+scatter, responder   wired: see Scatter write errors (QP to ERROR, the       none (the DMA
+                     message's CQE with ``OMR_ERR_AXI_SCATTER``).             unit bench
+                                                                            holds them)
+scatter, requester   not wired: the client has no user (read-response       none
+RX                   placement is not built); its errors are not held.
+CQE write            wired: the CQ's error lane is set (later CQEs of the    none
+(completion client)  CQ are dropped, event 10) and ``OMR_AEV_CQ_ERROR``
+                     with ``OMR_ERR_CQ_WRITE`` and the CQ number is posted.
+event entry write    wired as far as it can be: the sticky EQ_STATUS bit 1   none
+                     (an event cannot be reported through the ring that
+                     failed).
+CQ overflow          wired: the CQ's error lane is set and                  rc_cq_overflow_*
+                     ``OMR_AEV_CQ_ERROR`` with ``OMR_ERR_CQ_OVERFLOW`` is
+                     posted. Not built: moving the QPs bound to the CQ to
+                     ERROR on their next CQE. The reference model and
+                     rc_cq_overflow_* (which pass) predict that the QP keeps
+                     running, so the model has to change with it.
+===================  =====================================================  ================
+
+No report is lost on the way. Every source holds its report until the error controller takes
+it (valid/ready), except two without a ready: the context cache's one-cycle reports go through
+a 16-entry FIFO at the top level, sized for one report per outstanding fill and write-back
+(its bound checker asserts it never overflows), and the responder's scatter error reports,
+which the DMA engine's hold keeps within the responder's four-entry FIFO (Scatter write
+errors). A report for a queue already in ERROR or FLUSHED is dropped on purpose (event 9): the
+queue keeps its first syndrome.
+
 Registers (block 0x004000)
 --------------------------
 
@@ -268,3 +337,6 @@ Not built
 * CQ resize and a modify command: a CQ is changed by DESTROY and CREATE.
 * The event ring has no arm bit or moderation: every entry written fires its vector.
 * Debug reads of the table other than CQ_CMD READ.
+* Moving the QPs of an overflowed CQ to ERROR on their next CQE (Error sources).
+* A context write-back error leaves the QP running on the older context in DRAM; only the
+  QP_BROKEN event tells firmware (Error sources).

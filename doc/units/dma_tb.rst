@@ -45,7 +45,9 @@ configuration database), one class per file, collected by the package ``omr_dma_
 ``omr_dma_tb``
    Top: clock, the engine with the configuration's parameters connected by name to the
    interfaces, the bench's AXI checker, one hold checker per engine-driven channel with a
-   ready, and the test chosen by ``+test``.
+   ready, and the test chosen by ``+test``. It acknowledges held responder scatter errors
+   (``scat_err_ack``) as the completion unit does, one per failing responder scatter
+   completion: one every eighth cycle while some are unacknowledged.
 ``omr_dma_tb_cfg_pkg``
    Sizes of the configuration, port and event-bit names.
 ``omr_dma_*_if``

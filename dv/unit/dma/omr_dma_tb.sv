@@ -27,8 +27,8 @@ module omr_dma_tb;
   omr_dma_sc_if sct_if (.clk(clk));
 
   // Acknowledge of held responder scatter errors, as the completion unit gives it when the
-  // error report arrives: here one acknowledge per failing responder scatter completion, each
-  // at least eight cycles after it (the report's way through the responder).
+  // error report arrives: one acknowledge per failing responder scatter completion, one every
+  // eighth cycle while some are unacknowledged (the report's way through the responder).
   logic       scat_err_ack;
   logic [5:0] scat_err_pend;
   logic [2:0] scat_err_wait;
