@@ -5,7 +5,9 @@
 // outstanding; every register access is answered once within 64 cycles. Error reports: taken
 // only when offered; one at a time by the error controller, besides a responder scatter
 // error, which is taken at once by the scatter error intake; the DMA engine's held scatter
-// error is acknowledged exactly when such a report is taken.
+// error is acknowledged exactly when such a report is taken, in the cycle its failure is
+// entered in the input stage's table; the intake's queued report to the error controller is
+// held until taken.
 `include "omr_defs.vh"
 
 module omr_cq_chk #(
@@ -36,6 +38,10 @@ module omr_cq_chk #(
     input logic [        7*16-1:0] s_err_qid,
     input logic [         7*8-1:0] s_err_code,
     input logic                    m_scat_err_ack,
+    input logic                    fail_valid,
+    input logic                    se_valid,
+    input logic                    se_ready,
+    input logic [       QID_W-1:0] se_qid,
     input logic                    m_ctx_req_valid,
     input logic                    m_ctx_req_ready,
     input logic [       QID_W-1:0] m_ctx_req_qid,
@@ -126,6 +132,16 @@ module omr_cq_chk #(
   a_err_onehot :
   assert property (@(posedge clk) disable iff (rst) $onehot0(s_err_ready & ~scat_rpt))
   else $error("omr_cq_chk: two error reports taken by the error controller in one cycle");
+
+  a_fail_ack :
+  assert property (@(posedge clk) disable iff (rst) fail_valid == m_scat_err_ack)
+  else $error("omr_cq_chk: scatter error acknowledged without its failure table entry");
+
+  a_se_hold :
+  assert property (@(posedge clk) disable iff (rst) se_valid && !se_ready |=> se_valid && $stable(
+      se_qid
+  ))
+  else $error("omr_cq_chk: queued scatter error report dropped or changed before taken");
 
   a_scat_ack :
   assert property (@(posedge clk) disable iff (rst)
@@ -251,6 +267,10 @@ bind omr_cq omr_cq_chk #(
     .s_err_qid      (s_err_qid),
     .s_err_code     (s_err_code),
     .m_scat_err_ack (m_scat_err_ack),
+    .fail_valid     (fail_valid),
+    .se_valid       (se_valid),
+    .se_ready       (se_ready),
+    .se_qid         (se_qid),
     .m_ctx_req_valid(m_ctx_req_valid),
     .m_ctx_req_ready(m_ctx_req_ready),
     .m_ctx_req_qid  (m_ctx_req_qid),
