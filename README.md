@@ -138,9 +138,11 @@ Failing tests
 - End-to-end tests on two linked instances: single- and multi-packet RDMA Writes, paced, with
   link reordering, duplication and mid-message drops (Go-Back-N recovery), and malformed RX
   frames passed in their last runs before landing; they stay listed in `dv/known_failing.txt`
-  until a full run of the final code confirms them. Failing: the error CQE of a local-protection
-  failure names the previous WQE (`e2e_write_viol_*`); a dropped last packet is never resent
-  (no retransmit timer, `e2e_write_drop_enc`); the scoreboard tests (`rc_*`) are undiagnosed.
+  until a full run of the final code confirms them. Failing: a dropped last packet is never
+  resent (no retransmit timer, `e2e_write_drop_enc`); the scoreboard tests (`rc_*`) still listed
+  in `dv/known_failing.txt` are undiagnosed. The key-violation and gather-error tests
+  (`e2e_write_viol_*`, `rc_key_*`, `rc_gather_err_*`) pass at both configurations since the
+  SQ flush starts at the oldest uncompleted WQE.
 
 Targets not yet measured or at risk
 - Doorbell to first TX beat (target 40 cycles plus one memory read) and last RX beat to the ACK
