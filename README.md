@@ -94,7 +94,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 RDMA Read (responses and the read-request table; a Read request is answered NAK invalid),
 selective repeat, the retransmit timer wheel and retry limits, RNR retry with delay, Toeplitz
 hashing and the indirection table (raw frames go to raw queue 0), the trace buffer, debug-window
-reads of descriptor cells, timers and keys (the units' own registers serve them), and the CI
+reads of descriptor cells, timers and keys (the units' own registers serve them), moving the
+QPs of an overflowed CQ to ERROR on their next CQE (the reference model predicts that they keep
+running), requester RX scatter error handling (no Read responses yet), and the CI
 stages that come once every unit runs at the top level (coverage, formal, mutants), `make synth`
 and `make pnr`.
 
@@ -165,6 +167,14 @@ Weaknesses found by reasoning or probes
   dynamic multi-queue. Both are argued in the units' chapters.
 - The key unit parks a client on its own miss (no hit under miss within one client).
 - The completion unit keeps one global CQE order across CQs.
+- A context write-back error is reported as the QP broken (async event) and leaves the QP
+  running on the older context in DRAM.
+- A descriptor read error during the SQ flush walk ends the walk at that WQE: it and the WQEs
+  after it get no flush CQE in that walk.
+- The SQ flush after a fatal NAK starts at CPL_IDX, which requester retransmission writes
+  through its own context write queue as it sends the error report; that the flush's context
+  read comes after this write is not enforced, only made likely by the error controller's two
+  context round trips before its kick.
 - A scatter write error holds the DMA retirement pointer until the completion unit knows it, and
   the queue's next responder CQE then carries the error; a Write without immediate has no CQE
   of its own, so the mark goes to the next one (the completion unit chapter, Scatter write
