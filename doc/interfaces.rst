@@ -317,7 +317,8 @@ Scatter (responder ``scr``, requester RX ``sct``)
    m_sX_cpl_err`` (no ready) in request order per port. ``m_scat_retire[16]``: every scatter
    with a sequence number before this value has its write response (wrapping counter; compare with
    serial-number arithmetic); it stops at a responder scatter that failed until
-   ``scat_err_ack`` (a pulse from the completion unit) says its error report was taken. ``RXH_W = $clog2(RXBUF_BYTES/256)``.
+   ``scat_err_ack`` (a pulse from the completion unit) says its error report was taken.
+   ``RXH_W = $clog2(RXBUF_BYTES/256)``.
 
 RX buffer read port (engine to RX parser)
    ``m_rxb_rd_valid, m_rxb_rd_ready, m_rxb_rd_handle[RXH_W], m_rxb_rd_off[13]`` (a beat-aligned

@@ -324,9 +324,9 @@ request length, completion tags in order, context writes only of the error group
 request outstanding, every register access answered within 64 cycles, error reports taken only
 when offered and one at a time by the error controller besides the scatter intake's,
 ``m_scat_err_ack`` exactly when a scatter error report is taken), ``omr_cq_in_chk`` (release
-only after retirement; the released request's status against the checker's own list of
-failures: the first responder request of a failed queue at or after S leaves with
-``OMR_ERR_AXI_SCATTER``, every other with its own status), ``omr_cq_tbl_chk`` (one-hot RAM port, write-back timing, no
+only after retirement; the released request's status against the checker's own list of failures:
+the first responder request of a failed queue at or after S leaves with ``OMR_ERR_AXI_SCATTER``,
+every other with its own status), ``omr_cq_tbl_chk`` (one-hot RAM port, write-back timing, no
 blind write to the CQ in C, FIFOs never overflow), ``omr_cq_wr_chk`` (outstanding writes,
 reserved FIFO space), ``omr_cq_eq_chk`` (writes only with room), ``omr_cq_err_chk`` (one report
 at a time, kick only after the write).

@@ -403,18 +403,18 @@ Bound checkers
 stability, burst size, alignment and 4 KB rule, distinct outstanding IDs, W length and order
 against AW (W bursts matched to AWs in the order the AWs are presented, whichever handshake
 comes first), no W beat presented before its burst's AW is presented, outstanding counts and
-gauges; event bits 0 to 3, 12 and 15 one cycle after their port events; no gather request
-grant while a gather response burst waits, and the wait token passed from the request stream
-to a waiting response burst; burst queue entries reserved before they are pushed; client
-channel stability, gather ``keep`` and ``err`` placement, one scatter per cycle, consecutive
-sequence numbers, retirement steps (one per retired scatter, or forward after an
-acknowledge), the retirement pointer against the checker's own count of retired scatters and
-queue of failing responder scatters (it equals the oldest unacknowledged one, else the count;
-at most four held; an acknowledge only while one is held); one-hot grants and completions; space in every internal
+gauges; event bits 0 to 3, 12 and 15 one cycle after their port events; no gather request grant
+while a gather response burst waits, and the wait token passed from the request stream to a
+waiting response burst; burst queue entries reserved before they are pushed; client channel
+stability, gather ``keep`` and ``err`` placement, one scatter per cycle, consecutive sequence
+numbers, retirement steps (one per retired scatter, or forward after an acknowledge), the
+retirement pointer against the checker's own count of retired scatters and queue of failing
+responder scatters (it equals the oldest unacknowledged one, else the count; at most four held;
+an acknowledge only while one is held); one-hot grants and completions; space in every internal
 queue and FIFO at each push; no ROB overwrite or read of an invalid beat; chunk and ID
-allocation rules; write data ``last`` flags against the request lengths; the fragment beat
-count of the RX reads. The rotator and merge stages have no handshake and no checker of their
-own; the common cells' checkers cover their FIFOs, credit counters, free lists and arbiters.
+allocation rules; write data ``last`` flags against the request lengths; the fragment beat count
+of the RX reads. The rotator and merge stages have no handshake and no checker of their own; the
+common cells' checkers cover their FIFOs, credit counters, free lists and arbiters.
 
 Restrictions and known limits
 -----------------------------

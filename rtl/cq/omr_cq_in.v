@@ -2,21 +2,17 @@
 //   retransmission) are merged round-robin into one FIFO; its head is held until its scatter
 //   sequence number has retired, then offered to the CQ table.
 // Ordering: one global order for every CQ. A request waiting for its scatter holds all later
-//   requests, so CQEs of one CQ keep their request order whatever queue they come from, which
-//   is what the ordering rule requires; requests for other CQs wait too. This costs latency,
-//   not throughput: sequence numbers enter the FIFO almost in retirement order (the responder's
-//   are increasing, flush and requester CQEs carry none), so when the head retires the entries
-//   behind it have mostly retired as well. Deadlock is impossible: the retirement pointer
-//   advances on write responses of the scatter client, which never wait for a CQE.
-// Retirement: SEQ has retired when it is before scat_retire in 16-bit serial arithmetic
-//   ((scat_retire - SEQ) mod 2^16 in 1 .. 2^15 - 1). The DMA engine holds the pointer at a
-//   failing responder scatter until its error is in the failure table (s_fail), so a CQE
-//   after it is released only with the error known.
-// Failure table: four entries (queue, sequence number S of a failing scatter), a new one
-//   in the lowest free entry, or, with all four live, in the entry a round-robin victim
-//   pointer names. The first responder CQE of that queue
-//   released with SEQ at or after S (serial), or without SEQ, clears the entry; if its status
-//   is NONE it leaves with OMR_ERR_AXI_SCATTER: the message completes with the error.
+//   requests, so CQEs of one CQ keep their request order whatever queue they come from; other
+//   CQs wait too, which costs latency, not throughput (responder sequence numbers enter almost
+//   in retirement order; flush and requester CQEs carry none). No deadlock: the pointer
+//   advances on scatter write responses and on scatter error reports, neither waiting for a CQE.
+// Retirement: SEQ has retired when (scat_retire - SEQ) mod 2^16 is in 1 .. 2^15 - 1. The DMA
+//   engine holds the pointer at a failing responder scatter until its error is in the failure
+//   table (s_fail), so every CQE after it is released with the error known.
+// Failure table: four entries (queue, sequence number S), a new one in the lowest free entry,
+//   with all four live in the entry a round-robin pointer names. The first responder CQE of the
+//   queue released with SEQ at or after S (serial), or without SEQ, clears the entry; with
+//   status NONE it leaves with OMR_ERR_AXI_SCATTER: the message completes with the error.
 // Latency: a request is at the FIFO head one cycle after it is taken (bypass) and is offered
 //   from a register one cycle after that if its scatter has retired.
 // Handshakes: s_cqe_* valid/ready (one port granted per cycle); m_req valid/ready.

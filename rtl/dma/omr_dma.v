@@ -6,7 +6,8 @@
 //   for the context write-back, scatter (payload from the RX buffer) and completion clients,
 //   realigned to the destination with strobes, W in AW order, completions after all B
 //   responses, scatter sequence numbers and the in-order retirement pointer (omr_dma_scat,
-//   omr_dma_wr_ctl, omr_dma_wr_data). The DMA chapter of the specification describes it.
+//   omr_dma_wr_ctl, omr_dma_wr_data; the pointer waits at a failing responder scatter until
+//   scat_err_ack). The DMA chapter of the specification describes it.
 // Latency: read request to AR four cycles; R beat to client beat about nine cycles. Write
 //   request to AW four cycles; source beat to W four cycles.
 // Handshakes: every request, data and AXI channel is valid/ready; read responses have ready;

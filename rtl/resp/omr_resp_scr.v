@@ -13,9 +13,7 @@
 //   queue still in the responder is suppressed (not placed, not acknowledged). The NAK
 //   syndrome is NAK access for OMR_ERR_REM_ACC and NAK operational otherwise.
 // Scatter completions: an error is looked up (tag to queue RAM) and reported as
-//   OMR_ERR_AXI_SCATTER, one report per failing completion: the DMA engine holds its
-//   retirement pointer at each failing scatter until the completion unit has taken its
-//   report, and lets at most four be held, which the four-entry report FIFO absorbs.
+//   OMR_ERR_AXI_SCATTER once per failing one (the DMA engine holds at most four unreported).
 // Latency: a piece is scattered in the cycle it and its ri entry are at their FIFO heads.
 // Handshakes: s_rplr without ready (the engine reserved RPLR_D entries by credits, returned
 //   here as entries are consumed); s_ri push interface; m_scr, m_free, m_cerr valid/ready;
