@@ -169,7 +169,8 @@ an ``OMR_AEV_EQ_OVERFLOW`` entry. A failed event entry write sets the sticky wri
 Error controller
 ----------------
 
-One report at a time, round-robin over the seven sources:
+One report at a time, round-robin over the seven sources (on the responder's source, the scatter
+error intake's queued reports come first, see Scatter write errors):
 
 * From the context cache (fill or write-back error): the context is unknown; an
   ``OMR_AEV_QP_BROKEN`` event names the queue and nothing is written.
