@@ -19,7 +19,8 @@ elaboration. Internal sizes: the CQE request FIFO holds 64 requests when ``NUM_C
 (enclosure-100g) and 16 otherwise (boot-25g); 16 DMA writes outstanding.
 
 Channels: ``s_cqe_seg``, ``s_cqe_resp``, ``s_cqe_retx`` (CQE request bus, ``_desc``),
-``scat_retire[16]``, ``m_dma_wr`` / ``m_dma_wrd`` / ``s_dma_wrc`` (completion write client),
+``scat_retire[16]``, ``m_scat_err_ack`` (to the DMA engine), ``m_dma_wr`` / ``m_dma_wrd`` /
+``s_dma_wrc`` (completion write client),
 ``s_cqdb`` (CQ doorbells), ``s_err_valid[7]``, ``s_err_ready[7]``, ``s_err_qid[7*16]``,
 ``s_err_code[7*8]`` (order ``OMR_ESRC_*``), ``m_ctx_req`` / ``s_ctx_rsp`` (context client),
 ``m_ekick``, ``m_rqflush``, the register bus of block 0x004000, ``vec_fire[8]``, ``cfg_tick``,
@@ -29,10 +30,14 @@ Structure
 ---------
 
 ``omr_cq_in``
-   Round-robin over the three request ports into one FIFO (RAM, ``omr_ram_fifo``); the head
-   moves to an output register once its scatter has retired: SEQ has retired when
-   ``(scat_retire - SEQ) mod 2^16`` is in ``1 .. 2^15 - 1``; a request with SEQ_VALID = 0 goes
-   at once.
+   Round-robin over the three request ports into one FIFO (RAM, ``omr_ram_fifo``, with a bit
+   marking the responder's requests); the head moves to an output register once its scatter
+   has retired: SEQ has retired when ``(scat_retire - SEQ) mod 2^16`` is in ``1 .. 2^15 - 1``;
+   a request with SEQ_VALID = 0 goes at once. The failure table (below) may change its
+   status on the way.
+
+``omr_cq_serr``
+   The scatter error intake (below).
 
 ``omr_cq_tbl``
    The CQ context table: ``NUM_CQ`` entries of 128 bits in one single-port RAM
@@ -77,6 +82,42 @@ increasing order and flush and requester CQEs carry none, so when the head retir
 behind it have retired too. It cannot deadlock: the retirement pointer advances on write
 responses of scatters, which never wait for a CQE. The DMA engine completes writes of one
 client in request order, so CQEs of one CQ also land in order.
+
+Scatter write errors
+--------------------
+
+A CQE is written only after every payload write of its message has its write response, and a
+message one of whose writes failed completes with an error. The responder's CQE request is
+made when its last write is issued, before any response, and the write error reaches the
+completion unit later, as the responder's error report ``(queue, OMR_ERR_AXI_SCATTER)``, one
+per failing scatter. The order is enforced in three steps:
+
+1. The DMA engine holds ``scat_retire`` at a failing responder scatter's sequence number S
+   (*DMA engine*, Scatter errors and the retirement pointer): no request whose SEQ is S or
+   later leaves ``omr_cq_in``.
+2. ``omr_cq_serr`` takes every such report in the cycle it is offered (it does not wait for
+   the error controller, which may itself wait for the responder), pulses ``m_scat_err_ack``
+   and writes ``(queue, S)`` into the failure table of ``omr_cq_in``; S is ``scat_retire`` in
+   that cycle, since reports arrive in the order the engine holds their scatters. It queues
+   the report for the error controller (four entries; a queue already waiting there is not
+   queued again), which is offered ahead of the responder's other reports on the responder's
+   source, so the queue moves to ERROR as for any report. A report is refused only while
+   those four entries hold four other queues.
+3. The failure table has four entries. The first responder request of the queue released with
+   SEQ at or after S (serial), or without SEQ, clears the entry and, if its status is NONE,
+   leaves with ``OMR_ERR_AXI_SCATTER``: for a Send or Write with immediate whose payload
+   failed, that is the message's own CQE. A new failure takes a free entry; with four live, it
+   replaces the one a round-robin pointer names (event 14).
+
+Only then does the engine let the pointer pass S, so every CQE of that message and after it is
+released with the failure known. Limits: the failed message's CQE is the next responder CQE of
+its queue at or after S; a Write without immediate has none, and the mark then goes to the
+queue's next responder CQE (a later message's or a flush CQE, which keeps its own status). An
+entry replaced while its CQE is still ahead loses the mark; it takes five queues failing with
+no CQE between. Requester RX scatters (Read responses) are not held or marked: that path is not
+built. A deadlock would need four failing scatters held in the engine while the four intake
+entries wait for an error controller that waits for the responder: not excluded by design,
+only by the rate of errors.
 
 CQE path through the table
 --------------------------
@@ -128,7 +169,8 @@ an ``OMR_AEV_EQ_OVERFLOW`` entry. A failed event entry write sets the sticky wri
 Error controller
 ----------------
 
-One report at a time, round-robin over the seven sources:
+One report at a time, round-robin over the seven sources (on the responder's source, the scatter
+error intake's queued reports come first, see Scatter write errors):
 
 * From the context cache (fill or write-back error): the context is unknown; an
   ``OMR_AEV_QP_BROKEN`` event names the queue and nothing is written.
@@ -140,6 +182,75 @@ One report at a time, round-robin over the seven sources:
   A READ that returns a fill error reports the queue broken instead.
 
 Errors are rare; a report costs two context round trips and the three hand-offs.
+
+The SQ flush that the kick starts is the segmenter's (*WQE parser and segmenter*, Flush): from
+CPL_IDX, the oldest WQE not completed (*Requester retransmission*, ACK and NAK processing), it
+sends the CQE with the cause (ERR_SYN) for that WQE and flush-error CQEs for every later WQE
+up to the producer index of its dispatch; the SQ_FLUSHED marker makes every later service of
+the queue flush the WQEs posted afterwards, whose doorbells the scheduler still accepts.
+
+Error sources
+-------------
+
+Which SLVERR/DECERR responses and other errors reach the completion unit, and with what
+result. "Wired" means the path exists in RTL; the last column names the top-level tests that
+run it, where there are any.
+
+===================  =====================================================  ================
+source               result                                                 tests
+===================  =====================================================  ================
+descriptor fetch     wired: the descriptor cache reports ``OMR_ERR_AXI_DESC``  none
+(desc client)        for the queue once per failing refill; QP to ERROR,
+                     SQ flush from CPL_IDX. The failing WQE cannot be read:
+                     the flush walk ends at the control block that fails
+                     again (no CQE for it and none after it in that walk).
+context fill         wired: the context cache reports ``OMR_ERR_CTX_FILL``;  none
+(ctx client)         the error controller posts ``OMR_AEV_QP_BROKEN`` naming
+                     the queue and writes nothing (the context is unknown);
+                     no flush. Every unit's context read of the queue gets
+                     ``rsp_err`` and ends its work on it.
+context write-back   wired: ``OMR_ERR_CTX_WB`` is reported for the queue of   none
+(ctx client)         the write-back; ``OMR_AEV_QP_BROKEN`` with that code
+                     names the queue. The line does not stay dirty: it has
+                     left the cache, and DRAM keeps the context's older
+                     value. The QP is not moved to ERROR (its context line
+                     is not trusted), so it runs on from the next fill.
+key walk (ktu        wired: ``OMR_ERR_KEY_WALK`` for a gather client goes   none
+client)              through the key unit's report; for a placement client
+                     the responder acts on it (NAK, its own report).
+gather (request and  wired: the TX frame builder drops the frame with the   rc_gather_err_*
+response streams)    error and reports ``OMR_ERR_AXI_GATHER``; QP to ERROR;
+                     the failing WQE completes with that status, the later
+                     ones with ``OMR_ERR_FLUSH``. Packets of the message
+                     already sent are never acknowledged as its completion:
+                     its last packet is not sent, and ACKs of a queue not
+                     READY retire nothing.
+scatter, responder   wired: see Scatter write errors (QP to ERROR, the       none (the DMA
+                     message's CQE with ``OMR_ERR_AXI_SCATTER``).             unit bench
+                                                                            holds them)
+scatter, requester   not wired: the client has no user (read-response       none
+RX                   placement is not built); its errors are not held.
+CQE write            wired: the CQ's error lane is set (later CQEs of the    none
+(completion client)  CQ are dropped, event 10) and ``OMR_AEV_CQ_ERROR``
+                     with ``OMR_ERR_CQ_WRITE`` and the CQ number is posted.
+event entry write    wired as far as it can be: the sticky EQ_STATUS bit 1   none
+                     (an event cannot be reported through the ring that
+                     failed).
+CQ overflow          wired: the CQ's error lane is set and                  rc_cq_overflow_*
+                     ``OMR_AEV_CQ_ERROR`` with ``OMR_ERR_CQ_OVERFLOW`` is
+                     posted. Not built: moving the QPs bound to the CQ to
+                     ERROR on their next CQE. The reference model and
+                     rc_cq_overflow_* (which pass) predict that the QP keeps
+                     running, so the model has to change with it.
+===================  =====================================================  ================
+
+No report is lost on the way. Every source holds its report until the error controller takes
+it (valid/ready), except two without a ready: the context cache's one-cycle reports go through
+a 16-entry FIFO at the top level, sized for one report per outstanding fill and write-back
+(its bound checker asserts it never overflows), and the responder's scatter error reports,
+which the DMA engine's hold keeps within the responder's four-entry FIFO (Scatter write
+errors). A report for a queue already in ERROR or FLUSHED is dropped on purpose (event 9): the
+queue keeps its first syndrome.
 
 Registers (block 0x004000)
 --------------------------
@@ -201,6 +312,9 @@ bit    event (``ev_pulse``, registered)
 10     CQE dropped: CQ disabled, in error or beyond NUM_CQ
 11     CQE or event entry write failed
 12     CQ doorbell taken
+13     CQE request released with ``OMR_ERR_AXI_SCATTER`` (failure table)
+14     failure table entry replaced while live
+15     scatter error report merged (its queue already waits for the error controller)
 =====  ====================================================================
 
 Checkers
@@ -208,8 +322,12 @@ Checkers
 
 ``dv/checkers/omr_cq_chk.sv`` (ports: channel rules, one-hot port grants, DMA data beats per
 request length, completion tags in order, context writes only of the error group, one context
-request outstanding, every register access answered within 64 cycles), ``omr_cq_in_chk``
-(release only after retirement), ``omr_cq_tbl_chk`` (one-hot RAM port, write-back timing, no
+request outstanding, every register access answered within 64 cycles, error reports taken only
+when offered and one at a time by the error controller besides the scatter intake's,
+``m_scat_err_ack`` exactly when a scatter error report is taken), ``omr_cq_in_chk`` (release
+only after retirement; the released request's status against the checker's own list of failures:
+the first responder request of a failed queue at or after S leaves with ``OMR_ERR_AXI_SCATTER``,
+every other with its own status), ``omr_cq_tbl_chk`` (one-hot RAM port, write-back timing, no
 blind write to the CQ in C, FIFOs never overflow), ``omr_cq_wr_chk`` (outstanding writes,
 reserved FIFO space), ``omr_cq_eq_chk`` (writes only with room), ``omr_cq_err_chk`` (one report
 at a time, kick only after the write).
@@ -220,3 +338,6 @@ Not built
 * CQ resize and a modify command: a CQ is changed by DESTROY and CREATE.
 * The event ring has no arm bit or moderation: every entry written fires its vector.
 * Debug reads of the table other than CQ_CMD READ.
+* Moving the QPs of an overflowed CQ to ERROR on their next CQE (Error sources).
+* A context write-back error leaves the QP running on the older context in DRAM; only the
+  QP_BROKEN event tells firmware (Error sources).

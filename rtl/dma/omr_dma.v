@@ -6,7 +6,8 @@
 //   for the context write-back, scatter (payload from the RX buffer) and completion clients,
 //   realigned to the destination with strobes, W in AW order, completions after all B
 //   responses, scatter sequence numbers and the in-order retirement pointer (omr_dma_scat,
-//   omr_dma_wr_ctl, omr_dma_wr_data). The DMA chapter of the specification describes it.
+//   omr_dma_wr_ctl, omr_dma_wr_data; the pointer waits at a failing responder scatter until
+//   scat_err_ack). The DMA chapter of the specification describes it.
 // Latency: read request to AR four cycles; R beat to client beat about nine cycles. Write
 //   request to AW four cycles; source beat to W four cycles.
 // Handshakes: every request, data and AXI channel is valid/ready; read responses have ready;
@@ -131,6 +132,7 @@ module omr_dma #(
     output wire [                        7:0] m_sct_cpl_tag,      // request tag
     output wire                               m_sct_cpl_err,      // SLVERR or DECERR
     output wire [                       15:0] m_scat_retire,      // scatters before are done
+    input  wire                               scat_err_ack,       // oldest held error reported
     // completion write client
     input  wire                               s_cpl_wr_valid,     // write request
     output wire                               s_cpl_wr_ready,     // request taken
@@ -609,6 +611,7 @@ module omr_dma #(
       .m_sct_cpl_tag  (m_sct_cpl_tag),
       .m_sct_cpl_err  (m_sct_cpl_err),
       .m_scat_retire  (m_scat_retire),
+      .scat_err_ack   (scat_err_ack),
       .wr_outstanding (wr_outstanding),
       .ev_wr_err      (ev_wr_err),
       .ev_id_stall    (ev_wr_id_stall),

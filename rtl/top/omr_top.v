@@ -494,6 +494,7 @@ module omr_top #(
   wire [       `OMR_MLEN_W-1:0] wrec_len;
   wire [        `OMR_CQN_W-1:0] wrec_cqn;
   wire [        `OMR_MSN_W-1:0] wrec_msn;
+  wire [                   2:0] wrec_nblk;
   wire                          rwd_valid;
   wire                          rwd_ready;
   wire [             QID_W-1:0] rwd_qid;
@@ -550,6 +551,7 @@ module omr_top #(
   wire [        `OMR_TAG_W-1:0] sct_cpl_tag;
   wire                          sct_cpl_err;
   wire [        `OMR_SEQ_W-1:0] scat_retire;
+  wire                          scat_err_ack;
   // CQE requests
   wire                          cqe_seg_valid;
   wire                          cqe_seg_ready;
@@ -905,6 +907,7 @@ module omr_top #(
       .m_wrec_len      (wrec_len),
       .m_wrec_cqn      (wrec_cqn),
       .m_wrec_msn      (wrec_msn),
+      .m_wrec_nblk     (wrec_nblk),
       .s_rwd_valid     (rwd_valid),
       .s_rwd_ready     (rwd_ready),
       .s_rwd_qid       (rwd_qid),
@@ -1277,6 +1280,7 @@ module omr_top #(
       .m_sct_cpl_tag    (sct_cpl_tag),
       .m_sct_cpl_err    (sct_cpl_err),
       .m_scat_retire    (scat_retire),
+      .scat_err_ack     (scat_err_ack),
       .s_cpl_wr_valid   (dcpl_wr_valid),
       .s_cpl_wr_ready   (dcpl_wr_ready),
       .s_cpl_wr_addr    (dcpl_wr_addr),
@@ -1586,6 +1590,7 @@ module omr_top #(
       .s_wrec_len      (wrec_len),
       .s_wrec_cqn      (wrec_cqn),
       .s_wrec_msn      (wrec_msn),
+      .s_wrec_nblk     (wrec_nblk),
       .m_ctx_req_valid (ctx_retx_req_valid),
       .m_ctx_req_ready (ctx_retx_req_ready),
       .m_ctx_req_qid   (ctx_retx_req_qid),
@@ -1679,6 +1684,7 @@ module omr_top #(
       .s_cqe_retx_ready(cqe_retx_ready),
       .s_cqe_retx_desc (cqe_retx_desc),
       .scat_retire     (scat_retire),
+      .m_scat_err_ack  (scat_err_ack),
       .m_dma_wr_valid  (dcpl_wr_valid),
       .m_dma_wr_ready  (dcpl_wr_ready),
       .m_dma_wr_addr   (dcpl_wr_addr),

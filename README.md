@@ -95,7 +95,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 RDMA Read (responses and the read-request table; a Read request is answered NAK invalid),
 selective repeat, the retransmit timer wheel and retry limits, RNR retry with delay, Toeplitz
 hashing and the indirection table (raw frames go to raw queue 0), the trace buffer, debug-window
-reads of descriptor cells, timers and keys (the units' own registers serve them), and the CI
+reads of descriptor cells, timers and keys (the units' own registers serve them), moving the
+QPs of an overflowed CQ to ERROR on their next CQE (the reference model predicts that they keep
+running), requester RX scatter error handling (no Read responses yet), and the CI
 stages that come once every unit runs at the top level (coverage, formal, mutants), `make synth`
 and `make pnr`.
 
@@ -136,9 +138,11 @@ Failing tests
 - End-to-end tests on two linked instances: single- and multi-packet RDMA Writes, paced, with
   link reordering, duplication and mid-message drops (Go-Back-N recovery), and malformed RX
   frames passed in their last runs before landing; they stay listed in `dv/known_failing.txt`
-  until a full run of the final code confirms them. Failing: the error CQE of a local-protection
-  failure names the previous WQE (`e2e_write_viol_*`); a dropped last packet is never resent
-  (no retransmit timer, `e2e_write_drop_enc`); the scoreboard tests (`rc_*`) are undiagnosed.
+  until a full run of the final code confirms them. Failing: a dropped last packet is never
+  resent (no retransmit timer, `e2e_write_drop_enc`); the scoreboard tests (`rc_*`) still listed
+  in `dv/known_failing.txt` are undiagnosed. The key-violation and gather-error tests
+  (`e2e_write_viol_*`, `rc_key_*`, `rc_gather_err_*`) pass at both configurations since the
+  SQ flush starts at the oldest uncompleted WQE.
 
 Targets not yet measured or at risk
 - Doorbell to first TX beat (target 40 cycles plus one memory read) and last RX beat to the ACK
@@ -163,7 +167,19 @@ Weaknesses found by reasoning or probes
   results by stream position): a miss delays the same client's later results by its walk,
   while the lookups of every client continue underneath.
 - The completion unit keeps one global CQE order across CQs.
-- A scatter write error is reported after the message's CQE may have been requested.
+- A context write-back error is reported as the QP broken (async event) and leaves the QP
+  running on the older context in DRAM.
+- A descriptor read error during the SQ flush walk ends the walk at that WQE: it and the WQEs
+  after it get no flush CQE in that walk.
+- The SQ flush after a fatal NAK starts at CPL_IDX, which requester retransmission writes
+  through its own context write queue as it sends the error report; that the flush's context
+  read comes after this write is not enforced, only made likely by the error controller's two
+  context round trips before its kick.
+- A scatter write error holds the DMA retirement pointer until the completion unit knows it, and
+  the queue's next responder CQE then carries the error; a Write without immediate has no CQE
+  of its own, so the mark goes to the next one (the completion unit chapter, Scatter write
+  errors). No top-level test returns a scatter write error yet; the DMA unit bench holds and
+  acknowledges them against its checker.
 - A signaled raw frame's CQE is requested with its header, before its payload is gathered.
 - DRR shares are exact only when the quantum is large against a burst.
 - Nothing has been synthesized or timed yet; the 400 MHz pipelining is argued, not measured.
