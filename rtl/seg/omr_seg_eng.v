@@ -381,6 +381,13 @@ module omr_seg_eng #(
     firstp_next = firstp_reg;
     if (hdr_go) begin
       npsn_next = npsn_reg + psn_adv;
+      // The replay count falls by the PSNs each packet uses: packets past the high-water PSN
+      // are first copies and carry no retransmission flag.
+      if (rpl_reg > psn_adv) begin
+        rpl_next = rpl_reg - psn_adv;
+      end else begin
+        rpl_next = {`OMR_PSN_W{1'b0}};
+      end
       burst_next = burst_reg - 9'd1;
       pkts_next = pkts_reg + 8'd1;
       bytes_next  = bytes_reg + {{(`OMR_MLEN_W - PAY_W) {1'b0}}, pay_reg} +
