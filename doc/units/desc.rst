@@ -75,9 +75,20 @@ A request (queue, index, producer index, ring base and size, tag) is, in P1:
 * else a **claim or replay**: the cell restarts at ``i`` for the queue (owner, generation + 1,
   ``start = end = fend = i``) and the request waits in a pending entry.
 
-Every request sets ``start = i``. It then refills when the block it asked for is neither cached
+Every request sets ``start = i``, except a continuation request: one for the block right after
+the previous request's (``i = start + lag + 1``) sets ``start = i - 1`` and keeps the previous
+block (the record's ``lag`` bit says so; the previous request's index is ``start + lag``). The
+segmenter and the responder ask for a WQE's blocks in order, control block first, and the
+responder reads the receive WQE again for every packet of a Send; without the kept block a
+two-block WQE's control block would be freed by the request of its continuation block, and each
+later packet's request for it would restart the window from DRAM (a refill round trip per
+packet, which at line rate filled the receiver's RX buffer in the Send tests). The refill room is
+then ``SLOTS - (fend - start)`` as before, so ``fend - start <= SLOTS`` holds. A WQE of three or
+more blocks still loses its control block to its third block's request. A request then
+refills when the block it asked for is neither cached
 nor in flight (``i == fend``: mandatory) or when fewer than ``SQ_THRESH`` / ``RQ_THRESH`` blocks
-are cached or in flight at or after ``i``: ``n = min(SLOTS - (fend - i), pi - fend)`` blocks from
+are cached or in flight at or after ``i``: ``n = min(SLOTS - (fend - start), pi - fend)`` blocks
+from
 ``fend`` (``pi - fend`` taken as zero when not in 1 .. 2^15 - 1; a mandatory refill fetches one
 block even past the producer index), and ``fend += n``. A request is taken only while the array
 has a free pending entry and room for a refill command, so the decision never stalls.

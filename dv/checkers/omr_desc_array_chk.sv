@@ -2,7 +2,8 @@
 // The record RAM's read and write never share a cycle (operations alternate), the source
 // grant is one-hot, pending entries and refill commands are added only with room, a landing
 // block is released only while it is offered, and the window invariants of the record hold
-// after every request (start at the request, fill end at most SLOTS blocks past the start).
+// after every request (start at the request, or one block before it when the request kept the
+// previous block, and the fill end at most SLOTS blocks past the start).
 module omr_desc_array_chk #(
     parameter int SLOTS = 8,
     parameter int PEND  = 16
@@ -23,6 +24,7 @@ module omr_desc_array_chk #(
     input logic                      is_req,
     input logic [              15:0] p1_idx,
     input logic [              15:0] rec_wr_start,
+    input logic                      rec_wr_lag,
     input logic [              15:0] rec_wr_fend
 );
 
@@ -52,7 +54,8 @@ module omr_desc_array_chk #(
 
   a_window :
   assert property (@(posedge clk) disable iff (rst)
-      is_req |-> rec_wr_start == p1_idx && 32'(16'(rec_wr_fend - rec_wr_start)) <= SLOTS)
+      is_req |-> 16'(rec_wr_start + 16'(rec_wr_lag)) == p1_idx &&
+          32'(16'(rec_wr_fend - rec_wr_start)) <= SLOTS)
   else
     $error(
         "omr_desc_array_chk: window start %0d fill end %0d after request %0d",
@@ -83,5 +86,6 @@ bind omr_desc_array omr_desc_array_chk #(
     .is_req      (is_req),
     .p1_idx      (p1_idx),
     .rec_wr_start(rec_wr[R_START+:16]),
+    .rec_wr_lag  (rec_wr[R_LAG]),
     .rec_wr_fend (rec_wr[R_FEND+:16])
 );

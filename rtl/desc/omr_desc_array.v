@@ -2,7 +2,8 @@
 // Function: CELLS cells of SLOTS 64-byte blocks; a queue uses cell qid mod CELLS, owner tag
 //   qid / CELLS. A cell record (valid, owner, generation, window start, end, fill end) makes
 //   each cell a ring window: blocks [start, end) are cached, [end, fend) are being refilled.
-//   A request for index idx moves start to idx (frees the blocks before it) and is a hit
+//   A request for index idx moves start to idx (frees the blocks before it; a request for the
+//   block right after the previous request's keeps that block too) and is a hit
 //   (answered from the cell), waits for an in-flight block (pending entry, answered when the
 //   block lands), or restarts the window at idx for its queue (claim or replay, a new
 //   generation). A request refills when fewer than cfg_thresh blocks are ahead of idx, or must
@@ -99,7 +100,10 @@ module omr_desc_array #(
   localparam R_START = R_GEN + GEN_W;
   localparam R_END = R_START + IW;
   localparam R_FEND = R_END + IW;
-  localparam REC_W = R_FEND + IW;
+  // Set when start is one block before the last requested index (a continuation request kept
+  // the block before it).
+  localparam R_LAG = R_FEND + IW;
+  localparam REC_W = R_LAG + 1;
   localparam CMD_W = QID_W + GEN_W + IW + N_W + `OMR_ADDR_W + `OMR_CX_RING_LOG_W;
   // Operations and the round-robin order of their sources.
   localparam OP_REQ = 0;
@@ -229,6 +233,7 @@ module omr_desc_array #(
   wire [        IW-1:0] r_start;
   wire [        IW-1:0] r_end;
   wire [        IW-1:0] r_fend;
+  wire                  r_lag;
   wire [     OWN_W-1:0] own_tag;
   wire [    CELL_W-1:0] p1_cell;
   wire                  mine;
@@ -252,6 +257,7 @@ module omr_desc_array #(
   assign r_start = rec_rd[R_START+:IW];
   assign r_end   = rec_rd[R_END+:IW];
   assign r_fend  = rec_rd[R_FEND+:IW];
+  assign r_lag   = rec_rd[R_LAG];
   assign own_tag = p1_qid[QID_W-1:CELL_W];
   assign p1_cell = p1_qid[CELL_W-1:0];
   assign mine    = r_ov && (r_own == own_tag);
@@ -274,29 +280,38 @@ module omr_desc_array #(
   wire [ IW-1:0] ahead;
   wire [ IW-1:0] work;
   wire           mand;
+  wire           cont;
+  wire [ IW-1:0] start_new;
   reg  [N_W-1:0] room;
   reg  [N_W-1:0] n0;
   wire [N_W-1:0] n_fill;
   wire           want;
   wire           refill;
 
-  assign cnt_ok = (cnt <= SLOTS_I);
-  assign in_win = mine && cnt_ok && (d_s < cnt) && !pq_match;
+  assign cnt_ok    = (cnt <= SLOTS_I);
+  assign in_win    = mine && cnt_ok && (d_s < cnt) && !pq_match;
   // In flight: idx in [end, fend], not before the window start (a request before the start is
   // a replay: its block would land before those of waiting requests issued earlier). Blocks in
   // [end, start) are still in flight but already freed; they land into slots no live block
   // uses (fend - start stays at most SLOTS). Distances are serial: below 2^15.
-  assign in_fly = mine && !in_win && !d_s[IW-1] && !fl[IW-1] && (d_e <= fl);
-  assign claim  = !in_win && !in_fly;
-  assign fend0  = claim ? p1_idx : r_fend;
-  assign ahead  = fend0 - p1_idx;
-  assign work   = p1_pi - fend0;
-  assign mand   = !in_win && (fend0 == p1_idx);
+  assign in_fly    = mine && !in_win && !d_s[IW-1] && !fl[IW-1] && (d_e <= fl);
+  assign claim     = !in_win && !in_fly;
+  assign fend0     = claim ? p1_idx : r_fend;
+  assign ahead     = fend0 - p1_idx;
+  assign work      = p1_pi - fend0;
+  assign mand      = !in_win && (fend0 == p1_idx);
+  // A continuation request (the block right after the previous request's, as the segmenter
+  // and the responder ask for a WQE's blocks) keeps the previous block: a requester that walks
+  // a two-block WQE once per packet then finds its control block again instead of restarting
+  // the window from DRAM. The previous request's index is start + lag. The kept block stays
+  // inside the SLOTS bound: start was at most idx - 1, so ahead is at most SLOTS - 1 here.
+  assign cont      = mine && !claim && (d_s == {{(IW - 1) {1'b0}}, r_lag} + 1'b1);
+  assign start_new = cont ? p1_idx - 1'b1 : p1_idx;
 
   // Room in the cell after this request (ahead is at most SLOTS) and blocks posted beyond the
   // fill end (work in 1 .. 2^15-1; zero or negative: none).
   always @* begin
-    room = SLOTS_N - ahead[N_W-1:0];
+    room = SLOTS_N - ahead[N_W-1:0] - {{(N_W - 1) {1'b0}}, cont};
     if (work[IW-1] || work == {IW{1'b0}}) begin
       n0 = {N_W{1'b0}};
     end else if (work < {{(IW - N_W) {1'b0}}, room}) begin
@@ -330,7 +345,7 @@ module omr_desc_array #(
   wire p_inst;
 
   assign p_app  = mine && (p1_idx == r_end) && (r_fend == r_end) && (cnt < SLOTS_I);
-  assign p_idle = !r_ov || ((r_fend == r_end) && (r_start == r_end));
+  assign p_idle = !r_ov || ((r_fend == r_end) && (r_start + {{(IW - 1) {1'b0}}, r_lag} == r_end));
   assign p_clm  = !p_app && p_idle;
   assign p_inst = is_push && !pc_match && (p_app || p_clm);
 
@@ -345,7 +360,8 @@ module omr_desc_array #(
       rec_we               = 1'b1;
       rec_wr[R_OV]         = 1'b1;
       rec_wr[R_OWN+:OWN_W] = own_tag;
-      rec_wr[R_START+:IW]  = p1_idx;
+      rec_wr[R_START+:IW]  = start_new;
+      rec_wr[R_LAG]        = cont;
       rec_wr[R_FEND+:IW]   = fend0 + (refill ? {{(IW - N_W) {1'b0}}, n_fill} : {IW{1'b0}});
       if (claim) begin
         rec_wr[R_GEN+:GEN_W] = r_gen + 1'b1;
@@ -371,6 +387,7 @@ module omr_desc_array #(
         rec_wr[R_OWN+:OWN_W] = own_tag;
         rec_wr[R_GEN+:GEN_W] = r_gen + 1'b1;
         rec_wr[R_START+:IW]  = p1_idx;
+        rec_wr[R_LAG]        = 1'b0;
       end
     end
   end
