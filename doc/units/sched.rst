@@ -73,7 +73,7 @@ table read         producer index, burst, class and state into ``QT_RESULT``
 A doorbell that lands while its queue is in service only updates the producer index; the
 scheduler alone compares it with the reported consumer index, so the doorbell is never lost. A
 queue is enqueued only when it becomes active or when its service ends, and dispatched only out
-of its class queue, so it is never dispatched twice at once. A kick during a service (window
+of its class queue or by the bypass below, so it is never dispatched twice at once. A kick during a service (window
 progress or a rewind while the segmenter still saw the old window) is remembered in the kick
 bit, so the window-full report of that service does not park the queue for good. No tokens
 re-queues the queue at the tail (busy retry: the next service refills the bucket from the
@@ -100,9 +100,24 @@ index and burst are read in that cycle, and the dispatch enters a 4-entry FIFO t
 (room and the credit are checked before the dequeue). One dispatch every two cycles at most.
 Freeze (``CTRL[0]``) stops dequeues; a write of ``CTRL[1]`` allows exactly one while frozen.
 
-Latency: a doorbell of an idle queue is enqueued two cycles after the table took it from the
-FIFO, and its dispatch is at the dispatch FIFO's output about seven cycles after that table
-operation when its class has the turn.
+Idle-class bypass: a table decision that would enqueue a queue (doorbell of an idle queue,
+report with work left, kick, enable) skips the class queue when that class holds no queue and
+no enqueue is landing, its deficit is positive, dispatch is allowed (credit, FIFO room, not
+frozen or stepping) and the dispatch read stage is free in that phase-1 cycle (no dequeue and no
+class-queue answer). The queue's producer index and burst are then read in the decision cycle
+itself (the doorbell wrote the index in the cycle before) and the dispatch enters the FIFO the
+next cycle, through the same read stage as a dequeued queue. A bypass counts as the class's
+dispatch (credit, charge at its report); only the turn order of DRR is not consulted, as the
+class has nothing waiting. A class with queues waiting never bypasses, so the round-robin within
+it is kept.
+
+Latency: with the bypass, a doorbell of an idle queue is at the dispatch FIFO's output three
+cycles after the table took it from the doorbell FIFO (decision, producer-index read, FIFO
+output), four when it waited one cycle for a phase-0 cycle; the doorbell FIFO passes a word to
+its output in one cycle when it is empty. Without the bypass (its class has queues waiting) the
+queue is enqueued two cycles after the table took it and dispatched about seven cycles after
+that when its class has the turn. These are the design's figures; the end-to-end latency that
+includes them is measured by the ``e2e_write1_*`` tests (``doorbell_to_tx``).
 
 Registers (block 0x001000)
 --------------------------
@@ -152,7 +167,8 @@ Checkers
 reports only for queues in service, at most eight outstanding, register answers within 64
 cycles), ``omr_sched_tab_chk`` (phase discipline of the single-port tables, one-hot grant),
 ``omr_sched_drr_chk`` (enqueues always accepted, dequeues only of classes with queues and a
-positive deficit, never an empty answer, dispatch FIFO room, credits).
+positive deficit, never an empty answer, dispatch FIFO room, credits, a bypass only where
+allowed and never beside a dequeue or a class-queue answer).
 
 Not built and limits
 --------------------

@@ -1,8 +1,9 @@
 // omr_sched_drr_chk: bound checker of omr_sched_drr (class queues and deficit round-robin).
 // Enqueues always find a slot, a class is dequeued only while it holds queues and its
 // response is never empty, the dispatch FIFO is pushed only with room, the credit count stays
-// within OMR_SCHED_AHEAD, and a dequeue happens only with a positive deficit and unfrozen (or
-// stepping).
+// within OMR_SCHED_AHEAD, a dequeue happens only with a positive deficit and unfrozen (or
+// stepping), and a class-list bypass only where allowed, never with a dequeue or a list
+// response in the same cycle.
 module omr_sched_drr_chk (
     input logic       clk,
     input logic       rst,
@@ -18,7 +19,10 @@ module omr_sched_drr_chk (
     input logic [1:0] fly_reg,
     input logic [7:0] ahead_reg,
     input logic       freeze,
-    input logic       step_reg
+    input logic       step_reg,
+    input logic       byp_valid,
+    input logic [1:0] byp_cls,
+    input logic [3:0] byp_ok
 );
 
   localparam int AHEAD = 8;
@@ -48,6 +52,11 @@ module omr_sched_drr_chk (
   assert property (@(posedge clk) disable iff (rst) 32'(ahead_reg) <= AHEAD)
   else $error("omr_sched_drr_chk: %0d dispatches outstanding", ahead_reg);
 
+  a_byp :
+  assert property (@(posedge clk) disable iff (rst)
+      byp_valid |-> byp_ok[byp_cls] && !deq_go && !rsp_valid)
+  else $error("omr_sched_drr_chk: class-list bypass of class %0d not allowed", byp_cls);
+
 endmodule
 
 bind omr_sched_drr omr_sched_drr_chk u_omr_sched_drr_chk (
@@ -65,5 +74,8 @@ bind omr_sched_drr omr_sched_drr_chk u_omr_sched_drr_chk (
     .fly_reg  (fly_reg),
     .ahead_reg(ahead_reg),
     .freeze   (freeze),
-    .step_reg (step_reg)
+    .step_reg (step_reg),
+    .byp_valid(byp_valid),
+    .byp_cls  (byp_cls),
+    .byp_ok   (byp_ok)
 );

@@ -262,6 +262,10 @@ module omr_sched #(
   wire [            1:0] chg_cls;
   wire [`OMR_MLEN_W-1:0] chg_bytes;
   wire                   rpt_done;
+  wire [            3:0] byp_ok;
+  wire                   byp_valid;
+  wire [            1:0] byp_cls;
+  wire [      QID_W-1:0] byp_qid;
   wire                   ev_db;
   wire                   ev_coal;
   wire [            4:0] ev_rpt;
@@ -307,6 +311,10 @@ module omr_sched #(
       .dr_qid     (dr_qid),
       .dr_pi      (dr_pi),
       .dr_burst   (dr_burst),
+      .byp_ok     (byp_ok),
+      .byp_valid  (byp_valid),
+      .byp_cls    (byp_cls),
+      .byp_qid    (byp_qid),
       .enq_valid  (enq_valid),
       .enq_cls    (enq_cls),
       .enq_qid    (enq_qid),
@@ -338,6 +346,10 @@ module omr_sched #(
       .chg_cls    (chg_cls),
       .chg_bytes  (chg_bytes),
       .rpt_done   (rpt_done),
+      .byp_ok     (byp_ok),
+      .byp_valid  (byp_valid),
+      .byp_cls    (byp_cls),
+      .byp_qid    (byp_qid),
       .dr_en      (dr_en),
       .dr_qid     (dr_qid),
       .dr_pi      (dr_pi),

@@ -7,7 +7,9 @@
 //   to the dispatch FIFO; at most OMR_SCHED_AHEAD dispatches are outstanding (credit returned
 //   by each report). Freeze stops dispatch; a step allows one dispatch while frozen.
 // Latency: dequeue (phase 1) to dispatch FIFO push three cycles (class queue two, producer
-//   index read one); one dispatch every two cycles.
+//   index read one); one dispatch every two cycles. A queue of a class whose list is empty
+//   bypasses the list (byp_*, from the table's decision): producer-index read in that phase-1
+//   cycle, FIFO push the next cycle.
 // Handshakes: m_dsp valid/ready from the dispatch FIFO; enq/chg/rpt_done strobes from the
 //   table pipeline; the producer-index read (dr_*) in phase-1 cycles only.
 // Timing: a deficit is charged in phase-0 cycles (the table's charge strobe) and gains its
@@ -30,6 +32,11 @@ module omr_sched_drr #(
     input  wire [            1:0] chg_cls,      // class
     input  wire [`OMR_MLEN_W-1:0] chg_bytes,    // bytes
     input  wire                   rpt_done,     // a dispatch credit returns
+    // class-list bypass
+    output wire [            3:0] byp_ok,       // per class: an enqueue may bypass the list
+    input  wire                   byp_valid,    // a queue bypasses its class list
+    input  wire [            1:0] byp_cls,      // its class
+    input  wire [      QID_W-1:0] byp_qid,      // the queue
     // producer-index read
     output wire                   dr_en,        // read enable (phase 1)
     output wire [      QID_W-1:0] dr_qid,       // queue
@@ -133,6 +140,7 @@ module omr_sched_drr #(
   reg  [      7:0] ahead_reg;
   reg  [      1:0] fly_reg;
   wire             deq_go;
+  wire             dsp_go;
   wire [      2:0] out_count;
   wire             out_room;
 
@@ -161,9 +169,9 @@ module omr_sched_drr #(
   always @(posedge clk) begin
     if (rst) begin
       ahead_reg <= 8'd0;
-    end else if (deq_go && !rpt_done) begin
+    end else if (dsp_go && !rpt_done) begin
       ahead_reg <= ahead_reg + 8'd1;
-    end else if (rpt_done && !deq_go) begin
+    end else if (rpt_done && !dsp_go) begin
       ahead_reg <= ahead_reg - 8'd1;
     end
   end
@@ -195,6 +203,20 @@ module omr_sched_drr #(
   assign chg_amt = (chg_bytes > {8'd0, CHG_MAX}) ? CHG_MAX : chg_bytes[Q_W-1:0];
 
   assign deq_valid = phase && may && cur_has && cur_pos;
+  // A dispatch is a list dequeue or a bypass; never both in one cycle (the bypass waits for a
+  // cycle without dequeue and without a list response, which use the same read stage).
+  assign dsp_go = deq_go || byp_valid;
+
+  // Bypass: the class list is empty (no entry and no enqueue landing), the class may take a
+  // turn (positive deficit), dispatch is allowed, and the read stage is free this cycle.
+  genvar gb;
+  generate
+    for (gb = 0; gb < NCLS; gb = gb + 1) begin : g_byp
+      localparam [1:0] CLS = gb;
+      assign byp_ok[gb] = phase && may && !deq_valid && !rsp_valid &&
+          (cnt_reg[gb] == {CNT_W{1'b0}}) && !(enq_valid && enq_cls == CLS) && (def_reg[gb] > 0);
+    end
+  endgenerate
 
   always @* begin
     deq_cls = cur_reg;
@@ -246,7 +268,7 @@ module omr_sched_drr #(
       step_reg <= 1'b0;
     end else if (step) begin
       step_reg <= 1'b1;
-    end else if (deq_go && freeze) begin
+    end else if (dsp_go && freeze) begin
       step_reg <= 1'b0;
     end
   end
@@ -263,21 +285,21 @@ module omr_sched_drr #(
   wire [DSP_W-1:0] out_data;
   wire             out_ready;
 
-  assign dr_en  = rsp_valid;
-  assign dr_qid = rsp_qid;
+  assign dr_en  = rsp_valid || byp_valid;
+  assign dr_qid = byp_valid ? byp_qid : rsp_qid;
 
   always @(posedge clk) begin
     if (rst) begin
       rd_v_reg <= 1'b0;
     end else begin
-      rd_v_reg <= rsp_valid;
+      rd_v_reg <= rsp_valid || byp_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (rsp_valid) begin
-      rd_qid_reg <= rsp_qid;
-      rd_cls_reg <= rsp_cls;
+    if (rsp_valid || byp_valid) begin
+      rd_qid_reg <= byp_valid ? byp_qid : rsp_qid;
+      rd_cls_reg <= byp_valid ? byp_cls : rsp_cls;
     end
   end
 
@@ -285,9 +307,9 @@ module omr_sched_drr #(
   always @(posedge clk) begin
     if (rst) begin
       fly_reg <= 2'd0;
-    end else if (deq_go && !rd_v_reg) begin
+    end else if (dsp_go && !rd_v_reg) begin
       fly_reg <= fly_reg + 2'd1;
-    end else if (rd_v_reg && !deq_go) begin
+    end else if (rd_v_reg && !dsp_go) begin
       fly_reg <= fly_reg - 2'd1;
     end
   end
@@ -325,7 +347,7 @@ module omr_sched_drr #(
     if (rst) begin
       ev_dsp <= 4'd0;
     end else begin
-      ev_dsp <= deq_go ? (4'd1 << cur_reg) : 4'd0;
+      ev_dsp <= deq_go ? (4'd1 << cur_reg) : byp_valid ? (4'd1 << byp_cls) : 4'd0;
     end
   end
 

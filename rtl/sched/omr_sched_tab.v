@@ -5,8 +5,9 @@
 //   at a time from round-robin over doorbells, reports, kicks, error kicks and queue table
 //   commands: read in a phase-0 cycle, decide and write back in the next (phase-1) cycle. The
 //   decision may enqueue the queue in its class list (enq_*, one cycle later), charge its class
-//   (chg_*) and return a dispatch credit (rpt_done). Phase-1 cycles leave the producer-index
-//   RAM to the dispatch read port (dr_*).
+//   (chg_*) and return a dispatch credit (rpt_done). A queue to enqueue whose class list is
+//   empty and may dispatch now (byp_ok) bypasses the list: it goes straight to the dispatch
+//   read (byp_*). Phase-1 cycles leave the producer-index RAM to the dispatch read port (dr_*).
 // Latency: an operation completes two cycles after it is taken; one every two cycles.
 // Handshakes: sources valid/ready (ready in the phase-0 cycle that takes them); dr_en only in
 //   phase-1 cycles, data the next cycle; enq_valid and chg_valid are strobes (the class lists
@@ -56,6 +57,11 @@ module omr_sched_tab #(
     input  wire [      QID_W-1:0] dr_qid,       // queue
     output wire [ `OMR_IDX_W-1:0] dr_pi,        // producer index, next cycle
     output wire [            7:0] dr_burst,     // burst, next cycle
+    // class-list bypass (phase-1 cycles)
+    input  wire [            3:0] byp_ok,       // per class: list empty, dispatch allowed now
+    output wire                   byp_valid,    // dispatch this queue without the list
+    output wire [            1:0] byp_cls,      // its class
+    output wire [      QID_W-1:0] byp_qid,      // the queue
     // results
     output reg                    enq_valid,    // enqueue in a class list
     output reg  [            1:0] enq_cls,      // class
@@ -324,6 +330,13 @@ module omr_sched_tab #(
     end
   end
 
+  // A queue whose class list is empty skips the list (the idle-class bypass of the dispatch
+  // latency budget); the dispatch side then reads its producer index in this phase-1 cycle,
+  // after the doorbell's write of the previous cycle.
+  assign byp_valid = enq && byp_ok[st_wr[S_CLS+:2]];
+  assign byp_cls   = st_wr[S_CLS+:2];
+  assign byp_qid   = p1_qid;
+
   // Results, one cycle after the decision.
   always @(posedge clk) begin
     if (rst) begin
@@ -332,7 +345,7 @@ module omr_sched_tab #(
       rpt_done  <= 1'b0;
       qt_done   <= 1'b0;
     end else begin
-      enq_valid <= enq;
+      enq_valid <= enq && !byp_valid;
       chg_valid <= is_rpt;
       rpt_done  <= is_rpt;
       qt_done   <= is_qt;
