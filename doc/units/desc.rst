@@ -35,7 +35,7 @@ Cells and records
 -----------------
 
 Queue ``q`` uses cell ``q mod CELLS``; the owner tag is ``q / CELLS``. Each cell's record, in a
-single-port RAM of ``CELLS`` entries, holds valid, owner, generation and three block indices
+two-port RAM of ``CELLS`` entries, holds valid, owner, generation and three block indices
 (16-bit ring indices, serial arithmetic):
 
 ``start``
@@ -55,13 +55,21 @@ After reset a sweep writes every record invalid (``CELLS`` cycles, ``init_done``
 Pipeline
 --------
 
-One operation every two cycles from round-robin over requests, landing blocks, pushes and
-debug reads: P0 reads the record, P1 decides, writes the record and reads or writes the block
-RAM, P2 answers. The record RAM is single-port (the RAM rule of the architecture), so an
-operation's read and write take alternate cycles; no forwarding is needed, as the next operation
-reads after the write. A request hit is answered three cycles after it is taken. At the 64-byte
-Write target (one WQE block per packet, one packet every five cycles) an array needs one request
-and one landing per five cycles, 0.4 operations per cycle of its 0.5.
+One operation per cycle from round-robin over requests, landing blocks, pushes and debug reads:
+P0 reads the record, P1 decides, writes the record and reads or writes the block RAM, P2
+answers. The record array is a two-port (1R1W) RAM: the next operation's P0 read shares the
+cycle with the current one's P1 write, and when both are the same cell the written record is
+forwarded to the next operation (a register loaded in P0, selected in P1), so the RAM's
+behaviour on a read of the address being written does not matter. A landing block is not taken
+in the cycle after another landing (that block may have to pass again, below); a request is
+taken only while two pending entries and two refill-command entries (of four) are free, as the
+operation in P1 may take one of each; both checks use registered counts. A landing answer is
+held in a P2 register (the P1 registers belong to the next operation by then). A request hit is
+answered three cycles after it is taken. At the 64-byte Write target (one WQE block per packet,
+one packet every five cycles) an array needs one request and one landing per five cycles, 0.4
+operations per cycle of its one. With one operation every two cycles (the single-port record
+array before) that was 0.4 of 0.5, and ``rc_perf_rate_enc`` measured 5.098 core cycles per
+frame, above the target of 5.
 
 Requests
 --------
@@ -182,7 +190,7 @@ Checkers
 
 ``dv/checkers/omr_desc_chk.sv`` (ports: channel rules, never more responses than requests, DMA
 reads of whole blocks within 4 KB and at most 1 KB, register answers), ``omr_desc_array_chk``
-(record read and write never in one cycle, one-hot source grant, pending entries and refill
+(no operation during the reset sweep, no landing right after a landing, one-hot source grant, pending entries and refill
 commands only with room, window invariants after every request), ``omr_desc_pend_chk`` (entries a
 compact prefix of the table, no add and remove in one cycle), ``omr_desc_fill_chk`` (beats per
 read, landing register never overwritten, one error report at a time).

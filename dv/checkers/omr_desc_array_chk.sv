@@ -1,5 +1,5 @@
 // omr_desc_array_chk: bound checker of omr_desc_array (one descriptor cell array).
-// The record RAM's read and write never share a cycle (operations alternate), the source
+// No landing is taken while a landing is in P1 (a block may pass again), the source
 // grant is one-hot, pending entries and refill commands are added only with room, a landing
 // block is released only while it is offered, and the window invariants of the record hold
 // after every request (start at the request, or one block before it when the request kept the
@@ -13,6 +13,7 @@ module omr_desc_array_chk #(
     input logic                      init_reg,
     input logic                      p0_go,
     input logic                      p1_v_reg,
+    input logic                      land_p1,
     input logic                      rec_we,
     input logic [               3:0] src_gnt,
     input logic                      pend_add,
@@ -28,9 +29,13 @@ module omr_desc_array_chk #(
     input logic [              15:0] rec_wr_fend
 );
 
-  a_alternate :
-  assert property (@(posedge clk) disable iff (rst) !(p0_go && (p1_v_reg || init_reg)))
-  else $error("omr_desc_array_chk: record RAM read in a write cycle");
+  a_no_init_op :
+  assert property (@(posedge clk) disable iff (rst) !(p0_go && init_reg))
+  else $error("omr_desc_array_chk: operation taken during the reset sweep");
+
+  a_land_spacing :
+  assert property (@(posedge clk) disable iff (rst) !(p0_go && src_gnt[1] && land_p1))
+  else $error("omr_desc_array_chk: landing taken while a landing is in P1");
 
   a_write_p1 :
   assert property (@(posedge clk) disable iff (rst) rec_we |-> p1_v_reg)
@@ -75,6 +80,7 @@ bind omr_desc_array omr_desc_array_chk #(
     .init_reg    (init_reg),
     .p0_go       (p0_go),
     .p1_v_reg    (p1_v_reg),
+    .land_p1     (land_p1),
     .rec_we      (rec_we),
     .src_gnt     (src_gnt),
     .pend_add    (pend_add),

@@ -12,8 +12,10 @@
 //   else it is counted stale. A push installs a block at the window end, or claims an idle
 //   cell. A debug read returns a cell's record and one block.
 // Latency: P0 reads the record, P1 decides and writes record and block RAMs, P2 answers (a
-//   request hit three cycles after acceptance). One operation every two cycles: the record RAM
-//   is single-port and each operation reads then writes it.
+//   request hit three cycles after acceptance). One operation per cycle: the record RAM is a
+//   two-port (1R1W) array, read in P0 while the previous operation writes in P1, and a record
+//   written in the cycle it is read is forwarded. A landing is not taken while one is in P1 (a
+//   block answering several waiting requests passes again).
 // Handshakes: s_req, s_push, s_dbg valid/ready; s_land is a peek with s_land_pop; m_rsp and
 //   m_dbg have no ready; m_cmd valid/ready (space checked before a request is taken).
 `include "omr_defs.vh"
@@ -166,17 +168,25 @@ module omr_desc_array #(
   reg  [            SLOT_W-1:0] p1_slot;
   reg                           land_rep_reg;
   wire                          cmd_room;
+  wire [                   2:0] cmd_count;
+  wire                          land_p1;
+  reg                           fwd_v_reg;
+  reg  [        `OMR_BLK_W-1:0] rsp_data_reg;
   wire [                   3:0] src_req;
   wire [                   3:0] src_gnt;
   wire [                   1:0] src_idx;
   wire                          p0_go;
   wire [            CELL_W-1:0] p0_cell;
 
-  assign src_req[OP_REQ]  = s_req_valid && cmd_room && (pend_count < PEND[PC_W-1:0]);
-  assign src_req[OP_LAND] = s_land_valid;
+  // A request taken now may add a pending entry and a refill command one cycle after the
+  // operation in P1 did: both need room for two (registered counts, no path from P1).
+  assign land_p1 = p1_v_reg && (p1_op == OP_LAND);
+  assign src_req[OP_REQ]  = s_req_valid && (cmd_count <= 3'd2) &&
+      ({1'b0, pend_count} + 1'b1 < {1'b0, PEND[PC_W-1:0]});
+  assign src_req[OP_LAND] = s_land_valid && !land_p1;
   assign src_req[OP_PUSH] = s_push_valid && (PUSH_EN != 0);
-  assign src_req[OP_DBG]  = s_dbg_valid;
-  assign p0_go            = !init_reg && !p1_v_reg && (src_req != 4'd0);
+  assign src_req[OP_DBG] = s_dbg_valid;
+  assign p0_go = !init_reg && (src_req != 4'd0);
 
   omr_rr_arb #(
       .N(4)
@@ -227,6 +237,8 @@ module omr_desc_array #(
   // P1: decision.
   // ------------------------------------------------------------------------------------------
   wire [     REC_W-1:0] rec_rd;
+  wire [     REC_W-1:0] rec_cur;
+  reg  [     REC_W-1:0] fwd_rec_reg;
   wire                  r_ov;
   wire [     OWN_W-1:0] r_own;
   wire [     GEN_W-1:0] r_gen;
@@ -251,13 +263,16 @@ module omr_desc_array #(
   wire                  is_push;
   wire                  is_dbg;
 
-  assign r_ov    = rec_rd[R_OV];
-  assign r_own   = rec_rd[R_OWN+:OWN_W];
-  assign r_gen   = rec_rd[R_GEN+:GEN_W];
-  assign r_start = rec_rd[R_START+:IW];
-  assign r_end   = rec_rd[R_END+:IW];
-  assign r_fend  = rec_rd[R_FEND+:IW];
-  assign r_lag   = rec_rd[R_LAG];
+  // The record of this operation: from the RAM, or forwarded when the previous operation wrote
+  // the same cell in the cycle this one read it.
+  assign rec_cur = fwd_v_reg ? fwd_rec_reg : rec_rd;
+  assign r_ov    = rec_cur[R_OV];
+  assign r_own   = rec_cur[R_OWN+:OWN_W];
+  assign r_gen   = rec_cur[R_GEN+:GEN_W];
+  assign r_start = rec_cur[R_START+:IW];
+  assign r_end   = rec_cur[R_END+:IW];
+  assign r_fend  = rec_cur[R_FEND+:IW];
+  assign r_lag   = rec_cur[R_LAG];
   assign own_tag = p1_qid[QID_W-1:CELL_W];
   assign p1_cell = p1_qid[CELL_W-1:0];
   assign mine    = r_ov && (r_own == own_tag);
@@ -355,7 +370,7 @@ module omr_desc_array #(
 
   always @* begin
     rec_we = 1'b0;
-    rec_wr = rec_rd;
+    rec_wr = rec_cur;
     if (is_req) begin
       rec_we               = 1'b1;
       rec_wr[R_OV]         = 1'b1;
@@ -392,19 +407,35 @@ module omr_desc_array #(
     end
   end
 
-  omr_ram_1rw #(
+  omr_ram_1r1w #(
       .WIDTH(REC_W),
       .DEPTH(CELLS),
       .LANES(1)
   ) u_rec_ram (
-      .clk  (clk),
-      .en   (init_reg || p0_go || rec_we),
-      .we   (init_reg || rec_we),
-      .wmask(1'b1),
-      .addr (init_reg ? init_cell_reg : rec_we ? p1_cell : p0_cell),
-      .wdata(init_reg ? {REC_W{1'b0}} : rec_wr),
-      .rdata(rec_rd)
+      .clk    (clk),
+      .wr_en  (init_reg || rec_we),
+      .wr_mask(1'b1),
+      .wr_addr(init_reg ? init_cell_reg : p1_cell),
+      .wr_data(init_reg ? {REC_W{1'b0}} : rec_wr),
+      .rd_en  (p0_go),
+      .rd_addr(p0_cell),
+      .rd_data(rec_rd)
   );
+
+  // Forwarding: the operation read in this cycle's P0 sees the record P1 writes now.
+  always @(posedge clk) begin
+    if (rst) begin
+      fwd_v_reg <= 1'b0;
+    end else if (p0_go) begin
+      fwd_v_reg <= rec_we && (p1_cell == p0_cell);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p0_go) begin
+      fwd_rec_reg <= rec_wr;
+    end
+  end
 
   // Pending requests.
   wire pend_add;
@@ -480,11 +511,10 @@ module omr_desc_array #(
 
   assign cmd_word = {p1_qid, rec_wr[R_GEN+:GEN_W], fend0, n_fill, p1_base, p1_log};
 
-  // The command FIFO's registered s_ready is the room check; its count is not needed.
-  /* verilator lint_off PINCONNECTEMPTY */
+  // Four entries: a request is taken only while two are free (the operation in P1 may push).
   omr_sync_fifo #(
       .WIDTH(CMD_W),
-      .DEPTH(2)
+      .DEPTH(4)
   ) u_cmd_fifo (
       .clk    (clk),
       .rst    (rst),
@@ -494,12 +524,16 @@ module omr_desc_array #(
       .m_valid(m_cmd_valid),
       .m_ready(m_cmd_ready),
       .m_data (cmd_out),
-      .count  ()
+      .count  (cmd_count)
   );
 
-  /* verilator lint_on PINCONNECTEMPTY */
-
   assign {m_cmd_qid, m_cmd_gen, m_cmd_idx, m_cmd_n, m_cmd_base, m_cmd_log} = cmd_out;
+
+  // The FIFO's registered s_ready is implied by the count check (its checker asserts it).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_cmd;
+  assign unused_cmd = &{1'b0, cmd_room};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ------------------------------------------------------------------------------------------
   // P2: response and debug result. A hit answers from the block RAM; a waiting request from the
@@ -530,15 +564,22 @@ module omr_desc_array #(
     end
   end
 
+  // A landing block's answer is held here: the next operation overwrites the P1 registers.
+  always @(posedge clk) begin
+    if (pend_rem) begin
+      rsp_data_reg <= p1_data;
+    end
+  end
+
   always @(posedge clk) begin
     if (is_dbg) begin
-      dbg_rec_reg <= rec_rd;
+      dbg_rec_reg <= rec_cur;
     end
   end
 
   assign m_rsp_valid = rsp_v_reg;
   assign m_rsp_tag = rsp_tag_reg;
-  assign m_rsp_data = rsp_land_reg ? p1_data : blk_rd;
+  assign m_rsp_data = rsp_land_reg ? rsp_data_reg : blk_rd;
   assign m_rsp_err = rsp_err_reg;
   assign m_dbg_valid = dbg_v_reg;
   assign m_dbg_own = {
