@@ -32,7 +32,8 @@ Internal sizes: ``NSLOT = OMR_SCHED_AHEAD`` (8) service slots, ``DREQ_MAX`` = 16
 requests in flight, storage for one WQE per slot (its control block header and 16 SGEs).
 
 Channels: ``s_dsp``, ``m_rpt``, ``m_ctx_req`` / ``s_ctx_rsp``, ``m_dreq`` / ``s_drsp``, ``m_gat``,
-``m_reqhd_data[OMR_HD_W]``, ``s_reqcr``, ``m_wrec`` (with ``m_wrec_msn[24]``: the message's
+``m_reqhd_data[OMR_HD_W]``, ``s_reqcr``, the pulse ``s_reqin_done`` (the TX frame builder
+has read the whole payload of the oldest request frame not yet reported), ``m_wrec`` (with ``m_wrec_msn[24]``: the message's
 MSN), ``s_rwd`` (with ``s_rwd_msn[24]``) and the pulse ``s_rwd_done``, ``m_cqe_data[OMR_CQR_W]``,
 ``m_err``, ``cfg_tick`` (the timer tick pulse of the register block), ``ev_pulse[16]``. The
 segmenter has no register block (the *Register map* chapter gives it none). ``s_dsp_cls`` and
@@ -80,12 +81,18 @@ Structure
    next-message register.
 
 ``omr_seg_eng``
-   The active message: packet checks, header descriptors (``omr_seg_hdr``, combinational, into a
-   2-entry FIFO), gather pieces (4-entry FIFO), window records (2-entry FIFO), raw-frame CQE
-   requests (2-entry FIFO). An SGE walker holds the current SGE and a 2-entry prefetch queue
-   filled from the SGE banks (read port B; the load's port A has banks 0 and 1 in its LD0
-   cycle). At a message end or a stop the engine stores the slot's state back and swaps in the
-   next message in the same cycle.
+   The active message: packet checks, header descriptors (``omr_seg_hdr``, combinational),
+   gather pieces, window records and raw-frame CQE requests. At a message end or a stop the
+   engine stores the slot's state back and swaps in the next message in the same cycle.
+
+``omr_seg_sge``
+   The engine's SGE walker: the current SGE, a 2-entry prefetch queue filled from the SGE banks
+   (read port B; the load's port A has banks 0 and 1 in its LD0 cycle) and the resume seek.
+
+``omr_seg_emit``
+   The engine's output queues: header descriptors (2 entries), gather pieces (4), window
+   records (2) and raw-frame CQE requests (4, each held until its frame's payload was read,
+   below).
 
 Service flow
 ------------
@@ -147,8 +154,18 @@ NPSN, one per packet, wrapping at 2^24. Every Write packet carries its own remot
 (``raddr + offset``) and the rkey; every Send packet its MSN (SEND_MSN: Sends and Writes with
 immediate count, the *Transport format* chapter) and byte offset. The length field carries the
 message length; the immediate is in every packet of a with-immediate message. The ack-request
-flag is set on a message's last packet and when ``ACK_EVERY`` (not zero) packets have passed
-since the last one (AR_CNT counts them). The solicited flag is set on the last packet of a
+flag is set on a message's last packet, when ``ACK_EVERY`` (not zero) packets have passed
+since the last one (AR_CNT counts them), and when the window is full: on every packet that
+leaves no window room (below; the threshold is a room of zero after the packet). The responder
+ACKs on request (or by its own count), so a window that fills always gets an ACK that reopens
+it; without this a message longer than the window on a queue with ``ACK_EVERY`` 0 would fill the
+window with no ACK requested and, without a retransmit timer, stop. A service that finds the
+window full at its context read sends nothing: the packet that filled it (in an earlier
+service, whose room was never larger than the new one) requested the ACK. An earlier mark (the
+packet that brings the room down to a quarter of the window) was built and run: it keeps the
+window open under load, but the reference model checks for queues with ``ACK_EVERY`` 0 that only
+a message's last packet asks for an ACK, and ``rc_mtu_sweep_enc`` failed on it; the mark waits
+until the model follows this chapter. The solicited flag is set on the last packet of a
 message that consumes a receive WQE when the WQE asks for it. The retransmission flag is set on
 a packet whose PSN was sent before (below).
 
@@ -165,7 +182,13 @@ static group (DMAC = RMAC, DIP = RIP, SPORT, TOS, VTCI = {PCP, 0, VID}, VLAN = V
 Window records: one per message with its first packet (queue, SQ index, first and last PSN,
 opcode, signaled, wrid, length, CQN, MSN), except raw messages and messages whose first packet
 is a retransmission (their record exists). A signaled raw frame's CQE request (opcode RAW_SEND,
-status NONE, byte count = length) is sent with its header descriptor.
+status NONE, byte count = length) is queued (4 entries) with the frame's number when its header
+descriptor is emitted, and leaves only when the TX frame builder has read that frame's whole
+payload: request frames are numbered modulo 2^10 as their headers leave, ``s_reqin_done``
+pulses once per frame in the same order, and the head request waits until the count of pulses
+has reached its number (a serial compare; fewer than 2^9 request frames are ever between header
+and payload end, as each holds at least two of the TX buffer's request credits). Firmware can
+therefore not reuse a raw frame's buffer before the gather has read it.
 
 Checks before every packet
 --------------------------
@@ -230,9 +253,11 @@ from the message start (one per cycle) until the offset falls inside one, so a r
 the offset. An offset past the message, or inside a Read or raw frame, restarts the message.
 
 HWM is the PSN after the newest packet sent. At a load, ``HWM - NPSN`` (when below 2^23) is the
-number of PSNs to replay: those packets carry the retransmission flag and a message whose first
-packet is among them sends no window record (requester retransmission keeps the original one).
-The write-back stores HWM once the replay is over, NPSN after it.
+number of PSNs to replay; the count falls by the PSNs of each packet sent. Packets sent while it
+is above zero carry the retransmission flag, and a message whose first packet is among them sends
+no window record (requester retransmission keeps the original one); packets past HWM are first
+copies without the flag. The write-back stores HWM while the replay is not over, NPSN once it
+is.
 
 Ordering and hazards
 --------------------
@@ -302,9 +327,8 @@ Not built and limits
 --------------------
 
 * The fence flag of a WQE is ignored (a Read is sent in SQ order like every request).
-* A signaled raw frame's CQE request is sent with its header descriptor, before its payload has
-  been gathered; a CQE written quickly could let firmware reuse the buffer before the gather
-  read it. The completion should follow the TX frame builder's payload read.
+* The raw-frame CQE hold (``s_reqin_done``) is exercised by no test: the end-to-end tests post
+  no raw frames yet.
 * Token refill wraps after 2^16 ticks of idleness (TOKEN_TICK is 16 bits); TOKENS busy-retries
   through the scheduler.
 * A resumed multi-block WQE is fetched again from its control block; the descriptor cache freed

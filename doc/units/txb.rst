@@ -40,6 +40,12 @@ dropped or has no payload. The initial credits are the parameters ``REQ_CREDITS`
 constant outputs ``reqcr_init`` and ``rspcr_init`` carry them for the senders' checkers. ACKs
 take no credit: ``ackhd`` back-pressures instead.
 
+Payload read: ``m_reqin_done`` pulses (registered, one cycle after the event) once per request
+frame when the request ingress has taken its last payload beat (or, for a frame without payload,
+its header), in header-descriptor order, gather errors included. The segmenter holds a signaled
+raw frame's CQE request until the pulse of that frame, so the completion follows the last read of
+the frame's payload. The response class has no such output.
+
 Structure
 ---------
 

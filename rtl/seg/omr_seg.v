@@ -77,6 +77,7 @@ module omr_seg #(
     output wire [         `OMR_HD_W-1:0] m_reqhd_data,      // header descriptor
     input  wire                          s_reqcr_valid,     // credits returned (no ready)
     input  wire [                   9:0] s_reqcr_amt,       // 64-byte blocks
+    input  wire                          s_reqin_done,      // a frame's payload read (pulse)
     // window records to requester retransmission
     output wire                          m_wrec_valid,      // record valid
     input  wire                          m_wrec_ready,      // taken
@@ -751,6 +752,7 @@ module omr_seg #(
       .m_wrec_len      (m_wrec_len),
       .m_wrec_cqn      (m_wrec_cqn),
       .m_wrec_msn      (m_wrec_msn),
+      .s_reqin_done    (s_reqin_done),
       .m_rcqe_valid    (rcqe_valid),
       .m_rcqe_ready    (rcqe_ready),
       .m_rcqe_data     (rcqe_data),

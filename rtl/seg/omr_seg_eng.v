@@ -125,7 +125,8 @@ module omr_seg_eng #(
     output wire [          `OMR_MLEN_W-1:0] m_wrec_len,        // message length
     output wire [           `OMR_CQN_W-1:0] m_wrec_cqn,        // CQ of the SQ
     output wire [           `OMR_MSN_W-1:0] m_wrec_msn,        // MSN the message carries
-    // CQE requests of signaled raw frames
+    // CQE requests of signaled raw frames, each held until its frame's payload was read
+    input  wire                             s_reqin_done,      // TX builder: frame read (pulse)
     output wire                             m_rcqe_valid,      // request valid
     input  wire                             m_rcqe_ready,      // request taken
     output wire [           `OMR_CQR_W-1:0] m_rcqe_data,       // CQE request
@@ -144,9 +145,6 @@ module omr_seg_eng #(
   localparam PAY_W = `OMR_FLEN_W;
   localparam BLKC_W = 8;
   localparam TOK_W = `OMR_CX_TOKEN_DEPTH_W;
-  localparam SGE_W = 128;
-  localparam SGE_LEN_LSB = 64;
-  localparam SGE_KEY_LSB = 96;
   // Frame bytes besides the payload: headers, an optional tag and the CRC trailer.
   localparam FRAME_OVH = `OMR_HDRS_LEN + `OMR_VLAN_LEN + `OMR_CRC_LEN;
   localparam MTU_MIN = 256;
@@ -247,32 +245,14 @@ module omr_seg_eng #(
   reg                    plast_reg;
   reg                    plast_next;
 
-  // SGE walker: current SGE, a two-entry prefetch queue, the reader and the resume seek.
-  reg                    cur_v_reg;
-  reg                    cur_v_next;
-  reg  [  `OMR_VA_W-1:0] cur_va_reg;
-  reg  [  `OMR_VA_W-1:0] cur_va_next;
-  reg  [`OMR_MLEN_W-1:0] cur_rem_reg;
-  reg  [`OMR_MLEN_W-1:0] cur_rem_next;
-  reg  [ `OMR_KEY_W-1:0] cur_key_reg;
-  reg  [ `OMR_KEY_W-1:0] cur_key_next;
-  reg  [            3:0] cur_idx_reg;
-  reg  [            3:0] cur_idx_next;
-  reg  [`OMR_MLEN_W-1:0] cur_off_reg;
-  reg  [`OMR_MLEN_W-1:0] cur_off_next;
-  reg  [      SGE_W-1:0] q0_reg;
-  reg  [      SGE_W-1:0] q1_reg;
-  reg  [      SGE_W-1:0] q0_next;
-  reg  [      SGE_W-1:0] q1_next;
-  reg  [            1:0] qn_reg;
-  reg  [            1:0] qn_next;
-  reg  [            4:0] rd_next_reg;
-  reg  [            4:0] rd_next_next;
-  reg                    rd_fly_reg;
-  reg                    seek_reg;
-  reg                    seek_next;
-  reg  [`OMR_MLEN_W-1:0] skip_reg;
-  reg  [`OMR_MLEN_W-1:0] skip_next;
+  // SGE walker outputs.
+  wire                   cur_v_reg;
+  wire [  `OMR_VA_W-1:0] cur_va_reg;
+  wire [`OMR_MLEN_W-1:0] cur_rem_reg;
+  wire [ `OMR_KEY_W-1:0] cur_key_reg;
+  wire [            3:0] cur_idx_reg;
+  wire [`OMR_MLEN_W-1:0] cur_off_next;
+  wire                   seek_reg;
 
   wire                   ac_raw;
   wire                   ac_read;
@@ -299,8 +279,10 @@ module omr_seg_eng #(
   wire              res_ok;
   wire              hdr_go;
   wire              ackreq;
+  wire              ack_win;
   wire [       8:0] ar_inc;
   wire [ PKT_W-1:0] psn_adv;
+  wire [       8:0] win_after;
 
   assign run = ac_v_reg && !seek_reg;
   assign bnd = run && !open_reg;
@@ -317,7 +299,14 @@ module omr_seg_eng #(
       gat_ready && (!need_wrec || wrec_ready) && (!need_rcqe || rcqe_ready);
   assign hdr_go = bnd && !stop_burst && !stop_win && !stop_tok && res_ok;
   assign ar_inc = {1'b0, ar_reg} + 9'd1;
-  assign ackreq = lastp_reg || ((ac_ack_every != 8'd0) && (ar_inc >= {1'b0, ac_ack_every}));
+  // Window room after this packet. The packet that leaves no room requests an ACK: the
+  // responder ACKs on request (or by its own count), so a full window is always answered;
+  // without it, and without a retransmit timer, a window filled by a message longer than it
+  // would never reopen.
+  assign win_after = ({{(PKT_W - 9) {1'b0}}, win_reg} > psn_adv) ? win_reg - psn_adv[8:0] : 9'd0;
+  assign ack_win = !ac_raw && (win_after == 9'd0);
+  assign ackreq = lastp_reg || ack_win ||
+      ((ac_ack_every != 8'd0) && (ar_inc >= {1'b0, ac_ack_every}));
   assign psn_adv = ac_raw ? {PKT_W{1'b0}} : ac_read ? ac_rd_psns : {{(PKT_W - 1) {1'b0}}, 1'b1};
 
   assign cr_take = hdr_go;
@@ -340,7 +329,6 @@ module omr_seg_eng #(
   wire             this_last;
   wire             msg_done;
   wire             fin;
-  wire             skip_adv;
 
   assign plen_src   = open_reg ? prem_reg : pay_reg;
   assign zero_pkt   = hdr_go && (pay_reg == {PAY_W{1'b0}});
@@ -355,8 +343,6 @@ module omr_seg_eng #(
   assign this_last  = open_reg ? plast_reg : lastp_reg;
   assign msg_done   = (zero_pkt && lastp_reg) || (piece_last && this_last);
   assign fin        = msg_done || stop_go;
-  // Seek on resume: skip whole SGEs while the skip covers them.
-  assign skip_adv   = seek_reg && cur_v_reg && (cur_rem_reg <= skip_reg);
 
   // The active slot is replaced at a finish, or filled when empty.
   assign swap       = nx_v_reg && (fin || !ac_v_reg);
@@ -399,12 +385,8 @@ module omr_seg_eng #(
       lastp_next = (npk_reg == 24'd2);
       firstp_next = 1'b0;
       if (!ac_raw) begin
-        ar_next = ackreq ? 8'd0 : ar_inc[7:0];
-        if ({{(PKT_W - 9) {1'b0}}, win_reg} > psn_adv) begin
-          win_next = win_reg - psn_adv[8:0];
-        end else begin
-          win_next = 9'd0;
-        end
+        ar_next  = ackreq ? 8'd0 : ar_inc[7:0];
+        win_next = win_after;
       end
       if (ac_tok_lim) begin
         if (tok_reg > {{(TOK_W - PAY_W) {1'b0}}, pay_reg}) begin
@@ -435,95 +417,39 @@ module omr_seg_eng #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // SGE walker. The reader keeps the prefetch queue filled (at most two entries plus one read
-  // in flight); a read returning after its message ended is stale and dropped.
+  // SGE walker (omr_seg_sge): current SGE, prefetch queue, reader and resume seek.
   // ------------------------------------------------------------------------------------------
-  wire             cur_adv;
-  wire             pop;
-  wire             rd_go;
-  wire             rd_land;
-  wire [SGE_W-1:0] q_head;
+  omr_seg_sge #(
+      .PAY_W(PAY_W)
+  ) u_sge (
+      .clk         (clk),
+      .rst         (rst),
+      .swap        (swap),
+      .fin         (fin),
+      .ac_v        (ac_v_reg),
+      .run         (run),
+      .ac_nsge     (ac_nsge),
+      .nx_nsge     (nx_nsge),
+      .nx_off      (nx_off),
+      .nx_sge0     (nx_sge0),
+      .nx_sge1     (nx_sge1),
+      .piece_go    (piece_go),
+      .piece_len   (piece_len),
+      .cur_le      (cur_le),
+      .cur_v_reg   (cur_v_reg),
+      .cur_va_reg  (cur_va_reg),
+      .cur_rem_reg (cur_rem_reg),
+      .cur_key_reg (cur_key_reg),
+      .cur_idx_reg (cur_idx_reg),
+      .cur_off_next(cur_off_next),
+      .seek_reg    (seek_reg),
+      .sa_busy     (sa_busy),
+      .sb_en       (sb_en),
+      .sb_idx      (sb_idx),
+      .sb_sge      (sb_sge)
+  );
 
-  // The current SGE is used up by this cycle's piece, or is empty (zero length), or is skipped.
-  assign cur_adv  = (piece_go && cur_le) ||
-      (run && cur_v_reg && cur_rem_reg == {`OMR_MLEN_W{1'b0}}) || skip_adv;
-  assign pop = (cur_adv || (ac_v_reg && !cur_v_reg)) && (qn_reg != 2'd0) && !fin;
-  // SGEs 0 and 1 come with the load; the reader fetches SGE 2 on. Port A (the load) takes
-  // banks 0 and 1 in an LD0 cycle, so the reader waits for those banks then.
-  assign rd_go    = ac_v_reg && !fin && (rd_next_reg < ac_nsge) &&
-      ({1'b0, qn_reg} + {2'b00, rd_fly_reg} < 3'd2) && !(sa_busy && !rd_next_reg[1]);
-  // A read lands one cycle after it was issued; one landing in the cycle its message finishes
-  // is dropped with the walker state (rd_go is never high in a finishing cycle).
-  assign rd_land = rd_fly_reg;
-  assign q_head = q0_reg;
-  assign sb_en = rd_go;
   assign sb_slot = ac_slot;
-  assign sb_idx = rd_next_reg[3:0];
-
-  always @* begin
-    cur_v_next   = cur_v_reg;
-    cur_va_next  = cur_va_reg;
-    cur_rem_next = cur_rem_reg;
-    cur_key_next = cur_key_reg;
-    cur_idx_next = cur_idx_reg;
-    cur_off_next = cur_off_reg;
-    skip_next    = skip_reg;
-    seek_next    = seek_reg;
-    if (piece_go) begin
-      cur_va_next  = cur_va_reg + {{(`OMR_VA_W - PAY_W) {1'b0}}, piece_len};
-      cur_rem_next = cur_rem_reg - {{(`OMR_MLEN_W - PAY_W) {1'b0}}, piece_len};
-      cur_off_next = cur_off_reg + {{(`OMR_MLEN_W - PAY_W) {1'b0}}, piece_len};
-    end
-    if (seek_reg && cur_v_reg) begin
-      if (skip_adv) begin
-        skip_next = skip_reg - cur_rem_reg;
-      end else begin
-        cur_va_next  = cur_va_reg + {{(`OMR_VA_W - `OMR_MLEN_W) {1'b0}}, skip_reg};
-        cur_rem_next = cur_rem_reg - skip_reg;
-        cur_off_next = skip_reg;
-        skip_next    = {`OMR_MLEN_W{1'b0}};
-        seek_next    = 1'b0;
-      end
-    end
-    if (cur_adv || (ac_v_reg && !cur_v_reg)) begin
-      if (pop) begin
-        cur_v_next   = 1'b1;
-        cur_va_next  = q_head[0+:`OMR_VA_W];
-        cur_rem_next = q_head[SGE_LEN_LSB+:`OMR_MLEN_W];
-        cur_key_next = q_head[SGE_KEY_LSB+:`OMR_KEY_W];
-        cur_idx_next = cur_idx_reg + 4'd1;
-        cur_off_next = {`OMR_MLEN_W{1'b0}};
-      end else begin
-        cur_v_next = 1'b0;
-      end
-    end
-  end
-
-  // Prefetch queue: pop from the head, push the landing read at the tail.
-  always @* begin
-    q0_next = q0_reg;
-    q1_next = q1_reg;
-    qn_next = qn_reg;
-    if (pop) begin
-      q0_next = q1_reg;
-      qn_next = qn_reg - 2'd1;
-    end
-    if (rd_land && !fin) begin
-      if (qn_next == 2'd0) begin
-        q0_next = sb_sge;
-      end else begin
-        q1_next = sb_sge;
-      end
-      qn_next = qn_next + 2'd1;
-    end
-  end
-
-  always @* begin
-    rd_next_next = rd_next_reg;
-    if (rd_go) begin
-      rd_next_next = rd_next_reg + 5'd1;
-    end
-  end
 
   // ------------------------------------------------------------------------------------------
   // Registers of the active message: loaded from the next-message register at a swap.
@@ -612,58 +538,23 @@ module omr_seg_eng #(
 
   always @(posedge clk) begin
     if (rst) begin
-      open_reg   <= 1'b0;
-      seek_reg   <= 1'b0;
-      cur_v_reg  <= 1'b0;
-      qn_reg     <= 2'd0;
-      rd_fly_reg <= 1'b0;
-    end else if (swap) begin
-      open_reg   <= 1'b0;
-      seek_reg   <= (nx_off != {`OMR_MLEN_W{1'b0}});
-      cur_v_reg  <= (nx_nsge != 5'd0);
-      qn_reg     <= (nx_nsge > 5'd1) ? 2'd1 : 2'd0;
-      rd_fly_reg <= 1'b0;
-    end else if (fin) begin
-      open_reg   <= 1'b0;
-      seek_reg   <= 1'b0;
-      cur_v_reg  <= 1'b0;
-      qn_reg     <= 2'd0;
-      rd_fly_reg <= 1'b0;
+      open_reg <= 1'b0;
+    end else if (swap || fin) begin
+      open_reg <= 1'b0;
     end else begin
-      open_reg   <= open_next;
-      seek_reg   <= seek_next;
-      cur_v_reg  <= cur_v_next;
-      qn_reg     <= qn_next;
-      rd_fly_reg <= rd_go;
+      open_reg <= open_next;
     end
   end
 
   always @(posedge clk) begin
     if (swap) begin
-      prem_reg    <= {PAY_W{1'b0}};
-      pfirst_reg  <= 1'b0;
-      plast_reg   <= 1'b0;
-      skip_reg    <= nx_off;
-      cur_va_reg  <= nx_sge0[0+:`OMR_VA_W];
-      cur_rem_reg <= nx_sge0[SGE_LEN_LSB+:`OMR_MLEN_W];
-      cur_key_reg <= nx_sge0[SGE_KEY_LSB+:`OMR_KEY_W];
-      cur_idx_reg <= 4'd0;
-      cur_off_reg <= {`OMR_MLEN_W{1'b0}};
-      q0_reg      <= nx_sge1;
-      rd_next_reg <= 5'd2;
+      prem_reg   <= {PAY_W{1'b0}};
+      pfirst_reg <= 1'b0;
+      plast_reg  <= 1'b0;
     end else if (ac_v_reg) begin
-      prem_reg    <= prem_next;
-      pfirst_reg  <= pfirst_next;
-      plast_reg   <= plast_next;
-      skip_reg    <= skip_next;
-      cur_va_reg  <= cur_va_next;
-      cur_rem_reg <= cur_rem_next;
-      cur_key_reg <= cur_key_next;
-      cur_idx_reg <= cur_idx_next;
-      cur_off_reg <= cur_off_next;
-      q0_reg      <= q0_next;
-      q1_reg      <= q1_next;
-      rd_next_reg <= rd_next_next;
+      prem_reg   <= prem_next;
+      pfirst_reg <= pfirst_next;
+      plast_reg  <= plast_next;
     end
   end
 
@@ -700,7 +591,7 @@ module omr_seg_eng #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Output FIFOs.
+  // Output words; the queues are in omr_seg_emit.
   // ------------------------------------------------------------------------------------------
   wire [ `OMR_HD_W-1:0] hd_word;
   wire [     GAT_W-1:0] gat_word;
@@ -740,23 +631,6 @@ module omr_seg_eng #(
       .hd       (hd_word)
   );
 
-  // The FIFO occupancy counts are not needed: their registered s_ready is the room check.
-  /* verilator lint_off PINCONNECTEMPTY */
-  omr_sync_fifo #(
-      .WIDTH(`OMR_HD_W),
-      .DEPTH(2)
-  ) u_hd_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(hdr_go),
-      .s_ready(hd_ready),
-      .s_data (hd_word),
-      .m_valid(m_reqhd_valid),
-      .m_ready(m_reqhd_ready),
-      .m_data (m_reqhd_data),
-      .count  ()
-  );
-
   assign gat_push = piece_go || zero_pkt;
   assign gat_word = {
     ac_qid,
@@ -767,21 +641,6 @@ module omr_seg_eng #(
     zero_pkt || hdr_go || pfirst_reg,
     zero_pkt || piece_last
   };
-
-  omr_sync_fifo #(
-      .WIDTH(GAT_W),
-      .DEPTH(4)
-  ) u_gat_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(gat_push),
-      .s_ready(gat_ready),
-      .s_data (gat_word),
-      .m_valid(m_gat_valid),
-      .m_ready(m_gat_ready),
-      .m_data (gat_out),
-      .count  ()
-  );
 
   assign {m_gat_qid, m_gat_pd, m_gat_key, m_gat_va, m_gat_len, m_gat_first, m_gat_last} = gat_out;
 
@@ -800,25 +659,11 @@ module omr_seg_eng #(
     msn_reg
   };
 
-  omr_sync_fifo #(
-      .WIDTH(WREC_W),
-      .DEPTH(2)
-  ) u_wrec_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(hdr_go && need_wrec),
-      .s_ready(wrec_ready),
-      .s_data (wrec_word),
-      .m_valid(m_wrec_valid),
-      .m_ready(m_wrec_ready),
-      .m_data (wrec_out),
-      .count  ()
-  );
-
   assign {m_wrec_qid, m_wrec_sq_idx, m_wrec_first_psn, m_wrec_last_psn, m_wrec_wqe_opc,
           m_wrec_signaled, m_wrec_wrid, m_wrec_len, m_wrec_cqn, m_wrec_msn} = wrec_out;
 
-  // CQE request of a signaled raw frame, sent when its header descriptor is emitted.
+  // CQE request of a signaled raw frame, queued with its header descriptor; the output stage
+  // holds it until the TX frame builder has read the frame's payload.
   always @* begin
     rcqe_word                               = {`OMR_CQR_W{1'b0}};
     rcqe_word[`OMR_CQR_CQN+:`OMR_CQN_W]     = ac_cqn;
@@ -830,21 +675,38 @@ module omr_seg_eng #(
     rcqe_word[`OMR_CQR_WQE_IDX+:`OMR_IDX_W] = ac_sq_ci;
   end
 
-  omr_sync_fifo #(
-      .WIDTH(`OMR_CQR_W),
-      .DEPTH(2)
-  ) u_rcqe_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(hdr_go && need_rcqe),
-      .s_ready(rcqe_ready),
-      .s_data (rcqe_word),
-      .m_valid(m_rcqe_valid),
-      .m_ready(m_rcqe_ready),
-      .m_data (m_rcqe_data),
-      .count  ()
+  omr_seg_emit #(
+      .GAT_W (GAT_W),
+      .WREC_W(WREC_W)
+  ) u_emit (
+      .clk          (clk),
+      .rst          (rst),
+      .hd_push      (hdr_go),
+      .hd_word      (hd_word),
+      .hd_room      (hd_ready),
+      .gat_push     (gat_push),
+      .gat_word     (gat_word),
+      .gat_room     (gat_ready),
+      .wrec_push    (hdr_go && need_wrec),
+      .wrec_word    (wrec_word),
+      .wrec_room    (wrec_ready),
+      .rcqe_push    (hdr_go && need_rcqe),
+      .rcqe_word    (rcqe_word),
+      .rcqe_room    (rcqe_ready),
+      .s_reqin_done (s_reqin_done),
+      .m_reqhd_valid(m_reqhd_valid),
+      .m_reqhd_ready(m_reqhd_ready),
+      .m_reqhd_data (m_reqhd_data),
+      .m_gat_valid  (m_gat_valid),
+      .m_gat_ready  (m_gat_ready),
+      .m_gat_word   (gat_out),
+      .m_wrec_valid (m_wrec_valid),
+      .m_wrec_ready (m_wrec_ready),
+      .m_wrec_word  (wrec_out),
+      .m_rcqe_valid (m_rcqe_valid),
+      .m_rcqe_ready (m_rcqe_ready),
+      .m_rcqe_data  (m_rcqe_data)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign ev_pkt        = hdr_go;
   assign ev_msg        = msg_done;

@@ -1,6 +1,8 @@
 rtl/seg/omr_seg_intake.v
 rtl/seg/omr_seg_wqe.v
 rtl/seg/omr_seg_hdr.v
+rtl/seg/omr_seg_emit.v
+rtl/seg/omr_seg_sge.v
 rtl/seg/omr_seg_load.v
 rtl/seg/omr_seg_eng.v
 rtl/seg/omr_seg_slot.v

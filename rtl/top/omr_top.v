@@ -481,6 +481,7 @@ module omr_top #(
   wire [                   9:0] rspcr_amt;
   wire [                   9:0] reqcr_init;
   wire [                   9:0] rspcr_init;
+  wire                          reqin_done;
   // Window records and rewinds
   wire                          wrec_valid;
   wire                          wrec_ready;
@@ -893,6 +894,7 @@ module omr_top #(
       .m_reqhd_data    (reqhd_desc),
       .s_reqcr_valid   (reqcr_valid),
       .s_reqcr_amt     (reqcr_amt),
+      .s_reqin_done    (reqin_done),
       .m_wrec_valid    (wrec_valid),
       .m_wrec_ready    (wrec_ready),
       .m_wrec_qid      (wrec_qid),
@@ -1376,6 +1378,7 @@ module omr_top #(
       .m_rspcr_amt      (rspcr_amt),
       .reqcr_init       (reqcr_init),
       .rspcr_init       (rspcr_init),
+      .m_reqin_done     (reqin_done),
       .m_err_valid      (err_valid[`OMR_ESRC_TXB]),
       .m_err_ready      (err_ready[`OMR_ESRC_TXB]),
       .m_err_qid        (err_qid[`OMR_ESRC_TXB]),

@@ -59,6 +59,8 @@ module omr_txb #(
     output wire [           9:0] m_rspcr_amt,        // blocks
     output wire [           9:0] reqcr_init,         // initial request credits (constant)
     output wire [           9:0] rspcr_init,         // initial response credits (constant)
+    // request frames whose payload is all in the buffer, in header order (pulse, no ready)
+    output reg                   m_reqin_done,       // one request frame's last payload read
     // gather errors to the error controller
     output wire                  m_err_valid,        // error report
     input  wire                  m_err_ready,        // report taken
@@ -162,6 +164,8 @@ module omr_txb #(
   wire [            1:0] req_wr_mask;
   wire                   ev_req_in;
   wire                   ev_rsp_in;
+  wire                   req_in_done;
+  wire                   rsp_in_done;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The ACK class has no payload port, no buffer writes and no payload event.
@@ -200,6 +204,7 @@ module omr_txb #(
       .m_frm_ip_csum (frm_ip_csum[0+:16]),
       .m_frm_udp_csum(frm_udp_csum[0+:16]),
       .m_frm_crc     (frm_crc[0+:32]),
+      .frm_in_done   (),
       .ev_beat       ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -239,6 +244,7 @@ module omr_txb #(
       .m_frm_ip_csum (frm_ip_csum[16+:16]),
       .m_frm_udp_csum(frm_udp_csum[16+:16]),
       .m_frm_crc     (frm_crc[32+:32]),
+      .frm_in_done   (rsp_in_done),
       .ev_beat       (ev_rsp_in)
   );
 
@@ -277,8 +283,18 @@ module omr_txb #(
       .m_frm_ip_csum (frm_ip_csum[32+:16]),
       .m_frm_udp_csum(frm_udp_csum[32+:16]),
       .m_frm_crc     (frm_crc[64+:32]),
+      .frm_in_done   (req_in_done),
       .ev_beat       (ev_req_in)
   );
+
+  // The segmenter holds a signaled raw frame's CQE request until its frame has been read.
+  always @(posedge clk) begin
+    if (rst) begin
+      m_reqin_done <= 1'b0;
+    end else begin
+      m_reqin_done <= req_in_done;
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // Packet buffer: one single-port RAM of rows of two beats. Each payload stream writes at most
@@ -420,6 +436,9 @@ module omr_txb #(
   // Beats are written only with s_ready, so the FIFO never overflows; the checker asserts it.
   wire unused_txf;
   assign unused_txf = &{1'b0, txf_overflow};
+  // Read-response completion needs no ingress progress (responses complete at the requester).
+  wire unused_rsp_in;
+  assign unused_rsp_in = &{1'b0, rsp_in_done};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ------------------------------------------------------------------------------------------

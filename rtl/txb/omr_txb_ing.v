@@ -51,6 +51,8 @@ module omr_txb_ing #(
     output wire [         15:0] m_frm_ip_csum,   // IPv4 header checksum
     output wire [         15:0] m_frm_udp_csum,  // UDP checksum
     output wire [         31:0] m_frm_crc,       // CRC-32 trailer value
+    // ingress progress
+    output wire                 frm_in_done,     // a frame's last payload beat taken (pulse)
     // events
     output wire                 ev_beat          // payload beat accepted (pulse)
 );
@@ -156,14 +158,16 @@ module omr_txb_ing #(
   wire                 room;
   wire [   ROW_AW-1:0] wr_ptr_next;
 
-  assign cur_len    = cur_desc_reg[`OMR_HD_PAYLEN+:LEN_W];
-  assign hs_len     = hs_desc[`OMR_HD_PAYLEN+:LEN_W];
-  assign beat_fire  = s_data_valid && s_data_ready;
-  assign room       = (inflight_reg != PEND_DEPTH[CNT_W-1:0]);
+  assign cur_len     = cur_desc_reg[`OMR_HD_PAYLEN+:LEN_W];
+  assign hs_len      = hs_desc[`OMR_HD_PAYLEN+:LEN_W];
+  assign beat_fire   = s_data_valid && s_data_ready;
+  assign room        = (inflight_reg != PEND_DEPTH[CNT_W-1:0]);
   // A new frame starts in the cycle the current one finishes, so back-to-back frames lose no
   // cycle here.
-  assign frame_load = hs_valid && room && ((phase_reg == PH_IDLE) || frame_done);
-  assign hs_ready   = frame_load;
+  assign frame_load  = hs_valid && room && ((phase_reg == PH_IDLE) || frame_done);
+  assign hs_ready    = frame_load;
+  // Frames finish ingress in descriptor order, one pulse each (with or without payload).
+  assign frm_in_done = frame_done;
 
   // The frame is complete in the cycle its last CRC beat is sent.
   generate
