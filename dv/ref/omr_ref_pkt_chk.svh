@@ -2,7 +2,9 @@
 // (Transport format, Frame and Transport header): headers (Ethernet addresses, EtherType and
 // tag, IPv4 fields and checksum, UDP ports and checksum, CRC trailer); for a data packet, the
 // message and packet its PSN belongs to, and its opcode, destination QPN, ack-request flag
-// (ACK_EVERY 0: the last packet of a message only), remote address and rkey (Write) or MSN and
+// (ACK_EVERY 0: the last packet of a message, and else only a packet that fills the window as
+// counted from an unacknowledged PSN the requester can have held: Segmenter chapter, Packets),
+// remote address and rkey (Write) or MSN and
 // byte offset (Send), message length, immediate, zero unused fields and its payload; for an
 // ACK, a defined syndrome, its zero fields and, for ACK and NAK sequence, the MSN the model
 // expects for its PSN. A retransmitted packet is compared again. At the end, every packet a
@@ -12,12 +14,15 @@ class omr_ref_pkt_chk extends omr_component;
   omr_env              env;
   omr_ref_model        model;
   protected omr_ref_qp by_rqpn[string];
-  int unsigned         n_data          [2];
-  int unsigned         n_retx          [2];
-  int unsigned         n_ack           [2];
-  int unsigned         n_nak           [2];
-  int unsigned         n_bad           [2];
+  int unsigned         n_data           [2];
+  int unsigned         n_retx           [2];
+  int unsigned         n_ack            [2];
+  int unsigned         n_nak            [2];
+  int unsigned         n_bad            [2];
   int unsigned         n_errors_shown;
+  // Unacknowledged PSNs each requester can have held: its first PSN and one per ACK or NAK
+  // its responder sent (key: node, remote QPN, PSN).
+  protected bit        una_seen[string];
 
   function new(string name, omr_component parent, omr_env env, omr_ref_model model);
     super.new(name, parent);
@@ -98,6 +103,8 @@ class omr_ref_pkt_chk extends omr_component;
     end
     q = r.peer;
     check_headers(node, r.qp, p, t);
+    if (q != null)
+      una_seen[una_key(q, (p.syndrome==`OMR_SYN_ACK)?p.psn[23:0]+24'd1 : p.psn[23:0])] = 1;
     ok = (code == `OMR_SYN_CODE_ACK && p.syndrome[4:0] == 0) || code == `OMR_SYN_CODE_RNR ||
         (p.syndrome >= `OMR_SYN_NAK_SEQ && p.syndrome <= `OMR_SYN_NAK_OP);
     if (!check(ok, {t, ": defined syndrome"})) bad(node, {t, ": undefined syndrome"});
@@ -127,6 +134,19 @@ class omr_ref_pkt_chk extends omr_component;
           m.t_ack = f.first_cycle;
       end
     end
+  endfunction
+
+  protected function string una_key(omr_ref_qp q, bit [23:0] una);
+    return $sformatf("%0d/%0d/%06h", q.node, q.qp.rqpn, una);
+  endfunction
+
+  // Segmenter chapter, Packets: a packet that leaves no window room requests an ACK. The room
+  // is counted from the unacknowledged PSN of the requester's context read, one it held at some
+  // time before the packet: its first PSN or one an ACK or NAK of its responder gave it.
+  protected function bit fills_window(omr_ref_qp q, bit [23:0] psn);
+    bit [23:0] w = (q.qp.window == 0) ? 24'd128 : 24'(q.qp.window);
+    bit [23:0] una = psn + 24'd1 - w;
+    return una == q.qp.npsn0 || una_seen.exists(una_key(q, una));
   endfunction
 
   protected function void data_frame(int node, omr_frame f, omr_pkt p);
@@ -171,7 +191,9 @@ class omr_ref_pkt_chk extends omr_component;
     m.t_tx_last = f.last_cycle;
     opc         = m.pkt_opcode(k);
     if (p.opcode != opc) d = {d, $sformatf(" opcode 0x%02h (exp 0x%02h)", p.opcode, opc)};
-    if (q.qp.ack_every == 0 && p.ack_req() != (k == m.npkts - 1))
+    if (q.qp.ack_every == 0 && p.ack_req() != (k == m.npkts - 1) && !(p.ack_req() && fills_window(
+            q, p.psn[23:0]
+        )))
       d = {d, $sformatf(" ack request %0d", p.ack_req())};
     // Segmenter chapter, Packets: solicited on the last packet of a consuming message whose
     // WQE asks for it; the retransmission flag on a packet whose PSN was sent before.
