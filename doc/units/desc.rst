@@ -67,9 +67,9 @@ operation in P1 may take one of each; both checks use registered counts. A landi
 held in a P2 register (the P1 registers belong to the next operation by then). A request hit is
 answered three cycles after it is taken. At the 64-byte Write target (one WQE block per packet,
 one packet every five cycles) an array needs one request and one landing per five cycles, 0.4
-operations per cycle of its one. With one operation every two cycles (the single-port record
-array before) that was 0.4 of 0.5, and ``rc_perf_rate_enc`` measured 5.098 core cycles per
-frame, above the target of 5.
+operations per cycle of its one (it was 0.4 of 0.5 with the single-port record array before).
+``rc_perf_rate_enc`` measured 5.098 core cycles per frame with one operation every two cycles
+and 5.103 with one per cycle: the array does not limit that rate.
 
 Requests
 --------
@@ -83,23 +83,22 @@ A request (queue, index, producer index, ring base and size, tag) is, in P1:
 * else a **claim or replay**: the cell restarts at ``i`` for the queue (owner, generation + 1,
   ``start = end = fend = i``) and the request waits in a pending entry.
 
-Every request sets ``start = i``, except a continuation request: one for the block right after
-the previous request's (``i = start + lag + 1``) sets ``start = i - 1`` and keeps the previous
-block (the record's ``lag`` bit says so; the previous request's index is ``start + lag``). The
-segmenter and the responder ask for a WQE's blocks in order, control block first, and the
-responder reads the receive WQE again for every packet of a Send; without the kept block a
-two-block WQE's control block would be freed by the request of its continuation block, and each
-later packet's request for it would restart the window from DRAM (a refill round trip per
-packet, which at line rate filled the receiver's RX buffer in the Send tests). The refill room is
-then ``SLOTS - (fend - start)`` as before, so ``fend - start <= SLOTS`` holds. A WQE of three or
-more blocks still loses its control block to its third block's request. A request then
-refills when the block it asked for is neither cached
-nor in flight (``i == fend``: mandatory) or when fewer than ``SQ_THRESH`` / ``RQ_THRESH`` blocks
-are cached or in flight at or after ``i``: ``n = min(SLOTS - (fend - start), pi - fend)`` blocks
-from
-``fend`` (``pi - fend`` taken as zero when not in 1 .. 2^15 - 1; a mandatory refill fetches one
-block even past the producer index), and ``fend += n``. A request is taken only while the array
-has a free pending entry and room for a refill command, so the decision never stalls.
+Every request sets ``start = i``, except a continuation request: one for the block right after the
+previous request's (``i = start + lag + 1``) sets ``start = i - 1`` and keeps the previous block
+(the record's ``lag`` bit says so; the previous request's index is ``start + lag``). The segmenter
+and the responder ask for a WQE's blocks in order, control block first, and the responder reads the
+receive WQE again for every packet of a Send; without the kept block a two-block WQE's control block
+would be freed by the request of its continuation block, and each later packet's request for it
+would restart the window from DRAM (a refill round trip per packet, which at line rate filled the
+receiver's RX buffer in the Send tests). The refill room is then ``SLOTS - (fend - start)`` as
+before, so ``fend - start <= SLOTS`` holds. A WQE of three or more blocks still loses its control
+block to its third block's request. A request then refills when the block it asked for is neither
+cached nor in flight (``i == fend``: mandatory) or when fewer than ``SQ_THRESH`` / ``RQ_THRESH``
+blocks are cached or in flight at or after ``i``: ``n = min(SLOTS - (fend - start), pi - fend)``
+blocks from ``fend`` (``pi - fend`` taken as zero when not in 1 .. 2^15 - 1; a mandatory refill
+fetches one block even past the producer index), and ``fend += n``. A request is taken only while
+the array has two free pending entries and two free refill-command entries, so the decision never
+stalls.
 
 Pending requests are kept in age order with a compare on every entry (``omr_desc_pend``). A
 landing block answers the oldest pending entry of its queue, index and generation (and passes
@@ -188,12 +187,13 @@ bit    event
 Checkers
 --------
 
-``dv/checkers/omr_desc_chk.sv`` (ports: channel rules, never more responses than requests, DMA
-reads of whole blocks within 4 KB and at most 1 KB, register answers), ``omr_desc_array_chk``
-(no operation during the reset sweep, no landing right after a landing, one-hot source grant, pending entries and refill
-commands only with room, window invariants after every request), ``omr_desc_pend_chk`` (entries a
-compact prefix of the table, no add and remove in one cycle), ``omr_desc_fill_chk`` (beats per
-read, landing register never overwritten, one error report at a time).
+``dv/checkers/omr_desc_chk.sv`` (ports: channel rules, never more responses than requests, DMA reads
+of whole blocks within 4 KB and at most 1 KB, register answers), ``omr_desc_array_chk`` (no
+operation during the reset sweep, no landing right after a landing, one-hot source grant, pending
+entries and refill commands only with room, window invariants after every request),
+``omr_desc_pend_chk`` (entries a compact prefix of the table, no add and remove in one cycle),
+``omr_desc_fill_chk`` (beats per read, landing register never overwritten, one error report at a
+time).
 
 Not built and limits
 --------------------

@@ -73,7 +73,8 @@ table read         producer index, burst, class and state into ``QT_RESULT``
 A doorbell that lands while its queue is in service only updates the producer index; the
 scheduler alone compares it with the reported consumer index, so the doorbell is never lost. A
 queue is enqueued only when it becomes active or when its service ends, and dispatched only out
-of its class queue or by the bypass below, so it is never dispatched twice at once. A kick during a service (window
+of its class queue or by the bypass below, so it is never dispatched twice at once. A kick during a
+service (window
 progress or a rewind while the segmenter still saw the old window) is remembered in the kick
 bit, so the window-full report of that service does not park the queue for good. No tokens
 re-queues the queue at the tail (busy retry: the next service refills the bucket from the
@@ -116,8 +117,10 @@ cycles after the table took it from the doorbell FIFO (decision, producer-index 
 output), four when it waited one cycle for a phase-0 cycle; the doorbell FIFO passes a word to
 its output in one cycle when it is empty. Without the bypass (its class has queues waiting) the
 queue is enqueued two cycles after the table took it and dispatched about seven cycles after
-that when its class has the turn. These are the design's figures; the end-to-end latency that
-includes them is measured by the ``e2e_write1_*`` tests (``doorbell_to_tx``).
+that when its class has the turn. Measured in ``e2e_write1_enc`` with the latency probe of
+``dv/probes``: the segmenter took the dispatch 4 cycles after the doorbell entered the doorbell FIFO
+(budget: 4 from the doorbell FIFO to dispatch). The end-to-end figure that includes it is the
+test's ``doorbell_to_tx`` (92 core cycles, *WQE parser and segmenter* chapter).
 
 Registers (block 0x001000)
 --------------------------

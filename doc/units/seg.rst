@@ -33,7 +33,8 @@ requests in flight, storage for one WQE per slot (its control block header and 1
 
 Channels: ``s_dsp``, ``m_rpt``, ``m_ctx_req`` / ``s_ctx_rsp``, ``m_dreq`` / ``s_drsp``, ``m_gat``,
 ``m_reqhd_data[OMR_HD_W]``, ``s_reqcr``, the pulse ``s_reqin_done`` (the TX frame builder
-has read the whole payload of the oldest request frame not yet reported), ``m_wrec`` (with ``m_wrec_msn[24]``: the message's
+has read the whole payload of the oldest request frame not yet reported), ``m_wrec`` (with
+``m_wrec_msn[24]``: the message's
 MSN), ``s_rwd`` (with ``s_rwd_msn[24]``) and the pulse ``s_rwd_done``, ``m_cqe_data[OMR_CQR_W]``,
 ``m_err``, ``cfg_tick`` (the timer tick pulse of the register block), ``ev_pulse[16]``. The
 segmenter has no register block (the *Register map* chapter gives it none). ``s_dsp_cls`` and
@@ -103,7 +104,8 @@ Service flow
    state is not READY, or that is not enabled, reports ERROR with no write-back (the scheduler
    parks it until the error controller kicks it). A consumer index at the dispatch's producer
    index reports NO_WORK; otherwise the block request of the first WQE goes out at once.
-3. NEXT (after each message): burst exhausted: report BURST (NO_WORK if the consumer index reached the dispatch's
+3. NEXT (after each message): burst exhausted: report BURST (NO_WORK if the consumer index reached
+the dispatch's
    producer index); consumer index at the producer index: NO_WORK; window room zero: WINDOW;
    else request block 0 of the WQE at the consumer index, the ring base and size from the
    context and the dispatch's producer index.
@@ -280,18 +282,37 @@ Ordering and hazards
 Throughput and latency
 ----------------------
 
-By construction (not measured by a make target yet): the engine emits a header and its first
-piece in the same cycle and one piece per cycle after that, so a single-piece packet takes one
-cycle; a new message waits for the load pipeline (one load in flight, overlapped with the active
-message: about three cycles per message when messages are one packet each). Eight slots fetch
-contexts and WQEs while the engine emits, so with context and descriptor hits the service
-latency (about 20 cycles plus the context cache's hit latency: READ, intake, block request and
-response, store, check, load) is
-covered for a 64-byte Write every five cycles over many queues, and a 4 KB packet (64 beats at
-512 bits) keeps the engine idle most of the time. A message of more than two SGEs needs its
-continuation blocks after its control block (requested back to back once block 0 is parsed).
-Latencies: dispatch to context request 2 cycles; context response to block request 3 cycles;
-block response to the first header descriptor about 9 cycles.
+By construction: the engine emits a header and its first piece in the same cycle and one piece
+per cycle after that, so a single-piece packet takes one cycle; a new message waits for the load
+pipeline (one load in flight, overlapped with the active message: about three cycles per message
+when messages are one packet each). Eight slots fetch contexts and WQEs while the engine emits.
+A message of more than two SGEs needs its continuation blocks after its control block (requested
+back to back once block 0 is parsed). Design latencies: dispatch to context request 2 cycles;
+context response to block request 3 cycles; block response to the first header descriptor about
+9 cycles.
+
+Measured (enclosure-100g):
+
+* Frame rate, ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 queues, MAC always
+  ready): 5.103 core cycles per frame (``MEASURE write64_core_cycles_per_frame``); the target is at
+  most 5, so it is missed. In that run each queue's messages leave every eighth frame: one slot
+  turns a message around (store-back, next block request, descriptor answer, check, load, emit)
+  in about 41 cycles, and eight slots give one message per about 5.1 cycles. What makes the turn
+  that long was not isolated (the rate probe of ``dv/probes`` counts where the path waits). The
+  test itself fails on a stall of the ACK path (the requester's RX buffer drops ACK frames; see
+  the known-issues list), after the rate is printed.
+* Doorbell to first TX beat, ``e2e_write1_enc`` (200-byte Write, pushed WQE, context hit, 20-cycle
+  memory): 92 core cycles (``MEASURE doorbell_to_tx``); the target is 40 plus one memory read
+  latency, 60 here, so it is missed. The split of one such run, taken with the latency probe of
+  ``dv/probes`` (cycles after the doorbell entered the scheduler's doorbell FIFO): dispatch taken 4,
+  context READ taken 6, its answer 10, block request taken 13, block answer 15, header descriptor
+  and first gather piece 24, translated fragment 29, AXI read address 33, first gather beat into the
+  TX frame builder 62, first beat into the TX FIFO 79, first MAC beat 89. Against the budget of the
+  architecture decisions, the segmenter's part (dispatch to first packet command, 20 cycles) exceeds
+  its 8 (context and descriptor read in parallel 5, first command 3): the block request waits for
+  the context (its SQ index and ring come from it) and the load pipeline takes 9 cycles from the
+  block answer to the first command.
+
 
 Events
 ------
@@ -331,5 +352,10 @@ Not built and limits
   no raw frames yet.
 * Token refill wraps after 2^16 ticks of idleness (TOKEN_TICK is 16 bits); TOKENS busy-retries
   through the scheduler.
-* A resumed multi-block WQE is fetched again from its control block; the descriptor cache freed
-  it when the continuation blocks were requested, so the restart is a refill from DRAM.
+* A resumed WQE is fetched again from its control block; for a WQE of three or more blocks the
+  descriptor cache freed that block when the third was requested, so the restart is a refill
+  from DRAM (a two-block WQE keeps it, *Descriptor cache* chapter).
+* The block request of a service's first WQE waits for the context READ (its SQ index and ring
+  come from the context), and the load pipeline takes about 9 cycles from the block answer to
+  the first packet command: the doorbell-to-first-beat budget is missed (above).
+* The rate target of 64-byte Writes is missed by about 2% (above).

@@ -202,8 +202,20 @@ with the MAC always ready. The argument for the design:
   cycle, within the buffer port. With 128 TX FIFO entries the next frame is stored before the
   current one has drained, so the MAC finds a frame whenever one is complete.
 
-No make target measures these figures yet; the top-level performance tests of the *Test plan*
-chapter are to measure them.
+Measured: ``make test TESTS='rc_perf_rate_enc'`` prints 5.103 core cycles per 64-byte Write frame
+(target at most 5). In its TX dump most frames follow each other at three mac_clk cycles (the
+MAC-side limit above) and the rest after gaps of one to four mac_clk cycles, so the builder is
+not what limits that rate: its frames arrive at about one per 5.1 cycles (*WQE parser and
+segmenter* chapter).
+
+Latency, measured by ``e2e_write1_enc`` with the latency probe of ``dv/probes`` (200-byte Write,
+cycles after the doorbell entered the scheduler's doorbell FIFO): first gather beat in at 62, first
+beat into the
+TX FIFO at 79, first MAC beat at 89. The builder's part, 27 cycles from the first payload beat to
+the first MAC beat, exceeds the architecture decisions' budget of 10 (frame complete to egress
+4, TX asynchronous FIFO 6): the frame is presented only after its CRC (the CRC cell's latency)
+and the queues behind it (about five cycles), egress adds four, and the TX FIFO stores the whole
+frame (five beats) before the MAC side sees it. Not yet shortened.
 
 Checkers
 --------
