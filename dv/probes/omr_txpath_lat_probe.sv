@@ -9,7 +9,8 @@
 // first gather beat into the TX frame builder, first beat into the TX FIFO, first MAC beat).
 // A stage that did not occur is printed as -1. It is a measurement aid for single-message
 // runs (e2e_write1_*), not a check: it asserts nothing and decides no verdict. Build it with
-// the file list dv/probes/omr_txpath_lat.f (the top-level bench plus this file).
+// the file lists dv/probes/omr_txpath_lat.f (top-level bench) or omr_txpath_e2e.f (end-to-end
+// bench).
 module omr_txpath_lat_probe (
     input logic clk,
     input logic rst,
@@ -74,9 +75,11 @@ module omr_txpath_lat_probe (
   // across the clock domains, which a probe may do in simulation).
   always_ff @(posedge mac_clk) begin
     if (armed && mac_fire && shown_seq != db_seq) begin
-      $display({"LATSPLIT db 0 dsp %0d ctx_req %0d ctx_rsp %0d dreq %0d drsp %0d hdr %0d gat %0d",
-                " frag %0d ar %0d rdata %0d txf %0d mac %0d"}, t[0], t[1], t[2], t[3], t[4], t[5],
-                 t[6], t[7], t[8], t[9], t[10], longint'(cyc - t_db));
+      // Two calls: a format string must be one literal, and a line stays within 100 columns.
+      $write("LATSPLIT db 0 dsp %0d ctx_req %0d ctx_rsp %0d dreq %0d drsp %0d hdr %0d", t[0], t[1],
+             t[2], t[3], t[4], t[5]);
+      $display(" gat %0d frag %0d ar %0d rdata %0d txf %0d mac %0d", t[6], t[7], t[8], t[9], t[10],
+               longint'(cyc - t_db));
       shown_seq <= db_seq;
     end
   end
@@ -100,110 +103,4 @@ bind omr_top omr_txpath_lat_probe u_txpath_lat_probe (
     .rdata_fire  (greq_data_valid && greq_data_ready),
     .txf_fire    (u_txb.tx_valid && u_txb.tx_ready),
     .mac_fire    (m_axis_tx_tvalid && m_axis_tx_tready)
-);
-
-// omr_txpath_rate_probe: where the requester TX path waits under load. Bound to omr_top, it
-// counts core_clk cycles from the first to the last header descriptor taken by the TX frame
-// builder, and in them the cycles in which each hand-off is offered but not taken (the
-// consumer holds it up) and in which the segmenter's engine has no message or its next-message
-// register is empty. Printed at the end of the simulation as one RATEPROBE line. Like the
-// latency probe it is a measurement aid: it asserts nothing.
-module omr_txpath_rate_probe (
-    input logic clk,
-    input logic rst,
-    input logic hdr_fire,
-    input logic dsp_wait,
-    input logic dreq_wait,
-    input logic hdr_wait,
-    input logic gat_wait,
-    input logic frag_wait,
-    input logic ar_wait,
-    input logic rdata_wait,
-    input logic txf_wait,
-    input logic eng_idle,
-    input logic nx_empty,
-    input logic ldq_wait
-);
-
-  localparam int N = 11;
-  longint unsigned         cyc;
-  longint unsigned         t_first;
-  longint unsigned         t_last;
-  longint unsigned         n_hdr;
-  longint unsigned         cnt     [N];
-  longint unsigned         snap    [N];
-  logic            [N-1:0] w;
-
-  assign w = {
-    ldq_wait,
-    nx_empty,
-    eng_idle,
-    txf_wait,
-    rdata_wait,
-    ar_wait,
-    frag_wait,
-    gat_wait,
-    hdr_wait,
-    dreq_wait,
-    dsp_wait
-  };
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      cyc   <= 0;
-      n_hdr <= 0;
-      for (int i = 0; i < N; i++) cnt[i] <= 0;
-    end else begin
-      cyc <= cyc + 1;
-      if (n_hdr != 0) for (int i = 0; i < N; i++) if (w[i]) cnt[i] <= cnt[i] + 1;
-      if (hdr_fire) begin
-        if (n_hdr == 0) t_first <= cyc;
-        t_last <= cyc;
-        n_hdr  <= n_hdr + 1;
-        for (int i = 0; i < N; i++) snap[i] <= cnt[i];
-      end
-    end
-  end
-
-  final begin
-    if (n_hdr > 1)
-      $display(
-          {
-            "RATEPROBE %m headers %0d cycles %0d dsp_wait %0d dreq_wait %0d hdr_wait %0d",
-            " gat_wait %0d frag_wait %0d ar_wait %0d rdata_wait %0d txf_wait %0d",
-            " eng_idle %0d nx_empty %0d ldq_wait %0d"
-          },
-          n_hdr,
-          t_last - t_first,
-          snap[0],
-          snap[1],
-          snap[2],
-          snap[3],
-          snap[4],
-          snap[5],
-          snap[6],
-          snap[7],
-          snap[8],
-          snap[9],
-          snap[10]
-      );
-  end
-
-endmodule
-
-bind omr_top omr_txpath_rate_probe u_txpath_rate_probe (
-    .clk       (clk),
-    .rst       (rst),
-    .hdr_fire  (reqhd_valid && reqhd_ready),
-    .dsp_wait  (dsp_valid && !dsp_ready),
-    .dreq_wait (dreq_valid && !dreq_ready),
-    .hdr_wait  (reqhd_valid && !reqhd_ready),
-    .gat_wait  (gat_valid && !gat_ready),
-    .frag_wait (greq_valid && !greq_ready),
-    .ar_wait   (m_axi_arvalid && !m_axi_arready),
-    .rdata_wait(greq_data_valid && !greq_data_ready),
-    .txf_wait  (u_txb.tx_valid && !u_txb.tx_ready),
-    .eng_idle  (!u_seg.u_eng.ac_v_reg),
-    .nx_empty  (!u_seg.nx_v),
-    .ldq_wait  (u_seg.rq_valid && !u_seg.u_load.ld0_go)
 );
