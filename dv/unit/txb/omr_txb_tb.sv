@@ -68,6 +68,7 @@ module omr_txb_tb;
       .m_rspcr_amt      (tif.cr_amt[CLS_RSP]),
       .reqcr_init       (tif.reqcr_init),
       .rspcr_init       (tif.rspcr_init),
+      .m_reqin_done     (),
       .m_err_valid      (tif.err_valid),
       .m_err_ready      (tif.err_ready),
       .m_err_qid        (tif.err_qid),
