@@ -202,7 +202,9 @@ with the MAC always ready. The argument for the design:
   cycle, within the buffer port. With 128 TX FIFO entries the next frame is stored before the
   current one has drained, so the MAC finds a frame whenever one is complete.
 
-Measured: ``make test TESTS='rc_perf_rate_enc'`` prints 5.103 core cycles per 64-byte Write frame
+Measured: ``make test TESTS='rc_perf_idle_enc'`` prints 0.000% of the cycles with tready high and
+work pending idle for 4 KB Writes on 64 QPs with the MAC paced (target under 3%, met).
+``make test TESTS='rc_perf_rate_enc'`` prints 5.103 core cycles per 64-byte Write frame
 (target at most 5). In its TX dump most frames follow each other at three mac_clk cycles (the
 MAC-side limit above) and the rest after gaps of one to four mac_clk cycles, so the builder is
 not what limits that rate: its frames arrive at about one per 5.1 cycles (*WQE parser and
