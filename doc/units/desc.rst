@@ -35,7 +35,7 @@ Cells and records
 -----------------
 
 Queue ``q`` uses cell ``q mod CELLS``; the owner tag is ``q / CELLS``. Each cell's record, in a
-single-port RAM of ``CELLS`` entries, holds valid, owner, generation and three block indices
+two-port RAM of ``CELLS`` entries, holds valid, owner, generation and three block indices
 (16-bit ring indices, serial arithmetic):
 
 ``start``
@@ -55,13 +55,21 @@ After reset a sweep writes every record invalid (``CELLS`` cycles, ``init_done``
 Pipeline
 --------
 
-One operation every two cycles from round-robin over requests, landing blocks, pushes and
-debug reads: P0 reads the record, P1 decides, writes the record and reads or writes the block
-RAM, P2 answers. The record RAM is single-port (the RAM rule of the architecture), so an
-operation's read and write take alternate cycles; no forwarding is needed, as the next operation
-reads after the write. A request hit is answered three cycles after it is taken. At the 64-byte
-Write target (one WQE block per packet, one packet every five cycles) an array needs one request
-and one landing per five cycles, 0.4 operations per cycle of its 0.5.
+One operation per cycle from round-robin over requests, landing blocks, pushes and debug reads:
+P0 reads the record, P1 decides, writes the record and reads or writes the block RAM, P2
+answers. The record array is a two-port (1R1W) RAM: the next operation's P0 read shares the
+cycle with the current one's P1 write, and when both are the same cell the written record is
+forwarded to the next operation (a register loaded in P0, selected in P1), so the RAM's
+behaviour on a read of the address being written does not matter. A landing block is not taken
+in the cycle after another landing (that block may have to pass again, below); a request is
+taken only while two pending entries and two refill-command entries (of four) are free, as the
+operation in P1 may take one of each; both checks use registered counts. A landing answer is
+held in a P2 register (the P1 registers belong to the next operation by then). A request hit is
+answered three cycles after it is taken. At the 64-byte Write target (one WQE block per packet,
+one packet every five cycles) an array needs one request and one landing per five cycles, 0.4
+operations per cycle of its one (it was 0.4 of 0.5 with the single-port record array before).
+``rc_perf_rate_enc`` measured 5.098 core cycles per frame with one operation every two cycles
+and 5.103 with one per cycle: the array does not limit that rate.
 
 Requests
 --------
@@ -75,12 +83,22 @@ A request (queue, index, producer index, ring base and size, tag) is, in P1:
 * else a **claim or replay**: the cell restarts at ``i`` for the queue (owner, generation + 1,
   ``start = end = fend = i``) and the request waits in a pending entry.
 
-Every request sets ``start = i``. It then refills when the block it asked for is neither cached
-nor in flight (``i == fend``: mandatory) or when fewer than ``SQ_THRESH`` / ``RQ_THRESH`` blocks
-are cached or in flight at or after ``i``: ``n = min(SLOTS - (fend - i), pi - fend)`` blocks from
-``fend`` (``pi - fend`` taken as zero when not in 1 .. 2^15 - 1; a mandatory refill fetches one
-block even past the producer index), and ``fend += n``. A request is taken only while the array
-has a free pending entry and room for a refill command, so the decision never stalls.
+Every request sets ``start = i``, except a continuation request: one for the block right after the
+previous request's (``i = start + lag + 1``) sets ``start = i - 1`` and keeps the previous block
+(the record's ``lag`` bit says so; the previous request's index is ``start + lag``). The segmenter
+and the responder ask for a WQE's blocks in order, control block first, and the responder reads the
+receive WQE again for every packet of a Send; without the kept block a two-block WQE's control block
+would be freed by the request of its continuation block, and each later packet's request for it
+would restart the window from DRAM (a refill round trip per packet, which at line rate filled the
+receiver's RX buffer in the Send tests). The refill room is then ``SLOTS - (fend - start)`` as
+before, so ``fend - start <= SLOTS`` holds. A WQE of three or more blocks still loses its control
+block to its third block's request. A request then refills when the block it asked for is neither
+cached nor in flight (``i == fend``: mandatory) or when fewer than ``SQ_THRESH`` / ``RQ_THRESH``
+blocks are cached or in flight at or after ``i``: ``n = min(SLOTS - (fend - start), pi - fend)``
+blocks from ``fend`` (``pi - fend`` taken as zero when not in 1 .. 2^15 - 1; a mandatory refill
+fetches one block even past the producer index), and ``fend += n``. A request is taken only while
+the array has two free pending entries and two free refill-command entries, so the decision never
+stalls.
 
 Pending requests are kept in age order with a compare on every entry (``omr_desc_pend``). A
 landing block answers the oldest pending entry of its queue, index and generation (and passes
@@ -169,12 +187,13 @@ bit    event
 Checkers
 --------
 
-``dv/checkers/omr_desc_chk.sv`` (ports: channel rules, never more responses than requests, DMA
-reads of whole blocks within 4 KB and at most 1 KB, register answers), ``omr_desc_array_chk``
-(record read and write never in one cycle, one-hot source grant, pending entries and refill
-commands only with room, window invariants after every request), ``omr_desc_pend_chk`` (entries a
-compact prefix of the table, no add and remove in one cycle), ``omr_desc_fill_chk`` (beats per
-read, landing register never overwritten, one error report at a time).
+``dv/checkers/omr_desc_chk.sv`` (ports: channel rules, never more responses than requests, DMA reads
+of whole blocks within 4 KB and at most 1 KB, register answers), ``omr_desc_array_chk`` (no
+operation during the reset sweep, no landing right after a landing, one-hot source grant, pending
+entries and refill commands only with room, window invariants after every request),
+``omr_desc_pend_chk`` (entries a compact prefix of the table, no add and remove in one cycle),
+``omr_desc_fill_chk`` (beats per read, landing register never overwritten, one error report at a
+time).
 
 Not built and limits
 --------------------

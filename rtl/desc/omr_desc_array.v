@@ -2,7 +2,8 @@
 // Function: CELLS cells of SLOTS 64-byte blocks; a queue uses cell qid mod CELLS, owner tag
 //   qid / CELLS. A cell record (valid, owner, generation, window start, end, fill end) makes
 //   each cell a ring window: blocks [start, end) are cached, [end, fend) are being refilled.
-//   A request for index idx moves start to idx (frees the blocks before it) and is a hit
+//   A request for index idx moves start to idx (frees the blocks before it; a request for the
+//   block right after the previous request's keeps that block too) and is a hit
 //   (answered from the cell), waits for an in-flight block (pending entry, answered when the
 //   block lands), or restarts the window at idx for its queue (claim or replay, a new
 //   generation). A request refills when fewer than cfg_thresh blocks are ahead of idx, or must
@@ -11,8 +12,10 @@
 //   else it is counted stale. A push installs a block at the window end, or claims an idle
 //   cell. A debug read returns a cell's record and one block.
 // Latency: P0 reads the record, P1 decides and writes record and block RAMs, P2 answers (a
-//   request hit three cycles after acceptance). One operation every two cycles: the record RAM
-//   is single-port and each operation reads then writes it.
+//   request hit three cycles after acceptance). One operation per cycle: the record RAM is a
+//   two-port (1R1W) array, read in P0 while the previous operation writes in P1, and a record
+//   written in the cycle it is read is forwarded. A landing is not taken while one is in P1 (a
+//   block answering several waiting requests passes again).
 // Handshakes: s_req, s_push, s_dbg valid/ready; s_land is a peek with s_land_pop; m_rsp and
 //   m_dbg have no ready; m_cmd valid/ready (space checked before a request is taken).
 `include "omr_defs.vh"
@@ -99,7 +102,10 @@ module omr_desc_array #(
   localparam R_START = R_GEN + GEN_W;
   localparam R_END = R_START + IW;
   localparam R_FEND = R_END + IW;
-  localparam REC_W = R_FEND + IW;
+  // Set when start is one block before the last requested index (a continuation request kept
+  // the block before it).
+  localparam R_LAG = R_FEND + IW;
+  localparam REC_W = R_LAG + 1;
   localparam CMD_W = QID_W + GEN_W + IW + N_W + `OMR_ADDR_W + `OMR_CX_RING_LOG_W;
   // Operations and the round-robin order of their sources.
   localparam OP_REQ = 0;
@@ -162,17 +168,25 @@ module omr_desc_array #(
   reg  [            SLOT_W-1:0] p1_slot;
   reg                           land_rep_reg;
   wire                          cmd_room;
+  wire [                   2:0] cmd_count;
+  wire                          land_p1;
+  reg                           fwd_v_reg;
+  reg  [        `OMR_BLK_W-1:0] rsp_data_reg;
   wire [                   3:0] src_req;
   wire [                   3:0] src_gnt;
   wire [                   1:0] src_idx;
   wire                          p0_go;
   wire [            CELL_W-1:0] p0_cell;
 
-  assign src_req[OP_REQ]  = s_req_valid && cmd_room && (pend_count < PEND[PC_W-1:0]);
-  assign src_req[OP_LAND] = s_land_valid;
+  // A request taken now may add a pending entry and a refill command one cycle after the
+  // operation in P1 did: both need room for two (registered counts, no path from P1).
+  assign land_p1 = p1_v_reg && (p1_op == OP_LAND);
+  assign src_req[OP_REQ]  = s_req_valid && (cmd_count <= 3'd2) &&
+      ({1'b0, pend_count} + 1'b1 < {1'b0, PEND[PC_W-1:0]});
+  assign src_req[OP_LAND] = s_land_valid && !land_p1;
   assign src_req[OP_PUSH] = s_push_valid && (PUSH_EN != 0);
-  assign src_req[OP_DBG]  = s_dbg_valid;
-  assign p0_go            = !init_reg && !p1_v_reg && (src_req != 4'd0);
+  assign src_req[OP_DBG] = s_dbg_valid;
+  assign p0_go = !init_reg && (src_req != 4'd0);
 
   omr_rr_arb #(
       .N(4)
@@ -223,12 +237,15 @@ module omr_desc_array #(
   // P1: decision.
   // ------------------------------------------------------------------------------------------
   wire [     REC_W-1:0] rec_rd;
+  wire [     REC_W-1:0] rec_cur;
+  reg  [     REC_W-1:0] fwd_rec_reg;
   wire                  r_ov;
   wire [     OWN_W-1:0] r_own;
   wire [     GEN_W-1:0] r_gen;
   wire [        IW-1:0] r_start;
   wire [        IW-1:0] r_end;
   wire [        IW-1:0] r_fend;
+  wire                  r_lag;
   wire [     OWN_W-1:0] own_tag;
   wire [    CELL_W-1:0] p1_cell;
   wire                  mine;
@@ -246,12 +263,16 @@ module omr_desc_array #(
   wire                  is_push;
   wire                  is_dbg;
 
-  assign r_ov    = rec_rd[R_OV];
-  assign r_own   = rec_rd[R_OWN+:OWN_W];
-  assign r_gen   = rec_rd[R_GEN+:GEN_W];
-  assign r_start = rec_rd[R_START+:IW];
-  assign r_end   = rec_rd[R_END+:IW];
-  assign r_fend  = rec_rd[R_FEND+:IW];
+  // The record of this operation: from the RAM, or forwarded when the previous operation wrote
+  // the same cell in the cycle this one read it.
+  assign rec_cur = fwd_v_reg ? fwd_rec_reg : rec_rd;
+  assign r_ov    = rec_cur[R_OV];
+  assign r_own   = rec_cur[R_OWN+:OWN_W];
+  assign r_gen   = rec_cur[R_GEN+:GEN_W];
+  assign r_start = rec_cur[R_START+:IW];
+  assign r_end   = rec_cur[R_END+:IW];
+  assign r_fend  = rec_cur[R_FEND+:IW];
+  assign r_lag   = rec_cur[R_LAG];
   assign own_tag = p1_qid[QID_W-1:CELL_W];
   assign p1_cell = p1_qid[CELL_W-1:0];
   assign mine    = r_ov && (r_own == own_tag);
@@ -274,29 +295,38 @@ module omr_desc_array #(
   wire [ IW-1:0] ahead;
   wire [ IW-1:0] work;
   wire           mand;
+  wire           cont;
+  wire [ IW-1:0] start_new;
   reg  [N_W-1:0] room;
   reg  [N_W-1:0] n0;
   wire [N_W-1:0] n_fill;
   wire           want;
   wire           refill;
 
-  assign cnt_ok = (cnt <= SLOTS_I);
-  assign in_win = mine && cnt_ok && (d_s < cnt) && !pq_match;
+  assign cnt_ok    = (cnt <= SLOTS_I);
+  assign in_win    = mine && cnt_ok && (d_s < cnt) && !pq_match;
   // In flight: idx in [end, fend], not before the window start (a request before the start is
   // a replay: its block would land before those of waiting requests issued earlier). Blocks in
   // [end, start) are still in flight but already freed; they land into slots no live block
   // uses (fend - start stays at most SLOTS). Distances are serial: below 2^15.
-  assign in_fly = mine && !in_win && !d_s[IW-1] && !fl[IW-1] && (d_e <= fl);
-  assign claim  = !in_win && !in_fly;
-  assign fend0  = claim ? p1_idx : r_fend;
-  assign ahead  = fend0 - p1_idx;
-  assign work   = p1_pi - fend0;
-  assign mand   = !in_win && (fend0 == p1_idx);
+  assign in_fly    = mine && !in_win && !d_s[IW-1] && !fl[IW-1] && (d_e <= fl);
+  assign claim     = !in_win && !in_fly;
+  assign fend0     = claim ? p1_idx : r_fend;
+  assign ahead     = fend0 - p1_idx;
+  assign work      = p1_pi - fend0;
+  assign mand      = !in_win && (fend0 == p1_idx);
+  // A continuation request (the block right after the previous request's, as the segmenter
+  // and the responder ask for a WQE's blocks) keeps the previous block: a requester that walks
+  // a two-block WQE once per packet then finds its control block again instead of restarting
+  // the window from DRAM. The previous request's index is start + lag. The kept block stays
+  // inside the SLOTS bound: start was at most idx - 1, so ahead is at most SLOTS - 1 here.
+  assign cont      = mine && !claim && (d_s == {{(IW - 1) {1'b0}}, r_lag} + 1'b1);
+  assign start_new = cont ? p1_idx - 1'b1 : p1_idx;
 
   // Room in the cell after this request (ahead is at most SLOTS) and blocks posted beyond the
   // fill end (work in 1 .. 2^15-1; zero or negative: none).
   always @* begin
-    room = SLOTS_N - ahead[N_W-1:0];
+    room = SLOTS_N - ahead[N_W-1:0] - {{(N_W - 1) {1'b0}}, cont};
     if (work[IW-1] || work == {IW{1'b0}}) begin
       n0 = {N_W{1'b0}};
     end else if (work < {{(IW - N_W) {1'b0}}, room}) begin
@@ -330,7 +360,7 @@ module omr_desc_array #(
   wire p_inst;
 
   assign p_app  = mine && (p1_idx == r_end) && (r_fend == r_end) && (cnt < SLOTS_I);
-  assign p_idle = !r_ov || ((r_fend == r_end) && (r_start == r_end));
+  assign p_idle = !r_ov || ((r_fend == r_end) && (r_start + {{(IW - 1) {1'b0}}, r_lag} == r_end));
   assign p_clm  = !p_app && p_idle;
   assign p_inst = is_push && !pc_match && (p_app || p_clm);
 
@@ -340,12 +370,13 @@ module omr_desc_array #(
 
   always @* begin
     rec_we = 1'b0;
-    rec_wr = rec_rd;
+    rec_wr = rec_cur;
     if (is_req) begin
       rec_we               = 1'b1;
       rec_wr[R_OV]         = 1'b1;
       rec_wr[R_OWN+:OWN_W] = own_tag;
-      rec_wr[R_START+:IW]  = p1_idx;
+      rec_wr[R_START+:IW]  = start_new;
+      rec_wr[R_LAG]        = cont;
       rec_wr[R_FEND+:IW]   = fend0 + (refill ? {{(IW - N_W) {1'b0}}, n_fill} : {IW{1'b0}});
       if (claim) begin
         rec_wr[R_GEN+:GEN_W] = r_gen + 1'b1;
@@ -371,23 +402,40 @@ module omr_desc_array #(
         rec_wr[R_OWN+:OWN_W] = own_tag;
         rec_wr[R_GEN+:GEN_W] = r_gen + 1'b1;
         rec_wr[R_START+:IW]  = p1_idx;
+        rec_wr[R_LAG]        = 1'b0;
       end
     end
   end
 
-  omr_ram_1rw #(
+  omr_ram_1r1w #(
       .WIDTH(REC_W),
       .DEPTH(CELLS),
       .LANES(1)
   ) u_rec_ram (
-      .clk  (clk),
-      .en   (init_reg || p0_go || rec_we),
-      .we   (init_reg || rec_we),
-      .wmask(1'b1),
-      .addr (init_reg ? init_cell_reg : rec_we ? p1_cell : p0_cell),
-      .wdata(init_reg ? {REC_W{1'b0}} : rec_wr),
-      .rdata(rec_rd)
+      .clk    (clk),
+      .wr_en  (init_reg || rec_we),
+      .wr_mask(1'b1),
+      .wr_addr(init_reg ? init_cell_reg : p1_cell),
+      .wr_data(init_reg ? {REC_W{1'b0}} : rec_wr),
+      .rd_en  (p0_go),
+      .rd_addr(p0_cell),
+      .rd_data(rec_rd)
   );
+
+  // Forwarding: the operation read in this cycle's P0 sees the record P1 writes now.
+  always @(posedge clk) begin
+    if (rst) begin
+      fwd_v_reg <= 1'b0;
+    end else if (p0_go) begin
+      fwd_v_reg <= rec_we && (p1_cell == p0_cell);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p0_go) begin
+      fwd_rec_reg <= rec_wr;
+    end
+  end
 
   // Pending requests.
   wire pend_add;
@@ -463,11 +511,10 @@ module omr_desc_array #(
 
   assign cmd_word = {p1_qid, rec_wr[R_GEN+:GEN_W], fend0, n_fill, p1_base, p1_log};
 
-  // The command FIFO's registered s_ready is the room check; its count is not needed.
-  /* verilator lint_off PINCONNECTEMPTY */
+  // Four entries: a request is taken only while two are free (the operation in P1 may push).
   omr_sync_fifo #(
       .WIDTH(CMD_W),
-      .DEPTH(2)
+      .DEPTH(4)
   ) u_cmd_fifo (
       .clk    (clk),
       .rst    (rst),
@@ -477,12 +524,16 @@ module omr_desc_array #(
       .m_valid(m_cmd_valid),
       .m_ready(m_cmd_ready),
       .m_data (cmd_out),
-      .count  ()
+      .count  (cmd_count)
   );
 
-  /* verilator lint_on PINCONNECTEMPTY */
-
   assign {m_cmd_qid, m_cmd_gen, m_cmd_idx, m_cmd_n, m_cmd_base, m_cmd_log} = cmd_out;
+
+  // The FIFO's registered s_ready is implied by the count check (its checker asserts it).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_cmd;
+  assign unused_cmd = &{1'b0, cmd_room};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ------------------------------------------------------------------------------------------
   // P2: response and debug result. A hit answers from the block RAM; a waiting request from the
@@ -513,15 +564,22 @@ module omr_desc_array #(
     end
   end
 
+  // A landing block's answer is held here: the next operation overwrites the P1 registers.
+  always @(posedge clk) begin
+    if (pend_rem) begin
+      rsp_data_reg <= p1_data;
+    end
+  end
+
   always @(posedge clk) begin
     if (is_dbg) begin
-      dbg_rec_reg <= rec_rd;
+      dbg_rec_reg <= rec_cur;
     end
   end
 
   assign m_rsp_valid = rsp_v_reg;
   assign m_rsp_tag = rsp_tag_reg;
-  assign m_rsp_data = rsp_land_reg ? p1_data : blk_rd;
+  assign m_rsp_data = rsp_land_reg ? rsp_data_reg : blk_rd;
   assign m_rsp_err = rsp_err_reg;
   assign m_dbg_valid = dbg_v_reg;
   assign m_dbg_own = {
