@@ -2,9 +2,11 @@ RX parser and steering
 ======================
 
 ``omr_rxp`` (``rtl/rxp``) receives frames from the MAC, stores them, checks them and
-dispatches an RX packet descriptor per accepted frame: Write, Send and Read requests on
-``m_req`` (responder), ACKs and read responses on ``m_ack`` (requester retransmission), raw
-frames on ``m_raw`` (responder). Every other frame is dropped with a reason that is counted and
+dispatches an RX packet descriptor per accepted frame into the queue of its class: Write, Send
+and Read requests on ``m_req`` (responder), ACKs and read responses on ``m_ack`` (requester
+retransmission), raw frames on ``m_raw`` (responder). Each class has its own queue and credits
+(see Dispatch queues and RX buffer accounting), so ACKs and read responses never wait behind
+request frames. Every other frame is dropped with a reason that is counted and
 logged. The DMA engine reads stored payload through the RX buffer read port; a frame's blocks
 are freed by the DMA engine after placement, by the responder or requester retransmission when
 they consume a frame without placement, or by the drop itself. Ports are in the *Unit
@@ -26,7 +28,9 @@ QID_W         queue index width
 
 The handle width is ``RXH_W = clog2(RXBUF_BYTES / 256)``: 8 at enclosure-100g, 5 at boot-25g.
 The largest frame stored is ``MAX_FRAME = MAX_MTU + 82`` bytes (headers with a tag, payload,
-trailer); elaboration checks that the buffer holds two of them.
+trailer), ``FRAME_BLKS = ceil(MAX_FRAME / 256)`` blocks (17 at enclosure-100g, 5 at boot-25g);
+elaboration checks that the buffer holds two of them (so a class credit of ``NBLK - 2``
+blocks holds a largest frame).
 
 Structure
 ---------
@@ -70,9 +74,15 @@ Parser (``omr_rxp_parse``)
 Verdict (``omr_rxp_vrd``)
    The slots are two ``omr_ram_fifo`` of 16 entries (transport header, 4 Kbit; the rest,
    3.7 Kbit). V0 pops a frame with its CRC and checksum results and reads the accept table; V1
-   checks the UDP checksum (datagram sum plus pseudo-header folds to 0xFFFF), the CRC residue
-   and the accept bit; V2 dispatches to the class queue (a skid buffer per class) or drops. The
-   three stages stall together while V2's class queue is full.
+   checks the UDP checksum (datagram sum plus pseudo-header folds to 0xFFFF), the CRC residue,
+   the accept bit and the global enable, takes the frame's class credits and pushes the
+   descriptor into its class queue; V2 reports the drop or pass (to the release queue, the
+   counters and the log) and records the frame's block credit. The stages never stall: a frame whose
+   class has no credit is dropped as CLASS_FULL.
+
+Dispatch queues (``omr_rxp_dq``)
+   One queue per class with its descriptor credit and block credit, and the handle table that
+   returns a frame's block credit when the frame is freed (below).
 
 Accept table
    One bit per QP in an ``omr_ram_1r1w`` of ``NUM_QP / 64`` rows of 64 one-bit lanes
@@ -173,20 +183,71 @@ code  order  name          meaning
 3     13     BAD_CRC       transport CRC-32 trailer wrong
 9     14     QPN           destination QPN at or above ``NUM_QP``, or its accept bit clear
 10    15     RAW_DIS       raw frame while raw queue 0 is disabled
+13    16     DISABLED      the global enable (``CTRL[0]`` of the global registers) is clear at
+                           the frame's verdict
+12    17     CLASS_FULL    the frame's class queue is full or its class block credit is short
 ====  =====  ============  ===================================================================
 
-Orders 1 to 10 are decided by the parser, 11 at its last stage, 12 to 15 by the verdict.
+Orders 1 to 10 are decided by the parser, 11 at its last stage, 12 to 17 by the verdict.
+
+Dispatch queues and RX buffer accounting
+----------------------------------------
+
+Three dispatch classes, each with its own queue (an ``omr_ram_fifo`` of RX packet descriptors,
+420 bits wide) and two credits (``omr_credit_cnt``):
+
+=====  ===========================  ===========  ==========  =========================
+class  frames                       port         queue       block credit
+=====  ===========================  ===========  ==========  =========================
+0      requests (Write, Send, Read)  ``m_req``   32          ``CLS_BLKS``
+1      ACKs and read responses      ``m_ack``    16          ``CLS_BLKS``
+2      raw frames                   ``m_raw``    4           ``CLS_BLKS``
+=====  ===========================  ===========  ==========  =========================
+
+``CLS_BLKS = NBLK - 2``: 254 of 256 blocks at enclosure-100g, 30 of 32 at boot-25g. Both
+configurations use the same queue depths (localparams of ``omr_rxp``).
+
+* Descriptor credit: taken in V1 for a frame that passes every check, in the cycle it is
+  pushed, and returned when the consumer takes the descriptor from the queue. The queue never
+  refuses a push.
+* Block credit: the frame's ``ceil(length / 256)`` blocks, taken in V1 with the descriptor
+  credit and returned when the frame's release starts (whoever frees it: the DMA engine after
+  placement, the responder or requester retransmission without placement). V2 writes class and
+  block count into the handle table (one entry per handle, ``omr_ram_1r1w`` of ``NBLK`` words)
+  for every frame that holds blocks, with a flag clear for a dropped frame, whose blocks were
+  never counted; the release reads it.
+* A frame that passes every check but finds either credit of its class exhausted is dropped as
+  CLASS_FULL (code 12): the verdict never waits, so the frames of the other classes keep
+  flowing whatever one consumer does.
+
+What this guarantees, and what it does not:
+
+* Waiting: a descriptor waits only behind descriptors of its own class. A consumer that stops
+  taking descriptors fills its queue; further frames of that class are dropped as CLASS_FULL
+  while the other classes keep being dispatched.
+* Blocks: the block credit counts a frame from its verdict until its release, so it also
+  bounds the blocks of frames a consumer has taken but not yet freed (the responder holds a
+  Write's or Send's frame until the DMA engine has read its payload). Frames of one class never
+  hold the last two blocks of the buffer, room for two ACK frames (header-only, one block
+  each). Blocks of frames still in reception are in no credit: a request frame being received
+  while the request class holds its ``CLS_BLKS`` can take those two blocks until its verdict
+  drops it, and a read response larger than two blocks finds no room while requests hold
+  theirs. The credit is sized for capacity first (a request class that stops short of the
+  buffer's size drops frames that the shared buffer would have stored, and without the
+  retransmit timer a dropped last packet is not resent); a per-class reservation counted from
+  the first block of a frame is not built.
 
 Overload
 --------
 
 The MAC cannot be stalled; the buffer absorbs bursts. A frame is tail-dropped as BUF_FULL when
 the free list is empty at one of its block starts, or when all 16 descriptor slots are taken at
-its first beat. Slots fill only while a class queue is full (a consumer that does not take its
-descriptors): the verdict stalls, so a busy consumer also holds back the frames of the other
-classes behind it. A frame without a slot is reported by the parser, not by the verdict: both
-are counted, and the log takes the verdict's drop first; a parser drop arriving in the same
-cycle waits one cycle, and a second one while it waits replaces it in the log.
+its first beat. The verdict drains the slots at one frame per cycle without waiting, so slots
+are taken only by frames still in the writer, feeds and parser. A frame whose class is out of
+credit is dropped as CLASS_FULL at the verdict. A frame without a slot is reported by the
+parser, not by the verdict: both are counted, and the log takes the verdict's drop first; a
+parser drop arriving in the same cycle waits one cycle, and a second one while it waits
+replaces it in the log.
 
 Register block
 --------------
@@ -207,7 +268,7 @@ offset       name       type  content
 0x018        PASS_RAW   RO    frames dispatched on ``m_raw``
 0x01C        LOG_COUNT  RO    drop log entries written; the latest is entry
                               ``(LOG_COUNT - 1) mod 16``
-0x040 + 4r   DROP_r     RO    frames dropped for reason ``r`` (1 to 11); 0x040 reads zero
+0x040 + 4r   DROP_r     RO    frames dropped for reason ``r`` (1 to 13); 0x040 reads zero
 0x100 + 16i  LOG_i      RO    drop log entry ``i`` (0 to 15), four words:
                               +0 bit 31 valid, bits [15:8] opcode, bits [3:0] reason;
                               +4 destination QPN; +8 source IPv4 address; +12 frame length
@@ -251,19 +312,23 @@ Throughput and latency
 
 The writer, feeds, parser and verdict each take one frame per cycle and the writer one beat per
 cycle, so line rate is limited only by the MAC and by the consumers. By the pipeline's
-structure (not measured), the descriptor reaches ``m_req``/``m_ack`` about 11 core cycles after
-the frame's last beat leaves the RX FIFO: checksum delay (2), checksum latency (4), result
-queue (1), V0 to V2 (3), class queue (1); the CRC result is ready a cycle earlier. No make target measures the RX figures yet; the top-level tests
-of the *Test plan* chapter (the last RX beat to the ACK's first TX beat) are to measure them.
+structure, the descriptor reaches ``m_req``/``m_ack`` about 10 core cycles after the frame's
+last beat leaves the RX FIFO: checksum delay (2), checksum latency (4), result queue (1), V0
+and V1 (2), class queue output register (1); the CRC result is ready a cycle earlier. V2 only
+reports the outcome, one cycle after the push. The measured split is in the *Test plan*
+chapter's latency figures (see the README's measured results for the make target).
 
 Checkers
 --------
 
-``dv/checkers/omr_rxp_chk.sv`` (ports: dispatch and read hold rules, beat-aligned offsets,
+``dv/checkers/omr_rxp_dq_chk.sv`` (takes only with both credits, pushes only with room and
+with the take of their class, descriptor credits equal to queue entries,
+queue outputs held until taken, a release only of a handle recorded since its last release
+and the handle table returning what was recorded), ``omr_rxp_chk.sv`` (ports: dispatch and read hold rules, beat-aligned offsets,
 read data never ahead of requests, frees only of dispatched frames and only once, accept writes
 after the sweep, one register access at a time answered within 64 cycles, MAC keep shape),
 ``omr_rxp_wr_chk.sv`` (slots, one link write per cycle, block offers), ``omr_rxp_feed_chk.sv``
 (CRC stream shape, a token for every result, queue room), ``omr_rxp_vrd_chk.sv`` (slot queue
-room, complete pops, one outcome per frame, stall hold), ``omr_rxp_rd_chk.sv`` (one action per
+room, complete pops, one outcome per frame, V2 never waits), ``omr_rxp_rd_chk.sv`` (one action per
 request, issue only when resolved, one beat per issue), ``omr_rxp_free_chk.sv`` (one-hot grant,
 queue room, walker hand-over) and ``omr_rxp_regs_chk.sv`` (answer timing, log pointer).

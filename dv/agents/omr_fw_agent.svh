@@ -419,7 +419,7 @@ class omr_fw_agent extends omr_component;
   // ---------------------------------------------------------------------------------------
   // RX parser counters (RX parser chapter, Drop reasons and Register block)
   // ---------------------------------------------------------------------------------------
-  // Reason names by code 1 to 11.
+  // Reason names by code 1 to 13.
   static function void drop_reasons(ref string r[$]);
     r = '{
         "BUF_FULL",
@@ -432,7 +432,9 @@ class omr_fw_agent extends omr_component;
         "WRONG_DST",
         "QPN",
         "RAW_DIS",
-        "TOO_LONG"
+        "TOO_LONG",
+        "CLASS_FULL",
+        "DISABLED"
     };
   endfunction
 

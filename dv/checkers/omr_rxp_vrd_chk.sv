@@ -1,27 +1,29 @@
 // omr_rxp_vrd_chk: bound checker of omr_rxp_vrd (RX verdict and dispatch).
 // The slot queues are never written while full; a frame leaves V0 only with both results;
-// V2 either drops or dispatches to exactly one class queue that has room; drop and pass are
-// exclusive; the V2 stage holds its frame while stalled.
+// V2 either drops or dispatches to exactly one class queue; drop and pass are exclusive; V2
+// never waits (the class credits are taken in V1, so a frame in V2 completes in that cycle);
+// no frame is dispatched while the global enable is clear.
 `include "omr_defs.vh"
 
 module omr_rxp_vrd_chk (
-    input logic                  clk,
-    input logic                  rst,
-    input logic                  s_info_valid,
-    input logic                  thq_s_ready,
-    input logic                  rsq_s_ready,
-    input logic                  v0_pop,
-    input logic                  thq_valid,
-    input logic                  rsq_valid,
-    input logic                  s_crc_valid,
-    input logic                  s_sum_valid,
-    input logic                  v2_valid_reg,
-    input logic                  v2_go,
-    input logic [           3:0] v2_reason_reg,
-    input logic [           1:0] v2_cls_reg,
-    input logic [`OMR_RPD_W-1:0] v2_rpd_reg,
-    input logic                  m_drop_valid,
-    input logic                  m_pass_valid
+    input logic        clk,
+    input logic        rst,
+    input logic        s_info_valid,
+    input logic        thq_s_ready,
+    input logic        rsq_s_ready,
+    input logic        v0_pop,
+    input logic        thq_valid,
+    input logic        rsq_valid,
+    input logic        s_crc_valid,
+    input logic        s_sum_valid,
+    input logic        v2_valid_reg,
+    input logic        v2_go,
+    input logic [ 3:0] v2_reason_reg,
+    input logic [ 1:0] v2_cls_reg,
+    input logic [31:0] v2_sip_reg,
+    input logic        m_drop_valid,
+    input logic        m_pass_valid,
+    input logic        cfg_enable
 );
 
   a_info_room :
@@ -41,12 +43,15 @@ module omr_rxp_vrd_chk (
   assert property (@(posedge clk) disable iff (rst) m_pass_valid |-> v2_cls_reg != 2'd3)
   else $error("omr_rxp_vrd_chk: dispatch to no class");
 
-  a_v2_hold :
-  assert property (@(posedge clk) disable iff (rst) v2_valid_reg && !v2_go |=>
-      v2_valid_reg && $stable(
-      {v2_reason_reg, v2_cls_reg, v2_rpd_reg}
-  ))
-  else $error("omr_rxp_vrd_chk: stalled V2 frame changed");
+  // A frame is dispatched (reported one cycle after its push) only if the global enable was
+  // set at its verdict.
+  a_enable :
+  assert property (@(posedge clk) disable iff (rst) m_pass_valid |-> $past(cfg_enable))
+  else $error("omr_rxp_vrd_chk: frame dispatched while the global enable was clear");
+
+  a_v2_no_wait :
+  assert property (@(posedge clk) disable iff (rst) v2_valid_reg |-> v2_go)
+  else $error("omr_rxp_vrd_chk: V2 frame waited");
 
 endmodule
 
@@ -65,7 +70,8 @@ bind omr_rxp_vrd omr_rxp_vrd_chk u_omr_rxp_vrd_chk (
     .v2_go        (v2_go),
     .v2_reason_reg(v2_reason_reg),
     .v2_cls_reg   (v2_cls_reg),
-    .v2_rpd_reg   (v2_rpd_reg),
+    .v2_sip_reg   (v2_sip_reg),
     .m_drop_valid (m_drop_valid),
-    .m_pass_valid (m_pass_valid)
+    .m_pass_valid (m_pass_valid),
+    .cfg_enable   (cfg_enable)
 );

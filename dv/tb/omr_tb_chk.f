@@ -44,6 +44,14 @@ dv/checkers/omr_retx_chk.sv
 dv/checkers/omr_retx_fwd_chk.sv
 dv/checkers/omr_retx_proc_chk.sv
 dv/checkers/omr_rr_arb_chk.sv
+dv/checkers/omr_rxp_chk.sv
+dv/checkers/omr_rxp_dq_chk.sv
+dv/checkers/omr_rxp_feed_chk.sv
+dv/checkers/omr_rxp_free_chk.sv
+dv/checkers/omr_rxp_rd_chk.sv
+dv/checkers/omr_rxp_regs_chk.sv
+dv/checkers/omr_rxp_vrd_chk.sv
+dv/checkers/omr_rxp_wr_chk.sv
 dv/checkers/omr_seg_chk.sv
 dv/checkers/omr_seg_ctl_chk.sv
 dv/checkers/omr_seg_eng_chk.sv

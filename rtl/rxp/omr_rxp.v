@@ -3,8 +3,8 @@
 //   FIFO, stores each in 256-byte blocks of a single-port buffer of double-width rows (handle
 //   = first block, blocks chained), parses and checks the headers, CRC-32 trailer and
 //   checksums while the frame streams in, and at the end of the frame dispatches its
-//   descriptor by class (requests, ACKs and read responses, raw) or drops it with a counted
-//   and logged reason. The DMA engine reads stored frames through the RX buffer read port;
+//   descriptor into the queue of its class (requests, ACKs and read responses, raw; each with
+//   its own descriptor and block credits) or drops it with a counted and logged reason. The DMA engine reads stored frames through the RX buffer read port;
 //   frames are freed (out of order) by the DMA engine, the responder, requester
 //   retransmission or a drop.
 // Latency: last beat to descriptor about 11 core cycles (the RX parser and steering chapter).
@@ -63,6 +63,7 @@ module omr_rxp #(
     input  wire [                       47:0] cfg_local_mac,       // our MAC address
     input  wire [                       31:0] cfg_local_ip,        // our IPv4 address
     input  wire [                       15:0] cfg_udp_port,        // transport UDP port
+    input  wire                               cfg_enable,          // global enable (CTRL[0])
     // events
     output wire [              `OMR_EV_W-1:0] ev_pulse,            // one-cycle event pulses
     // MAC clock domain: AXI4-Stream RX subordinate
@@ -86,6 +87,15 @@ module omr_rxp #(
   localparam VINFO_W = 70;
   localparam RXF_DEPTH = 16;
   localparam RXF_W = DATA_W + KEEP_W + 1;
+  // Dispatch queues and the RX buffer accounting (the RX parser and steering chapter): the
+  // frames of one class, from their verdict to their release, hold at most CLS_BLKS blocks,
+  // so a class whose consumer stalls leaves two blocks (two header-only ACK frames) to the
+  // others besides the frames in reception.
+  localparam FRAME_BLKS = (MAX_FRAME + 255) / 256;
+  localparam CLS_BLKS = NBLK - 2;
+  localparam REQ_Q = 32;
+  localparam ACK_Q = 16;
+  localparam RAW_Q = 4;
   // Event bits of ev_pulse.
   localparam EV_FRAME = 0;
   localparam EV_REQ = 1;
@@ -115,7 +125,7 @@ module omr_rxp #(
     if (NUM_RAW < 1 || QID_W != $clog2(NUM_QP + NUM_RAW)) begin : g_bad_qid
       $error("omr_rxp: QID_W must be clog2(NUM_QP + NUM_RAW), NUM_RAW at least 1");
     end
-    if (NBLK < 2 * ((MAX_FRAME + 255) / 256)) begin : g_bad_capacity
+    if (NBLK < 2 * FRAME_BLKS) begin : g_bad_capacity
       $error("omr_rxp: the buffer must hold at least two largest frames");
     end
   endgenerate
@@ -333,13 +343,19 @@ module omr_rxp #(
   wire [            1:0] pass_cls;
   wire                   acc_ready;
   wire                   cfg_raw_en;
+  wire                   inv_valid;
+  wire [      RXH_W-1:0] inv_handle;
 
   omr_rxp_vrd #(
       .RXH_W     (RXH_W),
       .NUM_QP    (NUM_QP),
       .QID_W     (QID_W),
       .INFO_DEPTH(INFO_DEPTH),
-      .VINFO_W   (VINFO_W)
+      .VINFO_W   (VINFO_W),
+      .REQ_Q     (REQ_Q),
+      .ACK_Q     (ACK_Q),
+      .RAW_Q     (RAW_Q),
+      .CLS_BLKS  (CLS_BLKS)
   ) u_vrd (
       .clk           (clk),
       .rst           (rst),
@@ -357,6 +373,9 @@ module omr_rxp #(
       .s_accept_qid  (s_accept_qid),
       .s_accept_en   (s_accept_en),
       .acc_ready     (acc_ready),
+      .s_rel_valid   (inv_valid),
+      .s_rel_handle  (inv_handle),
+      .cfg_enable    (cfg_enable),
       .cfg_raw_en    (cfg_raw_en),
       .m_req_valid   (m_req_valid),
       .m_req_ready   (m_req_ready),
@@ -387,8 +406,6 @@ module omr_rxp #(
   wire                ram_rd_valid;
   wire [  ROW_AW-1:0] ram_rd_addr;
   wire [2*DATA_W-1:0] ram_rdata;
-  wire                inv_valid;
-  wire [   RXH_W-1:0] inv_handle;
   wire                ev_walk;
 
   omr_ram_1rw #(

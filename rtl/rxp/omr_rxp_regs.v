@@ -48,7 +48,7 @@ module omr_rxp_regs #(
     output wire                   cfg_raw_en     // raw queue 0 enabled
 );
 
-  localparam NREASON = 12;  // codes 1 .. 11; code 0 is no drop
+  localparam NREASON = 14;  // codes 1 .. 13; code 0 is no drop
   localparam LOG_N = 16;
   localparam LOG_W = 128;
   localparam [3:0] R_BUF_FULL = 4'd1;
@@ -60,7 +60,7 @@ module omr_rxp_regs #(
   localparam [11:0] A_PASS_ACK = 12'h014;
   localparam [11:0] A_PASS_RAW = 12'h018;
   localparam [11:0] A_LOG_COUNT = 12'h01C;
-  localparam [11:0] A_DROP = 12'h040;  // + 4 * reason, reasons 1 .. 11
+  localparam [11:0] A_DROP = 12'h040;  // + 4 * reason, reasons 1 .. 13
   localparam [11:0] A_LOG = 12'h100;  // + 16 * entry + 4 * word
   localparam [11:0] A_KEY = 12'h400;  // reserved: Toeplitz key, 10 words
   localparam [11:0] A_HASH_CTRL = 12'h440;  // reserved: steering control

@@ -1,16 +1,18 @@
 // omr_rxp_vrd: RX parser verdict and dispatch.
 // Function: joins each parsed frame (in frame order) with its CRC and UDP checksum results,
 //   looks up the destination QP's accept bit, decides accept or drop (reason in priority
-//   order after the parser's), and dispatches accepted frames by class: Write, Send and Read
-//   request to m_req, ACK and read responses to m_ack, raw frames to m_raw. Every drop is
-//   reported once on m_drop_* with its handle, to be freed, counted and logged. Holds the
-//   accept table (one bit per QP, cleared by a sweep after reset).
-// Latency: three stages V0 (pop, table read), V1 (checks), V2 (dispatch); one frame per
-//   cycle. All stages stall while V2's class queue is full, so a busy consumer holds back
-//   only the frames behind it; the writer's slot reservation bounds the frames waiting here.
+//   order after the parser's, then the global enable and the class credits), and dispatches
+//   accepted frames into the queue of their class (omr_rxp_dq): Write, Send and Read request
+//   to m_req, ACK and read responses to m_ack, raw frames to m_raw. Every drop is reported
+//   once on m_drop_* with its handle, to be freed, counted and logged. Holds the accept table
+//   (one bit per QP, cleared by a sweep after reset).
+// Latency: V0 (pop, table read), V1 (checks, class credits, push into the class queue), then
+//   the queue's output register; V2 reports drops and passes one cycle after V1. One frame
+//   per cycle, never stalled: a frame whose class queue or class block credit is exhausted is
+//   dropped (CLASS_FULL), so frames of the other classes keep flowing.
 // Handshakes: s_info pushes without ready (room reserved); s_crc_*, s_sum_* FIFO heads;
-//   m_req/m_ack/m_raw valid/ready (registered, from skid buffers); m_drop_* and m_pass_*
-//   pulses; s_accept_* writes without ready (ignored during the sweep).
+//   m_req/m_ack/m_raw valid/ready (registered RAM FIFO heads); m_drop_* and m_pass_* pulses;
+//   s_accept_* writes without ready (ignored during the sweep); s_rel_* pulses.
 `include "omr_defs.vh"
 
 module omr_rxp_vrd #(
@@ -18,7 +20,11 @@ module omr_rxp_vrd #(
     parameter NUM_QP     = 16384,  // reliable-connection QPs (power of two)
     parameter QID_W      = 15,     // queue index width
     parameter INFO_DEPTH = 16,     // descriptor slots
-    parameter VINFO_W    = 70      // verdict input width (omr_rxp_parse layout)
+    parameter VINFO_W    = 70,     // verdict input width (omr_rxp_parse layout)
+    parameter REQ_Q      = 16,     // request queue depth
+    parameter ACK_Q      = 16,     // ACK and read response queue depth
+    parameter RAW_Q      = 4,      // raw frame queue depth
+    parameter CLS_BLKS   = 222     // RX buffer blocks one class may hold
 ) (
     input  wire                   clk,             // core clock
     input  wire                   rst,             // synchronous reset, active high
@@ -40,7 +46,11 @@ module omr_rxp_vrd #(
     input  wire [      QID_W-1:0] s_accept_qid,    // QP
     input  wire                   s_accept_en,     // 1: accept frames for it
     output wire                   acc_ready,       // the reset sweep is done
+    // frame release (start of a frame's chain walk)
+    input  wire                   s_rel_valid,     // release starts (pulse)
+    input  wire [      RXH_W-1:0] s_rel_handle,    // its handle
     // configuration
+    input  wire                   cfg_enable,      // global enable (CTRL[0] of the registers)
     input  wire                   cfg_raw_en,      // raw queue 0 enabled
     // dispatch
     output wire                   m_req_valid,     // request descriptor
@@ -79,6 +89,8 @@ module omr_rxp_vrd #(
   localparam [3:0] R_BAD_UDPCSUM = 4'd5;
   localparam [3:0] R_QPN = 4'd9;
   localparam [3:0] R_RAW_DIS = 4'd10;
+  localparam [3:0] R_CLASS_FULL = 4'd12;
+  localparam [3:0] R_DISABLED = 4'd13;
   localparam [1:0] CLS_REQ = 2'd0;
   localparam [1:0] CLS_ACK = 2'd1;
   localparam [1:0] CLS_RAW = 2'd2;
@@ -217,16 +229,19 @@ module omr_rxp_vrd #(
   reg                   v1_acc_ready_reg;
 
   reg                   v2_valid_reg;
-  reg  [`OMR_RPD_W-1:0] v2_rpd_reg;
+  reg  [          31:0] v2_sip_reg;
+  reg  [     RXH_W-1:0] v2_handle_reg;
   reg  [          23:0] v2_qpn_reg;
   reg  [           7:0] v2_opcode_reg;
   reg  [     LEN_W-1:0] v2_len_reg;
   reg                   v2_has_blk_reg;
   reg  [           3:0] v2_reason_reg;
   reg  [           1:0] v2_cls_reg;
+  reg  [       RXH_W:0] v2_blks_reg;
   wire                  v2_go;
 
-  assign adv = !v2_valid_reg || v2_go;
+  // The class credits are taken in V1, so V2 always completes and no stage waits.
+  assign adv = 1'b1;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -250,111 +265,128 @@ module omr_rxp_vrd #(
   end
 
   // The datagram sum with the pseudo-header folds to 0xFFFF when the checksum is right.
-  wire [15:0] usum_folded;
-  wire        udp_ok;
-  wire        acc_bit;
-  wire        v1_transport;
-  wire        v1_ack;
-  wire        v1_qpn_ok;
-  wire [ 3:0] v1_early;
-  reg  [ 3:0] v1_reason;
+  wire [     15:0] usum_folded;
+  wire             udp_ok;
+  wire             acc_bit;
+  wire             v1_transport;
+  wire             v1_ack;
+  wire             v1_qpn_ok;
+  wire [      3:0] v1_early;
+  reg  [      3:0] v1_check;
+  reg  [      3:0] v1_reason;
+  wire [      1:0] v1_cls;
+  wire [  RXH_W:0] v1_blks;
+  wire [LEN_W-1:0] v1_len;
+  wire [     15:0] v1_blks_w;
+  wire             cls_ok;
 
-  assign usum_folded  = v1_usum_reg[15:0] + {15'd0, v1_usum_reg[16]};
-  assign udp_ok       = !v1_vrd_reg[5] || (usum_folded == 16'hFFFF);
-  assign acc_bit      = acc_rd_data[v1_bit_reg] && v1_acc_ready_reg;
+  assign usum_folded = v1_usum_reg[15:0] + {15'd0, v1_usum_reg[16]};
+  assign udp_ok = !v1_vrd_reg[5] || (usum_folded == 16'hFFFF);
+  assign acc_bit = acc_rd_data[v1_bit_reg] && v1_acc_ready_reg;
   assign v1_transport = v1_vrd_reg[4];
-  assign v1_ack       = v1_vrd_reg[22];
-  assign v1_qpn_ok    = v1_vrd_reg[23];
-  assign v1_early     = v1_vrd_reg[3:0];
+  assign v1_ack = v1_vrd_reg[22];
+  assign v1_qpn_ok = v1_vrd_reg[23];
+  assign v1_early = v1_vrd_reg[3:0];
+
+  // Blocks the frame holds: its stored length in 256-byte blocks (an accepted frame is
+  // stored whole).
+  assign v1_cls = !v1_transport ? CLS_RAW : v1_ack ? CLS_ACK : CLS_REQ;
+  assign v1_len = v1_vrd_reg[VINFO_W-1-:LEN_W];
+  assign v1_blks_w = {{(16 - LEN_W + 8) {1'b0}}, v1_len[LEN_W-1:8]} +
+      {15'd0, (v1_len[7:0] != 8'd0)};
+  assign v1_blks = v1_blks_w[RXH_W:0];
 
   always @* begin
-    v1_reason = v1_early;
+    v1_check = v1_early;
     if (v1_early == R_NONE) begin
       if (!udp_ok) begin
-        v1_reason = R_BAD_UDPCSUM;
+        v1_check = R_BAD_UDPCSUM;
       end else if (v1_transport && !v1_crc_ok_reg) begin
-        v1_reason = R_BAD_CRC;
+        v1_check = R_BAD_CRC;
       end else if (v1_transport && !(v1_qpn_ok && acc_bit)) begin
-        v1_reason = R_QPN;
+        v1_check = R_QPN;
       end else if (!v1_transport && !cfg_raw_en) begin
-        v1_reason = R_RAW_DIS;
+        v1_check = R_RAW_DIS;
+      end else if (!cfg_enable) begin
+        v1_check = R_DISABLED;
       end
+    end
+  end
+
+  // The class credits are checked last: a frame dropped for another reason takes none.
+  always @* begin
+    v1_reason = v1_check;
+    if (v1_check == R_NONE && !cls_ok) begin
+      v1_reason = R_CLASS_FULL;
     end
   end
 
   always @(posedge clk) begin
     if (adv && v1_valid_reg) begin
-      v2_rpd_reg     <= v1_rpd_reg;
+      v2_sip_reg     <= v1_rpd_reg[`OMR_RPD_SIP+:32];
+      v2_handle_reg  <= v1_rpd_reg[`OMR_RPD_HANDLE+:RXH_W];
       v2_qpn_reg     <= v1_vrd_reg[48:25];
       v2_opcode_reg  <= v1_vrd_reg[56:49];
       v2_len_reg     <= v1_vrd_reg[VINFO_W-1-:LEN_W];
       v2_has_blk_reg <= v1_vrd_reg[24];
       v2_reason_reg  <= v1_reason;
-      v2_cls_reg     <= !v1_transport ? CLS_RAW : v1_ack ? CLS_ACK : CLS_REQ;
+      v2_cls_reg     <= v1_cls;
+      v2_blks_reg    <= v1_blks;
     end
   end
 
   // ------------------------------------------------------------------------------------------
-  // V2: dispatch or drop.
+  // Class queues: a frame that passes every check is pushed from V1 (the queue's output
+  // register is its next stage, so the descriptor is on m_req/m_ack/m_raw one cycle after V1);
+  // V2 reports the outcome (drop or pass) and records the frame's block credit.
   // ------------------------------------------------------------------------------------------
   wire v2_drop;
-  wire req_s_ready;
-  wire ack_s_ready;
-  wire raw_s_ready;
-  wire cls_ready;
 
   assign v2_drop = (v2_reason_reg != R_NONE);
-  assign cls_ready = (v2_cls_reg == CLS_REQ) ? req_s_ready :
-      (v2_cls_reg == CLS_ACK) ? ack_s_ready : raw_s_ready;
-  assign v2_go = v2_valid_reg && (v2_drop || cls_ready);
+  assign v2_go   = v2_valid_reg;
 
-  omr_skid_buf #(
-      .WIDTH(`OMR_RPD_W)
-  ) u_reqq (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(v2_go && !v2_drop && (v2_cls_reg == CLS_REQ)),
-      .s_ready(req_s_ready),
-      .s_data (v2_rpd_reg),
-      .m_valid(m_req_valid),
-      .m_ready(m_req_ready),
-      .m_data (m_req_desc)
-  );
-
-  omr_skid_buf #(
-      .WIDTH(`OMR_RPD_W)
-  ) u_ackq (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(v2_go && !v2_drop && (v2_cls_reg == CLS_ACK)),
-      .s_ready(ack_s_ready),
-      .s_data (v2_rpd_reg),
-      .m_valid(m_ack_valid),
-      .m_ready(m_ack_ready),
-      .m_data (m_ack_desc)
-  );
-
-  omr_skid_buf #(
-      .WIDTH(`OMR_RPD_W)
-  ) u_rawq (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(v2_go && !v2_drop && (v2_cls_reg == CLS_RAW)),
-      .s_ready(raw_s_ready),
-      .s_data (v2_rpd_reg),
-      .m_valid(m_raw_valid),
-      .m_ready(m_raw_ready),
-      .m_data (m_raw_desc)
+  omr_rxp_dq #(
+      .RXH_W   (RXH_W),
+      .REQ_Q   (REQ_Q),
+      .ACK_Q   (ACK_Q),
+      .RAW_Q   (RAW_Q),
+      .CLS_BLKS(CLS_BLKS)
+  ) u_dq (
+      .clk         (clk),
+      .rst         (rst),
+      .q_cls       (v1_cls),
+      .q_blks      (v1_blks),
+      .q_ok        (cls_ok),
+      .take        (v1_valid_reg && (v1_reason == R_NONE)),
+      .s_push_valid(v1_valid_reg && (v1_reason == R_NONE)),
+      .s_push_cls  (v1_cls),
+      .s_push_desc (v1_rpd_reg),
+      .s_rec_valid (v2_go && v2_has_blk_reg),
+      .s_rec_handle(v2_handle_reg),
+      .s_rec_acct  (!v2_drop),
+      .s_rec_cls   (v2_cls_reg),
+      .s_rec_blks  (v2_blks_reg),
+      .s_rel_valid (s_rel_valid),
+      .s_rel_handle(s_rel_handle),
+      .m_req_valid (m_req_valid),
+      .m_req_ready (m_req_ready),
+      .m_req_desc  (m_req_desc),
+      .m_ack_valid (m_ack_valid),
+      .m_ack_ready (m_ack_ready),
+      .m_ack_desc  (m_ack_desc),
+      .m_raw_valid (m_raw_valid),
+      .m_raw_ready (m_raw_ready),
+      .m_raw_desc  (m_raw_desc)
   );
 
   assign m_drop_valid   = v2_go && v2_drop;
   assign m_drop_reason  = v2_reason_reg;
   assign m_drop_qpn     = v2_qpn_reg;
   assign m_drop_opcode  = v2_opcode_reg;
-  assign m_drop_sip     = v2_rpd_reg[`OMR_RPD_SIP+:32];
+  assign m_drop_sip     = v2_sip_reg;
   assign m_drop_len     = v2_len_reg;
   assign m_drop_has_blk = v2_has_blk_reg;
-  assign m_drop_handle  = v2_rpd_reg[`OMR_RPD_HANDLE+:RXH_W];
+  assign m_drop_handle  = v2_handle_reg;
   assign m_pass_valid   = v2_go && !v2_drop;
   assign m_pass_cls     = v2_cls_reg;
 
@@ -363,7 +395,7 @@ module omr_rxp_vrd #(
   // checker asserts it); h_udp_ck and h_transport are read from the registered copy in V1.
   wire unused_q;
   assign unused_q = &{1'b0, thq_s_ready, rsq_s_ready, thq_count, rsq_count, h_transport,
-                      h_udp_ck, h_qpn[23:QPN_AW], v1_vrd_reg[21:6]};
+                      h_udp_ck, h_qpn[23:QPN_AW], v1_vrd_reg[21:6], v1_blks_w[15:RXH_W+1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

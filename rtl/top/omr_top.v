@@ -1442,6 +1442,7 @@ module omr_top #(
       .cfg_local_mac     (cfg_local_mac),
       .cfg_local_ip      (cfg_local_ip),
       .cfg_udp_port      (cfg_udp_port),
+      .cfg_enable        (cfg_enable),
       .ev_pulse          (ev_rxp),
       .mac_clk           (mac_clk),
       .mac_rst           (mac_rst),

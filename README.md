@@ -79,7 +79,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   checksums and CRC-32 computed as payload is written, ACK > read response > request
   arbitration of whole frames, TX asynchronous FIFO.
 - RX parser: RX asynchronous FIFO, store-and-forward buffer in 256-byte blocks, parse and checks
-  of every header, CRC and checksums, dispatch by class, drops counted by reason with a log.
+  of every header, CRC and checksums, a dispatch queue per class (requests, ACKs and read
+  responses, raw frames) with its own descriptor and block credits, so that ACKs never wait
+  behind requests, drops counted by reason with a log.
 - Responder: PSN check (expected, duplicate, out of sequence with one NAK per gap), Write
   placement, Send and Write with immediate into receive WQEs, receive CQEs, NAK access, RNR NAK,
   ACK coalescing.
