@@ -67,6 +67,8 @@ offset  name             mode  reset      content
 0x044   TTL              RW    64         IPv4 TTL of sent frames
 0x048   TICK             RW    400        core_clk cycles per timer tick (0 stops the tick)
 0x04C   ACK_EVERY        RW    0          responder ACKs every N packets (0: on ack request only)
+0x050   ACK_TIMER        RW    1024       [15:0] core_clk cycles a coalesced ACK may wait
+                                          (0: no timer; below)
 0x060   CTX_BASE_LO      RW    0          QP context table base [31:0] (128-byte aligned)
 0x064   CTX_BASE_HI      RW    0          [15:0] base [47:32]
 0x068   KEY_BASE_LO      RW    0          key table base [31:0] (32-byte aligned)
@@ -85,6 +87,13 @@ offset  name             mode  reset      content
 0x114   QP_STATUS        RO    0          [0] the last command's context response had an error
 0x180   QP_LINE[0..31]   RO    —          the line returned by the last READ, word 0 first
 ======  ===============  ====  =========  =======================================================
+
+ACK coalescing (``ACK_EVERY`` and ``ACK_TIMER``, *Responder* chapter). The responder sends
+an ACK for an accepted packet that carries the ack-request bit, and for the packet that
+brings the count of unacknowledged packets to ``ACK_EVERY``. The ACK of any other accepted
+packet is held, one held ACK per queue (the newest replaces the older), and sent when the
+first of them has waited ``ACK_TIMER`` cycles, unless an ACK of that queue went out first.
+With ``ACK_TIMER`` 0 such ACKs are not held and wait for the count or an ack request.
 
 QP commands (``QP_CMD`` bits [2:0]); the write completes when the context cache answered:
 

@@ -39,6 +39,7 @@
 #define OMR_R_TTL 0x044u
 #define OMR_R_TICK 0x048u
 #define OMR_R_ACK_EVERY 0x04Cu
+#define OMR_R_ACK_TIMER 0x050u
 #define OMR_R_CTX_BASE_LO 0x060u
 #define OMR_R_CTX_BASE_HI 0x064u
 #define OMR_R_KEY_BASE_LO 0x068u

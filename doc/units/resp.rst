@@ -26,7 +26,8 @@ Channels (names as in the unit): ``s_req``, ``s_raw`` (RX packet descriptors, bu
 ``m_ctx_req`` / ``s_ctx_rsp`` (context client), ``m_rreq`` / ``s_rrsp`` (RQ blocks),
 ``m_rpl`` / ``s_rplr`` (key unit placement), ``m_scr``, ``s_scr_seq``, ``s_scr_cpl`` (DMA
 scatter client), ``m_free``, ``m_ackhd`` (header descriptor bus), ``m_cqe`` (CQE request bus),
-``m_err``, ``s_rqflush``, ``cfg_ack_every[8]``, ``init_done``, ``ev_pulse[16]``. The read path
+``m_err``, ``s_rqflush``, ``cfg_ack_every[8]``, ``cfg_ack_timer[16]``, ``init_done``,
+``ev_pulse[16]``. The read path
 ports ``m_rrd``, ``m_rsphd`` and ``s_rspcr`` are declared and idle (see Not built). The
 responder has no register block: block 7 of the register map is answered by requester
 retransmission.
@@ -38,7 +39,8 @@ Packets flow through six stages in one order from classification on::
 
    s_req/s_raw/s_rqflush -> adm -> [context READ] -> cls (R, C0, C1) -> eng -> [key unit]
                                                                           -> scr -> tail
-   (each stage one file: omr_resp_adm, _cls, _eng, _scr, _tail; omr_resp_fwd is shared)
+   (each stage one file: omr_resp_adm, _cls, _eng, _scr, _tail; omr_resp_fwd is shared;
+   omr_resp_ackt, the ACK coalescing timer, sits in the tail)
 
 ``omr_resp_adm`` (admission, context port)
    Selects one input per cycle (RQ flush first, then the RX packet and raw ports alternately)
@@ -80,6 +82,10 @@ Packets flow through six stages in one order from classification on::
    reports the error, queues the context write, commits the RQ index and releases the packet's
    forwarding count.
 
+``omr_resp_ackt`` (ACK coalescing timer and ACK output)
+   Takes the tail's ACK and NAK descriptors and the ACKs the count left to the timer (see ACK
+   coalescing) and queues them for the TX frame builder in a two-entry output FIFO.
+
 PSN classification
 ------------------
 
@@ -92,7 +98,8 @@ case                  action
 expected, accepted    placement; EPSN + 1, NAK_SENT cleared; ACK when the ack-request flag
                       is set or ACK_PEND + 1 reaches ``cfg_ack_every`` (0: only on request),
                       with PSN = the packet's PSN, MSN = RMSN after the packet; ACK_PEND
-                      counts packets since the last ACK (saturating at 127)
+                      counts packets since the last ACK (saturating at 127); otherwise the
+                      same ACK is held for the timer (ACK coalescing, below)
 duplicate             re-ACK with PSN = EPSN - 1 and the current RMSN; frame freed
 out of sequence       NAK sequence with PSN = EPSN if NAK_SENT is clear, then NAK_SENT set
                       (one NAK per gap); frame freed
@@ -104,6 +111,34 @@ invalid               NAK invalid, error ``OMR_ERR_REM_INV`` to the error contro
 queue not ready       STATE not READY or ENABLE clear: frame freed, nothing sent
 context fill error    frame freed, nothing sent, no state kept
 ====================  =================================================================
+
+ACK coalescing
+--------------
+
+An accepted packet is acknowledged now when it carries the ack-request flag or when ACK_PEND
++ 1 reaches ``cfg_ack_every`` (the ``ACK_EVERY`` register); classify decides this and resets
+ACK_PEND. Otherwise its ACK (PSN = the packet's PSN, MSN = RMSN after it: the newest in-order
+PSN and MSN) goes to ``omr_resp_ackt`` as a held ACK, at the tail, in packet order, once the
+packet's fate is known; nothing is held while ``cfg_ack_timer`` (``ACK_TIMER``) is 0.
+
+* Eight entries, one per queue with a held ACK (queue, start time, header descriptor): a held
+  ACK of a queue with an entry replaces the entry's descriptor and keeps its start time; one
+  without takes a free entry and starts its time; one that finds all eight taken is sent now.
+* An entry is sent when ``cfg_ack_timer`` cycles have passed since its start (a free-running
+  16-bit cycle count; expiry is computed one cycle ahead and is sticky, so an entry whose
+  output waits longer than the count wraps still leaves).
+* An ACK sent now for a queue drops that queue's entry: it covers every packet the entry
+  covers. A NAK or RNR NAK for a queue with an entry waits one cycle while the entry is sent
+  first, so a queue's ACKs and NAKs leave in packet order.
+* The timer's ACK does not write the context: ACK_PEND keeps counting from its value, so the
+  next ACK by count may come sooner than ``cfg_ack_every`` packets after a timer ACK.
+* One push into the output FIFO per cycle: the tail's descriptor first, then an expired
+  entry. The tail waits only while the output FIFO is full (as it did on the skid buffer it
+  replaces) or for the one cycle of a NAK behind an entry.
+
+The ACK does not wait for the payload's scatter writes beyond the tail's order: an ACK leaves
+the tail once the packet's last scatter is taken by the DMA engine, not when it is written
+(the CQE waits for the writes).
 
 Forwarding of the newest state
 ------------------------------
@@ -262,7 +297,10 @@ descriptors header-only, CQE SEQ already issued, read path idle) and one checker
 (``omr_resp_adm_chk``: READ only with an empty write queue; ``_fwd_chk``: one-hot match, writes
 to valid entries; ``_cls_chk``: tag FIFO never full, held payload; ``_eng_chk``: credits,
 one block outstanding; ``_scr_chk``: piece FIFO never full, one release per frame;
-``_tail_chk``: paired retirement, suppressed packets silent).
+``_tail_chk``: paired retirement, suppressed packets silent; ``_ackt_chk``: descriptors
+offered only when taken, one entry per queue, output held until taken, a held entry sent
+within ``cfg_ack_timer`` + 4 cycles not counting cycles with the output FIFO full, and per
+queue the PSN of each ACK not before the previous ACK's).
 
 Not built
 ---------
@@ -271,8 +309,7 @@ Not built
   a Read request is refused with NAK invalid and ``OMR_ERR_REM_INV``; ``m_rrd`` and ``m_rsphd``
   stay idle and ``s_rspcr`` is ignored.
 * Selective-repeat placement and the SR bitmap: a queue with SR_MODE set runs Go-Back-N.
-* RNR delay: the RNR NAK carries delay code 0; there is no ACK coalescing timer (an ACK waits
-  for the ack-request flag or the count).
+* RNR delay: the RNR NAK carries delay code 0.
 * A scatter write error (SLVERR/DECERR) is reported as ``OMR_ERR_AXI_SCATTER`` after the fact:
   the CQE of that message may already have been requested with success status. Consecutive
   reports for one queue are merged; a report that finds the four-entry report FIFO full is

@@ -32,6 +32,7 @@ dv/checkers/omr_ram_1r1w_chk.sv
 dv/checkers/omr_ram_1rw_chk.sv
 dv/checkers/omr_ram_fifo_chk.sv
 dv/checkers/omr_reset_sync_chk.sv
+dv/checkers/omr_resp_ackt_chk.sv
 dv/checkers/omr_resp_adm_chk.sv
 dv/checkers/omr_resp_chk.sv
 dv/checkers/omr_resp_cls_chk.sv

@@ -101,6 +101,7 @@ module omr_csr #(
     output wire [                 7:0] cfg_ttl,
     output wire                        cfg_tick,
     output wire [                 7:0] cfg_ack_every,
+    output wire [                15:0] cfg_ack_timer,
     output wire [     `OMR_ADDR_W-1:0] cfg_ctx_base,
     output wire [     `OMR_ADDR_W-1:0] cfg_key_base,
     output wire [                23:0] cfg_key_count,
@@ -255,6 +256,7 @@ module omr_csr #(
   reg  [     7:0] ttl_reg;
   reg  [    23:0] tick_period_reg;
   reg  [     7:0] ack_every_reg;
+  reg  [    15:0] ack_timer_reg;
   reg  [    47:0] ctx_base_reg;
   reg  [    47:0] key_base_reg;
   reg  [    23:0] key_count_reg;
@@ -305,6 +307,7 @@ module omr_csr #(
         `OMR_R_TTL:         global_rdata = {24'd0, ttl_reg};
         `OMR_R_TICK:        global_rdata = {8'd0, tick_period_reg};
         `OMR_R_ACK_EVERY:   global_rdata = {24'd0, ack_every_reg};
+        `OMR_R_ACK_TIMER:   global_rdata = {16'd0, ack_timer_reg};
         `OMR_R_CTX_BASE_LO: global_rdata = ctx_base_reg[31:0];
         `OMR_R_CTX_BASE_HI: global_rdata = {16'd0, ctx_base_reg[47:32]};
         `OMR_R_KEY_BASE_LO: global_rdata = key_base_reg[31:0];
@@ -338,6 +341,7 @@ module omr_csr #(
       ttl_reg         <= 8'd64;
       tick_period_reg <= 24'd400;
       ack_every_reg   <= 8'd0;
+      ack_timer_reg   <= `OMR_ACK_TIMER_RESET;
       ctx_base_reg    <= 48'd0;
       key_base_reg    <= 48'd0;
       key_count_reg   <= 24'd0;
@@ -357,6 +361,7 @@ module omr_csr #(
         `OMR_R_TTL:         ttl_reg <= wr_merged[7:0];
         `OMR_R_TICK:        tick_period_reg <= wr_merged[23:0];
         `OMR_R_ACK_EVERY:   ack_every_reg <= wr_merged[7:0];
+        `OMR_R_ACK_TIMER:   ack_timer_reg <= wr_merged[15:0];
         `OMR_R_CTX_BASE_LO: ctx_base_reg[31:0] <= wr_merged;
         `OMR_R_CTX_BASE_HI: ctx_base_reg[47:32] <= wr_merged[15:0];
         `OMR_R_KEY_BASE_LO: key_base_reg[31:0] <= wr_merged;
@@ -745,6 +750,7 @@ module omr_csr #(
   assign cfg_ttl          = ttl_reg;
   assign cfg_tick         = tick_reg;
   assign cfg_ack_every    = ack_every_reg;
+  assign cfg_ack_timer    = ack_timer_reg;
   assign cfg_ctx_base     = ctx_base_reg;
   assign cfg_key_base     = key_base_reg;
   assign cfg_key_count    = key_count_reg;

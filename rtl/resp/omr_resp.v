@@ -133,6 +133,7 @@ module omr_resp #(
     input  wire [             QID_W-1:0] s_rqflush_qid,    // queue
     // configuration and status
     input  wire [                   7:0] cfg_ack_every,    // ACK every N packets (0: on request)
+    input  wire [                  15:0] cfg_ack_timer,    // coalesced ACK wait, cycles (0: off)
     output wire                          init_done,        // reset sweep finished
     output wire [         `OMR_EV_W-1:0] ev_pulse          // events (doc: Responder, Events)
 );
@@ -293,6 +294,7 @@ module omr_resp #(
   wire [         RXH_W-1:0] pk_handle;
   wire                      pk_has_frame;
   wire                      pk_ack_en;
+  wire                      pk_ack_hold;
   wire [              23:0] pk_ack_psn;
   wire [               7:0] pk_ack_syn;
   wire [              23:0] pk_ack_msn;
@@ -331,6 +333,7 @@ module omr_resp #(
   wire                      tl_pkt_end;
   wire [             143:0] tl_cxa;
   wire                      tl_ack_en;
+  wire                      tl_ack_hold;
   wire [              23:0] tl_ack_psn;
   wire [               7:0] tl_ack_syn;
   wire [              23:0] tl_ack_msn;
@@ -576,6 +579,7 @@ module omr_resp #(
       .m_pk_handle    (pk_handle),
       .m_pk_has_frame (pk_has_frame),
       .m_pk_ack_en    (pk_ack_en),
+      .m_pk_ack_hold  (pk_ack_hold),
       .m_pk_ack_psn   (pk_ack_psn),
       .m_pk_ack_syn   (pk_ack_syn),
       .m_pk_ack_msn   (pk_ack_msn),
@@ -631,6 +635,7 @@ module omr_resp #(
       .s_pk_handle   (pk_handle),
       .s_pk_has_frame(pk_has_frame),
       .s_pk_ack_en   (pk_ack_en),
+      .s_pk_ack_hold (pk_ack_hold),
       .s_pk_ack_psn  (pk_ack_psn),
       .s_pk_ack_syn  (pk_ack_syn),
       .s_pk_ack_msn  (pk_ack_msn),
@@ -696,6 +701,7 @@ module omr_resp #(
       .m_tl_pkt_end  (tl_pkt_end),
       .m_tl_cxa      (tl_cxa),
       .m_tl_ack_en   (tl_ack_en),
+      .m_tl_ack_hold (tl_ack_hold),
       .m_tl_ack_psn  (tl_ack_psn),
       .m_tl_ack_syn  (tl_ack_syn),
       .m_tl_ack_msn  (tl_ack_msn),
@@ -798,6 +804,7 @@ module omr_resp #(
       .s_tl_pkt_end  (tl_pkt_end),
       .s_tl_cxa      (tl_cxa),
       .s_tl_ack_en   (tl_ack_en),
+      .s_tl_ack_hold (tl_ack_hold),
       .s_tl_ack_psn  (tl_ack_psn),
       .s_tl_ack_syn  (tl_ack_syn),
       .s_tl_ack_msn  (tl_ack_msn),
@@ -852,6 +859,7 @@ module omr_resp #(
       .m_err_ready   (m_err_ready),
       .m_err_qid     (m_err_qid),
       .m_err_code    (m_err_code),
+      .cfg_ack_timer (cfg_ack_timer),
       .ev_ack        (ev_ack),
       .ev_nak        (ev_nak),
       .ev_cqe        (ev_cqe),

@@ -95,6 +95,7 @@ module omr_resp_cls #(
     output wire [           RXH_W-1:0] m_pk_handle,      // frame
     output wire                        m_pk_has_frame,   // a frame to place or free
     output wire                        m_pk_ack_en,      // send an ACK or NAK
+    output wire                        m_pk_ack_hold,    // accepted, ACK left to the timer
     output wire [                23:0] m_pk_ack_psn,     // its PSN
     output wire [                 7:0] m_pk_ack_syn,     // its syndrome
     output wire [                23:0] m_pk_ack_msn,     // responder MSN
@@ -461,6 +462,7 @@ module omr_resp_cls #(
 
   reg  [ 1:0] act;
   reg         ack_en;
+  reg         ack_hold;
   reg  [23:0] ack_psn;
   reg  [ 7:0] ack_syn;
   reg         fail;
@@ -472,17 +474,18 @@ module omr_resp_cls #(
   reg         wr;
 
   always @* begin
-    act     = A_NONE;
-    ack_en  = 1'b0;
-    ack_psn = psn;
-    ack_syn = `OMR_SYN_ACK;
-    fail    = 1'b0;
-    n_epsn  = st_epsn;
-    n_nak   = st_nak;
-    n_apend = st_apend;
-    n_rmsn  = st_rmsn;
-    n_pinc  = st_pinc;
-    wr      = 1'b0;
+    act      = A_NONE;
+    ack_en   = 1'b0;
+    ack_hold = 1'b0;
+    ack_psn  = psn;
+    ack_syn  = `OMR_SYN_ACK;
+    fail     = 1'b0;
+    n_epsn   = st_epsn;
+    n_nak    = st_nak;
+    n_apend  = st_apend;
+    n_rmsn   = st_rmsn;
+    n_pinc   = st_pinc;
+    wr       = 1'b0;
     if (!cx_rsp_err && kind == K_FLUSH) begin
       act = A_FLUSH;
       wr  = 1'b1;
@@ -513,12 +516,13 @@ module omr_resp_cls #(
         n_nak   = 1'b1;
         wr      = 1'b1;
       end else begin
-        act     = is_wr ? A_WRITE : A_SEND;
-        n_epsn  = st_epsn + 24'd1;
-        n_nak   = 1'b0;
-        n_apend = ack_due ? 7'd0 : ((apend_inc > MAX_PEND) ? 7'd127 : apend_inc[6:0]);
-        ack_en  = ack_due;
-        wr      = 1'b1;
+        act      = is_wr ? A_WRITE : A_SEND;
+        n_epsn   = st_epsn + 24'd1;
+        n_nak    = 1'b0;
+        n_apend  = ack_due ? 7'd0 : ((apend_inc > MAX_PEND) ? 7'd127 : apend_inc[6:0]);
+        ack_en   = ack_due;
+        ack_hold = !ack_due;
+        wr       = 1'b1;
         if (msg_end) begin
           n_rmsn = st_rmsn + 24'd1;
           n_pinc = st_pinc + 2'd1;
@@ -565,6 +569,7 @@ module omr_resp_cls #(
   assign m_pk_handle    = c1_pd_reg[P_HANDLE+:RXH_W];
   assign m_pk_has_frame = (kind != K_FLUSH);
   assign m_pk_ack_en    = ack_en;
+  assign m_pk_ack_hold  = ack_hold;
   assign m_pk_ack_psn   = ack_psn;
   assign m_pk_ack_syn   = ack_syn;
   assign m_pk_ack_msn   = n_rmsn;

@@ -50,6 +50,7 @@ module omr_resp_eng #(
     input  wire [       RXH_W-1:0] s_pk_handle,     // frame
     input  wire                    s_pk_has_frame,  // a frame to place or free
     input  wire                    s_pk_ack_en,     // ACK or NAK
+    input  wire                    s_pk_ack_hold,   // accepted, ACK coalesced
     input  wire [            23:0] s_pk_ack_psn,    // its PSN
     input  wire [             7:0] s_pk_ack_syn,    // its syndrome
     input  wire [            23:0] s_pk_ack_msn,    // responder MSN
@@ -122,6 +123,7 @@ module omr_resp_eng #(
     output wire                    m_tl_pkt_end,    // the packet retires with this entry
     output wire [           143:0] m_tl_cxa,        // ACK addressing fields
     output wire                    m_tl_ack_en,     // ACK or NAK
+    output wire                    m_tl_ack_hold,   // accepted, ACK coalesced
     output wire [            23:0] m_tl_ack_psn,    // its PSN
     output wire [             7:0] m_tl_ack_syn,    // its syndrome
     output wire [            23:0] m_tl_ack_msn,    // responder MSN
@@ -164,7 +166,7 @@ module omr_resp_eng #(
   localparam [3:0] E_FL_CQE = 4'd10;
   localparam [3:0] E_FL_END = 4'd11;
   localparam integer PK_W = 2 + 1 + QID_W + FE_W + 8 + 24 + 4 + 64 + 96 + 26 + RXH_W + 1 +
-      1 + 24 + 8 + 24 + 1 + 16 + 1 + 144 + 16 + 16 + 48 + 5 + 16 + 8;
+      1 + 1 + 24 + 8 + 24 + 1 + 16 + 1 + 144 + 16 + 16 + 48 + 5 + 16 + 8;
   localparam [4:0] MAX_SGE = `OMR_WQE_MAX_SGE;
 
   generate
@@ -204,6 +206,7 @@ module omr_resp_eng #(
     s_pk_handle,
     s_pk_has_frame,
     s_pk_ack_en,
+    s_pk_ack_hold,
     s_pk_ack_psn,
     s_pk_ack_syn,
     s_pk_ack_msn,
@@ -252,7 +255,8 @@ module omr_resp_eng #(
   localparam integer Q_AMSN = Q_FAIL + 1;
   localparam integer Q_ASYN = Q_AMSN + 24;
   localparam integer Q_APSN = Q_ASYN + 8;
-  localparam integer Q_AEN = Q_APSN + 24;
+  localparam integer Q_AHOLD = Q_APSN + 24;
+  localparam integer Q_AEN = Q_AHOLD + 1;
   localparam integer Q_FRAME = Q_AEN + 1;
   localparam integer Q_HANDLE = Q_FRAME + 1;
   localparam integer Q_PAYOFF = Q_HANDLE + RXH_W;
@@ -840,6 +844,7 @@ module omr_resp_eng #(
   assign m_tl_pkt_end = !tl_fl_cqe;
   assign m_tl_cxa = pk[Q_CXA+:144];
   assign m_tl_ack_en = pk[Q_AEN] && !tl_fl_cqe && (h_act != A_FLUSH);
+  assign m_tl_ack_hold = pk[Q_AHOLD] && !tl_fl_cqe && (h_act != A_FLUSH);
   assign m_tl_ack_psn = pk[Q_APSN+:24];
   assign m_tl_ack_syn = pk[Q_ASYN+:8];
   assign m_tl_ack_msn = pk[Q_AMSN+:24];

@@ -32,6 +32,7 @@ module omr_resp_tail #(
     input  wire                    s_tl_pkt_end,    // the packet retires with this entry
     input  wire [           143:0] s_tl_cxa,        // ACK addressing fields
     input  wire                    s_tl_ack_en,     // ACK or NAK
+    input  wire                    s_tl_ack_hold,   // accepted, ACK coalesced (not sent)
     input  wire [            23:0] s_tl_ack_psn,    // its PSN
     input  wire [             7:0] s_tl_ack_syn,    // its syndrome
     input  wire [            23:0] s_tl_ack_msn,    // responder MSN
@@ -80,6 +81,8 @@ module omr_resp_tail #(
     output wire [             6:0] m_wq_ack_pend,   // ACK_PEND
     output wire [            23:0] m_wq_rmsn,       // RMSN
     output wire [            15:0] m_wq_rq_ci,      // RQ_CI
+    // configuration
+    input  wire [            15:0] cfg_ack_timer,   // coalescing timer, core cycles (0: off)
     // ACK header descriptors to the TX frame builder
     output wire                    m_ackhd_valid,   // descriptor offered
     input  wire                    m_ackhd_ready,   // taken
@@ -102,8 +105,8 @@ module omr_resp_tail #(
 );
 
   localparam integer FE_W = $clog2(FE_N);
-  localparam integer TL_W = QID_W + FE_W + 1 + 144 + 1 + 24 + 8 + 24 + 24 + 1 + 1 + 1 + 16 +
-      64 + 32 + 32 + 8 + 8 + 8 + 16 + 1 + 16;
+  localparam integer TL_W = QID_W + FE_W + 1 + 144 + 1 + 1 + 24 + 8 + 24 + 24 + 1 + 1 + 1 +
+      16 + 64 + 32 + 32 + 8 + 8 + 8 + 16 + 1 + 16;
   localparam integer DN_W = 16 + 1 + 8 + 8 + 1;
   localparam integer ER_W = QID_W + 8;
 
@@ -134,6 +137,7 @@ module omr_resp_tail #(
         s_tl_fe,
         s_tl_pkt_end,
         s_tl_cxa,
+        s_tl_ack_hold,
         s_tl_ack_en,
         s_tl_ack_psn,
         s_tl_ack_syn,
@@ -194,9 +198,10 @@ module omr_resp_tail #(
   localparam integer T_ASYN = 252;
   localparam integer T_APSN = 260;
   localparam integer T_AEN = 284;
-  localparam integer T_CXA = 285;
-  localparam integer T_PEND = 429;
-  localparam integer T_FE = 430;
+  localparam integer T_AHOLD = 285;
+  localparam integer T_CXA = 286;
+  localparam integer T_PEND = 430;
+  localparam integer T_FE = 431;
   localparam integer T_QID = T_FE + FE_W;
 
   wire [QID_W-1:0] t_qid = tl[T_QID+:QID_W];
@@ -204,6 +209,7 @@ module omr_resp_tail #(
   wire             t_pend = tl[T_PEND];
   wire [    143:0] t_cxa = tl[T_CXA+:144];
   wire             t_aen = tl[T_AEN];
+  wire             t_ahold = tl[T_AHOLD];
   wire [     23:0] t_apsn = tl[T_APSN+:24];
   wire [      7:0] t_asyn = tl[T_ASYN+:8];
   wire [     23:0] t_amsn = tl[T_AMSN+:24];
@@ -223,6 +229,9 @@ module omr_resp_tail #(
   // Actions of the head pair
   wire             act = !d_supp;
   wire             need_ack = act && (d_fail || t_aen);
+  // A coalesced ACK is held for the timer; with the timer off it waits for the count or an
+  // ack request, as it always does.
+  wire             need_hold = act && !d_fail && !t_aen && t_ahold && (cfg_ack_timer != 16'd0);
   wire             need_cqe = act && !d_fail && t_cqeen;
   wire             need_err = act && d_fail;
   wire             need_wr = act && (t_wr || d_fail);
@@ -232,7 +241,7 @@ module omr_resp_tail #(
   wire             cqe_s_ready;
   wire             er_s_ready;
 
-  assign go = tl_v && dn_v && (!need_ack || ack_s_ready) && (!need_cqe || cqe_s_ready) &&
+  assign go = tl_v && dn_v && (!(need_ack || need_hold) || ack_s_ready) && (!need_cqe || cqe_s_ready) &&
       (!need_err || er_s_ready) && (!need_wr || m_wq_ready);
 
   // ------------------------------------------------------------------------------------------
@@ -277,17 +286,27 @@ module omr_resp_tail #(
     hd[`OMR_HD_QID+:`OMR_QIDF_W] = {{(`OMR_QIDF_W - QID_W) {1'b0}}, t_qid};
   end
 
-  omr_skid_buf #(
-      .WIDTH(`OMR_HD_W)
-  ) u_ack_out (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(go && need_ack),
-      .s_ready(ack_s_ready),
-      .s_data (hd),
-      .m_valid(m_ackhd_valid),
-      .m_ready(m_ackhd_ready),
-      .m_data (m_ackhd_desc)
+  wire ackt_ev_held;
+  wire ackt_ev_timer;
+
+  omr_resp_ackt #(
+      .QID_W (QID_W),
+      .HOLD_N(8)
+  ) u_ackt (
+      .clk          (clk),
+      .rst          (rst),
+      .s_valid      (go && (need_ack || need_hold)),
+      .s_ready      (ack_s_ready),
+      .s_hold       (need_hold),
+      .s_nak        (d_fail || (t_asyn != `OMR_SYN_ACK)),
+      .s_qid        (t_qid),
+      .s_desc       (hd),
+      .cfg_ack_timer(cfg_ack_timer),
+      .m_valid      (m_ackhd_valid),
+      .m_ready      (m_ackhd_ready),
+      .m_desc       (m_ackhd_desc),
+      .ev_held      (ackt_ev_held),
+      .ev_timer     (ackt_ev_timer)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -390,10 +409,15 @@ module omr_resp_tail #(
   assign m_wq_rmsn     = tl_rmsn;
   assign m_wq_rq_ci    = commit ? t_rqnext : tl_rqc_rd;
 
-  assign ev_ack        = go && need_ack && !d_fail && (t_asyn == `OMR_SYN_ACK);
-  assign ev_nak        = go && need_ack && (d_fail || (t_asyn != `OMR_SYN_ACK));
-  assign ev_cqe        = go && need_cqe;
-  assign ev_err        = go && need_err;
-  assign ev_supp       = go && d_supp;
+  assign ev_ack        = (go && need_ack && !d_fail && (t_asyn == `OMR_SYN_ACK)) || ackt_ev_held;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The timer's own pulse is kept for the checker; every ACK it sends counts in ev_ack.
+  wire unused_tail_ev;
+  assign unused_tail_ev = &{1'b0, ackt_ev_timer};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign ev_nak         = go && need_ack && (d_fail || (t_asyn != `OMR_SYN_ACK));
+  assign ev_cqe         = go && need_cqe;
+  assign ev_err         = go && need_err;
+  assign ev_supp        = go && d_supp;
 
 endmodule

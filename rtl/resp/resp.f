@@ -3,5 +3,6 @@ rtl/resp/omr_resp_adm.v
 rtl/resp/omr_resp_cls.v
 rtl/resp/omr_resp_eng.v
 rtl/resp/omr_resp_scr.v
+rtl/resp/omr_resp_ackt.v
 rtl/resp/omr_resp_tail.v
 rtl/resp/omr_resp.v

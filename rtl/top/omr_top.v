@@ -336,6 +336,7 @@ module omr_top #(
   wire [                   7:0] cfg_ttl;
   wire                          cfg_tick;
   wire [                   7:0] cfg_ack_every;
+  wire [                  15:0] cfg_ack_timer;
   wire [       `OMR_ADDR_W-1:0] cfg_ctx_base;
   wire [       `OMR_ADDR_W-1:0] cfg_key_base;
   wire [                  23:0] cfg_key_count;
@@ -705,6 +706,7 @@ module omr_top #(
       .cfg_ttl(cfg_ttl),
       .cfg_tick(cfg_tick),
       .cfg_ack_every(cfg_ack_every),
+      .cfg_ack_timer(cfg_ack_timer),
       .cfg_ctx_base(cfg_ctx_base),
       .cfg_key_base(cfg_key_base),
       .cfg_key_count(cfg_key_count),
@@ -1555,6 +1557,7 @@ module omr_top #(
       .s_rqflush_ready(rqflush_ready),
       .s_rqflush_qid  (rqflush_qid),
       .cfg_ack_every  (cfg_ack_every),
+      .cfg_ack_timer  (cfg_ack_timer),
       .init_done      (resp_init_done),
       .ev_pulse       (ev_resp)
   );

@@ -84,7 +84,7 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   behind requests, drops counted by reason with a log.
 - Responder: PSN check (expected, duplicate, out of sequence with one NAK per gap), Write
   placement, Send and Write with immediate into receive WQEs, receive CQEs, NAK access, RNR NAK,
-  ACK coalescing.
+  ACK coalescing by count (`ACK_EVERY`) and by timer (`ACK_TIMER`), ack request forcing an ACK.
 - Requester ACK processing: window records per QP, cumulative ACK retirement with CQEs,
   Go-Back-N rewind on NAK sequence.
 - Completion unit: CQ table, CQEs held until their payload writes retired, overflow, moderation by
