@@ -58,7 +58,7 @@ offset  name             mode  reset      content
 0x010   CFG2             RO    config     [15:0] SQ cells, [19:16] slots, [31:20] key entries
 0x014   CFG3             RO    config     [15:0] NUM_CQ, [23:16] log2 TX buffer bytes,
                                           [31:24] log2 RX buffer bytes
-0x020   CTRL             RW    0          [0] enable
+0x020   CTRL             RW    0          [0] enable (below)
 0x024   STATUS           RO    —          [0] every unit finished its reset sweep
 0x030   MAC_LO           RW    0          local MAC bits [31:0]
 0x034   MAC_HI           RW    0          local MAC bits [47:32]
@@ -87,6 +87,21 @@ offset  name             mode  reset      content
 0x114   QP_STATUS        RO    0          [0] the last command's context response had an error
 0x180   QP_LINE[0..31]   RO    —          the line returned by the last READ, word 0 first
 ======  ===============  ====  =========  =======================================================
+
+Global enable (``CTRL[0]``). Reset clears it; firmware sets it as the last step of bring-up
+(*Integration guide*, Bring-up sequence). While it is clear:
+
+* SQ doorbells are accepted as usual (the write completes when the scheduler's FIFO took the
+  doorbell) and recorded in the scheduler's queue table; the scheduler dispatches nothing.
+  Once the bit is set, every queue whose producer index is ahead is served; no doorbell is
+  lost or needs to be rung again. RQ and CQ doorbells, WQE pushes and QP commands work as
+  usual, so that queues can be set up before the bit is set.
+* Every RX frame whose verdict falls while the bit is clear is dropped and counted as
+  DISABLED (drop reason 13 of the RX parser block, ``DROP_13`` at block offset 0x074), after
+  the checks of its headers, CRC and checksums (a frame that fails one of those counts under
+  that reason instead).
+* Clearing the bit under traffic stops new dispatches and RX acceptance; packets already
+  dispatched or accepted complete normally (the bit does not drain or reset any unit).
 
 ACK coalescing (``ACK_EVERY`` and ``ACK_TIMER``, *Responder* chapter). The responder sends
 an ACK for an accepted packet that carries the ack-request bit, and for the packet that

@@ -19,6 +19,9 @@ module omr_sched #(
 ) (
     input  wire                       clk,            // clock
     input  wire                       rst,            // synchronous reset
+    // global enable (register CTRL[0]): doorbells are recorded while it is clear, and
+    // dispatch starts once it is set
+    input  wire                       cfg_enable,     // global enable
     // SQ doorbells from the register block
     input  wire                       s_sqdb_valid,   // doorbell valid
     output wire                       s_sqdb_ready,   // FIFO has room
@@ -342,6 +345,7 @@ module omr_sched #(
       .dr_qid     (dr_qid),
       .dr_pi      (dr_pi),
       .dr_burst   (dr_burst),
+      .enable     (cfg_enable),
       .freeze     (freeze_reg),
       .step       (step),
       .step_pend  (step_pend),

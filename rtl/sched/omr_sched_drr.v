@@ -36,6 +36,7 @@ module omr_sched_drr #(
     input  wire [ `OMR_IDX_W-1:0] dr_pi,        // producer index (next cycle)
     input  wire [            7:0] dr_burst,     // burst (next cycle)
     // control
+    input  wire                   enable,       // global enable: dispatch only while set
     input  wire                   freeze,       // stop dispatch
     input  wire                   step,         // one dispatch while frozen (pulse)
     output wire                   step_pend,    // a step is waiting
@@ -187,7 +188,8 @@ module omr_sched_drr #(
   assign nxt = cur_reg + 2'd1;
   assign cur_has = (cnt_reg[cur_reg] != {CNT_W{1'b0}});
   assign cur_pos = (def_reg[cur_reg] > 0);
-  assign may = q_init && tab_ready && (!freeze || step_reg) && (ahead_reg < AHEAD[7:0]) && out_room;
+  assign may = q_init && tab_ready && enable && (!freeze || step_reg) &&
+      (ahead_reg < AHEAD[7:0]) && out_room;
   assign deq_go = phase && may && cur_has && cur_pos && deq_ready;
   assign pass = phase && !(cur_has && cur_pos);
   assign q_nxt   = (quantum[Q_W*nxt+:Q_W] == {Q_W{1'b0}}) ? {{(Q_W - 1) {1'b0}}, 1'b1} :

@@ -728,6 +728,7 @@ module omr_top #(
   ) u_sched (
       .clk          (clk),
       .rst          (rst),
+      .cfg_enable   (cfg_enable),
       .s_sqdb_valid (sqdb_valid),
       .s_sqdb_ready (sqdb_ready),
       .s_sqdb_qid   (sqdb_qid),
@@ -1768,12 +1769,12 @@ module omr_top #(
       .ev_pulse       (ev_obs)
   );
 
-  // Signals of the top level that no unit reads in this landing: the global enable (units run
-  // once their queues are enabled), the TX buffer's initial credits (the senders are
-  // parameterised with the same values), the DMA gauges, the segmenter's message sequence number
-  // of each window record and the fill level of the context error FIFO.
+  // Signals of the top level that no unit reads in this landing: the TX buffer's initial
+  // credits (the senders are parameterised with the same values), the DMA gauges, the
+  // segmenter's message sequence number of each window record and the fill level of the
+  // context error FIFO.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_top = ^{cfg_enable, reqcr_init, rspcr_init, dma_rd_outstanding, dma_wr_outstanding,
+  wire unused_top = ^{reqcr_init, rspcr_init, dma_rd_outstanding, dma_wr_outstanding,
                      ctx_err_count, ctx_err_fifo_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 

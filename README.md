@@ -85,6 +85,8 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 - Responder: PSN check (expected, duplicate, out of sequence with one NAK per gap), Write
   placement, Send and Write with immediate into receive WQEs, receive CQEs, NAK access, RNR NAK,
   ACK coalescing by count (`ACK_EVERY`) and by timer (`ACK_TIMER`), ack request forcing an ACK.
+- Global enable (`CTRL[0]`): doorbells are recorded while it is clear and served once it is
+  set; RX frames arriving while it is clear are dropped and counted (reason DISABLED).
 - Requester ACK processing: window records per QP, cumulative ACK retirement with CQEs,
   Go-Back-N rewind on NAK sequence.
 - Completion unit: CQ table, CQEs held until their payload writes retired, overflow, moderation by
