@@ -9,7 +9,10 @@
 // Latency: a send-now descriptor is on m_ one cycle after it is taken; an entry leaves at
 //   most two cycles after its timer expires while the output has room.
 // Handshakes: s_valid/s_ready in (s_ready is low while the output queue is full, or for one
-//   cycle while a NAK waits for the held ACK of its queue); m_valid/m_ready out, registered.
+//   cycle while a NAK waits for the held ACK of its queue); s_valid may depend on s_ready (the
+//   tail offers only what is taken), so the held ACK ahead of a NAK leaves on s_pend, the
+//   tail's head waiting with s_hold, s_nak and s_qid valid, which does not depend on s_ready;
+//   m_valid/m_ready out, registered.
 `include "omr_defs.vh"
 
 module omr_resp_ackt #(
@@ -19,7 +22,8 @@ module omr_resp_ackt #(
     input  wire                 clk,            // clock
     input  wire                 rst,            // synchronous reset, active high
     // ACK descriptors from the tail
-    input  wire                 s_valid,        // descriptor offered
+    input  wire                 s_pend,         // a descriptor waits at the tail's head
+    input  wire                 s_valid,        // descriptor offered (with s_pend)
     output wire                 s_ready,        // taken
     input  wire                 s_hold,         // 1: coalesced ACK to hold; 0: send now
     input  wire                 s_nak,          // a send-now descriptor with a NAK syndrome
@@ -121,8 +125,10 @@ module omr_resp_ackt #(
   wire [HD_W-1:0] o_data;
 
   assign hit_any = |hit;
-  // A NAK whose queue has a held ACK: the held ACK goes first, the NAK next cycle.
-  assign nak_wait = s_valid && !s_hold && s_nak && hit_any;
+  // A NAK whose queue has a held ACK: the held ACK goes first, the NAK next cycle. It is
+  // decided on s_pend: the tail offers s_valid only while s_ready is high, and s_ready is low
+  // while the held ACK is there.
+  assign nak_wait = s_pend && !s_hold && s_nak && hit_any;
   // Offered descriptors that go to the output: send-now, and held ACKs that find no entry.
   assign in_push = s_valid && !nak_wait && (!s_hold || (!hit_any && !free_any));
   assign in_hold = s_valid && s_hold && (hit_any || free_any);

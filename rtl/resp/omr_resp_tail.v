@@ -295,6 +295,7 @@ module omr_resp_tail #(
   ) u_ackt (
       .clk          (clk),
       .rst          (rst),
+      .s_pend       (tl_v && dn_v && (need_ack || need_hold)),
       .s_valid      (go && (need_ack || need_hold)),
       .s_ready      (ack_s_ready),
       .s_hold       (need_hold),
