@@ -259,7 +259,17 @@ From a descriptor in the skid buffer: admission 1 cycle, READ on the port the ne
 the context cache's latency; R, C0, C1 take three cycles; a Write reaches the key unit one
 cycle later; after the key unit (5 cycles on a hit) the scatter is issued in the cycle the piece
 reaches the piece FIFO head; the ACK leaves the tail once the packet's last scatter is taken.
-These figures come from the design and the designer's smoke runs; no test measures them yet.
+These figures come from the design; the end-to-end figure from the last RX beat to the ACK's
+first TX beat, which includes them, is printed by ``make test TESTS='e2e_write1_*'``
+(``MEASURE rx_to_ack_*``: 57 core cycles at enclosure-100g, 60 at boot-25g, against the
+requirements' 60). By the structure above (not measured by a make target), the responder's
+share from the descriptor taken on ``s_req`` to the ACK descriptor taken on ``m_ackhd`` is
+about 20 cycles on a context hit (9 to the engine, 2 to the key unit, the key unit's 5 to 6,
+3 through scatter, tail and the ACK output), above the 12 of the architecture's latency budget
+(context hit and PSN check 8, ACK descriptor into TX 4): the ACK waits at the tail for the
+packet's last scatter to be issued, after the key unit's check, so that a cumulative ACK never
+covers a packet whose placement is refused. Meeting the budget needs the key check before or
+beside the context read; that is not built.
 Admission and classification take one packet per cycle, back to back on one queue. A Send
 walks one SGE per three cycles plus one descriptor round trip per WQE block, one packet at a
 time in the engine; packets behind it wait.

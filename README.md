@@ -125,6 +125,7 @@ Each figure names the make target that measured it; targets are the requirements
 | context cache lookups per cycle, all hits, reads only | 1 per cycle | 1.00 (both configurations) | `make test TESTS='ctx_all_hit_rd_*'` |
 | context cache lookups per cycle, all hits, 40% masked writes | 1 per cycle | 0.91 enclosure, 0.84 boot | `make test TESTS='ctx_all_hit_*'` |
 | context cache miss latency, 200-cycle memory | — | 214 cycles enclosure, 220 boot | `make test TESTS='ctx_miss_lat_*'` |
+| last RX beat to the ACK's first TX beat, context hot (`MEASURE rx_to_ack_*`) | at most 60 cycles | 57 enclosure, 60 boot | `make test TESTS='e2e_write1_*'` |
 
 The top-level figures (doorbell to first TX beat, last RX beat to ACK, 64-byte Write frame rate,
 4 KB TX idle fraction, 1,024 QPs over 512 entries, selective-repeat goodput) are not measured
