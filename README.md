@@ -147,6 +147,11 @@ Failing tests
   failure names the previous WQE (`e2e_write_viol_*`); a dropped last packet is never resent
   (no retransmit timer, `e2e_write_drop_enc`); the scoreboard tests (`rc_*`) are undiagnosed.
 
+- `rc_send_paced_enc` (passed before the RX parser's per-class queues): B's RX parser drops about
+  40 request frames as CLASS_FULL while the responder takes no descriptor for hundreds of
+  cycles, and without the retransmit timer a dropped last packet is never resent; why the
+  responder stalls that long is not yet diagnosed.
+
 Targets not yet measured or at risk
 - Doorbell to first TX beat (target 40 cycles plus one memory read) and last RX beat to the ACK
   (target 60 cycles) are printed by the end-to-end Write tests, which do not pass yet, so no
@@ -154,6 +159,18 @@ Targets not yet measured or at risk
 - The other top-level targets are not measured.
 
 Weaknesses found by reasoning or probes
+- Responder placement engine: it walks one Send at a time (one SGE per three cycles, one RQ
+  block read outstanding), so a Send stalls the packets of every queue behind it; the WQE
+  prefetch, one-SGE-per-cycle walk and passing of other queues' packets are not built.
+  `omr_resp_eng.v` and `omr_resp.v` are still past the coding standard's size.
+- Responder ACK latency: by its structure the responder takes about 20 core cycles from the RX
+  descriptor to the ACK descriptor on a context hit, above its 12-cycle share of the latency
+  budget, because the ACK waits for the key unit's check of the packet's placement.
+- RX buffer accounting: the per-class block credit counts a frame from its verdict, so blocks of
+  frames still in reception are in no class's credit, and a stalled class leaves only two
+  blocks to the others (room for two ACK frames, not for a read response).
+- A timer ACK does not reset the context's ACK_PEND count, so the next ACK by count may follow
+  it after fewer than `ACK_EVERY` packets.
 - Asynchronous FIFO: when both resets overlap while the writer is inside a frame, the rest of
   that frame is delivered as a new frame (an overlapping reset is treated as the power-up reset,
   which must let the next frame through); a seed sweep of the unit bench showed it in about 9% of
