@@ -148,9 +148,9 @@ Failing tests
   (no retransmit timer, `e2e_write_drop_enc`); the scoreboard tests (`rc_*`) are undiagnosed.
 
 - `rc_send_paced_enc` (passed before the RX parser's per-class queues): B's RX parser drops about
-  40 request frames as CLASS_FULL while the responder takes no descriptor for hundreds of
-  cycles, and without the retransmit timer a dropped last packet is never resent; why the
-  responder stalls that long is not yet diagnosed.
+  40 request frames as CLASS_FULL while the responder takes no descriptor for several hundred
+  cycles (the placement engine waits for one RQ descriptor block read from DRAM, classify waits
+  for the engine), and without the retransmit timer a dropped last packet is never resent.
 
 Targets not yet measured or at risk
 - Doorbell to first TX beat (target 40 cycles plus one memory read) and last RX beat to the ACK
