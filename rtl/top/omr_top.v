@@ -336,6 +336,7 @@ module omr_top #(
   wire [                   7:0] cfg_ttl;
   wire                          cfg_tick;
   wire [                   7:0] cfg_ack_every;
+  wire [                  15:0] cfg_ack_timer;
   wire [       `OMR_ADDR_W-1:0] cfg_ctx_base;
   wire [       `OMR_ADDR_W-1:0] cfg_key_base;
   wire [                  23:0] cfg_key_count;
@@ -708,6 +709,7 @@ module omr_top #(
       .cfg_ttl(cfg_ttl),
       .cfg_tick(cfg_tick),
       .cfg_ack_every(cfg_ack_every),
+      .cfg_ack_timer(cfg_ack_timer),
       .cfg_ctx_base(cfg_ctx_base),
       .cfg_key_base(cfg_key_base),
       .cfg_key_count(cfg_key_count),
@@ -729,6 +731,7 @@ module omr_top #(
   ) u_sched (
       .clk          (clk),
       .rst          (rst),
+      .cfg_enable   (cfg_enable),
       .s_sqdb_valid (sqdb_valid),
       .s_sqdb_ready (sqdb_ready),
       .s_sqdb_qid   (sqdb_qid),
@@ -1449,6 +1452,7 @@ module omr_top #(
       .cfg_local_mac     (cfg_local_mac),
       .cfg_local_ip      (cfg_local_ip),
       .cfg_udp_port      (cfg_udp_port),
+      .cfg_enable        (cfg_enable),
       .ev_pulse          (ev_rxp),
       .mac_clk           (mac_clk),
       .mac_rst           (mac_rst),
@@ -1561,6 +1565,7 @@ module omr_top #(
       .s_rqflush_ready(rqflush_ready),
       .s_rqflush_qid  (rqflush_qid),
       .cfg_ack_every  (cfg_ack_every),
+      .cfg_ack_timer  (cfg_ack_timer),
       .init_done      (resp_init_done),
       .ev_pulse       (ev_resp)
   );
@@ -1773,12 +1778,12 @@ module omr_top #(
       .ev_pulse       (ev_obs)
   );
 
-  // Signals of the top level that no unit reads in this landing: the global enable (units run
-  // once their queues are enabled), the TX buffer's initial credits (the senders are
-  // parameterised with the same values), the DMA gauges, the segmenter's message sequence number
-  // of each window record and the fill level of the context error FIFO.
+  // Signals of the top level that no unit reads in this landing: the TX buffer's initial
+  // credits (the senders are parameterised with the same values), the DMA gauges, the
+  // segmenter's message sequence number of each window record and the fill level of the
+  // context error FIFO.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_top = ^{cfg_enable, reqcr_init, rspcr_init, dma_rd_outstanding, dma_wr_outstanding,
+  wire unused_top = ^{reqcr_init, rspcr_init, dma_rd_outstanding, dma_wr_outstanding,
                      ctx_err_count, ctx_err_fifo_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -80,10 +80,14 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   checksums and CRC-32 computed as payload is written, ACK > read response > request
   arbitration of whole frames, TX asynchronous FIFO.
 - RX parser: RX asynchronous FIFO, store-and-forward buffer in 256-byte blocks, parse and checks
-  of every header, CRC and checksums, dispatch by class, drops counted by reason with a log.
+  of every header, CRC and checksums, a dispatch queue per class (requests, ACKs and read
+  responses, raw frames) with its own descriptor and block credits, so that ACKs never wait
+  behind requests, drops counted by reason with a log.
 - Responder: PSN check (expected, duplicate, out of sequence with one NAK per gap), Write
   placement, Send and Write with immediate into receive WQEs, receive CQEs, NAK access, RNR NAK,
-  ACK coalescing.
+  ACK coalescing by count (`ACK_EVERY`) and by timer (`ACK_TIMER`), ack request forcing an ACK.
+- Global enable (`CTRL[0]`): doorbells are recorded while it is clear and served once it is
+  set; RX frames arriving while it is clear are dropped and counted (reason DISABLED).
 - Requester ACK processing: window records per QP, cumulative ACK retirement with CQEs,
   Go-Back-N rewind on NAK sequence.
 - Completion unit: CQ table, CQEs held until their payload writes retired, overflow, moderation by
@@ -124,6 +128,7 @@ Each figure names the make target that measured it; targets are the requirements
 | context cache lookups per cycle, all hits, reads only | 1 per cycle | 1.00 (both configurations) | `make test TESTS='ctx_all_hit_rd_*'` |
 | context cache lookups per cycle, all hits, 40% masked writes | 1 per cycle | 1.00 (both configurations) | `make test TESTS='ctx_all_hit_*'` |
 | context cache miss latency, 200-cycle memory | — | 214 cycles enclosure, 220 boot | `make test TESTS='ctx_miss_lat_*'` |
+| last RX beat to the ACK's first TX beat, context hot (`MEASURE rx_to_ack_*`) | at most 60 cycles | 57 enclosure, 60 boot | `make test TESTS='e2e_write1_*'` |
 
 The top-level figures (doorbell to first TX beat, last RX beat to ACK, 64-byte Write frame rate,
 4 KB TX idle fraction, 1,024 QPs over 512 entries, selective-repeat goodput) are not measured
@@ -144,6 +149,11 @@ Failing tests
   (`e2e_write_viol_*`, `rc_key_*`, `rc_gather_err_*`) pass at both configurations since the
   SQ flush starts at the oldest uncompleted WQE.
 
+- `rc_send_paced_enc` (passed before the RX parser's per-class queues): B's RX parser drops about
+  40 request frames as CLASS_FULL while the responder takes no descriptor for several hundred
+  cycles (the placement engine waits for one RQ descriptor block read from DRAM, classify waits
+  for the engine), and without the retransmit timer a dropped last packet is never resent.
+
 Targets not yet measured or at risk
 - Doorbell to first TX beat (target 40 cycles plus one memory read) and last RX beat to the ACK
   (target 60 cycles) are printed by the end-to-end Write tests, which do not pass yet, so no
@@ -151,6 +161,18 @@ Targets not yet measured or at risk
 - The other top-level targets are not measured.
 
 Weaknesses found by reasoning or probes
+- Responder placement engine: it walks one Send at a time (one SGE per three cycles, one RQ
+  block read outstanding), so a Send stalls the packets of every queue behind it; the WQE
+  prefetch, one-SGE-per-cycle walk and passing of other queues' packets are not built.
+  `omr_resp_eng.v` and `omr_resp.v` are still past the coding standard's size.
+- Responder ACK latency: by its structure the responder takes about 20 core cycles from the RX
+  descriptor to the ACK descriptor on a context hit, above its 12-cycle share of the latency
+  budget, because the ACK waits for the key unit's check of the packet's placement.
+- RX buffer accounting: the per-class block credit counts a frame from its verdict, so blocks of
+  frames still in reception are in no class's credit, and a stalled class leaves only two
+  blocks to the others (room for two ACK frames, not for a read response).
+- A timer ACK does not reset the context's ACK_PEND count, so the next ACK by count may follow
+  it after fewer than `ACK_EVERY` packets.
 - Asynchronous FIFO: when both resets overlap while the writer is inside a frame, the rest of
   that frame is delivered as a new frame (an overlapping reset is treated as the power-up reset,
   which must let the next frame through); a seed sweep of the unit bench showed it in about 9% of
