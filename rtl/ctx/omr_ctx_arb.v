@@ -3,10 +3,11 @@
 //   of a waiting set, or, round-robin (omr_rr_arb), to one of the six client ports. A client is
 //   eligible only while every resource its request may need in the lookup stage is free: a hit
 //   FIFO entry for every operation, and for all but DBG_WAY also a ROB entry in each bank, a
-//   write-back table entry, dmq slots and parking (ready after its reset sweep). Internal
-//   requests take a slot only if the previous grant went to a client or no client is eligible,
-//   so clients get every other cycle at least. The granted request's fields are muxed to the
-//   lookup stage; a client's payload is written into its ROB entry in this cycle.
+//   write-back table entry, dmq slots and parking (ready after its reset sweep). An internal
+//   request takes a slot no client is eligible for, or one slot after INT_AGE cycles refused
+//   while clients were eligible: it delays a new client request at most once per INT_AGE + 1
+//   cycles. The granted request's fields are muxed to the lookup stage; a client's payload is
+//   written into its ROB entry in this cycle.
 // Latency: combinational: ready and the A-stage outputs depend on valid in the same cycle (the
 //   channel rules allow ready to depend on valid); every other input is registered.
 // Handshakes: s_*_req valid/ready per client (cl_valid/cl_ready here).
@@ -68,17 +69,31 @@ module omr_ctx_arb #(
   localparam [OP_W-1:0] OP_WRITE = `OMR_CTX_OP_WRITE;
   localparam [OP_W-1:0] OP_INSTALL = `OMR_CTX_OP_INSTALL;
   localparam [OP_W-1:0] OP_DBG = `OMR_CTX_OP_DBG_WAY;
+  // Cycles an internal request waits behind eligible clients before it takes a slot. Re-tries
+  // and restarts then cost new client requests at most one slot in INT_AGE + 1 while clients
+  // are eligible; against a fill's memory latency the wait is short.
+  localparam INT_AGE = 15;
+  localparam AGE_W = 4;
+  localparam [AGE_W-1:0] AGE_MAX = INT_AGE;
 
-  reg     [NCL-1:0] elig;
-  wire    [NCL-1:0] grant;
-  wire    [    2:0] grant_idx;
-  wire              int_allowed;
-  wire              g_rty;
-  wire              g_rs;
-  wire              g_cl;
-  reg               last_int_reg;
+  generate
+    if (INT_AGE < 1 || INT_AGE >= (1 << AGE_W)) begin : g_bad_age
+      $error("omr_ctx_arb: INT_AGE must be 1 .. 2**AGE_W - 1");
+    end
+  endgenerate
 
-  integer           c1;
+  reg     [  NCL-1:0] elig;
+  wire    [  NCL-1:0] grant;
+  wire    [      2:0] grant_idx;
+  wire                int_allowed;
+  wire                g_rty;
+  wire                g_rs;
+  wire                g_cl;
+  wire                int_pend;
+  reg     [AGE_W-1:0] int_age_reg;
+  reg     [AGE_W-1:0] int_age_next;
+
+  integer             c1;
   always @* begin
     for (c1 = 0; c1 < NCL; c1 = c1 + 1) begin
       elig[c1] = cl_valid[c1] && hq_ok &&
@@ -88,7 +103,8 @@ module omr_ctx_arb #(
 
   // A re-tried head never takes a second park slot (it stays at the head of its set), so it
   // needs no parking check; a restart only pushes a fill into the hit FIFO.
-  assign int_allowed = !last_int_reg || (elig == {NCL{1'b0}});
+  assign int_pend    = (rty_req && hq_ok && wb_ok) || (rs_req && hq_ok);
+  assign int_allowed = (elig == {NCL{1'b0}}) || (int_age_reg == AGE_MAX);
   assign g_rty       = rty_req && hq_ok && wb_ok && int_allowed;
   assign g_rs        = rs_req && hq_ok && int_allowed && !g_rty;
 
@@ -105,11 +121,22 @@ module omr_ctx_arb #(
 
   assign g_cl = |grant;
 
+  // Age of the waiting internal request: counts the cycles it was refused for an eligible
+  // client, saturates at AGE_MAX and clears when an internal request is granted or none waits.
+  always @* begin
+    int_age_next = int_age_reg;
+    if (g_rty || g_rs || !int_pend) begin
+      int_age_next = {AGE_W{1'b0}};
+    end else if (int_age_reg != AGE_MAX) begin
+      int_age_next = int_age_reg + 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
-      last_int_reg <= 1'b0;
+      int_age_reg <= {AGE_W{1'b0}};
     end else begin
-      last_int_reg <= g_rty || g_rs;
+      int_age_reg <= int_age_next;
     end
   end
 
