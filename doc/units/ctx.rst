@@ -123,7 +123,8 @@ For a request accepted in cycle t (valid and ready high in t):
 ====  ========  =================================================================================
 cyc.  stage     work
 ====  ========  =================================================================================
-t     A         grant (parked head, then a restart, then the clients round-robin); ROB entry
+t     A         grant (clients round-robin; a parked head, then a restart, in a slot no client
+                is eligible for or after 15 refused cycles); ROB entry
                 allocated and the payload written; tag RAM and park record RAM read of the set
 t+1   U         tag compare, line state read from flops, park record of the set, decision,
                 line/tag/NRU and park record update; hit FIFO push, park push, write-back
@@ -368,12 +369,20 @@ and a 15-bit qid with two flags does not fit its 16 bits; this layout stands unt
 fixes one.
 
 The debug port is a client of the same arbiter. A DBG_WAY needs only a hit FIFO entry (no ROB,
-write-back or dmq space). Internal requests (parked heads, restarts) never take two slots in a
-row while a client is eligible, and the clients are served round-robin, so a client that stays
-eligible is granted within 12 cycles (at most five other clients and six internal grants before
-it; ``omr_ctx_arb_chk`` asserts it). Cycles in which no hit FIFO entry is free extend this;
-they occur only while E1 waits: for a fin write (one or two cycles after a drain end), or while
-an eviction or a fill waits for the DMA write data or read request channel.
+write-back or dmq space). Internal requests (parked heads, restarts) take a slot in which no
+client is eligible; while clients are eligible, an internal request waits until it has been
+refused for ``INT_AGE`` = 15 cycles and then takes the next slot (the age counter clears when
+an internal request is granted or none waits, also when the hit FIFO or write-back space
+withdraws it). So re-tries and restarts, decidable or not, delay new client requests by at
+most one slot in 16 while clients are eligible, and a set with parked misses takes no lookup
+slots from the hits of other sets beyond that bound. The clients are served round-robin, so a
+client that stays eligible is granted within 7 cycles (at most five other clients and one
+internal grant before it; ``omr_ctx_arb_chk`` asserts it, with the age rule and the grant at
+the age bound). Cycles in which no hit FIFO entry is free extend this; they occur only while
+E1 waits: for a fin write (one or two cycles after a drain end), or while an eviction or a fill
+waits for the DMA write data or read request channel. The cost of the bound is borne by the
+internal requests: a restart, and so a fill, may start up to 15 cycles later, and a chain of
+parked requests drains more slowly while clients are busy (Limits of this design).
 
 Reset
 -----
@@ -404,11 +413,19 @@ hit latency, acceptance to response,  4 / 4.0 / 4       4 / 4.0 / 4       ``ctx_
 all hits (min / mean / max)
 miss latency, 200-cycle memory, one   214               220               ``ctx_miss_lat_*``
 at a time
-lookups per cycle, misses over 1,024  0.2691            0.0360            ``ctx_miss_tput_*``
+lookups per cycle, misses over 1,024  0.2682            0.0362            ``ctx_miss_tput_*``
 (enclosure) or 32 (boot) qids,
 200-cycle memory, client credit 96
-latency of hits in other sets during  4 / 4.1 / 9       4 / 4.0 / 5       ``ctx_set_conflict_*``
+latency of hits in other sets during  4 / 4.0 / 9       4 / 4.0 / 5       ``ctx_set_conflict_*``
 set conflicts (min / mean / max)
+hit clients' lookups per cycle on     0.5589 / 0.5471   0.5704 / 0.5655   ``ctx_conflict_hit_*``
+other sets, alone / while a quarter
+of the sets hold parked misses
+(required: within 0.02 of alone)
+lookups per cycle, 1,024 (enclosure)  0.2757 / 0.0001   0.0442 / 1.0000   ``ctx_q1024_*``
+or 32 (boot) queues over the entries,
+200-cycle memory / fraction of cycles
+some client is refused
 ====================================  ================  ================  ======================
 
 Per-cycle argument: A accepts one request per cycle while the registered resource conditions
@@ -425,15 +442,30 @@ starting one or two cycles after the previous one ends. ``CTX_ROB - 1`` requests
 can wait for fills or in park queues; ``ctx_miss_tput`` prints the rate under the clients'
 credit. That test keeps up to 96 requests outstanding, and its rate is that credit over the
 mean latency of its requests (about 360 cycles at enclosure-100g): the miss latency, not the
-cache's acceptance, sets it. The fraction of cycles in which a client is refused is not
-measured by these tests.
+cache's acceptance, sets it. ``ctx_q1024_enc`` is bounded the same way: its 0.2757 lookups per
+cycle equal its outstanding requests over the mean latency of its responses, and a client is
+refused on 4 of 61,670 cycles, so the arbitration stage does not limit it. At boot-25g
+(``ctx_q1024_boot``, 32 queues over 16 entries) some client is refused on every cycle; by
+reasoning, not probed: the clients' credit of 96 exceeds the 16-entry ROB, which stays full of
+waiting requests, so the ROB over the miss latency sets the rate there.
+
+In ``ctx_conflict_hit_enc`` the hit clients lose 0.0118 lookups per cycle to the misses'
+traffic: the miss clients' own new lookups (0.115 per cycle, each parks or merges) share the
+round-robin with them, and the internal requests of the parked sets take their bounded share.
+Before the age bound, internal requests could take every other slot while a client was
+eligible; the hit clients then got 0.5203 lookups per cycle (restarts of the waiting sets took
+most of those slots; re-tried heads a tenth of them).
 
 Limits of this design
 ---------------------
 
-* A chain of parked requests on one set leaves at about one request every five cycles
-  (Parking); a qid that many clients address while it has parked requests waits behind that
-  chain. No test measures this rate by itself.
+* A chain of parked requests on one set leaves at about one request every five cycles while
+  the clients leave slots free, and at one every 20 cycles or so while clients are eligible on
+  every cycle (each re-try waits for the 15-cycle age bound of the arbitration stage); a qid
+  that many clients address while it has parked requests waits behind that chain. No test
+  measures this rate by itself; the mean latency of responses without a fill of their own
+  (``hit_latency_cycles``, which counts parked requests) rose with the age bound, for example
+  from 25.5 to 38.1 cycles in ``ctx_q1024_enc`` and from 12.1 to 27.9 in ``ctx_storm_enc``.
 * A set whose park record overflows (more distinct parked qids than ways) parks every new
   request of that set, hits included, until its park queue is empty.
 * A miss of another qid that would allocate in a set with parked requests parks behind them,
@@ -456,7 +488,8 @@ per cycle, no response without an outstanding request, DMA requests and write da
 stable payload, length 128, address ``cfg_ctx_base`` plus whole lines, write data after its
 request and ``ceil(128/KEEP_W)`` beats, error codes, dmq enqueue always taken, dequeue result
 for the drained line), ``omr_ctx_arb_chk.sv`` (one-hot grant to eligible clients, one source,
-no two internal grants in a row while a client waits, 12-cycle bound), ``omr_ctx_rob_chk.sv``
+an internal grant while a client is eligible only at the age bound, the grant at the age
+bound, 7-cycle client bound), ``omr_ctx_rob_chk.sv``
 (allocation only of free entries and only with both banks offering one, no free of a free
 entry, no payload read of a free entry, write and read in different banks),
 ``omr_ctx_lookup_chk.sv`` (one decision per request, one line per qid in a set, one fill per
