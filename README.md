@@ -6,9 +6,9 @@ Ethernet port, RDMA Write, Read and Send over a proprietary transport in UDP/IPv
 verification environment on Verilator, and the specification in `doc/`.
 
 This is a development snapshot: the units of the Write and Send paths are in RTL and connected in
-the final top level, and a Write crosses two linked instances, but the end-to-end tests do not
-pass yet and several features are not built. The known-issues list below says what is missing
-or failing.
+the final top level, and RDMA Write, Write with immediate, Send and Send with immediate run
+between two linked instances under the reference model and the end-to-end scoreboard. Several
+features are not built and several targets are missed; the lists below say which.
 
 ## Block diagram
 
@@ -61,24 +61,34 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 
 - AXI4-Lite register block: global registers, QP commands through the context cache, SQ/RQ/CQ
   doorbells, WQE push windows, register buses to every unit block, interrupt status, mask, clear.
+  Global enable (`CTRL[0]`): doorbells are recorded while it is clear and served once it is set;
+  RX frames arriving while it is clear are dropped and counted (reason DISABLED).
 - Scheduler: 64-deep doorbell FIFO, active-queue bitmap, per-queue tables in RAM, deficit
-  round-robin over four classes, burst re-queue, parking on window full, freeze and single step.
-- Descriptor cache: SQ and RQ cell arrays with owner tags and generations, threshold refill split
-  at ring wrap and 4 KB, stale-refill drop, WQE push install, replay restart, debug reads.
+  round-robin over four classes with an idle-class bypass, burst re-queue, parking on window
+  full, freeze and single step.
+- Descriptor cache: SQ and RQ cell arrays with owner tags and generations, one operation per
+  cycle on a two-port record array, threshold refill split at ring wrap and 4 KB, stale-refill
+  drop, WQE push install, replay restart, debug reads.
 - Segmenter: eight services in flight, SGE walk (up to 16), per-packet commands at the QP's MTU,
-  Write, Write with immediate, Send, Send with immediate, raw frames, Read request packets, PSN
-  wrap, token bucket, window check, context write-back, window records, rewinds, error flush.
+  Write, Write with immediate, Send, Send with immediate, raw frames (a signaled frame's CQE
+  follows the TX frame builder's last payload read), Read request packets, PSN wrap, token
+  bucket, window check, ack request on a message's last packet and on the packet that fills the
+  window, context write-back, window records, Go-Back-N rewinds, error flush.
 - Context cache: one lookup per cycle for reads and masked writes (two-port data array with
   forwarding), per-line logical queues in the dynamic multi-queue, per-set queues of parked
-  requests, ROB, miss merging, one fill per set, write-back buffer with the write-back/miss race
-  handled, fill and write-back errors, debug reads.
-- Key and translation unit: key and page caches, walks through the DMA context client, PD,
-  bounds and rights checks, 4 KB split, violations marked in their stream.
+  requests, internal re-tries bounded against client requests, ROB, miss merging, one fill per
+  set, write-back buffer with the write-back/miss race handled, fill and write-back errors,
+  debug reads.
+- Key and translation unit: key and page caches, a lookup pipeline that never stalls, a miss
+  queue with up to four walks in flight (two at boot-25g) through the DMA context client, result
+  reorder buffers per client, PD, bounds and rights checks, 4 KB split, violations marked in
+  their stream.
 - DMA engine: five weighted clients, bursts of at most 1 KB never crossing 4 KB, read ROB
-  reserved at issue, realignment both ways, scatter from the RX buffer, retirement pointer.
+  reserved at issue, realignment both ways, scatter from the RX buffer, retirement pointer held
+  at a failing scatter write until the completion unit has its error.
 - TX frame builder: shared packet buffer with credits, Ethernet/802.1Q/IPv4/UDP headers,
   checksums and CRC-32 computed as payload is written, ACK > read response > request
-  arbitration of whole frames, TX asynchronous FIFO.
+  arbitration of whole frames, TX asynchronous FIFO with its storage in a two-clock RAM.
 - RX parser: RX asynchronous FIFO, store-and-forward buffer in 256-byte blocks, parse and checks
   of every header, CRC and checksums, a dispatch queue per class (requests, ACKs and read
   responses, raw frames) with its own descriptor and block credits, so that ACKs never wait
@@ -86,24 +96,24 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 - Responder: PSN check (expected, duplicate, out of sequence with one NAK per gap), Write
   placement, Send and Write with immediate into receive WQEs, receive CQEs, NAK access, RNR NAK,
   ACK coalescing by count (`ACK_EVERY`) and by timer (`ACK_TIMER`), ack request forcing an ACK.
-- Global enable (`CTRL[0]`): doorbells are recorded while it is clear and served once it is
-  set; RX frames arriving while it is clear are dropped and counted (reason DISABLED).
 - Requester ACK processing: window records per QP, cumulative ACK retirement with CQEs,
-  Go-Back-N rewind on NAK sequence.
-- Completion unit: CQ table, CQEs held until their payload writes retired, overflow, moderation by
-  count and timer on eight vectors, async event ring, the QP error controller.
+  Go-Back-N rewind on NAK sequence, completion index kept at the oldest unfinished WQE.
+- Completion unit: CQ table, CQEs held until their payload writes retired, a scatter write
+  error marking its message's CQE, overflow, moderation by count and timer on eight vectors,
+  async event ring, the QP error controller with SQ and RQ flush.
 - Observability: 64 counters of 48 bits with snapshot-and-clear, context-line debug window.
 
 ## Not built yet
 
 RDMA Read (responses and the read-request table; a Read request is answered NAK invalid),
-selective repeat, the retransmit timer wheel and retry limits, RNR retry with delay, Toeplitz
-hashing and the indirection table (raw frames go to raw queue 0), the trace buffer, debug-window
-reads of descriptor cells, timers and keys (the units' own registers serve them), moving the
-QPs of an overflowed CQ to ERROR on their next CQE (the reference model predicts that they keep
-running), requester RX scatter error handling (no Read responses yet), and the CI
-stages that come once every unit runs at the top level (coverage, formal, mutants), `make synth`
-and `make pnr`.
+selective repeat, the retransmit timer wheel and retry limits (a lost last packet, ACK or NAK is
+never recovered), RNR retry with delay, the responder's receive-WQE prefetch and one-SGE-per-cycle
+walk (a Send stalls the packets behind it), Toeplitz hashing and the indirection table (raw
+frames go to raw queue 0), the trace buffer, debug-window reads of descriptor cells, timers and
+keys (the units' own registers serve them), moving the QPs of an overflowed CQ to ERROR on their
+next CQE (the reference model predicts that they keep running), requester RX scatter error
+handling (no Read responses yet), the CI stages that come once every unit runs at the top level
+(coverage, formal, mutants), and `make pnr`.
 
 ## Build and test
 
@@ -118,6 +128,13 @@ the driver's compile), `make elab` (Yosys with read_slang on both configurations
 the clock gate's, no combinational loop, no undriven or multiply driven net) and `make test`
 (every test of `dv/tests.txt` and `dv/**/tests.txt` through `dv/run_tests.py`). `.ci/run`
 installs what these use and prints the summary line. `make test TESTS='ctx_*'` runs a subset.
+Every top-level test runs on one bench top, `omr_tb_top` (one compile per configuration),
+against the reference model and the end-to-end scoreboard.
+
+Synthesis runs outside `make ci`: `make synth` (enclosure-100g), `make synth-boot` (boot-25g),
+`make synth-unit UNIT=omr_csr SYN_CONFIG=boot`, then `make synth-timing SYN_CONFIG=...`
+(OpenSTA at the slow corner; non-zero exit on negative setup slack). The *Synthesis* chapter
+gives the settings and results. `FLOW_HOME` names the OpenROAD flow.
 
 ## Measured results
 
@@ -126,82 +143,97 @@ Each figure names the make target that measured it; targets are the requirements
 | figure | target | measured | make target |
 |---|---|---|---|
 | context cache lookups per cycle, all hits, reads only | 1 per cycle | 1.00 (both configurations) | `make test TESTS='ctx_all_hit_rd_*'` |
-| context cache lookups per cycle, all hits, 40% masked writes | 1 per cycle | 1.00 (both configurations) | `make test TESTS='ctx_all_hit_*'` |
+| context cache lookups per cycle, all hits, 40% masked writes (random, same line, same set, same way) | 1 per cycle | 1.00 (both configurations) | `make test TESTS='ctx_*hit_*'` |
+| context cache, hit clients beside 32 sets of parked misses | no loss | 0.547 lookups per cycle against 0.559 alone (enclosure) | `make test TESTS='ctx_conflict_hit_*'` |
 | context cache miss latency, 200-cycle memory | — | 214 cycles enclosure, 220 boot | `make test TESTS='ctx_miss_lat_*'` |
-| last RX beat to the ACK's first TX beat, context hot (`MEASURE rx_to_ack_*`) | at most 60 cycles | 57 enclosure, 60 boot | `make test TESTS='e2e_write1_*'` |
+| key unit: other clients' hits during a 1,000-cycle walk | not delayed by the walk | mean 23.9, max 27 cycles (enclosure) | `make test TESTS='ktu_nonblock_*'` |
+| doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 91 enclosure (missed), 100 boot | `make test TESTS='rc_lat_db_*'` |
+| last RX beat to the ACK's first TX beat | at most 60 cycles | 60 enclosure (met), 64 boot | `make test TESTS='rc_lat_ack_*'` |
+| 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 5.525 (missed) | `make test TESTS='rc_perf_rate_enc'` |
+| 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
+| boot-25g synthesis: standard cells, macros | — | 1,009,279 cells, 86 macros | `make synth-boot` |
+| boot-25g worst setup slack, slow corner, ideal clocks, no wires | no negative slack | core_clk +870 ps, mac_clk +1,866 ps, crossings +1,776 ps | `make synth-timing SYN_CONFIG=boot` |
 
-The top-level figures (doorbell to first TX beat, last RX beat to ACK, 64-byte Write frame rate,
-4 KB TX idle fraction, 1,024 QPs over 512 entries, selective-repeat goodput) are not measured
-yet: the end-to-end tests that measure them do not pass.
+Not measured: 1,024 QPs over 512 context entries at the top level, selective-repeat goodput
+(not built), enclosure-100g timing (below).
 
 ## Known issues
 
-Failing tests stay in the suite; each is listed in `dv/known_failing.txt` with its reason, and
-reported there as KNOWN-FAIL (not counted as a failure) until it passes.
+Failing tests stay in the suite; each is listed in `dv/known_failing.txt` with its diagnosed
+reason and reported there as KNOWN-FAIL (not counted as a failure) until it passes.
 
 Failing tests
-- End-to-end tests on two linked instances: single- and multi-packet RDMA Writes, paced, with
-  link reordering, duplication and mid-message drops (Go-Back-N recovery), and malformed RX
-  frames passed in their last runs before landing; they stay listed in `dv/known_failing.txt`
-  until a full run of the final code confirms them. Failing: a dropped last packet is never
-  resent (no retransmit timer, `e2e_write_drop_enc`); the scoreboard tests (`rc_*`) still listed
-  in `dv/known_failing.txt` are undiagnosed. The key-violation and gather-error tests
-  (`e2e_write_viol_*`, `rc_key_*`, `rc_gather_err_*`) pass at both configurations since the
-  SQ flush starts at the oldest uncompleted WQE.
+- No retransmit timer: a dropped last packet is never resent, so every test in which a frame is
+  lost at the end of a message stalls: `e2e_write_drop_enc` (link drops), `rc_mix_64qp_enc`
+  (the RX parser drops request frames as CLASS_FULL on the unpaced link, which delivers above
+  the port rate), `rc_ack_stall_boot` (the 8 KB RX buffer fills while the scatter is held).
+- `rc_perf_rate_enc`: 5.525 core_clk cycles per 64-byte frame against at most 5, and the run
+  stalls: requester retransmission retires ACKs one at a time (about seven cycles each) while
+  they arrive about every five, so A's RX parser drops ACK frames and, with no timer, 128 CQEs
+  never come.
+- `rc_lat_db_enc`: doorbell to first TX beat 91 cycles against 60. Measured (budget) per unit:
+  csr 3 (2), scheduler 5 (4), context and descriptor 11 (5; the descriptor read waits for the
+  context read), segmenter 9 (3), key unit 8 (5), DMA to AR 4 (3), ROB to TX buffer 8 (4), TX
+  frame builder egress and TX FIFO 22 (10; the TX FIFO is store-and-forward).
+- `rc_cold_key_*`, `ktu_nonblock_same_*`: the key unit releases results in request order per
+  client, because the TX frame builder pairs payload with headers by stream position, so a cold
+  key's walk delays the later gathers of every QP on that client (about 2,200 cycles at the top
+  level). Per-QP release needs a sequence tag through the DMA gather and the TX frame builder.
+- `rc_late_scat_err_*`: the Send whose last scatter write fails completes with the scatter
+  error as specified, but the next receive WQE also completes with the scatter error instead of
+  the flush status.
+- `async_fifo_*_sweep_wr_rd`, `async_fifo_*_sweep_rd_wr`: when both resets overlap while the
+  writer is inside a frame and the writer resumes that frame, the rest of it is delivered as a
+  new frame: a joint reset cannot be told from the power-up reset. At the top level this is the
+  RX side (the MAC keeps sending through `mac_rst`), where the RX parser's length and CRC checks
+  drop the fragment. The TX side (the frame builder is reset with `core_rst`) leaves both sides
+  empty and the next frame whole after either reset or both (`async_fifo_*_frst`).
 
-- `rc_send_paced_enc` (passed before the RX parser's per-class queues): B's RX parser drops about
-  40 request frames as CLASS_FULL while the responder takes no descriptor for several hundred
-  cycles (the placement engine waits for one RQ descriptor block read from DRAM, classify waits
-  for the engine), and without the retransmit timer a dropped last packet is never resent.
-
-Targets not yet measured or at risk
-- Doorbell to first TX beat (target 40 cycles plus one memory read) and last RX beat to the ACK
-  (target 60 cycles) are printed by the end-to-end Write tests, which do not pass yet, so no
-  figure is claimed; the first runs printed values above both targets at boot-25g.
-- The other top-level targets are not measured.
+Targets missed or not measured
+- Doorbell to first TX beat and the 64-byte frame rate are missed (above). The last RX beat to
+  the ACK meets 60 cycles at enclosure-100g with no margin.
+- enclosure-100g was synthesized once (1,889,553 cells, 1,445 macros, 327,973 flops, of them
+  74,121 in the TX FIFO's flops of that revision) but not timed: OpenSTA on that netlist ran out
+  of the machine's 24 GB twice; `make synth` on the current revision was stopped in mapping for
+  the same reason. No enclosure-100g slack is claimed.
+- boot-25g is far past the 40,000-cell rule (1,009,279 cells; nine of its thirteen units are
+  each over 40,000), so `make pnr` must run unit by unit after the units shrink (the
+  *Synthesis* chapter lists the largest flop arrays per unit). No layout has been run.
+- 1,024 QPs over 512 context entries at the top level, and selective-repeat goodput, are not
+  measured.
 
 Weaknesses found by reasoning or probes
 - Responder placement engine: it walks one Send at a time (one SGE per three cycles, one RQ
-  block read outstanding), so a Send stalls the packets of every queue behind it; the WQE
-  prefetch, one-SGE-per-cycle walk and passing of other queues' packets are not built.
-  `omr_resp_eng.v` and `omr_resp.v` are still past the coding standard's size.
-- Responder ACK latency: by its structure the responder takes about 20 core cycles from the RX
-  descriptor to the ACK descriptor on a context hit, above its 12-cycle share of the latency
-  budget, because the ACK waits for the key unit's check of the packet's placement.
+  block read outstanding), so a Send stalls the packets of every queue behind it;
+  `omr_resp_eng.v`, `omr_resp.v` and `omr_seg_ctl.v` are still past the coding standard's size.
+- Responder ACK latency: about 20 core cycles from the RX descriptor to the ACK descriptor on a
+  context hit, above its 12-cycle share, because the ACK waits for the key unit's check of the
+  packet's placement.
 - RX buffer accounting: the per-class block credit counts a frame from its verdict, so blocks of
   frames still in reception are in no class's credit, and a stalled class leaves only two
-  blocks to the others (room for two ACK frames, not for a read response).
+  blocks to the others.
 - A timer ACK does not reset the context's ACK_PEND count, so the next ACK by count may follow
   it after fewer than `ACK_EVERY` packets.
-- Asynchronous FIFO: when both resets overlap while the writer is inside a frame, the rest of
-  that frame is delivered as a new frame (an overlapping reset is treated as the power-up reset,
-  which must let the next frame through); a seed sweep of the unit bench showed it in about 9% of
-  its resume-mode runs. After a `core_rst` that cuts a TX frame, the next TX frame is dropped.
-  The unit bench does not yet compile the FIFO's bound checker.
-- The RX parser holds every class's dispatch while one class's consumer is full (its 16
-  descriptor slots absorb it); ACK processing can wait behind responder back-pressure.
-- The dynamic multi-queue and the free list use the two-port RAM wrapper at sizes above the
-  architecture's 4 Kbit guideline.
+- The `rc_*` random tests run the MAC models unpaced, above the port rate, so RX drops happen
+  by design of the test; until the retransmit timer exists such a drop can stall a test.
+- Context cache: an internal re-try waits up to 15 cycles while clients are eligible, so chains
+  of parked requests drain more slowly under load; a set with more distinct parked QPs than ways
+  parks every request until its queue empties.
+- Key unit: misses to the same key or page are not merged; the 4-bit invalidation generation
+  could let a walk in flight across 16 invalidations install stale data; invalidating one key
+  drops every cached page.
 - The context cache's ROB holds requests, not response data (responses are built from the line
-  at the end of the pipeline); the TX buffer is two rings in one RAM rather than a
-  dynamic multi-queue. Both are argued in the units' chapters.
-- The key unit releases results in request order per client, not per QP (its consumers pair
-  results by stream position): a miss delays the same client's later results by its walk,
-  while the lookups of every client continue underneath.
-- The completion unit keeps one global CQE order across CQs.
-- A context write-back error is reported as the QP broken (async event) and leaves the QP
-  running on the older context in DRAM.
-- A descriptor read error during the SQ flush walk ends the walk at that WQE: it and the WQEs
-  after it get no flush CQE in that walk.
+  at the end of the pipeline); the TX buffer is two rings in one RAM rather than a dynamic
+  multi-queue. Both are argued in the units' chapters.
+- The completion unit keeps one global CQE order across CQs. A context write-back error is
+  reported as the QP broken (async event) and leaves the QP running on the older context in
+  DRAM. A descriptor read error during the SQ flush walk ends the walk at that WQE.
 - The SQ flush after a fatal NAK starts at CPL_IDX, which requester retransmission writes
   through its own context write queue as it sends the error report; that the flush's context
-  read comes after this write is not enforced, only made likely by the error controller's two
-  context round trips before its kick.
-- A scatter write error holds the DMA retirement pointer until the completion unit knows it, and
-  the queue's next responder CQE then carries the error; a Write without immediate has no CQE
-  of its own, so the mark goes to the next one (the completion unit chapter, Scatter write
-  errors). No top-level test returns a scatter write error yet; the DMA unit bench holds and
-  acknowledges them against its checker.
-- A signaled raw frame's CQE is requested with its header, before its payload is gathered.
+  read comes after this write is not enforced.
+- A scatter write error's mark goes to the queue's next responder CQE; a Write without
+  immediate has no CQE of its own, so the mark goes to the next one. A deadlock of four held
+  failing scatters against an error controller waiting on the responder is not excluded by
+  design.
+- No test posts a raw frame, so the raw-frame CQE hold is not exercised.
 - DRR shares are exact only when the quantum is large against a burst.
-- Nothing has been synthesized or timed yet; the 400 MHz pipelining is argued, not measured.
