@@ -80,7 +80,7 @@ module omr_retx_chk #(
   a_ctx_group :
   assert property (@(posedge clk) disable iff (rst)
       m_ctx_req_valid && m_ctx_req_op == `OMR_CTX_OP_WRITE |->
-      m_ctx_req_wmask == (128'h3FF << `OMR_CX_REQRX_LO))
+      m_ctx_req_wmask == (128'h1FFF << `OMR_CX_REQRX_LO))
   else $error("omr_retx_chk: context write outside the requester RX group");
 
   a_rwd_hold :

@@ -1,7 +1,8 @@
 // omr_retx_proc_chk: bound checker of omr_retx_proc (ACK/NAK record walk).
 // Peek and dequeue never requested together; a dequeue only of a head just peeked (in the
 // cycle its peek answers, or repeated while not taken); a peek answered only when awaited and
-// each dequeue answered once; outputs pushed only with room; a CQE only with its dequeue.
+// each dequeue answered once; outputs pushed only with room; a CQE only with its dequeue; a
+// timer event neither dequeues a record nor releases a frame; a timeout rewinds to UNA_PSN.
 module omr_retx_proc_chk (
     input logic       clk,
     input logic       rst,
@@ -24,12 +25,18 @@ module omr_retx_proc_chk (
     input logic       m_free_push,
     input logic       m_free_ready,
     input logic       m_wq_push,
-    input logic       m_wq_ready
+    input logic       m_wq_ready,
+    input logic [2:0] kind_reg,
+    input logic       m_arm_push,
+    input logic       m_arm_ready,
+    input logic       m_rwd_push_psn_una
 );
 
   localparam logic [2:0] S_PEEK = 3'd1;
   localparam logic [2:0] S_PWAIT = 3'd2;
   localparam logic [2:0] S_DEQ = 3'd3;
+  localparam logic [2:0] K_TMO = 3'd6;
+  localparam logic [2:0] K_ARM = 3'd7;
 
   int deq_out;
   always_ff @(posedge clk) begin
@@ -72,6 +79,27 @@ module omr_retx_proc_chk (
       (!m_free_push || m_free_ready) && (!m_wq_push || m_wq_ready))
   else $error("omr_retx_proc_chk: output pushed without room");
 
+  // An ACK and the expiry of its queue are processed one after the other, the expiry seeing
+  // the state the ACK wrote; an expiry never dequeues, so a record is never retired twice.
+  a_tmo_no_deq :
+  assert property (@(posedge clk) disable iff (rst)
+      m_deq_valid |-> kind_reg != K_TMO && kind_reg != K_ARM)
+  else $error("omr_retx_proc_chk: a timer event dequeued a window record");
+
+  a_tmo_no_free :
+  assert property (@(posedge clk) disable iff (rst)
+      m_free_push |-> kind_reg != K_TMO && kind_reg != K_ARM)
+  else $error("omr_retx_proc_chk: a timer event released a frame");
+
+  a_tmo_rwd_una :
+  assert property (@(posedge clk) disable iff (rst)
+      m_rwd_push && kind_reg == K_TMO |-> m_rwd_push_psn_una)
+  else $error("omr_retx_proc_chk: a timeout rewind not to the UNA_PSN it read");
+
+  a_arm_room :
+  assert property (@(posedge clk) disable iff (rst) m_arm_push |-> m_arm_ready)
+  else $error("omr_retx_proc_chk: timer link pushed without room");
+
   a_cqe_with_deq :
   assert property (@(posedge clk) disable iff (rst) m_cqe_push |-> m_deq_valid && m_deq_ready)
   else $error("omr_retx_proc_chk: CQE without the dequeue of its record");
@@ -100,5 +128,9 @@ bind omr_retx_proc omr_retx_proc_chk u_omr_retx_proc_chk (
     .m_free_push (m_free_push),
     .m_free_ready(m_free_ready),
     .m_wq_push   (m_wq_push),
-    .m_wq_ready  (m_wq_ready)
+    .m_wq_ready  (m_wq_ready),
+    .kind_reg    (kind_reg),
+    .m_arm_push  (m_arm_push),
+    .m_arm_ready (m_arm_ready),
+    .m_rwd_push_psn_una(m_rwd_psn == grp_reg[23:0])
 );

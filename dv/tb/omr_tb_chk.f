@@ -51,6 +51,7 @@ dv/checkers/omr_retx_adm_chk.sv
 dv/checkers/omr_retx_chk.sv
 dv/checkers/omr_retx_fwd_chk.sv
 dv/checkers/omr_retx_proc_chk.sv
+dv/checkers/omr_retx_wheel_chk.sv
 dv/checkers/omr_rr_arb_chk.sv
 dv/checkers/omr_seg_chk.sv
 dv/checkers/omr_seg_ctl_chk.sv

@@ -493,4 +493,8 @@
 `define OMR_QPC_INVAL 3'd3
 `define OMR_QPC_ACCEPT 3'd4
 
+// Requester retransmission: the queue is linked in the retransmit timer wheel (an armed
+// timer, or an expiry not yet processed); kept by requester retransmission only.
+`define OMR_CX_TMR_QUEUED 770
+
 `endif

@@ -3,17 +3,19 @@
 //   parser: retires acknowledged records with CQEs for signaled WQEs, advances UNA_PSN and the
 //   completion index in the context (requester RX group), rewinds the segmenter on a NAK
 //   sequence (Go-Back-N) or RNR NAK, reports fatal NAKs to the error controller, kicks the
-//   scheduler, and releases the frames.
+//   scheduler, and releases the frames. A retransmit timer per QP (timer wheel, lazy cancel)
+//   rewinds the segmenter to UNA_PSN on timeout and reports the QP past its retry limit.
 // Structure: omr_retx_adm (admission, context port), omr_retx_fwd (forwarding of the newest
-//   requester RX state per queue in flight), omr_retx_proc (record walk per ACK), omr_dmq
-//   (window records: NUM_QP queues in WIN_DEPTH slots), output buffers, register block.
+//   requester RX state per queue in flight), omr_retx_proc (record walk per ACK or timer
+//   event), omr_dmq (window records), omr_retx_wheel (timer wheel), arm-event queue, output
+//   buffers, register block.
 // Latency: an ACK with a context hit starts its record walk about five cycles after it is
 //   taken; each record retired costs three cycles (multi-queue latency two).
 // Handshakes: valid/ready on every channel except the response channels (s_ctx_rsp, s_rtxr,
 //   s_sct_cpl), whose space is reserved; s_rwd_done is a pulse.
-// Not built here: the retransmit timer wheel (cfg_tick unused), retry limits, RNR delay (an
-//   RNR NAK rewinds at once), selective-repeat replay, implied NAKs and read responses (the
-//   rtx and sct ports are idle; a read response's frame is released unread).
+// Not built here: RNR delay (an RNR NAK rewinds at once), selective-repeat replay, implied
+//   NAKs and read responses (the rtx and sct ports are idle; a read response's frame is
+//   released unread).
 `include "omr_defs.vh"
 
 module omr_retx #(
@@ -123,7 +125,7 @@ module omr_retx #(
     output wire [               31:0] m_reg_rdata,       // read data
     output wire                       m_reg_err,         // undefined address
     // timer tick, status, events
-    input  wire                       cfg_tick,          // timer tick (timer wheel not built)
+    input  wire                       cfg_tick,          // timer tick (pulse)
     output wire                       init_done,         // reset sweeps finished
     output wire [      `OMR_EV_W-1:0] ev_pulse           // events (doc: Requester retransmission)
 );
@@ -133,6 +135,7 @@ module omr_retx #(
   localparam integer FE_N = 16;
   localparam integer FE_W = $clog2(FE_N);
   localparam integer REC_W = 209;
+  localparam integer GRP_W = 104;
   // Register block
   localparam [11:0] R_DRAIN = 12'h000;
   localparam [11:0] R_WIN_FREE = 12'h004;
@@ -152,6 +155,8 @@ module omr_retx #(
   localparam integer EV_WREC_STALL = 11;
   localparam integer EV_DRAIN = 12;
   localparam integer EV_RWD_DONE = 13;
+  localparam integer EV_TIMEOUT = 14;
+  localparam integer EV_RETRY_EXC = 15;
 
   generate
     if (QID_W != $clog2(NUM_QP + NUM_RAW) || QID_W > 15) begin : g_bad_qid_w
@@ -169,19 +174,19 @@ module omr_retx #(
     if (DATA_W != 128 && DATA_W != 256 && DATA_W != 512) begin : g_bad_data_w
       $error("omr_retx: DATA_W must be 128, 256 or 512");
     end
-    if (TIMER_SLOTS < 2) begin : g_bad_timer
-      $error("omr_retx: TIMER_SLOTS must be at least 2");
+    if (TIMER_SLOTS < 2 || (TIMER_SLOTS & (TIMER_SLOTS - 1)) != 0) begin : g_bad_timer
+      $error("omr_retx: TIMER_SLOTS must be a power of two, at least 2");
     end
   endgenerate
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Read-response placement and the timer tick serve parts not built yet; register write
-  // data above the queue number is ignored.
+  // Read-response placement serves parts not built yet; register write data above the queue
+  // number is ignored.
   wire unused_ports;
   assign unused_ports = &{1'b0, s_ctx_rsp_info, m_rtx_ready, s_rtxr_valid, s_rtxr_tag,
                           s_rtxr_addr, s_rtxr_len, s_rtxr_last, s_rtxr_err, s_rtxr_syn,
                           m_sct_ready, s_sct_seq, s_sct_cpl_valid, s_sct_cpl_tag,
-                          s_sct_cpl_err, cfg_tick, s_reg_wdata[31:QID_W]};
+                          s_sct_cpl_err, s_reg_wdata[31:QID_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign m_rtx_valid = 1'b0;
@@ -219,7 +224,8 @@ module omr_retx #(
   // Raw queues have no retransmission: a record for one would alias a QP and is discarded.
   wire                           wrec_raw = (s_wrec_qid >= NUM_QP[QID_W-1:0]);
 
-  assign s_wrec_ready = wrec_raw || enq_ready;
+  wire                           afq_s_ready;
+  assign s_wrec_ready = wrec_raw || (enq_ready && afq_s_ready);
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The dequeue response's data equals the peeked head and its queue is known; only its
@@ -265,6 +271,91 @@ module omr_retx #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ------------------------------------------------------------------------------------------
+  // Arm events: one per window record, to arm the queue's timer in context order. A record for
+  // the queue of the newest event still queued adds none: that event is processed after the
+  // record is in the window.
+  // ------------------------------------------------------------------------------------------
+  wire                 afq_m_valid;
+  wire                 afq_m_ready;
+  wire [     QP_W-1:0] afq_m_qid;
+  wire [$clog2(5)-1:0] afq_count;
+  reg  [     QP_W-1:0] afq_last_reg;
+  wire                 wrec_take = s_wrec_valid && s_wrec_ready && !wrec_raw;
+  wire                 afq_dup = (afq_count != 3'd0) && (afq_last_reg == s_wrec_qid[QP_W-1:0]);
+  wire                 afq_push = wrec_take && !afq_dup;
+
+  omr_sync_fifo #(
+      .WIDTH(QP_W),
+      .DEPTH(4)
+  ) u_armq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(afq_push),
+      .s_ready(afq_s_ready),
+      .s_data (s_wrec_qid[QP_W-1:0]),
+      .m_valid(afq_m_valid),
+      .m_ready(afq_m_ready),
+      .m_data (afq_m_qid),
+      .count  (afq_count)
+  );
+
+  always @(posedge clk) begin
+    if (afq_push) begin
+      afq_last_reg <= s_wrec_qid[QP_W-1:0];
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Timer wheel; its expiries and the arm events alternate into admission
+  // ------------------------------------------------------------------------------------------
+  wire            arm_push;
+  wire            arm_ready;
+  wire [QP_W-1:0] arm_qid;
+  wire [    15:0] arm_dl;
+  wire            exp_valid;
+  wire            exp_ready;
+  wire [QP_W-1:0] exp_qid;
+  wire [    15:0] now_tick;
+  wire            whl_init;
+  wire            tev_valid;
+  wire            tev_ready;
+  wire            tev_arm;
+  reg             tev_pri_reg;
+
+  omr_retx_wheel #(
+      .QP_W       (QP_W),
+      .TIMER_SLOTS(TIMER_SLOTS)
+  ) u_wheel (
+      .clk        (clk),
+      .rst        (rst),
+      .cfg_tick   (cfg_tick),
+      .s_arm_valid(arm_push),
+      .s_arm_ready(arm_ready),
+      .s_arm_qid  (arm_qid),
+      .s_arm_dl   (arm_dl),
+      .m_exp_valid(exp_valid),
+      .m_exp_ready(exp_ready),
+      .m_exp_qid  (exp_qid),
+      .now_tick   (now_tick),
+      .init_done  (whl_init)
+  );
+
+  assign tev_arm     = afq_m_valid && (tev_pri_reg || !exp_valid);
+  assign tev_valid   = exp_valid || afq_m_valid;
+  assign afq_m_ready = tev_ready && tev_arm;
+  assign exp_ready   = tev_ready && !tev_arm;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tev_pri_reg <= 1'b0;
+    end else if (afq_m_ready && afq_m_valid) begin
+      tev_pri_reg <= 1'b0;
+    end else if (exp_ready && exp_valid) begin
+      tev_pri_reg <= 1'b1;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
   // Admission, forwarding, processing
   // ------------------------------------------------------------------------------------------
   wire [QID_W-1:0] lk_qid;
@@ -274,14 +365,14 @@ module omr_retx #(
   wire             adm_inc;
   wire [ FE_W-1:0] p_idx;
   wire             p_sv;
-  wire [     79:0] p_st;
+  wire [GRP_W-1:0] p_st;
   wire             p_we;
-  wire [     79:0] p_wst;
+  wire [GRP_W-1:0] p_wst;
   wire             p_dec;
   wire             wq_push;
   wire             wq_ready;
   wire [QID_W-1:0] wq_qid;
-  wire [     79:0] wq_grp;
+  wire [GRP_W-1:0] wq_grp;
   wire             ak_valid;
   wire             ak_ready;
   wire [QID_W-1:0] ak_qid;
@@ -292,7 +383,10 @@ module omr_retx #(
   wire             ak_err;
   wire [      2:0] ak_mtu;
   wire [      7:0] ak_state;
-  wire [     79:0] ak_grp;
+  wire [GRP_W-1:0] ak_grp;
+  wire [      1:0] ak_kind;
+  wire [      3:0] ak_rlim;
+  wire [     15:0] ak_tmo;
   wire             nf_valid;
   wire             nf_ready;
   wire [RXH_W-1:0] nf_handle;
@@ -302,13 +396,18 @@ module omr_retx #(
       .QID_W   (QID_W),
       .RXH_W   (RXH_W),
       .CTX_TAGS(CTX_TAGS),
-      .FE_N    (FE_N)
+      .FE_N    (FE_N),
+      .GRP_W   (GRP_W)
   ) u_adm (
       .clk            (clk),
       .rst            (rst),
       .s_ack_valid    (s_ack_valid),
       .s_ack_ready    (s_ack_ready),
       .s_ack_desc     (s_ack_desc),
+      .s_tev_valid    (tev_valid),
+      .s_tev_ready    (tev_ready),
+      .s_tev_qid      ({{(QID_W - QP_W) {1'b0}}, tev_arm ? afq_m_qid : exp_qid}),
+      .s_tev_arm      (tev_arm),
       .lk_qid         (lk_qid),
       .lk_hit         (lk_hit),
       .lk_idx         (lk_idx),
@@ -337,6 +436,9 @@ module omr_retx #(
       .m_ak_syn       (ak_syn),
       .m_ak_handle    (ak_handle),
       .m_ak_fe        (ak_fe),
+      .m_ak_kind      (ak_kind),
+      .m_ak_rlim      (ak_rlim),
+      .m_ak_tmo       (ak_tmo),
       .m_ak_err       (ak_err),
       .m_ak_mtu       (ak_mtu),
       .m_ak_state     (ak_state),
@@ -350,7 +452,7 @@ module omr_retx #(
   omr_retx_fwd #(
       .QID_W(QID_W),
       .FE_N (FE_N),
-      .ST_W (80)
+      .ST_W (GRP_W)
   ) u_fwd (
       .clk    (clk),
       .rst    (rst),
@@ -400,13 +502,16 @@ module omr_retx #(
   wire                  ev_cqe;
   wire                  ev_rewind;
   wire                  ev_stale;
+  wire                  ev_timeout;
+  wire                  ev_retry_exc;
 
   omr_retx_proc #(
       .QID_W(QID_W),
       .QP_W (QP_W),
       .RXH_W(RXH_W),
       .FE_N (FE_N),
-      .REC_W(REC_W)
+      .REC_W(REC_W),
+      .GRP_W(GRP_W)
   ) u_proc (
       .clk          (clk),
       .rst          (rst),
@@ -421,6 +526,10 @@ module omr_retx #(
       .s_ak_mtu     (ak_mtu),
       .s_ak_state   (ak_state),
       .s_ak_grp     (ak_grp),
+      .s_ak_kind    (ak_kind),
+      .s_ak_rlim    (ak_rlim),
+      .s_ak_tmo     (ak_tmo),
+      .now_tick     (now_tick),
       .drain_valid  (drain_valid),
       .drain_qid    (drain_qid),
       .drain_done   (drain_done),
@@ -447,6 +556,10 @@ module omr_retx #(
       .m_wq_ready   (wq_ready),
       .m_wq_qid     (wq_qid),
       .m_wq_grp     (wq_grp),
+      .m_arm_push   (arm_push),
+      .m_arm_ready  (arm_ready),
+      .m_arm_qid    (arm_qid),
+      .m_arm_dl     (arm_dl),
       .m_rwd_push   (rwd_push),
       .m_rwd_ready  (rwd_s_ready),
       .m_rwd_qid    (rwd_qid),
@@ -472,7 +585,9 @@ module omr_retx #(
       .ev_retire    (ev_retire),
       .ev_cqe       (ev_cqe),
       .ev_rewind    (ev_rewind),
-      .ev_stale     (ev_stale)
+      .ev_stale     (ev_stale),
+      .ev_timeout   (ev_timeout),
+      .ev_retry_exc (ev_retry_exc)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -621,7 +736,7 @@ module omr_retx #(
   assign m_reg_ack   = ack_reg;
   assign m_reg_rdata = rdata_reg;
   assign m_reg_err   = rerr_reg;
-  assign init_done   = dmq_init && adm_init;
+  assign init_done   = dmq_init && adm_init && whl_init;
 
   // ------------------------------------------------------------------------------------------
   // Events, registered
@@ -644,6 +759,8 @@ module omr_retx #(
     ev_next[EV_WREC_STALL] = s_wrec_valid && !s_wrec_ready;
     ev_next[EV_DRAIN]      = drain_done;
     ev_next[EV_RWD_DONE]   = s_rwd_done;
+    ev_next[EV_TIMEOUT]    = ev_timeout;
+    ev_next[EV_RETRY_EXC]  = ev_retry_exc;
   end
 
   always @(posedge clk) begin

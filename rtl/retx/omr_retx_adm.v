@@ -1,9 +1,10 @@
 // omr_retx_adm: requester retransmission admission and context port.
-// Function: takes RX packet descriptors on the ack channel into a skid buffer. An ACK/NAK is
-//   admitted with a context tag, a forwarding-table entry and one context READ; its
+// Function: takes RX packet descriptors on the ack channel and timer events (expiries and
+//   arms, alternating with descriptors when both wait) into a skid buffer. An ACK/NAK or a
+//   timer event is admitted with a context tag, a forwarding-table entry and one context READ; its
 //   descriptor waits in a RAM by tag. Other opcodes (read responses: not built) release their
 //   frame at once. Context responses write the fields the processing stage needs into a RAM by
-//   tag and queue their tags; the head tag is read out to the processing stage, in the
+//   tag (with RETRY_LIM and TIMEOUT) and queue their tags; the head tag is read out to the processing stage, in the
 //   context cache's response order (per queue in request order). The context port also
 //   carries the processing stage's masked writes of the requester RX group.
 // Ordering: a READ is admitted only while the write queue is empty and is held on the port
@@ -11,7 +12,7 @@
 //   belongs to an entry the READ's ACK hits, so the ACK forwards from it.
 // Latency: an ACK's READ is on the port the cycle after admission; a response reaches the
 //   processing stage two cycles after it returns.
-// Handshakes: s_ack valid/ready; m_ctx_req valid/ready; context responses without ready (one
+// Handshakes: s_ack, s_tev valid/ready; m_ctx_req valid/ready; context responses without ready (one
 //   tag per outstanding READ); s_wq push while it shows space; m_ak, m_nf valid/ready.
 `include "omr_defs.vh"
 
@@ -19,7 +20,8 @@ module omr_retx_adm #(
     parameter integer QID_W    = 15,
     parameter integer RXH_W    = 8,
     parameter integer CTX_TAGS = 8,
-    parameter integer FE_N     = 16
+    parameter integer FE_N     = 16,
+    parameter integer GRP_W    = 104
 ) (
     input  wire                       clk,              // clock
     input  wire                       rst,              // synchronous reset, active high
@@ -27,6 +29,11 @@ module omr_retx_adm #(
     input  wire                       s_ack_valid,      // descriptor offered
     output wire                       s_ack_ready,      // taken
     input  wire [     `OMR_RPD_W-1:0] s_ack_desc,       // RX packet descriptor
+    // timer events: expiries from the wheel and arms for new window records
+    input  wire                       s_tev_valid,      // event offered
+    output wire                       s_tev_ready,      // taken
+    input  wire [          QID_W-1:0] s_tev_qid,        // queue
+    input  wire                       s_tev_arm,        // 1: arm, 0: expiry
     // forwarding table lookup
     output wire [          QID_W-1:0] lk_qid,           // queue of the skid head
     input  wire                       lk_hit,           // entry found
@@ -39,7 +46,7 @@ module omr_retx_adm #(
     input  wire                       s_wq_push,        // write queued
     output wire                       s_wq_ready,       // queue has space
     input  wire [          QID_W-1:0] s_wq_qid,         // queue
-    input  wire [               79:0] s_wq_grp,         // bytes 84..93 of the line
+    input  wire [          GRP_W-1:0] s_wq_grp,         // bytes 84..96 of the line
     // context cache client
     output wire                       m_ctx_req_valid,  // request offered
     input  wire                       m_ctx_req_ready,  // taken
@@ -60,10 +67,13 @@ module omr_retx_adm #(
     output wire [                7:0] m_ak_syn,         // syndrome
     output wire [          RXH_W-1:0] m_ak_handle,      // frame
     output wire [   $clog2(FE_N)-1:0] m_ak_fe,          // forwarding entry
+    output wire [                1:0] m_ak_kind,        // K_* (ACK, expiry, arm)
+    output wire [                3:0] m_ak_rlim,        // RETRY_LIM
+    output wire [               15:0] m_ak_tmo,         // TIMEOUT in ticks
     output wire                       m_ak_err,         // context fill error
     output wire [                2:0] m_ak_mtu,         // MTU code
     output wire [                7:0] m_ak_state,       // QP state
-    output wire [               79:0] m_ak_grp,         // context bytes 84..93
+    output wire [          GRP_W-1:0] m_ak_grp,         // context bytes 84..96
     // frames of other opcodes to release
     output wire                       m_nf_valid,       // release offered
     input  wire                       m_nf_ready,       // taken
@@ -75,25 +85,33 @@ module omr_retx_adm #(
   localparam integer TAG_IW = $clog2(CTX_TAGS);
   localparam integer FE_W = $clog2(FE_N);
   localparam integer INF_W = $clog2(FE_N + 1);
-  localparam integer SK_W = 1 + QID_W + 24 + 8 + RXH_W;
-  localparam integer PD_W = QID_W + 24 + 8 + RXH_W + FE_W;
-  localparam integer CX_W = 1 + 3 + 8 + 80;
-  localparam integer WQ_W = QID_W + 80;
+  localparam integer SK_W = 2 + QID_W + 24 + 8 + RXH_W;
+  localparam integer PD_W = 2 + QID_W + 24 + 8 + RXH_W + FE_W;
+  localparam integer CX_W = 1 + 4 + 16 + 3 + 8 + GRP_W;
+  localparam integer WQ_W = QID_W + GRP_W;
+  // Entry kinds: other RX opcodes (frame released), ACK/NAK, timer expiry, timer arm
+  localparam [1:0] K_RXO = 2'd0;
+  localparam [1:0] K_ACK = 2'd1;
+  localparam [1:0] K_EXP = 2'd2;
+  localparam [1:0] K_ARM = 2'd3;
   localparam [`OMR_TAG_W-1:0] WR_TAG = 8'h80;
   localparam integer B_LO = `OMR_CX_REQRX_LO;
-  localparam integer N_GRP = 10;
+  localparam integer N_GRP = GRP_W / 8;
 
   generate
     if (CTX_TAGS < 2 || CTX_TAGS > 128 || (CTX_TAGS & (CTX_TAGS - 1)) != 0) begin : g_bad_tags
       $error("omr_retx_adm: CTX_TAGS must be a power of two from 2 to 128");
     end
-    if (`OMR_CX_RETX_COUNT != 8 * (B_LO + 6) || `OMR_CX_NAK_COUNT != 8 * (B_LO + 8)) begin : g_bad
-      $error("omr_retx_adm: requester RX group layout differs from bytes 84..93 assumed here");
+    if (`OMR_CX_RETX_COUNT != 8 * (B_LO + 6) || `OMR_CX_NAK_COUNT != 8 * (B_LO + 8) ||
+        `OMR_CX_TMR_DEADLINE != 8 * (B_LO + 10) || `OMR_CX_TMR_ARMED != 8 * (B_LO + 12) ||
+        `OMR_CX_TMR_QUEUED != 8 * (B_LO + 12) + 2 || GRP_W != 104) begin : g_bad
+      $error("omr_retx_adm: requester RX group layout differs from bytes 84..96 assumed here");
     end
   endgenerate
 
   // ------------------------------------------------------------------------------------------
-  // Input skid buffer: kind (1: ACK), queue, PSN, syndrome, handle
+  // Input skid buffer: kind, queue, PSN, syndrome, handle. Timer events and descriptors
+  // alternate when both are offered.
   // ------------------------------------------------------------------------------------------
   wire [`OMR_TH_W-1:0] th = s_ack_desc[`OMR_RPD_TH+:`OMR_TH_W];
   wire in_ack = (th[8*`OMR_TH_OPCODE+:8] == `OMR_OPC_ACK);
@@ -101,6 +119,31 @@ module omr_retx_adm #(
   wire [SK_W-1:0] sk_m_data;
   wire sk_m_valid;
   wire sk_m_ready;
+  wire sk_s_ready;
+  reg tev_pri_reg;
+  wire sel_tev = s_tev_valid && (tev_pri_reg || !s_ack_valid);
+  wire [SK_W-1:0] sk_s_data = sel_tev ? {
+    (s_tev_arm ? K_ARM : K_EXP), s_tev_qid, 32'd0, {RXH_W{1'b0}}
+  } : {
+    (in_ack ? K_ACK : K_RXO),
+    s_ack_desc[`OMR_RPD_QID+:QID_W],
+    in_psn,
+    th[8*`OMR_TH_SYNDROME+:8],
+    s_ack_desc[`OMR_RPD_HANDLE+:RXH_W]
+  };
+
+  assign s_ack_ready = sk_s_ready && !sel_tev;
+  assign s_tev_ready = sk_s_ready && sel_tev;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tev_pri_reg <= 1'b0;
+    end else if (s_tev_valid && s_tev_ready) begin
+      tev_pri_reg <= 1'b0;
+    end else if (s_ack_valid && s_ack_ready) begin
+      tev_pri_reg <= 1'b1;
+    end
+  end
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Descriptor fields not used here: addresses, payload length and offset, VLAN, the other
@@ -112,23 +155,18 @@ module omr_retx_adm #(
   omr_skid_buf #(
       .WIDTH(SK_W)
   ) u_skid (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(s_ack_valid),
-      .s_ready(s_ack_ready),
-      .s_data({
-        in_ack,
-        s_ack_desc[`OMR_RPD_QID+:QID_W],
-        in_psn,
-        th[8*`OMR_TH_SYNDROME+:8],
-        s_ack_desc[`OMR_RPD_HANDLE+:RXH_W]
-      }),
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_ack_valid || s_tev_valid),
+      .s_ready(sk_s_ready),
+      .s_data (sk_s_data),
       .m_valid(sk_m_valid),
       .m_ready(sk_m_ready),
-      .m_data(sk_m_data)
+      .m_data (sk_m_data)
   );
 
-  wire h_ack = sk_m_data[SK_W-1];
+  wire [1:0] h_kind = sk_m_data[SK_W-1-:2];
+  wire h_ack = (h_kind != K_RXO);
   wire [QID_W-1:0] h_qid = sk_m_data[RXH_W+32+:QID_W];
   wire [31:0] h_psn_syn = sk_m_data[RXH_W+:32];
   wire [RXH_W-1:0] h_handle = sk_m_data[0+:RXH_W];
@@ -226,13 +264,13 @@ module omr_retx_adm #(
   reg [`OMR_CTX_MASK_W-1:0] wmask;
   always @* begin
     wline                  = {`OMR_CTX_LINE_W{1'b0}};
-    wline[8*B_LO+:8*N_GRP] = wq_m_data[0+:80];
+    wline[8*B_LO+:8*N_GRP] = wq_m_data[0+:GRP_W];
     wmask                  = {`OMR_CTX_MASK_W{1'b0}};
     wmask[B_LO+:N_GRP]     = {N_GRP{1'b1}};
   end
 
   assign m_ctx_req_valid = rd_hold_reg || wq_m_valid;
-  assign m_ctx_req_qid   = rd_hold_reg ? rd_qid_reg : wq_m_data[80+:QID_W];
+  assign m_ctx_req_qid   = rd_hold_reg ? rd_qid_reg : wq_m_data[GRP_W+:QID_W];
   assign m_ctx_req_op    = rd_hold_reg ? `OMR_CTX_OP_READ : `OMR_CTX_OP_WRITE;
   assign m_ctx_req_tag   = rd_hold_reg ? {{(`OMR_TAG_W - TAG_IW) {1'b0}}, rd_tag_reg} : WR_TAG;
   assign m_ctx_req_wdata = wline;
@@ -264,7 +302,7 @@ module omr_retx_adm #(
       .wr_en  (adm_go),
       .wr_mask(1'b1),
       .wr_addr(tag_idx),
-      .wr_data({h_qid, h_psn_syn, h_handle, lk_idx}),
+      .wr_data({h_kind, h_qid, h_psn_syn, h_handle, lk_idx}),
       .rd_en  (rd_go),
       .rd_addr(tq_m_data),
       .rd_data(pd_rdata)
@@ -274,12 +312,19 @@ module omr_retx_adm #(
       .WIDTH(CX_W),
       .DEPTH(CTX_TAGS)
   ) u_cx_ram (
-      .clk    (clk),
-      .wr_en  (rsp_rd),
+      .clk(clk),
+      .wr_en(rsp_rd),
       .wr_mask(1'b1),
       .wr_addr(s_ctx_rsp_tag[TAG_IW-1:0]),
-      .wr_data({s_ctx_rsp_err, cl[`OMR_CX_MTU_CODE+:3], cl[`OMR_CX_STATE+:8], cl[8*B_LO+:80]}),
-      .rd_en  (rd_go),
+      .wr_data({
+        s_ctx_rsp_err,
+        cl[`OMR_CX_RETRY_LIM+:4],
+        cl[`OMR_CX_TIMEOUT+:16],
+        cl[`OMR_CX_MTU_CODE+:3],
+        cl[`OMR_CX_STATE+:8],
+        cl[8*B_LO+:GRP_W]
+      }),
+      .rd_en(rd_go),
       .rd_addr(tq_m_data),
       .rd_data(cx_rdata)
   );
@@ -317,15 +362,18 @@ module omr_retx_adm #(
 
   // The RAM outputs hold until the next read, which waits for m_ak_ready.
   assign m_ak_valid  = out_v_reg;
-  assign m_ak_qid    = pd_rdata[PD_W-1-:QID_W];
+  assign m_ak_kind   = pd_rdata[PD_W-1-:2];
+  assign m_ak_qid    = pd_rdata[PD_W-3-:QID_W];
   assign m_ak_psn    = pd_rdata[FE_W+RXH_W+8+:24];
   assign m_ak_syn    = pd_rdata[FE_W+RXH_W+:8];
   assign m_ak_handle = pd_rdata[FE_W+:RXH_W];
   assign m_ak_fe     = pd_rdata[0+:FE_W];
   assign m_ak_err    = cx_rdata[CX_W-1];
-  assign m_ak_mtu    = cx_rdata[88+:3];
-  assign m_ak_state  = cx_rdata[80+:8];
-  assign m_ak_grp    = cx_rdata[0+:80];
+  assign m_ak_rlim   = cx_rdata[GRP_W+27+:4];
+  assign m_ak_tmo    = cx_rdata[GRP_W+11+:16];
+  assign m_ak_mtu    = cx_rdata[GRP_W+8+:3];
+  assign m_ak_state  = cx_rdata[GRP_W+:8];
+  assign m_ak_grp    = cx_rdata[0+:GRP_W];
 
   assign init_done   = tag_init;
 

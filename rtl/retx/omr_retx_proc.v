@@ -10,7 +10,12 @@
 //   SQ is flushed by the segmenter). Then UNA_PSN = A + 1 if that is after it, retry and RNR
 //   counts (reset on progress), NAK and retransmit counts are written (forwarding entry and a
 //   masked context write), the scheduler is kicked on progress or rewind, and the frame freed.
-//   A drain command (register) drops every record of a queue without CQEs.
+//   A drain command (register) drops every record of a queue without CQEs. Timer: an ACK or
+//   NAK that leaves the window empty disarms, one that progresses or rewinds with records
+//   left re-arms (deadline now + TIMEOUT); an arm event arms an unarmed queue; a due expiry of
+//   an armed queue with records left rewinds to UNA_PSN (RETRY_CNT + 1, re-armed) or, past
+//   RETRY_LIM, reports the retry-exceeded error. The wheel is asked to link the queue when it
+//   is armed and not linked (TMR_QUEUED).
 // Latency: the dequeue of a covered record is issued in the cycle its peek answers and the
 //   next peek in the cycle after: LATENCY + 1 = 3 cycles per record retired, plus about four
 //   cycles per ACK. The dequeue's own response is not waited for.
@@ -23,7 +28,8 @@ module omr_retx_proc #(
     parameter integer QP_W  = 14,
     parameter integer RXH_W = 8,
     parameter integer FE_N  = 16,
-    parameter integer REC_W = 209
+    parameter integer REC_W = 209,
+    parameter integer GRP_W = 104
 ) (
     input  wire                    clk,            // clock
     input  wire                    rst,            // synchronous reset, active high
@@ -38,7 +44,11 @@ module omr_retx_proc #(
     input  wire                    s_ak_err,       // context fill error
     input  wire [             2:0] s_ak_mtu,       // MTU code
     input  wire [             7:0] s_ak_state,     // QP state
-    input  wire [            79:0] s_ak_grp,       // context requester RX group
+    input  wire [             1:0] s_ak_kind,      // 1: ACK/NAK, 2: expiry, 3: arm
+    input  wire [             3:0] s_ak_rlim,      // RETRY_LIM (7: infinite)
+    input  wire [            15:0] s_ak_tmo,       // TIMEOUT in ticks (0: no timer)
+    input  wire [            15:0] now_tick,       // current timer tick
+    input  wire [       GRP_W-1:0] s_ak_grp,       // context requester RX group
     // drain command
     input  wire                    drain_valid,    // drain queue drain_qid
     input  wire [       QID_W-1:0] drain_qid,      // queue
@@ -46,9 +56,9 @@ module omr_retx_proc #(
     // forwarding table
     output wire [$clog2(FE_N)-1:0] p_idx,          // entry
     input  wire                    p_sv,           // state valid
-    input  wire [            79:0] p_st,           // state
+    input  wire [       GRP_W-1:0] p_st,           // state
     output wire                    p_we,           // write state
-    output wire [            79:0] p_wst,          // new state
+    output wire [       GRP_W-1:0] p_wst,          // new state
     output wire                    p_dec,          // ACK finished
     // window records (multi-queue)
     output wire                    m_peek_valid,   // peek request
@@ -68,7 +78,11 @@ module omr_retx_proc #(
     output wire                    m_wq_push,      // context write
     input  wire                    m_wq_ready,     // space
     output wire [       QID_W-1:0] m_wq_qid,       // queue
-    output wire [            79:0] m_wq_grp,       // requester RX group
+    output wire [       GRP_W-1:0] m_wq_grp,       // requester RX group
+    output wire                    m_arm_push,     // link the queue in the timer wheel
+    input  wire                    m_arm_ready,    // taken
+    output wire [        QP_W-1:0] m_arm_qid,      // queue
+    output wire [            15:0] m_arm_dl,       // deadline tick
     output wire                    m_rwd_push,     // rewind
     input  wire                    m_rwd_ready,    // space
     output wire [       QID_W-1:0] m_rwd_qid,      // queue
@@ -95,7 +109,9 @@ module omr_retx_proc #(
     output wire                    ev_retire,      // record retired
     output wire                    ev_cqe,         // CQE requested
     output wire                    ev_rewind,      // rewind issued
-    output wire                    ev_stale        // NAK without a record to rewind, or drop
+    output wire                    ev_stale,       // NAK without a record to rewind, or drop
+    output wire                    ev_timeout,     // due expiry with records outstanding
+    output wire                    ev_retry_exc    // retry limit exceeded
 );
 
   localparam [2:0] S_IDLE = 3'd0;
@@ -109,6 +125,15 @@ module omr_retx_proc #(
   localparam [2:0] K_FATAL = 3'd3;
   localparam [2:0] K_DROP = 3'd4;
   localparam [2:0] K_CMD = 3'd5;
+  localparam [2:0] K_TMO = 3'd6;
+  localparam [2:0] K_ARM = 3'd7;
+  localparam [1:0] AK_EXP = 2'd2;
+  localparam [1:0] AK_ARM = 2'd3;
+  // Requester RX group fields (bit offsets in the group)
+  localparam integer G_DL = 80;
+  localparam integer G_ARMED = 96;
+  localparam integer G_QUEUED = 98;
+  localparam [3:0] RLIM_INF = 4'd7;
   // Window record fields (LSB first): cqn, len, wrid, signaled, opcode, last PSN, first PSN,
   // SQ index.
   localparam integer R_CQN = 0;
@@ -139,6 +164,15 @@ module omr_retx_proc #(
     end
   endfunction
 
+  // The same on 16-bit timer ticks.
+  function automatic tick_not_after;
+    input [15:0] x;
+    input [15:0] y;
+    begin
+      tick_not_after = ((y - x) < 16'h8000);
+    end
+  endfunction
+
   reg [2:0] st_reg;
   reg [2:0] kind_reg;
   reg drain_mode_reg;
@@ -151,7 +185,10 @@ module omr_retx_proc #(
   reg [$clog2(FE_N)-1:0] fe_reg;
   reg fe_own_reg;  // this ACK holds a forwarding entry
   reg [2:0] mtu_reg;
-  reg [79:0] grp_reg;
+  reg [GRP_W-1:0] grp_reg;
+  reg fire_reg;  // expiry of an armed queue whose deadline is due
+  reg [3:0] rlim_reg;
+  reg [15:0] tmo_reg;
   reg stop_reg;  // a record not covered was found
   reg [23:0] stop_first_reg;
   reg [15:0] stop_sqidx_reg;
@@ -175,6 +212,10 @@ module omr_retx_proc #(
   always @* begin
     if (s_ak_err) begin
       kind_in = K_DROP;
+    end else if (s_ak_kind == AK_EXP) begin
+      kind_in = K_TMO;
+    end else if (s_ak_kind == AK_ARM) begin
+      kind_in = K_ARM;
     end else if (syn_ack) begin
       kind_in = K_ACK;
     end else if (syn_seq) begin
@@ -188,9 +229,17 @@ module omr_retx_proc #(
     end
   end
 
-  // Records are examined unless the ACK is dropped; a queue not READY is drained.
-  wire in_walk = !s_ak_err && (kind_in != K_DROP || !in_ready);
-  wire in_drain = !s_ak_err && !in_ready;
+  // Records are examined unless the ACK is dropped; a queue not READY is drained. A due
+  // expiry of an armed READY queue peeks its head record only (nothing is covered); arms and
+  // other expiries do not walk.
+  wire [GRP_W-1:0] grp_in = p_sv ? p_st : s_ak_grp;
+  wire [23:0] una_in = grp_in[0+:24];
+  wire in_tev = (kind_in == K_TMO) || (kind_in == K_ARM);
+  wire fire_in = (kind_in == K_TMO) && in_ready && grp_in[G_ARMED] && tick_not_after(
+      grp_in[G_DL+:16], now_tick
+  );
+  wire in_walk = !s_ak_err && ((!in_tev && (kind_in != K_DROP || !in_ready)) || fire_in);
+  wire in_drain = !s_ak_err && !in_ready && !in_tev;
 
   // Output space needed to finish
   // State updates for ACKs and NAKs of a READY queue.
@@ -199,14 +248,20 @@ module omr_retx_proc #(
   wire [23:0] una = grp_reg[0+:24];
   wire [23:0] una_d = a1 - una;
   wire progress = upd && (una_d != 24'd0) && !una_d[23];
-  wire rewind = upd && ((kind_reg == K_NAKSEQ) || (kind_reg == K_RNR)) && stop_reg && not_after(
+  wire [3:0] retry = grp_reg[24+:4];
+  wire tmo_due = upd && (kind_reg == K_TMO) && fire_reg && stop_reg;
+  wire tmo_exc = tmo_due && (rlim_reg != RLIM_INF) && (retry >= rlim_reg);
+  wire rewind = upd && ((kind_reg == K_NAKSEQ) || (kind_reg == K_RNR) || (tmo_due && !tmo_exc))
+      && stop_reg && not_after(
       stop_first_reg, psn_reg
   );
-  wire need_wr = upd && fe_own_reg;
+  wire need_wr = (upd || (kind_reg == K_TMO)) && fe_own_reg;
   wire need_kick = progress || rewind;
-  wire need_err = (kind_reg == K_FATAL);
+  wire need_err = (kind_reg == K_FATAL) || tmo_exc;
+  wire need_arm;
   wire        done_ok = (!need_wr || m_wq_ready) && (!need_kick || m_kick_ready) &&
-      (!rewind || m_rwd_ready) && (!need_err || m_err_ready) && (!frame_reg || m_free_ready);
+      (!rewind || m_rwd_ready) && (!need_err || m_err_ready) && (!frame_reg || m_free_ready) &&
+      (!need_arm || m_arm_ready);
   // The peeked head: retired (dequeued) in the cycle its peek answers, when the dequeue is
   // taken and the CQE buffer has room; otherwise S_DEQ repeats the dequeue from head_reg.
   wire pw_head = (st_reg == S_PWAIT) && s_peek_valid && !s_peek_empty;
@@ -258,19 +313,24 @@ module omr_retx_proc #(
       fe_own_reg     <= 1'b0;
       stop_reg       <= 1'b0;
       qp_ready_reg   <= 1'b0;
+      fire_reg       <= 1'b0;
     end else if (take) begin
       kind_reg       <= kind_in;
       drain_mode_reg <= in_drain;
       qid_reg        <= s_ak_qid;
-      psn_reg        <= s_ak_psn;
-      a_reg          <= syn_ack ? s_ak_psn : (s_ak_psn - 24'd1);
+      // An expiry resumes at UNA_PSN and covers nothing (A = UNA_PSN - 1).
+      psn_reg        <= in_tev ? una_in : s_ak_psn;
+      a_reg          <= in_tev ? (una_in - 24'd1) : (syn_ack ? s_ak_psn : (s_ak_psn - 24'd1));
       syn_reg        <= syn_in;
       handle_reg     <= s_ak_handle;
-      frame_reg      <= 1'b1;
+      frame_reg      <= !in_tev;
+      fire_reg       <= fire_in;
+      rlim_reg       <= s_ak_rlim;
+      tmo_reg        <= s_ak_tmo;
       fe_reg         <= s_ak_fe;
       fe_own_reg     <= 1'b1;
       mtu_reg        <= s_ak_mtu;
-      grp_reg        <= p_sv ? p_st : s_ak_grp;
+      grp_reg        <= grp_in;
       stop_reg       <= 1'b0;
       qp_ready_reg   <= in_ready && !s_ak_err;
     end else begin
@@ -340,20 +400,56 @@ module omr_retx_proc #(
   // ------------------------------------------------------------------------------------------
   // Finish
   // ------------------------------------------------------------------------------------------
-  wire [3:0] retry = grp_reg[24+:4];
   wire [3:0] rnr = grp_reg[28+:4];
   wire [15:0] cpl = grp_reg[32+:16];
   wire [15:0] retx = grp_reg[48+:16];
   wire [15:0] nak = grp_reg[64+:16];
   wire is_nak = (kind_reg == K_NAKSEQ) || (kind_reg == K_RNR) || (kind_reg == K_FATAL);
   wire [23:0] n_una = progress ? a1 : una;
-  wire [3:0] n_retry = progress ? 4'd0 : retry;
+  wire [3:0] n_retry = progress ? 4'd0 : (rewind && tmo_due) ? ((retry == 4'hF) ? retry :
+      (retry + 4'd1)) : retry;
   wire [ 3:0] n_rnr = (kind_reg == K_RNR) ? ((rnr == 4'hF) ? rnr : (rnr + 4'd1)) :
       (progress ? 4'd0 : rnr);
   wire [15:0] n_cpl = stop_reg ? stop_sqidx_reg : cpl;
   wire [15:0] n_retx = rewind ? (retx + 16'd1) : retx;
   wire [15:0] n_nak = is_nak ? (nak + 16'd1) : nak;
-  wire [79:0] n_grp = {n_nak, n_retx, n_cpl, n_rnr, n_retry, n_una};
+  // Timer state. A queue whose expiry is processed here is no longer linked in the wheel.
+  wire armed = grp_reg[G_ARMED];
+  wire queued = grp_reg[G_QUEUED] && (kind_reg != K_TMO);
+  wire ten = (tmo_reg != 16'd0);
+  wire ack_like = (kind_reg == K_ACK) || (kind_reg == K_NAKSEQ) || (kind_reg == K_RNR);
+  wire set_dl = upd && ((ack_like && stop_reg && (progress || rewind)) ||
+                        ((kind_reg == K_ARM) && !armed) || (rewind && tmo_due));
+  reg n_armed;
+  always @* begin
+    if (!upd) begin
+      n_armed = (kind_reg == K_TMO) ? 1'b0 : armed;
+    end else if (ack_like) begin
+      n_armed = !stop_reg ? 1'b0 : ((progress || rewind) ? ten : armed);
+    end else if (kind_reg == K_ARM) begin
+      n_armed = armed || ten;
+    end else if (kind_reg == K_TMO) begin
+      n_armed = fire_reg ? (rewind && ten) : armed;
+    end else begin
+      n_armed = 1'b0;
+    end
+  end
+  wire [15:0] n_dl = set_dl ? (now_tick + tmo_reg) : grp_reg[G_DL+:16];
+  assign need_arm = need_wr && n_armed && !queued;
+  wire n_queued = queued || need_arm;
+  wire [GRP_W-1:0] n_grp = {
+    grp_reg[GRP_W-1:G_QUEUED+1],
+    n_queued,
+    grp_reg[G_ARMED+1],
+    n_armed,
+    n_dl,
+    n_nak,
+    n_retx,
+    n_cpl,
+    n_rnr,
+    n_retry,
+    n_una
+  };
   wire fin = (st_reg == S_DONE) && done_ok;
   // The mtu shift: 256 << code bytes per packet.
   wire [31:0] roff = {8'd0, psn_reg - stop_first_reg} << (4'd8 + {1'b0, mtu_reg});
@@ -375,8 +471,11 @@ module omr_retx_proc #(
   assign m_kick_qid = qid_reg;
   assign m_err_push = fin && need_err;
   assign m_err_qid = qid_reg;
-  assign m_err_code  = (syn_reg == `OMR_SYN_NAK_ACC) ? `OMR_ERR_REM_ACC :
+  assign m_err_code  = tmo_exc ? `OMR_ERR_RETRY : (syn_reg == `OMR_SYN_NAK_ACC) ? `OMR_ERR_REM_ACC :
       ((syn_reg == `OMR_SYN_NAK_INV) ? `OMR_ERR_REM_INV : `OMR_ERR_REM_OP);
+  assign m_arm_push = fin && need_arm;
+  assign m_arm_qid = qid_reg[QP_W-1:0];
+  assign m_arm_dl = n_dl;
   assign m_free_push = fin && frame_reg;
   assign m_free_handle = handle_reg;
   assign drain_done = fin && (kind_reg == K_CMD);
@@ -391,6 +490,8 @@ module omr_retx_proc #(
   assign ev_rewind = m_rwd_push;
   assign ev_stale     = fin && ((kind_reg == K_DROP) || ((kind_reg == K_NAKSEQ ||
                                                          kind_reg == K_RNR) && !rewind));
+  assign ev_timeout = fin && tmo_due;
+  assign ev_retry_exc = fin && tmo_exc;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The dequeue returns the record already peeked, so its response is not needed (the

@@ -1,4 +1,5 @@
 rtl/retx/omr_retx_fwd.v
 rtl/retx/omr_retx_adm.v
 rtl/retx/omr_retx_proc.v
+rtl/retx/omr_retx_wheel.v
 rtl/retx/omr_retx.v

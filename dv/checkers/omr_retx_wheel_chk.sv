@@ -1,0 +1,117 @@
+// omr_retx_wheel_chk: bound checker of omr_retx_wheel (retransmit timer wheel).
+// Channel rules on s_arm and m_exp; no arm before the reset sweep ends; an arm links into the
+// slot of the tick computed here, never the slot already detached; a queue is linked at most once (an arm of a linked queue
+// fails) and every expiry is of a linked queue (which also catches a cycle in a list); each
+// expiry is delivered at the tick its arm asked for: the deadline when it is 1 to
+// TIMER_SLOTS - 1 ticks ahead, the next tick when it is due or past, TIMER_SLOTS - 1 ticks
+// on when it is farther.
+module omr_retx_wheel_chk #(
+    parameter int QP_W        = 14,
+    parameter int TIMER_SLOTS = 1024
+) (
+    input logic            clk,
+    input logic            rst,
+    input logic            s_arm_valid,
+    input logic            s_arm_ready,
+    input logic [QP_W-1:0] s_arm_qid,
+    input logic [    15:0] s_arm_dl,
+    input logic            m_exp_valid,
+    input logic            m_exp_ready,
+    input logic [QP_W-1:0] m_exp_qid,
+    input logic [    15:0] now_tick,
+    input logic            init_done,
+    input logic [$clog2(TIMER_SLOTS)-1:0] arm_slot
+);
+
+  localparam int NQ = 1 << QP_W;
+
+  logic        linked   [NQ];
+  logic [15:0] fire_at  [NQ];
+  logic [15:0] arm_d;
+  logic [15:0] want;
+
+  assign arm_d = 16'(s_arm_dl - now_tick);
+
+  always_comb begin
+    if (arm_d == 16'd0 || arm_d[15]) begin
+      want = 16'(now_tick + 16'd1);
+    end else if (arm_d >= 16'(TIMER_SLOTS)) begin
+      want = 16'(now_tick + 16'(TIMER_SLOTS - 1));
+    end else begin
+      want = s_arm_dl;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < NQ; i++) begin
+        linked[i] <= 1'b0;
+      end
+    end else begin
+      if (m_exp_valid && m_exp_ready) begin
+        if (!linked[m_exp_qid]) begin
+          $error("omr_retx_wheel_chk: expiry of queue %0d, which is not linked", m_exp_qid);
+        end
+        if (fire_at[m_exp_qid] != now_tick) begin
+          $error("omr_retx_wheel_chk: queue %0d expired at tick %0d, armed for tick %0d",
+                 m_exp_qid, now_tick, fire_at[m_exp_qid]);
+        end
+        linked[m_exp_qid] <= 1'b0;
+      end
+      if (s_arm_valid && s_arm_ready) begin
+        if (linked[s_arm_qid] && !(m_exp_valid && m_exp_ready && m_exp_qid == s_arm_qid)) begin
+          $error("omr_retx_wheel_chk: queue %0d armed while linked", s_arm_qid);
+        end
+        linked[s_arm_qid]  <= 1'b1;
+        fire_at[s_arm_qid] <= want;
+      end
+    end
+  end
+
+  a_arm_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      s_arm_valid && !s_arm_ready |=> s_arm_valid && $stable(
+      {s_arm_qid, s_arm_dl}
+  ))
+  else $error("omr_retx_wheel_chk: arm dropped or changed before ready");
+
+  a_exp_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_exp_valid && !m_exp_ready |=> m_exp_valid && $stable(
+      m_exp_qid
+  ))
+  else $error("omr_retx_wheel_chk: expiry dropped or changed before ready");
+
+  a_arm_init :
+  assert property (@(posedge clk) disable iff (rst) s_arm_ready |-> init_done)
+  else $error("omr_retx_wheel_chk: arm taken before the reset sweep ended");
+
+  a_exp_init :
+  assert property (@(posedge clk) disable iff (rst) m_exp_valid |-> init_done)
+  else $error("omr_retx_wheel_chk: expiry before the reset sweep ended");
+
+  a_arm_slot :
+  assert property (@(posedge clk) disable iff (rst)
+      s_arm_valid && s_arm_ready |-> arm_slot == want[$clog2(TIMER_SLOTS)-1:0] &&
+      arm_slot != now_tick[$clog2(TIMER_SLOTS)-1:0])
+  else $error("omr_retx_wheel_chk: arm linked into a slot other than its tick's");
+
+endmodule
+
+bind omr_retx_wheel omr_retx_wheel_chk #(
+    .QP_W       (QP_W),
+    .TIMER_SLOTS(TIMER_SLOTS)
+) u_omr_retx_wheel_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .s_arm_valid(s_arm_valid),
+    .s_arm_ready(s_arm_ready),
+    .s_arm_qid  (s_arm_qid),
+    .s_arm_dl   (s_arm_dl),
+    .m_exp_valid(m_exp_valid),
+    .m_exp_ready(m_exp_ready),
+    .m_exp_qid  (m_exp_qid),
+    .now_tick   (now_tick),
+    .init_done  (init_done),
+    .arm_slot   (arm_slot)
+);
