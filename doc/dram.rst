@@ -40,7 +40,8 @@ RAW                    3       1      raw Ethernet queue
 MTU_CODE               4       3      0: 256, 1: 512, 2: 1024, 3: 2048, 4: 4096 bytes
 ACK_EVERY              8       8      requester sets ack-request every N packets (0: last only)
 TOS                    16      8      IPv4 TOS byte
-RETRY_LIM              24      4      retransmit retry limit
+RETRY_LIM              24      4      retransmit timeouts allowed before the retry-exceeded
+                                      error (7: infinite; 8 to 15 count as limits)
 RNR_LIM                28      4      RNR retry limit (15: infinite)
 RQPN                   32      24     remote QPN
 PD                     64      16     protection domain
@@ -51,7 +52,8 @@ RIP                    128     32     remote IPv4 address
 RMAC                   160     48     remote MAC (bits [47:40] are the first byte sent)
 VLAN_VID               208     12     VLAN ID
 VLAN_PCP               220     3      VLAN priority
-TIMEOUT                224     16     retransmit timeout in timer ticks
+TIMEOUT                224     16     retransmit timeout in timer ticks (0: no retransmit
+                                      timer; below 2^15)
 TOKEN_RATE             240     16     token bucket refill in bytes per timer tick (0: no limit)
 TOKEN_DEPTH            256     24     token bucket depth in bytes
 WINDOW                 280     8      unacknowledged packets allowed (0: 128)
@@ -77,14 +79,18 @@ HWM_LO                 656     16     high-water PSN bits [15:0]: the next PSN n
                                       a packet below it is a retransmission (flag bit 5) and
                                       opens no second window record
 UNA_PSN                672     24     oldest unacknowledged PSN
-RETRY_CNT              696     4      retries of the oldest unacknowledged packet
+RETRY_CNT              696     4      timeouts since UNA_PSN last advanced (saturating)
 RNR_CNT                700     4      RNR retries
 CPL_IDX                704     16     SQ block index of the oldest uncompleted WQE
-RETX_COUNT             720     16     packets retransmitted (wrapping counter)
+RETX_COUNT             720     16     rewinds issued on NAKs and timeouts (wrapping counter)
 NAK_COUNT              736     16     NAKs received (wrapping counter)
-TMR_DEADLINE           752     16     retransmit timer deadline tick
+TMR_DEADLINE           752     16     retransmit timer deadline tick (of the wheel's tick
+                                      count)
 TMR_ARMED              768     1      retransmit timer armed
 RNR_WAIT               769     1      waiting out an RNR delay
+TMR_QUEUED             770     1      the queue is linked in the timer wheel; the host writes
+                                      0 only to a queue not linked (see *Requester
+                                      retransmission*)
 SR_BITMAP              800     128    selective repeat: bit i set when EPSN+1+i was received
 EPSN                   928     24     expected PSN
 NAK_SENT               952     1      a NAK sequence was sent for the current gap

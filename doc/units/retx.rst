@@ -4,8 +4,8 @@ Requester retransmission
 ``omr_retx`` (``rtl/retx``, file list ``rtl/retx/retx.f``) keeps the unacknowledged window of
 every QP as records of its messages and processes the ACKs and NAKs the RX parser delivers: it
 retires acknowledged messages with CQEs for signaled WQEs, advances the QP's unacknowledged PSN
-and completion index, rewinds the segmenter on a NAK sequence, reports fatal NAKs, kicks the
-scheduler and releases the frames. Ports are in the *Unit interfaces* chapter; ACK syndromes
+and completion index, rewinds the segmenter on a NAK sequence or a retransmit timeout, reports
+fatal NAKs and exhausted retries, kicks the scheduler and releases the frames. Ports are in the *Unit interfaces* chapter; ACK syndromes
 and PSN arithmetic in *Transport format*; the requester RX group of the context in *DRAM
 structures*.
 
@@ -16,14 +16,15 @@ Parameters and ports
 --------------------
 
 Parameters ``DATA_W``, ``QID_W``, ``NUM_QP`` (a power of two), ``NUM_RAW``, ``RXBUF_BYTES``,
-``TIMER_SLOTS``, ``WIN_DEPTH`` (record slots shared by all QPs, a power of two; default 1024
+``TIMER_SLOTS`` (timer wheel slots, a power of two: 1,024 at enclosure-100g, 64 at
+boot-25g per the configuration table of *Architecture*), ``WIN_DEPTH`` (record slots shared by all QPs, a power of two; default 1024
 when ``NUM_QP >= 1024``, else 64) and ``RXH_W``, checked at elaboration. Internal sizes: 8
 context tags, 16 forwarding entries.
 
 Channels: ``s_ack`` (RX packet descriptors: ACK, NAK, read responses), ``s_wrec`` (window
 records from the segmenter), ``m_ctx_req`` / ``s_ctx_rsp``, ``m_rwd`` and ``s_rwd_done``,
-``m_kick``, ``m_cqe``, ``m_err``, ``m_free``, the register bus of block 0x007000, ``cfg_tick``,
-``init_done``, ``ev_pulse[16]``. The read-response ports ``m_rtx`` / ``s_rtxr`` (key unit) and
+``m_kick``, ``m_cqe``, ``m_err``, ``m_free``, the register bus of block 0x007000, ``cfg_tick``
+(one pulse per timer tick, every TICK core cycles), ``init_done``, ``ev_pulse[16]``. The read-response ports ``m_rtx`` / ``s_rtxr`` (key unit) and
 ``m_sct`` / ``s_sct_*`` (DMA scatter) are declared and idle (see Not built).
 
 Window records
@@ -47,7 +48,8 @@ length     32     message length in bytes
 cqn        16     SQ completion queue
 =========  =====  ====================================================
 
-``s_wrec_ready`` is the multi-queue's free slot; the segmenter holds a record while the window
+``s_wrec_ready`` is the multi-queue's free slot and a free place in the 4-entry arm-event
+queue (see Retransmit timer); the segmenter holds a record while the window
 store is full. A record for a raw queue (queue number at or above ``NUM_QP``) is taken and
 discarded: raw queues have no retransmission.
 
@@ -55,12 +57,13 @@ Structure
 ---------
 
 ``omr_retx_adm``
-   Takes descriptors into a skid buffer. An ACK (opcode ACK) is admitted with a context tag,
+   Takes descriptors and timer events (wheel expiries and arm events, which alternate with
+   descriptors when both wait) into a skid buffer; a timer event is admitted like an ACK. An ACK (opcode ACK) is admitted with a context tag,
    a forwarding entry and one context READ; its PSN, syndrome and frame wait in a RAM by tag.
    Another opcode (read responses, not built) releases its frame at once. Context responses
-   write UNA_PSN .. NAK_COUNT (bytes 84..93), MTU_CODE and STATE into a RAM by tag; their
-   tags queue in the context cache's response order. The port carries the processing stage's
-   masked writes of bytes 84..93 from a write queue; a READ is admitted only while that queue
+   write UNA_PSN .. TMR_QUEUED (bytes 84..96), RETRY_LIM, TIMEOUT, MTU_CODE and STATE into a
+   RAM by tag; their tags queue in the context cache's response order. The port carries the
+   processing stage's masked writes of bytes 84..96 from a write queue; a READ is admitted only while that queue
    is empty and is held until taken, exactly as in the responder.
 
 ``omr_retx_fwd``
@@ -70,7 +73,11 @@ Structure
    processing stage is serial, so a write is always visible to the next ACK's load.
 
 ``omr_retx_proc``
-   One ACK at a time; the record walk below.
+   One ACK or timer event at a time; the record walk below.
+
+``omr_retx_wheel``
+   The timer wheel (below): head RAM of ``TIMER_SLOTS`` words, next-pointer RAM of
+   ``NUM_QP`` words, both behind ``omr_ram_1r1w``.
 
 ACK and NAK processing
 ----------------------
@@ -89,9 +96,9 @@ With ``A`` the last PSN acknowledged (the ACK's PSN; for a NAK, its PSN - 1):
    ``OMR_ERR_REM_ACC``, ``_REM_INV`` or ``_REM_OP`` goes to the error controller; the queue's
    remaining records are dropped without CQEs (the segmenter's SQ flush completes those WQEs).
 5. UNA_PSN = ``A + 1`` when that is after it; RETRY_CNT and RNR_CNT reset on that progress;
-   RNR_CNT + 1 on an RNR NAK (saturating), NAK_COUNT + 1 on every NAK. The group is written to
-   the forwarding entry and to the context (masked write of bytes 84..93; the timer fields in
-   bytes 94..96 are left alone). The scheduler is kicked on progress or a rewind, and the
+   RNR_CNT + 1 on an RNR NAK (saturating), NAK_COUNT + 1 on every NAK. The timer is updated
+   (next section). The group is written to the forwarding entry and to the context (masked
+   write of bytes 84..96; RNR_WAIT and the rest of byte 96 are written back as read). The scheduler is kicked on progress or a rewind, and the
    frame is released.
 
 An ACK for a queue whose STATE is not READY drops all the queue's records without CQEs and
@@ -99,6 +106,58 @@ writes nothing; an ACK whose READ returned a fill error only releases its frame.
 register write drops every record of a queue without CQEs: firmware uses it when it destroys or
 resets a QP whose records may remain (a queue moved to ERROR by another unit's report keeps its
 records until an ACK or a drain removes them).
+
+Retransmit timer
+----------------
+
+The context holds the timer: TMR_ARMED, TMR_DEADLINE (a tick of the wheel's 16-bit tick
+count), TMR_QUEUED (the queue is linked in the wheel), TIMEOUT and RETRY_LIM, RETRY_CNT. Only
+the processing stage changes them, in per-queue order with the ACKs.
+
+Wheel (``omr_retx_wheel``)
+   Each slot heads a singly linked list of queues; the next pointer is stored by queue, so a
+   queue is in at most one list, which TMR_QUEUED keeps: a queue is linked only when it is
+   armed and not linked. A link is pushed at the head of its slot (read the slot's head, then
+   write the queue's next pointer and the new head; the previous cycle's head write is
+   forwarded). The slot of a deadline ``d`` at tick count ``now``: ``d mod TIMER_SLOTS`` when
+   ``d`` is 1 to ``TIMER_SLOTS - 1`` ticks ahead; the next slot when it is due or past; the slot
+   before the current one (``TIMER_SLOTS - 1`` ticks on) when it is farther, so the expiry
+   comes early and the queue is linked again. Each tick detaches the next slot's list (its
+   head is cleared) and walks it, one expiry per cycle; ticks that arrive during a walk are
+   counted (up to 15) and taken one slot per walk. Nothing is unlinked on disarm or re-arm
+   (lazy cancel): each expiry is checked against the context.
+Arm
+   Every window record taken sends an arm event with its queue, unless the newest event still
+   in the 4-entry arm-event queue is for the same queue (that event is processed after the
+   record is in the window). An arm event of a READY queue with TMR_ARMED clear and TIMEOUT
+   not zero sets TMR_ARMED and TMR_DEADLINE = now + TIMEOUT. TIMEOUT = 0 means no retransmit
+   timer for the queue.
+ACK and NAK
+   When the walk leaves the window empty, TMR_ARMED is cleared (the linked entry, if any,
+   stays and is discarded when it fires). When records remain and the ACK advanced UNA_PSN or
+   the NAK rewound, the timer is re-armed: TMR_DEADLINE = now + TIMEOUT.
+Expiry
+   The queue is no longer linked (TMR_QUEUED is cleared unless it is linked again here). A
+   queue not READY, or with TMR_ARMED clear, is left unarmed. An armed queue whose deadline is
+   after ``now`` (re-armed since it was linked, or linked early) is linked again for its
+   deadline. An armed queue whose deadline is due peeks its oldest record: none, and the timer
+   is disarmed; otherwise, with RETRY_CNT below RETRY_LIM or RETRY_LIM = 7 (infinite), the
+   segmenter is rewound Go-Back-N to UNA_PSN inside that record (``m_rwd``, the same request
+   as a NAK's), RETRY_CNT + 1 (saturating at 15), RETX_COUNT + 1, the timer re-armed and the
+   scheduler kicked. With RETRY_CNT at or above a finite RETRY_LIM (that many timeouts have
+   already been retried) the queue goes to the error controller with ``OMR_ERR_RETRY``, the
+   timer is disarmed and nothing is rewound. An expiry never retires a record. A fill error on
+   an expiry's READ drops the expiry (see Limits).
+ACK in the cycle its timer fires
+   The expiry enters admission behind, or alternating with, the ACK; both take a context READ
+   and reach the processing stage in per-queue order, and the later one reads the state the
+   earlier one wrote (forwarding entry). If the ACK is processed first, the expiry sees the
+   new UNA_PSN and TMR_DEADLINE: after a re-arm it is not due and is linked again; after the
+   window emptied it is disarmed; nothing is resent. If the expiry is processed first, the
+   packets from UNA_PSN are resent and the ACK then retires what it covers; the responder
+   discards the resent packets it has already received as duplicates (and acknowledges them).
+   A record is retired only by an ACK's walk, never by an expiry, so there is no double
+   retirement (checker property ``a_tmo_no_deq``).
 
 Ordering and hazards
 --------------------
@@ -159,6 +218,8 @@ bit    event (``ev_pulse``, registered)
 11     window record waits: no free slot
 12     drain command finished
 13     rewind applied by the segmenter (``s_rwd_done``)
+14     retransmit timeout: a due expiry of an armed queue with records outstanding
+15     retry limit exceeded (``OMR_ERR_RETRY`` reported)
 =====  ===============================================================
 
 Checkers
@@ -168,15 +229,43 @@ Checkers
 first, context writes only of the requester RX group, rewind offsets MTU multiples, read path
 idle, register answers), ``omr_retx_adm_chk`` (READ only with an empty write queue, tag FIFO
 never full), ``omr_retx_fwd_chk`` (one-hot match), ``omr_retx_proc_chk`` (one multi-queue
-request at a time, dequeue only after a non-empty peek, outputs only with room).
+request at a time, dequeue only after a non-empty peek, outputs only with room, a timer event
+neither dequeues a record nor releases a frame, a timeout rewinds to the UNA_PSN it read),
+``omr_retx_wheel_chk`` (arm and expiry channel rules, nothing before the reset sweep, a queue
+linked at most once and every expiry of a linked queue, each expiry at the tick its arm asked
+for by the slot rule above, computed in the checker). The write-group check of
+``omr_retx_chk`` covers bytes 84..96.
+
+Measured
+--------
+
+``make test TESTS='e2e_write_drop_*'`` (three multi-packet Writes, the link dropping 20% of
+frames, data and ACKs): ``e2e_write_drop_enc`` and ``e2e_write_drop_boot`` pass; both had
+stalled before the timer. The bench's QPs program TIMEOUT = 64 ticks and RETRY_LIM = 7; the
+firmware agent sets TICK = 400 core cycles. Throughput with the arm events is not measured.
+
+Limits
+------
+
+* The host must not clear TMR_QUEUED (e.g. by rewriting the whole context line) while the
+  queue may be linked: the queue would be linked a second time, its next pointer overwritten,
+  and the queues behind it in the first list lost from the wheel. No test covers a QP
+  re-created with a linked entry.
+* An expiry whose context READ returns a fill error is dropped with TMR_QUEUED still set; the
+  queue's timer stops until the host rewrites the group.
+* Lowering TIMEOUT while a queue is linked takes effect only after the linked entry fires at
+  the old deadline. TIMEOUT must be below 2^15 ticks (serial comparison of 16-bit ticks).
+* More than 15 ticks during one walk are lost: the wheel then runs slow.
+* Each window record costs an admission slot, a context READ and a write for its arm event
+  (fewer when consecutive records are for one queue); with one-packet messages this competes
+  with the ACKs for the admission path. Not measured.
 
 Not built
 ---------
 
-* The retransmit timer wheel, the timeout and the retry limit: ``cfg_tick`` is unused and
-  RETRY_CNT is only reset; TMR_DEADLINE and TMR_ARMED are not written.
 * RNR retry: an RNR NAK rewinds at once, without the delay the syndrome asks for and without
-  the RNR retry limit.
+  the RNR retry limit (RNR_LIM, RNR_WAIT unused).
+* The rate limiter's wake-ups through the timer wheel.
 * Selective-repeat replay (SR_MODE queues are rewound Go-Back-N).
 * Read responses, their placement (``m_rtx``, ``m_sct`` idle) and implied NAKs; a read
   response's frame is released unread. Read WQEs would be retired by ACKs like Writes.

@@ -9,24 +9,24 @@ module omr_retx_wheel_chk #(
     parameter int QP_W        = 14,
     parameter int TIMER_SLOTS = 1024
 ) (
-    input logic            clk,
-    input logic            rst,
-    input logic            s_arm_valid,
-    input logic            s_arm_ready,
-    input logic [QP_W-1:0] s_arm_qid,
-    input logic [    15:0] s_arm_dl,
-    input logic            m_exp_valid,
-    input logic            m_exp_ready,
-    input logic [QP_W-1:0] m_exp_qid,
-    input logic [    15:0] now_tick,
-    input logic            init_done,
+    input logic                           clk,
+    input logic                           rst,
+    input logic                           s_arm_valid,
+    input logic                           s_arm_ready,
+    input logic [               QP_W-1:0] s_arm_qid,
+    input logic [                   15:0] s_arm_dl,
+    input logic                           m_exp_valid,
+    input logic                           m_exp_ready,
+    input logic [               QP_W-1:0] m_exp_qid,
+    input logic [                   15:0] now_tick,
+    input logic                           init_done,
     input logic [$clog2(TIMER_SLOTS)-1:0] arm_slot
 );
 
   localparam int NQ = 1 << QP_W;
 
-  logic        linked   [NQ];
-  logic [15:0] fire_at  [NQ];
+  logic        linked [NQ];
+  logic [15:0] fire_at[NQ];
   logic [15:0] arm_d;
   logic [15:0] want;
 
@@ -92,8 +92,11 @@ module omr_retx_wheel_chk #(
 
   a_arm_slot :
   assert property (@(posedge clk) disable iff (rst)
-      s_arm_valid && s_arm_ready |-> arm_slot == want[$clog2(TIMER_SLOTS)-1:0] &&
-      arm_slot != now_tick[$clog2(TIMER_SLOTS)-1:0])
+      s_arm_valid && s_arm_ready |-> arm_slot == want[$clog2(
+      TIMER_SLOTS
+  )-1:0] && arm_slot != now_tick[$clog2(
+      TIMER_SLOTS
+  )-1:0])
   else $error("omr_retx_wheel_chk: arm linked into a slot other than its tick's");
 
 endmodule

@@ -93,7 +93,7 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 ## Not built yet
 
 RDMA Read (responses and the read-request table; a Read request is answered NAK invalid),
-selective repeat, the retransmit timer wheel and retry limits, RNR retry with delay, Toeplitz
+selective repeat, RNR retry with delay, Toeplitz
 hashing and the indirection table (raw frames go to raw queue 0), the trace buffer, debug-window
 reads of descriptor cells, timers and keys (the units' own registers serve them), and the CI
 stages that come once every unit runs at the top level (coverage, formal, mutants), `make synth`
@@ -137,8 +137,8 @@ Failing tests
   link reordering, duplication and mid-message drops (Go-Back-N recovery), and malformed RX
   frames passed in their last runs before landing; they stay listed in `dv/known_failing.txt`
   until a full run of the final code confirms them. Failing: the error CQE of a local-protection
-  failure names the previous WQE (`e2e_write_viol_*`); a dropped last packet is never resent
-  (no retransmit timer, `e2e_write_drop_enc`); the scoreboard tests (`rc_*`) are undiagnosed.
+  failure names the previous WQE (`e2e_write_viol_*`); the scoreboard tests (`rc_*`) are
+  undiagnosed. `e2e_write_drop_*` (drops recovered by the retransmit timer) pass.
 
 Targets not yet measured or at risk
 - Doorbell to first TX beat (target 40 cycles plus one memory read) and last RX beat to the ACK
