@@ -48,8 +48,8 @@ length     32     message length in bytes
 cqn        16     SQ completion queue
 =========  =====  ====================================================
 
-``s_wrec_ready`` is the multi-queue's free slot and a free place in the 4-entry arm-event
-queue (see Retransmit timer); the segmenter holds a record while the window
+``s_wrec_ready`` is the multi-queue's free slot (the arm-event queue never holds a record
+back, see Retransmit timer); the segmenter holds a record while the window
 store is full. A record for a raw queue (queue number at or above ``NUM_QP``) is taken and
 discarded: raw queues have no retransmission.
 
@@ -128,14 +128,19 @@ Wheel (``omr_retx_wheel``)
    (lazy cancel): each expiry is checked against the context.
 Arm
    Every window record taken sends an arm event with its queue, unless the newest event still
-   in the 4-entry arm-event queue is for the same queue (that event is processed after the
-   record is in the window). An arm event of a READY queue with TMR_ARMED clear and TIMEOUT
+   in the 16-entry arm-event queue is for the same queue (that event is processed after the
+   record is in the window). The queue never holds a record back: the segmenter may wait for
+   its rewind to be taken, a rewind waits for the processing stage, and arm events reach that
+   stage only through admission, so a wait on the record would close a loop (it did, in
+   ``rc_gbn_boot``, before this rule). When the queue is full the event is dropped and
+   STATUS[2] is set. An arm event of a READY queue with TMR_ARMED clear and TIMEOUT
    not zero sets TMR_ARMED and TMR_DEADLINE = now + TIMEOUT. TIMEOUT = 0 means no retransmit
    timer for the queue.
 ACK and NAK
    When the walk leaves the window empty, TMR_ARMED is cleared (the linked entry, if any,
-   stays and is discarded when it fires). When records remain and the ACK advanced UNA_PSN or
-   the NAK rewound, the timer is re-armed: TMR_DEADLINE = now + TIMEOUT.
+   stays and is discarded when it fires). When records remain and the ACK advanced UNA_PSN,
+   the NAK rewound, or the timer was not armed (a dropped arm event), the timer is (re-)armed:
+   TMR_DEADLINE = now + TIMEOUT.
 Expiry
    The queue is no longer linked (TMR_QUEUED is cleared unless it is linked again here). A
    queue not READY, or with TMR_ARMED clear, is left unarmed. An armed queue whose deadline is
@@ -193,7 +198,8 @@ offset   name        mode  reset   content
 0x000    DRAIN       RW    0       write [14:0] a queue: drop its records without CQEs; read
                                    [31] busy, [14:0] the queue
 0x004    WIN_FREE    RO    —       free window record slots
-0x008    STATUS      RO    —       [0] reset sweeps done, [1] an ACK or drain in progress
+0x008    STATUS      RO    —       [0] reset sweeps done, [1] an ACK or drain in progress,
+                                   [2] an arm event was dropped (sticky until reset)
 =======  ==========  ====  ======  ==========================================================
 
 Other offsets answer with ``m_reg_err``; every access is answered in the next cycle.
@@ -256,6 +262,9 @@ Limits
 * Lowering TIMEOUT while a queue is linked takes effect only after the linked entry fires at
   the old deadline. TIMEOUT must be below 2^15 ticks (serial comparison of 16-bit ticks).
 * More than 15 ticks during one walk are lost: the wheel then runs slow.
+* A dropped arm event (STATUS[2]) leaves a queue whose window was empty unarmed until an ACK
+  arrives with records left; if every packet of its messages is lost, nothing recovers it.
+  No test fills the arm-event queue.
 * Each window record costs an admission slot, a context READ and a write for its arm event
   (fewer when consecutive records are for one queue); with one-packet messages this competes
   with the ACKs for the admission path. Not measured.

@@ -225,7 +225,10 @@ module omr_retx #(
   wire                           wrec_raw = (s_wrec_qid >= NUM_QP[QID_W-1:0]);
 
   wire                           afq_s_ready;
-  assign s_wrec_ready = wrec_raw || (enq_ready && afq_s_ready);
+  // The arm-event queue never holds a record back: the segmenter may wait for a rewind to be
+  // taken, and a rewind waits for processing, which the arm events reach only through
+  // admission; a wait here would close that loop. A full queue drops the event (STATUS[2]).
+  assign s_wrec_ready = wrec_raw || enq_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The dequeue response's data equals the peeked head and its queue is known; only its
@@ -273,20 +276,32 @@ module omr_retx #(
   // ------------------------------------------------------------------------------------------
   // Arm events: one per window record, to arm the queue's timer in context order. A record for
   // the queue of the newest event still queued adds none: that event is processed after the
-  // record is in the window.
+  // record is in the window. An event dropped when the queue is full is recorded in STATUS[2];
+  // the queue's timer is then armed by its next ACK that leaves records in the window.
   // ------------------------------------------------------------------------------------------
-  wire                 afq_m_valid;
-  wire                 afq_m_ready;
-  wire [     QP_W-1:0] afq_m_qid;
-  wire [$clog2(5)-1:0] afq_count;
-  reg  [     QP_W-1:0] afq_last_reg;
-  wire                 wrec_take = s_wrec_valid && s_wrec_ready && !wrec_raw;
-  wire                 afq_dup = (afq_count != 3'd0) && (afq_last_reg == s_wrec_qid[QP_W-1:0]);
-  wire                 afq_push = wrec_take && !afq_dup;
+  localparam integer AFQ_DEPTH = 16;
+  localparam integer AFQ_CW = $clog2(AFQ_DEPTH + 1);
+  wire afq_m_valid;
+  wire afq_m_ready;
+  wire [QP_W-1:0] afq_m_qid;
+  wire [AFQ_CW-1:0] afq_count;
+  reg [QP_W-1:0] afq_last_reg;
+  reg afq_lost_reg;
+  wire wrec_take = s_wrec_valid && s_wrec_ready && !wrec_raw;
+  wire afq_dup = (afq_count != {AFQ_CW{1'b0}}) && (afq_last_reg == s_wrec_qid[QP_W-1:0]);
+  wire afq_push = wrec_take && !afq_dup && afq_s_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      afq_lost_reg <= 1'b0;
+    end else if (wrec_take && !afq_dup && !afq_s_ready) begin
+      afq_lost_reg <= 1'b1;
+    end
+  end
 
   omr_sync_fifo #(
       .WIDTH(QP_W),
-      .DEPTH(4)
+      .DEPTH(AFQ_DEPTH)
   ) u_armq (
       .clk    (clk),
       .rst    (rst),
@@ -702,7 +717,7 @@ module omr_retx #(
     case (s_reg_addr)
       R_DRAIN:    r_data = {drain_v_reg, {(31 - QID_W) {1'b0}}, drain_q_reg};
       R_WIN_FREE: r_data = {{(32 - $clog2(WIN_DEPTH + 1)) {1'b0}}, win_free};
-      R_STATUS:   r_data = {30'd0, proc_busy, init_done};
+      R_STATUS:   r_data = {29'd0, afq_lost_reg, proc_busy, init_done};
       default:    r_data = 32'd0;
     endcase
   end

@@ -418,14 +418,16 @@ module omr_retx_proc #(
   wire queued = grp_reg[G_QUEUED] && (kind_reg != K_TMO);
   wire ten = (tmo_reg != 16'd0);
   wire ack_like = (kind_reg == K_ACK) || (kind_reg == K_NAKSEQ) || (kind_reg == K_RNR);
-  wire set_dl = upd && ((ack_like && stop_reg && (progress || rewind)) ||
-                        ((kind_reg == K_ARM) && !armed) || (rewind && tmo_due));
+  // An ACK or NAK that leaves records re-arms on progress or a rewind, and arms a queue found
+  // unarmed (its arm event may have been dropped).
+  wire ack_arm = ack_like && stop_reg && (progress || rewind || !armed);
+  wire set_dl = upd && (ack_arm || ((kind_reg == K_ARM) && !armed) || (rewind && tmo_due));
   reg n_armed;
   always @* begin
     if (!upd) begin
       n_armed = (kind_reg == K_TMO) ? 1'b0 : armed;
     end else if (ack_like) begin
-      n_armed = !stop_reg ? 1'b0 : ((progress || rewind) ? ten : armed);
+      n_armed = !stop_reg ? 1'b0 : (ack_arm ? ten : armed);
     end else if (kind_reg == K_ARM) begin
       n_armed = armed || ten;
     end else if (kind_reg == K_TMO) begin
