@@ -405,5 +405,6 @@ Not built yet
 -------------
 
 Read, raw-queue and interrupt tests (the firmware agent and models have the hooks:
-``wait_irq``, ``add_err_range``, the link's corrupt knob); tests that need the retransmit timer
-(not built in the RTL) to recover lost packets.
+``wait_irq``, ``add_err_range``, the link's corrupt knob); a retry-limit test (a dead link
+until the retry limit moves the QP to the error state) and a test that forces an ACK into the
+cycle its retransmit timer fires.

@@ -334,8 +334,8 @@ All tests set up an event ring (64 entries) on both instances and CQs 0 (SQ comp
    port was in at the reset must end within 3,000 cycles (completed, marked or cut), and after
    a core_clk reset CTRL[0] must read 0 on both instances (its reset value).
    Not tested: traffic that goes on across a mac_clk reset without a re-initialisation (the
-   frames the reset cuts would need the retransmit timer, not built), and a reset of one
-   instance alone. Then both instances are reset as at power-up and brought up
+   retransmit timer would recover the frames the reset cuts; not written yet), and a reset of
+   one instance alone. Then both instances are reset as at power-up and brought up
    again (*Integration guide*, Bring-up sequence: new DRAM tables, CQs, event rings, regions
    and connections) and Writes, Writes with immediate and Sends run, each checked by the
    scoreboard.
@@ -354,11 +354,11 @@ unsignaled), ``rc_key_bounds``, ``rc_key_tag``, ``rc_key_pd``, ``rc_key_rights``
 ``rc_gather_err``, ``rc_gather_err_send``, ``rc_cq_overflow``, ``rc_ack_count``,
 ``rc_reset_core``, ``rc_reset_mac``, ``rc_reset_both``, ``rc_lat_db`` and ``rc_lat_ack``
 (verdict at enclosure-100g, figures only at boot-25g), and ``rc_perf_rate_enc``,
-``rc_perf_idle_enc`` (enclosure-100g only: the targets are stated for it). Link drops and
-corruption are not used: without the retransmit timer (not built, *Requester
-retransmission*) a lost last packet is never resent. ``rc_big`` sets ``ACK_EVERY`` 32: with
-``ACK_EVERY`` 0 only a message's last packet asks for an ACK, so a message longer than the
-window (128 packets) fills the window with no ACK requested and, without the timer, stops.
+``rc_perf_idle_enc`` (enclosure-100g only: the targets are stated for it). Link drops are
+used by ``e2e_write_drop_*``, recovered by the retransmit timer (*Requester retransmission*,
+Retransmit timer); link corruption is not used yet. ``rc_big`` sets ``ACK_EVERY`` 32, so that
+its messages, longer than the window (128 packets), also get ACKs before the packet that fills
+the window asks for one.
 The frame checker checks the ack-request flag only on QPs with ``ACK_EVERY`` 0.
 
 Measurements

@@ -65,7 +65,7 @@ Corner cases of the requirements
 corner case                                              where it is reached
 =======================================================  ==============================================
 an ACK arriving in the cycle its timer fires             top: retransmission test forcing ACK timing
-                                                         (needs the timer wheel; not built yet)
+                                                         (timer built; the test is not written yet)
 a context write-back racing a new miss on the same QP    unit: ctx write-back race test
 a PSN wrap inside a selective-repeat window              top: selective repeat with a PSN near 2^24
                                                          (needs selective repeat; not built yet)
@@ -94,4 +94,4 @@ Each figure is measured in cycles by a testbench monitor and printed in a parsea
 * 1,024 QPs over 512 context entries, 200-cycle memory latency: 4 KB Write throughput within
   10% of the all-hit run (no test yet).
 * Selective repeat at one drop per 1,000 packets: goodput at least 90% of the loss-free run
-  (no test yet: needs selective repeat and the retransmit timer).
+  (no test yet: needs selective repeat).
