@@ -101,8 +101,9 @@ per failing scatter. The order is enforced in three steps:
    that cycle, since reports arrive in the order the engine holds their scatters. It queues
    the report for the error controller (four entries; a queue already waiting there is not
    queued again), which is offered ahead of the responder's other reports on the responder's
-   source, so the queue moves to ERROR as for any report. A report is refused only while
-   those four entries hold four other queues.
+   source, so the queue moves to ERROR as for any report, with one difference: the error
+   controller writes ERR_SYN = ``OMR_ERR_FLUSH`` for it, not the code (Error controller). A
+   report is refused only while those four entries hold four other queues.
 3. The failure table has four entries. The first responder request of the queue released with
    SEQ at or after S (serial), or without SEQ, clears the entry and, if its status is NONE,
    leaves with ``OMR_ERR_AXI_SCATTER``: for a Send or Write with immediate whose payload
@@ -110,14 +111,20 @@ per failing scatter. The order is enforced in three steps:
    replaces the one a round-robin pointer names (event 14).
 
 Only then does the engine let the pointer pass S, so every CQE of that message and after it is
-released with the failure known. Limits: the failed message's CQE is the next responder CQE of
-its queue at or after S; a Write without immediate has none, and the mark then goes to the
-queue's next responder CQE (a later message's or a flush CQE, which keeps its own status). An
-entry replaced while its CQE is still ahead loses the mark; it takes five queues failing with
-no CQE between. Requester RX scatters (Read responses) are not held or marked: that path is not
-built. A deadlock would need four failing scatters held in the engine while the four intake
-entries wait for an error controller that waits for the responder: not excluded by design,
-only by the rate of errors.
+released with the failure known. The failed message's CQE is the one CQE with the cause: its
+request entered the input FIFO when its last write was issued, before the report, so it is
+released ahead of the flush CQEs; the RQ flush starts at the WQE after it (the responder has
+completed that one) and, as ERR_SYN is ``OMR_ERR_FLUSH``, both the RQ and the SQ flush give
+``OMR_ERR_FLUSH`` to every WQE, the first included. The ``OMR_AEV_QP_ERROR`` event carries
+``OMR_ERR_AXI_SCATTER``; the context's ERR_SYN does not. Limits: the failed message's CQE is
+the next responder CQE of its queue at or after S; a Write without immediate has none, and the
+mark then goes to the queue's next responder CQE: a later message's, or a flush CQE, which keeps
+its own status ``OMR_ERR_FLUSH``, so that no CQE carries the cause (only the event does; no test
+runs this case). An entry replaced while its CQE is still ahead loses the mark; it takes five
+queues failing with no CQE between. Requester RX scatters (Read responses) are not held or
+marked: that path is not built. A deadlock would need four failing scatters held in the engine
+while the four intake entries wait for an error controller that waits for the responder: not
+excluded by design, only by the rate of errors.
 
 CQE path through the table
 --------------------------
@@ -176,18 +183,21 @@ error intake's queued reports come first, see Scatter write errors):
   ``OMR_AEV_QP_BROKEN`` event names the queue and nothing is written.
 * Otherwise: READ the queue's context. A queue already in ERROR or FLUSHED keeps its first
   syndrome and the report is dropped (event 9). Else WRITE the error group (bytes 124..125:
-  STATE = ERROR, ERR_SYN = the code); after the write's response (so every later context read
-  of the queue sees ERROR) kick the scheduler (``m_ekick``, the segmenter then flushes the SQ),
-  ask the responder to flush the RQ (``m_rqflush``) and post ``OMR_AEV_QP_ERROR`` with the code.
+  STATE = ERROR, ERR_SYN = the code, or ``OMR_ERR_FLUSH`` for a scatter error from the scatter
+  error intake, whose cause the failure table puts on the failed message's own CQE); after the
+  write's response (so every later context read of the queue sees ERROR) kick the scheduler
+  (``m_ekick``, the segmenter then flushes the SQ), ask the responder to flush the RQ
+  (``m_rqflush``) and post ``OMR_AEV_QP_ERROR`` with the code.
   A READ that returns a fill error reports the queue broken instead.
 
 Errors are rare; a report costs two context round trips and the three hand-offs.
 
 The SQ flush that the kick starts is the segmenter's (*WQE parser and segmenter*, Flush): from
 CPL_IDX, the oldest WQE not completed (*Requester retransmission*, ACK and NAK processing), it
-sends the CQE with the cause (ERR_SYN) for that WQE and flush-error CQEs for every later WQE
-up to the producer index of its dispatch; the SQ_FLUSHED marker makes every later service of
-the queue flush the WQEs posted afterwards, whose doorbells the scheduler still accepts.
+sends the CQE with ERR_SYN (the cause; ``OMR_ERR_FLUSH`` after a responder scatter error, which
+failed no SQ WQE) for that WQE and flush-error CQEs for every later WQE up to the producer index
+of its dispatch; the SQ_FLUSHED marker makes every later service of the queue flush the WQEs
+posted afterwards, whose doorbells the scheduler still accepts.
 
 Error sources
 -------------
@@ -196,53 +206,55 @@ Which SLVERR/DECERR responses and other errors reach the completion unit, and wi
 result. "Wired" means the path exists in RTL; the last column names the top-level tests that
 run it, where there are any.
 
-===================  =====================================================  ================
-source               result                                                 tests
-===================  =====================================================  ================
-descriptor fetch     wired: the descriptor cache reports ``OMR_ERR_AXI_DESC``  none
-(desc client)        for the queue once per failing refill; QP to ERROR,
-                     SQ flush from CPL_IDX. The failing WQE cannot be read:
-                     the flush walk ends at the control block that fails
-                     again (no CQE for it and none after it in that walk).
-context fill         wired: the context cache reports ``OMR_ERR_CTX_FILL``;  none
+===================  ==========================================================  ================
+source               result                                                      tests
+===================  ==========================================================  ================
+descriptor fetch     wired: the descriptor cache reports                         none
+(desc client)        ``OMR_ERR_AXI_DESC`` for the queue once per failing
+                     refill; QP to ERROR, SQ flush from CPL_IDX. The
+                     failing WQE cannot be read: the flush walk ends at
+                     the control block that fails again (no CQE for it
+                     and none after it in that walk).
+context fill         wired: the context cache reports ``OMR_ERR_CTX_FILL``;      none
 (ctx client)         the error controller posts ``OMR_AEV_QP_BROKEN`` naming
                      the queue and writes nothing (the context is unknown);
                      no flush. Every unit's context read of the queue gets
                      ``rsp_err`` and ends its work on it.
-context write-back   wired: ``OMR_ERR_CTX_WB`` is reported for the queue of   none
+context write-back   wired: ``OMR_ERR_CTX_WB`` is reported for the queue of      none
 (ctx client)         the write-back; ``OMR_AEV_QP_BROKEN`` with that code
                      names the queue. The line does not stay dirty: it has
                      left the cache, and DRAM keeps the context's older
                      value. The QP is not moved to ERROR (its context line
                      is not trusted), so it runs on from the next fill.
-key walk (ktu        wired: ``OMR_ERR_KEY_WALK`` for a gather client goes   none
+key walk (ktu        wired: ``OMR_ERR_KEY_WALK`` for a gather client goes        none
 client)              through the key unit's report; for a placement client
                      the responder acts on it (NAK, its own report).
-gather (request and  wired: the TX frame builder drops the frame with the   rc_gather_err_*
+gather (request and  wired: the TX frame builder drops the frame with the        rc_gather_err_*
 response streams)    error and reports ``OMR_ERR_AXI_GATHER``; QP to ERROR;
                      the failing WQE completes with that status, the later
                      ones with ``OMR_ERR_FLUSH``. Packets of the message
                      already sent are never acknowledged as its completion:
                      its last packet is not sent, and ACKs of a queue not
                      READY retire nothing.
-scatter, responder   wired: see Scatter write errors (QP to ERROR, the       none (the DMA
-                     message's CQE with ``OMR_ERR_AXI_SCATTER``).             unit bench
-                                                                            holds them)
-scatter, requester   not wired: the client has no user (read-response       none
+scatter, responder   wired: see Scatter write errors (QP to ERROR, the           rc_late_scat_err_*
+                     message's CQE with ``OMR_ERR_AXI_SCATTER``, flush-error     (the DMA unit
+                     CQEs for the later RQ WQEs).                                bench holds
+                                                                                 them)
+scatter, requester   not wired: the client has no user (read-response            none
 RX                   placement is not built); its errors are not held.
-CQE write            wired: the CQ's error lane is set (later CQEs of the    none
+CQE write            wired: the CQ's error lane is set (later CQEs of the        none
 (completion client)  CQ are dropped, event 10) and ``OMR_AEV_CQ_ERROR``
                      with ``OMR_ERR_CQ_WRITE`` and the CQ number is posted.
-event entry write    wired as far as it can be: the sticky EQ_STATUS bit 1   none
+event entry write    wired as far as it can be: the sticky EQ_STATUS bit 1       none
                      (an event cannot be reported through the ring that
                      failed).
-CQ overflow          wired: the CQ's error lane is set and                  rc_cq_overflow_*
+CQ overflow          wired: the CQ's error lane is set and                       rc_cq_overflow_*
                      ``OMR_AEV_CQ_ERROR`` with ``OMR_ERR_CQ_OVERFLOW`` is
                      posted. Not built: moving the QPs bound to the CQ to
                      ERROR on their next CQE. The reference model and
                      rc_cq_overflow_* (which pass) predict that the QP keeps
                      running, so the model has to change with it.
-===================  =====================================================  ================
+===================  ==========================================================  ================
 
 No report is lost on the way. Every source holds its report until the error controller takes
 it (valid/ready), except two without a ready: the context cache's one-cycle reports go through

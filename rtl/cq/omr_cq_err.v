@@ -4,10 +4,14 @@
 //     reported broken (OMR_AEV_QP_BROKEN) and nothing is written;
 //   - otherwise: reads the queue's context; a queue already in ERROR or FLUSHED keeps its first
 //     syndrome and the report is dropped; else writes the error group (STATE = ERROR,
-//     ERR_SYN = code, a masked write of bytes 124..125) and, after the write's response (so
+//     ERR_SYN, a masked write of bytes 124..125) and, after the write's response (so
 //     that every later context read of the queue sees ERROR), kicks the scheduler so the
 //     segmenter flushes the SQ, asks the responder to flush the RQ, and posts OMR_AEV_QP_ERROR.
 //     A read that returns a fill error reports the queue broken instead.
+//   ERR_SYN is the status of the first CQE of the SQ and RQ flushes: the code, except for a
+//   responder scatter error (OMR_ERR_AXI_SCATTER on the responder's source), whose cause the
+//   input stage's failure table already puts on the failed message's own CQE; it is
+//   OMR_ERR_FLUSH then, so no flushed WQE repeats the cause. The event carries the code.
 // Throughput: errors are rare; one report is handled at a time (a few context round trips).
 // Handshakes: s_err_* valid/ready per source; m_ctx_req valid/ready with one request
 //   outstanding (space for its response); m_ekick, m_rqflush, m_qe valid/ready.
@@ -82,6 +86,7 @@ module omr_cq_err #(
   reg  [QID_W-1:0] qid_reg;
   reg  [      7:0] code_reg;
   reg              broken_reg;
+  reg              cqe_cause_reg;
   wire [   NS-1:0] grant;
   wire [      2:0] grant_idx;
   wire             take = (st_reg == S_IDLE) && (|s_err_valid);
@@ -140,9 +145,11 @@ module omr_cq_err #(
 
   always @(posedge clk) begin
     if (take) begin
-      qid_reg    <= s_err_qid[16*grant_idx+:QID_W];
-      code_reg   <= s_err_code[8*grant_idx+:8];
+      qid_reg <= s_err_qid[16*grant_idx+:QID_W];
+      code_reg <= s_err_code[8*grant_idx+:8];
       broken_reg <= (grant_idx == `OMR_ESRC_CTX);
+      cqe_cause_reg <= (grant_idx == `OMR_ESRC_RESP) &&
+          (s_err_code[8*grant_idx+:8] == `OMR_ERR_AXI_SCATTER);
     end else if (st_reg == S_RDW && s_ctx_rsp_valid && s_ctx_rsp_err) begin
       broken_reg <= 1'b1;
       code_reg   <= `OMR_ERR_CTX_FILL;
@@ -156,12 +163,15 @@ module omr_cq_err #(
   assign unused_in = &{1'b0, s_err_qid, s_ctx_rsp_data, s_ctx_rsp_tag};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [`OMR_CTX_LINE_W-1:0] wline;
-  reg [`OMR_CTX_MASK_W-1:0] wmask;
+  // Syndrome of the first flushed WQE (see the header).
+  wire [                7:0] wsyn = cqe_cause_reg ? `OMR_ERR_FLUSH : code_reg;
+
+  reg  [`OMR_CTX_LINE_W-1:0] wline;
+  reg  [`OMR_CTX_MASK_W-1:0] wmask;
   always @* begin
     wline                     = {`OMR_CTX_LINE_W{1'b0}};
     wline[`OMR_CX_STATE+:8]   = `OMR_QPS_ERROR;
-    wline[`OMR_CX_ERR_SYN+:8] = code_reg;
+    wline[`OMR_CX_ERR_SYN+:8] = wsyn;
     wmask                     = {`OMR_CTX_MASK_W{1'b0}};
     wmask[B_STATE]            = 1'b1;
     wmask[B_SYN]              = 1'b1;
