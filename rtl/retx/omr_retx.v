@@ -357,8 +357,27 @@ module omr_retx #(
       .init_done  (whl_init)
   );
 
-  assign tev_arm     = afq_m_valid && (tev_pri_reg || !exp_valid);
-  assign tev_valid   = exp_valid || afq_m_valid;
+  // The choice between an expiry and an arm is held while admission refuses the offer, so the
+  // offered event stays stable until it is taken (the wheel and the arm queue hold theirs).
+  reg tev_lock_reg;
+  reg tev_lock_arm_reg;
+  assign tev_arm   = tev_lock_reg ? tev_lock_arm_reg : (afq_m_valid && (tev_pri_reg || !exp_valid));
+  assign tev_valid = tev_arm ? afq_m_valid : exp_valid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tev_lock_reg <= 1'b0;
+    end else begin
+      tev_lock_reg <= tev_valid && !tev_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tev_valid && !tev_ready) begin
+      tev_lock_arm_reg <= tev_arm;
+    end
+  end
+
   assign afq_m_ready = tev_ready && tev_arm;
   assign exp_ready   = tev_ready && !tev_arm;
 

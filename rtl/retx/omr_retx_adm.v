@@ -4,9 +4,9 @@
 //   timer event is admitted with a context tag, a forwarding-table entry and one context READ; its
 //   descriptor waits in a RAM by tag. Other opcodes (read responses: not built) release their
 //   frame at once. Context responses write the fields the processing stage needs into a RAM by
-//   tag (with RETRY_LIM and TIMEOUT) and queue their tags; the head tag is read out to the processing stage, in the
-//   context cache's response order (per queue in request order). The context port also
-//   carries the processing stage's masked writes of the requester RX group.
+//   tag (with RETRY_LIM and TIMEOUT) and queue their tags; the head tag is read out to the
+//   processing stage in the context cache's response order (per queue in request order). The
+//   context port also carries the processing stage's masked writes of the requester RX group.
 // Ordering: a READ is admitted only while the write queue is empty and is held on the port
 //   until taken (writes wait behind it), as in the responder: a write queued after the READ
 //   belongs to an entry the READ's ACK hits, so the ACK forwards from it.
@@ -121,7 +121,12 @@ module omr_retx_adm #(
   wire sk_m_ready;
   wire sk_s_ready;
   reg tev_pri_reg;
-  wire sel_tev = s_tev_valid && (tev_pri_reg || !s_ack_valid);
+  // The selection between the two sources is held while the skid buffer refuses an offer, so
+  // the offered word stays stable until it is taken (both sources hold their offers).
+  reg sel_lock_reg;
+  reg sel_lock_tev_reg;
+  wire sel_tev = sel_lock_reg ? sel_lock_tev_reg : (s_tev_valid && (tev_pri_reg || !s_ack_valid));
+  wire sk_s_valid = sel_tev ? s_tev_valid : s_ack_valid;
   wire [SK_W-1:0] sk_s_data = sel_tev ? {
     (s_tev_arm ? K_ARM : K_EXP), s_tev_qid, 32'd0, {RXH_W{1'b0}}
   } : {
@@ -134,6 +139,20 @@ module omr_retx_adm #(
 
   assign s_ack_ready = sk_s_ready && !sel_tev;
   assign s_tev_ready = sk_s_ready && sel_tev;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sel_lock_reg <= 1'b0;
+    end else begin
+      sel_lock_reg <= sk_s_valid && !sk_s_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sk_s_valid && !sk_s_ready) begin
+      sel_lock_tev_reg <= sel_tev;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -157,7 +176,7 @@ module omr_retx_adm #(
   ) u_skid (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(s_ack_valid || s_tev_valid),
+      .s_valid(sk_s_valid),
       .s_ready(sk_s_ready),
       .s_data (sk_s_data),
       .m_valid(sk_m_valid),
