@@ -96,8 +96,11 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 - Responder: PSN check (expected, duplicate, out of sequence with one NAK per gap), Write
   placement, Send and Write with immediate into receive WQEs, receive CQEs, NAK access, RNR NAK,
   ACK coalescing by count (`ACK_EVERY`) and by timer (`ACK_TIMER`), ack request forcing an ACK.
-- Requester ACK processing: window records per QP, cumulative ACK retirement with CQEs,
-  Go-Back-N rewind on NAK sequence, completion index kept at the oldest unfinished WQE.
+- Requester retransmission: window records per QP, cumulative ACK retirement with CQEs,
+  Go-Back-N rewind on NAK sequence, completion index kept at the oldest unfinished WQE, a
+  retransmit timer wheel (1,024 slots at enclosure-100g, 64 at boot-25g; linked lists in RAM,
+  one slot per timer tick) with the per-QP timeout and retry limit (7: no limit), a Go-Back-N
+  rewind to the oldest unacknowledged PSN on expiry, and the retry-exceeded error past the limit.
 - Completion unit: CQ table, CQEs held until their payload writes retired, a scatter write
   error marking its message's CQE, overflow, moderation by count and timer on eight vectors,
   async event ring, the QP error controller with SQ and RQ flush.
@@ -106,9 +109,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 ## Not built yet
 
 RDMA Read (responses and the read-request table; a Read request is answered NAK invalid),
-selective repeat, the retransmit timer wheel and retry limits (a lost last packet, ACK or NAK is
-never recovered), RNR retry with delay, the responder's receive-WQE prefetch and one-SGE-per-cycle
-walk (a Send stalls the packets behind it), Toeplitz hashing and the indirection table (raw
+selective repeat, RNR retry with delay and the RNR retry limit, the rate limiter's wake-up by the
+timer wheel, the responder's receive-WQE prefetch and one-SGE-per-cycle walk (a Send stalls the
+packets behind it), Toeplitz hashing and the indirection table (raw
 frames go to raw queue 0), the trace buffer, debug-window reads of descriptor cells, timers and
 keys (the units' own registers serve them), moving the QPs of an overflowed CQ to ERROR on their
 next CQE (the reference model predicts that they keep running), requester RX scatter error
@@ -146,10 +149,10 @@ Each figure names the make target that measured it; targets are the requirements
 | context cache lookups per cycle, all hits, 40% masked writes (random, same line, same set, same way) | 1 per cycle | 1.00 (both configurations) | `make test TESTS='ctx_*hit_*'` |
 | context cache, hit clients beside 32 sets of parked misses | no loss | 0.547 lookups per cycle against 0.559 alone (enclosure) | `make test TESTS='ctx_conflict_hit_*'` |
 | context cache miss latency, 200-cycle memory | — | 214 cycles enclosure, 220 boot | `make test TESTS='ctx_miss_lat_*'` |
-| key unit: other clients' hits during a 1,000-cycle walk | not delayed by the walk | mean 23.9, max 27 cycles (enclosure) | `make test TESTS='ktu_nonblock_*'` |
+| key unit: other clients' hits during a 1,000-cycle walk | not delayed by the walk | mean 24.2, max 27 cycles (enclosure) | `make test TESTS='ktu_nonblock_*'` |
 | doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 91 enclosure (missed), 100 boot | `make test TESTS='rc_lat_db_*'` |
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 60 enclosure (met), 64 boot | `make test TESTS='rc_lat_ack_*'` |
-| 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 5.525 (missed) | `make test TESTS='rc_perf_rate_enc'` |
+| 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 5.521 (missed) | `make test TESTS='rc_perf_rate_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
 | boot-25g synthesis: standard cells, macros | — | 1,009,279 cells, 86 macros | `make synth-boot` |
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires | no negative slack | core_clk +870 ps, mac_clk +1,866 ps, crossings +1,776 ps | `make synth-timing SYN_CONFIG=boot` |
@@ -163,14 +166,12 @@ Failing tests stay in the suite; each is listed in `dv/known_failing.txt` with i
 reason and reported there as KNOWN-FAIL (not counted as a failure) until it passes.
 
 Failing tests
-- No retransmit timer: a dropped last packet is never resent, so every test in which a frame is
-  lost at the end of a message stalls: `e2e_write_drop_enc` (link drops), `rc_mix_64qp_enc`
-  (the RX parser drops request frames as CLASS_FULL on the unpaced link, which delivers above
-  the port rate), `rc_ack_stall_boot` (the 8 KB RX buffer fills while the scatter is held).
-- `rc_perf_rate_enc`: 5.525 core_clk cycles per 64-byte frame against at most 5, and the run
-  stalls: requester retransmission retires ACKs one at a time (about seven cycles each) while
-  they arrive about every five, so A's RX parser drops ACK frames and, with no timer, 128 CQEs
-  never come.
+- `rc_ack_stall_boot`: B's 8 KB RX buffer fills while its scatter is held, frames from A are
+  dropped as BUF_FULL and recovered by the retransmit timer, so two Writes complete up to about
+  7,600 cycles after their last packet, beyond the test's bound.
+- `rc_perf_rate_enc`: 5.521 core_clk cycles per 64-byte frame against at most 5. Requester
+  retransmission retires ACKs one at a time (about seven cycles each) while they arrive about
+  every five, so A's RX parser drops ACK frames (CLASS_FULL); the timer recovers them.
 - `rc_lat_db_enc`: doorbell to first TX beat 91 cycles against 60. Measured (budget) per unit:
   csr 3 (2), scheduler 5 (4), context and descriptor 11 (5; the descriptor read waits for the
   context read), segmenter 9 (3), key unit 8 (5), DMA to AR 4 (3), ROB to TX buffer 8 (4), TX
@@ -179,9 +180,6 @@ Failing tests
   client, because the TX frame builder pairs payload with headers by stream position, so a cold
   key's walk delays the later gathers of every QP on that client (about 2,200 cycles at the top
   level). Per-QP release needs a sequence tag through the DMA gather and the TX frame builder.
-- `rc_late_scat_err_*`: the Send whose last scatter write fails completes with the scatter
-  error as specified, but the next receive WQE also completes with the scatter error instead of
-  the flush status.
 - `async_fifo_*_sweep_wr_rd`, `async_fifo_*_sweep_rd_wr`: when both resets overlap while the
   writer is inside a frame and the writer resumes that frame, the rest of it is delivered as a
   new frame: a joint reset cannot be told from the power-up reset. At the top level this is the
@@ -215,7 +213,12 @@ Weaknesses found by reasoning or probes
 - A timer ACK does not reset the context's ACK_PEND count, so the next ACK by count may follow
   it after fewer than `ACK_EVERY` packets.
 - The `rc_*` random tests run the MAC models unpaced, above the port rate, so RX drops happen
-  by design of the test; until the retransmit timer exists such a drop can stall a test.
+  by design of the test and are recovered by the retransmit timer.
+- Retransmit timer: no test reaches the retry limit (the retry-exceeded error path is not
+  exercised), none forces an ACK into the cycle its timer fires (the chapter states the
+  behaviour and a bound checker holds that an expiry never retires a record); an arm event
+  dropped when its 16-entry queue is full (sticky STATUS[2]) leaves that queue unprotected until
+  its next ACK; firmware must not clear TMR_QUEUED while the queue is linked.
 - Context cache: an internal re-try waits up to 15 cycles while clients are eligible, so chains
   of parked requests drain more slowly under load; a set with more distinct parked QPs than ways
   parks every request until its queue empties.
@@ -232,8 +235,9 @@ Weaknesses found by reasoning or probes
   through its own context write queue as it sends the error report; that the flush's context
   read comes after this write is not enforced.
 - A scatter write error's mark goes to the queue's next responder CQE; a Write without
-  immediate has no CQE of its own, so the mark goes to the next one. A deadlock of four held
-  failing scatters against an error controller waiting on the responder is not excluded by
-  design.
+  immediate has no CQE of its own, so the mark goes to the next one, and if that is a flush CQE
+  it keeps the flush status: only the async event then names the cause. After a responder
+  scatter error the context's ERR_SYN reads the flush status. A deadlock of four held failing
+  scatters against an error controller waiting on the responder is not excluded by design.
 - No test posts a raw frame, so the raw-frame CQE hold is not exercised.
 - DRR shares are exact only when the quantum is large against a burst.
