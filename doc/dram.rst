@@ -97,7 +97,7 @@ NAK_SENT               952     1      a NAK sequence was sent for the current ga
 ACK_PEND               953     7      packets received since the last ACK
 RMSN                   960     24     responder MSN: messages completed
 STATE                  992     8      0 reset, 1 ready, 2 error, 3 flushed
-ERR_SYN                1000    8      error syndrome (``OMR_ERR_*``)
+ERR_SYN                1000    8      syndrome (``OMR_ERR_*``; FLUSH after a scatter error)
 RQ_CI                  1008    16     RQ block index of the next receive WQE
 =====================  ======  =====  =========================================================
 

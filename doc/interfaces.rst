@@ -426,6 +426,8 @@ Scheduler (``omr_sched``)
      ``qid``: make a parked or idle queue eligible again (window progress, rewind, flush).
    * Freeze and single-step through its registers. At most ``OMR_SCHED_AHEAD`` dispatches
      outstanding to the segmenter (credit returned by each report).
+   * ``cfg_enable`` from the register block (``CTRL[0]``): while it is clear, doorbells are
+     recorded and nothing is dispatched.
 
 Descriptor cache (``omr_desc``)
    * ``dreq`` from the segmenter: ``qid, idx[16], pi[16], base[48], log[5], tag[8]``: the SQ block
@@ -487,7 +489,8 @@ RX parser and steering (``omr_rxp``)
      the responder and from requester retransmission: ``handle`` (frames consumed without
      placement).
    * ``accept`` from the register block; register bus (drop counters and log, steering tables);
-     ``cfg_local_mac``, ``cfg_local_ip``, ``cfg_udp_port``.
+     ``cfg_local_mac``, ``cfg_local_ip``, ``cfg_udp_port``; ``cfg_enable`` (``CTRL[0]``: while it
+     is clear, RX frames are dropped and counted as DISABLED).
 
 Responder (``omr_resp``)
    * ``req`` and ``raw`` from the RX parser; context client ``ctx``; ``rreq``/``rrsp`` (RQ
@@ -498,7 +501,8 @@ Responder (``omr_resp``)
      (read responses).
    * ``cqe`` to the completion unit (receive CQEs), ``err`` to the error controller,
      ``rqflush`` from the error controller (``qid``: flush the RQ).
-   * ``cfg_ack_every[8]``.
+   * ``cfg_ack_every[8]``, ``cfg_ack_timer[16]`` (``ACK_TIMER``: cycles a coalesced ACK may
+     wait; 0 turns the timer off).
 
 Requester retransmission (``omr_retx``)
    * ``ack`` from the RX parser; context client ``ctx``; ``wrec`` from the segmenter;

@@ -309,18 +309,18 @@ Printed as ``MEASURE <name> ...`` lines:
   The clients hold at most 96 requests, so the figure is bounded by 96 over the mean response
   latency: it shows the cache under the clients' credit, not its own limit.
 - ``ctx_q1024_lookups_per_cycle`` and ``ctx_q1024_refused_fraction`` (test ``q1024``). Runs of
-  ``make test TESTS='ctx_q1024_*'`` on the current RTL: 0.271 lookups per cycle with some
-  client refused on 36.7% of cycles at enclosure-100g (1,024 qids); 0.050 and 100% at
-  boot-25g (32 qids over 16 entries, two ways).
+  ``make test TESTS='ctx_q1024_*'`` on the current RTL: 0.276 lookups per cycle with some
+  client refused on 0.01% of cycles at enclosure-100g (1,024 qids; the rate is the clients'
+  96 credits over the mean response latency); 0.044 and 100% at boot-25g (32 qids over 16
+  entries, two ways: the 96 credits exceed the 16-entry ROB).
 - ``ctx_hit_pattern_lookups_per_cycle value=<v> ... pattern=<p> target=1.0`` (test
-  ``hit_pattern``). Runs of ``make test TESTS='ctx_hit_*'`` on the current RTL, all below the
-  target and listed as known failures: same line 0.72 (both configurations), two lines of one
-  set 0.83 (both), same way 0.91 enclosure-100g and 0.83 boot-25g, same set 0.91 and 0.83.
+  ``hit_pattern``). Runs of ``make test TESTS='ctx_hit_*'`` on the current RTL: 1.00 on every
+  pattern (same line, two lines of one set, same way, same set) at both configurations.
 - ``ctx_conflict_hit_rate_alone`` and ``ctx_conflict_hit_rate_with_misses`` (test
   ``conflict_hit``), each with the fraction of the hit clients' presented cycles that were
   refused (arbitration among the hit clients included). Runs of ``make test
-  TESTS='ctx_conflict_hit_*'`` on the current RTL: enclosure-100g 0.559 alone, 0.507 with 32
-  sets of parked misses (fails, listed as a known failure); boot-25g 0.565 and 0.576 (passes).
+  TESTS='ctx_conflict_hit_*'`` on the current RTL: enclosure-100g 0.559 alone, 0.547 with 32
+  sets of parked misses; boot-25g 0.570 and 0.566 (both pass).
 - ``hit_latency_cycles`` and ``miss_latency_cycles`` in every test (a request counts as a miss
   when a fill of its qid was issued while it was outstanding).
 
