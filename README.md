@@ -132,7 +132,9 @@ the clock gate's, no combinational loop, no undriven or multiply driven net) and
 (every test of `dv/tests.txt` and `dv/**/tests.txt` through `dv/run_tests.py`). `.ci/run`
 installs what these use and prints the summary line. `make test TESTS='ctx_*'` runs a subset.
 Every top-level test runs on one bench top, `omr_tb_top` (one compile per configuration),
-against the reference model and the end-to-end scoreboard.
+against the reference model and the end-to-end scoreboard. On an eight-core machine with nothing
+else running, `.ci/run` on a clean clone took 7.5 minutes, package installs included (`make
+test` 391 s of it).
 
 Synthesis runs outside `make ci`: `make synth` (enclosure-100g), `make synth-boot` (boot-25g),
 `make synth-unit UNIT=omr_csr SYN_CONFIG=boot`, then `make synth-timing SYN_CONFIG=...`
