@@ -13,8 +13,8 @@ OMR_UNIT ?=
 export PLATFORM         = asap7
 
 OMR_CONFIG_TOP ?= omr_enclosure_100g
-# Macros: every fakeram and fakeregfile shape that the RAM wrappers (omr_ram_asap7,
-# omr_rf_asap7, omr_rf2_asap7) can pick; each configuration uses a subset (area.txt of make synth
+# Macros: every fakeram and fakeregfile shape that the RAM wrappers (omr_ram_asap7 and
+# omr_rf_asap7) can pick; each configuration uses a subset (area.txt of make synth
 # counts them). A shape missing here would be an unknown module and stop synthesis.
 OMR_MACROS ?= fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
               fakeram7_256x34 fakeram7_256x32 fakeram7_128x64 fakeram_512x8 fakeram7_64x28 \

@@ -186,9 +186,10 @@ omr_ram_2clk
    as ``omr_async_fifo`` does with its Gray pointers; the RAM itself synchronizes nothing. The
    behavioural model is a register array written on ``wr_clk`` and read into a register on
    ``rd_clk``. With ``OMR_ASAP7`` an array above ``FLOP_MAX_BITS`` (1,024) bits is tiled by
-   ``omr_rf2_asap7`` from the ``fakeregfile`` shapes, whose ``wclk`` and ``rclk`` are separate
-   pins: the shape choice, rows and hold register are those of ``omr_ram_1r1w`` above, with the
-   bit mask tied high and the hold register and read-row register on ``rd_clk``.
+   ``omr_rf_asap7``, the tiling of ``omr_ram_1r1w`` above, from the ``fakeregfile`` shapes,
+   whose ``wclk`` and ``rclk`` are separate pins: one lane with its mask tied high, the macros'
+   write clock on ``wr_clk`` and their read clock, the hold register and the read-row register
+   on ``rd_clk`` (``omr_ram_1r1w`` ties both clocks to its one).
 
 RAM rule
    The architecture's RAM rule puts an array that needs a read and a write in the same cycle

@@ -3,7 +3,6 @@ rtl/common/omr_ram_1r1w.v
 rtl/common/omr_ram_asap7.v
 rtl/common/omr_rf_asap7.v
 rtl/common/omr_ram_2clk.v
-rtl/common/omr_rf2_asap7.v
 rtl/common/omr_sync_fifo.v
 rtl/common/omr_ram_fifo.v
 rtl/common/omr_skid_buf.v

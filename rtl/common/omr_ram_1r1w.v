@@ -75,7 +75,8 @@ module omr_ram_1r1w #(
           .DEPTH(DEPTH),
           .LANES(LANES)
       ) u_asap7 (
-          .clk    (clk),
+          .wr_clk (clk),
+          .rd_clk (clk),
           .wr_en  (wr_en),
           .wr_mask(wr_mask),
           .wr_addr(wr_addr),

@@ -64,15 +64,17 @@ module omr_ram_2clk #(
     end
 `ifdef OMR_ASAP7
     if (USE_MACRO != 0) begin : g_macro
-      omr_rf2_asap7 #(
+      omr_rf_asap7 #(
           .WIDTH(WIDTH),
-          .DEPTH(DEPTH)
+          .DEPTH(DEPTH),
+          .LANES(1)
       ) u_asap7 (
           .wr_clk (wr_clk),
+          .rd_clk (rd_clk),
           .wr_en  (wr_en),
+          .wr_mask(1'b1),
           .wr_addr(wr_addr),
           .wr_data(wr_data),
-          .rd_clk (rd_clk),
           .rd_en  (rd_en),
           .rd_addr(rd_addr),
           .rd_data(rd_data)

@@ -1,15 +1,16 @@
-// omr_rf_asap7: ASAP7 fakeregfile tiling behind omr_ram_1r1w (compiled only with OMR_ASAP7).
-// Function: the same one-read one-write RAM as omr_ram_1r1w, tiled from one register-file
-//   shape of the asap7 platform (fakeregfile 32x46, 64x64 or 128x64, all 1R1W), the one with
-//   the least macro area for WIDTH x DEPTH (area per macro from the platform's Liberty files,
+// omr_rf_asap7: ASAP7 fakeregfile tiling behind omr_ram_1r1w and omr_ram_2clk (OMR_ASAP7 only).
+// Function: a one-read one-write RAM with a write clock and a read clock (omr_ram_1r1w ties
+//   both to its clock), tiled from one register-file shape of the asap7 platform (fakeregfile
+//   32x46, 64x64 or 128x64, all 1R1W, separate write and read clocks), the one with the least
+//   macro area for WIDTH x DEPTH (area per macro from the platform's Liberty files,
 //   typed in below). The word is split into columns of the macro width (at most 64 bits), and
 //   deep arrays stack rows of the macro depth (at most 128 words), the row chosen by the high
 //   address bits. The macros have a per-bit write mask, so lanes need no columns of their own:
 //   the lane mask is expanded to bits. Only the addressed row is read or written.
-// Latency: one cycle. A hold register keeps rd_data stable from the cycle after a read to the
-//   next read, as the macros do not promise to hold their output. A read of the word written in
-//   the same cycle returns the old word (the behaviour the simulation models in dv/models/asap7
-//   give the macros; the platform has no simulation model to confirm it).
+// Latency: one rd_clk cycle. A hold register on rd_clk keeps rd_data stable from the cycle after
+//   a read to the next read, as the macros do not promise to hold their output. With one clock,
+//   a read of the word written in the same cycle returns the old word (the behaviour the
+//   simulation models in dv/models/asap7 give the macros; the platform has no model of its own).
 // Handshakes: none.
 `ifdef OMR_ASAP7
 module omr_rf_asap7 #(
@@ -17,7 +18,8 @@ module omr_rf_asap7 #(
     parameter DEPTH = 128,
     parameter LANES = 1
 ) (
-    input  wire                     clk,      // clock
+    input  wire                     wr_clk,   // write clock
+    input  wire                     rd_clk,   // read clock
     input  wire                     wr_en,    // write enable
     input  wire [        LANES-1:0] wr_mask,  // per-lane write enable
     input  wire [$clog2(DEPTH)-1:0] wr_addr,  // write address
@@ -152,18 +154,18 @@ module omr_rf_asap7 #(
   reg  [WIDTH-1:0] hold_reg;
   wire [WIDTH-1:0] macro_rdata;
 
-  always @(posedge clk) begin
+  always @(posedge rd_clk) begin
     if (rd_en) begin
       rd_row_reg <= rd_row;
     end
   end
 
   // rd_fresh_reg qualifies data only: before the first read rd_data is undefined anyway.
-  always @(posedge clk) begin
+  always @(posedge rd_clk) begin
     rd_fresh_reg <= rd_en;
   end
 
-  always @(posedge clk) begin
+  always @(posedge rd_clk) begin
     if (rd_fresh_reg) begin
       hold_reg <= macro_rdata;
     end
@@ -185,8 +187,8 @@ module omr_rf_asap7 #(
         assign ren = rd_en && (rd_row == row);
         if (MACRO == 0) begin : g_m
           fakeregfile_32x46 u_rf (
-              .wclk     (clk),
-              .rclk     (clk),
+              .wclk     (wr_clk),
+              .rclk     (rd_clk),
               .wen_in   (wen),
               .waddr_in (wr_maddr),
               .wdata_in (pad_wdata[col*MACRO_W+:MACRO_W]),
@@ -197,8 +199,8 @@ module omr_rf_asap7 #(
           );
         end else if (MACRO == 1) begin : g_m
           fakeregfile_64x64 u_rf (
-              .wclk     (clk),
-              .rclk     (clk),
+              .wclk     (wr_clk),
+              .rclk     (rd_clk),
               .wen_in   (wen),
               .waddr_in (wr_maddr),
               .wdata_in (pad_wdata[col*MACRO_W+:MACRO_W]),
@@ -209,8 +211,8 @@ module omr_rf_asap7 #(
           );
         end else begin : g_m
           fakeregfile_128x64 u_rf (
-              .wclk     (clk),
-              .rclk     (clk),
+              .wclk     (wr_clk),
+              .rclk     (rd_clk),
               .wen_in   (wen),
               .waddr_in (wr_maddr),
               .wdata_in (pad_wdata[col*MACRO_W+:MACRO_W]),
