@@ -1,14 +1,6 @@
-// fakeregfile_64x64: behavioural simulation model of the ASAP7 platform's 64-word by 64-bit
-// register file (one write port, one read port), for simulations compiled with OMR_ASAP7.
-// The platform ships no simulation model of this macro; the ports are those of its LEF, and
-// the behaviour is what omr_rf_asap7 assumes of it:
-// - write: at the rising edge of wclk with wen_in high, the bits of wdata_in whose wmask_in
-//   bit is set are written at waddr_in;
-// - read: at the rising edge of rclk with ren_in high, rdata_out takes the word at raddr_in as
-//   it was before that edge (a read of the word written at the same edge returns the old
-//   word); after an edge without ren_in, rdata_out is unknown (X), so a user that needs the
-//   word to hold must keep it itself.
-// Not a timing model; the word content is undefined until written.
+// fakeregfile_64x64: simulation model of the ASAP7 platform's 64-word by 64-bit register
+// file, for simulations compiled with OMR_ASAP7: the ports of its LEF, the behaviour of
+// omr_rf_macro_model (this folder).
 module fakeregfile_64x64 (
     input  wire        wclk,      // write clock
     input  wire        rclk,      // read clock
@@ -18,23 +10,22 @@ module fakeregfile_64x64 (
     input  wire [63:0] wmask_in,  // per-bit write mask
     input  wire        ren_in,    // read enable
     input  wire [ 5:0] raddr_in,  // read address
-    output reg  [63:0] rdata_out  // read data, after the read edge
+    output wire [63:0] rdata_out  // read data, after the read edge
 );
 
-  reg [63:0] mem[0:63];
-
-  always @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  always @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end else begin
-      rdata_out <= {64{1'bx}};
-    end
-  end
+  omr_rf_macro_model #(
+      .DEPTH(64),
+      .WIDTH(64)
+  ) u_model (
+      .wclk     (wclk),
+      .rclk     (rclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out)
+  );
 
 endmodule

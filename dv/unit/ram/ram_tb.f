@@ -2,6 +2,7 @@
 // register-file macros (used only with -DOMR_ASAP7), the wrapper's bound checker, the bench.
 rtl/common/omr_ram_1r1w.v
 rtl/common/omr_rf_asap7.v
+dv/models/asap7/omr_rf_macro_model.v
 dv/models/asap7/fakeregfile_32x46.v
 dv/models/asap7/fakeregfile_64x64.v
 dv/models/asap7/fakeregfile_128x64.v
