@@ -15,6 +15,7 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_eq.svh"
   `include "e2e/omr_e2e_base.svh"
   `include "e2e/omr_e2e_read_base.svh"
+  `include "e2e/omr_e2e_sr_cqe_mon.svh"
   `include "e2e/omr_e2e_traffic.svh"
   `include "e2e/omr_e2e_fault_base.svh"
   `include "e2e/omr_e2e_key_err.svh"

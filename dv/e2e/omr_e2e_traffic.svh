@@ -1,8 +1,8 @@
 // omr_e2e_traffic: random reliable-connection traffic between A and B, every result checked
 // by the scoreboard against the reference model (CQEs on both sides, both memories, every
 // frame sent, every write burst). Each connection's sender posts its messages from its own
-// thread with flow control, ringing the SQ doorbell after one to three WQEs (a share of WQEs
-// also pushed through the push window); every receive WQE a Send or Write with immediate needs
+// thread with flow control, ringing the SQ doorbell after one to three WQEs, or before a post
+// that has to wait for earlier messages (a share of WQEs also pushed through the push window); every receive WQE a Send or Write with immediate needs
 // is posted, and its RQ doorbell rung, before the sends start.
 // Plusargs (defaults in brackets): +qps=N [8] connections; +msgs=N [6] messages per connection
 // and direction; +ops=LIST [w,wi,s,si] opcodes among w (Write), wi (Write with immediate),
@@ -17,7 +17,9 @@
 // flag (ordering only: no message writes a Read's source); +read_qps=N [qps, at most the
 // read table's entries] connections that post Reads (the others draw another opcode); their
 // QPs' RD_RESP_DEPTH share the read table, and the messages in flight per sender are at most
-// that depth; plus the knobs of omr_e2e_base.
+// that depth; plus the knobs of omr_e2e_base. With +sr=1 a monitor per instance
+// (omr_e2e_sr_cqe_mon) checks each receive CQE of a selective-repeat queue against the
+// arrival of its message's packets (MSN order, every packet up to its last PSN arrived).
 class omr_e2e_traffic extends omr_e2e_read_base;
   int unsigned n_qps;
   int unsigned n_msgs;
@@ -33,6 +35,7 @@ class omr_e2e_traffic extends omr_e2e_read_base;
   bit          bidir;
   int unsigned paged_pct;
   bit          vlan;
+  omr_e2e_sr_cqe_mon cqe_mon[2];
   // Plan: per connection and direction, the opcode, length and SGE count of each message.
   int unsigned plan_opc  [$];
   int unsigned plan_len  [$];
@@ -65,6 +68,14 @@ class omr_e2e_traffic extends omr_e2e_read_base;
     if (n_qps > omr_tb_cfg_pkg::NUM_QP) n_qps = omr_tb_cfg_pkg::NUM_QP;
     if (read_qps == 0 || read_qps > n_qps) read_qps = n_qps;
     if (read_qps > omr_tb_cfg_pkg::RDREQ_ENTRIES) read_qps = omr_tb_cfg_pkg::RDREQ_ENTRIES;
+    // Selective-repeat queues: receive CQEs checked against arrival on both sides.
+    if (sr) begin
+      for (int i = 0; i < 2; i++) begin
+        cqe_mon[i] = new($sformatf("sr_cqe_mon%0d", i), this, env, model, i, 1);
+        cqe_mon[i].expect_some = (op_ok[1] || op_ok[2] || op_ok[3]) && (i == 1 || bidir);
+        env.add_extension(cqe_mon[i]);
+      end
+    end
   endfunction
 
   protected function void parse_ops(string ops);
@@ -144,6 +155,12 @@ class omr_e2e_traffic extends omr_e2e_read_base;
     return 1'b0;
   endfunction
 
+  // Whether post() of w on side d of connection c would wait now (its flow-control test).
+  protected function bit post_waits(omr_e2e_conn c, int d, omr_wqe w);
+    return sq_held(c, d) + w.nblocks() >= (1 << c.qp[d].sq_log) ||
+        c.sent[d].size() >= max_outstanding;
+  endfunction
+
   protected task sender(omr_e2e_conn c, int d);
     omr_wqe      w;
     omr_ref_msg  m;
@@ -162,6 +179,13 @@ class omr_e2e_traffic extends omr_e2e_read_base;
       endcase
       if (rng.chance(fence_pct)) w.flags |= 8'(1 << `OMR_WQF_FENCE);
       if (j == mine.size() - 1) w.flags |= 8'(1 << `OMR_WQF_SIGNALED);
+      // post() waits while the SQ ring is full or max_outstanding messages are unfinished;
+      // messages posted since the last doorbell can only finish once it is rung, so a post
+      // that would wait rings it first (else a batch longer than max_outstanding deadlocks).
+      if (since_db != 0 && post_waits(c, d, w)) begin
+        ring(c, d);
+        since_db = 0;
+      end
       post(c, d, w, rng.chance(push_pct), m);
       if (++since_db >= batch || j == mine.size() - 1) begin
         ring(c, d);
