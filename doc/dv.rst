@@ -393,6 +393,28 @@ Test lines (``dv/e2e/tests.txt``)
    and tick cycles, so that it reaches the unit in the cycle the wheel offers the expiry; the
    probe's count of such cycles is printed and must be above zero.
 
+``omr_e2e_sr_replay`` (``+test=sr_replay``)
+   Requester replay on a selective-repeat queue (*Requester retransmission*, ACK and NAK
+   processing and Retransmit timer; *Responder*, Selective repeat). Connection 0's requester
+   sends one Write of 8 packets (MTU 1024, 8,000 bytes) beside two other connections' Writes
+   and Sends; ``+sr=1`` sets SR_MODE on both QPs of every connection. The link model's
+   targeted drops take first copies, by ``+mode``: ``mid`` packet 3, ``last`` packet 7,
+   ``nak`` packet 3 and B's first NAK, ``ack`` B's ACK of packet 7, ``two`` packets 2 and 5.
+   From A's TX frames and B's ACK frames the test checks which packets A sent again: with
+   SR_MODE, exactly the dropped one (``mid``, before a timeout could fire; ``two``, packets 2
+   and 5 once each), or, on a timeout (``last``, ``nak``, ``ack``, no sooner than TIMEOUT - 1
+   ticks after the Write's first packet), exactly the oldest packet no ACK or NAK that reached
+   A had acknowledged (packet 7, packet 3, packet 0 or later); with SR_MODE clear (``mid``
+   only, the Go-Back-N sibling) packet 3 and every packet after it that A had sent before
+   packet 3's second copy, none before it. B's NAK sequences must be one per gap (``mid`` and
+   ``nak``: packet 3; ``two``: packet 2, then packet 5), none for ``last`` and ``ack``; no
+   packet is sent more than twice; each rule dropped exactly one frame. Where the chapters do
+   not say which packets a timeout resends on a selective-repeat queue, the test expects what
+   a user of a production RNIC expects: nothing the responder already holds. Lines:
+   ``rc_sr_replay_mid``, ``rc_sr_replay_mid_gbn`` (SR_MODE clear), ``rc_sr_replay_last``,
+   ``rc_sr_replay_nak``, ``rc_sr_replay_ack``, ``rc_sr_replay_two``, each ``_enc`` and
+   ``_boot``.
+
 Protocol checkers (``dv/checkers``)
 -----------------------------------
 
@@ -461,6 +483,7 @@ Where the specification is silent, the environment assumes the following.
 Not built yet
 -------------
 
-Read, raw-queue and interrupt tests (the firmware agent and models have the hooks:
-``wait_irq``, ``add_err_range``, the link's corrupt knob); selective-repeat tests
-(``rc_sr_drop_*``, ``rc_sr_wrap_*``, ``rc_sr_goodput_enc``) and a rate-limited test.
+Interrupt tests (the firmware agent and models have the hooks: ``wait_irq``, the link's
+corrupt knob) and a rate-limited test. The link model's random drop (``drop_pm``) acts on both
+directions alike; a test that loses frames in one direction only uses targeted drops
+(``rc_sr_goodput_enc``).

@@ -448,13 +448,24 @@ All tests set up an event ring (64 entries) on both instances and CQs 0 (SQ comp
 ``traffic`` (``omr_e2e_traffic``)
    Random messages on every connection, each sender in its own thread with flow control (SQ
    ring space and at most ``+outstanding`` messages in flight, from the completions the
-   scoreboard matched), doorbells after one to three WQEs, 20% of WQEs pushed through the push
-   window; receive WQEs (1 to ``+max_sge`` SGEs, up to 64 bytes of slack) posted and rung before
+   scoreboard matched), doorbells after one to three WQEs and before a post that has to wait
+   for earlier messages (their doorbell must be rung for them to finish), 20% of WQEs pushed
+   through the push window; receive WQEs (1 to ``+max_sge`` SGEs, up to 64 bytes of slack) posted and rung before
    the sends. Plusargs: ``+qps``, ``+msgs``, ``+ops`` (``w``, ``wi``, ``s``, ``si``),
    ``+mtu_code`` (-1 random per connection, -2 every MTU in turn), ``+min_len``, ``+max_len``
    (with weight on 0, 1, MTU multiples and the extremes), ``+max_sge`` (1 to 16),
    ``+unaligned``, ``+psn_wrap`` (first PSNs 0xFFFFF9 to 0xFFFFFF), ``+bidir``, ``+paged_pct``,
-   ``+vlan``, ``+unsignaled_pct``, ``+outstanding``.
+   ``+vlan``, ``+unsignaled_pct``, ``+outstanding``. With ``+sr=1`` (SR_MODE on every QP) a
+   monitor per instance (``omr_e2e_sr_cqe_mon``) checks each receive CQE of a selective-repeat
+   queue (RECV, RECV_IMM, WRITE_IMM_RECV with status 0) at its write burst (AW cycle), found
+   through its receive WQE's wrid in the model: its message's MSN follows the previous receive
+   CQE's of the QP (MSN order in write order), and every PSN from the requester's first PSN
+   to the message's last PSN reached the instance's RX port (the MAC model's last beat) before
+   that cycle (the message's last packet can be taken in order only then: *Responder*,
+   Selective repeat). Arrival at the port is a necessary condition only (the RX parser may
+   still drop a frame); what was placed is the model's and scoreboard's to check. A CQE write
+   covering a ring slot in part, a wrid the model does not know, and no CQE checked where
+   the plan has receive-consuming messages are errors.
 ``key_err`` (``omr_e2e_key_err``, ``+mode=bounds|tag|pd|rights``)
    A responder key violation on connection 0 after two completed Writes, two Writes behind it,
    background traffic on the other connections into the same CQs (``+qps``, default 4).
@@ -512,6 +523,14 @@ Error tests (``omr_e2e_err_*``)
    scoreboard.
 ``perf_rate`` and ``perf_idle``
    The measurements below.
+``sr_goodput`` (``omr_e2e_sr_goodput``)
+   The selective-repeat goodput measurement below: three phases of ``+qps`` (8) connections x
+   ``+writes`` (500) signaled single-packet 4 KB Writes (MTU 4096, ``+outstanding`` 16 in
+   flight per connection, a doorbell after each), both MACs paced at the port rate. Each
+   connection writes ``+slots`` (8) destination areas in turn, slot ``i`` always from the same
+   source bytes (memory stays small and a packet placed in another slot shows as wrong bytes;
+   a lost write to a slot written again later is not visible in the final memory, the frame
+   checker and the write-burst check see every packet and write).
 ``traffic`` with Reads (``+ops=...,r``)
    A Read of a planned length from a region of the peer that allows remote read (random
    contents, never written by any message) into 1 to ``+max_sge`` local SGEs, each a tracked
@@ -581,7 +600,15 @@ link duplicates and reorders 3% of frames each), ``rc_read_gbn_drop`` (2% droppe
 by the retransmit timer), ``rc_read_sge2`` (as ``rc_read`` with at most 2 local SGEs),
 ``rc_read_dup_inflight``, ``rc_read_key_bounds``, ``rc_read_key_tag``,
 ``rc_read_key_pd``, ``rc_read_key_rights``, ``rc_read_table_full`` and ``rc_read_fence``.
-Selective-repeat variants of the Read tests are not written (selective repeat is not built). Link drops are
+Selective repeat: ``rc_sr``, ``rc_sr_mix``, ``rc_sr_wrap`` (Writes, or all four opcodes, on
+selective-repeat queues with link loss, duplicates and reordering), ``rc_sr_send`` (Sends,
+Sends and Writes with immediate, unaligned; 3% duplicated, 3% reordered, 0.5% dropped),
+``rc_sr_send_mix`` (all four opcodes; 6% reordered, 1% dropped), ``rc_sr_wrap_send`` (Sends
+and Writes with immediate from first PSNs just below 2^24, 6% reordered: the requirements'
+PSN wrap inside a selective-repeat window, for Sends), ``rc_sr_rnr`` (the ``rnr`` test on
+selective-repeat queues), all checked by the receive-CQE monitor above, and
+``rc_sr_goodput_enc`` (8 connections x 400 Writes per phase: 3,200 data packets, three drops
+in each lossy phase). Selective-repeat variants of the Read tests are not written. Link drops are
 used by ``e2e_write_drop_*``, recovered by the retransmit timer (*Requester retransmission*,
 Retransmit timer); link corruption is not used yet. ``rc_big`` sets ``ACK_EVERY`` 32, so that
 its messages, longer than the window (128 packets), also get ACKs before the packet that fills
@@ -593,7 +620,8 @@ Measurements
 
 Printed by the tests as ``MEASURE <name> <value> <unit>``; each test checks its figure against
 the target and fails on a miss. The targets are the requirements'; the figures are measured by
-``make test TESTS='rc_perf_*'`` and ``make test TESTS='rc_lat_*'``.
+``make test TESTS='rc_perf_*'``, ``make test TESTS='rc_lat_*'`` and ``make test
+TESTS='rc_sr_goodput_enc'``.
 
 =======================================  ===================================================
 figure                                   definition
@@ -619,6 +647,25 @@ figure                                   definition
 ``lat_rx_to_ack_max_<cfg>``              ``rc_lat_ack_enc``: the worst of the same 8, B's last
                                          RX beat to its ACK's first TX beat. Target: at most
                                          60.
+``sr_goodput_lossfree_<cfg>``            ``rc_sr_goodput_enc``: payload bytes acknowledged
+``sr_goodput_sr_<cfg>``                  per core_clk cycle in three phases (``sr_goodput``
+``sr_goodput_gbn_<cfg>``                 above): loss-free on selective-repeat queues; the
+``sr_goodput_ratio_<cfg>``               same queues with the link dropping one of A's data
+``gbn_goodput_ratio_<cfg>``              frames in 1,000 (one at a random position in each
+                                         block of 1,000 of the phase's data frames, first
+                                         copies and repeats alike; ACKs are not dropped: the
+                                         target speaks of packets, and the data direction
+                                         is the one it measures); and Go-Back-N queues
+                                         (SR_MODE clear) with the same drops. Over the
+                                         window between the ACK stamps of the messages at
+                                         10% and 90% (in ACK order; a message's stamp is
+                                         the first ACK frame of B covering it), the bytes
+                                         of the messages acknowledged in it per cycle.
+                                         ``sr_goodput_ratio`` is sr over loss-free. Target:
+                                         at least 0.90. ``gbn_goodput_ratio`` is printed
+                                         beside it with no verdict; also printed: the data
+                                         frames A sent again per phase
+                                         (``sr_goodput_repeats_<phase>_<cfg>``).
 =======================================  ===================================================
 
 Figures of the last runs (one run each, fixed seeds), measured by

@@ -86,6 +86,16 @@ Responder selective repeat             top: rc_sr_dir (crafted frames: run,   ru
                                        would pass on a Go-Back-N responder
                                        too: the placement rules are checked
                                        by rc_sr_dir and omr_resp_cls_chk)
+Responder selective repeat for Sends   top: rc_sr_send, rc_sr_send_mix        receive CQE of an SR queue checked
+and Writes with immediate (deferred    (duplicates, reorder, drops),          against arrival (MSN order, every
+completion in MSN order)               rc_sr_wrap_send (PSN wrap with         packet up to its last PSN arrived)
+                                       Sends), rc_sr_rnr (RNR on SR queues);
+                                       omr_e2e_sr_cqe_mon in every +sr=1
+                                       traffic test
+Requester selective-repeat replay      top: rc_sr_replay_mid, _last, _nak,    frames sent again per PSN; NAK
+                                       _ack, _two (targeted drops of one      sequences per gap
+                                       8-packet Write), rc_sr_replay_mid_gbn
+                                       (the Go-Back-N sibling)
 RDMA Read: request, responses,         top: rc_read (1 B to 64 KB, 1 to 16    READ_REQ and response first, middle,
 placement, READ CQE                    local SGEs), rc_read_big (MBs),        last, only x MTU x SGE count; READ
                                        rc_read_mix, rc_read_mix_1qp (with     CQE x status
@@ -152,7 +162,9 @@ a PSN wrap inside a selective-repeat window              top: selective repeat w
                                                          (needs selective repeat; not built yet)
 a context write-back racing a new miss on the same QP    unit: ctx write-back race test
 a PSN wrap inside a selective-repeat window              top: rc_sr_dir (a window across the wrap),
-                                                         rc_sr_wrap (traffic with +psn_wrap=1)
+                                                         rc_sr_wrap (traffic with +psn_wrap=1),
+                                                         rc_sr_wrap_send (the same with Sends and
+                                                         Writes with immediate)
 a duplicate Read arriving while its response is sent     top: Read with link duplicate (needs Read)
 a duplicate Read arriving while its response is sent     top: rc_read_dup_inflight_enc and _boot (the
                                                          link delivers a held copy of the READ_REQ
@@ -188,5 +200,7 @@ Each figure is measured in cycles by a testbench monitor and printed in a parsea
   latency and the same paced MACs; the test fails if that reference window has any context
   miss. (The same 1,024 QPs cannot all hit in 512 entries.) Both payload throughputs and their
   ratio are printed; a ratio below 0.90 fails.
-* Selective repeat at one drop per 1,000 packets: goodput at least 90% of the loss-free run
-  (no test yet: needs selective repeat).
+* Selective repeat at one drop per 1,000 packets: 4 KB Write goodput at least 90% of the
+  loss-free run: ``rc_sr_goodput_enc`` (loss-free, selective-repeat and Go-Back-N phases in one
+  simulation, both MACs paced; one of A's data frames in 1,000 dropped by the link model's
+  targeted drops; the Go-Back-N ratio printed beside with no verdict).

@@ -57,6 +57,9 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_rd_req.svh"
   `include "e2e/omr_e2e_trace.svh"
   `include "e2e/omr_e2e_sched_step.svh"
+  // Selective repeat: requester replay and the goodput target
+  `include "e2e/omr_e2e_sr_replay.svh"
+  `include "e2e/omr_e2e_sr_goodput.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -249,6 +252,15 @@ package omr_e2e_pkg;
       "sched_step": begin
         t_sched_step = new(name, env);
         return t_sched_step;
+      end
+      // Selective repeat: requester replay and the goodput target
+      "sr_replay": begin
+        omr_e2e_sr_replay t_sr_replay = new(name, env);
+        return t_sr_replay;
+      end
+      "sr_goodput": begin
+        omr_e2e_sr_goodput t_sr_goodput = new(name, env);
+        return t_sr_goodput;
       end
       default: return null;
     endcase
