@@ -439,6 +439,10 @@ Descriptor cache (``omr_desc``)
    * ``drsp`` to the segmenter (no ready): ``tag, data[512], err`` (err: the refill returned an
      AXI error). Responses for one queue keep request order; different queues may overtake.
    * ``rreq`` / ``rrsp`` from/to the responder: the same for RQ blocks.
+   * ``sgf`` from requester retransmission: ``qid, idx[16], n[3], base[48], log[5]``: read
+     ``n`` (1 to 4) SQ blocks from ring index ``idx`` from DRAM (a Read WQE's continuation
+     blocks); ``sgb`` back (valid/ready): ``data[512], err``, the blocks in order. These
+     blocks are not installed in a cell and do not touch the cell's window.
    * ``push`` from the register block; the DMA descriptor read client; ``err`` to the error
      controller (``qid, code``).
 
@@ -514,6 +518,7 @@ Requester retransmission (``omr_retx``)
    * ``ack`` from the RX parser; context client ``ctx``; ``wrec`` from the segmenter;
      ``rwd`` to the segmenter and ``kick`` to the scheduler; ``cqe`` to the completion unit;
      ``err`` to the error controller; ``rtx``/``rtxr`` (key unit), ``sct`` scatter client,
+     ``sgf``/``sgb`` (descriptor cache: a Read WQE's continuation blocks for placement),
      ``free`` to the RX parser; ``cfg_tick`` (timer tick pulse from the register block's
      divider); register bus (timer debug).
 

@@ -6,8 +6,9 @@ responder read them without a DRAM round trip: the queue cache of cells and slot
 refill of *JingZhao: A Framework for Rapid NIC Prototyping in the Domain-Specific-Network Era*,
 section 4.1.2, with an owner tag and a generation per cell. An SQ cell array serves the
 segmenter (``dreq`` / ``drsp``) and WQE pushes; an RQ cell array serves the responder (``rreq``
-/ ``rrsp``); one refill engine reads both through the DMA descriptor client. Ports are in the
-*Unit interfaces* chapter.
+/ ``rrsp``); one refill engine reads both through the DMA descriptor client, and also reads
+the continuation blocks of Read WQEs for requester retransmission's read-response placement
+(``sgf`` / ``sgb``). Ports are in the *Unit interfaces* chapter.
 
 .. contents::
    :local:
@@ -27,7 +28,8 @@ QID_W, NUM_QP, NUM_RAW     15, 16384, 64    7, 64, 4    queue numbering (``QID_W
 
 Internal sizes: 16 pending requests per array, 4-bit generations, 8 DMA reads in flight.
 
-Channels: ``s_dreq`` / ``m_drsp``, ``s_rreq`` / ``m_rrsp``, ``s_push``, ``m_dma_rd`` /
+Channels: ``s_dreq`` / ``m_drsp``, ``s_rreq`` / ``m_rrsp``, ``s_push``, ``s_sgf`` / ``m_sgb``,
+``m_dma_rd`` /
 ``s_dma_rd``, ``m_err`` (``OMR_ERR_AXI_DESC``), the register bus of block 0x002000,
 ``init_done`` (reset sweep finished) and ``ev_pulse[16]``.
 
@@ -116,12 +118,22 @@ is still answered, from its own refill's block when it lands (the block is then 
 Refill engine
 -------------
 
-``omr_desc_fill`` takes refill commands from both arrays (round-robin), splits each at the ring
-end and at 4 KB boundaries (``min(n, ring blocks left, blocks to the next 4 KB)``), and issues one
+``omr_desc_fill`` takes refill commands from both arrays and Read SGE fetches (round-robin
+over the three), splits each at the ring end and at 4 KB boundaries (``min(n, ring blocks left, blocks to the next 4 KB)``), and issues one
 DMA read per piece (address ``base + (index mod 2^log) * 64``, at most ``SLOTS`` blocks), tracking
 each read in order. Beats are assembled into blocks (four beats at 128 bits); each block is handed
 to its array with queue, generation and index, one at a time: a beat is taken only while the
 landing register is free.
+
+Read SGE fetches: requester retransmission asks for the 1 to 4 continuation blocks of a Read
+WQE (queue, first index, count, ring base and size) when it places the Read's first response
+(*Requester retransmission*, Read responses). The fetch is read like a refill, and its blocks
+go through the landing register, in order, to ``m_sgb`` (valid/ready; the register is
+released when requester retransmission takes the block). They are not installed and do not
+touch any cell record: a request to the SQ array would move the cell's window under the
+segmenter. A block with an AXI error is handed over with ``err`` and is not reported on
+``m_err`` (requester retransmission fails the Read and reports it). The engine's eight
+tracked reads are shared by the three sources.
 
 Landing: the block is installed when the queue still owns the cell with the same generation and
 the block is the window end (``end += 1``); otherwise it is a stale refill, dropped and counted

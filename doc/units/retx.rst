@@ -32,7 +32,8 @@ records from the segmenter), ``m_ctx_req`` / ``s_ctx_rsp``, ``m_rwd`` and ``s_rw
 rights) and ``m_sct`` / ``s_sct_*`` (the DMA engine's requester scatter client). The window
 record channel carries the WQE's two control-block SGEs (``s_wrec_sge0``, ``s_wrec_sge1``).
 ``s_sct_seq`` and the tags of ``s_rtxr`` and ``s_sct_cpl`` are not used: both answer in request
-order.
+order. ``m_sgf`` / ``s_sgb`` read a Read WQE's continuation blocks (SGEs 2 to 15) from DRAM
+through the descriptor cache's refill engine (*Descriptor cache*, Refill engine).
 
 Window records
 --------------
@@ -64,7 +65,8 @@ The two SGEs make the record 256 bits wider for every message, Writes and Sends 
 (at enclosure-100g the record store grows from 212 to 468 Kbit); a store of its own for the
 outstanding Reads would save that, at the price of a second multi-queue lookup per response.
 A Read has the two PSN fields the placement needs (first PSN, last PSN = first + PSN count -
-1) and its length.
+1), its length, its SQ index and its block count; the SGEs after the second come from the
+WQE's continuation blocks in DRAM (Placement, below).
 
 ``s_wrec_ready`` is the multi-queue's free slot (the arm-event queue never holds a record
 back, see Retransmit timer); the segmenter holds a record while the window
@@ -96,8 +98,13 @@ Structure
    One ACK, read response or timer event at a time; the record walk below.
 
 ``omr_retx_rdp``
-   Read-response placement (below): split stages, key requests, piece FIFO, scatter stage,
-   completion FIFO, failed-queue list.
+   Read-response placement (below): key requests, piece FIFO, scatter stage, completion FIFO,
+   failed-queue list.
+
+``omr_retx_rdp_sge``
+   The SGE walk of placement: the Read SGE table (``RD_ENT`` = 4 entries of 18 SGE slots in a
+   two-port RAM, tags and walk positions in flops) and the walk that cuts each job into one
+   part per SGE.
 
 CQE queue
    Four entries in ``omr_retx``; each CQE request waits there for the Read ends before it (see
@@ -149,7 +156,7 @@ Read responses
 --------------
 
 A Read's window record holds its first and last PSN (``max(1, ceil(n / MTU))`` PSNs), length,
-SQ index and its two SGEs. Its responses carry PSNs from the first PSN on; the payload of PSN
+SQ index, block count and its two control-block SGEs. Its responses carry PSNs from the first PSN on; the payload of PSN
 ``p`` belongs at message offset ``(p - first PSN) << (8 + MTU_CODE)``. A Read record is
 retired only by its last response, never by an ACK's coverage, and UNA_PSN never passes an
 unfinished Read: while a Read is the oldest record, UNA_PSN is its next expected response
@@ -161,7 +168,9 @@ walk does not retire, ``H``:
 
 1. ``H`` is a Read and ``p`` equals its expected PSN ``e = max(UNA_PSN, first PSN)`` (serial):
    the response goes to placement as a job (queue, PD, frame, payload offset and length,
-   message offset, the two SGEs, last-response flag) and UNA_PSN = ``p + 1``. When ``p`` is
+   message offset, the two SGEs, last-response flag, and for the SGE walk the Read's SQ
+   index, block count and length and the queue's SQ ring base and size, which admission keeps
+   from the context response with the PD) and UNA_PSN = ``p + 1``. When ``p`` is
    the Read's last PSN the record is retired in the same cycle (its CQE request, opcode READ,
    goes to the CQE queue with the job) and the walk continues with ``A = p``. The placement
    frees the frame.
@@ -187,26 +196,75 @@ them. The record of ``n`` is behind ``H`` in the multi-queue, which shows only i
 the walk cannot give ``n``'s SQ index and offset. Every rewind whose record is a Read goes to
 ``e`` and sets the marker; for a timeout or the end of an RNR wait ``e`` is UNA_PSN.
 
-Placement (``omr_retx_rdp``)
-   Split stage 1 computes ``SGE0.len - off``, ``off - SGE0.len``, ``SGE0.addr + off``, the
-   part's end ``off + paylen`` and ``SGE0.len + SGE1.len``; split stage 2 the part in SGE 0
-   (``min(paylen, SGE0.len - off)`` when the offset is inside it), the part in SGE 1 and its
-   address. No search: the two SGEs are compared directly. A response that runs past both SGEs
-   is not written: one zero-length scatter frees its frame and the Read fails with
-   ``OMR_ERR_LOC_LEN``. Each part is one key request (``m_rtx``: lkey, PD, VA, length, local
-   write rights), issued only with an order slot and two piece slots reserved (a part of at
-   most 4 KB crosses at most one page boundary); the key unit answers in request order with one
-   or two pieces (``s_rtxr``, no ready). The scatter stage takes the order head: each piece is
-   one scatter (``m_sct``: physical address, length, frame, frame offset advancing by the
-   piece lengths, ``free`` on the job's last piece); a refused piece (``err``) writes nothing
-   (zero length, address zero) but keeps its place and its ``free``; a job without payload is
-   one zero-length scatter with ``free``. Each scatter takes a completion slot (16) when it
-   leaves.
+SGE walk (``omr_retx_rdp_sge``)
+   Maps each job's payload (message offset ``o``, ``n`` bytes) onto the Read WQE's SGEs in
+   order, one part per SGE it touches, without a search: the Read SGE table holds, per entry,
+   a tag (queue, SQ index), the SGE slots of the WQE (SGEs 0 and 1 from the job, SGEs 2 to
+   17 of the four continuation blocks; a WQE has at most 16, and slots past its last SGE are
+   never reached, below) and a kept walk position: the SGE index ``g`` and the message offset
+   ``S`` of that SGE's start. Responses of a Read arrive in PSN order and are placed in job
+   order, so each job starts where the previous one of its Read stopped: the walk reads SGE
+   ``g`` (cycle 1), computes its end ``E = S + len``, the offset ``o - S`` in it and the
+   payload's end ``o + n`` (cycle 2), and emits the part ``min(E - o, n)`` at address
+   ``addr + o - S`` (cycle 3; the compare is of two registers, ``E`` against ``o + n``, and
+   the next part's offset is ``E``, so no adder chain is carried from one step to the next).
+   A part that reaches ``E`` moves the walk to ``g + 1``, ``S = E``; an SGE that ends at or
+   before ``o`` (an empty SGE) is skipped in the same three cycles. The job's end saves
+   ``(g, S)`` in the entry.
+Loading an entry
+   A job at message offset 0 (a Read's first response, which every Read's placement starts
+   with, also after a rewind to its first PSN) or a job whose (queue, SQ index) is in no entry
+   loads one: the matching entry, else a free one, else the next in round-robin order (any
+   entry may be replaced, as the walk holds one job at a time). SGEs 0 and 1 are written from
+   the job (two cycles); a WQE of more than one block then sends one fetch of its
+   ``blocks - 1`` continuation blocks from SQ index + 1 (``m_sgf``) and writes the four SGEs
+   of each block as it arrives (``s_sgb``, one SGE per cycle). The walk starts at ``g = 0``.
+   The Read's last response frees its entry. Because a Read's first job always reloads, an
+   entry left over from a Read that failed, or from an earlier life of the queue, is never
+   used for another Read with the same SQ index.
+Why DRAM through the refill engine
+   The segmenter's descriptor requests free the blocks before the one asked for, so a WQE of
+   three or more blocks has lost its control block, and possibly its first continuation
+   blocks, by the time its responses arrive; the segmenter's copy of the SGEs belongs to a
+   service slot that has moved on. A request to the SQ cell array would move the cell's
+   window under the segmenter (every request frees the blocks before it; a request before the
+   window restarts it), so the fetch bypasses the arrays: the descriptor cache's refill engine
+   takes it as a third command source beside the two arrays (round-robin), reads the blocks
+   from the SQ ring through the DMA descriptor client (split at the ring end and at 4 KB like a
+   refill) and hands them back in order, not installed in any cell. The refill engine already
+   owns the DMA descriptor client; a second path to that client would need an arbiter in the
+   DMA engine for the same blocks. The WQE is in DRAM whenever a response arrives: the
+   segmenter read it before it sent the Read request, and firmware always writes the DRAM
+   copy.
+Rewinds
+   A rewind resends the Read request from the expected PSN ``e``, so the next job of the Read
+   starts at offset ``(e - first PSN) << (8 + MTU_CODE)``, the offset where placement stopped,
+   and continues from the kept position. A job whose offset is before the kept ``S`` walks
+   again from SGE 0 (re-walk; one SGE per three cycles up to the offset). A job whose entry was
+   replaced by another Read's loads it again.
+Direct parts
+   A job without payload, a job whose payload runs past the Read's length (``o + n > length``,
+   checked before the walk), a walk past the entry's last SGE slot (the SGE lengths would not
+   add up to the length, which the segmenter's WQE check excludes) and a job whose fetch
+   returned an AXI error on a block (the whole fetch is taken first) each give one direct
+   part: no key request, a zero-length scatter that frees the frame, with the code
+   ``OMR_ERR_NONE``, ``OMR_ERR_LOC_LEN``, ``OMR_ERR_LOC_LEN`` or ``OMR_ERR_AXI_DESC``. A walk
+   that ran past the slots has already issued its earlier parts. A fetch error is reported by
+   this unit only (the refill engine does not report the fetch's blocks).
+Key requests and scatters (``omr_retx_rdp``)
+   Each part is one key request (``m_rtx``: lkey, PD, VA, length, local write rights), issued
+   only with an order slot and two piece slots reserved (a part of at most 4 KB crosses at
+   most one page boundary); the key unit answers in request order with one or two pieces
+   (``s_rtxr``, no ready). The scatter stage takes the order head: each piece is one scatter
+   (``m_sct``: physical address, length, frame, frame offset advancing by the piece lengths,
+   ``free`` on the job's last piece); a refused piece (``err``) writes nothing (zero length,
+   address zero) but keeps its place and its ``free``; a direct part is one zero-length
+   scatter with ``free``. Each scatter takes a completion slot (16) when it leaves.
 Completions and status
-   Completions (``s_sct_cpl``) return in request order. A refused piece, a part past the SGEs
-   or a write error (``s_sct_cpl_err``) puts the queue in a four-entry failed-queue list and,
+   Completions (``s_sct_cpl``) return in request order. A refused piece, a direct part with a
+   code (past the Read or the SGEs, a fetch error) or a write error (``s_sct_cpl_err``) puts the queue in a four-entry failed-queue list and,
    when it was not listed, reports it (``m_err``: ``OMR_ERR_LOC_PROT`` or ``_KEY_WALK`` from
-   the key unit, ``OMR_ERR_LOC_LEN``, ``OMR_ERR_AXI_SCATTER``), so the error controller moves
+   the key unit, ``OMR_ERR_LOC_LEN``, ``OMR_ERR_AXI_DESC``, ``OMR_ERR_AXI_SCATTER``), so the error controller moves
    the queue to ERROR; other queues are not affected. The completion of a Read's last
    response is a Read end: its status is failed if that scatter failed or the queue is listed
    (a failure of an earlier response of the Read), and the entry leaves the list.
@@ -339,7 +397,7 @@ Ordering and hazards
 * Every output is pushed into a buffer only when it shows space, so the walk never loses a
   CQE; the CQE's buffer is checked before the record's dequeue is issued.
 * Read responses of one queue are processed in arrival order; placement jobs keep that order
-  through the split stages, the key unit (client order), the scatter stage and the DMA
+  through the SGE walk, the key unit (client order), the scatter stage and the DMA
   engine's scatter queue, so the frame frees and the completions come back in job order.
 * An error report of this unit (fatal NAK, retry exceeded, placement failure) leaves only
   after every CQE request pushed before it has left the CQE queue (each report carries the
@@ -363,9 +421,16 @@ cycles (multi-queue latency two, plus the next peek), the first peek and the fin
 more per ACK. At one single-packet message per packet and one ACK per four packets that is
 about 16 cycles per 4 packets; no test measures it yet. A read response costs the same
 admission and walk as an ACK (about seven cycles when it retires nothing) plus one cycle to
-hand the job over; the placement takes a job per cycle into its split stages, a key request
-three cycles after the job at the earliest, one key request per cycle (two for a response that
-spans the SGE boundary) and one scatter per piece per cycle. A Read's CQE leaves one cycle
+hand the job over. The SGE walk holds one job at a time: on a table hit the first part
+leaves four cycles after the job is taken (take, look-up, SGE read, offset) and its key
+request the cycle after; each SGE the job touches or skips costs three cycles, so a response
+inside one SGE takes about five cycles of the walk and one spanning ``k`` SGEs about
+``2 + 3k``. A load costs two cycles for a one-block WQE, and for a longer one the fetch of
+its continuation blocks (the DMA descriptor client's read latency, the memory model's read
+latency at the top level, plus four cycles per block) before the walk starts; every other
+queue's responses wait behind it. A response's payload of up to ``MAX_MTU`` bytes takes at
+least ``MAX_MTU / (DATA_W / 8)`` cycles of the scatter (64 at enclosure-100g for 4 KB), more
+than the walk's cycles for a few parts. The pieces leave at one scatter per cycle. A Read's CQE leaves one cycle
 after its last completion at the earliest. These are design figures; no test measures them. These figures come from the design and
 the designer's smoke runs.
 
@@ -443,7 +508,14 @@ RNR wait: an RNR NAK never rewinds, the wait entry is linked only with RNR_WAIT 
 RNR_WAIT is set only by an RNR NAK linking its entry, ``OMR_ERR_RNR_RETRY`` only from an RNR
 NAK; a placement job only for a read response, with room, once per packet, a Read's last
 response retires its record in the job's cycle, a placed frame not freed by the walk),
-``omr_retx_rdp_chk`` (channel rules, piece reservations within the piece FIFO, pieces only
+``omr_retx_rdp_sge_chk`` (part and fetch channel rules, fetches of 1 to 4 blocks and one
+outstanding at a time, blocks taken only when offered and only against a fetch, at most one
+table entry matching a job, SGE slot reads below 18, and against the checker's own queue of
+jobs: parts in job order with the job's frame and Read-end flag, one last part per job, no
+empty key part, frame offsets consecutive from the job's payload offset, key parts adding up
+to the payload when a job ends on a key part, direct parts without length and without an
+error code only for jobs without payload), ``omr_retx_rdp_chk`` (channel rules, piece
+reservations within the piece FIFO, pieces only
 against a reservation and a request, at most two per request, completions only for issued
 scatters, the report FIFO never full at a failure, one ``free`` per job in job order, the Read
 end on the completion of the scatter that carried it, zero-length scatters without address),
@@ -540,13 +612,6 @@ Not built
   RNR retries apart (they count among the rewinds, event 6): the unit's 16 event bits are all
   in use.
 * Selective-repeat replay (SR_MODE queues are rewound Go-Back-N).
-* Placement beyond a Read's second SGE: the record holds the control block's two SGEs only,
-  so a response landing past them completes the Read with ``OMR_ERR_LOC_LEN`` (the WQE of a
-  Read of more SGEs is accepted by the segmenter). Reading the SGEs through the descriptor
-  cache, with a walk position kept per outstanding Read, is not built.
-  The requirements allow 16 SGEs per WQE, so this is a missing feature, not a limit of the
-  specification: the Read traffic, duplicate-Read and Read key tests post Reads of up to 16
-  SGEs and fail on it (known-failing list).
 * Implied NAK from an ACK past an unfinished Read: such an ACK is taken as an ACK of the
   records before the Read only.
 * Records of a queue moved to ERROR by another unit stay until an ACK or a ``DRAIN``.
@@ -568,4 +633,15 @@ Read-path limits
   stops at the Read).
 * A Read response after the queue left READY drains the records like an ACK; a placement
   already handed over completes.
+* The SGE walk takes one job at a time, and a job that loads a WQE of more than one block
+  waits for its continuation blocks from DRAM: every later job, of any queue, waits behind
+  that fetch. The table has four entries; with more than four queues whose multi-block Reads
+  are answered at once, entries are replaced and jobs load again (a fetch each). A prefetch
+  of the blocks when the Read's window record arrives would hide the fetch; it is not built.
+  No test measures the placement's rate.
+* A job whose offset is before its entry's kept position (a rewind inside the Read to an
+  earlier offset than placement reached, which the rewind rules do not produce) walks again
+  from SGE 0, one SGE per three cycles.
+* The fetch's blocks carry no generation: firmware must not rewrite a posted Read WQE's
+  continuation blocks before the Read completes (it must not anyway: a replay reads them).
 

@@ -373,11 +373,30 @@ Not built and limits
   for the earlier Reads (below, Fence), and a Read counts as completed when requester
   retransmission has retired its record (its last response handed to placement), before its
   write completions.
-* The requester's outstanding-Read limit (static context bits 56..59, RD_REQ_DEPTH) is not
-  built: a Read is sent whatever the number of Reads outstanding, so the responder's read
-  table, not the requester, bounds them.
-* A Read WQE of more than two SGEs is sent, but requester retransmission places its responses
-  through the first two SGEs only (*Requester retransmission*, Not built).
+* The requester's outstanding-Read limit (static context bits 56..59, RD_REQ_DEPTH, 1 to 15,
+  0 meaning 16) is not built: a Read is sent whatever the number of Reads outstanding, so the
+  responder's read table, not the requester, bounds them. The chosen design, not built: the
+  count lives in the context as two 4-bit counters, one per writer group, so that no group
+  gets a second writer: RD_ISS (bits 504..507, requester TX group, in the byte of
+  SQ_FLUSHED and HWM_VALID, which a rewind's masked write leaves alone), the Read requests
+  sent as first copies (a window record sent), modulo 16, written by the segmenter's
+  write-back; RD_RET (bits 796..799, requester RX group), the Read records retired by
+  requester retransmission, modulo 16, written with the retirement. The context READ of a
+  service gives ``d = (RD_ISS - RD_RET) mod 16`` Reads outstanding; the slot keeps it and
+  adds the Reads the service sends. A Read WQE not yet started (its first packet at or past
+  HWM) with the count at the limit gets no window room at the load, exactly like a fenced
+  WQE, so the engine stops with reason WINDOW; requester retransmission kicks the queue when
+  the Read retires (progress), and the next service reads the newer RD_RET. A Read resent
+  after a rewind (below HWM) is already counted and is neither checked nor counted again;
+  records dropped without retirement (fatal NAK, drain, a queue not READY) leave the count
+  high, which matters only to a queue in ERROR, whose context firmware rewrites before it
+  enables the queue again. With the limit 16, ``d = 0`` is 0 or 16 Reads: it is taken as 0
+  when CPL_IDX equals SQ_CI at the context read (nothing uncompleted) and as 16 otherwise, so
+  the Read then waits for every earlier WQE, as a fence would. The segmenter's part touches
+  the intake (three fields), the slot (the count), the load (the check beside the fence)
+  and the write-back; requester retransmission's part is the retirement's increment of
+  RD_RET. No test checks the limit (a test with a requester depth below the responder's and
+  more Reads posted than the depth, checked against the reference model, is needed).
 * The raw-frame CQE hold (``s_reqin_done``) is exercised by ``rc_raw_tx_enc`` and
   ``rc_raw_tx_boot``, which overwrite a frame's source buffer as soon as its CQE is polled and
   check the frame on the wire; the cycle of the hold itself is not measured.

@@ -2,7 +2,8 @@
 // Function: an SQ cell array (DESC_CELLS x DESC_SLOTS blocks of 64 bytes) serving the
 //   segmenter's block requests and the register block's WQE pushes, an RQ cell array
 //   (RQ_CELLS x RQ_SLOTS) serving the responder, and one refill engine on the DMA descriptor
-//   read client for both. Registers: refill thresholds, status, debug read of any cell, drop
+//   read client for both and for requester retransmission's Read SGE fetches (blocks read
+//   from DRAM and handed over in order, not installed in a cell). Registers: refill thresholds, status, debug read of any cell, drop
 //   counters (Descriptor cache chapter of the specification).
 // Latency: a hit is answered three cycles after its request is taken; a miss when its refill
 //   block lands. Register accesses are answered the cycle after they arrive.
@@ -54,6 +55,18 @@ module omr_desc #(
     input  wire [             QID_W-1:0] s_push_qid,      // queue
     input  wire [        `OMR_IDX_W-1:0] s_push_idx,      // block index
     input  wire [        `OMR_BLK_W-1:0] s_push_data,     // block
+    // Read SGE fetches from requester retransmission: blocks from DRAM, in order
+    input  wire                          s_sgf_valid,     // fetch valid
+    output wire                          s_sgf_ready,     // taken
+    input  wire [             QID_W-1:0] s_sgf_qid,       // queue
+    input  wire [        `OMR_IDX_W-1:0] s_sgf_idx,       // first block index
+    input  wire [                   2:0] s_sgf_n,         // blocks (1 to 4)
+    input  wire [       `OMR_ADDR_W-1:0] s_sgf_base,      // ring base
+    input  wire [`OMR_CX_RING_LOG_W-1:0] s_sgf_log,       // ring size log2
+    output wire                          m_sgb_valid,     // block valid
+    input  wire                          m_sgb_ready,     // taken
+    output wire [        `OMR_BLK_W-1:0] m_sgb_data,      // block
+    output wire                          m_sgb_err,       // AXI error
     // DMA descriptor read client
     output wire                          m_dma_rd_valid,  // read valid
     input  wire                          m_dma_rd_ready,  // taken
@@ -488,6 +501,13 @@ module omr_desc #(
       .s_cmd1_n      ({{(N_W - RQ_NW) {1'b0}}, c1_n}),
       .s_cmd1_base   (c1_base),
       .s_cmd1_log    (c1_log),
+      .s_cmd2_valid  (s_sgf_valid),
+      .s_cmd2_ready  (s_sgf_ready),
+      .s_cmd2_qid    (s_sgf_qid),
+      .s_cmd2_idx    (s_sgf_idx),
+      .s_cmd2_n      ({{(N_W - 3) {1'b0}}, s_sgf_n}),
+      .s_cmd2_base   (s_sgf_base),
+      .s_cmd2_log    (s_sgf_log),
       .m_dma_rd_valid(m_dma_rd_valid),
       .m_dma_rd_ready(m_dma_rd_ready),
       .m_dma_rd_addr (m_dma_rd_addr),
@@ -501,6 +521,7 @@ module omr_desc #(
       .s_dma_rd_err  (s_dma_rd_err),
       .m_land0_valid (l0_valid),
       .m_land1_valid (l1_valid),
+      .m_land2_valid (m_sgb_valid),
       .m_land_qid    (l_qid),
       .m_land_gen    (l_gen),
       .m_land_idx    (l_idx),
@@ -508,6 +529,7 @@ module omr_desc #(
       .m_land_err    (l_err),
       .s_land0_pop   (l0_pop),
       .s_land1_pop   (l1_pop),
+      .s_land2_pop   (m_sgb_valid && m_sgb_ready),
       .m_err_valid   (m_err_valid),
       .m_err_ready   (m_err_ready),
       .m_err_qid     (m_err_qid),
@@ -517,10 +539,13 @@ module omr_desc #(
       .ev_axi_err    (ev_axi_err)
   );
 
-  assign sq_stale  = ev_sq[3];
-  assign rq_stale  = ev_rq[3];
-  assign push_ok   = ev_sq[4];
-  assign push_drop = ev_sq[5];
+  assign m_sgb_data = l_data;
+  assign m_sgb_err  = l_err;
+
+  assign sq_stale   = ev_sq[3];
+  assign rq_stale   = ev_rq[3];
+  assign push_ok    = ev_sq[4];
+  assign push_drop  = ev_sq[5];
 
   // The RQ array's push port is tied off; its ready and push events are not used.
   /* verilator lint_off UNUSEDSIGNAL */

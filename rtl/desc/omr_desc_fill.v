@@ -1,9 +1,10 @@
 // omr_desc_fill: refill engine of the descriptor cache.
-// Function: takes refill commands from the SQ array (0) and the RQ array (1), splits each at
-//   the ring wrap and at 4 KB boundaries into DMA reads of the descriptor client, tracks the
-//   reads in order, assembles the returned beats into 64-byte blocks and hands each block, with
-//   its queue, generation and index, to the array it belongs to. The first errored block of a
-//   refill reports (qid, OMR_ERR_AXI_DESC) to the error controller.
+// Function: takes refill commands from the SQ array (0), the RQ array (1) and requester
+//   retransmission's Read SGE fetch (2), splits each at the ring wrap and at 4 KB boundaries
+//   into DMA reads of the descriptor client, tracks the reads in order, assembles the returned
+//   beats into 64-byte blocks and hands each block, with its queue, generation and index, to
+//   its requester. The first errored block of an array's refill reports (qid,
+//   OMR_ERR_AXI_DESC) to the error controller; a fetch's error goes with its block.
 // Latency: a command's first read is presented two cycles after it is taken, one read per
 //   cycle after that; a block is handed over the cycle after its last beat.
 // Handshakes: commands and m_dma_rd, m_err valid/ready; s_dma_rd valid/ready (a beat is taken
@@ -37,6 +38,14 @@ module omr_desc_fill #(
     input  wire [               N_W-1:0] s_cmd1_n,
     input  wire [       `OMR_ADDR_W-1:0] s_cmd1_base,
     input  wire [`OMR_CX_RING_LOG_W-1:0] s_cmd1_log,
+    // Read SGE fetches of requester retransmission (generation unused)
+    input  wire                          s_cmd2_valid,
+    output wire                          s_cmd2_ready,
+    input  wire [             QID_W-1:0] s_cmd2_qid,
+    input  wire [        `OMR_IDX_W-1:0] s_cmd2_idx,
+    input  wire [               N_W-1:0] s_cmd2_n,
+    input  wire [       `OMR_ADDR_W-1:0] s_cmd2_base,
+    input  wire [`OMR_CX_RING_LOG_W-1:0] s_cmd2_log,
     // DMA descriptor read client
     output reg                           m_dma_rd_valid,  // read valid
     input  wire                          m_dma_rd_ready,  // taken
@@ -52,6 +61,7 @@ module omr_desc_fill #(
     // landing block
     output wire                          m_land0_valid,   // block for the SQ array
     output wire                          m_land1_valid,   // block for the RQ array
+    output wire                          m_land2_valid,   // block for the Read SGE fetch
     output reg  [             QID_W-1:0] m_land_qid,      // queue
     output reg  [             GEN_W-1:0] m_land_gen,      // generation
     output reg  [        `OMR_IDX_W-1:0] m_land_idx,      // ring index
@@ -59,6 +69,7 @@ module omr_desc_fill #(
     output reg                           m_land_err,      // AXI error
     input  wire                          s_land0_pop,     // the SQ array is done with it
     input  wire                          s_land1_pop,     // the RQ array is done with it
+    input  wire                          s_land2_pop,     // the SGE fetch took it
     // errors to the error controller
     output reg                           m_err_valid,     // error valid
     input  wire                          m_err_ready,     // taken
@@ -73,7 +84,7 @@ module omr_desc_fill #(
   localparam IW = `OMR_IDX_W;
   localparam BPB = `OMR_BLK_W / DATA_W;
   localparam BC_W = (BPB > 1) ? $clog2(BPB) : 1;
-  localparam TRK_W = 1 + QID_W + GEN_W + IW + N_W;
+  localparam TRK_W = 2 + QID_W + GEN_W + IW + N_W;
   localparam BLK_SH = 6;
   localparam [6:0] PAGE_BLKS = 7'd64;
 
@@ -96,26 +107,26 @@ module omr_desc_fill #(
   // Command selection and splitting.
   // ------------------------------------------------------------------------------------------
   reg                           sp_v_reg;
-  reg                           sp_arr;
+  reg  [                   1:0] sp_arr;
   reg  [             QID_W-1:0] sp_qid;
   reg  [             GEN_W-1:0] sp_gen;
   reg  [                IW-1:0] sp_idx;
   reg  [               N_W-1:0] sp_n;
   reg  [       `OMR_ADDR_W-1:0] sp_base;
   reg  [`OMR_CX_RING_LOG_W-1:0] sp_log;
-  wire [                   1:0] cmd_req;
-  wire [                   1:0] cmd_gnt;
-  wire                          cmd_gidx;
+  wire [                   2:0] cmd_req;
+  wire [                   2:0] cmd_gnt;
+  wire [                   1:0] cmd_gidx;
   wire                          cmd_take;
   wire                          trk_room;
   wire                          issue;
   wire                          sp_done;
 
-  assign cmd_req  = {s_cmd1_valid, s_cmd0_valid};
-  assign cmd_take = (!sp_v_reg || sp_done) && (cmd_req != 2'b00);
+  assign cmd_req  = {s_cmd2_valid, s_cmd1_valid, s_cmd0_valid};
+  assign cmd_take = (!sp_v_reg || sp_done) && (cmd_req != 3'b000);
 
   omr_rr_arb #(
-      .N(2)
+      .N(3)
   ) u_cmd_arb (
       .clk      (clk),
       .rst      (rst),
@@ -127,6 +138,7 @@ module omr_desc_fill #(
 
   assign s_cmd0_ready = cmd_take && cmd_gnt[0];
   assign s_cmd1_ready = cmd_take && cmd_gnt[1];
+  assign s_cmd2_ready = cmd_take && cmd_gnt[2];
 
   // Blocks of this read: up to the ring end, the next 4 KB boundary and the blocks left.
   wire [ IW-1:0] mask;
@@ -167,13 +179,33 @@ module omr_desc_fill #(
 
   always @(posedge clk) begin
     if (cmd_take) begin
-      sp_arr  <= cmd_gidx;
-      sp_qid  <= cmd_gidx ? s_cmd1_qid : s_cmd0_qid;
-      sp_gen  <= cmd_gidx ? s_cmd1_gen : s_cmd0_gen;
-      sp_idx  <= cmd_gidx ? s_cmd1_idx : s_cmd0_idx;
-      sp_n    <= cmd_gidx ? s_cmd1_n : s_cmd0_n;
-      sp_base <= cmd_gidx ? s_cmd1_base : s_cmd0_base;
-      sp_log  <= cmd_gidx ? s_cmd1_log : s_cmd0_log;
+      sp_arr <= cmd_gidx;
+      case (cmd_gidx)
+        2'd1: begin
+          sp_qid  <= s_cmd1_qid;
+          sp_gen  <= s_cmd1_gen;
+          sp_idx  <= s_cmd1_idx;
+          sp_n    <= s_cmd1_n;
+          sp_base <= s_cmd1_base;
+          sp_log  <= s_cmd1_log;
+        end
+        2'd2: begin
+          sp_qid  <= s_cmd2_qid;
+          sp_gen  <= {GEN_W{1'b0}};
+          sp_idx  <= s_cmd2_idx;
+          sp_n    <= s_cmd2_n;
+          sp_base <= s_cmd2_base;
+          sp_log  <= s_cmd2_log;
+        end
+        default: begin
+          sp_qid  <= s_cmd0_qid;
+          sp_gen  <= s_cmd0_gen;
+          sp_idx  <= s_cmd0_idx;
+          sp_n    <= s_cmd0_n;
+          sp_base <= s_cmd0_base;
+          sp_log  <= s_cmd0_log;
+        end
+      endcase
     end else if (issue) begin
       sp_idx <= sp_idx + {{(IW - N_W) {1'b0}}, chunk};
       sp_n   <= sp_n - chunk;
@@ -181,18 +213,18 @@ module omr_desc_fill #(
   end
 
   // DMA read register.
-  reg [6:0] rd_seq_reg;
+  reg [5:0] rd_seq_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       m_dma_rd_valid <= 1'b0;
-      rd_seq_reg     <= 7'd0;
+      rd_seq_reg     <= 6'd0;
     end else begin
       if (!m_dma_rd_valid || m_dma_rd_ready) begin
         m_dma_rd_valid <= issue;
       end
       if (issue) begin
-        rd_seq_reg <= rd_seq_reg + 7'd1;
+        rd_seq_reg <= rd_seq_reg + 6'd1;
       end
     end
   end
@@ -213,7 +245,7 @@ module omr_desc_fill #(
   wire             trk_v;
   wire             trk_pop;
   wire [TRK_W-1:0] trk_out;
-  wire             t_arr;
+  wire [      1:0] t_arr;
   wire [QID_W-1:0] t_qid;
   wire [GEN_W-1:0] t_gen;
   wire [   IW-1:0] t_idx;
@@ -241,7 +273,7 @@ module omr_desc_fill #(
   // ends a refill's first errored block, while the error register is free.
   // ------------------------------------------------------------------------------------------
   reg             land_v_reg;
-  reg             land_arr_reg;
+  reg  [     1:0] land_arr_reg;
   reg  [BC_W-1:0] bcnt_reg;
   reg  [ N_W-1:0] blk_reg;
   reg             berr_reg;
@@ -252,13 +284,15 @@ module omr_desc_fill #(
   wire            need_err;
   wire            land_pop;
 
-  assign blk_end        = (BPB == 1) || (bcnt_reg == BPB[BC_W-1:0] - 1'b1);
-  assign blk_err        = berr_reg || s_dma_rd_err;
-  assign need_err       = blk_end && blk_err && !rerr_reg;
+  assign blk_end = (BPB == 1) || (bcnt_reg == BPB[BC_W-1:0] - 1'b1);
+  assign blk_err = berr_reg || s_dma_rd_err;
+  // A fetch's error is not reported here: requester retransmission fails the Read.
+  assign need_err = blk_end && blk_err && !rerr_reg && (t_arr != 2'd2);
   assign s_dma_rd_ready = trk_v && !land_v_reg && !(need_err && m_err_valid && !m_err_ready);
-  assign beat           = s_dma_rd_valid && s_dma_rd_ready;
-  assign trk_pop        = beat && s_dma_rd_last;
-  assign land_pop       = land_arr_reg ? s_land1_pop : s_land0_pop;
+  assign beat = s_dma_rd_valid && s_dma_rd_ready;
+  assign trk_pop = beat && s_dma_rd_last;
+  assign land_pop       = (land_arr_reg == 2'd2) ? s_land2_pop :
+      (land_arr_reg == 2'd1) ? s_land1_pop : s_land0_pop;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -306,8 +340,9 @@ module omr_desc_fill #(
     end
   end
 
-  assign m_land0_valid = land_v_reg && !land_arr_reg;
-  assign m_land1_valid = land_v_reg && land_arr_reg;
+  assign m_land0_valid = land_v_reg && (land_arr_reg == 2'd0);
+  assign m_land1_valid = land_v_reg && (land_arr_reg == 2'd1);
+  assign m_land2_valid = land_v_reg && (land_arr_reg == 2'd2);
 
   // Error report: one per refill, at its first errored block.
   always @(posedge clk) begin

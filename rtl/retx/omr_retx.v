@@ -16,8 +16,7 @@
 //   taken; each record retired costs three cycles (multi-queue latency two).
 // Handshakes: valid/ready on every channel except the response channels (s_ctx_rsp, s_rtxr,
 //   s_sct_cpl), whose space is reserved; s_rwd_done is a pulse.
-// Not built here: selective-repeat replay, rate-limiter wake-ups; read responses of a Read
-//   with more than two SGEs past its second SGE are not placed.
+// Not built here: selective-repeat replay, rate-limiter wake-ups.
 `include "omr_defs.vh"
 
 module omr_retx #(
@@ -117,6 +116,18 @@ module omr_retx #(
     input  wire                       s_sct_cpl_valid,   // completion (no ready)
     input  wire [     `OMR_TAG_W-1:0] s_sct_cpl_tag,     // its tag
     input  wire                       s_sct_cpl_err,     // write error
+    // Read WQE continuation blocks, through the descriptor cache's refill engine
+    output wire                       m_sgf_valid,       // fetch command
+    input  wire                       m_sgf_ready,       // taken
+    output wire [          QID_W-1:0] m_sgf_qid,         // queue
+    output wire [     `OMR_IDX_W-1:0] m_sgf_idx,         // first block index
+    output wire [                2:0] m_sgf_n,           // blocks (1 to 4)
+    output wire [    `OMR_ADDR_W-1:0] m_sgf_base,        // SQ ring base
+    output wire [                4:0] m_sgf_log,         // SQ ring size log2
+    input  wire                       s_sgb_valid,       // block, in order
+    output wire                       s_sgb_ready,       // taken
+    input  wire [     `OMR_BLK_W-1:0] s_sgb_data,        // block
+    input  wire                       s_sgb_err,         // AXI error on the block
     // frames to release, to the RX parser
     output wire                       m_free_valid,      // release offered
     input  wire                       m_free_ready,      // taken
@@ -441,6 +452,8 @@ module omr_retx #(
   wire [     12:0] ak_plen;
   wire [     12:0] ak_poff;
   wire [     15:0] ak_pd;
+  wire [     47:0] ak_sq_base;
+  wire [      4:0] ak_sq_log;
   wire [      3:0] ak_rlim;
   wire [      3:0] ak_nlim;
   wire [     15:0] ak_tmo;
@@ -506,6 +519,8 @@ module omr_retx #(
       .m_ak_plen      (ak_plen),
       .m_ak_poff      (ak_poff),
       .m_ak_pd        (ak_pd),
+      .m_ak_sq_base   (ak_sq_base),
+      .m_ak_sq_log    (ak_sq_log),
       .m_nf_valid     (nf_valid),
       .m_nf_ready     (nf_ready),
       .m_nf_handle    (nf_handle),
@@ -548,6 +563,11 @@ module omr_retx #(
   wire [         127:0] job_sge0;
   wire [         127:0] job_sge1;
   wire                  job_end;
+  wire [          15:0] job_sq_idx;
+  wire [           2:0] job_nblk;
+  wire [          31:0] job_len;
+  wire [          47:0] job_base;
+  wire [           4:0] job_log;
   wire                  ev_rd_place;
   wire                  ev_rd_inak;
   wire                  ev_rd_dup;
@@ -613,6 +633,8 @@ module omr_retx #(
       .s_ak_plen    (ak_plen),
       .s_ak_poff    (ak_poff),
       .s_ak_pd      (ak_pd),
+      .s_ak_sq_base (ak_sq_base),
+      .s_ak_sq_log  (ak_sq_log),
       .now_tick     (now_tick),
       .drain_valid  (drain_valid),
       .drain_qid    (drain_qid),
@@ -648,6 +670,11 @@ module omr_retx #(
       .m_rdp_sge0   (job_sge0),
       .m_rdp_sge1   (job_sge1),
       .m_rdp_end    (job_end),
+      .m_rdp_sq_idx (job_sq_idx),
+      .m_rdp_nblk   (job_nblk),
+      .m_rdp_len    (job_len),
+      .m_rdp_base   (job_base),
+      .m_rdp_log    (job_log),
       .m_wq_push    (wq_push),
       .m_wq_ready   (wq_ready),
       .m_wq_qid     (wq_qid),
@@ -702,8 +729,9 @@ module omr_retx #(
   localparam integer END_W = 6;
   localparam integer END_TBL = 32;
   localparam integer END_MAX = 16;
-  localparam integer JOB_W = QID_W + 16 + RXH_W + 13 + 13 + 32 + 256 + 1;
+  localparam integer JOB_W = QID_W + 16 + RXH_W + 13 + 13 + 32 + 256 + 1 + 16 + 3 + 32 + 48 + 5;
   localparam integer CQQ_W = `OMR_CQR_W + 1 + END_W;
+  localparam integer JQ_X = 16 + 3 + 32 + 48 + 5;  // fields after the Read-end flag
 
   wire jq_s_ready;
   wire jq_m_valid;
@@ -735,7 +763,20 @@ module omr_retx #(
       .s_valid(job_push),
       .s_ready(jq_s_ready),
       .s_data({
-        job_qid, job_pd, job_handle, job_poff, job_plen, job_moff, job_sge0, job_sge1, job_end
+        job_qid,
+        job_pd,
+        job_handle,
+        job_poff,
+        job_plen,
+        job_moff,
+        job_sge0,
+        job_sge1,
+        job_end,
+        job_sq_idx,
+        job_nblk,
+        job_len,
+        job_base,
+        job_log
       }),
       .m_valid(jq_m_valid),
       .m_ready(jq_m_ready),
@@ -760,10 +801,26 @@ module omr_retx #(
       .s_job_handle   (jq_m_data[JOB_W-QID_W-17-:RXH_W]),
       .s_job_poff     (jq_m_data[JOB_W-QID_W-17-RXH_W-:13]),
       .s_job_plen     (jq_m_data[JOB_W-QID_W-30-RXH_W-:13]),
-      .s_job_moff     (jq_m_data[257+:32]),
-      .s_job_sge0     (jq_m_data[129+:128]),
-      .s_job_sge1     (jq_m_data[1+:128]),
-      .s_job_end      (jq_m_data[0]),
+      .s_job_moff     (jq_m_data[JQ_X+257+:32]),
+      .s_job_sge0     (jq_m_data[JQ_X+129+:128]),
+      .s_job_sge1     (jq_m_data[JQ_X+1+:128]),
+      .s_job_end      (jq_m_data[JQ_X]),
+      .s_job_sq_idx   (jq_m_data[88+:16]),
+      .s_job_nblk     (jq_m_data[85+:3]),
+      .s_job_len      (jq_m_data[53+:32]),
+      .s_job_base     (jq_m_data[5+:48]),
+      .s_job_log      (jq_m_data[0+:5]),
+      .m_sgf_valid    (m_sgf_valid),
+      .m_sgf_ready    (m_sgf_ready),
+      .m_sgf_qid      (m_sgf_qid),
+      .m_sgf_idx      (m_sgf_idx),
+      .m_sgf_n        (m_sgf_n),
+      .m_sgf_base     (m_sgf_base),
+      .m_sgf_log      (m_sgf_log),
+      .s_sgb_valid    (s_sgb_valid),
+      .s_sgb_ready    (s_sgb_ready),
+      .s_sgb_data     (s_sgb_data),
+      .s_sgb_err      (s_sgb_err),
       .m_rtx_valid    (m_rtx_valid),
       .m_rtx_ready    (m_rtx_ready),
       .m_rtx_qid      (m_rtx_qid),

@@ -81,6 +81,8 @@ module omr_retx_adm #(
     output wire [    `OMR_FLEN_W-1:0] m_ak_plen,        // its payload bytes
     output wire [    `OMR_FLEN_W-1:0] m_ak_poff,        // payload offset in the frame
     output wire [      `OMR_PD_W-1:0] m_ak_pd,          // the QP's protection domain
+    output wire [    `OMR_ADDR_W-1:0] m_ak_sq_base,     // SQ ring base (Read placement)
+    output wire [                4:0] m_ak_sq_log,      // SQ ring size log2
     // frames of other opcodes to release
     output wire                       m_nf_valid,       // release offered
     input  wire                       m_nf_ready,       // taken
@@ -96,7 +98,8 @@ module omr_retx_adm #(
   localparam integer RR_W = 1 + 2 * `OMR_FLEN_W;
   localparam integer SK_W = RR_W + 2 + QID_W + 24 + 8 + RXH_W;
   localparam integer PD_W = RR_W + 2 + QID_W + 24 + 8 + RXH_W + FE_W;
-  localparam integer CX_W = `OMR_PD_W + 1 + 4 + 4 + 16 + 3 + 8 + GRP_W;
+  localparam integer RING_W = `OMR_ADDR_W - 6 + 5;  // SQ ring base (64-byte aligned), size
+  localparam integer CX_W = RING_W + `OMR_PD_W + 1 + 4 + 4 + 16 + 3 + 8 + GRP_W;
   localparam integer WQ_W = QID_W + GRP_W;
   // Entry kinds: other RX opcodes (frame released), ACK/NAK, timer expiry, timer arm
   localparam [1:0] K_RXO = 2'd0;
@@ -360,6 +363,8 @@ module omr_retx_adm #(
       .wr_mask(1'b1),
       .wr_addr(s_ctx_rsp_tag[TAG_IW-1:0]),
       .wr_data({
+        cl[`OMR_CX_SQ_BASE+6+:`OMR_ADDR_W-6],
+        cl[`OMR_CX_SQ_LOG+:5],
         cl[`OMR_CX_PD+:`OMR_PD_W],
         s_ctx_rsp_err,
         cl[`OMR_CX_RNR_LIM+:4],
@@ -373,6 +378,10 @@ module omr_retx_adm #(
       .rd_addr(tq_m_data),
       .rd_data(cx_rdata)
   );
+
+  // The SQ ring of the queue, for the Read SGE fetch of read-response placement.
+  assign m_ak_sq_base = {cx_rdata[CX_W-1-:`OMR_ADDR_W-6], 6'd0};
+  assign m_ak_sq_log  = cx_rdata[CX_W-`OMR_ADDR_W+6-1-:5];
 
   /* verilator lint_off PINCONNECTEMPTY */
   // At most CTX_TAGS READs are outstanding, so the tag FIFO never refuses a tag.
@@ -416,8 +425,8 @@ module omr_retx_adm #(
   assign m_ak_syn    = pd_rdata[FE_W+RXH_W+:8];
   assign m_ak_handle = pd_rdata[FE_W+:RXH_W];
   assign m_ak_fe     = pd_rdata[0+:FE_W];
-  assign m_ak_pd     = cx_rdata[CX_W-1-:`OMR_PD_W];
-  assign m_ak_err    = cx_rdata[CX_W-`OMR_PD_W-1];
+  assign m_ak_pd     = cx_rdata[CX_W-RING_W-1-:`OMR_PD_W];
+  assign m_ak_err    = cx_rdata[CX_W-RING_W-`OMR_PD_W-1];
   assign m_ak_nlim   = cx_rdata[GRP_W+31+:4];
   assign m_ak_rlim   = cx_rdata[GRP_W+27+:4];
   assign m_ak_tmo    = cx_rdata[GRP_W+11+:16];

@@ -51,6 +51,8 @@ module omr_retx_proc #(
     input  wire [ `OMR_FLEN_W-1:0] s_ak_plen,      // its payload bytes
     input  wire [ `OMR_FLEN_W-1:0] s_ak_poff,      // payload offset in the frame
     input  wire [   `OMR_PD_W-1:0] s_ak_pd,        // protection domain of the queue
+    input  wire [ `OMR_ADDR_W-1:0] s_ak_sq_base,   // SQ ring base
+    input  wire [             4:0] s_ak_sq_log,    // SQ ring size log2
     // drain command
     input  wire                    drain_valid,    // drain queue drain_qid
     input  wire [       QID_W-1:0] drain_qid,      // queue
@@ -90,6 +92,11 @@ module omr_retx_proc #(
     output wire [           127:0] m_rdp_sge0,     // SGE 0 of the Read
     output wire [           127:0] m_rdp_sge1,     // SGE 1 of the Read
     output wire                    m_rdp_end,      // the Read's last response
+    output wire [            15:0] m_rdp_sq_idx,   // SQ index of the Read WQE
+    output wire [             2:0] m_rdp_nblk,     // its SQ blocks
+    output wire [            31:0] m_rdp_len,      // the Read's length
+    output wire [ `OMR_ADDR_W-1:0] m_rdp_base,     // SQ ring base
+    output wire [             4:0] m_rdp_log,      // SQ ring size log2
     output wire                    m_wq_push,      // context write
     input  wire                    m_wq_ready,     // space
     output wire [       QID_W-1:0] m_wq_qid,       // queue
@@ -237,6 +244,8 @@ module omr_retx_proc #(
   reg [`OMR_FLEN_W-1:0] plen_reg;
   reg [`OMR_FLEN_W-1:0] poff_reg;
   reg [`OMR_PD_W-1:0] pd_reg;
+  reg [`OMR_ADDR_W-1:0] sqb_reg;
+  reg [4:0] sql_reg;
   reg placed_reg;  // the response was handed to placement
   reg rdend_reg;  // the head Read waiting in S_RDP ends with this response
   reg stop_rd_reg;  // the first record not covered is a Read
@@ -448,6 +457,8 @@ module omr_retx_proc #(
       plen_reg <= s_ak_plen;
       poff_reg <= s_ak_poff;
       pd_reg <= s_ak_pd;
+      sqb_reg <= s_ak_sq_base;
+      sql_reg <= s_ak_sq_log;
       placed_reg <= 1'b0;
       stop_rd_reg <= 1'b0;
       nlim_reg <= s_ak_nlim;
@@ -671,6 +682,11 @@ module omr_retx_proc #(
   assign m_rdp_sge0 = head_reg[R_SGE0+:128];
   assign m_rdp_sge1 = head_reg[R_SGE1+:128];
   assign m_rdp_end = rdend_reg;
+  assign m_rdp_sq_idx = head_reg[R_SQIDX+:16];
+  assign m_rdp_nblk = head_reg[R_NBLK+:3];
+  assign m_rdp_len = head_reg[R_LEN+:32];
+  assign m_rdp_base = sqb_reg;
+  assign m_rdp_log = sql_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The dequeue returns the record already peeked, so its response is not needed (the

@@ -1,24 +1,25 @@
 // omr_retx_rdp: read-response placement of requester retransmission.
 // Function: takes one job per read response at its Read's expected PSN (queue, PD, frame,
-//   payload offset and length in the frame, offset of the payload in the message, the Read's
-//   two SGEs, last-response flag), splits the payload at the SGE boundary into at most two
-//   parts, asks the key unit for each part (lkey, local write, VA = SGE address + offset in
-//   the SGE), and issues one DMA scatter per returned piece from the RX buffer, the frame freed
-//   with the last piece. A job without payload, or one that runs past its two SGEs, issues one
-//   zero-length scatter that frees the frame. Scatter completions return in issue order: a key
-//   refusal, a part past the SGEs or a write error marks the queue failed (four-entry list) and
-//   is reported once on m_err; the completion of a Read's last response pulses end_done with
-//   the Read's status (failed if any of its responses failed).
-// Latency: job to key request 3 cycles (two split stages, issue register); key piece to
-//   scatter request 1 cycle (piece FIFO, registered output).
-// Handshakes: s_job, m_rtx, m_sct, m_err valid/ready. s_rtxr and s_sct_cpl have no ready:
-//   key requests are issued only with two piece slots reserved each, scatters only with a
-//   completion slot free.
+//   payload offset and length in the frame, offset in the message, the Read WQE's SQ index,
+//   blocks, length, SQ ring and its two control-block SGEs); omr_retx_rdp_sge walks the WQE's
+//   SGEs (1 to 16) and yields one part per SGE touched; each part is one key request (lkey,
+//   local write), and each returned piece one DMA scatter from the RX buffer, the frame freed
+//   with the job's last piece. A job without payload, past the Read, or whose SGE blocks
+//   failed is one direct zero-length scatter that frees the frame. Completions return in
+//   issue order: a key refusal, a part past the SGEs, a block fetch error or a write error
+//   marks the queue failed (four-entry list), reported once on m_err; the completion of a
+//   Read's last response pulses end_done with the Read's status.
+// Latency: job to first key request 5 cycles on an SGE-table hit (walk 4, issue); key piece
+//   to scatter request 1 cycle (piece FIFO, registered output).
+// Handshakes: s_job, m_sgf, s_sgb, m_rtx, m_sct, m_err valid/ready. s_rtxr and s_sct_cpl have
+//   no ready: key requests are issued only with two piece slots reserved each, scatters only
+//   with a completion slot free.
 `include "omr_defs.vh"
 
 module omr_retx_rdp #(
-    parameter integer QID_W = 15,
-    parameter integer RXH_W = 8
+    parameter integer QID_W  = 15,
+    parameter integer RXH_W  = 8,
+    parameter integer RD_ENT = 4
 ) (
     input  wire                   clk,              // clock
     input  wire                   rst,              // synchronous reset, active high
@@ -34,6 +35,23 @@ module omr_retx_rdp #(
     input  wire [          127:0] s_job_sge0,       // SGE 0 of the Read
     input  wire [          127:0] s_job_sge1,       // SGE 1 of the Read
     input  wire                   s_job_end,        // the Read's last response
+    input  wire [ `OMR_IDX_W-1:0] s_job_sq_idx,     // SQ index of the Read WQE
+    input  wire [            2:0] s_job_nblk,       // its SQ blocks
+    input  wire [           31:0] s_job_len,        // the Read's length
+    input  wire [`OMR_ADDR_W-1:0] s_job_base,       // SQ ring base
+    input  wire [            4:0] s_job_log,        // SQ ring size log2
+    // continuation-block fetch through the descriptor cache's refill engine
+    output wire                   m_sgf_valid,      // fetch command
+    input  wire                   m_sgf_ready,      // taken
+    output wire [      QID_W-1:0] m_sgf_qid,        // queue
+    output wire [ `OMR_IDX_W-1:0] m_sgf_idx,        // first block index
+    output wire [            2:0] m_sgf_n,          // blocks
+    output wire [`OMR_ADDR_W-1:0] m_sgf_base,       // ring base
+    output wire [            4:0] m_sgf_log,        // ring size log2
+    input  wire                   s_sgb_valid,      // block
+    output wire                   s_sgb_ready,      // taken
+    input  wire [ `OMR_BLK_W-1:0] s_sgb_data,       // block data
+    input  wire                   s_sgb_err,        // AXI error
     // key unit (local write rights)
     output wire                   m_rtx_valid,      // request
     input  wire                   m_rtx_ready,      // taken
@@ -79,9 +97,6 @@ module omr_retx_rdp #(
   localparam integer ORD_DEPTH = 8;  // parts in request order
   localparam integer CPL_DEPTH = 16;  // scatters awaiting completion
   localparam integer FAIL_N = 4;  // failed-queue list
-  localparam integer SGE_ADDR = 8 * `OMR_SGE_ADDR;
-  localparam integer SGE_LEN = 8 * `OMR_SGE_LEN;
-  localparam integer SGE_KEY = 8 * `OMR_SGE_KEY;
   // order entry: key part or direct (zero-length) scatter, queue, frame, frame offset, last
   // part of the job, end of Read, error code of a direct scatter (NONE: no error)
   localparam integer ORD_W = 1 + QID_W + RXH_W + FL + 1 + 1 + `OMR_ERR_W;
@@ -98,138 +113,87 @@ module omr_retx_rdp #(
   endgenerate
 
   // ------------------------------------------------------------------------------------------
-  // Split stage 1: distances to the SGE 0 end and to the end of both SGEs, VA in SGE 0.
+  // SGE walk: one part per SGE the payload touches, in job order.
   // ------------------------------------------------------------------------------------------
-  reg                  s1_v_reg;
-  reg  [    QID_W-1:0] s1_qid;
-  reg  [`OMR_PD_W-1:0] s1_pd;
-  reg  [    RXH_W-1:0] s1_handle;
-  reg  [       FL-1:0] s1_poff;
-  reg  [       FL-1:0] s1_plen;
-  reg                  s1_end;
-  reg  [         31:0] s1_key0;
-  reg  [         31:0] s1_key1;
-  reg  [         63:0] s1_va0;  // SGE 0 address + message offset
-  reg  [         63:0] s1_a1;  // SGE 1 address
-  reg  [         32:0] s1_d0;  // SGE 0 length - offset (negative: the offset is past SGE 0)
-  reg  [         32:0] s1_o1;  // offset - SGE 0 length
-  reg  [         32:0] s1_endm;  // offset + payload bytes: the end of the part in the message
-  reg  [         32:0] s1_l01;  // both SGE lengths
-  wire                 s2_free;
-  wire                 s1_go = s1_v_reg && s2_free;
+  wire                  pt_valid;
+  wire                  pt_ready;
+  wire                  pt_dir;
+  wire [`OMR_ERR_W-1:0] pt_code;
+  wire [     QID_W-1:0] pt_qid;
+  wire [ `OMR_PD_W-1:0] pt_pd;
+  wire [`OMR_KEY_W-1:0] pt_key;
+  wire [ `OMR_VA_W-1:0] pt_va;
+  wire [        FL-1:0] pt_len;
+  wire [     RXH_W-1:0] pt_handle;
+  wire [        FL-1:0] pt_poff;
+  wire                  pt_lastpart;
+  wire                  pt_end;
+  wire                  walk_busy;
 
-  assign s_job_ready = !s1_v_reg || s2_free;
+  omr_retx_rdp_sge #(
+      .QID_W (QID_W),
+      .RXH_W (RXH_W),
+      .RD_ENT(RD_ENT)
+  ) u_sge (
+      .clk          (clk),
+      .rst          (rst),
+      .s_job_valid  (s_job_valid),
+      .s_job_ready  (s_job_ready),
+      .s_job_qid    (s_job_qid),
+      .s_job_pd     (s_job_pd),
+      .s_job_handle (s_job_handle),
+      .s_job_poff   (s_job_poff),
+      .s_job_plen   (s_job_plen),
+      .s_job_moff   (s_job_moff),
+      .s_job_sge0   (s_job_sge0),
+      .s_job_sge1   (s_job_sge1),
+      .s_job_end    (s_job_end),
+      .s_job_sq_idx (s_job_sq_idx),
+      .s_job_nblk   (s_job_nblk),
+      .s_job_len    (s_job_len),
+      .s_job_base   (s_job_base),
+      .s_job_log    (s_job_log),
+      .m_sgf_valid  (m_sgf_valid),
+      .m_sgf_ready  (m_sgf_ready),
+      .m_sgf_qid    (m_sgf_qid),
+      .m_sgf_idx    (m_sgf_idx),
+      .m_sgf_n      (m_sgf_n),
+      .m_sgf_base   (m_sgf_base),
+      .m_sgf_log    (m_sgf_log),
+      .s_sgb_valid  (s_sgb_valid),
+      .s_sgb_ready  (s_sgb_ready),
+      .s_sgb_data   (s_sgb_data),
+      .s_sgb_err    (s_sgb_err),
+      .m_pt_valid   (pt_valid),
+      .m_pt_ready   (pt_ready),
+      .m_pt_dir     (pt_dir),
+      .m_pt_code    (pt_code),
+      .m_pt_qid     (pt_qid),
+      .m_pt_pd      (pt_pd),
+      .m_pt_key     (pt_key),
+      .m_pt_va      (pt_va),
+      .m_pt_len     (pt_len),
+      .m_pt_handle  (pt_handle),
+      .m_pt_poff    (pt_poff),
+      .m_pt_lastpart(pt_lastpart),
+      .m_pt_end     (pt_end),
+      .busy         (walk_busy)
+  );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      s1_v_reg <= 1'b0;
-    end else if (s_job_ready) begin
-      s1_v_reg <= s_job_valid;
-    end
-  end
+  wire ord_s_ready;
+  wire rsv_ok;
+  wire rtx_take = m_rtx_valid && m_rtx_ready;
+  wire dir_take = pt_valid && pt_dir && ord_s_ready;
 
-  always @(posedge clk) begin
-    if (s_job_valid && s_job_ready) begin
-      s1_qid    <= s_job_qid;
-      s1_pd     <= s_job_pd;
-      s1_handle <= s_job_handle;
-      s1_poff   <= s_job_poff;
-      s1_plen   <= s_job_plen;
-      s1_end    <= s_job_end;
-      s1_key0   <= s_job_sge0[SGE_KEY+:32];
-      s1_key1   <= s_job_sge1[SGE_KEY+:32];
-      s1_va0    <= s_job_sge0[SGE_ADDR+:64] + {32'd0, s_job_moff};
-      s1_a1     <= s_job_sge1[SGE_ADDR+:64];
-      s1_d0     <= {1'b0, s_job_sge0[SGE_LEN+:32]} - {1'b0, s_job_moff};
-      s1_o1     <= {1'b0, s_job_moff} - {1'b0, s_job_sge0[SGE_LEN+:32]};
-      s1_endm   <= {1'b0, s_job_moff} + {20'd0, s_job_plen};
-      s1_l01    <= {1'b0, s_job_sge0[SGE_LEN+:32]} + {1'b0, s_job_sge1[SGE_LEN+:32]};
-    end
-  end
+  assign pt_ready    = rtx_take || dir_take;
 
-  // ------------------------------------------------------------------------------------------
-  // Split stage 2: the two parts.
-  // ------------------------------------------------------------------------------------------
-  wire                 in0 = !s1_d0[32] && (s1_d0 != 33'd0);
-  wire                 d0_small = (s1_d0[31:FL] == {(32 - FL) {1'b0}}) && (s1_d0[FL-1:0] < s1_plen);
-  wire [       FL-1:0] len0 = !in0 ? {FL{1'b0}} : (d0_small ? s1_d0[FL-1:0] : s1_plen);
-  // A response that runs past the two SGEs (a Read of more SGEs) is not placed.
-  wire                 past = (s1_endm > s1_l01);
-
-  reg                  s2_v_reg;
-  reg  [    QID_W-1:0] s2_qid;
-  reg  [`OMR_PD_W-1:0] s2_pd;
-  reg  [    RXH_W-1:0] s2_handle;
-  reg  [       FL-1:0] s2_poff;
-  reg                  s2_end;
-  reg  [         31:0] s2_key0;
-  reg  [         31:0] s2_key1;
-  reg  [         63:0] s2_va0;
-  reg  [         63:0] s2_va1;
-  reg  [       FL-1:0] s2_len0;
-  reg  [       FL-1:0] s2_len1;
-  reg                  s2_past;
-  reg                  s2_p0_reg;  // part 0 still to request
-  reg                  s2_p1_reg;  // part 1 still to request
-  reg                  s2_dir_reg;  // direct scatter still to queue (no payload, or past the SGEs)
-
-  wire                 ord_s_ready;
-  wire                 rsv_ok;
-  wire                 rtx_take = m_rtx_valid && m_rtx_ready;
-  wire                 dir_take = s2_v_reg && s2_dir_reg && ord_s_ready;
-  // Stage 2 is done when its last part is requested or its direct scatter queued.
-  wire                 s2_last_go = (rtx_take && (s2_p0_reg ? !s2_p1_reg : 1'b1)) || dir_take;
-
-  assign s2_free = !s2_v_reg || s2_last_go;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      s2_v_reg   <= 1'b0;
-      s2_p0_reg  <= 1'b0;
-      s2_p1_reg  <= 1'b0;
-      s2_dir_reg <= 1'b0;
-    end else if (s1_go) begin
-      s2_v_reg   <= 1'b1;
-      s2_p0_reg  <= !past && (len0 != {FL{1'b0}});
-      s2_p1_reg  <= !past && (len0 != s1_plen);
-      s2_dir_reg <= past || (s1_plen == {FL{1'b0}});
-    end else if (s2_last_go) begin
-      s2_v_reg   <= 1'b0;
-      s2_p0_reg  <= 1'b0;
-      s2_p1_reg  <= 1'b0;
-      s2_dir_reg <= 1'b0;
-    end else if (rtx_take) begin
-      s2_p0_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s1_go) begin
-      s2_qid    <= s1_qid;
-      s2_pd     <= s1_pd;
-      s2_handle <= s1_handle;
-      s2_poff   <= s1_poff;
-      s2_end    <= s1_end;
-      s2_key0   <= s1_key0;
-      s2_key1   <= s1_key1;
-      s2_va0    <= s1_va0;
-      s2_va1    <= s1_a1 + (in0 ? 64'd0 : {31'd0, s1_o1});
-      s2_len0   <= len0;
-      s2_len1   <= s1_plen - len0;
-      s2_past   <= past;
-    end else if (rtx_take && s2_p0_reg) begin
-      // Part 1 starts in the frame after part 0.
-      s2_poff <= s2_poff + s2_len0;
-    end
-  end
-
-  // Key requests: part 0, then part 1; each needs an order slot and two piece slots.
-  assign m_rtx_valid = s2_v_reg && (s2_p0_reg || s2_p1_reg) && ord_s_ready && rsv_ok;
-  assign m_rtx_qid   = s2_qid;
-  assign m_rtx_pd    = s2_pd;
-  assign m_rtx_key   = s2_p0_reg ? s2_key0 : s2_key1;
-  assign m_rtx_va    = s2_p0_reg ? s2_va0 : s2_va1;
-  assign m_rtx_len   = s2_p0_reg ? s2_len0 : s2_len1;
+  // Key requests: each needs an order slot and two piece slots.
+  assign m_rtx_valid = pt_valid && !pt_dir && ord_s_ready && rsv_ok;
+  assign m_rtx_qid   = pt_qid;
+  assign m_rtx_pd    = pt_pd;
+  assign m_rtx_key   = pt_key;
+  assign m_rtx_va    = pt_va;
+  assign m_rtx_len   = pt_len;
   assign m_rtx_acc   = `OMR_ACC_LOCAL_WRITE;
   assign m_rtx_tag   = {`OMR_TAG_W{1'b0}};
 
@@ -237,15 +201,8 @@ module omr_retx_rdp #(
   // Order FIFO: one entry per key request or direct scatter, in issue order.
   // ------------------------------------------------------------------------------------------
   wire ord_push = rtx_take || dir_take;
-  wire ord_lastpart = dir_take || !(s2_p0_reg && s2_p1_reg);
   wire [ORD_W-1:0] ord_s_data = {
-    !dir_take,
-    s2_qid,
-    s2_handle,
-    s2_poff,
-    ord_lastpart,
-    s2_end,
-    (dir_take && s2_past) ? `OMR_ERR_LOC_LEN : `OMR_ERR_NONE
+    !pt_dir, pt_qid, pt_handle, pt_poff, pt_lastpart, pt_end, pt_dir ? pt_code : `OMR_ERR_NONE
   };
   wire ord_m_valid;
   wire ord_m_ready;
@@ -520,8 +477,7 @@ module omr_retx_rdp #(
   assign end_done = s_sct_cpl_valid && c_end;
   assign end_err = c_err || hit_any;
   assign end_code = c_err ? c_code : hit_code;
-  assign busy     = s1_v_reg || s2_v_reg || ord_m_valid || sc_v_reg || cpl_m_valid ||
-      (rsv_reg != {RSV_W{1'b0}});
+  assign busy = walk_busy || ord_m_valid || sc_v_reg || cpl_m_valid || (rsv_reg != {RSV_W{1'b0}});
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The report FIFO's space is checked by the bound checker (never full when a failure

@@ -776,6 +776,19 @@ module omr_top #(
   // -------------------------------------------------------------------------------------------
   // Descriptor cache
   // -------------------------------------------------------------------------------------------
+  // Read SGE fetches of requester retransmission (continuation blocks of a Read WQE)
+  wire                          sgf_valid;
+  wire                          sgf_ready;
+  wire [             QID_W-1:0] sgf_qid;
+  wire [        `OMR_IDX_W-1:0] sgf_idx;
+  wire [                   2:0] sgf_n;
+  wire [       `OMR_ADDR_W-1:0] sgf_base;
+  wire [`OMR_CX_RING_LOG_W-1:0] sgf_log;
+  wire                          sgb_valid;
+  wire                          sgb_ready;
+  wire [        `OMR_BLK_W-1:0] sgb_data;
+  wire                          sgb_err;
+
   omr_desc #(
       .QID_W     (QID_W),
       .NUM_QP    (NUM_QP),
@@ -817,6 +830,17 @@ module omr_top #(
       .s_push_qid    (push_qid),
       .s_push_idx    (push_idx),
       .s_push_data   (push_data),
+      .s_sgf_valid   (sgf_valid),
+      .s_sgf_ready   (sgf_ready),
+      .s_sgf_qid     (sgf_qid),
+      .s_sgf_idx     (sgf_idx),
+      .s_sgf_n       (sgf_n),
+      .s_sgf_base    (sgf_base),
+      .s_sgf_log     (sgf_log),
+      .m_sgb_valid   (sgb_valid),
+      .m_sgb_ready   (sgb_ready),
+      .m_sgb_data    (sgb_data),
+      .m_sgb_err     (sgb_err),
       .m_dma_rd_valid(ddesc_rd_valid),
       .m_dma_rd_ready(ddesc_rd_ready),
       .m_dma_rd_addr (ddesc_rd_addr),
@@ -1675,6 +1699,17 @@ module omr_top #(
       .s_sct_cpl_valid (sct_cpl_valid),
       .s_sct_cpl_tag   (sct_cpl_tag),
       .s_sct_cpl_err   (sct_cpl_err),
+      .m_sgf_valid     (sgf_valid),
+      .m_sgf_ready     (sgf_ready),
+      .m_sgf_qid       (sgf_qid),
+      .m_sgf_idx       (sgf_idx),
+      .m_sgf_n         (sgf_n),
+      .m_sgf_base      (sgf_base),
+      .m_sgf_log       (sgf_log),
+      .s_sgb_valid     (sgb_valid),
+      .s_sgb_ready     (sgb_ready),
+      .s_sgb_data      (sgb_data),
+      .s_sgb_err       (sgb_err),
       .m_free_valid    (free_retx_valid),
       .m_free_ready    (1'b1),
       .m_free_handle   (free_retx_handle),
