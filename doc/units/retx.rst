@@ -561,8 +561,11 @@ Read's CQE, the SGE split of a response, a fenced Write held until the Read comp
 A's memory; ``rd_req_keyerr_enc`` and ``rd_req_keyerr_boot`` a key refusal in the second SGE
 (error CQE through the SQ flush, nothing written). ``rd_resp_enc`` and ``rd_resp_boot`` (the
 responder's Read test) run Reads end to end, B's responses placed by this unit and checked by
-the reference model; they pass. The Read traffic, duplicate-Read, Read key and Read fence
-tests (``rc_read_*``) fail on the two-SGE limit (Not built; known-failing list). The NAK
+the reference model; they passed with the two-SGE placement that the SGE walk replaced. The
+Read traffic, duplicate-Read, Read key and Read fence tests (``rc_read_*``), which post Reads
+of up to 16 SGEs, failed on that limit (known-failing list). With the SGE walk none of the
+Read tests has yet been run to its end: the bench builds of this revision had not finished
+when this was written, so these results are not yet measured for it. The NAK
 sequence past an unfinished Read occurs in ``rc_read_gbn_boot`` and ``rc_read_gbn_drop_boot``
 (``make test TESTS='rc_read_gbn*'``); in ``rc_read_gbn_boot`` B NAKs the Write after a
 one-byte Read whose request arrived late, and A resends the Read request at the Read's PSN,
