@@ -17,6 +17,7 @@ import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -99,6 +100,20 @@ def build_name(top, flist, defines):
     return top + tag
 
 
+def run_group(cmd, out, env, timeout):
+    """Runs cmd in a process group of its own, output to the file out; returns its exit code,
+    or None after a time-out, when the whole group (make and the compilers under Verilator
+    included) is killed so that nothing keeps writing into the build folder."""
+    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, env=env,
+                            stdin=subprocess.DEVNULL, start_new_session=True)
+    try:
+        return proc.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.wait()
+        return None
+
+
 def compile_build(top, flist, defines, outdir, jobs=1, timeout=1200):
     """Compiles one Verilator binary; returns (ok, log path, binary path).
 
@@ -115,10 +130,8 @@ def compile_build(top, flist, defines, outdir, jobs=1, timeout=1200):
     with open(os.path.join(ROOT, log), "w") as out:
         out.write(" ".join(cmd) + "\n")
         out.flush()
-        try:
-            rc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, env=env,
-                                stdin=subprocess.DEVNULL, timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
+        rc = run_group(cmd, out, env, timeout)
+        if rc is None:
             out.write(f"\nbuild timed out after {timeout} s\n")
             rc = -1
     return rc == 0, log, os.path.join(outdir, "V" + top)
