@@ -28,9 +28,14 @@ Channels: ``s_ack`` (RX packet descriptors: ACK, NAK, read responses), ``s_wrec`
 records from the segmenter), ``m_ctx_req`` / ``s_ctx_rsp``, ``m_rwd`` and ``s_rwd_done``,
 ``m_kick``, ``m_cqe``, ``m_err``, ``m_free``, the register bus of block 0x007000, ``cfg_tick``
 (one pulse per timer tick, every TICK core cycles), ``init_done``, ``ev_pulse[16]``,
-``ev_rd_pulse[16]`` (read-response events, unit 14 of the event bus), and for read-response placement ``m_rtx`` / ``s_rtxr`` (key unit, local write
+``ev_rd_pulse[16]`` (read-response events and, in bits 8 and up, the NAK and rewind kinds
+apart: unit 14 of the event bus), and for read-response placement ``m_rtx`` / ``s_rtxr`` (key unit, local write
 rights) and ``m_sct`` / ``s_sct_*`` (the DMA engine's requester scatter client). The window
 record channel carries the WQE's two control-block SGEs (``s_wrec_sge0``, ``s_wrec_sge1``).
+The rewind channel ``m_rwd`` carries, beside queue, PSN, SQ index, message offset and MSN,
+``m_rwd_one`` (resend that one packet only: selective repeat, below) and ``m_rwd_nblk`` (the
+SQ blocks of the record's WQE, from the record's blocks field). ``m_rwd`` passes a skid buffer
+(``u_rwdq``).
 ``s_sct_seq`` and the tags of ``s_rtxr`` and ``s_sct_cpl`` are not used: both answer in request
 order.
 
@@ -129,7 +134,8 @@ With ``A`` the last PSN acknowledged (the ACK's PSN; for a NAK, its PSN - 1):
    inside a record starts an RNR wait, or past RNR_LIM reports the RNR-retry-exceeded error
    (RNR wait, below); it does not rewind. While an RNR wait runs, a NAK sequence or RNR NAK
    neither rewinds nor restarts the wait (the wait's end resends from UNA_PSN, which covers
-   them).
+   them). For an SR_MODE queue the rewind of a NAK sequence asks for the one packet ``n``
+   (``m_rwd_one``; Selective repeat, below), not for every packet from ``n`` on.
 4. NAK access, invalid or operational: the covered records retire with CQEs as above; the code
    ``OMR_ERR_REM_ACC``, ``_REM_INV`` or ``_REM_OP`` goes to the error controller; the queue's
    remaining records are dropped without CQEs (the segmenter's SQ flush completes those WQEs).
@@ -228,6 +234,57 @@ NAK remote access on a Read
    covered, so CPL_IDX names it and the segmenter's flush gives it the error CQE with
    ERR_SYN = ``OMR_ERR_REM_ACC``; the queue goes to ERROR.
 
+Selective repeat
+----------------
+
+A queue with SR_MODE set (static context bit 1, read with the context by admission) resends
+only the packets it is told are missing; Go-Back-N queues are rewound as above and nothing of
+this section applies to them.
+
+What is resent
+   * A NAK sequence for ``n`` inside the first record not covered (a Write or Send): the packet
+     of PSN ``n`` only. The NAK acknowledges every PSN before ``n`` (the responder names its
+     expected PSN, the first one missing), so the walk retires the records before ``n``'s and
+     the record containing ``n`` is the multi-queue's head: no search over the records.
+   * A NAK sequence naming a PSN inside an unfinished Read (the Read request was lost: the
+     responder's expected PSN stopped at the Read's first PSN): the Read request for the rest,
+     from the Read's expected PSN ``e``, one packet, as for the implied NAK below.
+   * An implied NAK (a read response past ``e``): the Read request for the rest from ``e``
+     only. Responses leave the responder in request order, so a response past ``e`` shows the
+     responder took every request up to it; the messages after the Read need no resend.
+   * A retransmit timeout: the oldest unacknowledged packet only, UNA_PSN inside the head record
+     (inside a Read: the Read request for the rest from ``e = UNA_PSN``).
+   * Go-Back-N stays for a NAK sequence past an unfinished Read (``n``'s record is behind the
+     Read in the multi-queue, which shows only its head, so its SQ index and offset are not
+     known: the rewind goes to ``e`` and resends the rest of the Read and every message after
+     it, ``n`` among them) and for the end of an RNR wait (the responder discards the packets
+     after the one it refused, so all of them are resent from UNA_PSN). ``m_rwd_one`` is then
+     clear.
+The request
+   The rewind names the packet exactly as a Go-Back-N rewind names its first one: queue, PSN,
+   SQ index, message offset ``(PSN - first PSN) << (8 + MTU_CODE)`` and MSN of its record,
+   with ``m_rwd_one`` set and the WQE's block count. The segmenter serves it as a replay of
+   one packet that does not move the queue's send position (*WQE parser and segmenter*,
+   One-packet replays): after it the queue continues with new packets where it was.
+Counts and timer
+   RETX_COUNT + 1 for every rewind, one-packet or not; NAK_COUNT + 1 for every NAK, as under
+   Go-Back-N. The timer is re-armed (now + TIMEOUT) by the NAK that asks for the replay and by
+   a timeout's replay, exactly as by a Go-Back-N rewind; RETRY_CNT counts timeouts as before,
+   so RETRY_LIM bounds the one-packet timeouts without progress too.
+One replay per NAK
+   Each NAK sequence processed asks for one replay. The responder sends one NAK per gap, so a
+   second NAK for the same PSN normally comes only after the first replay was lost or a new gap
+   formed; one that arrives while the first replay's slot has not yet sent its packet is merged
+   by the segmenter (one packet leaves). There is no marker in the context for it.
+ACK request
+   The replayed packet carries the ack-request flag (the segmenter gives a replay a window
+   room of one, and the packet that leaves no room asks for an ACK): the responder's ACK after
+   the gap closes retires the records, and their CQEs, as an ACK does today.
+Retirement
+   Unchanged: cumulative ACKs (and the NAK's implied acknowledgement of ``n - 1``) retire
+   records and request CQEs in WQE order. Packets the responder placed out of order are
+   covered when its expected PSN passes them.
+
 Retransmit timer
 ----------------
 
@@ -270,7 +327,7 @@ Expiry
    deadline. An armed queue whose deadline is due peeks its oldest record: none, and the timer
    is disarmed; otherwise, with RETRY_CNT below RETRY_LIM or RETRY_LIM = 7 (infinite), the
    segmenter is rewound Go-Back-N to UNA_PSN inside that record (``m_rwd``, the same request
-   as a NAK's), RETRY_CNT + 1 (saturating at 15), RETX_COUNT + 1, the timer re-armed and the
+   as a NAK's; for an SR_MODE queue the one packet at UNA_PSN, Selective repeat), RETRY_CNT + 1 (saturating at 15), RETX_COUNT + 1, the timer re-armed and the
    scheduler kicked. With RETRY_CNT at or above a finite RETRY_LIM (that many timeouts have
    already been retried) the queue goes to the error controller with ``OMR_ERR_RETRY``, the
    timer is disarmed and nothing is rewound. An expiry never retires a record. A fill error on
@@ -425,7 +482,19 @@ bit    event
 5      Read end: the last response's write completions are in
 6      placement failure reported to the error controller
 7      CQE request held for a Read end (per cycle)
+8      NAK remote access processed (also in event 3 of ``ev_pulse``)
+9      NAK invalid request processed (also in event 3)
+10     NAK remote operational processed (also in event 3)
+11     RNR retry: rewind at the end of an RNR wait (also in event 6)
+12     one-packet rewind (selective repeat) issued (also in event 6)
+13     Go-Back-N rewind of an SR_MODE queue issued (a NAK past an
+       unfinished Read, the end of an RNR wait; also in event 6)
 =====  ===============================================================
+
+The unit's first bus (unit 10) has all 16 bits in use; the observability block's event
+numbers are ``16 * unit + bit`` with an 8-bit select and every unit number taken, so a third
+bus cannot be added: the NAK and rewind kinds use the free upper half of unit 14 (counter
+select ``224 + bit``, 232 to 237).
 
 Checkers
 --------
@@ -532,14 +601,27 @@ Limits
   (fewer when consecutive records are for one queue); with one-packet messages this competes
   with the ACKs for the admission path. Not measured.
 
+Selective-repeat limits
+   * A NAK sequence past an unfinished Read and the end of an RNR wait rewind an SR_MODE queue
+     Go-Back-N (Selective repeat, above): the first because the multi-queue shows only the
+     Read's record, the second because the responder discarded the packets after the refused
+     one.
+   * A replayed packet that is lost again is recovered by the retransmit timer: the responder
+     NAKs a gap once (NAK_SENT) and sends no second NAK for it.
+   * The responder places out of order only Writes without immediate (*Responder*, Selective
+     repeat); a Send or Write with immediate that arrives after a gap is dropped there. It is
+     resent when a later NAK names it (a new gap with packets received after it) or, failing
+     that, by the timer, which resends the oldest unacknowledged packet only: several such
+     packets dropped at the end of a burst cost one timeout each.
+   * When every segmenter slot is busy and its window-record output is held, a one-packet
+     rewind is applied Go-Back-N (*WQE parser and segmenter*, One-packet replays), to avoid a
+     wait between this unit and the segmenter.
+   * A replayed packet is not charged to the queue's token bucket.
+
 Not built
 ---------
 
 * The rate limiter's wake-ups through the timer wheel.
-* Counter events for NAK access and NAK invalid apart (event 3 counts every fatal NAK) and for
-  RNR retries apart (they count among the rewinds, event 6): the unit's 16 event bits are all
-  in use.
-* Selective-repeat replay (SR_MODE queues are rewound Go-Back-N).
 * Placement beyond a Read's second SGE: the record holds the control block's two SGEs only,
   so a response landing past them completes the Read with ``OMR_ERR_LOC_LEN`` (the WQE of a
   Read of more SGEs is accepted by the segmenter). Reading the SGEs through the descriptor

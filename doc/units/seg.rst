@@ -37,6 +37,8 @@ has read the whole payload of the oldest request frame not yet reported), ``m_wr
 ``m_wrec_msn[24]``: the message's
 MSN), ``s_rwd`` (with ``s_rwd_msn[24]``) and the pulse ``s_rwd_done``, ``m_cqe_data[OMR_CQR_W]``,
 ``m_err``, ``cfg_tick`` (the timer tick pulse of the register block), ``ev_pulse[16]``. The
+rewind channel also carries ``s_rwd_one`` (resend the one packet named: a selective-repeat
+replay) and ``s_rwd_nblk`` (SQ blocks of that packet's WQE). The
 segmenter has no register block (the *Register map* chapter gives it none). ``s_dsp_cls`` and
 ``s_ctx_rsp_info`` are not used.
 
@@ -57,7 +59,8 @@ Structure
    WQE or end the service; write back; report). The control block arbitrates the slots
    round-robin onto one register each for the context request, the block request, the report
    and the error report, and pushes ready slots into the ready queue (one per cycle, lowest
-   index first). It also matches rewinds against the slots.
+   index first). It also matches rewinds against the slots, and allocates replay slots
+   (One-packet replays, below).
 
 ``omr_seg_intake``
    The context READ response (the tag carries the slot; write responses, tag bit 7, are
@@ -271,6 +274,45 @@ SQ_FLUSHED byte (tokens and HWM untouched); slot requests are held off in that c
 of a later service of the queue follows it. ``s_rwd_done`` pulses when the rewind's write is
 taken.
 
+One-packet replays
+   A rewind with ``s_rwd_one`` set (requester retransmission asks for it on a selective-repeat
+   queue: a NAK sequence, a timeout, an implied NAK) resends the packet of its PSN only and
+   leaves the queue's send position (NPSN, SQ_CI, MSG_OFF, SEND_MSN, HWM, tokens in the
+   context or in the queue's service slot) untouched, so that the queue goes on with new
+   packets where it was. It is a service of its own, a *replay slot*: a slot allocated by the
+   rewind instead of a dispatch, ahead of any dispatch in that cycle, with queue, PSN, SQ
+   index, message offset and MSN from the rewind, a packet count (burst) of one and the
+   producer index ``SQ index + blocks`` (the descriptor cache then refills no block past the
+   WQE, all of which firmware wrote before the WQE was first sent). The slot reads the context
+   (static fields, STATE and ENABLE: a queue not READY or not enabled ends the replay with
+   nothing sent; a replay never flushes), fetches the WQE's blocks through the descriptor
+   cache (a request before the cell's window restarts it from DRAM, *Descriptor cache*), and
+   enters the ready queue like any service. The engine loads it like a resumed message: the
+   SGE walk skips to the offset, the gather pieces, header descriptor and TX credits go
+   through the same paths as new work, and the TX frame builder's class order (ACKs first) is
+   unchanged. Its one packet carries the retransmission flag and sends no window record (the
+   slot's HWM is the PSN after the packet), carries the ack-request flag (the slot's window room
+   is one, and the packet that leaves no room asks for an ACK), is not held by the window (it is
+   inside it) or a fence (it was sent before, so its fence was met: the slot's CPL_IDX is its
+   own SQ index), and is not charged to the token bucket (the slot has a full level and writes
+   nothing back). For a Read the packet is the READ_REQ for the rest from the offset. At the
+   engine's store-back of that packet (a message end or the burst stop) the slot ends: no
+   write-back, no report to the scheduler (the scheduler did not dispatch it), and
+   ``s_rwd_done`` pulses.
+   Merging: a one-packet rewind for a queue and PSN that a replay slot holds and has not yet
+   ended is taken and dropped (one packet leaves for both NAKs). A Go-Back-N rewind never
+   attaches to a replay slot, only to the queue's service slot or, with none, to the context.
+   No free slot: the rewind waits for one while the window-record output moves. With all slots
+   busy and the window-record output held (``m_wrec`` valid, not ready), it is applied as a
+   Go-Back-N rewind instead (attached or written as above): requester retransmission then
+   waits for this rewind before it retires any record, and the held record waits for a retired
+   one, so waiting for a slot could wait for ever. Events 11 to 13 count the three outcomes.
+   Why a slot: the service slot of the queue (if any) holds the queue's send position while
+   it runs, and the write-back is the only writer of the position in the context; a replay
+   that used that slot would have to save and restore the position around its packet, and a
+   replay of an idle queue would need a second position in the context. A slot of its own
+   reuses the fetch, load and engine paths unchanged and writes nothing.
+
 The resume offset need not be reached through SGE_IDX / SGE_OFF: the engine skips whole SGEs
 from the message start (one per cycle) until the offset falls inside one, so a rewind only gives
 the offset. An offset past the message, or inside a raw frame, restarts the message; a Read
@@ -286,8 +328,11 @@ is.
 Ordering and hazards
 --------------------
 
-* One queue is in at most one slot (the scheduler never dispatches a queue twice at once), so
-  slots never share state. Its context operations go through one request register in order:
+* One queue is in at most one service slot (the scheduler never dispatches a queue twice at
+  once), so service slots never share state. A replay slot of the queue may run beside it: it
+  reads the context but writes nothing, and its one packet is a retransmission, so the order
+  of the queue's new packets is not affected (a replayed packet leaves out of PSN order, as a
+  retransmission may). Its context operations go through one request register in order:
   READ, then the write-back, then the next service's READ after the report.
 * The descriptor cache answers one queue in request order; a slot's blocks therefore arrive in
   index order and the control block precedes its continuation blocks.
@@ -353,6 +398,10 @@ bit    event
 8      rewind taken
 9      raw-frame CQE request sent
 10     context fill error
+11     replay slot allocated (one-packet rewind)
+12     one-packet rewind merged into a replay slot of the same PSN
+13     one-packet rewind applied as Go-Back-N (no free slot, window-record
+       output held)
 =====  ==========================================================
 
 Checkers
@@ -362,7 +411,9 @@ Checkers
 twice, reports only for services, at most 8 services and 16 block requests outstanding,
 credits never overdrawn, headers and packets paired, writes only inside the group, zero-length
 pieces whole packets), ``omr_seg_ctl_chk`` (one-hot allocation, grants, rewind match; one READ
-per slot; flush CQEs only into reserved space), ``omr_seg_eng_chk`` (pieces within their packet,
+per slot; flush CQEs only into reserved space; a replay slot only for a one-packet rewind and
+not with a dispatch, at most one replay slot matching, and a replay slot never writing back,
+reporting, flushing or taking a Go-Back-N rewind), ``omr_seg_eng_chk`` (pieces within their packet,
 FIFO room, no bank conflict, finish and swap rules), ``omr_seg_load_chk`` (one load at a time,
 next-message register not overwritten).
 
@@ -396,3 +447,8 @@ Not built and limits
   the *Descriptor cache* chapter, Not built and limits; it is not built, and the load
   pipeline is not shortened.
 * The rate target of 64-byte Writes is missed by about 2% (above).
+* A one-packet replay (selective repeat) takes a service slot for the whole fetch of its WQE,
+  about as long as a one-packet service; it is not charged to the token bucket, and its WQE
+  is fetched again from its control block (for a WQE of three or more blocks from DRAM, as
+  for any resumed WQE). With every slot busy and the window-record output held it falls back
+  to a Go-Back-N rewind (One-packet replays).

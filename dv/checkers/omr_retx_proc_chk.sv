@@ -9,45 +9,54 @@
 // Read responses: a placement job only with room, only for a read response, at most one per
 // packet; a Read's last response retires its record in the job's cycle; a placed response's
 // frame is not released here (placement frees it).
+// Selective repeat: a one-packet rewind only for an SR_MODE queue (Go-Back-N queues keep
+// full rewinds), never at the end of an RNR wait, and for a NAK sequence whose first record not
+// covered is not a Read, at the NAK's own PSN.
 `include "omr_defs.vh"
 
 module omr_retx_proc_chk (
-    input logic       clk,
-    input logic       rst,
-    input logic [2:0] st_reg,
-    input logic       m_peek_valid,
-    input logic       m_peek_ready,
-    input logic       s_peek_valid,
-    input logic       s_peek_empty,
-    input logic       m_deq_valid,
-    input logic       m_deq_ready,
-    input logic       s_deq_valid,
-    input logic       m_cqe_push,
-    input logic       m_cqe_ready,
-    input logic       m_rwd_push,
-    input logic       m_rwd_ready,
-    input logic       m_kick_push,
-    input logic       m_kick_ready,
-    input logic       m_err_push,
-    input logic       m_err_ready,
-    input logic       m_free_push,
-    input logic       m_free_ready,
-    input logic       m_wq_push,
-    input logic       m_wq_ready,
-    input logic [2:0] kind_reg,
-    input logic       m_arm_push,
-    input logic       m_arm_ready,
-    input logic       m_rwd_push_psn_una,
-    input logic       m_arm_wait,
-    input logic       wst_rnrw,
-    input logic       grp_rnrw,
-    input logic       m_err_rnr,
-    input logic       s_ak_valid,
-    input logic       s_ak_ready,
-    input logic       rdr_reg,
-    input logic       m_rdp_push,
-    input logic       m_rdp_ready,
-    input logic       m_rdp_end
+    input logic        clk,
+    input logic        rst,
+    input logic [ 2:0] st_reg,
+    input logic        m_peek_valid,
+    input logic        m_peek_ready,
+    input logic        s_peek_valid,
+    input logic        s_peek_empty,
+    input logic        m_deq_valid,
+    input logic        m_deq_ready,
+    input logic        s_deq_valid,
+    input logic        m_cqe_push,
+    input logic        m_cqe_ready,
+    input logic        m_rwd_push,
+    input logic        m_rwd_ready,
+    input logic        m_kick_push,
+    input logic        m_kick_ready,
+    input logic        m_err_push,
+    input logic        m_err_ready,
+    input logic        m_free_push,
+    input logic        m_free_ready,
+    input logic        m_wq_push,
+    input logic        m_wq_ready,
+    input logic [ 2:0] kind_reg,
+    input logic        m_arm_push,
+    input logic        m_arm_ready,
+    input logic        m_rwd_push_psn_una,
+    input logic        m_arm_wait,
+    input logic        wst_rnrw,
+    input logic        grp_rnrw,
+    input logic        m_err_rnr,
+    input logic        s_ak_valid,
+    input logic        s_ak_ready,
+    input logic        rdr_reg,
+    input logic        m_rdp_push,
+    input logic        m_rdp_ready,
+    input logic        m_rdp_end,
+    input logic        m_rwd_one,
+    input logic        sr_reg,
+    input logic        wake_due,
+    input logic        stop_rd_reg,
+    input logic [23:0] m_rwd_psn,
+    input logic [23:0] s_ak_psn
 );
 
   localparam logic [2:0] S_PEEK = 3'd1;
@@ -57,6 +66,26 @@ module omr_retx_proc_chk (
   localparam logic [2:0] S_RDP = 3'd6;
   localparam logic [2:0] K_TMO = 3'd6;
   localparam logic [2:0] K_ARM = 3'd7;
+  localparam logic [2:0] K_NAKSEQ = 3'd1;
+
+  // The PSN of the ACK or NAK being processed, as it was taken.
+  logic [23:0] ak_psn_q;
+  always_ff @(posedge clk) begin
+    if (s_ak_valid && s_ak_ready) ak_psn_q <= s_ak_psn;
+  end
+
+  a_rwd_one_sr :
+  assert property (@(posedge clk) disable iff (rst) m_rwd_push && m_rwd_one |-> sr_reg)
+  else $error("omr_retx_proc_chk: a one-packet rewind for a Go-Back-N queue");
+
+  a_rwd_one_rnr :
+  assert property (@(posedge clk) disable iff (rst) m_rwd_push && m_rwd_one |-> !wake_due)
+  else $error("omr_retx_proc_chk: the end of an RNR wait rewound one packet only");
+
+  a_rwd_one_nak_psn :
+  assert property (@(posedge clk) disable iff (rst)
+      m_rwd_push && m_rwd_one && kind_reg == K_NAKSEQ && !stop_rd_reg |-> m_rwd_psn == ak_psn_q)
+  else $error("omr_retx_proc_chk: a selective-repeat NAK resent a PSN other than the NAKed one");
 
   int deq_out;
   always_ff @(posedge clk) begin
@@ -208,5 +237,11 @@ bind omr_retx_proc omr_retx_proc_chk u_omr_retx_proc_chk (
     .rdr_reg           (rdr_reg),
     .m_rdp_push        (m_rdp_push),
     .m_rdp_ready       (m_rdp_ready),
-    .m_rdp_end         (m_rdp_end)
+    .m_rdp_end         (m_rdp_end),
+    .m_rwd_one         (m_rwd_one),
+    .sr_reg            (sr_reg),
+    .wake_due          (wake_due),
+    .stop_rd_reg       (stop_rd_reg),
+    .m_rwd_psn         (m_rwd_psn),
+    .s_ak_psn          (s_ak_psn)
 );

@@ -1,6 +1,7 @@
 // omr_seg_ctl_chk: bound checker of omr_seg_ctl (the segmenter's service control).
 // One-hot selects (allocation, grants, ready-queue push, rewind attach), one READ in flight
-// per slot, flush CQE pushes only into reserved space, rewinds attached to at most one slot.
+// per slot, flush CQE pushes only into reserved space, rewinds attached to at most one slot;
+// replay slots (selective repeat) only for one-packet rewinds, without write-back or report.
 module omr_seg_ctl_chk #(
     parameter int NSLOT = 8
 ) (
@@ -22,7 +23,15 @@ module omr_seg_ctl_chk #(
     input logic                     m_ctx_req_ready,
     input logic [              7:0] m_ctx_req_tag,
     input logic                     e_valid,
-    input logic [$clog2(NSLOT)-1:0] e_slot
+    input logic [$clog2(NSLOT)-1:0] e_slot,
+    input logic                     s_dsp_valid,
+    input logic                     s_dsp_ready,
+    input logic                     s_rwd_valid,
+    input logic                     s_rwd_one,
+    input logic                     rp_alloc,
+    input logic [        NSLOT-1:0] rp_match,
+    input logic [        NSLOT-1:0] rp_end,
+    input logic [        NSLOT-1:0] ctx_wr
 );
 
   localparam int FCQ_DEPTH = 2;
@@ -41,6 +50,47 @@ module omr_seg_ctl_chk #(
       end
     end
   end
+
+  // Replay slots (one-packet rewinds of selective repeat): allocated only for a one-packet
+  // rewind and never together with a dispatch; such a slot asks for no write-back, report,
+  // malformed-WQE error or flush CQE, takes no Go-Back-N rewind, and only it ends as a replay.
+  bit rp_slot[NSLOT];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < NSLOT; i++) rp_slot[i] <= 1'b0;
+    end else begin
+      for (int i = 0; i < NSLOT; i++) begin
+        if (alloc[i]) rp_slot[i] <= rp_alloc;
+        else if (rp_end[i]) rp_slot[i] <= 1'b0;
+      end
+    end
+  end
+
+  a_rp_alloc :
+  assert property (@(posedge clk) disable iff (rst)
+      rp_alloc |-> s_rwd_valid && s_rwd_one && $onehot(
+      alloc
+  ) && !(s_dsp_valid && s_dsp_ready))
+  else $error("omr_seg_ctl_chk: replay slot allocated without a one-packet rewind");
+
+  a_rp_match_onehot :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(rp_match))
+  else $error("omr_seg_ctl_chk: a replay matched in two slots");
+
+  generate
+    for (genvar g = 0; g < NSLOT; g++) begin : g_rp
+      a_rp_quiet :
+      assert property (@(posedge clk) disable iff (rst)
+          rp_slot[g] |-> !rpt_grant[g] && !err_grant[g] && !fc_push[g] && !rw_att[g] &&
+          !(ctx_grant[g] && ctx_wr[g]))
+      else $error("omr_seg_ctl_chk: replay slot %0d wrote back, reported or took a rewind", g);
+
+      a_rp_end :
+      assert property (@(posedge clk) disable iff (rst) rp_end[g] |-> rp_slot[g])
+      else $error("omr_seg_ctl_chk: slot %0d ended as a replay without being one", g);
+    end
+  endgenerate
 
   a_alloc_onehot :
   assert property (@(posedge clk) disable iff (rst) $onehot0(alloc) && (alloc & busy) == '0)
@@ -105,5 +155,13 @@ bind omr_seg_ctl omr_seg_ctl_chk #(
     .m_ctx_req_ready(m_ctx_req_ready),
     .m_ctx_req_tag  (m_ctx_req_tag),
     .e_valid        (e_valid),
-    .e_slot         (e_slot)
+    .e_slot         (e_slot),
+    .s_dsp_valid    (s_dsp_valid),
+    .s_dsp_ready    (s_dsp_ready),
+    .s_rwd_valid    (s_rwd_valid),
+    .s_rwd_one      (s_rwd_one),
+    .rp_alloc       (rp_alloc),
+    .rp_match       (rp_match),
+    .rp_end         (rp_end),
+    .ctx_wr         (ctx_wr)
 );

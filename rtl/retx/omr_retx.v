@@ -73,6 +73,8 @@ module omr_retx #(
     output wire [     `OMR_IDX_W-1:0] m_rwd_sq_idx,      // SQ index of its WQE
     output wire [    `OMR_MLEN_W-1:0] m_rwd_msg_off,     // byte offset in the message
     output wire [     `OMR_MSN_W-1:0] m_rwd_msn,         // MSN of that message
+    output wire                       m_rwd_one,         // resend that one packet only
+    output wire [                2:0] m_rwd_nblk,        // SQ blocks of its WQE
     input  wire                       s_rwd_done,        // a rewind was applied (pulse)
     // scheduler kick
     output wire                       m_kick_valid,      // kick offered
@@ -443,6 +445,7 @@ module omr_retx #(
   wire [     15:0] ak_pd;
   wire [      3:0] ak_rlim;
   wire [      3:0] ak_nlim;
+  wire             ak_sr;
   wire [     15:0] ak_tmo;
   wire             nf_valid;
   wire             nf_ready;
@@ -497,6 +500,7 @@ module omr_retx #(
       .m_ak_kind      (ak_kind),
       .m_ak_rlim      (ak_rlim),
       .m_ak_nlim      (ak_nlim),
+      .m_ak_sr        (ak_sr),
       .m_ak_tmo       (ak_tmo),
       .m_ak_err       (ak_err),
       .m_ak_mtu       (ak_mtu),
@@ -558,6 +562,14 @@ module omr_retx #(
   wire [          15:0] rwd_sq_idx;
   wire [          31:0] rwd_msg_off;
   wire [          23:0] rwd_msn;
+  wire                  rwd_one;
+  wire [           2:0] rwd_nblk;
+  wire                  ev_nak_acc;
+  wire                  ev_nak_inv;
+  wire                  ev_nak_op;
+  wire                  ev_rnr_retry;
+  wire                  ev_rwd_one;
+  wire                  ev_rwd_sr_gbn;
   wire                  kick_push;
   wire                  kick_s_ready;
   wire [     QID_W-1:0] kick_qid;
@@ -608,6 +620,7 @@ module omr_retx #(
       .s_ak_kind    (ak_kind),
       .s_ak_rlim    (ak_rlim),
       .s_ak_nlim    (ak_nlim),
+      .s_ak_sr      (ak_sr),
       .s_ak_tmo     (ak_tmo),
       .s_ak_rdr     (ak_rdr),
       .s_ak_plen    (ak_plen),
@@ -664,6 +677,8 @@ module omr_retx #(
       .m_rwd_sq_idx (rwd_sq_idx),
       .m_rwd_msg_off(rwd_msg_off),
       .m_rwd_msn    (rwd_msn),
+      .m_rwd_one    (rwd_one),
+      .m_rwd_nblk   (rwd_nblk),
       .m_kick_push  (kick_push),
       .m_kick_ready (kick_s_ready),
       .m_kick_qid   (kick_qid),
@@ -679,6 +694,12 @@ module omr_retx #(
       .ev_nak_seq   (ev_nak_seq),
       .ev_rnr       (ev_rnr),
       .ev_nak_fatal (ev_nak_fatal),
+      .ev_nak_acc   (ev_nak_acc),
+      .ev_nak_inv   (ev_nak_inv),
+      .ev_nak_op    (ev_nak_op),
+      .ev_rnr_retry (ev_rnr_retry),
+      .ev_rwd_one   (ev_rwd_one),
+      .ev_rwd_sr_gbn(ev_rwd_sr_gbn),
       .ev_retire    (ev_retire),
       .ev_cqe       (ev_cqe),
       .ev_rewind    (ev_rewind),
@@ -859,16 +880,16 @@ module omr_retx #(
   assign m_cqe_desc  = cqe_out;
 
   omr_skid_buf #(
-      .WIDTH(QID_W + 24 + 16 + 32 + 24)
+      .WIDTH(QID_W + 24 + 16 + 32 + 24 + 1 + 3)
   ) u_rwdq (
-      .clk    (clk),
-      .rst    (rst),
+      .clk(clk),
+      .rst(rst),
       .s_valid(rwd_push),
       .s_ready(rwd_s_ready),
-      .s_data ({rwd_qid, rwd_psn, rwd_sq_idx, rwd_msg_off, rwd_msn}),
+      .s_data({rwd_qid, rwd_psn, rwd_sq_idx, rwd_msg_off, rwd_msn, rwd_one, rwd_nblk}),
       .m_valid(m_rwd_valid),
       .m_ready(m_rwd_ready),
-      .m_data ({m_rwd_qid, m_rwd_psn, m_rwd_sq_idx, m_rwd_msg_off, m_rwd_msn})
+      .m_data({m_rwd_qid, m_rwd_psn, m_rwd_sq_idx, m_rwd_msg_off, m_rwd_msn, m_rwd_one, m_rwd_nblk})
   );
 
   omr_skid_buf #(
@@ -1062,18 +1083,32 @@ module omr_retx #(
   localparam integer EVR_END = 5;
   localparam integer EVR_FAIL = 6;
   localparam integer EVR_CQE_WAIT = 7;
+  // Bits 8 and up of the same unit: NAK kinds and rewind kinds apart (the unit's first event
+  // bus has no free bit).
+  localparam integer EVR_NAK_ACC = 8;
+  localparam integer EVR_NAK_INV = 9;
+  localparam integer EVR_NAK_OP = 10;
+  localparam integer EVR_RNR_RETRY = 11;
+  localparam integer EVR_RWD_ONE = 12;
+  localparam integer EVR_RWD_SR_GBN = 13;
   reg [`OMR_EV_W-1:0] evr_reg;
   reg [`OMR_EV_W-1:0] evr_next;
   always @* begin
-    evr_next               = {`OMR_EV_W{1'b0}};
-    evr_next[EVR_PLACE]    = ev_rd_place;
-    evr_next[EVR_INAK]     = ev_rd_inak;
-    evr_next[EVR_DUP]      = ev_rd_dup;
-    evr_next[EVR_KEYREQ]   = m_rtx_valid && m_rtx_ready;
-    evr_next[EVR_SCT]      = m_sct_valid && m_sct_ready;
-    evr_next[EVR_END]      = rd_end_done;
-    evr_next[EVR_FAIL]     = rdp_err_valid && rdp_err_ready;
-    evr_next[EVR_CQE_WAIT] = cqq_m_valid && head_d[END_W-1];
+    evr_next                 = {`OMR_EV_W{1'b0}};
+    evr_next[EVR_PLACE]      = ev_rd_place;
+    evr_next[EVR_INAK]       = ev_rd_inak;
+    evr_next[EVR_DUP]        = ev_rd_dup;
+    evr_next[EVR_KEYREQ]     = m_rtx_valid && m_rtx_ready;
+    evr_next[EVR_SCT]        = m_sct_valid && m_sct_ready;
+    evr_next[EVR_END]        = rd_end_done;
+    evr_next[EVR_FAIL]       = rdp_err_valid && rdp_err_ready;
+    evr_next[EVR_CQE_WAIT]   = cqq_m_valid && head_d[END_W-1];
+    evr_next[EVR_NAK_ACC]    = ev_nak_acc;
+    evr_next[EVR_NAK_INV]    = ev_nak_inv;
+    evr_next[EVR_NAK_OP]     = ev_nak_op;
+    evr_next[EVR_RNR_RETRY]  = ev_rnr_retry;
+    evr_next[EVR_RWD_ONE]    = ev_rwd_one;
+    evr_next[EVR_RWD_SR_GBN] = ev_rwd_sr_gbn;
   end
 
   always @(posedge clk) begin

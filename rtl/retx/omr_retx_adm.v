@@ -5,8 +5,8 @@
 //   descriptor waits in a RAM by tag. A read response is admitted the same way, with its
 //   payload length and offset and the context's PD. Other opcodes release their frame at
 //   once. Context responses write the fields the processing stage needs into a RAM by tag
-//   (with RETRY_LIM, TIMEOUT and PD) and queue their tags; the head tag is read out to the
-//   processing stage in the context cache's response order (per queue in request order). The
+//   (with RETRY_LIM, TIMEOUT, SR_MODE and PD) and queue their tags; the head tag is read out
+//   to the processing stage in the context cache's response order (per queue in request order). The
 //   context port also carries the processing stage's masked writes of the requester RX group.
 // Ordering: a READ is admitted only while the write queue is empty and is held on the port
 //   until taken (writes wait behind it), as in the responder: a write queued after the READ
@@ -72,6 +72,7 @@ module omr_retx_adm #(
     output wire [                1:0] m_ak_kind,        // K_* (ACK, expiry, arm)
     output wire [                3:0] m_ak_rlim,        // RETRY_LIM
     output wire [                3:0] m_ak_nlim,        // RNR_LIM
+    output wire                       m_ak_sr,          // SR_MODE (selective repeat)
     output wire [               15:0] m_ak_tmo,         // TIMEOUT in ticks
     output wire                       m_ak_err,         // context fill error
     output wire [                2:0] m_ak_mtu,         // MTU code
@@ -96,7 +97,7 @@ module omr_retx_adm #(
   localparam integer RR_W = 1 + 2 * `OMR_FLEN_W;
   localparam integer SK_W = RR_W + 2 + QID_W + 24 + 8 + RXH_W;
   localparam integer PD_W = RR_W + 2 + QID_W + 24 + 8 + RXH_W + FE_W;
-  localparam integer CX_W = `OMR_PD_W + 1 + 4 + 4 + 16 + 3 + 8 + GRP_W;
+  localparam integer CX_W = `OMR_PD_W + 1 + 1 + 4 + 4 + 16 + 3 + 8 + GRP_W;
   localparam integer WQ_W = QID_W + GRP_W;
   // Entry kinds: other RX opcodes (frame released), ACK/NAK, timer expiry, timer arm
   localparam [1:0] K_RXO = 2'd0;
@@ -362,6 +363,7 @@ module omr_retx_adm #(
       .wr_data({
         cl[`OMR_CX_PD+:`OMR_PD_W],
         s_ctx_rsp_err,
+        cl[`OMR_CX_SR_MODE],
         cl[`OMR_CX_RNR_LIM+:4],
         cl[`OMR_CX_RETRY_LIM+:4],
         cl[`OMR_CX_TIMEOUT+:16],
@@ -418,6 +420,7 @@ module omr_retx_adm #(
   assign m_ak_fe     = pd_rdata[0+:FE_W];
   assign m_ak_pd     = cx_rdata[CX_W-1-:`OMR_PD_W];
   assign m_ak_err    = cx_rdata[CX_W-`OMR_PD_W-1];
+  assign m_ak_sr     = cx_rdata[CX_W-`OMR_PD_W-2];
   assign m_ak_nlim   = cx_rdata[GRP_W+31+:4];
   assign m_ak_rlim   = cx_rdata[GRP_W+27+:4];
   assign m_ak_tmo    = cx_rdata[GRP_W+11+:16];

@@ -14,6 +14,9 @@
 //   rewind, the frame freed. Timer: disarmed when the window empties, re-armed (now + TIMEOUT) on
 //   progress or rewind; a due expiry of an armed queue rewinds to UNA_PSN or, past RETRY_LIM,
 //   reports OMR_ERR_RETRY. A drain command drops every record of a queue without CQEs.
+//   Selective repeat (SR_MODE): a NAK sequence, a timeout or an implied NAK asks the segmenter
+//   for one packet only (m_rwd_one: the NAKed PSN, UNA_PSN or the Read request for the rest);
+//   a NAK past an unfinished Read and the end of an RNR wait rewind Go-Back-N.
 // Latency: LATENCY + 1 = 3 cycles per record retired (the dequeue issued as its peek answers,
 //   not waited for), plus about four cycles per ACK.
 // Handshakes: s_ak valid/ready; multi-queue peek/dequeue requests valid/ready with responses
@@ -44,6 +47,7 @@ module omr_retx_proc #(
     input  wire [             1:0] s_ak_kind,      // 1: ACK/NAK, 2: expiry, 3: arm
     input  wire [             3:0] s_ak_rlim,      // RETRY_LIM (7: infinite)
     input  wire [             3:0] s_ak_nlim,      // RNR_LIM (15: infinite)
+    input  wire                    s_ak_sr,        // SR_MODE: selective repeat
     input  wire [            15:0] s_ak_tmo,       // TIMEOUT in ticks (0: no timer)
     input  wire [            15:0] now_tick,       // current timer tick
     input  wire [       GRP_W-1:0] s_ak_grp,       // context requester RX group
@@ -106,6 +110,8 @@ module omr_retx_proc #(
     output wire [            15:0] m_rwd_sq_idx,   // SQ index of its WQE
     output wire [            31:0] m_rwd_msg_off,  // byte offset in the message
     output wire [            23:0] m_rwd_msn,      // MSN of that message
+    output wire                    m_rwd_one,      // resend that one packet only
+    output wire [             2:0] m_rwd_nblk,     // SQ blocks of its WQE
     output wire                    m_kick_push,    // scheduler kick
     input  wire                    m_kick_ready,   // space
     output wire [       QID_W-1:0] m_kick_qid,     // queue
@@ -122,6 +128,12 @@ module omr_retx_proc #(
     output wire                    ev_nak_seq,     // NAK sequence processed
     output wire                    ev_rnr,         // RNR NAK processed
     output wire                    ev_nak_fatal,   // fatal NAK processed
+    output wire                    ev_nak_acc,     // NAK remote access processed
+    output wire                    ev_nak_inv,     // NAK invalid request processed
+    output wire                    ev_nak_op,      // NAK remote operational processed
+    output wire                    ev_rnr_retry,   // rewind at the end of an RNR wait
+    output wire                    ev_rwd_one,     // one-packet rewind issued
+    output wire                    ev_rwd_sr_gbn,  // Go-Back-N rewind of an SR_MODE queue
     output wire                    ev_retire,      // record retired
     output wire                    ev_cqe,         // CQE requested
     output wire                    ev_rewind,      // rewind issued
@@ -227,6 +239,9 @@ module omr_retx_proc #(
   reg [23:0] stop_first_reg;
   reg [15:0] stop_sqidx_reg;
   reg [23:0] stop_msn_reg;
+  reg [23:0] stop_last_reg;
+  reg [2:0] stop_nblk_reg;
+  reg sr_reg;  // the queue is in selective-repeat mode
   reg next_v_reg;  // a covered record was retired: next_idx_reg follows its WQE
   reg [15:0] next_idx_reg;
   reg [REC_W-1:0] head_reg;
@@ -343,6 +358,14 @@ module omr_retx_proc #(
   // timeout or the end of an RNR wait e is UNA_PSN.
   wire rd_rwd = rewind && stop_rd_reg;
   wire [23:0] rwd_psn = rd_rwd ? e_reg : psn_reg;
+  // Selective repeat resends one packet: the NAKed PSN (found in the head record, as the NAK
+  // acknowledges every PSN before it), UNA_PSN on a timeout, or, in an unfinished Read, the
+  // Read request for the rest from its expected PSN (a NAK naming the Read, a timeout, an
+  // implied NAK). Go-Back-N stays for a NAK past an unfinished Read (the NAKed PSN's record is
+  // behind the Read in the multi-queue, which shows only its head) and for the end of an RNR
+  // wait (the responder discarded the packets after the refused one).
+  wire nak_past_rd = (kind_reg == K_NAKSEQ) && stop_rd_reg && !not_after(psn_reg, stop_last_reg);
+  wire rwd_one = sr_reg && !wake_due && !nak_past_rd;
   wire need_wr = (upd || (kind_reg == K_TMO)) && fe_own_reg;
   wire need_kick = progress || rewind;
   wire need_err = (kind_reg == K_FATAL) || tmo_exc || rnr_exc;
@@ -424,6 +447,7 @@ module omr_retx_proc #(
       rdr_reg        <= 1'b0;
       placed_reg     <= 1'b0;
       stop_rd_reg    <= 1'b0;
+      sr_reg         <= 1'b0;
     end else if (take) begin
       kind_reg <= kind_in;
       drain_mode_reg <= in_drain;
@@ -451,6 +475,7 @@ module omr_retx_proc #(
       placed_reg <= 1'b0;
       stop_rd_reg <= 1'b0;
       nlim_reg <= s_ak_nlim;
+      sr_reg <= s_ak_sr;
       wait_reg <= wait_in;
       relink_reg <= relink_in;
     end else begin
@@ -479,6 +504,8 @@ module omr_retx_proc #(
           stop_first_reg <= s_peek_data[R_FIRST+:24];
           stop_sqidx_reg <= s_peek_data[R_SQIDX+:16];
           stop_msn_reg   <= s_peek_data[R_MSN+:24];
+          stop_last_reg  <= s_peek_data[R_LAST+:24];
+          stop_nblk_reg  <= s_peek_data[R_NBLK+:3];
         end
         // A covered record retires: while no record is left behind it, the oldest WQE not
         // completed is the one after it.
@@ -624,6 +651,8 @@ module omr_retx_proc #(
   assign m_rwd_sq_idx = stop_sqidx_reg;
   assign m_rwd_msg_off = roff;
   assign m_rwd_msn = stop_msn_reg;
+  assign m_rwd_one = rwd_one;
+  assign m_rwd_nblk = stop_nblk_reg;
   assign m_kick_push = fin && need_kick;
   assign m_kick_qid = qid_reg;
   assign m_err_push = fin && need_err;
@@ -644,6 +673,12 @@ module omr_retx_proc #(
   assign ev_nak_seq = fin && (kind_reg == K_NAKSEQ);
   assign ev_rnr = fin && (kind_reg == K_RNR);
   assign ev_nak_fatal = fin && (kind_reg == K_FATAL);
+  assign ev_nak_acc = ev_nak_fatal && (syn_reg == `OMR_SYN_NAK_ACC);
+  assign ev_nak_inv = ev_nak_fatal && (syn_reg == `OMR_SYN_NAK_INV);
+  assign ev_nak_op = ev_nak_fatal && (syn_reg == `OMR_SYN_NAK_OP);
+  assign ev_rnr_retry = m_rwd_push && wake_due;
+  assign ev_rwd_one = m_rwd_push && rwd_one;
+  assign ev_rwd_sr_gbn = m_rwd_push && sr_reg && !rwd_one;
   assign ev_retire = (deq_go && !drain_mode_reg && ((st_reg == S_DEQ) || pw_cover)) ||
       (rdp_go && rdend_reg);
   assign ev_cqe = m_cqe_push;

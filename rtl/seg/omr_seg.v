@@ -102,6 +102,8 @@ module omr_seg #(
     input  wire [        `OMR_IDX_W-1:0] s_rwd_sq_idx,      // SQ index of its WQE
     input  wire [       `OMR_MLEN_W-1:0] s_rwd_msg_off,     // its offset in the message
     input  wire [        `OMR_MSN_W-1:0] s_rwd_msn,         // MSN of that message
+    input  wire                          s_rwd_one,         // resend that one packet only
+    input  wire [                   2:0] s_rwd_nblk,        // SQ blocks of its WQE
     output wire                          s_rwd_done,        // pulse: a rewind was written
     // CQE requests to the completion unit
     output wire                          m_cqe_valid,       // request valid
@@ -135,6 +137,9 @@ module omr_seg #(
   localparam EV_REWIND = 8;
   localparam EV_RAW_CQE = 9;
   localparam EV_CTX_ERR = 10;
+  localparam EV_RP_ALLOC = 11;
+  localparam EV_RP_MERGE = 12;
+  localparam EV_RP_GBN = 13;
 
   generate
     if (QID_W != $clog2(NUM_QP + NUM_RAW)) begin : g_bad_qid_w
@@ -333,6 +338,9 @@ module omr_seg #(
   wire                             ev_wqe_err;
   wire                             ev_flush;
   wire                             ev_rwd;
+  wire                             ev_rp_alloc;
+  wire                             ev_rp_merge;
+  wire                             ev_rp_gbn;
   wire                             ev_pkt;
   wire                             ev_msg;
   wire                             ev_stop_burst;
@@ -448,6 +456,9 @@ module omr_seg #(
       .s_rwd_sq_idx   (s_rwd_sq_idx),
       .s_rwd_msg_off  (s_rwd_msg_off),
       .s_rwd_msn      (s_rwd_msn),
+      .s_rwd_one      (s_rwd_one),
+      .s_rwd_nblk     (s_rwd_nblk),
+      .wrec_held      (m_wrec_valid && !m_wrec_ready),
       .rwd_done       (s_rwd_done),
       .m_rpt_valid    (m_rpt_valid),
       .m_rpt_ready    (m_rpt_ready),
@@ -465,7 +476,10 @@ module omr_seg #(
       .m_fcqe_data    (fcqe_data),
       .ev_wqe_err     (ev_wqe_err),
       .ev_flush       (ev_flush),
-      .ev_rwd         (ev_rwd)
+      .ev_rwd         (ev_rwd),
+      .ev_rp_alloc    (ev_rp_alloc),
+      .ev_rp_merge    (ev_rp_merge),
+      .ev_rp_gbn      (ev_rp_gbn)
   );
 
   omr_seg_wqe #(
@@ -839,18 +853,21 @@ module omr_seg #(
     if (rst) begin
       ev_reg <= {`OMR_EV_W{1'b0}};
     end else begin
-      ev_reg             <= {`OMR_EV_W{1'b0}};
-      ev_reg[EV_PKT]     <= ev_pkt;
-      ev_reg[EV_MSG]     <= ev_msg;
-      ev_reg[EV_BURST]   <= ev_stop_burst;
-      ev_reg[EV_TOKENS]  <= ev_stop_tok;
-      ev_reg[EV_WINDOW]  <= ev_stop_win;
-      ev_reg[EV_WQE_ERR] <= ev_wqe_err;
-      ev_reg[EV_SERVICE] <= m_rpt_valid && m_rpt_ready;
-      ev_reg[EV_FLUSH]   <= ev_flush;
-      ev_reg[EV_REWIND]  <= ev_rwd;
-      ev_reg[EV_RAW_CQE] <= rcqe_valid && rcqe_ready;
-      ev_reg[EV_CTX_ERR] <= e_valid && e_err;
+      ev_reg              <= {`OMR_EV_W{1'b0}};
+      ev_reg[EV_PKT]      <= ev_pkt;
+      ev_reg[EV_MSG]      <= ev_msg;
+      ev_reg[EV_BURST]    <= ev_stop_burst;
+      ev_reg[EV_TOKENS]   <= ev_stop_tok;
+      ev_reg[EV_WINDOW]   <= ev_stop_win;
+      ev_reg[EV_WQE_ERR]  <= ev_wqe_err;
+      ev_reg[EV_SERVICE]  <= m_rpt_valid && m_rpt_ready;
+      ev_reg[EV_FLUSH]    <= ev_flush;
+      ev_reg[EV_REWIND]   <= ev_rwd;
+      ev_reg[EV_RAW_CQE]  <= rcqe_valid && rcqe_ready;
+      ev_reg[EV_CTX_ERR]  <= e_valid && e_err;
+      ev_reg[EV_RP_ALLOC] <= ev_rp_alloc;
+      ev_reg[EV_RP_MERGE] <= ev_rp_merge;
+      ev_reg[EV_RP_GBN]   <= ev_rp_gbn;
     end
   end
 

@@ -11,7 +11,10 @@
 // Ordering: a rewind is matched against the slots and, for an idle queue, loaded into the
 //   context request register in the same cycle, with slot requests held off in that cycle;
 //   so a rewind is either applied by its service's write-back or ordered before the READ of
-//   any later service of the queue (one request register, in order).
+//   any later service of the queue (one request register, in order). A one-packet
+//   (selective-repeat) rewind takes a free slot as a replay slot ahead of dispatches, is
+//   merged into a replay slot of the same queue and PSN, or, with no slot free while the
+//   window-record output is held, is applied as a Go-Back-N rewind (see the chapter).
 `include "omr_defs.vh"
 module omr_seg_ctl #(
     parameter NSLOT    = 8,
@@ -130,6 +133,9 @@ module omr_seg_ctl #(
     input  wire [           `OMR_IDX_W-1:0] s_rwd_sq_idx,     // resume SQ index
     input  wire [          `OMR_MLEN_W-1:0] s_rwd_msg_off,    // resume offset
     input  wire [           `OMR_MSN_W-1:0] s_rwd_msn,        // resume MSN
+    input  wire                             s_rwd_one,        // resend one packet (replay)
+    input  wire [                      2:0] s_rwd_nblk,       // SQ blocks of its WQE
+    input  wire                             wrec_held,        // window-record output held
     output wire                             rwd_done,         // a rewind was written
     // reports to the scheduler
     output reg                              m_rpt_valid,      // report valid
@@ -151,7 +157,10 @@ module omr_seg_ctl #(
     // events
     output wire                             ev_wqe_err,       // malformed WQE reported
     output wire                             ev_flush,         // a flush CQE was built
-    output wire                             ev_rwd            // a rewind was taken
+    output wire                             ev_rwd,           // a rewind was taken
+    output wire                             ev_rp_alloc,      // a replay slot was allocated
+    output wire                             ev_rp_merge,      // a replay was merged
+    output wire                             ev_rp_gbn         // a replay went Go-Back-N
 );
 
   localparam SLOT_W = $clog2(NSLOT);
@@ -215,6 +224,14 @@ module omr_seg_ctl #(
   wire [                NSLOT-1:0] rpt_grant;
   wire [                NSLOT-1:0] rw_att;
   wire [                NSLOT-1:0] rw_match;
+  wire [                NSLOT-1:0] rp_match_ok;
+  wire [                NSLOT-1:0] rp_match;
+  wire [                NSLOT-1:0] rp_end;
+  wire [           `OMR_PSN_W-1:0] sl_rp_psn    [0:NSLOT-1];
+  wire                             rp_alloc;
+  wire [                QID_W-1:0] a_qid;
+  wire [           `OMR_IDX_W-1:0] a_pi;
+  wire [                      7:0] a_burst;
 
   wire [                QID_W-1:0] sl_qid       [0:NSLOT-1];
   wire [           `OMR_IDX_W-1:0] sl_pi        [0:NSLOT-1];
@@ -260,12 +277,16 @@ module omr_seg_ctl #(
           .clk         (clk),
           .rst         (rst),
           .alloc       (alloc[gs]),
-          .a_qid       (s_dsp_qid),
-          .a_pi        (s_dsp_pi),
-          .a_burst     (s_dsp_burst),
+          .a_qid       (a_qid),
+          .a_pi        (a_pi),
+          .a_burst     (a_burst),
+          .a_rp        (rp_alloc),
           .busy        (busy[gs]),
           .rw_match_ok (rw_match_ok[gs]),
           .rw_pend     (rw_pend[gs]),
+          .rp_match_ok (rp_match_ok[gs]),
+          .rp_psn      (sl_rp_psn[gs]),
+          .rp_end      (rp_end[gs]),
           .qid         (sl_qid[gs]),
           .pi          (sl_pi[gs]),
           .ctx_req     (ctx_req[gs]),
@@ -364,19 +385,28 @@ module omr_seg_ctl #(
           .rwd_msn     (sl_rwd_msn[gs])
       );
       assign rw_match[gs] = rw_match_ok[gs] && (sl_qid[gs] == s_rwd_qid);
+      assign rp_match[gs] = rp_match_ok[gs] && (sl_qid[gs] == s_rwd_qid) &&
+          (sl_rp_psn[gs] == s_rwd_psn);
     end
   endgenerate
 
   // ------------------------------------------------------------------------------------------
-  // Dispatch: the lowest free slot.
+  // Allocation: the lowest free slot, to a replay before a dispatch.
   // ------------------------------------------------------------------------------------------
   wire [NSLOT-1:0] free_vec;
   wire [NSLOT-1:0] free_low;
+  wire             any_free;
 
   assign free_vec    = ~busy;
   assign free_low    = free_vec & (~free_vec + 1'b1);
-  assign s_dsp_ready = (free_vec != {NSLOT{1'b0}});
-  assign alloc       = (s_dsp_valid && s_dsp_ready) ? free_low : {NSLOT{1'b0}};
+  assign any_free    = (free_vec != {NSLOT{1'b0}});
+  assign s_dsp_ready = any_free && !rp_alloc;
+  assign alloc       = (rp_alloc || (s_dsp_valid && s_dsp_ready)) ? free_low : {NSLOT{1'b0}};
+  // A replay slot's producer index bounds the descriptor cache's refill to its WQE's blocks,
+  // which firmware wrote before the WQE was first sent.
+  assign a_qid       = rp_alloc ? s_rwd_qid : s_dsp_qid;
+  assign a_pi        = rp_alloc ? (s_rwd_sq_idx + {13'd0, s_rwd_nblk}) : s_dsp_pi;
+  assign a_burst     = rp_alloc ? 8'd1 : s_dsp_burst;
 
   // ------------------------------------------------------------------------------------------
   // Rewinds.
@@ -386,16 +416,33 @@ module omr_seg_ctl #(
   wire rwd_attach;
   wire rwd_idle;
   wire ctx_load;
+  wire rp_want;
+  wire rp_merge;
+  wire rp_gbn;
+  wire gbn_valid;
 
+  // One-packet rewind: merged into a replay slot of the same queue and PSN that has not yet
+  // ended (one replay per NAK), else a free slot becomes its replay slot. It waits for a free
+  // slot while the window-record output moves; with none free and that output held, it is
+  // applied as a Go-Back-N rewind: the held record waits for requester retransmission, which
+  // waits for this rewind, so waiting for a slot then could wait for ever.
+  assign rp_want     = s_rwd_valid && s_rwd_one;
+  assign rp_merge    = rp_want && (rp_match != {NSLOT{1'b0}});
+  assign rp_alloc    = rp_want && !rp_merge && any_free;
+  assign rp_gbn      = rp_want && !rp_merge && !any_free && wrec_held;
+  assign gbn_valid   = (s_rwd_valid && !s_rwd_one) || rp_gbn;
   assign any_match   = (rw_match != {NSLOT{1'b0}});
   assign match_pend  = ((rw_match & rw_pend) != {NSLOT{1'b0}});
   // A second rewind for a queue whose service already holds one waits for that write-back.
-  assign rwd_attach  = s_rwd_valid && any_match && !match_pend;
-  assign rwd_idle    = s_rwd_valid && !any_match;
+  assign rwd_attach  = gbn_valid && any_match && !match_pend;
+  assign rwd_idle    = gbn_valid && !any_match;
   assign rw_att      = rwd_attach ? rw_match : {NSLOT{1'b0}};
   assign ctx_load    = !m_ctx_req_valid || m_ctx_req_ready;
-  assign s_rwd_ready = rwd_attach || (rwd_idle && ctx_load);
+  assign s_rwd_ready = rp_merge || rp_alloc || rwd_attach || (rwd_idle && ctx_load);
   assign ev_rwd      = s_rwd_valid && s_rwd_ready;
+  assign ev_rp_alloc = rp_alloc;
+  assign ev_rp_merge = rp_merge;
+  assign ev_rp_gbn   = rp_gbn && s_rwd_ready;
 
   // ------------------------------------------------------------------------------------------
   // Context request register.
@@ -506,7 +553,9 @@ module omr_seg_ctl #(
   endgenerate
 
   assign m_ctx_req_wdata = {{(`OMR_CTX_LINE_W - GRP_LSB - GRP_W) {1'b0}}, grp_reg, {GRP_LSB{1'b0}}};
-  assign rwd_done = m_ctx_req_valid && m_ctx_req_ready && rwd_reg;
+  // A rewind is applied when its write is taken, a replay when its slot ends (a merged replay
+  // is applied by the slot it joined; a replay end in the cycle of a rewind write is one pulse).
+  assign rwd_done = (m_ctx_req_valid && m_ctx_req_ready && rwd_reg) || (rp_end != {NSLOT{1'b0}});
 
   // ------------------------------------------------------------------------------------------
   // Descriptor request register, requests in flight and flush CQE space.

@@ -2,7 +2,9 @@
 // Function: holds a service from dispatch to report: context READ, WQE block requests, the
 //   hand-over to the packet engine and its store-backs, the next WQE of the burst, the flush
 //   walk of a queue in the ERROR state (one CQE per WQE), a pending rewind, the masked context
-//   write-back of the requester TX group and the report to the scheduler.
+//   write-back of the requester TX group and the report to the scheduler. A replay slot
+//   (allocated by a selective-repeat rewind, not by a dispatch) sends the one packet of its
+//   PSN from its own position and ends without write-back or report.
 // Latency: one state step per cycle; every request is a level held until its grant.
 // Handshakes: *_req levels towards the control block's arbiters, *_grant one-cycle grants back;
 //   the *_hit strobes are the intake, WQE store and engine results for this slot.
@@ -21,9 +23,13 @@ module omr_seg_slot #(
     input  wire [                QID_W-1:0] a_qid,         // queue
     input  wire [           `OMR_IDX_W-1:0] a_pi,          // producer index
     input  wire [                      7:0] a_burst,       // burst packets (0 counts as 1)
+    input  wire                             a_rp,          // allocation is a one-packet replay
     output wire                             busy,          // slot in use
     output wire                             rw_match_ok,   // a rewind for qid may attach
     output wire                             rw_pend,       // a rewind is attached
+    output wire                             rp_match_ok,   // replay slot of PSN rp_psn
+    output reg  [           `OMR_PSN_W-1:0] rp_psn,        // the replayed PSN
+    output wire                             rp_end,        // the replay slot ends (pulse)
     output reg  [                QID_W-1:0] qid,           // queue of the service
     output reg  [           `OMR_IDX_W-1:0] pi,            // producer index of the dispatch
     // context request
@@ -149,6 +155,7 @@ module omr_seg_slot #(
   localparam S_FLW = 4'd11;
   localparam S_WB = 4'd12;
   localparam S_RPT = 4'd13;
+  localparam S_RPE = 4'd14;
 
   generate
     if (QID_W < 2 || QID_W > `OMR_QIDF_W) begin : g_bad_qid_w
@@ -171,12 +178,19 @@ module omr_seg_slot #(
   reg  [`OMR_IDX_W-1:0] fidx_next;
   reg  [`OMR_ERR_W-1:0] err_syn;
   reg  [`OMR_RPT_W-1:0] reason_next;
+  reg                   rp_reg;
   wire                  fl_end;
   wire [`OMR_IDX_W-1:0] fl_room;
   wire [`OMR_IDX_W-1:0] fl_step;
 
   assign busy = (st_reg != S_FREE);
-  assign rw_match_ok = (st_reg != S_FREE) && (st_reg != S_RPT);
+  // A Go-Back-N rewind attaches to the queue's service slot only, never to a replay slot.
+  assign rw_match_ok = (st_reg != S_FREE) && (st_reg != S_RPT) && !rp_reg;
+  // A selective-repeat rewind of the PSN a replay slot still holds is merged into it (the
+  // slot is freed in the cycle after the engine's store of its packet).
+  assign rp_match_ok = (st_reg != S_FREE) && (st_reg != S_RPE) && rp_reg;
+  // The late intake fields are in (nothing lands after the slot is freed).
+  assign rp_end = (st_reg == S_RPE) && late_reg;
   assign rw_pend = rwd_v;
   assign ctx_req = (st_reg == S_RD) || ((st_reg == S_WB) && late_reg && !wb_skip_reg);
   assign ctx_wr = (st_reg == S_WB);
@@ -216,7 +230,11 @@ module omr_seg_slot #(
         end
       end
       S_RDW: begin
-        if (e_hit) begin
+        if (e_hit && rp_reg) begin
+          // A replay needs a READY, enabled queue; it never flushes (the queue's own service
+          // does) and never reports.
+          st_next = (e_err || e_state != `OMR_QPS_READY || !e_enable) ? S_RPE : S_F0;
+        end else if (e_hit) begin
           if (e_err) begin
             st_next     = S_RPT;
             reason_next = `OMR_RPT_ERROR;
@@ -265,7 +283,11 @@ module omr_seg_slot #(
         end
       end
       S_WN: begin
-        if (dn_hit && dn_err) begin
+        if (dn_hit && (dn_err || dn_bad) && rp_reg) begin
+          // The WQE was sent before; a replay that cannot read it again sends nothing and
+          // leaves recovery to the retransmit timer (the queue's service reports the error).
+          st_next = S_RPE;
+        end else if (dn_hit && dn_err) begin
           st_next     = S_WB;
           reason_next = `OMR_RPT_ERROR;
         end else if (dn_hit && dn_bad) begin
@@ -275,9 +297,16 @@ module omr_seg_slot #(
         end
       end
       S_ENG: begin
-        if (s_hit) begin
+        if (s_hit && rp_reg) begin
+          st_next = S_RPE;
+        end else if (s_hit) begin
           st_next     = s_done ? S_NEXT : S_WB;
           reason_next = s_reason;
+        end
+      end
+      S_RPE: begin
+        if (late_reg) begin
+          st_next = S_FREE;
         end
       end
       S_ERR: begin
@@ -372,6 +401,14 @@ module omr_seg_slot #(
 
   always @(posedge clk) begin
     if (rst) begin
+      rp_reg <= 1'b0;
+    end else if (alloc) begin
+      rp_reg <= a_rp;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
       late_reg    <= 1'b0;
       wqe_ok_reg  <= 1'b0;
       wb_skip_reg <= 1'b0;
@@ -401,7 +438,7 @@ module omr_seg_slot #(
     if (alloc) begin
       qid        <= a_qid;
       pi         <= a_pi;
-      burst_left <= (a_burst == 8'd0) ? 9'd1 : {1'b0, a_burst};
+      burst_left <= (a_burst == 8'd0 || a_rp) ? 9'd1 : {1'b0, a_burst};
       pkts       <= 8'd0;
       bytes      <= {`OMR_MLEN_W{1'b0}};
     end else if (s_hit) begin
@@ -432,7 +469,9 @@ module omr_seg_slot #(
   // WQE per control block.
   always @* begin
     fidx_next = dq_idx;
-    if (st_reg == S_RDW && e_hit) begin
+    if (st_reg == S_RDW && e_hit && rp_reg) begin
+      fidx_next = sq_ci;
+    end else if (st_reg == S_RDW && e_hit) begin
       fidx_next = (e_state == `OMR_QPS_ERROR && !e_raw && !e_flushed) ? e_cpl_idx : e_sq_ci;
     end else if (st_reg == S_NEXT) begin
       fidx_next = sq_ci;
@@ -447,8 +486,18 @@ module omr_seg_slot #(
     dq_idx <= fidx_next;
   end
 
+  // A replay slot takes its position from the rewind at allocation: the PSN, the SQ index of
+  // its WQE, the message offset and MSN; the context's send position is not used.
   always @(posedge clk) begin
-    if (st_reg == S_RDW && e_hit) begin
+    if (alloc && a_rp) begin
+      npsn    <= rw_psn;
+      ar_cnt  <= 8'd0;
+      sq_ci   <= rw_idx;
+      msg_off <= rw_off;
+      msn     <= rw_msn;
+      sge_idx <= 4'd0;
+      sge_off <= {`OMR_MLEN_W{1'b0}};
+    end else if (st_reg == S_RDW && e_hit && !rp_reg) begin
       npsn    <= e_npsn;
       ar_cnt  <= e_ar_cnt;
       sq_ci   <= e_sq_ci;
@@ -477,15 +526,24 @@ module omr_seg_slot #(
 
   // Completion index at the service's context read: a fenced WQE behind it waits (Read
   // requester fence, omr_seg_load).
+  // A replayed packet was sent before, so its fence was met: a replay slot's CPL_IDX is its own
+  // SQ index.
   always @(posedge clk) begin
-    if (st_reg == S_RDW && e_hit) begin
+    if (alloc && a_rp) begin
+      cpl_idx <= rw_idx;
+    end else if (st_reg == S_RDW && e_hit && !rp_reg) begin
       cpl_idx <= e_cpl_idx;
     end
   end
 
   // High-water PSN: the PSN after the newest packet ever sent (valid once a service stored it).
+  // A replay slot's high-water PSN is the PSN after its packet: the packet is a retransmission
+  // (flag set, no window record) whatever the context's HWM says.
   always @(posedge clk) begin
-    if (st_reg == S_RDW && e_hit) begin
+    if (alloc && a_rp) begin
+      hwm_v <= 1'b1;
+      hwm   <= rw_psn + 1'b1;
+    end else if (st_reg == S_RDW && e_hit && !rp_reg) begin
       hwm_v <= e_hwm_v;
       hwm   <= e_hwm;
     end else if (s_hit) begin
@@ -494,11 +552,14 @@ module omr_seg_slot #(
     end
   end
 
+  // A replay slot's packet is inside the window already and is not charged to the token
+  // bucket (its level is not written back): it gets a room of one, which also sets its ack
+  // request (the packet that leaves no room asks for an ACK), and a full level.
   always @(posedge clk) begin
     if (l_hit) begin
-      tokens   <= l_tokens;
+      tokens   <= rp_reg ? {`OMR_CX_TOKEN_DEPTH_W{1'b1}} : l_tokens;
       tick     <= l_tick;
-      win_left <= l_win_left;
+      win_left <= rp_reg ? 9'd1 : l_win_left;
     end else if (s_hit) begin
       tokens   <= s_tokens;
       win_left <= s_win_left;
@@ -521,6 +582,12 @@ module omr_seg_slot #(
       rwd_v <= 1'b0;
     end else if (rw_att) begin
       rwd_v <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc && a_rp) begin
+      rp_psn <= rw_psn;
     end
   end
 

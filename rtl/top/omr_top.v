@@ -506,6 +506,8 @@ module omr_top #(
   wire [        `OMR_IDX_W-1:0] rwd_sq_idx;
   wire [       `OMR_MLEN_W-1:0] rwd_msg_off;
   wire [        `OMR_MSN_W-1:0] rwd_msn;
+  wire                          rwd_one;
+  wire [                   2:0] rwd_nblk;
   wire                          rwd_done;
   // RX descriptors, RX buffer reads and frame releases
   wire                          rxreq_valid;
@@ -929,6 +931,8 @@ module omr_top #(
       .s_rwd_sq_idx    (rwd_sq_idx),
       .s_rwd_msg_off   (rwd_msg_off),
       .s_rwd_msn       (rwd_msn),
+      .s_rwd_one       (rwd_one),
+      .s_rwd_nblk      (rwd_nblk),
       .s_rwd_done      (rwd_done),
       .m_cqe_valid     (cqe_seg_valid),
       .m_cqe_ready     (cqe_seg_ready),
@@ -1636,6 +1640,8 @@ module omr_top #(
       .m_rwd_sq_idx    (rwd_sq_idx),
       .m_rwd_msg_off   (rwd_msg_off),
       .m_rwd_msn       (rwd_msn),
+      .m_rwd_one       (rwd_one),
+      .m_rwd_nblk      (rwd_nblk),
       .s_rwd_done      (rwd_done),
       .m_kick_valid    (kick_valid),
       .m_kick_ready    (kick_ready),
