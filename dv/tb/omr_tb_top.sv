@@ -5,6 +5,7 @@
 // joins their MAC ports. Every test is a class of omr_e2e_pkg, checked by the reference model
 // and the end-to-end scoreboard. Plusargs: +test=NAME (omr_e2e_pkg::create_e2e_test), +seed=N,
 // and those of the environment (omr_env) and of the test.
+`include "omr_defs.vh"
 module omr_tb_top;
   import omr_base_pkg::*;
   import omr_dv_pkg::*;
@@ -170,6 +171,29 @@ module omr_tb_top;
       .ack_valid(u_a.u_dut.u_top.u_retx.s_ack_valid),
       .ack_desc(u_a.u_dut.u_top.u_retx.s_ack_desc)
   );
+
+  // Instance A's request packets, those carrying the retransmission flag, and its requester's
+  // NAK sequences and rewinds, printed when the run ends (MEASURE a_retx_*). A count only: it
+  // checks nothing.
+  longint unsigned a_req_pkts = 0;
+  longint unsigned a_retx_pkts = 0;
+  longint unsigned a_nak_seqs = 0;
+  longint unsigned a_rewinds = 0;
+  always @(posedge core_clk) begin
+    if (u_a.u_dut.u_top.reqhd_valid && u_a.u_dut.u_top.reqhd_ready &&
+        !u_a.u_dut.u_top.reqhd_desc[`OMR_HD_RAW]) begin
+      a_req_pkts <= a_req_pkts + 1;
+      if (u_a.u_dut.u_top.reqhd_desc[`OMR_HD_TH+8*`OMR_TH_FLAGS+`OMR_THF_RETRY]) begin
+        a_retx_pkts <= a_retx_pkts + 1;
+      end
+    end
+    if (u_a.u_dut.u_top.u_retx.ev_pulse[1]) a_nak_seqs <= a_nak_seqs + 1;
+    if (u_a.u_dut.u_top.u_retx.ev_pulse[6]) a_rewinds <= a_rewinds + 1;
+  end
+  final begin
+    $display("MEASURE a_retx_packets %0d of %0d request packets, %0d NAK sequences, %0d rewinds",
+             a_retx_pkts, a_req_pkts, a_nak_seqs, a_rewinds);
+  end
 
   initial begin
     omr_env       env;
