@@ -284,6 +284,12 @@ Retirement
    Unchanged: cumulative ACKs (and the NAK's implied acknowledgement of ``n - 1``) retire
    records and request CQEs in WQE order. Packets the responder placed out of order are
    covered when its expected PSN passes them.
+Run and not run
+   The one-packet replay was built and passes lint (both configurations); no top-level test
+   has run on it yet, so nothing in this section is measured: not the resends per NAK
+   (``MEASURE a_retx_packets`` of the top-level bench, any traffic test), not the
+   selective-repeat goodput target (4 KB Writes, one drop per 1,000 packets, at least 90% of
+   the loss-free rate), and not the Go-Back-N tests' behaviour on this revision.
 
 Retransmit timer
 ----------------
