@@ -551,6 +551,9 @@
 `define OMR_OPSEQ_NONE 2'd0
 `define OMR_OPSEQ_WRITE 2'd1
 `define OMR_OPSEQ_SEND 2'd2
+// Selective repeat: an EPSN advance over marked PSNs leaves the message in progress unknown
+// until the next packet taken in order (Responder chapter, Selective repeat).
+`define OMR_OPSEQ_UNKNOWN 2'd3
 // Responder Read: static context field RD_RESP_DEPTH (Reads of the queue kept in the
 // read-request table; 0 means OMR_RD_DEPTH_MAX), the responder's second event word on the event
 // bus and its bits (Responder chapter, Read requests).
@@ -568,6 +571,14 @@
 `define OMR_EV_RRD_STALL 7
 `define OMR_EV_RRD_NAK_ACC 8
 `define OMR_EV_RRD_ACC_LOST 9
+// Selective-repeat events in the same word (Responder chapter, Events): a deferred completion
+// carried by a packet taken in order, a message end out of order dropped at the bound of the
+// deferred-completion records, an unmarked packet inside the window that is not placed out of
+// order, and a Send segment placed out of order.
+`define OMR_EV_RSR_DC 12
+`define OMR_EV_RSR_DC_FULL 13
+`define OMR_EV_RSR_OOO_DROP 14
+`define OMR_EV_RSR_SEND_OOO 15
 // Read requester: the implied-NAK marker of requester retransmission (the expected read
 // response PSN a rewind was already issued for, and its valid bit), and the event unit
 // number of its read-response events.

@@ -149,6 +149,8 @@ module omr_resp #(
 
   localparam integer CTX_TAGS = 16;
   localparam integer FE_N = 32;
+  // Deferred completions of selective repeat (queues with a message end placed out of order).
+  localparam integer SRDC_N = 8;
   localparam integer FE_W = $clog2(FE_N);
   localparam integer TAG_IW = $clog2(CTX_TAGS);
   localparam integer RPLR_D = 8;
@@ -296,6 +298,8 @@ module omr_resp #(
   wire                      pk_imm_en;
   wire                      pk_need_wqe;
   wire                      pk_msg_end;
+  wire                      pk_dc;
+  wire                      pk_dc_send;
   wire [              63:0] pk_w12;
   wire [              31:0] pk_rkey;
   wire [              31:0] pk_mlen;
@@ -400,6 +404,10 @@ module omr_resp #(
   wire                      ev_ctx_err;
   wire                      ev_raw_drop;
   wire                      ev_inv;
+  wire                      ev_sr_send;
+  wire                      ev_sr_drop;
+  wire                      ev_sr_dc;
+  wire                      ev_sr_dc_full;
   wire                      ev_stall;
   wire                      ev_wqe_blk;
   wire                      ev_len_err;
@@ -546,7 +554,8 @@ module omr_resp #(
       .QID_W   (QID_W),
       .RXH_W   (RXH_W),
       .CTX_TAGS(CTX_TAGS),
-      .FE_N    (FE_N)
+      .FE_N    (FE_N),
+      .SRDC_N  (SRDC_N)
   ) u_cls (
       .clk            (clk),
       .rst            (rst),
@@ -610,6 +619,8 @@ module omr_resp #(
       .m_pk_imm_en    (pk_imm_en),
       .m_pk_need_wqe  (pk_need_wqe),
       .m_pk_msg_end   (pk_msg_end),
+      .m_pk_dc        (pk_dc),
+      .m_pk_dc_send   (pk_dc_send),
       .m_pk_w12       (pk_w12),
       .m_pk_rkey      (pk_rkey),
       .m_pk_mlen      (pk_mlen),
@@ -647,6 +658,10 @@ module omr_resp #(
       .ev_ctx_err     (ev_ctx_err),
       .ev_raw_drop    (ev_raw_drop),
       .ev_inv         (ev_inv),
+      .ev_sr_send     (ev_sr_send),
+      .ev_sr_drop     (ev_sr_drop),
+      .ev_sr_dc       (ev_sr_dc),
+      .ev_sr_dc_full  (ev_sr_dc_full),
       .ev_stall       (ev_stall)
   );
 
@@ -672,6 +687,8 @@ module omr_resp #(
       .s_pk_imm_en   (pk_imm_en),
       .s_pk_need_wqe (pk_need_wqe),
       .s_pk_msg_end  (pk_msg_end),
+      .s_pk_dc       (pk_dc),
+      .s_pk_dc_send  (pk_dc_send),
       .s_pk_w12      (pk_w12),
       .s_pk_rkey     (pk_rkey),
       .s_pk_mlen     (pk_mlen),
@@ -1219,6 +1236,10 @@ module omr_resp #(
     evr_next[`OMR_EV_RRD_STALL]    = ev_rd_stall;
     evr_next[`OMR_EV_RRD_NAK_ACC]  = ev_rd_nak_acc;
     evr_next[`OMR_EV_RRD_ACC_LOST] = ev_rd_acc_lost;
+    evr_next[`OMR_EV_RSR_DC]       = ev_sr_dc;
+    evr_next[`OMR_EV_RSR_DC_FULL]  = ev_sr_dc_full;
+    evr_next[`OMR_EV_RSR_OOO_DROP] = ev_sr_drop;
+    evr_next[`OMR_EV_RSR_SEND_OOO] = ev_sr_send;
   end
 
   always @(posedge clk) begin

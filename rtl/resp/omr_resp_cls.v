@@ -8,13 +8,19 @@
 //   difference expected, negative duplicate, positive out of sequence), decides the action
 //   (no placement, Write, Send or raw receive, RQ flush), the ACK or NAK, writes the new state
 //   into the forwarding entry and hands the packet to the engine.
-// Selective repeat: a Write without immediate with PSN - EPSN in 1..128 is placed out of order
-//   and marked in the SR bitmap; the expected packet advances EPSN over the marked run.
+// Selective repeat: with PSN - EPSN in 1..128, a Write without immediate and a Send segment
+//   of the message the next receive WQE serves (MSN = RMSN, the WQE known to exist) are placed
+//   out of order and marked in the SR bitmap; a WQE-consuming message end (Send LAST or ONLY,
+//   Write with immediate LAST or ONLY) so placed leaves a deferred-completion record
+//   (omr_resp_srdc, one per queue). A packet taken in order (a Read by its PSN count) advances
+//   EPSN over the marked run (omr_resp_srbm) and, when the run passes a record, carries that
+//   message's completion to the engine and the tail.
 // RQ space: with m messages completed by classify but not applied by the engine (at most 3),
 //   the WQE surely exists if RQ_PI - RQ_CI > 5m (a WQE takes at most five blocks); with m = 0
 //   the test is exact and failing it answers RNR NAK, else C1 waits for the engine.
 // Latency: R, C0, C1: three cycles from a context response to the engine's input FIFO when
-//   nothing waits. One packet per cycle, back to back on one queue.
+//   nothing waits. One packet per cycle, back to back on one queue (the deferred-completion
+//   record, like the forwarding state, is bypassed from C1 to a C0 packet of the same queue).
 // Handshakes: context responses have no ready (one tag per outstanding READ, and the tag FIFO
 //   and RAMs hold CTX_TAGS); m_pk valid/ready to the engine; m_pk_valid does not depend on
 //   m_pk_ready and the C1 payload is stable while it waits.
@@ -24,7 +30,8 @@ module omr_resp_cls #(
     parameter integer QID_W    = 15,
     parameter integer RXH_W    = 8,
     parameter integer CTX_TAGS = 16,
-    parameter integer FE_N     = 32
+    parameter integer FE_N     = 32,
+    parameter integer SRDC_N   = 8
 ) (
     input  wire                        clk,              // clock
     input  wire                        rst,              // synchronous reset, active high
@@ -93,6 +100,8 @@ module omr_resp_cls #(
     output wire                        m_pk_imm_en,      // the opcode carries an immediate
     output wire                        m_pk_need_wqe,    // Write with immediate: WQE at end
     output wire                        m_pk_msg_end,     // completes a WQE-consuming message
+    output wire                        m_pk_dc,          // the completion is a deferred one
+    output wire                        m_pk_dc_send,     // deferred message is a Send
     output wire [                63:0] m_pk_w12,         // header bytes 12..19
     output wire [                31:0] m_pk_rkey,        // key
     output wire [                31:0] m_pk_mlen,        // message length
@@ -132,6 +141,10 @@ module omr_resp_cls #(
     output wire                        ev_ctx_err,       // dropped: context fill error
     output wire                        ev_raw_drop,      // raw frame dropped: RQ empty
     output wire                        ev_inv,           // invalid request refused
+    output wire                        ev_sr_send,       // Send segment placed out of order
+    output wire                        ev_sr_drop,       // unmarked packet in the window dropped
+    output wire                        ev_sr_dc,         // deferred completion carried
+    output wire                        ev_sr_dc_full,    // message end dropped at the bound
     output wire                        ev_stall          // C1 waits for the engine
 );
 
@@ -226,8 +239,8 @@ module omr_resp_cls #(
   };
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Context fields owned by other units (requester groups, rings of the SQ, token bucket, SR
-  // bitmap: selective repeat is not built) and the tag bits above the READ tags.
+  // Context fields owned by other units (requester groups, rings of the SQ, token bucket) and
+  // the tag bits above the READ tags.
   wire unused_ctx;
   assign unused_ctx = &{1'b0, cl, s_ctx_rsp_tag};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -319,8 +332,10 @@ module omr_resp_cls #(
   reg              c1_init_reg;
   reg              c1_fail_reg;
   reg  [     23:0] c1_rd_npsn_reg;
+  reg  [      7:0] c1_rd_pre_reg;
   reg              c1_rd_lbad_reg;
   wire [     23:0] c0_rd_npsn;
+  wire [      7:0] c0_rd_pre;
   wire             c0_rd_lbad;
   wire [ ST_W-1:0] c1_new_st;
   wire [ ST_W-1:0] c0_ctx_st;
@@ -378,6 +393,61 @@ module omr_resp_cls #(
   // The packet in C1 of the same queue goes this cycle: its result is newer than the entry.
   assign c0_byp = c1_go && c1_we && (c1_idx == c0_fe);
 
+  // Deferred-completion record of the packet's queue: the C1 packet's result when it is of the
+  // same queue and goes this cycle (bypass), else the table.
+  localparam integer DC_IW = $clog2(SRDC_N);
+  localparam integer REC_W = 24 + 3 + 32 + 32;
+  wire             c0_rec_hit;
+  wire [DC_IW-1:0] c0_rec_idx;
+  wire [REC_W-1:0] c0_rec;
+  wire             dc_free_any;
+  wire [DC_IW-1:0] dc_free_idx;
+  wire             dc_we;
+  wire             dc_set;
+  wire [DC_IW-1:0] dc_widx;
+  wire [REC_W-1:0] dc_wrec;
+  wire             c1_rec_hit_new;
+  wire [DC_IW-1:0] c1_rec_idx_new;
+  wire [REC_W-1:0] c1_rec_new;
+  reg              c1_rec_hit_reg;
+  reg  [DC_IW-1:0] c1_rec_idx_reg;
+  reg  [REC_W-1:0] c1_rec_reg;
+
+  omr_resp_srdc #(
+      .QID_W  (QID_W),
+      .ENTRIES(SRDC_N),
+      .REC_W  (REC_W)
+  ) u_srdc (
+      .clk     (clk),
+      .rst     (rst),
+      .lk_qid  (pd_rdata[PD_W-2-QID_W+:QID_W]),
+      .lk_hit  (c0_rec_hit),
+      .lk_idx  (c0_rec_idx),
+      .lk_rec  (c0_rec),
+      .free_any(dc_free_any),
+      .free_idx(dc_free_idx),
+      .wr_en   (dc_we),
+      .wr_set  (dc_set),
+      .wr_idx  (dc_widx),
+      .wr_qid  (c1_pd_reg[PD_W-2-QID_W+:QID_W]),
+      .wr_rec  (dc_wrec)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      c1_rec_hit_reg <= 1'b0;
+    end else if (c0_adv) begin
+      c1_rec_hit_reg <= c0_byp ? c1_rec_hit_new : c0_rec_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c0_adv) begin
+      c1_rec_idx_reg <= c0_byp ? c1_rec_idx_new : c0_rec_idx;
+      c1_rec_reg     <= c0_byp ? c1_rec_new : c0_rec;
+    end
+  end
+
   always @* begin
     if (c0_byp) begin
       c0_st_sel = c1_new_st;
@@ -397,6 +467,7 @@ module omr_resp_cls #(
       c1_init_reg    <= !c0_byp && !c0_sv;
       c1_fail_reg    <= c0_fail;
       c1_rd_npsn_reg <= c0_rd_npsn;
+      c1_rd_pre_reg  <= c0_rd_pre;
       c1_rd_lbad_reg <= c0_rd_lbad;
     end
   end
@@ -411,6 +482,33 @@ module omr_resp_cls #(
       .npsn    (c0_rd_npsn),
       .len_bad (c0_rd_lbad)
   );
+
+  // Selective repeat: the SR bitmap shift of a Read before its run, its PSN count minus one,
+  // floor((length - 1) / MTU) (0 for a zero length), clamped to 128 (every mark then lies
+  // inside the Read's own PSNs). One decrement and a five-way select, beside the count above.
+  wire [ 2:0] c0_rd_code = (cxb_rdata[327+:3] > 3'd4) ? 3'd4 : cxb_rdata[327+:3];
+  wire [31:0] c0_rd_len = pd_rdata[FE_W+RXH_W+13+13+32+:32];
+  wire [31:0] c0_rd_lm1 = c0_rd_len - 32'd1;
+  reg  [23:0] c0_rd_q;
+
+  always @* begin
+    case (c0_rd_code)
+      3'd0:    c0_rd_q = c0_rd_lm1[31:8];
+      3'd1:    c0_rd_q = {1'b0, c0_rd_lm1[31:9]};
+      3'd2:    c0_rd_q = {2'b0, c0_rd_lm1[31:10]};
+      3'd3:    c0_rd_q = {3'b0, c0_rd_lm1[31:11]};
+      default: c0_rd_q = {4'b0, c0_rd_lm1[31:12]};
+    endcase
+  end
+
+  assign c0_rd_pre = (c0_rd_len == 32'd0) ? 8'd0 :
+      ((c0_rd_q[23:7] != 17'd0) ? 8'd128 : {1'b0, c0_rd_q[6:0]});
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The low eight bits of the decremented length are below every MTU.
+  wire unused_rd_lm1;
+  assign unused_rd_lm1 = &{1'b0, c0_rd_lm1[7:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */
   // C1's copy of the context's responder state: C0 has already selected the state used.
@@ -479,10 +577,12 @@ module omr_resp_cls #(
       (opc == `OMR_OPC_SEND_LAST) || (opc == `OMR_OPC_SEND_LAST_IMM);
   wire op_mid = (opc == `OMR_OPC_WRITE_MIDDLE) || (opc == `OMR_OPC_SEND_MIDDLE);
   wire [1:0] op_fam = is_wr ? `OMR_OPSEQ_WRITE : `OMR_OPSEQ_SEND;
-  // Under selective repeat the packets EPSN advances over are not seen in order, so the check
-  // is made on Go-Back-N queues only.
-  wire seq_ok = cx_sr || (op_cont ? (st_opseq == op_fam) : (st_opseq == `OMR_OPSEQ_NONE));
-  wire [1:0] seq_next = op_first ? op_fam : (op_mid ? st_opseq : `OMR_OPSEQ_NONE);
+  // Under selective repeat the marked packets an advance passes are not classified in order:
+  // the advance leaves OPSEQ unknown, the next packet taken in order is not checked and sets
+  // OPSEQ from its own opcode (a MIDDLE: its family), and checks resume after it.
+  wire op_unk = (st_opseq == `OMR_OPSEQ_UNKNOWN);
+  wire seq_ok = op_unk || (op_cont ? (st_opseq == op_fam) : (st_opseq == `OMR_OPSEQ_NONE));
+  wire [1:0] seq_next = (op_first || op_mid) ? op_fam : `OMR_OPSEQ_NONE;
 
   // PSN classification
   wire [23:0] psn_diff = psn - st_epsn;
@@ -496,34 +596,25 @@ module omr_resp_cls #(
   wire sr_win = cx_sr && !expected && !dup && (psn_diff <= SR_WIN);
   wire [6:0] bm_idx = psn_diff[6:0] - 7'd1;
   wire bm_hit = st_bm[bm_idx];
-  wire [127:0] bm_zero = ~st_bm & (st_bm + 128'd1);
-  reg [7:0] bm_run;
-  integer rb;
-  integer rk;
-  always @* begin
-    bm_run = {st_bm == {128{1'b1}}, 7'd0};
-    for (rb = 0; rb < 7; rb = rb + 1) begin
-      for (rk = 0; rk < 128; rk = rk + 1) begin
-        if (rk[rb] && bm_zero[rk]) begin
-          bm_run[rb] = 1'b1;
-        end
-      end
-    end
-  end
-  // Shift by run + 1: the one is a fixed shift, so no add sits before the shifter.
-  wire [127:0] bm_adv = {1'b0, st_bm[127:1]} >> bm_run;
-  // Received PSNs remain past the new EPSN: a new gap, NAKed at once.
-  wire         bm_gap = (bm_adv != 128'd0);
-  // Out-of-order placement is for Writes without immediate: they complete nothing, so EPSN
-  // passing them retires no completion. Other opcodes out of order are dropped (Go-Back-N).
-  wire         sr_place = is_wr && !wr_imm_end;
+  wire [7:0] bm_run;
+  wire [127:0] bm_adv;
+  wire bm_gap;
+  wire bm_pass;
 
   // Engine fields: the context's for the first packet of a new entry.
-  wire [ 15:0] eng_rqb = c1_init_reg ? cx_rq_ci : c1_rqb;
-  wire [  1:0] eng_pdec = c1_init_reg ? 2'd0 : c1_pdec;
-  wire [  1:0] pend_n = st_pinc - eng_pdec;
-  wire [ 15:0] rq_avail = cx_rq_pi - eng_rqb;
-  reg  [  3:0] pend_blks;
+  wire [15:0] eng_rqb = c1_init_reg ? cx_rq_ci : c1_rqb;
+  // Out-of-order placement. A Write without immediate completes nothing and consumes no WQE.
+  // A Send FIRST or MIDDLE of the message with MSN = RMSN is placed at the receive WQE the
+  // engine holds next (every earlier message has passed it) and at the offset its header
+  // carries; it ends no message, so EPSN passing it retires no completion. The WQE must surely
+  // exist (rq_ok below). Message ends that consume a WQE (Send LAST or ONLY, Write with
+  // immediate LAST or ONLY), a Send of a later message and a Read are dropped.
+  wire [23:0] sd_msn = c1_pd_reg[P_W12+32+:24];
+  wire [31:0] sd_off = c1_pd_reg[P_W12+:32];
+  wire [1:0] eng_pdec = c1_init_reg ? 2'd0 : c1_pdec;
+  wire [1:0] pend_n = st_pinc - eng_pdec;
+  wire [15:0] rq_avail = cx_rq_pi - eng_rqb;
+  reg [3:0] pend_blks;
 
   always @* begin
     case (pend_n)
@@ -534,8 +625,46 @@ module omr_resp_cls #(
     endcase
   end
 
-  wire rq_ok = (rq_avail > {12'd0, pend_blks});
-  wire rq_empty = !rq_ok && (pend_n == 2'd0);
+  wire        rq_ok = (rq_avail > {12'd0, pend_blks});
+  wire        rq_empty = !rq_ok && (pend_n == 2'd0);
+  wire        sr_send = is_sd && !sd_end && (sd_msn == st_rmsn) && rq_ok;
+  // A message end out of order needs a record: its queue has none and an entry is free.
+  wire        sr_end = ((is_sd && sd_end && (sd_msn == st_rmsn)) || wr_imm_end) && rq_ok;
+  wire        sr_end_ok = sr_end && !c1_rec_hit_reg && dc_free_any;
+  wire        sr_place = (is_wr && !wr_imm_end) || sr_send || sr_end_ok;
+
+  // Deferred-completion record: {PSN, Send, immediate present, solicited, immediate, bytes}.
+  wire [23:0] rec_psn = c1_rec_reg[67+:24];
+  wire        rec_send = c1_rec_reg[66];
+  wire        rec_imm_en = c1_rec_reg[65];
+  wire        rec_solic = c1_rec_reg[64];
+  wire [31:0] rec_imm = c1_rec_reg[32+:32];
+  wire [31:0] rec_bytes = c1_rec_reg[0+:32];
+  // Its place after the packet's own PSNs: src bit rec_rel - pre of omr_resp_srbm. A record
+  // lies 1..128 PSNs ahead of EPSN (it was placed inside the window, and EPSN never passes it
+  // without freeing it); a Read whose PSNs cover it (not a valid request sequence) frees it.
+  wire [23:0] rec_rel = rec_psn - st_epsn - 24'd1;
+  wire [ 7:0] pre_amt = is_rd ? c1_rd_pre_reg : 8'd0;
+  wire        rec_near = c1_rec_hit_reg && (rec_rel[23:7] == 17'd0);
+  wire        rec_inside = rec_near && ({1'b0, rec_rel[6:0]} < pre_amt);
+  wire [ 6:0] rec_lim = rec_rel[6:0] - pre_amt[6:0];
+  // The packet cannot complete the record: it ends a message itself (the record's would be a
+  // second completion), it is a Read, or no receive WQE is left for the record's message. The
+  // run then stops in front of the record: its PSN becomes EPSN and its resend is taken in
+  // order (an RNR NAK when the RQ is still empty).
+  wire        rec_cut = sd_end || wr_imm_end || is_rd || rq_empty;
+
+  omr_resp_srbm u_srbm (
+      .bm    (st_bm),
+      .pre   (pre_amt),
+      .lim_en(rec_near && !rec_inside),
+      .lim   (rec_lim),
+      .cut   (rec_cut),
+      .run   (bm_run),
+      .pass  (bm_pass),
+      .adv   (bm_adv),
+      .gap   (bm_gap)
+  );
 
   // Decision inputs
   wire q_ready = cx_enable && (cx_state == `OMR_QPS_READY);
@@ -548,10 +677,15 @@ module omr_resp_cls #(
   wire msg_end = (live && (kind == K_RAW)) || (pkt_exp && good_opc && (sd_end || wr_imm_end));
   wire accept = (live && (kind == K_RAW) && !rq_empty) ||
       (pkt_exp && good_opc && !(wqe_check && rq_empty));
+  // An accepted packet of a selective-repeat queue whose run passes a record it can complete.
+  wire dc_try = accept && (kind == K_PKT) && cx_sr && !is_rd && !sd_end && !wr_imm_end && bm_pass;
+  wire dc_done = dc_try && rq_ok;
 
-  // Waits: the WQE test is undecided, or a fourth unapplied message would be counted.
+  // Waits: the WQE test is undecided (of the packet's message or of a deferred completion),
+  // or a fourth unapplied message would be counted.
   assign c1_stall = c1_valid_reg && ((wqe_check && !rq_ok && (pend_n != 2'd0)) ||
-                                     (msg_end && accept && (pend_n == 2'd3)));
+                                     (dc_try && !rq_ok && (pend_n != 2'd0)) ||
+                                     ((msg_end && accept || dc_done) && (pend_n == 2'd3)));
 
   // ACK coalescing
   wire [  7:0] apend_inc = {1'b0, st_apend} + 8'd1;
@@ -573,27 +707,33 @@ module omr_resp_cls #(
   reg  [  1:0] n_pinc;
   reg          wr;
   reg  [  1:0] rd;
+  reg          rec_alloc;
+  reg          rec_free;
 
   always @* begin
-    act      = A_NONE;
-    ack_en   = 1'b0;
-    ack_hold = 1'b0;
-    ack_psn  = psn;
-    ack_syn  = `OMR_SYN_ACK;
-    fail     = 1'b0;
-    n_epsn   = st_epsn;
-    n_nak    = st_nak;
-    n_opseq  = st_opseq;
-    n_bm     = st_bm;
-    oos      = 1'b0;
-    n_apend  = st_apend;
-    n_rmsn   = st_rmsn;
-    n_pinc   = st_pinc;
-    wr       = 1'b0;
-    rd       = 2'd0;
+    act       = A_NONE;
+    ack_en    = 1'b0;
+    ack_hold  = 1'b0;
+    ack_psn   = psn;
+    ack_syn   = `OMR_SYN_ACK;
+    fail      = 1'b0;
+    n_epsn    = st_epsn;
+    n_nak     = st_nak;
+    n_opseq   = st_opseq;
+    n_bm      = st_bm;
+    oos       = 1'b0;
+    n_apend   = st_apend;
+    n_rmsn    = st_rmsn;
+    n_pinc    = st_pinc;
+    wr        = 1'b0;
+    rd        = 2'd0;
+    rec_alloc = 1'b0;
+    rec_free  = 1'b0;
     if (!cx_rsp_err && kind == K_FLUSH) begin
-      act = A_FLUSH;
-      wr  = 1'b1;
+      // The RQ flush completes every WQE of the queue: its record goes with them.
+      act      = A_FLUSH;
+      wr       = 1'b1;
+      rec_free = c1_rec_hit_reg;
     end else if (live && kind == K_RAW) begin
       if (!rq_empty) begin
         act    = A_SEND;
@@ -613,10 +753,11 @@ module omr_resp_cls #(
         ack_psn = st_epsn - 24'd1;
       end else if (sr_win && sr_place) begin
         // Selective repeat: placed out of order and marked; one NAK sequence per gap.
-        act          = A_WRITE;
+        act          = is_wr ? A_WRITE : A_SEND;
         oos          = 1'b1;
         n_bm[bm_idx] = 1'b1;
         wr           = 1'b1;
+        rec_alloc    = sr_end_ok;
         if (!st_nak) begin
           ack_en  = 1'b1;
           ack_psn = st_epsn;
@@ -643,10 +784,33 @@ module omr_resp_cls #(
         wr      = 1'b1;
       end else if (is_rd) begin
         // Read: to the read-request table; its responses acknowledge it, no ACK here.
-        n_epsn = st_epsn + c1_rd_npsn_reg;
-        n_nak  = 1'b0;
-        wr     = 1'b1;
-        rd     = 2'd1;
+        n_epsn  = st_epsn + c1_rd_npsn_reg;
+        n_nak   = 1'b0;
+        n_opseq = `OMR_OPSEQ_NONE;
+        wr      = 1'b1;
+        rd      = 2'd1;
+        if (cx_sr) begin
+          // The bitmap moves by the Read's PSN count, then EPSN passes the run after its last
+          // PSN. Marked PSNs passed are acknowledged now (the ACK names the newest in-order
+          // PSN); marks left beyond a new gap give one NAK sequence naming the gap.
+          n_epsn   = st_epsn + c1_rd_npsn_reg + {16'd0, bm_run};
+          n_bm     = bm_adv;
+          rec_free = rec_inside || bm_pass;
+          if (bm_run != 8'd0) begin
+            n_opseq = `OMR_OPSEQ_UNKNOWN;
+          end
+          if (bm_gap) begin
+            ack_en  = 1'b1;
+            ack_psn = st_epsn + c1_rd_npsn_reg + {16'd0, bm_run};
+            ack_syn = `OMR_SYN_NAK_SEQ;
+            n_nak   = 1'b1;
+            n_apend = 7'd0;
+          end else if (bm_run != 8'd0) begin
+            ack_en  = 1'b1;
+            ack_psn = st_epsn + c1_rd_npsn_reg + {16'd0, bm_run} - 24'd1;
+            n_apend = 7'd0;
+          end
+        end
       end else begin
         act      = is_wr ? A_WRITE : A_SEND;
         n_epsn   = st_epsn + 24'd1;
@@ -663,6 +827,10 @@ module omr_resp_cls #(
           n_epsn  = st_epsn + {16'd0, bm_run} + 24'd1;
           n_bm    = bm_adv;
           ack_psn = st_epsn + {16'd0, bm_run};
+          if (bm_run != 8'd0) begin
+            n_opseq = `OMR_OPSEQ_UNKNOWN;
+          end
+          rec_free = bm_pass;
           if (bm_gap) begin
             ack_en   = 1'b1;
             ack_hold = 1'b0;
@@ -672,7 +840,7 @@ module omr_resp_cls #(
             n_apend  = 7'd0;
           end
         end
-        if (msg_end) begin
+        if (msg_end || dc_done) begin
           n_rmsn = st_rmsn + 24'd1;
           n_pinc = st_pinc + 2'd1;
         end
@@ -681,6 +849,17 @@ module omr_resp_cls #(
   end
 
   assign c1_new_st = {n_bm, n_opseq, n_epsn, n_nak, n_apend, n_rmsn, n_pinc};
+
+  // Record written when the packet leaves C1; the same result is bypassed to C0.
+  wire [31:0] sr_bytes = is_wr ? c1_pd_reg[P_MLEN+:32] :
+      (sd_off + {19'd0, c1_pd_reg[P_PAYLEN+:13]});
+  assign dc_wrec = {psn, is_sd, imm_en, c1_pd_reg[P_SOLIC], c1_pd_reg[P_IMM+:32], sr_bytes};
+  assign dc_we = c1_go && c1_we && (rec_alloc || rec_free);
+  assign dc_set = rec_alloc;
+  assign dc_widx = rec_alloc ? dc_free_idx : c1_rec_idx_reg;
+  assign c1_rec_hit_new = rec_alloc || (c1_rec_hit_reg && !rec_free);
+  assign c1_rec_idx_new = rec_alloc ? dc_free_idx : c1_rec_idx_reg;
+  assign c1_rec_new = rec_alloc ? dc_wrec : c1_rec_reg;
   // A failed context read leaves the state unknown: it is neither written nor forwarded.
   assign c1_we = !cx_rsp_err;
   assign c1_go = c1_valid_reg && !c1_stall && m_pk_ready;
@@ -709,14 +888,17 @@ module omr_resp_cls #(
   assign m_pk_fe = fe;
   assign m_pk_opc = opc;
   assign m_pk_psn = psn;
-  assign m_pk_solic = c1_pd_reg[P_SOLIC];
-  assign m_pk_imm_en = imm_en;
-  assign m_pk_need_wqe = wr_imm_end;
-  assign m_pk_msg_end = msg_end && accept;
+  // A deferred completion's CQE fields are the record's; a Write carrying one reads the WQE.
+  assign m_pk_solic = dc_done ? rec_solic : c1_pd_reg[P_SOLIC];
+  assign m_pk_imm_en = dc_done ? rec_imm_en : imm_en;
+  assign m_pk_need_wqe = (wr_imm_end && !oos) || (dc_done && is_wr);
+  assign m_pk_msg_end = (msg_end && accept) || dc_done;
+  assign m_pk_dc = dc_done;
+  assign m_pk_dc_send = rec_send;
   assign m_pk_w12 = c1_pd_reg[P_W12+:64];
   assign m_pk_rkey = c1_pd_reg[P_RKEY+:32];
-  assign m_pk_mlen = c1_pd_reg[P_MLEN+:32];
-  assign m_pk_imm = c1_pd_reg[P_IMM+:32];
+  assign m_pk_mlen = dc_done ? rec_bytes : c1_pd_reg[P_MLEN+:32];
+  assign m_pk_imm = dc_done ? rec_imm : c1_pd_reg[P_IMM+:32];
   assign m_pk_paylen = c1_pd_reg[P_PAYLEN+:13];
   assign m_pk_payoff = c1_pd_reg[P_PAYOFF+:13];
   assign m_pk_handle = c1_pd_reg[P_HANDLE+:RXH_W];
@@ -754,6 +936,11 @@ module omr_resp_cls #(
   assign ev_ctx_err = c1_go && cx_rsp_err;
   assign ev_raw_drop = c1_go && live && (kind == K_RAW) && rq_empty;
   assign ev_inv = c1_go && pkt_exp && !good_opc;
+  assign ev_sr_send = c1_go && live && (kind == K_PKT) && sr_win && !bm_hit && is_sd && sr_place;
+  assign ev_sr_drop = c1_go && live && (kind == K_PKT) && sr_win && !bm_hit && !sr_place;
+  assign ev_sr_dc = c1_go && dc_done;
+  assign ev_sr_dc_full = c1_go && live && (kind == K_PKT) && sr_win && !bm_hit && sr_end &&
+      !sr_end_ok;
   assign ev_stall = c1_stall;
 
 endmodule

@@ -2,18 +2,19 @@
 //   omr_resp_eng_req: request registers). Takes classified packets in order and emits, in the
 //   same order, rpl placement requests, ri request-info entries and tl tail entries.
 //   - Write: one rpl (rkey, remote write, VA = the packet's address, length = payload) in the
-//     cycle the packet is at the FIFO head. Write with immediate (last, only) first reads its
-//     receive WQE's control block (wrid, SGE count) and ends with a receive CQE.
+//     cycle the packet is at the FIFO head. Write with immediate (last, only), or a Write that
+//     carries a deferred completion, first reads the receive WQE's control block and ends with
+//     a receive CQE.
 //   - Send, raw frame: reads the WQE at the speculative RQ index block by block and walks its
-//     SGEs from the start, one per three cycles; each SGE overlapping the packet's bytes
-//     [offset, offset + payload) gives one rpl (lkey, local write).
+//     SGEs from the start, one per three cycles; each SGE overlapping the payload's bytes gives
+//     one rpl (lkey, local write).
 //   - RQ flush: waits until every packet it passed on has retired (the committed RQ index is
 //     then final; packets behind the flush cannot pass it), walks the WQEs from the committed
 //     index to RQ_PI with one flush CQE each (the first with ERR_SYN), commits RQ_CI = RQ_PI.
-//   The end of a WQE-consuming message advances the speculative RQ index and the count of
-//   messages applied, which releases classify's RQ test.
-// Latency: a Write leaves in its first cycle at the FIFO head; a Send costs one descriptor
-//   round trip per WQE block read plus three cycles per SGE walked.
+//   A message end (or deferred completion) advances the speculative RQ index and the count of
+//   messages applied, which releases classify's RQ test. Latency: a Write leaves in its first
+//   cycle at the FIFO head; a Send costs one descriptor round trip per WQE block read plus
+//   three cycles per SGE walked.
 // Handshakes: s_pk valid/ready; m_rpl and m_rreq from output registers; placement results are
 //   reserved by credits (two per request, at most two 4 KB pieces), returned by the scatter
 //   stage; one RQ block outstanding, s_rrsp without ready; m_ri and m_tl push into FIFOs only
@@ -43,6 +44,8 @@ module omr_resp_eng #(
     input  wire                    s_pk_imm_en,     // immediate present
     input  wire                    s_pk_need_wqe,   // Write with immediate at its end
     input  wire                    s_pk_msg_end,    // completes a WQE-consuming message
+    input  wire                    s_pk_dc,         // the completion is a deferred message's
+    input  wire                    s_pk_dc_send,    // that message is a Send
     input  wire [            63:0] s_pk_w12,        // header bytes 12..19
     input  wire [            31:0] s_pk_rkey,       // key
     input  wire [            31:0] s_pk_mlen,       // message length
@@ -168,7 +171,7 @@ module omr_resp_eng #(
   localparam [3:0] E_FL_NEXT = 4'd9;
   localparam [3:0] E_FL_CQE = 4'd10;
   localparam [3:0] E_FL_END = 4'd11;
-  localparam integer PK_W = 2 + 2 + 1 + QID_W + FE_W + 8 + 24 + 4 + 64 + 96 + 26 + RXH_W + 1 +
+  localparam integer PK_W = 2 + 2 + 2 + 1 + QID_W + FE_W + 8 + 24 + 4 + 64 + 96 + 26 + RXH_W + 1 +
       1 + 1 + 24 + 8 + 24 + 1 + 16 + 1 + 144 + 16 + 16 + 48 + 5 + 16 + 8;
 
   generate
@@ -186,6 +189,8 @@ module omr_resp_eng #(
   wire            pk_pop;
 
   assign pk_s_data = {
+    s_pk_dc_send,
+    s_pk_dc,
     s_pk_sr,
     s_pk_oos,
     s_pk_act,
@@ -278,6 +283,8 @@ module omr_resp_eng #(
   localparam integer Q_ACT = Q_RAW + 1;
   localparam integer Q_OOS = Q_ACT + 2;
   localparam integer Q_SR = Q_OOS + 1;
+  localparam integer Q_DC = Q_SR + 1;
+  localparam integer Q_DCS = Q_DC + 1;
 
   wire [      1:0] h_act = pk[Q_ACT+:2];
   wire             h_raw = pk[Q_RAW];
@@ -288,6 +295,11 @@ module omr_resp_eng #(
   wire             h_imm_en = pk[Q_IMMEN];
   wire             h_need_wqe = pk[Q_NWQE];
   wire             h_msg_end = pk[Q_MEND];
+  // Deferred completion (selective repeat): the CQE is that of a message placed out of order
+  // and passed by EPSN with this packet; classify gives its immediate, flags and byte count
+  // (in the length field).
+  wire             h_dc = pk[Q_DC];
+  wire             h_dc_send = pk[Q_DCS];
   wire [     63:0] h_w12 = pk[Q_W12+:64];
   wire [     31:0] h_rkey = pk[Q_RKEY+:32];
   wire [     31:0] h_mlen = pk[Q_MLEN+:32];
@@ -716,6 +728,9 @@ module omr_resp_eng #(
       cqe_opc = h_raw ? `OMR_CQE_OPC_RAW_RECV : `OMR_CQE_OPC_RECV;
     end else if (h_raw) begin
       cqe_opc = `OMR_CQE_OPC_RAW_RECV;
+    end else if (h_dc) begin
+      cqe_opc = !h_dc_send ? `OMR_CQE_OPC_WRITE_IMM_RECV :
+          (h_imm_en ? `OMR_CQE_OPC_RECV_IMM : `OMR_CQE_OPC_RECV);
     end else if (h_act == A_WRITE) begin
       cqe_opc = `OMR_CQE_OPC_WRITE_IMM_RECV;
     end else begin
@@ -726,7 +741,7 @@ module omr_resp_eng #(
   always @* begin
     if (tl_fl_cqe) begin
       cqe_bytes = 32'd0;
-    end else if (h_act == A_WRITE) begin
+    end else if (h_dc || h_act == A_WRITE) begin
       cqe_bytes = h_mlen;
     end else begin
       cqe_bytes = h_send_off + {19'd0, h_paylen};
