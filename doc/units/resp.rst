@@ -66,7 +66,10 @@ Packets flow through six stages in one order from classification on::
    responder uses (ACK addressing: TOS, remote QPN, UDP source port, remote IP and MAC, VLAN;
    and PD, RQ CQN, RQ ring, RQ_PI, responder group, STATE, ERR_SYN, fill error); their tags
    queue in arrival order. R reads the descriptor and context RAMs, C0 selects the packet's
-   state, C1 classifies and writes the new state into the forwarding entry.
+   state and looks its queue up in the deferred-completion records, C1 classifies and writes
+   the new state into the forwarding entry. Selective repeat's bitmap advance is
+   ``omr_resp_srbm`` (C1) and its deferred-completion records ``omr_resp_srdc`` (Selective
+   repeat).
 
 ``omr_resp_eng`` (placement engine)
    Emits key-unit placement requests, request-info entries for the scatter stage and tail
@@ -135,7 +138,9 @@ or LAST needs one of its own family. A violation is an invalid request (table ab
 check comes after the PSN test and before the RQ test, so a Send FIRST while a Write is in
 progress is refused as invalid even when the RQ is empty. OPSEQ changes only with an accepted
 packet (a FIRST sets its family, a LAST or ONLY clears it, a MIDDLE keeps it); a duplicate, an
-out-of-sequence packet and an RNR NAK leave it. It is classify state like EPSN: forwarded
+out-of-sequence packet and an RNR NAK leave it. On a selective-repeat queue an EPSN advance over
+marked PSNs leaves it UNKNOWN, which the next packet taken in order does not check
+(Selective repeat, Opcode sequence on selective-repeat queues). It is classify state like EPSN: forwarded
 through the forwarding entry (bypass, entry, READ) and written back with the responder group
 at the tail (context bits 988..989; byte 123 is written whole, its other bits as zero). A
 packet that fails later (key unit) leaves the queue failed, so OPSEQ after it does not matter.
@@ -157,29 +162,131 @@ case                        action
                             (or held ACK) names ``EPSN + run``, the newest in-order PSN. When
                             marked PSNs remain after the shift (a new gap), a NAK sequence
                             names the new EPSN instead (it acknowledges every PSN before it)
-                            and NAK_SENT is set: one NAK per gap
+                            and NAK_SENT is set: one NAK per gap. A run that reaches the
+                            queue's deferred-completion record completes that message or stops
+                            in front of it (Deferred completion, below)
+``d = 0``, Read request     EPSN moves by the Read's PSN count ``n``, then over the run of
+                            marked PSNs after its last PSN: the bitmap is first shifted by
+                            ``n - 1`` (``n - 1`` above 127 clears it: every mark would lie
+                            inside the Read's own PSNs), then as above. No ACK when the run is
+                            empty (the responses acknowledge the Read); an ACK naming the
+                            newest in-order PSN when it is not; a NAK sequence naming the new
+                            EPSN when marks remain beyond a new gap
 ``d`` in 1..128, marked     duplicate: re-ACK with PSN = EPSN - 1, frame freed
 ``d`` in 1..128, unmarked,  placed out of order at its own address and marked; EPSN kept;
 Write without immediate     NAK sequence with PSN = EPSN if NAK_SENT is clear, then NAK_SENT
                             set
-``d`` in 1..128, other      as out of sequence under Go-Back-N: NAK sequence once per gap,
-opcode                      frame freed
+``d`` in 1..128, unmarked,  MSN = RMSN and the receive WQE surely present (the RQ test of
+Send FIRST or MIDDLE        *Forwarding of the newest state* for a new message): placed out of
+                            order at that WQE and the header's byte offset, marked, NAK once
+                            per gap as for a Write; otherwise dropped as out of sequence
+``d`` in 1..128, unmarked,  (Send: MSN = RMSN) the receive WQE surely present, the queue
+Send LAST or ONLY, Write    without a record and a record free: placed out of order as above
+with immediate LAST or      (a Write with immediate at its own address, no WQE read), marked,
+ONLY                        and a deferred-completion record written; otherwise dropped as out
+                            of sequence (event 14, and event 13 when the record bound refused
+                            it)
+``d`` in 1..128, Read       as out of sequence under Go-Back-N: NAK sequence once per gap,
+                            frame freed (event 14)
 ``d`` in 129..2^23 - 1      past the window: as out of sequence (dropped, counted in event 2,
                             NAK once per gap)
 ==========================  ==================================================================
 
-The run is computed in C1 from the selected state: the lowest zero of the bitmap isolated
-(``~b & (b + 1)``), encoded to seven bits (the all-ones bitmap gives 128), and the shift is by
-one then by ``run``, so no adder sits in front of the shifter. This path (increment, encoder,
-128-bit shifter, then the C0 bypass mux) was not run through synthesis.
+The run is computed in C1 by ``omr_resp_srbm`` from the selected state: the bitmap shifted by
+the Read's ``n - 1`` (zero for other packets; computed in C0 as ``floor((length - 1) / MTU)``
+clamped to 128, one decrement and a select), the lowest zero isolated (``~b & (b + 1)``),
+encoded to seven bits (the all-ones bitmap gives 128), the compare with the record's place,
+and the shift by one then by ``run``, so no adder sits in front of the last shifter. This path
+(shifter, increment, encoder, compare, shifter, then the C0 bypass mux) and the C1 wait that
+depends on it were not run through synthesis; they are the first candidates for a register
+stage if C1 misses 400 MHz.
+
+Where an out-of-order Send goes
+   A Send packet carries its message's MSN (bytes 13..15) and the byte offset of its payload
+   in the message (bytes 16..19) (*Transport format*, Transport header), so its placement
+   needs no first PSN: the walk takes the offset from the header, as it does in order. The
+   first PSN of its message, were it needed, is ``PSN - (offset >> (8 + MTU_CODE))``, every
+   packet before the last carrying exactly one MTU (*Transport format*, Opcodes). The receive
+   WQE is the one at ``RQ_CI + (MSN - RMSN)`` counted in WQEs; RQ indices count 64-byte blocks
+   and a WQE takes one to five, so the block index of a WQE beyond the next one is known only
+   after every WQE before it has been read. The responder therefore places out of order only
+   Sends with ``MSN = RMSN``: their WQE is the one the engine's speculative index names when
+   the packet reaches the engine, since every packet classified before it, and so every
+   earlier message end, has passed the engine first. A Send of a later message is dropped
+   (counted in event 14) and resent by the requester; placing it would need the engine to
+   read the control blocks of the WQEs in between, which is not built.
+
+Deferred completion
+   A WQE-consuming message end (Send LAST or ONLY, Write with immediate LAST or ONLY) placed
+   out of order completes nothing when it lands: its receive CQE, RMSN step and RQ_CI commit
+   wait until EPSN passes its PSN, so completions stay in MSN order. The state of such a
+   message is a record in ``omr_resp_srdc``: queue, the packet's PSN, Send or Write with
+   immediate, immediate present, solicited, the immediate and the CQE byte count (``OFFSET +
+   PAYLEN`` of a Send, the header's length of a Write with immediate): 91 bits and the queue.
+   The bound is one record per queue and ``SRDC_N`` = 8 records in the unit (both
+   configurations), flops with eight queue comparators, looked up in C0 and written in C1 like
+   the forwarding entry (bypassed from C1 to a C0 packet of the same queue). One per queue
+   suffices for a queue whose one message end is out of order at a time; at the bound (the
+   queue already has a record, or all eight are taken) the message end is dropped and counted
+   (events 13 and 14), not marked, and the requester resends it. A record is freed when its
+   message completes, when a run stops in front of it, when a Read's PSNs cover it, and by the
+   queue's RQ flush.
+
+   The packet taken in order whose run passes the record's PSN carries the completion: it
+   leaves classify as a message end (RMSN + 1, the engine's message count), with the record's
+   immediate, flags and byte count and the record's kind, which selects the CQE opcode (RECV,
+   RECV_IMM or WRITE_IMM_RECV). A Send FIRST or MIDDLE carrying it walks its own WQE (the
+   same one) and consumes it at the end of its walk; a Write without immediate carrying it
+   first reads the WQE's control block, as a Write with immediate does, then places its own
+   payload and consumes the WQE. The CQE's SEQ is the carrying packet's last scatter (a
+   zero-length scatter when it has no payload): every scatter of the deferred message was
+   issued before it, so the completion unit's hold covers them (requirement 7, through the
+   *Completion unit* chapter's SEQ rule). The ACK of the carrying packet names the new RMSN.
+
+   A packet that cannot carry it stops the run in front of the record: a packet that ends a
+   message itself (a second completion from one packet is not built), a Read request, or a
+   packet that finds the RQ empty for the record's message (the RQ test of a new message; an
+   undecided test waits in C1 as for a message start). EPSN then becomes the record's PSN,
+   the record is freed and its mark shifted out, so the requester's resend of that packet is
+   taken in order: placed again at the same place and completed, or answered with an RNR NAK
+   and not consumed when the RQ is still empty. The NAK sequence of the new gap, when marks
+   remain beyond it, asks for that resend at once; otherwise the requester's retransmit timer
+   does.
+
+   The MSN of a Write with immediate is not in its header, so its record does not name the
+   WQE it will take: the WQE is the one next at the engine when the carrying packet reaches
+   it, the right one because every message end before the record's PSN has been taken by
+   then (a message end out of order before it would need a second record of the queue, which
+   the bound refuses).
+
+RNR
+   The RNR NAK of a Send FIRST or ONLY, or a Write with immediate LAST or ONLY, taken in order
+   with no receive WQE is as under Go-Back-N: PSN = the packet's PSN, syndrome ``0x20 |
+   RNR_TIMER``, EPSN and the bitmap kept, the packet not consumed. Out of order, a packet whose
+   WQE is not surely present is not placed (dropped as out of sequence), so no out-of-order
+   placement goes to a WQE that does not exist.
+
+Opcode sequence on selective-repeat queues
+   The *Transport format* chapter checks each packet taken in order, and under selective
+   repeat "the packet that becomes in order", against the message in progress. Classify
+   checks every packet taken at EPSN against OPSEQ as on a Go-Back-N queue. The packets a run
+   passes were placed when they arrived, before the packets before them were known, and the
+   family of each is not kept (two bits per bitmap position would be 32 more context bytes,
+   which the responder group does not have), so they are not checked: an advance over a
+   non-empty run sets OPSEQ to UNKNOWN (3, ``OMR_OPSEQ_UNKNOWN``); the next packet taken in
+   order is then not checked and sets OPSEQ from its own opcode (a FIRST or MIDDLE its family,
+   a LAST, ONLY or Read none), and checking resumes with the packet after it. What is not
+   checked: the opcode of a packet placed out of order against its neighbours, and the first
+   packet taken in order after a run. A Send out of order is still bound to its message by its
+   MSN (placed only with MSN = RMSN).
 
 Hazards:
 
-* Completions stay in MSN order. Only Writes without immediate are placed out of order; they
-  complete no message and consume no WQE, so an EPSN advance over a run retires no
-  completion, and every receive CQE, Write-with-immediate CQE, RMSN step and RQ_CI commit
-  still comes from a packet taken in order. A Send or Write with immediate out of order is
-  dropped and is resent by the requester (after the NAK, or its retransmit timer).
+* Completions stay in MSN order. Out of order, only packets that complete nothing are
+  placed with their completion: Writes without immediate and Send FIRST and MIDDLE; a message
+  end out of order completes only through its record, when EPSN passes it, one message per
+  carrying packet. Every receive CQE, Write-with-immediate CQE, RMSN step and RQ_CI commit
+  therefore still comes from a packet taken in order.
 * ACK coverage. A cumulative ACK names at most the newest in-order PSN. The packets of a run
   passed the tail before the packet that closes the gap (one order per queue through the
   unit), so their fate is known when its ACK leaves; had one of them failed, the queue's
@@ -188,15 +295,20 @@ Hazards:
   error, and its context write keeps EPSN (the gap before it is still open) and fills the
   bitmap with ones, so that a packet of the window arriving before the error controller's
   STATE write is taken as a duplicate and never placed. A failure of an in-order packet of a
-  selective-repeat queue fills the bitmap the same way.
-* Forwarding-state bypass. The bitmap is part of the state the C1 packet bypasses to the C0
-  packet of the same entry, so back-to-back packets of one queue see every earlier mark and
-  shift; an out-of-order packet and the packet that closes its gap may follow each other in
-  consecutive cycles.
-* PSN wrap. ``d`` and the EPSN advance are computed modulo 2^24, so a window that spans the
-  wrap behaves as any other.
-* Opcode sequence. The packets EPSN passes in a run are not classified in order, so the
-  opcode-sequence check is made on Go-Back-N queues only.
+  selective-repeat queue fills the bitmap the same way. The record of a failing message end
+  stays until the RQ flush frees it. Weakness found by reasoning, not by a test: a packet at
+  EPSN of that queue arriving after its forwarding entry is released and before the STATE
+  write would be accepted, its run of 128 would pass the record and carry a CQE with success
+  status for the failed message (the same window lets such a packet be placed today).
+* Stale records. A record is freed by the RQ flush; a queue that firmware destroys and
+  re-creates without an RQ flush (no error) keeps a record whose PSN may fall inside the new
+  connection's window. Not handled, and not checked by a test.
+* Forwarding-state bypass. The bitmap and the record are part of the state the C1 packet
+  bypasses to the C0 packet of the same entry, so back-to-back packets of one queue see every
+  earlier mark, shift and record; an out-of-order packet and the packet that closes its gap
+  may follow each other in consecutive cycles.
+* PSN wrap. ``d``, the record's place (``PSN - EPSN - 1``) and the EPSN advance are computed
+  modulo 2^24, so a window that spans the wrap behaves as any other.
 
 With a Go-Back-N requester on the other side (a NAK sequence rewinds it to the missing PSN),
 the packets it resends that were already placed are marked and taken as duplicates.
@@ -271,8 +383,9 @@ Write
 
 Send and raw frame
    The receive WQE is at the speculative RQ index (exact for in-order delivery; the index from
-   ``RQ_CI + (MSN - RMSN)`` in the *Transport format* chapter is the same number when packets
-   arrive in order and is needed only by selective repeat). The engine reads the control block
+   ``RQ_CI + (MSN - RMSN)`` in the *Transport format* chapter is the same WQE when packets
+   arrive in order, and under selective repeat for the Sends placed out of order, which have
+   ``MSN = RMSN``: Selective repeat). The engine reads the control block
    (SGE count, wrid) and continuation blocks as the walk reaches them, and walks the SGEs from
    the start of the message: each SGE ``[s, s + len)`` overlapping the packet's bytes
    ``[OFFSET, OFFSET + PAYLEN)`` gives one placement request with the SGE's lkey, access local
@@ -371,14 +484,17 @@ covers a packet whose placement is refused. Meeting the budget needs the key che
 beside the context read; that is not built.
 Admission and classification take one packet per cycle, back to back on one queue. A Send
 walks one SGE per three cycles plus one descriptor round trip per WQE block, one packet at a
-time in the engine; packets behind it wait.
+time in the engine; packets behind it wait, those of other queues too (the receive-WQE
+prefetch and a walk of one SGE per cycle that other queues' packets pass are not built: Not
+built). A Write that carries a deferred completion costs one descriptor round trip more.
 
 Read requests
 -------------
 
 Modules ``omr_resp_rdt`` (read-request table), ``omr_resp_rrg`` (read-response generator) and
 ``omr_resp_rdn`` (the PSN count, in classify's C0). An expected Read request advances EPSN by
-its PSN count in C1 and leaves classify with its packet: the engine and the tail treat the
+its PSN count in C1 (on a selective-repeat queue also over the marked run after it: Selective
+repeat) and leaves classify with its packet: the engine and the tail treat the
 packet as one without placement (the frame is freed at once and the context write carries the
 new EPSN; no ACK), and ``omr_resp`` copies the request (qid, PSN, PSN count, remote address,
 rkey, length, PD, MTU code, RD_RESP_DEPTH, RMSN and the ACK addressing fields) into a
@@ -585,7 +701,21 @@ bit    event
 7      stall: a table operation waits for the run FIFO, the job FIFO or the refusal output
 8      NAK access issued for a packet the key unit refused
 9      access refusal not answered: the refusal queue was full
+12     selective repeat: a deferred completion carried by a packet taken in order
+       (``OMR_EV_RSR_DC``)
+13     selective repeat: a message end out of order dropped at the record bound (its queue
+       has a record, or all ``SRDC_N`` are taken; ``OMR_EV_RSR_DC_FULL``)
+14     selective repeat: an unmarked packet inside the window not placed out of order (a Send
+       of a later message or without a surely present WQE, a Read, a message end at the
+       bound; ``OMR_EV_RSR_OOO_DROP``)
+15     selective repeat: a Send segment placed out of order (``OMR_EV_RSR_SEND_OOO``)
 =====  =============================================================================
+
+Bits 12 to 15 are classify's selective-repeat events, carried in this second word because
+the first has no free bit. The classify checker prints the counts of bits 15 and 14 of each
+responder at the end of a simulation (``omr_resp_cls_chk ...: SR Send segments placed out of
+order N, unmarked packets in the window dropped M``), a tally of the same pulses the counters
+select.
 
 Checkers
 --------
@@ -595,7 +725,10 @@ a responder-group WRITE, response channels only while requests are outstanding, 
 descriptors header-only, CQE SEQ already issued, read-path outputs held until taken, at most four scatter
 errors unreported) and one checker per stage (``omr_resp_adm_chk``: READ only with an empty write
 queue; ``_fwd_chk``: one-hot match, writes to valid entries; ``_cls_chk``: tag FIFO never
-full, held payload; ``_eng_chk``: blocks only while awaited, pushes only with room;
+full, held payload, the selective-repeat rules of Selective repeat (placement out of order only
+as the table allows, EPSN advance by the run or up to the record, Read advance by its PSN
+count and run, deferred completion only when EPSN passes its record, records allocated only
+into a free entry for a queue without one); ``_eng_chk``: blocks only while awaited, pushes only with room;
 ``_eng_req_chk``: credits, one block outstanding; ``_scr_chk``: piece FIFO never full, one
 release per frame, scatter-error report FIFO never full at a push; ``_tail_chk``: paired
 retirement, suppressed packets silent; ``_ackt_chk``: descriptors offered only when taken,
@@ -623,11 +756,13 @@ Not built
   one report per failing completion; the CQE of that message may already have been requested
   with success status, and the completion unit changes it (*Completion unit*, Scatter write
   errors). The ACK of that message was sent before the write response.
-* Selective repeat places only Writes without immediate out of order: a Send segment at its
-  MSN and offset (receive WQE at ``RQ_CI + (MSN - RMSN)``, read by its computed index), a
-  Write with immediate out of order, and the deferred completions of such messages when EPSN
-  passes them are not built; those packets are dropped out of order and resent by the
-  requester. The opcode-sequence check is not made on selective-repeat queues.
+* Selective repeat: a Send out of order of a message after the next one (``MSN != RMSN``: its
+  WQE's block index needs the WQEs before it read) is dropped and resent; a second message
+  end out of order on one queue, or a ninth queue's, is dropped at the record bound; a packet
+  that ends a message itself, or a Read, does not carry a deferred completion (the run stops
+  in front of the record and the record's packet is resent); the opcode family of packets
+  placed out of order is not kept, so they and the first packet taken in order after a run
+  are not checked (Selective repeat).
 * The engine walks one Send at a time; a Send stalls the Writes behind it (the receive-WQE
   prefetch and one SGE per cycle are not built).
 * The responder's group write covers byte 123 whole: OPSEQ in bits 988..989 and bits 984..987
