@@ -1,9 +1,10 @@
 // omr_resp_adm: responder admission and context port.
 // Function: takes RX packet descriptors (req), raw-queue descriptors (raw) and RQ flush
-//   requests (rqflush), one per cycle (flush first, then req and raw alternately), into a skid
-//   buffer. Admission of the skid head allocates a context tag, looks the queue up in the
-//   forwarding table (hit, or a new entry), writes the packet's compact descriptor into the
-//   classify stage's descriptor RAM at the tag, and issues one context READ. The context port
+//   requests (rqflush), one per cycle (flush first, then req and raw alternately; an input
+//   offered and not taken stays selected until taken), into a skid buffer. Admission of the
+//   skid head allocates a context tag, looks the queue up in the forwarding table (hit, or a
+//   new entry), writes the packet's compact descriptor into the classify stage's descriptor
+//   RAM at the tag, and issues one context READ. The context port
 //   also carries the tail's masked writes of the responder group, from a write queue.
 // Ordering: a READ is admitted only while the write queue is empty, so it follows every
 //   responder write queued before it; a write queued later belongs to an entry that is still
@@ -131,7 +132,8 @@ module omr_resp_adm #(
   endfunction
 
   // ------------------------------------------------------------------------------------------
-  // Input selection: flush first; req and raw alternate when both wait.
+  // Input selection: flush first; req and raw alternate when both wait; a selection offered
+  // and not taken is held.
   // ------------------------------------------------------------------------------------------
   reg             raw_pri_reg;
   reg             raw_pri_next;
@@ -145,10 +147,31 @@ module omr_resp_adm #(
   wire            sk_m_valid;
   wire            sk_m_ready;
 
-  assign sel_flush       = s_rqflush_valid;
-  assign sel_raw         = !s_rqflush_valid && s_raw_valid && (raw_pri_reg || !s_req_valid);
-  assign sel_req         = !s_rqflush_valid && s_req_valid && !sel_raw;
-  assign sk_s_valid      = sel_flush || sel_raw || sel_req;
+  // A descriptor offered to the skid buffer and not taken keeps its input selected, so the
+  // skid buffer's input holds until taken: a flush request that arrives meanwhile waits.
+  reg             offer_hold_reg;
+  reg  [     2:0] offer_sel_reg;
+  wire            pick_flush;
+  wire            pick_raw;
+  wire            pick_req;
+
+  assign pick_flush = s_rqflush_valid;
+  assign pick_raw   = !s_rqflush_valid && s_raw_valid && (raw_pri_reg || !s_req_valid);
+  assign pick_req   = !s_rqflush_valid && s_req_valid && !pick_raw;
+  assign sel_flush  = offer_hold_reg ? (offer_sel_reg[2] && s_rqflush_valid) : pick_flush;
+  assign sel_raw    = offer_hold_reg ? (offer_sel_reg[1] && s_raw_valid) : pick_raw;
+  assign sel_req    = offer_hold_reg ? (offer_sel_reg[0] && s_req_valid) : pick_req;
+  assign sk_s_valid = sel_flush || sel_raw || sel_req;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      offer_hold_reg <= 1'b0;
+      offer_sel_reg  <= 3'b000;
+    end else begin
+      offer_hold_reg <= sk_s_valid && !sk_s_ready;
+      offer_sel_reg  <= {sel_flush, sel_raw, sel_req};
+    end
+  end
 
   assign s_rqflush_ready = sk_s_ready && sel_flush;
   assign s_raw_ready     = sk_s_ready && sel_raw;
