@@ -46,8 +46,10 @@ Packets flow through six stages in one order from classification on::
    request registers are omr_resp_eng_walk and omr_resp_eng_req)
 
 ``omr_resp_adm`` (admission, context port)
-   Selects one input per cycle (RQ flush first, then the RX packet and raw ports alternately)
-   into a skid buffer of the compact descriptor (opcode, flags, PSN, header bytes 12..19, key,
+   Selects one input per cycle (RQ flush first, then the RX packet and raw ports alternately;
+   an input offered to the skid buffer and not taken stays selected until taken, so a flush
+   request that arrives meanwhile waits one transfer and the skid buffer's input obeys the
+   channel rules) into a skid buffer of the compact descriptor (opcode, flags, PSN, header bytes 12..19, key,
    length, immediate, payload length and offset, frame handle). Admission takes a context tag
    from a free list, looks the queue up in the forwarding table, writes the descriptor into a
    RAM at the tag and issues one context READ. The same port carries the tail's masked writes
@@ -90,7 +92,8 @@ Packets flow through six stages in one order from classification on::
 
 ``omr_resp_ackt`` (ACK coalescing timer and ACK output)
    Takes the tail's ACK and NAK descriptors and the ACKs the count left to the timer (see ACK
-   coalescing) and queues them for the TX frame builder in a two-entry output FIFO.
+   coalescing), and the read-request table's refusal NAKs from ``omr_resp_rfq`` (Read
+   requests, Table), and queues them for the TX frame builder in a two-entry output FIFO.
 
 PSN classification
 ------------------
@@ -221,8 +224,8 @@ packet's fate is known; nothing is held while ``cfg_ack_timer`` (``ACK_TIMER``) 
   first, so a queue's ACKs and NAKs leave in packet order.
 * The timer's ACK does not write the context: ACK_PEND keeps counting from its value, so the
   next ACK by count may come sooner than ``cfg_ack_every`` packets after a timer ACK.
-* One push into the output FIFO per cycle: the tail's descriptor first, then an expired
-  entry. The tail waits only while the output FIFO is full (as it did on the skid buffer it
+* One push into the output FIFO per cycle: the tail's descriptor first (or the held entry of
+  a NAK's queue), then a refusal NAK of the read-request table, then an expired entry. The tail waits only while the output FIFO is full (as it did on the skid buffer it
   replaces) or for the one cycle of a NAK behind an entry.
 
 The ACK does not wait for the payload's scatter writes beyond the tail's order: an ACK leaves
@@ -301,7 +304,8 @@ Completion
 Failures and ordering
 ---------------------
 
-A piece refused by the key unit (rkey, PD, bounds or rights; walk error) fails its packet: its
+A piece refused by the key unit (rkey, PD, bounds or rights; walk error; for a Read request
+its access check, Read requests below) fails its packet: its
 later pieces are not placed, the NAK is NAK access for ``OMR_ERR_REM_ACC`` and NAK operational
 otherwise, and the code goes to the error controller (``OMR_ERR_REM_ACC`` for a Write,
 ``OMR_ERR_LOC_PROT`` for an SGE lkey, ``OMR_ERR_KEY_WALK``). The scatter stage marks the
@@ -332,7 +336,8 @@ Hazards and flow control
 
 * Context responses have no ready: each READ holds a tag and its response space (tag FIFO and
   RAM entries); write responses carry tag bit 7 and are discarded.
-* Key-unit pieces have no ready: a placement request takes two credits of the 8-entry piece
+* Key-unit pieces have no ready: a placement request (a Read's access check is two
+  requests) takes two credits of the 8-entry piece
   FIFO (a request yields at most two pieces); the scatter stage returns one per piece consumed
   and one more for a request of one piece.
 * RQ blocks have no ready: one block request is outstanding at a time into a block register.
@@ -376,15 +381,18 @@ time in the engine; packets behind it wait.
 Read requests
 -------------
 
-Modules ``omr_resp_rdt`` (read-request table), ``omr_resp_rrg`` (read-response generator) and
-``omr_resp_rdn`` (the PSN count, in classify's C0). An expected Read request advances EPSN by
-its PSN count in C1 and leaves classify with its packet: the engine and the tail treat the
-packet as one without placement (the frame is freed at once and the context write carries the
-new EPSN; no ACK), and ``omr_resp`` copies the request (qid, PSN, PSN count, remote address,
-rkey, length, PD, MTU code, RD_RESP_DEPTH, RMSN and the ACK addressing fields) into a
-four-entry request FIFO in the same cycle (classify waits while the FIFO is full). A duplicate
-Read takes the same way, marked duplicate, and is not re-ACKed. RX therefore never waits on
-TX: only on the table's request FIFO, which the table drains at one request per three cycles.
+Modules ``omr_resp_rdt`` (read-request table), ``omr_resp_rrg`` (read-response generator),
+``omr_resp_rfq`` (the table's refusal output) and ``omr_resp_rdn`` (the PSN count, in
+classify's C0). An expected Read request advances EPSN by its PSN count in C1 and leaves
+classify with its packet: the engine checks its access (Access check, below) and the tail
+retires it like a packet that places nothing (the frame is freed, the context write carries
+the new EPSN; no ACK unless the check fails), and ``omr_resp`` copies the request (qid, PSN,
+PSN count, remote address, rkey, length, PD, MTU code, RD_RESP_DEPTH, RMSN and the ACK
+addressing fields) into a four-entry request FIFO in the same cycle (classify waits while the
+FIFO is full). A duplicate Read takes the same way, marked duplicate, without the check, and
+is not re-ACKed. RX therefore never waits on TX: only on the table's request FIFO, which the
+table drains at one request per three cycles, and the table waits only on the ACK output and
+the error port for its refusals (Table, below).
 
 Read after Write
    A Read is served only after every packet before it in the unit is placed, so that it
@@ -398,24 +406,49 @@ Read after Write
    reached that count: every earlier scatter then has its write response. The wait is global,
    not per queue: a Read also waits for other queues' earlier scatters (requester and
    responder share the sequence space), which costs latency, not order. A duplicate Read and
-   an RQ flush take the same way.
+   an RQ flush take the same way. The release FIFO also records whether the packet retired
+   failed or suppressed (the tail's ``tl_dec_ok``); such a Read (its access check refused, or
+   its queue failed before it) is dropped at the FIFO heads and never reaches the table, so
+   it is never answered. An RQ flush always reaches it.
 
 Access check
-   The key unit checks rkey, PD, bounds and remote read rights per response packet, when the
-   generator serves the Read (``m_rrd``), not at acceptance: a Read may be 2 GB, and a
-   key-unit request covers at most 4 KB. A refused packet reaches the DMA gather response
-   stream as an error fragment; the TX frame builder drops its frame and reports
-   ``OMR_ERR_AXI_GATHER``, and the key unit reports ``OMR_ERR_REM_ACC`` for the queue, so the
-   queue goes to the error state through the error controller. The key unit's results go to
-   the DMA engine, not back to the responder, so the generator watches that stream's transfers
-   (``s_gmon``: valid and ready, last, err, connected at the top level): it keeps the entry and
-   PSN of every packet it issues in a 16-entry FIFO (a packet waits at most in the two-entry
-   request buffer, the key unit's eight-entry request queue and its two-entry output queue;
-   the generator issues only while the FIFO has room), pops one at each piece that is its
-   packet's last, and for a packet with a refused piece sends a NAK access header descriptor
-   (PSN = the refused packet's, MSN and addressing from its entry) on the response class.
-   Refusals wait in a four-entry queue; one that finds it full is not answered (event 9) and
-   the requester learns of the error by its retry limit. Later packets of the same Read are
+   Decided at acceptance, in the Read's place among its queue's packets. The engine sends the
+   key unit's placement client (``rpl``, the client the queue's Writes use, so results keep
+   the queue's packet order) two one-byte requests with the Read's rkey, the queue's PD and
+   access remote read: the Read's first byte (VA) and its last byte (VA + length - 1; a range
+   that wraps the 64-bit address space asks for the last address, which no key's region holds
+   together with the first byte). A key's region is one contiguous range of virtual
+   addresses, so both ends inside it put the whole Read inside it: key index and tag, PD,
+   remote read right and bounds are all decided by the two results, whatever the Read's
+   length (a key-unit request covers at most 4 KB, a Read up to 2 GB). The request-information
+   entries are marked check-only: the scatter stage scatters nothing for them, and a refused
+   piece fails the packet exactly as a Write's does (Failures and ordering): NAK access with
+   the Read's PSN and ``OMR_ERR_REM_ACC`` (NAK operational and ``OMR_ERR_KEY_WALK`` for a walk
+   error) at the tail, the forwarding entry marked failed so that every later packet of the
+   queue still in the unit is suppressed, and the context write setting EPSN back to the
+   Read's PSN with NAK_SENT, so packets arriving before the error controller's STATE write are
+   dropped as out of sequence. A Read of length zero reads nothing and is not checked.
+
+   Reason: the architecture has the responder done with a Read once the table records it, and
+   the check was first made only per response packet, when the generator served the Read; by
+   then Writes posted behind the Read on the same queue could already be placed, although the
+   requester completes them as flushed once it sees the Read refused. In-order processing of
+   a queue's requests needs the refusal before any later packet of the queue is placed.
+
+   The generator still checks each response packet through ``m_rrd`` (the key can be
+   invalidated or changed by firmware between acceptance and service). A refused packet reaches
+   the DMA gather response stream as an error fragment; the TX frame builder drops its frame
+   and reports ``OMR_ERR_AXI_GATHER``, and the key unit reports ``OMR_ERR_REM_ACC`` for the
+   queue, so the queue goes to the error state through the error controller. The key unit's
+   results go to the DMA engine, not back to the responder, so the generator watches that
+   stream's transfers (``s_gmon``: valid and ready, last, err, connected at the top level): it
+   keeps the entry and PSN of every packet it issues in a 16-entry FIFO (a packet waits at most
+   in the two-entry request buffer, the key unit's eight-entry request queue and its two-entry
+   output queue; the generator issues only while the FIFO has room), pops one at each piece
+   that is its packet's last, and for a packet with a refused piece sends a NAK access header
+   descriptor (PSN = the refused packet's, MSN and addressing from its entry) on the response
+   class. Refusals wait in a four-entry queue; one that finds it full is not answered (event 9)
+   and the requester learns of the error by its retry limit. Later packets of the same Read are
    still issued (each checked on its own, and each refused one NAKed), until the queue's error
    state stops new Reads.
 
@@ -448,7 +481,15 @@ Table
 
    A refused Read is answered with NAK invalid (PSN = the Read's PSN, MSN = RMSN) and error
    ``OMR_ERR_REM_INV``, so the queue goes to the error state (*Transport format*, NAK invalid;
-   the requester goes to the error state on it).
+   the requester goes to the error state on it). The refusal leaves U into ``omr_resp_rfq``,
+   which forms the NAK header descriptor and the error report, each in a skid buffer, and
+   takes a refusal when both have room. The descriptor goes to the ACK output
+   (``omr_resp_ackt``, after the tail's descriptor and a NAK's held entry, before the timer's
+   entries) and leaves on the ACK class, which takes no TX buffer credits; the report is
+   merged onto ``m_err`` after the tail's. Reason: a refusal on the read-response class
+   waited in U for two response-class credits, and with every credit in frames whose payload
+   had not arrived the table, the request FIFO and then classify and admission waited, so RX
+   waited on TX, which the architecture forbids (RX never waits on TX).
 
 Window
    The depth of a queue is its RD_RESP_DEPTH, 0 meaning 16, capped at ``RDREQ_ENTRIES``. A
@@ -487,10 +528,10 @@ Generator
    format* chapter's header table gives a read response only opcode, QPN and PSN (its length
    field zero, and fields an opcode does not use are sent as zero), so bytes 12..31 are zero:
    the syndrome byte of FIRST, LAST and ONLY reads as ACK (0x00), and no MSN is sent (the
-   requester matches read responses by PSN). The entry's MSN goes into the NAKs only. Between jobs the generator sends refusals: for the table's, a NAK invalid
-   header descriptor on the response class (two credits, no payload) and the error report,
-   which ``omr_resp`` merges with the tail's reports onto ``m_err`` (the tail's first; a report
-   offered keeps the port until taken); for the key unit's, a NAK access (Access check).
+   requester matches read responses by PSN). The entry's MSN goes into the NAK access only.
+   Between jobs the generator sends the key unit's refusals of its packets as NAK access
+   header descriptors on the response class (two credits, no payload; Access check); the
+   table's refusals do not pass through the generator (Table).
 
 Duplicate Read
    A duplicate replays the entry from the duplicate's PSN: VA + (PSN - first PSN) * MTU,
@@ -503,23 +544,26 @@ Duplicate Read
 
 Flow control
    The request FIFO back-pressures classify; the table's outputs (run FIFO, refusals) wait in
-   U; the generator takes a refusal between jobs and also while its done report or put-back
-   job waits (the table takes that report only after the refusal leaves U, so a refusal taken
-   only between jobs would deadlock the two); the generator takes TX buffer credits before it offers a descriptor and returns nothing
-   itself (the TX frame builder returns them on ``s_rspcr``); ``m_rrd`` and ``m_rsphd`` come
+   U; a refusal waits only for ``omr_resp_rfq`` (the ACK output and the error port), never
+   for the generator or TX buffer credits; the generator takes TX buffer credits before it
+   offers a descriptor and returns nothing itself (the TX frame builder returns them on ``s_rspcr``); ``m_rrd`` and ``m_rsphd`` come
    from skid buffers. The run FIFO and the per-queue FIFOs cannot overflow by the bounds above
    (asserted by the checker).
 
 Latency and throughput
-   By the structure (not measured by a make target): the Read's retirement at the tail and
+   By the structure (not measured by a make target): the Read's access check (two key-unit
+   requests, five to six cycles on a hit, more on a key walk) and its retirement at the tail,
    the write responses of the scatters before it (none when no Write precedes it), then the
    table's L, D and U three cycles, the run FIFO's output registers two, the generator four:
    a Read with nothing before it has its first response descriptor offered about ten cycles
-   after its packet retires, when the table and generator are idle. ``make test TESTS='rd_resp_*'`` prints the end-to-end figure
-   from the Read request's last RX beat to the first response beat (``MEASURE
-   rd_req_to_rsp_*``), which no requirement bounds: 172 core cycles in ``rd_resp_enc`` and
-   272 in ``rd_resp_boot``, for the first Read of the test (cold caches: its key is walked in
-   memory before its payload is read; the split of the figure by unit is not measured). One operation per three cycles in the
+   after its packet retires, when the table and generator are idle.
+   ``make test TESTS='rd_resp_*'`` prints the end-to-end figure from the Read request's last
+   RX beat to the first response beat (``MEASURE rd_req_to_rsp_*``), which no requirement
+   bounds, for the first Read of the test (cold caches: its key is walked in memory before its
+   payload is read; the split of the figure by unit is not measured). The figures formerly
+   given here (172 and 272 core cycles) were stale; the access check at acceptance changes the
+   path, and ``rd_resp_enc`` and ``rd_resp_boot`` have not been run on this design yet, so no
+   figure is given. One operation per three cycles in the
    table (a Read request frame takes about four cycles of a 100 Gb/s port at 400 MHz); one
    packet per cycle in the generator within a job, four cycles between jobs.
 
@@ -527,8 +571,11 @@ Hazards
    * ACKs and read responses are separate classes of the TX frame builder, ACKs first: an ACK
      of a packet after a Read can reach the wire before the Read's responses. The requester
      must not take such an ACK as the Read's completion.
-   * The refusal NAK leaves on the response class, so it may follow ACKs of later packets;
-     the queue goes to the error state in any case.
+   * A table refusal is decided after the Read retired at the tail, so its NAK invalid may
+     follow ACKs of later packets of the queue on the ACK class (the tail's descriptors and
+     a NAK's held entry go first), and a held ACK of the queue may leave after it; the queue
+     goes to the error state in any case. An access refusal is decided at the tail in packet
+     order, so no later packet of the queue is acknowledged or placed.
    * EPSN has advanced over a Read that the table then refuses; the queue goes to the error
      state, so no later packet is accepted against it.
    * Entries stay with their queue when it enters the error state: the RQ flush the error
@@ -537,11 +584,6 @@ Hazards
      on the queue matches a stale entry, and that connection's Reads recycle the entries. Jobs
      already queued for the queue still run to their end (their responses are sent after the
      error).
-   * A refusal waits in the table's U stage until the generator holds two response-class
-     credits; while every credit sits in frames whose payload has not arrived, the table,
-     the request FIFO and then classify wait, so RX waits on TX credits in that case, which
-     the architecture forbids (seen in ``rc_read_table_full_enc``; not yet fixed: the refusal
-     needs a queue of its own that never holds the table).
    * An entry with two jobs drops further duplicates of it; the requester's next retry finds
      the entry again once a job has finished.
 
@@ -580,7 +622,7 @@ bit    event
 2      Read refused (depth, table full, duplicate outside the window)
 3      read-response header issued
 4      duplicate Read dropped: its entry has two jobs outstanding
-5      NAK invalid issued for a refused Read
+5      NAK invalid issued for a refused Read (taken by the refusal output)
 6      a queue's oldest entry recycled for a new Read
 7      stall: a table operation waits for the run FIFO, the job FIFO or the refusal output
 8      NAK access issued for a packet the key unit refused
@@ -604,11 +646,14 @@ cycles not counting cycles with the output FIFO full, and per queue the PSN of e
 before the previous ACK's). Read path: ``omr_resp_rdt_chk``
 (at most one entry of a queue holds a PSN, one oldest and one newest per queue, one
 operation at a time, allocation of free entries only, refill and recycle of entries without
-jobs, job counts within 0 to 2, no overflow of the per-queue job FIFOs or the run FIFO,
-refusals held until taken) and ``omr_resp_rrg_chk`` (response-class blocks outstanding,
+jobs, job counts within 0 to 2, no overflow of the per-queue job FIFOs or the run FIFO, at
+most one push into the run FIFO per cycle from its three sources (a dequeued job, a U push,
+a put-back job), refusals held until taken), ``omr_resp_rfq_chk`` (a refusal taken only with
+room in both outputs, both outputs held until taken, the descriptor a NAK invalid without
+payload, the code ``OMR_ERR_REM_INV``, one descriptor and one report per refusal) and ``omr_resp_rrg_chk`` (response-class blocks outstanding,
 counted from the descriptors with the TX frame builder's formula, never above
 ``RSP_CREDITS`` and never negative; one ``m_rrd`` request per read-response descriptor, in
-order, with its PAYLEN; descriptors are read responses, NAK invalid or NAK access; every
+order, with its PAYLEN; descriptors are read responses or NAK access; every
 piece end on the gather response stream finds an issued packet; channel rules on its
 outputs).
 
@@ -619,6 +664,12 @@ Not built
   (they stay with the queue, with empty PSN ranges), stopping a queue's queued read-response
   jobs at its error, and stopping a Read's remaining responses after the key unit refuses one
   of its packets (Read requests, Access check and Hazards).
+* The generator's own NAK access (a response packet the key unit refuses when the Read is
+  served, the key having changed since the Read's access check at acceptance) still leaves on
+  the read-response class and waits in the generator for two credits; it does not hold the
+  table or RX. The ACK output's checker bounds a held ACK's wait by ``cfg_ack_timer`` + 4
+  cycles with room in the output FIFO; a refusal NAK, which goes before an expired entry, can
+  lengthen that wait (found by reasoning, not seen in a test).
 * A scatter write error (SLVERR/DECERR) is reported as ``OMR_ERR_AXI_SCATTER`` after the fact,
   one report per failing completion; the CQE of that message may already have been requested
   with success status, and the completion unit changes it (*Completion unit*, Scatter write

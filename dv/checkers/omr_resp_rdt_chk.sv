@@ -4,7 +4,8 @@
 // U at a time); an allocation takes an entry that is not valid; an entry is refilled
 // (recycled or reused) only with no job outstanding; a replay never makes an entry's job count
 // exceed two and a done report never finds it at zero; a job for a busy queue never waits for
-// a dmq slot and the run FIFO never refuses a push (both bounds by construction); refusals
+// a dmq slot and the run FIFO never refuses a push (both bounds by construction); at most one
+// of its three sources (a dequeued job, a U push, a put-back job) pushes in a cycle; refusals
 // hold their payload until taken; a done report is taken only with a job outstanding.
 module omr_resp_rdt_chk #(
     parameter integer ENTRIES = 256
@@ -26,6 +27,9 @@ module omr_resp_rdt_chk #(
     input logic               dmq_init,
     input logic               enq_ready,
     input logic               ring_push,
+    input logic               deq_push,
+    input logic               u_push,
+    input logic               rot_push,
     input logic               ring_s_ready,
     input logic               m_nak_valid,
     input logic               m_nak_ready,
@@ -83,6 +87,18 @@ module omr_resp_rdt_chk #(
   assert property (@(posedge clk) disable iff (rst) ring_push |-> ring_s_ready)
   else $error("omr_resp_rdt_chk: run FIFO full at a push");
 
+  // The run FIFO takes one push per cycle: a job dequeued from a queue's FIFO (no ready), a U
+  // push and a put-back job never coincide, or one of them would be lost.
+  a_ring_one_push :
+  assert property (@(posedge clk) disable iff (rst) $onehot0({deq_push, u_push, rot_push}))
+  else
+    $error(
+        "omr_resp_rdt_chk: two run FIFO pushes in a cycle (deq %0b, U %0b, put-back %0b)",
+        deq_push,
+        u_push,
+        rot_push
+    );
+
   a_nak_hold :
   assert property (@(posedge clk) disable iff (rst) m_nak_valid && !m_nak_ready |=>
       m_nak_valid && $stable(
@@ -112,6 +128,9 @@ bind omr_resp_rdt omr_resp_rdt_chk #(
     .dmq_init    (dmq_init),
     .enq_ready   (enq_ready),
     .ring_push   (ring_push),
+    .deq_push    (deq_push),
+    .u_push      (u_push),
+    .rot_push    (s_rot_valid && s_rot_ready),
     .ring_s_ready(ring_s_ready),
     .m_nak_valid (m_nak_valid),
     .m_nak_ready (m_nak_ready),

@@ -3,9 +3,10 @@
 // ceil((82 + PAYLEN) / 64): never more blocks outstanding than CREDITS and never more returned
 // than taken. Pairing: every read-response descriptor (opcode READ_RSP_*) has one key-unit
 // request on m_rrd, in the same order and with its PAYLEN as length (at most MAX_MTU); a NAK
-// descriptor has no payload and syndrome NAK invalid or NAK access; every piece end seen on
-// the gather response stream has an issued packet waiting for it. Channel rules on m_rrd,
-// m_rsphd, m_err, m_dn and m_rot (held with a stable payload until taken).
+// descriptor has no payload and syndrome NAK access (the table's NAK invalid refusals leave on
+// the ACK class); every piece end seen on the gather response stream has an issued packet
+// waiting for it. Channel rules on m_rrd, m_rsphd, m_dn and m_rot (held with a stable payload
+// until taken).
 `include "omr_defs.vh"
 
 module omr_resp_rrg_chk #(
@@ -25,9 +26,6 @@ module omr_resp_rrg_chk #(
     input logic [`OMR_HD_W-1:0] m_rsphd_desc,
     input logic                 s_rspcr_valid,
     input logic [          9:0] s_rspcr_amt,
-    input logic                 m_err_valid,
-    input logic                 m_err_ready,
-    input logic [    QID_W-1:0] m_err_qid,
     input logic                 m_dn_valid,
     input logic                 m_dn_ready,
     input logic [       IW-1:0] m_dn_idx,
@@ -97,8 +95,9 @@ module omr_resp_rrg_chk #(
   a_hd_kind :
   assert property (@(posedge clk) disable iff (rst)
       m_rsphd_valid |-> hd_rsp || (hd_opc == `OMR_OPC_ACK && hd_len == 13'd0 &&
-      (hd_syn == `OMR_SYN_NAK_INV || hd_syn == `OMR_SYN_NAK_ACC)))
-  else $error("omr_resp_rrg_chk: response-class descriptor neither a read response nor a NAK");
+      hd_syn == `OMR_SYN_NAK_ACC))
+  else
+    $error("omr_resp_rrg_chk: response-class descriptor neither a read response nor a NAK access");
 
   a_rrd_hold :
   assert property (@(posedge clk) disable iff (rst) m_rrd_valid && !m_rrd_ready |=>
@@ -113,13 +112,6 @@ module omr_resp_rrg_chk #(
       m_rsphd_desc
   ))
   else $error("omr_resp_rrg_chk: rsphd descriptor changed before taken");
-
-  a_err_hold :
-  assert property (@(posedge clk) disable iff (rst) m_err_valid && !m_err_ready |=>
-      m_err_valid && $stable(
-      m_err_qid
-  ))
-  else $error("omr_resp_rrg_chk: error report changed before taken");
 
   a_dn_hold :
   assert property (@(posedge clk) disable iff (rst) m_dn_valid && !m_dn_ready |=>
@@ -154,9 +146,6 @@ bind omr_resp_rrg omr_resp_rrg_chk #(
     .m_rsphd_desc (m_rsphd_desc),
     .s_rspcr_valid(s_rspcr_valid),
     .s_rspcr_amt  (s_rspcr_amt),
-    .m_err_valid  (m_err_valid),
-    .m_err_ready  (m_err_ready),
-    .m_err_qid    (m_err_qid),
     .m_dn_valid   (m_dn_valid),
     .m_dn_ready   (m_dn_ready),
     .m_dn_idx     (m_dn_idx),

@@ -251,6 +251,11 @@ module omr_resp #(
   wire                      tl_rqc_we;
   wire [              15:0] tl_rqc;
   wire                      tl_dec;
+  wire                      tl_dec_ok;
+  // refusal NAKs of the read-request table onto the ACK output
+  wire                      rf_hd_valid;
+  wire                      rf_hd_ready;
+  wire [     `OMR_HD_W-1:0] rf_hd_desc;
   // admission to classify
   wire                      pd_we;
   wire [        TAG_IW-1:0] pd_tag;
@@ -348,6 +353,7 @@ module omr_resp #(
   wire [          FE_W-1:0] ri_fe;
   wire [         QID_W-1:0] ri_qid;
   wire                      ri_fail;
+  wire                      ri_chk;
   wire [               7:0] ri_fail_syn;
   wire [               7:0] ri_fail_code;
   // engine to tail
@@ -662,6 +668,7 @@ module omr_resp #(
       .s_pk_ready    (pk_eng_ready),
       .s_pk_act      (pk_act),
       .s_pk_sr       (pk_sr),
+      .s_pk_rdchk    (pk_rd == 2'd1 && pk_mlen != 32'd0),
       .s_pk_oos      (pk_oos),
       .s_pk_raw      (pk_raw),
       .s_pk_qid      (pk_qid),
@@ -738,6 +745,7 @@ module omr_resp #(
       .m_ri_fe       (ri_fe),
       .m_ri_qid      (ri_qid),
       .m_ri_fail     (ri_fail),
+      .m_ri_chk      (ri_chk),
       .m_ri_fail_syn (ri_fail_syn),
       .m_ri_fail_code(ri_fail_code),
       .m_tl_push     (tl_push),
@@ -791,6 +799,7 @@ module omr_resp #(
       .s_ri_fe        (ri_fe),
       .s_ri_qid       (ri_qid),
       .s_ri_fail      (ri_fail),
+      .s_ri_chk       (ri_chk),
       .s_ri_fail_syn  (ri_fail_syn),
       .s_ri_fail_code (ri_fail_code),
       .s_rplr_valid   (s_rplr_valid),
@@ -892,6 +901,7 @@ module omr_resp #(
       .tl_rqc_we     (tl_rqc_we),
       .tl_rqc        (tl_rqc),
       .tl_dec        (tl_dec),
+      .tl_dec_ok     (tl_dec_ok),
       .m_wq_push     (wq_push),
       .m_wq_ready    (wq_ready),
       .m_wq_qid      (wq_qid),
@@ -905,6 +915,9 @@ module omr_resp #(
       .m_ackhd_valid (m_ackhd_valid),
       .m_ackhd_ready (m_ackhd_ready),
       .m_ackhd_desc  (m_ackhd_desc),
+      .s_rf_valid    (rf_hd_valid),
+      .s_rf_ready    (rf_hd_ready),
+      .s_rf_desc     (rf_hd_desc),
       .m_cqe_valid   (m_cqe_valid),
       .m_cqe_ready   (m_cqe_ready),
       .m_cqe_desc    (m_cqe_desc),
@@ -946,17 +959,22 @@ module omr_resp #(
   // have their write responses). The order FIFO holds one bit per packet between classify and
   // the tail (at most FE_N packets are in the unit); the release FIFO one count per Read
   // retired and not yet taken (each also waits in the four-entry request FIFO).
-  wire                  ord_s_ready;
-  wire                  ord_m_valid;
-  wire                  ord_m_data;
-  wire                  rel_s_ready;
-  wire                  rel_m_valid;
-  wire [`OMR_SEQ_W-1:0] rel_m_data;
-  wire                  rq_ready;
+  wire ord_s_ready;
+  wire ord_m_valid;
+  wire ord_m_data;
+  wire rel_s_ready;
+  wire rel_m_valid;
+  wire rq_ready;
+  wire [`OMR_SEQ_W:0] rel_m_ent;
+  wire [`OMR_SEQ_W-1:0] rel_m_data = rel_m_ent[`OMR_SEQ_W-1:0];
   wire [`OMR_SEQ_W-1:0] rel_dist = s_scat_retire - rel_m_data;
-  wire                  rq_release = rel_m_valid && !rel_dist[`OMR_SEQ_W-1];
+  wire rq_release = rel_m_valid && !rel_dist[`OMR_SEQ_W-1];
+  // A Read that failed at the tail (its access check refused) or was suppressed (its queue
+  // failed before it) never reaches the table: it is dropped at the FIFO heads. An RQ flush
+  // always reaches it.
+  wire rq_drop = rqf_m_valid && rel_m_valid && !rel_m_ent[`OMR_SEQ_W] && !rqf_m_data[RQF_W-1];
 
-  assign rqf_m_ready = rq_ready && rq_release;
+  assign rqf_m_ready = rq_drop || (rq_ready && rq_release);
 
   /* verilator lint_off PINCONNECTEMPTY */
   omr_sync_fifo #(
@@ -975,17 +993,17 @@ module omr_resp #(
   );
 
   omr_sync_fifo #(
-      .WIDTH(`OMR_SEQ_W),
+      .WIDTH(`OMR_SEQ_W + 1),
       .DEPTH(8)
   ) u_rd_rel (
       .clk    (clk),
       .rst    (rst),
       .s_valid(tl_dec && ord_m_data),
       .s_ready(rel_s_ready),
-      .s_data (s_scr_seq),
+      .s_data ({tl_dec_ok, s_scr_seq}),
       .m_valid(rel_m_valid),
-      .m_ready(rqf_m_valid && rq_release && rq_ready),
-      .m_data (rel_m_data),
+      .m_ready(rq_drop || (rqf_m_valid && rq_release && rq_ready)),
+      .m_data (rel_m_ent),
       .count  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -1073,7 +1091,7 @@ module omr_resp #(
   ) u_rdt (
       .clk        (clk),
       .rst        (rst),
-      .s_rq_valid (rqf_m_valid && rq_release),
+      .s_rq_valid (rqf_m_valid && rq_release && !rq_drop),
       .s_rq_ready (rq_ready),
       .s_rq_flush (rqf_m_data[RQF_W-1]),
       .s_rq_dup   (rqf_m_data[RQF_W-2]),
@@ -1141,12 +1159,6 @@ module omr_resp #(
       .m_dn_ready   (rdn_ready),
       .m_dn_idx     (rdn_idx),
       .m_dn_qid     (rdn_qid),
-      .s_nak_valid  (nak_valid),
-      .s_nak_ready  (nak_ready),
-      .s_nak_qid    (nak_qid),
-      .s_nak_psn    (nak_psn),
-      .s_nak_msn    (nak_msn),
-      .s_nak_cxa    (nak_cxa),
       .m_rrd_valid  (m_rrd_valid),
       .m_rrd_ready  (m_rrd_ready),
       .m_rrd_qid    (m_rrd_qid),
@@ -1159,18 +1171,37 @@ module omr_resp #(
       .m_rsphd_desc (m_rsphd_desc),
       .s_rspcr_valid(s_rspcr_valid),
       .s_rspcr_amt  (s_rspcr_amt),
-      .m_err_valid  (rd_err_valid),
-      .m_err_ready  (rd_err_ready),
-      .m_err_qid    (rd_err_qid),
-      .m_err_code   (rd_err_code),
       .ev_pkt       (ev_rd_pkt),
       .s_gmon_valid (s_gmon_valid),
       .s_gmon_last  (s_gmon_last),
       .s_gmon_err   (s_gmon_err),
-      .ev_nak       (ev_rd_nak),
       .ev_nak_acc   (ev_rd_nak_acc),
       .ev_acc_lost  (ev_rd_acc_lost)
   );
+
+  // Refusals of the table leave on the ACK class with their error report: they never wait
+  // for TX buffer credits, so the table, and RX behind it, never wait on TX.
+  omr_resp_rfq #(
+      .QID_W(QID_W)
+  ) u_rfq (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (nak_valid),
+      .s_ready    (nak_ready),
+      .s_qid      (nak_qid),
+      .s_psn      (nak_psn),
+      .s_msn      (nak_msn),
+      .s_cxa      (nak_cxa),
+      .m_hd_valid (rf_hd_valid),
+      .m_hd_ready (rf_hd_ready),
+      .m_hd_desc  (rf_hd_desc),
+      .m_err_valid(rd_err_valid),
+      .m_err_ready(rd_err_ready),
+      .m_err_qid  (rd_err_qid),
+      .m_err_code (rd_err_code)
+  );
+
+  assign ev_rd_nak = nak_valid && nak_ready;
 
   assign init_done = adm_init && rd_init;
 

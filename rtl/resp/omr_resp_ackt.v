@@ -6,13 +6,16 @@
 //   when its timer reaches cfg_ack_timer core cycles; it is dropped when an ACK of its queue
 //   is sent now (that ACK is newer); a NAK of its queue is sent one cycle after the entry, so
 //   ACKs and NAKs of a queue leave in packet order. A held ACK that finds no entry is sent now.
+//   The read-request table's refusal NAKs (rf) share the output: they never wait for TX
+//   buffer credits, so the table that decides them never waits on TX.
 // Latency: a send-now descriptor is on m_ one cycle after it is taken; an entry leaves at
 //   most two cycles after its timer expires while the output has room.
 // Handshakes: s_valid/s_ready in (s_ready is low while the output queue is full, or for one
 //   cycle while a NAK waits for the held ACK of its queue); s_valid may depend on s_ready (the
 //   tail offers only what is taken), so the held ACK ahead of a NAK leaves on s_pend, the
 //   tail's head waiting with s_hold, s_nak and s_qid valid, which does not depend on s_ready;
-//   m_valid/m_ready out, registered.
+//   m_valid/m_ready out, registered; s_rf valid/ready (s_rf_ready does not depend on
+//   s_rf_valid), below the tail and a NAK's held entry, above the timer.
 `include "omr_defs.vh"
 
 module omr_resp_ackt #(
@@ -29,6 +32,10 @@ module omr_resp_ackt #(
     input  wire                 s_nak,          // a send-now descriptor with a NAK syndrome
     input  wire [    QID_W-1:0] s_qid,          // queue
     input  wire [`OMR_HD_W-1:0] s_desc,         // header descriptor
+    // refusal NAKs of the read-request table
+    input  wire                 s_rf_valid,     // descriptor offered
+    output wire                 s_rf_ready,     // taken
+    input  wire [`OMR_HD_W-1:0] s_rf_desc,      // header descriptor
     // configuration
     input  wire [         15:0] cfg_ack_timer,  // core cycles a held ACK may wait
     // ACK descriptors to the TX frame builder
@@ -121,6 +128,7 @@ module omr_resp_ackt #(
   wire            in_push;
   wire            in_hold;
   wire            tm_push;
+  wire            rf_push;
   wire            o_push;
   wire [HD_W-1:0] o_data;
 
@@ -134,11 +142,17 @@ module omr_resp_ackt #(
   assign in_hold = s_valid && s_hold && (hit_any || free_any);
   // s_ready does not depend on s_valid (the tail's go depends on s_ready).
   assign s_ready = s_hold ? (hit_any || free_any || o_ready) : (o_ready && !(s_nak && hit_any));
-  // The timer serves an entry only when the input does not push and does not update it.
-  assign tm_push  = o_ready && !in_push && !nak_wait && exp_any &&
+  // A refusal goes when the tail's input does not push; it comes before the timer (a timer
+  // entry only waits longer, a refusal ahead of an ACK is harmless: its queue goes to ERROR).
+  assign s_rf_ready = o_ready && !in_push && !nak_wait;
+  assign rf_push = s_rf_valid && s_rf_ready;
+  // The timer serves an entry only when no other source pushes and the input does not update
+  // it.
+  assign tm_push  = o_ready && !in_push && !nak_wait && !s_rf_valid && exp_any &&
       !(in_hold && hit_any && (hit_idx == exp_idx));
-  assign o_push = o_ready && (in_push || nak_wait || tm_push);
-  assign o_data = nak_wait ? desc_reg[hit_idx] : in_push ? s_desc : desc_reg[exp_idx];
+  assign o_push = o_ready && (in_push || nak_wait || rf_push || tm_push);
+  assign o_data = nak_wait ? desc_reg[hit_idx] : in_push ? s_desc :
+      rf_push ? s_rf_desc : desc_reg[exp_idx];
 
   // Entry updates.
   wire [HOLD_N-1:0] clr;

@@ -7,6 +7,8 @@
 //   - Send, raw frame: reads the WQE at the speculative RQ index block by block and walks its
 //     SGEs from the start, one per three cycles; each SGE overlapping the packet's bytes
 //     [offset, offset + payload) gives one rpl (lkey, local write).
+//   - Read accepted by classify (length above zero): two check-only rpl (rkey, remote read),
+//     its first and its last byte, so its refusal fails it in order among the queue's packets.
 //   - RQ flush: waits until every packet it passed on has retired (the committed RQ index is
 //     then final; packets behind the flush cannot pass it), walks the WQEs from the committed
 //     index to RQ_PI with one flush CQE each (the first with ERR_SYN), commits RQ_CI = RQ_PI.
@@ -33,6 +35,7 @@ module omr_resp_eng #(
     output wire                    s_pk_ready,      // packet taken
     input  wire [             1:0] s_pk_act,        // action
     input  wire                    s_pk_sr,         // selective-repeat queue
+    input  wire                    s_pk_rdchk,      // accepted Read: check its access
     input  wire                    s_pk_oos,        // placed out of order
     input  wire                    s_pk_raw,        // raw frame
     input  wire [       QID_W-1:0] s_pk_qid,        // queue
@@ -115,6 +118,7 @@ module omr_resp_eng #(
     output wire [$clog2(FE_N)-1:0] m_ri_fe,         // forwarding entry
     output wire [       QID_W-1:0] m_ri_qid,        // queue
     output wire                    m_ri_fail,       // the packet failed here
+    output wire                    m_ri_chk,        // check only: place nothing
     output wire [             7:0] m_ri_fail_syn,   // NAK syndrome
     output wire [             7:0] m_ri_fail_code,  // error code
     // tail entries (push into the tail's FIFO while it has space)
@@ -168,7 +172,8 @@ module omr_resp_eng #(
   localparam [3:0] E_FL_NEXT = 4'd9;
   localparam [3:0] E_FL_CQE = 4'd10;
   localparam [3:0] E_FL_END = 4'd11;
-  localparam integer PK_W = 2 + 2 + 1 + QID_W + FE_W + 8 + 24 + 4 + 64 + 96 + 26 + RXH_W + 1 +
+  localparam [3:0] E_RDC = 4'd12;
+  localparam integer PK_W = 1 + 2 + 2 + 1 + QID_W + FE_W + 8 + 24 + 4 + 64 + 96 + 26 + RXH_W + 1 +
       1 + 1 + 24 + 8 + 24 + 1 + 16 + 1 + 144 + 16 + 16 + 48 + 5 + 16 + 8;
 
   generate
@@ -186,6 +191,7 @@ module omr_resp_eng #(
   wire            pk_pop;
 
   assign pk_s_data = {
+    s_pk_rdchk,
     s_pk_sr,
     s_pk_oos,
     s_pk_act,
@@ -278,6 +284,7 @@ module omr_resp_eng #(
   localparam integer Q_ACT = Q_RAW + 1;
   localparam integer Q_OOS = Q_ACT + 2;
   localparam integer Q_SR = Q_OOS + 1;
+  localparam integer Q_RDCHK = Q_SR + 1;
 
   wire [      1:0] h_act = pk[Q_ACT+:2];
   wire             h_raw = pk[Q_RAW];
@@ -297,6 +304,7 @@ module omr_resp_eng #(
   wire [RXH_W-1:0] h_handle = pk[Q_HANDLE+:RXH_W];
   wire             h_frame = pk[Q_FRAME];
   wire             h_fail = pk[Q_FAIL];
+  wire             h_rdchk = pk[Q_RDCHK];
   wire [     15:0] h_pd = pk[Q_PD+:16];
   wire [     15:0] h_rq_cqn = pk[Q_RQCQN+:16];
   wire [     15:0] h_rq_pi = pk[Q_RQPI+:16];
@@ -364,6 +372,10 @@ module omr_resp_eng #(
   reg                   do_pop;
   reg                   rpl_from_write;  // load the rpl register with the packet's Write
   reg                   rpl_from_sge;  // load it with the current SGE piece
+  reg                   rpl_from_rdc0;  // load it with a Read's first-byte check
+  reg                   rpl_from_rdc1;  // load it with a Read's last-byte check
+  reg                   ri_chk;
+  reg  [          63:0] rdc_end_reg;  // address of the Read's last byte
   reg                   apply_rq;
   reg  [          15:0] blk_req_idx;
   reg                   blk_req;
@@ -380,11 +392,14 @@ module omr_resp_eng #(
     ri_need_seq    = 1'b0;
     ri_off         = h_payoff;
     ri_fail        = 1'b0;
+    ri_chk         = 1'b0;
     tl_push        = 1'b0;
     tl_fl_cqe      = 1'b0;
     do_pop         = 1'b0;
     rpl_from_write = 1'b0;
     rpl_from_sge   = 1'b0;
+    rpl_from_rdc0  = 1'b0;
+    rpl_from_rdc1  = 1'b0;
     apply_rq       = 1'b0;
     blk_req        = 1'b0;
     blk_req_idx    = eng_rqb_rd;
@@ -414,7 +429,17 @@ module omr_resp_eng #(
               st_next = E_FL_QUIET;
             end
             default: begin
-              if (ri_ok && tl_ok) begin
+              if (h_rdchk && !h_fail) begin
+                // Read: the first-byte check now, the last-byte check and the tail entry next.
+                if (rpl_slot && crd_ok && ri_ok) begin
+                  ri_push       = 1'b1;
+                  ri_no_req     = 1'b0;
+                  ri_last       = 1'b0;
+                  ri_chk        = 1'b1;
+                  rpl_from_rdc0 = 1'b1;
+                  st_next       = E_RDC;
+                end
+              end else if (ri_ok && tl_ok) begin
                 ri_push = 1'b1;
                 ri_fail = h_fail;
                 tl_push = 1'b1;
@@ -483,6 +508,17 @@ module omr_resp_eng #(
           st_next        = E_IDLE;
         end
       end
+      E_RDC: begin
+        if (rpl_slot && crd_ok && ri_ok && tl_ok) begin
+          ri_push       = 1'b1;
+          ri_no_req     = 1'b0;
+          ri_chk        = 1'b1;
+          rpl_from_rdc1 = 1'b1;
+          tl_push       = 1'b1;
+          do_pop        = 1'b1;
+          st_next       = E_IDLE;
+        end
+      end
       E_FL_QUIET: begin
         if (dn_cnt_reg == {DN_W{1'b0}}) begin
           st_next = E_FL_NEXT;
@@ -518,8 +554,18 @@ module omr_resp_eng #(
     endcase
   end
 
-  assign pk_pop    = do_pop;
-  assign rpl_load  = rpl_from_write || rpl_from_sge;
+  assign pk_pop   = do_pop;
+  assign rpl_load = rpl_from_write || rpl_from_sge || rpl_from_rdc0 || rpl_from_rdc1;
+
+  // The Read's last byte, formed while its first-byte check is loaded; a range that wraps the
+  // address space gets the last address, which no region of a key contains with the first.
+  wire [64:0] rdc_end_sum = {1'b0, h_w12} + {33'd0, h_mlen} - 65'd1;
+
+  always @(posedge clk) begin
+    if (rpl_from_rdc0) begin
+      rdc_end_reg <= rdc_end_sum[64] ? {64{1'b1}} : rdc_end_sum[63:0];
+    end
+  end
   assign rreq_load = blk_req;
 
   always @(posedge clk) begin
@@ -638,6 +684,14 @@ module omr_resp_eng #(
   // ------------------------------------------------------------------------------------------
   // Request registers and credits
   // ------------------------------------------------------------------------------------------
+  wire rpl_rdc = rpl_from_rdc0 || rpl_from_rdc1;
+  wire [`OMR_KEY_W-1:0] rpl_key = (rpl_from_write || rpl_rdc) ? h_rkey : pc_key;
+  wire [ `OMR_VA_W-1:0] rpl_va = (rpl_from_write || rpl_from_rdc0) ? h_w12 :
+      (rpl_from_rdc1 ? rdc_end_reg : pc_va);
+  wire [12:0] rpl_len = rpl_from_write ? h_paylen : (rpl_rdc ? 13'd1 : pc_len);
+  wire [           1:0] rpl_acc = rpl_from_write ? `OMR_ACC_REMOTE_WRITE :
+      (rpl_rdc ? `OMR_ACC_REMOTE_READ : `OMR_ACC_LOCAL_WRITE);
+
   omr_resp_eng_req #(
       .QID_W (QID_W),
       .RPLR_D(RPLR_D)
@@ -649,10 +703,10 @@ module omr_resp_eng #(
       .rpl_load    (rpl_load),
       .rpl_qid     (h_qid),
       .rpl_pd      (h_pd),
-      .rpl_key     (rpl_from_write ? h_rkey : pc_key),
-      .rpl_va      (rpl_from_write ? h_w12 : pc_va),
-      .rpl_len     (rpl_from_write ? h_paylen : pc_len),
-      .rpl_acc     (rpl_from_write ? `OMR_ACC_REMOTE_WRITE : `OMR_ACC_LOCAL_WRITE),
+      .rpl_key     (rpl_key),
+      .rpl_va      (rpl_va),
+      .rpl_len     (rpl_len),
+      .rpl_acc     (rpl_acc),
       .rpl_slot    (rpl_slot),
       .crd_ok      (crd_ok),
       .m_rreq_valid(m_rreq_valid),
@@ -705,6 +759,7 @@ module omr_resp_eng #(
   assign m_ri_fe = h_fe;
   assign m_ri_qid = h_qid;
   assign m_ri_fail = ri_fail;
+  assign m_ri_chk = ri_chk;
   assign m_ri_fail_syn = (st_reg == E_IDLE) ? pk[Q_FSYN+:8] : fsyn_reg;
   assign m_ri_fail_code = (st_reg == E_IDLE) ? pk[Q_FCODE+:8] : fcode_reg;
 

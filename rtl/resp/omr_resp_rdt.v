@@ -47,7 +47,7 @@ module omr_resp_rdt #(
     output wire             s_dn_ready,   // report taken
     input  wire [   IW-1:0] s_dn_idx,     // entry whose job finished
     input  wire [QID_W-1:0] s_dn_qid,     // its queue
-    // refused requests, to the generator (NAK invalid and error report)
+    // refused requests, to the refusal output (NAK invalid and error report)
     output wire             m_nak_valid,  // refusal offered
     input  wire             m_nak_ready,  // taken
     output wire [QID_W-1:0] m_nak_qid,    // queue

@@ -9,15 +9,15 @@
 //   A packet is issued only with ceil((82 + PAYLEN) / 64) TX buffer credits of the response
 //   class in hand (taken at issue, returned on s_rspcr). After BURST packets it puts the job
 //   back behind the waiting ones (round-robin over queues); at the last packet it reports the
-//   job done to the table. Between jobs it sends the table's refusals as NAK invalid header
-//   descriptors on the same class (two credits each) with an OMR_ERR_REM_INV error report, and
-//   the key unit's refusals of its packets (seen on the gather response stream, s_gmon, in
-//   request order) as NAK access descriptors with the refused packet's PSN (the key unit
-//   reports OMR_ERR_REM_ACC to the error controller itself).
+//   job done to the table. Between jobs it sends the key unit's refusals of its packets (seen
+//   on the gather response stream, s_gmon, in request order) as NAK access descriptors on the
+//   same class (two credits each) with the refused packet's PSN (the key unit reports
+//   OMR_ERR_REM_ACC to the error controller itself). The table's own refusals do not pass
+//   here: they leave on the ACK class (omr_resp_rfq).
 // Latency: four cycles from a job to its first packet, then one packet per cycle while
 //   credits and both output buffers allow.
-// Handshakes: s_job, s_nak valid/ready; m_rot, m_dn valid/ready from registers; m_rrd,
-//   m_rsphd and m_err through skid buffers (registered outputs); s_rspcr has no ready.
+// Handshakes: s_job valid/ready; m_rot, m_dn valid/ready from registers; m_rrd and m_rsphd
+//   through skid buffers (registered outputs); s_rspcr has no ready.
 `include "omr_defs.vh"
 
 module omr_resp_rrg #(
@@ -49,13 +49,6 @@ module omr_resp_rrg #(
     input  wire                   m_dn_ready,     // taken
     output wire [         IW-1:0] m_dn_idx,       // entry
     output wire [      QID_W-1:0] m_dn_qid,       // queue
-    // refusals from the table
-    input  wire                   s_nak_valid,    // refusal offered
-    output wire                   s_nak_ready,    // taken
-    input  wire [      QID_W-1:0] s_nak_qid,      // queue
-    input  wire [           23:0] s_nak_psn,      // PSN of the refused Read
-    input  wire [           23:0] s_nak_msn,      // responder MSN
-    input  wire [          143:0] s_nak_cxa,      // ACK addressing fields
     // key unit, remote read
     output wire                   m_rrd_valid,    // request
     input  wire                   m_rrd_ready,    // taken
@@ -74,14 +67,8 @@ module omr_resp_rrg #(
     input  wire                   s_gmon_valid,   // a piece was taken by the DMA engine
     input  wire                   s_gmon_last,    // last piece of its packet
     input  wire                   s_gmon_err,     // refused by the key unit
-    // error reports of refusals
-    output wire                   m_err_valid,    // report offered
-    input  wire                   m_err_ready,    // taken
-    output wire [      QID_W-1:0] m_err_qid,      // queue
-    output wire [ `OMR_ERR_W-1:0] m_err_code,     // OMR_ERR_REM_INV
     // events
     output wire                   ev_pkt,         // read-response header issued
-    output wire                   ev_nak,         // NAK invalid issued
     output wire                   ev_nak_acc,     // NAK access issued
     output wire                   ev_acc_lost     // access refusal not answered (queue full)
 );
@@ -127,12 +114,10 @@ module omr_resp_rrg #(
 
   reg  [      3:0] st_reg;
   reg  [      3:0] st_next;
-  wire             nak_go;
   wire             iss_go;
   wire             job_take;
   wire             hd_ready;
   wire             rrd_ready;
-  wire             err_ready;
   wire [      9:0] cr_avail;
 
   // ------------------------------------------------------------------------------------------
@@ -217,12 +202,12 @@ module omr_resp_rrg #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // In IDLE: table refusals first, then access refusals (their entry is read for the ACK
-  // fields: no job is held in IDLE, so the job registers take them), then jobs.
-  assign acc_go      = (st_reg == G_IDLE) && !nak_go && afq_m_valid;
+  // In IDLE: access refusals first (their entry is read for the ACK fields: no job is held in
+  // IDLE, so the job registers take them), then jobs.
+  assign acc_go      = (st_reg == G_IDLE) && afq_m_valid;
   assign ank_go      = (st_reg == G_ANK) && (NAK_CR[9:0] <= cr_avail) && hd_ready;
-  assign job_take    = (st_reg == G_IDLE) && !nak_go && !afq_m_valid && s_job_valid;
-  assign s_job_ready = (st_reg == G_IDLE) && !nak_go && !afq_m_valid;
+  assign job_take    = (st_reg == G_IDLE) && !afq_m_valid && s_job_valid;
+  assign s_job_ready = (st_reg == G_IDLE) && !afq_m_valid;
   assign rd_en       = job_take || acc_go;
   assign rd_idx      = acc_go ? afq_m_data[24+:IW] : s_job_idx;
 
@@ -337,13 +322,6 @@ module omr_resp_rrg #(
   // ------------------------------------------------------------------------------------------
   assign iss_go = (st_reg == G_ISS) && ({3'd0, p_cr_reg} <= cr_avail) && hd_ready && rrd_ready &&
       isq_s_ready;
-  // A refusal is also taken while a done report or a put-back job waits: the table holds the
-  // refusal in its U stage and takes the report only after it, so waiting for IDLE there
-  // would deadlock. No packet is issued in those states, so the descriptor path is free.
-  wire nak_st = (st_reg == G_IDLE) || (st_reg == G_DONE) || (st_reg == G_ROT);
-  assign nak_go      = nak_st && s_nak_valid && (NAK_CR[9:0] <= cr_avail) && hd_ready && err_ready;
-  assign s_nak_ready = nak_go;
-
   // Rotate after a burst only when another job waits; the job's offset is the next packet.
   wire burst_end = (p_burst_reg == BURST[BC_W-1:0] - {{(BC_W - 1) {1'b0}}, 1'b1});
 
@@ -399,31 +377,31 @@ module omr_resp_rrg #(
   ) u_cr (
       .clk     (clk),
       .rst     (rst),
-      .take    (iss_go || nak_go || ank_go),
-      .take_amt((nak_go || ank_go) ? NAK_CR[9:0] : {3'd0, p_cr_reg}),
+      .take    (iss_go || ank_go),
+      .take_amt(ank_go ? NAK_CR[9:0] : {3'd0, p_cr_reg}),
       .give    (s_rspcr_valid),
       .give_amt(s_rspcr_amt),
       .avail   (cr_avail)
   );
 
   // ------------------------------------------------------------------------------------------
-  // Header descriptor: a read response, or a NAK invalid for a refusal
+  // Header descriptor: a read response, or a NAK access for a refused packet
   // ------------------------------------------------------------------------------------------
-  reg [7:0] h_opc;
-  wire [143:0] h_cxa = nak_go ? s_nak_cxa : j_cxa_reg;
-  wire [23:0] h_psn = nak_go ? s_nak_psn : (ank_go ? a_psn_reg : p_psn_reg);
-  wire [23:0] h_msn = nak_go ? s_nak_msn : j_msn_reg;
-  wire [QID_W-1:0] h_qid = nak_go ? s_nak_qid : j_qid_reg;
-  wire h_nak = nak_go || ank_go;
-  wire [12:0] h_len = h_nak ? 13'd0 : p_len_reg;
+  reg  [          7:0] h_opc;
+  wire [        143:0] h_cxa = j_cxa_reg;
+  wire [         23:0] h_psn = ank_go ? a_psn_reg : p_psn_reg;
+  wire [         23:0] h_msn = j_msn_reg;
+  wire [    QID_W-1:0] h_qid = j_qid_reg;
+  wire                 h_nak = ank_go;
+  wire [         12:0] h_len = h_nak ? 13'd0 : p_len_reg;
   // Syndrome and MSN on a NAK only: a read response uses opcode, QPN and PSN, and the
   // Transport format chapter sends the fields an opcode does not use as zero (the ACK
   // syndrome is 0x00, so FIRST and LAST carry it in any reading).
-  wire h_syn_en = h_nak;
-  wire [7:0] h_syn = nak_go ? `OMR_SYN_NAK_INV : (ank_go ? `OMR_SYN_NAK_ACC : `OMR_SYN_ACK);
-  wire [23:0] h_rqpn = h_cxa[112+:24];
-  reg [`OMR_TH_W-1:0] th;
-  reg [`OMR_HD_W-1:0] hd;
+  wire                 h_syn_en = h_nak;
+  wire [          7:0] h_syn = ank_go ? `OMR_SYN_NAK_ACC : `OMR_SYN_ACK;
+  wire [         23:0] h_rqpn = h_cxa[112+:24];
+  reg  [`OMR_TH_W-1:0] th;
+  reg  [`OMR_HD_W-1:0] hd;
 
   always @* begin
     if (h_nak) begin
@@ -500,22 +478,7 @@ module omr_resp_rrg #(
       .m_data ({m_rrd_qid, m_rrd_pd, m_rrd_key, m_rrd_va, m_rrd_len})
   );
 
-  omr_skid_buf #(
-      .WIDTH(QID_W)
-  ) u_err_buf (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(nak_go),
-      .s_ready(err_ready),
-      .s_data (s_nak_qid),
-      .m_valid(m_err_valid),
-      .m_ready(m_err_ready),
-      .m_data (m_err_qid)
-  );
-
-  assign m_err_code  = `OMR_ERR_REM_INV;
   assign ev_pkt      = iss_go;
-  assign ev_nak      = nak_go;
   assign ev_nak_acc  = ank_go;
   assign ev_acc_lost = gm_refused && !afq_s_ready;
 

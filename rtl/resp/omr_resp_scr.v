@@ -7,10 +7,10 @@
 //   frame may still read it (the DMA engine keeps scatter order), else on m_free; a packet
 //   whose CQE needs a scatter sequence number and that placed nothing issues a zero-length
 //   scatter for it. Its result (last sequence number, failure, suppression) goes to the tail.
-// Failures: a key-unit error (key, PD, bounds, rights, walk) fails the packet: its later pieces
-//   are not placed, and the forwarding entry is marked failed so that every later packet of the
-//   queue still in the responder is suppressed (not placed, not acknowledged). The NAK
-//   syndrome is NAK access for OMR_ERR_REM_ACC and NAK operational otherwise.
+// Failures: a key-unit error (key, PD, bounds, rights, walk; check-only entries, a Read's
+//   access check, are never scattered) fails the packet: its later pieces are not placed and
+//   the forwarding entry is marked failed, so every later packet of the queue still in the
+//   responder is suppressed. NAK access for OMR_ERR_REM_ACC, NAK operational otherwise.
 // Scatter completions: an error is looked up (tag to queue RAM) and reported as
 //   OMR_ERR_AXI_SCATTER once per failing one; the DMA engine's bound of four unacknowledged
 //   keeps the four-entry report FIFO from filling (asserted), so it has no drop path.
@@ -40,6 +40,7 @@ module omr_resp_scr #(
     input  wire [$clog2(FE_N)-1:0] s_ri_fe,          // forwarding entry
     input  wire [       QID_W-1:0] s_ri_qid,         // queue
     input  wire                    s_ri_fail,        // failed in the engine
+    input  wire                    s_ri_chk,         // check only: scatter nothing
     input  wire [             7:0] s_ri_fail_syn,    // NAK syndrome
     input  wire [             7:0] s_ri_fail_code,   // error code
     // placement results from the key unit (no ready)
@@ -95,7 +96,7 @@ module omr_resp_scr #(
 );
 
   localparam integer FE_W = $clog2(FE_N);
-  localparam integer RI_W = 4 + RXH_W + 13 + FE_W + QID_W + 1 + 16;
+  localparam integer RI_W = 5 + RXH_W + 13 + FE_W + QID_W + 1 + 16;
   localparam integer RP_W = 48 + 13 + 1 + 1 + 8;
   localparam integer OUT_MAX = 256;
   localparam integer OUT_W = 9;
@@ -127,6 +128,7 @@ module omr_resp_scr #(
       .s_valid(s_ri_push),
       .s_ready(s_ri_ready),
       .s_data({
+        s_ri_chk,
         s_ri_no_req,
         s_ri_last,
         s_ri_has_frame,
@@ -178,8 +180,10 @@ module omr_resp_scr #(
   localparam integer I_FRAME = I_NSEQ + 1;
   localparam integer I_LAST = I_FRAME + 1;
   localparam integer I_NOREQ = I_LAST + 1;
+  localparam integer I_CHK = I_NOREQ + 1;
 
   wire ri_no_req = ri[I_NOREQ];
+  wire ri_chk = ri[I_CHK];
   wire ri_last = ri[I_LAST];
   wire ri_frame = ri[I_FRAME];
   wire ri_nseq = ri[I_NSEQ];
@@ -220,7 +224,7 @@ module omr_resp_scr #(
 
   // Running a request entry
   wire run_req = !end_reg && ri_v && !ri_no_req && rp_v;
-  wire piece_drop = supp_now || pfail_reg || rp_err;
+  wire piece_drop = supp_now || pfail_reg || rp_err || ri_chk;
   wire piece_scr = run_req && !piece_drop && out_ok;
   wire piece_take = run_req && (piece_drop || m_scr_ready) && (piece_drop || out_ok);
   // A no-request entry ends its packet at once.

@@ -76,6 +76,7 @@ module omr_resp_tail #(
     output wire                    tl_rqc_we,       // commit
     output wire [            15:0] tl_rqc,          // new committed RQ index
     output wire                    tl_dec,          // the packet retires
+    output wire                    tl_dec_ok,       // it was neither failed nor suppressed
     // context write into admission's write queue
     output wire                    m_wq_push,       // write queued
     input  wire                    m_wq_ready,      // queue has space
@@ -93,6 +94,10 @@ module omr_resp_tail #(
     output wire                    m_ackhd_valid,   // descriptor offered
     input  wire                    m_ackhd_ready,   // taken
     output wire [   `OMR_HD_W-1:0] m_ackhd_desc,    // header descriptor, no payload
+    // refusal NAKs of the read-request table, onto the same output
+    input  wire                    s_rf_valid,      // descriptor offered
+    output wire                    s_rf_ready,      // taken
+    input  wire [   `OMR_HD_W-1:0] s_rf_desc,       // header descriptor, no payload
     // receive CQE requests to the completion unit
     output wire                    m_cqe_valid,     // request offered
     input  wire                    m_cqe_ready,     // taken
@@ -315,6 +320,9 @@ module omr_resp_tail #(
       .s_nak        (d_fail || (t_asyn != `OMR_SYN_ACK)),
       .s_qid        (t_qid),
       .s_desc       (hd),
+      .s_rf_valid   (s_rf_valid),
+      .s_rf_ready   (s_rf_ready),
+      .s_rf_desc    (s_rf_desc),
       .cfg_ack_timer(cfg_ack_timer),
       .m_valid      (m_ackhd_valid),
       .m_ready      (m_ackhd_ready),
@@ -414,6 +422,7 @@ module omr_resp_tail #(
   assign tl_rqc_we     = go && commit;
   assign tl_rqc        = t_rqnext;
   assign tl_dec        = go && t_pend;
+  assign tl_dec_ok     = !d_supp && !d_fail;
 
   assign m_wq_push     = go && need_wr;
   assign m_wq_qid      = t_qid;

@@ -1,0 +1,112 @@
+// omr_resp_rfq: refusal output of the responder's read-request table.
+// Function: turns a Read the table refuses (table full, depth exceeded, duplicate outside the
+//   window) into a NAK invalid header descriptor (PSN = the Read's, MSN = RMSN at the Read,
+//   addressing from the queue's ACK fields) for the ACK class and an OMR_ERR_REM_INV error
+//   report for the error controller. The ACK class needs no TX buffer credits, so a refusal
+//   waits only on the ACK output (the MAC) and the error port, never on TX credits.
+// Latency: one cycle from s_ to both outputs.
+// Handshakes: s_ valid/ready (taken only when both output buffers have room; s_ready is
+//   registered); m_hd and m_err valid/ready from skid buffers.
+`include "omr_defs.vh"
+
+module omr_resp_rfq #(
+    parameter integer QID_W = 15
+) (
+    input  wire                  clk,          // clock
+    input  wire                  rst,          // synchronous reset, active high
+    // refusals from the table
+    input  wire                  s_valid,      // refusal offered
+    output wire                  s_ready,      // taken
+    input  wire [     QID_W-1:0] s_qid,        // queue
+    input  wire [          23:0] s_psn,        // PSN of the refused Read
+    input  wire [          23:0] s_msn,        // responder MSN
+    input  wire [         143:0] s_cxa,        // ACK addressing fields
+    // NAK descriptor, to the ACK output
+    output wire                  m_hd_valid,   // descriptor offered
+    input  wire                  m_hd_ready,   // taken
+    output wire [ `OMR_HD_W-1:0] m_hd_desc,    // header descriptor, no payload
+    // error report
+    output wire                  m_err_valid,  // report offered
+    input  wire                  m_err_ready,  // taken
+    output wire [     QID_W-1:0] m_err_qid,    // queue
+    output wire [`OMR_ERR_W-1:0] m_err_code    // OMR_ERR_REM_INV
+);
+
+  generate
+    if (QID_W < 1 || QID_W > `OMR_QIDF_W) begin : g_bad_qid_w
+      $error("omr_resp_rfq: QID_W must be 1 to OMR_QIDF_W");
+    end
+  endgenerate
+
+  wire                 hd_ready;
+  wire                 err_ready;
+  wire                 take;
+  wire [         23:0] rqpn = s_cxa[112+:24];
+  reg  [`OMR_TH_W-1:0] th;
+  reg  [`OMR_HD_W-1:0] hd;
+
+  assign s_ready = hd_ready && err_ready;
+  assign take    = s_valid && s_ready;
+
+  // Transport header of a NAK: opcode ACK, destination QPN, PSN, MSN and syndrome.
+  always @* begin
+    th                        = {`OMR_TH_W{1'b0}};
+    th[8*`OMR_TH_OPCODE+:8]   = `OMR_OPC_ACK;
+    th[8*`OMR_TH_DQPN+:8]     = rqpn[23:16];
+    th[8*(`OMR_TH_DQPN+1)+:8] = rqpn[15:8];
+    th[8*(`OMR_TH_DQPN+2)+:8] = rqpn[7:0];
+    th[8*`OMR_TH_PSN+:8]      = s_psn[23:16];
+    th[8*(`OMR_TH_PSN+1)+:8]  = s_psn[15:8];
+    th[8*(`OMR_TH_PSN+2)+:8]  = s_psn[7:0];
+    th[8*`OMR_TH_MSN+:8]      = s_msn[23:16];
+    th[8*(`OMR_TH_MSN+1)+:8]  = s_msn[15:8];
+    th[8*(`OMR_TH_MSN+2)+:8]  = s_msn[7:0];
+    th[8*`OMR_TH_SYNDROME+:8] = `OMR_SYN_NAK_INV;
+  end
+
+  // Header descriptor: addressing from the ACK fields (TOS, remote QPN, UDP source port,
+  // remote IP and MAC, VLAN), no payload.
+  always @* begin
+    hd                           = {`OMR_HD_W{1'b0}};
+    hd[`OMR_HD_TH+:`OMR_TH_W]    = th;
+    hd[`OMR_HD_DMAC+:48]         = s_cxa[16+:48];
+    hd[`OMR_HD_DIP+:32]          = s_cxa[64+:32];
+    hd[`OMR_HD_SPORT+:16]        = s_cxa[96+:16];
+    hd[`OMR_HD_TOS+:8]           = s_cxa[136+:8];
+    // 802.1Q tag control: PCP in [15:13], DEI zero, VID in [11:0].
+    hd[`OMR_HD_VTCI+:16]         = {s_cxa[0+:3], 1'b0, s_cxa[3+:12]};
+    hd[`OMR_HD_VLAN]             = s_cxa[15];
+    hd[`OMR_HD_RAW]              = 1'b0;
+    hd[`OMR_HD_PAYLEN+:13]       = 13'd0;
+    hd[`OMR_HD_QID+:`OMR_QIDF_W] = {{(`OMR_QIDF_W - QID_W) {1'b0}}, s_qid};
+  end
+
+  omr_skid_buf #(
+      .WIDTH(`OMR_HD_W)
+  ) u_hd_buf (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(take),
+      .s_ready(hd_ready),
+      .s_data (hd),
+      .m_valid(m_hd_valid),
+      .m_ready(m_hd_ready),
+      .m_data (m_hd_desc)
+  );
+
+  omr_skid_buf #(
+      .WIDTH(QID_W)
+  ) u_err_buf (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(take),
+      .s_ready(err_ready),
+      .s_data (s_qid),
+      .m_valid(m_err_valid),
+      .m_ready(m_err_ready),
+      .m_data (m_err_qid)
+  );
+
+  assign m_err_code = `OMR_ERR_REM_INV;
+
+endmodule

@@ -109,7 +109,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   EPSN advance over the received run); RDMA Read: the read-request table (256 entries, 16 at
   boot-25g; per-queue depth in the context), the read-response generator (round robin over
   queues, one packet per cycle within a Read, TX credits), duplicate Read replay from its PSN,
-  NAK invalid for a full table or depth, NAK access for a refused rkey.
+  NAK invalid for a full table or depth (on the ACK class, so it never waits on TX), NAK access
+  for a refused rkey, PD, bounds or rights (decided when the Read is accepted, in order with the
+  queue's other packets, so nothing behind a refused Read is placed).
 - Requester retransmission: window records per QP, cumulative ACK retirement with CQEs,
   Go-Back-N rewind on NAK sequence, completion index kept at the oldest unfinished WQE, a
   retransmit timer wheel (1,024 slots at enclosure-100g, 64 at boot-25g; linked lists in RAM,
