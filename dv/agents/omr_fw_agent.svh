@@ -459,6 +459,123 @@ class omr_fw_agent extends omr_component;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Observability counters (Observability chapter, Registers: SEL0..63, SNAPSHOT, SNAP0..63)
+  // ---------------------------------------------------------------------------------------
+  // Counter i counts event number ev (16 * unit + bit, Register map, Unit blocks).
+  task ctr_select(int unsigned i, int unsigned ev);
+    wr(`OMR_RB_OBS | 24'(12'(4 * i)), 32'(ev & 8'hFF));
+  endtask
+
+  // One write of SNAPSHOT: all 64 counters copied to their snapshots and cleared.
+  task ctr_snapshot();
+    wr(`OMR_RB_OBS | 24'h100, 32'h1);
+  endtask
+
+  // Counter i's snapshot, 48 bits from its two words.
+  task ctr_read(int unsigned i, output longint unsigned v);
+    bit [31:0] lo;
+    bit [31:0] hi;
+    rd(`OMR_RB_OBS | 24'(12'h200 + 12'(8 * i)), lo);
+    rd(`OMR_RB_OBS | 24'(12'h204 + 12'(8 * i)), hi);
+    v = {16'h0, hi[15:0], lo};
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Event ring status (Completion unit chapter, Registers: EQ_STATUS, W1C)
+  // ---------------------------------------------------------------------------------------
+  task eq_status(output bit [31:0] st);
+    rd(`OMR_RB_CQ | 24'h094, st);
+  endtask
+
+  task eq_status_clear(bit [31:0] bits);
+    wr(`OMR_RB_CQ | 24'h094, bits);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Debug reads of the descriptor cache and the key unit (their chapters, Registers)
+  // ---------------------------------------------------------------------------------------
+  // Descriptor cache: DBG_CMD (cell, slot, array), then DBG_STATUS polled until the result is
+  // held ([1] set, [0] clear) or `limit` cycles passed; then DBG_OWN, DBG_WIN, DBG_FEND and the
+  // 16 words of DBG_DATA. cycles: from the DBG_CMD write's completion to the completion of the
+  // status read that showed the result (AXI4-Lite access time included). ok is 0 on a
+  // time-out.
+  task desc_dbg_read(bit rq, int unsigned cell_i, int unsigned slot, int unsigned limit,
+                     output bit [31:0] own, output bit [31:0] win, output bit [31:0] fend,
+                     output byte unsigned blk[$], output int unsigned cycles, output bit ok);
+    bit              [31:0] st;
+    bit              [31:0] w;
+    longint unsigned        t0;
+    wr(`OMR_RB_DESC | 24'h010, {rq, 7'h0, 8'(slot), 16'(cell_i)});
+    t0 = core.cycle;
+    do begin
+      rd(`OMR_RB_DESC | 24'h014, st);
+      cycles = int'(core.cycle - t0);
+    end while (!(st[1] && !st[0]) && cycles < limit);
+    ok = st[1] && !st[0];
+    rd(`OMR_RB_DESC | 24'h018, own);
+    rd(`OMR_RB_DESC | 24'h01C, win);
+    rd(`OMR_RB_DESC | 24'h020, fend);
+    blk.delete();
+    for (int i = 0; i < 16; i++) begin
+      rd(`OMR_RB_DESC | 24'(12'h040 + 12'(4 * i)), w);
+      for (int k = 0; k < 4; k++) blk.push_back(w[8*k+:8]);
+    end
+  endtask
+
+  // Key unit: CMD 4 (key cache slot) or 5 (page cache slot) on slot ARG, then DBG_STATUS
+  // polled until [0] (data valid) is set and [1] (read pending) clear, or `limit` cycles passed; then the seven DBG_DATA
+  // words, least significant first. cycles as for desc_dbg_read.
+  task ktu_dbg_read(bit page, int unsigned slot, int unsigned limit, output bit [223:0] d,
+                    output int unsigned cycles, output bit ok);
+    bit              [31:0] st;
+    bit              [31:0] w;
+    longint unsigned        t0;
+    wr(`OMR_RB_KTU | 24'h004, 32'(slot & 24'hFF_FFFF));
+    wr(`OMR_RB_KTU | 24'h000, page ? 32'd5 : 32'd4);
+    t0 = core.cycle;
+    do begin
+      rd(`OMR_RB_KTU | 24'h00C, st);
+      cycles = int'(core.cycle - t0);
+    end while (!(st[0] && !st[1]) && cycles < limit);
+    ok = st[0] && !st[1];
+    for (int i = 0; i < 7; i++) begin
+      rd(`OMR_RB_KTU | 24'(12'h010 + 12'(4 * i)), w);
+      d[32*i+:32] = w;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Debug window (Observability chapter, Debug window and Registers: DBG_TARGET, DBG_INDEX,
+  // DBG_CMD, DBG_STATUS, DBG_INFO, DBG_DATA)
+  // ---------------------------------------------------------------------------------------
+  // One read of `target` at `index`: DBG_STATUS polled until busy ([0]) clears or `limit`
+  // cycles passed, then DBG_INFO and the 32 words of DBG_DATA. busy_after: cycles from the
+  // DBG_CMD write's completion to the issue of the last status read that still saw busy (0
+  // when none did): the answer came later than that, so a value above a wait bound proves the
+  // bound missed. ok is 0 on a time-out.
+  task win_read(int unsigned target, int unsigned index, int unsigned limit,
+                output bit [31:0] data[32], output bit [31:0] info, output bit [31:0] status,
+                output int unsigned busy_after, output bit ok);
+    bit              [31:0] st;
+    longint unsigned        t0;
+    longint unsigned        a;
+    wr(`OMR_RB_OBS | 24'h500, 32'(target & 3'h7));
+    wr(`OMR_RB_OBS | 24'h504, 32'(index & 24'hFF_FFFF));
+    wr(`OMR_RB_OBS | 24'h508, 32'h1);
+    t0         = core.cycle;
+    busy_after = 0;
+    do begin
+      a = core.cycle;
+      rd(`OMR_RB_OBS | 24'h50C, st);
+      if (st[0]) busy_after = int'(a - t0);
+    end while (st[0] && core.cycle - t0 < longint'(limit));
+    ok     = !st[0];
+    status = st;
+    rd(`OMR_RB_OBS | 24'h510, info);
+    for (int i = 0; i < 32; i++) rd(`OMR_RB_OBS | 24'(12'h580 + 12'(4 * i)), data[i]);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Diagnosis
   // ---------------------------------------------------------------------------------------
   // The firmware structure an address belongs to, for traffic summaries.

@@ -8,7 +8,8 @@
 //   * the phase bits of every polled CQ ring (slot by slot, from the number of CQEs polled:
 //     1 on the first pass, flipped on every wrap, untouched slots still zero);
 //   * the contents of every unpolled CQ ring with the model's;
-//   * the async event ring of each instance, as a multiset, with the model's events.
+//   * the async event ring of each instance, as a multiset, with the model's events (a slot
+//     whose entry write the test made fail must stay unwritten, eq_lost).
 // Every AXI4 write burst is also checked as it is applied: a byte the model tracks is written
 // only if it is payload, and then with its final value; other bytes only inside the context
 // table, a CQ ring or the event ring. A Read's successful CQE is also checked against memory
@@ -61,6 +62,26 @@ class omr_ref_scoreboard extends omr_component;
     eq_base[node] = base;
     eq_log[node]  = log_n;
     eq_set[node]  = 1'b1;
+  endfunction
+
+  // Event ring slots whose entry write the test made fail, with the event the model predicted
+  // for each (Completion unit, Async event ring: a failed entry write is lost and the ring's
+  // producer index has moved past it). At the end such a slot must still hold the zeros the
+  // ring was set up with, it does not end the first-pass scan, and its event is taken off the
+  // expected ones (it must be among them).
+  int unsigned      eq_lost_slot[2][$];
+  omr_ref_exp_event eq_lost_ev  [2][$];
+
+  function void eq_lost(int node, int unsigned slot, bit [7:0] typ, bit [7:0] syn, bit [31:0] ident,
+                        string what);
+    omr_ref_exp_event ev = new(node, typ, syn, ident, what);
+    eq_lost_slot[node].push_back(slot);
+    eq_lost_ev[node].push_back(ev);
+  endfunction
+
+  protected function bit is_eq_lost(int node, int unsigned slot);
+    foreach (eq_lost_slot[node][k]) if (eq_lost_slot[node][k] == slot) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Starts polling a CQ of a node; every CQE found goes to the comparison.
@@ -726,7 +747,33 @@ class omr_ref_scoreboard extends omr_component;
       return;
     end
     size = 1 << eq_log[node];
+    foreach (eq_lost_slot[node][k]) begin
+      bit zero = 1'b1;
+      env.node[node].mem.read_bytes(eq_base[node] + 64'(eq_lost_slot[node][k]) * `OMR_AEV_BYTES,
+                                    `OMR_AEV_BYTES, b);
+      foreach (b[j]) if (b[j] != 8'h00) zero = 1'b0;
+      void'(check(zero, $sformatf(
+                  "%s event ring slot %0d, whose entry write failed, never written",
+                  (node == 0) ? "A" : "B",
+                  eq_lost_slot[node][k]
+                  )));
+      found = 1'b0;
+      foreach (exp[j]) begin
+        if (exp[j].same(
+                eq_lost_ev[node][k].typ, eq_lost_ev[node][k].syn, eq_lost_ev[node][k].ident
+            )) begin
+          exp.delete(j);
+          found = 1'b1;
+          break;
+        end
+      end
+      void'(check(found, {
+                  "the event of a failed entry write is one the model predicts: ",
+                  eq_lost_ev[node][k].convert2string()
+                  }));
+    end
     for (int unsigned i = 0; i < size; i++) begin
+      if (is_eq_lost(node, i)) continue;
       env.node[node].mem.read_bytes(eq_base[node] + 64'(i) * `OMR_AEV_BYTES, `OMR_AEV_BYTES, b);
       if (b[`OMR_AEV_PHASE_BYTE][7] != 1'b1) break;  // first pass only: phase 1
       n_events++;
