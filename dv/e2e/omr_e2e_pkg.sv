@@ -56,6 +56,11 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_rd_req.svh"
   `include "e2e/omr_e2e_trace.svh"
   `include "e2e/omr_e2e_sched_step.svh"
+  `include "e2e/omr_e2e_err_evq.svh"
+  `include "e2e/omr_e2e_err_counters.svh"
+  `include "e2e/omr_e2e_dbg_desc.svh"
+  `include "e2e/omr_e2e_dbg_key.svh"
+  `include "e2e/omr_e2e_dbg_wheel.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -248,6 +253,26 @@ package omr_e2e_pkg;
       "sched_step": begin
         t_sched_step = new(name, env);
         return t_sched_step;
+      end
+      "err_evq": begin
+        omr_e2e_err_evq t_err_evq = new(name, env);
+        return t_err_evq;
+      end
+      "err_counters": begin
+        omr_e2e_err_counters t_err_counters = new(name, env);
+        return t_err_counters;
+      end
+      "dbg_desc": begin
+        omr_e2e_dbg_desc t_dbg_desc = new(name, env);
+        return t_dbg_desc;
+      end
+      "dbg_key": begin
+        omr_e2e_dbg_key t_dbg_key = new(name, env);
+        return t_dbg_key;
+      end
+      "dbg_wheel": begin
+        omr_e2e_dbg_wheel t_dbg_wheel = new(name, env);
+        return t_dbg_wheel;
       end
       default: return null;
     endcase
