@@ -239,7 +239,18 @@ Unit register blocks
    class and enable, ``QT_CMD`` 1, then read back through ``QT_CMD`` 0 and ``QT_RESULT``), the CQ
    table (*Completion unit*, Registers: staging registers, ``CQ_CMD`` CREATE, then READ to check
    the entry) and the RX parser's counters (*RX parser*, Register block: ``DROP_r`` by reason
-   name, ``PASS_REQ``, ``PASS_ACK``, ``PASS_RAW``, ``LOG_COUNT``).
+   name, ``PASS_REQ``, ``PASS_ACK``, ``PASS_RAW``, ``LOG_COUNT``). It also reads and writes
+   four more: the observability counters (*Observability*, Registers: ``ctr_select(i, ev)``
+   writes ``SEL<i>``, ``ctr_snapshot`` writes ``SNAPSHOT``, ``ctr_read(i, v)`` reads the 48 bits
+   of ``SNAP<i>``), the event ring status (*Completion unit*, Registers: ``eq_status``,
+   ``eq_status_clear`` for the W1C ``EQ_STATUS``), the descriptor cache's debug read
+   (*Descriptor cache*, Registers: ``desc_dbg_read(rq, cell, slot, limit, ...)`` writes
+   ``DBG_CMD``, polls ``DBG_STATUS`` until the result is held, then reads ``DBG_OWN``,
+   ``DBG_WIN``, ``DBG_FEND`` and the 16 words of ``DBG_DATA``) and the key unit's
+   (*Key and translation unit*, Registers: ``ktu_dbg_read(page, slot, limit, ...)`` writes
+   ``ARG`` and ``CMD`` 4 or 5, polls ``DBG_STATUS[0]``, reads the seven ``DBG_DATA`` words);
+   both debug reads return the cycles from the command write's completion to the status read
+   that showed the result.
 
 Environment (``dv/tb``)
 -----------------------
@@ -392,6 +403,71 @@ Test lines (``dv/e2e/tests.txt``)
    holds each one-packet Write's ACK and releases it, from the retransmission probe's deadline
    and tick cycles, so that it reaches the unit in the cycle the wheel offers the expiry; the
    probe's count of such cycles is printed and must be above zero.
+
+``omr_e2e_err_evq`` (``+test=err_evq``), ``omr_e2e_err_counters`` (``+test=err_counters``)
+   Error tests on ``omr_e2e_err_base`` (*Reference model, scoreboard and coverage*, End-to-end
+   tests), each file's header giving its steps. ``err_evq`` (``rc_err_evq_wr_*``, ``+resp=slverr``
+   or ``decerr``): the first write of A's event ring slot 0 is answered with the error; a
+   descriptor fetch error on one connection raises the QP error event whose write fails, one
+   on a second connection raises the next. Checks from the *Completion unit* chapter (Async
+   event ring; Error sources, event entry write): ``EQ_STATUS[1]`` set and ``[0]`` clear, slot 0
+   never written, the next event in slot 1 (the producer index moved past the lost entry), the
+   ring's vector (``IRQ_STATUS``) not fired for the failed entry and fired for the next,
+   ``EQ_STATUS[1]`` sticky until written with 1, and on A's counters error event 11 once,
+   completion unit event 11 once, event 7 twice and error event 1 twice; the scoreboard skips
+   the lost slot (``eq_lost``: it must stay unwritten and its event is one the model predicted)
+   and checks every other event, the two QPs' errors and flushes, and the 16 background
+   connections' CQEs and data, half of them on A's CQ 0 with the failing QPs and half on CQs 2
+   and 3. ``err_counters`` (``rc_err_counters_*``): 25 counters of both instances on every
+   error source's event (the completion unit's error events 0 to 11, its events 7, 8, 9 and
+   11, key unit events 5 and 6, descriptor cache event 8, responder events 8 and 11,
+   requester retransmission events 3 and 15, DMA engine events 2 and 3); one local protection,
+   remote access, remote invalid, retry-exceeded, descriptor fetch, gather, CQE write and
+   context fill error at once, each on its own connection, then a snapshot checked against the
+   injected counts (exact where the chapters fix the number of reports, a range where they
+   leave it open: the TX frame builder may report the local protection error's marked frame
+   too, and the segmenter's report of a failed context read may reach the error controller;
+   the DMA error events against the memory model's count of bursts it answered with an error)
+   and the error controller's balance (reports taken equal queues to ERROR plus queues broken
+   plus reports dropped); a second round of two errors, counted from zero; a quiet third
+   snapshot of zeros.
+``omr_e2e_dbg_desc`` (``+test=dbg_desc``), ``omr_e2e_dbg_key`` (``+test=dbg_key``)
+   Debug reads under traffic through the units' own register blocks (``rc_dbg_desc_*``,
+   ``rc_dbg_key_*``). ``dbg_desc``: every slot of the SQ cell of each of A's QPs and of the RQ
+   cell of each of B's QPs, read while Writes and Sends of one- and two-block WQEs run; a
+   valid record owned by the queue has a window of at most SLOTS blocks and each cached
+   block equals the block firmware wrote at its index (kept by the test at post time); at
+   least one block per connection compared under traffic. ``dbg_key``: the key cache slot of
+   every region and every page cache slot of both instances during and after Writes from
+   contiguous and paged regions into contiguous and paged regions; a key slot holding a
+   region's key (bits [31:0]) holds its base VA (bits [95:32]), and after the traffic every
+   used key without a slot conflict is in its slot; a valid page slot names a paged region, a
+   page index within it, its own slot (page index XOR key index) and the page list's
+   physical page. The key slot's fields above bit 95 are not checked: the chapter gives their
+   order but not the widths of length, rights and the physical address. Both tests bound
+   each read by 32 cycles from the command write to the status read that shows the result:
+   the chapters say "within a few cycles" and give no figure, so the bound is the tests'
+   reading. With ``+window=1`` (``rc_dbg_desc_win_*``, ``rc_dbg_key_win_*``) the same reads go
+   through the observability block's debug window (*Observability*, Debug window: targets 2 to
+   5, ``win_read`` of the firmware agent), each within that chapter's bound of 24 cycles: a
+   status read issued more than 24 cycles after the command write's completion must not see
+   the window busy (the answer came after that read was issued).
+``omr_e2e_dbg_wheel`` (``+test=dbg_wheel``)
+   Timer-wheel slot and entry reads through the debug window under traffic
+   (``rc_dbg_wheel_*``; *Observability*, Debug window, targets 6 and 7, Reading the wheel).
+   ``+wq`` connections (4) have their ACKs held by link gates, so their requesters keep
+   packets outstanding and their retransmit timers armed (``TIMEOUT`` ``+timeout`` ticks,
+   below ``TIMER_SLOTS``), beside ``+bg`` (8) connections of Writes. Per round and held
+   connection: its context line through the window (``TMR_QUEUED``, ``TMR_DEADLINE``); the
+   slot ``TMR_DEADLINE mod TIMER_SLOTS`` (*Requester retransmission*, Retransmit timer: the
+   slot of a deadline 1 to ``TIMER_SLOTS - 1`` ticks ahead) and its list walked entry by
+   entry, each entry naming itself; the queue's retransmit entry must be in the list unless a
+   second context read shows the deadline changed or the tick count reached it during the
+   walk (then the round is retried); the slot of the current tick reads empty while the tick
+   count stays. Each held connection must be found linked twice. Out-of-range indices
+   (slot ``TIMER_SLOTS``, entry ``2 x NUM_QP``, descriptor cell ``DESC_CELLS``) answer
+   ``DBG_STATUS[2]`` and ``[1]`` with zero data; targets 6 and 7 answer within 8 cycles.
+   Then the gates are released and the scoreboard checks all traffic.
 
 Protocol checkers (``dv/checkers``)
 -----------------------------------

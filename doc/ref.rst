@@ -323,7 +323,11 @@ is missing. ``finish_checks`` (called by the test once traffic has drained) then
   written beyond those polled; for each unpolled CQ, every entry against the model's and the
   slot after the last one unwritten;
 * async events: the entries of each instance's event ring (first pass) as a multiset against
-  the model's events; an entry not predicted and a predicted one missing both fail.
+  the model's events; an entry not predicted and a predicted one missing both fail. A slot
+  the test declares lost (``eq_lost(node, slot, type, syndrome, id)``: it made that entry's
+  write fail, *Completion unit*, Async event ring) must still hold the zeros the ring was set
+  up with, does not end the scan, and its event must be one the model predicted, which is
+  then not looked for in the ring.
 
 While traffic runs, every AXI4 write burst of both instances is checked as it is applied: a
 byte the model tracks may be written only if it is payload, and then only with its final

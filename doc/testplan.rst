@@ -123,9 +123,29 @@ Scheduler freeze and single step       top: rc_sched_step (two classes,       on
                                        dispatch records)
 Debug window reads under traffic       top: rc_dbg_window (context lines      configuration group as written; read
                                        through the observability block's      done within the test's bound of 2,000
-                                       DBG_* registers; descriptor cell and   cycles (the chapter gives none)
-                                       key and page cache slots not yet
-                                       read)
+                                       DBG_* registers; the window's paths    cycles (the chapter gives none)
+                                       to descriptor cells, timer wheel and
+                                       key unit are not built)
+Event ring entry write error           top: rc_err_evq_wr, _decerr (the       EQ_STATUS[1] sticky, slot unwritten,
+                                       first write of an event ring slot      next event in the next slot, vector
+                                       fails, 16 QPs running on the failing   not fired for the lost entry, error
+                                       QPs' CQ and on two others)             event 11 counted
+Error counters per error source        top: rc_err_counters (eight error      every source's event counted as
+                                       sources at once, snapshot, a second    injected; reports taken = queues to
+                                       round from zero, a quiet snapshot)     ERROR + broken + dropped; restart
+                                                                              from zero after SNAPSHOT
+Descriptor cell debug reads under      top: rc_dbg_desc (SQ cells on A, RQ    cached blocks equal firmware's,
+traffic                                cells on B, through the descriptor     window within SLOTS, read held within
+                                       cache's DBG_* registers)               the test's 32 cycles ("a few")
+Key and page cache debug reads under   top: rc_dbg_key (contiguous and        key slot: key and VA of its region;
+traffic                                paged regions, through the key         valid page slot: its key, page and
+                                       unit's CMD 4 and 5 and DBG_DATA)       physical page from the page list
+Debug window: descriptor cells, key    top: rc_dbg_desc_win, rc_dbg_key_win   as the unit-register reads; answer
+and page cache slots                   (targets 2 to 5)                       within the chapter's 24 cycles
+Debug window: timer-wheel slots and    top: rc_dbg_wheel (ACKs held by link   queue linked in its deadline's slot,
+entries                                gates, targets 0, 6 and 7)             entries name themselves, current
+                                                                              slot empty, range refusals, answer
+                                                                              within 8 cycles
 =====================================  =====================================  ======================================
 
 Not planned for Read yet: a responder-depth overflow on one QP (more Reads of one queue than
