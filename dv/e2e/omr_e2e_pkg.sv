@@ -60,6 +60,11 @@ package omr_e2e_pkg;
   // Selective repeat: requester replay and the goodput target
   `include "e2e/omr_e2e_sr_replay.svh"
   `include "e2e/omr_e2e_sr_goodput.svh"
+  `include "e2e/omr_e2e_err_evq.svh"
+  `include "e2e/omr_e2e_err_counters.svh"
+  `include "e2e/omr_e2e_dbg_desc.svh"
+  `include "e2e/omr_e2e_dbg_key.svh"
+  `include "e2e/omr_e2e_dbg_wheel.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -261,6 +266,26 @@ package omr_e2e_pkg;
       "sr_goodput": begin
         omr_e2e_sr_goodput t_sr_goodput = new(name, env);
         return t_sr_goodput;
+      end
+      "err_evq": begin
+        omr_e2e_err_evq t_err_evq = new(name, env);
+        return t_err_evq;
+      end
+      "err_counters": begin
+        omr_e2e_err_counters t_err_counters = new(name, env);
+        return t_err_counters;
+      end
+      "dbg_desc": begin
+        omr_e2e_dbg_desc t_dbg_desc = new(name, env);
+        return t_dbg_desc;
+      end
+      "dbg_key": begin
+        omr_e2e_dbg_key t_dbg_key = new(name, env);
+        return t_dbg_key;
+      end
+      "dbg_wheel": begin
+        omr_e2e_dbg_wheel t_dbg_wheel = new(name, env);
+        return t_dbg_wheel;
       end
       default: return null;
     endcase
