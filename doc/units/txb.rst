@@ -60,12 +60,21 @@ Ingress, one ``omr_txb_ing`` per class
      ``omr_csum16``.
    * Per frame, queues of ``PEND_DEPTH`` entries (8 for payload classes, 4 for ACKs) hold the
      descriptor and first row, the header sum, the CRC result, the payload sum and the
-     finished checksum; the number of frames between frame start and departure is limited to
-     ``PEND_DEPTH``, so none of these queues can overflow (the checker asserts it).
-   * ``omr_txb_fin`` (three stages) adds header, payload and trailer sums into the UDP checksum.
-   * A frame is offered to egress (``m_frm_valid``) when its CRC and checksum are known and, if
-     it has payload, its last row has been written to the buffer (a count of committed frames;
-     rows are written in frame order, so a non-zero count covers the head frame).
+     finished sums. Two counts limit the frames in flight to ``PEND_DEPTH`` each: from frame
+     start to the frame's departure to egress, and from frame start to the departure of its
+     sums (or their drop, for a frame with a gather error); each queue holds at most the
+     frames of one count, so none can overflow (the checker asserts it).
+   * ``omr_txb_fin`` (two stages) adds header, payload and trailer sums into the UDP checksum.
+     The CRC and payload-sum queues in front of it and the result queue behind it are
+     bypassed when empty, so a frame's sums leave two cycles after its CRC.
+   * A frame is offered to egress (``m_frm_valid``: descriptor, first row, IPv4 header
+     checksum, gather error) when its ingress is done and, if it has payload, its last row has
+     been written to the buffer (a count of committed frames; rows are written in frame order,
+     so a non-zero count covers the head frame). Its sums (CRC, UDP checksum, and for a raw
+     frame its patch and IPv4 checksum) follow on ``m_sum``, in the class's frame order, a
+     fixed number of cycles later (the CRC cell's latency plus two after the frame's last CRC
+     beat, or later for a raw frame waiting for ``omr_txb_rawsum``). A frame with a gather
+     error has no ``m_sum`` entry: its sums are dropped at the finisher's output.
 
    The ACK instance has no payload port: its ``PAYLEN`` is forced to zero.
 
@@ -81,6 +90,12 @@ Egress, ``omr_txb_egr`` and ``omr_txb_beat``
      beat job (2 deep), a read job (4 deep) and, for a dropped frame, an error report (2 deep).
    * The read issuer reads the frame's rows into a 4-row FIFO against a row credit (entries
      free minus reads in flight), one row per cycle, and returns the credits.
+   * The beat generator waits at a frame's first beat until that frame's sums are on its
+     class's ``m_sum`` (and, with payload, its first row is in the row FIFO); it writes the
+     UDP checksum field (a raw frame's patch) over the header bytes combinationally in the
+     first beat, and keeps the sums in registers for the later beats (the CRC trailer lies
+     past the first 64 bytes of a transport frame). Setting a frame up (arbitration, S1, the
+     job queues and the first row read, five cycles) overlaps the CRC and checksum latency.
    * The beat generator builds the header (74 or 78 bytes) from the job and the configuration,
      then merges each payload beat with the top of the previous one, shifted by the header
      length modulo the beat width (10 bytes, 14 with the tag), overlays the four CRC bytes at
@@ -153,22 +168,32 @@ The UDP checksum is the ones'-complement sum of three parts: the header part (``
 before the frame), the payload (``omr_csum16``; the payload starts at UDP offset 40, so beat
 lanes match word halves) and the trailer. The trailer follows the payload, so with an odd
 payload length its bytes sit at odd offsets and its sum is byte-swapped. The result is
-inverted; zero is sent as 0xFFFF. Each stage holds at most two additions of up to 21 bits.
+inverted; zero is sent as 0xFFFF. The finisher's first stage adds the four 16-bit words
+(header part, payload sum, the two trailer words, byte-swapped for an odd payload length) in one
+carry-save level and one 18-bit add; its second folds the carries (two 16-bit adds) and
+inverts. Each stage holds at most two additions of up to 18 bits.
 
 Arbitration and ordering
 ------------------------
 
 Frames leave whole, ACK first, then read responses, then requests, each class in order. A frame
-competes only once it is complete (CRC, checksums, payload in the buffer), so a frame whose
-payload is still arriving never holds up another class. Requests can wait behind a steady
-stream of ACKs and responses; that is the ordering the architecture asks for. Beat jobs are
-queued ahead, so the next frame's first beat follows the previous frame's last beat.
+competes once its ingress is done and all its payload is in the buffer, so a frame whose payload
+is still arriving never holds up another class. Its CRC and checksums are then still in the
+pipeline (at most the CRC cell's latency plus two cycles, with no stall in between, or the raw
+checksum cell's latency for a raw frame that asks for offload), and the beat generator waits
+for them at its first beat. Hazard: a frame of a higher class that becomes eligible during that
+wait waits for the granted frame (the wait plus its beats) and for any job queued ahead of it;
+the wait is a fixed pipeline latency, never payload arrival, so an ACK never waits behind
+request data. Requests can wait behind a steady stream of ACKs and responses; that is the
+ordering the architecture asks for. Beat jobs are queued ahead, so the next frame's first beat
+follows the previous frame's last beat.
 
 Gather errors
 -------------
 
 A gather error (``err`` on the last payload beat) marks the frame. It still completes ingress
-(its rows are written), and at arbitration it is dropped: no beat enters the TX FIFO, its rows
+(its rows are written), its sums are dropped at the finisher's output, and at arbitration it is
+dropped: no beat enters the TX FIFO, its rows
 are skipped, its credits are returned and ``(qid, OMR_ERR_AXI_GATHER)`` is queued on ``m_err``.
 A frame therefore never needs ``tuser``; only a reset of one side of the TX FIFO cuts a frame.
 
@@ -206,10 +231,11 @@ next, and sums the masked bytes with an ``omr_csum16`` (four stages); the L4 hea
 pseudo-header sum minus that sum (ones'-complement subtraction). The payload checksum cell
 already sums the whole frame; ``omr_txb_fin`` adds it to the header part (with no trailer), so
 the L4 checksum is ready a few cycles after the frame's last payload beat, as a transport
-frame's UDP checksum is. The ingress replaces TOS bits [7:4] of the frame's descriptor
-(``OMR_HD_RPATCH``: tagged, TCP, write L4, write IPv4) and carries the IPv4 checksum with the
-frame; ``omr_txb_beat`` overlays the two fields on the first 64 bytes as the frame leaves. A
-raw frame that asks for no checksum takes none of this path.
+frame's UDP checksum is. The ingress carries the patch bits (tagged, TCP, write L4, write IPv4,
+the layout of ``OMR_HD_RPATCH``) and the IPv4 checksum with the frame's sums on ``m_sum``;
+``omr_txb_beat`` overlays the two fields on the first 64 bytes as the frame leaves, by the same
+logic that writes a transport frame's UDP checksum. A raw frame that asks for no checksum takes
+none of this path.
 
 Events
 ------

@@ -1,9 +1,10 @@
 // omr_txb_ing_chk: bound checker of omr_txb_ing (one TX frame builder ingress class).
-// Frames in flight stay within PEND_DEPTH; none of the per-frame queues is written while full
+// Frames in flight (both counts: up to m_frm and up to m_sum or the drop of a gather-error
+// frame's sums) stay within PEND_DEPTH; none of the per-frame queues is written while full
 // (they are sized for every frame in flight); the commit count never underflows and a frame
 // with rows leaves only when committed; payload is taken only in the payload phase; the flush
 // phase exists only at 512 bits; the header-only class never takes payload or writes rows;
-// m_frm, m_wr and s_hd hold rules.
+// m_frm, m_sum, m_wr and s_hd hold rules.
 `include "omr_defs.vh"
 
 module omr_txb_ing_chk #(
@@ -18,6 +19,7 @@ module omr_txb_ing_chk #(
     input logic                            rst,
     input logic [                     1:0] phase_reg,
     input logic [$clog2(PEND_DEPTH+1)-1:0] inflight_reg,
+    input logic [$clog2(PEND_DEPTH+1)-1:0] sumfl_reg,
     input logic [$clog2(PEND_DEPTH+1)-1:0] commit_cnt,
     input logic                            frame_done,
     input logic                            frame_load,
@@ -42,7 +44,13 @@ module omr_txb_ing_chk #(
     input logic [           `OMR_HD_W-1:0] m_frm_desc,
     input logic [              ROW_AW-1:0] m_frm_row,
     input logic                            m_frm_err,
-    input logic [                    31:0] m_frm_crc
+    input logic [                    15:0] m_frm_ip_csum,
+    input logic                            m_sum_valid,
+    input logic                            m_sum_ready,
+    input logic [                    15:0] m_sum_udp_csum,
+    input logic [                    31:0] m_sum_crc,
+    input logic [                    15:0] m_sum_raw_ip,
+    input logic [                     3:0] m_sum_raw_patch
 );
 
   localparam logic [1:0] PH_PAY = 2'd2;
@@ -52,8 +60,13 @@ module omr_txb_ing_chk #(
   assert property (@(posedge clk) disable iff (rst) 32'(inflight_reg) <= PEND_DEPTH)
   else $error("omr_txb_ing_chk: %0d frames in flight above PEND_DEPTH", inflight_reg);
 
+  a_sumfl_max :
+  assert property (@(posedge clk) disable iff (rst) 32'(sumfl_reg) <= PEND_DEPTH)
+  else $error("omr_txb_ing_chk: %0d frames without their sums taken, above PEND_DEPTH", sumfl_reg);
+
   a_load_room :
-  assert property (@(posedge clk) disable iff (rst) frame_load |-> 32'(inflight_reg) < PEND_DEPTH)
+  assert property (@(posedge clk) disable iff (rst) frame_load |->
+      32'(inflight_reg) < PEND_DEPTH && 32'(sumfl_reg) < PEND_DEPTH)
   else $error("omr_txb_ing_chk: frame started without room");
 
   a_pendq_room :
@@ -107,9 +120,16 @@ module omr_txb_ing_chk #(
   a_frm_hold :
   assert property (@(posedge clk) disable iff (rst) m_frm_valid && !m_frm_ready |=>
       m_frm_valid && $stable(
-      {m_frm_desc, m_frm_row, m_frm_err, m_frm_crc}
+      {m_frm_desc, m_frm_row, m_frm_err, m_frm_ip_csum}
   ))
   else $error("omr_txb_ing_chk: finished frame dropped or changed before it was taken");
+
+  a_sum_hold :
+  assert property (@(posedge clk) disable iff (rst) m_sum_valid && !m_sum_ready |=>
+      m_sum_valid && $stable(
+      {m_sum_udp_csum, m_sum_crc, m_sum_raw_ip, m_sum_raw_patch}
+  ))
+  else $error("omr_txb_ing_chk: a frame's sums dropped or changed before they were taken");
 
   a_frm_row_range :
   assert property (@(posedge clk) disable iff (rst) m_frm_valid && PAYLOAD == 1 &&
@@ -130,33 +150,40 @@ bind omr_txb_ing omr_txb_ing_chk #(
     .ROW_NUM   (ROW_NUM),
     .PEND_DEPTH(PEND_DEPTH)
 ) u_omr_txb_ing_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .phase_reg    (phase_reg),
-    .inflight_reg (inflight_reg),
-    .commit_cnt   (commit_cnt),
-    .frame_done   (frame_done),
-    .frame_load   (frame_load),
-    .frm_pop      (frm_pop),
-    .pend_has_rows(pend_has_rows),
-    .pend_s_ready (pend_s_ready),
-    .finq_s_ready (finq_s_ready),
-    .crc_out_valid(crc_out_valid),
-    .crcq_s_ready (crcq_s_ready),
-    .fin_out_valid(fin_out_valid),
-    .outq_s_ready (outq_s_ready),
-    .psq_push     (psq_push),
-    .psq_room     (psq_room),
-    .s_data_valid (s_data_valid),
-    .s_data_ready (s_data_ready),
-    .m_wr_valid   (m_wr_valid),
-    .m_wr_ready   (m_wr_ready),
-    .m_wr_addr    (m_wr_addr),
-    .m_wr_mask    (m_wr_mask),
-    .m_frm_valid  (m_frm_valid),
-    .m_frm_ready  (m_frm_ready),
-    .m_frm_desc   (m_frm_desc),
-    .m_frm_row    (m_frm_row),
-    .m_frm_err    (m_frm_err),
-    .m_frm_crc    (m_frm_crc)
+    .clk            (clk),
+    .rst            (rst),
+    .phase_reg      (phase_reg),
+    .inflight_reg   (inflight_reg),
+    .sumfl_reg      (sumfl_reg),
+    .commit_cnt     (commit_cnt),
+    .frame_done     (frame_done),
+    .frame_load     (frame_load),
+    .frm_pop        (frm_pop),
+    .pend_has_rows  (pend_has_rows),
+    .pend_s_ready   (pend_s_ready),
+    .finq_s_ready   (finq_s_ready),
+    .crc_out_valid  (crc_out_valid),
+    .crcq_s_ready   (crcq_s_ready),
+    .fin_out_valid  (fin_out_valid),
+    .outq_s_ready   (outq_s_ready),
+    .psq_push       (psq_push),
+    .psq_room       (psq_room),
+    .s_data_valid   (s_data_valid),
+    .s_data_ready   (s_data_ready),
+    .m_wr_valid     (m_wr_valid),
+    .m_wr_ready     (m_wr_ready),
+    .m_wr_addr      (m_wr_addr),
+    .m_wr_mask      (m_wr_mask),
+    .m_frm_valid    (m_frm_valid),
+    .m_frm_ready    (m_frm_ready),
+    .m_frm_desc     (m_frm_desc),
+    .m_frm_row      (m_frm_row),
+    .m_frm_err      (m_frm_err),
+    .m_frm_ip_csum  (m_frm_ip_csum),
+    .m_sum_valid    (m_sum_valid),
+    .m_sum_ready    (m_sum_ready),
+    .m_sum_udp_csum (m_sum_udp_csum),
+    .m_sum_crc      (m_sum_crc),
+    .m_sum_raw_ip   (m_sum_raw_ip),
+    .m_sum_raw_patch(m_sum_raw_patch)
 );

@@ -5,10 +5,13 @@
 //   is stored in one single-port buffer of double-width rows holding one ring per payload
 //   class; the senders reserve space with credits of 64-byte blocks, returned on m_*cr_*.
 //   Whole frames are sent ACK first, then read responses, then requests, each only when all
-//   its payload is stored; a frame with a gather error is dropped and reported on m_err.
-// Latency: last payload beat to first beat into the TX FIFO about the CRC latency plus 10
-//   core cycles; the TX FIFO streams (cut-through): a beat reaches mac_clk about STAGES + 2
-//   mac_clk cycles after it is written.
+//   its payload is stored; the frame is set up for egress while its CRC and UDP checksum are
+//   finished, and its first beat leaves when they are known. A frame with a gather error is
+//   dropped and reported on m_err.
+// Latency: last CRC beat to first beat into the TX FIFO the CRC cell's latency plus 3 core
+//   cycles (2 for the checksum finisher, 1 for the beat generator's output register) when
+//   the frame's setup (5 cycles from its last row write) is done by then; the TX FIFO streams
+//   (cut-through): a beat reaches mac_clk about STAGES + 2 mac_clk cycles after it is written.
 // Handshakes: every s_/m_ channel is valid/ready except the credit returns (pulses) and the
 //   MAC port (AXI4-Stream on mac_clk). Initial credits: REQ_CREDITS and RSP_CREDITS blocks,
 //   also driven as constants on reqcr_init and rspcr_init.
@@ -151,8 +154,12 @@ module omr_txb #(
   wire [   3*ROW_AW-1:0] frm_row;
   wire [            2:0] frm_err;
   wire [           47:0] frm_ip_csum;
-  wire [           47:0] frm_udp_csum;
-  wire [           95:0] frm_crc;
+  wire [            2:0] sum_valid;
+  wire [            2:0] sum_ready;
+  wire [           47:0] sum_udp_csum;
+  wire [           95:0] sum_crc;
+  wire [           47:0] sum_raw_ip;
+  wire [           11:0] sum_raw_patch;
   wire                   rsp_wr_valid;
   wire                   rsp_wr_ready;
   wire [     ROW_AW-1:0] rsp_wr_addr;
@@ -178,35 +185,39 @@ module omr_txb #(
       .ROW_NUM   (REQ_ROWS),
       .PEND_DEPTH(PEND_ACK)
   ) u_ing_ack (
-      .clk           (clk),
-      .rst           (rst),
-      .s_hd_valid    (s_ackhd_valid),
-      .s_hd_ready    (s_ackhd_ready),
-      .s_hd_desc     (s_ackhd_desc),
-      .s_data_valid  (1'b0),
-      .s_data_ready  (),
-      .s_data        ({DATA_W{1'b0}}),
-      .s_keep        ({KEEP_W{1'b0}}),
-      .s_last        (1'b0),
-      .s_err         (1'b0),
-      .cfg_local_ip  (cfg_local_ip),
-      .cfg_udp_port  (cfg_udp_port),
-      .cfg_ttl       (cfg_ttl),
-      .m_wr_valid    (),
-      .m_wr_ready    (1'b0),
-      .m_wr_addr     (),
-      .m_wr_data     (),
-      .m_wr_mask     (),
-      .m_frm_valid   (frm_valid[0]),
-      .m_frm_ready   (frm_ready[0]),
-      .m_frm_desc    (frm_desc[0+:`OMR_HD_W]),
-      .m_frm_row     (frm_row[0+:ROW_AW]),
-      .m_frm_err     (frm_err[0]),
-      .m_frm_ip_csum (frm_ip_csum[0+:16]),
-      .m_frm_udp_csum(frm_udp_csum[0+:16]),
-      .m_frm_crc     (frm_crc[0+:32]),
-      .frm_in_done   (),
-      .ev_beat       ()
+      .clk            (clk),
+      .rst            (rst),
+      .s_hd_valid     (s_ackhd_valid),
+      .s_hd_ready     (s_ackhd_ready),
+      .s_hd_desc      (s_ackhd_desc),
+      .s_data_valid   (1'b0),
+      .s_data_ready   (),
+      .s_data         ({DATA_W{1'b0}}),
+      .s_keep         ({KEEP_W{1'b0}}),
+      .s_last         (1'b0),
+      .s_err          (1'b0),
+      .cfg_local_ip   (cfg_local_ip),
+      .cfg_udp_port   (cfg_udp_port),
+      .cfg_ttl        (cfg_ttl),
+      .m_wr_valid     (),
+      .m_wr_ready     (1'b0),
+      .m_wr_addr      (),
+      .m_wr_data      (),
+      .m_wr_mask      (),
+      .m_frm_valid    (frm_valid[0]),
+      .m_frm_ready    (frm_ready[0]),
+      .m_frm_desc     (frm_desc[0+:`OMR_HD_W]),
+      .m_frm_row      (frm_row[0+:ROW_AW]),
+      .m_frm_err      (frm_err[0]),
+      .m_frm_ip_csum  (frm_ip_csum[0+:16]),
+      .m_sum_valid    (sum_valid[0]),
+      .m_sum_ready    (sum_ready[0]),
+      .m_sum_udp_csum (sum_udp_csum[0+:16]),
+      .m_sum_crc      (sum_crc[0+:32]),
+      .m_sum_raw_ip   (sum_raw_ip[0+:16]),
+      .m_sum_raw_patch(sum_raw_patch[0+:4]),
+      .frm_in_done    (),
+      .ev_beat        ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -218,35 +229,39 @@ module omr_txb #(
       .ROW_NUM   (RSP_ROWS),
       .PEND_DEPTH(PEND_PAY)
   ) u_ing_rsp (
-      .clk           (clk),
-      .rst           (rst),
-      .s_hd_valid    (s_rsphd_valid),
-      .s_hd_ready    (s_rsphd_ready),
-      .s_hd_desc     (s_rsphd_desc),
-      .s_data_valid  (s_grsp_data_valid),
-      .s_data_ready  (s_grsp_data_ready),
-      .s_data        (s_grsp_data_data),
-      .s_keep        (s_grsp_data_keep),
-      .s_last        (s_grsp_data_last),
-      .s_err         (s_grsp_data_err),
-      .cfg_local_ip  (cfg_local_ip),
-      .cfg_udp_port  (cfg_udp_port),
-      .cfg_ttl       (cfg_ttl),
-      .m_wr_valid    (rsp_wr_valid),
-      .m_wr_ready    (rsp_wr_ready),
-      .m_wr_addr     (rsp_wr_addr),
-      .m_wr_data     (rsp_wr_data),
-      .m_wr_mask     (rsp_wr_mask),
-      .m_frm_valid   (frm_valid[1]),
-      .m_frm_ready   (frm_ready[1]),
-      .m_frm_desc    (frm_desc[`OMR_HD_W+:`OMR_HD_W]),
-      .m_frm_row     (frm_row[ROW_AW+:ROW_AW]),
-      .m_frm_err     (frm_err[1]),
-      .m_frm_ip_csum (frm_ip_csum[16+:16]),
-      .m_frm_udp_csum(frm_udp_csum[16+:16]),
-      .m_frm_crc     (frm_crc[32+:32]),
-      .frm_in_done   (rsp_in_done),
-      .ev_beat       (ev_rsp_in)
+      .clk            (clk),
+      .rst            (rst),
+      .s_hd_valid     (s_rsphd_valid),
+      .s_hd_ready     (s_rsphd_ready),
+      .s_hd_desc      (s_rsphd_desc),
+      .s_data_valid   (s_grsp_data_valid),
+      .s_data_ready   (s_grsp_data_ready),
+      .s_data         (s_grsp_data_data),
+      .s_keep         (s_grsp_data_keep),
+      .s_last         (s_grsp_data_last),
+      .s_err          (s_grsp_data_err),
+      .cfg_local_ip   (cfg_local_ip),
+      .cfg_udp_port   (cfg_udp_port),
+      .cfg_ttl        (cfg_ttl),
+      .m_wr_valid     (rsp_wr_valid),
+      .m_wr_ready     (rsp_wr_ready),
+      .m_wr_addr      (rsp_wr_addr),
+      .m_wr_data      (rsp_wr_data),
+      .m_wr_mask      (rsp_wr_mask),
+      .m_frm_valid    (frm_valid[1]),
+      .m_frm_ready    (frm_ready[1]),
+      .m_frm_desc     (frm_desc[`OMR_HD_W+:`OMR_HD_W]),
+      .m_frm_row      (frm_row[ROW_AW+:ROW_AW]),
+      .m_frm_err      (frm_err[1]),
+      .m_frm_ip_csum  (frm_ip_csum[16+:16]),
+      .m_sum_valid    (sum_valid[1]),
+      .m_sum_ready    (sum_ready[1]),
+      .m_sum_udp_csum (sum_udp_csum[16+:16]),
+      .m_sum_crc      (sum_crc[32+:32]),
+      .m_sum_raw_ip   (sum_raw_ip[16+:16]),
+      .m_sum_raw_patch(sum_raw_patch[4+:4]),
+      .frm_in_done    (rsp_in_done),
+      .ev_beat        (ev_rsp_in)
   );
 
   omr_txb_ing #(
@@ -258,35 +273,39 @@ module omr_txb #(
       .PEND_DEPTH(PEND_PAY),
       .RAW_SUM   (1)
   ) u_ing_req (
-      .clk           (clk),
-      .rst           (rst),
-      .s_hd_valid    (s_reqhd_valid),
-      .s_hd_ready    (s_reqhd_ready),
-      .s_hd_desc     (s_reqhd_desc),
-      .s_data_valid  (s_greq_data_valid),
-      .s_data_ready  (s_greq_data_ready),
-      .s_data        (s_greq_data_data),
-      .s_keep        (s_greq_data_keep),
-      .s_last        (s_greq_data_last),
-      .s_err         (s_greq_data_err),
-      .cfg_local_ip  (cfg_local_ip),
-      .cfg_udp_port  (cfg_udp_port),
-      .cfg_ttl       (cfg_ttl),
-      .m_wr_valid    (req_wr_valid),
-      .m_wr_ready    (req_wr_ready),
-      .m_wr_addr     (req_wr_addr),
-      .m_wr_data     (req_wr_data),
-      .m_wr_mask     (req_wr_mask),
-      .m_frm_valid   (frm_valid[2]),
-      .m_frm_ready   (frm_ready[2]),
-      .m_frm_desc    (frm_desc[2*`OMR_HD_W+:`OMR_HD_W]),
-      .m_frm_row     (frm_row[2*ROW_AW+:ROW_AW]),
-      .m_frm_err     (frm_err[2]),
-      .m_frm_ip_csum (frm_ip_csum[32+:16]),
-      .m_frm_udp_csum(frm_udp_csum[32+:16]),
-      .m_frm_crc     (frm_crc[64+:32]),
-      .frm_in_done   (req_in_done),
-      .ev_beat       (ev_req_in)
+      .clk            (clk),
+      .rst            (rst),
+      .s_hd_valid     (s_reqhd_valid),
+      .s_hd_ready     (s_reqhd_ready),
+      .s_hd_desc      (s_reqhd_desc),
+      .s_data_valid   (s_greq_data_valid),
+      .s_data_ready   (s_greq_data_ready),
+      .s_data         (s_greq_data_data),
+      .s_keep         (s_greq_data_keep),
+      .s_last         (s_greq_data_last),
+      .s_err          (s_greq_data_err),
+      .cfg_local_ip   (cfg_local_ip),
+      .cfg_udp_port   (cfg_udp_port),
+      .cfg_ttl        (cfg_ttl),
+      .m_wr_valid     (req_wr_valid),
+      .m_wr_ready     (req_wr_ready),
+      .m_wr_addr      (req_wr_addr),
+      .m_wr_data      (req_wr_data),
+      .m_wr_mask      (req_wr_mask),
+      .m_frm_valid    (frm_valid[2]),
+      .m_frm_ready    (frm_ready[2]),
+      .m_frm_desc     (frm_desc[2*`OMR_HD_W+:`OMR_HD_W]),
+      .m_frm_row      (frm_row[2*ROW_AW+:ROW_AW]),
+      .m_frm_err      (frm_err[2]),
+      .m_frm_ip_csum  (frm_ip_csum[32+:16]),
+      .m_sum_valid    (sum_valid[2]),
+      .m_sum_ready    (sum_ready[2]),
+      .m_sum_udp_csum (sum_udp_csum[32+:16]),
+      .m_sum_crc      (sum_crc[64+:32]),
+      .m_sum_raw_ip   (sum_raw_ip[32+:16]),
+      .m_sum_raw_patch(sum_raw_patch[8+:4]),
+      .frm_in_done    (req_in_done),
+      .ev_beat        (ev_req_in)
   );
 
   // The segmenter holds a signaled raw frame's CQE request until its frame has been read.
@@ -368,41 +387,45 @@ module omr_txb #(
       .RSP_ROWS (RSP_ROWS),
       .ROW_DEPTH(4)
   ) u_egr (
-      .clk           (clk),
-      .rst           (rst),
-      .s_frm_valid   (frm_valid),
-      .s_frm_ready   (frm_ready),
-      .s_frm_desc    (frm_desc),
-      .s_frm_row     (frm_row),
-      .s_frm_err     (frm_err),
-      .s_frm_ip_csum (frm_ip_csum),
-      .s_frm_udp_csum(frm_udp_csum),
-      .s_frm_crc     (frm_crc),
-      .cfg_local_mac (cfg_local_mac),
-      .cfg_local_ip  (cfg_local_ip),
-      .cfg_udp_port  (cfg_udp_port),
-      .cfg_ttl       (cfg_ttl),
-      .m_rd_valid    (rd_valid),
-      .m_rd_addr     (rd_addr),
-      .s_rd_data     (ram_rdata),
-      .m_tx_valid    (tx_valid),
-      .m_tx_ready    (tx_ready),
-      .m_tx_data     (tx_data),
-      .m_tx_keep     (tx_keep),
-      .m_tx_last     (tx_last),
-      .m_reqcr_valid (m_reqcr_valid),
-      .m_reqcr_amt   (m_reqcr_amt),
-      .m_rspcr_valid (m_rspcr_valid),
-      .m_rspcr_amt   (m_rspcr_amt),
-      .m_err_valid   (m_err_valid),
-      .m_err_ready   (m_err_ready),
-      .m_err_qid     (m_err_qid),
-      .m_err_code    (m_err_code),
-      .ev_frame      (ev_frame),
-      .ev_beat       (ev_beat),
-      .ev_drop       (ev_drop),
-      .ev_idle       (ev_idle),
-      .ev_stall      (ev_stall)
+      .clk            (clk),
+      .rst            (rst),
+      .s_frm_valid    (frm_valid),
+      .s_frm_ready    (frm_ready),
+      .s_frm_desc     (frm_desc),
+      .s_frm_row      (frm_row),
+      .s_frm_err      (frm_err),
+      .s_frm_ip_csum  (frm_ip_csum),
+      .s_sum_valid    (sum_valid),
+      .s_sum_ready    (sum_ready),
+      .s_sum_udp_csum (sum_udp_csum),
+      .s_sum_crc      (sum_crc),
+      .s_sum_raw_ip   (sum_raw_ip),
+      .s_sum_raw_patch(sum_raw_patch),
+      .cfg_local_mac  (cfg_local_mac),
+      .cfg_local_ip   (cfg_local_ip),
+      .cfg_udp_port   (cfg_udp_port),
+      .cfg_ttl        (cfg_ttl),
+      .m_rd_valid     (rd_valid),
+      .m_rd_addr      (rd_addr),
+      .s_rd_data      (ram_rdata),
+      .m_tx_valid     (tx_valid),
+      .m_tx_ready     (tx_ready),
+      .m_tx_data      (tx_data),
+      .m_tx_keep      (tx_keep),
+      .m_tx_last      (tx_last),
+      .m_reqcr_valid  (m_reqcr_valid),
+      .m_reqcr_amt    (m_reqcr_amt),
+      .m_rspcr_valid  (m_rspcr_valid),
+      .m_rspcr_amt    (m_rspcr_amt),
+      .m_err_valid    (m_err_valid),
+      .m_err_ready    (m_err_ready),
+      .m_err_qid      (m_err_qid),
+      .m_err_code     (m_err_code),
+      .ev_frame       (ev_frame),
+      .ev_beat        (ev_beat),
+      .ev_drop        (ev_drop),
+      .ev_idle        (ev_idle),
+      .ev_stall       (ev_stall)
   );
 
   wire [TXF_W-1:0] txf_data;
@@ -411,8 +434,8 @@ module omr_txb #(
   // Cut-through (COMMIT = 0): beats cross to mac_clk as they are written. The MAC side never
   // underruns because the egress writes a frame's beats on consecutive core_clk cycles while
   // s_ready is high (a frame is eligible only when all its payload is in the packet buffer,
-  // and omr_txb_beat starts a frame only with its first payload row at hand, the rows being
-  // read faster than beats use them), and the writer (400 MHz) is faster than the reader
+  // and omr_txb_beat starts a frame only with its first payload row and its sums at hand, the
+  // rows being read faster than beats use them), and the writer (400 MHz) is faster than the reader
   // (312.5 MHz): with the Gray pointer's fixed synchronizer latency, beat k is visible on
   // mac_clk no later than the cycle in which the reader, having taken beat 0, wants it. A
   // pause of the writer happens only on s_ready low, when the FIFO is nearly full. The FIFO

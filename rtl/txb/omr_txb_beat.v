@@ -6,12 +6,16 @@
 //   (10 or 14 bytes), then the CRC-32 trailer, least significant byte first, then nothing: the
 //   bytes past the end are zero with tkeep low. A raw frame is its payload, unshifted, with
 //   the IPv4 header and UDP or TCP checksums the ingress computed written in place when its
-//   descriptor's OMR_HD_RPATCH bits ask (at offsets 24 or 28, and 40, 44, 50 or 54).
-// Latency: job to first beat one cycle, or once the frame's first payload row is available;
-//   then one beat per cycle while the output is ready (rows are ahead of the beats), with no
-//   idle cycle between back-to-back frames.
-// Handshakes: s_job_* and s_row_* valid/ready (a row is popped when its last beat is used);
-//   m_* valid/ready from an output skid buffer (registered valid and data).
+//   frame's patch bits ask (at offsets 24 or 28, and 40, 44, 50 or 54). A frame's CRC and
+//   checksums arrive apart from its job, on s_sum_* of its class; the UDP checksum field (and
+//   a raw frame's patch) is written over the header as the beats leave.
+// Latency: job to first beat one cycle, or once the frame's first payload row and its sums
+//   are available (the sums are used combinationally in the first beat); then one beat per
+//   cycle while the output is ready (rows are ahead of the beats), with no idle cycle between
+//   back-to-back frames.
+// Handshakes: s_job_*, s_row_* and s_sum_* valid/ready (a row is popped when its last beat is
+//   used, a class's sums with the frame's first beat); m_* valid/ready from an output skid
+//   buffer (registered valid and data).
 `include "omr_defs.vh"
 
 module omr_txb_beat #(
@@ -29,6 +33,13 @@ module omr_txb_beat #(
     input  wire                s_row_valid,    // row offered
     output wire                s_row_ready,    // row used up
     input  wire [2*DATA_W-1:0] s_row_data,     // row: beat 2r in the low half
+    // frame sums per class (c at [c]), in each class's frame order
+    input  wire [         2:0] s_sum_valid,    // class's next frame sums valid
+    output wire [         2:0] s_sum_ready,    // sums taken at the frame's first beat
+    input  wire [        47:0] s_sum_csum,     // UDP checksum (raw frames: L4 checksum)
+    input  wire [        95:0] s_sum_crc,      // CRC-32 trailer value
+    input  wire [        47:0] s_sum_raw_ip,   // raw frames: IPv4 header checksum
+    input  wire [        11:0] s_sum_patch,    // raw frames: tagged, TCP, write L4, write IPv4
     // configuration
     input  wire [        47:0] cfg_local_mac,  // Ethernet source address
     input  wire [        31:0] cfg_local_ip,   // IPv4 source address
@@ -50,7 +61,7 @@ module omr_txb_beat #(
   localparam KEEP_W = DATA_W / 8;
   localparam LOG2K = $clog2(KEEP_W);
   localparam HD_W = `OMR_HD_W;
-  localparam BJ_W = HD_W + 16 + 16 + 32 + 16 + 16 + 3 * CNT_W + LOG2K + LOG2K + 2;
+  localparam BJ_W = HD_W + 16 + 16 + 16 + 3 * CNT_W + LOG2K + LOG2K + 2;
   // The first 64 header bytes fill HB whole beats; the remaining 10 or 14 header bytes (the
   // shift of the payload) start the next beat. 64 is a multiple of the beat width at 128 and
   // 512 bits, and 78 - 64 is less than one beat.
@@ -83,8 +94,6 @@ module omr_txb_beat #(
   wire [     HD_W-1:0] j_desc;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [         15:0] j_ip_csum;
-  wire [         15:0] j_udp_csum;
-  wire [         31:0] j_crc;
   wire [         15:0] j_ip_tot;
   wire [         15:0] j_udp_len;
   wire [    CNT_W-1:0] j_nb;
@@ -104,15 +113,13 @@ module omr_txb_beat #(
 
   assign j_desc     = s_job_data[HD_W-1:0];
   assign j_ip_csum  = s_job_data[HD_W+:16];
-  assign j_udp_csum = s_job_data[HD_W+16+:16];
-  assign j_crc      = s_job_data[HD_W+32+:32];
-  assign j_ip_tot   = s_job_data[HD_W+64+:16];
-  assign j_udp_len  = s_job_data[HD_W+80+:16];
-  assign j_nb       = s_job_data[HD_W+96+:CNT_W];
-  assign j_pb       = s_job_data[HD_W+96+CNT_W+:CNT_W];
-  assign j_jc       = s_job_data[HD_W+96+2*CNT_W+:CNT_W];
-  assign j_crc_lane = s_job_data[HD_W+96+3*CNT_W+:LOG2K];
-  assign j_last_cnt = s_job_data[HD_W+96+3*CNT_W+LOG2K+:LOG2K];
+  assign j_ip_tot   = s_job_data[HD_W+16+:16];
+  assign j_udp_len  = s_job_data[HD_W+32+:16];
+  assign j_nb       = s_job_data[HD_W+48+:CNT_W];
+  assign j_pb       = s_job_data[HD_W+48+CNT_W+:CNT_W];
+  assign j_jc       = s_job_data[HD_W+48+2*CNT_W+:CNT_W];
+  assign j_crc_lane = s_job_data[HD_W+48+3*CNT_W+:LOG2K];
+  assign j_last_cnt = s_job_data[HD_W+48+3*CNT_W+LOG2K+:LOG2K];
   assign j_cls      = s_job_data[BJ_W-1-:2];
   assign j_th       = j_desc[`OMR_HD_TH+:`OMR_TH_W];
   assign j_dmac     = j_desc[`OMR_HD_DMAC+:48];
@@ -152,9 +159,11 @@ module omr_txb_beat #(
   wire [    (HDR_BYTES*8)-1:0] hdr_tagged;
   wire [    (HDR_BYTES*8)-1:0] hdr_any;
 
+  // The UDP checksum field is left zero here and written as the beat leaves (the frame's sums
+  // come after its job).
   assign hdr_plain = {
     j_th,
-    be16(j_udp_csum),
+    16'h0000,
     be16(j_udp_len),
     be16(cfg_udp_port),
     be16(j_sport),
@@ -177,54 +186,16 @@ module omr_txb_beat #(
   };
   assign hdr_any = j_vlan ? hdr_tagged : {{(`OMR_VLAN_LEN * 8) {1'b0}}, hdr_plain};
 
-  // CRC trailer bytes and their lane mask, positioned at the trailer's first lane; lanes at
-  // KEEP_W and above spill into the following beat.
-  wire [OVL_B*8-1:0] ovl_data;
-  wire [  OVL_B-1:0] ovl_mask;
-  wire [ KEEP_W-1:0] last_keep;
+  // CRC trailer lane mask, positioned at the trailer's first lane; lanes at KEEP_W and above
+  // spill into the following beat. The trailer bytes are placed when the sums are taken.
+  wire [ OVL_B-1:0] ovl_mask;
+  wire [KEEP_W-1:0] last_keep;
 
-  assign ovl_data = {{((OVL_B - 4) * 8) {1'b0}}, j_crc} << {j_crc_lane, 3'b000};
   assign ovl_mask = {{(OVL_B - 4) {1'b0}}, 4'hF} << j_crc_lane;
 
   // Last beat's byte count; 0 means a full beat.
   assign last_keep = (j_last_cnt == {LOG2K{1'b0}}) ? {KEEP_W{1'b1}} :
       ~({KEEP_W{1'b1}} << j_last_cnt);
-
-  // Raw checksum patch of the first 64 bytes: the checksum fields at their offsets (IPv4 at
-  // 24, L4 at 40 for UDP or 50 for TCP; 4 more with the tag), high byte first.
-  wire [  3:0] rp_sel;
-  wire [  6:0] rp_ip_at;
-  wire [  6:0] rp_l4_at;
-  reg  [511:0] rp_data;
-  reg  [ 63:0] rp_mask;
-
-  assign rp_sel   = j_raw ? j_desc[`OMR_HD_RPATCH+:4] : 4'd0;
-  assign rp_ip_at = rp_sel[3] ? 7'd28 : 7'd24;
-  assign rp_l4_at = (rp_sel[3] ? 7'd38 : 7'd34) + (rp_sel[2] ? 7'd16 : 7'd6);
-
-  integer rb;
-  always @* begin
-    rp_data = 512'd0;
-    rp_mask = 64'd0;
-    for (rb = 0; rb < 64; rb = rb + 1) begin
-      if (rp_sel[0] && (rb[6:0] == rp_ip_at)) begin
-        rp_data[8*rb+:8] = j_ip_csum[15:8];
-        rp_mask[rb]      = 1'b1;
-      end
-      if (rp_sel[0] && (rb[6:0] == rp_ip_at + 7'd1)) begin
-        rp_data[8*rb+:8] = j_ip_csum[7:0];
-        rp_mask[rb]      = 1'b1;
-      end
-      if (rp_sel[1] && (rb[6:0] == rp_l4_at)) begin
-        rp_data[8*rb+:8] = j_udp_csum[15:8];
-        rp_mask[rb]      = 1'b1;
-      end
-      if (rp_sel[1] && (rb[6:0] == rp_l4_at + 7'd1)) begin
-        rp_data[8*rb+:8] = j_udp_csum[7:0];
-        rp_mask[rb]      = 1'b1;
-      end
-    end
-  end
 
   // ------------------------------------------------------------------------------------------
   // Frame registers, loaded at frame start.
@@ -248,8 +219,10 @@ module omr_txb_beat #(
   reg  [   OVL_B-1:0] f_ovl_mask_reg;
   reg  [  KEEP_W-1:0] f_last_keep_reg;
   reg  [         1:0] f_cls_reg;
-  reg  [       511:0] f_rp_data_reg;
-  reg  [        63:0] f_rp_mask_reg;
+  reg  [   LOG2K-1:0] f_crc_lane_reg;
+  reg  [        15:0] f_csum_reg;
+  reg  [        15:0] f_raw_ip_reg;
+  reg  [         3:0] f_patch_reg;
 
   wire                load;
   wire                emit;
@@ -291,12 +264,92 @@ module omr_txb_beat #(
       f_pb_last_reg   <= j_pb - 1'b1;
       f_jc_reg        <= j_jc;
       f_jc_next_reg   <= j_jc + 1'b1;
-      f_ovl_data_reg  <= ovl_data;
       f_ovl_mask_reg  <= ovl_mask;
       f_last_keep_reg <= last_keep;
       f_cls_reg       <= j_cls;
-      f_rp_data_reg   <= rp_data;
-      f_rp_mask_reg   <= rp_mask;
+      f_crc_lane_reg  <= j_crc_lane;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Frame sums: the class's head at the first beat (used in that beat and registered), the
+  // registers for the later beats. The CRC trailer lies past the 64 header bytes of a
+  // transport frame, so it is only needed from the registers.
+  // ------------------------------------------------------------------------------------------
+  wire        sum_valid;
+  wire        sum_take;
+  wire        first_beat;
+  wire [15:0] head_csum;
+  wire [31:0] head_crc;
+  wire [15:0] head_raw_ip;
+  wire [ 3:0] head_patch;
+  wire [15:0] cur_csum;
+  wire [15:0] cur_raw_ip;
+  wire [ 3:0] cur_patch;
+  wire [ 2:0] cls_sel;
+
+  assign cls_sel     = (f_cls_reg == 2'd0) ? 3'b001 : (f_cls_reg == 2'd1) ? 3'b010 : 3'b100;
+  assign first_beat  = (beat_reg == {CNT_W{1'b0}});
+  assign sum_valid   = |(s_sum_valid & cls_sel);
+  assign head_csum   = s_sum_csum[f_cls_reg*16+:16];
+  assign head_crc    = s_sum_crc[f_cls_reg*32+:32];
+  assign head_raw_ip = s_sum_raw_ip[f_cls_reg*16+:16];
+  assign head_patch  = s_sum_patch[f_cls_reg*4+:4];
+  assign sum_take    = emit && first_beat;
+  assign s_sum_ready = {3{sum_take}} & cls_sel;
+  assign cur_csum    = first_beat ? head_csum : f_csum_reg;
+  assign cur_raw_ip  = first_beat ? head_raw_ip : f_raw_ip_reg;
+  assign cur_patch   = first_beat ? head_patch : f_patch_reg;
+
+  always @(posedge clk) begin
+    if (sum_take) begin
+      f_csum_reg     <= head_csum;
+      f_raw_ip_reg   <= head_raw_ip;
+      f_patch_reg    <= head_patch;
+      f_ovl_data_reg <= {{((OVL_B - 4) * 8) {1'b0}}, head_crc} << {f_crc_lane_reg, 3'b000};
+    end
+  end
+
+  // Checksum fields over the first 64 bytes, high byte first: a transport frame's UDP checksum
+  // at 40 (44 with the tag); a raw frame's, as its patch asks, IPv4 at 24 and L4 at 40 for UDP
+  // or 50 for TCP (4 more with the tag).
+  wire         pt_tag;
+  wire         pt_tcp;
+  wire         pt_ip;
+  wire         pt_l4;
+  wire [  6:0] rp_ip_at;
+  wire [  6:0] rp_l4_at;
+  reg  [511:0] rp_data;
+  reg  [ 63:0] rp_mask;
+
+  assign pt_tag   = f_raw_reg ? cur_patch[3] : f_vlan_reg;
+  assign pt_tcp   = f_raw_reg && cur_patch[2];
+  assign pt_l4    = !f_raw_reg || cur_patch[1];
+  assign pt_ip    = f_raw_reg && cur_patch[0];
+  assign rp_ip_at = pt_tag ? 7'd28 : 7'd24;
+  assign rp_l4_at = (pt_tag ? 7'd38 : 7'd34) + (pt_tcp ? 7'd16 : 7'd6);
+
+  integer rb;
+  always @* begin
+    rp_data = 512'd0;
+    rp_mask = 64'd0;
+    for (rb = 0; rb < 64; rb = rb + 1) begin
+      if (pt_ip && (rb[6:0] == rp_ip_at)) begin
+        rp_data[8*rb+:8] = cur_raw_ip[15:8];
+        rp_mask[rb]      = 1'b1;
+      end
+      if (pt_ip && (rb[6:0] == rp_ip_at + 7'd1)) begin
+        rp_data[8*rb+:8] = cur_raw_ip[7:0];
+        rp_mask[rb]      = 1'b1;
+      end
+      if (pt_l4 && (rb[6:0] == rp_l4_at)) begin
+        rp_data[8*rb+:8] = cur_csum[15:8];
+        rp_mask[rb]      = 1'b1;
+      end
+      if (pt_l4 && (rb[6:0] == rp_l4_at + 7'd1)) begin
+        rp_data[8*rb+:8] = cur_csum[7:0];
+        rp_mask[rb]      = 1'b1;
+      end
     end
   end
 
@@ -352,18 +405,18 @@ module omr_txb_beat #(
   assign at_jc      = !f_raw_reg && (beat_reg == f_jc_reg);
   assign at_jc_next = !f_raw_reg && (beat_reg == f_jc_next_reg);
 
-  // The raw patch of this beat (beats 0 to HB - 1 hold the first 64 bytes).
+  // The checksum fields of this beat (beats 0 to HB - 1 hold the first 64 bytes).
   wire [DATA_W-1:0] rp_beat_data;
   wire [KEEP_W-1:0] rp_beat_mask;
 
   generate
     if (HB == 1) begin : g_rp_one
-      assign rp_beat_data = f_rp_data_reg;
-      assign rp_beat_mask = (beat_reg == {CNT_W{1'b0}}) ? f_rp_mask_reg : {KEEP_W{1'b0}};
+      assign rp_beat_data = rp_data;
+      assign rp_beat_mask = (beat_reg == {CNT_W{1'b0}}) ? rp_mask : {KEEP_W{1'b0}};
     end else begin : g_rp_many
-      assign rp_beat_data = f_rp_data_reg[beat_reg[HBW-1:0]*DATA_W+:DATA_W];
+      assign rp_beat_data = rp_data[beat_reg[HBW-1:0]*DATA_W+:DATA_W];
       assign rp_beat_mask = (beat_reg < HB[CNT_W-1:0]) ?
-          f_rp_mask_reg[beat_reg[HBW-1:0]*KEEP_W+:KEEP_W] : {KEEP_W{1'b0}};
+          rp_mask[beat_reg[HBW-1:0]*KEEP_W+:KEEP_W] : {KEEP_W{1'b0}};
     end
   endgenerate
 
@@ -397,10 +450,12 @@ module omr_txb_beat #(
   // (read one per cycle, used one per two beats) are ahead of the beats, so the frame's beats
   // leave on consecutive cycles while the output is ready (the cut-through TX FIFO relies on
   // it).
+  // The first beat also waits for the frame's sums.
   wire first_wait;
-  assign first_wait  = (beat_reg == {CNT_W{1'b0}}) && (f_pb_reg != {CNT_W{1'b0}});
-  assign out_valid   = active_reg && (!(need_pay || first_wait) || s_row_valid);
-  assign emit        = out_valid && out_ready;
+  assign first_wait = first_beat && (f_pb_reg != {CNT_W{1'b0}});
+  assign out_valid   = active_reg && (!(need_pay || first_wait) || s_row_valid) &&
+      (!first_beat || sum_valid);
+  assign emit = out_valid && out_ready;
   // A row is used up after its high beat, or after the frame's last payload beat.
   assign s_row_ready = emit && need_pay && (half_reg || (pbc_reg == f_pb_last_reg));
 
@@ -446,19 +501,16 @@ module omr_txb_beat #(
       .m_data (out_data)
   );
 
-  assign m_data = out_data[DATA_W-1:0];
-  assign m_keep = out_data[DATA_W+:KEEP_W];
-  assign m_last = out_data[OUT_W-1];
+  assign m_data   = out_data[DATA_W-1:0];
+  assign m_keep   = out_data[DATA_W+:KEEP_W];
+  assign m_last   = out_data[OUT_W-1];
 
   // ------------------------------------------------------------------------------------------
   // Events.
   // ------------------------------------------------------------------------------------------
-  wire [2:0] cls_onehot;
-
-  assign cls_onehot = (f_cls_reg == 2'd0) ? 3'b001 : (f_cls_reg == 2'd1) ? 3'b010 : 3'b100;
-  assign ev_beat    = {3{emit}} & cls_onehot;
-  assign ev_frame   = {3{emit && is_last}} & cls_onehot;
-  assign ev_idle    = (active_reg || s_job_valid) && out_ready && !emit;
-  assign ev_stall   = out_valid && !out_ready;
+  assign ev_beat  = {3{emit}} & cls_sel;
+  assign ev_frame = {3{emit && is_last}} & cls_sel;
+  assign ev_idle  = (active_reg || s_job_valid) && out_ready && !emit;
+  assign ev_stall = out_valid && !out_ready;
 
 endmodule

@@ -1,11 +1,15 @@
 // omr_txb_egr: TX frame builder egress: whole-frame arbitration, buffer reads, credits, errors.
 // Function: picks finished frames by class, ACK first, then read responses, then requests,
 //   one whole frame at a time; computes the frame's beat counts, CRC position and credit
-//   amount; queues a beat job for the beat generator and a read job for the read issuer. The
+//   amount; queues a beat job for the beat generator and a read job for the read issuer. A
+//   frame is picked once its payload is in the buffer; its CRC and checksums (s_sum_*, per
+//   class in frame order) go straight to the beat generator, which waits for them at the
+//   frame's first beat while the frame's first row is read. The
 //   read issuer reads the frame's rows from the buffer into the row FIFO and returns the
 //   frame's credits when its last row is read. A frame with a gather error is not sent: its
 //   rows are skipped, its credits returned and (qid, OMR_ERR_AXI_GATHER) reported on m_err.
-// Latency: class head to beat job 2 cycles; beat job to first beat 2 cycles (omr_txb_beat).
+// Latency: class head to beat job 2 cycles; beat job to first beat 2 cycles (omr_txb_beat),
+//   or one cycle after the frame's sums arrive, if later.
 // Handshakes: s_frm_* valid/ready per class; m_rd_valid is always granted, with the row on
 //   s_rd_data one cycle later; m_tx_* and m_err_* valid/ready; m_*cr_* pulses without ready.
 `include "omr_defs.vh"
@@ -20,48 +24,53 @@ module omr_txb_egr #(
     parameter RSP_ROWS  = 64,   // response ring: rows
     parameter ROW_DEPTH = 4     // row FIFO entries
 ) (
-    input  wire                   clk,             // core clock
-    input  wire                   rst,             // synchronous reset, active high
+    input  wire                   clk,              // core clock
+    input  wire                   rst,              // synchronous reset, active high
     // finished frames, class c at [c]: 0 ACK, 1 read response, 2 request
-    input  wire [            2:0] s_frm_valid,     // class head valid
-    output wire [            2:0] s_frm_ready,     // class head taken
-    input  wire [3*`OMR_HD_W-1:0] s_frm_desc,      // descriptors
-    input  wire [   3*ROW_AW-1:0] s_frm_row,       // first rows
-    input  wire [            2:0] s_frm_err,       // gather errors
-    input  wire [           47:0] s_frm_ip_csum,   // IPv4 checksums
-    input  wire [           47:0] s_frm_udp_csum,  // UDP checksums
-    input  wire [           95:0] s_frm_crc,       // CRC trailers
+    input  wire [            2:0] s_frm_valid,      // class head valid
+    output wire [            2:0] s_frm_ready,      // class head taken
+    input  wire [3*`OMR_HD_W-1:0] s_frm_desc,       // descriptors
+    input  wire [   3*ROW_AW-1:0] s_frm_row,        // first rows
+    input  wire [            2:0] s_frm_err,        // gather errors
+    input  wire [           47:0] s_frm_ip_csum,    // IPv4 checksums
+    // finished frames' sums, class c at [c], in frame order (none for a dropped frame)
+    input  wire [            2:0] s_sum_valid,      // class's next sums valid
+    output wire [            2:0] s_sum_ready,      // sums taken (at the frame's first beat)
+    input  wire [           47:0] s_sum_udp_csum,   // UDP (raw: L4) checksums
+    input  wire [           95:0] s_sum_crc,        // CRC trailers
+    input  wire [           47:0] s_sum_raw_ip,     // raw frames' IPv4 header checksums
+    input  wire [           11:0] s_sum_raw_patch,  // raw frames' patch bits
     // configuration
-    input  wire [           47:0] cfg_local_mac,   // Ethernet source address
-    input  wire [           31:0] cfg_local_ip,    // IPv4 source address
-    input  wire [           15:0] cfg_udp_port,    // UDP destination port
-    input  wire [            7:0] cfg_ttl,         // IPv4 time to live
+    input  wire [           47:0] cfg_local_mac,    // Ethernet source address
+    input  wire [           31:0] cfg_local_ip,     // IPv4 source address
+    input  wire [           15:0] cfg_udp_port,     // UDP destination port
+    input  wire [            7:0] cfg_ttl,          // IPv4 time to live
     // buffer row reads
-    output wire                   m_rd_valid,      // row read (always granted)
-    output wire [     ROW_AW-1:0] m_rd_addr,       // row address
-    input  wire [   2*DATA_W-1:0] s_rd_data,       // row, one cycle after the read
+    output wire                   m_rd_valid,       // row read (always granted)
+    output wire [     ROW_AW-1:0] m_rd_addr,        // row address
+    input  wire [   2*DATA_W-1:0] s_rd_data,        // row, one cycle after the read
     // frame beats to the TX asynchronous FIFO
-    output wire                   m_tx_valid,      // beat valid
-    input  wire                   m_tx_ready,      // beat taken
-    output wire [     DATA_W-1:0] m_tx_data,       // beat data, byte 0 in lane 0
-    output wire [   DATA_W/8-1:0] m_tx_keep,       // byte enables
-    output wire                   m_tx_last,       // last beat of the frame
+    output wire                   m_tx_valid,       // beat valid
+    input  wire                   m_tx_ready,       // beat taken
+    output wire [     DATA_W-1:0] m_tx_data,        // beat data, byte 0 in lane 0
+    output wire [   DATA_W/8-1:0] m_tx_keep,        // byte enables
+    output wire                   m_tx_last,        // last beat of the frame
     // credits back to the senders (64-byte blocks)
-    output wire                   m_reqcr_valid,   // request credits returned (pulse)
-    output wire [            9:0] m_reqcr_amt,     // blocks returned
-    output wire                   m_rspcr_valid,   // response credits returned (pulse)
-    output wire [            9:0] m_rspcr_amt,     // blocks returned
+    output wire                   m_reqcr_valid,    // request credits returned (pulse)
+    output wire [            9:0] m_reqcr_amt,      // blocks returned
+    output wire                   m_rspcr_valid,    // response credits returned (pulse)
+    output wire [            9:0] m_rspcr_amt,      // blocks returned
     // gather errors to the error controller
-    output wire                   m_err_valid,     // error report
-    input  wire                   m_err_ready,     // report taken
-    output wire [      QID_W-1:0] m_err_qid,       // queue of the dropped frame
-    output wire [ `OMR_ERR_W-1:0] m_err_code,      // OMR_ERR_AXI_GATHER
+    output wire                   m_err_valid,      // error report
+    input  wire                   m_err_ready,      // report taken
+    output wire [      QID_W-1:0] m_err_qid,        // queue of the dropped frame
+    output wire [ `OMR_ERR_W-1:0] m_err_code,       // OMR_ERR_AXI_GATHER
     // events (pulses)
-    output wire [            2:0] ev_frame,        // frame sent, per class
-    output wire [            2:0] ev_beat,         // beat sent, per class
-    output wire                   ev_drop,         // frame dropped for a gather error
-    output wire                   ev_idle,         // no beat while work was pending
-    output wire                   ev_stall         // beat ready but the TX FIFO was full
+    output wire [            2:0] ev_frame,         // frame sent, per class
+    output wire [            2:0] ev_beat,          // beat sent, per class
+    output wire                   ev_drop,          // frame dropped for a gather error
+    output wire                   ev_idle,          // no beat while work was pending
+    output wire                   ev_stall          // beat ready but the TX FIFO was full
 );
 
   localparam KEEP_W = DATA_W / 8;
@@ -88,7 +97,7 @@ module omr_txb_egr #(
   localparam [LEN_W:0] BEAT_ROUND = BEAT_ROUND_I[LEN_W:0];
   localparam [LEN_W:0] ROW_ROUND = ROW_ROUND_I[LEN_W:0];
   localparam RJ_W = 1 + ROW_AW + RCNT_W + CR_W;
-  localparam BJ_W = HD_W + 16 + 16 + 32 + 16 + 16 + 3 * CNT_W + LOG2K + LOG2K + 2;
+  localparam BJ_W = HD_W + 16 + 16 + 16 + 3 * CNT_W + LOG2K + LOG2K + 2;
   localparam RC_W = $clog2(ROW_DEPTH + 1);
   localparam REQ_LAST_I = REQ_BASE + REQ_ROWS - 1;
   localparam RSP_LAST_I = RSP_BASE + RSP_ROWS - 1;
@@ -120,8 +129,6 @@ module omr_txb_egr #(
   reg [ROW_AW-1:0] s1_row_reg;
   reg              s1_err_reg;
   reg [      15:0] s1_ip_csum_reg;
-  reg [      15:0] s1_udp_csum_reg;
-  reg [      31:0] s1_crc_reg;
   reg [       1:0] pick_cls;
 
   always @* begin
@@ -143,13 +150,11 @@ module omr_txb_egr #(
 
   always @(posedge clk) begin
     if (s1_free && (grant != 3'b000)) begin
-      s1_cls_reg      <= pick_cls;
-      s1_desc_reg     <= s_frm_desc[pick_cls*HD_W+:HD_W];
-      s1_row_reg      <= s_frm_row[pick_cls*ROW_AW+:ROW_AW];
-      s1_err_reg      <= s_frm_err[pick_cls];
-      s1_ip_csum_reg  <= s_frm_ip_csum[pick_cls*16+:16];
-      s1_udp_csum_reg <= s_frm_udp_csum[pick_cls*16+:16];
-      s1_crc_reg      <= s_frm_crc[pick_cls*32+:32];
+      s1_cls_reg     <= pick_cls;
+      s1_desc_reg    <= s_frm_desc[pick_cls*HD_W+:HD_W];
+      s1_row_reg     <= s_frm_row[pick_cls*ROW_AW+:ROW_AW];
+      s1_err_reg     <= s_frm_err[pick_cls];
+      s1_ip_csum_reg <= s_frm_ip_csum[pick_cls*16+:16];
     end
   end
 
@@ -243,8 +248,6 @@ module omr_txb_egr #(
         s1_nb,
         s1_udp_len,
         s1_ip_tot,
-        s1_crc_reg,
-        s1_udp_csum_reg,
         s1_ip_csum_reg,
         s1_desc_reg
       }),
@@ -434,6 +437,12 @@ module omr_txb_egr #(
       .s_row_valid  (rf_valid),
       .s_row_ready  (row_pop),
       .s_row_data   (rf_data),
+      .s_sum_valid  (s_sum_valid),
+      .s_sum_ready  (s_sum_ready),
+      .s_sum_csum   (s_sum_udp_csum),
+      .s_sum_crc    (s_sum_crc),
+      .s_sum_raw_ip (s_sum_raw_ip),
+      .s_sum_patch  (s_sum_raw_patch),
       .cfg_local_mac(cfg_local_mac),
       .cfg_local_ip (cfg_local_ip),
       .cfg_udp_port (cfg_udp_port),

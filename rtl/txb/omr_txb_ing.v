@@ -1,14 +1,19 @@
 // omr_txb_ing: TX frame builder ingress for one frame class (requests, read responses or ACKs).
 // Function: pairs each header descriptor with its payload beats (in order), writes the payload
 //   into the class's ring of double-width buffer rows, feeds the transport header and payload
-//   to the CRC-32 and the payload to the checksum cell, and presents finished frames (header
-//   fields, IPv4 and UDP checksums, CRC, first row, gather error) in order on m_frm_*. A frame
-//   is presented only when its CRC and checksums are known and its last row has been written.
-//   With PAYLOAD = 0 (ACK class) there is no payload port, no buffer and no checksum cell.
+//   to the CRC-32 and the payload to the checksum cell, and presents finished frames in order
+//   in two channels: m_frm_* (descriptor, IPv4 header checksum, first row, gather error) once
+//   the frame's ingress is done and its last row has been written, and m_sum_* (CRC, UDP or
+//   raw L4 checksum, raw patch) when those are known, a fixed few cycles later. A frame with a
+//   gather error has no m_sum entry. With PAYLOAD = 0 (ACK class) there is no payload port, no
+//   buffer and no checksum cell.
 // Latency: descriptor to frame start 5 cycles (omr_txb_hsum); last payload beat to m_frm_valid
-//   the CRC cell's latency plus 5 cycles.
-// Handshakes: s_hd_*, s_data_* and m_wr_* (RAM write, m_wr_ready is the grant) and m_frm_* are
-//   valid/ready channels. At most PEND_DEPTH frames are between frame start and m_frm.
+//   2 or 3 cycles (the row write); last CRC beat to m_sum_valid the CRC cell's latency plus 2
+//   cycles (omr_txb_fin; the result queues are bypassed when empty).
+// Handshakes: s_hd_*, s_data_* and m_wr_* (RAM write, m_wr_ready is the grant), m_frm_* and
+//   m_sum_* are valid/ready channels. At most PEND_DEPTH frames are between frame start and
+//   m_frm, and at most PEND_DEPTH between frame start and m_sum (or the drop of a gather-error
+//   frame's sums).
 `include "omr_defs.vh"
 
 module omr_txb_ing #(
@@ -20,42 +25,47 @@ module omr_txb_ing #(
     parameter PEND_DEPTH = 8,    // frames in flight between frame start and m_frm
     parameter RAW_SUM    = 0     // 1: raw frames of this class may ask for checksum offload
 ) (
-    input  wire                 clk,             // core clock
-    input  wire                 rst,             // synchronous reset, active high
+    input  wire                 clk,              // core clock
+    input  wire                 rst,              // synchronous reset, active high
     // header descriptors
-    input  wire                 s_hd_valid,      // descriptor offered
-    output wire                 s_hd_ready,      // descriptor taken
-    input  wire [`OMR_HD_W-1:0] s_hd_desc,       // header descriptor
+    input  wire                 s_hd_valid,       // descriptor offered
+    output wire                 s_hd_ready,       // descriptor taken
+    input  wire [`OMR_HD_W-1:0] s_hd_desc,        // header descriptor
     // payload stream (unused with PAYLOAD = 0)
-    input  wire                 s_data_valid,    // payload beat offered
-    output wire                 s_data_ready,    // payload beat taken
-    input  wire [   DATA_W-1:0] s_data,          // payload beat, byte 0 in lane 0
-    input  wire [ DATA_W/8-1:0] s_keep,          // byte enables, all ones but on the last beat
-    input  wire                 s_last,          // last beat of the frame's payload
-    input  wire                 s_err,           // gather error (on the last beat)
+    input  wire                 s_data_valid,     // payload beat offered
+    output wire                 s_data_ready,     // payload beat taken
+    input  wire [   DATA_W-1:0] s_data,           // payload beat, byte 0 in lane 0
+    input  wire [ DATA_W/8-1:0] s_keep,           // byte enables, all ones but on the last beat
+    input  wire                 s_last,           // last beat of the frame's payload
+    input  wire                 s_err,            // gather error (on the last beat)
     // configuration
-    input  wire [         31:0] cfg_local_ip,    // IPv4 source address
-    input  wire [         15:0] cfg_udp_port,    // UDP destination port
-    input  wire [          7:0] cfg_ttl,         // IPv4 time to live
+    input  wire [         31:0] cfg_local_ip,     // IPv4 source address
+    input  wire [         15:0] cfg_udp_port,     // UDP destination port
+    input  wire [          7:0] cfg_ttl,          // IPv4 time to live
     // buffer row writes (m_wr_ready: the write is done this cycle)
-    output wire                 m_wr_valid,      // row write request
-    input  wire                 m_wr_ready,      // row write granted
-    output wire [   ROW_AW-1:0] m_wr_addr,       // row address
-    output wire [ 2*DATA_W-1:0] m_wr_data,       // row: beat 2r in the low half
-    output wire [          1:0] m_wr_mask,       // halves written
+    output wire                 m_wr_valid,       // row write request
+    input  wire                 m_wr_ready,       // row write granted
+    output wire [   ROW_AW-1:0] m_wr_addr,        // row address
+    output wire [ 2*DATA_W-1:0] m_wr_data,        // row: beat 2r in the low half
+    output wire [          1:0] m_wr_mask,        // halves written
     // finished frames
-    output wire                 m_frm_valid,     // a finished frame
-    input  wire                 m_frm_ready,     // frame taken
-    output wire [`OMR_HD_W-1:0] m_frm_desc,      // its descriptor
-    output wire [   ROW_AW-1:0] m_frm_row,       // its first buffer row
-    output wire                 m_frm_err,       // gather error: drop and report
-    output wire [         15:0] m_frm_ip_csum,   // IPv4 header checksum
-    output wire [         15:0] m_frm_udp_csum,  // UDP checksum
-    output wire [         31:0] m_frm_crc,       // CRC-32 trailer value
+    output wire                 m_frm_valid,      // a finished frame
+    input  wire                 m_frm_ready,      // frame taken
+    output wire [`OMR_HD_W-1:0] m_frm_desc,       // its descriptor
+    output wire [   ROW_AW-1:0] m_frm_row,        // its first buffer row
+    output wire                 m_frm_err,        // gather error: drop and report
+    output wire [         15:0] m_frm_ip_csum,    // IPv4 header checksum (transport frames)
+    // finished frames' sums, in frame order, gather-error frames left out
+    output wire                 m_sum_valid,      // the next sent frame's sums
+    input  wire                 m_sum_ready,      // sums taken
+    output wire [         15:0] m_sum_udp_csum,   // UDP checksum, or a raw frame's L4 checksum
+    output wire [         31:0] m_sum_crc,        // CRC-32 trailer value
+    output wire [         15:0] m_sum_raw_ip,     // a raw frame's IPv4 header checksum
+    output wire [          3:0] m_sum_raw_patch,  // a raw frame's patch (OMR_HD_RPATCH layout)
     // ingress progress
-    output wire                 frm_in_done,     // a frame's last payload beat taken (pulse)
+    output wire                 frm_in_done,      // a frame's last payload beat taken (pulse)
     // events
-    output wire                 ev_beat          // payload beat accepted (pulse)
+    output wire                 ev_beat           // payload beat accepted (pulse)
 );
 
   localparam KEEP_W = DATA_W / 8;
@@ -69,8 +79,9 @@ module omr_txb_ing #(
   localparam CNT_W = $clog2(PEND_DEPTH + 1);
   localparam PEND_W = `OMR_HD_W + ROW_AW + 16 + 1;
   localparam WQ_W = ROW_AW + 2 + 1 + 2 * DATA_W;
-  localparam FIN_W = 16 + 1 + 1 + 1;
+  localparam FIN_W = 16 + 1 + 1 + 1 + 1;
   localparam RI_W = 4 + 16;
+  localparam OQ_W = 32 + 16 + RI_W;
   localparam ROW_LAST_I = ROW_BASE + ROW_NUM - 1;
   // Ingress phases.
   localparam [1:0] PH_IDLE = 2'd0;  // no frame
@@ -145,6 +156,8 @@ module omr_txb_ing #(
   reg  [          1:0] phase_next;
   reg  [    CNT_W-1:0] inflight_reg;
   reg  [    CNT_W-1:0] inflight_next;
+  reg  [    CNT_W-1:0] sumfl_reg;
+  reg  [    CNT_W-1:0] sumfl_next;
   reg  [    THB_W-1:0] thb_reg;
   reg  [    THB_W-1:0] thb_next;
   reg                  first_reg;
@@ -160,17 +173,22 @@ module omr_txb_ing #(
   wire                 frame_done;
   wire                 frame_load;
   wire                 frm_pop;
+  wire                 sum_pop;
+  wire                 sum_drop;
   wire                 room;
   wire [   ROW_AW-1:0] wr_ptr_next;
 
-  assign cur_len     = cur_desc_reg[`OMR_HD_PAYLEN+:LEN_W];
-  assign hs_len      = hs_desc[`OMR_HD_PAYLEN+:LEN_W];
-  assign beat_fire   = s_data_valid && s_data_ready;
-  assign room        = (inflight_reg != PEND_DEPTH[CNT_W-1:0]);
+  assign cur_len = cur_desc_reg[`OMR_HD_PAYLEN+:LEN_W];
+  assign hs_len = hs_desc[`OMR_HD_PAYLEN+:LEN_W];
+  assign beat_fire = s_data_valid && s_data_ready;
+  // Two counts of frames in flight: up to m_frm (the frame queue, the commit count) and up to
+  // m_sum or the drop of the sums (the CRC, payload-sum, finisher and result queues). A frame
+  // leaves m_frm before m_sum, so each queue holds at most the frames of its count.
+  assign room = (inflight_reg != PEND_DEPTH[CNT_W-1:0]) && (sumfl_reg != PEND_DEPTH[CNT_W-1:0]);
   // A new frame starts in the cycle the current one finishes, so back-to-back frames lose no
   // cycle here.
-  assign frame_load  = hs_valid && room && ((phase_reg == PH_IDLE) || frame_done);
-  assign hs_ready    = frame_load;
+  assign frame_load = hs_valid && room && ((phase_reg == PH_IDLE) || frame_done);
+  assign hs_ready = frame_load;
   // Frames finish ingress in descriptor order, one pulse each (with or without payload).
   assign frm_in_done = frame_done;
 
@@ -224,15 +242,24 @@ module omr_txb_ing #(
     end
   end
 
+  // A frame's sums leave by m_sum or, for a gather-error frame, are dropped at the finisher's
+  // output; both can happen in one cycle (different frames).
+  always @* begin
+    sumfl_next = sumfl_reg + {{(CNT_W - 1) {1'b0}}, frame_load} -
+        {{(CNT_W - 1) {1'b0}}, sum_pop} - {{(CNT_W - 1) {1'b0}}, sum_drop};
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       phase_reg    <= PH_IDLE;
       thb_reg      <= {THB_W{1'b0}};
       inflight_reg <= {CNT_W{1'b0}};
+      sumfl_reg    <= {CNT_W{1'b0}};
     end else begin
       phase_reg    <= phase_next;
       thb_reg      <= thb_next;
       inflight_reg <= inflight_next;
+      sumfl_reg    <= sumfl_next;
     end
   end
 
@@ -349,8 +376,10 @@ module omr_txb_ing #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Per-frame queues, all PEND_DEPTH deep: each holds at most the frames in flight, so none
-  // can overflow (the checker asserts it).
+  // Per-frame queues, all PEND_DEPTH deep: each holds at most the frames of its count in
+  // flight, so none can overflow (the checker asserts it). The CRC, payload-sum and result
+  // queues are bypassed when empty: a result that is used in the cycle it appears is not
+  // written, so a frame's sums pass the finisher without a queue cycle.
   // ------------------------------------------------------------------------------------------
   wire              pend_s_ready;
   wire              pend_valid;
@@ -358,30 +387,38 @@ module omr_txb_ing #(
   wire              crcq_s_ready;
   wire              crcq_valid;
   wire [      31:0] crcq_data;
+  wire              crcq_push;
+  wire              crc_av;
+  wire [      31:0] crc_head;
   wire              finq_s_ready;
   wire              finq_valid;
   wire [ FIN_W-1:0] finq_data;
   wire              psq_valid;
   wire [      15:0] psq_data;
+  wire              ps_out_valid;
+  wire [      15:0] ps_out;
+  wire              pay_av;
+  wire [      15:0] pay_head;
   wire              fin_pop;
   wire              fin_out_valid;
   wire [      31:0] fin_out_crc;
   wire [      15:0] fin_out_csum;
+  wire [    RI_W:0] fin_out_info;
   wire              outq_s_ready;
   wire              outq_valid;
-  wire [      47:0] outq_data;
+  wire [  OQ_W-1:0] outq_data;
+  wire              outq_push;
+  wire [  OQ_W-1:0] fin_out_word;
+  wire [  OQ_W-1:0] sum_word;
   wire              fin_has_pay;
   wire              fin_rq;
+  wire              fin_drop;
   wire              cur_rq;
   wire              rs_valid;
   wire              rs_ready;
   wire [      15:0] rs_ip_csum;
   wire [      15:0] rs_l4_part;
   wire [       3:0] rs_patch;
-  wire              riq_s_ready;
-  wire              riq_valid;
-  wire [  RI_W-1:0] riq_data;
-  wire [ CNT_W-1:0] riq_count;
   wire              done_err;
   wire [ CNT_W-1:0] pendq_count;
   wire [ CNT_W-1:0] finq_count;
@@ -415,12 +452,19 @@ module omr_txb_ing #(
       .rst    (rst),
       .s_valid(frame_done),
       .s_ready(finq_s_ready),
-      .s_data ({cur_rq, cur_len != {LEN_W{1'b0}}, cur_len[0], cur_udp_sum_reg}),
+      .s_data ({done_err, cur_rq, cur_len != {LEN_W{1'b0}}, cur_len[0], cur_udp_sum_reg}),
       .m_valid(finq_valid),
       .m_ready(fin_pop),
       .m_data (finq_data),
       .count  (finq_count)
   );
+
+  // The frame's CRC: the queue head, or the CRC cell's result of this cycle when the queue is
+  // empty (CRC results come in frame order, and the finisher's head frame is the oldest one
+  // without its CRC taken).
+  assign crc_av    = crcq_valid || crc_out_valid;
+  assign crc_head  = crcq_valid ? crcq_data : crc_out;
+  assign crcq_push = crc_out_valid && (crcq_valid || !fin_pop);
 
   omr_sync_fifo #(
       .WIDTH(32),
@@ -428,47 +472,67 @@ module omr_txb_ing #(
   ) u_crcq (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(crc_out_valid),
+      .s_valid(crcq_push),
       .s_ready(crcq_s_ready),
       .s_data (crc_out),
       .m_valid(crcq_valid),
-      .m_ready(fin_pop),
+      .m_ready(fin_pop && crcq_valid),
       .m_data (crcq_data),
       .count  (crcq_count)
   );
 
   assign fin_has_pay = finq_data[17];
-  assign fin_rq = finq_data[18];
-  assign fin_pop = finq_valid && crcq_valid && (psq_valid || !fin_has_pay) && (!fin_rq || rs_valid);
-  assign rs_ready = fin_pop && fin_rq;
+  assign fin_rq      = finq_data[18];
+  assign fin_drop    = finq_data[19];
+  assign fin_pop     = finq_valid && crc_av && (pay_av || !fin_has_pay) && (!fin_rq || rs_valid);
+  assign rs_ready    = fin_pop && fin_rq;
 
-  omr_txb_fin u_fin (
+  omr_txb_fin #(
+      .INFO_W(RI_W + 1)
+  ) u_fin (
       .clk       (clk),
       .rst       (rst),
       .s_valid   (fin_pop),
       .s_hdr_sum (fin_rq ? rs_l4_part : finq_data[15:0]),
-      .s_pay_sum (fin_has_pay ? psq_data : 16'd0),
-      .s_crc     (fin_rq ? 32'd0 : crcq_data),
+      .s_pay_sum (fin_has_pay ? pay_head : 16'd0),
+      .s_crc     (fin_rq ? 32'd0 : crc_head),
       .s_odd     (finq_data[16]),
+      .s_info    ({fin_drop, fin_rq ? {rs_patch, rs_ip_csum} : {RI_W{1'b0}}}),
       .m_valid   (fin_out_valid),
       .m_crc     (fin_out_crc),
-      .m_udp_csum(fin_out_csum)
+      .m_udp_csum(fin_out_csum),
+      .m_info    (fin_out_info)
   );
 
+  // Sums of sent frames, in frame order: the result queue's head, or the finisher's result of
+  // this cycle when the queue is empty. A gather-error frame's sums are dropped here (the
+  // egress drops the frame without waiting for them).
+  assign fin_out_word = {fin_out_info[RI_W-1:0], fin_out_crc, fin_out_csum};
+  assign sum_drop     = fin_out_valid && fin_out_info[RI_W];
+  assign m_sum_valid  = outq_valid || (fin_out_valid && !fin_out_info[RI_W]);
+  assign sum_word     = outq_valid ? outq_data : fin_out_word;
+  assign sum_pop      = m_sum_valid && m_sum_ready;
+  assign outq_push    = fin_out_valid && !fin_out_info[RI_W] && (outq_valid || !m_sum_ready);
+
   omr_sync_fifo #(
-      .WIDTH(48),
+      .WIDTH(OQ_W),
       .DEPTH(PEND_DEPTH)
   ) u_outq (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(fin_out_valid),
+      .s_valid(outq_push),
       .s_ready(outq_s_ready),
-      .s_data ({fin_out_crc, fin_out_csum}),
+      .s_data (fin_out_word),
       .m_valid(outq_valid),
-      .m_ready(frm_pop),
+      .m_ready(m_sum_ready && outq_valid),
       .m_data (outq_data),
       .count  (outq_count)
   );
+
+  assign m_sum_udp_csum  = sum_word[15:0];
+  assign m_sum_crc       = sum_word[47:16];
+  assign m_sum_raw_ip    = sum_word[63:48];
+  assign m_sum_raw_patch = sum_word[67:64];
 
   // ------------------------------------------------------------------------------------------
   // Payload: checksum, row assembly, ring of rows and the commit count.
@@ -487,8 +551,6 @@ module omr_txb_ing #(
       wire              psq_s_ready;
       wire [ CNT_W-1:0] psq_count;
       wire [       1:0] wq_count;
-      wire              ps_out_valid;
-      wire [      15:0] ps_out;
       wire              wq_s_ready;
       wire              wq_valid;
       wire [  WQ_W-1:0] wq_data;
@@ -516,17 +578,23 @@ module omr_txb_ing #(
           .m_sum  (ps_out)
       );
 
+      // Payload sums come in frame order; the finisher's head frame with payload is the oldest
+      // one without its sum taken, so an empty queue is bypassed as the CRC queue is.
+      assign psq_push = ps_out_valid && (psq_valid || !(fin_pop && fin_has_pay));
+      assign pay_av   = psq_valid || ps_out_valid;
+      assign pay_head = psq_valid ? psq_data : ps_out;
+
       omr_sync_fifo #(
           .WIDTH(16),
           .DEPTH(PEND_DEPTH)
       ) u_psq (
           .clk    (clk),
           .rst    (rst),
-          .s_valid(ps_out_valid),
+          .s_valid(psq_push),
           .s_ready(psq_s_ready),
           .s_data (ps_out),
           .m_valid(psq_valid),
-          .m_ready(fin_pop && fin_has_pay),
+          .m_ready(fin_pop && fin_has_pay && psq_valid),
           .m_data (psq_data),
           .count  (psq_count)
       );
@@ -622,7 +690,6 @@ module omr_txb_ing #(
 
       assign committed  = (commit_reg != {CNT_W{1'b0}});
       assign commit_cnt = commit_reg;
-      assign psq_push   = ps_out_valid;
       assign psq_room   = psq_s_ready;
       assign ev_beat    = beat_fire;
 
@@ -637,10 +704,14 @@ module omr_txb_ing #(
       // The header-only class has no payload: its data port is tied off by the parent.
       wire unused_data;
       assign unused_data = &{1'b0, s_data_valid, s_data, s_keep, s_last, s_err, m_wr_ready,
-                             first_reg};
+                             first_reg, psq_valid, psq_data, ps_out_valid, ps_out};
       /* verilator lint_on UNUSEDSIGNAL */
       assign psq_valid = 1'b0;
       assign psq_data = 16'd0;
+      assign ps_out_valid = 1'b0;
+      assign ps_out = 16'd0;
+      assign pay_av = 1'b0;
+      assign pay_head = 16'd0;
       assign s_data_ready = 1'b0;
       assign wr_ptr_next = ROW_BASE[ROW_AW-1:0];
       assign m_wr_valid = 1'b0;
@@ -698,41 +769,17 @@ module omr_txb_ing #(
     end
   endgenerate
 
-  omr_sync_fifo #(
-      .WIDTH(RI_W),
-      .DEPTH(PEND_DEPTH)
-  ) u_riq (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(fin_pop),
-      .s_ready(riq_s_ready),
-      .s_data (fin_rq ? {rs_patch, rs_ip_csum} : {RI_W{1'b0}}),
-      .m_valid(riq_valid),
-      .m_ready(frm_pop),
-      .m_data (riq_data),
-      .count  (riq_count)
-  );
-
   // ------------------------------------------------------------------------------------------
-  // Finished frames.
+  // Finished frames: offered once ingress is done and, with payload, the last row is written.
+  // The sums follow on m_sum a fixed few cycles later; the egress sets the frame up meanwhile
+  // and the beat generator waits for them at the first beat.
   // ------------------------------------------------------------------------------------------
-  reg [`OMR_HD_W-1:0] frm_desc;
-
-  always @* begin
-    frm_desc = pend_data[`OMR_HD_W-1:0];
-    if (frm_desc[`OMR_HD_RAW]) begin
-      frm_desc[`OMR_HD_RPATCH+:4] = riq_data[RI_W-1-:4];
-    end
-  end
-
-  assign m_frm_valid    = pend_valid && outq_valid && (!pend_has_rows || committed);
-  assign frm_pop        = m_frm_valid && m_frm_ready;
-  assign m_frm_desc     = frm_desc;
-  assign m_frm_row      = pend_data[`OMR_HD_W+:ROW_AW];
-  assign m_frm_ip_csum  = riq_data[16] ? riq_data[15:0] : pend_data[`OMR_HD_W+ROW_AW+:16];
-  assign m_frm_err      = pend_data[PEND_W-1];
-  assign m_frm_crc      = outq_data[47:16];
-  assign m_frm_udp_csum = outq_data[15:0];
+  assign m_frm_valid   = pend_valid && (!pend_has_rows || committed);
+  assign frm_pop       = m_frm_valid && m_frm_ready;
+  assign m_frm_desc    = pend_data[`OMR_HD_W-1:0];
+  assign m_frm_row     = pend_data[`OMR_HD_W+:ROW_AW];
+  assign m_frm_ip_csum = pend_data[`OMR_HD_W+ROW_AW+:16];
+  assign m_frm_err     = pend_data[PEND_W-1];
 
   /* verilator lint_off UNUSEDSIGNAL */
   // FIFO ready flags and counts: the queues are sized for every frame in flight, so they are
@@ -740,7 +787,7 @@ module omr_txb_ing #(
   wire unused_ready;
   assign unused_ready = &{1'b0, pend_s_ready, finq_s_ready, crcq_s_ready, outq_s_ready,
                           pendq_count, finq_count, crcq_count, outq_count, psq_push, psq_room,
-                          commit_cnt, riq_s_ready, riq_valid, riq_count};
+                          commit_cnt};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
