@@ -306,6 +306,16 @@ not shortened. At boot-25g (128-bit beats, so the frames are four times longer i
 change, run with the same test) and ``rc_lat_ack_boot`` 60 cycles last RX beat to ACK (64
 before); these are printed beside the enclosure-100g figures, with no verdict.
 
+Those figures were taken before the egress set-up was overlapped with the sums (Structure,
+Arbitration and ordering). The path of a 64-byte Write at 512 bits after that change, counted
+from the RTL in cycles after the last payload beat is taken (cycle 0), not measured: CRC half
+beat 1, CRC result 5, finisher 5 to 7, sums on ``m_sum`` in 7; row write 1, frame offered 2,
+S1 3, job queues 4, row read 5, row in the row FIFO 7; first beat generated in 7 and written to
+the TX FIFO in 8, against 16 by the same count before (the frame offered in 10 after the CRC
+queue, three finisher stages and the result queue, then six cycles of egress). The remaining
+cycles before the first beat are the CRC cell's four and the finisher's two; the TX
+asynchronous FIFO adds its own latency after the write.
+
 Checkers
 --------
 
