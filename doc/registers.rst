@@ -25,7 +25,10 @@ base                size                   content
                                            Toeplitz key, HASH_CTRL, indirection table, steering
                                            counters; *RX parser and steering* chapter, Register
                                            block)
-0x006000            4 KB                   observability block (counters, trace, debug window)
+0x006000            4 KB                   observability block (counters, trace, debug window:
+                                           context lines and ways, descriptor cells, key and
+                                           page cache slots, timer-wheel slots and entries;
+                                           *Observability* chapter, Debug window)
 0x007000            4 KB                   requester retransmission and responder block
 0x100000            4 bytes per queue      SQ doorbell of queue ``q`` at ``0x100000 + 4q``:
                                            bits [15:0] the new SQ producer index
@@ -132,5 +135,7 @@ Unit blocks
 -----------
 
 Each unit's microarchitecture chapter tables its own block's registers (offsets within the
-block). The observability block's counter select values are the event numbers
+block). The descriptor cache's and the key unit's own debug registers and the debug window
+read through the same debug operation of the unit; a read of each at once is served in turn,
+and each lands in its own result registers. The observability block's counter select values are the event numbers
 ``16 * unit + bit``, with units numbered as ``OMR_EVU_*`` and bits as each unit's chapter lists.

@@ -179,7 +179,24 @@ struct omr_cqe {
 #define OMR_OBS_DBG_CMD 0x508u
 #define OMR_OBS_DBG_STATUS 0x50Cu
 #define OMR_OBS_DBG_INFO 0x510u
-#define OMR_OBS_DBG_DATA(w) (0x580u + 4u * (w)) /* word w of the line, 0..31 */
+#define OMR_OBS_DBG_DATA(w) (0x580u + 4u * (w)) /* word w of the answer, 0..31 */
+/* OMR_OBS_DBG_TARGET values */
+#define OMR_DBG_CTX_QID 0u   /* context line by queue */
+#define OMR_DBG_CTX_WAY 1u   /* context cache way {set, way} */
+#define OMR_DBG_SQ_CELL 2u   /* SQ descriptor cell [15:0], slot [23:16] */
+#define OMR_DBG_RQ_CELL 3u   /* RQ descriptor cell [15:0], slot [23:16] */
+#define OMR_DBG_KEY_SLOT 4u  /* key cache slot */
+#define OMR_DBG_PAGE_SLOT 5u /* page cache slot */
+#define OMR_DBG_WHL_SLOT 6u  /* timer-wheel slot */
+#define OMR_DBG_WHL_ENTRY 7u /* timer-wheel entry kind * NUM_QP + queue */
+/* OMR_OBS_DBG_STATUS bits */
+#define OMR_DBG_ST_BUSY 0x1u
+#define OMR_DBG_ST_ERR 0x2u
+#define OMR_DBG_ST_RANGE 0x4u
+/* Answer words of the descriptor targets */
+#define OMR_DBG_DESC_OWN_WORD 16u
+#define OMR_DBG_DESC_WIN_WORD 17u
+#define OMR_DBG_DESC_FEND_WORD 18u
 #define OMR_OBS_TRC_CTRL 0x600u
 #define OMR_OBS_TRC_RUN 0x1u
 #define OMR_OBS_TRC_FORCE 0x2u

@@ -2,7 +2,7 @@ Observability
 =============
 
 ``omr_obs`` (``rtl/obs``, file list ``rtl/obs/obs.f``) holds the 64 event counters with their
-atomic snapshot, the trace buffer and the context path of the debug window. It answers block 6
+atomic snapshot, the trace buffer and the debug window. It answers block 6
 of the register map (``0x006000``, 4 KB). Every unit exports 16 event pulses (``ev_pulse``,
 registered in the unit); the top level concatenates them into the 256-bit event bus, unit ``u``
 (``OMR_EVU_*``) at bits ``[16*u +: 16]``.
@@ -14,7 +14,11 @@ Structure
 ---------
 
 ``omr_obs``
-   Counters, snapshot, debug window, register decode and the unit's own events.
+   Counters, snapshot, register decode and the unit's own events.
+
+``omr_obs_dbg``
+   The debug window: target decode, range check, the request to one unit's debug port, the
+   answer registers.
 
 ``omr_obs_tap``
    Turns the channels the trace records into record bodies (below). Combinational but for the
@@ -111,6 +115,104 @@ delays the writer by that cycle (its records wait in the FIFO, so a readout lose
 when the FIFO is already full); ``TRC_STATUS[4]`` is set until ``TRC_RD_DATA0..3`` hold the row,
 two cycles after the write. Readout works while recording.
 
+Debug window
+------------
+
+The window reads one item of one unit per command, under traffic, through that unit's debug
+port. Firmware writes ``DBG_TARGET`` and ``DBG_INDEX``, then ``DBG_CMD`` with bit 0 set; the
+window is busy (``DBG_STATUS[0]``) until the unit's answer is in ``DBG_DATA`` and ``DBG_INFO``.
+A ``DBG_CMD`` while busy is ignored, and ``DBG_TARGET`` and ``DBG_INDEX`` are sampled when the
+read starts, so they may be rewritten while it runs. Each answer replaces all 32 words of
+``DBG_DATA`` (words that the target's layout does not use read as zero) and ``DBG_INFO``.
+
+Targets (``DBG_TARGET[2:0]``) and the index each takes (``DBG_INDEX[23:0]``):
+
+======  ===========================  ========================================================
+target  item                         index
+======  ===========================  ========================================================
+0       context line by queue        queue number (a context cache READ: a miss fills it)
+1       context cache way            ``{set, way}`` (the context cache's DBG_WAY: no fill)
+2       SQ descriptor cell and slot  [15:0] cell, [23:16] slot
+3       RQ descriptor cell and slot  [15:0] cell, [23:16] slot
+4       key cache slot               slot
+5       page cache slot              slot
+6       timer-wheel slot             slot
+7       timer-wheel entry            entry ``kind x NUM_QP + queue`` (kind 0 the retransmit
+                                     timer, kind 1 the RNR wait; *Requester retransmission*
+                                     chapter, Wheel entries)
+======  ===========================  ========================================================
+
+For targets 2 to 7, an index outside the target's size (the top-level parameters: cell below
+``DESC_CELLS`` and slot below ``DESC_SLOTS`` for target 2, ``RQ_CELLS`` and ``RQ_SLOTS`` for
+3, slot below ``KEY_ENTRIES`` for 4, ``PAGE_ENTRIES`` for 5, ``TIMER_SLOTS`` for 6, entry
+below ``2 x NUM_QP`` for 7; bits [23:16] of a descriptor index must be below the slot count,
+and for targets 4 to 7 bits above the size must be zero) reads nothing:
+the window answers in the next cycle with ``DBG_STATUS[2]`` (range) and ``DBG_STATUS[1]``
+(error) set, and ``DBG_DATA`` and ``DBG_INFO`` zero. Targets 0 and 1 keep their earlier rule
+(the low index bits are used); codes above 7 do not exist (``DBG_TARGET`` keeps three bits).
+
+Answers:
+
+======  ========================================================================================
+target  ``DBG_DATA`` words (``DBG_INFO``)
+======  ========================================================================================
+0, 1    the 128-byte line, byte 0 in word 0 bits [7:0] (the context cache's response
+        information; for target 1: [15] valid, [14] dirty, [13] fill pending, [12:0] owner tag)
+2, 3    words 0..15 the slot's 64-byte block, byte 0 in word 0 bits [7:0]; word 16 the cell's
+        owner word ([31] valid, [23:16] generation, [15:0] owner tag); word 17 its window
+        ([15:0] start, [31:16] end); word 18 [15:0] its fill end (zero) -- the fields of the
+        descriptor cache's own debug read (*Descriptor cache* chapter, Registers); the block
+        is the slot's RAM content whether a live block is in it or not
+4, 5    words 0..6 the slot's entry in the layout of the key unit's ``DBG_DATA`` (*Key and
+        translation unit* chapter, Registers), the valid bit included (zero)
+6       word 0: [15] the slot's list is not empty, [14:0] its head entry (zero bits above
+        the entry width) (``DBG_INFO[15:0]``: the wheel's tick count, whose slot
+        ``tick mod TIMER_SLOTS`` is the one detached last)
+7       word 0: [15] the entry's next pointer is valid, [14:0] the next entry; word 1: [31] the
+        kind of the entry read, [23:0] its queue (``DBG_INFO[15:0]``: the tick count, as for 6)
+======  ========================================================================================
+
+Reading the wheel. A slot's list is the entries linked for that slot and not yet detached; the
+slot of the current tick has been detached and reads empty (its list is walked, or was). A next
+pointer is meaningful only for an entry reached from a slot head: the RAM keeps an entry's last
+link after the entry has left its list. Firmware walks a list by reading the slot, then each
+entry named by the pointer before, until a pointer is not valid; each read is a snapshot, and
+the list can change between reads (an arm is pushed at a head, a tick detaches a slot), so a
+walk under traffic is not atomic. Whether a queue is linked is TMR_QUEUED in its context
+(target 0).
+
+Priority and wait. Each read takes one operation slot of its unit, which the unit grants by
+the rule below; nothing else waits for the window for more than that slot. The wait of each
+target, from the start of the read to the answer in ``DBG_DATA``, is bounded as the table says
+(``omr_obs_dbg_chk`` asserts the bounds of targets 2 to 7, computed from the structure, under
+whatever traffic a test runs):
+
+======  ===============================================================  ==================
+target  the unit's slot and its priority                                 wait, core_clk
+======  ===============================================================  ==================
+0, 1    a client of the context cache's lookup arbiter, round-robin      granted within 7
+        with the other clients (*Context cache* chapter, Debug reads);   cycles while hit
+        a target 0 miss waits for its fill like any READ                 FIFO space is free;
+                                                                         no bound for a
+                                                                         miss (a fill)
+2, 3    an operation of the descriptor array's round-robin over          at most 24
+        requests, landing blocks, pushes and debug reads; the unit's
+        own ``DBG_CMD`` read and the window's are served one at a time,
+        in turn when both wait
+4, 5    lookup stage P0 of the key unit: below a walk's fill, above      at most 24
+        clients' requests; the unit's own debug command and the
+        window's read are served one at a time, in turn when both wait
+6       the wheel's head RAM read port: below a tick's detach, above an  at most 8
+        arm (the arm channel's ready is low for that one cycle); a
+        detach never follows a detach in the next cycle
+7       the wheel's next-pointer RAM read port: taken in a cycle in      at most 8
+        which no expiry is taken; an expiry not yet offered is offered
+        one cycle later (an offered expiry is never withdrawn)
+======  ===============================================================  ==================
+
+The window's request and answer each pass one register stage at the top level between the
+observability unit and the unit read, which the figures include.
+
 Registers
 ---------
 
@@ -124,13 +226,14 @@ offset         name         type  content
 0x100          SNAPSHOT     W     bit 0: copy all counters to the snapshots and clear them
 0x200..0x3FC   SNAP0..63    RO    counter ``i``'s snapshot: low word at ``0x200 + 8i``, bits
                                   [47:32] at ``0x204 + 8i``
-0x500          DBG_TARGET   RW    0: context line by queue, 1: by set and way
-0x504          DBG_INDEX    RW    [23:0] queue, or ``{set, way}`` for target 1
+0x500          DBG_TARGET   RW    [2:0] target (Debug window, above; reset 0)
+0x504          DBG_INDEX    RW    [23:0] index in the target (reset 0)
 0x508          DBG_CMD      W     bit 0: start a read (ignored while one is running)
-0x50C          DBG_STATUS   RO    bit 0 busy, bit 1 the context cache answered an error
-0x510          DBG_INFO     RO    the context cache's response information (set-and-way reads:
-                                  [15] valid, [14] dirty, [13] fill pending, [12:0] queue)
-0x580..0x5FC   DBG_DATA     RO    the 32 words of the line read, byte 0 in word 0 bits [7:0]
+0x50C          DBG_STATUS   RO    bit 0 busy, bit 1 the read failed (the context cache
+                                  answered an error, or bit 2), bit 2 the index was outside
+                                  the target; bits 1 and 2 describe the last read
+0x510          DBG_INFO     RO    the answer's information word (Debug window, above)
+0x580..0x5FC   DBG_DATA     RO    the 32 words of the answer (Debug window, above)
 0x600          TRC_CTRL     RW    bit 0 RUN (write 1: arm, write 0: stop; reads 1 while armed
                                   or recording), bit 1 FORCE (write 1: trigger now, RUN kept;
                                   reads 0)
@@ -160,13 +263,18 @@ Events
 bit    event (``ev_pulse``, registered)
 =====  ======================================================
 0      snapshot taken
-1      debug window read started
+1      debug window read started (any target)
 2      trace trigger
 3      trace record lost
 =====  ======================================================
 
 Checkers
 --------
+
+``dv/checkers/omr_obs_dbg_chk.sv``: one request in flight, to one unit, only while busy; a
+request is held until taken; an answer only from the unit asked and only while its request is
+in flight; busy ends with the answer; the wait of targets 2 to 7 within the bounds of the
+Debug window table; a range refusal issues no request.
 
 ``dv/checkers/omr_obs_trace_chk.sv``: the RAM port never serves a readout and a write in one
 cycle; records are written only while recording; the written-row and valid-row counts stay
@@ -177,10 +285,9 @@ being emptied; the arbiter's grant is one-hot and only to a full hold register.
 Not built and limits
 --------------------
 
-* The debug window reads context lines only. Descriptor cells, timer-wheel slots and entries,
-  and key and page cache entries are read through their units' own register blocks where those
-  have debug registers; the window's paths to them are not built.
-* The top-level tests (``rc_trace_*``, ``rc_dbg_window_*``, ``rc_sched_step_*``) read the
-  context-line path of the debug window; the descriptor-cell and the key and page cache debug
-  reads (their units' registers) have no top-level test.
+* The window's paths to the descriptor cache, the key unit and the timer wheel (targets 2 to
+  7) have no top-level test yet; the top-level tests (``rc_trace_*``, ``rc_dbg_window_*``,
+  ``rc_sched_step_*``) read the context-line path.
+* A wheel list read through the window is a sequence of snapshots, not an atomic copy (Debug
+  window, Reading the wheel).
 * The trace does not record retransmission decisions or context write-backs.

@@ -325,6 +325,36 @@ Events
    Event 2 counts RNR NAKs processed; event 6 each rewind (the wait's end among them); event 15
    every retry-limit error, ``OMR_ERR_RETRY`` and ``OMR_ERR_RNR_RETRY``.
 
+Wheel debug read port
+---------------------
+
+``omr_retx_wheel`` has a debug read port, separate from the arm and expiry channels, which the
+debug window of the observability unit reaches through ``omr_retx`` and the top level
+(*Observability* chapter, Debug window, targets 6 and 7). A request (``s_dbg_valid``,
+``s_dbg_ready``) names a slot (``s_dbg_entry`` low, ``s_dbg_index`` the slot) or an entry
+(``s_dbg_entry`` high, ``s_dbg_index`` the entry ``{kind, queue}``). The answer
+(``m_dbg_valid``, a pulse, no ready, two cycles after the request is taken) carries
+``m_dbg_ptr``, a valid bit above an entry number: for a slot its list's head, for an entry its
+next pointer; and ``m_dbg_now``, the tick count. One request is taken at a time; a new one is
+not taken before the answer of the last.
+
+Slot reads share the head RAM's read port: a tick's detach first, then the debug read, then an
+arm (``s_arm_ready`` is low in the debug read's cycle). A detach is followed by its list walk,
+so two detaches never come in consecutive cycles and a slot read waits at most one cycle. The
+value read is the RAM's, forwarded from the write of the cycle before like an arm's head (the
+same one-back forwarding), so it is the head after every arm and detach issued before it.
+
+Entry reads share the next-pointer RAM's read port with the list walk, whose RAM output must
+hold the entry being offered on ``m_exp``: a debug read is issued only in a cycle in which no
+expiry is taken, and in that cycle the entry on offer, if any, is copied into the walk's
+register (the walk goes on from the register, not from the RAM output). When an expiry is
+offered and not yet taken, the port is free (nothing is taken) and the read goes at once; when
+the next entry of a walk is to be offered, its offer is held one cycle for a waiting debug read
+(``m_exp_valid`` rises a cycle later; an offered expiry is never withdrawn). So an entry read
+waits at most one cycle. The debug reads change no wheel state. ``omr_retx_wheel_chk``
+asserts the port's rules (one read at a time, an answer only for a taken request, two cycles
+after it, no arm taken in a slot read's cycle, the expiry channel's rules unchanged).
+
 Ordering and hazards
 --------------------
 
