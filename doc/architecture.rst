@@ -140,11 +140,25 @@ a QP reach the error controller in the completion unit. It writes the QP's error
 ERROR and the syndrome), kicks the scheduler so the segmenter flushes the SQ from its oldest
 uncompleted WQE (one CQE with the cause, flush CQEs for the rest), asks the responder to flush
 the RQ, and posts an async event. Other QPs keep running. A context fill error cannot flush (the
-context is unknown): the QP is reported broken by an async event. Errors on CQE or event writes
-put the CQ in error and raise an async event. Every RX drop is counted by reason and logged.
+context is unknown): the QP is reported broken by an async event. A context write-back error
+leaves DRAM with an older context than the cache had, after the line has left the cache: the
+QP is reported broken the same way, and the context cache answers every later fill of the
+queue with a fill error until firmware's INVAL, so no unit runs on the older context (decision
+below). Errors on CQE or event writes put the CQ in error and raise an async event. Every RX
+drop is counted by reason and logged.
 
 Decisions taken by this specification
 -------------------------------------
+
+* A failed context write-back is not retried and its line is not kept: the context cache
+  records the queue in a broken-queue set of 8 entries (*Context cache*, Errors) and answers
+  every fill of a recorded queue with a fill error, without a new error report, until an INVAL
+  of the queue; firmware re-creates the QP by the sequence of the *Integration guide*
+  (Re-creating a broken QP). A retry would need the write-back buffer to keep every line until
+  its write response (32 lines at enclosure-100g) and would hold the queue's requests for as
+  long as the error lasts; the set costs 8 queue numbers and a compare at fill issue. A write-back
+  error that finds the set full is reported as before but not recorded (``QP_STATUS[1]``, sticky):
+  that queue's next fill reads the older context, which is the limit of this decision.
 
 * One fixed 32-byte transport header for every opcode (*Transport format*): parse and build
   need no opcode-dependent shifting, at a cost of up to 28 header bytes per packet.

@@ -61,3 +61,35 @@ Bring-up sequence
 3. Create CQs (completion unit block), register memory (key table entries), create QPs
    (context in DRAM, ``QP_CMD`` INVAL, scheduler queue entry, ``QP_CMD`` ACCEPT).
 4. Set ``CTRL[0]``.
+
+Re-creating a broken QP
+-----------------------
+
+An ``OMR_AEV_QP_BROKEN`` event names a queue whose context the context cache could not fill
+(``OMR_ERR_CTX_FILL``) or write back (``OMR_ERR_CTX_WB``). The QP is not moved to ERROR and
+nothing is flushed: firmware resets and re-creates it.
+
+After ``OMR_ERR_CTX_WB`` the context cache holds the queue in its broken-queue set (*Context
+cache*, Errors): every READ or WRITE of the queue's context, a ``QP_CMD`` READ included,
+answers a fill error until the queue's INVAL, so no unit runs on the older context that DRAM
+kept. The queue may still be linked in the retransmit timer wheel, and its context, which
+would say so (TMR_QUEUED), cannot be read. The sequence:
+
+1. ``QP_CMD`` ACCEPT with data 0: RX frames for the QP are dropped.
+2. Requester DRAIN of the queue (requester retransmission block, offset 0x000); poll until
+   bit 31 reads 0.
+3. Wait ``TIMER_SLOTS + 16`` timer ticks (``(TIMER_SLOTS + 16) x TICK`` core_clk cycles:
+   1,040 or 80 ticks). Each wheel entry of the queue fires within ``TIMER_SLOTS`` ticks of
+   being linked (the wheel's slot rule) and up to 15 ticks late; its context READ answers a
+   fill error, so the entry is dropped and not linked again, and nothing links the queue while
+   every fill of it fails. Do not shorten the wait by reading the context.
+4. The creation sequence: the new context in DRAM, ``QP_CMD`` INVAL (which also removes the
+   queue from the broken-queue set), the scheduler queue entry, ``QP_CMD`` ACCEPT with data 1.
+
+After ``OMR_ERR_CTX_FILL`` the context in DRAM is intact and later fills read it: firmware
+drops RX (step 1) and the requester's records (step 2), reads the context until TMR_QUEUED is
+clear (the wheel has let the queue go), then creates the QP (step 4).
+
+``QP_STATUS[13:8]`` counts the queues in the broken-queue set and ``QP_STATUS[1]`` is set once
+a write-back error found the set full (8 queues): that queue's next fill reads the older
+context. Firmware keeps the number of broken QPs not yet re-created below 8.

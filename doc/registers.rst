@@ -90,7 +90,10 @@ offset  name             mode  reset      content
 0x108   QP_WORD          RW    0          [4:0] 32-bit word of the line for WRITE_WORD
 0x10C   QP_DATA          RW    0          data for WRITE_WORD; bit 0 for ACCEPT
 0x110   QP_MASK          RW    0xF        byte mask for WRITE_WORD
-0x114   QP_STATUS        RO    0          [0] the last command's context response had an error
+0x114   QP_STATUS        RO    0          [0] the last command's context response had an
+                                          error; [1] a context write-back error found the
+                                          broken-queue set full (sticky); [13:8] queues in
+                                          the broken-queue set
 0x180   QP_LINE[0..31]   RO    —          the line returned by the last READ, word 0 first
 ======  ===============  ====  =========  =======================================================
 
@@ -129,7 +132,10 @@ value  name         action
 =====  ===========  ================================================================
 
 Firmware sequence to create a QP: write its 128-byte context in DRAM, ``INVAL``, program its
-scheduler queue entry (scheduler block), then ``ACCEPT`` with data 1.
+scheduler queue entry (scheduler block), then ``ACCEPT`` with data 1. A QP reported broken by
+an async event is re-created by the sequence of the *Integration guide* (Re-creating a broken
+QP); after a context write-back error every ``READ`` of the queue answers an error (SLVERR and
+``QP_STATUS[0]``) until its ``INVAL``.
 
 Unit blocks
 -----------

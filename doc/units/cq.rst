@@ -269,12 +269,12 @@ context write-back   wired, decided: the QP is marked broken with an async      
                      response), and DRAM keeps the context's older value.
                      The QP is not moved to ERROR: a flush from the older
                      CPL_IDX would repeat CQEs already written. Firmware
-                     must reset and re-create the QP; until it does, the
-                     QP runs on from the older context, its timer-wheel
-                     mark (TMR_QUEUED) included: rc_err_ctx_wb_* fails on
-                     the timer wheel's checker (a queue armed while
-                     linked) before firmware re-creates the QP (known
-                     failing; see Not built).
+                     must reset and re-create the QP; until its INVAL the
+                     context cache answers every fill of the queue with
+                     a fill error (no report: the queue is in the
+                     broken-queue set, *Context cache*, Errors), so no
+                     unit runs on the older context; firmware follows
+                     the *Integration guide*, Re-creating a broken QP.
 key walk (ktu        wired: ``OMR_ERR_KEY_WALK`` for a gather client goes        none
 client)              through the key unit's report; for a placement client
                      the responder acts on it (NAK, its own report).
@@ -421,11 +421,9 @@ Not built
 * CQ resize and a modify command: a CQ is changed by DESTROY and CREATE.
 * The event ring has no arm bit or moderation: every entry written fires its vector.
 * Debug reads of the table other than CQ_CMD READ.
-* A context write-back error leaves the QP running on the older context in DRAM until
-  firmware re-creates it; only the QP_BROKEN event tells firmware (Error sources). The older
-  context can clear TMR_QUEUED under a linked timer entry (rc_err_ctx_wb_*, known failing). A
-  retry would need the write-back buffer to hold each line until its write response; the
-  smaller fix is for the context cache to fail every fill of the queue (as a fill error) until
-  firmware invalidates the line.
+* A context write-back error: the context cache fails every later fill of the queue until its
+  INVAL (*Context cache*, Errors, broken-queue set of 8), and firmware re-creates the QP
+  (*Integration guide*, Re-creating a broken QP). A ninth broken queue before any is
+  re-created is not recorded and runs on the older context in DRAM.
 * A QP whose next CQE finds the overflow report queue full keeps running until a later CQE
   for the CQ (Error controller).

@@ -323,6 +323,27 @@ INV, and reports ``OMR_ERR_CTX_FILL`` for the qid when its drain starts. A write
 with ``s_dma_wrc_err`` reports ``OMR_ERR_CTX_WB`` for the qid of that write-back; the line is
 already gone from the cache and DRAM keeps its old value; the FLUSH that caused it, if any,
 still answers without ``rsp_err`` (the interface defines ``rsp_err`` for fill errors only).
+
+Broken-queue set (``omr_ctx_brk``, ``BRK_N`` entries: 8 in both shipped configurations, set by
+``omr_top``). A write completion with ``s_dma_wrc_err`` also records its qid in the set (a qid
+already there is not recorded twice). Every fill whose read is issued while its qid is in the
+set drains as a fill error: every request queued on the line gets ``rsp_err`` and zero data and
+the line is left INV, as above, but no ``OMR_ERR_CTX_FILL`` is reported (the queue was reported
+by its write-back error; event bit 11 counts such fills). The fill's DMA read is still issued
+and its data discarded. So no client runs on the older context that DRAM holds. An INVAL of the
+qid, when it is decided (not while it waits parked behind a pending line), removes the qid
+from the set; an INVAL and a write-back error of one qid in the same cycle leave it recorded.
+INSTALL (which no client issues) does not remove it. A write-back error that finds all entries
+valid reports ``OMR_ERR_CTX_WB`` as always, is not recorded, and sets the sticky overflow flag
+(``brk_ovf``, ``QP_STATUS[1]`` in the *Register map*; reset clears it): the next fill of that
+queue reads the older context from DRAM, the behaviour without the set. ``brk_cnt`` gives the
+number of recorded queues (``QP_STATUS[13:8]``). The set is flops: ``BRK_N`` qid compares
+against the qid at the head of the miss FIFO, in the cycle its read is issued. A qid enters the
+set in the cycle after its write completion, before the fill of any request that waited for that
+write-back can be issued (the WAIT line's restart passes the arbiter and the decision stage
+first). ``BRK_N = 0`` builds no set; the context cache unit testbench runs with it (its
+scoreboard predates the set and expects later fills of a queue to succeed), so the set is run
+only by the top-level tests ``rc_err_ctx_wb_*``.
 ``m_err_code`` carries the low four bits of the 8-bit codes (0xC and 0xD). The report is a
 one-cycle pulse; a write-back error and a fill error never meet, since the drain of a failed
 fill does not start in a cycle that reports a write-back error.
@@ -347,9 +368,10 @@ bit  name             meaning
 8    DEBUG_READ       a DBG_WAY read was executed
 9    PARK             a request was parked or re-parked in its set's queue
 10   WB_WAIT          a miss allocated a WAIT line for its qid's write-back
+11   BROKEN_FILL      a fill of a queue in the broken-queue set drained as a fill error
 ===  ===============  ============================================================================
 
-Bits 11 to 15 are zero. The names are to be listed as ``OMR_EV_CTX_*`` in the shared
+Bits 12 to 15 are zero. The names are to be listed as ``OMR_EV_CTX_*`` in the shared
 definitions header.
 
 Debug reads
@@ -498,6 +520,11 @@ Limits of this design
 * One drain at a time: a fill of the 512-bit configuration can arrive every two cycles, a drain
   of one request takes about six.
 * FLUSH and INVAL responses carry zero data.
+* More than ``BRK_N`` (8) queues broken by write-back errors and not yet invalidated: the ninth
+  is not recorded (``QP_STATUS[1]``) and its next fill reads the older context from DRAM
+  (Errors, Broken-queue set). No test fills the set.
+* The broken-queue set is not run by the unit testbench (``BRK_N = 0`` there); its behaviour
+  is run only at the top level (``rc_err_ctx_wb_*``, one broken queue).
 * Timing at 400 MHz has not been checked by synthesis for this unit; the decision stage (a
   128-to-1 state read, the tag and park record compares, the decision and the per-line and
   park record updates) is its longest path, and E2 (a data array read, the forwarding and way
@@ -518,7 +545,9 @@ entry, no payload read of a free entry, write and read in different banks),
 ``omr_ctx_lookup_chk.sv`` (one decision per request, one line per qid in a set, one fill per
 set, no update of a FILL line, drain end on a FILL line, write-back wait cleared on a waiting
 line, restart only in a set without a fill, enqueue only on a pending line),
-``omr_ctx_park_chk.sv`` (its own model of the per-set park queues: an offered or popped head
+``omr_ctx_brk_chk.sv`` (a qid is recorded at most once, the count matches the valid
+entries, a recorded qid leaves only by an INVAL, the overflow flag only when the set is full,
+a query hit only for a recorded qid), ``omr_ctx_park_chk.sv`` (its own model of the per-set park queues: an offered or popped head
 is the oldest parked request of its set; match set whenever an older request of the qid is
 parked, and only then unless the set overflowed; busy exactly when the set has parked
 requests; push only with a free slot, pop and re-park only of a head, the pop's dequeue

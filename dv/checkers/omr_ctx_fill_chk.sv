@@ -17,7 +17,7 @@ module omr_ctx_fill_chk #(
     input logic                      s_dma_rd_last,
     input logic [               7:0] s_dma_rd_tag,
     input logic                      ff_m_valid,
-    input logic [   QID_W+WAY_W-1:0] ff_m_data,
+    input logic [     QID_W+WAY_W:0] ff_m_data,      // {broken, way, qid}
     input logic                      rd_go,
     input logic                      ff_s_ready,
     input logic                      mf_push,

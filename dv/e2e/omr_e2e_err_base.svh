@@ -269,7 +269,12 @@ virtual class omr_e2e_err_base extends omr_e2e_base;
   // index 0 while it is disabled (the scheduler keeps the producer index), then the creation
   // sequence (context in DRAM, INVAL, scheduler entry enabled, ACCEPT 1). The caller waits
   // until every completion of both QPs has come first. The model gets a new connection.
-  task reset_conn(omr_e2e_conn c);
+  // wb_broken_side names the side (0: A, 1: B) whose QP was reported broken by a context
+  // write-back error, or is -1. That QP's context cannot be read until its INVAL (the context
+  // cache answers every fill of it with an error), so instead of polling TMR_QUEUED firmware
+  // waits TIMER_SLOTS + 16 timer ticks, in which every wheel entry of the queue fires and is
+  // dropped (Integration guide, Re-creating a broken QP).
+  task reset_conn(omr_e2e_conn c, int wb_broken_side = -1);
     omr_qp                             n      [2];
     bit          [               31:0] st;
     int unsigned                       waited;
@@ -311,6 +316,11 @@ virtual class omr_e2e_err_base extends omr_e2e_base;
       void'(check(
           !st[31], $sformatf("%s: requester drain of QP %0d finished", env.node[s].label, n[s].qid)
       ));
+      if (s == wb_broken_side) begin
+        info($sformatf("%s QP %0d broken by a write-back error: waiting %0d timer ticks",
+                       env.node[s].label, n[s].qid, omr_tb_cfg_pkg::TIMER_SLOTS + 16));
+        env.wait_core((omr_tb_cfg_pkg::TIMER_SLOTS + 16) * fw.tick);
+      end else begin
       // The host must not clear TMR_QUEUED while the queue may be linked in the retransmit
       // timer wheel (Requester retransmission, Limits): wait until the wheel has let it go.
       waited = 0;
@@ -328,6 +338,7 @@ virtual class omr_e2e_err_base extends omr_e2e_base;
               n[s].qid,
               waited)
       ));
+      end
       // Scheduler entry (Doorbell scheduler, Registers): burst, class 0, enable clear.
       fw.wr(`OMR_RB_SCHED | 24'h040, n[s].qid);
       fw.wr(`OMR_RB_SCHED | 24'h044, 32'(fw.sched_burst & 8'hFF));

@@ -69,7 +69,7 @@ class omr_e2e_err_ctx extends omr_e2e_err_base;
         r.hits == 1, $sformatf("context error range answered %0d bursts, 1 expected", r.hits)
     ));
     env.wait_core(1000);
-    reset_conn(v);
+    reset_conn(v, (mode == "wb") ? 0 : -1);
     traffic_after(v);
   endtask
 

@@ -21,6 +21,8 @@ package omr_tb_cfg_pkg;
   localparam int MAX_MTU = 1024;
   // Responder read-request table entries (Architecture, Configurations: read table).
   localparam int RDREQ_ENTRIES = 16;
+  // Retransmit timer wheel slots (Requester retransmission chapter, Parameters and ports).
+  localparam int TIMER_SLOTS = 64;
   // Port rate the MAC model paces to (the configuration's name).
   localparam int LINK_GBPS = 25;
 `else
@@ -41,6 +43,7 @@ package omr_tb_cfg_pkg;
   localparam int RXBUF_BYTES = 65536;
   localparam int MAX_MTU = 4096;
   localparam int RDREQ_ENTRIES = 256;
+  localparam int TIMER_SLOTS = 1024;
   localparam int LINK_GBPS = 100;
 `endif
   localparam int KEEP_W = DATA_W / 8;

@@ -85,6 +85,9 @@ module omr_csr #(
     input  wire [ `OMR_CTX_LINE_W-1:0] s_ctx_rsp_data,
     input  wire                        s_ctx_rsp_err,
     input  wire [ `OMR_CTX_INFO_W-1:0] s_ctx_rsp_info,
+    // Context cache broken-queue set status (QP_STATUS)
+    input  wire [                 5:0] ctx_brk_cnt,
+    input  wire                        ctx_brk_ovf,
     // Register buses of the unit blocks 1..NREG (shared address and data, one valid each)
     output wire [            NREG-1:0] m_reg_valid,
     output wire                        m_reg_we,
@@ -322,7 +325,7 @@ module omr_csr #(
         `OMR_R_QP_WORD:     global_rdata = {27'd0, qp_word_reg};
         `OMR_R_QP_DATA:     global_rdata = qp_data_reg;
         `OMR_R_QP_MASK:     global_rdata = {28'd0, qp_mask_reg};
-        `OMR_R_QP_STATUS:   global_rdata = {31'd0, qp_err_reg};
+        `OMR_R_QP_STATUS:   global_rdata = {18'd0, ctx_brk_cnt, 6'd0, ctx_brk_ovf, qp_err_reg};
         default:            global_hit = 1'b0;
       endcase
     end

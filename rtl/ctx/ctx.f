@@ -8,4 +8,5 @@ rtl/ctx/omr_ctx_park.v
 rtl/ctx/omr_ctx_exec.v
 rtl/ctx/omr_ctx_fill.v
 rtl/ctx/omr_ctx_wb.v
+rtl/ctx/omr_ctx_brk.v
 rtl/ctx/omr_ctx.v

@@ -11,7 +11,9 @@
 //   client having reserved space; DMA read and write clients valid/ready, write completion
 //   without ready; m_err_* one-cycle reports without ready; ev_pulse one-cycle events.
 // Events (ev_pulse bits): 0 hit, 1 miss, 2 merge, 3 evict, 4 write-back, 5 set-conflict wait,
-//   6 fill error, 7 write-back error, 8 debug read, 9 park, 10 write-back wait, 11-15 zero.
+//   6 fill error, 7 write-back error, 8 debug read, 9 park, 10 write-back wait, 11 fill of a
+//   broken queue (omr_ctx_brk: a failed write-back's queue answers fill errors until INVAL),
+//   12-15 zero.
 // Reset: every control state is reset and every line is invalid; client requests other than
 //   DBG_WAY wait until the ROB free lists and omr_dmq have finished their reset sweeps.
 `include "omr_defs.vh"
@@ -21,7 +23,8 @@ module omr_ctx #(
     parameter CTX_ENTRIES = 512,
     parameter CTX_WAYS    = 4,
     parameter CTX_ROB     = 256,
-    parameter DATA_W      = 512
+    parameter DATA_W      = 512,
+    parameter BRK_N       = 0
 ) (
     input  wire                       clk,               // core clock
     input  wire                       rst,               // synchronous reset, active high
@@ -133,7 +136,10 @@ module omr_ctx #(
     output wire                       m_err_valid,       // error report (no ready)
     output wire [          QID_W-1:0] m_err_qid,         // its qid
     output wire [                3:0] m_err_code,        // OMR_ERR_CTX_FILL or _WB, low bits
-    output wire [      `OMR_EV_W-1:0] ev_pulse           // events, bit order above
+    output wire [      `OMR_EV_W-1:0] ev_pulse,          // events, bit order above
+    // broken-queue set status
+    output wire [                5:0] brk_cnt,           // queues in the set
+    output wire                       brk_ovf            // a write-back error found it full
 );
 
   localparam SETS = CTX_ENTRIES / CTX_WAYS;
@@ -176,8 +182,13 @@ module omr_ctx #(
   localparam EV_DBG = 8;
   localparam EV_PARK = 9;
   localparam EV_WBWAIT = 10;
+  localparam EV_BRK_FILL = 11;
+  localparam BRK_CNT_W = (BRK_N > 0) ? $clog2(BRK_N + 1) : 1;
 
   generate
+    if (BRK_N < 0 || BRK_N > 32) begin : g_bad_brk_n
+      $error("omr_ctx: BRK_N must be 0 .. 32");
+    end
     if (CTX_WAYS < 2 || (1 << WAY_W) != CTX_WAYS || CTX_WAYS > 8) begin : g_bad_ways
       $error("omr_ctx: CTX_WAYS must be a power of two, 2 .. 8");
     end
@@ -394,6 +405,11 @@ module omr_ctx #(
   wire [        LINE_IDX_W-1:0] term_line;
   wire                          term_ok;
   wire                          term_dirty;
+  wire                          inv_done;
+  wire [             QID_W-1:0] brk_qid;
+  wire                          brk_hit;
+  wire                          brk_fill;
+  wire [         BRK_CNT_W-1:0] brk_count;
   wire                          ferr_valid;
   wire [             QID_W-1:0] ferr_qid;
   // dmq
@@ -570,7 +586,8 @@ module omr_ctx #(
       .ev_evict      (ev_evict),
       .ev_setwait    (ev_setwait),
       .ev_park       (ev_park),
-      .ev_wbwait     (ev_wbwait)
+      .ev_wbwait     (ev_wbwait),
+      .inv_done      (inv_done)
   );
 
   // Parked requests, one logical queue per set. The write completion names its qid in
@@ -736,10 +753,42 @@ module omr_ctx #(
       .term_line     (term_line),
       .term_ok       (term_ok),
       .term_dirty    (term_dirty),
+      .brk_qid       (brk_qid),
+      .brk_hit       (brk_hit),
+      .brk_fill      (brk_fill),
       .ferr_block    (werr_valid),
       .ferr_valid    (ferr_valid),
       .ferr_qid      (ferr_qid)
   );
+
+  // Broken-queue set: a queue whose write-back failed answers fill errors until its INVAL.
+  // BRK_N = 0 builds no set (a later fill reads DRAM's older context).
+  generate
+    if (BRK_N > 0) begin : g_brk
+      omr_ctx_brk #(
+          .QID_W(QID_W),
+          .BRK_N(BRK_N)
+      ) u_brk (
+          .clk      (clk),
+          .rst      (rst),
+          .ins_valid(werr_valid),
+          .ins_qid  (werr_qid),
+          .rm_valid (inv_done),
+          .rm_qid   (u_qid),
+          .q_qid    (brk_qid),
+          .q_hit    (brk_hit),
+          .count    (brk_count),
+          .ovf      (brk_ovf)
+      );
+    end else begin : g_no_brk
+      assign brk_hit   = 1'b0;
+      assign brk_count = {BRK_CNT_W{1'b0}};
+      assign brk_ovf   = 1'b0;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_brk = ^{inv_done, brk_qid};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   omr_ctx_wb #(
       .QID_W (QID_W),
@@ -863,6 +912,7 @@ module omr_ctx #(
     ev_next[EV_DBG]      = ev_dbg;
     ev_next[EV_PARK]     = ev_park;
     ev_next[EV_WBWAIT]   = ev_wbwait;
+    ev_next[EV_BRK_FILL] = brk_fill;
   end
 
   always @(posedge clk) begin
@@ -877,5 +927,6 @@ module omr_ctx #(
   assign m_err_qid   = err_qid_reg;
   assign m_err_code  = err_code_reg;
   assign ev_pulse    = ev_reg;
+  assign brk_cnt     = {{(6 - BRK_CNT_W) {1'b0}}, brk_count};
 
 endmodule

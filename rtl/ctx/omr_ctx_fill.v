@@ -6,7 +6,9 @@
 //   the drain FIFO, until the queue is empty, every dequeue has returned, every drained request
 //   has reached E2 and no request of the line was enqueued since the last dequeue was issued.
 //   It then ends the drain: the line becomes VALID (dirty if a WRITE was drained) or, after a
-//   fill error, INV, and the line register is written to its bank (fin write).
+//   fill error, INV, and the line register is written to its bank (fin write). A fill whose
+//   qid is in the broken-queue set when its read is issued (brk_hit) drains as a fill error
+//   without a report: the queue was reported by its failed write-back.
 // Latency: a fill request is offered on m_dma_rd_* the cycle after its push. The drain starts
 //   the cycle after the last beat; a drain of n requests ends about n + 4 cycles later, and
 //   the next one starts in the cycle of its fin write (one or two cycles after the end).
@@ -79,6 +81,10 @@ module omr_ctx_fill #(
     output wire [    SET_W+WAY_W-1:0] term_line,       // that line
     output wire                       term_ok,         // VALID (1) or INV (0)
     output wire                       term_dirty,      // dirty
+    // broken-queue set query
+    output wire [          QID_W-1:0] brk_qid,         // qid of the read at the FIFO head
+    input  wire                       brk_hit,         // it is in the broken-queue set
+    output wire                       brk_fill,        // a broken queue's fill drains (pulse)
     // fill error report
     input  wire                       ferr_block,      // the error port is taken this cycle
     output wire                       ferr_valid,      // a fill failed
@@ -92,8 +98,8 @@ module omr_ctx_fill #(
   localparam NB = CLINE_W / DATA_W;
   localparam NB_W = $clog2(NB);
   localparam SETS = 1 << SET_W;
-  localparam FF_W = QID_W + WAY_W;
-  localparam MF_W = ADDR_W + FF_W;
+  localparam FF_W = QID_W + WAY_W + 1;  // {broken, way, qid}
+  localparam MF_W = ADDR_W + QID_W + WAY_W;
   localparam DF_W = ROB_W + 12;
   localparam DF_CNT_W = $clog2(DF_D + 1);
   localparam [`OMR_DMA_LEN_W-1:0] LINE_LEN = `OMR_CTX_BYTES;
@@ -142,6 +148,7 @@ module omr_ctx_fill #(
 
   assign rd_go      = mf_m_valid && ff_s_ready && m_dma_rd_ready;
   assign mf_m_ready = rd_go;
+  assign brk_qid    = mf_m_data[ADDR_W+:QID_W];
 
   generate
     if (SETS > 16) begin : g_ff_ram
@@ -153,7 +160,7 @@ module omr_ctx_fill #(
           .rst    (rst),
           .s_valid(rd_go),
           .s_ready(ff_s_ready),
-          .s_data (mf_m_data[ADDR_W+:FF_W]),
+          .s_data ({brk_hit, mf_m_data[ADDR_W+:FF_W-1]}),
           .m_valid(ff_m_valid),
           .m_ready(ff_m_ready),
           .m_data (ff_m_data),
@@ -168,7 +175,7 @@ module omr_ctx_fill #(
           .rst    (rst),
           .s_valid(rd_go),
           .s_ready(ff_s_ready),
-          .s_data (mf_m_data[ADDR_W+:FF_W]),
+          .s_data ({brk_hit, mf_m_data[ADDR_W+:FF_W-1]}),
           .m_valid(ff_m_valid),
           .m_ready(ff_m_ready),
           .m_data (ff_m_data),
@@ -196,6 +203,7 @@ module omr_ctx_fill #(
   reg                asm_full_reg;
   reg                asm_full_next;
   reg                asm_err_reg;
+  reg                asm_brk_reg;
   reg  [  QID_W-1:0] asm_qid_reg;
   reg  [  WAY_W-1:0] asm_way_reg;
   reg  [   NB_W-1:0] beat_reg;
@@ -234,6 +242,7 @@ module omr_ctx_fill #(
     if (beat_go && beat_last) begin
       asm_qid_reg <= ff_m_data[QID_W-1:0];
       asm_way_reg <= ff_m_data[QID_W+:WAY_W];
+      asm_brk_reg <= ff_m_data[FF_W-1];
     end
   end
 
@@ -373,7 +382,7 @@ module omr_ctx_fill #(
     if (drn_start) begin
       dq_set_reg <= asm_qid_reg[SET_W-1:0];
       dq_way_reg <= asm_way_reg;
-      dq_err_reg <= asm_err_reg;
+      dq_err_reg <= asm_err_reg || asm_brk_reg;
     end
   end
 
@@ -417,7 +426,8 @@ module omr_ctx_fill #(
   assign term_line  = dq_line;
   assign term_ok    = !dq_err_reg;
   assign term_dirty = drn_dirty;
-  assign ferr_valid = drn_start && asm_err_reg;
+  assign ferr_valid = drn_start && asm_err_reg && !asm_brk_reg;
+  assign brk_fill   = drn_start && asm_brk_reg;
   assign ferr_qid   = asm_qid_reg;
 
 endmodule

@@ -102,7 +102,9 @@ module omr_ctx_lookup #(
     output wire                       ev_evict,        // a valid line was replaced
     output wire                       ev_setwait,      // a miss waits for its set
     output wire                       ev_park,         // a request was parked
-    output wire                       ev_wbwait        // a miss waits for a write-back
+    output wire                       ev_wbwait,       // a miss waits for a write-back
+    // INVAL decided (not parked): the qid leaves the broken-queue set
+    output wire                       inv_done         // the qid is u_qid
 );
 
   localparam WAYS = 1 << WAY_W;
@@ -584,5 +586,6 @@ module omr_ctx_lookup #(
   assign ev_setwait = (d_alloc_rw && alloc_wait && !wb_match) || d_park_noway;
   assign ev_park = park_any;
   assign ev_wbwait = d_alloc_rw && wb_match;
+  assign inv_done = (d_inv || d_rsp) && !u_rs && !u_is_dbg && (u_op_reg == OP_INVAL);
 
 endmodule

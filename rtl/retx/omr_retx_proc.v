@@ -282,6 +282,7 @@ module omr_retx_proc #(
   wire [GRP_W-1:0] grp_in = p_sv ? p_st : s_ak_grp;
   wire [23:0] una_in = grp_in[0+:24];
   wire in_tev = (kind_in == K_TMO) || (kind_in == K_ARM);
+  wire ev_tmr_in = (s_ak_kind == AK_EXP) || (s_ak_kind == AK_ARM);
   // An expiry's PSN/syndrome word carries the entry kind: syndrome bit 0 set for the RNR wait
   // entry. While RNR_WAIT is set, TMR_DEADLINE holds the RNR wait's deadline and the
   // retransmit timer is disarmed, so a retransmit entry's expiry does not fire.
@@ -433,7 +434,8 @@ module omr_retx_proc #(
       a_reg <= in_tev ? (una_in - 24'd1) : ((syn_ack && !s_ak_rdr) ? s_ak_psn : (s_ak_psn - 24'd1));
       syn_reg <= syn_in;
       handle_reg <= s_ak_handle;
-      frame_reg <= !in_tev;
+      // A timer event carries no frame, also when its context READ failed (kind K_DROP).
+      frame_reg <= !ev_tmr_in;
       fire_reg <= fire_in;
       rlim_reg <= s_ak_rlim;
       tmo_reg <= s_ak_tmo;
