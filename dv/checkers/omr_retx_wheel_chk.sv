@@ -20,7 +20,11 @@ module omr_retx_wheel_chk #(
     input logic [               QP_W-1:0] m_exp_qid,
     input logic [                   15:0] now_tick,
     input logic                           init_done,
-    input logic [$clog2(TIMER_SLOTS)-1:0] arm_slot
+    input logic [$clog2(TIMER_SLOTS)-1:0] arm_slot,
+    input logic                           s_dbg_valid,
+    input logic                           s_dbg_ready,
+    input logic                           s_dbg_entry,
+    input logic                           m_dbg_valid
 );
 
   localparam int NQ = 1 << QP_W;
@@ -99,6 +103,28 @@ module omr_retx_wheel_chk #(
   )-1:0])
   else $error("omr_retx_wheel_chk: arm linked into a slot other than its tick's");
 
+  // Debug read port: one read at a time, answered two cycles after it was taken and only
+  // then; a slot read's cycle takes no arm.
+  a_dbg_answer :
+  assert property (@(posedge clk) disable iff (rst) s_dbg_valid && s_dbg_ready |-> ##2 m_dbg_valid)
+  else $error("omr_retx_wheel_chk: debug read not answered two cycles after it was taken");
+
+  a_dbg_only :
+  assert property (@(posedge clk) disable iff (rst) m_dbg_valid |-> $past(
+      s_dbg_valid && s_dbg_ready, 2
+  ))
+  else $error("omr_retx_wheel_chk: debug answer without a read taken two cycles before");
+
+  a_dbg_one :
+  assert property (@(posedge clk) disable iff (rst)
+      s_dbg_valid && s_dbg_ready |=> !s_dbg_ready ##1 !s_dbg_ready)
+  else $error("omr_retx_wheel_chk: a debug read taken before the last one was answered");
+
+  a_dbg_no_arm :
+  assert property (@(posedge clk) disable iff (rst)
+      s_dbg_valid && s_dbg_ready && !s_dbg_entry |-> !s_arm_ready)
+  else $error("omr_retx_wheel_chk: an arm taken in a debug slot read's cycle");
+
 endmodule
 
 bind omr_retx_wheel omr_retx_wheel_chk #(
@@ -116,5 +142,9 @@ bind omr_retx_wheel omr_retx_wheel_chk #(
     .m_exp_qid  (m_exp_qid),
     .now_tick   (now_tick),
     .init_done  (init_done),
-    .arm_slot   (arm_slot)
+    .arm_slot   (arm_slot),
+    .s_dbg_valid(s_dbg_valid),
+    .s_dbg_ready(s_dbg_ready),
+    .s_dbg_entry(s_dbg_entry),
+    .m_dbg_valid(m_dbg_valid)
 );

@@ -20,6 +20,7 @@ dv/checkers/omr_csum16_chk.sv
 dv/checkers/omr_ctx_arb_chk.sv
 dv/checkers/omr_ctx_chk.sv
 dv/checkers/omr_ctx_exec_chk.sv
+dv/checkers/omr_ctx_brk_chk.sv
 dv/checkers/omr_ctx_fill_chk.sv
 dv/checkers/omr_ctx_lookup_chk.sv
 dv/checkers/omr_ctx_park_chk.sv
@@ -37,6 +38,7 @@ dv/checkers/omr_dma_wr_data_chk.sv
 dv/checkers/omr_dmq_chk.sv
 dv/checkers/omr_free_list_chk.sv
 dv/checkers/omr_ktu_chk.sv
+dv/checkers/omr_obs_dbg_chk.sv
 dv/checkers/omr_obs_trace_chk.sv
 dv/checkers/omr_ram_1r1w_chk.sv
 dv/checkers/omr_ram_1rw_chk.sv

@@ -8,7 +8,9 @@
 //   block lands. Register accesses are answered the cycle after they arrive.
 // Handshakes: valid/ready on requests, pushes, the DMA client and errors; responses have no
 //   ready (the requester reserved the space). Responses of one queue keep request order;
-//   a request waiting for a refill never holds up other queues' requests.
+//   a request waiting for a refill never holds up other queues' requests. The debug window's
+//   read (s_win_req pulse, m_win_valid answer) and DBG_CMD share the arrays' debug operation,
+//   one read at a time, in turn when both wait.
 `include "omr_defs.vh"
 module omr_desc #(
     parameter QID_W      = 15,
@@ -79,6 +81,16 @@ module omr_desc #(
     output reg                           m_reg_ack,       // answer (pulse)
     output reg  [                  31:0] m_reg_rdata,     // read data
     output reg                           m_reg_err,       // undefined address
+    // debug window read (observability unit): request pulse, answer pulse
+    input  wire                          s_win_req,       // read (pulse; one at a time)
+    input  wire                          s_win_rq,        // 1: RQ array, 0: SQ array
+    input  wire [                  15:0] s_win_cell,      // cell
+    input  wire [                   7:0] s_win_slot,      // slot
+    output wire                          m_win_valid,     // answer (pulse)
+    output wire [                  31:0] m_win_own,       // owner word as DBG_OWN
+    output wire [                  31:0] m_win_win,       // window word as DBG_WIN
+    output wire [                  15:0] m_win_fend,      // fill end
+    output wire [        `OMR_BLK_W-1:0] m_win_data,      // the block
     // status and events
     output wire                          init_done,       // reset sweeps done
     output wire [         `OMR_EV_W-1:0] ev_pulse         // event pulses
@@ -150,6 +162,13 @@ module omr_desc #(
   reg  [             31:0] dbg_win_reg;
   reg  [             15:0] dbg_fend_reg;
   reg  [   `OMR_BLK_W-1:0] dbg_data_reg;
+  reg                      win_pend_reg;  // a window read waits for the arrays
+  reg                      win_arr_reg;
+  reg  [             15:0] win_cell_reg;
+  reg  [              7:0] win_slot_reg;
+  reg                      fly_reg;  // a debug read is in an array's pipeline
+  reg                      fly_win_reg;  // it is the window's
+  reg                      last_win_reg;  // the last read issued was the window's
   reg  [             31:0] stale_cnt_reg;
   reg  [             31:0] pdrop_cnt_reg;
   reg  [             31:0] pok_cnt_reg;
@@ -198,6 +217,18 @@ module omr_desc #(
 
   assign dbg_cmd = wr_acc && (s_reg_addr == R_DBG_CMD);
 
+  // One debug read in the arrays at a time: the register's and the window's in turn.
+  wire        dbg_sel_win = win_pend_reg && (!dbg_pend_reg || !last_win_reg);
+  wire        dbg_iss_arr = dbg_sel_win ? win_arr_reg : dbg_arr_reg;
+  // The arrays take the low bits of the cell and slot (the debug window checks the range).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] dbg_iss_cell = dbg_sel_win ? win_cell_reg : dbg_cell_reg;
+  wire [ 7:0] dbg_iss_slot = dbg_sel_win ? win_slot_reg : dbg_slot_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        dbg_iss_valid = (dbg_pend_reg || win_pend_reg) && !fly_reg;
+  wire        dbg_iss = dbg_iss_valid && (dbg_iss_arr ? rq_dbg_ready : sq_dbg_ready);
+  wire        dbg_ans = sq_dbg_valid || rq_dbg_valid;
+
   always @(posedge clk) begin
     if (rst) begin
       dbg_pend_reg <= 1'b0;
@@ -206,12 +237,42 @@ module omr_desc #(
       dbg_pend_reg <= 1'b1;
       dbg_done_reg <= 1'b0;
     end else begin
-      if ((dbg_arr_reg ? rq_dbg_ready : sq_dbg_ready) && dbg_pend_reg) begin
+      if (dbg_iss && !dbg_sel_win) begin
         dbg_pend_reg <= 1'b0;
       end
-      if (sq_dbg_valid || rq_dbg_valid) begin
+      if (dbg_ans && !fly_win_reg) begin
         dbg_done_reg <= 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      win_pend_reg <= 1'b0;
+      fly_reg      <= 1'b0;
+      fly_win_reg  <= 1'b0;
+      last_win_reg <= 1'b0;
+    end else begin
+      if (s_win_req) begin
+        win_pend_reg <= 1'b1;
+      end else if (dbg_iss && dbg_sel_win) begin
+        win_pend_reg <= 1'b0;
+      end
+      if (dbg_iss) begin
+        fly_reg      <= 1'b1;
+        fly_win_reg  <= dbg_sel_win;
+        last_win_reg <= dbg_sel_win;
+      end else if (dbg_ans) begin
+        fly_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_win_req) begin
+      win_arr_reg  <= s_win_rq;
+      win_cell_reg <= s_win_cell;
+      win_slot_reg <= s_win_slot;
     end
   end
 
@@ -223,8 +284,14 @@ module omr_desc #(
     end
   end
 
+  assign m_win_valid = dbg_ans && fly_win_reg;
+  assign m_win_own   = sq_dbg_valid ? sq_dbg_own : rq_dbg_own;
+  assign m_win_win   = sq_dbg_valid ? sq_dbg_win : rq_dbg_win;
+  assign m_win_fend  = sq_dbg_valid ? sq_dbg_fend : rq_dbg_fend;
+  assign m_win_data  = sq_dbg_valid ? sq_dbg_data : rq_dbg_data;
+
   always @(posedge clk) begin
-    if (sq_dbg_valid || rq_dbg_valid) begin
+    if (dbg_ans && !fly_win_reg) begin
       dbg_own_reg  <= sq_dbg_valid ? sq_dbg_own : rq_dbg_own;
       dbg_win_reg  <= sq_dbg_valid ? sq_dbg_win : rq_dbg_win;
       dbg_fend_reg <= sq_dbg_valid ? sq_dbg_fend : rq_dbg_fend;
@@ -380,10 +447,10 @@ module omr_desc #(
       .s_land_data (l_data),
       .s_land_err  (l_err),
       .s_land_pop  (l0_pop),
-      .s_dbg_valid (dbg_pend_reg && !dbg_arr_reg),
+      .s_dbg_valid (dbg_iss_valid && !dbg_iss_arr),
       .s_dbg_ready (sq_dbg_ready),
-      .s_dbg_cell  (dbg_cell_reg[SQ_CW-1:0]),
-      .s_dbg_slot  (dbg_slot_reg[SQ_SW-1:0]),
+      .s_dbg_cell  (dbg_iss_cell[SQ_CW-1:0]),
+      .s_dbg_slot  (dbg_iss_slot[SQ_SW-1:0]),
       .m_dbg_valid (sq_dbg_valid),
       .m_dbg_own   (sq_dbg_own),
       .m_dbg_win   (sq_dbg_win),
@@ -443,10 +510,10 @@ module omr_desc #(
       .s_land_data (l_data),
       .s_land_err  (l_err),
       .s_land_pop  (l1_pop),
-      .s_dbg_valid (dbg_pend_reg && dbg_arr_reg),
+      .s_dbg_valid (dbg_iss_valid && dbg_iss_arr),
       .s_dbg_ready (rq_dbg_ready),
-      .s_dbg_cell  (dbg_cell_reg[RQ_CW-1:0]),
-      .s_dbg_slot  (dbg_slot_reg[RQ_SW-1:0]),
+      .s_dbg_cell  (dbg_iss_cell[RQ_CW-1:0]),
+      .s_dbg_slot  (dbg_iss_slot[RQ_SW-1:0]),
       .m_dbg_valid (rq_dbg_valid),
       .m_dbg_own   (rq_dbg_own),
       .m_dbg_win   (rq_dbg_win),

@@ -125,7 +125,13 @@ module omr_ktu #(
     input  wire [    `OMR_ADDR_W-1:0] cfg_key_base,
     input  wire [               23:0] cfg_key_count,
     // Events
-    output wire [      `OMR_EV_W-1:0] ev_pulse
+    output wire [      `OMR_EV_W-1:0] ev_pulse,
+    // debug window read (observability unit): request pulse, answer pulse
+    input  wire                       s_win_req,
+    input  wire                       s_win_page,
+    input  wire [               23:0] s_win_slot,
+    output wire                       m_win_valid,
+    output wire [              223:0] m_win_entry
 );
 
   localparam integer NCL = 4;
@@ -333,9 +339,23 @@ module omr_ktu #(
   wire                   inval_key = cmd_wr && (cmd_op == CMD_INVAL_KEY);
   wire                   inval_all = cmd_wr && (cmd_op == CMD_INVAL_ALL);
   wire                   inval_pages = cmd_wr && (cmd_op == CMD_INVAL_PAGES);
-  wire                   dbg_req = cmd_wr && (cmd_op == CMD_DBG_READ || cmd_op == CMD_DBG_PAGE);
-  wire                   dbg_page = (cmd_op == CMD_DBG_PAGE);
+  wire                   reg_dbg = cmd_wr && (cmd_op == CMD_DBG_READ || cmd_op == CMD_DBG_PAGE);
   wire                   dbg_pend;
+  // The register's debug command and the debug window's read wait here and go to the lookup
+  // pipeline one at a time, in turn when both wait (the window's answer on m_win_*).
+  reg                    rq_pend_reg;
+  reg                    rq_page_reg;
+  reg  [           23:0] rq_slot_reg;
+  reg                    wn_pend_reg;
+  reg                    wn_page_reg;
+  reg  [           23:0] wn_slot_reg;
+  reg                    dbg_busy_reg;
+  reg                    own_win_reg;
+  reg                    last_win_reg;
+  wire                   sel_win = wn_pend_reg && (!rq_pend_reg || !last_win_reg);
+  wire                   dbg_req = (rq_pend_reg || wn_pend_reg) && !dbg_busy_reg && !dbg_pend;
+  wire                   dbg_page = sel_win ? wn_page_reg : rq_page_reg;
+  wire [           23:0] dbg_slot = sel_win ? wn_slot_reg : rq_slot_reg;
   wire                   dbg_done;
   wire [       KE_W-1:0] dbg_entry;
 
@@ -415,6 +435,7 @@ module omr_ktu #(
       .s_arg         (arg_reg),
       .s_dbg_req     (dbg_req),
       .s_dbg_page    (dbg_page),
+      .s_dbg_slot    (dbg_slot),
       .m_dbg_pend    (dbg_pend),
       .m_dbg_done    (dbg_done),
       .m_dbg_entry   (dbg_entry),
@@ -510,8 +531,8 @@ module omr_ktu #(
     end else begin
       if (reg_wr && s_reg_addr == R_ARG) arg_reg <= s_reg_wdata[23:0];
       // Valid describes the latest debug read: cleared by a new one, set when its data is in.
-      if (dbg_req) dbg_valid_reg <= 1'b0;
-      else if (dbg_done) dbg_valid_reg <= 1'b1;
+      if (reg_dbg) dbg_valid_reg <= 1'b0;
+      else if (dbg_done && !own_win_reg) dbg_valid_reg <= 1'b1;
       reg_ack_reg <= s_reg_valid;
       reg_err_reg <= 1'b0;
       if (s_reg_valid) begin
@@ -521,7 +542,7 @@ module omr_ktu #(
         end else if (s_reg_addr == R_ARG) begin
           reg_rdata_reg <= {8'd0, arg_reg};
         end else if (s_reg_addr == R_DBG_STATUS) begin
-          reg_rdata_reg <= {30'd0, dbg_pend, dbg_valid_reg};
+          reg_rdata_reg <= {30'd0, rq_pend_reg || (dbg_busy_reg && !own_win_reg), dbg_valid_reg};
         end else if (s_reg_addr >= R_DBG_DATA && s_reg_addr < R_DBG_DATA + DBG_BYTES) begin
           reg_rdata_reg <= dbg_word(s_reg_addr[4:2] - 3'd4);
         end else if (s_reg_addr != R_CMD) begin
@@ -532,8 +553,44 @@ module omr_ktu #(
   end
 
   always @(posedge clk) begin
-    if (dbg_done) dbg_data_reg <= dbg_entry;
+    if (dbg_done && !own_win_reg) dbg_data_reg <= dbg_entry;
   end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rq_pend_reg  <= 1'b0;
+      wn_pend_reg  <= 1'b0;
+      dbg_busy_reg <= 1'b0;
+      own_win_reg  <= 1'b0;
+      last_win_reg <= 1'b0;
+    end else begin
+      if (reg_dbg) rq_pend_reg <= 1'b1;
+      else if (dbg_req && !sel_win) rq_pend_reg <= 1'b0;
+      if (s_win_req) wn_pend_reg <= 1'b1;
+      else if (dbg_req && sel_win) wn_pend_reg <= 1'b0;
+      if (dbg_req) begin
+        dbg_busy_reg <= 1'b1;
+        own_win_reg  <= sel_win;
+        last_win_reg <= sel_win;
+      end else if (dbg_done) begin
+        dbg_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reg_dbg) begin
+      rq_page_reg <= (cmd_op == CMD_DBG_PAGE);
+      rq_slot_reg <= arg_reg;
+    end
+    if (s_win_req) begin
+      wn_page_reg <= s_win_page;
+      wn_slot_reg <= s_win_slot;
+    end
+  end
+
+  assign m_win_valid = dbg_done && own_win_reg;
+  assign m_win_entry = {{(224 - KE_W) {1'b0}}, dbg_entry};
 
   function [31:0] dbg_word;
     input [2:0] w;

@@ -69,6 +69,7 @@ module omr_ktu_look #(
     input  wire [             23:0] s_arg,           // key index
     input  wire                     s_dbg_req,       // debug read of the slot of s_arg
     input  wire                     s_dbg_page,      // with s_dbg_req: of the page cache
+    input  wire [             23:0] s_dbg_slot,      // with s_dbg_req: the slot
     output wire                     m_dbg_pend,      // debug read pending or in flight
     output wire                     m_dbg_done,      // debug entry captured (pulse)
     output wire [         KE_W-1:0] m_dbg_entry,     // captured slot content
@@ -116,6 +117,11 @@ module omr_ktu_look #(
   reg  [       GEN_W-1:0] gen_reg;
   reg                     dbg_pend_reg;
   reg                     dbg_page_reg;
+  reg  [            23:0] dbg_slot_reg;
+  // s_arg names a key cache slot for an invalidation; only its slot bits are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    unused_arg = ^s_arg;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                    inval_keys = s_inval_key || s_inval_all;
   wire                    inval_any = inval_keys || s_inval_pages;
 
@@ -157,7 +163,7 @@ module omr_ktu_look #(
   wire [      2:0] p0_op = s_fill_valid ? (s_fill_err ? OP_WERR : (s_fill_page ? OP_PFILL :
       OP_KFILL)) : (dbg_go ? (dbg_page_reg ? OP_PDBG : OP_DBG) : OP_LOOK);
   // A debug read carries its slot in the key field.
-  wire [`OMR_KEY_W-1:0] p0_key = dbg_go ? {s_arg, 8'd0} : s_rd_key[p0_cl*`OMR_KEY_W+:`OMR_KEY_W];
+  wire [`OMR_KEY_W-1:0] p0_key = dbg_go ? {dbg_slot_reg, 8'd0} : s_rd_key[p0_cl*`OMR_KEY_W+:`OMR_KEY_W];
 
   reg r1_valid;
   reg [2:0] r1_op;
@@ -203,6 +209,7 @@ module omr_ktu_look #(
 
   always @(posedge clk) begin
     if (s_dbg_req) dbg_page_reg <= s_dbg_page;
+    if (s_dbg_req) dbg_slot_reg <= s_dbg_slot;
   end
 
   // -------------------------------------------------------------------------------------------

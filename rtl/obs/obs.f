@@ -1,3 +1,4 @@
 rtl/obs/omr_obs_tap.v
 rtl/obs/omr_obs_trace.v
+rtl/obs/omr_obs_dbg.v
 rtl/obs/omr_obs.v

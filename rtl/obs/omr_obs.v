@@ -7,14 +7,22 @@
 //   48-bit increment is the last stage, so an event is counted three cycles after its pulse. A
 //   snapshot takes the counters' values including every event counted up to its cycle; the
 //   events still in the two pipeline stages are counted after the clear.
-// Register bus: every access answers on the next cycle. The debug window starts a context read
-//   on a write of DBG_CMD; DBG_STATUS[0] is high until the response arrived in DBG_DATA.
+// Register bus: every access answers on the next cycle. The debug window (omr_obs_dbg) starts
+//   a read on a write of DBG_CMD; DBG_STATUS[0] is high until the answer is in DBG_DATA.
 // The trace page (0x600..0x6FF) is answered by omr_obs_trace in the same cycle structure.
 `include "omr_defs.vh"
 
 module omr_obs #(
-    parameter integer QID_W       = 15,
-    parameter integer TRACE_DEPTH = 4096
+    parameter integer QID_W        = 15,
+    parameter integer TRACE_DEPTH  = 4096,
+    parameter integer NUM_QP       = 16384,
+    parameter integer DESC_CELLS   = 256,
+    parameter integer DESC_SLOTS   = 8,
+    parameter integer RQ_CELLS     = 256,
+    parameter integer RQ_SLOTS     = 4,
+    parameter integer KEY_ENTRIES  = 128,
+    parameter integer PAGE_ENTRIES = 256,
+    parameter integer TIMER_SLOTS  = 1024
 ) (
     input  wire                       clk,
     input  wire                       rst,
@@ -41,6 +49,27 @@ module omr_obs #(
     input  wire [`OMR_CTX_LINE_W-1:0] s_ctx_rsp_data,
     input  wire                       s_ctx_rsp_err,
     input  wire [`OMR_CTX_INFO_W-1:0] s_ctx_rsp_info,
+    // Debug ports of the descriptor cache, the key unit and the timer wheel (pulses)
+    output wire                       m_desc_req,
+    output wire                       m_desc_rq,
+    output wire [               15:0] m_desc_cell,
+    output wire [                7:0] m_desc_slot,
+    input  wire                       s_desc_valid,
+    input  wire [               31:0] s_desc_own,
+    input  wire [               31:0] s_desc_win,
+    input  wire [               15:0] s_desc_fend,
+    input  wire [     `OMR_BLK_W-1:0] s_desc_data,
+    output wire                       m_ktu_req,
+    output wire                       m_ktu_page,
+    output wire [               23:0] m_ktu_slot,
+    input  wire                       s_ktu_valid,
+    input  wire [              223:0] s_ktu_entry,
+    output wire                       m_whl_req,
+    output wire                       m_whl_entry,
+    output wire [               15:0] m_whl_index,
+    input  wire                       s_whl_valid,
+    input  wire [               15:0] s_whl_ptr,
+    input  wire [               15:0] s_whl_now,
     // Trace sources: channels taken at the top level (valid && ready)
     input  wire [                2:0] trc_txhd_fire,
     input  wire [    3*`OMR_HD_W-1:0] trc_txhd_desc,
@@ -61,7 +90,6 @@ module omr_obs #(
   localparam integer NCNT = 64;
   localparam integer CNT_W = 48;
   localparam integer SEL_W = 8;
-  localparam integer LINE_WORDS = `OMR_CTX_LINE_W / 32;
   // Register offsets in the block
   localparam [3:0] R_SEL_PAGE = 4'h0;  // 0x000..0x0FC counter selects
   localparam [11:0] R_SNAPSHOT = 12'h100;
@@ -74,9 +102,6 @@ module omr_obs #(
   localparam [11:0] R_DBG_INFO = 12'h510;
   localparam [4:0] R_DBG_DATA_PAGE = 5'h0B;  // 0x580..0x5FC: 32 words of the line
   localparam [3:0] R_TRC_PAGE = 4'h6;  // 0x600..0x6FF: trace buffer
-  // Debug targets
-  localparam [1:0] DBG_CTX_QID = 2'd0;
-  localparam [1:0] DBG_CTX_WAY = 2'd1;
   // Events
   localparam integer EV_SNAPSHOT = 0;
   localparam integer EV_DBG_READ = 1;
@@ -131,57 +156,78 @@ module omr_obs #(
   endgenerate
 
   // -------------------------------------------------------------------------------------------
-  // Debug window: context lines
+  // Debug window
   // -------------------------------------------------------------------------------------------
-  reg [1:0] dbg_target_reg;
+  reg [2:0] dbg_target_reg;
   reg [23:0] dbg_index_reg;
-  reg dbg_req_reg;
-  reg dbg_busy_reg;
-  reg dbg_err_reg;
-  reg [`OMR_CTX_INFO_W-1:0] dbg_info_reg;
-  reg [31:0] dbg_data_reg[0:LINE_WORDS-1];
-
-  wire dbg_start = reg_wr && (s_reg_addr == R_DBG_CMD) && s_reg_wdata[0] && !dbg_busy_reg;
+  wire dbg_busy;
+  wire dbg_err;
+  wire dbg_range;
+  wire [31:0] dbg_info;
+  wire [`OMR_CTX_LINE_W-1:0] dbg_data;
+  wire dbg_start = reg_wr && (s_reg_addr == R_DBG_CMD) && s_reg_wdata[0] && !dbg_busy;
 
   always @(posedge clk) begin
     if (rst) begin
-      dbg_target_reg <= DBG_CTX_QID;
+      dbg_target_reg <= 3'd0;
       dbg_index_reg  <= 24'd0;
-      dbg_req_reg    <= 1'b0;
-      dbg_busy_reg   <= 1'b0;
-      dbg_err_reg    <= 1'b0;
     end else begin
-      if (reg_wr && s_reg_addr == R_DBG_TARGET) dbg_target_reg <= s_reg_wdata[1:0];
+      if (reg_wr && s_reg_addr == R_DBG_TARGET) dbg_target_reg <= s_reg_wdata[2:0];
       if (reg_wr && s_reg_addr == R_DBG_INDEX) dbg_index_reg <= s_reg_wdata[23:0];
-      if (dbg_start) begin
-        dbg_req_reg  <= 1'b1;
-        dbg_busy_reg <= 1'b1;
-      end else begin
-        if (dbg_req_reg && m_ctx_req_ready) dbg_req_reg <= 1'b0;
-        if (s_ctx_rsp_valid) begin
-          dbg_busy_reg <= 1'b0;
-          dbg_err_reg  <= s_ctx_rsp_err;
-        end
-      end
     end
   end
 
-  genvar w;
-  generate
-    for (w = 0; w < LINE_WORDS; w = w + 1) begin : g_dbg_data
-      always @(posedge clk) begin
-        if (s_ctx_rsp_valid) dbg_data_reg[w] <= s_ctx_rsp_data[32*w+:32];
-      end
-    end
-  endgenerate
+  omr_obs_dbg #(
+      .QID_W       (QID_W),
+      .NUM_QP      (NUM_QP),
+      .DESC_CELLS  (DESC_CELLS),
+      .DESC_SLOTS  (DESC_SLOTS),
+      .RQ_CELLS    (RQ_CELLS),
+      .RQ_SLOTS    (RQ_SLOTS),
+      .KEY_ENTRIES (KEY_ENTRIES),
+      .PAGE_ENTRIES(PAGE_ENTRIES),
+      .TIMER_SLOTS (TIMER_SLOTS)
+  ) u_dbg (
+      .clk            (clk),
+      .rst            (rst),
+      .start          (dbg_start),
+      .start_target   (dbg_target_reg),
+      .start_index    (dbg_index_reg),
+      .busy           (dbg_busy),
+      .err            (dbg_err),
+      .range_err      (dbg_range),
+      .info           (dbg_info),
+      .data           (dbg_data),
+      .m_ctx_req_valid(m_ctx_req_valid),
+      .m_ctx_req_ready(m_ctx_req_ready),
+      .m_ctx_req_qid  (m_ctx_req_qid),
+      .m_ctx_req_op   (m_ctx_req_op),
+      .s_ctx_rsp_valid(s_ctx_rsp_valid),
+      .s_ctx_rsp_data (s_ctx_rsp_data),
+      .s_ctx_rsp_err  (s_ctx_rsp_err),
+      .s_ctx_rsp_info (s_ctx_rsp_info),
+      .m_desc_req     (m_desc_req),
+      .m_desc_rq      (m_desc_rq),
+      .m_desc_cell    (m_desc_cell),
+      .m_desc_slot    (m_desc_slot),
+      .s_desc_valid   (s_desc_valid),
+      .s_desc_own     (s_desc_own),
+      .s_desc_win     (s_desc_win),
+      .s_desc_fend    (s_desc_fend),
+      .s_desc_data    (s_desc_data),
+      .m_ktu_req      (m_ktu_req),
+      .m_ktu_page     (m_ktu_page),
+      .m_ktu_slot     (m_ktu_slot),
+      .s_ktu_valid    (s_ktu_valid),
+      .s_ktu_entry    (s_ktu_entry),
+      .m_whl_req      (m_whl_req),
+      .m_whl_entry    (m_whl_entry),
+      .m_whl_index    (m_whl_index),
+      .s_whl_valid    (s_whl_valid),
+      .s_whl_ptr      (s_whl_ptr),
+      .s_whl_now      (s_whl_now)
+  );
 
-  always @(posedge clk) begin
-    if (s_ctx_rsp_valid) dbg_info_reg <= s_ctx_rsp_info;
-  end
-
-  assign m_ctx_req_valid = dbg_req_reg;
-  assign m_ctx_req_qid   = dbg_index_reg[QID_W-1:0];
-  assign m_ctx_req_op    = (dbg_target_reg == DBG_CTX_WAY) ? `OMR_CTX_OP_DBG_WAY : `OMR_CTX_OP_READ;
   assign m_ctx_req_tag   = {`OMR_TAG_W{1'b0}};
   assign m_ctx_req_wdata = {`OMR_CTX_LINE_W{1'b0}};
   assign m_ctx_req_wmask = {`OMR_CTX_MASK_W{1'b0}};
@@ -262,17 +308,17 @@ module omr_obs #(
       rdata_next = trc_rdata;
       err_next   = trc_err;
     end else if (s_reg_addr[11:7] == R_DBG_DATA_PAGE) begin
-      rdata_next = dbg_data_reg[s_reg_addr[6:2]];
+      rdata_next = dbg_data[32*s_reg_addr[6:2]+:32];
       err_next   = s_reg_we;
     end else begin
       case (s_reg_addr)
         R_SNAPSHOT:   rdata_next = 32'd0;
-        R_DBG_TARGET: rdata_next = {30'd0, dbg_target_reg};
+        R_DBG_TARGET: rdata_next = {29'd0, dbg_target_reg};
         R_DBG_INDEX:  rdata_next = {8'd0, dbg_index_reg};
         R_DBG_CMD:    rdata_next = 32'd0;
-        R_DBG_STATUS: rdata_next = {30'd0, dbg_err_reg, dbg_busy_reg};
+        R_DBG_STATUS: rdata_next = {29'd0, dbg_range, dbg_err, dbg_busy};
         R_DBG_INFO: begin
-          rdata_next = {{(32 - `OMR_CTX_INFO_W) {1'b0}}, dbg_info_reg};
+          rdata_next = dbg_info;
           err_next   = s_reg_we;
         end
         default:      err_next = 1'b1;

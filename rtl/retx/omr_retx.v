@@ -132,6 +132,13 @@ module omr_retx #(
     // timer tick, status, events
     input  wire                       cfg_tick,          // timer tick (pulse)
     output wire                       init_done,         // reset sweeps finished
+    // timer wheel debug read (debug window): request pulse, answer pulse
+    input  wire                       s_whl_dbg_req,     // read (pulse; one at a time)
+    input  wire                       s_whl_dbg_entry,   // 1: an entry, 0: a slot
+    input  wire [               15:0] s_whl_dbg_index,   // entry or slot
+    output wire                       m_whl_dbg_valid,   // answer (pulse)
+    output wire [               15:0] m_whl_dbg_ptr,     // [15] valid, [14:0] entry
+    output wire [               15:0] m_whl_dbg_now,     // tick count
     output wire [      `OMR_EV_W-1:0] ev_pulse,          // events (doc: Requester retransmission)
     output wire [      `OMR_EV_W-1:0] ev_rd_pulse        // read-response events (same chapter)
 );
@@ -355,6 +362,36 @@ module omr_retx #(
   // Two wheel entries per queue, {kind, queue}: kind 0 the retransmit timer (TMR_QUEUED
   // keeps it linked at most once), kind 1 the RNR wait (RNR_WAIT keeps it linked at most
   // once), so an RNR delay shorter than the linked retransmit deadline is not held up by it.
+  // Debug read of the wheel: the request pulse is held until the wheel takes it.
+  reg             whl_dbg_pend_reg;
+  reg             whl_dbg_ent_reg;
+  reg  [    15:0] whl_dbg_idx_reg;
+  wire            whl_dbg_ready;
+  wire [QP_W+1:0] whl_dbg_ptr;  // valid bit above the {kind, queue} entry
+  // The entry zero-extended to the window's 15 bits (QP_W is at most 14).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    30:0] whl_dbg_ent = {{(30 - QP_W) {1'b0}}, whl_dbg_ptr[QP_W:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (rst) begin
+      whl_dbg_pend_reg <= 1'b0;
+    end else if (s_whl_dbg_req) begin
+      whl_dbg_pend_reg <= 1'b1;
+    end else if (whl_dbg_ready) begin
+      whl_dbg_pend_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_whl_dbg_req) begin
+      whl_dbg_ent_reg <= s_whl_dbg_entry;
+      whl_dbg_idx_reg <= s_whl_dbg_index;
+    end
+  end
+
+  assign m_whl_dbg_ptr = {whl_dbg_ptr[QP_W+1], whl_dbg_ent[14:0]};
+
   omr_retx_wheel #(
       .QP_W       (QP_W + 1),
       .TIMER_SLOTS(TIMER_SLOTS)
@@ -369,6 +406,13 @@ module omr_retx #(
       .m_exp_valid(exp_valid),
       .m_exp_ready(exp_ready),
       .m_exp_qid  (exp_ent),
+      .s_dbg_valid(whl_dbg_pend_reg),
+      .s_dbg_ready(whl_dbg_ready),
+      .s_dbg_entry(whl_dbg_ent_reg),
+      .s_dbg_index(whl_dbg_idx_reg),
+      .m_dbg_valid(m_whl_dbg_valid),
+      .m_dbg_ptr  (whl_dbg_ptr),
+      .m_dbg_now  (m_whl_dbg_now),
       .now_tick   (now_tick),
       .init_done  (whl_init)
   );

@@ -13,8 +13,11 @@
 //   write; the next pointer of a queue is read when its expiry is taken, before the queue can
 //   be armed again. Ticks that arrive while a list is walked are counted (up to 15) and the
 //   wheel catches up at one slot per walk.
-// Handshakes: s_arm valid/ready (ready low only in a detach cycle and during the reset
-//   sweep); m_exp valid/ready.
+// Debug port: reads a slot's head (head RAM port: detach, then debug, then arm) or an entry's
+//   next pointer (next RAM port, in a cycle with no expiry taken; the offered entry is then
+//   kept in the walk register); answer two cycles after the request is taken.
+// Handshakes: s_arm valid/ready (ready low in a detach or debug slot read cycle and during
+//   the reset sweep); m_exp valid/ready; s_dbg valid/ready, m_dbg a pulse.
 module omr_retx_wheel #(
     parameter integer QP_W        = 14,
     parameter integer TIMER_SLOTS = 1024
@@ -31,6 +34,14 @@ module omr_retx_wheel #(
     output wire            m_exp_valid,  // expiry offered
     input  wire            m_exp_ready,  // taken
     output wire [QP_W-1:0] m_exp_qid,    // queue
+    // debug reads
+    input  wire            s_dbg_valid,  // debug read offered
+    output wire            s_dbg_ready,  // taken
+    input  wire            s_dbg_entry,  // 1: an entry's next pointer, 0: a slot's head
+    input  wire [    15:0] s_dbg_index,  // entry or slot (low bits)
+    output wire            m_dbg_valid,  // answer (pulse)
+    output wire [  QP_W:0] m_dbg_ptr,    // valid bit above an entry
+    output wire [    15:0] m_dbg_now,    // tick count
     // status
     output wire [    15:0] now_tick,     // tick of the slot last detached
     output wire            init_done     // head RAM sweep finished
@@ -73,6 +84,11 @@ module omr_retx_wheel #(
   // ------------------------------------------------------------------------------------------
   reg  [      15:0] now_reg;
   reg  [       3:0] pend_reg;
+  reg               dbg_busy_reg;  // a debug read is between its RAM read and its answer
+  // The index is cut to the slot or entry width (the debug window checks the range).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              unused_dbg_index = ^s_dbg_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg               s1_v_reg;
   reg               s1_det_reg;
   reg  [SLOT_W-1:0] s1_slot_reg;
@@ -85,7 +101,9 @@ module omr_retx_wheel #(
   wire [  QP_W-1:0] cur_qp = walk_ram_reg ? nx_rdata[QP_W-1:0] : walk_qp_reg;
   wire              walk_busy = cur_v || (s1_v_reg && s1_det_reg);
   wire              det_go = init_reg && (pend_reg != 4'd0) && !walk_busy;
-  wire              arm_go = s_arm_valid && init_reg && !det_go;
+  // A debug slot read takes the head RAM port after a detach and before an arm.
+  wire              dbg_hd_go = s_dbg_valid && !s_dbg_entry && init_reg && !det_go && !dbg_busy_reg;
+  wire              arm_go = s_arm_valid && init_reg && !det_go && !dbg_hd_go;
   wire [      15:0] now_n = now_reg + 16'd1;
   wire [      15:0] arm_d = s_arm_dl - now_reg;
   reg  [SLOT_W-1:0] arm_slot;
@@ -154,8 +172,8 @@ module omr_retx_wheel #(
       .wr_mask(1'b1),
       .wr_addr(hd_waddr),
       .wr_data(hd_wdata),
-      .rd_en  (det_go || arm_go),
-      .rd_addr(det_go ? now_n[SLOT_W-1:0] : arm_slot),
+      .rd_en  (det_go || arm_go || dbg_hd_go),
+      .rd_addr(det_go ? now_n[SLOT_W-1:0] : dbg_hd_go ? s_dbg_index[SLOT_W-1:0] : arm_slot),
       .rd_data(hd_rdata)
   );
 
@@ -177,7 +195,18 @@ module omr_retx_wheel #(
   // ------------------------------------------------------------------------------------------
   // Next-pointer RAM and the list walk
   // ------------------------------------------------------------------------------------------
-  wire exp_take = cur_v && m_exp_ready;
+  // A debug entry read takes the next RAM port in a cycle with no expiry taken: when the
+  // offered expiry waits (offered before and not taken), or when the next one is not yet
+  // offered (its offer is held this one cycle). The entry on offer is kept in the walk
+  // register, since the RAM output changes.
+  // m_exp_valid does not depend on m_exp_ready: a read beside a waiting offer goes only when
+  // that offer is not taken in the cycle.
+  reg  exp_stuck_reg;  // m_exp offered in the last cycle and not taken
+  wire dbg_nx_req = s_dbg_valid && s_dbg_entry && init_reg && !dbg_busy_reg;
+  wire dbg_nx_hold = dbg_nx_req && !exp_stuck_reg;
+  wire dbg_nx_go = dbg_nx_hold || (dbg_nx_req && exp_stuck_reg && !m_exp_ready);
+  wire exp_offer = cur_v && !dbg_nx_hold;
+  wire exp_take = exp_offer && m_exp_ready;
 
   omr_ram_1r1w #(
       .WIDTH(PTR_W),
@@ -188,8 +217,8 @@ module omr_retx_wheel #(
       .wr_mask(1'b1),
       .wr_addr(s1_qp_reg),
       .wr_data(hd_old),
-      .rd_en  (exp_take),
-      .rd_addr(cur_qp),
+      .rd_en  (exp_take || dbg_nx_go),
+      .rd_addr(dbg_nx_go ? s_dbg_index[QP_W-1:0] : cur_qp),
       .rd_data(nx_rdata)
   );
 
@@ -205,17 +234,75 @@ module omr_retx_wheel #(
     end else if (exp_take) begin
       walk_v_reg   <= 1'b0;
       walk_ram_reg <= 1'b1;
+    end else if (dbg_nx_go) begin
+      walk_v_reg   <= cur_v;
+      walk_ram_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (s1_v_reg && s1_det_reg) begin
       walk_qp_reg <= hd_old[QP_W-1:0];
+    end else if (dbg_nx_go) begin
+      walk_qp_reg <= cur_qp;
     end
   end
 
-  assign s_arm_ready = init_reg && !det_go;
-  assign m_exp_valid = cur_v;
+  always @(posedge clk) begin
+    if (rst) begin
+      exp_stuck_reg <= 1'b0;
+    end else begin
+      exp_stuck_reg <= exp_offer && !m_exp_ready;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Debug read answers: the RAM output the cycle after the read, with the head RAM's one-back
+  // forwarding for a slot read (the write of the read's cycle is in fw_* then).
+  // ------------------------------------------------------------------------------------------
+  reg               dbg_s1_reg;
+  reg               dbg_ent_reg;
+  reg  [SLOT_W-1:0] dbg_slot_reg;
+  reg               dbg_ans_reg;
+  reg  [ PTR_W-1:0] dbg_ptr_reg;
+  wire              dbg_go = dbg_hd_go || dbg_nx_go;
+  wire [ PTR_W-1:0] dbg_hd_val = (fw_v_reg && fw_slot_reg == dbg_slot_reg) ? fw_val_reg : hd_rdata;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dbg_busy_reg <= 1'b0;
+      dbg_s1_reg   <= 1'b0;
+      dbg_ans_reg  <= 1'b0;
+    end else begin
+      dbg_s1_reg  <= dbg_go;
+      dbg_ans_reg <= dbg_s1_reg;
+      if (dbg_go) begin
+        dbg_busy_reg <= 1'b1;
+      end else if (dbg_ans_reg) begin
+        dbg_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dbg_go) begin
+      dbg_ent_reg  <= dbg_nx_go;
+      dbg_slot_reg <= s_dbg_index[SLOT_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dbg_s1_reg) begin
+      dbg_ptr_reg <= dbg_ent_reg ? nx_rdata : dbg_hd_val;
+    end
+  end
+
+  assign s_arm_ready = init_reg && !det_go && !dbg_hd_go;
+  assign m_exp_valid = exp_offer;
+  assign s_dbg_ready = dbg_go;
+  assign m_dbg_valid = dbg_ans_reg;
+  assign m_dbg_ptr   = dbg_ptr_reg;
+  assign m_dbg_now   = now_reg;
   assign m_exp_qid   = cur_qp;
   assign now_tick    = now_reg;
   assign init_done   = init_reg;

@@ -114,6 +114,8 @@ module omr_top #(
   localparam integer KEEP_W = DATA_W / 8;
   localparam integer RXH_W = $clog2(RXBUF_BYTES / 256);
   localparam integer NREG = 7;
+  // Context cache broken-queue set (Context cache chapter, Errors): the specification's size.
+  localparam integer CTX_BRK_N = 8;
   // TX buffer credit split in 64-byte blocks, as the TX frame builder's chapter defines it:
   // read responses a quarter of the buffer but at least one largest frame, rounded up to an
   // even count; requests the rest. The segmenter starts from the request share.
@@ -579,6 +581,8 @@ module omr_top #(
   wire                          ctx_err_valid;
   wire [             QID_W-1:0] ctx_err_qid;
   wire [                   3:0] ctx_err_code;
+  wire [                   5:0] ctx_brk_cnt;
+  wire                          ctx_brk_ovf;
   // Reset sweeps and events
   wire                          desc_init_done;
   wire                          resp_init_done;
@@ -702,6 +706,8 @@ module omr_top #(
       .s_ctx_rsp_data(ctx_csr_rsp_data),
       .s_ctx_rsp_err(ctx_csr_rsp_err),
       .s_ctx_rsp_info(ctx_csr_rsp_info),
+      .ctx_brk_cnt(ctx_brk_cnt),
+      .ctx_brk_ovf(ctx_brk_ovf),
       .m_reg_valid(reg_valid),
       .m_reg_we(reg_we),
       .m_reg_addr(reg_addr),
@@ -774,6 +780,98 @@ module omr_top #(
   );
 
   // -------------------------------------------------------------------------------------------
+  // Debug window paths: one register stage each way between the observability unit and the
+  // descriptor cache, the key unit and the timer wheel (requests and answers are pulses)
+  // -------------------------------------------------------------------------------------------
+  wire                  dbw_desc_req;
+  wire                  dbw_desc_rq;
+  wire [          15:0] dbw_desc_cell;
+  wire [           7:0] dbw_desc_slot;
+  wire                  dbw_desc_ans;
+  wire [          31:0] dbw_desc_own;
+  wire [          31:0] dbw_desc_win;
+  wire [          15:0] dbw_desc_fend;
+  wire [`OMR_BLK_W-1:0] dbw_desc_data;
+  wire                  dbw_ktu_req;
+  wire                  dbw_ktu_page;
+  wire [          23:0] dbw_ktu_slot;
+  wire                  dbw_ktu_ans;
+  wire [         223:0] dbw_ktu_entry;
+  wire                  dbw_whl_req;
+  wire                  dbw_whl_ent;
+  wire [          15:0] dbw_whl_idx;
+  wire                  dbw_whl_ans;
+  wire [          15:0] dbw_whl_ptr;
+  wire [          15:0] dbw_whl_now;
+  reg                   dbw_desc_req_reg;
+  reg                   dbw_desc_rq_reg;
+  reg  [          15:0] dbw_desc_cell_reg;
+  reg  [           7:0] dbw_desc_slot_reg;
+  reg                   dbw_desc_ans_reg;
+  reg  [          31:0] dbw_desc_own_reg;
+  reg  [          31:0] dbw_desc_win_reg;
+  reg  [          15:0] dbw_desc_fend_reg;
+  reg  [`OMR_BLK_W-1:0] dbw_desc_data_reg;
+  reg                   dbw_ktu_req_reg;
+  reg                   dbw_ktu_page_reg;
+  reg  [          23:0] dbw_ktu_slot_reg;
+  reg                   dbw_ktu_ans_reg;
+  reg  [         223:0] dbw_ktu_entry_reg;
+  reg                   dbw_whl_req_reg;
+  reg                   dbw_whl_ent_reg;
+  reg  [          15:0] dbw_whl_idx_reg;
+  reg                   dbw_whl_ans_reg;
+  reg  [          15:0] dbw_whl_ptr_reg;
+  reg  [          15:0] dbw_whl_now_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dbw_desc_req_reg <= 1'b0;
+      dbw_desc_ans_reg <= 1'b0;
+      dbw_ktu_req_reg  <= 1'b0;
+      dbw_ktu_ans_reg  <= 1'b0;
+      dbw_whl_req_reg  <= 1'b0;
+      dbw_whl_ans_reg  <= 1'b0;
+    end else begin
+      dbw_desc_req_reg <= dbw_desc_req;
+      dbw_desc_ans_reg <= dbw_desc_ans;
+      dbw_ktu_req_reg  <= dbw_ktu_req;
+      dbw_ktu_ans_reg  <= dbw_ktu_ans;
+      dbw_whl_req_reg  <= dbw_whl_req;
+      dbw_whl_ans_reg  <= dbw_whl_ans;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dbw_desc_req) begin
+      dbw_desc_rq_reg   <= dbw_desc_rq;
+      dbw_desc_cell_reg <= dbw_desc_cell;
+      dbw_desc_slot_reg <= dbw_desc_slot;
+    end
+    if (dbw_desc_ans) begin
+      dbw_desc_own_reg  <= dbw_desc_own;
+      dbw_desc_win_reg  <= dbw_desc_win;
+      dbw_desc_fend_reg <= dbw_desc_fend;
+      dbw_desc_data_reg <= dbw_desc_data;
+    end
+    if (dbw_ktu_req) begin
+      dbw_ktu_page_reg <= dbw_ktu_page;
+      dbw_ktu_slot_reg <= dbw_ktu_slot;
+    end
+    if (dbw_ktu_ans) begin
+      dbw_ktu_entry_reg <= dbw_ktu_entry;
+    end
+    if (dbw_whl_req) begin
+      dbw_whl_ent_reg <= dbw_whl_ent;
+      dbw_whl_idx_reg <= dbw_whl_idx;
+    end
+    if (dbw_whl_ans) begin
+      dbw_whl_ptr_reg <= dbw_whl_ptr;
+      dbw_whl_now_reg <= dbw_whl_now;
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
   // Descriptor cache
   // -------------------------------------------------------------------------------------------
   omr_desc #(
@@ -840,7 +938,16 @@ module omr_top #(
       .m_reg_rdata   (reg_rdata[32*RB_DESC+:32]),
       .m_reg_err     (reg_err[RB_DESC]),
       .init_done     (desc_init_done),
-      .ev_pulse      (ev_desc)
+      .ev_pulse      (ev_desc),
+      .s_win_req     (dbw_desc_req_reg),
+      .s_win_rq      (dbw_desc_rq_reg),
+      .s_win_cell    (dbw_desc_cell_reg),
+      .s_win_slot    (dbw_desc_slot_reg),
+      .m_win_valid   (dbw_desc_ans),
+      .m_win_own     (dbw_desc_own),
+      .m_win_win     (dbw_desc_win),
+      .m_win_fend    (dbw_desc_fend),
+      .m_win_data    (dbw_desc_data)
   );
 
   // -------------------------------------------------------------------------------------------
@@ -949,7 +1056,8 @@ module omr_top #(
       .CTX_ENTRIES(CTX_ENTRIES),
       .CTX_WAYS   (CTX_WAYS),
       .CTX_ROB    (CTX_ROB),
-      .DATA_W     (DATA_W)
+      .DATA_W     (DATA_W),
+      .BRK_N      (CTX_BRK_N)
   ) u_ctx (
       .clk             (clk),
       .rst             (rst),
@@ -1052,7 +1160,9 @@ module omr_top #(
       .m_err_valid     (ctx_err_valid),
       .m_err_qid       (ctx_err_qid),
       .m_err_code      (ctx_err_code),
-      .ev_pulse        (ev_ctx)
+      .ev_pulse        (ev_ctx),
+      .brk_cnt         (ctx_brk_cnt),
+      .brk_ovf         (ctx_brk_ovf)
   );
 
   // The context cache reports errors without a ready (a fill or write-back error is a one-cycle
@@ -1179,7 +1289,12 @@ module omr_top #(
       .m_reg_err     (reg_err[RB_KTU]),
       .cfg_key_base  (cfg_key_base),
       .cfg_key_count (cfg_key_count),
-      .ev_pulse      (ev_ktu)
+      .ev_pulse      (ev_ktu),
+      .s_win_req     (dbw_ktu_req_reg),
+      .s_win_page    (dbw_ktu_page_reg),
+      .s_win_slot    (dbw_ktu_slot_reg),
+      .m_win_valid   (dbw_ktu_ans),
+      .m_win_entry   (dbw_ktu_entry)
   );
 
   // -------------------------------------------------------------------------------------------
@@ -1688,6 +1803,12 @@ module omr_top #(
       .cfg_tick        (cfg_tick),
       .init_done       (retx_init_done),
       .ev_pulse        (ev_retx),
+      .s_whl_dbg_req   (dbw_whl_req_reg),
+      .s_whl_dbg_entry (dbw_whl_ent_reg),
+      .s_whl_dbg_index (dbw_whl_idx_reg),
+      .m_whl_dbg_valid (dbw_whl_ans),
+      .m_whl_dbg_ptr   (dbw_whl_ptr),
+      .m_whl_dbg_now   (dbw_whl_now),
       .ev_rd_pulse     (ev_retx_rd)
   );
 
@@ -1790,8 +1911,16 @@ module omr_top #(
   assign trc_fill_fire = dctx_rd_valid && dctx_rd_ready;
 
   omr_obs #(
-      .QID_W      (QID_W),
-      .TRACE_DEPTH(TRACE_DEPTH)
+      .QID_W       (QID_W),
+      .TRACE_DEPTH (TRACE_DEPTH),
+      .NUM_QP      (NUM_QP),
+      .DESC_CELLS  (DESC_CELLS),
+      .DESC_SLOTS  (DESC_SLOTS),
+      .RQ_CELLS    (RQ_CELLS),
+      .RQ_SLOTS    (RQ_SLOTS),
+      .KEY_ENTRIES (KEY_ENTRIES),
+      .PAGE_ENTRIES(PAGE_ENTRIES),
+      .TIMER_SLOTS (TIMER_SLOTS)
   ) u_obs (
       .clk            (clk),
       .rst            (rst),
@@ -1815,6 +1944,26 @@ module omr_top #(
       .s_ctx_rsp_data (ctx_dbg_rsp_data),
       .s_ctx_rsp_err  (ctx_dbg_rsp_err),
       .s_ctx_rsp_info (ctx_dbg_rsp_info),
+      .m_desc_req     (dbw_desc_req),
+      .m_desc_rq      (dbw_desc_rq),
+      .m_desc_cell    (dbw_desc_cell),
+      .m_desc_slot    (dbw_desc_slot),
+      .s_desc_valid   (dbw_desc_ans_reg),
+      .s_desc_own     (dbw_desc_own_reg),
+      .s_desc_win     (dbw_desc_win_reg),
+      .s_desc_fend    (dbw_desc_fend_reg),
+      .s_desc_data    (dbw_desc_data_reg),
+      .m_ktu_req      (dbw_ktu_req),
+      .m_ktu_page     (dbw_ktu_page),
+      .m_ktu_slot     (dbw_ktu_slot),
+      .s_ktu_valid    (dbw_ktu_ans_reg),
+      .s_ktu_entry    (dbw_ktu_entry_reg),
+      .m_whl_req      (dbw_whl_req),
+      .m_whl_entry    (dbw_whl_ent),
+      .m_whl_index    (dbw_whl_idx),
+      .s_whl_valid    (dbw_whl_ans_reg),
+      .s_whl_ptr      (dbw_whl_ptr_reg),
+      .s_whl_now      (dbw_whl_now_reg),
       .trc_txhd_fire  (trc_txhd_fire),
       .trc_txhd_desc  (trc_txhd_desc),
       .trc_rxpd_fire  (trc_rxpd_fire),

@@ -126,7 +126,13 @@ module omr_ktu_tb;
       .m_reg_err     (tif.reg_err),
       .cfg_key_base  (tif.cfg_key_base),
       .cfg_key_count (tif.cfg_key_count),
-      .ev_pulse      (tif.ev_pulse)
+      .ev_pulse      (tif.ev_pulse),
+      // The debug window's port is not driven by this testbench.
+      .s_win_req     (1'b0),
+      .s_win_page    (1'b0),
+      .s_win_slot    (24'd0),
+      .m_win_valid   (),
+      .m_win_entry   ()
   );
 
   initial begin

@@ -126,8 +126,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 - Observability: 64 counters of 48 bits with snapshot-and-clear; the trace buffer (4,096 x 128
   bits, 256 at boot-25g) of TX and RX headers, scheduler dispatches and context misses, with
   source, QPN and opcode filters, an event or register trigger with pre- and post-trigger depth
-  and readout under traffic; the debug window's context-line reads. Debug reads of descriptor
-  cells and of key and page cache slots are in those units' register blocks.
+  and readout under traffic; the debug window, which reads context lines and ways, descriptor
+  cells, key and page cache slots and timer-wheel slots and entries under traffic through each
+  unit's debug port (the units' own debug registers remain).
 
 ## Not built yet
 
@@ -136,7 +137,7 @@ length error) and the requester's outstanding-Read limit (RD_REQ_DEPTH); selecti
 Sends and Writes with immediate at the responder (dropped when out of order) and at the
 requester (SR queues are rewound Go-Back-N); the rate limiter's wake-up by the timer wheel (a
 queue out of tokens busy-retries); the responder's receive-WQE prefetch and one-SGE-per-cycle
-walk (a Send stalls the packets behind it); debug-window reads of timer-wheel slots; the CI
+walk (a Send stalls the packets behind it); the CI
 stages that come once every unit runs at the top level (coverage, formal, mutants); and
 `make pnr`.
 
@@ -286,8 +287,13 @@ Weaknesses found by reasoning or probes
 - Raw queues: writing KEY or HASH_CTRL during raw traffic can give a frame mixed values (the
   chapter says to change them with steering off); IPv4 options and stacked 802.1Q tags are not
   steered or offloaded.
-- Trace buffer: the debug window's descriptor-cell and key and page cache reads (their units'
-  register blocks) have no top-level test.
+- Debug window: the paths to descriptor cells, key and page cache slots and the timer wheel
+  have no top-level test yet (the context-line path has, in `rc_dbg_window_*`).
+- Context cache: the broken-queue set that keeps a QP broken by a write-back error from running
+  on the older context holds 8 queues; a ninth broken queue before firmware re-creates one is
+  not recorded (`QP_STATUS[1]`) and runs on the older context. The unit testbench runs the
+  cache without the set (its scoreboard expects later fills of such a queue to succeed); only
+  `rc_err_ctx_wb_*` run it.
 - Responder placement engine: it walks one Send at a time (one SGE per three cycles, one RQ
   block read outstanding), so a Send stalls the packets of every queue behind it;
   `omr_resp.v`, `omr_retx.v` and `omr_seg_ctl.v` are still past the coding standard's size
@@ -316,8 +322,9 @@ Weaknesses found by reasoning or probes
   at the end of the pipeline); the TX buffer is two rings in one RAM rather than a dynamic
   multi-queue. Both are argued in the units' chapters.
 - The completion unit keeps one global CQE order across CQs. A context write-back error is
-  reported as the QP broken (async event) and leaves the QP running on the older context in
-  DRAM.
+  reported as the QP broken (async event); the context cache fails every fill of the queue
+  until firmware's INVAL, and firmware re-creates the QP (*Integration guide*, Re-creating a
+  broken QP).
 - The SQ flush after a fatal NAK starts at CPL_IDX, which requester retransmission writes
   through its own context write queue as it sends the error report; that the flush's context
   read comes after this write is not enforced.
