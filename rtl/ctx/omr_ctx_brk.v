@@ -96,10 +96,12 @@ module omr_ctx_brk #(
     end
   end
 
+  // A loop variable of its own per block: one shared integer would have two drivers.
+  integer m;
   always @* begin
     cnt = {CNT_W{1'b0}};
-    for (k = 0; k < BRK_N; k = k + 1) begin
-      cnt = cnt + {{(CNT_W - 1) {1'b0}}, v_reg[k]};
+    for (m = 0; m < BRK_N; m = m + 1) begin
+      cnt = cnt + {{(CNT_W - 1) {1'b0}}, v_reg[m]};
     end
   end
 
