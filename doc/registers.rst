@@ -25,7 +25,10 @@ base                size                   content
                                            Toeplitz key, HASH_CTRL, indirection table, steering
                                            counters; *RX parser and steering* chapter, Register
                                            block)
-0x006000            4 KB                   observability block (counters, trace, debug window)
+0x006000            4 KB                   observability block (counters, trace, debug window:
+                                           context lines and ways, descriptor cells, key and
+                                           page cache slots, timer-wheel slots and entries;
+                                           *Observability* chapter, Debug window)
 0x007000            4 KB                   requester retransmission and responder block
 0x100000            4 bytes per queue      SQ doorbell of queue ``q`` at ``0x100000 + 4q``:
                                            bits [15:0] the new SQ producer index
@@ -87,7 +90,10 @@ offset  name             mode  reset      content
 0x108   QP_WORD          RW    0          [4:0] 32-bit word of the line for WRITE_WORD
 0x10C   QP_DATA          RW    0          data for WRITE_WORD; bit 0 for ACCEPT
 0x110   QP_MASK          RW    0xF        byte mask for WRITE_WORD
-0x114   QP_STATUS        RO    0          [0] the last command's context response had an error
+0x114   QP_STATUS        RO    0          [0] the last command's context response had an
+                                          error; [1] a context write-back error found the
+                                          broken-queue set full (sticky); [13:8] queues in
+                                          the broken-queue set
 0x180   QP_LINE[0..31]   RO    —          the line returned by the last READ, word 0 first
 ======  ===============  ====  =========  =======================================================
 
@@ -126,11 +132,16 @@ value  name         action
 =====  ===========  ================================================================
 
 Firmware sequence to create a QP: write its 128-byte context in DRAM, ``INVAL``, program its
-scheduler queue entry (scheduler block), then ``ACCEPT`` with data 1.
+scheduler queue entry (scheduler block), then ``ACCEPT`` with data 1. A QP reported broken by
+an async event is re-created by the sequence of the *Integration guide* (Re-creating a broken
+QP); after a context write-back error every ``READ`` of the queue answers an error (SLVERR and
+``QP_STATUS[0]``) until its ``INVAL``.
 
 Unit blocks
 -----------
 
 Each unit's microarchitecture chapter tables its own block's registers (offsets within the
-block). The observability block's counter select values are the event numbers
+block). The descriptor cache's and the key unit's own debug registers and the debug window
+read through the same debug operation of the unit; a read of each at once is served in turn,
+and each lands in its own result registers. The observability block's counter select values are the event numbers
 ``16 * unit + bit``, with units numbered as ``OMR_EVU_*`` and bits as each unit's chapter lists.
