@@ -122,7 +122,10 @@ TX FIFO
    whole frame out of the packet buffer while the MAC drains the one before. ``m_abort``
    drives ``tuser``: a reset of the core_clk side inside a frame ends the frame on the MAC side
    with an abort beat (the reset framing rule of the architecture decisions, section Top
-   level, clocks and resets: a truncated frame is marked with tuser); a reset of the mac_clk
+   level, clocks and resets: a truncated frame is marked with tuser); until that reset has
+   crossed, the MAC side has no further beat of the frame, so ``tvalid`` may drop inside a
+   frame cut by a core_clk reset, before its abort beat (the checker's no-underrun rule
+   excepts such a frame, and only it); a reset of the mac_clk
    side inside a frame flushes the FIFO, the writer drops the rest of the open frame, and the
    MAC side then receives one abort beat (``tlast`` and ``tuser``) in its place.
 

@@ -242,12 +242,26 @@ module omr_txb_chk #(
   // MAC port (mac_clk).
   // ------------------------------------------------------------------------------------------
   logic in_frame;
+  // A reset of the core_clk side seen inside the frame on the MAC side: the TX FIFO's flush
+  // then ends that frame with an abort beat, and until the reset has crossed, the MAC side has
+  // no beat to give (TX frame builder chapter, TX FIFO), so tvalid may drop inside that frame.
+  logic cut_frame;
 
   always_ff @(posedge mac_clk) begin
     if (mac_rst) begin
       in_frame <= 1'b0;
     end else if (m_axis_tx_tvalid && m_axis_tx_tready) begin
       in_frame <= !m_axis_tx_tlast;
+    end
+  end
+
+  always_ff @(posedge mac_clk) begin
+    if (mac_rst) begin
+      cut_frame <= 1'b0;
+    end else if (m_axis_tx_tvalid && m_axis_tx_tready && m_axis_tx_tlast) begin
+      cut_frame <= 1'b0;
+    end else if (rst && (in_frame || m_axis_tx_tvalid)) begin
+      cut_frame <= 1'b1;
     end
   end
 
@@ -259,8 +273,8 @@ module omr_txb_chk #(
   else $error("omr_txb_chk: tvalid dropped or beat changed before tready");
 
   a_tx_no_underrun :
-  assert property (@(posedge mac_clk) disable iff (mac_rst) in_frame && m_axis_tx_tready |->
-      m_axis_tx_tvalid)
+  assert property (@(posedge mac_clk) disable iff (mac_rst)
+      in_frame && !cut_frame && !rst && m_axis_tx_tready |-> m_axis_tx_tvalid)
   else $error("omr_txb_chk: tvalid low inside a frame while tready is high");
 
   a_tx_keep_full :

@@ -224,9 +224,11 @@ class omr_ref_pkt_chk extends omr_component;
           )
         };
     end
+    // Segmenter chapter, One-packet replays: on a selective-repeat queue a packet sent again
+    // alone carries the ack-request flag (its replay's window room is one).
     if (!m.is_read() && q.qp.ack_every == 0 && p.ack_req() != (k == m.npkts - 1) && !(p.ack_req() && fills_window(
             q, p.psn[23:0]
-        )))
+        )) && !(p.ack_req() && retx && q.qp.sr_mode))
       d = {d, $sformatf(" ack request %0d", p.ack_req())};
     // Segmenter chapter, Packets: solicited on the last packet of a consuming message whose
     // WQE asks for it; the retransmission flag on a packet whose PSN was sent before.

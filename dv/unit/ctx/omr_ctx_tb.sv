@@ -149,7 +149,10 @@ module omr_ctx_tb;
       .m_err_valid     (misc_if.err_valid),
       .m_err_qid       (misc_if.err_qid),
       .m_err_code      (misc_if.err_code),
-      .ev_pulse        (misc_if.ev_pulse)
+      .ev_pulse        (misc_if.ev_pulse),
+      // the broken-queue set is not built in this bench (BRK_N 0): its status is unused
+      .brk_cnt         (),
+      .brk_ovf         ()
   );
 
   initial begin
