@@ -267,7 +267,14 @@ RNR
    with no receive WQE is as under Go-Back-N: PSN = the packet's PSN, syndrome ``0x20 |
    RNR_TIMER``, EPSN and the bitmap kept, the packet not consumed. Out of order, a packet whose
    WQE is not surely present is not placed (dropped as out of sequence), so no out-of-order
-   placement goes to a WQE that does not exist.
+   placement goes to a WQE that does not exist. The packets behind the refused one are
+   classified by the table above like any others: a Write without immediate behind an
+   RNR-NAKed Send is placed out of order and marked when it arrives (before the receive WQE
+   exists), the Send's own later packets are dropped; NAK_SENT, set by the RNR NAK, holds off
+   the NAK sequence meanwhile. When the resent Send FIRST is taken, its next PSN is unmarked
+   and the Write's are marked: a new gap, so a NAK sequence names it (and the requester
+   answers with a one-packet replay, counted in RETX_COUNT and NAK_COUNT) although the
+   requester's rewind at the end of its RNR wait is already resending that packet.
 
 Opcode sequence on selective-repeat queues
    The *Transport format* chapter checks each packet taken in order, and under selective
@@ -310,6 +317,14 @@ Hazards:
   bypasses to the C0 packet of the same entry, so back-to-back packets of one queue see every
   earlier mark, shift and record; an out-of-order packet and the packet that closes its gap
   may follow each other in consecutive cycles.
+* Recovery without marks. A run that closes a gap and leaves the bitmap empty sends no NAK
+  sequence; NAK_SENT is then clear and only a later out-of-sequence arrival sends one. When
+  every packet the requester sent after the gap was dropped unmarked (a Send of a later
+  message, a message end at the record bound, or a loss) and nothing more arrives, no NAK names
+  them, and the requester's selective-repeat timeout resends one packet per retransmit
+  timeout: one timeout per dropped packet. Found by ``rc_sr_send_enc`` (a
+  Write with immediate LAST and an 8,321-byte Send behind a closed gap, one packet resent per
+  timeout, and the test's CQE watchdog fires); not fixed.
 * PSN wrap. ``d``, the record's place (``PSN - EPSN - 1``) and the EPSN advance are computed
   modulo 2^24, so a window that spans the wrap behaves as any other.
 
