@@ -206,6 +206,18 @@ Failing tests
 - `rc_read_key_*` (six of eight): two Writes posted behind a Read that B refuses (rkey) still
   land in B's memory while A completes them as flushed; the responder's refusal does not
   suppress the queue's later packets already inside it. Timing dependent.
+- `rc_sr_rnr_*`: the test's expectation contradicts the Responder chapter (Selective repeat):
+  on a selective-repeat queue the Write posted behind the RNR-NAKed Send is placed out of order
+  when it arrives, where the test's model holds it as refused (scoreboard: B write burst to an
+  area that must not change), and the resent Send FIRST, taken with its LAST not marked, gets
+  the new-gap NAK sequence and A's one-packet replay, so RETX_COUNT and NAK_COUNT are 4 where
+  the test expects the 3 RNR NAKs. The responder follows the chapter; the test is not changed.
+- `rc_sr_send_enc`: a gap closes with nothing marked beyond it while the packets A sent after
+  it were not marked at B (a Send whose MSN is not RMSN is dropped on arrival), so no NAK names
+  them and A's selective-repeat timeout resends one packet per retransmit timeout; the traffic
+  test's CQE watchdog fires with 6 CQEs outstanding. Not fixed.
+- `rc_sr_goodput_enc`: not decided; its three phases outrun the test runner's 600 s per-test
+  time-out (814 us of simulated time in 600 s on a loaded machine), so no figure is measured.
 - `rc_read_gbn_boot`: the traffic test's sender deadlocks with a Read depth of two (it rings
   the doorbell after a batch of up to three posts, and the third post waits for the first two,
   whose doorbell is not yet rung): a bench fault, not fixed. The requester fault this test
