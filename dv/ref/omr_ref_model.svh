@@ -1068,11 +1068,27 @@ class omr_ref_model extends omr_component;
     return 1'b1;
   endfunction
 
+  // The responder's access check of a Read at acceptance (Responder chapter, Read requests,
+  // Access check): a one-byte remote-read check of its first byte and one of its last byte
+  // (raddr + len - 1, taken modulo 2^64, so a range that wraps fails); a Read of length zero is
+  // not checked. Both ends inside one key's region put the whole range inside it.
+  protected function bit read_ends_ok(omr_ref_msg m);
+    bit ok_first;
+    bit ok_last;
+    if (m.len == 0) return 1'b1;
+    void'(key_check(m.peer, m.wqe.rkey, m.pqp.pd, `OMR_KR_REMOTE_READ, m.wqe.raddr, 1, ok_first));
+    void'(key_check(m.peer, m.wqe.rkey, m.pqp.pd, `OMR_KR_REMOTE_READ,
+                    m.wqe.raddr + 64'(m.len) - 64'd1, 1, ok_last));
+    return ok_first && ok_last;
+  endfunction
+
   // A Read WQE posted at SQ index idx of QP qp on node `node`: one READ_REQ taking
   // max(1, ceil(len / MTU)) PSNs, no receive WQE. Response k carries the responder's bytes
   // [k * MTU, ...) of the remote range, placed in the local SGEs from the start of the
-  // message. Refusals at the responder: the rkey check of response k fails (responses before
-  // it are placed; NAK access; OMR_ERR_REM_ACC on both sides), or the read-request table is
+  // message. Refusals at the responder: the rkey check of the Read's first or last byte fails
+  // (decided when the responder accepts the Read, Responder chapter, Read requests, Access
+  // check: the Read is refused whole, no response sent and nothing placed; NAK access;
+  // OMR_ERR_REM_ACC on both sides), or the read-request table is
   // full (hold_reads; nothing placed; NAK invalid; OMR_ERR_REM_INV on both sides, as for a
   // request the responder cannot accept), or the Read is beyond the responder QP's depth
   // (read_beyond_depth; handled as the full table, which is how the Responder chapter answers
@@ -1136,6 +1152,14 @@ class omr_ref_model extends omr_component;
       rd_held[m.peer]++;
     end
     read_outstanding(q, m);
+    if (!read_ends_ok(m)) begin
+      m.fate     = omr_ref_msg::REMOTE;
+      m.fail_pkt = 0;
+      qp_error(q.peer, `OMR_ERR_REM_ACC, null);
+      qp_error(q, `OMR_ERR_REM_ACC, m);
+      msg_pub.write(m);
+      return m;
+    end
     for (int unsigned k = 0; k < m.npkts; k++) begin
       if (!read_rsp_data(m, k)) begin
         m.fate     = omr_ref_msg::REMOTE;

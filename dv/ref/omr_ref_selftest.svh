@@ -17,8 +17,9 @@
 //   8 CQ overflow of an unpolled CQ: its QP to ERROR, the next Write flushed.
 //   9 a three-packet Read from a paged region of B across a page boundary into three local
 //     SGEs of A: local placement, PSNs, response opcodes, the READ CQE, no receive WQE taken;
-//  10 a Read whose region ends inside response 1: response 0 placed, 1 refused (required and
-//     forbidden responses), REM_ACC on both sides, the Write behind it flushed;
+//  10 a Read whose region ends inside response 1: refused whole at acceptance (its last byte
+//     is outside the region): no response required, every response forbidden, nothing placed,
+//     REM_ACC on both sides, the Write behind it flushed;
 //  11 a read-request table of two entries held full: the third Read is refused with REM_INV;
 //  12 Read ordering: a Read after a Write to its source returns the Write's data; an unfenced
 //     Write over an earlier Read's source is a precondition failure, a fenced one is not.
@@ -450,8 +451,8 @@ class omr_ref_selftest extends omr_component;
     m = model.post_send(0, a, w, 16'd1);
     void'(check(m.first_psn == 24'h00_9003, "case 9: the next message starts after 3 PSNs"));
 
-    // 10: Read of 700 bytes (MTU 256) from a 300-byte region: response 0 placed, response 1
-    // refused (bounds).
+    // 10: Read of 700 bytes (MTU 256) from a 300-byte region: its last byte is outside the
+    // region, so the Read is refused whole (Responder chapter, Read requests, Access check).
     rshort = fb.register_region(64'h6300_0000_0000, 300, 16'h0042, 8'h04);
     conn(`OMR_MTU_256, 24'h00_A000, a, b);
     w       = wqe(`OMR_WOP_READ, 64'hA1);
@@ -462,10 +463,10 @@ class omr_ref_selftest extends omr_component;
     ne = model.events.size();
     m  = model.post_send(0, a, w, 16'd0);
     void'(check(
-        m.fate == omr_ref_msg::REMOTE && m.fail_pkt == 1 && m.placed_pkts == 1 && m.rsp_required(
+        m.fate == omr_ref_msg::REMOTE && m.fail_pkt == 0 && m.placed_pkts == 0 && !m.rsp_required(
             0
-        ) && !m.rsp_required(
-            1
+        ) && m.rsp_forbidden(
+            0
         ) && m.rsp_forbidden(
             1
         ) && m.rsp_forbidden(
@@ -477,7 +478,7 @@ class omr_ref_selftest extends omr_component;
           "case 10: ", m.convert2string()
         }
     ));
-    check_local_not(lbuf, lbuf.va + 64'h3000 + 256, 444, "case 10 responses 1 and 2");
+    check_local_not(lbuf, lbuf.va + 64'h3000, 700, "case 10 responses 0 to 2");
     check_cqe(model.cqes[n0], 0, 0, 24'(a.qid), `OMR_CQE_OPC_READ, `OMR_ERR_REM_ACC, 700, 64'hA1,
               16'd0, 0, 0, "case 10 requester error CQE");
     void'(check(
