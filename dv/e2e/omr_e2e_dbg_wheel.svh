@@ -4,8 +4,8 @@
 // word 1 [31] kind, [23:0] queue; DBG_INFO[15:0] the wheel's tick count; Reading the wheel).
 // +wq connections (default 4) have their ACKs held by a link gate, so their requesters keep
 // packets outstanding and the retransmit timer armed (RETRY_LIM 7: no limit; TIMEOUT
-// +timeout ticks, default 40, below TIMER_SLOTS); +bg connections (default 8) run Writes and
-// Sends meanwhile. Per round and held connection (the Requester retransmission chapter,
+// +timeout ticks, default 40, below TIMER_SLOTS); +bg connections (default 8) run Writes
+// (without immediate: B posts no receive WQE) meanwhile. Per round and held connection (the Requester retransmission chapter,
 // Retransmit timer: a queue is linked, TMR_QUEUED set, in slot TMR_DEADLINE mod TIMER_SLOTS
 // when its deadline is 1 to TIMER_SLOTS - 1 ticks ahead; re-arms do not move the link):
 //   * its context line through the window (target 0): TMR_ARMED, TMR_QUEUED, TMR_DEADLINE;
@@ -92,7 +92,11 @@ class omr_e2e_dbg_wheel extends omr_e2e_base;
     omr_wqe     w;
     omr_ref_msg m;
     for (int unsigned k = 0; k < n_msgs; k++) begin
-      w = write_wqe(c, 0, rng.chance(30), rng.range(1, 3 * c.qp[0].mtu()), rng.range(1, 3), 1'b1);
+      // No immediate: B posts no receive WQE, and a Write with immediate takes one (it would
+      // be answered with RNR NAKs for ever). The draw that chose one is kept, so the rest of
+      // the random sequence is unchanged.
+      void'(rng.chance(30));
+      w = write_wqe(c, 0, 1'b0, rng.range(1, 3 * c.qp[0].mtu()), rng.range(1, 3), 1'b1);
       w.flags |= 8'(1 << `OMR_WQF_SIGNALED);
       post(c, 0, w, 1'b0, m);
       ring(c, 0);
