@@ -213,9 +213,10 @@ Errors the model predicts
    WQE posted on it afterwards is a precondition failure, until the test re-creates the QP
    (``add_conn`` again under the same numbers, which replaces the model's QPs; the frame
    checker drops its cached QP for that number).
-   *Read refused by the responder*: the rkey check of response ``k`` fails (index, tag,
-   protection domain, remote read or bounds): responses before it are placed, it and the later
-   ones are never sent; NAK access; both QPs to ERROR with ``OMR_ERR_REM_ACC`` (a QP error
+   *Read refused by the responder*: the rkey check of the Read's first or last byte fails
+   (index, tag, protection domain, remote read or bounds; *Responder*, Read requests, Access
+   check: decided when the responder accepts the Read): the Read is refused whole, nothing
+   placed and no response sent; NAK access; both QPs to ERROR with ``OMR_ERR_REM_ACC`` (a QP error
    event each); the Read completes with that status, every later WQE of the QP with
    ``OMR_ERR_FLUSH``, and the responder's RQ is flushed, as for a Write. A Read that finds the
    read-request table full (``hold_reads``), or a declared Read beyond the responder QP's
@@ -289,9 +290,10 @@ Interpretations
      after the ACK's PSN; a NAK sequence's MSN counts those whose last PSN is before it.
    * A Read returns the bytes every earlier message of its QP left at the responder (the
      responder serves a Read after the packets before it are placed).
-   * A Read refused by its rkey places the responses before the refused one (the responder
-     checks response by response, as it places a Write packet by packet); the key tests use
-     Reads of one response, on which the two readings agree.
+   * A Read is refused by its rkey when a one-byte check of its first or of its last byte
+     fails, and then nothing of it is placed (*Responder*, Read requests, Access check: the
+     check is made at acceptance). A key changed by firmware between acceptance and service,
+     which the chapter refuses per response packet, is not modeled.
    * A full read-request table refuses the Read with NAK invalid and both QPs go to ERROR with
      ``OMR_ERR_REM_INV`` (a request the responder cannot accept); the *Responder* chapter
      (Read requests, Table) states it for every refusal of the table, the *Transport format*
@@ -573,8 +575,10 @@ Error tests (``omr_e2e_err_*``)
    one NAK invalid, and a later Read may be answered only after that NAK (the refusal waits
    in the table's last stage until the generator is between jobs, *Responder*, Read
    requests, Flow control), never placed. ``+viol=1``: a Read of four MTUs whose last two
-   lie past the end of B's region: responses 0 and 1, NAK access first for packet 2,
-   ``OMR_ERR_REM_ACC`` on both sides.
+   lie past the end of B's region (first byte inside, last byte outside): refused whole at
+   acceptance (*Responder*, Read requests, Access check), no read response, exactly one NAK,
+   NAK access with the Read's PSN, ``OMR_ERR_REM_ACC`` on both sides (``rd_resp_viol_enc``,
+   ``rd_resp_viol_boot``).
 ``read_fence`` (``omr_e2e_read_fence``)
    ``+rounds`` (4) rounds on slices of a B region that allows remote read and write, its data
    reads delayed ``+hold`` (3,000) cycles: a Read of the slice, a fenced Write of new bytes over
@@ -709,8 +713,8 @@ region's bounds (placement, error and flush CQEs, both QPs' events, the responde
 a wrong rkey tag; a gather error in packet 1; an lkey violation on a second SGE that starts in
 packet 1; an unpolled CQ overflowing; a three-response Read from a paged region across a page
 boundary into three local SGEs (placement, PSNs, response opcodes, the READ CQE); a Read
-refused at response 1 by the region's bounds (required and forbidden responses, both QPs'
-errors, the flush behind it); a held read table of two entries refusing the third Read with
+whose last byte lies past the region's end, refused whole (no response required, every
+response forbidden, nothing placed, both QPs' errors, the flush behind it); a held read table of two entries refusing the third Read with
 ``OMR_ERR_REM_INV``; a Read after a Write to its source returning the Write's bytes, and the
 fence rule (an unfenced Write over an earlier Read's source provokes the precondition
 failure, a fenced one does not); a responder QP of RD_RESP_DEPTH 2 with the requester's Reads

@@ -19,16 +19,22 @@
 // only with the refusal's error report, so a later Read may be decided after Read 0's job
 // ended and recycle its entry (Window; A is in error by then and places none of it).
 // +viol=1: one Read of four MTUs whose
-// last two packets lie past the end of B's region (bounds violation at the key unit, Key and
-// translation unit chapter): packets 0 and 1 are answered, no response of packets 2 and 3 is
-// sent, and B sends NAK access, the first for packet 2's PSN (Responder chapter, Read
-// requests, Access check).
+// last two packets lie past the end of B's region (its first byte inside, its last byte
+// outside: a bounds violation at the key unit, Key and translation unit chapter). The
+// responder decides a Read's access when it accepts it, from its first and last byte
+// (Responder chapter, Read requests, Access check), so the Read is refused whole: B sends no
+// read response for any of its PSNs and exactly one NAK, NAK access with the Read's PSN (the
+// tail's NAK for the failed packet; the context write sets NAK_SENT, and B's QP is then in
+// ERROR, so no second NAK is expected); A's local buffer of the Read is unchanged (read
+// byte by byte from A's memory, value and written mark, before the Read and after the
+// traffic).
 // The Reads are also posted to the reference model, which checks every frame, A's READ CQEs,
 // A's memory and both QPs' error events (the test waits for the CQEs). With +depth the test
 // declares A's Reads still being answered at B (hold_read_answers: they are posted at once and
 // the first is long enough), so the model refuses Read D with NAK invalid, both QPs to ERROR
 // with OMR_ERR_REM_INV, and flushes the Reads behind it; with +viol its rkey check refuses
-// packet 2 (NAK access, both QPs to ERROR with OMR_ERR_REM_ACC).
+// the whole Read (nothing placed in A's buffer, NAK access, both QPs to ERROR with
+// OMR_ERR_REM_ACC, the Read's CQE with OMR_ERR_REM_ACC).
 // Measurement: MEASURE rd_req_to_rsp_<config>, core_clk cycles from the last beat of the first
 // Read request into B to the first beat of its first response out of B.
 class omr_e2e_rd_resp extends omr_e2e_base;
@@ -67,6 +73,9 @@ class omr_e2e_rd_resp extends omr_e2e_base;
     int unsigned         mtu;
     omr_frame            fb_q                [$];
     omr_frame            rb_q                [$];
+    byte unsigned        dst_before          [$];
+    bit                  dst_written         [$];
+    byte unsigned        t                   [$];
 
     if (viol) begin
       reads = 1;
@@ -120,6 +129,13 @@ class omr_e2e_rd_resp extends omr_e2e_base;
       fa.post_send(qa, w, 1'b0, idx);
       void'(model.post_send(0, qa, w, idx));
     end
+    // +viol: A's local buffer before the Read (the refused Read must leave it unchanged).
+    if (viol)
+      for (int unsigned i = 0; i < len; i++) begin
+        env.node[0].mem.read_bytes(dst.va2pa(dst.va + 64'(i)), 1, t);
+        dst_before.push_back(t[0]);
+        dst_written.push_back(env.node[0].mem.is_written(dst.va2pa(dst.va + 64'(i))));
+      end
     env.wd.set_note("Read requests and B's responses");
     fa.ring_sq(qa);
     env.wait_core(20000 + reads * len / 8);
@@ -127,6 +143,17 @@ class omr_e2e_rd_resp extends omr_e2e_base;
     drain(tx[1], fb_q);
     drain(rx[1], rb_q);
     check_responses(qa, fb_q, rva, psn0, npk, srcb, src.va, mtu);
+    if (viol) begin
+      int unsigned n_diff = 0;
+      for (int unsigned i = 0; i < len; i++) begin
+        env.node[0].mem.read_bytes(dst.va2pa(dst.va + 64'(i)), 1, t);
+        if (t[0] != dst_before[i] ||
+            env.node[0].mem.is_written(dst.va2pa(dst.va + 64'(i))) != dst_written[i])
+          n_diff++;
+      end
+      void'(check(n_diff == 0, $sformatf(
+                  "A's local buffer of the refused Read: %0d of %0d bytes changed", n_diff, len)));
+    end
     // B's first Read request in and its first response out (no requirement bounds it).
     foreach (rb_q[i]) begin
       omr_pkt p = omr_wire::parse(rb_q[i].data);
@@ -159,7 +186,6 @@ class omr_e2e_rd_resp extends omr_e2e_base;
     int                 at;
     int                 n_ans;
     int unsigned        n_nak = 0;
-    bit                 first_nak = 1'b1;
     byte unsigned       exp_pay          [$];
     bit                 seen             [string];
     string              t;
@@ -173,16 +199,13 @@ class omr_e2e_rd_resp extends omr_e2e_base;
         n_nak++;
         if (viol) begin
           void'(check(
-              p.syndrome == `OMR_SYN_NAK_ACC && 24'(p.psn[23:0] - psn0[0]) >= 24'd2 &&
-                  24'(p.psn[23:0] - psn0[0]) < 24'd4 &&
-                  (!first_nak || p.psn == 32'(24'(psn0[0] + 24'd2))),
+              p.syndrome == `OMR_SYN_NAK_ACC && p.psn == 32'(psn0[0]),
               $sformatf(
-                  "B sent NAK syndrome 0x%02h PSN 0x%0h (expected NAK access, first 0x%0h)",
+                  "B sent NAK syndrome 0x%02h PSN 0x%0h (expected NAK access, the Read's PSN 0x%0h)",
                   p.syndrome,
                   p.psn,
-                  24'(psn0[0] + 24'd2))
+                  psn0[0])
           ));
-          first_nak = 1'b0;
           continue;
         end
         void'(check(
@@ -208,6 +231,15 @@ class omr_e2e_rd_resp extends omr_e2e_base;
       m = -1;
       foreach (psn0[r]) if (24'(p.psn[23:0] - psn0[r]) < 24'(npk[r])) m = r;
       if (!check(m >= 0, $sformatf("read response PSN 0x%0h belongs to no Read", p.psn))) continue;
+      // +viol: the Read is refused at acceptance, so none of its PSNs is answered.
+      if (!check(
+              !viol,
+              $sformatf(
+                  "read response PSN 0x%0h (packet %0d) of the Read refused at acceptance",
+                  p.psn,
+                  int'(24'(p.psn[23:0] - psn0[m])))
+          ))
+        continue;
       if (!check(m != n_ans, $sformatf("read response PSN 0x%0h of Read %0d, refused", p.psn, m)))
         continue;
       if (!check(
@@ -220,8 +252,6 @@ class omr_e2e_rd_resp extends omr_e2e_base;
           ))
         continue;
       k = int'(24'(p.psn[23:0] - psn0[m]));
-      if (!check(!viol || k < 2, $sformatf("response of packet %0d, past the region's end", k)))
-        continue;
       t = $sformatf("Read %0d packet %0d", m, k);
       if (seen.exists(t)) n_rep++;
       seen[t] = 1'b1;
@@ -257,12 +287,13 @@ class omr_e2e_rd_resp extends omr_e2e_base;
               n)
       ));
     end
-    if (viol) void'(check(n_nak >= 1, "no NAK access from B"));
+    if (viol)
+      void'(check(n_nak == 1, $sformatf("%0d NAKs from B, expected one NAK access", n_nak)));
     else if (n_ans < int'(reads))
       void'(check(n_nak == 1, $sformatf("%0d NAKs from B, expected one NAK invalid", n_nak)));
     foreach (psn0[r])
-    if (r < n_ans)
-      for (int unsigned j = 0; j < (viol ? 2 : npk[r]); j++)
+    if (r < n_ans && !viol)
+      for (int unsigned j = 0; j < npk[r]; j++)
       void'(check(
           seen.exists(
               $sformatf("Read %0d packet %0d", r, j)
