@@ -455,7 +455,11 @@ Test lines (``dv/e2e/tests.txt``)
 ``omr_e2e_dbg_desc`` (``+test=dbg_desc``), ``omr_e2e_dbg_key`` (``+test=dbg_key``)
    Debug reads under traffic through the units' own register blocks (``rc_dbg_desc_*``,
    ``rc_dbg_key_*``). ``dbg_desc``: every slot of the SQ cell of each of A's QPs and of the RQ
-   cell of each of B's QPs, read while Writes and Sends of one- and two-block WQEs run; a
+   cell of each of B's QPs, read while Writes and Sends of one- and two-block WQEs run (the
+   Writes without immediate, since B's receive WQEs are sized one per Send; ``+write_imm=1``,
+   line ``rc_dbg_desc_wimm_boot``, makes 30% of them Writes with immediate, so Sends land in
+   receive WQEs too short for them and the model's predicted errors and RQ flushes run under
+   the reads); a
    valid record owned by the queue has a window of at most SLOTS blocks and each cached
    block equals the block firmware wrote at its index (kept by the test at post time); at
    least one block per connection compared under traffic. ``dbg_key``: the key cache slot of
@@ -478,7 +482,8 @@ Test lines (``dv/e2e/tests.txt``)
    (``rc_dbg_wheel_*``; *Observability*, Debug window, targets 6 and 7, Reading the wheel).
    ``+wq`` connections (4) have their ACKs held by link gates, so their requesters keep
    packets outstanding and their retransmit timers armed (``TIMEOUT`` ``+timeout`` ticks,
-   below ``TIMER_SLOTS``), beside ``+bg`` (8) connections of Writes. Per round and held
+   below ``TIMER_SLOTS``), beside ``+bg`` (8) connections of Writes (without immediate: B
+   posts no receive WQE). Per round and held
    connection: its context line through the window (``TMR_QUEUED``, ``TMR_DEADLINE``); the
    slot ``TMR_DEADLINE mod TIMER_SLOTS`` (*Requester retransmission*, Retransmit timer: the
    slot of a deadline 1 to ``TIMER_SLOTS - 1`` ticks ahead) and its list walked entry by

@@ -146,7 +146,8 @@ Error counters per error source        top: rc_err_counters (eight error      ev
                                                                               from zero after SNAPSHOT
 Descriptor cell debug reads under      top: rc_dbg_desc (SQ cells on A, RQ    cached blocks equal firmware's,
 traffic                                cells on B, through the descriptor     window within SLOTS, read held within
-                                       cache's DBG_* registers)               the test's 32 cycles ("a few")
+                                       cache's DBG_* registers; wimm: with    the test's 32 cycles ("a few"); wimm:
+                                       errors and RQ flushes)                 the model's error and flush CQEs
 Key and page cache debug reads under   top: rc_dbg_key (contiguous and        key slot: key and VA of its region;
 traffic                                paged regions, through the key         valid page slot: its key, page and
                                        unit's CMD 4 and 5 and DBG_DATA)       physical page from the page list

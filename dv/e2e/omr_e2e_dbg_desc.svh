@@ -21,6 +21,15 @@
 // in DBG_DATA words 0 to 15, the owner word, window and fill end in words 16 to 18), each
 // answered without DBG_STATUS[1] and within that chapter's bound of 24 cycles: a status read
 // issued more than 24 cycles after the command write's completion must not see busy.
+// The Writes carry no immediate by default: a Write with immediate takes a receive WQE of B
+// (Responder chapter), and the receive WQEs are sized for the Sends, receive WQE j for the
+// j-th Send, so a Write with immediate before a Send would move that Send into a receive WQE
+// sized for another one (OMR_ERR_LOC_LEN on B, both QPs to ERROR). +write_imm=1 makes 30% of
+// the Writes Writes with immediate (the same random draws either way), so the Sends after one
+// land in the wrong receive WQEs and some QPs go to ERROR with their flushes; the model
+// predicts those errors, so the run checks the error and flush paths under debug reads
+// (rc_dbg_desc_wimm_boot). +dbg=0 issues no debug read (a control run for a diagnosis: the
+// per-connection compare check then fails by construction; no test line uses it).
 class omr_e2e_dbg_desc extends omr_e2e_base;
   localparam int unsigned DBG_BOUND = 32;
   // Debug window targets 2 and 3: at most 24 cycles from the start of the read to the answer
@@ -42,6 +51,8 @@ class omr_e2e_dbg_desc extends omr_e2e_base;
   int unsigned n_qps;
   int unsigned n_msgs;
   bit          window;
+  bit          write_imm;
+  bit          dbg_on;
   // Blocks firmware wrote, per node, queue and 16-bit ring index.
   blk_t        wrote         [2][int unsigned][int unsigned];
   bit          running;
@@ -56,6 +67,8 @@ class omr_e2e_dbg_desc extends omr_e2e_base;
     n_qps           = plusarg_int("qps", 8);
     n_msgs          = plusarg_int("msgs", 24);
     window          = plusarg_int("window", 0) != 0;
+    write_imm       = plusarg_int("write_imm", 0) != 0;
+    dbg_on          = plusarg_int("dbg", 1) != 0;
     max_outstanding = 16;
   endfunction
 
@@ -67,9 +80,12 @@ class omr_e2e_dbg_desc extends omr_e2e_base;
     byte unsigned b                 [$];
     int unsigned  batch = 0;
     int unsigned  lim = rng.range(1, 6);
+    bit           imm;
     for (int unsigned k = 0; k < n_msgs; k++) begin
       if (k % 2 == 0) begin
-        w = write_wqe(c, 0, rng.chance(30), rng.range(1, 4 * c.qp[0].mtu()), rng.range(1, 6), 1'b1);
+        // The draw comes first, so the random sequence does not depend on +write_imm.
+        imm = rng.chance(30) && write_imm;
+        w   = write_wqe(c, 0, imm, rng.range(1, 4 * c.qp[0].mtu()), rng.range(1, 6), 1'b1);
       end else begin
         w = send_wqe(c, 0, rng.chance(30), 32'(c.recvs[1][k/2].cap), rng.range(1, 6), 1'b1);
       end
@@ -180,11 +196,20 @@ class omr_e2e_dbg_desc extends omr_e2e_base;
 
   task reader();
     int unsigned rounds_after = 0;
+    if (!dbg_on) begin
+      wait (!running);
+      return;
+    end
     while (running || rounds_after < 2) begin
       if (!running) rounds_after++;
+      // Slot by slot over the connections, so that every connection is read early in a
+      // round: through the debug window a round of every slot of every connection can take
+      // longer than the traffic, and connection-by-connection order then left the last
+      // connections without a read under traffic.
+      for (int unsigned s = 0; s < SQ_SLOTS || s < RQ_SLOTS; s++)
       foreach (conns[c]) begin
-        for (int unsigned s = 0; s < SQ_SLOTS; s++) read_slot(0, 1'b0, conns[c].qp[0].qid, s, c);
-        for (int unsigned s = 0; s < RQ_SLOTS; s++) read_slot(1, 1'b1, conns[c].qp[1].qid, s, c);
+        if (s < SQ_SLOTS) read_slot(0, 1'b0, conns[c].qp[0].qid, s, c);
+        if (s < RQ_SLOTS) read_slot(1, 1'b1, conns[c].qp[1].qid, s, c);
       end
     end
   endtask
