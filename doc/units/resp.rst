@@ -597,15 +597,48 @@ Table
 
    A refused Read is answered with NAK invalid (PSN = the Read's PSN, MSN = RMSN) and error
    ``OMR_ERR_REM_INV``, so the queue goes to the error state (*Transport format*, NAK invalid;
-   the requester goes to the error state on it). The refusal leaves U into ``omr_resp_rfq``,
-   which forms the NAK header descriptor and the error report, each in a skid buffer, and
-   takes a refusal when both have room. The descriptor goes to the ACK output
-   (``omr_resp_ackt``, after the tail's descriptor and a NAK's held entry, before the timer's
-   entries) and leaves on the ACK class, which takes no TX buffer credits; the report is
-   merged onto ``m_err`` after the tail's. Reason: a refusal on the read-response class
-   waited in U for two response-class credits, and with every credit in frames whose payload
-   had not arrived the table, the request FIFO and then classify and admission waited, so RX
-   waited on TX, which the architecture forbids (RX never waits on TX).
+   the requester goes to the error state on it). The error report always leaves U at once
+   into ``omr_resp_rfq`` (a skid buffer, merged onto ``m_err`` after the tail's). Where the
+   NAK goes depends on the queue (the refused Read's qid) in D:
+
+   * The queue holds no entry: it never had a Read recorded (entries are never returned to
+     other queues), so no read response of it can be waiting. The NAK goes with the report
+     into ``omr_resp_rfq``, which forms the header descriptor in a second skid buffer and
+     takes the refusal when both buffers have room; the descriptor goes to the ACK output
+     (``omr_resp_ackt``, after the tail's descriptor and a NAK's held entry, before the
+     timer's entries) and leaves on the ACK class, which takes no TX buffer credits.
+   * The queue holds an entry and has no deferred refusal: the refusal becomes a job of the
+     queue (a deferred refusal), appended to the queue's job order exactly like a replay job:
+     to the run FIFO when the queue has no job outstanding, else to the queue's FIFO in the
+     ``omr_dmq``. It hangs on the queue's newest entry (a flag per entry, counted as a job
+     outstanding: the entry is not recycled or reused while it is set), and its PSN and MSN
+     are written to a 48-bit row of that entry in a second ``omr_ram_1r1w``; the ACK
+     addressing comes from the entry's own row. The generator, when it reaches the job, sends
+     the NAK invalid on the read-response class (two credits, no payload, as its NAK access)
+     and reports the job done, which clears the flag and starts the queue's next job.
+   * The queue already has a deferred refusal: only the error report is sent. The deferred
+     NAK carries an earlier PSN, and the requester ends the connection on it.
+
+   Reason: per-queue order of the responder's answers. A NAK of PSN n tells the requester
+   that every PSN before n is done (*Transport format*, ACK/NAK syndrome: a NAK names the
+   first PSN that failed); sent on the ACK class, which the TX frame
+   builder serves first, a refusal NAK overtook read responses of earlier Reads of its queue
+   still being generated or waiting for their payload, and the requester completed those
+   Reads in error without their data. On the response class the TX frame builder keeps the
+   generator's order, and the generator reaches the deferred job only after every earlier
+   job of the queue has issued its last descriptor, so the NAK leaves after every earlier read
+   response of its queue. RX still never waits on TX (the architecture's rule): U waits only
+   for the error report's buffer (the error port), for the NAK buffer (the ACK output, which
+   depends only on the MAC) when the queue holds no entry, and for a dmq slot or a run FIFO
+   place, which exist by the bounds below (asserted); the generator, not the table, waits for
+   the credits. Formerly a refusal on the read-response class waited in U for two credits, so
+   the table, the request FIFO and then classify waited on TX; formerly again the ACK-class
+   NAK overtook responses.
+
+   Bound: a deferred NAK waits for the queue's earlier jobs (at most two per entry of the
+   queue, each at most one Read's responses) and the round-robin turns of other queues' jobs;
+   other queues' refusals are not held behind it (their NAKs go at once or in their own
+   queue's order).
 
 Window
    The depth of a queue is its RD_RESP_DEPTH, 0 meaning 16, capped at ``RDREQ_ENTRIES``. A
@@ -622,7 +655,8 @@ Window
 
 Jobs and service order
    A job is (entry, PSN offset of its first packet). Each queue has a FIFO of jobs in an
-   ``omr_dmq`` (``NUM_QP`` queues, ``2 * RDREQ_ENTRIES`` slots: at most two jobs per entry); a
+   ``omr_dmq`` (``NUM_QP`` queues, ``4 * RDREQ_ENTRIES`` slots: at most two jobs per entry and
+   one deferred refusal per queue that holds an entry, 3 * ``RDREQ_ENTRIES``); a
    job goes straight to the generator's run FIFO (``omr_ram_fifo``, ``RDREQ_ENTRIES`` places)
    when its queue has no job outstanding, else to its queue's FIFO, and the done report of a
    queue's job moves the queue's next job to the run FIFO. So at most one job per queue is in
@@ -646,8 +680,11 @@ Generator
    the syndrome byte of FIRST, LAST and ONLY reads as ACK (0x00), and no MSN is sent (the
    requester matches read responses by PSN). The entry's MSN goes into the NAK access only.
    Between jobs the generator sends the key unit's refusals of its packets as NAK access
-   header descriptors on the response class (two credits, no payload; Access check); the
-   table's refusals do not pass through the generator (Table).
+   header descriptors on the response class (two credits, no payload; Access check). A
+   deferred refusal job (Table) is read like any job (its entry's row for the ACK addressing,
+   its refusal row for PSN and MSN) and sent as a NAK invalid header descriptor on the same
+   class (two credits, no payload), then reported done; the table's other refusals do not pass
+   through the generator.
 
 Duplicate Read
    A duplicate replays the entry from the duplicate's PSN: VA + (PSN - first PSN) * MTU,
@@ -660,8 +697,9 @@ Duplicate Read
 
 Flow control
    The request FIFO back-pressures classify; the table's outputs (run FIFO, refusals) wait in
-   U; a refusal waits only for ``omr_resp_rfq`` (the ACK output and the error port), never
-   for the generator or TX buffer credits; the generator takes TX buffer credits before it
+   U; a refusal waits only for ``omr_resp_rfq`` (the error port, and the ACK output when its
+   NAK goes at once) and for a dmq slot or run FIFO place when it is deferred, never for the
+   generator or TX buffer credits; the generator takes TX buffer credits before it
    offers a descriptor and returns nothing itself (the TX frame builder returns them on ``s_rspcr``); ``m_rrd`` and ``m_rsphd`` come
    from skid buffers. The run FIFO and the per-queue FIFOs cannot overflow by the bounds above
    (asserted by the checker).
@@ -692,6 +730,18 @@ Hazards
      a NAK's held entry go first), and a held ACK of the queue may leave after it; the queue
      goes to the error state in any case. An access refusal is decided at the tail in packet
      order, so no later packet of the queue is acknowledged or placed.
+   * A table refusal's NAK leaves after every earlier read response of its queue (Table).
+     Its error report does not wait: the queue enters the error state while the earlier jobs
+     still run to their end (as after any error, below), and the requester learns of the
+     refusal only from the NAK.
+   * Not built: the same order for the NAKs the tail sends on the ACK class. A Read refused at
+     acceptance (NAK access, Access check) and a Write, Send or Read refused at the tail
+     (NAK access, NAK operational, NAK invalid) while an earlier Read of the same queue is
+     still being answered leave on the ACK class ahead of that Read's responses, so the
+     requester can complete the earlier Read in error without its data, the hazard the Table
+     removes for its own refusals. Found by reasoning from the structure; no test drives it
+     (the known-issues list names it). A fix would hand such a NAK to the table as a deferred
+     refusal of its queue when the queue holds a job.
    * EPSN has advanced over a Read that the table then refuses; the queue goes to the error
      state, so no later packet is accepted against it.
    * Entries stay with their queue when it enters the error state: the RQ flush the error
@@ -781,12 +831,18 @@ before the previous ACK's). Read path: ``omr_resp_rdt_chk``
 operation at a time, allocation of free entries only, refill and recycle of entries without
 jobs, job counts within 0 to 2, no overflow of the per-queue job FIFOs or the run FIFO, at
 most one push into the run FIFO per cycle from its three sources (a dequeued job, a U push,
-a put-back job), refusals held until taken), ``omr_resp_rfq_chk`` (a refusal taken only with
-room in both outputs, both outputs held until taken, the descriptor a NAK invalid without
-payload, the code ``OMR_ERR_REM_INV``, one descriptor and one report per refusal) and ``omr_resp_rrg_chk`` (response-class blocks outstanding,
+a put-back job), refusals held until taken; refusal order: a NAK sent at once only for a
+queue with no entry and withheld only for a queue with one, at most one deferred refusal per
+queue, and a deferred refusal's job done only after as many done reports of its queue as the
+queue had jobs outstanding when it was deferred), ``omr_resp_rfq_chk`` (a refusal taken only
+with room in the report buffer and, when its NAK is sent, the descriptor buffer, both outputs
+held until taken, the descriptor a NAK invalid without payload, the code
+``OMR_ERR_REM_INV``, one report per refusal and one descriptor per refusal taken with its
+NAK) and ``omr_resp_rrg_chk`` (response-class blocks outstanding,
 counted from the descriptors with the TX frame builder's formula, never above
 ``RSP_CREDITS`` and never negative; one ``m_rrd`` request per read-response descriptor, in
-order, with its PAYLEN; descriptors are read responses or NAK access; every
+order, with its PAYLEN; descriptors are read responses, NAK access or NAK invalid (a deferred
+refusal); every
 piece end on the gather response stream finds an issued packet; channel rules on its
 outputs).
 

@@ -6,9 +6,13 @@
 // exceed two and a done report never finds it at zero; a job for a busy queue never waits for
 // a dmq slot and the run FIFO never refuses a push (both bounds by construction); at most one
 // of its three sources (a dequeued job, a U push, a put-back job) pushes in a cycle; refusals
-// hold their payload until taken; a done report is taken only with a job outstanding.
+// hold their payload until taken; a done report is taken only with a job outstanding. Refusal
+// order: a refusal NAK goes straight out only for a queue with no entry, and is withheld only
+// for a queue with one; a queue has at most one deferred refusal, and its job is done only
+// after every job the queue had outstanding when it was deferred.
 module omr_resp_rdt_chk #(
-    parameter integer ENTRIES = 256
+    parameter integer ENTRIES = 256,
+    parameter integer QID_W   = 15
 ) (
     input logic               clk,
     input logic               rst,
@@ -22,6 +26,15 @@ module omr_resp_rdt_chk #(
     input logic [        2:0] u_dec_reg,
     input logic               u_e_v,
     input logic [        1:0] u_e_jc,
+    input logic               u_e_rf,
+    input logic               op_dnrf_reg,
+    input logic               u_rfj,
+    input logic [ENTRIES-1:0] e_v_reg,
+    input logic [  QID_W-1:0] e_qid_reg   [ENTRIES],
+    input logic [ENTRIES-1:0] e_rf_reg,
+    input logic [        1:0] e_jc_reg    [ENTRIES],
+    input logic [  QID_W-1:0] u_qid,
+    input logic               m_nak_hd,
     input logic               u_job,
     input logic               u_busy_reg,
     input logic               dmq_init,
@@ -65,7 +78,8 @@ module omr_resp_rdt_chk #(
 
   a_refill_idle :
   assert property (@(posedge clk) disable iff (rst)
-      u_go && (u_dec_reg == D_RECYCLE || u_dec_reg == D_REUSE) |-> u_e_v && u_e_jc == 2'd0)
+      u_go && (u_dec_reg == D_RECYCLE || u_dec_reg == D_REUSE) |->
+      u_e_v && u_e_jc == 2'd0 && !u_e_rf)
   else $error("omr_resp_rdt_chk: entry refilled with a job outstanding");
 
   a_replay_bound :
@@ -75,7 +89,7 @@ module omr_resp_rdt_chk #(
 
   a_done_count :
   assert property (@(posedge clk) disable iff (rst)
-      u_go && u_dec_reg == D_DONE |-> u_e_v && u_e_jc != 2'd0)
+      u_go && u_dec_reg == D_DONE |-> u_e_v && (op_dnrf_reg ? u_e_rf : u_e_jc != 2'd0))
   else $error("omr_resp_rdt_chk: job done for an entry without a job");
 
   a_dmq_room :
@@ -99,6 +113,70 @@ module omr_resp_rdt_chk #(
         rot_push
     );
 
+  // Per-queue order of the responder's answers: a refusal NAK goes straight to the ACK class
+  // only for a queue that holds no entry, i.e. that never had a read response issued (entries
+  // are never returned to other queues); a refusal of a queue that holds an entry is a job
+  // behind the queue's earlier jobs, one per queue at a time.
+  logic [ENTRIES-1:0] nak_q_ent;
+  logic [ENTRIES-1:0] nak_q_rf;
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      nak_q_ent[k] = e_v_reg[k] && (e_qid_reg[k] == QID_W'(m_nak_qid));
+      nak_q_rf[k]  = nak_q_ent[k] && e_rf_reg[k];
+    end
+  end
+
+  // A deferred refusal's job follows every job its queue had outstanding when it was
+  // deferred: the queue's done reports after the deferral, up to its own, number at least the
+  // jobs counted then (jobs of a queue are served in order; a NAK the generator sends for the
+  // job precedes its done report, and each earlier job's done report follows its last
+  // response descriptor).
+  int unsigned rf_wait[int unsigned];
+  int unsigned q_jobs;
+  wire dn_go = u_go && u_dec_reg == D_DONE;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rf_wait.delete();
+    end else begin
+      if (u_go && u_rfj) begin
+        q_jobs = 0;
+        for (int k = 0; k < ENTRIES; k++) begin
+          if (nak_q_ent[k]) q_jobs += int'(e_jc_reg[k]);
+        end
+        rf_wait[int'(m_nak_qid)] = q_jobs;
+      end
+      if (dn_go && rf_wait.exists(int'(u_qid))) begin
+        if (op_dnrf_reg) begin
+          a_rf_after_jobs :
+          assert (rf_wait[int'(u_qid)] == 0)
+          else
+            $error(
+                "omr_resp_rdt_chk: deferred refusal of queue %0d done with %0d earlier jobs open",
+                u_qid,
+                rf_wait[int'(u_qid)]
+            );
+          rf_wait.delete(int'(u_qid));
+        end else if (rf_wait[int'(u_qid)] != 0) begin
+          rf_wait[int'(u_qid)] = rf_wait[int'(u_qid)] - 1;
+        end
+      end
+    end
+  end
+
+  a_nak_order :
+  assert property (@(posedge clk) disable iff (rst) m_nak_valid && m_nak_hd |-> nak_q_ent == '0)
+  else
+    $error("omr_resp_rdt_chk: refusal NAK of queue %0d sent ahead of its table entries", m_nak_qid);
+
+  a_rf_one :
+  assert property (@(posedge clk) disable iff (rst) u_go && u_rfj |-> nak_q_rf == '0)
+  else $error("omr_resp_rdt_chk: second deferred refusal for queue %0d", m_nak_qid);
+
+  a_rf_held :
+  assert property (@(posedge clk) disable iff (rst) m_nak_valid && !m_nak_hd |-> nak_q_ent != '0)
+  else $error("omr_resp_rdt_chk: refusal NAK withheld for queue %0d with no entry", m_nak_qid);
+
   a_nak_hold :
   assert property (@(posedge clk) disable iff (rst) m_nak_valid && !m_nak_ready |=>
       m_nak_valid && $stable(
@@ -109,7 +187,8 @@ module omr_resp_rdt_chk #(
 endmodule
 
 bind omr_resp_rdt omr_resp_rdt_chk #(
-    .ENTRIES(ENTRIES)
+    .ENTRIES(ENTRIES),
+    .QID_W  (QID_W)
 ) u_omr_resp_rdt_chk (
     .clk         (clk),
     .rst         (rst),
@@ -123,6 +202,15 @@ bind omr_resp_rdt omr_resp_rdt_chk #(
     .u_dec_reg   (u_dec_reg),
     .u_e_v       (e_v_reg[u_idx_reg]),
     .u_e_jc      (e_jc_reg[u_idx_reg]),
+    .u_e_rf      (e_rf_reg[u_idx_reg]),
+    .op_dnrf_reg (op_dnrf_reg),
+    .u_rfj       (u_rfj),
+    .e_v_reg     (e_v_reg),
+    .e_qid_reg   (e_qid_reg),
+    .e_rf_reg    (e_rf_reg),
+    .e_jc_reg    (e_jc_reg),
+    .u_qid       (op_qid_reg),
+    .m_nak_hd    (m_nak_hd),
     .u_job       (u_job),
     .u_busy_reg  (u_busy_reg),
     .dmq_init    (dmq_init),

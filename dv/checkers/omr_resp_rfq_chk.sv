@@ -1,7 +1,8 @@
 // omr_resp_rfq_chk: bound checker of omr_resp_rfq (refusal output of the read-request table).
 // A refusal is taken only with room in both outputs; each output holds its payload until
 // taken; the descriptor is a NAK invalid without payload; the two outputs carry the same
-// number of refusals (one descriptor and one OMR_ERR_REM_INV report per refusal).
+// number of refusals: one OMR_ERR_REM_INV report per refusal, one descriptor per refusal
+// taken with s_nak (the others' NAKs are deferred in the table's job order).
 `include "omr_defs.vh"
 
 module omr_resp_rfq_chk #(
@@ -11,6 +12,7 @@ module omr_resp_rfq_chk #(
     input logic                  rst,
     input logic                  s_valid,
     input logic                  s_ready,
+    input logic                  s_nak,
     input logic                  hd_ready,
     input logic                  err_ready,
     input logic                  m_hd_valid,
@@ -23,7 +25,8 @@ module omr_resp_rfq_chk #(
 );
 
   a_take_room :
-  assert property (@(posedge clk) disable iff (rst) s_valid && s_ready |-> hd_ready && err_ready)
+  assert property (@(posedge clk) disable iff (rst) s_valid && s_ready |->
+      err_ready && (hd_ready || !s_nak))
   else $error("omr_resp_rfq_chk: refusal taken without room in both outputs");
 
   a_hd_hold :
@@ -54,24 +57,28 @@ module omr_resp_rfq_chk #(
   // Refusals taken, descriptors taken and reports taken: neither output runs ahead of the
   // input, and neither lags by more than its two buffer places.
   int n_in;
+  int n_nak;
   int n_hd;
   int n_err;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       n_in  <= 0;
+      n_nak <= 0;
       n_hd  <= 0;
       n_err <= 0;
     end else begin
       n_in  <= n_in + int'(s_valid && s_ready);
+      n_nak <= n_nak + int'(s_valid && s_ready && s_nak);
       n_hd  <= n_hd + int'(m_hd_valid && m_hd_ready);
       n_err <= n_err + int'(m_err_valid && m_err_ready);
       a_count :
-      assert (n_hd <= n_in && n_err <= n_in && n_in - n_hd <= 2 && n_in - n_err <= 2)
+      assert (n_hd <= n_nak && n_err <= n_in && n_nak - n_hd <= 2 && n_in - n_err <= 2)
       else
         $error(
-            "omr_resp_rfq_chk: %0d refusals taken, %0d descriptors and %0d reports out",
+            "omr_resp_rfq_chk: %0d refusals (%0d with NAK) taken, %0d NAKs, %0d reports out",
             n_in,
+            n_nak,
             n_hd,
             n_err
         );
@@ -87,6 +94,7 @@ bind omr_resp_rfq omr_resp_rfq_chk #(
     .rst        (rst),
     .s_valid    (s_valid),
     .s_ready    (s_ready),
+    .s_nak      (s_nak),
     .hd_ready   (hd_ready),
     .err_ready  (err_ready),
     .m_hd_valid (m_hd_valid),

@@ -3,9 +3,9 @@
 // ceil((82 + PAYLEN) / 64): never more blocks outstanding than CREDITS and never more returned
 // than taken. Pairing: every read-response descriptor (opcode READ_RSP_*) has one key-unit
 // request on m_rrd, in the same order and with its PAYLEN as length (at most MAX_MTU); a NAK
-// descriptor has no payload and syndrome NAK access (the table's NAK invalid refusals leave on
-// the ACK class); every piece end seen on the gather response stream has an issued packet
-// waiting for it. Channel rules on m_rrd, m_rsphd, m_dn and m_rot (held with a stable payload
+// descriptor has no payload and syndrome NAK access or, for a deferred refusal of the table,
+// NAK invalid (its order behind the queue's earlier jobs is checked by the table's checker);
+// every piece end seen on the gather response stream has an issued packet waiting for it. Channel rules on m_rrd, m_rsphd, m_dn and m_rot (held with a stable payload
 // until taken).
 `include "omr_defs.vh"
 
@@ -95,9 +95,8 @@ module omr_resp_rrg_chk #(
   a_hd_kind :
   assert property (@(posedge clk) disable iff (rst)
       m_rsphd_valid |-> hd_rsp || (hd_opc == `OMR_OPC_ACK && hd_len == 13'd0 &&
-      hd_syn == `OMR_SYN_NAK_ACC))
-  else
-    $error("omr_resp_rrg_chk: response-class descriptor neither a read response nor a NAK access");
+      (hd_syn == `OMR_SYN_NAK_ACC || hd_syn == `OMR_SYN_NAK_INV)))
+  else $error("omr_resp_rrg_chk: response-class descriptor neither a read response nor a NAK");
 
   a_rrd_hold :
   assert property (@(posedge clk) disable iff (rst) m_rrd_valid && !m_rrd_ready |=>

@@ -1079,6 +1079,10 @@ module omr_resp #(
   wire                  job_ready;
   wire [     RD_IW-1:0] job_idx;
   wire [          23:0] job_off;
+  wire                  job_rf;
+  wire                  nak_hd;
+  wire                  rdn_rf;
+  wire [          47:0] rdr_rfd;
   wire                  rot_valid;
   wire                  rot_ready;
   wire [     RD_IW-1:0] rot_idx;
@@ -1127,16 +1131,19 @@ module omr_resp #(
       .s_dn_ready (rdn_ready),
       .s_dn_idx   (rdn_idx),
       .s_dn_qid   (rdn_qid),
+      .s_dn_rf    (rdn_rf),
       .m_nak_valid(nak_valid),
       .m_nak_ready(nak_ready),
       .m_nak_qid  (nak_qid),
       .m_nak_psn  (nak_psn),
       .m_nak_msn  (nak_msn),
       .m_nak_cxa  (nak_cxa),
+      .m_nak_hd   (nak_hd),
       .m_job_valid(job_valid),
       .m_job_ready(job_ready),
       .m_job_idx  (job_idx),
       .m_job_off  (job_off),
+      .m_job_rf   (job_rf),
       .s_rot_valid(rot_valid),
       .s_rot_ready(rot_ready),
       .s_rot_idx  (rot_idx),
@@ -1144,6 +1151,7 @@ module omr_resp #(
       .rd_en      (rdr_en),
       .rd_idx     (rdr_idx),
       .rd_data    (rdr_data),
+      .rd_rfd     (rdr_rfd),
       .init_done  (rd_init),
       .ev_accept  (ev_rd_accept),
       .ev_replay  (ev_rd_replay),
@@ -1165,9 +1173,11 @@ module omr_resp #(
       .s_job_ready  (job_ready),
       .s_job_idx    (job_idx),
       .s_job_off    (job_off),
+      .s_job_rf     (job_rf),
       .rd_en        (rdr_en),
       .rd_idx       (rdr_idx),
       .rd_data      (rdr_data),
+      .rd_rfd       (rdr_rfd),
       .m_rot_valid  (rot_valid),
       .m_rot_ready  (rot_ready),
       .m_rot_idx    (rot_idx),
@@ -1176,6 +1186,7 @@ module omr_resp #(
       .m_dn_ready   (rdn_ready),
       .m_dn_idx     (rdn_idx),
       .m_dn_qid     (rdn_qid),
+      .m_dn_rf      (rdn_rf),
       .m_rrd_valid  (m_rrd_valid),
       .m_rrd_ready  (m_rrd_ready),
       .m_rrd_qid    (m_rrd_qid),
@@ -1196,8 +1207,11 @@ module omr_resp #(
       .ev_acc_lost  (ev_rd_acc_lost)
   );
 
-  // Refusals of the table leave on the ACK class with their error report: they never wait
-  // for TX buffer credits, so the table, and RX behind it, never wait on TX.
+  // Refusals of the table: the error report always leaves here at once; the NAK leaves here
+  // (ACK class) only for a queue that holds no table entry, else it is a job in the queue's
+  // read-response order, sent by the generator on the response class after the queue's
+  // earlier responses. Neither waits for TX buffer credits in the table, so the table, and RX
+  // behind it, never wait on TX.
   omr_resp_rfq #(
       .QID_W(QID_W)
   ) u_rfq (
@@ -1209,6 +1223,7 @@ module omr_resp #(
       .s_psn      (nak_psn),
       .s_msn      (nak_msn),
       .s_cxa      (nak_cxa),
+      .s_nak      (nak_hd),
       .m_hd_valid (rf_hd_valid),
       .m_hd_ready (rf_hd_ready),
       .m_hd_desc  (rf_hd_desc),

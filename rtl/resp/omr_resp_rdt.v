@@ -7,7 +7,8 @@
 //   recycles the queue's oldest entry once its responses are all sent, or is refused; a
 //   duplicate Read whose PSN falls in an entry of its queue becomes a replay job from that PSN,
 //   otherwise it is refused; a job-done report releases the entry and starts the queue's next
-//   job. A job (entry, PSN offset) goes to the generator's run FIFO when its queue has no job
+//   job. A refusal sends its error report at once; its NAK goes at once only for a queue with
+//   no entry, else it becomes a deferred-refusal job in the queue's order (one per queue). A job (entry, PSN offset) goes to the generator's run FIFO when its queue has no job
 //   outstanding, otherwise to the queue's FIFO in an omr_dmq, so the generator holds at most
 //   one job per queue and serves each queue's jobs in arrival order.
 // Latency: an operation takes three cycles (L, D, U) plus any wait at U for the dmq or the
@@ -47,6 +48,7 @@ module omr_resp_rdt #(
     output wire             s_dn_ready,   // report taken
     input  wire [   IW-1:0] s_dn_idx,     // entry whose job finished
     input  wire [QID_W-1:0] s_dn_qid,     // its queue
+    input  wire             s_dn_rf,      // the job was a deferred refusal
     // refused requests, to the refusal output (NAK invalid and error report)
     output wire             m_nak_valid,  // refusal offered
     input  wire             m_nak_ready,  // taken
@@ -54,11 +56,13 @@ module omr_resp_rdt #(
     output wire [     23:0] m_nak_psn,    // PSN of the refused Read
     output wire [     23:0] m_nak_msn,    // responder MSN
     output wire [    143:0] m_nak_cxa,    // ACK addressing fields
+    output wire             m_nak_hd,     // send the NAK now (the queue holds no entry)
     // run FIFO to the generator
     output wire             m_job_valid,  // job offered
     input  wire             m_job_ready,  // taken
     output wire [   IW-1:0] m_job_idx,    // entry
     output wire [     23:0] m_job_off,    // first packet: PSN - entry's first PSN
+    output wire             m_job_rf,     // deferred refusal (NAK invalid), not a response
     // jobs the generator puts back after a burst
     input  wire             s_rot_valid,  // job offered
     output wire             s_rot_ready,  // taken
@@ -68,6 +72,7 @@ module omr_resp_rdt #(
     input  wire             rd_en,        // read
     input  wire [   IW-1:0] rd_idx,       // entry
     output wire [   BW-1:0] rd_data,      // fields, one cycle later
+    output wire [     47:0] rd_rfd,       // deferred refusal's PSN and MSN, one cycle later
     // status
     output wire             init_done,    // reset sweeps finished
     output wire             ev_accept,    // new Read taken into the table
@@ -78,7 +83,7 @@ module omr_resp_rdt #(
     output wire             ev_stall      // an operation waits at U
 );
 
-  localparam integer JW = IW + 24;
+  localparam integer JW = IW + 25;
   localparam integer QW = (NUM_QP > 2) ? $clog2(NUM_QP) : 1;
   localparam integer DMAX = (ENTRIES < `OMR_RD_DEPTH_MAX) ? ENTRIES : `OMR_RD_DEPTH_MAX;
   // Operation kinds
@@ -132,6 +137,7 @@ module omr_resp_rdt #(
   reg  [     23:0] op_msn_reg;
   reg  [    143:0] op_cxa_reg;
   reg  [   IW-1:0] op_idx_reg;
+  reg              op_dnrf_reg;
   wire             dmq_init;
   wire             fl_init;
 
@@ -158,6 +164,7 @@ module omr_resp_rdt #(
       op_kind_reg  <= op_dn ? K_DONE : (s_rq_flush ? K_FLUSH : (s_rq_dup ? K_DUP : K_NEW));
       op_qid_reg   <= op_dn ? s_dn_qid : s_rq_qid;
       op_idx_reg   <= s_dn_idx;
+      op_dnrf_reg  <= op_dn && s_dn_rf;
       op_psn_reg   <= s_rq_psn;
       op_npsn_reg  <= s_rq_npsn;
       op_va_reg    <= s_rq_va;
@@ -176,6 +183,8 @@ module omr_resp_rdt #(
   // ------------------------------------------------------------------------------------------
   reg  [ENTRIES-1:0] e_v_reg;
   reg  [ENTRIES-1:0] e_last_reg;
+  // A deferred refusal of the entry's queue is queued as a job (at most one per queue).
+  reg  [ENTRIES-1:0] e_rf_reg;
   reg  [  QID_W-1:0] e_qid_reg  [0:ENTRIES-1];
   reg  [       23:0] e_first_reg[0:ENTRIES-1];
   reg  [       23:0] e_npsn_reg [0:ENTRIES-1];
@@ -192,6 +201,7 @@ module omr_resp_rdt #(
   reg  [ENTRIES-1:0] d_old_reg;
   reg  [ENTRIES-1:0] d_lst_reg;
   reg                d_busy_reg;
+  reg                d_rf_reg;
 
   genvar g;
   generate
@@ -200,7 +210,7 @@ module omr_resp_rdt #(
       assign l_qm[g]   = e_v_reg[g] && (e_qid_reg[g] == op_qid_reg);
       assign l_hit[g]  = l_qm[g] && (psn_dist < e_npsn_reg[g]);
       assign l_old[g]  = l_qm[g] && (e_rank_reg[g] == 4'd0);
-      assign l_busy[g] = l_qm[g] && (e_jc_reg[g] != 2'd0);
+      assign l_busy[g] = l_qm[g] && (e_jc_reg[g] != 2'd0 || e_rf_reg[g]);
     end
   endgenerate
 
@@ -211,6 +221,7 @@ module omr_resp_rdt #(
       d_old_reg  <= l_old;
       d_lst_reg  <= l_qm & e_last_reg;
       d_busy_reg <= |l_busy;
+      d_rf_reg   <= |(l_qm & e_rf_reg);
     end
   end
 
@@ -223,6 +234,9 @@ module omr_resp_rdt #(
   reg     [   1:0] hit_jc;
   reg     [  23:0] hit_first;
   reg     [   1:0] old_jc;
+  reg              hit_rf;
+  reg              old_rf;
+  reg     [IW-1:0] lst_idx;
   integer          i;
 
   always @* begin
@@ -232,24 +246,31 @@ module omr_resp_rdt #(
     hit_jc    = 2'd0;
     hit_first = 24'd0;
     old_jc    = 2'd0;
+    hit_rf    = 1'b0;
+    old_rf    = 1'b0;
+    lst_idx   = {IW{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (d_hit_reg[i]) begin
         hit_idx   = hit_idx | i[IW-1:0];
         hit_jc    = hit_jc | e_jc_reg[i];
         hit_first = hit_first | e_first_reg[i];
+        hit_rf    = hit_rf | e_rf_reg[i];
       end
       if (d_old_reg[i]) begin
         old_idx = old_idx | i[IW-1:0];
         old_jc  = old_jc | e_jc_reg[i];
+        old_rf  = old_rf | e_rf_reg[i];
       end
       if (d_lst_reg[i]) begin
         lst_rank = lst_rank | e_rank_reg[i];
+        lst_idx  = lst_idx | i[IW-1:0];
       end
     end
   end
 
   wire hit_any = |d_hit_reg;
   wire old_any = |d_old_reg;
+  wire q_any = |d_qm_reg;
   // Entries of the queue: the newest entry's rank plus one (ranks are 0 .. count-1).
   wire [4:0] q_cnt = (|d_qm_reg) ? ({1'b0, lst_rank} + 5'd1) : 5'd0;
   wire [   4:0] q_depth = (op_depth_reg == 4'd0 || {1'b0, op_depth_reg} > DMAX[4:0]) ?
@@ -259,9 +280,11 @@ module omr_resp_rdt #(
   reg [2:0] dec;
   reg [IW-1:0] dec_idx;
 
+  // A refusal of a queue that holds an entry is deferred behind the queue's jobs and hangs on
+  // its newest entry; one of a queue that holds none is sent at once.
   always @* begin
     dec     = D_REFUSE;
-    dec_idx = old_idx;
+    dec_idx = q_any ? lst_idx : old_idx;
     case (op_kind_reg)
       K_DONE: begin
         dec     = D_DONE;
@@ -269,25 +292,27 @@ module omr_resp_rdt #(
       end
       K_FLUSH: dec = D_FLUSH;
       K_DUP: begin
-        dec_idx = hit_idx;
         if (hit_any && hit_jc < JC_MAX) begin
-          dec = D_REPLAY;
+          dec     = D_REPLAY;
+          dec_idx = hit_idx;
         end else if (hit_any) begin
-          dec = D_DROP;
+          dec     = D_DROP;
+          dec_idx = hit_idx;
         end
       end
       default: begin
         // A new Read inside a kept entry's range (the PSN space wrapped): reuse that entry.
         if (hit_any) begin
-          dec_idx = hit_idx;
-          if (hit_jc == 2'd0) begin
-            dec = D_REUSE;
+          if (hit_jc == 2'd0 && !hit_rf) begin
+            dec     = D_REUSE;
+            dec_idx = hit_idx;
           end
         end else if (q_cnt < q_depth && fl_valid) begin
           dec     = D_ALLOC;
           dec_idx = fl_idx;
-        end else if (old_any && old_jc == 2'd0) begin
-          dec = D_RECYCLE;
+        end else if (old_any && old_jc == 2'd0 && !old_rf) begin
+          dec     = D_RECYCLE;
+          dec_idx = old_idx;
         end
       end
     endcase
@@ -300,6 +325,8 @@ module omr_resp_rdt #(
   reg               u_busy_reg;
   reg [ENTRIES-1:0] u_qm_reg;
   reg [ENTRIES-1:0] u_lst_reg;
+  reg               u_rfj_reg;
+  reg               u_qany_reg;
 
   always @(posedge clk) begin
     if (d_v_reg) begin
@@ -310,6 +337,8 @@ module omr_resp_rdt #(
       u_busy_reg <= d_busy_reg;
       u_qm_reg   <= d_qm_reg;
       u_lst_reg  <= d_lst_reg;
+      u_rfj_reg  <= (dec == D_REFUSE) && q_any && !d_rf_reg;
+      u_qany_reg <= q_any;
     end
   end
 
@@ -318,12 +347,15 @@ module omr_resp_rdt #(
   // queue's FIFO; a done report dequeues the queue's next job.
   // ------------------------------------------------------------------------------------------
   wire u_new = (u_dec_reg == D_ALLOC) || (u_dec_reg == D_RECYCLE) || (u_dec_reg == D_REUSE);
-  wire u_job = u_new || (u_dec_reg == D_REPLAY);
+  // A deferred refusal is a job as well (u_rfj_reg only with D_REFUSE); it also sends the
+  // error report, so its job and its report go in the same cycle.
+  wire u_rfj = (u_dec_reg == D_REFUSE) && u_rfj_reg;
+  wire u_job = u_new || (u_dec_reg == D_REPLAY) || u_rfj;
   wire enq_ready;
   wire deq_ready;
   wire ring_s_ready;
-  wire u_ok = (u_job && u_busy_reg) ? enq_ready :
-      u_job ? ring_s_ready :
+  wire job_ok = u_busy_reg ? enq_ready : ring_s_ready;
+  wire u_ok = u_job ? (job_ok && (!u_rfj || m_nak_ready)) :
       (u_dec_reg == D_DONE) ? deq_ready :
       (u_dec_reg == D_REFUSE) ? m_nak_ready : 1'b1;
   assign u_go = u_v_reg && u_ok;
@@ -341,6 +373,7 @@ module omr_resp_rdt #(
           e_last_reg[g] <= 1'b0;
           e_rank_reg[g] <= 4'd0;
           e_jc_reg[g]   <= 2'd0;
+          e_rf_reg[g]   <= 1'b0;
         end else if (u_go && sel) begin
           case (u_dec_reg)
             D_ALLOC, D_RECYCLE: begin
@@ -348,10 +381,22 @@ module omr_resp_rdt #(
               e_last_reg[g] <= 1'b1;
               e_rank_reg[g] <= u_rank_reg;
               e_jc_reg[g]   <= 2'd1;
+              e_rf_reg[g]   <= 1'b0;
             end
             D_REUSE:  e_jc_reg[g] <= 2'd1;
             D_REPLAY: e_jc_reg[g] <= e_jc_reg[g] + 2'd1;
-            D_DONE:   e_jc_reg[g] <= e_jc_reg[g] - 2'd1;
+            D_DONE: begin
+              if (op_dnrf_reg) begin
+                e_rf_reg[g] <= 1'b0;
+              end else begin
+                e_jc_reg[g] <= e_jc_reg[g] - 2'd1;
+              end
+            end
+            D_REFUSE: begin
+              if (u_rfj_reg) begin
+                e_rf_reg[g] <= 1'b1;
+              end
+            end
             default:  ;
           endcase
         end else if (u_go && (u_dec_reg == D_ALLOC || u_dec_reg == D_RECYCLE)) begin
@@ -423,7 +468,24 @@ module omr_resp_rdt #(
       .rd_data(rd_data)
   );
 
-  // Per-queue job FIFOs: at most JC_MAX jobs per entry exist, so 2 * ENTRIES slots suffice.
+  // Deferred refusals' PSN and MSN, one row per entry (a queue has at most one deferred
+  // refusal, on one of its entries).
+  omr_ram_1r1w #(
+      .WIDTH(48),
+      .DEPTH(ENTRIES)
+  ) u_rf_ram (
+      .clk    (clk),
+      .wr_en  (u_go && u_rfj),
+      .wr_mask(1'b1),
+      .wr_addr(u_idx_reg),
+      .wr_data({op_psn_reg, op_msn_reg}),
+      .rd_en  (rd_en),
+      .rd_addr(rd_idx),
+      .rd_data(rd_rfd)
+  );
+
+  // Per-queue job FIFOs: at most JC_MAX jobs per entry and one deferred refusal per queue that
+  // holds an entry exist, so 3 * ENTRIES slots suffice (4 * ENTRIES, a power of two).
   wire          deq_rsp_valid;
   wire          deq_rsp_empty;
   wire [JW-1:0] deq_rsp_data;
@@ -431,15 +493,15 @@ module omr_resp_rdt #(
   /* verilator lint_off PINCONNECTEMPTY */
   omr_dmq #(
       .NUM_Q(NUM_QP),
-      .DEPTH(2 * ENTRIES),
+      .DEPTH(4 * ENTRIES),
       .WIDTH(JW)
   ) u_dmq (
       .clk         (clk),
       .rst         (rst),
-      .s_enq_valid (u_v_reg && u_job && u_busy_reg),
+      .s_enq_valid (u_v_reg && u_job && u_busy_reg && (!u_rfj || m_nak_ready)),
       .s_enq_ready (enq_ready),
       .s_enq_qid   (op_qid_reg[QW-1:0]),
-      .s_enq_data  ({u_idx_reg, u_off_reg}),
+      .s_enq_data  ({u_rfj, u_idx_reg, u_off_reg}),
       .s_deq_valid (u_v_reg && u_dec_reg == D_DONE),
       .s_deq_ready (deq_ready),
       .s_deq_qid   (op_qid_reg[QW-1:0]),
@@ -460,13 +522,13 @@ module omr_resp_rdt #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Run FIFO: at most one job per queue is in it or in the generator, and every such queue
-  // holds an entry, so ENTRIES places suffice. Pushes: a dequeued job (no ready; it never
+  // holds an entry (a deferred refusal too), so ENTRIES places suffice. Pushes: a dequeued job (no ready; it never
   // meets a U push, which comes at least three cycles after the U that dequeued), a U push,
   // then a job the generator puts back.
   wire deq_push = deq_rsp_valid && !deq_rsp_empty;
   wire ring_push = deq_push || u_push || (s_rot_valid && s_rot_ready);
   wire [JW-1:0] ring_data = deq_push ? deq_rsp_data :
-      u_push ? {u_idx_reg, u_off_reg} : {s_rot_idx, s_rot_off};
+      u_push ? {u_rfj, u_idx_reg, u_off_reg} : {1'b0, s_rot_idx, s_rot_off};
   wire [JW-1:0] ring_m_data;
 
   assign s_rot_ready = ring_s_ready && !deq_push && !(u_v_reg && u_job && !u_busy_reg);
@@ -490,9 +552,14 @@ module omr_resp_rdt #(
 
   assign m_job_idx   = ring_m_data[24+:IW];
   assign m_job_off   = ring_m_data[0+:24];
+  assign m_job_rf    = ring_m_data[JW-1];
 
-  // Refusals
-  assign m_nak_valid = u_v_reg && (u_dec_reg == D_REFUSE);
+  // Refusals: every one sends its error report at U; the NAK goes with it only when the queue
+  // holds no entry (it never had a read response), else the deferred job carries it, or it is
+  // dropped when the queue already has one deferred (its NAK, for an earlier PSN, ends the
+  // connection at the requester).
+  assign m_nak_valid = u_v_reg && (u_dec_reg == D_REFUSE) && (!u_rfj || job_ok);
+  assign m_nak_hd    = !u_qany_reg;
   assign m_nak_qid   = op_qid_reg;
   assign m_nak_psn   = op_psn_reg;
   assign m_nak_msn   = op_msn_reg;

@@ -1,12 +1,13 @@
 // omr_resp_rfq: refusal output of the responder's read-request table.
 // Function: turns a Read the table refuses (table full, depth exceeded, duplicate outside the
-//   window) into a NAK invalid header descriptor (PSN = the Read's, MSN = RMSN at the Read,
-//   addressing from the queue's ACK fields) for the ACK class and an OMR_ERR_REM_INV error
-//   report for the error controller. The ACK class needs no TX buffer credits, so a refusal
-//   waits only on the ACK output (the MAC) and the error port, never on TX credits.
+//   window) into an OMR_ERR_REM_INV error report for the error controller and, with s_nak (the
+//   queue holds no table entry), a NAK invalid header descriptor (PSN = the Read's, MSN = RMSN
+//   at the Read, addressing from the queue's ACK fields) for the ACK class. The ACK class needs
+//   no TX buffer credits, so a refusal waits only on the ACK output and the error port.
 // Latency: one cycle from s_ to both outputs.
-// Handshakes: s_ valid/ready (taken only when both output buffers have room; s_ready is
-//   registered); m_hd and m_err valid/ready from skid buffers.
+// Handshakes: s_ valid/ready (taken when the report buffer, and with s_nak the descriptor
+//   buffer, has room; s_ready is the buffers' registered readies selected by s_nak); m_hd and
+//   m_err valid/ready from skid buffers.
 `include "omr_defs.vh"
 
 module omr_resp_rfq #(
@@ -21,6 +22,7 @@ module omr_resp_rfq #(
     input  wire [          23:0] s_psn,        // PSN of the refused Read
     input  wire [          23:0] s_msn,        // responder MSN
     input  wire [         143:0] s_cxa,        // ACK addressing fields
+    input  wire                  s_nak,        // send the NAK (else the error report only)
     // NAK descriptor, to the ACK output
     output wire                  m_hd_valid,   // descriptor offered
     input  wire                  m_hd_ready,   // taken
@@ -45,7 +47,7 @@ module omr_resp_rfq #(
   reg  [`OMR_TH_W-1:0] th;
   reg  [`OMR_HD_W-1:0] hd;
 
-  assign s_ready = hd_ready && err_ready;
+  assign s_ready = err_ready && (hd_ready || !s_nak);
   assign take    = s_valid && s_ready;
 
   // Transport header of a NAK: opcode ACK, destination QPN, PSN, MSN and syndrome.
@@ -86,7 +88,7 @@ module omr_resp_rfq #(
   ) u_hd_buf (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(take),
+      .s_valid(take && s_nak),
       .s_ready(hd_ready),
       .s_data (hd),
       .m_valid(m_hd_valid),

@@ -12,8 +12,8 @@
 //   job done to the table. Between jobs it sends the key unit's refusals of its packets (seen
 //   on the gather response stream, s_gmon, in request order) as NAK access descriptors on the
 //   same class (two credits each) with the refused packet's PSN (the key unit reports
-//   OMR_ERR_REM_ACC to the error controller itself). The table's own refusals do not pass
-//   here: they leave on the ACK class (omr_resp_rfq).
+//   OMR_ERR_REM_ACC to the error controller itself). A deferred-refusal job of the table is
+//   sent as a NAK invalid descriptor on the same class (two credits), then reported done.
 // Latency: four cycles from a job to its first packet, then one packet per cycle while
 //   credits and both output buffers allow.
 // Handshakes: s_job valid/ready; m_rot, m_dn valid/ready from registers; m_rrd and m_rsphd
@@ -35,10 +35,12 @@ module omr_resp_rrg #(
     output wire                   s_job_ready,    // taken
     input  wire [         IW-1:0] s_job_idx,      // entry
     input  wire [           23:0] s_job_off,      // first packet, PSN offset in the entry
+    input  wire                   s_job_rf,       // deferred refusal: send its NAK invalid
     // entry RAM of the table
     output wire                   rd_en,          // read
     output wire [         IW-1:0] rd_idx,         // entry
     input  wire [         BW-1:0] rd_data,        // fields (one cycle later)
+    input  wire [           47:0] rd_rfd,         // deferred refusal's PSN and MSN
     // jobs put back after a burst
     output wire                   m_rot_valid,    // job offered
     input  wire                   m_rot_ready,    // taken
@@ -49,6 +51,7 @@ module omr_resp_rrg #(
     input  wire                   m_dn_ready,     // taken
     output wire [         IW-1:0] m_dn_idx,       // entry
     output wire [      QID_W-1:0] m_dn_qid,       // queue
+    output wire                   m_dn_rf,        // the job was a deferred refusal
     // key unit, remote read
     output wire                   m_rrd_valid,    // request
     input  wire                   m_rrd_ready,    // taken
@@ -85,6 +88,7 @@ module omr_resp_rrg #(
   localparam [3:0] G_ROT = 4'd6;
   localparam [3:0] G_ARD = 4'd7;
   localparam [3:0] G_ANK = 4'd8;
+  localparam [3:0] G_RNK = 4'd9;
   // Packets between issue and the key unit's output: two in the request buffer, eight in the
   // key unit's request queue, two in its output queue, one on the stream.
   localparam integer ISQ_D = 16;
@@ -124,6 +128,7 @@ module omr_resp_rrg #(
   // Job registers
   // ------------------------------------------------------------------------------------------
   reg  [   IW-1:0] j_idx_reg;
+  reg              j_rf_reg;
   reg  [     23:0] j_off_reg;
   reg  [QID_W-1:0] j_qid_reg;
   reg  [     23:0] j_first_reg;
@@ -153,6 +158,7 @@ module omr_resp_rrg #(
   wire [IW+24-1:0] afq_m_data;
   wire             acc_go;
   wire             ank_go;
+  wire             rnk_go;
   reg              gm_err_reg;
   reg  [     23:0] a_psn_reg;
   wire             gm_end = s_gmon_valid && s_gmon_last;
@@ -206,6 +212,7 @@ module omr_resp_rrg #(
   // IDLE, so the job registers take them), then jobs.
   assign acc_go      = (st_reg == G_IDLE) && afq_m_valid;
   assign ank_go      = (st_reg == G_ANK) && (NAK_CR[9:0] <= cr_avail) && hd_ready;
+  assign rnk_go      = (st_reg == G_RNK) && (NAK_CR[9:0] <= cr_avail) && hd_ready;
   assign job_take    = (st_reg == G_IDLE) && !afq_m_valid && s_job_valid;
   assign s_job_ready = (st_reg == G_IDLE) && !afq_m_valid;
   assign rd_en       = job_take || acc_go;
@@ -214,6 +221,8 @@ module omr_resp_rrg #(
   always @(posedge clk) begin
     if (acc_go) begin
       a_psn_reg <= afq_m_data[0+:24];
+    end else if (st_reg == G_RD && j_rf_reg) begin
+      a_psn_reg <= rd_rfd[24+:24];
     end
   end
 
@@ -248,6 +257,7 @@ module omr_resp_rrg #(
     if (job_take) begin
       j_idx_reg <= s_job_idx;
       j_off_reg <= s_job_off;
+      j_rf_reg  <= s_job_rf;
     end else if (iss_go) begin
       j_off_reg <= j_off_reg + 24'd1;
     end
@@ -259,7 +269,7 @@ module omr_resp_rrg #(
       j_len_reg   <= rd_data[B_LEN+:32];
       j_pd_reg    <= rd_data[B_PD+:16];
       j_mtu_reg   <= rd_mtu;
-      j_msn_reg   <= rd_data[B_MSN+:24];
+      j_msn_reg   <= (st_reg == G_RD && j_rf_reg) ? rd_rfd[0+:24] : rd_data[B_MSN+:24];
       j_cxa_reg   <= rd_data[B_CXA+:144];
       j_offb_reg  <= offb[31:0];
     end
@@ -337,7 +347,8 @@ module omr_resp_rrg #(
       end
       G_ARD: st_next = G_ANK;
       G_ANK: if (ank_go) st_next = G_IDLE;
-      G_RD: st_next = G_L1;
+      G_RD: st_next = j_rf_reg ? G_RNK : G_L1;
+      G_RNK: if (rnk_go) st_next = G_DONE;
       G_L1: st_next = G_L2;
       G_L2: st_next = G_ISS;
       G_ISS: begin
@@ -367,6 +378,7 @@ module omr_resp_rrg #(
   assign m_dn_valid  = (st_reg == G_DONE);
   assign m_dn_idx    = j_idx_reg;
   assign m_dn_qid    = j_qid_reg;
+  assign m_dn_rf     = j_rf_reg;
 
   // ------------------------------------------------------------------------------------------
   // Credits of the TX frame builder's response class
@@ -377,8 +389,8 @@ module omr_resp_rrg #(
   ) u_cr (
       .clk     (clk),
       .rst     (rst),
-      .take    (iss_go || ank_go),
-      .take_amt(ank_go ? NAK_CR[9:0] : {3'd0, p_cr_reg}),
+      .take    (iss_go || ank_go || rnk_go),
+      .take_amt((ank_go || rnk_go) ? NAK_CR[9:0] : {3'd0, p_cr_reg}),
       .give    (s_rspcr_valid),
       .give_amt(s_rspcr_amt),
       .avail   (cr_avail)
@@ -387,21 +399,21 @@ module omr_resp_rrg #(
   // ------------------------------------------------------------------------------------------
   // Header descriptor: a read response, or a NAK access for a refused packet
   // ------------------------------------------------------------------------------------------
-  reg  [          7:0] h_opc;
-  wire [        143:0] h_cxa = j_cxa_reg;
-  wire [         23:0] h_psn = ank_go ? a_psn_reg : p_psn_reg;
-  wire [         23:0] h_msn = j_msn_reg;
-  wire [    QID_W-1:0] h_qid = j_qid_reg;
-  wire                 h_nak = ank_go;
-  wire [         12:0] h_len = h_nak ? 13'd0 : p_len_reg;
+  reg [7:0] h_opc;
+  wire [143:0] h_cxa = j_cxa_reg;
+  wire [23:0] h_psn = (ank_go || rnk_go) ? a_psn_reg : p_psn_reg;
+  wire [23:0] h_msn = j_msn_reg;
+  wire [QID_W-1:0] h_qid = j_qid_reg;
+  wire h_nak = ank_go || rnk_go;
+  wire [12:0] h_len = h_nak ? 13'd0 : p_len_reg;
   // Syndrome and MSN on a NAK only: a read response uses opcode, QPN and PSN, and the
   // Transport format chapter sends the fields an opcode does not use as zero (the ACK
   // syndrome is 0x00, so FIRST and LAST carry it in any reading).
-  wire                 h_syn_en = h_nak;
-  wire [          7:0] h_syn = ank_go ? `OMR_SYN_NAK_ACC : `OMR_SYN_ACK;
-  wire [         23:0] h_rqpn = h_cxa[112+:24];
-  reg  [`OMR_TH_W-1:0] th;
-  reg  [`OMR_HD_W-1:0] hd;
+  wire h_syn_en = h_nak;
+  wire [7:0] h_syn = ank_go ? `OMR_SYN_NAK_ACC : (rnk_go ? `OMR_SYN_NAK_INV : `OMR_SYN_ACK);
+  wire [23:0] h_rqpn = h_cxa[112+:24];
+  reg [`OMR_TH_W-1:0] th;
+  reg [`OMR_HD_W-1:0] hd;
 
   always @* begin
     if (h_nak) begin

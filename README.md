@@ -278,7 +278,13 @@ Weaknesses found by reasoning or probes
   enters the error state; after a key refusal the Read's remaining packets are still issued and
   each is NAKed; the read-request table compares every entry in parallel (256 comparators at
   enclosure-100g), and entries stay with their queue (firmware keeps the sum of depths within
-  the table); the Read requester's window record is 468 bits (256 Kbit more at enclosure-100g).
+  the table); the Read requester's window record is 468 bits (256 Kbit more at enclosure-100g);
+  the read-request table's refusal NAKs leave after the queue's earlier read responses, but the
+  NAKs the responder's tail sends on the ACK class (a Read refused at acceptance, a Write, Send
+  or Read refused while an earlier Read of its queue is still being answered) can still
+  overtake those responses, so the requester may complete the earlier Read in error without
+  its data (no test drives it); a refusal of a queue that already has a deferred refusal sends
+  its error report but no NAK.
 - RNR: during an RNR wait the segmenter keeps sending the packets after the NAKed one, up to
   the window, and they are resent; a fill error on the RNR wait expiry's context read leaves
   RNR_WAIT set; `rc_ack_at_expiry_*` depends on a calibration of tick spacing and ACK latency.
