@@ -199,23 +199,14 @@ Failing tests stay in the suite; each is listed in `dv/known_failing.txt` with i
 reason and reported there as KNOWN-FAIL (not counted as a failure) until it passes.
 
 Failing tests
-- `rc_read_enc`, `_boot`, `rc_read_mix_*`, `rc_read_big_*`: Reads of up to 16 local SGEs.
-  Requester retransmission places read responses only into a Read's first two SGEs (the window
-  record holds the control block's two), so a Read of three or more completes with a local
-  length error and its QP goes to ERROR. B's responses on the wire match the reference model.
-- `rc_read_key_*` (six of eight): two Writes posted behind a Read that B refuses (rkey) still
-  land in B's memory while A completes them as flushed; the responder's refusal does not
-  suppress the queue's later packets already inside it. Timing dependent.
 - `rc_read_gbn_boot`: the traffic test's sender deadlocks with a Read depth of two (it rings
   the doorbell after a batch of up to three posts, and the third post waits for the first two,
   whose doorbell is not yet rung): a bench fault, not fixed. The requester fault this test
   showed before (a rewind resumed inside an unfinished Read's record at a later PSN, sending a
   Read request where a Write packet belongs) is fixed.
-- `rc_read_table_full_enc`: a refused Read waits in the read-request table for TX credits, so
-  the responder's classify, and with it RX, waits on TX; the back-pressure then shows an input
-  of the responder's admission skid buffer changing while it waits.
-- `rc_read_sge2_boot`: after 522 correct responses B reads a Read's data but sends no response
-  for it (responder read-response generator, not diagnosed further).
+- `rc_read_table_full_enc`: the run does not end within the 600 s wall-clock limit of
+  `dv/run_tests.py` (cause not diagnosed; a time-out is a failure). The read-request table's
+  refusals no longer wait for TX credits.
 - `rc_raw_burst_*`: 201 short raw frames back to back overflow the raw dispatch queue (63 and
   25 dropped as CLASS_FULL); the responder takes raw frames at about one per 6 to 10 cycles.
   The requirements give no raw frame rate.
