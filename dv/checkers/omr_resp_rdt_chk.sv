@@ -131,9 +131,9 @@ module omr_resp_rdt_chk #(
   // jobs counted then (jobs of a queue are served in order; a NAK the generator sends for the
   // job precedes its done report, and each earlier job's done report follows its last
   // response descriptor).
-  int unsigned rf_wait[int unsigned];
+  int unsigned rf_wait                             [int unsigned];
   int unsigned q_jobs;
-  wire dn_go = u_go && u_dec_reg == D_DONE;
+  wire         dn_go = u_go && u_dec_reg == D_DONE;
 
   always @(posedge clk) begin
     if (rst) begin
