@@ -44,6 +44,7 @@ module omr_resp_srdc #(
   reg     [  QID_W-1:0] qid_reg [ENTRIES];
   reg     [  REC_W-1:0] rec_reg [ENTRIES];
   integer               i;
+  integer               j;
 
   always @(posedge clk) begin
     if (rst) begin
