@@ -77,9 +77,9 @@ module omr_resp_srdc #(
 
   always @* begin
     free_idx = {IW{1'b0}};
-    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (!vld_reg[i]) begin
-        free_idx = i[IW-1:0];
+    for (j = ENTRIES - 1; j >= 0; j = j - 1) begin
+      if (!vld_reg[j]) begin
+        free_idx = j[IW-1:0];
       end
     end
   end
