@@ -7,8 +7,9 @@ verification environment on Verilator, and the specification in `doc/`.
 
 This is a development snapshot: every unit is in RTL and connected in the final top level.
 RDMA Write, Write with immediate, Send and Send with immediate run between two linked instances
-under the reference model and the end-to-end scoreboard; RDMA Read runs end to end for Reads
-into at most two local SGEs; raw Ethernet queues with Toeplitz steering and checksum offload
+under the reference model and the end-to-end scoreboard; RDMA Read runs end to end (up to 16 local
+SGEs); selective repeat runs on both sides for Writes, and at the responder for Sends of the
+expected message; raw Ethernet queues with Toeplitz steering and checksum offload
 run. Several features are not built or partial and several targets are missed; the lists below
 say which.
 
@@ -77,7 +78,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   builder), Read requests (a resumed Read asks for the rest of its bytes), the WQE fence (a
   fenced WQE waits for every earlier WQE of its queue), PSN wrap, token bucket, window check,
   ack request on a message's last packet and on the packet that fills the window, context
-  write-back, window records, Go-Back-N rewinds, error flush.
+  write-back, window records, Go-Back-N rewinds, one-packet replays for selective-repeat
+  queues (a replay slot with its own PSN and offset, the queue's send position untouched),
+  error flush.
 - Context cache: one lookup per cycle for reads and masked writes (two-port data array with
   forwarding), per-line logical queues in the dynamic multi-queue, per-set queues of parked
   requests, internal re-tries bounded against client requests, ROB, miss merging, one fill per
@@ -105,8 +108,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   placement, Send and Write with immediate into receive WQEs, receive CQEs, NAK access, RNR NAK
   with the queue's RNR timer code, opcode-sequence checks (NAK invalid), ACK coalescing by count
   (`ACK_EVERY`) and by timer (`ACK_TIMER`), ack request forcing an ACK, no lost scatter-error
-  report; selective repeat for Writes without immediate (out-of-order placement, SR bitmap,
-  EPSN advance over the received run); RDMA Read: the read-request table (256 entries, 16 at
+  report; selective repeat (out-of-order placement of Writes and of Send segments of the
+  expected message, deferred completions of message ends placed out of order, SR bitmap shifted
+  over Reads, EPSN advance over the received run, opcode-sequence checks on in-order packets); RDMA Read: the read-request table (256 entries, 16 at
   boot-25g; per-queue depth in the context), the read-response generator (round robin over
   queues, one packet per cycle within a Read, TX credits), duplicate Read replay from its PSN,
   NAK invalid for a full table or depth (on the ACK class, so it never waits on TX), NAK access
@@ -118,8 +122,11 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   one slot per timer tick) with the per-QP timeout and retry limit (7: no limit), a Go-Back-N
   rewind to the oldest unacknowledged PSN on expiry, and the retry-exceeded error past the
   limit; RNR retry after the NAK's delay through a second wheel entry per queue, with the RNR
-  retry limit; read responses: implied ACK, placement through the key unit and the requester
-  scatter client into the Read's first two SGEs, implied NAK on a gap, Read CQEs after their
+  retry limit; selective repeat (SR_MODE): a NAK sequence resends the NAKed packet only and a
+  timeout the oldest unacknowledged one; NAK-kind and rewind-kind events; read responses:
+  implied ACK, placement through the key unit and the requester scatter client into all SGEs of
+  the Read WQE (an SGE walk with a kept position per Read, the WQE's further blocks fetched
+  through the descriptor cache's refill engine), implied NAK on a gap, Read CQEs after their
   write completions.
 - Completion unit: CQ table, CQEs held until their payload writes retired, a scatter write
   error marking its message's CQE, overflow (the CQ's QPs move to ERROR on their next CQE),
@@ -134,10 +141,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 
 ## Not built yet
 
-Read-response placement past a Read's second local SGE (such a Read completes with a local
-length error) and the requester's outstanding-Read limit (RD_REQ_DEPTH); selective repeat for
-Sends and Writes with immediate at the responder (dropped when out of order) and at the
-requester (SR queues are rewound Go-Back-N); the rate limiter's wake-up by the timer wheel (a
+The requester's outstanding-Read limit (RD_REQ_DEPTH; designed in the segmenter chapter);
+out-of-order placement of Sends of a later message than the expected one at the responder
+(dropped, resent by the requester); the rate limiter's wake-up by the timer wheel (a
 queue out of tokens busy-retries); the responder's receive-WQE prefetch and one-SGE-per-cycle
 walk (a Send stalls the packets behind it); the CI
 stages that come once every unit runs at the top level (coverage, formal, mutants); and
@@ -180,14 +186,15 @@ Each figure names the make target that measured it; targets are the requirements
 | context cache miss latency, 200-cycle memory | — | 214 cycles enclosure, 220 boot | `make test TESTS='ctx_miss_lat_*'` |
 | 1,024 QPs over 512 context entries, 200-cycle memory, 4 KB Writes, MAC paced: throughput against the all-hit case | within 10% | 30.520 against 30.519 payload bytes per cycle, ratio 1.000 (both at the paced port rate: the margin is not shown) | `make test TESTS='rc_ctx_1024_enc'` |
 | key unit: other clients' hits during a 1,000-cycle walk | not delayed by the walk | mean 24.2, max 27 cycles (enclosure) | `make test TESTS='ktu_nonblock_*'` |
-| doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 90 enclosure (missed), 93 boot | `make test TESTS='rc_lat_db_*'` |
-| last RX beat to the ACK's first TX beat | at most 60 cycles | 59 enclosure (met), 60 boot | `make test TESTS='rc_lat_ack_*'` |
-| 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 5.547 (missed) | `make test TESTS='rc_perf_rate_enc'` |
+| doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 82 enclosure (missed), 86 boot | `make test TESTS='rc_lat_db_*'` |
+| last RX beat to the ACK's first TX beat | at most 60 cycles | 54 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
+| 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 5.544 (missed) | `make test TESTS='rc_perf_rate_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
 | boot-25g synthesis: standard cells, flops, macros (revision e7f20fd) | — | 1,009,582 cells, 180,061 flops, 204 macros | `make synth-boot` |
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision e7f20fd) | no negative slack | core_clk +413.8 ps, mac_clk +1,914.8 ps, crossings +2,081.4 ps (ab7d013, before the register stage into the timer wheel: core_clk -76.7 ps) | `make synth-boot` (its timing step) |
 
-Not measured: selective-repeat goodput (the requester's selective repeat is not built),
+Not measured: selective-repeat goodput (`rc_sr_goodput_enc` exists; its run did not end within
+the runner's 600 s per-test limit, so no figure is claimed),
 enclosure-100g timing (below). The boot-25g figures are of revision e7f20fd, the first landing's
 merged RTL with the register stage between requester retransmission's record walk and the
 timer wheel; the Read rewind fix merged after it is not synthesized (the *Synthesis* chapter
@@ -211,33 +218,38 @@ Failing tests
   test's CQE watchdog fires with 6 CQEs outstanding. Not fixed.
 - `rc_sr_goodput_enc`: not decided; its three phases outrun the test runner's 600 s per-test
   time-out (814 us of simulated time in 600 s on a loaded machine), so no figure is measured.
-- `rc_read_gbn_boot`: the traffic test's sender deadlocks with a Read depth of two (it rings
-  the doorbell after a batch of up to three posts, and the third post waits for the first two,
-  whose doorbell is not yet rung): a bench fault, not fixed. The requester fault this test
-  showed before (a rewind resumed inside an unfinished Read's record at a later PSN, sending a
-  Read request where a Write packet belongs) is fixed.
+- `rc_read_gbn_boot`: the bench deadlock it showed (the traffic sender rang the doorbell after
+  a batch that a blocking post could never finish) is fixed; now a Read of A QP 9 completes
+  with a remote invalid-request error where the model expects success (B's NAK invalid not
+  traced; the requester's outstanding-Read limit is not built, and duplicated and reordered
+  Read requests may exceed B's per-queue depth of 2).
 - `rc_read_table_full_enc`: the run does not end within the 600 s wall-clock limit of
   `dv/run_tests.py` (cause not diagnosed; a time-out is a failure). The read-request table's
   refusals no longer wait for TX credits.
 - `rc_raw_burst_*`: 201 short raw frames back to back overflow the raw dispatch queue (63 and
   25 dropped as CLASS_FULL); the responder takes raw frames at about one per 6 to 10 cycles.
   The requirements give no raw frame rate.
-- `rc_err_ctx_wb_enc`: a context write-back error leaves DRAM with the older context (the
-  specification's decision: the QP is reported broken, not retried); a later fill reads it with
-  TMR_QUEUED clear while the queue is still linked in the timer wheel, and the wheel's checker
-  fires before firmware can re-create the QP.
+- `rc_err_ctx_wb_enc`: not decided. The context cache now holds a queue whose write-back
+  failed as broken (every fill of it fails until firmware's INVAL), which removes the fault
+  this test showed (a fill of the older context armed a queue still linked in the timer wheel);
+  the run did not end within the runner's 600 s limit on a loaded machine. `rc_err_ctx_wb_boot`
+  passes.
+- `rc_dbg_desc_wimm_boot`: with Writes with immediate in the mix, B QP 39 goes to ERROR
+  (local length error, as the traffic makes it) and none of its receive CQEs is written, the
+  error CQE nor the flush CQEs (the same with the debug reads off): B's RQ flush of that queue
+  (responder or the error controller's flush request), not traced to a signal.
 - `rc_ack_stall_boot`: B's 8 KB RX buffer fills while its scatter is held, frames from A are
   dropped as BUF_FULL and recovered by the retransmit timer, so two Writes complete up to about
   7,600 cycles after their last packet, beyond the test's bound.
-- `rc_perf_rate_enc`: 5.547 core_clk cycles per 64-byte frame against at most 5. Requester
+- `rc_perf_rate_enc`: 5.544 core_clk cycles per 64-byte frame against at most 5. Requester
   retransmission retires ACKs one at a time (about seven cycles each) while they arrive about
   every five, so A's RX parser drops ACK frames (CLASS_FULL); the timer recovers them.
-- `rc_lat_db_enc`: doorbell to first TX beat 90 cycles against 60. Measured (budget) per unit:
+- `rc_lat_db_enc`: doorbell to first TX beat 82 cycles against 60. Measured (budget) per unit:
   csr 3 (2), scheduler 5 (4), context and descriptor 11 (5; the descriptor read waits for the
   context read), segmenter 9 (3), key unit 8 (5), DMA to AR 4 (3), ROB to TX buffer 8 (4), TX
-  frame builder egress and TX FIFO 21 (10). The TX FIFO is now cut-through; the descriptor read
-  beside the context read is specified in the descriptor cache and segmenter chapters but not
-  built.
+  frame builder egress and TX FIFO 13 (10: a frame now goes to egress once its last row is in
+  the buffer, its CRC and checksums following). The descriptor read beside the context read is
+  specified in the descriptor cache and segmenter chapters but not built.
 - `rc_cold_key_*`, `ktu_nonblock_same_*`: the key unit releases results in request order per
   client, because the TX frame builder pairs payload with headers by stream position, so a cold
   key's walk delays the later gathers of every QP on that client (about 2,200 cycles at the top
@@ -250,10 +262,11 @@ Failing tests
   empty and the next frame whole after either reset or both (`async_fifo_*_frst`).
 
 Targets missed or not measured
-- Doorbell to first TX beat is missed after two attempts (the scheduler's idle-class bypass,
-  then the cut-through TX FIFO): 90 cycles against 60. The 64-byte frame rate is missed; its
-  cause (ACK retirement at about seven cycles each) is diagnosed and not yet fixed. The last RX
-  beat to the ACK meets 60 cycles at enclosure-100g with one cycle of margin.
+- Doorbell to first TX beat is missed after three attempts (the scheduler's idle-class bypass,
+  the cut-through TX FIFO, egress before the frame's CRC and checksums): 82 cycles against 60.
+  The 64-byte frame rate is missed; its cause (ACK retirement at about seven cycles each) is
+  diagnosed and not yet fixed. The last RX beat to the ACK meets 60 cycles at enclosure-100g
+  (54).
 - enclosure-100g was synthesized once (1,889,553 cells, 1,445 macros, 327,973 flops, of them
   74,121 in the TX FIFO's flops of that revision) but not timed: OpenSTA on that netlist ran out
   of the machine's 24 GB twice; `make synth` on a later revision was stopped in mapping for the
@@ -261,18 +274,17 @@ Targets missed or not measured
 - boot-25g is far past the 40,000-cell rule (1,009,582 cells at e7f20fd; eleven of its thirteen
   units are each over 40,000), so `make pnr` must run unit by unit after the units shrink (the
   *Synthesis* chapter lists the largest arrays per unit). No layout has been run.
-- Selective-repeat goodput is not measured (the requester's selective repeat is not built).
+- Selective-repeat goodput is not measured: `rc_sr_goodput_enc` did not end within the
+  runner's 600 s per-test limit on a loaded machine.
 - `make ci` takes about 17 minutes on this machine with a synthesis beside it (above), over the
   ten-minute aim; the longest tests are `rc_ctx_1024_enc` (about 5 minutes under load),
   `rc_ack_at_expiry_*` and `rc_trace_wrap_ev_enc`. Not measured on an idle machine.
 
 Weaknesses found by reasoning or probes
-- Selective repeat: the responder places only Writes without immediate out of order (Sends and
-  Writes with immediate out of order are dropped, so their receive WQE by MSN and deferred
-  completions are not built); the opcode-sequence check is skipped on SR queues; an accepted
-  Read on an SR queue advances EPSN without shifting the SR bitmap, so out-of-order packets
-  marked beyond a Read are misplaced in the bitmap; `rc_sr_*` traffic tests would also pass on
-  a Go-Back-N responder (the SR rules are checked by `rc_sr_dir_*` and the classify checker).
+- Selective repeat at the responder: a Send segment out of order is placed only for the
+  expected message (MSN = RMSN: the WQE of a later message cannot be found without reading the
+  ones before it); the opcode sequence is not checked over a run of marked packets nor on the
+  first in-order packet after one.
 - Read: the requester's fence waits for every earlier WQE, not only Reads, and counts a Read
   complete when its record retires (before its write completions); RD_REQ_DEPTH is not built;
   an ACK covering Writes past an unfinished Read retires nothing past the Read; the requester's
@@ -293,13 +305,17 @@ Weaknesses found by reasoning or probes
   RNR_WAIT set; `rc_ack_at_expiry_*` depends on a calibration of tick spacing and ACK latency.
 - Errors: a QP whose overflow report finds the 8-entry queue full keeps running until a later
   CQE for that CQ; a CQE write-error mark on an overflowed CQ clears its overflow bit; with a
-  persistent descriptor error the flush does not get past the failing block; event-ring write
-  errors have no test.
+  persistent descriptor error the flush does not get past the failing block.
 - Raw queues: writing KEY or HASH_CTRL during raw traffic can give a frame mixed values (the
   chapter says to change them with steering off); IPv4 options and stacked 802.1Q tags are not
   steered or offloaded.
-- Debug window: the paths to descriptor cells, key and page cache slots and the timer wheel
-  have no top-level test yet (the context-line path has, in `rc_dbg_window_*`).
+- Debug window: a wheel entry read in the cycle of an arm may return the pointer from before
+  the arm (a walk of the wheel through the window is not atomic, as the chapter says).
+- Selective repeat: the requester resends one packet per NAK or timeout, so a tail of packets
+  that B did not mark (a later message's Send, dropped on arrival) is recovered one packet per
+  retransmit timeout (`rc_sr_send_enc`); a NAK past an unfinished Read and the end of an RNR
+  wait still rewind Go-Back-N on a selective-repeat queue; deferred completions are 8 records
+  for the unit, one per queue (a second message end out of order is dropped and resent).
 - Context cache: the broken-queue set that keeps a QP broken by a write-back error from running
   on the older context holds 8 queues; a ninth broken queue before firmware re-creates one is
   not recorded (`QP_STATUS[1]`) and runs on the older context. The unit testbench runs the
