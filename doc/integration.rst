@@ -41,7 +41,9 @@ AXI4 manager: INCR bursts of at most 1 KB that never cross 4 KB, always the full
 out of order across IDs. The interconnect must return SLVERR or DECERR rather than hang.
 
 AXI4-Stream TX: once a frame has begun, its beats follow on every cycle the MAC asserts
-``tready``; ``tuser`` on the last beat marks an aborted frame. RX: the MAC may send a beat on any
+``tready``, except in a frame cut by a ``core_rst`` (its remaining beats are gone; ``tvalid``
+may drop until the reset has crossed, and the frame then ends with one beat carrying ``tlast``
+and ``tuser``); ``tuser`` on the last beat marks an aborted frame. RX: the MAC may send a beat on any
 cycle; there is no ``tready``.
 
 Memory map
