@@ -167,7 +167,11 @@ against the reference model and the end-to-end scoreboard. On an eight-core mach
 else running, `.ci/run` on a clean clone took 7.5 minutes, package installs included (`make
 test` 391 s of it), before the Read, retransmission, error, raw-queue and trace tests were
 added; with them, and with a two-job synthesis running beside it, it took about 17 minutes
-(`make test` 921 s; the run ended '341 passed, 0 failed'), over the ten-minute aim.
+(`make test` 921 s). With the selective-repeat, 16-SGE Read, debug-window and error-counter
+tests and the larger RTL, `make test` took 2,086 s on this machine with little else running
+(the run ended '388 passed, 1 failed', the failure fixed since), far over the ten-minute aim;
+the longest tests are `rc_ctx_1024_enc` (438 s), `rc_err_ctx_wb_enc`, `rc_sr_goodput_enc`
+and `rc_read_table_full_enc` (the last two stopped by the runner's 600 s limit).
 
 Synthesis runs outside `make ci`: `make synth` (enclosure-100g), `make synth-boot` (boot-25g),
 `make synth-unit UNIT=omr_csr SYN_CONFIG=boot`, then `make synth-timing SYN_CONFIG=...`
@@ -197,8 +201,11 @@ Not measured: selective-repeat goodput (`rc_sr_goodput_enc` exists; its run did 
 the runner's 600 s per-test limit, so no figure is claimed),
 enclosure-100g timing (below). The boot-25g figures are of revision e7f20fd, the first landing's
 merged RTL with the register stage between requester retransmission's record walk and the
-timer wheel; the Read rewind fix merged after it is not synthesized (the *Synthesis* chapter
-gives the runs of a230bab, d028202, ab7d013 and e7f20fd).
+timer wheel; nothing merged after it is synthesized (a `make synth-boot` of the revision
+before this tree's selective-repeat, Read-placement, debug-window and egress changes was killed
+by the machine's memory limit while other builds ran, so those changes have no synthesis or
+timing figure; the *Synthesis* chapter gives the runs of a230bab, d028202, ab7d013 and
+e7f20fd).
 
 ## Known issues
 
@@ -217,7 +224,7 @@ Failing tests
   them and A's selective-repeat timeout resends one packet per retransmit timeout; the traffic
   test's CQE watchdog fires with 6 CQEs outstanding. Not fixed.
 - `rc_sr_goodput_enc`: not decided; its three phases outrun the test runner's 600 s per-test
-  time-out (814 us of simulated time in 600 s on a loaded machine), so no figure is measured.
+  time-out (814 us of simulated time in 600 s on a loaded machine; it also timed out in .ci/run), so no figure is measured.
 - `rc_read_gbn_boot`: the bench deadlock it showed (the traffic sender rang the doorbell after
   a batch that a blocking post could never finish) is fixed; now a Read of A QP 9 completes
   with a remote invalid-request error where the model expects success (B's NAK invalid not
@@ -229,11 +236,11 @@ Failing tests
 - `rc_raw_burst_*`: 201 short raw frames back to back overflow the raw dispatch queue (63 and
   25 dropped as CLASS_FULL); the responder takes raw frames at about one per 6 to 10 cycles.
   The requirements give no raw frame rate.
-- `rc_err_ctx_wb_enc`: not decided. The context cache now holds a queue whose write-back
-  failed as broken (every fill of it fails until firmware's INVAL), which removes the fault
-  this test showed (a fill of the older context armed a queue still linked in the timer wheel);
-  the run did not end within the runner's 600 s limit on a loaded machine. `rc_err_ctx_wb_boot`
-  passes.
+- `rc_err_ctx_wb_enc`: the context cache now holds a queue whose write-back failed as broken
+  (every fill of it fails until firmware's INVAL), which removes the fault this test showed (a
+  fill of the older context armed a queue still linked in the timer wheel); after the broken QP
+  is re-created, A now sends one message's packets with another WQE's fields (opcode, length,
+  remote address, rkey): not traced. `rc_err_ctx_wb_boot` passes.
 - `rc_dbg_desc_wimm_boot`: with Writes with immediate in the mix, B QP 39 goes to ERROR
   (local length error, as the traffic makes it) and none of its receive CQEs is written, the
   error CQE nor the flush CQEs (the same with the debug reads off): B's RQ flush of that queue
@@ -275,10 +282,10 @@ Targets missed or not measured
   units are each over 40,000), so `make pnr` must run unit by unit after the units shrink (the
   *Synthesis* chapter lists the largest arrays per unit). No layout has been run.
 - Selective-repeat goodput is not measured: `rc_sr_goodput_enc` did not end within the
-  runner's 600 s per-test limit on a loaded machine.
-- `make ci` takes about 17 minutes on this machine with a synthesis beside it (above), over the
-  ten-minute aim; the longest tests are `rc_ctx_1024_enc` (about 5 minutes under load),
-  `rc_ack_at_expiry_*` and `rc_trace_wrap_ev_enc`. Not measured on an idle machine.
+  runner's 600 s per-test limit (also in .ci/run on an otherwise idle machine).
+- `make ci` takes about 35 minutes on this machine (above), over the ten-minute aim; the
+  longest tests are `rc_ctx_1024_enc` (438 s), `rc_err_ctx_wb_enc` (449 s) and two that the
+  runner stops at 600 s.
 
 Weaknesses found by reasoning or probes
 - Selective repeat at the responder: a Send segment out of order is placed only for the
