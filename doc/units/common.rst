@@ -272,6 +272,19 @@ cycles later through the RAM path of ``omr_ram_fifo``. Freeing an index that is 
 is an ``omr_ram_fifo`` on ``omr_ram_1r1w``, taking an allocation and a free in the same cycle:
 a two-port array within the architecture's RAM rule, at any depth.
 
+omr_key_fifo
+------------
+
+A FIFO of ``DEPTH`` distinct keys (a power of two, at least 2) in arrival order, for the small
+report queues whose producer may offer one key many times (the completion unit's scatter-error
+intake and overflow queue). An offered key is compared with every held entry in parallel:
+``s_hit`` (an entry holds it: merged, nothing stored) and ``s_full`` (every entry held) are
+combinational from ``s_key`` and the entries, and the key is pushed in that cycle exactly when
+neither is set. What to do with a key that finds the FIFO full is the caller's: wait
+(``omr_cq_serr`` lowers its ready) or drop and count (``omr_cq_ovq``). A pushed key is on
+``m_key`` in the next cycle at the earliest; the output is taken by ``m_valid``/``m_ready``.
+``DEPTH`` stays a few entries: the parallel compare is of flops, never of a RAM.
+
 omr_sync and omr_reset_sync
 ---------------------------
 
@@ -629,6 +642,9 @@ rr_arb, wrr_arb    one-hot-or-zero grant, only to a requester; a grant whenever 
 credit_cnt         take at most ``avail``; no give above ``INIT``; bound; update
 free_list          channel rule; no allocation of an allocated index; no free of a free index or
                    before ``init_done``; ranges; ``free_count``; internal FIFO never refuses
+key_fifo           against a shadow queue: ``s_hit`` iff it holds the offered key, ``s_full`` iff
+                   it holds ``DEPTH``, ``m_valid`` iff it holds one, ``m_key`` its oldest; output
+                   held until taken
 sync, reset_sync   output equals input delayed by ``STAGES`` cycles
 async_fifo         channel rules; no write into a full FIFO; Gray pointers step by at most one
                    bit per cycle outside the handshake clear; ``COMMIT = 1``: frame at most

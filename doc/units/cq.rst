@@ -67,7 +67,9 @@ Structure
    The async event ring.
 
 ``omr_cq_ovq``
-   The queue of QPs whose CQ overflowed (Error controller).
+   The queue of QPs whose CQ overflowed (Error controller), an ``omr_key_fifo`` of eight
+   entries that drops and counts a report finding it full. ``omr_cq_serr``'s report queue is an
+   ``omr_key_fifo`` of four entries whose report waits instead.
 
 ``omr_cq_err``
    The error controller.
@@ -412,8 +414,9 @@ blind write to the CQ in C, FIFOs never overflow), ``omr_cq_wr_chk`` (outstandin
 reserved FIFO space), ``omr_cq_eq_chk`` (writes only with room), ``omr_cq_err_chk`` (one report
 at a time, the overflow reports included, kick only after the write, ERR_SYN
 ``OMR_ERR_CQ_OVERFLOW`` for an overflow report), ``omr_cq_ovq_chk`` (offered report held until
-taken, each report pushed, merged or dropped exactly once, dropped only when full, held queues
-distinct and contiguous).
+taken, a report merged exactly when its queue is held and dropped exactly when every entry holds
+another queue; the queue's own rules, distinct keys in arrival order, are ``omr_key_fifo_chk``'s,
+in the *Common cells* chapter).
 
 Not built
 ---------

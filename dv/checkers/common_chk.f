@@ -8,6 +8,7 @@ dv/checkers/omr_rr_arb_chk.sv
 dv/checkers/omr_wrr_arb_chk.sv
 dv/checkers/omr_credit_cnt_chk.sv
 dv/checkers/omr_free_list_chk.sv
+dv/checkers/omr_key_fifo_chk.sv
 dv/checkers/omr_sync_chk.sv
 dv/checkers/omr_reset_sync_chk.sv
 dv/checkers/omr_async_fifo_chk.sv

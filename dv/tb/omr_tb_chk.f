@@ -37,6 +37,7 @@ dv/checkers/omr_dma_wr_ctl_chk.sv
 dv/checkers/omr_dma_wr_data_chk.sv
 dv/checkers/omr_dmq_chk.sv
 dv/checkers/omr_free_list_chk.sv
+dv/checkers/omr_key_fifo_chk.sv
 dv/checkers/omr_ktu_chk.sv
 dv/checkers/omr_obs_dbg_chk.sv
 dv/checkers/omr_obs_trace_chk.sv

@@ -10,6 +10,7 @@ rtl/common/omr_rr_arb.v
 rtl/common/omr_wrr_arb.v
 rtl/common/omr_credit_cnt.v
 rtl/common/omr_free_list.v
+rtl/common/omr_key_fifo.v
 rtl/common/omr_sync.v
 rtl/common/omr_reset_sync.v
 rtl/common/omr_async_fifo.v

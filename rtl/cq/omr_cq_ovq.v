@@ -30,58 +30,25 @@ module omr_cq_ovq #(
     output wire             ev_lost       // report dropped: PD other queues held
 );
 
-  localparam integer PW = (PD > 1) ? $clog2(PD) : 1;
+  wire hit;
+  wire full;
 
-  generate
-    if (PD < 2 || (PD & (PD - 1)) != 0) begin : g_bad_pd
-      $error("omr_cq_ovq: PD must be a power of two, at least 2");
-    end
-  endgenerate
+  omr_key_fifo #(
+      .KEY_W(QID_W),
+      .DEPTH(PD)
+  ) u_q (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_rpt_valid),
+      .s_key  (s_rpt_qid),
+      .s_hit  (hit),
+      .s_full (full),
+      .m_valid(m_err_valid),
+      .m_ready(m_err_ready),
+      .m_key  (m_err_qid)
+  );
 
-  reg  [QID_W-1:0] pq_qid_reg                          [0:PD-1];
-  reg  [   PD-1:0] pq_v_reg;
-  reg  [   PW-1:0] pq_wr_reg;
-  reg  [   PW-1:0] pq_rd_reg;
-  wire [   PD-1:0] pq_hit;
-  wire             hit = |pq_hit;
-  wire             full = &pq_v_reg;
-  wire             push = s_rpt_valid && !hit && !full;
-  wire             pop = m_err_valid && m_err_ready;
-
-  genvar i;
-  generate
-    for (i = 0; i < PD; i = i + 1) begin : g_hit
-      assign pq_hit[i] = pq_v_reg[i] && (pq_qid_reg[i] == s_rpt_qid);
-    end
-  endgenerate
-
-  // Entries are valid from the read to the write pointer.
-  always @(posedge clk) begin
-    if (rst) begin
-      pq_v_reg  <= {PD{1'b0}};
-      pq_wr_reg <= {PW{1'b0}};
-      pq_rd_reg <= {PW{1'b0}};
-    end else begin
-      if (push) begin
-        pq_wr_reg <= pq_wr_reg + 1'b1;
-      end
-      if (pop) begin
-        pq_rd_reg <= pq_rd_reg + 1'b1;
-      end
-      pq_v_reg <= (pq_v_reg | (push ? ({{(PD - 1) {1'b0}}, 1'b1} << pq_wr_reg) : {PD{1'b0}})) &
-          ~(pop ? ({{(PD - 1) {1'b0}}, 1'b1} << pq_rd_reg) : {PD{1'b0}});
-    end
-  end
-
-  always @(posedge clk) begin
-    if (push) begin
-      pq_qid_reg[pq_wr_reg] <= s_rpt_qid;
-    end
-  end
-
-  assign m_err_valid = pq_v_reg[pq_rd_reg];
-  assign m_err_qid   = pq_qid_reg[pq_rd_reg];
-  assign ev_merged   = s_rpt_valid && hit;
-  assign ev_lost     = s_rpt_valid && !hit && full;
+  assign ev_merged = s_rpt_valid && hit;
+  assign ev_lost   = s_rpt_valid && !hit && full;
 
 endmodule

@@ -38,60 +38,31 @@ module omr_cq_serr #(
     output wire                  ev_merged      // report for a queue already queued
 );
 
+  // Four entries; a report waits (s_rpt_ready low) while they hold four other queues.
   localparam integer PD = 4;
-  localparam integer PW = $clog2(PD);
 
-  reg  [QID_W-1:0] pq_qid_reg       [0:PD-1];
-  reg  [   PD-1:0] pq_v_reg;
-  reg  [   PW-1:0] pq_wr_reg;
-  reg  [   PW-1:0] pq_rd_reg;
-  wire [   PD-1:0] pq_hit;
-  wire             hit = |pq_hit;
-  wire             full = &pq_v_reg;
-  wire             take;
-  wire             push;
-  wire             pop;
-
-  genvar i;
-  generate
-    for (i = 0; i < PD; i = i + 1) begin : g_hit
-      assign pq_hit[i] = pq_v_reg[i] && (pq_qid_reg[i] == s_rpt_qid);
-    end
-  endgenerate
+  wire hit;
+  wire full;
+  wire take;
 
   assign s_rpt_ready = hit || !full;
   assign take        = s_rpt_valid && s_rpt_ready;
-  assign push        = take && !hit;
-  assign pop         = m_err_valid && m_err_ready;
 
-  // ------------------------------------------------------------------------------------------
-  // Report queue for the error controller (in order; entries valid from read to write pointer)
-  // ------------------------------------------------------------------------------------------
-  always @(posedge clk) begin
-    if (rst) begin
-      pq_v_reg  <= {PD{1'b0}};
-      pq_wr_reg <= {PW{1'b0}};
-      pq_rd_reg <= {PW{1'b0}};
-    end else begin
-      if (push) begin
-        pq_wr_reg <= pq_wr_reg + 1'b1;
-      end
-      if (pop) begin
-        pq_rd_reg <= pq_rd_reg + 1'b1;
-      end
-      pq_v_reg <= (pq_v_reg | (push ? ({{(PD - 1) {1'b0}}, 1'b1} << pq_wr_reg) : {PD{1'b0}})) &
-          ~(pop ? ({{(PD - 1) {1'b0}}, 1'b1} << pq_rd_reg) : {PD{1'b0}});
-    end
-  end
-
-  always @(posedge clk) begin
-    if (push) begin
-      pq_qid_reg[pq_wr_reg] <= s_rpt_qid;
-    end
-  end
-
-  assign m_err_valid  = pq_v_reg[pq_rd_reg];
-  assign m_err_qid    = pq_qid_reg[pq_rd_reg];
+  // Report queue for the error controller, in order; a queue already queued is merged.
+  omr_key_fifo #(
+      .KEY_W(QID_W),
+      .DEPTH(PD)
+  ) u_q (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_rpt_valid),
+      .s_key  (s_rpt_qid),
+      .s_hit  (hit),
+      .s_full (full),
+      .m_valid(m_err_valid),
+      .m_ready(m_err_ready),
+      .m_key  (m_err_qid)
+  );
 
   assign m_ack        = take;
   assign m_fail_valid = take;

@@ -10,4 +10,5 @@ dv/checkers/omr_skid_buf_chk.sv
 dv/checkers/omr_rr_arb_chk.sv
 dv/checkers/omr_wrr_arb_chk.sv
 dv/checkers/omr_free_list_chk.sv
+dv/checkers/omr_key_fifo_chk.sv
 dv/checkers/omr_async_fifo_chk.sv
