@@ -178,7 +178,12 @@ Models (``dv/models``)
    transport frames from instance d to a destination QPN (-1: any) of a kind (``DROP_DATA``,
    ``DROP_ACK``, ``DROP_NAK``: an ACK frame with another syndrome, ``DROP_ANY``), optionally
    one PSN, the matches after the first ``skip``, ``count`` of them (0: every one);
-   ``rule_dropped(i)``, ``end_drop(i)``. ``add_gate`` takes frames the same way but holds
+   ``rule_dropped(i)``, ``rule_seen(i)``, ``end_drop(i)``. A periodic drop,
+   ``add_drop_one_in(d, qpn, kind, every, count, skip)``, takes, after the first ``skip``
+   matching frames, exactly one of every ``every`` (first copies and repeats alike, in the
+   order the link sees them), at a position in each block drawn from the link's seeded
+   generator when the block's first frame is seen, ``count`` times at most (0: no limit): an
+   exact loss rate at positions fixed by the test seed. ``add_gate`` takes frames the same way but holds
    them until ``release_gate(i)`` delivers them (``gate_held(i)``): the test decides when a
    frame arrives. Every decision is published on ``ev_pub`` (``omr_link_event``: action, the
    frame, copies delivered, corrupted byte), which is what the reference model needs to know
@@ -425,6 +430,84 @@ Test lines (``dv/e2e/tests.txt``)
    ``rc_sr_replay_mid``, ``rc_sr_replay_mid_gbn`` (SR_MODE clear), ``rc_sr_replay_last``,
    ``rc_sr_replay_nak``, ``rc_sr_replay_ack``, ``rc_sr_replay_two``, each ``_enc`` and
    ``_boot``.
+   With ``+counts=1`` (lines ``rc_sr_counts_two_enc``, ``rc_sr_counts_nak_boot``,
+   ``rc_sr_counts_mid_gbn_boot``) the test also reads A's context line of connection 0's QP
+   (``QP_CMD`` READ) at the end and checks the per-QP counts (*Requester retransmission*,
+   Selective repeat, ACK and NAK processing: RETX_COUNT one per rewind or one-packet replay,
+   NAK_COUNT one per NAK received) against the link model's drops: RETX_COUNT equals the data
+   frames plus the ACK frames its rules dropped (each loss recovered by exactly one replay or
+   rewind in these modes; a dropped NAK adds none, the packet it named being resent once by
+   the timer), NAK_COUNT equals B's NAK sequences to the QP less the NAK frames dropped.
+``omr_e2e_read_nak_order`` (``+test=read_nak_order``, ``+mode=read|write``)
+   A NAK at the tail of a queue must not overtake that queue's read responses (*Responder*,
+   Read requests, Table: the reason for the per-queue order of the responder's answers; a NAK
+   of PSN n tells the requester that every PSN before n is done). On connection 0, after two
+   completed Writes: a Read of ``+rsp_pkts`` (16) MTUs whose source data reads B's memory
+   model delays by ``+hold`` (1,500) cycles, then, rung with it, a packet the responder's tail
+   refuses: ``read``, a one-response Read whose last byte lies past its region (refused at
+   acceptance, NAK access); ``write``, a one-packet Write with a wrong rkey tag (NAK access);
+   two Writes behind it (flushed); background traffic on the other connections. Checks,
+   besides the model's (the first Read complete with its data, the refused WQE with
+   ``OMR_ERR_REM_ACC``, the two behind it flushed, both QPs to ERROR): at A's RX port the NAK
+   access of the refused PSN arrives after the first copy of every read response of the Read
+   before it (the first response still missing when it arrived is printed); exactly one NAK
+   access for the connection; the hold acted. Lines ``rc_read_nak_order_read_*``,
+   ``rc_read_nak_order_write_*``, both configurations.
+``omr_e2e_sr_send_all`` (``+test=sr_send_all``)
+   Selective repeat for every Send (*Architecture*, Paths, Retransmission: the responder of a
+   selective-repeat queue places every packet of its 128-PSN window out of order, Sends of later
+   messages included, and completes them in MSN order). ``+qps`` (8) connections with SR_MODE
+   set, ``+msgs`` (48) one-packet messages each (1 byte to one MTU; Sends, Sends with
+   immediate, ``+wr_pct`` (25) percent Writes with immediate), receive WQEs posted first, at
+   most ``+outstanding`` (4) in flight per connection and 50 to ``+gap`` (400) cycles between
+   posts (a light load: B's RX parser must drop nothing, checked); ``+psn_wrap=1`` starts the
+   requesters a few PSNs below 2^24. The link's periodic drop takes one of every
+   ``+drop_every`` (100) of A's data frames. Checks: receive CQEs in MSN order and after their
+   packets arrived (``omr_e2e_sr_cqe_mon``); for every PSN the copies A sends are one plus the
+   copies the link dropped (so a Send behind a gap is never resent), the first violation
+   printed with its cycle and, with ``+stop=1`` (default), ending the test there (without the
+   feature each unmarked packet costs a retransmit timeout); at least one drop. The deferred
+   completions in flight per queue are taken to fit the responder's pool (at most
+   ``+outstanding`` messages per queue). Not covered: an MSN wrap inside the window (the
+   firmware agent writes no initial MSN into the context, and a wrap takes 2^24 messages).
+   Lines ``rc_sr_send_all_enc``, ``rc_sr_send_all_wrap_enc``, ``rc_sr_send_all_boot``.
+``omr_e2e_cold_key_idle`` (``+test=cold_key_idle``)
+   Hot QPs' TX idle during cold key walks and a payload-against-header frame checker
+   (*Architecture*, Targets and their measurement: a key walk of one QP at 2,000-cycle memory
+   while 64 other QPs send 4 KB Writes with key hits, those QPs' TX idle under 3%; Ordering:
+   key results leave per QP). ``+hot`` (64) connections send ``+per`` (4) 4 KB Writes each
+   from one source region whose key a warm-up Write per connection has cached, MACs paced;
+   once a tenth of the hot frames has left A, ``+cold`` (1) connections each post a 4 KB
+   Write from a region of its own whose key entry A's memory answers ``+walk_lat`` (2,000)
+   cycles late (``+rand_walk=1``: each drawn from ``+walk_min`` 200 to ``+walk_max`` 3,000).
+   TX idle by the first target's definition (``omr_e2e_tx_idle_mon``) over the window from
+   the first cold doorbell for the longest walk latency: ``MEASURE
+   cold_walk_tx_idle_pct_<cfg>``, under 3% checked at enclosure-100g, printed at boot-25g; hot
+   work must still be pending at the window's end. Frame checker: the test writes every
+   source byte of a tagged Write as a pattern of its own (8-byte words ``{A5, connection,
+   message, word offset, 5A}``), and every data frame A sends for one must carry at each
+   payload byte the pattern of the connection its destination QPN names and of the message
+   and offset its PSN names (a payload paired with another packet's header shows as that
+   packet's tag, printed). Each cold Write must wait at least its walk latency and its key
+   entry must be read late. Lines ``rc_cold_key_idle_enc`` (one cold QP, 2,000 cycles),
+   ``rc_cold_key_frames_enc`` and ``rc_cold_key_frames_boot`` (four cold QPs, random walk
+   latencies).
+``omr_e2e_perf_send`` (``+test=perf_send``)
+   64-byte Sends at the responder (*Architecture*, Targets and their measurement: 64-byte
+   Sends over 256 QPs with receive WQEs in their descriptor cells, at least one Send taken per
+   5 core_clk cycles, receive CQEs in MSN order per QP). ``+qps`` (256) connections, ``+sends``
+   (8) 64-byte Sends each per phase, MAC always ready; B posts and rings every receive WQE of a
+   phase before A posts the phase's Sends in DRAM and rings once per connection. The rate is
+   taken at B's unit boundary from the RX parser to the responder (``omr_unit_stamps`` RXREQ:
+   request descriptors the responder takes), 10th to 90th percentile of the phase, per
+   descriptor; A's data frame rate over the same percentiles is printed beside it (B cannot
+   take Sends faster than A sends them). ``MEASURE send64_core_cycles_per_send_<cfg>``, at most
+   5 checked (``rc_perf_send_enc``). With ``+slow_rq=1`` (``rc_perf_send_rq_enc``) a second
+   phase follows with connection 0's RQ ring at B read ``+rq_lat`` (2,000) cycles late: ``MEASURE
+   send64_core_cycles_per_send_slow_rq_<cfg>`` and the ratio of the base rate to it,
+   ``send64_slow_rq_rate_ratio_<cfg>``, at least 0.90 checked (the other QPs' rate within 10%;
+   the slow connection's Sends are 1 in ``+qps`` of those counted). MSN order of receive CQEs
+   and the data are the scoreboard's and the model's.
 ``omr_e2e_err_evq`` (``+test=err_evq``), ``omr_e2e_err_counters`` (``+test=err_counters``)
    Error tests on ``omr_e2e_err_base`` (*Reference model, scoreboard and coverage*, End-to-end
    tests), each file's header giving its steps. ``err_evq`` (``rc_err_evq_wr_*``, ``+resp=slverr``
@@ -565,5 +648,5 @@ Not built yet
 
 Interrupt tests (the firmware agent and models have the hooks: ``wait_irq``, the link's
 corrupt knob) and a rate-limited test. The link model's random drop (``drop_pm``) acts on both
-directions alike; a test that loses frames in one direction only uses targeted drops
-(``rc_sr_goodput_enc``).
+directions alike; a test that loses frames in one direction only uses targeted or periodic
+drops (``rc_sr_goodput_enc``, ``rc_sr_send_all_*``).

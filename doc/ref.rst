@@ -254,6 +254,18 @@ RNR
    packet 0 required on the wire) and every message held behind it is flushed. The model has
    no time, so whether a post comes within the retries is the test's to arrange, with margin;
    ``rnr_held()`` counts the messages still held, which a test checks is zero at its end.
+   On a selective-repeat responder (its QP has SR_MODE set) the packets behind the refused
+   message are classified by the *Responder* chapter's Selective repeat table (the rows for
+   ``d`` in 1..128, and its RNR paragraph): a Write without immediate held behind the refused
+   message whose packets all lie within 128 PSNs of the refused message's first PSN (the
+   responder's EPSN) is placed out of order when it first arrives, before the receive WQE
+   exists. The model places such a Write when it is posted (``sr_place_early``: its bytes are
+   expected in memory from then on) and still holds it for its completion, which comes in SQ
+   order once the refused message is delivered (``deliver`` does not place it again); with
+   ``expect_rnr_exhaust`` it is flushed at the requester while its bytes stay placed at the
+   responder. Sends and Writes with immediate behind the refused message stay held unplaced
+   (their receive WQE is not surely present, so the responder drops them). A Write that would
+   fail its gather or its rkey in that position is not modeled (a precondition error).
 
 Dead link
    ``hold_qp(node, qp)``: the test lets no packet of the QP reach its responder (the link
@@ -530,13 +542,18 @@ Error tests (``omr_e2e_err_*``)
 ``perf_rate`` and ``perf_idle``
    The measurements below.
 ``sr_goodput`` (``omr_e2e_sr_goodput``)
-   The selective-repeat goodput measurement below: three phases of ``+qps`` (8) connections x
-   ``+writes`` (500) signaled single-packet 4 KB Writes (MTU 4096, ``+outstanding`` 16 in
-   flight per connection, a doorbell after each), both MACs paced at the port rate. Each
-   connection writes ``+slots`` (8) destination areas in turn, slot ``i`` always from the same
-   source bytes (memory stays small and a packet placed in another slot shows as wrong bytes;
-   a lost write to a slot written again later is not visible in the final memory, the frame
-   checker and the write-burst check see every packet and write).
+   The selective-repeat goodput measurement below: on ``+qps`` (8) connections with SR_MODE
+   set, a loss-free phase of ``+free_frames`` (128) signaled single-packet 4 KB Writes, then a
+   lossy phase of ``+margin`` (64) + ``+drops`` (1) x 1,000 + ``+margin`` Writes (MTU 4096,
+   ``+outstanding`` 16 in flight per connection, a doorbell after each), both MACs paced at
+   the port rate; ``+gbn=1`` adds the same lossy phase on connections with SR_MODE clear.
+   The drops are the link model's periodic drop (``add_drop_one_in``): after the phase's
+   first ``+margin`` data frames from A, exactly one of every ``+drop_every`` (1,000), at a
+   position in each block drawn from the seed, ``+drops`` times. Each connection writes
+   ``+slots`` (8) destination areas in turn, slot ``i`` always from the same source bytes
+   (memory stays small and a packet placed in another slot shows as wrong bytes; a lost write
+   to a slot written again later is not visible in the final memory, the frame checker and
+   the write-burst check see every packet and write).
 ``traffic`` with Reads (``+ops=...,r``)
    A Read of a planned length from a region of the peer that allows remote read (random
    contents, never written by any message) into 1 to ``+max_sge`` local SGEs, each a tracked
@@ -615,8 +632,8 @@ Sends and Writes with immediate, unaligned; 3% duplicated, 3% reordered, 0.5% dr
 and Writes with immediate from first PSNs just below 2^24, 6% reordered: the requirements'
 PSN wrap inside a selective-repeat window, for Sends), ``rc_sr_rnr`` (the ``rnr`` test on
 selective-repeat queues), all checked by the receive-CQE monitor above, and
-``rc_sr_goodput_enc`` (8 connections x 400 Writes per phase: 3,200 data packets, three drops
-in each lossy phase). Selective-repeat variants of the Read tests are not written. Link drops are
+``rc_sr_goodput_enc`` (8 connections; a loss-free phase of 128 Writes, then 1,128 Writes
+with exactly one drop in the block of 1,000 data frames after the first 64). Selective-repeat variants of the Read tests are not written. Link drops are
 used by ``e2e_write_drop_*``, recovered by the retransmit timer (*Requester retransmission*,
 Retransmit timer); link corruption is not used yet. ``rc_big`` sets ``ACK_EVERY`` 32, so that
 its messages, longer than the window (128 packets), also get ACKs before the packet that fills
@@ -656,23 +673,30 @@ figure                                   definition
                                          RX beat to its ACK's first TX beat. Target: at most
                                          60.
 ``sr_goodput_lossfree_<cfg>``            ``rc_sr_goodput_enc``: payload bytes acknowledged
-``sr_goodput_sr_<cfg>``                  per core_clk cycle in three phases (``sr_goodput``
-``sr_goodput_gbn_<cfg>``                 above): loss-free on selective-repeat queues; the
-``sr_goodput_ratio_<cfg>``               same queues with the link dropping one of A's data
-``gbn_goodput_ratio_<cfg>``              frames in 1,000 (one at a random position in each
-                                         block of 1,000 of the phase's data frames, first
-                                         copies and repeats alike; ACKs are not dropped: the
-                                         target speaks of packets, and the data direction
-                                         is the one it measures); and Go-Back-N queues
-                                         (SR_MODE clear) with the same drops. Over the
-                                         window between the ACK stamps of the messages at
-                                         10% and 90% (in ACK order; a message's stamp is
-                                         the first ACK frame of B covering it), the bytes
-                                         of the messages acknowledged in it per cycle.
+``sr_goodput_sr_<cfg>``                  per core_clk cycle in two phases (``sr_goodput``
+``sr_goodput_ratio_<cfg>``               above): loss-free, and with the link dropping
+``gbn_goodput_ratio_<cfg>``              exactly one of A's data frames in each block of
+                                         1,000 (first copies and repeats alike; ACKs are
+                                         not dropped: the target speaks of packets, and the
+                                         data direction is the one it measures), both on
+                                         selective-repeat queues; with ``+gbn=1`` also on
+                                         Go-Back-N queues (SR_MODE clear). Window: with the
+                                         phase's N Writes in ACK order (a message's stamp is
+                                         the first ACK frame of B covering it), from the
+                                         stamp of Write ``margin / 2`` to that of Write
+                                         ``N - 1 - margin / 2``, the bytes of the Writes
+                                         acknowledged in it per cycle. The drops fall
+                                         between Writes ``margin`` and ``N - margin``, so the
+                                         window holds each drop and its recovery (the NAK of
+                                         its gap when the connection's next packet arrives,
+                                         within about ``qps`` frames): the figure averages
+                                         over ``+drops`` drops (1 by default, one drop in a
+                                         window of about 1,000 frames; more drops take about
+                                         134,000 core cycles each at 100 Gb/s).
                                          ``sr_goodput_ratio`` is sr over loss-free. Target:
                                          at least 0.90. ``gbn_goodput_ratio`` is printed
-                                         beside it with no verdict; also printed: the data
-                                         frames A sent again per phase
+                                         with no verdict; also printed: the data frames A
+                                         sent again per phase
                                          (``sr_goodput_repeats_<phase>_<cfg>``).
 =======================================  ===================================================
 

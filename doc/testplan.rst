@@ -157,6 +157,25 @@ Debug window: timer-wheel slots and    top: rc_dbg_wheel (ACKs held by link   qu
 entries                                gates, targets 0, 6 and 7)             entries name themselves, current
                                                                               slot empty, range refusals, answer
                                                                               within 8 cycles
+Read responses before a tail NAK       top: rc_read_nak_order_read, _write    NAK access after every read response
+                                       (a Read whose data reads are held,     of the earlier Read at A; earlier Read
+                                       then a Read refused at acceptance or   complete with data
+                                       a refused Write on the same queue)
+Selective repeat for every Send        top: rc_sr_send_all,                   copies per PSN = 1 + link drops;
+                                       rc_sr_send_all_wrap (one-packet        receive CQEs in MSN order after
+                                       Sends, Sends and Writes with           arrival
+                                       immediate, 1 drop in 100 by the
+                                       link's periodic drop; PSN wrap)
+Per-QP retransmit and NAK counts       top: rc_sr_counts_two, _nak, _mid_gbn  RETX_COUNT and NAK_COUNT against the
+                                       (sr_replay +counts=1: the context      link model's drops
+                                       read at the end)
+Hot QPs during a cold key walk;        top: rc_cold_key_idle (64 hot QPs,     TX idle under 3% over the walk; every
+payload against header                 one 2,000-cycle walk),                 tagged frame's payload is its header's
+                                       rc_cold_key_frames (four cold QPs,     QP, message and offset
+                                       random walk latencies)
+Responder rate for 64-byte Sends       top: rc_perf_send (256 QPs),           one Send per 5 cycles at B; others'
+                                       rc_perf_send_rq (one QP's RQ ring at   rate within 10%
+                                       2,000-cycle memory)
 =====================================  =====================================  ======================================
 
 Not planned for Read yet: a responder-depth overflow on one QP (more Reads of one queue than
@@ -222,6 +241,12 @@ Each figure is measured in cycles by a testbench monitor and printed in a parsea
   miss. (The same 1,024 QPs cannot all hit in 512 entries.) Both payload throughputs and their
   ratio are printed; a ratio below 0.90 fails.
 * Selective repeat at one drop per 1,000 packets: 4 KB Write goodput at least 90% of the
-  loss-free run: ``rc_sr_goodput_enc`` (loss-free, selective-repeat and Go-Back-N phases in one
-  simulation, both MACs paced; one of A's data frames in 1,000 dropped by the link model's
-  targeted drops; the Go-Back-N ratio printed beside with no verdict).
+  loss-free run: ``rc_sr_goodput_enc`` (a loss-free phase and a selective-repeat phase in one
+  simulation, both MACs paced; exactly one of A's data frames in a block of 1,000 dropped by
+  the link model's periodic drop, the window holding the drop and its recovery, so the figure
+  averages over one drop; ``+gbn=1`` adds a Go-Back-N phase with no verdict).
+* 64-byte Sends over 256 QPs: the responder takes at least one Send per 5 core_clk cycles:
+  ``rc_perf_send_enc``; with one QP's RQ refills at 2,000-cycle memory the other QPs' rate
+  within 10%: ``rc_perf_send_rq_enc``.
+* A key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits: their TX idle
+  under 3%: ``rc_cold_key_idle_enc``.

@@ -60,6 +60,10 @@ package omr_e2e_pkg;
   // Selective repeat: requester replay and the goodput target
   `include "e2e/omr_e2e_sr_replay.svh"
   `include "e2e/omr_e2e_sr_goodput.svh"
+  `include "e2e/omr_e2e_read_nak_order.svh"
+  `include "e2e/omr_e2e_sr_send_all.svh"
+  `include "e2e/omr_e2e_cold_key_idle.svh"
+  `include "e2e/omr_e2e_perf_send.svh"
   `include "e2e/omr_e2e_err_evq.svh"
   `include "e2e/omr_e2e_err_counters.svh"
   `include "e2e/omr_e2e_dbg_desc.svh"
@@ -266,6 +270,22 @@ package omr_e2e_pkg;
       "sr_goodput": begin
         omr_e2e_sr_goodput t_sr_goodput = new(name, env);
         return t_sr_goodput;
+      end
+      "read_nak_order": begin
+        omr_e2e_read_nak_order t_read_nak_order = new(name, env);
+        return t_read_nak_order;
+      end
+      "sr_send_all": begin
+        omr_e2e_sr_send_all t_sr_send_all = new(name, env);
+        return t_sr_send_all;
+      end
+      "cold_key_idle": begin
+        omr_e2e_cold_key_idle t_cold_key_idle = new(name, env);
+        return t_cold_key_idle;
+      end
+      "perf_send": begin
+        omr_e2e_perf_send t_perf_send = new(name, env);
+        return t_perf_send;
       end
       "err_evq": begin
         omr_e2e_err_evq t_err_evq = new(name, env);

@@ -15,6 +15,17 @@
 //     QP goes to ERROR with OMR_ERR_RNR_RETRY (the Send's CQE carries it and the Write is
 //     flushed: model), RETX_COUNT and RNR_CNT equal RNR_LIM in A's context;
 //   * in both, the other connections complete with correct data (model and scoreboard).
+// With +sr=1 (SR_MODE on both QPs of every connection) the Responder chapter's
+// selective-repeat rules apply (Selective repeat: the rows for d in 1..128, and RNR): the
+// Write behind the refused Send is placed out of order when it first arrives, before the
+// receive WQE exists (the model places it then: omr_ref_model::sr_place_early), the Send's
+// LAST is dropped on each attempt while the FIRST is refused, and when the resent Send FIRST
+// is taken its next PSN is unmarked while the Write's are marked: a new gap, so B sends
+// exactly one NAK sequence, naming the Send's LAST, and A answers it with a one-packet replay
+// (Requester retransmission, Selective repeat: one replay per NAK sequence, each counted in
+// RETX_COUNT; NAK_COUNT counts every NAK). So, with n RNR NAKs: B's NAK sequences for the QP
+// are 1 (0 without SR_MODE, where the packets behind the Send are dropped with NAK_SENT
+// set), and RETX_COUNT and NAK_COUNT are n plus that number.
 // Plusargs: +qps=N [8] connections; +msgs=N [4] messages per other connection; +rnr_lim=N
 // [7, or 2 with +exhaust=1]; +post_delay=N [10000] core cycles; +len=N [1500] Send bytes.
 class omr_e2e_rnr extends omr_e2e_base;
@@ -24,6 +35,8 @@ class omr_e2e_rnr extends omr_e2e_base;
   int unsigned rnr_lim;
   int unsigned post_delay;
   int unsigned len;
+  // NAK-sequence frames B sent to the RNR connection's requester (counted by check_rnr_frames)
+  int unsigned n_seq_naks;
 
   function new(string name, omr_env env);
     super.new(name, env);
@@ -46,6 +59,8 @@ class omr_e2e_rnr extends omr_e2e_base;
     bit          [`OMR_CTX_LINE_W-1:0] l;
     int unsigned                       tick = env.node[0].fw.tick;
     int unsigned                       n_rnr;
+    int unsigned                       n_seq;
+    int unsigned                       seq_exp;
     info($sformatf(
          "RNR: %0d connections, Send of %0d bytes before its receive WQE, RNR_LIM %0d, %s",
          n_qps,
@@ -110,6 +125,20 @@ class omr_e2e_rnr extends omr_e2e_base;
             "the model still holds %0d messages for a receive WQE", model.rnr_held())
     ));
     n_rnr = check_rnr_frames(c0, send_m, tick);
+    n_seq = n_seq_naks;
+    // The chapter's count of new-gap NAK sequences (header above): one when the responder
+    // is selective-repeat, the Send has a packet after its FIRST and a Write follows it.
+    seq_exp = (c0.qp[1].sr_mode && send_m.npkts > 1 && m.npkts != 0) ? 1 : 0;
+    if (!exhaust)
+      void'(check(
+          n_seq == seq_exp,
+          $sformatf(
+              "B sent %0d NAK sequences for the RNR connection, expected %0d (%s)",
+              n_seq,
+              seq_exp,
+              c0.qp[1].sr_mode ? "the new gap when the resent Send FIRST is taken" :
+                  "Go-Back-N: none")
+      ));
     env.node[0].fw.qp_read_line(c0.qp[0].qid, l);
     if (exhaust) begin
       void'(check(
@@ -140,19 +169,27 @@ class omr_e2e_rnr extends omr_e2e_base;
               "B sent %0d RNR NAKs for the Send; the test needs a retry answered RNR again", n_rnr)
       ));
       void'(check(
-          32'(l[`OMR_CX_RETX_COUNT+:16]) == n_rnr && l[`OMR_CX_RNR_CNT+:4] == 4'd0,
+          32'(l[`OMR_CX_RETX_COUNT+:16]) == n_rnr + seq_exp && l[`OMR_CX_RNR_CNT+:4] == 4'd0,
           $sformatf(
-              "A's QP: RETX_COUNT %0d RNR_CNT %0d, expected %0d (the RNR NAKs) and 0",
+              {"A's QP: RETX_COUNT %0d RNR_CNT %0d, expected %0d (%0d RNR NAKs + %0d NAK ",
+               "sequences) and 0"},
               l[`OMR_CX_RETX_COUNT+:16],
               l[`OMR_CX_RNR_CNT+:4],
-              n_rnr)
+              n_rnr + seq_exp,
+              n_rnr,
+              seq_exp)
       ));
     end
-    // NAK_COUNT counts every NAK A received: the RNR NAKs (nothing else is lost or NAKed).
+    // NAK_COUNT counts every NAK A received: the RNR NAKs and the new-gap NAK sequence of a
+    // selective-repeat responder (nothing is lost).
     void'(check(
-        32'(l[`OMR_CX_NAK_COUNT+:16]) == n_rnr,
+        32'(l[`OMR_CX_NAK_COUNT+:16]) == n_rnr + (exhaust ? 0 : seq_exp),
         $sformatf(
-            "A's QP: NAK_COUNT %0d, expected %0d (the RNR NAKs)", l[`OMR_CX_NAK_COUNT+:16], n_rnr)
+            "A's QP: NAK_COUNT %0d, expected %0d (%0d RNR NAKs + %0d NAK sequences)",
+            l[`OMR_CX_NAK_COUNT+:16],
+            n_rnr + (exhaust ? 0 : seq_exp),
+            n_rnr,
+            exhaust ? 0 : seq_exp)
     ));
     omr_report::measure($sformatf("rnr_naks_%s", omr_tb_cfg_pkg::CFG_NAME), real'(n_rnr), "frames");
     finish_e2e();
@@ -191,6 +228,9 @@ class omr_e2e_rnr extends omr_e2e_base;
       if (p.is_transport && p.opcode == `OMR_OPC_ACK && p.dqpn == 32'(c.qp[0].qid) &&
           p.syndrome[7:5] == `OMR_SYN_CODE_RNR && p.psn[23:0] == sm.first_psn)
         naks.push_back(ra[i].last_cycle);
+      if (p.is_transport && p.opcode == `OMR_OPC_ACK && p.dqpn == 32'(c.qp[0].qid) &&
+          p.syndrome == `OMR_SYN_NAK_SEQ)
+        n_seq_naks++;
       if (p.is_transport && (p.dqpn == 32'(c.qp[0].qid)))
         info($sformatf(
              "  A receives opcode 0x%02h PSN 0x%06h syndrome 0x%02h at %0d",

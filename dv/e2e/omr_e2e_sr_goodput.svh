@@ -1,41 +1,52 @@
 // omr_e2e_sr_goodput: the selective-repeat goodput target (requirements, Targets at
 // enclosure-100g: selective repeat at one drop per 1,000 packets, 4 KB Write goodput at least
 // 90% of the loss-free rate). +test=sr_goodput.
-// Three phases, one after the other, each of +qps connections x +writes single-packet 4 KB
-// Writes (MTU 4096), both MACs paced at the configuration's port rate:
-//   lossfree  connections with SR_MODE set on both QPs, no loss;
-//   sr        the same connections, the link dropping one data frame (A to B) in +drop_every
-//             [1000]: in each block of that many of A's data frames of the phase (first
-//             copies and repeats alike), one frame at a random position in the block;
-//   gbn       connections with SR_MODE clear on both QPs, the same drops (a figure beside the
-//             target, no verdict).
+// Phases, one after the other, on +qps [8] connections with SR_MODE set on both QPs, each
+// phase signaled single-packet 4 KB Writes (MTU 4096) spread evenly over the connections, both
+// MACs paced at the configuration's port rate:
+//   lossfree  +free_frames [128] Writes, no loss;
+//   sr        +margin [64] + +drops [1] x +drop_every [1000] + +margin Writes: the first
+//             +margin of A's data frames of the phase pass, then the link model's periodic
+//             drop (add_drop_one_in) takes exactly one of every +drop_every of A's data frames
+//             (first copies and repeats alike, as the link sees them), at a position in each
+//             block drawn from the seed, +drops times; the frames after the last block pass;
+//   gbn       with +gbn=1 only: the same as sr on connections with SR_MODE clear (a figure
+//             beside the target, no verdict).
 // Only the data direction loses frames (the target speaks of dropped packets; ACKs are not
-// dropped). The drops are the link model's targeted drops (add_drop) of the k-th data frame of
-// the phase, so the positions are fixed by the seed and the same in both lossy phases.
-// Each connection's sender posts its Writes with flow control (+outstanding [16] in flight)
-// and rings the doorbell after each; each Write is signaled. Each connection writes +slots
-// [8] destination areas in turn, slot i always from the same 4 KB of source, so memory stays
-// small, the final contents are known and a packet placed in another slot shows as wrong
-// bytes (a lost write to a slot written again later is not seen in the final memory; the
-// frame checker and the write-burst check see every packet and every write).
+// dropped).
 // Goodput of a phase: payload bytes acknowledged per core_clk cycle over its steady state,
 // from the ACK stamps of the frame checker (the first ACK frame of B that covers a message):
-// with t10 and t90 the ACK stamps of the messages at 10% and 90% of the phase in ACK order,
-// the bytes of the messages whose stamp is after t10 and not after t90, divided by t90 - t10.
-//   MEASURE sr_goodput_lossfree_<config>, sr_goodput_sr_<config>, sr_goodput_gbn_<config>
+// with the phase's N Writes in ACK order and tl, th the ACK stamps of the Writes at index
+// +margin / 2 and N - 1 - +margin / 2, the bytes of the Writes whose stamp is after tl and
+// not after th, divided by th - tl. The lossy phase's drops fall among its frames +margin to
+// N - +margin, and a drop is recovered within a few frames of the same connection (the NAK of
+// its gap when the connection's next packet arrives; each connection has a packet every
+// +qps frames or so), so the window holds every drop and its recovery: the figure averages
+// over +drops drops, one in each +drop_every frames of the window (the default: one drop in
+// a window of about 1,000 frames; each more drop adds 1,000 Writes, about 134,000 core cycles
+// at 100 Gb/s).
+//   MEASURE sr_goodput_lossfree_<config>, sr_goodput_sr_<config> [, sr_goodput_gbn_<config>]
 //           (bytes per core_clk cycle)
 //   MEASURE sr_goodput_ratio_<config>  (sr / lossfree; target at least 0.90, checked)
-//   MEASURE gbn_goodput_ratio_<config> (gbn / lossfree; printed, no verdict)
+//   MEASURE gbn_goodput_ratio_<config> (with +gbn=1: gbn / lossfree; no verdict)
 //   MEASURE sr_goodput_repeats_<phase>_<config> (data frames A sent again in the phase)
-// Every message is also checked by the reference model and the scoreboard (data, CQEs, every
-// frame and write burst).
+// Each connection's sender posts its Writes with flow control (+outstanding [16] in flight)
+// and rings the doorbell after each. Each connection writes +slots [8] destination areas in
+// turn, slot i always from the same 4 KB of source, so memory stays small, the final contents
+// are known and a packet placed in another slot shows as wrong bytes (a lost write to a slot
+// written again later is not seen in the final memory; the frame checker and the write-burst
+// check see every packet and every write). Every message is also checked by the reference
+// model and the scoreboard (data, CQEs, every frame and write burst).
 class omr_e2e_sr_goodput extends omr_e2e_base;
   localparam real TARGET_RATIO = 0.90;
   localparam int unsigned LEN = 4096;
   int unsigned n_qps;
-  int unsigned n_writes;
+  int unsigned free_frames;
+  int unsigned n_drops;
+  int unsigned margin;
   int unsigned n_slots;
   int unsigned drop_every;
+  bit          gbn;
   // Per connection c and slot s (index c * n_slots + s): destination VA and source VA; the
   // destination region's rkey.
   bit [63:0] slot_va [$];
@@ -49,11 +60,17 @@ class omr_e2e_sr_goodput extends omr_e2e_base;
 
   function new(string name, omr_env env);
     super.new(name, env);
-    n_qps      = plusarg_int("qps", 8);
-    n_writes   = plusarg_int("writes", 500);
-    n_slots    = plusarg_int("slots", 8);
-    drop_every = plusarg_int("drop_every", 1000);
+    n_qps       = plusarg_int("qps", 8);
+    free_frames = plusarg_int("free_frames", 128);
+    n_drops     = plusarg_int("drops", 1);
+    margin      = plusarg_int("margin", 64);
+    n_slots     = plusarg_int("slots", 8);
+    drop_every  = plusarg_int("drop_every", 1000);
+    gbn         = plusarg_int("gbn", 0) != 0;
     if (n_qps < 1) n_qps = 1;
+    if (n_drops < 1) n_drops = 1;
+    if (margin < 16) margin = 16;
+    if (free_frames < 2 * margin) free_frames = 2 * margin;
     if (2 * n_qps > omr_tb_cfg_pkg::NUM_QP / 2) n_qps = omr_tb_cfg_pkg::NUM_QP / 4;
     if (n_slots < 1) n_slots = 1;
     if (drop_every < 2) drop_every = 2;
@@ -88,7 +105,7 @@ class omr_e2e_sr_goodput extends omr_e2e_base;
     end
   endtask
 
-  task sender(omr_e2e_conn c, int unsigned ci);
+  task sender(omr_e2e_conn c, int unsigned ci, int unsigned n_writes);
     omr_wqe     w;
     omr_ref_msg m;
     for (int unsigned k = 0; k < n_writes; k++) begin
@@ -104,14 +121,18 @@ class omr_e2e_sr_goodput extends omr_e2e_base;
     end
   endtask
 
-  // Runs one phase on connections [first, first + n_qps); returns its goodput (0 when it
-  // cannot be measured, which is an error).
-  task run_phase(string phase, int unsigned first, bit lossy, output real goodput);
-    int              rules  [$];
+  // Runs one phase of about `frames` Writes on connections [first, first + n_qps); returns
+  // its goodput (0 when it cannot be measured, which is an error).
+  task run_phase(string phase, int unsigned first, bit lossy, int unsigned frames,
+                 output real goodput);
+    int              rule = -1;
+    int unsigned     n_writes = (frames + n_qps - 1) / n_qps;
     int unsigned     total = n_qps * n_writes;
     longint unsigned t      [$];
     longint unsigned t10;
     longint unsigned t90;
+    int unsigned     lo;
+    int unsigned     hi;
     longint unsigned bytes = 0;
     int unsigned     unacked = 0;
     goodput = 0.0;
@@ -119,14 +140,11 @@ class omr_e2e_sr_goodput extends omr_e2e_base;
     seen_psn.delete();
     n_data_tx = 0;
     n_repeat  = 0;
-    if (lossy) begin
-      // Rule j takes the frame at position k_j of the phase (0-based); a frame a rule takes is
-      // not seen by the later rules, so rule j skips k_j - j frames.
-      for (int unsigned j = 0; j < total / drop_every; j++) begin
-        int unsigned kj = j * drop_every + rng.range(0, drop_every - 1);
-        rules.push_back(env.link.add_drop(0, -1, omr_link_model::DROP_DATA, -1, kj - j, 1));
-      end
-    end
+    // The periodic drop: after the first margin of the phase's data frames, one in every
+    // drop_every, n_drops times (header).
+    if (lossy)
+      rule = env.link.add_drop_one_in(0, -1, omr_link_model::DROP_DATA, drop_every, n_drops,
+                                      margin);
     info($sformatf(
          "phase %s: %0d connections (SR_MODE %0d) x %0d Writes of %0d bytes, %0d drops planned",
          phase,
@@ -134,7 +152,7 @@ class omr_e2e_sr_goodput extends omr_e2e_base;
          conns[first].qp[0].sr_mode,
          n_writes,
          LEN,
-         rules.size()
+         lossy ? n_drops : 0
          ));
     env.wd.set_note({"goodput phase ", phase});
     counting = 1'b1;
@@ -144,7 +162,7 @@ class omr_e2e_sr_goodput extends omr_e2e_base;
           automatic omr_e2e_conn cc = conns[c];
           automatic int unsigned ci = c;
           fork
-            sender(cc, ci);
+            sender(cc, ci, n_writes);
           join_none
         end
         wait fork;
@@ -152,25 +170,27 @@ class omr_e2e_sr_goodput extends omr_e2e_base;
     join
     drain_traffic({"goodput phase ", phase});
     counting = 1'b0;
-    foreach (rules[i]) begin
+    if (lossy) begin
       void'(check(
-          env.link.rule_dropped(
-              rules[i]
-          ) == 1,
+          env.link.rule_dropped(rule) == n_drops,
           $sformatf(
-              "phase %s: drop rule %0d took %0d frames (expected 1)",
+              "phase %s: the periodic drop took %0d frames of %0d seen (expected %0d)",
               phase,
-              i,
-              env.link.rule_dropped(
-                  rules[i]
-              ))
+              env.link.rule_dropped(rule),
+              env.link.rule_seen(rule),
+              n_drops)
       ));
-      env.link.end_drop(rules[i]);
-    end
-    if (lossy)
       void'(check(
-          rules.size() != 0, $sformatf("phase %s: at least one drop (%0d Writes)", phase, total)
+          env.link.rule_seen(rule) >= margin + n_drops * drop_every,
+          $sformatf(
+              "phase %s: %0d data frames seen, fewer than the margin (%0d) and %0d blocks",
+              phase,
+              env.link.rule_seen(rule),
+              margin,
+              n_drops)
       ));
+      env.link.end_drop(rule);
+    end
     foreach (phase_msgs[i]) begin
       if (phase_msgs[i].t_ack == 0) unacked++;
       else t.push_back(phase_msgs[i].t_ack);
@@ -182,8 +202,10 @@ class omr_e2e_sr_goodput extends omr_e2e_base;
         ))
       return;
     t.sort();
-    t10 = t[total/10];
-    t90 = t[(total*9)/10];
+    lo  = margin / 2;
+    hi  = total - 1 - margin / 2;
+    t10 = t[lo];
+    t90 = t[hi];
     foreach (phase_msgs[i])
     if (phase_msgs[i].t_ack > t10 && phase_msgs[i].t_ack <= t90)
       bytes += 64'(phase_msgs[i].len);
@@ -220,10 +242,14 @@ class omr_e2e_sr_goodput extends omr_e2e_base;
     real   g_sr;
     real   g_gbn;
     int unsigned code = $clog2(omr_tb_cfg_pkg::MAX_MTU / 256);
+    int unsigned lossy_frames = 2 * margin + n_drops * drop_every;
     info($sformatf(
-         "selective-repeat goodput: 2 x %0d connections, %0d Writes each per phase, MACs paced at %0d Gb/s",
+         {"selective-repeat goodput: %0d connections, %0d loss-free and %0d lossy Writes, %0d ",
+          "drops, MACs paced at %0d Gb/s"},
          n_qps,
-         n_writes,
+         free_frames,
+         lossy_frames,
+         n_drops,
          omr_tb_cfg_pkg::LINK_GBPS
          ));
     if (omr_tb_cfg_pkg::MAX_MTU != LEN)
@@ -236,9 +262,9 @@ class omr_e2e_sr_goodput extends omr_e2e_base;
     sr = 1'b1;
     connect(n_qps, int'(code), 1'b0, 0, 1);
     sr = 1'b0;
-    connect(n_qps, int'(code), 1'b0, 0, 1);
-    make_regions(0, 1, 2 * n_qps * n_slots * LEN + 8192, 1, 65536);
-    make_regions(1, 1, 65536, 1, 2 * n_qps * n_slots * (LEN + 256) + 65536);
+    if (gbn) connect(n_qps, int'(code), 1'b0, 0, 1);
+    make_regions(0, 1, conns.size() * n_slots * LEN + 8192, 1, 65536);
+    make_regions(1, 1, 65536, 1, conns.size() * n_slots * (LEN + 256) + 65536);
     env.enable();
     foreach (conns[c]) begin
       for (int unsigned s = 0; s < n_slots; s++) begin
@@ -251,16 +277,17 @@ class omr_e2e_sr_goodput extends omr_e2e_base;
     fork
       count_tx();
     join_none
-    run_phase("lossfree", 0, 1'b0, g_free);
-    run_phase("sr", 0, 1'b1, g_sr);
-    run_phase("gbn", n_qps, 1'b1, g_gbn);
+    run_phase("lossfree", 0, 1'b0, free_frames, g_free);
+    run_phase("sr", 0, 1'b1, lossy_frames, g_sr);
+    if (gbn) run_phase("gbn", n_qps, 1'b1, lossy_frames, g_gbn);
     finish_e2e();
     if (check(
-            g_free > 0.0 && g_sr > 0.0 && g_gbn > 0.0, "goodput measured in all three phases"
+            g_free > 0.0 && g_sr > 0.0 && (!gbn || g_gbn > 0.0), "goodput measured in every phase"
         )) begin
       $display("MEASURE sr_goodput_ratio_%s %0.4f ratio", omr_tb_cfg_pkg::CFG_NAME, g_sr / g_free);
-      $display("MEASURE gbn_goodput_ratio_%s %0.4f ratio", omr_tb_cfg_pkg::CFG_NAME,
-               g_gbn / g_free);
+      if (gbn)
+        $display("MEASURE gbn_goodput_ratio_%s %0.4f ratio", omr_tb_cfg_pkg::CFG_NAME,
+                 g_gbn / g_free);
       void'(check(
           g_sr / g_free >= TARGET_RATIO,
           $sformatf(

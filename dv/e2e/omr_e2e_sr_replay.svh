@@ -36,16 +36,28 @@
 // scoreboard). Where the specification of selective-repeat replay is silent (which packets a
 // timeout resends beyond the oldest unacknowledged one), the test expects what a production
 // RNIC's user expects: nothing B already holds is resent.
-// Plusargs: +mode=mid|last|nak|ack|two [mid]; +qps=N [3]; +msgs=N [4] per other connection.
+// With +counts=1 the test also reads A's QP context of connection 0 (QP_CMD READ) at the end
+// and checks the per-QP counts (Requester retransmission, Selective repeat and ACK and NAK
+// processing: RETX_COUNT + 1 per rewind or one-packet replay, NAK_COUNT + 1 per NAK received)
+// against the link model's drops: RETX_COUNT equals the data frames plus the ACK frames its
+// rules dropped (each such loss is recovered by exactly one replay or rewind in these modes; a
+// dropped NAK adds none: the packet it named was already lost and is resent once, by the
+// timer), and NAK_COUNT equals B's NAK sequences to the QP less the NAK frames dropped.
+// Plusargs: +mode=mid|last|nak|ack|two [mid]; +qps=N [3]; +msgs=N [4] per other connection;
+// +counts=0|1 [0].
 class omr_e2e_sr_replay extends omr_e2e_base;
   localparam int unsigned NPKT = 8;
   localparam int unsigned LEN = 8000;
   string       mode;
   int unsigned n_qps;
   int unsigned n_msgs;
+  bit          counts;
+  // B's NAK-sequence frames to A's QP of connection 0 (set by check_frames)
+  int unsigned n_nak_frames;
 
   function new(string name, omr_env env);
     super.new(name, env);
+    counts = plusarg_int("counts", 0) != 0;
     mode   = plusarg_str("mode", "mid");
     n_qps  = plusarg_int("qps", 3);
     n_msgs = plusarg_int("msgs", 4);
@@ -130,7 +142,49 @@ class omr_e2e_sr_replay extends omr_e2e_base;
               ))
       ));
     check_frames(c0, wm);
+    if (counts) check_counts(c0, r);
     finish_e2e();
+  endtask
+
+  // RETX_COUNT and NAK_COUNT of A's QP against the link model's drops (header).
+  task check_counts(omr_e2e_conn c, int r[$]);
+    bit          [`OMR_CTX_LINE_W-1:0] l;
+    int unsigned                       n_data = 0;
+    int unsigned                       n_ack = 0;
+    int unsigned                       n_nak = 0;
+    int unsigned                       exp_retx;
+    int unsigned                       exp_nak;
+    // The rules of body(), by mode: data drops, then the NAK or ACK rule.
+    foreach (r[i]) begin
+      if ((mode == "nak" && i == 1)) n_nak += env.link.rule_dropped(r[i]);
+      else if (mode == "ack") n_ack += env.link.rule_dropped(r[i]);
+      else n_data += env.link.rule_dropped(r[i]);
+    end
+    exp_retx = n_data + n_ack;
+    exp_nak  = (n_nak_frames >= n_nak) ? n_nak_frames - n_nak : 0;
+    env.node[0].fw.qp_read_line(c.qp[0].qid, l);
+    info($sformatf({"A's QP %0d: RETX_COUNT %0d NAK_COUNT %0d; link dropped %0d data, %0d ACK, ",
+                    "%0d NAK frames; B sent %0d NAK sequences"},
+                   c.qp[0].qid, l[`OMR_CX_RETX_COUNT+:16], l[`OMR_CX_NAK_COUNT+:16], n_data,
+                   n_ack, n_nak, n_nak_frames));
+    void'(check(
+        32'(l[`OMR_CX_RETX_COUNT+:16]) == exp_retx,
+        $sformatf(
+            "A's QP: RETX_COUNT %0d, expected %0d (data frames %0d + ACK frames %0d dropped)",
+            l[`OMR_CX_RETX_COUNT+:16],
+            exp_retx,
+            n_data,
+            n_ack)
+    ));
+    void'(check(
+        32'(l[`OMR_CX_NAK_COUNT+:16]) == exp_nak,
+        $sformatf(
+            "A's QP: NAK_COUNT %0d, expected %0d (B's %0d NAK sequences less %0d dropped)",
+            l[`OMR_CX_NAK_COUNT+:16],
+            exp_nak,
+            n_nak_frames,
+            n_nak)
+    ));
   endtask
 
   // Messages of another connection: Sends and Writes in turn, a doorbell after each.
@@ -216,6 +270,7 @@ class omr_e2e_sr_replay extends omr_e2e_base;
     end
     info({"copies of the Write's packets 0..7 sent by A:", s});
     info($sformatf("B's NAK sequences to A's QP, by packet of the Write: %p", naks));
+    n_nak_frames = naks.size();
     case (mode)
       "mid": begin
         exp_nak = '{3};

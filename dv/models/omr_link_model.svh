@@ -7,7 +7,10 @@
 // transport frames of one direction that match a destination QPN, a kind (data packet, ACK,
 // NAK: an ACK frame whose syndrome is not ACK) and optionally a PSN: every match, or `count`
 // of them after the first `skip`; a gate (add_gate) holds such frames instead, until the test
-// releases them (release_gate). deliver_copy lets a test deliver one more copy of a frame
+// releases them (release_gate). A periodic drop (add_drop_one_in) takes exactly one of every
+// `every` matching frames, at a position in each block of `every` drawn from the link's
+// seeded generator when the block starts, so the rate is exact and the positions are fixed by
+// the test seed. deliver_copy lets a test deliver one more copy of a frame
 // instance d sent at a moment it chooses (a duplicate timed against other traffic). Every
 // decision is published on ev_pub.
 class omr_link_model extends omr_component;
@@ -27,6 +30,10 @@ class omr_link_model extends omr_component;
     int unsigned seen;
     int unsigned dropped;
     bit          gate;
+    // Periodic rule: every is the block length (0: not periodic), pick the position taken in
+    // the current block (0-based)
+    int unsigned every;
+    int unsigned pick;
   } drop_rule_t;
 
   omr_mac_model                   mac         [2];
@@ -78,8 +85,27 @@ class omr_link_model extends omr_component;
     r.seen    = 0;
     r.dropped = 0;
     r.gate    = 1'b0;
+    r.every   = 0;
+    r.pick    = 0;
     rules.push_back(r);
     return rules.size() - 1;
+  endfunction
+
+  // A periodic drop: of the frames from instance d to QPN qpn (-1: any) of a kind, after the
+  // first `skip`, exactly one in each block of `every` (every >= 1), at a position drawn from
+  // the link's generator when the block's first frame is seen; count drops at most (0: no
+  // limit). The frames are
+  // counted in the order the link sees them, first copies and repeats alike. Returns its index.
+  function int add_drop_one_in(int d, int qpn, drop_kind_e kind, int unsigned every,
+                               int unsigned count = 0, int unsigned skip = 0);
+    int i = add_drop(d, qpn, kind, -1, skip, count);
+    rules[i].every = (every == 0) ? 1 : every;
+    return i;
+  endfunction
+
+  // Frames rule i has seen so far (matches, taken or not).
+  function int unsigned rule_seen(int i);
+    return rules[i].seen;
   endfunction
 
   // A gate: like add_drop, but the frames taken are held until release_gate(i).
@@ -142,6 +168,11 @@ class omr_link_model extends omr_component;
       if (!k) continue;
       rules[i].seen++;
       if (rules[i].seen <= rules[i].skip) continue;
+      if (rules[i].every != 0) begin
+        int unsigned pos = (rules[i].seen - rules[i].skip - 1) % rules[i].every;
+        if (pos == 0) rules[i].pick = rng.range(0, rules[i].every - 1);
+        if (pos != rules[i].pick) continue;
+      end
       if (rules[i].count != 0 && rules[i].dropped >= rules[i].count) continue;
       rules[i].dropped++;
       take = rules[i].gate ? 2 : 1;

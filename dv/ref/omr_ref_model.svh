@@ -58,7 +58,9 @@
 // RNR: a Send or Write with immediate that finds no receive WQE posted waits (rnr_defer), and
 // every later message of its QP behind it; it completes when the receive WQE is posted (the
 // test posts it within the QP's RNR retries), or fails with OMR_ERR_RNR_RETRY when the test
-// declares that it never will be (expect_rnr_exhaust), the messages behind it flushed. A dead
+// declares that it never will be (expect_rnr_exhaust), the messages behind it flushed; on a
+// selective-repeat responder a Write without immediate behind it within the 128-PSN window is
+// placed on arrival (sr_place_early) and completes with the held message. A dead
 // link (hold_qp) holds every message of a QP until fail_held names its syndrome.
 // Interpretations where the specification is silent are in the reference model chapter of
 // the documentation.
@@ -760,7 +762,7 @@ class omr_ref_model extends omr_component;
     // gather error (Errors: the TX frame builder drops the marked packet), with
     // OMR_ERR_LOC_PROT; an earlier gather error range wins.
     lf = (m.lkey_fail_off < 0) ? -1 : ((m.len == 0) ? 0 : m.lkey_fail_off / int'(m.mtu));
-    for (int unsigned k = 0; k < m.npkts; k++) begin
+    for (int unsigned k = 0; k < m.npkts && !m.sr_early; k++) begin
       if (lf >= 0 && int'(k) == lf && (f < 0 || lf <= f)) begin
         m.fate     = omr_ref_msg::LOCAL;
         m.fail_pkt = lf;
@@ -809,7 +811,40 @@ class omr_ref_model extends omr_component;
   protected function bit rnr_defer(omr_ref_qp q, omr_ref_msg m);
     if (!q.held && q.rnr_wait.size() == 0 && !(m.consumes && q.peer.rq.size() == 0)) return 1'b0;
     q.rnr_wait.push_back(m);
+    sr_place_early(q, m);
     return 1'b1;
+  endfunction
+
+  // Selective repeat behind an RNR NAK (Responder, Selective repeat, RNR; the rows for d in
+  // 1..128): while the oldest held message of q (the one refused with an RNR NAK, whose first
+  // PSN is the responder's EPSN) waits for its receive WQE, a Write without immediate behind
+  // it whose packets all lie within the responder's 128-PSN window is placed out of order
+  // when it arrives, before the receive WQE exists; its completion still waits for the held
+  // message (requester CQEs in SQ order, the ACK covering it only once the gap closes). Sends
+  // and Writes with immediate behind it are dropped (no receive WQE surely present) and stay
+  // held. A Write that would fail its rkey or gather there is not modeled (a precondition).
+  protected function void sr_place_early(omr_ref_qp q, omr_ref_msg m);
+    bit [7:0] rs;
+    bit [7:0] qs;
+    bit [23:0] d_last;
+    if (q.held || q.rnr_wait.size() < 2 || q.peer == null || !q.peer.qp.sr_mode) return;
+    if (m.wqe.opcode != `OMR_WOP_WRITE) return;
+    d_last = 24'(m.last_psn() - q.rnr_wait[0].first_psn);
+    if (d_last == 0 || d_last > 24'd128) return;
+    if (gather_fail_pkt(m) >= 0 || m.lkey_fail_off >= 0) begin
+      test_error($sformatf("%s: %s", m.convert2string(),
+                           "a Write out of order behind an RNR-held message fails its gather"));
+      return;
+    end
+    for (int unsigned k = 0; k < m.npkts; k++) begin
+      if (!place_pkt(m, k, rs, qs)) begin
+        test_error($sformatf("%s: %s", m.convert2string(),
+                             "a Write out of order behind an RNR-held message is refused"));
+        return;
+      end
+      m.placed_pkts++;
+    end
+    m.sr_early = 1'b1;
   endfunction
 
   // Delivers the messages requester q holds, in SQ order, while their receive WQEs exist

@@ -43,6 +43,9 @@ class omr_ref_msg extends omr_transaction;
   int                     lkey_fail_off     = -1;
   bit              [ 7:0] status;
   int unsigned            placed_pkts;
+  // Placed at the responder on arrival, out of order, while an RNR-refused message before it
+  // was held (selective repeat; the model's rnr_defer): not placed again when delivered.
+  bit                     sr_early;
   // Physical ranges: the gather pieces at the requester and the placements at the responder.
   longint unsigned        src_pa       [$];
   int unsigned            src_n        [$];
