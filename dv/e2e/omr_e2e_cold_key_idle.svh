@@ -37,8 +37,8 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
   int unsigned        walk_min;
   int unsigned        walk_max;
   // Pattern tags: model message id -> connection index, message index on it
-  int unsigned        tag_conn[int];
-  int unsigned        tag_msg [int];
+  int unsigned        tag_conn[longint unsigned];
+  int unsigned        tag_msg [longint unsigned];
   int unsigned        n_frames_checked;
   int unsigned        n_frames_bad;
 
@@ -163,6 +163,7 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
     omr_fw_agent      fa = env.node[0].fw;
     int unsigned      code = $clog2(omr_tb_cfg_pkg::MAX_MTU / 256);
     longint unsigned  total;
+    int unsigned      pkts;
     longint unsigned  ka;
     longint unsigned  t0;
     int unsigned      win = 0;
@@ -195,8 +196,10 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
     for (int unsigned c = 0; c < n_hot; c++) wait_conn_idle(conns[c], 0, "warm-up Writes");
     // The hot Writes, all in DRAM, then one doorbell per connection.
     for (int unsigned c = 0; c < n_hot; c++)
-      for (int unsigned j = 0; j < per; j++)
-        post_tagged(c, j + 1, hmr, hmr.va + 64'((c * per + j) * LEN), 1'b0, m);
+      for (int unsigned j = 0; j < per; j++) begin
+        int unsigned off = (c * per + j) * LEN;
+        post_tagged(c, j + 1, hmr, hmr.va + 64'(off), 1'b0, m);
+      end
     // Cold regions, their key entries read late.
     for (int unsigned k = 0; k < n_cold; k++) begin
       int unsigned l = rand_walk ? rng.range(walk_min, walk_max) : walk_lat;
@@ -217,7 +220,8 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
       tag_msg[m.id]  = 0;
       cold_m.push_back(m);
     end
-    total = 64'(n_hot) * 64'(per) * 64'((LEN + conns[0].qp[0].mtu() - 1) / conns[0].qp[0].mtu());
+    pkts  = (LEN + conns[0].qp[0].mtu() - 1) / conns[0].qp[0].mtu();
+    total = 64'(n_hot) * 64'(per) * 64'(pkts);
     env.wd.set_note("hot doorbells, then the cold Writes");
     mon.sent = 0;
     for (int unsigned c = 0; c < n_hot; c++) ring(conns[c], 0);
@@ -258,7 +262,7 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
     end
     info($sformatf("frame checker: %0d frames checked, %0d with a wrong payload",
                    n_frames_checked, n_frames_bad));
-    void'(check(n_frames_checked >= total, $sformatf(
+    void'(check(64'(n_frames_checked) >= total, $sformatf(
                 "frame checker: %0d tagged frames checked (at least the %0d hot ones)",
                 n_frames_checked, total)));
   endtask

@@ -77,7 +77,7 @@ class omr_e2e_perf_send extends omr_e2e_base;
     end
     lo = t.size() / 10;
     hi = (t.size() * 9) / 10;
-    if (!check(t.size() >= 64'(n_qps) * 64'(n_sends) && hi > lo + 1 && t[hi] > t[lo],
+    if (!check(t.size() >= n_qps * n_sends && hi > lo + 1 && t[hi] > t[lo],
                $sformatf("phase %s: %0d responder request descriptors for %0d Sends", phase,
                          t.size(), n_qps * n_sends)))
       return;

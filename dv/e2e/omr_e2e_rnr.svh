@@ -23,9 +23,11 @@
 // is taken its next PSN is unmarked while the Write's are marked: a new gap, so B sends
 // exactly one NAK sequence, naming the Send's LAST, and A answers it with a one-packet replay
 // (Requester retransmission, Selective repeat: one replay per NAK sequence, each counted in
-// RETX_COUNT; NAK_COUNT counts every NAK). So, with n RNR NAKs: B's NAK sequences for the QP
-// are 1 (0 without SR_MODE, where the packets behind the Send are dropped with NAK_SENT
-// set), and RETX_COUNT and NAK_COUNT are n plus that number.
+// RETX_COUNT; NAK_COUNT counts every NAK). So, with n RNR NAKs and s NAK sequences of B for
+// the QP, RETX_COUNT and NAK_COUNT are n + s, and s is 1 when B's RX parser dropped no frame
+// (0 without SR_MODE, where the packets behind the Send are dropped with NAK_SENT set). The
+// MACs are not paced, so B's RX parser may drop frames by design (counted by reason); when it
+// dropped any, the packets behind the Send may not all have arrived, and s must be 0 or 1.
 // Plusargs: +qps=N [8] connections; +msgs=N [4] messages per other connection; +rnr_lim=N
 // [7, or 2 with +exhaust=1]; +post_delay=N [10000] core cycles; +len=N [1500] Send bytes.
 class omr_e2e_rnr extends omr_e2e_base;
@@ -61,6 +63,8 @@ class omr_e2e_rnr extends omr_e2e_base;
     int unsigned                       n_rnr;
     int unsigned                       n_seq;
     int unsigned                       seq_exp;
+    int unsigned                       cnt     [string];
+    int unsigned                       n_rx_drop = 0;
     info($sformatf(
          "RNR: %0d connections, Send of %0d bytes before its receive WQE, RNR_LIM %0d, %s",
          n_qps,
@@ -126,19 +130,28 @@ class omr_e2e_rnr extends omr_e2e_base;
     ));
     n_rnr = check_rnr_frames(c0, send_m, tick);
     n_seq = n_seq_naks;
+    env.node[1].fw.rx_drop_counters(cnt);
+    foreach (cnt[k])
+    if (k != "PASS_REQ" && k != "PASS_ACK" && k != "PASS_RAW" && k != "LOG_COUNT")
+      n_rx_drop += cnt[k];
     // The chapter's count of new-gap NAK sequences (header above): one when the responder
-    // is selective-repeat, the Send has a packet after its FIRST and a Write follows it.
+    // is selective-repeat, the Send has a packet after its FIRST and a Write follows it, and
+    // B's RX parser dropped nothing; with RX drops, zero or one.
     seq_exp = (c0.qp[1].sr_mode && send_m.npkts > 1 && m.npkts != 0) ? 1 : 0;
+    info($sformatf("RNR connection: %0d NAK sequences from B; B's RX parser dropped %0d frames",
+                   n_seq, n_rx_drop));
     if (!exhaust)
       void'(check(
-          n_seq == seq_exp,
+          n_seq == seq_exp || (n_rx_drop != 0 && n_seq <= 1),
           $sformatf(
-              "B sent %0d NAK sequences for the RNR connection, expected %0d (%s)",
+              "B sent %0d NAK sequences for the RNR connection, expected %0d (%s; %0d RX drops)",
               n_seq,
               seq_exp,
               c0.qp[1].sr_mode ? "the new gap when the resent Send FIRST is taken" :
-                  "Go-Back-N: none")
+                  "Go-Back-N: none",
+              n_rx_drop)
       ));
+    seq_exp = n_seq;
     env.node[0].fw.qp_read_line(c0.qp[0].qid, l);
     if (exhaust) begin
       void'(check(
