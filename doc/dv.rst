@@ -438,6 +438,30 @@ Test lines (``dv/e2e/tests.txt``)
    frames plus the ACK frames its rules dropped (each loss recovered by exactly one replay or
    rewind in these modes; a dropped NAK adds none, the packet it named being resent once by
    the timer), NAK_COUNT equals B's NAK sequences to the QP less the NAK frames dropped.
+``omr_e2e_ack_stall`` (``+test=ack_stall``)
+   ACKs while the responder's scatter is stalled (requirements, Ordering: ACKs never wait behind
+   request data). Eight connections, Writes both ways (0 to 3 from A to B, ``+msgs`` (3) each
+   of up to two MTUs; 4 to 7 from B to A, four to eight MTUs); B's memory holds the write
+   response of every burst into B's destination regions ``+stall`` (4,000) extra cycles. The
+   bounds come from the specification. The ACK path: the ACK leaves the responder's tail once
+   the packet's last scatter is taken by the DMA engine (*Responder*, Latency and throughput),
+   not after its write response, so an A-to-B Write completes at A within half the stall after
+   its last packet's last copy left A while every scatter request fits the DMA engine's ring of
+   ``AXI_WR_OUT`` write requests (*DMA engine*, Request ring: an entry is held until the write
+   responses of its bursts): enclosure-100g, 32 entries against the test's 24 or fewer A-to-B
+   packets, keeps this bound. When the packets outnumber the ring (boot-25g, 8 entries), a
+   scatter request waits for an entry and so for held write responses: the bound becomes half
+   the stall plus ``ceil((RXBUF_BYTES / 256) / AXI_WR_OUT)`` rounds of stall plus write latency
+   (B's RX buffer holds at most one frame per 256-byte block, each a scatter request ahead;
+   boot-25g: 4 rounds, 18,040 cycles). Recovery: a frame that finds B's RX buffer without a
+   free block is dropped as BUF_FULL (*RX parser*, by design) and resent by A's retransmit
+   timer (*Requester retransmission*, Retransmit timer: re-armed to now + TIMEOUT ticks on each
+   ACK or NAK that moves the queue), so every packet A sends again must leave within TIMEOUT +
+   2 ticks (the wheel's slot and the tick in progress) of the later of its previous copy and the
+   last ACK or NAK of its queue that reached A before it, plus the port time of A's other frames
+   in between. Also checked: every A-to-B Write acknowledged and completed, the held range hit;
+   printed: the ACK latencies (``MEASURE e2e_ack_stall_ack_{mean,max}``), the resends with the
+   worst gap and B's RX drop counters. Lines ``rc_ack_stall_enc``, ``rc_ack_stall_boot``.
 ``omr_e2e_read_nak_order`` (``+test=read_nak_order``, ``+mode=read|write``)
    A NAK at the tail of a queue must not overtake that queue's read responses (*Responder*,
    Read requests, Table: the reason for the per-queue order of the responder's answers; a NAK

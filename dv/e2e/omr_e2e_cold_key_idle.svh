@@ -13,7 +13,8 @@
 // +rand_walk=1 each cold key's latency is drawn from +walk_min [200] to +walk_max [3,000]).
 //   * TX idle (omr_e2e_tx_idle_mon, the first target's definition: mac_clk cycles with tready
 //     high, work pending and tvalid low over those with tready high and work pending) over the
-//     walk window, from the first cold doorbell for the longest walk latency:
+//     walk window: from the AXI4 read address handshake of the first cold key entry read (the
+//     walk's memory read, seen on A's memory model) for the longest walk latency:
 //     MEASURE cold_walk_tx_idle_pct_<config>; under 3% is checked at enclosure-100g (the
 //     architecture's figure is stated there), printed only at boot-25g; the hot work must
 //     still be pending at the window's end (checked);
@@ -41,6 +42,9 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
   int unsigned        tag_msg [longint unsigned];
   int unsigned        n_frames_checked;
   int unsigned        n_frames_bad;
+  // Cold key entry addresses on A; the cycle of the first read of one (0: none yet)
+  longint unsigned    cold_ka[$];
+  longint unsigned    t_walk;
 
   function new(string name, omr_env env);
     super.new(name, env);
@@ -150,6 +154,24 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
     end
   endtask
 
+  // Opens the idle window at the first read of a cold key entry, for win cycles.
+  task walk_window(int unsigned win);
+    omr_channel #(omr_axi_burst) ch = env.node[0].mem.rd_pub.subscribe("cold_key_idle.rd");
+    omr_axi_burst                b;
+    bit                          hit = 1'b0;
+    while (!hit) begin
+      ch.get(b);
+      foreach (cold_ka[k])
+      if (b.addr < cold_ka[k] + `OMR_KEY_BYTES &&
+          b.addr + 64'(b.beats * b.size_bytes) > cold_ka[k])
+        hit = 1'b1;
+    end
+    t_walk     = b.accept_cycle;
+    mon.active = 1'b1;
+    env.wait_core(win);
+    mon.active = 1'b0;
+  endtask
+
   virtual task body();
     omr_cq            cq;
     omr_wqe           w;
@@ -206,6 +228,7 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
       cmr = fa.register_region(64'h0000_6600_0000_0000 + (64'(k) << 24), 64'(2 * LEN), pd,
                                8'(1 << `OMR_KR_LOCAL_READ));
       ka  = fa.key_base + 64'(cmr.index) * `OMR_KEY_BYTES;
+      cold_ka.push_back(ka);
       lr.push_back(env.node[0].mem.add_lat_range(ka, ka + `OMR_KEY_BYTES, l, 0));
       lat.push_back(l);
       if (l > win) win = l;
@@ -231,13 +254,12 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
       mon.posted += 64'(cold_m[k].npkts);
       ring(conns[n_hot+k], 0);
     end
-    t0         = cold_m[0].t_db;
-    mon.active = 1'b1;
-    env.wait_core(win);
-    mon.active     = 1'b0;
+    t0 = cold_m[0].t_db;
+    walk_window(win);
     pending_at_end = mon.pending();
-    info($sformatf("walk window: %0d core cycles from cycle %0d; %0d of %0d frames sent", win,
-                   t0, mon.sent, mon.posted));
+    info($sformatf(
+         "walk window: %0d core cycles from cycle %0d (first cold doorbell %0d); %0d of %0d frames sent",
+         win, t_walk, t0, mon.sent, mon.posted));
     drain_traffic("cold key walks");
     finish_e2e();
     void'(check(pending_at_end, "hot work still pending at the end of the walk window"));

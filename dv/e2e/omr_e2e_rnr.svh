@@ -153,6 +153,8 @@ class omr_e2e_rnr extends omr_e2e_base;
       ));
     seq_exp = n_seq;
     env.node[0].fw.qp_read_line(c0.qp[0].qid, l);
+    info($sformatf("A's QP %0d: RETX_COUNT %0d NAK_COUNT %0d RNR_CNT %0d", c0.qp[0].qid,
+                   l[`OMR_CX_RETX_COUNT+:16], l[`OMR_CX_NAK_COUNT+:16], l[`OMR_CX_RNR_CNT+:4]));
     if (exhaust) begin
       void'(check(
           n_rnr == rnr_lim + 1,
