@@ -505,7 +505,8 @@ Test lines (``dv/e2e/tests.txt``)
    Write from a region of its own whose key entry A's memory answers ``+walk_lat`` (2,000)
    cycles late (``+rand_walk=1``: each drawn from ``+walk_min`` 200 to ``+walk_max`` 3,000).
    TX idle by the first target's definition (``omr_e2e_tx_idle_mon``) over the window from
-   the first cold doorbell for the longest walk latency: ``MEASURE
+   the AXI4 read address handshake of the first cold key entry read (the walk's memory read,
+   seen on A's memory model) for the longest walk latency: ``MEASURE
    cold_walk_tx_idle_pct_<cfg>``, under 3% checked at enclosure-100g, printed at boot-25g; hot
    work must still be pending at the window's end. Frame checker: the test writes every
    source byte of a tagged Write as a pattern of its own (8-byte words ``{A5, connection,

@@ -275,6 +275,10 @@ RNR
    and the Write's are marked: a new gap, so a NAK sequence names it (and the requester
    answers with a one-packet replay, counted in RETX_COUNT and NAK_COUNT) although the
    requester's rewind at the end of its RNR wait is already resending that packet.
+   ``rc_sr_rnr_enc`` and ``rc_sr_rnr_boot`` check this from the outside: the reference model
+   places the Write on its arrival (and the scoreboard checks B's write bursts against it), B
+   sends exactly one NAK sequence for the connection when its RX parser dropped nothing, and
+   A's RETX_COUNT and NAK_COUNT equal the RNR NAKs plus B's NAK sequences.
 
 Opcode sequence on selective-repeat queues
    The *Transport format* chapter checks each packet taken in order, and under selective
@@ -654,6 +658,14 @@ Table
    queue, each at most one Read's responses) and the round-robin turns of other queues' jobs;
    other queues' refusals are not held behind it (their NAKs go at once or in their own
    queue's order).
+
+   The same ordering rule covers the NAKs of the responder's tail (a Read refused at
+   acceptance by its Access check, a Write refused by its rkey) while an earlier Read of the
+   queue is still being answered; those NAKs leave on the ACK class and are not ordered after
+   the queue's read responses. ``rc_read_nak_order_read_*`` and ``rc_read_nak_order_write_*``
+   drive both cases behind a Read whose data reads are held, and check at the requester that
+   the NAK arrives after every response of the earlier Read; they fail on this tree (the NAK
+   arrives first and the requester completes the earlier Read in error).
 
 Window
    The depth of a queue is its RD_RESP_DEPTH, 0 meaning 16, capped at ``RDREQ_ENTRIES``. A

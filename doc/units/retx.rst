@@ -348,6 +348,12 @@ Run and not run
    (``MEASURE a_retx_packets`` of the top-level bench, any traffic test), not the
    selective-repeat goodput target (4 KB Writes, one drop per 1,000 packets, at least 90% of
    the loss-free rate), and not the Go-Back-N tests' behaviour on this revision.
+   Since then the one-packet replays are checked by ``rc_sr_replay_*`` (which packets are sent
+   again per mode) and ``rc_sr_counts_*`` (RETX_COUNT and NAK_COUNT against the link model's
+   drops), and the goodput target by ``rc_sr_goodput_enc``: one drop in a block of 1,000 of A's
+   data frames, one frame sent again, goodput ratio 1.0000 against the loss-free run (measured
+   by running the line's command directly: ``make test TESTS='rc_sr_goodput_enc'`` needs about
+   7.5 minutes on this machine).
 
 Retransmit timer
 ----------------

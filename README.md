@@ -194,12 +194,12 @@ Each figure names the make target that measured it; targets are the requirements
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 54 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 5.544 (missed) | `make test TESTS='rc_perf_rate_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
+| selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 1.0000 (30.476 against 30.477 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (run by its command line directly, without the runner's 600 s limit: 454 s) |
 | boot-25g synthesis: standard cells, flops, macros (revision e7f20fd) | — | 1,009,582 cells, 180,061 flops, 204 macros | `make synth-boot` |
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision e7f20fd) | no negative slack | core_clk +413.8 ps, mac_clk +1,914.8 ps, crossings +2,081.4 ps (ab7d013, before the register stage into the timer wheel: core_clk -76.7 ps) | `make synth-boot` (its timing step) |
 
-Not measured: selective-repeat goodput (`rc_sr_goodput_enc` exists; its run did not end within
-the runner's 600 s per-test limit, so no figure is claimed),
-enclosure-100g timing (below). The boot-25g figures are of revision e7f20fd, the first landing's
+Not measured: the responder's 64-byte Send rate (`rc_perf_send_enc` stalls before a figure,
+below), enclosure-100g timing (below). The boot-25g figures are of revision e7f20fd, the first landing's
 merged RTL with the register stage between requester retransmission's record walk and the
 timer wheel; nothing merged after it is synthesized (a `make synth-boot` of the revision
 before this tree's selective-repeat, Read-placement, debug-window and egress changes was killed
@@ -213,18 +213,31 @@ Failing tests stay in the suite; each is listed in `dv/known_failing.txt` with i
 reason and reported there as KNOWN-FAIL (not counted as a failure) until it passes.
 
 Failing tests
-- `rc_sr_rnr_*`: the test's expectation contradicts the Responder chapter (Selective repeat):
-  on a selective-repeat queue the Write posted behind the RNR-NAKed Send is placed out of order
-  when it arrives, where the test's model holds it as refused (scoreboard: B write burst to an
-  area that must not change), and the resent Send FIRST, taken with its LAST not marked, gets
-  the new-gap NAK sequence and A's one-packet replay, so RETX_COUNT and NAK_COUNT are 4 where
-  the test expects the 3 RNR NAKs. The responder follows the chapter; the test is not changed.
 - `rc_sr_send_enc`: a gap closes with nothing marked beyond it while the packets A sent after
   it were not marked at B (a Send whose MSN is not RMSN is dropped on arrival), so no NAK names
   them and A's selective-repeat timeout resends one packet per retransmit timeout; the traffic
   test's CQE watchdog fires with 6 CQEs outstanding. Not fixed.
-- `rc_sr_goodput_enc`: not decided; its three phases outrun the test runner's 600 s per-test
-  time-out (814 us of simulated time in 600 s on a loaded machine; it also timed out in .ci/run), so no figure is measured.
+- `rc_sr_goodput_enc`: decided now (one drop in the block of 1,000 frames, the periodic drop
+  of the link model; ratio 1.0000, target met), but not within the three-minute aim: the run
+  took 454 s (434 s of CPU) on this machine with other builds running, 487 us of simulated time
+  at about 1.1 us per second, most of it the 1,000-frame block at 100 Gb/s (about 335 us); on
+  a loaded CI machine it may still exceed the runner's 600 s per-test limit, so it stays
+  listed.
+- `rc_read_nak_order_*` (both configurations, a Read refused at acceptance or a refused Write
+  behind a Read whose responses are still being generated): the tail's NAK access leaves on
+  the ACK class and reaches A before every read response of the queue's earlier Read, so A
+  completes that Read with a remote access error where the Responder chapter's ordering rule
+  (Read requests, Table: per-queue order of the responder's answers) has it complete with its
+  data. Found by reasoning, now driven by these tests; the RTL is not fixed.
+- `rc_sr_send_all_*`: selective repeat for Sends of any message in the window (placement at
+  RQ_CI + (MSN - RMSN) x stride) is not built on this tree: A sends again a Send that B had
+  received (dropped unmarked behind a gap), which the test reports and stops at.
+- `rc_perf_send_enc`, `rc_perf_send_rq_enc`: 64-byte Sends over 256 QPs overflow B's request
+  dispatch (487 frames dropped as CLASS_FULL: the responder takes Sends more slowly than A sends
+  them), then the traffic stalls with 1,952 CQEs outstanding: a Send delivered to B and not
+  placed is never resent by A in 50,000 cycles, and one requester stops at SQ_CI 6 of 8 with
+  nothing unacknowledged (not traced; the arm-event queue overflow listed below is suspected).
+  No rate is measured; the second line also runs out of the runner's 600 s.
 - `rc_read_gbn_boot`: the bench deadlock it showed (the traffic sender rang the doorbell after
   a batch that a blocking post could never finish) is fixed; now a Read of A QP 9 completes
   with a remote invalid-request error where the model expects success (B's NAK invalid not
@@ -245,9 +258,6 @@ Failing tests
   (local length error, as the traffic makes it) and none of its receive CQEs is written, the
   error CQE nor the flush CQEs (the same with the debug reads off): B's RQ flush of that queue
   (responder or the error controller's flush request), not traced to a signal.
-- `rc_ack_stall_boot`: B's 8 KB RX buffer fills while its scatter is held, frames from A are
-  dropped as BUF_FULL and recovered by the retransmit timer, so two Writes complete up to about
-  7,600 cycles after their last packet, beyond the test's bound.
 - `rc_perf_rate_enc`: 5.544 core_clk cycles per 64-byte frame against at most 5. Requester
   retransmission retires ACKs one at a time (about seven cycles each) while they arrive about
   every five, so A's RX parser drops ACK frames (CLASS_FULL); the timer recovers them.
@@ -281,8 +291,9 @@ Targets missed or not measured
 - boot-25g is far past the 40,000-cell rule (1,009,582 cells at e7f20fd; eleven of its thirteen
   units are each over 40,000), so `make pnr` must run unit by unit after the units shrink (the
   *Synthesis* chapter lists the largest arrays per unit). No layout has been run.
-- Selective-repeat goodput is not measured: `rc_sr_goodput_enc` did not end within the
-  runner's 600 s per-test limit (also in .ci/run on an otherwise idle machine).
+- Selective-repeat goodput is measured (ratio 1.0000 against at least 0.90) by a run of 454 s,
+  over the three-minute aim for that test; the architecture's 64-byte Send rate at the
+  responder is not measured (`rc_perf_send_enc` stalls).
 - `make ci` takes about 35 minutes on this machine (above), over the ten-minute aim; the
   longest tests are `rc_ctx_1024_enc` (438 s), `rc_err_ctx_wb_enc` (449 s) and two that the
   runner stops at 600 s.
@@ -303,9 +314,10 @@ Weaknesses found by reasoning or probes
   the table); the Read requester's window record is 468 bits (256 Kbit more at enclosure-100g);
   the read-request table's refusal NAKs leave after the queue's earlier read responses, but the
   NAKs the responder's tail sends on the ACK class (a Read refused at acceptance, a Write, Send
-  or Read refused while an earlier Read of its queue is still being answered) can still
-  overtake those responses, so the requester may complete the earlier Read in error without
-  its data (no test drives it); a refusal of a queue that already has a deferred refusal sends
+  or Read refused while an earlier Read of its queue is still being answered) overtake those
+  responses, so the requester completes the earlier Read in error without its data (shown for
+  a Read refused at acceptance and a refused Write by `rc_read_nak_order_*`, failing); a
+  refusal of a queue that already has a deferred refusal sends
   its error report but no NAK.
 - RNR: during an RNR wait the segmenter keeps sending the packets after the NAKed one, up to
   the window, and they are resent; a fill error on the RNR wait expiry's context read leaves
