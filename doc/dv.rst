@@ -500,11 +500,16 @@ Test lines (``dv/e2e/tests.txt``)
    (*Architecture*, Targets and their measurement: a key walk of one QP at 2,000-cycle memory
    while 64 other QPs send 4 KB Writes with key hits, those QPs' TX idle under 3%; Ordering:
    key results leave per QP). ``+hot`` (64) connections send ``+per`` (4) 4 KB Writes each
-   from one source region whose key a warm-up Write per connection has cached, MACs paced;
+   from one source region whose key a warm-up Write per connection has cached, MACs paced,
+   A's scheduler burst ``+burst`` (2) packets so that the cold connections are dispatched within
+   a round of the hot ones (with the default 16 a hot SQ goes in one dispatch and the cold ones
+   come after all hot work);
    once a tenth of the hot frames has left A, ``+cold`` (1) connections each post a 4 KB
    Write from a region of its own whose key entry A's memory answers ``+walk_lat`` (2,000)
    cycles late (``+rand_walk=1``: each drawn from ``+walk_min`` 200 to ``+walk_max`` 3,000).
-   TX idle by the first target's definition (``omr_e2e_tx_idle_mon``) over the window from
+   TX idle by the first target's definition (``omr_e2e_tx_idle_mon``; the work pending is the
+   hot connections' packets, a cold Write sent inside the window counting as one of them, so
+   pending may end up to ``+cold`` - 1 frames early) over the window from
    the AXI4 read address handshake of the first cold key entry read (the walk's memory read,
    seen on A's memory model) for the longest walk latency: ``MEASURE
    cold_walk_tx_idle_pct_<cfg>``, under 3% checked at enclosure-100g, printed at boot-25g; hot

@@ -7,12 +7,18 @@
 // frame handle).
 // +hot [64] connections send +per [4] Writes of 4 KB each (MTU 4096, the configuration's
 // largest at boot-25g), all from one source region whose key is cached by a warm-up Write per
-// connection; both MACs paced at the port rate. Once a tenth of the hot frames has left A,
+// connection; both MACs paced at the port rate. A's scheduler burst is +burst [2] packets
+// (firmware's scheduler queue setting), so that the cold connections are dispatched within a
+// round of the hot ones and their walks fall while hot work is pending (with the default
+// burst of 16 a hot connection's whole SQ goes in one dispatch and the cold ones come last). Once a tenth of the hot frames has left A,
 // +cold [1] more connections each post one 4 KB Write from a region of its own, never used
 // before, whose key entry A's memory model answers +walk_lat [2,000] cycles late (with
 // +rand_walk=1 each cold key's latency is drawn from +walk_min [200] to +walk_max [3,000]).
 //   * TX idle (omr_e2e_tx_idle_mon, the first target's definition: mac_clk cycles with tready
-//     high, work pending and tvalid low over those with tready high and work pending) over the
+//     high, work pending and tvalid low over those with tready high and work pending; the work
+//     is the hot connections' packets only, the architecture's "those QPs'"; a cold Write sent
+//     inside the window, after a shorter walk, counts as a hot frame sent, so pending can end up
+//     to +cold - 1 frames early, which favours the figure) over the
 //     walk window: from the AXI4 read address handshake of the first cold key entry read (the
 //     walk's memory read, seen on A's memory model) for the longest walk latency:
 //     MEASURE cold_walk_tx_idle_pct_<config>; under 3% is checked at enclosure-100g (the
@@ -67,6 +73,7 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
       env.node[i].mac.tx_pace_gbps = omr_tb_cfg_pkg::LINK_GBPS;
       env.node[i].mac.rx_pace_gbps = omr_tb_cfg_pkg::LINK_GBPS;
     end
+    env.node[0].fw.sched_burst = plusarg_int("burst", 2);
   endfunction
 
   // The pattern byte at message offset `off` of message j on connection c.
@@ -250,10 +257,7 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
     for (int unsigned c = 0; c < n_hot; c++) ring(conns[c], 0);
     mon.posted = total;
     while (mon.sent < total / 10) env.wait_core(1);
-    foreach (cold_m[k]) begin
-      mon.posted += 64'(cold_m[k].npkts);
-      ring(conns[n_hot+k], 0);
-    end
+    foreach (cold_m[k]) ring(conns[n_hot+k], 0);
     t0 = cold_m[0].t_db;
     walk_window(win);
     pending_at_end = mon.pending();
