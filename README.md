@@ -194,6 +194,7 @@ Each figure names the make target that measured it; targets are the requirements
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 54 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 5.544 (missed) | `make test TESTS='rc_perf_rate_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
+| a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 70.376% (missed) | `make test TESTS='rc_cold_key_idle_enc'` |
 | selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 1.0000 (30.476 against 30.477 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (run by its command line directly, without the runner's 600 s limit: 454 s) |
 | boot-25g synthesis: standard cells, flops, macros (revision e7f20fd) | — | 1,009,582 cells, 180,061 flops, 204 macros | `make synth-boot` |
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision e7f20fd) | no negative slack | core_clk +413.8 ps, mac_clk +1,914.8 ps, crossings +2,081.4 ps (ab7d013, before the register stage into the timer wheel: core_clk -76.7 ps) | `make synth-boot` (its timing step) |
@@ -271,6 +272,10 @@ Failing tests
   client, because the TX frame builder pairs payload with headers by stream position, so a cold
   key's walk delays the later gathers of every QP on that client (about 2,200 cycles at the top
   level). Per-QP release needs a sequence tag through the DMA gather and the TX frame builder.
+  With 4 KB Writes on 64 hot QPs, MACs paced, the hot QPs' TX idles 70.4% of the cycles with
+  work pending during one 2,000-cycle walk (`rc_cold_key_idle_enc`; the architecture's figure
+  is under 3%), 81.0% with four walks of 200 to 3,000 cycles (`rc_cold_key_frames_enc`); the
+  payload-against-header frame checker of those tests finds no mismatch (321 and 132 frames).
 - `async_fifo_*_sweep_wr_rd`, `async_fifo_*_sweep_rd_wr`: when both resets overlap while the
   writer is inside a frame and the writer resumes that frame, the rest of it is delivered as a
   new frame: a joint reset cannot be told from the power-up reset. At the top level this is the
