@@ -44,6 +44,10 @@ RETRY_LIM              24      4      retransmit timeouts allowed before the ret
                                       error (7: infinite; 8 to 15 count as limits)
 RNR_LIM                28      4      RNR retry limit (15: infinite)
 RQPN                   32      24     remote QPN
+RD_REQ_DEPTH           56      4      Reads of this queue the requester keeps unanswered at
+                                      once (1 to 15; 0: 16): firmware sets it to the peer
+                                      QP's RD_RESP_DEPTH; see *WQE parser and segmenter*,
+                                      Outstanding Reads
 RD_RESP_DEPTH          60      4      Reads of this queue the responder keeps in its
                                       read-request table for replay (1 to 15; 0: 16, capped
                                       at the table's size); see *Responder*, Read requests
@@ -71,6 +75,8 @@ NPSN                   448     24     next PSN to send
 AR_CNT                 472     8      packets since the last ack request
 SQ_CI                  480     16     SQ block index of the WQE in progress (next to start)
 SGE_IDX                496     4      SGE in progress
+RD_ISS                 504     4      Reads sent as first copies, modulo 16 (firmware
+                                      initialises it to 0, with RD_RET)
 HWM_VALID              510     1      HWM holds a value
 SQ_FLUSHED             511     1      the SQ was flushed after an error (no second set of flush
                                       CQEs)
@@ -100,6 +106,8 @@ RD_NAK_PSN             771     24     the expected read-response PSN an implied 
                                       already issued for (*Requester retransmission*, Read
                                       responses)
 RD_NAK_V               795     1      RD_NAK_PSN is valid (firmware initialises it to 0)
+RD_RET                 796     4      Read records retired by their last response, modulo 16
+                                      (firmware initialises it to 0)
 SR_BITMAP              800     128    selective repeat: bit i set when EPSN+1+i was received
 EPSN                   928     24     expected PSN
 NAK_SENT               952     1      a NAK sequence was sent for the current gap

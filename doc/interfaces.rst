@@ -432,12 +432,16 @@ Scheduler (``omr_sched``)
      recorded and nothing is dispatched.
 
 Descriptor cache (``omr_desc``)
-   * ``dreq`` from the segmenter: ``qid, idx[16], pi[16], base[48], log[5], tag[8]``: the SQ block
-     at ring index ``idx``; ``pi``, ``base`` and ``log`` (ring size 2^log blocks) serve the
-     refill. A request for ``idx`` frees the queue's blocks before ``idx`` in its cell; an
-     ``idx`` outside the cell's window (a replay) restarts the window there.
-   * ``drsp`` to the segmenter (no ready): ``tag, data[512], err`` (err: the refill returned an
-     AXI error). Responses for one queue keep request order; different queues may overtake.
+   * ``dreq`` from the segmenter: ``qid, idx[16], pi[16], base[48], log[5], tag[8], hint``: the
+     SQ block at ring index ``idx``; ``pi``, ``base`` and ``log`` (ring size 2^log blocks) serve
+     the refill. A request for ``idx`` frees the queue's blocks before ``idx`` in its cell; an
+     ``idx`` outside the cell's window (a replay) restarts the window there. With ``hint`` set
+     (sent at dispatch, before the context is known) ``idx``, ``base`` and ``log`` are not used:
+     the block asked for is the cell's next-WQE block (*Descriptor cache*, Hint requests).
+   * ``drsp`` to the segmenter (no ready): ``tag, data[512], err, hmiss, idx[16]`` (err: the
+     refill returned an AXI error; ``hmiss``: a hint that found no block, ``data`` not valid;
+     ``idx``: the ring index of a hint's block). Responses for one queue keep request order;
+     different queues may overtake.
    * ``rreq`` / ``rrsp`` from/to the responder: the same for RQ blocks.
    * ``sgf`` from requester retransmission: ``qid, idx[16], n[3], base[48], log[5]``: read
      ``n`` (1 to 4) SQ blocks from ring index ``idx`` from DRAM (a Read WQE's continuation
@@ -448,7 +452,8 @@ Descriptor cache (``omr_desc``)
 
 Segmenter (``omr_seg``)
    * ``dsp`` in, ``rpt`` out (scheduler); context client ``ctx``; ``dreq``/``drsp`` (descriptor
-     cache), requested after the context returns (the refill needs the ring base).
+     cache): a hint request beside the context READ at dispatch, then requests by index after
+     the context returns (the refill needs the ring base).
    * ``gat`` to the key unit: ``qid, pd[16], key[32], va[64], len[13], first, last``: one
      SGE piece of one packet's payload (``first``/``last`` of the packet); a packet without
      payload is one piece with ``len = 0``, ``first`` and ``last``.

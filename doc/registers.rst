@@ -41,7 +41,10 @@ base                size                   content
 ==================  =====================  ==========================================================
 
 A doorbell write completes when the doorbell was taken (the scheduler's 64-deep FIFO back-pressures
-through the write response, so no doorbell is lost). An RQ doorbell writes ``RQ_PI`` in the QP
+through the write response, so no doorbell is lost). An SQ doorbell is taken by the scheduler's
+FIFO two cycles after the last of its AW and W beats was taken (the access
+starts from the beat beside its buffer, the decoder takes one cycle): the architecture's budget
+for the doorbell write to the doorbell FIFO is 2. An RQ doorbell writes ``RQ_PI`` in the QP
 context through the context cache and completes when that write is done.
 
 WQE push: firmware writes the 16 words of a block and then the index word; the block goes to

@@ -46,7 +46,11 @@ two-port RAM of ``CELLS`` entries, holds valid, owner, generation and three bloc
    one after the newest installed block: blocks ``[start, end)`` are cached (when ``start`` is
    not after ``end``);
 ``fend``
-   one after the newest block requested from DRAM: blocks ``[end, fend)`` are in flight.
+   one after the newest block requested from DRAM: blocks ``[end, fend)`` are in flight;
+``nidx``
+   the next-WQE index: one after the block of the newest request (the segmenter asks for a
+   WQE's blocks in order, so this is the next WQE's control block), or the index of the newest
+   pushed block (firmware pushes a WQE's control block). Hint requests (below) ask for it.
 
 Block ``i`` lives in slot ``i mod SLOTS`` of its cell. The refill sizing keeps
 ``fend - start <= SLOTS``, so no two live blocks share a slot: a cell is a ring window on its
@@ -101,6 +105,19 @@ blocks from ``fend`` (``pi - fend`` taken as zero when not in 1 .. 2^15 - 1; a m
 fetches one block even past the producer index), and ``fend += n``. A request is taken only while
 the array has two free pending entries and two free refill-command entries, so the decision never
 stalls.
+
+Hint requests
+   A request with ``hint`` set (SQ array only; the segmenter sends one at dispatch, before the
+   context has brought the consumer index and the ring) names the queue and its producer index
+   only. In P1 its index is the record's ``nidx``. When that block is a **hit** (the same rule
+   as above) it is answered like a request, with the index (``m_drsp_idx``), and the record
+   is written as for a request (``start``, ``lag``, ``nidx``) but no refill is issued (the
+   hint carries no ring base). Otherwise it is answered at once as a **miss**
+   (``m_drsp_hmiss``, no block) and changes nothing: no pending entry, no refill, no claim,
+   no record write (asserted in ``omr_desc_array_chk``). The segmenter uses the block only if
+   its index is the context's SQ_CI and otherwise asks again by index, so a wrong ``nidx``
+   (after a flush walk, a replay or a rewind) costs that request and, when the hint moved
+   ``start`` past the wanted block, a refill from DRAM, never a wrong block.
 
 Pending requests are kept in age order with a compare on every entry (``omr_desc_pend``). A
 landing block answers the oldest pending entry of its queue, index and generation (and passes
@@ -210,20 +227,11 @@ time).
 Not built and limits
 --------------------
 
-* A service's first block request waits for the segmenter's context READ, which brings the SQ
-  consumer index and the ring; the doorbell-to-first-TX-beat budget of the architecture
-  decisions assumes the two reads in parallel, and it is missed (*WQE parser and segmenter*
-  chapter). The chosen way to run them in parallel, not built: each SQ cell record also keeps
-  its queue's ring base and size (from every request, which carries them) and the index of the
-  queue's next WQE (set by a push, which is installed at that index, and by the segmenter's
-  service end, which knows the new consumer index); a first-block request taken at dispatch
-  carries only the queue and its producer index and is answered with the block at the
-  remembered index and that index. The segmenter compares the index with the context's SQ
-  consumer index when the READ returns and on a mismatch (a rewind, a replay, a record lost to
-  another queue) drops the answer and asks again as today, so the early answer is a hint that
-  costs no correctness. Per cell it adds about 70 bits (18 Kbit at 256 cells), against about
-  1.1 Mbit for the alternative of the scheduler's dispatch carrying the index and the ring from
-  its per-queue table (16,448 queues).
+* The hint (Hint requests) is the design this chapter chose for overlapping the segmenter's
+  context READ and its first block request, in a simpler form than first described: the
+  record keeps the next-WQE index only (16 bits per cell), not the ring base and size, so a
+  hint never refills; a hint miss costs the segmenter one request by index after its context
+  READ, as before.
 
 * Refills are triggered by requests only: a cell whose requester stops asking is not topped up.
 * With 16 pending requests per array, a requester with more misses outstanding stalls the

@@ -178,7 +178,9 @@ walk does not retire, ``H``:
    index, block count and length and the queue's SQ ring base and size, which admission keeps
    from the context response with the PD) and UNA_PSN = ``p + 1``. When ``p`` is
    the Read's last PSN the record is retired in the same cycle (its CQE request, opcode READ,
-   goes to the CQE queue with the job) and the walk continues with ``A = p``. The placement
+   goes to the CQE queue with the job), RD_RET (bits 796..799 of the group, written with it)
+   counts one more retired Read for the segmenter's outstanding-Read limit (*WQE parser and
+   segmenter*, Outstanding Reads), and the walk continues with ``A = p``. The placement
    frees the frame.
 2. ``H`` is a Read and ``p`` is after ``e`` (in ``H`` or a later Read: a response was lost,
    as responses leave the responder in request order): implied NAK. The segmenter is rewound

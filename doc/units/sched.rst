@@ -101,7 +101,9 @@ in flight; firmware should set a quantum of at least a burst of MTU-sized packet
 
 Dispatch: the class queue answers two cycles after the dequeue (again in phase 1), the producer
 index and burst are read in that cycle, and the dispatch enters a 4-entry FIFO the cycle after
-(room and the credit are checked before the dequeue). One dispatch every two cycles at most.
+(room and the credit are checked before the dequeue). An empty FIFO is passed by: the dispatch
+is offered to the segmenter in the cycle it would be pushed and pushed only if not taken, so
+the FIFO order is kept. One dispatch every two cycles at most.
 Freeze (``CTRL[0]``) stops dequeues; a write of ``CTRL[1]`` allows exactly one while frozen.
 
 Idle-class bypass: a table decision that would enqueue a queue (doorbell of an idle queue,
@@ -115,10 +117,11 @@ dispatch (credit, charge at its report); only the turn order of DRR is not consu
 class has nothing waiting. A class with queues waiting never bypasses, so the round-robin within
 it is kept.
 
-Latency: with the bypass, a doorbell of an idle queue is at the dispatch FIFO's output three
-cycles after the table took it from the doorbell FIFO (decision, producer-index read, FIFO
-output), four when it waited one cycle for a phase-0 cycle; the doorbell FIFO passes a word to
-its output in one cycle when it is empty. Without the bypass (its class has queues waiting) the
+Latency: with the bypass, a doorbell of an idle queue is offered on ``m_dsp`` two cycles after
+the table took it from the doorbell FIFO (decision, producer-index read with the FIFO passed
+by), three when it waited one cycle for a phase-0 cycle; the doorbell FIFO passes a word to its
+output in one cycle when it is empty, so the dispatch is taken three or four cycles after the
+doorbell entered the doorbell FIFO (budget 4). Without the bypass (its class has queues waiting) the
 queue is enqueued two cycles after the table took it and dispatched about seven cycles after
 that when its class has the turn. Measured in ``e2e_write1_enc`` with the latency probe of
 ``dv/probes``: the segmenter took the dispatch 4 cycles after the doorbell entered the doorbell FIFO

@@ -66,9 +66,11 @@ Structure
    The context READ response (the tag carries the slot; write responses, tag bit 7, are
    ignored). Stage 1 extracts the service fields (state, ring, indices, PSN, MSN, offset,
    markers) and the per-message constants; the slot uses them the next cycle, so its first
-   block request does not wait for the token arithmetic. Stages 2..4 refill the token bucket
-   (subtract, 16 x 16 multiply, add and clamp: one operation per stage) and compute the window
-   room.
+   block request does not wait for the token arithmetic. Beside stage 1 the subtracts of the
+   token refill and of the window room run on the response fields (elapsed ticks, PSNs in
+   flight, Reads outstanding); stages 2 and 3 multiply, then add and clamp (one operation per
+   stage), so the late fields (tokens, window room, Read room) follow the early ones by two
+   cycles.
 
 ``omr_seg_wqe``
    The block responses (tag: block number, slot, flush flag). Bytes 0..31 of a control block go
@@ -101,7 +103,11 @@ Structure
 Service flow
 ------------
 
-1. Dispatch (queue, producer index, burst; burst 0 counts as 1): the slot issues a context READ.
+1. Dispatch (queue, producer index, burst; burst 0 counts as 1): the slot issues a context READ
+   and, beside it, a hint block request (Hint at dispatch, below). When no slot asks for the
+   context or descriptor port in the dispatch cycle (and no rewind uses the context port), the
+   control block loads both request registers in that cycle, so both are presented the cycle
+   after the dispatch; otherwise the READ goes through the slot arbiter and no hint is sent.
 2. Context response: a fill error ends the service with reason ERROR and no write-back. A queue
    in state ERROR or FLUSHED, or with the flushed marker, is flushed (below). A queue whose
    state is not READY, or that is not enabled, reports ERROR with no write-back (the scheduler
@@ -212,6 +218,57 @@ retransmission kicks the queue on every progress (an ACK, or a read response, th
 records) and the next service reads the newer CPL_IDX; a kick during the service is kept by
 the scheduler. Since a Read's record is retired only by its last response, a fenced WQE after
 a Read is sent only after that response (test ``rd_req_*``).
+
+Hint at dispatch
+----------------
+
+The context READ brings the SQ consumer index and the ring, so a block request by index can
+only follow it. To overlap the two reads, the dispatch sends a *hint* request beside the READ:
+queue and producer index only; the descriptor cache answers with the block at the cell's
+next-WQE index and that index, or with a miss (*Descriptor cache*, Hint requests). The slot
+keeps the answer and, when the context arrives, uses the hinted block as the WQE's control block
+only if its index equals SQ_CI, it came without error, and, for a one-block WQE, the WQE check
+passed; a WQE of more blocks then requests its continuation blocks from SQ_CI + 1. Otherwise
+(a miss, another index after a rewind or a replay, an error or a malformed WQE) the block is
+requested by index as before, and the WQE store takes it over the hinted one. The slot sends no
+other block request and is not freed (report, end of a replay) before the hint is answered and,
+for a hinted block, its parse (and for a one-block WQE its check) has arrived, so responses and
+the WQE store's results are never mistaken for another block's. A hint is sent only with a
+dispatch, never for a replay slot.
+
+Outstanding Reads
+-----------------
+
+The requester keeps at most RD_REQ_DEPTH Reads of a queue unanswered (static context bits
+56..59, 1 to 15, 0 meaning 16; firmware sets it to the peer responder's RD_RESP_DEPTH, *DRAM
+structures*), so the responder's read-request table never refuses a Read for its depth. The
+count lives in the context as two 4-bit counters, one per writer group: RD_ISS (bits 504..507,
+requester TX group, in the byte of SQ_FLUSHED and HWM_VALID, which an idle rewind's masked
+write leaves alone) counts the Reads the segmenter sent as first copies (with their window
+record), modulo 16, and is written by the write-back; RD_RET (bits 796..799, requester RX group)
+counts the Read records that requester retransmission retired by their last response, modulo
+16, written with the retirement. The intake computes ``d = (RD_ISS - RD_RET) mod 16`` Reads
+outstanding and the Read room ``RD_REQ_DEPTH - d`` (floored at zero) beside the window room. A
+count of 0 is 0 or 16 Reads: it is taken as 16 only when a WQE is uncompleted (CPL_IDX is not
+SQ_CI) and 16 or more PSNs are in flight (to NPSN or to the high-water PSN), since each
+outstanding Read holds a PSN at or after UNA_PSN; that only makes a Read wait longer. The slot
+keeps the count and the room, and each Read the engine sends as a first copy adds one to the
+count and takes one from the room.
+
+A Read WQE not yet started (MSG_OFF 0) and not sent before (its PSN at or past the high-water
+PSN) that finds no Read room gets no window room at the load, exactly like a fenced WQE: the
+engine stops at its first packet boundary with reason WINDOW, nothing is sent and the
+scheduler parks the queue. Requester retransmission kicks the queue when the Read's last
+response retires its record (progress), and the next service reads the newer RD_RET. A Read
+resent after a rewind (below the high-water PSN) was counted when first sent and is neither
+held nor counted again; a replay slot's packet is a retransmission. Records dropped without
+retirement (fatal NAK, drain, a queue not READY) leave the count high; that matters only to a
+queue in ERROR, whose context firmware rewrites before it enables the queue again.
+
+Test: ``rc_read_gbn_boot`` (Reads and Writes on 8 queues with responder depth 2, duplicated
+and reordered frames: without the limit a fourth Read reached the responder while its depth
+was used and was refused with NAK invalid; it is checked against the reference model). No test
+sets a requester depth below the responder's to show a Read held at the limit on its own.
 
 Checks before every packet
 --------------------------
@@ -424,30 +481,18 @@ Not built and limits
   for the earlier Reads (below, Fence), and a Read counts as completed when requester
   retransmission has retired its record (its last response handed to placement), before its
   write completions.
-* The requester's outstanding-Read limit (static context bits 56..59, RD_REQ_DEPTH, 1 to 15,
-  0 meaning 16) is not built: a Read is sent whatever the number of Reads outstanding, so the
-  responder's read table, not the requester, bounds them. The chosen design, not built: the
-  count lives in the context as two 4-bit counters, one per writer group, so that no group
-  gets a second writer: RD_ISS (bits 504..507, requester TX group, in the byte of
-  SQ_FLUSHED and HWM_VALID, which a rewind's masked write leaves alone), the Read requests
-  sent as first copies (a window record sent), modulo 16, written by the segmenter's
-  write-back; RD_RET (bits 796..799, requester RX group), the Read records retired by
-  requester retransmission, modulo 16, written with the retirement. The context READ of a
-  service gives ``d = (RD_ISS - RD_RET) mod 16`` Reads outstanding; the slot keeps it and
-  adds the Reads the service sends. A Read WQE not yet started (its first packet at or past
-  HWM) with the count at the limit gets no window room at the load, exactly like a fenced
-  WQE, so the engine stops with reason WINDOW; requester retransmission kicks the queue when
-  the Read retires (progress), and the next service reads the newer RD_RET. A Read resent
-  after a rewind (below HWM) is already counted and is neither checked nor counted again;
-  records dropped without retirement (fatal NAK, drain, a queue not READY) leave the count
-  high, which matters only to a queue in ERROR, whose context firmware rewrites before it
-  enables the queue again. With the limit 16, ``d = 0`` is 0 or 16 Reads: it is taken as 0
-  when CPL_IDX equals SQ_CI at the context read (nothing uncompleted) and as 16 otherwise, so
-  the Read then waits for every earlier WQE, as a fence would. The segmenter's part touches
-  the intake (three fields), the slot (the count), the load (the check beside the fence)
-  and the write-back; requester retransmission's part is the retirement's increment of
-  RD_RET. No test checks the limit (a test with a requester depth below the responder's and
-  more Reads posted than the depth, checked against the reference model, is needed).
+* The outstanding-Read limit (Outstanding Reads) takes a count of 0 as 16 Reads whenever a WQE
+  is uncompleted and 16 PSNs are in flight, so a queue of depth 16 may hold a Read that could
+  go. Its wake-up is the kick of requester retransmission on progress; as for the fence, the
+  service that the kick starts may read the context before the retirement's write has
+  reached it (the two go through different context ports, in no enforced order). It then
+  sees the old count, stops again with reason WINDOW, and waits for the next progress (the
+  next ACK or read response). If nothing else is outstanding, none comes: the retransmit timer
+  is disarmed with an empty window and a doorbell does not wake a queue parked on WINDOW, so
+  the queue would hang. The retirement's write leaves requester retransmission in the cycle of
+  its kick, and the kick passes the scheduler (at least four cycles) before the READ is sent,
+  so the write is expected to arrive first, but that order is not enforced; the race was not
+  seen in the tests run and no test provokes it.
 * The raw-frame CQE hold (``s_reqin_done``) is exercised by ``rc_raw_tx_enc`` and
   ``rc_raw_tx_boot``, which overwrite a frame's source buffer as soon as its CQE is polled and
   check the frame on the wire; the cycle of the hold itself is not measured.

@@ -28,6 +28,8 @@ class omr_qp;
   bit [7:0] window;
   // Reads kept in the responder's read-request table (0: OMR_RD_DEPTH_MAX)
   bit [3:0] rd_resp_depth;
+  // Reads the requester keeps unanswered at once, set to the peer's RD_RESP_DEPTH (0: 16)
+  bit [3:0] rd_req_depth;
   longint unsigned sq_base;
   bit [4:0] sq_log = 5'd6;
   bit [4:0] rnr_timer;  // RNR_TIMER: delay code of the responder's RNR NAK
@@ -82,6 +84,7 @@ class omr_qp;
     set(l, `OMR_CX_TOKEN_DEPTH, 24, 64'(token_depth));
     set(l, `OMR_CX_WINDOW, 8, 64'(window));
     set(l, `OMR_CX_RD_RESP_DEPTH, `OMR_CX_RD_RESP_DEPTH_W, 64'(rd_resp_depth));
+    set(l, `OMR_CX_RD_REQ_DEPTH, `OMR_CX_RD_REQ_DEPTH_W, 64'(rd_req_depth));
     set(l, `OMR_CX_SQ_BASE, 48, 64'(sq_base));
     set(l, `OMR_CX_SQ_LOG, 5, 64'(sq_log));
     set(l, `OMR_CX_RNR_TIMER, `OMR_CX_RNR_TIMER_W, 64'(rnr_timer));

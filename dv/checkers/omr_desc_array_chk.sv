@@ -23,6 +23,7 @@ module omr_desc_array_chk #(
     input logic                      s_land_pop,
     input logic                      s_land_valid,
     input logic                      is_req,
+    input logic                      hint_miss,
     input logic [              15:0] p1_idx,
     input logic [              15:0] rec_wr_start,
     input logic                      rec_wr_lag,
@@ -57,6 +58,11 @@ module omr_desc_array_chk #(
   assert property (@(posedge clk) disable iff (rst) s_land_pop |-> s_land_valid)
   else $error("omr_desc_array_chk: landing popped while none is offered");
 
+  // A hint that misses is answered and leaves the cell alone.
+  a_hint_miss :
+  assert property (@(posedge clk) disable iff (rst) hint_miss |-> !rec_we && !pend_add && !refill)
+  else $error("omr_desc_array_chk: a missed hint changed the cell");
+
   a_window :
   assert property (@(posedge clk) disable iff (rst)
       is_req |-> 16'(rec_wr_start + 16'(rec_wr_lag)) == p1_idx &&
@@ -89,7 +95,9 @@ bind omr_desc_array omr_desc_array_chk #(
     .cmd_room    (cmd_room),
     .s_land_pop  (s_land_pop),
     .s_land_valid(s_land_valid),
-    .is_req      (is_req),
+    // Requests that write the record: a request, or a hint that hit.
+    .is_req      (is_rq || (is_hint && in_win)),
+    .hint_miss   (is_hint && !in_win),
     .p1_idx      (p1_idx),
     .rec_wr_start(rec_wr[R_START+:16]),
     .rec_wr_lag  (rec_wr[R_LAG]),

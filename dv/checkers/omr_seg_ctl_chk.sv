@@ -1,7 +1,9 @@
 // omr_seg_ctl_chk: bound checker of omr_seg_ctl (the segmenter's service control).
 // One-hot selects (allocation, grants, ready-queue push, rewind attach), one READ in flight
 // per slot, flush CQE pushes only into reserved space, rewinds attached to at most one slot;
-// replay slots (selective repeat) only for one-packet rewinds, without write-back or report.
+// replay slots (selective repeat) only for one-packet rewinds, without write-back or report;
+// a hint block request only with a dispatch, for the slot it allocates, and no other block
+// request of a slot while its hint is unanswered.
 module omr_seg_ctl_chk #(
     parameter int NSLOT = 8
 ) (
@@ -31,7 +33,16 @@ module omr_seg_ctl_chk #(
     input logic                     rp_alloc,
     input logic [        NSLOT-1:0] rp_match,
     input logic [        NSLOT-1:0] rp_end,
-    input logic [        NSLOT-1:0] ctx_wr
+    input logic [        NSLOT-1:0] ctx_wr,
+    input logic                     fast_dq,
+    input logic [        NSLOT-1:0] dq_elig,
+    input logic                     m_dreq_valid,
+    input logic                     m_dreq_ready,
+    input logic                     m_dreq_hint,
+    input logic [              7:0] m_dreq_tag,
+    input logic                     drsp_seen,
+    input logic                     drsp_hint,
+    input logic [$clog2(NSLOT)-1:0] drsp_slot
 );
 
   localparam int FCQ_DEPTH = 2;
@@ -124,6 +135,37 @@ module omr_seg_ctl_chk #(
   )-1:0]])
   else $error("omr_seg_ctl_chk: second READ of a slot in flight (response space)");
 
+  // Hint requests: one per dispatch, of the allocated slot, answered before the slot asks for
+  // another block.
+  localparam int SW = $clog2(NSLOT);
+  bit hint_out[NSLOT];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < NSLOT; i++) hint_out[i] <= 1'b0;
+    end else begin
+      if (m_dreq_valid && m_dreq_ready && m_dreq_hint) hint_out[m_dreq_tag[3+:SW]] <= 1'b1;
+      if (drsp_seen && drsp_hint) hint_out[drsp_slot] <= 1'b0;
+    end
+  end
+
+  a_hint_dispatch :
+  assert property (@(posedge clk) disable iff (rst)
+      fast_dq |-> s_dsp_valid && s_dsp_ready && $onehot(
+      alloc
+  ) && dq_elig == '0)
+  else $error("omr_seg_ctl_chk: hint request without a dispatch");
+
+  a_hint_answer :
+  assert property (@(posedge clk) disable iff (rst) drsp_seen && drsp_hint |-> hint_out[drsp_slot])
+  else $error("omr_seg_ctl_chk: hint answer for slot %0d without a hint", drsp_slot);
+
+  a_hint_alone :
+  assert property (@(posedge clk) disable iff (rst)
+      m_dreq_valid && m_dreq_ready |-> !hint_out[m_dreq_tag[3+:SW]])
+  else
+    $error("omr_seg_ctl_chk: block request of slot %0d while its hint is out", m_dreq_tag[3+:SW]);
+
   a_fcqe_space :
   assert property (@(posedge clk) disable iff (rst) 32'(fcq_count) + 32'(fres_reg) <= FCQ_DEPTH)
   else $error("omr_seg_ctl_chk: flush CQE reservations beyond the FIFO");
@@ -163,5 +205,14 @@ bind omr_seg_ctl omr_seg_ctl_chk #(
     .rp_alloc       (rp_alloc),
     .rp_match       (rp_match),
     .rp_end         (rp_end),
-    .ctx_wr         (ctx_wr)
+    .ctx_wr         (ctx_wr),
+    .fast_dq        (fast_dq),
+    .dq_elig        (dq_elig),
+    .m_dreq_valid   (m_dreq_valid),
+    .m_dreq_ready   (m_dreq_ready),
+    .m_dreq_hint    (m_dreq_hint),
+    .m_dreq_tag     (m_dreq_tag),
+    .drsp_seen      (drsp_seen),
+    .drsp_hint      (drsp_hint),
+    .drsp_slot      (drsp_slot)
 );

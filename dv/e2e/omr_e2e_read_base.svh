@@ -4,7 +4,8 @@
 //   read_wqe           a Read of n bytes from side d of connection c: the remote range inside
 //                      one of the peer's readable regions, the local buffer nsge SGEs (1 to
 //                      16), each a tracked destination area of side d with guard bytes;
-//   set_read_depths    the RD_RESP_DEPTH of the first n connections' QPs (both sides), so that
+//   set_read_depths    the RD_RESP_DEPTH of the first n connections' QPs (both sides), and
+//                      RD_REQ_DEPTH, the requester's limit, to the same value, so that
 //                      their sum stays within the responder's read-request table
 //                      (*Responder*, Read requests, Window: firmware keeps the sum of the
 //                      depths of the queues that take Reads at most RDREQ_ENTRIES; entries are
@@ -69,6 +70,8 @@ virtual class omr_e2e_read_base extends omr_e2e_base;
     for (int unsigned i = 0; i < n && i < conns.size(); i++) begin
       for (int s = 0; s < 2; s++) begin
         conns[i].qp[s].rd_resp_depth = 4'((depth == 16) ? 0 : depth);
+        // The requester's limit is the peer responder's depth (DRAM structures, RD_REQ_DEPTH).
+        conns[i].qp[s].rd_req_depth  = 4'((depth == 16) ? 0 : depth);
         conns[i].qp[s].context_bytes(b);
         env.node[s].mem.write_bytes(
             env.node[s].fw.ctx_base + 64'(conns[i].qp[s].qid) * `OMR_CTX_BYTES, b);

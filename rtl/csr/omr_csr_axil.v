@@ -5,7 +5,8 @@
 //   held; reads and writes alternate when both wait.
 // Request port: req_valid stays high with req_we/req_addr/req_wdata/req_wstrb stable until the
 //   decoder pulses req_done with req_resp and req_rdata; the B or R response is then raised.
-// Latency: an access reaches the request port one cycle after its last address/data beat; a
+// Latency: a write reaches the request port in the cycle after its last address/data beat (the
+//   access starts from the beat being taken, beside the buffer), a read one cycle later; a
 //   response leaves one cycle after req_done. awready/wready/arready are registered buffer-empty
 //   flags, so a new AW (W, AR) is taken in the cycle after the previous one left its buffer.
 module omr_csr_axil #(
@@ -74,8 +75,12 @@ module omr_csr_axil #(
   wire              ar_take = s_axil_arvalid && !ar_full_reg;
 
   // A write may start only when its B slot is free, a read when its R slot is free, so that a
-  // completed access never has to wait for a response channel.
-  wire              wr_ready = aw_full_reg && w_full_reg && !b_valid_reg;
+  // completed access never has to wait for a response channel. A write starts in the cycle its
+  // last beat is taken (the beat is written into its buffer at the same edge as the access
+  // starts), so a doorbell reaches the decoder one cycle after its handshake.
+  wire              aw_here = aw_full_reg || aw_take;
+  wire              w_here = w_full_reg || w_take;
+  wire              wr_ready = aw_here && w_here && !b_valid_reg;
   wire              rd_ready = ar_full_reg && !r_valid_reg;
   wire              start_wr = !busy_reg && wr_ready && (!rd_ready || !last_we_reg);
   wire              start_rd = !busy_reg && rd_ready && !start_wr;

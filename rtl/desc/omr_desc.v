@@ -3,8 +3,10 @@
 //   segmenter's block requests and the register block's WQE pushes, an RQ cell array
 //   (RQ_CELLS x RQ_SLOTS) serving the responder, and one refill engine on the DMA descriptor
 //   read client for both and for requester retransmission's Read SGE fetches (blocks read
-//   from DRAM and handed over in order, not installed in a cell). Registers: refill thresholds, status, debug read of any cell, drop
-//   counters (Descriptor cache chapter of the specification).
+//   from DRAM and handed over in order, not installed in a cell). Registers: refill
+//   thresholds, status, debug read of any cell, drop counters (Descriptor cache chapter of the
+//   specification). An SQ hint request (s_dreq_hint, sent by the segmenter at dispatch) is
+//   answered with the cell's next-WQE block and its index, or as a miss (m_drsp_hmiss).
 // Latency: a hit is answered three cycles after its request is taken; a miss when its refill
 //   block lands. Register accesses are answered the cycle after they arrive.
 // Handshakes: valid/ready on requests, pushes, the DMA client and errors; responses have no
@@ -34,10 +36,13 @@ module omr_desc #(
     input  wire [       `OMR_ADDR_W-1:0] s_dreq_base,     // ring base
     input  wire [`OMR_CX_RING_LOG_W-1:0] s_dreq_log,      // ring size log2
     input  wire [        `OMR_TAG_W-1:0] s_dreq_tag,      // tag
+    input  wire                          s_dreq_hint,     // hint: the cell's next-WQE index
     output wire                          m_drsp_valid,    // response (no ready)
     output wire [        `OMR_TAG_W-1:0] m_drsp_tag,      // tag
     output wire [        `OMR_BLK_W-1:0] m_drsp_data,     // block
     output wire                          m_drsp_err,      // refill AXI error
+    output wire                          m_drsp_hmiss,    // a hint that missed (no block)
+    output wire [        `OMR_IDX_W-1:0] m_drsp_idx,      // ring index answered (hints)
     // RQ block requests from the responder
     input  wire                          s_rreq_valid,
     output wire                          s_rreq_ready,
@@ -417,6 +422,9 @@ module omr_desc #(
   wire                          ev_read;
   wire                          ev_axi_err;
   wire                          rq_push_ready;
+  // The RQ array takes no hints (the responder asks by index).
+  wire                          rq_rsp_hmiss;
+  wire [        `OMR_IDX_W-1:0] rq_rsp_idx;
 
   omr_desc_array #(
       .QID_W  (QID_W),
@@ -436,10 +444,13 @@ module omr_desc #(
       .s_req_base  (s_dreq_base),
       .s_req_log   (s_dreq_log),
       .s_req_tag   (s_dreq_tag),
+      .s_req_hint  (s_dreq_hint),
       .m_rsp_valid (m_drsp_valid),
       .m_rsp_tag   (m_drsp_tag),
       .m_rsp_data  (m_drsp_data),
       .m_rsp_err   (m_drsp_err),
+      .m_rsp_hmiss (m_drsp_hmiss),
+      .m_rsp_idx   (m_drsp_idx),
       .s_push_valid(s_push_valid),
       .s_push_ready(s_push_ready),
       .s_push_qid  (s_push_qid),
@@ -499,10 +510,13 @@ module omr_desc #(
       .s_req_base  (s_rreq_base),
       .s_req_log   (s_rreq_log),
       .s_req_tag   (s_rreq_tag),
+      .s_req_hint  (1'b0),
       .m_rsp_valid (m_rrsp_valid),
       .m_rsp_tag   (m_rrsp_tag),
       .m_rsp_data  (m_rrsp_data),
       .m_rsp_err   (m_rrsp_err),
+      .m_rsp_hmiss (rq_rsp_hmiss),
+      .m_rsp_idx   (rq_rsp_idx),
       .s_push_valid(1'b0),
       .s_push_ready(rq_push_ready),
       .s_push_qid  ({QID_W{1'b0}}),
@@ -617,7 +631,9 @@ module omr_desc #(
   // The RQ array's push port is tied off; its ready and push events are not used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok;
-  assign unused_ok = &{1'b0, rq_push_ready, ev_rq[5:4], dbg_cell_reg, dbg_slot_reg};
+  assign unused_ok = &{
+    1'b0, rq_push_ready, ev_rq[5:4], dbg_cell_reg, dbg_slot_reg, rq_rsp_hmiss, rq_rsp_idx
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ------------------------------------------------------------------------------------------

@@ -10,7 +10,11 @@
 //   (its block is not held or on its way), up to the producer index and the cell's room. A
 //   landing block is installed only if owner, generation and index (the window end) match;
 //   else it is counted stale. A push installs a block at the window end, or claims an idle
-//   cell. A debug read returns a cell's record and one block.
+//   cell. A debug read returns a cell's record and one block. A hint request (s_req_hint) asks
+//   for the block at the cell's next-WQE index (the block after the last one requested, or the
+//   last pushed block): it is answered from the cell with that index when it is a hit, and
+//   otherwise answered at once as a miss with no other effect (no pending entry, no refill, no
+//   record change); a hit moves the window start like a request but issues no refill.
 // Latency: P0 reads the record, P1 decides and writes record and block RAMs, P2 answers (a
 //   request hit three cycles after acceptance). One operation per cycle: the record RAM is a
 //   two-port (1R1W) array, read in P0 while the previous operation writes in P1, and a record
@@ -38,11 +42,14 @@ module omr_desc_array #(
     input  wire [       `OMR_ADDR_W-1:0] s_req_base,    // ring base
     input  wire [`OMR_CX_RING_LOG_W-1:0] s_req_log,     // ring size log2
     input  wire [        `OMR_TAG_W-1:0] s_req_tag,     // requester's tag
+    input  wire                          s_req_hint,    // hint: the next-WQE index (idx unused)
     // responses (no ready)
     output wire                          m_rsp_valid,   // response valid
     output wire [        `OMR_TAG_W-1:0] m_rsp_tag,     // tag
     output wire [        `OMR_BLK_W-1:0] m_rsp_data,    // block
     output wire                          m_rsp_err,     // the refill had an AXI error
+    output wire                          m_rsp_hmiss,   // a hint that missed (no block)
+    output wire [        `OMR_IDX_W-1:0] m_rsp_idx,     // ring index answered (hints)
     // pushed blocks
     input  wire                          s_push_valid,  // push valid
     output wire                          s_push_ready,  // taken
@@ -105,7 +112,10 @@ module omr_desc_array #(
   // Set when start is one block before the last requested index (a continuation request kept
   // the block before it).
   localparam R_LAG = R_FEND + IW;
-  localparam REC_W = R_LAG + 1;
+  // Next-WQE index: one after the last block requested, or the last block pushed (a pushed
+  // block is a WQE's control block). A hint request asks for it.
+  localparam R_NIDX = R_LAG + 1;
+  localparam REC_W = R_NIDX + IW;
   localparam CMD_W = QID_W + GEN_W + IW + N_W + `OMR_ADDR_W + `OMR_CX_RING_LOG_W;
   // Operations and the round-robin order of their sources.
   localparam OP_REQ = 0;
@@ -156,7 +166,8 @@ module omr_desc_array #(
   reg                           p1_v_reg;
   reg  [                   1:0] p1_op;
   reg  [             QID_W-1:0] p1_qid;
-  reg  [                IW-1:0] p1_idx;
+  reg  [                IW-1:0] p1_idx_reg;
+  reg                           p1_hint;
   reg  [                IW-1:0] p1_pi;
   reg  [       `OMR_ADDR_W-1:0] p1_base;
   reg  [`OMR_CX_RING_LOG_W-1:0] p1_log;
@@ -220,7 +231,8 @@ module omr_desc_array #(
       p1_op <= src_idx;
       p1_qid <= src_gnt[OP_REQ] ? s_req_qid : src_gnt[OP_LAND] ? s_land_qid :
           src_gnt[OP_PUSH] ? s_push_qid : {{OWN_W{1'b0}}, s_dbg_cell};
-      p1_idx <= src_gnt[OP_REQ] ? s_req_idx : src_gnt[OP_LAND] ? s_land_idx : s_push_idx;
+      p1_idx_reg <= src_gnt[OP_REQ] ? s_req_idx : src_gnt[OP_LAND] ? s_land_idx : s_push_idx;
+      p1_hint <= src_gnt[OP_REQ] && s_req_hint;
       p1_pi <= s_req_pi;
       p1_base <= s_req_base;
       p1_log <= s_req_log;
@@ -246,6 +258,8 @@ module omr_desc_array #(
   wire [        IW-1:0] r_end;
   wire [        IW-1:0] r_fend;
   wire                  r_lag;
+  wire [        IW-1:0] r_nidx;
+  wire [        IW-1:0] p1_idx;
   wire [     OWN_W-1:0] own_tag;
   wire [    CELL_W-1:0] p1_cell;
   wire                  mine;
@@ -273,6 +287,9 @@ module omr_desc_array #(
   assign r_end   = rec_cur[R_END+:IW];
   assign r_fend  = rec_cur[R_FEND+:IW];
   assign r_lag   = rec_cur[R_LAG];
+  assign r_nidx  = rec_cur[R_NIDX+:IW];
+  // The operation's index: a hint takes the cell's next-WQE index.
+  assign p1_idx  = p1_hint ? r_nidx : p1_idx_reg;
   assign own_tag = p1_qid[QID_W-1:CELL_W];
   assign p1_cell = p1_qid[CELL_W-1:0];
   assign mine    = r_ov && (r_own == own_tag);
@@ -281,6 +298,9 @@ module omr_desc_array #(
   assign d_e     = p1_idx - r_end;
   assign fl      = r_fend - r_end;
   assign is_req  = p1_v_reg && (p1_op == OP_REQ);
+  // A hint that misses changes nothing: only a request or a hint hit acts on the cell.
+  wire is_rq = is_req && !p1_hint;
+  wire is_hint = is_req && p1_hint;
   assign is_land = p1_v_reg && (p1_op == OP_LAND);
   assign is_push = p1_v_reg && (p1_op == OP_PUSH);
   assign is_dbg  = p1_v_reg && (p1_op == OP_DBG);
@@ -340,7 +360,7 @@ module omr_desc_array #(
   // index (the requester's index is then wrong; the block is whatever DRAM holds).
   assign n_fill = (mand && n0 == {N_W{1'b0}}) ? {{(N_W - 1) {1'b0}}, 1'b1} : n0;
   assign want   = mand || (ahead < {{(IW - N_W) {1'b0}}, cfg_thresh});
-  assign refill = is_req && want && (n_fill != {N_W{1'b0}});
+  assign refill = is_rq && want && (n_fill != {N_W{1'b0}});
 
   // Landing.
   wire l_mine;
@@ -371,13 +391,14 @@ module omr_desc_array #(
   always @* begin
     rec_we = 1'b0;
     rec_wr = rec_cur;
-    if (is_req) begin
+    if (is_rq || (is_hint && in_win)) begin
       rec_we               = 1'b1;
       rec_wr[R_OV]         = 1'b1;
       rec_wr[R_OWN+:OWN_W] = own_tag;
       rec_wr[R_START+:IW]  = start_new;
       rec_wr[R_LAG]        = cont;
       rec_wr[R_FEND+:IW]   = fend0 + (refill ? {{(IW - N_W) {1'b0}}, n_fill} : {IW{1'b0}});
+      rec_wr[R_NIDX+:IW]   = p1_idx + 1'b1;
       if (claim) begin
         rec_wr[R_GEN+:GEN_W] = r_gen + 1'b1;
         rec_wr[R_END+:IW]    = p1_idx;
@@ -397,6 +418,7 @@ module omr_desc_array #(
       rec_we             = 1'b1;
       rec_wr[R_END+:IW]  = p1_idx + 1'b1;
       rec_wr[R_FEND+:IW] = p1_idx + 1'b1;
+      rec_wr[R_NIDX+:IW] = p1_idx;
       if (p_clm) begin
         rec_wr[R_OV]         = 1'b1;
         rec_wr[R_OWN+:OWN_W] = own_tag;
@@ -441,7 +463,7 @@ module omr_desc_array #(
   wire pend_add;
   wire pend_rem;
 
-  assign pend_add = is_req && !in_win;
+  assign pend_add = is_rq && !in_win;
   assign pend_rem = is_land && ph_hit;
 
   omr_desc_pend #(
@@ -543,6 +565,8 @@ module omr_desc_array #(
   reg                  rsp_land_reg;
   reg [`OMR_TAG_W-1:0] rsp_tag_reg;
   reg                  rsp_err_reg;
+  reg                  rsp_hmiss_reg;
+  reg [        IW-1:0] rsp_idx_reg;
   reg                  dbg_v_reg;
   reg [     REC_W-1:0] dbg_rec_reg;
 
@@ -551,16 +575,18 @@ module omr_desc_array #(
       rsp_v_reg <= 1'b0;
       dbg_v_reg <= 1'b0;
     end else begin
-      rsp_v_reg <= (is_req && in_win) || pend_rem;
+      rsp_v_reg <= (is_req && in_win) || pend_rem || (is_hint && !in_win);
       dbg_v_reg <= is_dbg;
     end
   end
 
   always @(posedge clk) begin
-    if ((is_req && in_win) || pend_rem) begin
-      rsp_land_reg <= is_land;
-      rsp_tag_reg  <= is_land ? ph_tag : p1_tag;
-      rsp_err_reg  <= is_land && p1_err;
+    if ((is_req && in_win) || pend_rem || is_hint) begin
+      rsp_land_reg  <= is_land;
+      rsp_tag_reg   <= is_land ? ph_tag : p1_tag;
+      rsp_err_reg   <= is_land && p1_err;
+      rsp_hmiss_reg <= is_hint && !in_win;
+      rsp_idx_reg   <= p1_idx;
     end
   end
 
@@ -581,6 +607,8 @@ module omr_desc_array #(
   assign m_rsp_tag = rsp_tag_reg;
   assign m_rsp_data = rsp_land_reg ? rsp_data_reg : blk_rd;
   assign m_rsp_err = rsp_err_reg;
+  assign m_rsp_hmiss = rsp_hmiss_reg;
+  assign m_rsp_idx = rsp_idx_reg;
   assign m_dbg_valid = dbg_v_reg;
   assign m_dbg_own = {
     dbg_rec_reg[R_OV],
@@ -607,7 +635,7 @@ module omr_desc_array #(
       ev_push_drop <= 1'b0;
     end else begin
       ev_hit       <= is_req && in_win;
-      ev_miss      <= is_req && !in_win;
+      ev_miss      <= is_rq && !in_win;
       ev_refill    <= refill;
       ev_stale     <= l_stale;
       ev_push_ok   <= p_inst;

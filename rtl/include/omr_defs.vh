@@ -585,5 +585,15 @@
 `define OMR_CX_RD_NAK_PSN 771
 `define OMR_CX_RD_NAK_V 795
 `define OMR_EVU_RETX_RD 14
+// Requester outstanding-Read limit (Segmenter chapter, Outstanding Reads): the static field
+// RD_REQ_DEPTH (Reads of the queue allowed unanswered at once, set by firmware to the peer
+// responder's RD_RESP_DEPTH; 0 means OMR_RD_DEPTH_MAX), and two counts modulo 16, one per writer
+// group: RD_ISS (requester TX group: Reads sent as first copies) and RD_RET (requester RX group:
+// Read records retired by their last response).
+`define OMR_CX_RD_REQ_DEPTH 56
+`define OMR_CX_RD_REQ_DEPTH_W 4
+`define OMR_CX_RD_ISS 504
+`define OMR_CX_RD_RET 796
+`define OMR_CX_RD_CNT_W 4
 
 `endif

@@ -632,8 +632,12 @@ module omr_retx_proc #(
   // rewind nothing.
   wire n_rdnak_v = rd_rwd || (grp_reg[G_RDNAK_V] && !progress);
   wire [23:0] n_rdnak = rd_rwd ? e_reg : grp_reg[G_RDNAK+:24];
+  // RD_RET (the group's top bits) counts retired Read records modulo 16 for the segmenter's
+  // outstanding-Read limit: a response that retired its Read moved A to its PSN.
+  wire rd_retired = placed_reg && (a_reg == psn_reg);
+  wire [GRP_W-G_RDNAK_V-2:0] n_rdret = grp_reg[GRP_W-1:G_RDNAK_V+1] + {3'd0, rd_retired};
   wire [GRP_W-1:0] n_grp = {
-    grp_reg[GRP_W-1:G_RDNAK_V+1],
+    n_rdret,
     n_rdnak_v,
     n_rdnak,
     n_queued,

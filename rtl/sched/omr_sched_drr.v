@@ -9,7 +9,8 @@
 // Latency: dequeue (phase 1) to dispatch FIFO push three cycles (class queue two, producer
 //   index read one); one dispatch every two cycles. A queue of a class whose list is empty
 //   bypasses the list (byp_*, from the table's decision): producer-index read in that phase-1
-//   cycle, FIFO push the next cycle.
+//   cycle, FIFO push the next cycle. An empty dispatch FIFO is passed by: the dispatch is
+//   offered on m_dsp in the cycle it would be pushed.
 // Handshakes: m_dsp valid/ready from the dispatch FIFO; enq/chg/rpt_done strobes from the
 //   table pipeline; the producer-index read (dr_*) in phase-1 cycles only.
 // Timing: a deficit is charged in phase-0 cycles (the table's charge strobe) and gains its
@@ -318,22 +319,32 @@ module omr_sched_drr #(
 
   assign out_word = {rd_qid_reg, dr_pi, dr_burst, rd_cls_reg};
 
+  // The dispatch FIFO is passed by when it is empty: the dispatch read in this cycle is offered
+  // at once and pushed only if the segmenter does not take it, so the order stays the FIFO's.
+  wire out_valid;
+  wire out_pass;
+  wire out_push;
+
+  assign out_pass = rd_v_reg && (out_count == 3'd0);
+  assign out_push = rd_v_reg && !(out_pass && m_dsp_ready);
+
   omr_sync_fifo #(
       .WIDTH(DSP_W),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(rd_v_reg),
+      .s_valid(out_push),
       .s_ready(out_ready),
       .s_data (out_word),
-      .m_valid(m_dsp_valid),
+      .m_valid(out_valid),
       .m_ready(m_dsp_ready),
       .m_data (out_data),
       .count  (out_count)
   );
 
-  assign {m_dsp_qid, m_dsp_pi, m_dsp_burst, m_dsp_cls} = out_data;
+  assign m_dsp_valid                                   = out_valid || out_pass;
+  assign {m_dsp_qid, m_dsp_pi, m_dsp_burst, m_dsp_cls} = out_valid ? out_data : out_word;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -57,10 +57,13 @@ module omr_seg #(
     output wire [       `OMR_ADDR_W-1:0] m_dreq_base,       // ring base
     output wire [`OMR_CX_RING_LOG_W-1:0] m_dreq_log,        // ring size log2
     output wire [        `OMR_TAG_W-1:0] m_dreq_tag,        // tag
+    output wire                          m_dreq_hint,       // hint: the cell's next-WQE block
     input  wire                          s_drsp_valid,      // block (no ready)
     input  wire [        `OMR_TAG_W-1:0] s_drsp_tag,        // tag
     input  wire [        `OMR_BLK_W-1:0] s_drsp_data,       // block
     input  wire                          s_drsp_err,        // refill AXI error
+    input  wire                          s_drsp_hmiss,      // a hint that missed (no block)
+    input  wire [        `OMR_IDX_W-1:0] s_drsp_idx,        // ring index of a hinted block
     // gather pieces to the key unit
     output wire                          m_gat_valid,       // piece valid
     input  wire                          m_gat_ready,       // taken
@@ -123,6 +126,9 @@ module omr_seg #(
   localparam SLOT_W = $clog2(NSLOT);
   localparam CR_W = 16;
   localparam DREQ_MAX = 16;
+  // Descriptor tag: {hint, flush, slot, block} (omr_seg_ctl, omr_seg_wqe).
+  localparam TAG_HINT = 7;
+  localparam BLK_W = 3;
   localparam FRAME_OVH = `OMR_HDRS_LEN + `OMR_VLAN_LEN + `OMR_CRC_LEN;
   localparam RAW_MAX = MAX_MTU + FRAME_OVH;
   // Event bits (Segmenter chapter, Events).
@@ -194,6 +200,7 @@ module omr_seg #(
   wire [           `OMR_MSN_W-1:0] e_msn;
   wire                             e_hwm_v;
   wire [           `OMR_PSN_W-1:0] e_hwm;
+  wire [     `OMR_CX_RD_CNT_W-1:0] e_rd_iss;
   wire [           `OMR_QPN_W-1:0] h_rqpn;
   wire [            `OMR_PD_W-1:0] h_pd;
   wire [                     47:0] h_rmac;
@@ -212,6 +219,7 @@ module omr_seg #(
   wire [`OMR_CX_TOKEN_DEPTH_W-1:0] l_tokens;
   wire [                     15:0] l_tick;
   wire [                      8:0] l_win_left;
+  wire [                      4:0] l_rd_room;
 
   omr_seg_intake #(
       .NSLOT  (NSLOT),
@@ -242,6 +250,7 @@ module omr_seg #(
       .e_msn      (e_msn),
       .e_hwm_v    (e_hwm_v),
       .e_hwm      (e_hwm),
+      .e_rd_iss   (e_rd_iss),
       .h_rqpn     (h_rqpn),
       .h_pd       (h_pd),
       .h_rmac     (h_rmac),
@@ -259,7 +268,8 @@ module omr_seg #(
       .l_slot     (l_slot),
       .l_tokens   (l_tokens),
       .l_tick     (l_tick),
-      .l_win_left (l_win_left)
+      .l_win_left (l_win_left),
+      .l_rd_room  (l_rd_room)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -298,6 +308,7 @@ module omr_seg #(
   wire                             ld_hwm_v;
   wire [           `OMR_PSN_W-1:0] ld_hwm;
   wire [           `OMR_IDX_W-1:0] ld_cpl_idx;
+  wire [                      4:0] ld_rd_room;
   wire                             st_valid;
   wire [               SLOT_W-1:0] st_slot;
   wire                             st_done;
@@ -315,6 +326,7 @@ module omr_seg #(
   wire [                      3:0] st_sge_idx;
   wire [          `OMR_MLEN_W-1:0] st_sge_off;
   wire [           `OMR_PSN_W-1:0] st_hwm;
+  wire                             st_rd_new;
   wire                             hr_en;
   wire [               SLOT_W-1:0] hr_slot;
   wire [                    255:0] hr_data;
@@ -384,12 +396,14 @@ module omr_seg #(
       .e_msn          (e_msn),
       .e_hwm_v        (e_hwm_v),
       .e_hwm          (e_hwm),
+      .e_rd_iss       (e_rd_iss),
       .e_cqn          (h_sq_cqn),
       .l_valid        (l_valid),
       .l_slot         (l_slot),
       .l_tokens       (l_tokens),
       .l_tick         (l_tick),
       .l_win_left     (l_win_left),
+      .l_rd_room      (l_rd_room),
       .m_dreq_valid   (m_dreq_valid),
       .m_dreq_ready   (m_dreq_ready),
       .m_dreq_qid     (m_dreq_qid),
@@ -398,7 +412,12 @@ module omr_seg #(
       .m_dreq_base    (m_dreq_base),
       .m_dreq_log     (m_dreq_log),
       .m_dreq_tag     (m_dreq_tag),
+      .m_dreq_hint    (m_dreq_hint),
       .drsp_seen      (s_drsp_valid),
+      .drsp_hint      (s_drsp_tag[TAG_HINT]),
+      .drsp_hmiss     (s_drsp_hmiss),
+      .drsp_idx       (s_drsp_idx),
+      .drsp_slot      (s_drsp_tag[BLK_W+:SLOT_W]),
       .b0_valid       (b0_valid),
       .b0_slot        (b0_slot),
       .b0_flush       (b0_flush),
@@ -432,6 +451,7 @@ module omr_seg #(
       .ld_hwm_v       (ld_hwm_v),
       .ld_hwm         (ld_hwm),
       .ld_cpl_idx     (ld_cpl_idx),
+      .ld_rd_room     (ld_rd_room),
       .st_valid       (st_valid),
       .st_slot        (st_slot),
       .st_done        (st_done),
@@ -449,6 +469,7 @@ module omr_seg #(
       .st_sge_idx     (st_sge_idx),
       .st_sge_off     (st_sge_off),
       .st_hwm         (st_hwm),
+      .st_rd_new      (st_rd_new),
       .s_rwd_valid    (s_rwd_valid),
       .s_rwd_ready    (s_rwd_ready),
       .s_rwd_qid      (s_rwd_qid),
@@ -488,7 +509,7 @@ module omr_seg #(
   ) u_wqe (
       .clk         (clk),
       .rst         (rst),
-      .s_drsp_valid(s_drsp_valid),
+      .s_drsp_valid(s_drsp_valid && !s_drsp_hmiss),
       .s_drsp_tag  (s_drsp_tag),
       .s_drsp_data (s_drsp_data),
       .s_drsp_err  (s_drsp_err),
@@ -595,6 +616,7 @@ module omr_seg #(
       .ld_hwm_v     (ld_hwm_v),
       .ld_hwm       (ld_hwm),
       .ld_cpl_idx   (ld_cpl_idx),
+      .ld_rd_room   (ld_rd_room),
       .h_we         (e_valid),
       .h_slot       (e_slot),
       .h_rqpn       (h_rqpn),
@@ -745,6 +767,7 @@ module omr_seg #(
       .st_sge_idx      (st_sge_idx),
       .st_sge_off      (st_sge_off),
       .st_hwm          (st_hwm),
+      .st_rd_new       (st_rd_new),
       .cr_avail        (cr_avail),
       .cr_take         (cr_take),
       .cr_take_amt     (cr_take_amt),

@@ -4,7 +4,10 @@
 //   requester TX group at its end, rewinds of idle queues), the descriptor request port, the
 //   ready queue towards the packet engine, reports, malformed-WQE errors and flush CQEs.
 // Latency: every shared output is a register loaded from a round-robin grant; a request is
-//   presented the cycle after its slot asks.
+//   presented the cycle after its slot asks. A dispatch loads its context READ and a hint
+//   block request (the descriptor cell's next-WQE block) into the two request registers in the
+//   cycle it is taken, when no slot asks for them and no rewind uses the context port, so both
+//   are presented the cycle after the dispatch and the two reads overlap.
 // Handshakes: valid/ready on s_dsp, m_ctx_req, m_dreq, m_rpt, m_err, m_fcqe, s_rwd.
 //   Descriptor requests are limited to DREQ_MAX in flight (the descriptor cache's pending
 //   entries), flush requests to the free flush-CQE FIFO space (reserved at issue).
@@ -57,11 +60,13 @@ module omr_seg_ctl #(
     input  wire [           `OMR_CQN_W-1:0] e_cqn,            // CQ of the SQ
     input  wire                             e_hwm_v,          // high-water PSN valid
     input  wire [           `OMR_PSN_W-1:0] e_hwm,            // high-water PSN
+    input  wire [     `OMR_CX_RD_CNT_W-1:0] e_rd_iss,         // Reads sent as first copies
     input  wire                             l_valid,          // late fields valid
     input  wire [        $clog2(NSLOT)-1:0] l_slot,           // their slot
     input  wire [`OMR_CX_TOKEN_DEPTH_W-1:0] l_tokens,         // refilled tokens
     input  wire [                     15:0] l_tick,           // tick of the refill
     input  wire [                      8:0] l_win_left,       // window room
+    input  wire [                      4:0] l_rd_room,        // Reads that may still be sent
     // descriptor requests
     output reg                              m_dreq_valid,     // request valid
     input  wire                             m_dreq_ready,     // request taken
@@ -70,8 +75,13 @@ module omr_seg_ctl #(
     output reg  [           `OMR_IDX_W-1:0] m_dreq_pi,        // producer index
     output reg  [          `OMR_ADDR_W-1:0] m_dreq_base,      // ring base
     output reg  [   `OMR_CX_RING_LOG_W-1:0] m_dreq_log,       // ring size log2
-    output reg  [           `OMR_TAG_W-1:0] m_dreq_tag,       // {0, flush, slot, block}
+    output reg  [           `OMR_TAG_W-1:0] m_dreq_tag,       // {hint, flush, slot, block}
+    output reg                              m_dreq_hint,      // hint request (dispatch)
     input  wire                             drsp_seen,        // a response arrived
+    input  wire                             drsp_hint,        // it answers a hint
+    input  wire                             drsp_hmiss,       // the hint missed (no block)
+    input  wire [           `OMR_IDX_W-1:0] drsp_idx,         // the hint's ring index
+    input  wire [        $clog2(NSLOT)-1:0] drsp_slot,        // its slot
     // WQE store results
     input  wire                             b0_valid,         // control block parsed
     input  wire [        $clog2(NSLOT)-1:0] b0_slot,          // its slot
@@ -108,6 +118,7 @@ module omr_seg_ctl #(
     output wire                             ld_hwm_v,
     output wire [           `OMR_PSN_W-1:0] ld_hwm,
     output wire [           `OMR_IDX_W-1:0] ld_cpl_idx,       // CPL_IDX at the context read
+    output wire [                      4:0] ld_rd_room,       // Reads that may still be sent
     input  wire                             st_valid,         // engine store
     input  wire [        $clog2(NSLOT)-1:0] st_slot,
     input  wire                             st_done,
@@ -125,6 +136,7 @@ module omr_seg_ctl #(
     input  wire [                      3:0] st_sge_idx,
     input  wire [          `OMR_MLEN_W-1:0] st_sge_off,
     input  wire [           `OMR_PSN_W-1:0] st_hwm,
+    input  wire                             st_rd_new,        // a Read sent as a first copy
     // rewinds from requester retransmission
     input  wire                             s_rwd_valid,      // rewind valid
     output wire                             s_rwd_ready,      // rewind taken
@@ -166,6 +178,7 @@ module omr_seg_ctl #(
   localparam SLOT_W = $clog2(NSLOT);
   localparam TAG_WRITE = 7;
   localparam TAG_FLUSH = 6;
+  localparam TAG_HINT = 7;
   localparam BLK_W = 3;
   localparam TAG_IDLE_RWD = 8'hFF;
   localparam DQ_CNT_W = $clog2(DREQ_MAX + 1);
@@ -187,8 +200,10 @@ module omr_seg_ctl #(
   localparam G_HWM_V = G_SGE + 14;
   localparam G_HWM_LO = G_TICK + 16;
   localparam G_HWM_HI = G_TOK + 24;
+  localparam G_RD_ISS = `OMR_CX_RD_ISS - GRP_LSB;
   // A rewind of an idle queue writes the position fields only: not the token fields and not
-  // the byte holding the flushed marker.
+  // the byte holding the flushed marker and the Read count RD_ISS (a resent Read is counted
+  // once, when first sent).
   localparam RWD_LO = `OMR_CX_REQTX_LO;
   localparam RWD_HI = (`OMR_CX_TOKENS / 8) - 1;
   localparam FLUSHED_BYTE = (`OMR_CX_SGE_IDX + 15) / 8;
@@ -200,12 +215,19 @@ module omr_seg_ctl #(
     if (DREQ_MAX < 1 || DREQ_MAX > 255) begin : g_bad_dreq
       $error("omr_seg_ctl: DREQ_MAX must be 1 to 255");
     end
+    if (`OMR_CX_RD_ISS / 8 != FLUSHED_BYTE ||
+        (`OMR_CX_RD_ISS + `OMR_CX_RD_CNT_W - 1) / 8 != FLUSHED_BYTE) begin : g_bad_rd_iss
+      $error("omr_seg_ctl: RD_ISS must lie in the byte of the flushed marker");
+    end
   endgenerate
 
   // ------------------------------------------------------------------------------------------
   // Slots.
   // ------------------------------------------------------------------------------------------
   wire [                NSLOT-1:0] alloc;
+  wire                             fast_ctx;
+  wire                             fast_dq;
+  reg  [               SLOT_W-1:0] free_idx;
   wire [                NSLOT-1:0] busy;
   wire [                NSLOT-1:0] rw_match_ok;
   wire [                NSLOT-1:0] rw_pend;
@@ -261,6 +283,8 @@ module omr_seg_ctl #(
   wire [                NSLOT-1:0] sl_hwm_v;
   wire [           `OMR_PSN_W-1:0] sl_hwm       [0:NSLOT-1];
   wire [           `OMR_IDX_W-1:0] sl_cpl_idx   [0:NSLOT-1];
+  wire [     `OMR_CX_RD_CNT_W-1:0] sl_rd_iss    [0:NSLOT-1];
+  wire [                      4:0] sl_rd_room   [0:NSLOT-1];
   wire [                NSLOT-1:0] sl_rwd_v;
   wire [           `OMR_PSN_W-1:0] sl_rwd_psn   [0:NSLOT-1];
   wire [           `OMR_IDX_W-1:0] sl_rwd_idx   [0:NSLOT-1];
@@ -281,6 +305,8 @@ module omr_seg_ctl #(
           .a_pi        (a_pi),
           .a_burst     (a_burst),
           .a_rp        (rp_alloc),
+          .a_fast      (fast_ctx),
+          .a_hint      (fast_dq),
           .busy        (busy[gs]),
           .rw_match_ok (rw_match_ok[gs]),
           .rw_pend     (rw_pend[gs]),
@@ -310,10 +336,12 @@ module omr_seg_ctl #(
           .e_cqn       (e_cqn),
           .e_hwm_v     (e_hwm_v),
           .e_hwm       (e_hwm),
+          .e_rd_iss    (e_rd_iss),
           .l_hit       (l_valid && l_slot == IDX),
           .l_tokens    (l_tokens),
           .l_tick      (l_tick),
           .l_win_left  (l_win_left),
+          .l_rd_room   (l_rd_room),
           .dq_req      (dq_req[gs]),
           .dq_flush    (dq_flush[gs]),
           .dq_idx      (sl_dq_idx[gs]),
@@ -321,6 +349,9 @@ module omr_seg_ctl #(
           .sq_base     (sl_base[gs]),
           .sq_log      (sl_log[gs]),
           .dq_grant    (dq_grant[gs]),
+          .h_hit       (drsp_seen && drsp_hint && drsp_slot == IDX),
+          .h_miss      (drsp_hmiss),
+          .h_idx       (drsp_idx),
           .b0_hit      (b0_valid && b0_slot == IDX),
           .b0_err      (b0_err),
           .b0_nblk     (b0_nblk),
@@ -345,6 +376,7 @@ module omr_seg_ctl #(
           .s_sge_idx   (st_sge_idx),
           .s_sge_off   (st_sge_off),
           .s_hwm       (st_hwm),
+          .s_rd_new    (st_rd_new),
           .rw_att      (rw_att[gs]),
           .rw_psn      (s_rwd_psn),
           .rw_idx      (s_rwd_sq_idx),
@@ -378,6 +410,8 @@ module omr_seg_ctl #(
           .hwm_v       (sl_hwm_v[gs]),
           .hwm         (sl_hwm[gs]),
           .cpl_idx     (sl_cpl_idx[gs]),
+          .rd_iss      (sl_rd_iss[gs]),
+          .rd_room     (sl_rd_room[gs]),
           .rwd_v       (sl_rwd_v[gs]),
           .rwd_psn     (sl_rwd_psn[gs]),
           .rwd_idx     (sl_rwd_idx[gs]),
@@ -397,9 +431,17 @@ module omr_seg_ctl #(
   wire [NSLOT-1:0] free_low;
   wire             any_free;
 
-  assign free_vec    = ~busy;
-  assign free_low    = free_vec & (~free_vec + 1'b1);
-  assign any_free    = (free_vec != {NSLOT{1'b0}});
+  assign free_vec = ~busy;
+  assign free_low = free_vec & (~free_vec + 1'b1);
+  assign any_free = (free_vec != {NSLOT{1'b0}});
+
+  integer fi;
+  always @* begin
+    free_idx = {SLOT_W{1'b0}};
+    for (fi = NSLOT - 1; fi >= 0; fi = fi - 1) begin
+      if (free_vec[fi]) free_idx = fi[SLOT_W-1:0];
+    end
+  end
   assign s_dsp_ready = any_free && !rp_alloc;
   assign alloc       = (rp_alloc || (s_dsp_valid && s_dsp_ready)) ? free_low : {NSLOT{1'b0}};
   // A replay slot's producer index bounds the descriptor cache's refill to its WQE's blocks,
@@ -469,8 +511,13 @@ module omr_seg_ctl #(
       .accept   (ctx_take)
   );
 
-  // Slot requests are held off in a cycle that attaches or loads a rewind.
-  assign ctx_take  = ctx_load && (ctx_req != {NSLOT{1'b0}}) && !rwd_attach && !rwd_idle;
+  // Slot requests are held off in a cycle that attaches or loads a rewind. A dispatch taken
+  // while no slot asks loads its READ at once (the slot starts waiting for the response). The
+  // queue's earlier context operations were all taken before its report, which came before
+  // this dispatch, so the order stays READ, write-back, next READ.
+  assign ctx_take = ctx_load && (ctx_req != {NSLOT{1'b0}}) && !rwd_attach && !rwd_idle;
+  assign fast_ctx  = s_dsp_valid && s_dsp_ready && ctx_load && (ctx_req == {NSLOT{1'b0}}) &&
+      !rwd_attach && !rwd_idle;
   assign ctx_grant = ctx_take ? ctx_gnt_raw : {NSLOT{1'b0}};
 
   // Tag: the slot, with bit TAG_WRITE set on a write (its response is ignored).
@@ -482,20 +529,21 @@ module omr_seg_ctl #(
 
   // Write-back payload of the granted slot; an attached rewind replaces the position fields.
   always @* begin
-    grp_slot               = {GRP_W{1'b0}};
-    grp_slot[G_NPSN+:24]   = sl_rwd_v[ctx_gidx] ? sl_rwd_psn[ctx_gidx] : sl_npsn[ctx_gidx];
-    grp_slot[G_AR+:8]      = sl_rwd_v[ctx_gidx] ? 8'd0 : sl_ar_cnt[ctx_gidx];
-    grp_slot[G_CI+:16]     = sl_rwd_v[ctx_gidx] ? sl_rwd_idx[ctx_gidx] : sl_sq_ci[ctx_gidx];
-    grp_slot[G_SGE+:4]     = sl_rwd_v[ctx_gidx] ? 4'd0 : sl_sge_idx[ctx_gidx];
-    grp_slot[G_FLUSHED]    = sl_flushed[ctx_gidx];
-    grp_slot[G_OFF+:32]    = sl_rwd_v[ctx_gidx] ? sl_rwd_off[ctx_gidx] : sl_msg_off[ctx_gidx];
-    grp_slot[G_SOFF+:32]   = sl_rwd_v[ctx_gidx] ? 32'd0 : sl_sge_off[ctx_gidx];
-    grp_slot[G_MSN+:24]    = sl_rwd_v[ctx_gidx] ? sl_rwd_msn[ctx_gidx] : sl_msn[ctx_gidx];
-    grp_slot[G_TOK+:24]    = sl_tokens[ctx_gidx];
-    grp_slot[G_TICK+:16]   = sl_tick[ctx_gidx];
-    grp_slot[G_HWM_V]      = sl_hwm_v[ctx_gidx];
+    grp_slot = {GRP_W{1'b0}};
+    grp_slot[G_NPSN+:24] = sl_rwd_v[ctx_gidx] ? sl_rwd_psn[ctx_gidx] : sl_npsn[ctx_gidx];
+    grp_slot[G_AR+:8] = sl_rwd_v[ctx_gidx] ? 8'd0 : sl_ar_cnt[ctx_gidx];
+    grp_slot[G_CI+:16] = sl_rwd_v[ctx_gidx] ? sl_rwd_idx[ctx_gidx] : sl_sq_ci[ctx_gidx];
+    grp_slot[G_SGE+:4] = sl_rwd_v[ctx_gidx] ? 4'd0 : sl_sge_idx[ctx_gidx];
+    grp_slot[G_FLUSHED] = sl_flushed[ctx_gidx];
+    grp_slot[G_OFF+:32] = sl_rwd_v[ctx_gidx] ? sl_rwd_off[ctx_gidx] : sl_msg_off[ctx_gidx];
+    grp_slot[G_SOFF+:32] = sl_rwd_v[ctx_gidx] ? 32'd0 : sl_sge_off[ctx_gidx];
+    grp_slot[G_MSN+:24] = sl_rwd_v[ctx_gidx] ? sl_rwd_msn[ctx_gidx] : sl_msn[ctx_gidx];
+    grp_slot[G_TOK+:24] = sl_tokens[ctx_gidx];
+    grp_slot[G_TICK+:16] = sl_tick[ctx_gidx];
+    grp_slot[G_HWM_V] = sl_hwm_v[ctx_gidx];
     grp_slot[G_HWM_LO+:16] = sl_hwm[ctx_gidx][15:0];
-    grp_slot[G_HWM_HI+:8]  = sl_hwm[ctx_gidx][23:16];
+    grp_slot[G_HWM_HI+:8] = sl_hwm[ctx_gidx][23:16];
+    grp_slot[G_RD_ISS+:`OMR_CX_RD_CNT_W] = sl_rd_iss[ctx_gidx];
   end
 
   // Payload of an idle-queue rewind: NPSN, SQ_CI, MSG_OFF and SEND_MSN; AR_CNT, SGE_IDX and
@@ -512,7 +560,7 @@ module omr_seg_ctl #(
     if (rst) begin
       m_ctx_req_valid <= 1'b0;
     end else if (ctx_load) begin
-      m_ctx_req_valid <= (rwd_idle || ctx_take);
+      m_ctx_req_valid <= (rwd_idle || ctx_take || fast_ctx);
     end
   end
 
@@ -525,6 +573,13 @@ module omr_seg_ctl #(
       rwd_reg          <= 1'b1;
       ctx_rwd_mask_reg <= 1'b1;
       grp_reg          <= grp_rwd;
+    end else if (fast_ctx) begin
+      m_ctx_req_qid    <= s_dsp_qid;
+      m_ctx_req_op     <= `OMR_CTX_OP_READ;
+      m_ctx_req_tag    <= {{(`OMR_TAG_W - SLOT_W) {1'b0}}, free_idx};
+      wr_reg           <= 1'b0;
+      rwd_reg          <= 1'b0;
+      ctx_rwd_mask_reg <= 1'b0;
     end else if (ctx_take) begin
       m_ctx_req_qid    <= sl_qid[ctx_gidx];
       m_ctx_req_op     <= ctx_wr[ctx_gidx] ? `OMR_CTX_OP_WRITE : `OMR_CTX_OP_READ;
@@ -590,9 +645,20 @@ module omr_seg_ctl #(
   );
 
   assign dq_take  = dq_load && (dq_elig != {NSLOT{1'b0}});
+  // A dispatch taken while no slot asks sends a hint request for the queue: the descriptor
+  // cache answers the block at the cell's next-WQE index, or a miss, beside the context READ.
+  assign fast_dq  = s_dsp_valid && s_dsp_ready && dq_load && (dq_elig == {NSLOT{1'b0}});
   assign dq_grant = dq_take ? dq_gnt_raw : {NSLOT{1'b0}};
   // Every flush request ends with its control block (a CQE pushed, or an AXI error).
   assign fl_rsp   = b0_valid && b0_flush;
+
+  // Hint tag: block 0 of the dispatched slot, with the hint flag.
+  reg [`OMR_TAG_W-1:0] hint_tag;
+  always @* begin
+    hint_tag                = {`OMR_TAG_W{1'b0}};
+    hint_tag[BLK_W+:SLOT_W] = free_idx;
+    hint_tag[TAG_HINT]      = 1'b1;
+  end
 
   // Tag: block number, slot and the flush flag (the WQE store's layout).
   always @* begin
@@ -606,7 +672,7 @@ module omr_seg_ctl #(
     if (rst) begin
       m_dreq_valid <= 1'b0;
     end else if (!m_dreq_valid || m_dreq_ready) begin
-      m_dreq_valid <= dq_take;
+      m_dreq_valid <= dq_take || fast_dq;
     end
   end
 
@@ -618,14 +684,24 @@ module omr_seg_ctl #(
       m_dreq_base <= sl_base[dq_gidx];
       m_dreq_log  <= sl_log[dq_gidx];
       m_dreq_tag  <= dq_tag;
+      m_dreq_hint <= 1'b0;
+    end else if (fast_dq) begin
+      // The index, ring base and size are the cell's (unused by a hint).
+      m_dreq_qid  <= s_dsp_qid;
+      m_dreq_idx  <= {`OMR_IDX_W{1'b0}};
+      m_dreq_pi   <= s_dsp_pi;
+      m_dreq_base <= {`OMR_ADDR_W{1'b0}};
+      m_dreq_log  <= {`OMR_CX_RING_LOG_W{1'b0}};
+      m_dreq_tag  <= hint_tag;
+      m_dreq_hint <= 1'b1;
     end
   end
 
   always @* begin
     dq_cnt_next = dq_cnt_reg;
-    if (dq_take && !drsp_seen) begin
+    if ((dq_take || fast_dq) && !drsp_seen) begin
       dq_cnt_next = dq_cnt_reg + 1'b1;
-    end else if (!dq_take && drsp_seen) begin
+    end else if (!(dq_take || fast_dq) && drsp_seen) begin
       dq_cnt_next = dq_cnt_reg - 1'b1;
     end
   end
@@ -759,6 +835,7 @@ module omr_seg_ctl #(
   assign ld_hwm_v      = sl_hwm_v[ld_slot];
   assign ld_hwm        = sl_hwm[ld_slot];
   assign ld_cpl_idx    = sl_cpl_idx[ld_slot];
+  assign ld_rd_room    = sl_rd_room[ld_slot];
 
   // ------------------------------------------------------------------------------------------
   // Malformed-WQE error and report registers.

@@ -94,6 +94,7 @@ module omr_seg_eng #(
     output reg  [                      3:0] st_sge_idx,        // SGE reached
     output reg  [          `OMR_MLEN_W-1:0] st_sge_off,        // offset in that SGE
     output reg  [           `OMR_PSN_W-1:0] st_hwm,            // high-water PSN
+    output reg                              st_rd_new,         // a Read sent as a first copy
     // TX buffer credits
     input  wire [                 CR_W-1:0] cr_avail,          // blocks available
     output wire                             cr_take,           // take blocks
@@ -596,6 +597,8 @@ module omr_seg_eng #(
       st_bytes      <= bytes_next;
       st_sge_idx    <= cur_idx_reg;
       st_sge_off    <= cur_off_next;
+      // A Read is one packet: it is sent (with its window record) in its finishing cycle.
+      st_rd_new     <= ac_read && hdr_go && need_wrec;
     end
   end
 

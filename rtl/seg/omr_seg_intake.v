@@ -3,10 +3,13 @@
 //   ignored), extracts the fields one service needs and refills the token bucket:
 //   tokens = min(TOKEN_DEPTH, TOKENS + (now - TOKEN_TICK) * TOKEN_RATE) (16-bit tick
 //   arithmetic), and computes the window room WINDOW - (NPSN - UNA_PSN), floored at zero
-//   (WINDOW 0 means 128).
+//   (WINDOW 0 means 128), and the room for Reads, RD_REQ_DEPTH - (RD_ISS - RD_RET), floored at
+//   zero (the count is modulo 16: a count of 0 with 16 or more PSNs in flight and a WQE not
+//   completed is taken as 16).
 // Latency: the e_* (service fields) and h_* (per-message constants) outputs are registers one
-//   cycle after the response; the l_* (tokens, tick, window room) outputs three cycles later
-//   (subtract, multiply, add and clamp: one operation of each kind per stage).
+//   cycle after the response; the l_* (tokens, tick, window room, Read room) outputs two cycles
+//   later (subtract beside the field extraction, then multiply, then add and clamp: one
+//   operation of each kind per stage).
 // Handshakes: none. The response port has no ready (the segmenter reserved the space: a slot
 //   has one READ in flight at a time); every stage takes one response per cycle.
 `include "omr_defs.vh"
@@ -41,6 +44,7 @@ module omr_seg_intake #(
     output reg  [           `OMR_MSN_W-1:0] e_msn,        // next Send / Write-immediate MSN
     output reg                              e_hwm_v,      // high-water PSN valid
     output reg  [           `OMR_PSN_W-1:0] e_hwm,        // PSN after the newest packet sent
+    output reg  [     `OMR_CX_RD_CNT_W-1:0] e_rd_iss,     // Reads sent as first copies (mod 16)
     // per-message constants, one cycle after the response
     output reg  [           `OMR_QPN_W-1:0] h_rqpn,       // remote QPN
     output reg  [            `OMR_PD_W-1:0] h_pd,         // protection domain
@@ -55,12 +59,13 @@ module omr_seg_intake #(
     output reg  [                      7:0] h_ack_every,  // ack request every N packets
     output reg                              h_tok_lim,    // token rate is not zero
     output reg  [`OMR_CX_TOKEN_DEPTH_W-1:0] h_depth,      // token bucket depth
-    // late fields, four cycles after the response
+    // late fields, three cycles after the response
     output reg                              l_valid,      // late fields valid
     output reg  [        $clog2(NSLOT)-1:0] l_slot,       // their slot
     output reg  [`OMR_CX_TOKEN_DEPTH_W-1:0] l_tokens,     // refilled token level
     output reg  [                     15:0] l_tick,       // tick the refill used
-    output reg  [                      8:0] l_win_left    // packets the window still allows
+    output reg  [                      8:0] l_win_left,   // packets the window still allows
+    output reg  [                      4:0] l_rd_room     // Reads that may still be sent
 );
 
   localparam SLOT_W = $clog2(NSLOT);
@@ -82,6 +87,12 @@ module omr_seg_intake #(
   localparam CX_HWM_LO = `OMR_CX_TOKEN_TICK + 16;
   localparam CX_HWM_HI = `OMR_CX_TOKENS + 24;
   localparam WIN_DEFAULT = 9'd128;
+  localparam RD_CNT_W = `OMR_CX_RD_CNT_W;
+  localparam RD_ROOM_W = RD_CNT_W + 1;
+  localparam [RD_ROOM_W-1:0] RD_LIM_MAX = `OMR_RD_DEPTH_MAX;
+  // PSNs in flight from which 16 Reads may be outstanding (each holds at least one PSN at or
+  // after UNA_PSN, as UNA_PSN never passes an unfinished Read).
+  localparam [`OMR_PSN_W-1:0] RD_AMB_PSNS = `OMR_RD_DEPTH_MAX;
   localparam MAX_SEL = (MAX_MTU >= 4096) ? 4 : (MAX_MTU >= 2048) ? 3 : (MAX_MTU >= 1024) ? 2 :
       (MAX_MTU >= 512) ? 1 : 0;
 
@@ -95,11 +106,21 @@ module omr_seg_intake #(
     end
   endgenerate
 
-  wire       rd_rsp;
-  wire [2:0] mtu_code;
-  wire [2:0] mtu_sel_raw;
+  wire                  rd_rsp;
+  wire [           2:0] mtu_code;
+  wire [           2:0] mtu_sel_raw;
+  wire [    RATE_W-1:0] rsp_rate;
+  wire [`OMR_PSN_W-1:0] rsp_una;
+  wire [     WIN_W-1:0] rsp_window;
+  wire [  RD_CNT_W-1:0] rsp_rd_iss;
+  wire [  RD_CNT_W-1:0] rsp_rd_lim;
 
   assign rd_rsp      = s_rsp_valid && !s_rsp_tag[TAG_WRITE];
+  assign rsp_rate    = s_rsp_data[`OMR_CX_TOKEN_RATE+:RATE_W];
+  assign rsp_una     = s_rsp_data[`OMR_CX_UNA_PSN+:`OMR_PSN_W];
+  assign rsp_window  = s_rsp_data[`OMR_CX_WINDOW+:WIN_W];
+  assign rsp_rd_iss  = s_rsp_data[`OMR_CX_RD_ISS+:RD_CNT_W];
+  assign rsp_rd_lim  = s_rsp_data[`OMR_CX_RD_REQ_DEPTH+:RD_CNT_W];
   assign mtu_code    = s_rsp_data[`OMR_CX_MTU_CODE+:`OMR_CX_MTU_CODE_W];
   // Codes above 4096 count as 4096; MAX_MTU caps the result.
   assign mtu_sel_raw = (mtu_code > 3'd4) ? 3'd4 : mtu_code;
@@ -107,13 +128,6 @@ module omr_seg_intake #(
   // ------------------------------------------------------------------------------------------
   // Stage 1: field extraction.
   // ------------------------------------------------------------------------------------------
-  reg                  s1_tok_lim;
-  reg [    RATE_W-1:0] s1_rate;
-  reg [     TOK_W-1:0] s1_tokens;
-  reg [    TICK_W-1:0] s1_tick;
-  reg [`OMR_PSN_W-1:0] s1_una;
-  reg [     WIN_W-1:0] s1_window;
-
   always @(posedge clk) begin
     if (rst) begin
       e_valid <= 1'b0;
@@ -141,6 +155,7 @@ module omr_seg_intake #(
       e_msn     <= s_rsp_data[`OMR_CX_SEND_MSN+:`OMR_MSN_W];
       e_hwm_v   <= s_rsp_data[CX_HWM_VALID];
       e_hwm     <= {s_rsp_data[CX_HWM_HI+:8], s_rsp_data[CX_HWM_LO+:16]};
+      e_rd_iss  <= s_rsp_data[`OMR_CX_RD_ISS+:`OMR_CX_RD_CNT_W];
     end
   end
 
@@ -162,19 +177,9 @@ module omr_seg_intake #(
     end
   end
 
-  always @(posedge clk) begin
-    if (rd_rsp) begin
-      s1_tok_lim <= (s_rsp_data[`OMR_CX_TOKEN_RATE+:RATE_W] != {RATE_W{1'b0}});
-      s1_rate    <= s_rsp_data[`OMR_CX_TOKEN_RATE+:RATE_W];
-      s1_tokens  <= s_rsp_data[`OMR_CX_TOKENS+:TOK_W];
-      s1_tick    <= s_rsp_data[`OMR_CX_TOKEN_TICK+:TICK_W];
-      s1_una     <= s_rsp_data[`OMR_CX_UNA_PSN+:`OMR_PSN_W];
-      s1_window  <= s_rsp_data[`OMR_CX_WINDOW+:WIN_W];
-    end
-  end
-
   // ------------------------------------------------------------------------------------------
-  // Stage 2: elapsed ticks and packets in flight (one subtract each).
+  // Stage 2, beside stage 1: elapsed ticks and packets in flight, one subtract each on the
+  // response fields, so the late fields follow the early ones by two cycles.
   // ------------------------------------------------------------------------------------------
   reg                  s2_valid;
   reg [    SLOT_W-1:0] s2_slot;
@@ -186,26 +191,44 @@ module omr_seg_intake #(
   reg [    TICK_W-1:0] s2_elapsed;
   reg [`OMR_PSN_W-1:0] s2_inflight;
   reg [    ROOM_W-1:0] s2_win;
+  reg [  RD_CNT_W-1:0] s2_rd_out;
+  reg [ RD_ROOM_W-1:0] s2_rd_lim;
+  reg                  s2_rd_idle;
+  reg [`OMR_PSN_W-1:0] s2_hw_inflight;
+  reg                  s2_hwm_v;
 
   always @(posedge clk) begin
     if (rst) begin
       s2_valid <= 1'b0;
     end else begin
-      s2_valid <= e_valid;
+      s2_valid <= rd_rsp;
     end
   end
 
   always @(posedge clk) begin
-    if (e_valid) begin
-      s2_slot     <= e_slot;
-      s2_tok_lim  <= s1_tok_lim;
-      s2_rate     <= s1_rate;
-      s2_tokens   <= s1_tokens;
-      s2_depth    <= h_depth;
+    if (rd_rsp) begin
+      s2_slot     <= s_rsp_tag[SLOT_W-1:0];
+      s2_tok_lim  <= (rsp_rate != {RATE_W{1'b0}});
+      s2_rate     <= rsp_rate;
+      s2_tokens   <= s_rsp_data[`OMR_CX_TOKENS+:TOK_W];
+      s2_depth    <= s_rsp_data[`OMR_CX_TOKEN_DEPTH+:TOK_W];
       s2_now      <= tick_now;
-      s2_elapsed  <= tick_now - s1_tick;
-      s2_inflight <= e_npsn - s1_una;
-      s2_win      <= (s1_window == {WIN_W{1'b0}}) ? WIN_DEFAULT : {1'b0, s1_window};
+      s2_elapsed  <= tick_now - s_rsp_data[`OMR_CX_TOKEN_TICK+:TICK_W];
+      s2_inflight <= s_rsp_data[`OMR_CX_NPSN+:`OMR_PSN_W] - rsp_una;
+      s2_win      <= (rsp_window == {WIN_W{1'b0}}) ? WIN_DEFAULT : {1'b0, rsp_window};
+    end
+  end
+
+  // Reads outstanding modulo 16, the limit (0 means 16), no WQE uncompleted, and the PSNs in
+  // flight up to the high-water PSN (a rewind may have moved NPSN below it).
+  always @(posedge clk) begin
+    if (rd_rsp) begin
+      s2_rd_out <= rsp_rd_iss - s_rsp_data[`OMR_CX_RD_RET+:RD_CNT_W];
+      s2_rd_lim <= (rsp_rd_lim == {RD_CNT_W{1'b0}}) ? RD_LIM_MAX : {1'b0, rsp_rd_lim};
+      s2_rd_idle     <= (s_rsp_data[`OMR_CX_CPL_IDX+:`OMR_IDX_W] ==
+          s_rsp_data[`OMR_CX_SQ_CI+:`OMR_IDX_W]);
+      s2_hw_inflight <= {s_rsp_data[CX_HWM_HI+:8], s_rsp_data[CX_HWM_LO+:16]} - rsp_una;
+      s2_hwm_v <= s_rsp_data[CX_HWM_VALID];
     end
   end
 
@@ -213,15 +236,26 @@ module omr_seg_intake #(
   // Stage 3: refill amount (16 x 16 multiply) and window room. A distance of 2^23 or more means
   // the unacknowledged PSN is after the next PSN (serial arithmetic), so nothing is in flight.
   // ------------------------------------------------------------------------------------------
-  reg              s3_valid;
-  reg [SLOT_W-1:0] s3_slot;
-  reg              s3_tok_lim;
-  reg [ TOK_W-1:0] s3_tokens;
-  reg [ TOK_W-1:0] s3_depth;
-  reg [TICK_W-1:0] s3_now;
-  reg [PROD_W-1:0] s3_refill;
-  reg [ROOM_W-1:0] s3_room;
-  reg [ROOM_W-1:0] room;
+  reg                  s3_valid;
+  reg  [   SLOT_W-1:0] s3_slot;
+  reg                  s3_tok_lim;
+  reg  [    TOK_W-1:0] s3_tokens;
+  reg  [    TOK_W-1:0] s3_depth;
+  reg  [   TICK_W-1:0] s3_now;
+  reg  [   PROD_W-1:0] s3_refill;
+  reg  [   ROOM_W-1:0] s3_room;
+  reg  [   ROOM_W-1:0] room;
+  reg  [RD_ROOM_W-1:0] s3_rd_out;
+  reg  [RD_ROOM_W-1:0] s3_rd_lim;
+  wire                 rd_many;
+  wire [RD_ROOM_W-1:0] rd_out;
+
+  // A count of 0 is 0 or 16 Reads: 16 is possible only with a WQE not completed and at least
+  // 16 PSNs in flight (to NPSN or to the high-water PSN); then it is taken as 16, which only
+  // makes a Read wait longer.
+  assign rd_many = !s2_rd_idle && ((!s2_inflight[`OMR_PSN_W-1] && (s2_inflight >= RD_AMB_PSNS)) ||
+      (s2_hwm_v && !s2_hw_inflight[`OMR_PSN_W-1] && (s2_hw_inflight >= RD_AMB_PSNS)));
+  assign rd_out = ((s2_rd_out == {RD_CNT_W{1'b0}}) && rd_many) ? RD_LIM_MAX : {1'b0, s2_rd_out};
 
   always @* begin
     if (s2_inflight[`OMR_PSN_W-1]) begin
@@ -250,6 +284,8 @@ module omr_seg_intake #(
       s3_now     <= s2_now;
       s3_refill  <= s2_elapsed * s2_rate;
       s3_room    <= room;
+      s3_rd_out  <= rd_out;
+      s3_rd_lim  <= s2_rd_lim;
     end
   end
 
@@ -285,6 +321,7 @@ module omr_seg_intake #(
       l_tokens   <= level;
       l_tick     <= s3_now;
       l_win_left <= s3_room;
+      l_rd_room  <= (s3_rd_out >= s3_rd_lim) ? {RD_ROOM_W{1'b0}} : (s3_rd_lim - s3_rd_out);
     end
   end
 

@@ -5,8 +5,9 @@
 //   block and takes the slot's service state, computing the remaining length; LD2 computes
 //   the packets left (ceil(remaining / MTU), or the PSNs of a Read from its resume offset),
 //   the last payload, the TX blocks per packet and the next remote address, into the
-//   next-message register. A fenced WQE behind an uncompleted one gets no window room (the
-//   engine stops before it).
+//   next-message register. A fenced WQE behind an uncompleted one, and a Read to be sent as a
+//   first copy while the queue's unanswered Reads are at RD_REQ_DEPTH, get no window room (the
+//   engine stops before them).
 // Latency: three cycles from the pop to the next-message register; one load at a time, and a
 //   new pop may start in the cycle the engine takes the next message (swap).
 // Handshakes: ready queue valid/ready (rq_ready depends on swap); nx_v holds until swap.
@@ -40,6 +41,7 @@ module omr_seg_load #(
     input  wire                             ld_hwm_v,       // high-water PSN valid
     input  wire [           `OMR_PSN_W-1:0] ld_hwm,         // high-water PSN
     input  wire [           `OMR_IDX_W-1:0] ld_cpl_idx,     // CPL_IDX at the context read
+    input  wire [                      4:0] ld_rd_room,     // Reads that may still be sent
     // per-message constants, written by the context intake
     input  wire                             h_we,           // write a slot's constants
     input  wire [        $clog2(NSLOT)-1:0] h_slot,         // the slot
@@ -306,6 +308,13 @@ module omr_seg_load #(
   // on progress.
   wire l1_fence_wait = l1_flags[`OMR_WQF_FENCE] && !ld_raw && (ld_msg_off == {`OMR_MLEN_W{1'b0}})
       && (ld_cpl_idx != ld_sq_ci);
+  // Outstanding-Read limit: a Read not yet started and not sent before (its PSN at or past the
+  // high-water PSN) waits while the queue has RD_REQ_DEPTH Reads unanswered, in the same way:
+  // requester retransmission kicks the queue when a Read's last response retires its record.
+  // A Read resent after a rewind was counted when first sent and is not held.
+  wire l1_rd_wait = (l1_typ == TYP_READ) && !ld_raw && (ld_msg_off == {`OMR_MLEN_W{1'b0}}) &&
+      !(ld_hwm_v && !l1_dist[`OMR_PSN_W-1] && (l1_dist != {`OMR_PSN_W{1'b0}})) &&
+      (ld_rd_room == 5'd0);
 
   always @(posedge clk) begin
     if (ld1_v_reg) begin
@@ -333,7 +342,7 @@ module omr_seg_load #(
       l2_ar_cnt     <= ld_ar_cnt;
       l2_msn        <= ld_msn;
       l2_tokens     <= ld_tokens;
-      l2_win_left   <= l1_fence_wait ? 9'd0 : ld_win_left;
+      l2_win_left   <= (l1_fence_wait || l1_rd_wait) ? 9'd0 : ld_win_left;
       l2_burst_left <= ld_burst_left;
       l2_pkts       <= ld_pkts;
       l2_bytes      <= ld_bytes;

@@ -8,6 +8,11 @@
 // Latency: one state step per cycle; every request is a level held until its grant.
 // Handshakes: *_req levels towards the control block's arbiters, *_grant one-cycle grants back;
 //   the *_hit strobes are the intake, WQE store and engine results for this slot.
+// Hint: a dispatch may come with its READ already loaded (a_fast) and a hint block request sent
+//   (a_hint): the descriptor cache answers the cell's next-WQE block with its index, or a miss.
+//   The hinted block is used as the WQE's control block when its index is the context's SQ_CI
+//   (a mismatch, a miss or an error: the block is requested again as usual); the slot issues no
+//   other block request and is not freed until the hint and the hinted block's parse are in.
 // Ordering: one READ, then block requests in index order (the descriptor cache answers one
 //   queue in order), the write-back request only after every block response and store of the
 //   service, and the report only after the write-back was accepted, so the queue's next
@@ -24,6 +29,8 @@ module omr_seg_slot #(
     input  wire [           `OMR_IDX_W-1:0] a_pi,          // producer index
     input  wire [                      7:0] a_burst,       // burst packets (0 counts as 1)
     input  wire                             a_rp,          // allocation is a one-packet replay
+    input  wire                             a_fast,        // its READ was loaded at dispatch
+    input  wire                             a_hint,        // a hint block request was sent
     output wire                             busy,          // slot in use
     output wire                             rw_match_ok,   // a rewind for qid may attach
     output wire                             rw_pend,       // a rewind is attached
@@ -55,11 +62,13 @@ module omr_seg_slot #(
     input  wire [           `OMR_CQN_W-1:0] e_cqn,         // CQ of the SQ
     input  wire                             e_hwm_v,       // high-water PSN valid
     input  wire [           `OMR_PSN_W-1:0] e_hwm,         // high-water PSN
+    input  wire [     `OMR_CX_RD_CNT_W-1:0] e_rd_iss,      // Reads sent as first copies
     // late intake fields (with l_hit)
     input  wire                             l_hit,         // late fields for this slot
     input  wire [`OMR_CX_TOKEN_DEPTH_W-1:0] l_tokens,      // refilled tokens
     input  wire [                     15:0] l_tick,        // tick of the refill
     input  wire [                      8:0] l_win_left,    // window room
+    input  wire [                      4:0] l_rd_room,     // Reads that may still be sent
     // descriptor requests
     output wire                             dq_req,        // a block request is wanted
     output wire                             dq_flush,      // it is a flush walk request
@@ -68,6 +77,10 @@ module omr_seg_slot #(
     output reg  [          `OMR_ADDR_W-1:0] sq_base,       // ring base
     output reg  [   `OMR_CX_RING_LOG_W-1:0] sq_log,        // ring size log2
     input  wire                             dq_grant,      // the request was taken
+    // hint response (with h_hit)
+    input  wire                             h_hit,         // the hint was answered
+    input  wire                             h_miss,        // as a miss (no block)
+    input  wire [           `OMR_IDX_W-1:0] h_idx,         // ring index of the hinted block
     // WQE store results
     input  wire                             b0_hit,        // control block parsed
     input  wire                             b0_err,        // it had an AXI error
@@ -95,6 +108,7 @@ module omr_seg_slot #(
     input  wire [                      3:0] s_sge_idx,
     input  wire [          `OMR_MLEN_W-1:0] s_sge_off,
     input  wire [           `OMR_PSN_W-1:0] s_hwm,
+    input  wire                             s_rd_new,      // a Read sent as a first copy
     // rewind attach
     input  wire                             rw_att,        // attach this rewind
     input  wire [           `OMR_PSN_W-1:0] rw_psn,        // resume PSN
@@ -133,6 +147,8 @@ module omr_seg_slot #(
     output reg                              hwm_v,         // high-water PSN valid
     output reg  [           `OMR_PSN_W-1:0] hwm,           // high-water PSN
     output reg  [           `OMR_IDX_W-1:0] cpl_idx,       // CPL_IDX at the context read
+    output reg  [     `OMR_CX_RD_CNT_W-1:0] rd_iss,        // Reads sent as first copies
+    output reg  [                      4:0] rd_room,       // Reads that may still be sent
     output reg                              rwd_v,         // rewind attached
     output reg  [           `OMR_PSN_W-1:0] rwd_psn,       // its PSN
     output reg  [           `OMR_IDX_W-1:0] rwd_idx,       // its SQ index
@@ -156,6 +172,7 @@ module omr_seg_slot #(
   localparam S_WB = 4'd12;
   localparam S_RPT = 4'd13;
   localparam S_RPE = 4'd14;
+  localparam S_HW = 4'd15;
 
   generate
     if (QID_W < 2 || QID_W > `OMR_QIDF_W) begin : g_bad_qid_w
@@ -182,8 +199,28 @@ module omr_seg_slot #(
   wire                  fl_end;
   wire [`OMR_IDX_W-1:0] fl_room;
   wire [`OMR_IDX_W-1:0] fl_step;
+  // Hint state: request out, answered with a block, its control block parsed (blocks, AXI
+  // error), its WQE check done (one-block WQE).
+  reg                   hint_out_reg;
+  reg                   hint_ok_reg;
+  reg  [`OMR_IDX_W-1:0] hint_idx_reg;
+  reg                   hint_b0_reg;
+  reg  [           2:0] hint_nblk_reg;
+  reg                   hint_b0err_reg;
+  reg                   hint_dn_reg;
+  reg                   hint_dnok_reg;
+  wire                  hint_busy;
+  wire                  hint_use;
 
   assign busy = (st_reg != S_FREE);
+  // The hint is still in flight: its answer, or the parse of the block it brought (and, for a
+  // one-block WQE, its check), has not arrived. No block request and no free before that.
+  assign hint_busy = hint_out_reg || (hint_ok_reg && (!hint_b0_reg ||
+      (hint_nblk_reg == 3'd1 && !hint_dn_reg)));
+  // The hinted block is the WQE at the consumer index, without error, and complete and good
+  // when it is the only block.
+  assign hint_use = hint_ok_reg && !hint_busy && (hint_idx_reg == sq_ci) && !hint_b0err_reg &&
+      (hint_nblk_reg != 3'd1 || hint_dnok_reg);
   // A Go-Back-N rewind attaches to the queue's service slot only, never to a replay slot.
   assign rw_match_ok = (st_reg != S_FREE) && (st_reg != S_RPT) && !rp_reg;
   // A selective-repeat rewind of the PSN a replay slot still holds is merged into it (the
@@ -194,16 +231,20 @@ module omr_seg_slot #(
   assign rw_pend = rwd_v;
   assign ctx_req = (st_reg == S_RD) || ((st_reg == S_WB) && late_reg && !wb_skip_reg);
   assign ctx_wr = (st_reg == S_WB);
-  assign dq_req = (st_reg == S_F0) || (st_reg == S_FN) || ((st_reg == S_FLQ) && !fl_end);
+  assign dq_req = (st_reg == S_F0) || (st_reg == S_FN) || ((st_reg == S_FLQ) && !fl_end &&
+      !hint_busy);
   assign dq_flush = (st_reg == S_FLQ);
   // A flush walk reads control blocks only (block number 0).
   assign dq_blk = (st_reg == S_FLQ) ? 3'd0 : blk_reg;
   // A WQE goes to the ready queue in the cycle its check completes (or later, once the late
   // intake fields are in).
-  assign rdy_req = (st_reg == S_WN) && late_reg && (wqe_ok_reg || (dn_hit && !dn_bad && !dn_err));
+  // The load reads the late fields two cycles after the push at the earliest, so they may land
+  // in the push cycle.
+  assign rdy_req = (st_reg == S_WN) && (late_reg || l_hit) &&
+      (wqe_ok_reg || (dn_hit && !dn_bad && !dn_err));
   assign err_req = (st_reg == S_ERR);
   // The report waits for the late intake fields, so that none lands after the slot is freed.
-  assign rpt_req = (st_reg == S_RPT) && late_reg;
+  assign rpt_req = (st_reg == S_RPT) && late_reg && !hint_busy;
   assign rpt_ci = rwd_v ? rwd_idx : sq_ci;
   assign fc_push = (st_reg == S_FLW) && b0_hit && !b0_err;
   assign fc_status = ffirst_reg ? err_syn : `OMR_ERR_FLUSH;
@@ -221,7 +262,7 @@ module omr_seg_slot #(
     case (st_reg)
       S_FREE: begin
         if (alloc) begin
-          st_next = S_RD;
+          st_next = a_fast ? S_RDW : S_RD;
         end
       end
       S_RD: begin
@@ -248,8 +289,9 @@ module omr_seg_slot #(
             reason_next = `OMR_RPT_NO_WORK;
           end else begin
             // The first WQE needs no NEXT decision (the burst is at least one packet; the
-            // window is checked by the engine): its block request goes out at once.
-            st_next = S_F0;
+            // window is checked by the engine): its block request goes out at once, or the
+            // hinted block is checked against the consumer index first.
+            st_next = (hint_out_reg || hint_ok_reg) ? S_HW : S_F0;
           end
         end
       end
@@ -265,6 +307,11 @@ module omr_seg_slot #(
           reason_next = `OMR_RPT_WINDOW;
         end else begin
           st_next = S_F0;
+        end
+      end
+      S_HW: begin
+        if (!hint_busy) begin
+          st_next = !hint_use ? S_F0 : (hint_nblk_reg > 3'd1) ? S_FN : S_WN;
         end
       end
       S_F0: begin
@@ -388,6 +435,10 @@ module omr_seg_slot #(
     if (st_reg == S_W0 && b0_hit) begin
       blk_next = 3'd1;
     end
+    if (st_reg == S_HW && hint_use) begin
+      blk_next    = 3'd1;
+      wqe_ok_next = (hint_nblk_reg == 3'd1);
+    end
     if (st_reg == S_FN && dq_grant) begin
       blk_next = blk_reg + 3'd1;
     end
@@ -475,6 +526,8 @@ module omr_seg_slot #(
       fidx_next = (e_state == `OMR_QPS_ERROR && !e_raw && !e_flushed) ? e_cpl_idx : e_sq_ci;
     end else if (st_reg == S_NEXT) begin
       fidx_next = sq_ci;
+    end else if (st_reg == S_HW && hint_use) begin
+      fidx_next = sq_ci + 1'b1;
     end else if ((st_reg == S_F0 || st_reg == S_FN) && dq_grant) begin
       fidx_next = dq_idx + 1'b1;
     end else if (st_reg == S_FLW && b0_hit && !b0_err) begin
@@ -536,6 +589,25 @@ module omr_seg_slot #(
     end
   end
 
+  // Outstanding Reads: the count of first copies sent (written back) and the room left under
+  // RD_REQ_DEPTH, both moved by each Read the engine sends as a first copy. A replay slot's
+  // packet is a retransmission, never checked or counted.
+  always @(posedge clk) begin
+    if (st_reg == S_RDW && e_hit) begin
+      rd_iss <= e_rd_iss;
+    end else if (s_hit && s_rd_new) begin
+      rd_iss <= rd_iss + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (l_hit) begin
+      rd_room <= rp_reg ? `OMR_RD_DEPTH_MAX : l_rd_room;
+    end else if (s_hit && s_rd_new && (rd_room != 5'd0)) begin
+      rd_room <= rd_room - 5'd1;
+    end
+  end
+
   // High-water PSN: the PSN after the newest packet ever sent (valid once a service stored it).
   // A replay slot's high-water PSN is the PSN after its packet: the packet is a retransmission
   // (flag set, no window record) whatever the context's HWM says.
@@ -569,6 +641,50 @@ module omr_seg_slot #(
   always @(posedge clk) begin
     if (st_reg == S_W0 && b0_hit) begin
       nblk <= b0_nblk;
+    end else if (st_reg == S_HW && hint_use) begin
+      nblk <= hint_nblk_reg;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Hint: answered (hit or miss), then the hinted control block's parse and, for a one-block
+  // WQE, its check. The only block outstanding until the hint is resolved is the hint's.
+  // ------------------------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst) begin
+      hint_out_reg <= 1'b0;
+      hint_ok_reg  <= 1'b0;
+      hint_b0_reg  <= 1'b0;
+      hint_dn_reg  <= 1'b0;
+    end else if (alloc) begin
+      hint_out_reg <= a_hint;
+      hint_ok_reg  <= 1'b0;
+      hint_b0_reg  <= 1'b0;
+      hint_dn_reg  <= 1'b0;
+    end else begin
+      if (h_hit && hint_out_reg) begin
+        hint_out_reg <= 1'b0;
+        hint_ok_reg  <= !h_miss;
+      end
+      if (b0_hit && hint_ok_reg && !hint_b0_reg) begin
+        hint_b0_reg <= 1'b1;
+      end
+      if (dn_hit && hint_ok_reg && hint_b0_reg && !hint_dn_reg) begin
+        hint_dn_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (h_hit && hint_out_reg) begin
+      hint_idx_reg <= h_idx;
+    end
+    if (b0_hit && hint_ok_reg && !hint_b0_reg) begin
+      hint_nblk_reg  <= b0_nblk;
+      hint_b0err_reg <= b0_err;
+    end
+    if (dn_hit && hint_ok_reg && hint_b0_reg && !hint_dn_reg) begin
+      hint_dnok_reg <= !dn_bad && !dn_err;
     end
   end
 

@@ -377,6 +377,9 @@ module omr_top #(
   wire [        `OMR_TAG_W-1:0] drsp_tag;
   wire [        `OMR_BLK_W-1:0] drsp_data;
   wire                          drsp_err;
+  wire                          dreq_hint;
+  wire                          drsp_hmiss;
+  wire [        `OMR_IDX_W-1:0] drsp_idx;
   wire                          rreq_valid;
   wire                          rreq_ready;
   wire [             QID_W-1:0] rreq_qid;
@@ -909,10 +912,13 @@ module omr_top #(
       .s_dreq_base   (dreq_base),
       .s_dreq_log    (dreq_log),
       .s_dreq_tag    (dreq_tag),
+      .s_dreq_hint   (dreq_hint),
       .m_drsp_valid  (drsp_valid),
       .m_drsp_tag    (drsp_tag),
       .m_drsp_data   (drsp_data),
       .m_drsp_err    (drsp_err),
+      .m_drsp_hmiss  (drsp_hmiss),
+      .m_drsp_idx    (drsp_idx),
       .s_rreq_valid  (rreq_valid),
       .s_rreq_ready  (rreq_ready),
       .s_rreq_qid    (rreq_qid),
@@ -1021,10 +1027,13 @@ module omr_top #(
       .m_dreq_base     (dreq_base),
       .m_dreq_log      (dreq_log),
       .m_dreq_tag      (dreq_tag),
+      .m_dreq_hint     (dreq_hint),
       .s_drsp_valid    (drsp_valid),
       .s_drsp_tag      (drsp_tag),
       .s_drsp_data     (drsp_data),
       .s_drsp_err      (drsp_err),
+      .s_drsp_hmiss    (drsp_hmiss),
+      .s_drsp_idx      (drsp_idx),
       .m_gat_valid     (gat_valid),
       .m_gat_ready     (gat_ready),
       .m_gat_qid       (gat_qid),
