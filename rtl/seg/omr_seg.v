@@ -292,6 +292,7 @@ module omr_seg #(
   wire                             rq_ready;
   wire [               SLOT_W-1:0] rq_slot;
   wire [               SLOT_W-1:0] ld_slot;
+  wire [               SLOT_W-1:0] ld2_slot;
   wire [                QID_W-1:0] ld_qid;
   wire                             ld_raw;
   wire [           `OMR_IDX_W-1:0] ld_sq_ci;
@@ -435,6 +436,7 @@ module omr_seg #(
       .rq_ready       (rq_ready),
       .rq_slot        (rq_slot),
       .ld_slot        (ld_slot),
+      .ld2_slot       (ld2_slot),
       .ld_qid         (ld_qid),
       .ld_raw         (ld_raw),
       .ld_sq_ci       (ld_sq_ci),
@@ -600,6 +602,7 @@ module omr_seg #(
       .rq_ready     (rq_ready),
       .rq_slot      (rq_slot),
       .ld_slot      (ld_slot),
+      .ld2_slot     (ld2_slot),
       .ld_qid       (ld_qid),
       .ld_raw       (ld_raw),
       .ld_sq_ci     (ld_sq_ci),

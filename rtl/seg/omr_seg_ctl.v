@@ -102,6 +102,7 @@ module omr_seg_ctl #(
     output wire [        $clog2(NSLOT)-1:0] rq_slot,          // the slot
     // engine loads and stores
     input  wire [        $clog2(NSLOT)-1:0] ld_slot,          // slot being loaded
+    input  wire [        $clog2(NSLOT)-1:0] ld2_slot,         // its late fields (one later)
     output wire [                QID_W-1:0] ld_qid,
     output wire                             ld_raw,
     output wire [           `OMR_IDX_W-1:0] ld_sq_ci,
@@ -762,8 +763,7 @@ module omr_seg_ctl #(
     fcqe_word[`OMR_CQR_WQE_IDX+:`OMR_IDX_W] = sl_dq_idx[b0_slot];
   end
 
-  // The push needs no ready: its space was reserved when the flush request was issued. The
-  // ready queue holds at most NSLOT slots, so its count is not needed.
+  // The push needs no ready: its space was reserved when the flush request was issued.
   /* verilator lint_off PINCONNECTEMPTY */
   omr_sync_fifo #(
       .WIDTH(`OMR_CQR_W),
@@ -781,12 +781,20 @@ module omr_seg_ctl #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Ready queue: one slot per cycle, lowest index first.
+  // Ready queue: one slot per cycle, lowest index first. An empty queue is passed by: the
+  // ready slot is offered to the load in the cycle it becomes ready and queued only if the load
+  // does not take it (the WQE store wrote the slot's blocks before it reported them, and the
+  // late intake fields land no later than that cycle, so the load reads them in time).
   // ------------------------------------------------------------------------------------------
   wire    [ NSLOT-1:0] rdy_low;
   reg     [SLOT_W-1:0] rdy_idx;
   wire                 rq_s_ready;
   integer              ri;
+  wire                 rdy_any;
+  wire                 rq_f_valid;
+  wire    [SLOT_W-1:0] rq_f_slot;
+  wire    [  SLOT_W:0] rq_count;
+  wire                 rq_pass;
 
   assign rdy_low   = rdy_req & (~rdy_req + 1'b1);
   assign rdy_grant = rq_s_ready ? rdy_low : {NSLOT{1'b0}};
@@ -800,19 +808,24 @@ module omr_seg_ctl #(
     end
   end
 
+  assign rdy_any  = (rdy_req != {NSLOT{1'b0}});
+  assign rq_pass  = rdy_any && (rq_count == {(SLOT_W + 1) {1'b0}});
+  assign rq_valid = rq_f_valid || rq_pass;
+  assign rq_slot  = rq_f_valid ? rq_f_slot : rdy_idx;
+
   omr_sync_fifo #(
       .WIDTH(SLOT_W),
       .DEPTH(NSLOT)
   ) u_rq_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(rdy_req != {NSLOT{1'b0}}),
+      .s_valid(rdy_any && !(rq_pass && rq_ready)),
       .s_ready(rq_s_ready),
       .s_data (rdy_idx),
-      .m_valid(rq_valid),
+      .m_valid(rq_f_valid),
       .m_ready(rq_ready),
-      .m_data (rq_slot),
-      .count  ()
+      .m_data (rq_f_slot),
+      .count  (rq_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -826,8 +839,8 @@ module omr_seg_ctl #(
   assign ld_ar_cnt     = sl_ar_cnt[ld_slot];
   assign ld_msg_off    = sl_msg_off[ld_slot];
   assign ld_msn        = sl_msn[ld_slot];
-  assign ld_tokens     = sl_tokens[ld_slot];
-  assign ld_win_left   = sl_win_left[ld_slot];
+  assign ld_tokens     = sl_tokens[ld2_slot];
+  assign ld_win_left   = sl_win_left[ld2_slot];
   assign ld_burst_left = sl_burst_left[ld_slot];
   assign ld_pkts       = sl_pkts[ld_slot];
   assign ld_bytes      = sl_bytes[ld_slot];
@@ -835,7 +848,7 @@ module omr_seg_ctl #(
   assign ld_hwm_v      = sl_hwm_v[ld_slot];
   assign ld_hwm        = sl_hwm[ld_slot];
   assign ld_cpl_idx    = sl_cpl_idx[ld_slot];
-  assign ld_rd_room    = sl_rd_room[ld_slot];
+  assign ld_rd_room    = sl_rd_room[ld2_slot];
 
   // ------------------------------------------------------------------------------------------
   // Malformed-WQE error and report registers.

@@ -9,7 +9,9 @@
 //   first copy while the queue's unanswered Reads are at RD_REQ_DEPTH, get no window room (the
 //   engine stops before them).
 // Latency: three cycles from the pop to the next-message register; one load at a time, and a
-//   new pop may start in the cycle the engine takes the next message (swap).
+//   new pop may start in the cycle the engine takes the next message (swap). The late service
+//   fields (tokens, window room, Read room) are read in LD2 (by ld2_slot), the others in LD1.
+//   A slot's state does not change between its pop and its next-message register.
 // Handshakes: ready queue valid/ready (rq_ready depends on swap); nx_v holds until swap.
 `include "omr_defs.vh"
 module omr_seg_load #(
@@ -32,8 +34,9 @@ module omr_seg_load #(
     input  wire [                      7:0] ld_ar_cnt,      // packets since ack request
     input  wire [          `OMR_MLEN_W-1:0] ld_msg_off,     // message bytes already sent
     input  wire [           `OMR_MSN_W-1:0] ld_msn,         // next MSN
-    input  wire [`OMR_CX_TOKEN_DEPTH_W-1:0] ld_tokens,      // token level
-    input  wire [                      8:0] ld_win_left,    // window room in packets
+    output wire [        $clog2(NSLOT)-1:0] ld2_slot,       // slot in LD2 (late fields)
+    input  wire [`OMR_CX_TOKEN_DEPTH_W-1:0] ld_tokens,      // token level (LD2)
+    input  wire [                      8:0] ld_win_left,    // window room in packets (LD2)
     input  wire [                      8:0] ld_burst_left,  // packets left in the burst
     input  wire [                      7:0] ld_pkts,        // packets of this service
     input  wire [          `OMR_MLEN_W-1:0] ld_bytes,       // frame bytes of this service
@@ -41,7 +44,7 @@ module omr_seg_load #(
     input  wire                             ld_hwm_v,       // high-water PSN valid
     input  wire [           `OMR_PSN_W-1:0] ld_hwm,         // high-water PSN
     input  wire [           `OMR_IDX_W-1:0] ld_cpl_idx,     // CPL_IDX at the context read
-    input  wire [                      4:0] ld_rd_room,     // Reads that may still be sent
+    input  wire [                      4:0] ld_rd_room,     // Reads that may still be sent (LD2)
     // per-message constants, written by the context intake
     input  wire                             h_we,           // write a slot's constants
     input  wire [        $clog2(NSLOT)-1:0] h_slot,         // the slot
@@ -290,8 +293,8 @@ module omr_seg_load #(
   reg  [ `OMR_PSN_W-1:0] l2_npsn;
   reg  [            7:0] l2_ar_cnt;
   reg  [ `OMR_MSN_W-1:0] l2_msn;
-  reg  [      TOK_W-1:0] l2_tokens;
-  reg  [            8:0] l2_win_left;
+  reg                    l2_fence_wait;
+  reg                    l2_rd_first;
   reg  [            8:0] l2_burst_left;
   reg  [            7:0] l2_pkts;
   reg  [`OMR_MLEN_W-1:0] l2_bytes;
@@ -312,9 +315,9 @@ module omr_seg_load #(
   // high-water PSN) waits while the queue has RD_REQ_DEPTH Reads unanswered, in the same way:
   // requester retransmission kicks the queue when a Read's last response retires its record.
   // A Read resent after a rewind was counted when first sent and is not held.
-  wire l1_rd_wait = (l1_typ == TYP_READ) && !ld_raw && (ld_msg_off == {`OMR_MLEN_W{1'b0}}) &&
-      !(ld_hwm_v && !l1_dist[`OMR_PSN_W-1] && (l1_dist != {`OMR_PSN_W{1'b0}})) &&
-      (ld_rd_room == 5'd0);
+  // The Read room is compared in LD2.
+  wire l1_rd_first = (l1_typ == TYP_READ) && !ld_raw && (ld_msg_off == {`OMR_MLEN_W{1'b0}}) &&
+      !(ld_hwm_v && !l1_dist[`OMR_PSN_W-1] && (l1_dist != {`OMR_PSN_W{1'b0}}));
 
   always @(posedge clk) begin
     if (ld1_v_reg) begin
@@ -341,8 +344,8 @@ module omr_seg_load #(
       l2_npsn       <= ld_npsn;
       l2_ar_cnt     <= ld_ar_cnt;
       l2_msn        <= ld_msn;
-      l2_tokens     <= ld_tokens;
-      l2_win_left   <= (l1_fence_wait || l1_rd_wait) ? 9'd0 : ld_win_left;
+      l2_fence_wait <= l1_fence_wait;
+      l2_rd_first   <= l1_rd_first;
       l2_burst_left <= ld_burst_left;
       l2_pkts       <= ld_pkts;
       l2_bytes      <= ld_bytes;
@@ -350,6 +353,8 @@ module omr_seg_load #(
       l2_replay     <= (ld_hwm_v && !l1_dist[`OMR_PSN_W-1]) ? l1_dist : {`OMR_PSN_W{1'b0}};
     end
   end
+
+  assign ld2_slot = l2_slot;
 
   // LD2: packets remaining = ceil(rem / MTU), payload of the last packet, block counts, the
   // remote address of the next packet. A Read request is one packet without payload that
@@ -425,52 +430,52 @@ module omr_seg_load #(
 
   always @(posedge clk) begin
     if (ld2_v_reg) begin
-      nx_slot       <= l2_slot;
-      nx_qid        <= l2_qid;
-      nx_typ        <= l2_typ;
-      nx_imm        <= l2_imm;
-      nx_rwqe       <= l2_rwqe;
-      nx_flags      <= l2_flags;
-      nx_opc        <= l2_opc;
-      nx_len        <= l2_len;
-      nx_off        <= l2_off;
-      nx_raddr      <= l2_raddr + {{(`OMR_VA_W - `OMR_MLEN_W) {1'b0}}, l2_off};
-      nx_rkey       <= l2_rkey;
-      nx_immd       <= l2_immd;
-      nx_wrid       <= l2_wrid;
-      nx_nsge       <= l2_nsge;
-      nx_rqpn       <= l2_stat[ST_RQPN+:`OMR_QPN_W];
-      nx_pd         <= l2_stat[ST_PD+:`OMR_PD_W];
-      nx_rmac       <= l2_stat[ST_RMAC+:48];
-      nx_rip        <= l2_stat[ST_RIP+:32];
-      nx_sport      <= l2_stat[ST_SPORT+:16];
-      nx_tos        <= l2_stat[ST_TOS+:8];
-      nx_vlan       <= l2_stat[ST_VLAN];
-      nx_vtci       <= l2_stat[ST_VTCI+:16];
-      nx_cqn        <= l2_stat[ST_CQN+:`OMR_CQN_W];
-      nx_ack_every  <= l2_stat[ST_ACKE+:8];
-      nx_tok_lim    <= l2_stat[ST_TOKL];
-      nx_depth      <= l2_stat[ST_DEPTH+:TOK_W];
-      nx_sge0       <= l2_sge0;
-      nx_sge1       <= l2_sge1;
-      nx_sq_ci      <= l2_sq_ci;
-      nx_nblk       <= l2_nblk;
-      nx_npsn       <= l2_npsn;
-      nx_ar_cnt     <= l2_ar_cnt;
-      nx_msn        <= l2_msn;
-      nx_tokens     <= l2_tokens;
-      nx_win_left   <= l2_win_left;
+      nx_slot <= l2_slot;
+      nx_qid <= l2_qid;
+      nx_typ <= l2_typ;
+      nx_imm <= l2_imm;
+      nx_rwqe <= l2_rwqe;
+      nx_flags <= l2_flags;
+      nx_opc <= l2_opc;
+      nx_len <= l2_len;
+      nx_off <= l2_off;
+      nx_raddr <= l2_raddr + {{(`OMR_VA_W - `OMR_MLEN_W) {1'b0}}, l2_off};
+      nx_rkey <= l2_rkey;
+      nx_immd <= l2_immd;
+      nx_wrid <= l2_wrid;
+      nx_nsge <= l2_nsge;
+      nx_rqpn <= l2_stat[ST_RQPN+:`OMR_QPN_W];
+      nx_pd <= l2_stat[ST_PD+:`OMR_PD_W];
+      nx_rmac <= l2_stat[ST_RMAC+:48];
+      nx_rip <= l2_stat[ST_RIP+:32];
+      nx_sport <= l2_stat[ST_SPORT+:16];
+      nx_tos <= l2_stat[ST_TOS+:8];
+      nx_vlan <= l2_stat[ST_VLAN];
+      nx_vtci <= l2_stat[ST_VTCI+:16];
+      nx_cqn <= l2_stat[ST_CQN+:`OMR_CQN_W];
+      nx_ack_every <= l2_stat[ST_ACKE+:8];
+      nx_tok_lim <= l2_stat[ST_TOKL];
+      nx_depth <= l2_stat[ST_DEPTH+:TOK_W];
+      nx_sge0 <= l2_sge0;
+      nx_sge1 <= l2_sge1;
+      nx_sq_ci <= l2_sq_ci;
+      nx_nblk <= l2_nblk;
+      nx_npsn <= l2_npsn;
+      nx_ar_cnt <= l2_ar_cnt;
+      nx_msn <= l2_msn;
+      nx_tokens <= ld_tokens;
+      nx_win_left <= (l2_fence_wait || (l2_rd_first && (ld_rd_room == 5'd0))) ? 9'd0 : ld_win_left;
       nx_burst_left <= l2_burst_left;
-      nx_pkts       <= l2_pkts;
-      nx_bytes      <= l2_bytes;
-      nx_hwm        <= l2_hwm;
-      nx_replay     <= l2_replay;
-      nx_npk        <= l2_npk;
-      nx_rd_psns    <= l2_rd_psns;
-      nx_mtu        <= l2_mtu;
-      nx_last_pay   <= l2_last_pay;
-      nx_blk_mtu    <= {1'b0, l2_mtu[PAY_W-1:6]} + 8'd2;
-      nx_blk_last   <= l2_blk_sum[PAY_W:6];
+      nx_pkts <= l2_pkts;
+      nx_bytes <= l2_bytes;
+      nx_hwm <= l2_hwm;
+      nx_replay <= l2_replay;
+      nx_npk <= l2_npk;
+      nx_rd_psns <= l2_rd_psns;
+      nx_mtu <= l2_mtu;
+      nx_last_pay <= l2_last_pay;
+      nx_blk_mtu <= {1'b0, l2_mtu[PAY_W-1:6]} + 8'd2;
+      nx_blk_last <= l2_blk_sum[PAY_W:6];
     end
   end
 

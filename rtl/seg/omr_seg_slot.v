@@ -211,6 +211,10 @@ module omr_seg_slot #(
   reg                   hint_dnok_reg;
   wire                  hint_busy;
   wire                  hint_use;
+  wire                  hint_use_e;
+  wire                  rdw_go;
+  wire                  hint_take;
+  reg                   late_soon_reg;
 
   assign busy = (st_reg != S_FREE);
   // The hint is still in flight: its answer, or the parse of the block it brought (and, for a
@@ -221,6 +225,15 @@ module omr_seg_slot #(
   // when it is the only block.
   assign hint_use = hint_ok_reg && !hint_busy && (hint_idx_reg == sq_ci) && !hint_b0err_reg &&
       (hint_nblk_reg != 3'd1 || hint_dnok_reg);
+  // The same at the context response, against its consumer index.
+  assign hint_use_e = hint_ok_reg && !hint_busy && (hint_idx_reg == e_sq_ci) &&
+      !hint_b0err_reg && (hint_nblk_reg != 3'd1 || hint_dnok_reg);
+  // The context response starts the service's first WQE (READY, enabled, work to do).
+  assign rdw_go = (st_reg == S_RDW) && e_hit && !rp_reg && !e_err && (e_state == `OMR_QPS_READY)
+      && !e_flushed && e_enable && (e_sq_ci != pi);
+  // The hinted block is taken as the first WQE's control block: at the context response when
+  // the hint is resolved by then, else once it is (S_HW).
+  assign hint_take = (rdw_go && hint_use_e) || ((st_reg == S_HW) && hint_use);
   // A Go-Back-N rewind attaches to the queue's service slot only, never to a replay slot.
   assign rw_match_ok = (st_reg != S_FREE) && (st_reg != S_RPT) && !rp_reg;
   // A selective-repeat rewind of the PSN a replay slot still holds is merged into it (the
@@ -238,9 +251,10 @@ module omr_seg_slot #(
   assign dq_blk = (st_reg == S_FLQ) ? 3'd0 : blk_reg;
   // A WQE goes to the ready queue in the cycle its check completes (or later, once the late
   // intake fields are in).
-  // The load reads the late fields two cycles after the push at the earliest, so they may land
-  // in the push cycle.
-  assign rdy_req = (st_reg == S_WN) && (late_reg || l_hit) &&
+  // The load reads the late fields (tokens, window and Read room) in its third stage, at least
+  // two cycles after the push; they land two cycles after the early ones, so they may land in
+  // the push cycle or in the next one (the context response was one cycle before).
+  assign rdy_req = (st_reg == S_WN) && (late_reg || l_hit || late_soon_reg) &&
       (wqe_ok_reg || (dn_hit && !dn_bad && !dn_err));
   assign err_req = (st_reg == S_ERR);
   // The report waits for the late intake fields, so that none lands after the slot is freed.
@@ -289,9 +303,14 @@ module omr_seg_slot #(
             reason_next = `OMR_RPT_NO_WORK;
           end else begin
             // The first WQE needs no NEXT decision (the burst is at least one packet; the
-            // window is checked by the engine): its block request goes out at once, or the
-            // hinted block is checked against the consumer index first.
-            st_next = (hint_out_reg || hint_ok_reg) ? S_HW : S_F0;
+            // window is checked by the engine): the hinted block is used when its index is the
+            // consumer index, or awaited while the hint is in flight; else the block request
+            // goes out at once.
+            if (hint_use_e) begin
+              st_next = (hint_nblk_reg > 3'd1) ? S_FN : S_WN;
+            end else begin
+              st_next = hint_busy ? S_HW : S_F0;
+            end
           end
         end
       end
@@ -435,7 +454,7 @@ module omr_seg_slot #(
     if (st_reg == S_W0 && b0_hit) begin
       blk_next = 3'd1;
     end
-    if (st_reg == S_HW && hint_use) begin
+    if (hint_take) begin
       blk_next    = 3'd1;
       wqe_ok_next = (hint_nblk_reg == 3'd1);
     end
@@ -447,6 +466,15 @@ module omr_seg_slot #(
     end
     if (fc_push) begin
       ffirst_next = 1'b0;
+    end
+  end
+
+  // The late intake fields land two cycles after the early ones: in the cycle after this flag.
+  always @(posedge clk) begin
+    if (rst) begin
+      late_soon_reg <= 1'b0;
+    end else begin
+      late_soon_reg <= (st_reg == S_RDW) && e_hit;
     end
   end
 
@@ -520,14 +548,14 @@ module omr_seg_slot #(
   // WQE per control block.
   always @* begin
     fidx_next = dq_idx;
-    if (st_reg == S_RDW && e_hit && rp_reg) begin
+    if (hint_take) begin
+      fidx_next = ((st_reg == S_HW) ? sq_ci : e_sq_ci) + 1'b1;
+    end else if (st_reg == S_RDW && e_hit && rp_reg) begin
       fidx_next = sq_ci;
     end else if (st_reg == S_RDW && e_hit) begin
       fidx_next = (e_state == `OMR_QPS_ERROR && !e_raw && !e_flushed) ? e_cpl_idx : e_sq_ci;
     end else if (st_reg == S_NEXT) begin
       fidx_next = sq_ci;
-    end else if (st_reg == S_HW && hint_use) begin
-      fidx_next = sq_ci + 1'b1;
     end else if ((st_reg == S_F0 || st_reg == S_FN) && dq_grant) begin
       fidx_next = dq_idx + 1'b1;
     end else if (st_reg == S_FLW && b0_hit && !b0_err) begin
@@ -641,7 +669,7 @@ module omr_seg_slot #(
   always @(posedge clk) begin
     if (st_reg == S_W0 && b0_hit) begin
       nblk <= b0_nblk;
-    end else if (st_reg == S_HW && hint_use) begin
+    end else if (hint_take) begin
       nblk <= hint_nblk_reg;
     end
   end
