@@ -210,6 +210,13 @@ module omr_seg_slot #(
   reg                   hint_dn_reg;
   reg                   hint_dnok_reg;
   wire                  hint_busy;
+  wire                  b0_now;
+  wire                  h_b0;
+  wire [           2:0] h_nblk;
+  wire                  h_b0err;
+  wire                  dn_now;
+  wire                  h_dn;
+  wire                  h_dnok;
   wire                  hint_use;
   wire                  hint_use_e;
   wire                  rdw_go;
@@ -221,13 +228,23 @@ module omr_seg_slot #(
   // one-block WQE, its check), has not arrived. No block request and no free before that.
   assign hint_busy = hint_out_reg || (hint_ok_reg && (!hint_b0_reg ||
       (hint_nblk_reg == 3'd1 && !hint_dn_reg)));
-  // The hinted block is the WQE at the consumer index, without error, and complete and good
-  // when it is the only block.
-  assign hint_use = hint_ok_reg && !hint_busy && (hint_idx_reg == sq_ci) && !hint_b0err_reg &&
-      (hint_nblk_reg != 3'd1 || hint_dnok_reg);
+  // The hinted block's parse and check, registered or arriving in this cycle (the check of a
+  // one-block WQE comes one cycle after the parse).
+  assign b0_now = b0_hit && hint_ok_reg && !hint_b0_reg;
+  assign h_b0 = hint_b0_reg || b0_now;
+  assign h_nblk = hint_b0_reg ? hint_nblk_reg : b0_nblk;
+  assign h_b0err = hint_b0_reg ? hint_b0err_reg : b0_err;
+  assign dn_now = dn_hit && hint_ok_reg && hint_b0_reg && !hint_dn_reg;
+  assign h_dn = hint_dn_reg || dn_now;
+  assign h_dnok = hint_dn_reg ? hint_dnok_reg : (!dn_bad && !dn_err);
+  // The hinted block is the WQE at the consumer index, parsed, without error, and for a
+  // one-block WQE not found malformed: it is used. A one-block WQE whose check is still to come
+  // waits for it in S_WN like a fetched one (that check is the WQE's own).
+  assign hint_use = hint_ok_reg && h_b0 && (hint_idx_reg == sq_ci) && !h_b0err &&
+      (h_nblk != 3'd1 || !h_dn || h_dnok);
   // The same at the context response, against its consumer index.
-  assign hint_use_e = hint_ok_reg && !hint_busy && (hint_idx_reg == e_sq_ci) &&
-      !hint_b0err_reg && (hint_nblk_reg != 3'd1 || hint_dnok_reg);
+  assign hint_use_e = hint_ok_reg && h_b0 && (hint_idx_reg == e_sq_ci) && !h_b0err &&
+      (h_nblk != 3'd1 || !h_dn || h_dnok);
   // The context response starts the service's first WQE (READY, enabled, work to do).
   assign rdw_go = (st_reg == S_RDW) && e_hit && !rp_reg && !e_err && (e_state == `OMR_QPS_READY)
       && !e_flushed && e_enable && (e_sq_ci != pi);
@@ -307,7 +324,7 @@ module omr_seg_slot #(
             // consumer index, or awaited while the hint is in flight; else the block request
             // goes out at once.
             if (hint_use_e) begin
-              st_next = (hint_nblk_reg > 3'd1) ? S_FN : S_WN;
+              st_next = (h_nblk > 3'd1) ? S_FN : S_WN;
             end else begin
               st_next = hint_busy ? S_HW : S_F0;
             end
@@ -329,8 +346,10 @@ module omr_seg_slot #(
         end
       end
       S_HW: begin
-        if (!hint_busy) begin
-          st_next = !hint_use ? S_F0 : (hint_nblk_reg > 3'd1) ? S_FN : S_WN;
+        if (hint_use) begin
+          st_next = (h_nblk > 3'd1) ? S_FN : S_WN;
+        end else if (!hint_busy) begin
+          st_next = S_F0;
         end
       end
       S_F0: begin
@@ -456,7 +475,7 @@ module omr_seg_slot #(
     end
     if (hint_take) begin
       blk_next    = 3'd1;
-      wqe_ok_next = (hint_nblk_reg == 3'd1);
+      wqe_ok_next = (h_nblk == 3'd1) && h_dn && h_dnok;
     end
     if (st_reg == S_FN && dq_grant) begin
       blk_next = blk_reg + 3'd1;
@@ -670,7 +689,7 @@ module omr_seg_slot #(
     if (st_reg == S_W0 && b0_hit) begin
       nblk <= b0_nblk;
     end else if (hint_take) begin
-      nblk <= hint_nblk_reg;
+      nblk <= h_nblk;
     end
   end
 
