@@ -211,6 +211,8 @@ bit    event
 9      debug read done
 10     SQ refill command
 11     RQ refill command
+12     SQ hint answered with its block (also counted in event 0)
+13     SQ hint answered as a miss
 =====  ==========================================================
 
 Checkers

@@ -59,8 +59,9 @@ Structure
    WQE or end the service; write back; report). The control block arbitrates the slots
    round-robin onto one register each for the context request, the block request, the report
    and the error report, and pushes ready slots into the ready queue (one per cycle, lowest
-   index first). It also matches rewinds against the slots, and allocates replay slots
-   (One-packet replays, below).
+   index first; an empty queue is passed by, the slot offered to the load in the cycle it is
+   ready). It also matches rewinds against the slots, and allocates replay slots (One-packet
+   replays, below).
 
 ``omr_seg_intake``
    The context READ response (the tag carries the slot; write responses, tag bit 7, are
@@ -83,8 +84,10 @@ Structure
    and 1 and the per-message constants; LD1 parses the control block and takes the slot's
    state, computing the remaining length; LD2 computes the packets left
    (``ceil(remaining / MTU)``, a shift), the last packet's payload, the TX blocks per packet,
-   the remote address at the resume offset and the PSNs still to replay. The result waits in the
-   next-message register.
+   the remote address at the resume offset and the PSNs still to replay, and takes the slot's
+   late fields (tokens, window room, Read room), which the intake may deliver up to the cycle
+   before, so a slot may enter the ready queue one cycle after its context response. The
+   result waits in the next-message register.
 
 ``omr_seg_eng``
    The active message: packet checks, header descriptors (``omr_seg_hdr``, combinational),

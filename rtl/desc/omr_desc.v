@@ -153,6 +153,8 @@ module omr_desc #(
   localparam EV_DBG = 9;
   localparam EV_SQ_REFILL = 10;
   localparam EV_RQ_REFILL = 11;
+  localparam EV_SQ_HINT_HIT = 12;
+  localparam EV_SQ_HINT_MISS = 13;
 
   generate
     if (QID_W != $clog2(NUM_QP + NUM_RAW)) begin : g_bad_qid_w
@@ -424,6 +426,10 @@ module omr_desc #(
   wire                          rq_push_ready;
   // The RQ array takes no hints (the responder asks by index).
   wire                          rq_rsp_hmiss;
+  wire                          rq_ev_hint_hit;
+  wire                          rq_ev_hint_miss;
+  wire                          ev_sq_hint_hit;
+  wire                          ev_sq_hint_miss;
   wire [        `OMR_IDX_W-1:0] rq_rsp_idx;
 
   omr_desc_array #(
@@ -488,7 +494,9 @@ module omr_desc #(
       .ev_refill   (ev_sq[2]),
       .ev_stale    (ev_sq[3]),
       .ev_push_ok  (ev_sq[4]),
-      .ev_push_drop(ev_sq[5])
+      .ev_push_drop(ev_sq[5]),
+      .ev_hint_hit (ev_sq_hint_hit),
+      .ev_hint_miss(ev_sq_hint_miss)
   );
 
   // The RQ array takes no pushes (receive WQEs come by refill only).
@@ -554,7 +562,9 @@ module omr_desc #(
       .ev_refill   (ev_rq[2]),
       .ev_stale    (ev_rq[3]),
       .ev_push_ok  (ev_rq[4]),
-      .ev_push_drop(ev_rq[5])
+      .ev_push_drop(ev_rq[5]),
+      .ev_hint_hit (rq_ev_hint_hit),
+      .ev_hint_miss(rq_ev_hint_miss)
   );
 
   omr_desc_fill #(
@@ -632,7 +642,15 @@ module omr_desc #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok;
   assign unused_ok = &{
-    1'b0, rq_push_ready, ev_rq[5:4], dbg_cell_reg, dbg_slot_reg, rq_rsp_hmiss, rq_rsp_idx
+    1'b0,
+    rq_push_ready,
+    ev_rq[5:4],
+    dbg_cell_reg,
+    dbg_slot_reg,
+    rq_rsp_hmiss,
+    rq_rsp_idx,
+    rq_ev_hint_hit,
+    rq_ev_hint_miss
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -655,18 +673,20 @@ module omr_desc #(
     end
   end
 
-  assign ev_pulse[EV_SQ_HIT]    = ev_sq[0];
-  assign ev_pulse[EV_SQ_MISS]   = ev_sq[1];
-  assign ev_pulse[EV_RQ_HIT]    = ev_rq[0];
-  assign ev_pulse[EV_RQ_MISS]   = ev_rq[1];
-  assign ev_pulse[EV_READ]      = ev_read_reg;
-  assign ev_pulse[EV_STALE]     = sq_stale || rq_stale;
-  assign ev_pulse[EV_PUSH_OK]   = push_ok;
-  assign ev_pulse[EV_PUSH_DROP] = push_drop;
-  assign ev_pulse[EV_AXI_ERR]   = ev_axi_reg;
-  assign ev_pulse[EV_DBG]       = ev_dbg_reg;
-  assign ev_pulse[EV_SQ_REFILL] = ev_sq[2];
-  assign ev_pulse[EV_RQ_REFILL] = ev_rq[2];
-  assign ev_pulse[15:12]        = 4'd0;
+  assign ev_pulse[EV_SQ_HIT]       = ev_sq[0];
+  assign ev_pulse[EV_SQ_MISS]      = ev_sq[1];
+  assign ev_pulse[EV_RQ_HIT]       = ev_rq[0];
+  assign ev_pulse[EV_RQ_MISS]      = ev_rq[1];
+  assign ev_pulse[EV_READ]         = ev_read_reg;
+  assign ev_pulse[EV_STALE]        = sq_stale || rq_stale;
+  assign ev_pulse[EV_PUSH_OK]      = push_ok;
+  assign ev_pulse[EV_PUSH_DROP]    = push_drop;
+  assign ev_pulse[EV_AXI_ERR]      = ev_axi_reg;
+  assign ev_pulse[EV_DBG]          = ev_dbg_reg;
+  assign ev_pulse[EV_SQ_REFILL]    = ev_sq[2];
+  assign ev_pulse[EV_RQ_REFILL]    = ev_rq[2];
+  assign ev_pulse[EV_SQ_HINT_HIT]  = ev_sq_hint_hit;
+  assign ev_pulse[EV_SQ_HINT_MISS] = ev_sq_hint_miss;
+  assign ev_pulse[15:14]           = 2'd0;
 
 endmodule

@@ -93,7 +93,9 @@ module omr_desc_array #(
     output reg                           ev_refill,     // refill command issued
     output reg                           ev_stale,      // landing block dropped
     output reg                           ev_push_ok,    // push installed
-    output reg                           ev_push_drop   // push dropped
+    output reg                           ev_push_drop,  // push dropped
+    output reg                           ev_hint_hit,   // hint answered with its block
+    output reg                           ev_hint_miss   // hint answered as a miss
 );
 
   localparam CELL_W = $clog2(CELLS);
@@ -633,6 +635,8 @@ module omr_desc_array #(
       ev_stale     <= 1'b0;
       ev_push_ok   <= 1'b0;
       ev_push_drop <= 1'b0;
+      ev_hint_hit  <= 1'b0;
+      ev_hint_miss <= 1'b0;
     end else begin
       ev_hit       <= is_req && in_win;
       ev_miss      <= is_rq && !in_win;
@@ -640,6 +644,8 @@ module omr_desc_array #(
       ev_stale     <= l_stale;
       ev_push_ok   <= p_inst;
       ev_push_drop <= is_push && !p_inst;
+      ev_hint_hit  <= is_hint && in_win;
+      ev_hint_miss <= is_hint && !in_win;
     end
   end
 
