@@ -414,9 +414,15 @@ per cycle after that, so a single-piece packet takes one cycle; a new message wa
 pipeline (one load in flight, overlapped with the active message: about three cycles per message
 when messages are one packet each). Eight slots fetch contexts and WQEs while the engine emits.
 A message of more than two SGEs needs its continuation blocks after its control block (requested
-back to back once block 0 is parsed). Design latencies: dispatch to context request 2 cycles;
-context response to block request 3 cycles; block response to the first header descriptor about
-9 cycles.
+back to back once block 0 is parsed). Design latencies of a service's first WQE with the ports
+free: the context READ and the hint request are presented one cycle after the dispatch (they
+overlap); with the hinted block parsed by the time the context arrives, the slot is ready one
+cycle after the context response and passes the empty ready queue; the load takes three cycles
+(its third reads the late fields, which land two cycles after the early ones), the engine takes
+the next message the cycle after and emits its header and first piece in the cycle after that,
+and the gather piece leaves the piece queue one cycle later: seven cycles from the context
+response to the first gather piece taken by the key unit. Without a usable hint (a miss, another
+index) the block request follows the context response (3 cycles to the block request, as before).
 
 Measured (enclosure-100g):
 
@@ -428,17 +434,20 @@ Measured (enclosure-100g):
   that long was not isolated (the rate probe of ``dv/probes`` counts where the path waits). The
   test itself fails on a stall of the ACK path (the requester's RX buffer drops ACK frames; see
   the known-issues list), after the rate is printed.
-* Doorbell to first TX beat, ``e2e_write1_enc`` (200-byte Write, pushed WQE, context hit, 20-cycle
-  memory): 92 core cycles (``MEASURE doorbell_to_tx``); the target is 40 plus one memory read
-  latency, 60 here, so it is missed. The split of one such run, taken with the latency probe of
-  ``dv/probes`` (cycles after the doorbell entered the scheduler's doorbell FIFO): dispatch taken 4,
-  context READ taken 6, its answer 10, block request taken 13, block answer 15, header descriptor
-  and first gather piece 24, translated fragment 29, AXI read address 33, first gather beat into the
-  TX frame builder 62, first beat into the TX FIFO 79, first MAC beat 89. Against the budget of the
-  architecture decisions, the segmenter's part (dispatch to first packet command, 20 cycles) exceeds
-  its 8 (context and descriptor read in parallel 5, first command 3): the block request waits for
-  the context (its SQ index and ring come from it) and the load pipeline takes 9 cycles from the
-  block answer to the first command.
+* Doorbell to first TX beat, ``make test TESTS='rc_lat_db_enc'`` (64-byte single-packet Writes,
+  pushed WQE, context hit, 20-cycle memory; ``MEASURE lat_doorbell_to_tx_max_enclosure_100g``):
+  worst of 8 samples 73 core cycles (samples 71 to 73); the target is 40 plus one memory read
+  latency, 60 here, so it is missed. The test's split of the worst sample against the budget
+  of the architecture decisions: register block 2 (2), scheduler 4 (4), context and descriptor
+  hit, both answered 5 (5), first packet command 7 (3), key and page hit 8 (5), DMA issue to AR
+  4 (3), memory 21, read data into the TX buffer 8 (4), egress and TX FIFO 14 (10). The
+  segmenter's line is 4 cycles over its budget: the first command still goes through the load
+  pipeline (three stages) and the engine's swap (one), then the piece queue (one); the budget
+  assumes the first command's fields taken straight from the context and WQE words with the
+  rest of the message computed behind it, which is not built (Not built and limits). Before the
+  hint, the context READ at dispatch and the passes of the ready queue and the scheduler's
+  dispatch FIFO, the same test measured 82 (context and descriptor 11, segmenter 9, register
+  block 3, scheduler 5).
 
 
 Events
@@ -506,13 +515,16 @@ Not built and limits
 * A resumed WQE is fetched again from its control block; for a WQE of three or more blocks the
   descriptor cache freed that block when the third was requested, so the restart is a refill
   from DRAM (a two-block WQE keeps it, *Descriptor cache* chapter).
-* The block request of a service's first WQE waits for the context READ (its SQ index and ring
-  come from the context), and the load pipeline takes about 9 cycles from the block answer to
-  the first packet command: the doorbell-to-first-beat budget is missed (above). The chosen
-  way to issue the first block request at dispatch (a hint answered by the descriptor cache
-  from its cell record and checked against the context's SQ consumer index) is described in
-  the *Descriptor cache* chapter, Not built and limits; it is not built, and the load
-  pipeline is not shortened.
+* The first packet command of a service leaves 7 cycles after the later of the context and
+  hinted-block answers (``rc_lat_db_enc``), against the budget's 3: the first command's fields
+  are not taken straight from the context response and the WQE block; they go through the
+  load pipeline, the engine's swap and the piece queue (Throughput and latency). Not built;
+  nothing on the path makes the 4 cycles up elsewhere.
+* A hint is sent only when no slot asks for the descriptor port in the dispatch cycle, and its
+  READ fast path only when no slot asks for the context port; under load the first WQE's
+  block request may still follow the context READ. A hint hit moves the cell's window start
+  like a request; when its index was not the queue's consumer index (after a flush walk, a
+  replay or a rewind) the request by index that follows may restart the window from DRAM.
 * The rate target of 64-byte Writes is missed by about 2% (above).
 * A one-packet replay (selective repeat) takes a service slot for the whole fetch of its WQE,
   about as long as a one-packet service; it is not charged to the token bucket, and its WQE

@@ -71,12 +71,14 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   full, freeze and single step.
 - Descriptor cache: SQ and RQ cell arrays with owner tags and generations, one operation per
   cycle on a two-port record array, threshold refill split at ring wrap and 4 KB, stale-refill
-  drop, WQE push install, replay restart, debug reads.
+  drop, WQE push install, replay restart, debug reads, hint requests (the block at a cell's
+  next-WQE index, asked for at dispatch beside the context read).
 - Segmenter: eight services in flight, SGE walk (up to 16), per-packet commands at the QP's MTU,
   Write, Write with immediate, Send, Send with immediate, raw frames (a signaled frame's CQE
   follows the TX frame builder's last payload read; checksum requests passed to the TX frame
   builder), Read requests (a resumed Read asks for the rest of its bytes), the WQE fence (a
-  fenced WQE waits for every earlier WQE of its queue), PSN wrap, token bucket, window check,
+  fenced WQE waits for every earlier WQE of its queue), the outstanding-Read limit
+  (RD_REQ_DEPTH unanswered Reads per queue), PSN wrap, token bucket, window check,
   ack request on a message's last packet and on the packet that fills the window, context
   write-back, window records, Go-Back-N rewinds, one-packet replays for selective-repeat
   queues (a replay slot with its own PSN and offset, the queue's send position untouched),
@@ -141,8 +143,7 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 
 ## Not built yet
 
-The requester's outstanding-Read limit (RD_REQ_DEPTH; designed in the segmenter chapter);
-out-of-order placement of Sends of a later message than the expected one at the responder
+Out-of-order placement of Sends of a later message than the expected one at the responder
 (dropped, resent by the requester); the rate limiter's wake-up by the timer wheel (a
 queue out of tokens busy-retries); the responder's receive-WQE prefetch and one-SGE-per-cycle
 walk (a Send stalls the packets behind it); the CI
@@ -293,7 +294,9 @@ Weaknesses found by reasoning or probes
   ones before it); the opcode sequence is not checked over a run of marked packets nor on the
   first in-order packet after one.
 - Read: the requester's fence waits for every earlier WQE, not only Reads, and counts a Read
-  complete when its record retires (before its write completions); RD_REQ_DEPTH is not built;
+  complete when its record retires (before its write completions); the outstanding-Read
+  limit's wake-up can race the retirement's context write (a hang not excluded by design,
+  *WQE parser and segmenter*, Not built and limits);
   an ACK covering Writes past an unfinished Read retires nothing past the Read; the requester's
   failed-queue list holds four queues; a refusal that finds the responder's 4-entry refusal
   queue full is dropped (counted); read-response jobs queued for a queue still run after it
