@@ -268,10 +268,13 @@ held nor counted again; a replay slot's packet is a retransmission. Records drop
 retirement (fatal NAK, drain, a queue not READY) leave the count high; that matters only to a
 queue in ERROR, whose context firmware rewrites before it enables the queue again.
 
-Test: ``rc_read_gbn_boot`` (Reads and Writes on 8 queues with responder depth 2, duplicated
-and reordered frames: without the limit a fourth Read reached the responder while its depth
-was used and was refused with NAK invalid; it is checked against the reference model). No test
-sets a requester depth below the responder's to show a Read held at the limit on its own.
+Tests: none shows a Read held at the limit. The traffic tests that set the depth
+(``set_read_depths``) also keep at most that many messages in flight per sender, so the limit
+is not reached by first copies there; ``rc_read_gbn_boot`` (depth 2, duplicated and reordered
+frames) runs with it and still fails, on the responder's side: a Read the requester had
+retired was still being replayed from a duplicate request when its next new Read arrived (the
+known-issues list). A test with a requester depth below the responder's and more Reads posted
+than the depth, checked against the reference model, is still needed.
 
 Checks before every packet
 --------------------------

@@ -191,7 +191,7 @@ Each figure names the make target that measured it; targets are the requirements
 | context cache miss latency, 200-cycle memory | — | 214 cycles enclosure, 220 boot | `make test TESTS='ctx_miss_lat_*'` |
 | 1,024 QPs over 512 context entries, 200-cycle memory, 4 KB Writes, MAC paced: throughput against the all-hit case | within 10% | 30.520 against 30.519 payload bytes per cycle, ratio 1.000 (both at the paced port rate: the margin is not shown) | `make test TESTS='rc_ctx_1024_enc'` |
 | key unit: other clients' hits during a 1,000-cycle walk | not delayed by the walk | mean 24.2, max 27 cycles (enclosure) | `make test TESTS='ktu_nonblock_*'` |
-| doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 82 enclosure (missed), 86 boot | `make test TESTS='rc_lat_db_*'` |
+| doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 73 enclosure (missed), 77 boot | `make test TESTS='rc_lat_db_*'` |
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 54 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 5.544 (missed) | `make test TESTS='rc_perf_rate_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
@@ -226,11 +226,14 @@ Failing tests
   test's CQE watchdog fires with 6 CQEs outstanding. Not fixed.
 - `rc_sr_goodput_enc`: not decided; its three phases outrun the test runner's 600 s per-test
   time-out (814 us of simulated time in 600 s on a loaded machine; it also timed out in .ci/run), so no figure is measured.
-- `rc_read_gbn_boot`: the bench deadlock it showed (the traffic sender rang the doorbell after
-  a batch that a blocking post could never finish) is fixed; now a Read of A QP 9 completes
-  with a remote invalid-request error where the model expects success (B's NAK invalid not
-  traced; the requester's outstanding-Read limit is not built, and duplicated and reordered
-  Read requests may exceed B's per-queue depth of 2).
+- `rc_read_gbn_boot`: a Read of A QP 7 completes with a remote invalid-request error where
+  the model expects success. Traced in the dumped frames: A stays within its outstanding-Read
+  limit of 2 (now built), but reordered read responses made A rewind twice into an earlier
+  Read, B replayed it twice, and A's next new Read reached B while B still generated the
+  second replay; B, at its depth with the oldest entry still being answered, refused it with
+  NAK invalid (the responder's rule). Not fixed: it needs the responder to recycle an entry
+  whose replay the requester no longer needs, or the requester to account for the Read
+  requests it sent again.
 - `rc_read_table_full_enc`: the run does not end within the 600 s wall-clock limit of
   `dv/run_tests.py` (cause not diagnosed; a time-out is a failure). The read-request table's
   refusals no longer wait for TX credits.
@@ -252,12 +255,12 @@ Failing tests
 - `rc_perf_rate_enc`: 5.544 core_clk cycles per 64-byte frame against at most 5. Requester
   retransmission retires ACKs one at a time (about seven cycles each) while they arrive about
   every five, so A's RX parser drops ACK frames (CLASS_FULL); the timer recovers them.
-- `rc_lat_db_enc`: doorbell to first TX beat 82 cycles against 60. Measured (budget) per unit:
-  csr 3 (2), scheduler 5 (4), context and descriptor 11 (5; the descriptor read waits for the
-  context read), segmenter 9 (3), key unit 8 (5), DMA to AR 4 (3), ROB to TX buffer 8 (4), TX
-  frame builder egress and TX FIFO 13 (10: a frame now goes to egress once its last row is in
-  the buffer, its CRC and checksums following). The descriptor read beside the context read is
-  specified in the descriptor cache and segmenter chapters but not built.
+- `rc_lat_db_enc`: doorbell to first TX beat 73 cycles against 60 (77 at boot-25g, printed
+  without a verdict). Measured (budget) per unit: csr 2 (2), scheduler 4 (4), context and
+  descriptor 5 (5, the descriptor hint read beside the context read), segmenter 7 (3: the
+  first packet command goes through the load pipeline, the engine's swap and the piece queue;
+  taking its fields straight from the context and WQE words is not built), key unit 8 (5), DMA
+  to AR 4 (3), ROB to TX buffer 8 (4), TX frame builder egress and TX FIFO 14 (10).
 - `rc_cold_key_*`, `ktu_nonblock_same_*`: the key unit releases results in request order per
   client, because the TX frame builder pairs payload with headers by stream position, so a cold
   key's walk delays the later gathers of every QP on that client (about 2,200 cycles at the top
@@ -271,7 +274,8 @@ Failing tests
 
 Targets missed or not measured
 - Doorbell to first TX beat is missed after three attempts (the scheduler's idle-class bypass,
-  the cut-through TX FIFO, egress before the frame's CRC and checksums): 82 cycles against 60.
+  the cut-through TX FIFO, egress before the frame's CRC and checksums, the descriptor hint
+  beside the context read): 73 cycles against 60.
   The 64-byte frame rate is missed; its cause (ACK retirement at about seven cycles each) is
   diagnosed and not yet fixed. The last RX beat to the ACK meets 60 cycles at enclosure-100g
   (54).
