@@ -229,9 +229,11 @@ The context READ brings the SQ consumer index and the ring, so a block request b
 only follow it. To overlap the two reads, the dispatch sends a *hint* request beside the READ:
 queue and producer index only; the descriptor cache answers with the block at the cell's
 next-WQE index and that index, or with a miss (*Descriptor cache*, Hint requests). The slot
-keeps the answer and, when the context arrives, uses the hinted block as the WQE's control block
-only if its index equals SQ_CI, it came without error, and, for a one-block WQE, the WQE check
-passed; a WQE of more blocks then requests its continuation blocks from SQ_CI + 1. Otherwise
+keeps the answer and, when the context arrives (or, if later, when the hinted block has been
+parsed), uses the hinted block as the WQE's control block if its index equals SQ_CI, it came
+without error, and a one-block WQE's check, if already in, passed; a check still to come is
+awaited like a fetched block's, and a WQE of more blocks requests its continuation blocks from
+SQ_CI + 1. Otherwise
 (a miss, another index after a rewind or a replay, an error or a malformed WQE) the block is
 requested by index as before, and the WQE store takes it over the hinted one. The slot sends no
 other block request and is not freed (report, end of a replay) before the hint is answered and,
