@@ -37,7 +37,7 @@ Cells and records
 -----------------
 
 Queue ``q`` uses cell ``q mod CELLS``; the owner tag is ``q / CELLS``. Each cell's record, in a
-two-port RAM of ``CELLS`` entries, holds valid, owner, generation and three block indices
+two-port RAM of ``CELLS`` entries, holds valid, owner, generation and four block indices
 (16-bit ring indices, serial arithmetic):
 
 ``start``
