@@ -146,7 +146,8 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 Out-of-order placement of Sends of a later message than the expected one at the responder
 (dropped, resent by the requester); the rate limiter's wake-up by the timer wheel (a
 queue out of tokens busy-retries); the responder's receive-WQE prefetch and one-SGE-per-cycle
-walk (a Send stalls the packets behind it); the CI
+walk (a Send stalls the packets behind it); the segmenter's first packet command taken
+straight from the context and WQE words (its line of the doorbell-to-first-beat budget); the CI
 stages that come once every unit runs at the top level (coverage, formal, mutants); and
 `make pnr`.
 
