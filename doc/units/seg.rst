@@ -59,16 +59,19 @@ Structure
    WQE or end the service; write back; report). The control block arbitrates the slots
    round-robin onto one register each for the context request, the block request, the report
    and the error report, and pushes ready slots into the ready queue (one per cycle, lowest
-   index first). It also matches rewinds against the slots, and allocates replay slots
-   (One-packet replays, below).
+   index first; an empty queue is passed by, the slot offered to the load in the cycle it is
+   ready). It also matches rewinds against the slots, and allocates replay slots (One-packet
+   replays, below).
 
 ``omr_seg_intake``
    The context READ response (the tag carries the slot; write responses, tag bit 7, are
    ignored). Stage 1 extracts the service fields (state, ring, indices, PSN, MSN, offset,
    markers) and the per-message constants; the slot uses them the next cycle, so its first
-   block request does not wait for the token arithmetic. Stages 2..4 refill the token bucket
-   (subtract, 16 x 16 multiply, add and clamp: one operation per stage) and compute the window
-   room.
+   block request does not wait for the token arithmetic. Beside stage 1 the subtracts of the
+   token refill and of the window room run on the response fields (elapsed ticks, PSNs in
+   flight, Reads outstanding); stages 2 and 3 multiply, then add and clamp (one operation per
+   stage), so the late fields (tokens, window room, Read room) follow the early ones by two
+   cycles.
 
 ``omr_seg_wqe``
    The block responses (tag: block number, slot, flush flag). Bytes 0..31 of a control block go
@@ -81,8 +84,10 @@ Structure
    and 1 and the per-message constants; LD1 parses the control block and takes the slot's
    state, computing the remaining length; LD2 computes the packets left
    (``ceil(remaining / MTU)``, a shift), the last packet's payload, the TX blocks per packet,
-   the remote address at the resume offset and the PSNs still to replay. The result waits in the
-   next-message register.
+   the remote address at the resume offset and the PSNs still to replay, and takes the slot's
+   late fields (tokens, window room, Read room), which the intake may deliver up to the cycle
+   before, so a slot may enter the ready queue one cycle after its context response. The
+   result waits in the next-message register.
 
 ``omr_seg_eng``
    The active message: packet checks, header descriptors (``omr_seg_hdr``, combinational),
@@ -101,7 +106,11 @@ Structure
 Service flow
 ------------
 
-1. Dispatch (queue, producer index, burst; burst 0 counts as 1): the slot issues a context READ.
+1. Dispatch (queue, producer index, burst; burst 0 counts as 1): the slot issues a context READ
+   and, beside it, a hint block request (Hint at dispatch, below). When no slot asks for the
+   context or descriptor port in the dispatch cycle (and no rewind uses the context port), the
+   control block loads both request registers in that cycle, so both are presented the cycle
+   after the dispatch; otherwise the READ goes through the slot arbiter and no hint is sent.
 2. Context response: a fill error ends the service with reason ERROR and no write-back. A queue
    in state ERROR or FLUSHED, or with the flushed marker, is flushed (below). A queue whose
    state is not READY, or that is not enabled, reports ERROR with no write-back (the scheduler
@@ -212,6 +221,62 @@ retransmission kicks the queue on every progress (an ACK, or a read response, th
 records) and the next service reads the newer CPL_IDX; a kick during the service is kept by
 the scheduler. Since a Read's record is retired only by its last response, a fenced WQE after
 a Read is sent only after that response (test ``rd_req_*``).
+
+Hint at dispatch
+----------------
+
+The context READ brings the SQ consumer index and the ring, so a block request by index can
+only follow it. To overlap the two reads, the dispatch sends a *hint* request beside the READ:
+queue and producer index only; the descriptor cache answers with the block at the cell's
+next-WQE index and that index, or with a miss (*Descriptor cache*, Hint requests). The slot
+keeps the answer and, when the context arrives (or, if later, when the hinted block has been
+parsed), uses the hinted block as the WQE's control block if its index equals SQ_CI, it came
+without error, and a one-block WQE's check, if already in, passed; a check still to come is
+awaited like a fetched block's, and a WQE of more blocks requests its continuation blocks from
+SQ_CI + 1. Otherwise
+(a miss, another index after a rewind or a replay, an error or a malformed WQE) the block is
+requested by index as before, and the WQE store takes it over the hinted one. The slot sends no
+other block request and is not freed (report, end of a replay) before the hint is answered and,
+for a hinted block, its parse (and for a one-block WQE its check) has arrived, so responses and
+the WQE store's results are never mistaken for another block's. A hint is sent only with a
+dispatch, never for a replay slot.
+
+Outstanding Reads
+-----------------
+
+The requester keeps at most RD_REQ_DEPTH Reads of a queue unanswered (static context bits
+56..59, 1 to 15, 0 meaning 16; firmware sets it to the peer responder's RD_RESP_DEPTH, *DRAM
+structures*), so the responder's read-request table never refuses a Read for its depth. The
+count lives in the context as two 4-bit counters, one per writer group: RD_ISS (bits 504..507,
+requester TX group, in the byte of SQ_FLUSHED and HWM_VALID, which an idle rewind's masked
+write leaves alone) counts the Reads the segmenter sent as first copies (with their window
+record), modulo 16, and is written by the write-back; RD_RET (bits 796..799, requester RX group)
+counts the Read records that requester retransmission retired by their last response, modulo
+16, written with the retirement. The intake computes ``d = (RD_ISS - RD_RET) mod 16`` Reads
+outstanding and the Read room ``RD_REQ_DEPTH - d`` (floored at zero) beside the window room. A
+count of 0 is 0 or 16 Reads: it is taken as 16 only when a WQE is uncompleted (CPL_IDX is not
+SQ_CI) and 16 or more PSNs are in flight (to NPSN or to the high-water PSN), since each
+outstanding Read holds a PSN at or after UNA_PSN; that only makes a Read wait longer. The slot
+keeps the count and the room, and each Read the engine sends as a first copy adds one to the
+count and takes one from the room.
+
+A Read WQE not yet started (MSG_OFF 0) and not sent before (its PSN at or past the high-water
+PSN) that finds no Read room gets no window room at the load, exactly like a fenced WQE: the
+engine stops at its first packet boundary with reason WINDOW, nothing is sent and the
+scheduler parks the queue. Requester retransmission kicks the queue when the Read's last
+response retires its record (progress), and the next service reads the newer RD_RET. A Read
+resent after a rewind (below the high-water PSN) was counted when first sent and is neither
+held nor counted again; a replay slot's packet is a retransmission. Records dropped without
+retirement (fatal NAK, drain, a queue not READY) leave the count high; that matters only to a
+queue in ERROR, whose context firmware rewrites before it enables the queue again.
+
+Tests: none shows a Read held at the limit. The traffic tests that set the depth
+(``set_read_depths``) also keep at most that many messages in flight per sender, so the limit
+is not reached by first copies there; ``rc_read_gbn_boot`` (depth 2, duplicated and reordered
+frames) runs with it and still fails, on the responder's side: a Read the requester had
+retired was still being replayed from a duplicate request when its next new Read arrived (the
+known-issues list). A test with a requester depth below the responder's and more Reads posted
+than the depth, checked against the reference model, is still needed.
 
 Checks before every packet
 --------------------------
@@ -354,9 +419,15 @@ per cycle after that, so a single-piece packet takes one cycle; a new message wa
 pipeline (one load in flight, overlapped with the active message: about three cycles per message
 when messages are one packet each). Eight slots fetch contexts and WQEs while the engine emits.
 A message of more than two SGEs needs its continuation blocks after its control block (requested
-back to back once block 0 is parsed). Design latencies: dispatch to context request 2 cycles;
-context response to block request 3 cycles; block response to the first header descriptor about
-9 cycles.
+back to back once block 0 is parsed). Design latencies of a service's first WQE with the ports
+free: the context READ and the hint request are presented one cycle after the dispatch (they
+overlap); with the hinted block parsed by the time the context arrives, the slot is ready one
+cycle after the context response and passes the empty ready queue; the load takes three cycles
+(its third reads the late fields, which land two cycles after the early ones), the engine takes
+the next message the cycle after and emits its header and first piece in the cycle after that,
+and the gather piece leaves the piece queue one cycle later: seven cycles from the context
+response to the first gather piece taken by the key unit. Without a usable hint (a miss, another
+index) the block request follows the context response (3 cycles to the block request, as before).
 
 Measured (enclosure-100g):
 
@@ -368,17 +439,20 @@ Measured (enclosure-100g):
   that long was not isolated (the rate probe of ``dv/probes`` counts where the path waits). The
   test itself fails on a stall of the ACK path (the requester's RX buffer drops ACK frames; see
   the known-issues list), after the rate is printed.
-* Doorbell to first TX beat, ``e2e_write1_enc`` (200-byte Write, pushed WQE, context hit, 20-cycle
-  memory): 92 core cycles (``MEASURE doorbell_to_tx``); the target is 40 plus one memory read
-  latency, 60 here, so it is missed. The split of one such run, taken with the latency probe of
-  ``dv/probes`` (cycles after the doorbell entered the scheduler's doorbell FIFO): dispatch taken 4,
-  context READ taken 6, its answer 10, block request taken 13, block answer 15, header descriptor
-  and first gather piece 24, translated fragment 29, AXI read address 33, first gather beat into the
-  TX frame builder 62, first beat into the TX FIFO 79, first MAC beat 89. Against the budget of the
-  architecture decisions, the segmenter's part (dispatch to first packet command, 20 cycles) exceeds
-  its 8 (context and descriptor read in parallel 5, first command 3): the block request waits for
-  the context (its SQ index and ring come from it) and the load pipeline takes 9 cycles from the
-  block answer to the first command.
+* Doorbell to first TX beat, ``make test TESTS='rc_lat_db_enc'`` (64-byte single-packet Writes,
+  pushed WQE, context hit, 20-cycle memory; ``MEASURE lat_doorbell_to_tx_max_enclosure_100g``):
+  worst of 8 samples 73 core cycles (samples 71 to 73); the target is 40 plus one memory read
+  latency, 60 here, so it is missed. The test's split of the worst sample against the budget
+  of the architecture decisions: register block 2 (2), scheduler 4 (4), context and descriptor
+  hit, both answered 5 (5), first packet command 7 (3), key and page hit 8 (5), DMA issue to AR
+  4 (3), memory 21, read data into the TX buffer 8 (4), egress and TX FIFO 14 (10). The
+  segmenter's line is 4 cycles over its budget: the first command still goes through the load
+  pipeline (three stages) and the engine's swap (one), then the piece queue (one); the budget
+  assumes the first command's fields taken straight from the context and WQE words with the
+  rest of the message computed behind it, which is not built (Not built and limits). Before the
+  hint, the context READ at dispatch and the passes of the ready queue and the scheduler's
+  dispatch FIFO, the same test measured 82 (context and descriptor 11, segmenter 9, register
+  block 3, scheduler 5).
 
 
 Events
@@ -424,30 +498,18 @@ Not built and limits
   for the earlier Reads (below, Fence), and a Read counts as completed when requester
   retransmission has retired its record (its last response handed to placement), before its
   write completions.
-* The requester's outstanding-Read limit (static context bits 56..59, RD_REQ_DEPTH, 1 to 15,
-  0 meaning 16) is not built: a Read is sent whatever the number of Reads outstanding, so the
-  responder's read table, not the requester, bounds them. The chosen design, not built: the
-  count lives in the context as two 4-bit counters, one per writer group, so that no group
-  gets a second writer: RD_ISS (bits 504..507, requester TX group, in the byte of
-  SQ_FLUSHED and HWM_VALID, which a rewind's masked write leaves alone), the Read requests
-  sent as first copies (a window record sent), modulo 16, written by the segmenter's
-  write-back; RD_RET (bits 796..799, requester RX group), the Read records retired by
-  requester retransmission, modulo 16, written with the retirement. The context READ of a
-  service gives ``d = (RD_ISS - RD_RET) mod 16`` Reads outstanding; the slot keeps it and
-  adds the Reads the service sends. A Read WQE not yet started (its first packet at or past
-  HWM) with the count at the limit gets no window room at the load, exactly like a fenced
-  WQE, so the engine stops with reason WINDOW; requester retransmission kicks the queue when
-  the Read retires (progress), and the next service reads the newer RD_RET. A Read resent
-  after a rewind (below HWM) is already counted and is neither checked nor counted again;
-  records dropped without retirement (fatal NAK, drain, a queue not READY) leave the count
-  high, which matters only to a queue in ERROR, whose context firmware rewrites before it
-  enables the queue again. With the limit 16, ``d = 0`` is 0 or 16 Reads: it is taken as 0
-  when CPL_IDX equals SQ_CI at the context read (nothing uncompleted) and as 16 otherwise, so
-  the Read then waits for every earlier WQE, as a fence would. The segmenter's part touches
-  the intake (three fields), the slot (the count), the load (the check beside the fence)
-  and the write-back; requester retransmission's part is the retirement's increment of
-  RD_RET. No test checks the limit (a test with a requester depth below the responder's and
-  more Reads posted than the depth, checked against the reference model, is needed).
+* The outstanding-Read limit (Outstanding Reads) takes a count of 0 as 16 Reads whenever a WQE
+  is uncompleted and 16 PSNs are in flight, so a queue of depth 16 may hold a Read that could
+  go. Its wake-up is the kick of requester retransmission on progress; as for the fence, the
+  service that the kick starts may read the context before the retirement's write has
+  reached it (the two go through different context ports, in no enforced order). It then
+  sees the old count, stops again with reason WINDOW, and waits for the next progress (the
+  next ACK or read response). If nothing else is outstanding, none comes: the retransmit timer
+  is disarmed with an empty window and a doorbell does not wake a queue parked on WINDOW, so
+  the queue would hang. The retirement's write leaves requester retransmission in the cycle of
+  its kick, and the kick passes the scheduler (at least four cycles) before the READ is sent,
+  so the write is expected to arrive first, but that order is not enforced; the race was not
+  seen in the tests run and no test provokes it.
 * The raw-frame CQE hold (``s_reqin_done``) is exercised by ``rc_raw_tx_enc`` and
   ``rc_raw_tx_boot``, which overwrite a frame's source buffer as soon as its CQE is polled and
   check the frame on the wire; the cycle of the hold itself is not measured.
@@ -458,13 +520,16 @@ Not built and limits
 * A resumed WQE is fetched again from its control block; for a WQE of three or more blocks the
   descriptor cache freed that block when the third was requested, so the restart is a refill
   from DRAM (a two-block WQE keeps it, *Descriptor cache* chapter).
-* The block request of a service's first WQE waits for the context READ (its SQ index and ring
-  come from the context), and the load pipeline takes about 9 cycles from the block answer to
-  the first packet command: the doorbell-to-first-beat budget is missed (above). The chosen
-  way to issue the first block request at dispatch (a hint answered by the descriptor cache
-  from its cell record and checked against the context's SQ consumer index) is described in
-  the *Descriptor cache* chapter, Not built and limits; it is not built, and the load
-  pipeline is not shortened.
+* The first packet command of a service leaves 7 cycles after the later of the context and
+  hinted-block answers (``rc_lat_db_enc``), against the budget's 3: the first command's fields
+  are not taken straight from the context response and the WQE block; they go through the
+  load pipeline, the engine's swap and the piece queue (Throughput and latency). Not built;
+  nothing on the path makes the 4 cycles up elsewhere.
+* A hint is sent only when no slot asks for the descriptor port in the dispatch cycle, and its
+  READ fast path only when no slot asks for the context port; under load the first WQE's
+  block request may still follow the context READ. A hint hit moves the cell's window start
+  like a request; when its index was not the queue's consumer index (after a flush walk, a
+  replay or a rewind) the request by index that follows may restart the window from DRAM.
 * The rate target of 64-byte Writes is missed by about 2% (above).
 * A one-packet replay (selective repeat) takes a service slot for the whole fetch of its WQE,
   about as long as a one-packet service; it is not charged to the token bucket, and its WQE

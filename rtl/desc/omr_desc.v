@@ -3,8 +3,10 @@
 //   segmenter's block requests and the register block's WQE pushes, an RQ cell array
 //   (RQ_CELLS x RQ_SLOTS) serving the responder, and one refill engine on the DMA descriptor
 //   read client for both and for requester retransmission's Read SGE fetches (blocks read
-//   from DRAM and handed over in order, not installed in a cell). Registers: refill thresholds, status, debug read of any cell, drop
-//   counters (Descriptor cache chapter of the specification).
+//   from DRAM and handed over in order, not installed in a cell). Registers: refill
+//   thresholds, status, debug read of any cell, drop counters (Descriptor cache chapter of the
+//   specification). An SQ hint request (s_dreq_hint, sent by the segmenter at dispatch) is
+//   answered with the cell's next-WQE block and its index, or as a miss (m_drsp_hmiss).
 // Latency: a hit is answered three cycles after its request is taken; a miss when its refill
 //   block lands. Register accesses are answered the cycle after they arrive.
 // Handshakes: valid/ready on requests, pushes, the DMA client and errors; responses have no
@@ -34,10 +36,13 @@ module omr_desc #(
     input  wire [       `OMR_ADDR_W-1:0] s_dreq_base,     // ring base
     input  wire [`OMR_CX_RING_LOG_W-1:0] s_dreq_log,      // ring size log2
     input  wire [        `OMR_TAG_W-1:0] s_dreq_tag,      // tag
+    input  wire                          s_dreq_hint,     // hint: the cell's next-WQE index
     output wire                          m_drsp_valid,    // response (no ready)
     output wire [        `OMR_TAG_W-1:0] m_drsp_tag,      // tag
     output wire [        `OMR_BLK_W-1:0] m_drsp_data,     // block
     output wire                          m_drsp_err,      // refill AXI error
+    output wire                          m_drsp_hmiss,    // a hint that missed (no block)
+    output wire [        `OMR_IDX_W-1:0] m_drsp_idx,      // ring index answered (hints)
     // RQ block requests from the responder
     input  wire                          s_rreq_valid,
     output wire                          s_rreq_ready,
@@ -148,6 +153,8 @@ module omr_desc #(
   localparam EV_DBG = 9;
   localparam EV_SQ_REFILL = 10;
   localparam EV_RQ_REFILL = 11;
+  localparam EV_SQ_HINT_HIT = 12;
+  localparam EV_SQ_HINT_MISS = 13;
 
   generate
     if (QID_W != $clog2(NUM_QP + NUM_RAW)) begin : g_bad_qid_w
@@ -417,6 +424,13 @@ module omr_desc #(
   wire                          ev_read;
   wire                          ev_axi_err;
   wire                          rq_push_ready;
+  // The RQ array takes no hints (the responder asks by index).
+  wire                          rq_rsp_hmiss;
+  wire                          rq_ev_hint_hit;
+  wire                          rq_ev_hint_miss;
+  wire                          ev_sq_hint_hit;
+  wire                          ev_sq_hint_miss;
+  wire [        `OMR_IDX_W-1:0] rq_rsp_idx;
 
   omr_desc_array #(
       .QID_W  (QID_W),
@@ -436,10 +450,13 @@ module omr_desc #(
       .s_req_base  (s_dreq_base),
       .s_req_log   (s_dreq_log),
       .s_req_tag   (s_dreq_tag),
+      .s_req_hint  (s_dreq_hint),
       .m_rsp_valid (m_drsp_valid),
       .m_rsp_tag   (m_drsp_tag),
       .m_rsp_data  (m_drsp_data),
       .m_rsp_err   (m_drsp_err),
+      .m_rsp_hmiss (m_drsp_hmiss),
+      .m_rsp_idx   (m_drsp_idx),
       .s_push_valid(s_push_valid),
       .s_push_ready(s_push_ready),
       .s_push_qid  (s_push_qid),
@@ -477,7 +494,9 @@ module omr_desc #(
       .ev_refill   (ev_sq[2]),
       .ev_stale    (ev_sq[3]),
       .ev_push_ok  (ev_sq[4]),
-      .ev_push_drop(ev_sq[5])
+      .ev_push_drop(ev_sq[5]),
+      .ev_hint_hit (ev_sq_hint_hit),
+      .ev_hint_miss(ev_sq_hint_miss)
   );
 
   // The RQ array takes no pushes (receive WQEs come by refill only).
@@ -499,10 +518,13 @@ module omr_desc #(
       .s_req_base  (s_rreq_base),
       .s_req_log   (s_rreq_log),
       .s_req_tag   (s_rreq_tag),
+      .s_req_hint  (1'b0),
       .m_rsp_valid (m_rrsp_valid),
       .m_rsp_tag   (m_rrsp_tag),
       .m_rsp_data  (m_rrsp_data),
       .m_rsp_err   (m_rrsp_err),
+      .m_rsp_hmiss (rq_rsp_hmiss),
+      .m_rsp_idx   (rq_rsp_idx),
       .s_push_valid(1'b0),
       .s_push_ready(rq_push_ready),
       .s_push_qid  ({QID_W{1'b0}}),
@@ -540,7 +562,9 @@ module omr_desc #(
       .ev_refill   (ev_rq[2]),
       .ev_stale    (ev_rq[3]),
       .ev_push_ok  (ev_rq[4]),
-      .ev_push_drop(ev_rq[5])
+      .ev_push_drop(ev_rq[5]),
+      .ev_hint_hit (rq_ev_hint_hit),
+      .ev_hint_miss(rq_ev_hint_miss)
   );
 
   omr_desc_fill #(
@@ -617,7 +641,17 @@ module omr_desc #(
   // The RQ array's push port is tied off; its ready and push events are not used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok;
-  assign unused_ok = &{1'b0, rq_push_ready, ev_rq[5:4], dbg_cell_reg, dbg_slot_reg};
+  assign unused_ok = &{
+    1'b0,
+    rq_push_ready,
+    ev_rq[5:4],
+    dbg_cell_reg,
+    dbg_slot_reg,
+    rq_rsp_hmiss,
+    rq_rsp_idx,
+    rq_ev_hint_hit,
+    rq_ev_hint_miss
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ------------------------------------------------------------------------------------------
@@ -639,18 +673,20 @@ module omr_desc #(
     end
   end
 
-  assign ev_pulse[EV_SQ_HIT]    = ev_sq[0];
-  assign ev_pulse[EV_SQ_MISS]   = ev_sq[1];
-  assign ev_pulse[EV_RQ_HIT]    = ev_rq[0];
-  assign ev_pulse[EV_RQ_MISS]   = ev_rq[1];
-  assign ev_pulse[EV_READ]      = ev_read_reg;
-  assign ev_pulse[EV_STALE]     = sq_stale || rq_stale;
-  assign ev_pulse[EV_PUSH_OK]   = push_ok;
-  assign ev_pulse[EV_PUSH_DROP] = push_drop;
-  assign ev_pulse[EV_AXI_ERR]   = ev_axi_reg;
-  assign ev_pulse[EV_DBG]       = ev_dbg_reg;
-  assign ev_pulse[EV_SQ_REFILL] = ev_sq[2];
-  assign ev_pulse[EV_RQ_REFILL] = ev_rq[2];
-  assign ev_pulse[15:12]        = 4'd0;
+  assign ev_pulse[EV_SQ_HIT]       = ev_sq[0];
+  assign ev_pulse[EV_SQ_MISS]      = ev_sq[1];
+  assign ev_pulse[EV_RQ_HIT]       = ev_rq[0];
+  assign ev_pulse[EV_RQ_MISS]      = ev_rq[1];
+  assign ev_pulse[EV_READ]         = ev_read_reg;
+  assign ev_pulse[EV_STALE]        = sq_stale || rq_stale;
+  assign ev_pulse[EV_PUSH_OK]      = push_ok;
+  assign ev_pulse[EV_PUSH_DROP]    = push_drop;
+  assign ev_pulse[EV_AXI_ERR]      = ev_axi_reg;
+  assign ev_pulse[EV_DBG]          = ev_dbg_reg;
+  assign ev_pulse[EV_SQ_REFILL]    = ev_sq[2];
+  assign ev_pulse[EV_RQ_REFILL]    = ev_rq[2];
+  assign ev_pulse[EV_SQ_HINT_HIT]  = ev_sq_hint_hit;
+  assign ev_pulse[EV_SQ_HINT_MISS] = ev_sq_hint_miss;
+  assign ev_pulse[15:14]           = 2'd0;
 
 endmodule
