@@ -65,6 +65,12 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_dbg_desc.svh"
   `include "e2e/omr_e2e_dbg_key.svh"
   `include "e2e/omr_e2e_dbg_wheel.svh"
+  `include "e2e/omr_e2e_lossfree_chk.svh"
+  `include "e2e/omr_e2e_recreate_refill.svh"
+  `include "e2e/omr_e2e_rq_flush.svh"
+  `include "e2e/omr_e2e_irq_probe.svh"
+  `include "e2e/omr_e2e_irq_mon.svh"
+  `include "e2e/omr_e2e_irq.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -286,6 +292,18 @@ package omr_e2e_pkg;
       "dbg_wheel": begin
         omr_e2e_dbg_wheel t_dbg_wheel = new(name, env);
         return t_dbg_wheel;
+      end
+      "recreate_refill": begin
+        omr_e2e_recreate_refill t_recreate_refill = new(name, env);
+        return t_recreate_refill;
+      end
+      "rq_flush": begin
+        omr_e2e_rq_flush t_rq_flush = new(name, env);
+        return t_rq_flush;
+      end
+      "irq": begin
+        omr_e2e_irq t_irq = new(name, env);
+        return t_irq;
       end
       default: return null;
     endcase

@@ -26,6 +26,7 @@ package omr_dv_pkg;
   `include "agents/omr_mr.svh"
   `include "agents/omr_qp.svh"
   `include "agents/omr_fw_agent.svh"
+  `include "agents/omr_irq_handler.svh"
   // Environment
   `include "tb/omr_unit_stamps.svh"
   `include "tb/omr_retx_probe_data.svh"

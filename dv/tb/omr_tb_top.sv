@@ -173,38 +173,63 @@ module omr_tb_top;
   );
 
   // Instance A's request packets, those carrying the retransmission flag, and its requester's
-  // NAK sequences and rewinds, printed when the run ends (MEASURE a_retx_*). A count only: it
-  // checks nothing.
-  longint unsigned a_req_pkts = 0;
-  longint unsigned a_retx_pkts = 0;
-  longint unsigned a_nak_seqs = 0;
-  longint unsigned a_rewinds = 0;
+  // NAK sequences, RNR NAKs, retransmit timeouts and rewinds, counted only while A's core_rst
+  // is low: before the first reset the event registers hold the random initial state, whose
+  // pulses are no events. Printed when the run ends (MEASURE a_retx_*); the counts are kept
+  // in omr_retx_probe_data, where the loss-free check (omr_e2e_lossfree_chk) reads them. The
+  // releases of each instance's resets are counted there too (a reset under traffic loses
+  // frames).
+  logic [1:0] core_rst_q = 2'b00;
+  logic [1:0] mac_rst_q = 2'b00;
   always @(posedge core_clk) begin
-    if (u_a.u_dut.u_top.reqhd_valid && u_a.u_dut.u_top.reqhd_ready &&
-        !u_a.u_dut.u_top.reqhd_desc[`OMR_HD_RAW]) begin
-      a_req_pkts <= a_req_pkts + 1;
-      if (u_a.u_dut.u_top.reqhd_desc[`OMR_HD_TH+8*`OMR_TH_FLAGS+`OMR_THF_RETRY]) begin
-        a_retx_pkts <= a_retx_pkts + 1;
+    if (!rst_a.core_rst) begin
+      if (u_a.u_dut.u_top.reqhd_valid && u_a.u_dut.u_top.reqhd_ready &&
+          !u_a.u_dut.u_top.reqhd_desc[`OMR_HD_RAW]) begin
+        omr_retx_probe_data::a_req_pkts++;
+        if (u_a.u_dut.u_top.reqhd_desc[`OMR_HD_TH+8*`OMR_TH_FLAGS+`OMR_THF_RETRY]) begin
+          omr_retx_probe_data::a_retx_pkts++;
+        end
       end
+      if (u_a.u_dut.u_top.u_retx.ev_pulse[1]) omr_retx_probe_data::a_nak_seqs++;
+      if (u_a.u_dut.u_top.u_retx.ev_pulse[2]) omr_retx_probe_data::a_rnr_naks++;
+      if (u_a.u_dut.u_top.u_retx.ev_pulse[14]) omr_retx_probe_data::a_timeouts++;
+      if (u_a.u_dut.u_top.u_retx.ev_pulse[6]) omr_retx_probe_data::a_rewinds++;
     end
-    if (u_a.u_dut.u_top.u_retx.ev_pulse[1]) a_nak_seqs <= a_nak_seqs + 1;
-    if (u_a.u_dut.u_top.u_retx.ev_pulse[6]) a_rewinds <= a_rewinds + 1;
+    if (core_rst_q[0] && !rst_a.core_rst) omr_retx_probe_data::core_rst_releases[0]++;
+    if (core_rst_q[1] && !rst_b.core_rst) omr_retx_probe_data::core_rst_releases[1]++;
+    core_rst_q <= {rst_b.core_rst, rst_a.core_rst};
+  end
+  always @(posedge mac_clk) begin
+    if (mac_rst_q[0] && !rst_a.mac_rst) omr_retx_probe_data::mac_rst_releases[0]++;
+    if (mac_rst_q[1] && !rst_b.mac_rst) omr_retx_probe_data::mac_rst_releases[1]++;
+    mac_rst_q <= {rst_b.mac_rst, rst_a.mac_rst};
+  end
+  // Instance A's vector fires (omr_e2e_irq_probe), for the interrupt test's monitor.
+  always @(posedge core_clk) begin
+    if (!rst_a.core_rst && u_a.u_dut.u_top.vec_fire != 8'h00)
+      omr_e2e_irq_probe::put(core_if.cycle, u_a.u_dut.u_top.vec_fire);
   end
   final begin
-    $display("MEASURE a_retx_packets %0d of %0d request packets, %0d NAK sequences, %0d rewinds",
-             a_retx_pkts, a_req_pkts, a_nak_seqs, a_rewinds);
+    $display({"MEASURE a_retx_packets %0d of %0d request packets, %0d NAK sequences, ",
+              "%0d RNR NAKs, %0d timeouts, %0d rewinds"}, omr_retx_probe_data::a_retx_pkts,
+             omr_retx_probe_data::a_req_pkts, omr_retx_probe_data::a_nak_seqs,
+             omr_retx_probe_data::a_rnr_naks, omr_retx_probe_data::a_timeouts,
+             omr_retx_probe_data::a_rewinds);
   end
 
   initial begin
     omr_env       env;
     omr_test_base test;
     string        name;
+    omr_e2e_lossfree_chk lossfree;
     if (!$value$plusargs("test=%s", name)) name = "traffic";
     env = new("env");
     env.set_node_vifs(0, axi_a, axil_a, tx_a, rx_a, rst_a);
     env.set_node_vifs(1, axi_b, axil_b, tx_b, rx_b, rst_b);
     env.set_clk_vifs(core_if, mac_if);
     env.build(name);
+    lossfree = new("lossfree", env, env);
+    env.add_extension(lossfree);
     test = create_e2e_test(name, env);
     if (test == null) begin
       $display("TEST FAILED: unknown test %s", name);

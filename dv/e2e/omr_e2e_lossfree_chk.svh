@@ -1,0 +1,98 @@
+// omr_e2e_lossfree_chk: in a loss-free run, instance A's requester had no NAK sequence, no
+// retransmit timeout and no rewind but those that end RNR waits (Requester retransmission,
+// Events: event 6 counts each rewind, the end of an RNR wait among them). A run is loss-free
+// when, over the whole test, the link model dropped, duplicated, reordered, corrupted, held
+// back by a gate or did not deliver (direction off, frame aborted by the instance) no frame,
+// neither memory model answered a burst with SLVERR or DECERR, no frame was injected into an
+// RX port, and neither instance's core_rst or mac_rst was released more than once (a reset
+// under traffic cuts frames). Otherwise end_check prints which of these made the run lossy
+// and checks nothing of A's retransmissions. The counts come from omr_tb_top
+// (omr_retx_probe_data), taken only while A's core_rst is low. Added by omr_tb_top to every
+// top-level test as an environment extension. +lossfree_check=0 turns it off, which counts as
+// a failed check.
+class omr_e2e_lossfree_chk extends omr_component;
+  omr_env env;
+
+  function new(string name, omr_component parent, omr_env env);
+    super.new(name, parent);
+    this.env = env;
+  endfunction
+
+  virtual task run();
+  endtask
+
+  // Why the run is not loss-free ("" when it is).
+  function string lossy_reasons();
+    string r = "";
+    int unsigned n_gated = 0;
+    foreach (env.link.rules[i]) if (env.link.rules[i].gate) n_gated += env.link.rules[i].dropped;
+    for (int d = 0; d < 2; d++) begin
+      if (env.link.n_dropped[d] != 0)
+        r = {r, $sformatf(" %0d frames from %0d dropped;", env.link.n_dropped[d], d)};
+      if (env.link.n_dup[d] != 0)
+        r = {r, $sformatf(" %0d frames from %0d duplicated;", env.link.n_dup[d], d)};
+      if (env.link.n_reordered[d] != 0)
+        r = {r, $sformatf(" %0d frames from %0d reordered;", env.link.n_reordered[d], d)};
+      if (env.link.n_corrupted[d] != 0)
+        r = {r, $sformatf(" %0d frames from %0d corrupted;", env.link.n_corrupted[d], d)};
+      if (env.link.n_off[d] != 0)
+        r = {r, $sformatf(" %0d frames from %0d not delivered (off);", env.link.n_off[d], d)};
+      if (env.link.n_aborted[d] != 0)
+        r = {r, $sformatf(" %0d frames from %0d aborted;", env.link.n_aborted[d], d)};
+      if (env.node[d].mem.n_rd_err + env.node[d].mem.n_wr_err != 0)
+        r = {
+          r,
+          $sformatf(
+              " %s memory answered %0d bursts with an error;",
+              env.node[d].label,
+              env.node[d].mem.n_rd_err + env.node[d].mem.n_wr_err
+          )
+        };
+      if (env.node[d].mac.n_rx_injected != 0)
+        r = {
+          r,
+          $sformatf(
+              " %0d frames injected into %s's RX port;", env.node[d].mac.n_rx_injected,
+              env.node[d].label)
+        };
+      if (omr_retx_probe_data::core_rst_releases[d] > 1 ||
+          omr_retx_probe_data::mac_rst_releases[d] > 1)
+        r = {r, $sformatf(" %s reset under traffic;", env.node[d].label)};
+    end
+    if (n_gated != 0) r = {r, $sformatf(" %0d frames held by link gates;", n_gated)};
+    return r;
+  endfunction
+
+  virtual function void end_check();
+    string why;
+    if (plusarg_int("lossfree_check", 1) == 0) begin
+      void'(check(1'b0, "loss-free retransmission check turned off by +lossfree_check=0"));
+      return;
+    end
+    why = lossy_reasons();
+    if (why != "") begin
+      info({"loss-free retransmission check not applied, the run is not loss-free:", why});
+      return;
+    end
+    info($sformatf(
+         "loss-free run: A had %0d NAK sequences, %0d RNR NAKs, %0d timeouts, %0d rewinds",
+         omr_retx_probe_data::a_nak_seqs,
+         omr_retx_probe_data::a_rnr_naks,
+         omr_retx_probe_data::a_timeouts,
+         omr_retx_probe_data::a_rewinds
+         ));
+    void'(check(omr_retx_probe_data::a_nak_seqs == 0, $sformatf(
+                "loss-free run: A's requester processed %0d NAK sequences, expected none",
+                omr_retx_probe_data::a_nak_seqs
+                )));
+    void'(check(omr_retx_probe_data::a_timeouts == 0, $sformatf(
+                "loss-free run: A's requester had %0d retransmit timeouts, expected none",
+                omr_retx_probe_data::a_timeouts
+                )));
+    void'(check(omr_retx_probe_data::a_rewinds <= omr_retx_probe_data::a_rnr_naks, $sformatf(
+                "loss-free run: A's requester issued %0d rewinds for %0d RNR NAKs, expected no more",
+                omr_retx_probe_data::a_rewinds,
+                omr_retx_probe_data::a_rnr_naks
+                )));
+  endfunction
+endclass
