@@ -223,6 +223,15 @@ Firmware agent (``dv/agents``)
      records ``last_db_cycle``. ``post_recv``, ``ring_rq`` likewise for the RQ.
    * ``wait_irq(vec, timeout, got)``: waits for the level and clears the vector in
      ``IRQ_STATUS``.
+``omr_irq_handler``
+   The agent's interrupt service (one per instance, an environment extension): while a vector
+   it serves (``take``) has its level high, it reads ``IRQ_STATUS``, writes the bits read back
+   (write one to clear) and arms again every CQ bound to each such vector whose ``rearm`` bit
+   is set (CQ doorbell ``+4`` bit 0: a fire disarms the CQs that counted toward it, *Completion
+   unit*, Moderation and interrupts); ``arm(cq)``, ``arm_vector(v)``. The CQEs are consumed
+   by the CQ's poller (the scoreboard's). It records the cycle each arm doorbell and each
+   clear was taken (``arm_cycle``, ``clear_cycle``, ``last_arm``). The reference driver in
+   ``sw/`` has no interrupt routine to mirror; the steps are the *Register map*'s.
    * ``rx_drop_counters(cnt)``: the RX parser's counters by name (``drop_reasons`` lists the
      reason names by code).
    * ``classify(addr)``: which firmware structure an address belongs to (for diagnosis).
@@ -297,6 +306,22 @@ Retransmission probe (``dv/tb``)
    the cycle of the last timer tick and the wheel's tick count, and counts per queue the
    cycles in which the wheel offers the queue's expiry while an ACK descriptor of the same
    queue is offered (``together(q)``).
+
+Retransmission counts and the loss-free check (``dv/tb``, ``dv/e2e``)
+   ``omr_tb_top`` counts, only while instance A's ``core_rst`` is low (before the first reset
+   the event registers hold the random initial state), A's request packets, those with the
+   retransmission flag, and its requester's NAK sequences, RNR NAKs, retransmit timeouts and
+   rewinds (*Requester retransmission*, Events 1, 2, 14 and 6), and per instance the releases
+   of ``core_rst`` and ``mac_rst``; it keeps them in ``omr_retx_probe_data`` and prints them at
+   the end (``MEASURE a_retx_packets``). ``omr_e2e_lossfree_chk``, which ``omr_tb_top`` adds to
+   every top-level test as an extension, checks at the end of a loss-free run that A had no
+   NAK sequence, no timeout and no more rewinds than RNR NAKs (the end of an RNR wait is a
+   rewind). A run is loss-free when the link model dropped, duplicated, reordered, corrupted,
+   gated or did not deliver no frame and no frame was aborted, neither memory model answered a
+   burst with an error, no frame was injected into an RX port and no reset came after the
+   first; otherwise the log says which of these applied and the check is not made.
+   ``+lossfree_check=0`` turns it off and counts as a failed check. Only A's requester is
+   counted; B's is not.
 
 Directed tests (``dv/e2e``)
 ---------------------------
@@ -495,6 +520,86 @@ Test lines (``dv/e2e/tests.txt``)
    ``DBG_STATUS[2]`` and ``[1]`` with zero data; targets 6 and 7 answer within 8 cycles.
    Then the gates are released and the scoreboard checks all traffic.
 
+``omr_e2e_recreate_refill`` (``+test=recreate_refill``)
+   A QP broken by a context write-back error, re-created while its old descriptor cell holds
+   WQEs of the old SQ ring and a refill of that ring is in flight (*Integration guide*,
+   Re-creating a broken QP; *Descriptor cache*, Requests, Refill engine, Pushes); the file's
+   header gives the steps. Connection 0's A QP has its first two single-block Writes pushed
+   (``PUSH_OK`` must move by two: the idle cell takes them) and ``DESC_SLOTS`` more in DRAM only,
+   not told to the model, all rung together; the memory model delays every read of those
+   later blocks by ``+refill_delay`` cycles (default ``(TIMER_SLOTS + 16) x TICK + 20,000``), so
+   the refill the segmenter's requests start stays in flight. After the two Writes complete,
+   the context write-back fails (QP broken event), firmware re-creates both QPs
+   (``reset_conn``; the re-creation must end before the delayed refill can return), then nine
+   Writes and Sends run on the new QPs, three of them after the refill has returned. Checks:
+   the frame checker (no frame of A with another WQE's fields: every frame a packet of a
+   message the model knows, at its PSN), the old WQEs' destination areas at B unchanged, every
+   new message's CQE and data, the background connections' (``+bg``, 16 at enclosure-100g, 6
+   at boot-25g so that no other queue shares the victim's cell), every QP READY at the end.
+   ``+tick`` sets ``TICK`` and ``+qp_timeout`` every requester's ``TIMEOUT`` (the
+   enclosure-100g line uses 20 and 1,000 so that the wait of ``TIMER_SLOTS + 16`` ticks is
+   short; timeouts stay above the descriptor client's stall). While the refill is held the
+   descriptor client's in-order stream holds every other queue's refills too (*DMA engine*:
+   per-client order), so the background connections pause for about ``+refill_delay`` cycles;
+   the lines raise ``+stall_cycles`` to 200,000. Lines ``rc_recreate_refill_enc``,
+   ``rc_recreate_refill_boot``.
+``omr_e2e_rq_flush`` (``+test=rq_flush``)
+   The responder's RQ flush with several receive WQEs posted (*Responder*, RQ flush;
+   *Completion unit*, Error controller; the file's header gives the steps): B posts
+   ``+recvs`` receive WQEs (8); A sends ``+good`` (3) messages, Sends, Writes with immediate and
+   Sends with immediate in turn, waits for them, then a Send longer than B's next receive WQE
+   (local length error at B, NAK invalid to A) and ``+behind`` (3) Writes with immediate and
+   Sends behind it. Beside the scoreboard: B's receive CQEs of the QP in RQ order, status 0
+   for the good ones, ``OMR_ERR_LOC_LEN`` for the WQE the long Send was aimed at and
+   ``OMR_ERR_FLUSH`` for every later one, each with its RQ index; A's CQEs 0, then
+   ``OMR_ERR_REM_INV``, then ``OMR_ERR_FLUSH``; one QP error event on each side with that
+   syndrome and QPN and no second one; on each side the completion unit's error events
+   counted (responder source 1 on B, requester retransmission source 1 on A, one queue to
+   ERROR on each); on the shared CQs every QP's CQEs in increasing WQE index; the QPs' STATE
+   and ERR_SYN. Lines ``rc_rq_flush_enc``, ``rc_rq_flush_boot``.
+``omr_e2e_irq`` (``+test=irq``), ``omr_e2e_irq_mon``
+   Interrupts of A under traffic (*Completion unit*, Moderation and interrupts; *Register
+   map*, ``IRQ_STATUS``, ``IRQ_MASK``, CQ doorbell arm). Sixteen CQs on A, CQ c on vector c
+   mod 8, each one connection's SQ CQ, all polled; the event ring on vector 7; per vector
+   (``VEC_CNT``, ``VEC_TMR``): (1, 0), (2, 0), (4, 0), (0, 0), (1000, 4), (1000, 12), (3, 6),
+   (2, 0). ``omr_irq_handler`` takes every vector. Phases: every CQ armed and traffic on all
+   connections; vectors 0 to 3 not re-armed while their connections carry traffic (the lazy
+   disarm), then armed again; vectors 4 to 7 masked under traffic (each fires, its
+   ``IRQ_STATUS`` bit read back set, its output low), then unmasked; a descriptor fetch error
+   whose QP error event fires vector 7. ``omr_e2e_irq_mon`` records every CQE and event entry
+   write completion (write response), every vector fire (``vec_fire`` of the completion unit,
+   sampled by ``omr_tb_top`` by hierarchical reference into ``omr_e2e_irq_probe``), the levels,
+   the handler's arms and clears and the mask writes, and judges the record at the end (its
+   header gives the rules K1 to K5): no fire without enough completed CQEs of CQs that may be
+   armed since the vector's previous fire (VEC_CNT of them in count mode); a fire within 64
+   cycles once the count is reached by CQEs of surely armed CQs, and within VEC_TMR + 1 ticks
+   plus 64 cycles of the first such CQE; a timer fire no sooner than VEC_TMR - 1 ticks after
+   its first CQE; a fire of the event ring's vector within 64 cycles of each event entry
+   write; the level outputs against fires, clears and the mask (8 cycles). Events closer than
+   32 cycles (an arm and a CQE, a CQE and a fire) are taken both ways, so those checks are
+   one-sided. Beside it: every vector fired in the first phase; CQEs of surely disarmed CQs
+   came on vectors 0 to 3. B's interrupts are not checked (its vectors stay masked). Lines
+   ``rc_irq_enc``, ``rc_irq_boot``.
+``omr_e2e_err_source`` (``+test=err_source``, ``+source=NAME``)
+   One error source at a time with every check the *Completion unit* chapter's promise asks
+   for (Error sources; the file's header gives the sources and steps): on connection 0, two
+   good Writes, then the faulty message and ``+behind`` (2) Writes behind it, rung together,
+   beside ``+bg`` connections on the same CQs. Sources: ``lkey_bounds``, ``lkey_pd``,
+   ``lkey_tag``, ``lkey_rights`` (A's SGE lkey, ``OMR_ERR_LOC_PROT``), ``rkey_bounds``,
+   ``rkey_pd``, ``rkey_tag``, ``rkey_rights`` (B refuses the rkey, ``OMR_ERR_REM_ACC`` on
+   both), ``recv_lkey`` (B's receive SGE lkey, NAK operational: ``OMR_ERR_REM_OP`` at A,
+   ``OMR_ERR_LOC_PROT`` at B), ``rnr_exhaust`` (``OMR_ERR_RNR_RETRY``, RNR_LIM 2),
+   ``gather_decerr`` (``OMR_ERR_AXI_GATHER``), ``ctx_fill_decerr`` (QP broken,
+   ``OMR_ERR_CTX_FILL``). Beside the scoreboard: A's CQEs of the QP (two good, the syndrome,
+   ``OMR_ERR_FLUSH`` behind it; none after the good ones for a broken QP); one event on A and,
+   where B's QP fails, one on B, with type, syndrome and QPN; the completion unit's error
+   events on both instances (the error controller's reports per source: exactly one of the
+   source's unit, the TX frame builder's second report of a key-marked frame and the
+   segmenter's report of a broken queue's failed read allowed, as the chapters leave them
+   open; queues moved to ERROR; queues reported broken); STATE and ERR_SYN of every QP but a
+   broken one; WQE order per QP on the shared CQs. Lines ``rc_esrc_<source>_enc`` (six
+   sources) and ``rc_esrc_<source>_boot`` (ten).
+
 Protocol checkers (``dv/checkers``)
 -----------------------------------
 
@@ -563,7 +668,6 @@ Where the specification is silent, the environment assumes the following.
 Not built yet
 -------------
 
-Interrupt tests (the firmware agent and models have the hooks: ``wait_irq``, the link's
-corrupt knob) and a rate-limited test. The link model's random drop (``drop_pm``) acts on both
+A rate-limited test. Interrupt tests of instance B (``rc_irq_*`` checks A's only). The link model's random drop (``drop_pm``) acts on both
 directions alike; a test that loses frames in one direction only uses targeted drops
 (``rc_sr_goodput_enc``).

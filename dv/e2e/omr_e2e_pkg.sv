@@ -71,6 +71,7 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_irq_probe.svh"
   `include "e2e/omr_e2e_irq_mon.svh"
   `include "e2e/omr_e2e_irq.svh"
+  `include "e2e/omr_e2e_err_source.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -304,6 +305,10 @@ package omr_e2e_pkg;
       "irq": begin
         omr_e2e_irq t_irq = new(name, env);
         return t_irq;
+      end
+      "err_source": begin
+        omr_e2e_err_source t_err_source = new(name, env);
+        return t_err_source;
       end
       default: return null;
     endcase
