@@ -320,8 +320,9 @@ Retransmission counts and the loss-free check (``dv/tb``, ``dv/e2e``)
    gated or did not deliver no frame and no frame was aborted, neither memory model answered a
    burst with an error, no frame was injected into an RX port and no reset came after the
    first; otherwise the log says which of these applied and the check is not made.
-   ``+lossfree_check=0`` turns it off and counts as a failed check. Only A's requester is
-   counted; B's is not.
+   ``+lossfree_check=0`` turns it off and counts as a failed check; ``+lossfree_check=2``
+   applies it to any run (used by hand to show that it fails when A retransmits). Only A's
+   requester is counted; B's is not.
 
 Directed tests (``dv/e2e``)
 ---------------------------

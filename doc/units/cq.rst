@@ -230,21 +230,25 @@ Error sources
 
 Which SLVERR/DECERR responses and other errors reach the completion unit, and with what
 result. "Wired" means the path exists in RTL; the last column names the top-level tests that
-run it, where there are any.
+run it, where there are any. A test marked (all) checks every point of the Errors promise for
+its source: the QP's STATE and ERR_SYN, its first error CQE's syndrome, the flush CQEs, the
+async event, the error controller's count of the source's reports (observability counters on
+the error events below) and other QPs' CQEs bound for the same CQ, in order; the others check
+what their note says is missing. A source with "none" has no such top-level test.
 
 ===================  ==========================================================  ================
 source               result                                                      tests
 ===================  ==========================================================  ================
-descriptor fetch     wired: the descriptor cache reports                         rc_err_desc_*,
-(desc client)        ``OMR_ERR_AXI_DESC`` for the queue once per failing         rc_err_two_qps_*,
-                     refill; QP to ERROR, SQ flush from CPL_IDX. The failing     rc_err_flush_*
-                     WQE is the one at CPL_IDX (the error reached the
-                     service waiting for its blocks); the flush walk reads
-                     its control block again and, if that read succeeds (a
-                     transient error), gives it the CQE with
-                     ``OMR_ERR_AXI_DESC`` and flush-error CQEs to the rest.
-                     If the block fails again the walk ends there (SQ_CI =
-                     that WQE; WQEs are addressed by block index and the
+descriptor fetch     wired: the descriptor cache reports                         SLVERR:
+(desc client)        ``OMR_ERR_AXI_DESC`` for the queue once per failing         rc_err_counters_*
+                     refill; QP to ERROR, SQ flush from CPL_IDX. The failing     (all),
+                     WQE is the one at CPL_IDX (the error reached the            rc_err_desc_enc,
+                     service waiting for its blocks); the flush walk reads       rc_err_two_qps_*,
+                     its control block again and, if that read succeeds (a       rc_err_flush_*;
+                     transient error), gives it the CQE with                     DECERR:
+                     ``OMR_ERR_AXI_DESC`` and flush-error CQEs to the rest.      rc_err_desc_boot
+                     If the block fails again the walk ends there (SQ_CI =       (no counter
+                     that WQE; WQEs are addressed by block index and the         check)
                      next one cannot be found without the failing block's
                      count), reports an error and the scheduler parks the
                      queue with its error mark: the next doorbell serves it
@@ -252,21 +256,21 @@ descriptor fetch     wired: the descriptor cache reports                        
                      does not make the queue spin), and the walk reads the
                      block again. A report for a queue already in ERROR is
                      dropped (event 9).
-context fill         wired: the context cache reports ``OMR_ERR_CTX_FILL``;      rc_err_ctx_fill_*
-(ctx client)         the error controller posts ``OMR_AEV_QP_BROKEN`` naming
-                     the queue and writes nothing (the context is unknown);
-                     no flush and no CQE for the WQE being served. Every
-                     unit's context read of the queue gets ``rsp_err`` and
-                     ends its work on it; the segmenter reports an error
-                     and the scheduler parks the queue (its next doorbell
-                     serves it again, reading the context again). Firmware
+context fill         wired: the context cache reports ``OMR_ERR_CTX_FILL``;      SLVERR:
+(ctx client)         the error controller posts ``OMR_AEV_QP_BROKEN`` naming     rc_err_counters_*
+                     the queue and writes nothing (the context is unknown);      (all),
+                     no flush and no CQE for the WQE being served. Every         rc_err_ctx_fill_*,
+                     unit's context read of the queue gets ``rsp_err`` and       rc_err_reuse_*;
+                     ends its work on it; the segmenter reports an error         DECERR:
+                     and the scheduler parks the queue (its next doorbell        rc_esrc_ctx_fill_
+                     serves it again, reading the context again). Firmware       decerr_* (all)
                      resets and re-creates the QP (rc_err_reuse_*).
-context write-back   wired, decided: the QP is marked broken with an async       rc_err_ctx_wb_*
-(ctx client)         event (``OMR_ERR_CTX_WB`` for the queue of the
-                     write-back, ``OMR_AEV_QP_BROKEN``), the line is not
-                     kept dirty for a retry: it has left the cache (the
-                     write-back buffer does not hold the data until the
-                     response), and DRAM keeps the context's older value.
+context write-back   wired, decided: the QP is marked broken with an async       SLVERR:
+(ctx client)         event (``OMR_ERR_CTX_WB`` for the queue of the              rc_err_ctx_wb_*,
+                     write-back, ``OMR_AEV_QP_BROKEN``), the line is not         rc_recreate_
+                     kept dirty for a retry: it has left the cache (the          refill_* (no
+                     write-back buffer does not hold the data until the          counter check);
+                     response), and DRAM keeps the context's older value.        DECERR: none
                      The QP is not moved to ERROR: a flush from the older
                      CPL_IDX would repeat CQEs already written. Firmware
                      must reset and re-create the QP; until its INVAL the
@@ -275,36 +279,73 @@ context write-back   wired, decided: the QP is marked broken with an async      
                      broken-queue set, *Context cache*, Errors), so no
                      unit runs on the older context; firmware follows
                      the *Integration guide*, Re-creating a broken QP.
-key walk (ktu        wired: ``OMR_ERR_KEY_WALK`` for a gather client goes        none
-client)              through the key unit's report; for a placement client
-                     the responder acts on it (NAK, its own report).
-gather (request and  wired: the TX frame builder drops the frame with the        rc_gather_err_*,
-response streams)    error and reports ``OMR_ERR_AXI_GATHER``; QP to ERROR;      rc_err_gather_mid_*
-                     the failing WQE completes with that status, the later
-                     ones with ``OMR_ERR_FLUSH``. Packets of the message
-                     already sent are never acknowledged as its completion:
-                     its last packet is not sent, and ACKs of a queue not
-                     READY retire nothing.
-scatter, responder   wired: see Scatter write errors (QP to ERROR, the           rc_late_scat_err_*
-                     message's CQE with ``OMR_ERR_AXI_SCATTER``, flush-error     (the DMA unit
-                     CQEs for the later RQ WQEs).                                bench holds
-                                                                                 them)
+key walk (ktu        wired: ``OMR_ERR_KEY_WALK`` for a gather client goes        none (the model
+client)              through the key unit's report; for a placement client       predicts no
+                     the responder acts on it (NAK, its own report).             OMR_ERR_KEY_WALK)
+gather (request and  wired: the TX frame builder drops the frame with the        SLVERR:
+response streams)    error and reports ``OMR_ERR_AXI_GATHER``; QP to ERROR;      rc_err_counters_*
+                     the failing WQE completes with that status, the later       (all),
+                     ones with ``OMR_ERR_FLUSH``. Packets of the message         rc_gather_err_*,
+                     already sent are never acknowledged as its completion:      rc_err_gather_
+                     its last packet is not sent, and ACKs of a queue not        mid_*; DECERR:
+                     READY retire nothing.                                       rc_esrc_gather_
+                                                                                 decerr_* (all),
+                                                                                 rc_gerr_sge_
+                                                                                 send_*
+scatter, responder   wired: see Scatter write errors (QP to ERROR, the           SLVERR:
+                     message's CQE with ``OMR_ERR_AXI_SCATTER``, flush-error     rc_late_scat_
+                     CQEs for the later RQ WQEs).                                err_* (no state
+                                                                                 or counter
+                                                                                 check); DECERR:
+                                                                                 none (the DMA
+                                                                                 unit bench holds
+                                                                                 both)
 scatter, requester   not wired: the client has no user (read-response            none
 RX                   placement is not built); its errors are not held.
-CQE write            wired: the CQ's error lane is set (later CQEs of the        rc_err_cqe_wr_*
-(completion client)  CQ are dropped, event 10) and ``OMR_AEV_CQ_ERROR``
-                     with ``OMR_ERR_CQ_WRITE`` and the CQ number is posted.
-event entry write    wired as far as it can be: the sticky EQ_STATUS bit 1       none
-                     (an event cannot be reported through the ring that
-                     failed: the entry is lost, the ring's PI has moved
-                     past it) and the error event bit 11; the event ring's
+CQE write            wired: the CQ's error lane is set (later CQEs of the        SLVERR:
+(completion client)  CQ are dropped, event 10) and ``OMR_AEV_CQ_ERROR``          rc_err_counters_*
+                     with ``OMR_ERR_CQ_WRITE`` and the CQ number is posted.      (all),
+                                                                                 rc_err_cqe_wr_enc;
+                                                                                 DECERR:
+                                                                                 rc_err_cqe_wr_boot
+                                                                                 (no counter
+                                                                                 check)
+event entry write    wired as far as it can be: the sticky EQ_STATUS bit 1       rc_err_evq_wr_*
+                     (an event cannot be reported through the ring that          (SLVERR, DECERR;
+                     failed: the entry is lost, the ring's PI has moved          error event 11
+                     past it) and the error event bit 11; the event ring's       counted)
                      vector does not fire for it.
 CQ overflow          wired: the CQ's error lane is set and                       rc_cq_overflow_*,
                      ``OMR_AEV_CQ_ERROR`` with ``OMR_ERR_CQ_OVERFLOW`` is        rc_err_cq_ovf_*
-                     posted; every QP bound to the CQ goes to ERROR with
-                     ``OMR_ERR_CQ_OVERFLOW`` on its next successful CQE for
+                     posted; every QP bound to the CQ goes to ERROR with         (no counter
+                     ``OMR_ERR_CQ_OVERFLOW`` on its next successful CQE for      check)
                      it, SQ and RQ flushed (Error controller).
 ===================  ==========================================================  ================
+
+The other error sources of the *Architecture* (Errors) and the tests that run them, with the
+same marking:
+
+=======================  ===========================================================================
+source                   tests
+=======================  ===========================================================================
+local key (A's SGE       bounds, tag, rights: rc_esrc_lkey_*_boot (all); PD: rc_esrc_lkey_pd_enc
+lkey)                    (all); local read: rc_err_counters_* (all), e2e_write_viol_*; an lkey
+                         beyond KEY_COUNT: none
+remote key (B's rkey,    tag: rc_esrc_rkey_tag_enc (all); bounds, PD, rights: rc_esrc_rkey_*_boot
+NAK access)              (all); remote write: rc_err_counters_* (all); bounds, tag, PD, rights:
+                         rc_key_*_* (no STATE or counter check); an rkey beyond KEY_COUNT: none
+receive SGE lkey (B,     rc_esrc_recv_lkey_* (all)
+NAK operational)
+length error (B, NAK     rc_err_counters_* (all), rc_rq_flush_* (all: the RQ flush of several
+invalid)                 receive WQEs)
+Read refused (B)         rkey: rc_read_key_*_* (no STATE or counter check); table full:
+                         rc_read_table_full_*
+Read placement key (A)   rd_req_keyerr_* (responses injected into A; not checked by the reference
+                         model, no counter check)
+retry exhaustion         rc_err_counters_* (all), rc_retry_exhaust_*
+RNR retry exhaustion     rc_esrc_rnr_exhaust_* (all), rc_rnr_exhaust_* (no STATE or counter check)
+context client DECERR    context fill: rc_esrc_ctx_fill_decerr_* (all); write-back: none
+=======================  ===========================================================================
 
 No report is lost on the way. Every source holds its report until the error controller takes
 it (valid/ready), except two without a ready: the context cache's one-cycle reports go through

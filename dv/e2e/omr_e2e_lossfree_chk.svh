@@ -9,7 +9,8 @@
 // and checks nothing of A's retransmissions. The counts come from omr_tb_top
 // (omr_retx_probe_data), taken only while A's core_rst is low. Added by omr_tb_top to every
 // top-level test as an environment extension. +lossfree_check=0 turns it off, which counts as
-// a failed check.
+// a failed check; +lossfree_check=2 applies it even to a run that is not loss-free (to show
+// that it fails when A retransmits).
 class omr_e2e_lossfree_chk extends omr_component;
   omr_env env;
 
@@ -70,7 +71,9 @@ class omr_e2e_lossfree_chk extends omr_component;
       return;
     end
     why = lossy_reasons();
-    if (why != "") begin
+    if (why != "" && plusarg_int("lossfree_check", 1) == 2) begin
+      info({"loss-free retransmission check applied by +lossfree_check=2 although:", why});
+    end else if (why != "") begin
       info({"loss-free retransmission check not applied, the run is not loss-free:", why});
       return;
     end

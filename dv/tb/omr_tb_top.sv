@@ -210,17 +210,17 @@ module omr_tb_top;
       omr_e2e_irq_probe::put(core_if.cycle, u_a.u_dut.u_top.vec_fire);
   end
   final begin
-    $display({"MEASURE a_retx_packets %0d of %0d request packets, %0d NAK sequences, ",
-              "%0d RNR NAKs, %0d timeouts, %0d rewinds"}, omr_retx_probe_data::a_retx_pkts,
-             omr_retx_probe_data::a_req_pkts, omr_retx_probe_data::a_nak_seqs,
-             omr_retx_probe_data::a_rnr_naks, omr_retx_probe_data::a_timeouts,
-             omr_retx_probe_data::a_rewinds);
+    $write("MEASURE a_retx_packets %0d of %0d request packets, ", omr_retx_probe_data::a_retx_pkts,
+           omr_retx_probe_data::a_req_pkts);
+    $display("%0d NAK sequences, %0d RNR NAKs, %0d timeouts, %0d rewinds",
+             omr_retx_probe_data::a_nak_seqs, omr_retx_probe_data::a_rnr_naks,
+             omr_retx_probe_data::a_timeouts, omr_retx_probe_data::a_rewinds);
   end
 
   initial begin
-    omr_env       env;
-    omr_test_base test;
-    string        name;
+    omr_env              env;
+    omr_test_base        test;
+    string               name;
     omr_e2e_lossfree_chk lossfree;
     if (!$value$plusargs("test=%s", name)) name = "traffic";
     env = new("env");
