@@ -539,11 +539,12 @@ Test lines (``dv/e2e/tests.txt``)
    at boot-25g so that no other queue shares the victim's cell), every QP READY at the end.
    ``+tick`` sets ``TICK`` and ``+qp_timeout`` every requester's ``TIMEOUT`` (the
    enclosure-100g line uses 20 and 1,000 so that the wait of ``TIMER_SLOTS + 16`` ticks is
-   short; timeouts stay above the descriptor client's stall). While the refill is held the
+   short). While the refill is held the
    descriptor client's in-order stream holds every other queue's refills too (*DMA engine*:
    per-client order), so the background connections pause for about ``+refill_delay`` cycles;
-   the lines raise ``+stall_cycles`` to 200,000. Lines ``rc_recreate_refill_enc``,
-   ``rc_recreate_refill_boot``.
+   the line raises ``+stall_cycles`` to 80,000. Line ``rc_recreate_refill_boot`` (boot-25g,
+   ``+tick=100``; known to fail, see the known-failing list); the enclosure-100g line
+   (``+tick=20 +qp_timeout=1000``) is not in ``dv/e2e/tests.txt``: it has not been run.
 ``omr_e2e_rq_flush`` (``+test=rq_flush``)
    The responder's RQ flush with several receive WQEs posted (*Responder*, RQ flush;
    *Completion unit*, Error controller; the file's header gives the steps): B posts
@@ -557,7 +558,8 @@ Test lines (``dv/e2e/tests.txt``)
    syndrome and QPN and no second one; on each side the completion unit's error events
    counted (responder source 1 on B, requester retransmission source 1 on A, one queue to
    ERROR on each); on the shared CQs every QP's CQEs in increasing WQE index; the QPs' STATE
-   and ERR_SYN. Lines ``rc_rq_flush_enc``, ``rc_rq_flush_boot``.
+   and ERR_SYN. Line ``rc_rq_flush_boot``; the enclosure-100g line is not in
+   ``dv/e2e/tests.txt``: it has not been run.
 ``omr_e2e_irq`` (``+test=irq``), ``omr_e2e_irq_mon``
    Interrupts of A under traffic (*Completion unit*, Moderation and interrupts; *Register
    map*, ``IRQ_STATUS``, ``IRQ_MASK``, CQ doorbell arm). Sixteen CQs on A, CQ c on vector c
@@ -579,8 +581,10 @@ Test lines (``dv/e2e/tests.txt``)
    write; the level outputs against fires, clears and the mask (8 cycles). Events closer than
    32 cycles (an arm and a CQE, a CQE and a fire) are taken both ways, so those checks are
    one-sided. Beside it: every vector fired in the first phase; CQEs of surely disarmed CQs
-   came on vectors 0 to 3. B's interrupts are not checked (its vectors stay masked). Lines
-   ``rc_irq_enc``, ``rc_irq_boot``.
+   came on vectors 0 to 3. B's interrupts are not checked (its vectors stay masked). No line
+   of ``dv/e2e/tests.txt`` runs it yet: the test, the handler and the monitor compile on both
+   configurations (lint of the bench) but have not been run, so none of their checks has been
+   seen to pass or fail.
 ``omr_e2e_err_source`` (``+test=err_source``, ``+source=NAME``)
    One error source at a time with every check the *Completion unit* chapter's promise asks
    for (Error sources; the file's header gives the sources and steps): on connection 0, two
@@ -598,8 +602,8 @@ Test lines (``dv/e2e/tests.txt``)
    source's unit, the TX frame builder's second report of a key-marked frame and the
    segmenter's report of a broken queue's failed read allowed, as the chapters leave them
    open; queues moved to ERROR; queues reported broken); STATE and ERR_SYN of every QP but a
-   broken one; WQE order per QP on the shared CQs. Lines ``rc_esrc_<source>_enc`` (six
-   sources) and ``rc_esrc_<source>_boot`` (ten).
+   broken one; WQE order per QP on the shared CQs. No line of ``dv/e2e/tests.txt`` runs it
+   yet: it compiles on both configurations but has not been run.
 
 Protocol checkers (``dv/checkers``)
 -----------------------------------
@@ -669,6 +673,10 @@ Where the specification is silent, the environment assumes the following.
 Not built yet
 -------------
 
-A rate-limited test. Interrupt tests of instance B (``rc_irq_*`` checks A's only). The link model's random drop (``drop_pm``) acts on both
+A rate-limited test. The interrupt test (``omr_e2e_irq``) and the one-source error test
+(``omr_e2e_err_source``) are written and compile, but no line of ``dv/e2e/tests.txt`` runs
+them yet: they have not been run. The enclosure-100g lines of ``omr_e2e_recreate_refill`` and
+``omr_e2e_rq_flush`` have not been run either. Interrupts of instance B are not checked by any
+test. The link model's random drop (``drop_pm``) acts on both
 directions alike; a test that loses frames in one direction only uses targeted drops
 (``rc_sr_goodput_enc``).

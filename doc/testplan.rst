@@ -49,7 +49,7 @@ ACK coalescing, ACK processing         top: all writes; rc_ack_count (ACK     co
                                        frames against ACK_EVERY and the
                                        ack-request flag)
 CQE ordering after payload writes      top: slow write responses              CQE held on retire pointer
-CQ overflow, moderation, interrupts    top: overflow, rc_irq                  count and timer firing
+CQ overflow, moderation, interrupts    top: overflow; rc_irq (not run yet)    count and timer firing
 Errors and flush                       top: SLVERR on gather, key violation   error CQE, flush CQEs, async event
 Counters and debug window              top: register access under traffic     snapshot, context read
 Reset under traffic                    unit: async FIFO, ctx; top:            either domain reset
@@ -160,19 +160,22 @@ entries                                gates, targets 0, 6 and 7)             en
 QP re-created after a write-back       top: rc_recreate_refill (old cell      no frame with another WQE's fields,
 error while its old cell holds WQEs    holds two pushed WQEs, the refill of   old WQEs never sent or placed, new
 and a refill is in flight              the rest delayed past the re-          WQEs complete, others keep running
-                                       creation; 16 or 6 QPs beside)
+                                       creation; 6 QPs beside; boot-25g
+                                       only, known to fail)
 RQ flush with several receive WQEs,    top: rc_rq_flush (a Send longer than   LOC_LEN CQE, one flush CQE per
 Sends and Writes with immediate        its receive WQE after three good       posted receive WQE, REM_INV and
                                        messages, three behind it; 16 QPs on   flush at A, events, error counters,
-                                       the same CQs)                          WQE order per QP on the shared CQs
+                                       the same CQs; boot-25g only)           WQE order per QP on the shared CQs
 Interrupts: moderation on eight        top: rc_irq (16 CQs over the 8         count and timer fires, lazy disarm,
 vectors, arm and lazy disarm,          vectors, handler in the firmware       masked fire, unmask, event vector;
 IRQ_MASK, IRQ_STATUS, event ring       agent, omr_e2e_irq_mon's rules K1 to   never before the CQE's write
-vector                                 K5 on fires and levels)                response, never for a disarmed CQ
+vector                                 K5 on fires and levels; written, not   response, never for a disarmed CQ
+                                       run: no test line yet)
 One error source, every check          top: rc_esrc_* (lkey and rkey          STATE and ERR_SYN, error CQE, flush
                                        bounds, PD, tag, rights; receive SGE   CQEs, events, error counters per
                                        lkey; RNR exhaustion; gather DECERR;   source, others on the same CQs
-                                       context fill DECERR; 8 QPs beside)
+                                       context fill DECERR; 8 QPs beside;
+                                       written, not run: no test line yet)
 No retransmission in loss-free runs    every top-level test                   A's NAK sequences, timeouts and
                                        (omr_e2e_lossfree_chk, counts from     rewinds beyond RNR waits: none when
                                        the end of reset)                      nothing was lost or failed

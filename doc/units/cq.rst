@@ -261,19 +261,19 @@ context fill         wired: the context cache reports ``OMR_ERR_CTX_FILL``;     
                      the queue and writes nothing (the context is unknown);      (all),
                      no flush and no CQE for the WQE being served. Every         rc_err_ctx_fill_*,
                      unit's context read of the queue gets ``rsp_err`` and       rc_err_reuse_*;
-                     ends its work on it; the segmenter reports an error         DECERR:
-                     and the scheduler parks the queue (its next doorbell        rc_esrc_ctx_fill_
-                     serves it again, reading the context again). Firmware       decerr_* (all)
+                     ends its work on it; the segmenter reports an error         DECERR: none
+                     and the scheduler parks the queue (its next doorbell
+                     serves it again, reading the context again). Firmware
                      resets and re-creates the QP (rc_err_reuse_*).
 context write-back   wired, decided: the QP is marked broken with an async       SLVERR:
 (ctx client)         event (``OMR_ERR_CTX_WB`` for the queue of the              rc_err_ctx_wb_*,
                      write-back, ``OMR_AEV_QP_BROKEN``), the line is not         rc_recreate_
-                     kept dirty for a retry: it has left the cache (the          refill_* (no
-                     write-back buffer does not hold the data until the          counter check);
-                     response), and DRAM keeps the context's older value.        DECERR: none
-                     The QP is not moved to ERROR: a flush from the older
-                     CPL_IDX would repeat CQEs already written. Firmware
-                     must reset and re-create the QP; until its INVAL the
+                     kept dirty for a retry: it has left the cache (the          refill_boot (no
+                     write-back buffer does not hold the data until the          counter check;
+                     response), and DRAM keeps the context's older value.        rc_err_ctx_wb_enc
+                     The QP is not moved to ERROR: a flush from the older        and the latter
+                     CPL_IDX would repeat CQEs already written. Firmware         known to fail);
+                     must reset and re-create the QP; until its INVAL the        DECERR: none
                      context cache answers every fill of the queue with
                      a fill error (no report: the queue is in the
                      broken-queue set, *Context cache*, Errors), so no
@@ -288,10 +288,10 @@ response streams)    error and reports ``OMR_ERR_AXI_GATHER``; QP to ERROR;     
                      ones with ``OMR_ERR_FLUSH``. Packets of the message         rc_gather_err_*,
                      already sent are never acknowledged as its completion:      rc_err_gather_
                      its last packet is not sent, and ACKs of a queue not        mid_*; DECERR:
-                     READY retire nothing.                                       rc_esrc_gather_
-                                                                                 decerr_* (all),
-                                                                                 rc_gerr_sge_
-                                                                                 send_*
+                     READY retire nothing.                                       rc_gerr_sge_
+                                                                                 send_* (no state
+                                                                                 or counter
+                                                                                 check)
 scatter, responder   wired: see Scatter write errors (QP to ERROR, the           SLVERR:
                      message's CQE with ``OMR_ERR_AXI_SCATTER``, flush-error     rc_late_scat_
                      CQEs for the later RQ WQEs).                                err_* (no state
@@ -323,28 +323,29 @@ CQ overflow          wired: the CQ's error lane is set and                      
 ===================  ==========================================================  ================
 
 The other error sources of the *Architecture* (Errors) and the tests that run them, with the
-same marking:
+same marking. The test ``omr_e2e_err_source`` (``+source=``: lkey and rkey bounds, PD, tag and
+rights, the receive SGE lkey, RNR retry exhaustion, gather DECERR, context fill DECERR, each
+with every check) is written but has no line in ``dv/e2e/tests.txt`` yet: it has not been run,
+so it is not counted below.
 
 =======================  ===========================================================================
 source                   tests
 =======================  ===========================================================================
-local key (A's SGE       bounds, tag, rights: rc_esrc_lkey_*_boot (all); PD: rc_esrc_lkey_pd_enc
-lkey)                    (all); local read: rc_err_counters_* (all), e2e_write_viol_*; an lkey
-                         beyond KEY_COUNT: none
-remote key (B's rkey,    tag: rc_esrc_rkey_tag_enc (all); bounds, PD, rights: rc_esrc_rkey_*_boot
-NAK access)              (all); remote write: rc_err_counters_* (all); bounds, tag, PD, rights:
-                         rc_key_*_* (no STATE or counter check); an rkey beyond KEY_COUNT: none
-receive SGE lkey (B,     rc_esrc_recv_lkey_* (all)
+local key (A's SGE       local read: rc_err_counters_* (all), e2e_write_viol_*; bounds, tag, PD, an
+lkey)                    lkey beyond KEY_COUNT: none
+remote key (B's rkey,    remote write: rc_err_counters_* (all); bounds, tag, PD, rights: rc_key_*_*
+NAK access)              (no STATE or counter check); an rkey beyond KEY_COUNT: none
+receive SGE lkey (B,     none
 NAK operational)
-length error (B, NAK     rc_err_counters_* (all), rc_rq_flush_* (all: the RQ flush of several
+length error (B, NAK     rc_err_counters_* (all); rc_rq_flush_boot (all: the RQ flush of several
 invalid)                 receive WQEs)
 Read refused (B)         rkey: rc_read_key_*_* (no STATE or counter check); table full:
                          rc_read_table_full_*
 Read placement key (A)   rd_req_keyerr_* (responses injected into A; not checked by the reference
                          model, no counter check)
 retry exhaustion         rc_err_counters_* (all), rc_retry_exhaust_*
-RNR retry exhaustion     rc_esrc_rnr_exhaust_* (all), rc_rnr_exhaust_* (no STATE or counter check)
-context client DECERR    context fill: rc_esrc_ctx_fill_decerr_* (all); write-back: none
+RNR retry exhaustion     rc_rnr_exhaust_* (no STATE or counter check)
+context client DECERR    none (fill or write-back)
 =======================  ===========================================================================
 
 No report is lost on the way. Every source holds its report until the error controller takes
