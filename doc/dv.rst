@@ -318,8 +318,11 @@ Retransmission counts and the loss-free check (``dv/tb``, ``dv/e2e``)
    NAK sequence, no timeout and no more rewinds than RNR NAKs (the end of an RNR wait is a
    rewind). A run is loss-free when the link model dropped, duplicated, reordered, corrupted,
    gated or did not deliver no frame and no frame was aborted, neither memory model answered a
-   burst with an error, no frame was injected into an RX port and no reset came after the
-   first; otherwise the log says which of these applied and the check is not made.
+   burst with an error, no frame was injected into an RX port, no reset came after the first
+   and neither completion unit moved a queue to ERROR or reported one broken (its events 7 and
+   8, counted by ``omr_tb_top`` by hierarchical reference: a queue in error drops its own
+   frames or refuses its peer's, so sequence gaps follow with nothing lost on the link);
+   otherwise the log says which of these applied and the check is not made.
    ``+lossfree_check=0`` turns it off and counts as a failed check; ``+lossfree_check=2``
    applies it to any run (used by hand to show that it fails when A retransmits). Only A's
    requester is counted; B's is not.

@@ -4,8 +4,10 @@
 // when, over the whole test, the link model dropped, duplicated, reordered, corrupted, held
 // back by a gate or did not deliver (direction off, frame aborted by the instance) no frame,
 // neither memory model answered a burst with SLVERR or DECERR, no frame was injected into an
-// RX port, and neither instance's core_rst or mac_rst was released more than once (a reset
-// under traffic cuts frames). Otherwise end_check prints which of these made the run lossy
+// RX port, neither instance's core_rst or mac_rst was released more than once (a reset under
+// traffic cuts frames), and neither completion unit moved a queue to ERROR or reported one
+// broken (events 7 and 8; a queue in error drops its own frames or refuses its peer's, so
+// sequence gaps follow without any loss on the link). Otherwise end_check prints which of these made the run lossy
 // and checks nothing of A's retransmissions. The counts come from omr_tb_top
 // (omr_retx_probe_data), taken only while A's core_rst is low. Added by omr_tb_top to every
 // top-level test as an environment extension. +lossfree_check=0 turns it off, which counts as
@@ -54,6 +56,13 @@ class omr_e2e_lossfree_chk extends omr_component;
           r,
           $sformatf(
               " %0d frames injected into %s's RX port;", env.node[d].mac.n_rx_injected,
+              env.node[d].label)
+        };
+      if (omr_retx_probe_data::qp_errors[d] != 0)
+        r = {
+          r,
+          $sformatf(
+              " %0d queues of %s moved to ERROR or broken;", omr_retx_probe_data::qp_errors[d],
               env.node[d].label)
         };
       if (omr_retx_probe_data::core_rst_releases[d] > 1 ||

@@ -8,7 +8,8 @@
 // counted only while instance A's core_rst is low (never from the random state before the
 // first reset): A's request packets, those with the retransmission flag, and its requester's
 // NAK sequences, RNR NAKs, retransmit timeouts and rewinds (Requester retransmission, Events
-// 1, 2, 14 and 6); and per instance the number of times core_rst and mac_rst were released.
+// 1, 2, 14 and 6); and per instance the number of times core_rst and mac_rst were released
+// and the queues the completion unit moved to ERROR or reported broken (its events 7 and 8).
 class omr_retx_probe_data;
   static longint unsigned arm_cycle[int unsigned];
   static int unsigned     arm_dl[int unsigned];
@@ -25,6 +26,7 @@ class omr_retx_probe_data;
   static longint unsigned a_rewinds;
   static int unsigned     core_rst_releases[2];
   static int unsigned     mac_rst_releases [2];
+  static int unsigned     qp_errors        [2];
 
   static function int unsigned together(int unsigned q);
     return n_together.exists(q) ? n_together[q] : 0;

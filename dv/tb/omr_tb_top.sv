@@ -195,6 +195,10 @@ module omr_tb_top;
       if (u_a.u_dut.u_top.u_retx.ev_pulse[14]) omr_retx_probe_data::a_timeouts++;
       if (u_a.u_dut.u_top.u_retx.ev_pulse[6]) omr_retx_probe_data::a_rewinds++;
     end
+    if (!rst_a.core_rst && (u_a.u_dut.u_top.u_cq.ev_pulse[7] || u_a.u_dut.u_top.u_cq.ev_pulse[8]))
+      omr_retx_probe_data::qp_errors[0]++;
+    if (!rst_b.core_rst && (u_b.u_dut.u_top.u_cq.ev_pulse[7] || u_b.u_dut.u_top.u_cq.ev_pulse[8]))
+      omr_retx_probe_data::qp_errors[1]++;
     if (core_rst_q[0] && !rst_a.core_rst) omr_retx_probe_data::core_rst_releases[0]++;
     if (core_rst_q[1] && !rst_b.core_rst) omr_retx_probe_data::core_rst_releases[1]++;
     core_rst_q <= {rst_b.core_rst, rst_a.core_rst};
