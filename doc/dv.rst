@@ -584,10 +584,9 @@ Test lines (``dv/e2e/tests.txt``)
    write; the level outputs against fires, clears and the mask (8 cycles). Events closer than
    32 cycles (an arm and a CQE, a CQE and a fire) are taken both ways, so those checks are
    one-sided. Beside it: every vector fired in the first phase; CQEs of surely disarmed CQs
-   came on vectors 0 to 3. B's interrupts are not checked (its vectors stay masked). No line
-   of ``dv/e2e/tests.txt`` runs it yet: the test, the handler and the monitor compile on both
-   configurations (lint of the bench) but have not been run, so none of their checks has been
-   seen to pass or fail.
+   came on vectors 0 to 3. B's interrupts are not checked (its vectors stay masked). Line
+   ``rc_irq_boot`` (known to fail through two weaknesses of the monitor, see the known-failing
+   list); the enclosure-100g line is not in ``dv/e2e/tests.txt``: it has not been run.
 ``omr_e2e_err_source`` (``+test=err_source``, ``+source=NAME``)
    One error source at a time with every check the *Completion unit* chapter's promise asks
    for (Error sources; the file's header gives the sources and steps): on connection 0, two
@@ -605,8 +604,9 @@ Test lines (``dv/e2e/tests.txt``)
    source's unit, the TX frame builder's second report of a key-marked frame and the
    segmenter's report of a broken queue's failed read allowed, as the chapters leave them
    open; queues moved to ERROR; queues reported broken); STATE and ERR_SYN of every QP but a
-   broken one; WQE order per QP on the shared CQs. No line of ``dv/e2e/tests.txt`` runs it
-   yet: it compiles on both configurations but has not been run.
+   broken one; WQE order per QP on the shared CQs. Lines ``rc_esrc_<source>_boot`` for the
+   ten sources (the three lkey lines and ``recv_lkey`` known to fail, see the known-failing
+   list); no enclosure-100g line: not run.
 
 Protocol checkers (``dv/checkers``)
 -----------------------------------
@@ -676,10 +676,8 @@ Where the specification is silent, the environment assumes the following.
 Not built yet
 -------------
 
-A rate-limited test. The interrupt test (``omr_e2e_irq``) and the one-source error test
-(``omr_e2e_err_source``) are written and compile, but no line of ``dv/e2e/tests.txt`` runs
-them yet: they have not been run. The enclosure-100g lines of ``omr_e2e_recreate_refill`` and
-``omr_e2e_rq_flush`` have not been run either. Interrupts of instance B are not checked by any
+A rate-limited test. The enclosure-100g lines of ``omr_e2e_recreate_refill``,
+``omr_e2e_rq_flush``, ``omr_e2e_irq`` and ``omr_e2e_err_source``: not run, so not in the list. Interrupts of instance B are not checked by any
 test. The link model's random drop (``drop_pm``) acts on both
 directions alike; a test that loses frames in one direction only uses targeted drops
 (``rc_sr_goodput_enc``).
