@@ -49,7 +49,7 @@ ACK coalescing, ACK processing         top: all writes; rc_ack_count (ACK     co
                                        frames against ACK_EVERY and the
                                        ack-request flag)
 CQE ordering after payload writes      top: slow write responses              CQE held on retire pointer
-CQ overflow, moderation, interrupts    top: overflow; rc_irq (not run yet)    count and timer firing
+CQ overflow, moderation, interrupts    top: overflow; rc_irq_boot             count and timer firing
 Errors and flush                       top: SLVERR on gather, key violation   error CQE, flush CQEs, async event
 Counters and debug window              top: register access under traffic     snapshot, context read
 Reset under traffic                    unit: async FIFO, ctx; top:            either domain reset
@@ -169,13 +169,13 @@ Sends and Writes with immediate        its receive WQE after three good       po
 Interrupts: moderation on eight        top: rc_irq (16 CQs over the 8         count and timer fires, lazy disarm,
 vectors, arm and lazy disarm,          vectors, handler in the firmware       masked fire, unmask, event vector;
 IRQ_MASK, IRQ_STATUS, event ring       agent, omr_e2e_irq_mon's rules K1 to   never before the CQE's write
-vector                                 K5 on fires and levels; written, not   response, never for a disarmed CQ
-                                       run: no test line yet)
+vector                                 K5 on fires and levels; boot-25g       response, never for a disarmed CQ
+                                       only, known to fail: monitor)
 One error source, every check          top: rc_esrc_* (lkey and rkey          STATE and ERR_SYN, error CQE, flush
                                        bounds, PD, tag, rights; receive SGE   CQEs, events, error counters per
                                        lkey; RNR exhaustion; gather DECERR;   source, others on the same CQs
                                        context fill DECERR; 8 QPs beside;
-                                       written, not run: no test line yet)
+                                       boot-25g only; four known to fail)
 No retransmission in loss-free runs    every top-level test                   A's NAK sequences, timeouts and
                                        (omr_e2e_lossfree_chk, counts from     rewinds beyond RNR waits: none when
                                        the end of reset)                      nothing was lost or failed

@@ -323,19 +323,18 @@ CQ overflow          wired: the CQ's error lane is set and                      
 ===================  ==========================================================  ================
 
 The other error sources of the *Architecture* (Errors) and the tests that run them, with the
-same marking. The test ``omr_e2e_err_source`` (``+source=``: lkey and rkey bounds, PD, tag and
-rights, the receive SGE lkey, RNR retry exhaustion, gather DECERR, context fill DECERR, each
-with every check) is written but has no line in ``dv/e2e/tests.txt`` yet: it has not been run,
-so it is not counted below.
+same marking. ``rc_esrc_*_boot`` (``omr_e2e_err_source``, one source with every check) ran at
+boot-25g only; an enclosure-100g line has not been run.
 
 =======================  ===========================================================================
 source                   tests
 =======================  ===========================================================================
-local key (A's SGE       local read: rc_err_counters_* (all), e2e_write_viol_*; bounds, tag, PD, an
-lkey)                    lkey beyond KEY_COUNT: none
-remote key (B's rkey,    remote write: rc_err_counters_* (all); bounds, tag, PD, rights: rc_key_*_*
-NAK access)              (no STATE or counter check); an rkey beyond KEY_COUNT: none
-receive SGE lkey (B,     none
+local key (A's SGE       local read: rc_err_counters_* (all), e2e_write_viol_*; bounds, tag, rights:
+lkey)                    rc_esrc_lkey_*_boot (known to fail); PD, an lkey beyond KEY_COUNT: none
+remote key (B's rkey,    remote write: rc_err_counters_* (all); bounds, PD, rights:
+NAK access)              rc_esrc_rkey_*_boot (all); bounds, tag, PD, rights: rc_key_*_* (no STATE or
+                         counter check); an rkey beyond KEY_COUNT: none
+receive SGE lkey (B,     rc_esrc_recv_lkey_boot (known to fail)
 NAK operational)
 length error (B, NAK     rc_err_counters_* (all); rc_rq_flush_boot (all: the RQ flush of several
 invalid)                 receive WQEs)
@@ -344,8 +343,9 @@ Read refused (B)         rkey: rc_read_key_*_* (no STATE or counter check); tabl
 Read placement key (A)   rd_req_keyerr_* (responses injected into A; not checked by the reference
                          model, no counter check)
 retry exhaustion         rc_err_counters_* (all), rc_retry_exhaust_*
-RNR retry exhaustion     rc_rnr_exhaust_* (no STATE or counter check)
-context client DECERR    none (fill or write-back)
+RNR retry exhaustion     rc_esrc_rnr_exhaust_boot (all), rc_rnr_exhaust_*
+context client DECERR    fill: rc_esrc_ctx_fill_decerr_boot (all); write-back: none
+gather DECERR            rc_esrc_gather_decerr_boot (all)
 =======================  ===========================================================================
 
 No report is lost on the way. Every source holds its report until the error controller takes
