@@ -3,8 +3,9 @@
 // Events: event 6 counts each rewind, the end of an RNR wait among them). A run is loss-free
 // when, over the whole test, the link model dropped, duplicated, reordered, corrupted, held
 // back by a gate or did not deliver (direction off, frame aborted by the instance) no frame,
-// neither memory model answered a burst with SLVERR or DECERR, no frame was injected into an
-// RX port, neither instance's core_rst or mac_rst was released more than once (a reset under
+// neither memory model answered a burst with SLVERR or DECERR, neither RX parser dropped a
+// frame (any drop reason: a test that runs its MAC models above the port rate drops by design),
+// no frame was injected into an RX port, neither instance's core_rst or mac_rst was released more than once (a reset under
 // traffic cuts frames), and neither completion unit moved a queue to ERROR or reported one
 // broken (events 7 and 8; a queue in error drops its own frames or refuses its peer's, so
 // sequence gaps follow without any loss on the link). Otherwise end_check prints which of these made the run lossy
@@ -26,7 +27,7 @@ class omr_e2e_lossfree_chk extends omr_component;
 
   // Why the run is not loss-free ("" when it is).
   function string lossy_reasons();
-    string r = "";
+    string       r = "";
     int unsigned n_gated = 0;
     foreach (env.link.rules[i]) if (env.link.rules[i].gate) n_gated += env.link.rules[i].dropped;
     for (int d = 0; d < 2; d++) begin
@@ -55,15 +56,28 @@ class omr_e2e_lossfree_chk extends omr_component;
         r = {
           r,
           $sformatf(
-              " %0d frames injected into %s's RX port;", env.node[d].mac.n_rx_injected,
-              env.node[d].label)
+              " %0d frames injected into %s's RX port;",
+              env.node[d].mac.n_rx_injected,
+              env.node[d].label
+          )
+        };
+      if (omr_retx_probe_data::rx_drops[d] != 0)
+        r = {
+          r,
+          $sformatf(
+              " %s's RX parser dropped %0d frames;",
+              env.node[d].label,
+              omr_retx_probe_data::rx_drops[d]
+          )
         };
       if (omr_retx_probe_data::qp_errors[d] != 0)
         r = {
           r,
           $sformatf(
-              " %0d queues of %s moved to ERROR or broken;", omr_retx_probe_data::qp_errors[d],
-              env.node[d].label)
+              " %0d queues of %s moved to ERROR or broken;",
+              omr_retx_probe_data::qp_errors[d],
+              env.node[d].label
+          )
         };
       if (omr_retx_probe_data::core_rst_releases[d] > 1 ||
           omr_retx_probe_data::mac_rst_releases[d] > 1)
@@ -93,18 +107,24 @@ class omr_e2e_lossfree_chk extends omr_component;
          omr_retx_probe_data::a_timeouts,
          omr_retx_probe_data::a_rewinds
          ));
-    void'(check(omr_retx_probe_data::a_nak_seqs == 0, $sformatf(
-                "loss-free run: A's requester processed %0d NAK sequences, expected none",
-                omr_retx_probe_data::a_nak_seqs
-                )));
-    void'(check(omr_retx_probe_data::a_timeouts == 0, $sformatf(
-                "loss-free run: A's requester had %0d retransmit timeouts, expected none",
-                omr_retx_probe_data::a_timeouts
-                )));
-    void'(check(omr_retx_probe_data::a_rewinds <= omr_retx_probe_data::a_rnr_naks, $sformatf(
-                "loss-free run: A's requester issued %0d rewinds for %0d RNR NAKs, expected no more",
-                omr_retx_probe_data::a_rewinds,
-                omr_retx_probe_data::a_rnr_naks
-                )));
+    void'(check(
+        omr_retx_probe_data::a_nak_seqs == 0,
+        $sformatf(
+            "loss-free run: A's requester processed %0d NAK sequences, expected none",
+            omr_retx_probe_data::a_nak_seqs)
+    ));
+    void'(check(
+        omr_retx_probe_data::a_timeouts == 0,
+        $sformatf(
+            "loss-free run: A's requester had %0d retransmit timeouts, expected none",
+            omr_retx_probe_data::a_timeouts)
+    ));
+    void'(check(
+        omr_retx_probe_data::a_rewinds <= omr_retx_probe_data::a_rnr_naks,
+        $sformatf(
+            "loss-free run: A's requester issued %0d rewinds for %0d RNR NAKs, expected no more",
+            omr_retx_probe_data::a_rewinds,
+            omr_retx_probe_data::a_rnr_naks)
+    ));
   endfunction
 endclass

@@ -9,7 +9,8 @@
 // first reset): A's request packets, those with the retransmission flag, and its requester's
 // NAK sequences, RNR NAKs, retransmit timeouts and rewinds (Requester retransmission, Events
 // 1, 2, 14 and 6); and per instance the number of times core_rst and mac_rst were released
-// and the queues the completion unit moved to ERROR or reported broken (its events 7 and 8).
+// and the queues the completion unit moved to ERROR or reported broken (its events 7 and 8),
+// and the frames its RX parser dropped (RX parser, Events: event 4, any drop reason).
 class omr_retx_probe_data;
   static longint unsigned arm_cycle[int unsigned];
   static int unsigned     arm_dl[int unsigned];
@@ -24,9 +25,10 @@ class omr_retx_probe_data;
   static longint unsigned a_rnr_naks;
   static longint unsigned a_timeouts;
   static longint unsigned a_rewinds;
-  static int unsigned     core_rst_releases[2];
-  static int unsigned     mac_rst_releases [2];
-  static int unsigned     qp_errors        [2];
+  static int unsigned     core_rst_releases        [2];
+  static int unsigned     mac_rst_releases         [2];
+  static int unsigned     qp_errors                [2];
+  static int unsigned     rx_drops                 [2];
 
   static function int unsigned together(int unsigned q);
     return n_together.exists(q) ? n_together[q] : 0;

@@ -178,7 +178,8 @@ module omr_tb_top;
   // pulses are no events. Printed when the run ends (MEASURE a_retx_*); the counts are kept
   // in omr_retx_probe_data, where the loss-free check (omr_e2e_lossfree_chk) reads them. The
   // releases of each instance's resets are counted there too (a reset under traffic loses
-  // frames).
+  // frames), and so are the frames each RX parser dropped (the random tests run the MAC models
+  // above the port rate, so RX drops happen there by design of the test).
   logic [1:0] core_rst_q = 2'b00;
   logic [1:0] mac_rst_q = 2'b00;
   always @(posedge core_clk) begin
@@ -199,6 +200,8 @@ module omr_tb_top;
       omr_retx_probe_data::qp_errors[0]++;
     if (!rst_b.core_rst && (u_b.u_dut.u_top.u_cq.ev_pulse[7] || u_b.u_dut.u_top.u_cq.ev_pulse[8]))
       omr_retx_probe_data::qp_errors[1]++;
+    if (!rst_a.core_rst && u_a.u_dut.u_top.u_rxp.ev_pulse[4]) omr_retx_probe_data::rx_drops[0]++;
+    if (!rst_b.core_rst && u_b.u_dut.u_top.u_rxp.ev_pulse[4]) omr_retx_probe_data::rx_drops[1]++;
     if (core_rst_q[0] && !rst_a.core_rst) omr_retx_probe_data::core_rst_releases[0]++;
     if (core_rst_q[1] && !rst_b.core_rst) omr_retx_probe_data::core_rst_releases[1]++;
     core_rst_q <= {rst_b.core_rst, rst_a.core_rst};
