@@ -1,186 +1,308 @@
-// omr_resp_rdt_chk: bound checker of omr_resp_rdt (responder read-request table).
-// One entry per PSN range: the entries of an operation's queue that contain its PSN, the
-// queue's oldest and its newest are each at most one; operations do not overlap (one of L, D,
-// U at a time); an allocation takes an entry that is not valid; an entry is refilled
-// (recycled or reused) only with no job outstanding; a replay never makes an entry's job count
-// exceed two and a done report never finds it at zero; a job for a busy queue never waits for
-// a dmq slot and the run FIFO never refuses a push (both bounds by construction); at most one
-// of its three sources (a dequeued job, a U push, a put-back job) pushes in a cycle; refusals
-// hold their payload until taken; a done report is taken only with a job outstanding. Refusal
-// order: a refusal NAK goes straight out only for a queue with no entry, and is withheld only
+// omr_resp_rdt_chk: bound checker of omr_resp_rdt (responder read-request table on per-queue
+// lists). It keeps its own model of every queue's entries (list in arrival order, each entry's
+// PSN range, jobs outstanding, deferred-refusal flag, the entries flushed), updated at each
+// operation's D transfer, and checks against it: the queue-table row D decides on (head, tail,
+// entries, live entries, jobs outstanding, deferred refusal; after forwarding) equals the
+// model's; an allocation takes an entry no queue holds; a recycle takes the queue's oldest
+// entry with no job outstanding; a duplicate's walk finds the model's newest live entry
+// holding its PSN, or none; a replay never makes an entry's job count exceed two and a done
+// report never finds it at zero; a job for a busy queue never waits for a dmq slot and the run
+// FIFO never refuses a push; at most one of its three sources pushes in a cycle. Refusal
+// order: a refusal NAK goes straight out only for a queue with no entry and is withheld only
 // for a queue with one; a queue has at most one deferred refusal, and its job is done only
-// after every job the queue had outstanding when it was deferred.
+// after every job the queue had outstanding when it was deferred; the refusal output holds its
+// payload until taken.
 module omr_resp_rdt_chk #(
     parameter integer ENTRIES = 256,
-    parameter integer QID_W   = 15
+    parameter integer QID_W   = 15,
+    parameter integer NUM_QP  = 16384
 ) (
-    input logic               clk,
-    input logic               rst,
-    input logic               l_v_reg,
-    input logic               d_v_reg,
-    input logic               u_v_reg,
-    input logic [ENTRIES-1:0] l_hit,
-    input logic [ENTRIES-1:0] l_old,
-    input logic [ENTRIES-1:0] l_lst,
-    input logic               u_go,
-    input logic [        2:0] u_dec_reg,
-    input logic               u_e_v,
-    input logic [        1:0] u_e_jc,
-    input logic               u_e_rf,
-    input logic               op_dnrf_reg,
-    input logic               u_rfj,
-    input logic [ENTRIES-1:0] e_v_reg,
-    input logic [  QID_W-1:0] e_qid_reg   [ENTRIES],
-    input logic [ENTRIES-1:0] e_rf_reg,
-    input logic [        1:0] e_jc_reg    [ENTRIES],
-    input logic [  QID_W-1:0] u_qid,
-    input logic               m_nak_hd,
-    input logic               u_job,
-    input logic               u_busy_reg,
-    input logic               dmq_init,
-    input logic               enq_ready,
-    input logic               ring_push,
-    input logic               deq_push,
-    input logic               u_push,
-    input logic               rot_push,
-    input logic               ring_s_ready,
-    input logic               m_nak_valid,
-    input logic               m_nak_ready,
-    input logic [       23:0] m_nak_psn,
-    input logic [       14:0] m_nak_qid
+    input logic                       clk,
+    input logic                       rst,
+    input logic                       d_v_reg,
+    input logic                       d_go,
+    input logic                       dec_ready,
+    input logic [                1:0] op_kind,
+    input logic [          QID_W-1:0] op_qid,
+    input logic [               23:0] op_psn,
+    input logic [               23:0] op_npsn,
+    input logic [$clog2(ENTRIES)-1:0] op_idx,
+    input logic                       op_dnrf,
+    input logic [                2:0] dec,
+    input logic [$clog2(ENTRIES)-1:0] dec_idx,
+    input logic                       u_rfj,
+    input logic                       nak_now,
+    input logic [$clog2(ENTRIES)-1:0] q_head,
+    input logic [$clog2(ENTRIES)-1:0] q_tail,
+    input logic [                4:0] q_cnt,
+    input logic [                4:0] q_live,
+    input logic [                5:0] q_nj,
+    input logic                       q_rf,
+    input logic                       w_hit,
+    input logic [$clog2(ENTRIES)-1:0] w_hit_idx,
+    input logic [                1:0] hit_jc,
+    input logic                       q_busy,
+    input logic                       enq_valid,
+    input logic                       enq_ready,
+    input logic                       dmq_init,
+    input logic                       ring_push,
+    input logic                       deq_push,
+    input logic                       d_push,
+    input logic                       rot_push,
+    input logic                       ring_s_ready,
+    input logic                       m_nak_valid,
+    input logic                       m_nak_ready,
+    input logic [               23:0] m_nak_psn,
+    input logic [          QID_W-1:0] m_nak_qid,
+    input logic                       m_nak_hd
 );
 
+  localparam integer IW = $clog2(ENTRIES);
+  localparam logic [1:0] K_NEW = 2'd0;
+  localparam logic [1:0] K_DUP = 2'd1;
+  localparam logic [1:0] K_DONE = 2'd2;
+  localparam logic [1:0] K_FLUSH = 2'd3;
   localparam logic [2:0] D_ALLOC = 3'd0;
   localparam logic [2:0] D_RECYCLE = 3'd1;
-  localparam logic [2:0] D_REUSE = 3'd2;
   localparam logic [2:0] D_REPLAY = 3'd3;
+  localparam logic [2:0] D_DROP = 3'd4;
+  localparam logic [2:0] D_REFUSE = 3'd5;
   localparam logic [2:0] D_DONE = 3'd6;
 
-  a_one_range :
-  assert property (@(posedge clk) disable iff (rst) l_v_reg |-> $onehot0(l_hit))
-  else $error("omr_resp_rdt_chk: a PSN falls in two entries of one queue");
+  // The model: per queue its entries oldest first and how many of the oldest are stale; per
+  // entry its owner, PSN range, jobs and deferred-refusal flag.
+  int unsigned m_list [int unsigned] [$];
+  int unsigned m_stale[int unsigned];
+  bit          m_owned[int unsigned];
+  int unsigned m_first[int unsigned];
+  int unsigned m_npsn [int unsigned];
+  int unsigned m_jc   [int unsigned];
+  bit          m_rf   [int unsigned];
+  // Per queue with a deferred refusal: done reports still due before its own.
+  int unsigned rf_wait[int unsigned];
 
-  a_one_oldest :
-  assert property (@(posedge clk) disable iff (rst) l_v_reg |-> $onehot0(l_old))
-  else $error("omr_resp_rdt_chk: two entries of one queue have rank 0");
+  function automatic int unsigned q_jobs(int unsigned q);
+    int unsigned n = 0;
+    if (m_list.exists(q)) foreach (m_list[q][k]) n += m_jc[m_list[q][k]] + int'(m_rf[m_list[q][k]]);
+    return n;
+  endfunction
 
-  a_one_newest :
-  assert property (@(posedge clk) disable iff (rst) l_v_reg |-> $onehot0(l_lst))
-  else $error("omr_resp_rdt_chk: two newest entries in one queue");
+  function automatic int unsigned q_len(int unsigned q);
+    return m_list.exists(q) ? m_list[q].size() : 0;
+  endfunction
 
-  a_one_op :
-  assert property (@(posedge clk) disable iff (rst) $onehot0({l_v_reg, d_v_reg, u_v_reg}))
-  else $error("omr_resp_rdt_chk: two operations overlap");
+  function automatic bit q_has_rf(int unsigned q);
+    if (m_list.exists(q)) foreach (m_list[q][k]) if (m_rf[m_list[q][k]]) return 1'b1;
+    return 1'b0;
+  endfunction
 
-  a_alloc_free :
-  assert property (@(posedge clk) disable iff (rst) u_go && u_dec_reg == D_ALLOC |-> !u_e_v)
-  else $error("omr_resp_rdt_chk: allocation of a valid entry");
+  // The newest live entry of queue q holding PSN p, or -1.
+  function automatic int q_match(int unsigned q, int unsigned p);
+    int r = -1;
+    if (!m_list.exists(q)) return -1;
+    foreach (m_list[q][k]) begin
+      int unsigned e = m_list[q][k];
+      if (k >= int'(m_stale[q]) && ((p - m_first[e]) & 32'h00ff_ffff) < m_npsn[e]) r = int'(e);
+    end
+    return r;
+  endfunction
 
-  a_refill_idle :
-  assert property (@(posedge clk) disable iff (rst)
-      u_go && (u_dec_reg == D_RECYCLE || u_dec_reg == D_REUSE) |->
-      u_e_v && u_e_jc == 2'd0 && !u_e_rf)
-  else $error("omr_resp_rdt_chk: entry refilled with a job outstanding");
+  wire [31:0] q = 32'(op_qid);
+  wire        in_range = (q < 32'(NUM_QP));
+  wire [31:0] di = 32'(dec_idx);
+  wire [31:0] wi = 32'(w_hit_idx);
+  wire [31:0] oi = 32'(op_idx);
 
-  a_replay_bound :
-  assert property (@(posedge clk) disable iff (rst)
-      u_go && u_dec_reg == D_REPLAY |-> u_e_v && u_e_jc < 2'd2)
-  else $error("omr_resp_rdt_chk: replay beyond two jobs per entry");
-
-  a_done_count :
-  assert property (@(posedge clk) disable iff (rst)
-      u_go && u_dec_reg == D_DONE |-> u_e_v && (op_dnrf_reg ? u_e_rf : u_e_jc != 2'd0))
-  else $error("omr_resp_rdt_chk: job done for an entry without a job");
+  // Checks at D, against the model before the operation (one block with the model update
+  // below, so the order of the two is fixed).
+  always @(posedge clk) begin
+    if (!rst && d_v_reg && dec_ready && in_range) begin
+      a_row_cnt :
+      assert (int'(q_cnt) == q_len(q))
+      else
+        $error("omr_resp_rdt_chk: queue %0d row shows %0d entries, model %0d", q, q_cnt, q_len(q));
+      if (q_len(q) != 0) begin
+        a_row_ends :
+        assert (int'(q_head) == m_list[q][0] && int'(q_tail) == m_list[q][$])
+        else
+          $error(
+              "omr_resp_rdt_chk: queue %0d row head %0d tail %0d, model %0d and %0d",
+              q,
+              q_head,
+              q_tail,
+              m_list[q][0],
+              m_list[q][$]
+          );
+        a_row_live :
+        assert (int'(q_live) == q_len(q) - int'(m_stale[q]))
+        else
+          $error(
+              "omr_resp_rdt_chk: queue %0d row shows %0d live entries, model %0d",
+              q,
+              q_live,
+              q_len(
+                  q
+              ) - int'(m_stale[q])
+          );
+      end
+      a_row_jobs :
+      assert (int'(q_nj) == q_jobs(q) && q_rf == q_has_rf(q))
+      else
+        $error(
+            "omr_resp_rdt_chk: queue %0d row shows %0d jobs (refusal %0b), model %0d (%0b)",
+            q,
+            q_nj,
+            q_rf,
+            q_jobs(
+                q
+            ),
+            q_has_rf(
+                q
+            )
+        );
+      a_busy :
+      assert (q_busy == (q_jobs(q) != 0))
+      else $error("omr_resp_rdt_chk: queue %0d busy flag differs from its jobs", q);
+      if (op_kind == K_DUP) begin
+        a_walk :
+        assert ((w_hit ? int'(wi) : -1) == q_match(q, 32'(op_psn)))
+        else
+          $error(
+              "omr_resp_rdt_chk: duplicate PSN 0x%06h of queue %0d matched entry %0d, model %0d",
+              op_psn,
+              q,
+              w_hit ? int'(wi) : -1,
+              q_match(
+                  q, 32'(op_psn)
+              )
+          );
+        if (w_hit) begin
+          a_hit_jc :
+          assert (int'(hit_jc) == m_jc[wi])
+          else $error("omr_resp_rdt_chk: entry %0d job count %0d, model %0d", wi, hit_jc, m_jc[wi]);
+        end
+      end
+    end
+    // The model follows each operation at its D transfer.
+    if (rst) begin
+      m_list.delete();
+      m_stale.delete();
+      m_owned.delete();
+      m_first.delete();
+      m_npsn.delete();
+      m_jc.delete();
+      m_rf.delete();
+      rf_wait.delete();
+    end else if (d_go && in_range) begin
+      if (!m_list.exists(q)) begin
+        m_list[q]  = {};
+        m_stale[q] = 0;
+      end
+      case (dec)
+        D_ALLOC: begin
+          a_alloc_free :
+          assert (!m_owned.exists(di))
+          else $error("omr_resp_rdt_chk: allocation of entry %0d, held by a queue", di);
+          m_owned[di] = 1'b1;
+          m_list[q].push_back(di);
+        end
+        D_RECYCLE: begin
+          a_recycle_oldest :
+          assert (m_list[q].size() != 0 && int'(di) == m_list[q][0])
+          else $error("omr_resp_rdt_chk: recycle of entry %0d, not queue %0d's oldest", di, q);
+          a_refill_idle :
+          assert (m_jc[di] == 0 && !m_rf[di])
+          else $error("omr_resp_rdt_chk: entry %0d refilled with a job outstanding", di);
+          void'(m_list[q].pop_front());
+          m_list[q].push_back(di);
+          if (m_stale[q] != 0) m_stale[q]--;
+        end
+        default: ;
+      endcase
+      if (dec == D_ALLOC || dec == D_RECYCLE) begin
+        m_first[di] = 32'(op_psn);
+        m_npsn[di]  = 32'(op_npsn);
+        m_jc[di]    = 1;
+        m_rf[di]    = 1'b0;
+      end
+      if (dec == D_REPLAY) begin
+        a_replay_bound :
+        assert (m_jc[di] < 2)
+        else $error("omr_resp_rdt_chk: replay beyond two jobs on entry %0d", di);
+        m_jc[di]++;
+      end
+      if (dec == D_DROP) begin
+        a_drop_full :
+        assert (m_jc[di] == 2)
+        else $error("omr_resp_rdt_chk: duplicate dropped on entry %0d with %0d jobs", di, m_jc[di]);
+      end
+      if (dec == D_REFUSE) begin
+        a_nak_order :
+        assert (nak_now == (m_list[q].size() == 0))
+        else
+          $error(
+              "omr_resp_rdt_chk: refusal of queue %0d with %0d entries, NAK now %0b",
+              q,
+              m_list[q].size(),
+              nak_now
+          );
+        a_rfj :
+        assert (u_rfj == (m_list[q].size() != 0 && !q_has_rf(q)))
+        else $error("omr_resp_rdt_chk: refusal of queue %0d deferred %0b", q, u_rfj);
+        a_rf_newest :
+        assert (!u_rfj || int'(di) == m_list[q][$])
+        else $error("omr_resp_rdt_chk: deferred refusal not on queue %0d's newest entry", q);
+        if (u_rfj) begin
+          rf_wait[q] = q_jobs(q);
+          m_rf[di]   = 1'b1;
+        end
+      end
+      if (dec == D_DONE) begin
+        a_done_count :
+        assert (m_owned.exists(oi) && (op_dnrf ? m_rf[oi] : m_jc[oi] != 0))
+        else $error("omr_resp_rdt_chk: job done for entry %0d without a job", oi);
+        if (op_dnrf) begin
+          a_rf_after_jobs :
+          assert (rf_wait.exists(q) && rf_wait[q] == 0)
+          else
+            $error(
+                "omr_resp_rdt_chk: deferred refusal of queue %0d done with earlier jobs open", q
+            );
+          rf_wait.delete(q);
+          m_rf[oi] = 1'b0;
+        end else begin
+          if (rf_wait.exists(q) && rf_wait[q] != 0) rf_wait[q]--;
+          if (m_owned.exists(oi) && m_jc[oi] != 0) m_jc[oi]--;
+        end
+      end
+      if (op_kind == K_FLUSH) m_stale[q] = m_list[q].size();
+    end
+  end
 
   a_dmq_room :
-  assert property (@(posedge clk) disable iff (rst)
-      u_v_reg && u_job && u_busy_reg && dmq_init |-> enq_ready)
+  assert property (@(posedge clk) disable iff (rst) enq_valid && dmq_init |-> enq_ready)
   else $error("omr_resp_rdt_chk: per-queue job FIFO full");
 
   a_ring_room :
   assert property (@(posedge clk) disable iff (rst) ring_push |-> ring_s_ready)
   else $error("omr_resp_rdt_chk: run FIFO full at a push");
 
-  // The run FIFO takes one push per cycle: a job dequeued from a queue's FIFO (no ready), a U
-  // push and a put-back job never coincide, or one of them would be lost.
+  // The run FIFO takes one push per cycle: a job dequeued from a queue's FIFO (no ready), a
+  // push of D and a put-back job never coincide, or one of them would be lost.
   a_ring_one_push :
-  assert property (@(posedge clk) disable iff (rst) $onehot0({deq_push, u_push, rot_push}))
+  assert property (@(posedge clk) disable iff (rst) $onehot0({deq_push, d_push, rot_push}))
   else
     $error(
-        "omr_resp_rdt_chk: two run FIFO pushes in a cycle (deq %0b, U %0b, put-back %0b)",
+        "omr_resp_rdt_chk: two run FIFO pushes in a cycle (deq %0b, D %0b, put-back %0b)",
         deq_push,
-        u_push,
+        d_push,
         rot_push
     );
-
-  // Per-queue order of the responder's answers: a refusal NAK goes straight to the ACK class
-  // only for a queue that holds no entry, i.e. that never had a read response issued (entries
-  // are never returned to other queues); a refusal of a queue that holds an entry is a job
-  // behind the queue's earlier jobs, one per queue at a time.
-  logic [ENTRIES-1:0] nak_q_ent;
-  logic [ENTRIES-1:0] nak_q_rf;
-  always_comb begin
-    for (int k = 0; k < ENTRIES; k++) begin
-      nak_q_ent[k] = e_v_reg[k] && (e_qid_reg[k] == QID_W'(m_nak_qid));
-      nak_q_rf[k]  = nak_q_ent[k] && e_rf_reg[k];
-    end
-  end
-
-  // A deferred refusal's job follows every job its queue had outstanding when it was
-  // deferred: the queue's done reports after the deferral, up to its own, number at least the
-  // jobs counted then (jobs of a queue are served in order; a NAK the generator sends for the
-  // job precedes its done report, and each earlier job's done report follows its last
-  // response descriptor).
-  int unsigned rf_wait                             [int unsigned];
-  int unsigned q_jobs;
-  wire         dn_go = u_go && u_dec_reg == D_DONE;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      rf_wait.delete();
-    end else begin
-      if (u_go && u_rfj) begin
-        q_jobs = 0;
-        for (int k = 0; k < ENTRIES; k++) begin
-          if (nak_q_ent[k]) q_jobs += int'(e_jc_reg[k]);
-        end
-        rf_wait[int'(m_nak_qid)] = q_jobs;
-      end
-      if (dn_go && rf_wait.exists(int'(u_qid))) begin
-        if (op_dnrf_reg) begin
-          a_rf_after_jobs :
-          assert (rf_wait[int'(u_qid)] == 0)
-          else
-            $error(
-                "omr_resp_rdt_chk: deferred refusal of queue %0d done with %0d earlier jobs open",
-                u_qid,
-                rf_wait[int'(u_qid)]
-            );
-          rf_wait.delete(int'(u_qid));
-        end else if (rf_wait[int'(u_qid)] != 0) begin
-          rf_wait[int'(u_qid)] = rf_wait[int'(u_qid)] - 1;
-        end
-      end
-    end
-  end
-
-  a_nak_order :
-  assert property (@(posedge clk) disable iff (rst) m_nak_valid && m_nak_hd |-> nak_q_ent == '0)
-  else
-    $error("omr_resp_rdt_chk: refusal NAK of queue %0d sent ahead of its table entries", m_nak_qid);
-
-  a_rf_one :
-  assert property (@(posedge clk) disable iff (rst) u_go && u_rfj |-> nak_q_rf == '0)
-  else $error("omr_resp_rdt_chk: second deferred refusal for queue %0d", m_nak_qid);
-
-  a_rf_held :
-  assert property (@(posedge clk) disable iff (rst) m_nak_valid && !m_nak_hd |-> nak_q_ent != '0)
-  else $error("omr_resp_rdt_chk: refusal NAK withheld for queue %0d with no entry", m_nak_qid);
 
   a_nak_hold :
   assert property (@(posedge clk) disable iff (rst) m_nak_valid && !m_nak_ready |=>
       m_nak_valid && $stable(
-      {m_nak_psn, m_nak_qid}
+      {m_nak_psn, m_nak_qid, m_nak_hd}
   ))
   else $error("omr_resp_rdt_chk: refusal withdrawn or changed before taken");
 
@@ -188,40 +310,45 @@ endmodule
 
 bind omr_resp_rdt omr_resp_rdt_chk #(
     .ENTRIES(ENTRIES),
-    .QID_W  (QID_W)
+    .QID_W  (QID_W),
+    .NUM_QP (NUM_QP)
 ) u_omr_resp_rdt_chk (
     .clk         (clk),
     .rst         (rst),
-    .l_v_reg     (l_v_reg),
     .d_v_reg     (d_v_reg),
-    .u_v_reg     (u_v_reg),
-    .l_hit       (l_hit),
-    .l_old       (l_old),
-    .l_lst       (l_qm & e_last_reg),
-    .u_go        (u_go),
-    .u_dec_reg   (u_dec_reg),
-    .u_e_v       (e_v_reg[u_idx_reg]),
-    .u_e_jc      (e_jc_reg[u_idx_reg]),
-    .u_e_rf      (e_rf_reg[u_idx_reg]),
-    .op_dnrf_reg (op_dnrf_reg),
+    .d_go        (d_go),
+    .dec_ready   (dec_ready),
+    .op_kind     (op_kind_reg),
+    .op_qid      (op_qid_reg),
+    .op_psn      (op_psn_reg),
+    .op_npsn     (op_npsn_reg),
+    .op_idx      (op_idx_reg),
+    .op_dnrf     (op_dnrf_reg),
+    .dec         (dec),
+    .dec_idx     (dec_idx),
     .u_rfj       (u_rfj),
-    .e_v_reg     (e_v_reg),
-    .e_qid_reg   (e_qid_reg),
-    .e_rf_reg    (e_rf_reg),
-    .e_jc_reg    (e_jc_reg),
-    .u_qid       (op_qid_reg),
-    .m_nak_hd    (m_nak_hd),
-    .u_job       (u_job),
-    .u_busy_reg  (u_busy_reg),
-    .dmq_init    (dmq_init),
+    .nak_now     (!q_any),
+    .q_head      (q_head),
+    .q_tail      (q_tail),
+    .q_cnt       (q_cnt),
+    .q_live      (q_live),
+    .q_nj        (q_nj),
+    .q_rf        (q_rf),
+    .w_hit       (w_hit_reg),
+    .w_hit_idx   (w_hit_idx_reg),
+    .hit_jc      (hit_jc),
+    .q_busy      (q_busy),
+    .enq_valid   (d_v_reg && dec_ready && u_job && q_busy && (!u_rfj || rf_s_ready)),
     .enq_ready   (enq_ready),
+    .dmq_init    (dmq_init),
     .ring_push   (ring_push),
     .deq_push    (deq_push),
-    .u_push      (u_push),
+    .d_push      (d_push),
     .rot_push    (s_rot_valid && s_rot_ready),
     .ring_s_ready(ring_s_ready),
     .m_nak_valid (m_nak_valid),
     .m_nak_ready (m_nak_ready),
     .m_nak_psn   (m_nak_psn),
-    .m_nak_qid   (15'(m_nak_qid))
+    .m_nak_qid   (m_nak_qid),
+    .m_nak_hd    (m_nak_hd)
 );

@@ -1,21 +1,22 @@
-// omr_resp_rdt: responder read-request table.
-// Function: ENTRIES entries, each one Read request of one queue (qid, first PSN, PSN count on
-//   flops for the lookup; VA, rkey, length, PD, MTU, MSN and the ACK addressing fields in a
-//   1R1W RAM read by the generator). Each queue keeps its newest Reads up to its depth in
-//   arrival order (rank 0 oldest). Operations, one at a time through L (compare every entry),
-//   D (select the matching entries, decide) and U (apply): a new Read takes a free entry, or
-//   recycles the queue's oldest entry once its responses are all sent, or is refused; a
-//   duplicate Read whose PSN falls in an entry of its queue becomes a replay job from that PSN,
-//   otherwise it is refused; a job-done report releases the entry and starts the queue's next
-//   job. A refusal sends its error report at once; its NAK goes at once only for a queue with
-//   no entry, else it becomes a deferred-refusal job in the queue's order (one per queue). A job (entry, PSN offset) goes to the generator's run FIFO when its queue has no job
-//   outstanding, otherwise to the queue's FIFO in an omr_dmq, so the generator holds at most
-//   one job per queue and serves each queue's jobs in arrival order.
-// Latency: an operation takes three cycles (L, D, U) plus any wait at U for the dmq or the
-//   refusal output; the next starts in the cycle after U. A job reaches the run FIFO at U, or
-//   two cycles after the U of the done report that dequeues it.
-// Handshakes: s_rq, s_dn, m_nak, m_job, s_rot valid/ready; the RAM read port has no handshake
-//   (one-cycle latency). Done reports are taken before new requests.
+// omr_resp_rdt: responder read-request table on per-queue lists.
+// Function: ENTRIES entries, each one Read request of one queue; each queue's entries are a
+//   list in arrival order (head the oldest) in RAM: a queue table (head, tail, entries, live
+//   entries, jobs outstanding, deferred-refusal flag; NUM_QP rows), a link RAM and a PSN RAM
+//   (first PSN, PSN count) of ENTRIES rows; VA, rkey, length, PD, MTU, MSN and the ACK fields
+//   are a third RAM read by the generator. A new Read appends a free entry, or recycles the
+//   queue's oldest entry (moved to the tail) once its responses are all sent, or is refused; a
+//   duplicate walks its queue's list and replays the newest live entry holding its PSN, or is
+//   refused; a done report releases the entry's job and starts the queue's next; an RQ flush
+//   marks the queue's entries stale. A refusal sends its error report; its NAK goes with it
+//   for a queue with no entry, else it is a deferred-refusal job in the queue's order (one per
+//   queue). A job goes to the run FIFO when its queue has none outstanding, else to the
+//   queue's FIFO in an omr_dmq (one job per queue in the generator, arrival order per queue).
+// Latency: one operation per cycle through I (queue-table read), D (decide; entry RAMs, flops,
+//   jobs and refusals) and C (queue-table write); D forwards the row from C and from the last
+//   write. A duplicate holds D for its walk: one cycle per entry of its queue plus one. A job
+//   reaches the run FIFO at D, or two cycles after the D of the done report that dequeues it.
+// Handshakes: s_rq, s_dn, m_nak (from a skid buffer), m_job, s_rot valid/ready; the RAM read
+//   port has no handshake (one-cycle latency). Done reports are taken before new requests.
 `include "omr_defs.vh"
 
 module omr_resp_rdt #(
@@ -80,12 +81,28 @@ module omr_resp_rdt #(
     output wire             ev_refuse,    // Read refused (depth, table, window)
     output wire             ev_dup_drop,  // duplicate dropped: its entry has two jobs
     output wire             ev_recycle,   // a queue's oldest entry recycled
-    output wire             ev_stall      // an operation waits at U
+    output wire             ev_stall      // an operation waits at D
 );
 
   localparam integer JW = IW + 25;
   localparam integer QW = (NUM_QP > 2) ? $clog2(NUM_QP) : 1;
   localparam integer DMAX = (ENTRIES < `OMR_RD_DEPTH_MAX) ? ENTRIES : `OMR_RD_DEPTH_MAX;
+  localparam integer Q_LAST_I = NUM_QP - 1;
+  localparam [QW-1:0] Q_LAST = Q_LAST_I[QW-1:0];
+  localparam [QID_W:0] NUM_QP_Q = NUM_QP[QID_W:0];
+  // Entries of a queue (0 .. 16) and its jobs outstanding (two per entry and one refusal).
+  localparam integer CW = 5;
+  localparam integer NJW = 6;
+  // Queue-table row: {head, tail, entries, live entries, jobs outstanding, deferred refusal}.
+  localparam integer QT_RF = 0;
+  localparam integer QT_NJ = 1;
+  localparam integer QT_LIVE = QT_NJ + NJW;
+  localparam integer QT_CNT = QT_LIVE + CW;
+  localparam integer QT_TAIL = QT_CNT + CW;
+  localparam integer QT_HEAD = QT_TAIL + IW;
+  localparam integer QT_W = QT_HEAD + IW;
+  // Refusal output word: {send now, qid, PSN, MSN, ACK fields}.
+  localparam integer RF_W = 1 + QID_W + 24 + 24 + 144;
   // Operation kinds
   localparam [1:0] K_NEW = 2'd0;
   localparam [1:0] K_DUP = 2'd1;
@@ -94,7 +111,6 @@ module omr_resp_rdt #(
   // Decisions
   localparam [2:0] D_ALLOC = 3'd0;
   localparam [2:0] D_RECYCLE = 3'd1;
-  localparam [2:0] D_REUSE = 3'd2;
   localparam [2:0] D_REPLAY = 3'd3;
   localparam [2:0] D_DROP = 3'd4;
   localparam [2:0] D_REFUSE = 3'd5;
@@ -110,20 +126,23 @@ module omr_resp_rdt #(
     if (IW != $clog2(ENTRIES) || BW != 339 + QID_W) begin : g_bad_widths
       $error("omr_resp_rdt: IW and BW are derived parameters");
     end
-    if (NUM_QP < 2 || QW > QID_W) begin : g_bad_num_qp
-      $error("omr_resp_rdt: NUM_QP must be at least 2 and fit QID_W");
+    if (NUM_QP < 2 || QW > QID_W || (NUM_QP & (NUM_QP - 1)) != 0) begin : g_bad_num_qp
+      $error("omr_resp_rdt: NUM_QP must be a power of two of at least 2 and fit QID_W");
+    end
+    if (`OMR_RD_DEPTH_MAX > 16) begin : g_bad_depth_max
+      $error("omr_resp_rdt: the queue-table counts are sized for depths of at most 16");
     end
   endgenerate
 
   // ------------------------------------------------------------------------------------------
-  // Operation registers (loaded when the pipeline is empty)
+  // I: take an operation (done reports first) and read its queue-table row.
   // ------------------------------------------------------------------------------------------
-  reg              l_v_reg;
   reg              d_v_reg;
-  reg              u_v_reg;
-  wire             u_go;
-  wire             op_take;
-  wire             op_dn;
+  reg              d_first_reg;
+  wire             d_go;
+  wire             in_take;
+  wire             in_dn;
+  wire             in_load;
   reg  [      1:0] op_kind_reg;
   reg  [QID_W-1:0] op_qid_reg;
   reg  [     23:0] op_psn_reg;
@@ -140,31 +159,31 @@ module omr_resp_rdt #(
   reg              op_dnrf_reg;
   wire             dmq_init;
   wire             fl_init;
+  reg              sw_done_reg;
 
-  assign init_done  = dmq_init && fl_init;
-  assign op_take    = init_done && !l_v_reg && !d_v_reg && !u_v_reg;
-  assign op_dn      = op_take && s_dn_valid;
-  assign s_dn_ready = op_take;
-  assign s_rq_ready = op_take && !s_dn_valid;
+  assign init_done  = dmq_init && fl_init && sw_done_reg;
+  assign in_take    = init_done && (!d_v_reg || d_go);
+  assign in_dn      = in_take && s_dn_valid;
+  assign in_load    = in_take && (s_dn_valid || s_rq_valid);
+  assign s_dn_ready = in_take;
+  assign s_rq_ready = in_take && !s_dn_valid;
 
   always @(posedge clk) begin
     if (rst) begin
-      l_v_reg <= 1'b0;
-      d_v_reg <= 1'b0;
-      u_v_reg <= 1'b0;
+      d_v_reg     <= 1'b0;
+      d_first_reg <= 1'b0;
     end else begin
-      l_v_reg <= op_take && (s_dn_valid || s_rq_valid);
-      d_v_reg <= l_v_reg;
-      u_v_reg <= d_v_reg || (u_v_reg && !u_go);
+      d_v_reg     <= in_load || (d_v_reg && !d_go);
+      d_first_reg <= in_load;
     end
   end
 
   always @(posedge clk) begin
-    if (op_take && (s_dn_valid || s_rq_valid)) begin
-      op_kind_reg  <= op_dn ? K_DONE : (s_rq_flush ? K_FLUSH : (s_rq_dup ? K_DUP : K_NEW));
-      op_qid_reg   <= op_dn ? s_dn_qid : s_rq_qid;
+    if (in_load) begin
+      op_kind_reg  <= in_dn ? K_DONE : (s_rq_flush ? K_FLUSH : (s_rq_dup ? K_DUP : K_NEW));
+      op_qid_reg   <= in_dn ? s_dn_qid : s_rq_qid;
       op_idx_reg   <= s_dn_idx;
-      op_dnrf_reg  <= op_dn && s_dn_rf;
+      op_dnrf_reg  <= in_dn && s_dn_rf;
       op_psn_reg   <= s_rq_psn;
       op_npsn_reg  <= s_rq_npsn;
       op_va_reg    <= s_rq_va;
@@ -178,113 +197,177 @@ module omr_resp_rdt #(
     end
   end
 
-  // ------------------------------------------------------------------------------------------
-  // Entry lookup state (flops): valid, queue, PSN range, rank in the queue, newest flag, jobs
-  // ------------------------------------------------------------------------------------------
-  reg  [ENTRIES-1:0] e_v_reg;
-  reg  [ENTRIES-1:0] e_last_reg;
-  // A deferred refusal of the entry's queue is queued as a job (at most one per queue).
-  reg  [ENTRIES-1:0] e_rf_reg;
-  reg  [  QID_W-1:0] e_qid_reg  [0:ENTRIES-1];
-  reg  [       23:0] e_first_reg[0:ENTRIES-1];
-  reg  [       23:0] e_npsn_reg [0:ENTRIES-1];
-  reg  [        3:0] e_rank_reg [0:ENTRIES-1];
-  reg  [        1:0] e_jc_reg   [0:ENTRIES-1];
+  wire [  QW-1:0] in_q = in_dn ? s_dn_qid[QW-1:0] : s_rq_qid[QW-1:0];
+  wire [  QW-1:0] op_q = op_qid_reg[QW-1:0];
+  // RQ flushes of raw queues pass the table too; raw queues hold no entry.
+  wire            op_in_range = ({1'b0, op_qid_reg} < NUM_QP_Q);
 
-  // L: compare the operation with every entry.
-  wire [ENTRIES-1:0] l_qm;
-  wire [ENTRIES-1:0] l_hit;
-  wire [ENTRIES-1:0] l_old;
-  wire [ENTRIES-1:0] l_busy;
-  reg  [ENTRIES-1:0] d_qm_reg;
-  reg  [ENTRIES-1:0] d_hit_reg;
-  reg  [ENTRIES-1:0] d_old_reg;
-  reg  [ENTRIES-1:0] d_lst_reg;
-  reg                d_busy_reg;
-  reg                d_rf_reg;
-
-  genvar g;
-  generate
-    for (g = 0; g < ENTRIES; g = g + 1) begin : g_cmp
-      wire [23:0] psn_dist = op_psn_reg - e_first_reg[g];
-      assign l_qm[g]   = e_v_reg[g] && (e_qid_reg[g] == op_qid_reg);
-      assign l_hit[g]  = l_qm[g] && (psn_dist < e_npsn_reg[g]);
-      assign l_old[g]  = l_qm[g] && (e_rank_reg[g] == 4'd0);
-      assign l_busy[g] = l_qm[g] && (e_jc_reg[g] != 2'd0 || e_rf_reg[g]);
-    end
-  endgenerate
+  // ------------------------------------------------------------------------------------------
+  // Queue table: written in C, and by a sweep after reset. D forwards the row being written in
+  // C and the row written in the cycle before (the read in I missed both).
+  // ------------------------------------------------------------------------------------------
+  reg  [  QW-1:0] sw_cnt_reg;
+  reg             c_v_reg;
+  reg  [  QW-1:0] c_q_reg;
+  reg  [QT_W-1:0] c_row_reg;
+  reg             c_hlk_reg;
+  wire [QT_W-1:0] c_row;
+  reg             lw_v_reg;
+  reg  [  QW-1:0] lw_q_reg;
+  reg  [QT_W-1:0] lw_row_reg;
+  wire [QT_W-1:0] qt_ram;
+  reg  [QT_W-1:0] d_qt_reg;
+  wire [  IW-1:0] lk_rd;
 
   always @(posedge clk) begin
-    if (l_v_reg) begin
-      d_qm_reg   <= l_qm;
-      d_hit_reg  <= l_hit;
-      d_old_reg  <= l_old;
-      d_lst_reg  <= l_qm & e_last_reg;
-      d_busy_reg <= |l_busy;
-      d_rf_reg   <= |(l_qm & e_rf_reg);
+    if (rst) begin
+      sw_cnt_reg  <= {QW{1'b0}};
+      sw_done_reg <= 1'b0;
+    end else if (!sw_done_reg) begin
+      sw_cnt_reg  <= sw_cnt_reg + {{(QW - 1) {1'b0}}, 1'b1};
+      sw_done_reg <= (sw_cnt_reg == Q_LAST);
+    end
+  end
+
+  // A recycle of a queue with more than one entry takes its new head from the link RAM (the
+  // old head's next, read in D).
+  assign c_row = c_hlk_reg ? {lk_rd, c_row_reg[QT_HEAD-1:0]} : c_row_reg;
+
+  omr_ram_1r1w #(
+      .WIDTH(QT_W),
+      .DEPTH(NUM_QP)
+  ) u_qt (
+      .clk    (clk),
+      .wr_en  (!sw_done_reg || c_v_reg),
+      .wr_mask(1'b1),
+      .wr_addr(sw_done_reg ? c_q_reg : sw_cnt_reg),
+      .wr_data(sw_done_reg ? c_row : {QT_W{1'b0}}),
+      .rd_en  (in_load),
+      .rd_addr(in_q),
+      .rd_data(qt_ram)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lw_v_reg <= 1'b0;
+    end else begin
+      lw_v_reg <= c_v_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c_v_reg) begin
+      lw_q_reg   <= c_q_reg;
+      lw_row_reg <= c_row;
+    end
+  end
+
+  wire            c_hit = c_v_reg && (c_q_reg == op_q);
+  wire            lw_hit = lw_v_reg && (lw_q_reg == op_q);
+  wire [QT_W-1:0] qt_cur = !d_first_reg ? d_qt_reg : c_hit ? c_row : lw_hit ? lw_row_reg : qt_ram;
+
+  // The row as D first saw it is kept while the operation waits or walks: no other operation
+  // writes the queue table meanwhile (C drains in D's first cycle).
+  always @(posedge clk) begin
+    if (d_v_reg) begin
+      d_qt_reg <= qt_cur;
+    end
+  end
+
+  wire [IW-1:0] q_head = qt_cur[QT_HEAD+:IW];
+  wire [IW-1:0] q_tail = qt_cur[QT_TAIL+:IW];
+  wire [CW-1:0] q_cnt = qt_cur[QT_CNT+:CW];
+  wire [CW-1:0] q_live = qt_cur[QT_LIVE+:CW];
+  wire [NJW-1:0] q_nj = qt_cur[QT_NJ+:NJW];
+  wire q_rf = qt_cur[QT_RF];
+  wire q_any = (q_cnt != {CW{1'b0}});
+  wire q_busy = (q_nj != {NJW{1'b0}});
+  wire [  CW-1:0] q_depth = (op_depth_reg == 4'd0 || {1'b0, op_depth_reg} > DMAX[CW-1:0]) ?
+      DMAX[CW-1:0] : {1'b0, op_depth_reg};
+
+  // ------------------------------------------------------------------------------------------
+  // Entry state on flops: jobs outstanding, and the deferred-refusal flag that hangs on the
+  // queue's newest entry. Written at the end of D, so the next operation's D sees them.
+  // ------------------------------------------------------------------------------------------
+  reg [ENTRIES-1:0] e_rf_reg;
+  reg [1:0] e_jc_reg[0:ENTRIES-1];
+  wire [1:0] h_jc = e_jc_reg[q_head];
+  wire h_rf = e_rf_reg[q_head];
+
+  // ------------------------------------------------------------------------------------------
+  // Walk of a duplicate: D reads the link and PSN rows of its queue's entries from the head,
+  // one per cycle (the next address is the link just read); the first count - live entries
+  // are stale (flushed). The newest live entry holding the PSN is the match.
+  // ------------------------------------------------------------------------------------------
+  reg w_run_reg;
+  reg w_fin_reg;
+  reg [CW-1:0] w_pos_reg;
+  reg [IW-1:0] w_idx_reg;
+  reg w_hit_reg;
+  reg [IW-1:0] w_hit_idx_reg;
+  reg [23:0] w_hit_first_reg;
+  wire [47:0] ps_rd;
+  wire [23:0] ps_first = ps_rd[24+:24];
+  wire [23:0] ps_npsn = ps_rd[0+:24];
+  wire [23:0] w_dist = op_psn_reg - ps_first;
+  wire w_live = (w_pos_reg >= q_cnt - q_live);
+  wire w_match = w_run_reg && w_live && (w_dist < ps_npsn);
+  wire w_last = (w_pos_reg == q_cnt - {{(CW - 1) {1'b0}}, 1'b1});
+  wire w_need = (op_kind_reg == K_DUP) && op_in_range && q_any && (q_live != {CW{1'b0}});
+  wire w_start = d_v_reg && d_first_reg && w_need;
+  wire [IW-1:0] lk_rd_addr = w_run_reg ? lk_rd : q_head;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      w_run_reg <= 1'b0;
+      w_fin_reg <= 1'b0;
+    end else begin
+      w_run_reg <= w_start || (w_run_reg && !w_last);
+      w_fin_reg <= (w_run_reg && w_last) || (w_fin_reg && !d_go);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_start) begin
+      w_pos_reg <= {CW{1'b0}};
+      w_idx_reg <= q_head;
+    end else if (w_run_reg) begin
+      w_pos_reg <= w_pos_reg + {{(CW - 1) {1'b0}}, 1'b1};
+      w_idx_reg <= lk_rd;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      w_hit_reg <= 1'b0;
+    end else if (in_load) begin
+      w_hit_reg <= 1'b0;
+    end else if (w_match) begin
+      w_hit_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_match) begin
+      w_hit_idx_reg   <= w_idx_reg;
+      w_hit_first_reg <= ps_first;
     end
   end
 
   // ------------------------------------------------------------------------------------------
-  // D: select the matching entries (each vector is one-hot or zero) and decide.
+  // D: decide. A duplicate that walks is decided once its walk has finished.
   // ------------------------------------------------------------------------------------------
-  reg     [IW-1:0] hit_idx;
-  reg     [IW-1:0] old_idx;
-  reg     [   3:0] lst_rank;
-  reg     [   1:0] hit_jc;
-  reg     [  23:0] hit_first;
-  reg     [   1:0] old_jc;
-  reg              hit_rf;
-  reg              old_rf;
-  reg     [IW-1:0] lst_idx;
-  integer          i;
-
-  always @* begin
-    hit_idx   = {IW{1'b0}};
-    old_idx   = {IW{1'b0}};
-    lst_rank  = 4'd0;
-    hit_jc    = 2'd0;
-    hit_first = 24'd0;
-    old_jc    = 2'd0;
-    hit_rf    = 1'b0;
-    old_rf    = 1'b0;
-    lst_idx   = {IW{1'b0}};
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (d_hit_reg[i]) begin
-        hit_idx   = hit_idx | i[IW-1:0];
-        hit_jc    = hit_jc | e_jc_reg[i];
-        hit_first = hit_first | e_first_reg[i];
-        hit_rf    = hit_rf | e_rf_reg[i];
-      end
-      if (d_old_reg[i]) begin
-        old_idx = old_idx | i[IW-1:0];
-        old_jc  = old_jc | e_jc_reg[i];
-        old_rf  = old_rf | e_rf_reg[i];
-      end
-      if (d_lst_reg[i]) begin
-        lst_rank = lst_rank | e_rank_reg[i];
-        lst_idx  = lst_idx | i[IW-1:0];
-      end
-    end
-  end
-
-  wire hit_any = |d_hit_reg;
-  wire old_any = |d_old_reg;
-  wire q_any = |d_qm_reg;
-  // Entries of the queue: the newest entry's rank plus one (ranks are 0 .. count-1).
-  wire [4:0] q_cnt = (|d_qm_reg) ? ({1'b0, lst_rank} + 5'd1) : 5'd0;
-  wire [   4:0] q_depth = (op_depth_reg == 4'd0 || {1'b0, op_depth_reg} > DMAX[4:0]) ?
-      DMAX[4:0] : {1'b0, op_depth_reg};
-  wire fl_valid;
+  wire          fl_valid;
   wire [IW-1:0] fl_idx;
-  reg [2:0] dec;
-  reg [IW-1:0] dec_idx;
+  wire [   1:0] hit_jc = e_jc_reg[w_hit_idx_reg];
+  wire          dec_ready = !w_start && !w_run_reg && (!w_need || w_fin_reg);
+  reg  [   2:0] dec;
+  reg  [IW-1:0] dec_idx;
 
-  // A refusal of a queue that holds an entry is deferred behind the queue's jobs and hangs on
-  // its newest entry; one of a queue that holds none is sent at once.
+  // A refusal of a queue that holds an entry hangs on its newest entry.
   always @* begin
     dec     = D_REFUSE;
-    dec_idx = q_any ? lst_idx : old_idx;
+    dec_idx = q_tail;
     case (op_kind_reg)
       K_DONE: begin
         dec     = D_DONE;
@@ -292,98 +375,127 @@ module omr_resp_rdt #(
       end
       K_FLUSH: dec = D_FLUSH;
       K_DUP: begin
-        if (hit_any && hit_jc < JC_MAX) begin
+        if (w_hit_reg && hit_jc < JC_MAX) begin
           dec     = D_REPLAY;
-          dec_idx = hit_idx;
-        end else if (hit_any) begin
+          dec_idx = w_hit_idx_reg;
+        end else if (w_hit_reg) begin
           dec     = D_DROP;
-          dec_idx = hit_idx;
+          dec_idx = w_hit_idx_reg;
         end
       end
       default: begin
-        // A new Read inside a kept entry's range (the PSN space wrapped): reuse that entry.
-        if (hit_any) begin
-          if (hit_jc == 2'd0 && !hit_rf) begin
-            dec     = D_REUSE;
-            dec_idx = hit_idx;
-          end
-        end else if (q_cnt < q_depth && fl_valid) begin
+        if (q_cnt < q_depth && fl_valid) begin
           dec     = D_ALLOC;
           dec_idx = fl_idx;
-        end else if (old_any && old_jc == 2'd0 && !old_rf) begin
+        end else if (q_any && h_jc == 2'd0 && !h_rf) begin
           dec     = D_RECYCLE;
-          dec_idx = old_idx;
+          dec_idx = q_head;
         end
       end
     endcase
   end
 
-  reg [        2:0] u_dec_reg;
-  reg [     IW-1:0] u_idx_reg;
-  reg [       23:0] u_off_reg;
-  reg [        3:0] u_rank_reg;
-  reg               u_busy_reg;
-  reg [ENTRIES-1:0] u_qm_reg;
-  reg [ENTRIES-1:0] u_lst_reg;
-  reg               u_rfj_reg;
-  reg               u_qany_reg;
+  wire u_new = (dec == D_ALLOC) || (dec == D_RECYCLE);
+  wire u_rfj = (dec == D_REFUSE) && q_any && !q_rf;
+  wire u_job = u_new || (dec == D_REPLAY) || u_rfj;
+  wire [23:0] u_off = (dec == D_REPLAY) ? (op_psn_reg - w_hit_first_reg) : 24'd0;
+  wire enq_ready;
+  wire deq_ready;
+  wire ring_s_ready;
+  wire rf_s_ready;
+  wire deq_rsp_valid;
+  wire deq_rsp_empty;
+  wire [JW-1:0] deq_rsp_data;
+  // A job dequeued two cycles after its done report enters the run FIFO without a ready; a job
+  // of D for an idle queue waits for that cycle.
+  wire deq_push = deq_rsp_valid && !deq_rsp_empty;
+  wire job_ok = q_busy ? enq_ready : (ring_s_ready && !deq_push);
+  wire d_ok = dec_ready && (!u_job || job_ok) && ((dec != D_REFUSE) || rf_s_ready) &&
+      ((dec != D_DONE) || deq_ready);
+
+  assign d_go = d_v_reg && d_ok;
+
+  wire            d_push = d_go && u_job && !q_busy;
+
+  // ------------------------------------------------------------------------------------------
+  // The queue's next row, written in C (the recycled head's next comes from the link RAM).
+  // ------------------------------------------------------------------------------------------
+  reg  [QT_W-1:0] nrow;
+  reg             nrow_hlk;
+  wire [  CW-1:0] cnt_p1 = q_cnt + {{(CW - 1) {1'b0}}, 1'b1};
+  wire [  CW-1:0] live_p1 = q_live + {{(CW - 1) {1'b0}}, 1'b1};
+  wire [ NJW-1:0] nj_p1 = q_nj + {{(NJW - 1) {1'b0}}, 1'b1};
+  wire [ NJW-1:0] nj_m1 = q_nj - {{(NJW - 1) {1'b0}}, 1'b1};
+
+  always @* begin
+    nrow     = qt_cur;
+    nrow_hlk = 1'b0;
+    case (dec)
+      D_ALLOC: begin
+        nrow[QT_HEAD+:IW] = q_any ? q_head : fl_idx;
+        nrow[QT_TAIL+:IW] = fl_idx;
+        nrow[QT_CNT+:CW]  = cnt_p1;
+        nrow[QT_LIVE+:CW] = live_p1;
+        nrow[QT_NJ+:NJW]  = nj_p1;
+      end
+      D_RECYCLE: begin
+        nrow_hlk          = (q_cnt != {{(CW - 1) {1'b0}}, 1'b1});
+        nrow[QT_TAIL+:IW] = q_head;
+        nrow[QT_LIVE+:CW] = (q_live == q_cnt) ? q_cnt : live_p1;
+        nrow[QT_NJ+:NJW]  = nj_p1;
+      end
+      D_REPLAY: nrow[QT_NJ+:NJW] = nj_p1;
+      D_REFUSE: begin
+        if (u_rfj) begin
+          nrow[QT_NJ+:NJW] = nj_p1;
+          nrow[QT_RF]      = 1'b1;
+        end
+      end
+      D_DONE: begin
+        nrow[QT_NJ+:NJW] = nj_m1;
+        if (op_dnrf_reg) begin
+          nrow[QT_RF] = 1'b0;
+        end
+      end
+      D_FLUSH:  nrow[QT_LIVE+:CW] = {CW{1'b0}};
+      default:  ;
+    endcase
+  end
 
   always @(posedge clk) begin
-    if (d_v_reg) begin
-      u_dec_reg  <= dec;
-      u_idx_reg  <= dec_idx;
-      u_off_reg  <= (op_kind_reg == K_DUP) ? (op_psn_reg - hit_first) : 24'd0;
-      u_rank_reg <= (dec == D_RECYCLE) ? (q_cnt[3:0] - 4'd1) : q_cnt[3:0];
-      u_busy_reg <= d_busy_reg;
-      u_qm_reg   <= d_qm_reg;
-      u_lst_reg  <= d_lst_reg;
-      u_rfj_reg  <= (dec == D_REFUSE) && q_any && !d_rf_reg;
-      u_qany_reg <= q_any;
+    if (rst) begin
+      c_v_reg <= 1'b0;
+    end else begin
+      c_v_reg <= d_go && op_in_range;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d_go) begin
+      c_q_reg   <= op_q;
+      c_row_reg <= nrow;
+      c_hlk_reg <= nrow_hlk;
     end
   end
 
   // ------------------------------------------------------------------------------------------
-  // U: apply. A job goes to the run FIFO when its queue has none outstanding, else to the
-  // queue's FIFO; a done report dequeues the queue's next job.
+  // Entry flops, written in D.
   // ------------------------------------------------------------------------------------------
-  wire u_new = (u_dec_reg == D_ALLOC) || (u_dec_reg == D_RECYCLE) || (u_dec_reg == D_REUSE);
-  // A deferred refusal is a job as well (u_rfj_reg only with D_REFUSE); it also sends the
-  // error report, so its job and its report go in the same cycle.
-  wire u_rfj = (u_dec_reg == D_REFUSE) && u_rfj_reg;
-  wire u_job = u_new || (u_dec_reg == D_REPLAY) || u_rfj;
-  wire enq_ready;
-  wire deq_ready;
-  wire ring_s_ready;
-  wire job_ok = u_busy_reg ? enq_ready : ring_s_ready;
-  wire u_ok = u_job ? (job_ok && (!u_rfj || m_nak_ready)) :
-      (u_dec_reg == D_DONE) ? deq_ready :
-      (u_dec_reg == D_REFUSE) ? m_nak_ready : 1'b1;
-  assign u_go = u_v_reg && u_ok;
-
-  wire u_push = u_go && u_job && !u_busy_reg;
-
-  // Per entry: control state (reset) and the lookup fields (written when the entry is filled).
+  genvar g;
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : g_ent
-      wire sel = (u_idx_reg == g[IW-1:0]);
+      wire sel = (dec_idx == g[IW-1:0]);
 
       always @(posedge clk) begin
         if (rst) begin
-          e_v_reg[g]    <= 1'b0;
-          e_last_reg[g] <= 1'b0;
-          e_rank_reg[g] <= 4'd0;
-          e_jc_reg[g]   <= 2'd0;
-          e_rf_reg[g]   <= 1'b0;
-        end else if (u_go && sel) begin
-          case (u_dec_reg)
+          e_jc_reg[g] <= 2'd0;
+          e_rf_reg[g] <= 1'b0;
+        end else if (d_go && sel) begin
+          case (dec)
             D_ALLOC, D_RECYCLE: begin
-              e_v_reg[g]    <= 1'b1;
-              e_last_reg[g] <= 1'b1;
-              e_rank_reg[g] <= u_rank_reg;
-              e_jc_reg[g]   <= 2'd1;
-              e_rf_reg[g]   <= 1'b0;
+              e_jc_reg[g] <= 2'd1;
+              e_rf_reg[g] <= 1'b0;
             end
-            D_REUSE:  e_jc_reg[g] <= 2'd1;
             D_REPLAY: e_jc_reg[g] <= e_jc_reg[g] + 2'd1;
             D_DONE: begin
               if (op_dnrf_reg) begin
@@ -393,34 +505,12 @@ module omr_resp_rdt #(
               end
             end
             D_REFUSE: begin
-              if (u_rfj_reg) begin
+              if (u_rfj) begin
                 e_rf_reg[g] <= 1'b1;
               end
             end
             default:  ;
           endcase
-        end else if (u_go && (u_dec_reg == D_ALLOC || u_dec_reg == D_RECYCLE)) begin
-          // The previous newest entry of the queue is no longer the newest; a recycle moves
-          // every other entry of the queue one rank towards the oldest.
-          if (u_lst_reg[g]) begin
-            e_last_reg[g] <= 1'b0;
-          end
-          if (u_dec_reg == D_RECYCLE && u_qm_reg[g]) begin
-            e_rank_reg[g] <= e_rank_reg[g] - 4'd1;
-          end
-        end
-      end
-
-      // A flush (the queue entered the error state) empties the PSN ranges of the queue's
-      // entries: no duplicate of a later connection on the queue matches them, and its new
-      // Reads recycle them as usual (jobs in progress read only the RAM fields).
-      always @(posedge clk) begin
-        if (u_go && u_new && sel) begin
-          e_qid_reg[g]   <= op_qid_reg;
-          e_first_reg[g] <= op_psn_reg;
-          e_npsn_reg[g]  <= op_npsn_reg;
-        end else if (u_go && u_dec_reg == D_FLUSH && u_qm_reg[g]) begin
-          e_npsn_reg[g] <= 24'd0;
         end
       end
     end
@@ -434,7 +524,7 @@ module omr_resp_rdt #(
       .clk        (clk),
       .rst        (rst),
       .alloc_valid(fl_valid),
-      .alloc_ready(u_go && u_dec_reg == D_ALLOC),
+      .alloc_ready(d_go && dec == D_ALLOC),
       .alloc_idx  (fl_idx),
       .free_valid (1'b0),
       .free_idx   ({IW{1'b0}}),
@@ -443,15 +533,50 @@ module omr_resp_rdt #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // ------------------------------------------------------------------------------------------
+  // Entry RAMs, written in D. Link: an appended or recycled entry is linked behind the queue's
+  // old tail (a recycled entry's own link is stale; the count bounds every walk). A read in D
+  // sees every earlier operation's write (those were made in earlier cycles).
+  // ------------------------------------------------------------------------------------------
+  wire lk_we = d_go && q_any && ((dec == D_ALLOC) || (dec == D_RECYCLE && nrow_hlk));
+
+  omr_ram_1r1w #(
+      .WIDTH(IW),
+      .DEPTH(ENTRIES)
+  ) u_link (
+      .clk    (clk),
+      .wr_en  (lk_we),
+      .wr_mask(1'b1),
+      .wr_addr(q_tail),
+      .wr_data(dec_idx),
+      .rd_en  (d_v_reg),
+      .rd_addr(lk_rd_addr),
+      .rd_data(lk_rd)
+  );
+
+  omr_ram_1r1w #(
+      .WIDTH(48),
+      .DEPTH(ENTRIES)
+  ) u_psn (
+      .clk    (clk),
+      .wr_en  (d_go && u_new),
+      .wr_mask(1'b1),
+      .wr_addr(dec_idx),
+      .wr_data({op_psn_reg, op_npsn_reg}),
+      .rd_en  (d_v_reg),
+      .rd_addr(lk_rd_addr),
+      .rd_data(ps_rd)
+  );
+
   // Entry fields for the generator, written when an entry is (re)filled.
   omr_ram_1r1w #(
       .WIDTH(BW),
       .DEPTH(ENTRIES)
   ) u_ram (
       .clk(clk),
-      .wr_en(u_go && u_new),
+      .wr_en(d_go && u_new),
       .wr_mask(1'b1),
-      .wr_addr(u_idx_reg),
+      .wr_addr(dec_idx),
       .wr_data({
         op_qid_reg,
         op_psn_reg,
@@ -475,20 +600,22 @@ module omr_resp_rdt #(
       .DEPTH(ENTRIES)
   ) u_rf_ram (
       .clk    (clk),
-      .wr_en  (u_go && u_rfj),
+      .wr_en  (d_go && u_rfj),
       .wr_mask(1'b1),
-      .wr_addr(u_idx_reg),
+      .wr_addr(dec_idx),
       .wr_data({op_psn_reg, op_msn_reg}),
       .rd_en  (rd_en),
       .rd_addr(rd_idx),
       .rd_data(rd_rfd)
   );
 
-  // Per-queue job FIFOs: at most JC_MAX jobs per entry and one deferred refusal per queue that
-  // holds an entry exist, so 3 * ENTRIES slots suffice (4 * ENTRIES, a power of two).
-  wire          deq_rsp_valid;
-  wire          deq_rsp_empty;
-  wire [JW-1:0] deq_rsp_data;
+  // ------------------------------------------------------------------------------------------
+  // Jobs. Per-queue job FIFOs: at most JC_MAX jobs per entry and one deferred refusal per
+  // queue that holds an entry exist, so 3 * ENTRIES slots suffice (4 * ENTRIES, a power of
+  // two). A queue with jobs outstanding has exactly one of them in the run FIFO, the generator
+  // or on its way from the dmq, the others in its dmq FIFO.
+  // ------------------------------------------------------------------------------------------
+  wire [JW-1:0] d_job = {u_rfj, dec_idx, u_off};
 
   /* verilator lint_off PINCONNECTEMPTY */
   omr_dmq #(
@@ -498,13 +625,13 @@ module omr_resp_rdt #(
   ) u_dmq (
       .clk         (clk),
       .rst         (rst),
-      .s_enq_valid (u_v_reg && u_job && u_busy_reg && (!u_rfj || m_nak_ready)),
+      .s_enq_valid (d_v_reg && dec_ready && u_job && q_busy && (!u_rfj || rf_s_ready)),
       .s_enq_ready (enq_ready),
-      .s_enq_qid   (op_qid_reg[QW-1:0]),
-      .s_enq_data  ({u_rfj, u_idx_reg, u_off_reg}),
-      .s_deq_valid (u_v_reg && u_dec_reg == D_DONE),
+      .s_enq_qid   (op_q),
+      .s_enq_data  (d_job),
+      .s_deq_valid (d_v_reg && dec_ready && dec == D_DONE),
       .s_deq_ready (deq_ready),
-      .s_deq_qid   (op_qid_reg[QW-1:0]),
+      .s_deq_qid   (op_q),
       .m_deq_valid (deq_rsp_valid),
       .m_deq_empty (deq_rsp_empty),
       .m_deq_qid   (),
@@ -522,16 +649,14 @@ module omr_resp_rdt #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Run FIFO: at most one job per queue is in it or in the generator, and every such queue
-  // holds an entry (a deferred refusal too), so ENTRIES places suffice. Pushes: a dequeued job (no ready; it never
-  // meets a U push, which comes at least three cycles after the U that dequeued), a U push,
-  // then a job the generator puts back.
-  wire deq_push = deq_rsp_valid && !deq_rsp_empty;
-  wire ring_push = deq_push || u_push || (s_rot_valid && s_rot_ready);
-  wire [JW-1:0] ring_data = deq_push ? deq_rsp_data :
-      u_push ? {u_rfj, u_idx_reg, u_off_reg} : {1'b0, s_rot_idx, s_rot_off};
+  // holds an entry, so ENTRIES places suffice. One push per cycle: a dequeued job (no ready),
+  // else a job of D, else a job the generator puts back.
+  wire d_push_req = d_v_reg && dec_ready && u_job && !q_busy;
+  wire ring_push = deq_push || d_push || (s_rot_valid && s_rot_ready);
+  wire [JW-1:0] ring_data = deq_push ? deq_rsp_data : d_push ? d_job : {1'b0, s_rot_idx, s_rot_off};
   wire [JW-1:0] ring_m_data;
 
-  assign s_rot_ready = ring_s_ready && !deq_push && !(u_v_reg && u_job && !u_busy_reg);
+  assign s_rot_ready = ring_s_ready && !deq_push && !d_push_req;
 
   /* verilator lint_off PINCONNECTEMPTY */
   omr_ram_fifo #(
@@ -550,27 +675,43 @@ module omr_resp_rdt #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign m_job_idx   = ring_m_data[24+:IW];
-  assign m_job_off   = ring_m_data[0+:24];
-  assign m_job_rf    = ring_m_data[JW-1];
+  assign m_job_idx = ring_m_data[24+:IW];
+  assign m_job_off = ring_m_data[0+:24];
+  assign m_job_rf  = ring_m_data[JW-1];
 
-  // Refusals: every one sends its error report at U; the NAK goes with it only when the queue
-  // holds no entry (it never had a read response), else the deferred job carries it, or it is
+  // ------------------------------------------------------------------------------------------
+  // Refusals: every one sends its error report; the NAK goes with it only when the queue holds
+  // no entry (it never had a read response), else the deferred job carries it, or it is
   // dropped when the queue already has one deferred (its NAK, for an earlier PSN, ends the
-  // connection at the requester).
-  assign m_nak_valid = u_v_reg && (u_dec_reg == D_REFUSE) && (!u_rfj || job_ok);
-  assign m_nak_hd    = !u_qany_reg;
-  assign m_nak_qid   = op_qid_reg;
-  assign m_nak_psn   = op_psn_reg;
-  assign m_nak_msn   = op_msn_reg;
-  assign m_nak_cxa   = op_cxa_reg;
+  // connection at the requester). The skid buffer keeps the output held while D moves on.
+  // ------------------------------------------------------------------------------------------
+  wire [RF_W-1:0] rf_m_data;
+
+  omr_skid_buf #(
+      .WIDTH(RF_W)
+  ) u_rf_out (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(d_go && dec == D_REFUSE),
+      .s_ready(rf_s_ready),
+      .s_data ({!q_any, op_qid_reg, op_psn_reg, op_msn_reg, op_cxa_reg}),
+      .m_valid(m_nak_valid),
+      .m_ready(m_nak_ready),
+      .m_data (rf_m_data)
+  );
+
+  assign m_nak_hd    = rf_m_data[RF_W-1];
+  assign m_nak_qid   = rf_m_data[192+:QID_W];
+  assign m_nak_psn   = rf_m_data[168+:24];
+  assign m_nak_msn   = rf_m_data[144+:24];
+  assign m_nak_cxa   = rf_m_data[0+:144];
 
   // Events (the caller registers them)
-  assign ev_accept   = u_go && u_new;
-  assign ev_replay   = u_go && (u_dec_reg == D_REPLAY);
-  assign ev_refuse   = u_go && (u_dec_reg == D_REFUSE);
-  assign ev_dup_drop = u_go && (u_dec_reg == D_DROP);
-  assign ev_recycle  = u_go && (u_dec_reg == D_RECYCLE);
-  assign ev_stall    = u_v_reg && !u_ok;
+  assign ev_accept   = d_go && u_new;
+  assign ev_replay   = d_go && (dec == D_REPLAY);
+  assign ev_refuse   = d_go && (dec == D_REFUSE);
+  assign ev_dup_drop = d_go && (dec == D_DROP);
+  assign ev_recycle  = d_go && (dec == D_RECYCLE);
+  assign ev_stall    = d_v_reg && dec_ready && !d_ok;
 
 endmodule
