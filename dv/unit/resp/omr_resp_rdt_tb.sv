@@ -13,9 +13,9 @@
 //   - the generator never holds two jobs of one queue; a job's entry row names its queue and a
 //     Read the bench sent on it, and a replay's offset is inside that Read;
 //   - at the end every job is done and nothing is left in the run FIFO;
-//   - the table takes at least one operation per two cycles in a phase of new Reads to idle
-//     queues with the generator always ready (one per cycle by design; a bubble from the
-//     request handshake is allowed).
+//   - in a phase of new Reads offered back to back, with the generator and the refusal output
+//     always ready, the table takes at least 0.85 operations (requests and done reports) per
+//     cycle (one per cycle by design; the first cycles of the phase are counted).
 `ifndef TB_ENTRIES
 `define TB_ENTRIES 16
 `endif
@@ -197,7 +197,9 @@ module omr_resp_rdt_tb;
   endtask
 
   // Outcomes, and refusals in decision order.
-  int unsigned n_ev[6];
+  int unsigned n_ev             [6];
+  int unsigned n_ops = 0;
+  int unsigned nak_rdy_pct = 60;
   always @(posedge clk) begin
     if (!rst) begin
       n_ev[0] += int'(ev_accept);
@@ -206,6 +208,7 @@ module omr_resp_rdt_tb;
       n_ev[3] += int'(ev_dup_drop);
       n_ev[4] += int'(ev_refuse);
       n_ev[5] += int'(ev_refuse && u_dut.u_rfj);
+      n_ops += int'(u_dut.d_go);
       n_out += int'(ev_accept) + int'(ev_replay) + int'(ev_refuse) + int'(ev_dup_drop);
       if (ev_refuse) refuse_psn.push_back(int'(u_dut.op_psn_reg));
       if (m_nak_valid && m_nak_ready) begin
@@ -314,7 +317,7 @@ module omr_resp_rdt_tb;
     end
   end
 
-  always @(posedge clk) m_nak_ready <= rst ? 1'b0 : tb_chance(60);
+  always @(posedge clk) m_nak_ready <= rst ? 1'b0 : tb_chance(nak_rdy_pct);
 
   // ----------------------------------------------------------------------------------------
   // Test
@@ -338,7 +341,8 @@ module omr_resp_rdt_tb;
     job_rdy_pct = 100;
     rq_gap_pct  = 0;
     c0          = int'(cycle);
-    o0          = n_out;
+    o0          = n_ops;
+    nak_rdy_pct = 100;
     for (int i = 0; i < 2 * NUM_QP; i++) begin
       automatic int unsigned q = i % NUM_QP;
       send_req(1'b0, 1'b0, q, next_psn[q], 1);
@@ -347,9 +351,11 @@ module omr_resp_rdt_tb;
     end
     s_rq_valid <= 1'b0;
     repeat (4) @(posedge clk);
-    $display("MEASURE rdt_new_reads_per_cycle %0.3f (%0d operations in %0d cycles)",
-             real'(n_out - o0) / real'(int'(cycle) - c0 - 4), n_out - o0, int'(cycle) - c0 - 4);
-    if (2 * (n_out - o0) < int'(cycle) - c0 - 4) tb_fail("fewer than one operation per two cycles");
+    $display("MEASURE rdt_ops_per_cycle %0.3f (%0d operations in %0d cycles)",
+             real'(n_ops - o0) / real'(int'(cycle) - c0 - 4), n_ops - o0, int'(cycle) - c0 - 4);
+    if (20 * (n_ops - o0) < 17 * (int'(cycle) - c0 - 4))
+      tb_fail("fewer than 0.85 operations per cycle with requests offered back to back");
+    nak_rdy_pct = 60;
     job_rdy_pct = 70;
     rq_gap_pct  = 30;
     // Random phases: hot queues, then spread.
