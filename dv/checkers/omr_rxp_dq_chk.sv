@@ -9,7 +9,9 @@ module omr_rxp_dq_chk #(
     parameter int RXH_W = 8,
     parameter int REQ_Q = 16,
     parameter int ACK_Q = 16,
-    parameter int RAW_Q = 4
+    parameter int RAW_Q = 4,
+    // descriptor credit width, as omr_rxp_dq derives it
+    parameter int DCR_W = 8
 ) (
     input logic                  clk,
     input logic                  rst,
@@ -19,10 +21,10 @@ module omr_rxp_dq_chk #(
     input logic                  s_push_valid,
     input logic [           1:0] s_push_cls,
     input logic [           2:0] q_s_ready,
-    input logic [          23:0] d_avail,
-    input logic [           7:0] req_count,
-    input logic [           7:0] ack_count,
-    input logic [           7:0] raw_count,
+    input logic [   3*DCR_W-1:0] d_avail,
+    input logic [     DCR_W-1:0] req_count,
+    input logic [     DCR_W-1:0] ack_count,
+    input logic [     DCR_W-1:0] raw_count,
     input logic                  s_rec_valid,
     input logic [     RXH_W-1:0] s_rec_handle,
     input logic                  s_rec_acct,
@@ -60,17 +62,17 @@ module omr_rxp_dq_chk #(
 
   a_req_credit :
   assert property (@(posedge clk) disable iff (rst)
-      (32'(REQ_Q) - 32'(d_avail[7:0])) == 32'(req_count))
+      (32'(REQ_Q) - 32'(d_avail[0+:DCR_W])) == 32'(req_count))
   else $error("omr_rxp_dq_chk: request credits do not match the queue");
 
   a_ack_credit :
   assert property (@(posedge clk) disable iff (rst)
-      (32'(ACK_Q) - 32'(d_avail[15:8])) == 32'(ack_count))
+      (32'(ACK_Q) - 32'(d_avail[DCR_W+:DCR_W])) == 32'(ack_count))
   else $error("omr_rxp_dq_chk: ACK credits do not match the queue");
 
   a_raw_credit :
   assert property (@(posedge clk) disable iff (rst)
-      (32'(RAW_Q) - 32'(d_avail[23:16])) == 32'(raw_count))
+      (32'(RAW_Q) - 32'(d_avail[2*DCR_W+:DCR_W])) == 32'(raw_count))
   else $error("omr_rxp_dq_chk: raw credits do not match the queue");
 
   a_req_hold :
@@ -138,7 +140,8 @@ bind omr_rxp_dq omr_rxp_dq_chk #(
     .RXH_W(RXH_W),
     .REQ_Q(REQ_Q),
     .ACK_Q(ACK_Q),
-    .RAW_Q(RAW_Q)
+    .RAW_Q(RAW_Q),
+    .DCR_W(DCR_W)
 ) u_omr_rxp_dq_chk (
     .clk         (clk),
     .rst         (rst),

@@ -98,7 +98,9 @@ module omr_rxp #(
   localparam CLS_BLKS = NBLK - 2;
   localparam REQ_Q = 32;
   localparam ACK_Q = 16;
-  localparam RAW_Q = 4;
+  // The raw queue holds as many descriptors as the raw class's blocks allow (a frame holds at
+  // least one block), so a burst of raw frames is bounded by the RX buffer, not by the queue.
+  localparam RAW_Q = NBLK;
   // Event bits of ev_pulse.
   localparam EV_FRAME = 0;
   localparam EV_REQ = 1;

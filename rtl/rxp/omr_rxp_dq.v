@@ -58,16 +58,20 @@ module omr_rxp_dq #(
   localparam NCLS = 3;
   localparam NBLK = 1 << RXH_W;
   localparam BLK_W = RXH_W + 1;
-  localparam DCR_W = 8;
+  // Descriptor credits count up to the deepest queue (the raw queue holds as many frames as the
+  // raw class's blocks allow).
+  localparam QMAX_RA = (RAW_Q > ACK_Q) ? RAW_Q : ACK_Q;
+  localparam QMAX = (REQ_Q > QMAX_RA) ? REQ_Q : QMAX_RA;
+  localparam DCR_W = (QMAX < 255) ? 8 : $clog2(QMAX + 1);
   localparam TAB_W = 1 + 2 + BLK_W;
   localparam [1:0] CLS_REQ = 2'd0;
   localparam [1:0] CLS_ACK = 2'd1;
   localparam [1:0] CLS_RAW = 2'd2;
 
   generate
-    if (REQ_Q < 4 || ACK_Q < 4 || RAW_Q < 4 || REQ_Q > 128 || ACK_Q > 128 || RAW_Q > 128)
+    if (REQ_Q < 4 || ACK_Q < 4 || RAW_Q < 4 || REQ_Q > 128 || ACK_Q > 128 || RAW_Q > NBLK)
     begin : g_bad_q
-      $error("omr_rxp_dq: queue depths must be 4 to 128");
+      $error("omr_rxp_dq: queue depths must be 4 to 128 (the raw queue up to NBLK)");
     end
     if (CLS_BLKS < 1 || CLS_BLKS > NBLK) begin : g_bad_blks
       $error("omr_rxp_dq: CLS_BLKS must be 1 to the number of blocks");
@@ -113,9 +117,9 @@ module omr_rxp_dq #(
           .clk     (clk),
           .rst     (rst),
           .take    (cls_take[c]),
-          .take_amt(8'd1),
+          .take_amt({{(DCR_W - 1) {1'b0}}, 1'b1}),
           .give    (d_give[c]),
-          .give_amt(8'd1),
+          .give_amt({{(DCR_W - 1) {1'b0}}, 1'b1}),
           .avail   (d_avail[c*DCR_W+:DCR_W])
       );
 
@@ -174,10 +178,10 @@ module omr_rxp_dq #(
   // ------------------------------------------------------------------------------------------
   // Class queues: room is reserved by the descriptor credit, so a push is never refused.
   // ------------------------------------------------------------------------------------------
-  wire [NCLS-1:0] q_s_ready;
-  wire [     7:0] req_count;
-  wire [     7:0] ack_count;
-  wire [     7:0] raw_count;
+  wire [ NCLS-1:0] q_s_ready;
+  wire [DCR_W-1:0] req_count;
+  wire [DCR_W-1:0] ack_count;
+  wire [DCR_W-1:0] raw_count;
 
   omr_ram_fifo #(
       .WIDTH(`OMR_RPD_W),
@@ -225,14 +229,14 @@ module omr_rxp_dq #(
   );
 
   generate
-    if ($clog2(REQ_Q + 1) < 8) begin : g_req_cnt_pad
-      assign req_count[7:$clog2(REQ_Q+1)] = {(8 - $clog2(REQ_Q + 1)) {1'b0}};
+    if ($clog2(REQ_Q + 1) < DCR_W) begin : g_req_cnt_pad
+      assign req_count[DCR_W-1:$clog2(REQ_Q+1)] = {(DCR_W - $clog2(REQ_Q + 1)) {1'b0}};
     end
-    if ($clog2(ACK_Q + 1) < 8) begin : g_ack_cnt_pad
-      assign ack_count[7:$clog2(ACK_Q+1)] = {(8 - $clog2(ACK_Q + 1)) {1'b0}};
+    if ($clog2(ACK_Q + 1) < DCR_W) begin : g_ack_cnt_pad
+      assign ack_count[DCR_W-1:$clog2(ACK_Q+1)] = {(DCR_W - $clog2(ACK_Q + 1)) {1'b0}};
     end
-    if ($clog2(RAW_Q + 1) < 8) begin : g_raw_cnt_pad
-      assign raw_count[7:$clog2(RAW_Q+1)] = {(8 - $clog2(RAW_Q + 1)) {1'b0}};
+    if ($clog2(RAW_Q + 1) < DCR_W) begin : g_raw_cnt_pad
+      assign raw_count[DCR_W-1:$clog2(RAW_Q+1)] = {(DCR_W - $clog2(RAW_Q + 1)) {1'b0}};
     end
   endgenerate
 
