@@ -522,8 +522,8 @@ PSN count, remote address, rkey, length, PD, MTU code, RD_RESP_DEPTH, RMSN and t
 addressing fields) into a four-entry request FIFO in the same cycle (classify waits while the
 FIFO is full). A duplicate Read takes the same way, marked duplicate, without the check, and
 is not re-ACKed. RX therefore never waits on TX: only on the table's request FIFO, which the
-table drains at one request per three cycles, and the table waits only on the ACK output and
-the error port for its refusals (Table, below).
+table drains at one request per cycle (a duplicate: one per walk), and the table waits only on
+the ACK output and the error port for its refusals (Table, below).
 
 Read after Write
    A Read is served only after every packet before it in the unit is placed, so that it
@@ -584,37 +584,66 @@ Access check
    state stops new Reads.
 
 Table
-   ``RDREQ_ENTRIES`` entries (256 at enclosure-100g, 16 at boot-25g). The lookup fields are
-   flops: valid, qid, first PSN, PSN count, rank (0 the queue's oldest), newest flag and the
-   number of jobs outstanding (0 to 2). The other fields (qid, first PSN, remote address, rkey,
-   length, PD, MTU code, MSN, and TOS, remote QPN, UDP source port, remote IP and MAC, VLAN)
-   are one ``omr_ram_1r1w`` row per entry, written when the entry is filled and read by the
-   generator. One operation at a time passes three stages: L compares the operation's qid and
-   PSN with every entry (qid equal, ``(PSN - first) mod 2^24 < count``; rank 0; newest; jobs
-   outstanding), D reduces the one-hot matches to indices and fields and decides, U applies.
-   Done reports go before requests.
+   ``RDREQ_ENTRIES`` entries (256 at enclosure-100g, 16 at boot-25g), held as one list per
+   queue in arrival order (the dynamic multi-queue of the *Common cells* chapter, with the
+   walk and recycle this table needs; no entry is searched by a comparator per entry):
+
+   * a queue table, ``omr_ram_1r1w`` of ``NUM_QP`` rows: head (oldest entry), tail (newest),
+     entries (0 to 16), live entries (the newest ones not flushed), jobs outstanding (0 to 33)
+     and the deferred-refusal flag; cleared by a sweep of ``NUM_QP`` cycles after reset
+     (``init_done`` waits for it);
+   * a link RAM (next entry towards the newest) and a PSN RAM (first PSN, PSN count), each
+     ``omr_ram_1r1w`` of ``RDREQ_ENTRIES`` rows;
+   * the generator's fields (qid, first PSN, remote address, rkey, length, PD, MTU code, MSN,
+     and TOS, remote QPN, UDP source port, remote IP and MAC, VLAN), one ``omr_ram_1r1w`` row
+     per entry, written when the entry is filled and read by the generator;
+   * per entry on flops: jobs outstanding (0 to 2) and the deferred-refusal flag (three bits
+     per entry, read by index).
+
+   One operation per cycle passes three stages: I takes it (done reports before requests) and
+   reads its queue-table row; D decides, writes the entry RAMs and flops, pushes the job or
+   the refusal and, for a recycle, reads the old head's link; C writes the queue-table row
+   (with the new head from the link RAM for a recycle). Hazards: the row that D uses is the
+   row written in C in the same cycle when C holds an operation of the same queue, else the
+   row written in the cycle before (the read in I missed both), else the RAM's; the entry
+   flops and the entry RAMs are written in D, so the next operation's D sees them (a RAM read
+   in the cycle after its write returns the new data). An operation that waits in D keeps the
+   row it first saw (no other operation writes the queue table meanwhile). A duplicate holds
+   D for its walk: D reads the link and PSN rows of the queue's entries from the head, one per
+   cycle, the next address being the link just read, and skips the oldest ``entries - live``
+   (flushed) entries; the walk takes one cycle per entry of the queue (at most its depth, so
+   at most 16) plus one, and the operations behind it wait.
 
    ==================  ===================================================================
    operation           decision
    ==================  ===================================================================
-   new Read            a kept entry of the queue already holds its PSN (only after the PSN
-                       space wrapped): refill that entry in place if it has no job, else
-                       refuse; the queue holds fewer than its depth and a free entry exists:
-                       allocate it (rank = the queue's count); the queue's oldest entry has
-                       no job: recycle it (the other entries move one rank towards the
-                       oldest, the recycled one becomes the newest); otherwise refuse
-   RQ flush            every entry of the queue gets an empty PSN range (count 0)
-   duplicate Read      its PSN is in an entry of the queue with fewer than two jobs: replay
-                       job from offset ``PSN - first PSN``; in an entry with two jobs: dropped
-                       (counted; the requester retries); in no entry: refuse
-   done report         the entry's job count minus one; dequeue the queue's next job
+   new Read            the queue holds fewer than its depth and a free entry exists:
+                       allocate it and append it at the tail; the queue's oldest entry has
+                       no job: recycle it (moved to the tail with the new Read's fields);
+                       otherwise refuse
+   RQ flush            live entries of the queue = 0 (every entry it holds is stale); a
+                       flush of a raw queue (qid from ``NUM_QP`` on) changes nothing
+   duplicate Read      walk: the newest live entry of the queue whose range holds the PSN
+                       (``(PSN - first) mod 2^24 < count``); with fewer than two jobs:
+                       replay job from offset ``PSN - first PSN``; with two jobs: dropped
+                       (counted; the requester retries); none: refuse
+   done report         the entry's job count minus one (or its refusal flag cleared), the
+                       queue's jobs minus one; dequeue the queue's next job
    ==================  ===================================================================
+
+   A new Read is not compared with the queue's entries: it is the queue's expected PSN, so it
+   lies after every entry the queue holds unless the PSN space wrapped within the queue's last
+   16 Reads. The requester never has more than half the PSN space outstanding, so a duplicate
+   names a PSN of its newest Read holding that PSN, and the walk takes the newest match; an
+   older entry holding the same PSN after a wrap is never replayed. (The table before this one
+   compared a new Read with every entry and refilled such an entry in place.)
 
    A refused Read is answered with NAK invalid (PSN = the Read's PSN, MSN = RMSN) and error
    ``OMR_ERR_REM_INV``, so the queue goes to the error state (*Transport format*, NAK invalid;
-   the requester goes to the error state on it). The error report always leaves U at once
-   into ``omr_resp_rfq`` (a skid buffer, merged onto ``m_err`` after the tail's). Where the
-   NAK goes depends on the queue (the refused Read's qid) in D:
+   the requester goes to the error state on it). The error report always leaves D at once
+   through the table's refusal skid buffer into ``omr_resp_rfq`` (a skid buffer, merged onto
+   ``m_err`` after the tail's). Where the NAK goes depends on the queue (the refused Read's
+   qid) in D:
 
    * The queue holds no entry: it never had a Read recorded (entries are never returned to
      other queues), so no read response of it can be waiting. The NAK goes with the report
@@ -626,7 +655,7 @@ Table
      queue (a deferred refusal), appended to the queue's job order exactly like a replay job:
      to the run FIFO when the queue has no job outstanding, else to the queue's FIFO in the
      ``omr_dmq``. It hangs on the queue's newest entry (a flag per entry, counted as a job
-     outstanding: the entry is not recycled or reused while it is set), and its PSN and MSN
+     outstanding: the entry is not recycled while it is set), and its PSN and MSN
      are written to a 48-bit row of that entry in a second ``omr_ram_1r1w``; the ACK
      addressing comes from the entry's own row. The generator, when it reaches the job, sends
      the NAK invalid on the read-response class (two credits, no payload, as its NAK access)
@@ -642,11 +671,13 @@ Table
    Reads in error without their data. On the response class the TX frame builder keeps the
    generator's order, and the generator reaches the deferred job only after every earlier
    job of the queue has issued its last descriptor, so the NAK leaves after every earlier read
-   response of its queue. RX still never waits on TX (the architecture's rule): U waits only
-   for the error report's buffer (the error port), for the NAK buffer (the ACK output, which
-   depends only on the MAC) when the queue holds no entry, and for a dmq slot or a run FIFO
-   place, which exist by the bounds below (asserted); the generator, not the table, waits for
-   the credits. Formerly a refusal on the read-response class waited in U for two credits, so
+   response of its queue. RX still never waits on TX (the architecture's rule): D waits only
+   for the refusal skid buffer (in turn the error report's buffer (the error port), for the NAK buffer (the ACK output, which
+   depends only on the MAC) when the queue holds no entry), for a dmq slot or a run FIFO place,
+   which exist by the bounds below (asserted), and, for a job of an idle queue, for a cycle in
+   which no dequeued job enters the run FIFO (a dequeued job arrives two cycles after its done
+   report and has no ready); the generator, not the table, waits for the credits. Formerly a
+   refusal on the read-response class waited in the table for two credits, so
    the table, the request FIFO and then classify waited on TX; formerly again the ACK-class
    NAK overtook responses.
 
@@ -723,7 +754,8 @@ Latency and throughput
    By the structure (not measured by a make target): the Read's access check (two key-unit
    requests, five to six cycles on a hit, more on a key walk) and its retirement at the tail,
    the write responses of the scatters before it (none when no Write precedes it), then the
-   table's L, D and U three cycles, the run FIFO's output registers two, the generator four:
+   table's I, D and C (the job is pushed in D, the second cycle), the run FIFO's output
+   registers two, the generator four:
    a Read with nothing before it has its first response descriptor offered about ten cycles
    after its packet retires, when the table and generator are idle.
    ``make test TESTS='rd_resp_*'`` prints the end-to-end figure from the Read request's last
@@ -732,9 +764,12 @@ Latency and throughput
    payload is read; the split of the figure by unit is not measured). The figures formerly
    given here (172 and 272 core cycles) were stale; the access check at acceptance changes the
    path, and ``rd_resp_enc`` and ``rd_resp_boot`` have not been run on this design yet, so no
-   figure is given. One operation per three cycles in the
-   table (a Read request frame takes about four cycles of a 100 Gb/s port at 400 MHz); one
-   packet per cycle in the generator within a job, four cycles between jobs.
+   figure is given. One operation per cycle in the table (a Read request frame takes about
+   four cycles of a 100 Gb/s port at 400 MHz), a duplicate's walk one cycle per entry of its
+   queue plus one; ``make test TESTS='rdt_*'`` (the table's unit test) prints
+   ``MEASURE rdt_ops_per_cycle`` for requests offered back to back with the generator and the
+   refusal output always ready (1.00 on each of its three sizes); one packet per cycle in the
+   generator within a job, four cycles between jobs.
 
 Hazards
    * ACKs and read responses are separate classes of the TX frame builder, ACKs first: an ACK
@@ -842,11 +877,14 @@ retirement, suppressed packets silent; ``_ackt_chk``: descriptors offered only w
 one entry per queue, output held until taken, a held entry sent within ``cfg_ack_timer`` + 4
 cycles not counting cycles with the output FIFO full, and per queue the PSN of each ACK not
 before the previous ACK's). Read path: ``omr_resp_rdt_chk``
-(at most one entry of a queue holds a PSN, one oldest and one newest per queue, one
-operation at a time, allocation of free entries only, refill and recycle of entries without
-jobs, job counts within 0 to 2, no overflow of the per-queue job FIFOs or the run FIFO, at
-most one push into the run FIFO per cycle from its three sources (a dequeued job, a U push,
-a put-back job), refusals held until taken; refusal order: a NAK sent at once only for a
+(its own model of every queue's list: entries in arrival order with their PSN ranges, jobs,
+refusal flags and flushed count, updated at each operation's D; against it, the queue-table
+row D decides on, after forwarding: head, tail, entries, live entries, jobs outstanding and
+refusal flag; each duplicate's walk result, the model's newest live entry holding the PSN;
+allocation only of an entry no queue holds, recycle only of the queue's oldest entry and only
+without jobs, job counts within 0 to 2, no overflow of the per-queue job FIFOs or the run
+FIFO, at most one push into the run FIFO per cycle from its three sources (a dequeued job, a
+push of D, a put-back job), refusals held until taken; refusal order: a NAK sent at once only for a
 queue with no entry and withheld only for a queue with one, at most one deferred refusal per
 queue, and a deferred refusal's job done only after as many done reports of its queue as the
 queue had jobs outstanding when it was deferred), ``omr_resp_rfq_chk`` (a refusal taken only

@@ -279,11 +279,23 @@ class  frames                       port         queue       block credit
 =====  ===========================  ===========  ==========  =========================
 0      requests (Write, Send, Read)  ``m_req``   32          ``CLS_BLKS``
 1      ACKs and read responses      ``m_ack``    16          ``CLS_BLKS``
-2      raw frames                   ``m_raw``    4           ``CLS_BLKS``
+2      raw frames                   ``m_raw``    ``NBLK``    ``CLS_BLKS``
 =====  ===========================  ===========  ==========  =========================
 
-``CLS_BLKS = NBLK - 2``: 254 of 256 blocks at enclosure-100g, 30 of 32 at boot-25g. Both
-configurations use the same queue depths (localparams of ``omr_rxp``).
+``CLS_BLKS = NBLK - 2``: 254 of 256 blocks at enclosure-100g, 30 of 32 at boot-25g. The
+request and ACK queues have the same depths in both configurations; the raw queue holds
+``NBLK`` descriptors (256 at enclosure-100g, 32 at boot-25g; localparams of ``omr_rxp``).
+Reason: every frame holds at least one block, so the raw class's block credit allows at most
+``CLS_BLKS`` raw frames between verdict and release; a raw queue of that many descriptors
+never runs out first, and a burst of raw frames is bounded by the RX buffer (BUF_FULL or
+CLASS_FULL for want of blocks), not by the queue. With the former four descriptors, short raw
+frames at the line rate were dropped as CLASS_FULL while the responder was behind, although
+the buffer had room (``rc_raw_burst_enc`` on that design: 63 of 201 dropped, and the
+responder's scatter writes of the 138 delivered frames spread over about 9,700 core cycles,
+read from the memory model's burst summary; the responder's raw rate has no monitor of its
+own, and its causes were not traced). The descriptor credits are
+``max(8, clog2(deepest queue + 1))`` bits wide. The queue is an ``omr_ram_fifo`` of 420-bit
+descriptors: 107,520 bits at enclosure-100g, 13,440 at boot-25g.
 
 * Descriptor credit: taken in V1 for a frame that passes every check, in the cycle it is
   pushed, and returned when the consumer takes the descriptor from the queue. The queue never
