@@ -791,7 +791,12 @@ Hazards
      requester can complete the earlier Read in error without its data, the hazard the Table
      removes for its own refusals. Found by reasoning from the structure; no test drives it
      (the known-issues list names it). A fix would hand such a NAK to the table as a deferred
-     refusal of its queue when the queue holds a job.
+     refusal of its queue when the queue holds a job: the tail would queue it behind the
+     queue's Reads on the table's request path (a Read before the failing packet is still
+     ahead of it there, since Reads reach the table after they retire), the table would make
+     it a job when the queue's row shows jobs outstanding and send it at once otherwise, and
+     the generator's deferred refusal would carry the NAK's syndrome, not only NAK invalid
+     (not built: it changes the tail, the request path and the generator).
    * EPSN has advanced over a Read that the table then refuses; the queue goes to the error
      state, so no later packet is accepted against it.
    * Entries stay with their queue when it enters the error state: the RQ flush the error

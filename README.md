@@ -110,7 +110,8 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   (`ACK_EVERY`) and by timer (`ACK_TIMER`), ack request forcing an ACK, no lost scatter-error
   report; selective repeat (out-of-order placement of Writes and of Send segments of the
   expected message, deferred completions of message ends placed out of order, SR bitmap shifted
-  over Reads, EPSN advance over the received run, opcode-sequence checks on in-order packets); RDMA Read: the read-request table (256 entries, 16 at
+  over Reads, EPSN advance over the received run, opcode-sequence checks on in-order packets); RDMA Read: the read-request table (per-queue lists in RAM, one operation per cycle,
+  a duplicate walking only its queue's list; 256 entries, 16 at
   boot-25g; per-queue depth in the context), the read-response generator (round robin over
   queues, one packet per cycle within a Read, TX credits), duplicate Read replay from its PSN,
   NAK invalid for a full table or depth (on the ACK class, so it never waits on TX), NAK access
@@ -298,9 +299,12 @@ Weaknesses found by reasoning or probes
   failed-queue list holds four queues; a refusal that finds the responder's 4-entry refusal
   queue full is dropped (counted); read-response jobs queued for a queue still run after it
   enters the error state; after a key refusal the Read's remaining packets are still issued and
-  each is NAKed; the read-request table compares every entry in parallel (256 comparators at
-  enclosure-100g), and entries stay with their queue (firmware keeps the sum of depths within
-  the table); the Read requester's window record is 468 bits (256 Kbit more at enclosure-100g);
+  each is NAKed; read-request table entries stay with their queue (firmware keeps the sum of
+  depths within the table); the table's per-queue lists need a queue table of `NUM_QP` rows
+  (33 bits each, 540 Kbit at enclosure-100g) and its D stage (row forwarding, then a 256-way
+  select of the head's job count) is not synthesized or timed; a duplicate Read holds the table
+  for its walk (up to 17 cycles), and the Read of a queue whose last 16 Reads wrapped the PSN
+  space is not compared with the older entry holding its PSN (a duplicate takes the newest); the Read requester's window record is 468 bits (256 Kbit more at enclosure-100g);
   the read-request table's refusal NAKs leave after the queue's earlier read responses, but the
   NAKs the responder's tail sends on the ACK class (a Read refused at acceptance, a Write, Send
   or Read refused while an earlier Read of its queue is still being answered) can still
