@@ -559,6 +559,15 @@ Reset
    ``u_link`` and ``u_data`` need no sweep: each is read only after a write that the counts
    prove. Queue-empty state therefore never relies on RAM contents.
 
+Users
+   The context cache (per-line queues, per-set parked requests), the scheduler's class queues
+   and the responder's per-queue read-response job FIFOs, as their chapters say. The responder's
+   read-request table keeps its entries in per-queue lists of the same structure (queue table
+   of head and tail, link RAM, a free list; *Responder*, Read requests, Table) in its own
+   logic rather than in an ``omr_dmq``: it needs what the cell's channels do not offer, a walk
+   of one queue's list (a duplicate Read's match) and a move of a queue's head element to its
+   tail in one operation (a recycled entry).
+
 omr_crc32
 ---------
 
