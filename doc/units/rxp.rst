@@ -293,7 +293,11 @@ frames at the line rate were dropped as CLASS_FULL while the responder was behin
 the buffer had room (``rc_raw_burst_enc`` on that design: 63 of 201 dropped, and the
 responder's scatter writes of the 138 delivered frames spread over about 9,700 core cycles,
 read from the memory model's burst summary; the responder's raw rate has no monitor of its
-own, and its causes were not traced). The descriptor credits are
+own, and its causes were not traced). With ``NBLK`` descriptors, ``make test
+TESTS='rc_raw_burst_*'`` passes at enclosure-100g (all 201 frames delivered); at boot-25g the
+30 raw blocks of the 8 KB buffer still overflow (24 frames dropped as CLASS_FULL: the
+responder took the 177 delivered frames at about one per 60 core cycles), which the buffer's
+size, not this queue, decides. The descriptor credits are
 ``max(8, clog2(deepest queue + 1))`` bits wide. The queue is an ``omr_ram_fifo`` of 420-bit
 descriptors: 107,520 bits at enclosure-100g, 13,440 at boot-25g.
 

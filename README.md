@@ -234,9 +234,13 @@ Failing tests
 - `rc_read_table_full_enc`: the run does not end within the 600 s wall-clock limit of
   `dv/run_tests.py` (cause not diagnosed; a time-out is a failure). The read-request table's
   refusals no longer wait for TX credits.
-- `rc_raw_burst_*`: 201 short raw frames back to back overflow the raw dispatch queue (63 and
-  25 dropped as CLASS_FULL); the responder takes raw frames at about one per 6 to 10 cycles.
-  The requirements give no raw frame rate.
+- `rc_raw_burst_boot`: the raw dispatch queue now holds as many frames as the raw class's
+  blocks (32 descriptors at boot-25g, 256 at enclosure-100g, where `rc_raw_burst_enc` now
+  passes), but at boot-25g the 8 KB RX buffer's 30 raw blocks still overflow: 24 of 201 frames
+  dropped as CLASS_FULL, because the responder takes raw frames far more slowly than short
+  frames arrive (about one per 60 core cycles in this test, with a descriptor-cache refill of
+  a raw queue's receive WQEs about every second frame; not traced to signals). The
+  requirements give no raw frame rate; the responder's raw rate is not measured by a monitor.
 - `rc_err_ctx_wb_enc`: the context cache now holds a queue whose write-back failed as broken
   (every fill of it fails until firmware's INVAL), which removes the fault this test showed (a
   fill of the older context armed a queue still linked in the timer wheel); after the broken QP
