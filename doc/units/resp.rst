@@ -761,10 +761,9 @@ Latency and throughput
    ``make test TESTS='rd_resp_*'`` prints the end-to-end figure from the Read request's last
    RX beat to the first response beat (``MEASURE rd_req_to_rsp_*``), which no requirement
    bounds, for the first Read of the test (cold caches: its key is walked in memory before its
-   payload is read; the split of the figure by unit is not measured). The figures formerly
-   given here (172 and 272 core cycles) were stale; the access check at acceptance changes the
-   path, and ``rd_resp_enc`` and ``rd_resp_boot`` have not been run on this design yet, so no
-   figure is given. One operation per cycle in the table (a Read request frame takes about
+   payload is read; the split of the figure by unit is not measured). On this design (the
+   table on per-queue lists): 156 core cycles at enclosure-100g (``rd_resp_enc``) and 209 at
+   boot-25g (``rd_resp_boot``), both measured by ``make test TESTS='rd_resp_*'``. One operation per cycle in the table (a Read request frame takes about
    four cycles of a 100 Gb/s port at 400 MHz), a duplicate's walk one cycle per entry of its
    queue plus one; ``make test TESTS='rdt_*'`` (the table's unit test) prints
    ``MEASURE rdt_ops_per_cycle`` for requests offered back to back with the generator and the
