@@ -231,9 +231,15 @@ Failing tests
   with a remote invalid-request error where the model expects success (B's NAK invalid not
   traced; the requester's outstanding-Read limit is not built, and duplicated and reordered
   Read requests may exceed B's per-queue depth of 2).
-- `rc_read_table_full_enc`: the run does not end within the 600 s wall-clock limit of
-  `dv/run_tests.py` (cause not diagnosed; a time-out is a failure). The read-request table's
-  refusals no longer wait for TX credits.
+- `rc_read_table_full_enc`: the run needs far more simulated time than the 600 s wall-clock
+  limit of `dv/run_tests.py` allows (a direct run had not ended after 25 minutes), and its
+  cycle limits (+stall_cycles=400000, +max_cycles=3000000) lie far beyond what the
+  enclosure-100g bench simulates in 600 s (roughly 300 to 500 core cycles per CPU second), so
+  no cycle watchdog fires. By reasoning: each of B's data reads is held +hold = 81,200 cycles
+  from its own issue and at most 64 reads are outstanding, so the 256 Reads' data come in at
+  least four rounds of the hold, and A's retransmissions during the hold add replays whose
+  reads are held again. The test's premise of one hold for all Reads contradicts the 64
+  outstanding reads; whether the run would end and pass is not determined.
 - `rc_raw_burst_boot`: the raw dispatch queue now holds as many frames as the raw class's
   blocks (32 descriptors at boot-25g, 256 at enclosure-100g, where `rc_raw_burst_enc` now
   passes), but at boot-25g the 8 KB RX buffer's 30 raw blocks still overflow: 24 of 201 frames
