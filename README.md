@@ -112,7 +112,8 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   (`ACK_EVERY`) and by timer (`ACK_TIMER`), ack request forcing an ACK, no lost scatter-error
   report; selective repeat (out-of-order placement of Writes and of Send segments of the
   expected message, deferred completions of message ends placed out of order, SR bitmap shifted
-  over Reads, EPSN advance over the received run, opcode-sequence checks on in-order packets); RDMA Read: the read-request table (256 entries, 16 at
+  over Reads, EPSN advance over the received run, opcode-sequence checks on in-order packets); RDMA Read: the read-request table (per-queue lists in RAM, one operation per cycle,
+  a duplicate walking only its queue's list; 256 entries, 16 at
   boot-25g; per-queue depth in the context), the read-response generator (round robin over
   queues, one packet per cycle within a Read, TX credits), duplicate Read replay from its PSN,
   NAK invalid for a full table or depth (on the ACK class, so it never waits on TX), NAK access
@@ -249,12 +250,22 @@ Failing tests
   NAK invalid (the responder's rule). Not fixed: it needs the responder to recycle an entry
   whose replay the requester no longer needs, or the requester to account for the Read
   requests it sent again.
-- `rc_read_table_full_enc`: the run does not end within the 600 s wall-clock limit of
-  `dv/run_tests.py` (cause not diagnosed; a time-out is a failure). The read-request table's
-  refusals no longer wait for TX credits.
-- `rc_raw_burst_*`: 201 short raw frames back to back overflow the raw dispatch queue (63 and
-  25 dropped as CLASS_FULL); the responder takes raw frames at about one per 6 to 10 cycles.
-  The requirements give no raw frame rate.
+- `rc_read_table_full_enc`: the run needs far more simulated time than the 600 s wall-clock
+  limit of `dv/run_tests.py` allows (a direct run had not ended after 25 minutes), and its
+  cycle limits (+stall_cycles=400000, +max_cycles=3000000) lie far beyond what the
+  enclosure-100g bench simulates in 600 s (roughly 300 to 500 core cycles per CPU second), so
+  no cycle watchdog fires. By reasoning: each of B's data reads is held +hold = 81,200 cycles
+  from its own issue and at most 64 reads are outstanding, so the 256 Reads' data come in at
+  least four rounds of the hold, and A's retransmissions during the hold add replays whose
+  reads are held again. The test's premise of one hold for all Reads contradicts the 64
+  outstanding reads; whether the run would end and pass is not determined.
+- `rc_raw_burst_boot`: the raw dispatch queue now holds as many frames as the raw class's
+  blocks (32 descriptors at boot-25g, 256 at enclosure-100g, where `rc_raw_burst_enc` now
+  passes), but at boot-25g the 8 KB RX buffer's 30 raw blocks still overflow: 24 of 201 frames
+  dropped as CLASS_FULL, because the responder takes raw frames far more slowly than short
+  frames arrive (about one per 60 core cycles in this test, with a descriptor-cache refill of
+  a raw queue's receive WQEs about every second frame; not traced to signals). The
+  requirements give no raw frame rate; the responder's raw rate is not measured by a monitor.
 - `rc_err_ctx_wb_enc`: the context cache now holds a queue whose write-back failed as broken
   (every fill of it fails until firmware's INVAL), which removes the fault this test showed (a
   fill of the older context armed a queue still linked in the timer wheel); after the broken QP
@@ -322,9 +333,12 @@ Weaknesses found by reasoning or probes
   failed-queue list holds four queues; a refusal that finds the responder's 4-entry refusal
   queue full is dropped (counted); read-response jobs queued for a queue still run after it
   enters the error state; after a key refusal the Read's remaining packets are still issued and
-  each is NAKed; the read-request table compares every entry in parallel (256 comparators at
-  enclosure-100g), and entries stay with their queue (firmware keeps the sum of depths within
-  the table); the Read requester's window record is 468 bits (256 Kbit more at enclosure-100g);
+  each is NAKed; read-request table entries stay with their queue (firmware keeps the sum of
+  depths within the table); the table's per-queue lists need a queue table of `NUM_QP` rows
+  (33 bits each, 540 Kbit at enclosure-100g) and its D stage (row forwarding, then a 256-way
+  select of the head's job count) is not synthesized or timed; a duplicate Read holds the table
+  for its walk (up to 17 cycles), and the Read of a queue whose last 16 Reads wrapped the PSN
+  space is not compared with the older entry holding its PSN (a duplicate takes the newest); the Read requester's window record is 468 bits (256 Kbit more at enclosure-100g);
   the read-request table's refusal NAKs leave after the queue's earlier read responses, but the
   NAKs the responder's tail sends on the ACK class (a Read refused at acceptance, a Write, Send
   or Read refused while an earlier Read of its queue is still being answered) overtake those
