@@ -21,8 +21,39 @@ mac_clk     312.5 MHz  the MAC side of the TX and RX FIFOs and the AXI4-Stream p
 mac_rst     mac_clk    active high, synchronous; may be asserted while core_clk runs
 ==========  =========  ================================================================
 
-At power-up hold ``core_rst`` and ``mac_rst`` high together for at least four cycles of the
-slower clock: the asynchronous FIFOs take overlapping resets as a full reset.
+At power-up hold ``core_rst`` and ``mac_rst`` high together for at least 32 cycles of the
+slower clock, with the MAC reset too. The RX FIFO takes a joint reset that long (more than 16
+mac_clk cycles of overlap as its write side sees it) as a full reset, after which the MAC's
+first beat starts a frame. Every other reset, ``core_rst`` or ``mac_rst`` alone or both
+overlapping for a shorter time (at most 8 mac_clk cycles of overlap is always short; between
+the two bounds either may apply), is a reset under traffic: the block assumes that the MAC's RX
+stream runs on through it.
+
+Frames cut by a reset
+   What the block guarantees for a frame that a reset cuts, of either domain or of both
+   overlapping in either order:
+
+   * TX (``omr_txb``'s FIFO; its writer, the frame builder, is reset by ``core_rst`` with the
+     FIFO's write side). A frame cut by ``core_rst`` ends at the MAC with one beat carrying
+     ``tlast`` and ``tuser`` once the reset has crossed (``tvalid`` may drop until then); its
+     remaining beats are never sent. A frame cut by ``mac_rst`` (alone or overlapping
+     ``core_rst``) gets nothing more from the block: the MAC, reset by ``mac_rst``, discards it;
+     the core side drops the rest of it, and the next beat the MAC sees after ``mac_rst`` is
+     either a new frame's first beat or one beat with ``tlast`` and ``tuser`` (the abort beat
+     owed to the cut frame), which the MAC discards as an aborted frame. No part of a cut
+     frame is ever sent as the start of another frame.
+   * RX (``omr_rxp``'s FIFO; its writer is the MAC). The FIFO follows the MAC's frames through
+     every reset short of a full reset, and after any reset discards the MAC's beats up to and
+     including the ``tlast`` of the frame the MAC was inside, so the rest of a cut frame is never
+     delivered as a frame, whether the MAC goes on with it or not. The part of a cut frame that
+     had already crossed ends with an abort beat, and the RX parser drops it and counts it as
+     ``MALFORMED`` (cut by the RX FIFO), as it does a lone abort beat; a frame whose first
+     beat came after the reset is received whole. A MAC that starts a new frame after a reset
+     that cut one loses that new frame (it cannot be told from the rest of the cut one), and
+     the loss is not counted by the block. After a full reset the MAC must start at a frame
+     boundary; if it does not, the fragment reaches the RX parser, whose length and CRC checks
+     drop and count it. Frames held whole in the FIFO when a reset flushes it are lost
+     without a count, on both paths (*Common cells*, omr_async_fifo).
 
 The two clocks are asynchronous to each other; every crossing is inside ``omr_async_fifo`` and
 ``omr_sync``, which the constraint file declares as asynchronous clock groups. After

@@ -456,26 +456,37 @@ The writer's framing across a reset of the write side
      whole. A read-side reset alone leaves the writer running; the rest of its frame is dropped
      as above.
    * ``WR_RST_FRAMING = 0`` (the default; the RX parser's FIFO, whose writer is the MAC): the
-     writer runs through ``wr_rst``, so ``w_open_reg`` is kept and the rest of a frame open at
-     ``wr_rst`` is dropped. A writer of this kind that does start a new frame after ``wr_rst``
-     loses that frame.
+     writer runs through every reset, so ``w_open_reg`` is kept through ``wr_rst``, ``rd_rst`` and
+     both overlapping, and the rest of a frame open at any of them is dropped up to and
+     including its last beat: it is never written as a frame that starts in the middle. A
+     writer of this kind that does start a new frame after the reset loses that frame (no beat
+     tells it from the rest of the old one), without a ``wr_overflow`` pulse.
 
    A flop that is not reset has no defined value after power-up, and power-up is a reset of both
-   sides. Both resets high together are therefore a full reset: while ``wr_rst`` and the
-   synchronized ``r_rst_reg`` are both high, ``w_open_reg`` is cleared, and beats seen then do
-   not set it. After power-up it is 0 and the first frame is written whatever the flops held. The
-   integration must hold both resets high together at power-up: ``rd_rst`` high at a ``rd_clk``
-   edge and ``wr_rst`` still high for ``STAGES + 2`` ``wr_clk`` edges after it (the top-level
-   and TX frame builder test environments hold both for 16 cycles of their clocks). Otherwise
-   ``w_open_reg`` keeps its power-up value, and the first frame is dropped if that value was 1.
+   sides that no logic can tell from a joint reset under traffic except by its length. So with
+   ``WR_RST_FRAMING = 0`` only a *full reset* clears ``w_open_reg``: ``wr_rst`` and the
+   synchronized ``r_rst_reg`` both high in this write cycle and in each of the ``JOINT_FULL =
+   16`` before it. ``w_joint_hist_reg`` (16 bits, not reset) shifts in ``wr_rst &&
+   rrst_w_sync`` every cycle; it is all ones after 16 cycles of joint reset whatever it held at
+   power-up, so the rule needs no initial value, and any cycle without a joint reset clears
+   its newest bit. During a full reset beats seen do not set ``w_open_reg``; after it the first
+   frame is written whole. The integration holds both resets high together at power-up for at
+   least 32 cycles of the slower clock (*Integration guide*, Clocks and resets), which covers
+   the 16 cycles plus the ``STAGES + 1`` write cycles the read reset takes to cross; the unit
+   bench holds both for 48 cycles of each clock and the top-level bench for 48 of each. A joint
+   reset of at most 8 write cycles of overlap is therefore always a reset under traffic (the
+   writer's frame is followed through it), one of 17 cycles or more a full reset; an overlap in
+   between may count either way by the crossing's latency. A power-up reset shorter than the
+   rule leaves ``w_open_reg`` at its power-up value, and the first frame is dropped if that
+   value was 1.
 
-   Limit (``WR_RST_FRAMING = 0`` only): a writer that goes on with a frame through a joint
-   reset (both sides reset at once, as the write side sees them) has the rest of that frame
-   written as a new frame that starts in the middle. A joint reset cannot be told from
-   power-up, when the framing flop holds no defined value, and no other reset exists to define
-   it. On the RX path such a fragment reaches the RX parser as a frame and fails its length or
-   CRC check, which drops it with a reason. The unit bench shows the case in a small share of
-   seeds of its resume mode (``+wr_rst_resume=1``).
+   The unit bench's reset sweeps (``make test TESTS='async_fifo_*_sweep_*'``, with
+   ``WR_RST_FRAMING = 0``, a holding writer at ``COMMIT = 1`` and a MAC-like one at ``COMMIT =
+   0``) reset each side alone and both overlapping in either order (8 cycles each, the second
+   0 to 8 ns after the first), at eight phases of an 8-beat frame and at both clock ratios, with
+   a writer that goes on with the cut frame and (``_new``) one that starts a new frame; all 32
+   pass. The bench's power-up reset was 4 cycles and is 48, as the rule above requires; its
+   other expectations are unchanged.
 
 omr_dmq
 -------
@@ -653,6 +664,9 @@ Known limitations
   ``fakeregfile`` macros, which is area-heavy. A single-port banked organisation is not built.
 * The ``omr_dmq`` list-chasing path (link RAM output to RAM address) and the stage-1 forwarding
   have not been through synthesis or timing.
+* ``omr_async_fifo`` with ``WR_RST_FRAMING = 0`` tells power-up from a joint reset under
+  traffic only by its length (more than 16 write cycles of overlap); a writer that starts a new
+  frame after a reset that cut one loses the new frame, uncounted.
 * ``omr_async_fifo`` discards complete frames along with the partial one at a flush; with
   ``COMMIT = 1`` a frame longer than ``DEPTH`` beats stops the FIFO; with ``COMMIT = 0`` a depth
   below 8 overflows at full write rate.

@@ -5,9 +5,9 @@
 // The Gray checks start at a side's first clear after its reset: before it, a Gray register
 // may still hold a power-up value that does not match its binary pointer (the other side
 // ignores it until the clear).
-// Framing: the checker follows the writer's frames, through wr_rst with WR_RST_FRAMING = 0 (a
-// joint reset clears them), cleared by wr_rst with WR_RST_FRAMING = 1 (the writer is reset with
-// the write side), and flags a frame's first beat written while the writer is inside a frame. COMMIT = 0: every
+// Framing: the checker follows the writer's frames, through every reset with WR_RST_FRAMING = 0
+// (only a joint reset of more than 16 write cycles, power-up, clears them), cleared by wr_rst
+// with WR_RST_FRAMING = 1 (the writer is reset with the write side), and flags a frame's first beat written while the writer is inside a frame. COMMIT = 0: every
 // wr_overflow pulse is matched by one abort beat, written or owed; a frame starts only when no
 // abort beat is owed; inside a frame an entry is free for its abort beat; an owed abort beat
 // is written in the first running cycle with a free entry and no beat offered.
@@ -85,11 +85,16 @@ module omr_async_fifo_chk #(
   end
 
   // The writer's framing as the interface defines it: a transfer (every valid beat with
-  // COMMIT = 0) without s_last opens a frame. WR_RST_FRAMING = 0: it is followed through a
-  // reset of the write side alone; both resets at once (rd_rst seen by the write side during
-  // wr_rst) are a full reset. WR_RST_FRAMING = 1: the writer is reset with the write side.
+  // COMMIT = 0) without s_last opens a frame. WR_RST_FRAMING = 0: it is followed through every
+  // reset of either side or both; only both resets at once (rd_rst seen by the write side
+  // during wr_rst) for this cycle and the 16 before it are a full reset (Common cells chapter,
+  // omr_async_fifo). WR_RST_FRAMING = 1: the writer is reset with the write side.
+  int unsigned joint_run;
+
+  always_ff @(posedge wr_clk) joint_run <= (wr_rst && rrst_w_sync) ? joint_run + 1 : 0;
+
   always_ff @(posedge wr_clk) begin
-    if (wr_rst && (rrst_w_sync || WR_RST_FRAMING != 0)) begin
+    if (wr_rst && ((rrst_w_sync && joint_run >= 16) || WR_RST_FRAMING != 0)) begin
       wr_open <= 1'b0;
     end else if (s_valid && (COMMIT == 0 || s_ready)) begin
       wr_open <= !s_last;

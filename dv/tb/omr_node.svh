@@ -93,8 +93,10 @@ class omr_node extends omr_component;
          ));
   endfunction
 
-  // Both resets asserted for `cycles` cycles of each clock, released synchronously.
-  task reset(int unsigned cycles = 16);
+  // Both resets asserted for `cycles` cycles of each clock, released synchronously. The
+  // default holds them together for more than 32 cycles of the slower clock (Integration guide,
+  // Clocks and resets: power-up).
+  task reset(int unsigned cycles = 48);
     axil.init();
     rst_vif.core_rst <= 1'b1;
     rst_vif.mac_rst  <= 1'b1;

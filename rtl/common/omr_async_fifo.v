@@ -10,8 +10,9 @@
 //   the write side; rreq, ack from the read side) clears both pointers while the other side
 //   ignores them. A read side inside a frame ends it with an abort beat. WR_RST_FRAMING = 1:
 //   the writer is reset with the write side, so wr_rst clears the writer's framing. 0: the
-//   writer runs through wr_rst; the framing is kept and the rest of an open frame is dropped;
-//   both resets high together are a full reset (as at power-up) and clear it.
+//   writer runs through every reset; the framing is kept and the rest of an open frame is
+//   dropped; only both resets high together for more than JOINT_FULL write cycles (power-up)
+//   clear it.
 // Latency: about STAGES+2 cycles of rd_clk from the write (of the last beat, COMMIT = 1) to
 //   m_valid. Handshakes: s_ and m_ are valid/ready channels; m_valid, m_last, m_abort and
 //   s_ready are registers, m_data the RAM's read port. m_data is undefined with m_abort = 1.
@@ -46,6 +47,9 @@ module omr_async_fifo #(
   // further overflowed frames share the last owed abort beat (wr_overflow still pulses).
   localparam PEND_W = 16;
   localparam [PEND_W-1:0] PEND_MAX = {PEND_W{1'b1}};
+  // WR_RST_FRAMING = 0: a joint reset seen by the write side for more than JOINT_FULL cycles is
+  // a full reset (power-up); a shorter overlap keeps the writer's framing.
+  localparam JOINT_FULL = 16;
 
   // Write-side states.
   localparam [2:0] W_WAIT0 = 3'd0;  // after reset: wait for ack low before requesting
@@ -125,6 +129,7 @@ module omr_async_fifo #(
   wire              w_discard;
   wire              w_discard_next;
   wire              w_joint_rst;
+  wire              w_full_rst;
   wire              w_flush_start;
   wire              w_room1;
   wire              w_room2;
@@ -189,14 +194,26 @@ module omr_async_fifo #(
     endcase
   end
 
+  // Joint-reset history: one bit per write cycle, the newest in bit 0. Not reset: it fills
+  // with ones whatever it held at power-up, so a power-up reset of that length always counts.
+  reg [JOINT_FULL-1:0] w_joint_hist_reg;
+
+  always @(posedge wr_clk) begin
+    w_joint_hist_reg <= {w_joint_hist_reg[JOINT_FULL-2:0], w_joint_rst};
+  end
+
+  // A full reset: a joint reset held in this cycle and the JOINT_FULL cycles before it.
+  assign w_full_rst = w_joint_rst && (&w_joint_hist_reg);
+
   // The writer's framing: inside a frame after a beat without s_last. WR_RST_FRAMING = 1: the
   // writer is reset with the write side and starts a new frame after wr_rst, so wr_rst clears
-  // it. 0: it is held through wr_rst, so that after a reset of the write side alone the rest of
-  // the frame the writer was inside is dropped; a joint reset clears it, which also defines it
-  // after power-up.
+  // it. 0: it is held through every reset of either side or both, so that the rest of the
+  // frame the writer was inside, which it may go on with after the reset, is dropped and never
+  // written as a frame. Only a full reset (a joint reset past JOINT_FULL cycles: power-up, when
+  // the writer is reset too) clears it, which also defines it after power-up.
   always @* begin
     w_open_next = w_open_reg;
-    if (w_joint_rst || ((WR_RST_FRAMING != 0) && wr_rst)) begin
+    if (w_full_rst || ((WR_RST_FRAMING != 0) && wr_rst)) begin
       w_open_next = 1'b0;
     end else if (w_beat) begin
       w_open_next = !s_last;
@@ -315,8 +332,8 @@ module omr_async_fifo #(
     end
   end
 
-  // The writer's framing is not reset by wr_rst alone with WR_RST_FRAMING = 0 (see
-  // w_open_next): a joint reset defines it.
+  // The writer's framing is not reset by wr_rst with WR_RST_FRAMING = 0 (see w_open_next): a
+  // full reset defines it.
   always @(posedge wr_clk) begin
     w_open_reg <= w_open_next;
   end

@@ -520,10 +520,12 @@ module omr_async_fifo_tb;
   initial begin
     real t_stop;
     tb_init_seed();
+    // Power-up: both resets high together for at least 32 cycles of the slower clock
+    // (Integration guide, Clocks and resets), so the FIFO takes it as a full reset.
     wr_rst      = 1'b1;
     rd_rst      = 1'b1;
-    wr_rst_left = 4;
-    rd_rst_left = 4;
+    wr_rst_left = 48;
+    rd_rst_left = 48;
     s_valid     = 1'b0;
     m_ready     = 1'b0;
     $display("omr_async_fifo WIDTH %0d DEPTH %0d COMMIT %0d, write %0.1f ns, read %0.1f ns", WIDTH,
