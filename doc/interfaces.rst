@@ -410,6 +410,9 @@ Register block (``omr_csr``)
      response, so the doorbell FIFO never drops).
    * ``push`` to the descriptor cache: ``qid, idx[16], data[512]`` (a WQE block written to the
      queue's push window; sent when the index word is written).
+   * ``dinv`` to the descriptor cache: ``qid`` (valid/ready): after the context cache has
+     answered a ``QP_CMD`` INVAL, the queue's SQ and RQ cells are marked invalid; the command's
+     write completes once it is taken.
    * ``cqdb`` to the completion unit: ``cqn[16], ci[16], arm, arm_valid, ci_valid``.
    * ``accept`` to the RX parser: ``qid, en`` (no ready): per-QP accept bit.
    * context client ``ctx`` (QP commands, RQ doorbells as masked writes of ``RQ_PI``).
@@ -443,8 +446,8 @@ Descriptor cache (``omr_desc``)
      ``n`` (1 to 4) SQ blocks from ring index ``idx`` from DRAM (a Read WQE's continuation
      blocks); ``sgb`` back (valid/ready): ``data[512], err``, the blocks in order. These
      blocks are not installed in a cell and do not touch the cell's window.
-   * ``push`` from the register block; the DMA descriptor read client; ``err`` to the error
-     controller (``qid, code``).
+   * ``push`` and ``inv`` (the ``dinv`` channel) from the register block; the DMA descriptor
+     read client; ``err`` to the error controller (``qid, code``).
 
 Segmenter (``omr_seg``)
    * ``dsp`` in, ``rpt`` out (scheduler); context client ``ctx``; ``dreq``/``drsp`` (descriptor

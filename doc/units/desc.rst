@@ -28,7 +28,7 @@ QID_W, NUM_QP, NUM_RAW     15, 16384, 64    7, 64, 4    queue numbering (``QID_W
 
 Internal sizes: 16 pending requests per array, 4-bit generations, 8 DMA reads in flight.
 
-Channels: ``s_dreq`` / ``m_drsp``, ``s_rreq`` / ``m_rrsp``, ``s_push``, ``s_sgf`` / ``m_sgb``,
+Channels: ``s_dreq`` / ``m_drsp``, ``s_rreq`` / ``m_rrsp``, ``s_push``, ``s_inv``, ``s_sgf`` / ``m_sgb``,
 ``m_dma_rd`` /
 ``s_dma_rd``, ``m_err`` (``OMR_ERR_AXI_DESC``), the register bus of block 0x002000,
 ``init_done`` (reset sweep finished) and ``ev_pulse[16]``.
@@ -57,7 +57,8 @@ After reset a sweep writes every record invalid (``CELLS`` cycles, ``init_done``
 Pipeline
 --------
 
-One operation per cycle from round-robin over requests, landing blocks, pushes and debug reads:
+One operation per cycle from round-robin over requests, landing blocks, pushes, debug reads and
+invalidations:
 P0 reads the record, P1 decides, writes the record and reads or writes the block RAM, P2
 answers. The record array is a two-port (1R1W) RAM: the next operation's P0 read shares the
 cycle with the current one's P1 write, and when both are the same cell the written record is
@@ -149,6 +150,27 @@ the index is the window end, nothing is in flight and the cell has room; or when
 (invalid, or nothing cached ahead and nothing in flight) and no request waits in it: the cell is
 claimed for the queue with the block as its only one. Otherwise it is dropped and counted. The
 DRAM copy, which firmware always writes first, serves refills and replays.
+
+Invalidation
+------------
+
+A queue created again with the same QPN (firmware's creation sequence, ``QP_CMD`` INVAL,
+*Register map*) starts its rings at index 0, often in new ring memory, while its cells may still
+hold the older queue's blocks at the same indices, with refills of them in flight. Owner tag and
+generation cannot tell the two apart (same queue, same cell), so a request of the new queue for
+a cached index would hit on the older queue's WQE. After the context cache has answered an
+INVAL, the register block hands the queue to ``s_inv`` (valid/ready; one at a time, the next
+taken once both arrays have taken this one), and each array runs it as an operation of its
+round robin (a fifth source): when the queue owns its cell, the record is written invalid.
+The queue's next request is then a claim with a new generation, so a refill still in flight
+for the older queue lands as stale and is dropped, and a push finds the cell idle. A cell owned
+by another queue is not touched. Each array takes the operation within a few cycles of the
+command, long before the queue's first doorbell after ``ACCEPT`` can reach it. Requests of the
+older queue still pending when the cell is invalidated are answered from their own refills, as
+for a claimed cell; the re-creation sequence of the *Integration guide* leaves none.
+
+``rc_err_ctx_wb_enc`` runs the case (a re-created queue whose SQ cell held its two earlier
+WQEs at indices 0 and 1).
 
 Registers (block 0x002000)
 --------------------------

@@ -3,7 +3,8 @@
 // grant is one-hot, pending entries and refill commands are added only with room, a landing
 // block is released only while it is offered, and the window invariants of the record hold
 // after every request (start at the request, or one block before it when the request kept the
-// previous block, and the fill end at most SLOTS blocks past the start).
+// previous block, and the fill end at most SLOTS blocks past the start); an invalidation
+// leaves the record invalid when it names the cell's owner and does not write it otherwise.
 module omr_desc_array_chk #(
     parameter int SLOTS = 8,
     parameter int PEND  = 16
@@ -15,7 +16,7 @@ module omr_desc_array_chk #(
     input logic                      p1_v_reg,
     input logic                      land_p1,
     input logic                      rec_we,
-    input logic [               3:0] src_gnt,
+    input logic [               4:0] src_gnt,
     input logic                      pend_add,
     input logic [$clog2(PEND+1)-1:0] pend_count,
     input logic                      refill,
@@ -26,7 +27,10 @@ module omr_desc_array_chk #(
     input logic [              15:0] p1_idx,
     input logic [              15:0] rec_wr_start,
     input logic                      rec_wr_lag,
-    input logic [              15:0] rec_wr_fend
+    input logic [              15:0] rec_wr_fend,
+    input logic                      is_inv,
+    input logic                      mine,
+    input logic                      rec_wr_ov
 );
 
   a_no_init_op :
@@ -56,6 +60,10 @@ module omr_desc_array_chk #(
   a_land_pop :
   assert property (@(posedge clk) disable iff (rst) s_land_pop |-> s_land_valid)
   else $error("omr_desc_array_chk: landing popped while none is offered");
+
+  a_inval :
+  assert property (@(posedge clk) disable iff (rst) is_inv |-> (rec_we == mine) && !(mine && rec_wr_ov))
+  else $error("omr_desc_array_chk: invalidation did not leave the queue's record invalid");
 
   a_window :
   assert property (@(posedge clk) disable iff (rst)
@@ -93,5 +101,8 @@ bind omr_desc_array omr_desc_array_chk #(
     .p1_idx      (p1_idx),
     .rec_wr_start(rec_wr[R_START+:16]),
     .rec_wr_lag  (rec_wr[R_LAG]),
-    .rec_wr_fend (rec_wr[R_FEND+:16])
+    .rec_wr_fend (rec_wr[R_FEND+:16]),
+    .is_inv      (is_inv),
+    .mine        (mine),
+    .rec_wr_ov   (rec_wr[R_OV])
 );

@@ -4,7 +4,8 @@
 // Handshakes: one access at a time from omr_csr_axil. Local registers answer in three cycles.
 //   An SQ doorbell, CQ doorbell or WQE push waits for its channel's ready, so the AXI4-Lite write
 //   response is the back-pressure and nothing is dropped. An RQ doorbell and a QP command wait for
-//   the context cache's response, so firmware sees the command done when its write completes.
+//   the context cache's response, so firmware sees the command done when its write completes;
+//   an INVAL then also waits for the descriptor cache to take the queue's cell invalidation.
 //   A unit block access waits for s_reg_ack, at most REG_TIMEOUT cycles, then answers SLVERR.
 // Undefined addresses answer SLVERR and read as zero; write-only locations read as zero; writes to
 //   read-only registers are ignored.
@@ -60,6 +61,10 @@ module omr_csr #(
     output wire [           QID_W-1:0] m_push_qid,
     output wire [      `OMR_IDX_W-1:0] m_push_idx,
     output wire [      `OMR_BLK_W-1:0] m_push_data,
+    // Descriptor cell invalidation after QP_CMD INVAL (the queue is created again)
+    output wire                        m_dinv_valid,
+    input  wire                        m_dinv_ready,
+    output wire [           QID_W-1:0] m_dinv_qid,
     // CQ doorbell to the completion unit
     output wire                        m_cqdb_valid,
     input  wire                        m_cqdb_ready,
@@ -138,6 +143,7 @@ module omr_csr #(
   localparam [1:0] CH_SQDB = 2'd0;
   localparam [1:0] CH_CQDB = 2'd1;
   localparam [1:0] CH_PUSH = 2'd2;
+  localparam [1:0] CH_DINV = 2'd3;
 
   // Events
   localparam integer EV_SQDB = 0;
@@ -606,7 +612,7 @@ module omr_csr #(
       end
       ST_CHAN: begin
         if ((chan_reg == CH_SQDB && m_sqdb_ready) || (chan_reg == CH_CQDB && m_cqdb_ready) ||
-            (chan_reg == CH_PUSH && m_push_ready)) begin
+            (chan_reg == CH_PUSH && m_push_ready) || (chan_reg == CH_DINV && m_dinv_ready)) begin
           state_next       = ST_DONE;
           done_next        = 1'b1;
           resp_next        = RESP_OKAY;
@@ -627,6 +633,12 @@ module omr_csr #(
           qp_line_wr         = ctx_is_read_reg && !s_ctx_rsp_err;
           qp_err_set         = s_ctx_rsp_err;
           ev_next[EV_SLVERR] = s_ctx_rsp_err;
+          // A queue created again: its descriptor cells hold an older queue's blocks.
+          if (ctx_op_reg == `OMR_CTX_OP_INVAL && !s_ctx_rsp_err) begin
+            state_next = ST_CHAN;
+            done_next  = 1'b0;
+            chan_next  = CH_DINV;
+          end
         end
       end
       ST_REG: begin
@@ -728,6 +740,8 @@ module omr_csr #(
   assign m_push_idx       = op_idx_reg;
   assign m_push_data      = push_data_reg;
   assign m_cqdb_valid     = chan_active && (chan_reg == CH_CQDB);
+  assign m_dinv_valid     = chan_active && (chan_reg == CH_DINV);
+  assign m_dinv_qid       = op_qid_reg[QID_W-1:0];
   assign m_cqdb_cqn       = {4'd0, op_cqn_reg};
   assign m_cqdb_ci        = op_idx_reg;
   assign m_cqdb_ci_valid  = !op_arm_reg;

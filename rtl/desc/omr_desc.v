@@ -7,11 +7,11 @@
 //   counters (Descriptor cache chapter of the specification).
 // Latency: a hit is answered three cycles after its request is taken; a miss when its refill
 //   block lands. Register accesses are answered the cycle after they arrive.
-// Handshakes: valid/ready on requests, pushes, the DMA client and errors; responses have no
-//   ready (the requester reserved the space). Responses of one queue keep request order;
-//   a request waiting for a refill never holds up other queues' requests. The debug window's
-//   read (s_win_req pulse, m_win_valid answer) and DBG_CMD share the arrays' debug operation,
-//   one read at a time, in turn when both wait.
+// Handshakes: valid/ready on requests, pushes, invalidations, the DMA client and errors;
+//   responses have no ready (the requester reserved the space). Responses of one queue keep
+//   request order; a request waiting for a refill never holds up other queues' requests. The
+//   debug window's read (s_win_req pulse, m_win_valid answer) and DBG_CMD share the arrays'
+//   debug operation, one read at a time, in turn when both wait.
 `include "omr_defs.vh"
 module omr_desc #(
     parameter QID_W      = 15,
@@ -57,6 +57,10 @@ module omr_desc #(
     input  wire [             QID_W-1:0] s_push_qid,      // queue
     input  wire [        `OMR_IDX_W-1:0] s_push_idx,      // block index
     input  wire [        `OMR_BLK_W-1:0] s_push_data,     // block
+    // invalidations from the register block (QP_CMD INVAL: the queue is created again)
+    input  wire                          s_inv_valid,     // invalidation valid
+    output wire                          s_inv_ready,     // taken
+    input  wire [             QID_W-1:0] s_inv_qid,       // queue
     // Read SGE fetches from requester retransmission: blocks from DRAM, in order
     input  wire                          s_sgf_valid,     // fetch valid
     output wire                          s_sgf_ready,     // taken
@@ -417,6 +421,41 @@ module omr_desc #(
   wire                          ev_read;
   wire                          ev_axi_err;
   wire                          rq_push_ready;
+  wire                          sq_inv_ready;
+  wire                          rq_inv_ready;
+  reg                           inv_sq_reg;
+  reg                           inv_rq_reg;
+  reg  [             QID_W-1:0] inv_qid_reg;
+
+  // Invalidations: the queue's SQ and RQ cells, each array taking it in its own round robin
+  // (within a few cycles); the next one is taken once both arrays have taken this one.
+  assign s_inv_ready = !inv_sq_reg && !inv_rq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inv_sq_reg <= 1'b0;
+    end else if (s_inv_valid && s_inv_ready) begin
+      inv_sq_reg <= 1'b1;
+    end else if (sq_inv_ready) begin
+      inv_sq_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inv_rq_reg <= 1'b0;
+    end else if (s_inv_valid && s_inv_ready) begin
+      inv_rq_reg <= 1'b1;
+    end else if (rq_inv_ready) begin
+      inv_rq_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_inv_valid && s_inv_ready) begin
+      inv_qid_reg <= s_inv_qid;
+    end
+  end
 
   omr_desc_array #(
       .QID_W  (QID_W),
@@ -469,6 +508,9 @@ module omr_desc #(
       .m_dbg_win   (sq_dbg_win),
       .m_dbg_fend  (sq_dbg_fend),
       .m_dbg_data  (sq_dbg_data),
+      .s_inv_valid (inv_sq_reg),
+      .s_inv_ready (sq_inv_ready),
+      .s_inv_qid   (inv_qid_reg),
       .cfg_thresh  (sq_thresh_reg),
       .init_done   (sq_init_done),
       .pend_count  (sq_pend),
@@ -532,6 +574,9 @@ module omr_desc #(
       .m_dbg_win   (rq_dbg_win),
       .m_dbg_fend  (rq_dbg_fend),
       .m_dbg_data  (rq_dbg_data),
+      .s_inv_valid (inv_rq_reg),
+      .s_inv_ready (rq_inv_ready),
+      .s_inv_qid   (inv_qid_reg),
       .cfg_thresh  (rq_thresh_reg),
       .init_done   (rq_init_done),
       .pend_count  (rq_pend),

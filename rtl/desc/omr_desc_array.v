@@ -3,21 +3,21 @@
 //   qid / CELLS. A cell record (valid, owner, generation, window start, end, fill end) makes
 //   each cell a ring window: blocks [start, end) are cached, [end, fend) are being refilled.
 //   A request for index idx moves start to idx (frees the blocks before it; a request for the
-//   block right after the previous request's keeps that block too) and is a hit
-//   (answered from the cell), waits for an in-flight block (pending entry, answered when the
-//   block lands), or restarts the window at idx for its queue (claim or replay, a new
-//   generation). A request refills when fewer than cfg_thresh blocks are ahead of idx, or must
-//   (its block is not held or on its way), up to the producer index and the cell's room. A
-//   landing block is installed only if owner, generation and index (the window end) match;
-//   else it is counted stale. A push installs a block at the window end, or claims an idle
-//   cell. A debug read returns a cell's record and one block.
+//   block right after the previous request's keeps that block too) and is a hit, waits for an
+//   in-flight block (pending entry, answered when the block lands), or restarts the window at
+//   idx for its queue (claim or replay, a new generation). A request refills when fewer than
+//   cfg_thresh blocks are ahead of idx, or must (its block is not held or on its way), up to
+//   the producer index and the cell's room. A landing block is installed only if owner,
+//   generation and index (the window end) match; else it is counted stale. A push installs a
+//   block at the window end, or claims an idle cell. A debug read returns a cell's record and
+//   one block. An invalidation (the queue created again) marks the queue's own cell invalid.
 // Latency: P0 reads the record, P1 decides and writes record and block RAMs, P2 answers (a
 //   request hit three cycles after acceptance). One operation per cycle: the record RAM is a
 //   two-port (1R1W) array, read in P0 while the previous operation writes in P1, and a record
 //   written in the cycle it is read is forwarded. A landing is not taken while one is in P1 (a
 //   block answering several waiting requests passes again).
-// Handshakes: s_req, s_push, s_dbg valid/ready; s_land is a peek with s_land_pop; m_rsp and
-//   m_dbg have no ready; m_cmd valid/ready (space checked before a request is taken).
+// Handshakes: s_req, s_push, s_dbg, s_inv valid/ready; s_land is a peek with s_land_pop; m_rsp
+//   and m_dbg have no ready; m_cmd valid/ready (space checked before a request is taken).
 `include "omr_defs.vh"
 module omr_desc_array #(
     parameter QID_W   = 15,
@@ -76,6 +76,10 @@ module omr_desc_array #(
     output wire [                  31:0] m_dbg_win,     // [15:0] start, [31:16] end
     output wire [        `OMR_IDX_W-1:0] m_dbg_fend,    // fill end
     output wire [        `OMR_BLK_W-1:0] m_dbg_data,    // the block
+    // invalidations (the queue is created again: its cached blocks are not its)
+    input  wire                          s_inv_valid,   // invalidation valid
+    output wire                          s_inv_ready,   // taken
+    input  wire [             QID_W-1:0] s_inv_qid,     // queue
     // configuration and status
     input  wire [   $clog2(SLOTS+1)-1:0] cfg_thresh,    // refill below this many ahead
     output wire                          init_done,     // record sweep after reset done
@@ -112,6 +116,9 @@ module omr_desc_array #(
   localparam OP_LAND = 1;
   localparam OP_PUSH = 2;
   localparam OP_DBG = 3;
+  localparam OP_INV = 4;
+  localparam N_OP = 5;
+  localparam OP_W = 3;
   localparam [N_W-1:0] SLOTS_N = SLOTS[N_W-1:0];
   localparam [IW-1:0] SLOTS_I = SLOTS[IW-1:0];
 
@@ -154,7 +161,7 @@ module omr_desc_array #(
   // P0: one operation every two cycles (the record RAM's read and write alternate).
   // ------------------------------------------------------------------------------------------
   reg                           p1_v_reg;
-  reg  [                   1:0] p1_op;
+  reg  [              OP_W-1:0] p1_op;
   reg  [             QID_W-1:0] p1_qid;
   reg  [                IW-1:0] p1_idx;
   reg  [                IW-1:0] p1_pi;
@@ -172,9 +179,9 @@ module omr_desc_array #(
   wire                          land_p1;
   reg                           fwd_v_reg;
   reg  [        `OMR_BLK_W-1:0] rsp_data_reg;
-  wire [                   3:0] src_req;
-  wire [                   3:0] src_gnt;
-  wire [                   1:0] src_idx;
+  wire [              N_OP-1:0] src_req;
+  wire [              N_OP-1:0] src_gnt;
+  wire [              OP_W-1:0] src_idx;
   wire                          p0_go;
   wire [            CELL_W-1:0] p0_cell;
 
@@ -186,10 +193,11 @@ module omr_desc_array #(
   assign src_req[OP_LAND] = s_land_valid && !land_p1;
   assign src_req[OP_PUSH] = s_push_valid && (PUSH_EN != 0);
   assign src_req[OP_DBG] = s_dbg_valid;
-  assign p0_go = !init_reg && (src_req != 4'd0);
+  assign src_req[OP_INV] = s_inv_valid;
+  assign p0_go = !init_reg && (src_req != {N_OP{1'b0}});
 
   omr_rr_arb #(
-      .N(4)
+      .N(N_OP)
   ) u_src_arb (
       .clk      (clk),
       .rst      (rst),
@@ -202,9 +210,11 @@ module omr_desc_array #(
   assign s_req_ready = p0_go && src_gnt[OP_REQ];
   assign s_push_ready = p0_go && src_gnt[OP_PUSH];
   assign s_dbg_ready = p0_go && src_gnt[OP_DBG];
+  assign s_inv_ready = p0_go && src_gnt[OP_INV];
   assign p0_cell      = src_gnt[OP_REQ] ? s_req_qid[CELL_W-1:0] :
       src_gnt[OP_LAND] ? s_land_qid[CELL_W-1:0] :
-      src_gnt[OP_PUSH] ? s_push_qid[CELL_W-1:0] : s_dbg_cell;
+      src_gnt[OP_PUSH] ? s_push_qid[CELL_W-1:0] :
+      src_gnt[OP_INV] ? s_inv_qid[CELL_W-1:0] : s_dbg_cell;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -219,7 +229,8 @@ module omr_desc_array #(
     if (p0_go) begin
       p1_op <= src_idx;
       p1_qid <= src_gnt[OP_REQ] ? s_req_qid : src_gnt[OP_LAND] ? s_land_qid :
-          src_gnt[OP_PUSH] ? s_push_qid : {{OWN_W{1'b0}}, s_dbg_cell};
+          src_gnt[OP_PUSH] ? s_push_qid : src_gnt[OP_INV] ? s_inv_qid :
+          {{OWN_W{1'b0}}, s_dbg_cell};
       p1_idx <= src_gnt[OP_REQ] ? s_req_idx : src_gnt[OP_LAND] ? s_land_idx : s_push_idx;
       p1_pi <= s_req_pi;
       p1_base <= s_req_base;
@@ -262,6 +273,7 @@ module omr_desc_array #(
   wire                  is_land;
   wire                  is_push;
   wire                  is_dbg;
+  wire                  is_inv;
 
   // The record of this operation: from the RAM, or forwarded when the previous operation wrote
   // the same cell in the cycle this one read it.
@@ -284,6 +296,7 @@ module omr_desc_array #(
   assign is_land = p1_v_reg && (p1_op == OP_LAND);
   assign is_push = p1_v_reg && (p1_op == OP_PUSH);
   assign is_dbg  = p1_v_reg && (p1_op == OP_DBG);
+  assign is_inv  = p1_v_reg && (p1_op == OP_INV);
 
   // Request. The window [start, end) holds at most SLOTS blocks; a larger distance means the
   // start passed the end (the queue asked ahead of its refill) and nothing is cached.
@@ -392,6 +405,13 @@ module omr_desc_array #(
       rec_we               = 1'b1;
       rec_wr[R_GEN+:GEN_W] = r_gen + 1'b1;
       rec_wr[R_FEND+:IW]   = r_end;
+    end
+    if (is_inv && mine) begin
+      // The queue was created again: its blocks are an older queue's. An invalid record makes
+      // its next request a claim (a new generation), so a refill still in flight for the older
+      // queue lands as stale, and a push finds the cell idle.
+      rec_we       = 1'b1;
+      rec_wr[R_OV] = 1'b0;
     end
     if (p_inst) begin
       rec_we             = 1'b1;

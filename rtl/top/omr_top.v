@@ -312,6 +312,9 @@ module omr_top #(
   wire [             QID_W-1:0] push_qid;
   wire [        `OMR_IDX_W-1:0] push_idx;
   wire [        `OMR_BLK_W-1:0] push_data;
+  wire                          dinv_valid;
+  wire                          dinv_ready;
+  wire [             QID_W-1:0] dinv_qid;
   wire                          cqdb_valid;
   wire                          cqdb_ready;
   wire [        `OMR_CQN_W-1:0] cqdb_cqn;
@@ -686,6 +689,9 @@ module omr_top #(
       .m_push_qid(push_qid),
       .m_push_idx(push_idx),
       .m_push_data(push_data),
+      .m_dinv_valid(dinv_valid),
+      .m_dinv_ready(dinv_ready),
+      .m_dinv_qid(dinv_qid),
       .m_cqdb_valid(cqdb_valid),
       .m_cqdb_ready(cqdb_ready),
       .m_cqdb_cqn(cqdb_cqn),
@@ -930,6 +936,9 @@ module omr_top #(
       .s_push_qid    (push_qid),
       .s_push_idx    (push_idx),
       .s_push_data   (push_data),
+      .s_inv_valid   (dinv_valid),
+      .s_inv_ready   (dinv_ready),
+      .s_inv_qid     (dinv_qid),
       .s_sgf_valid   (sgf_valid),
       .s_sgf_ready   (sgf_ready),
       .s_sgf_qid     (sgf_qid),

@@ -261,12 +261,10 @@ Failing tests
   client, because the TX frame builder pairs payload with headers by stream position, so a cold
   key's walk delays the later gathers of every QP on that client (about 2,200 cycles at the top
   level). Per-QP release needs a sequence tag through the DMA gather and the TX frame builder.
-- `async_fifo_*_sweep_wr_rd`, `async_fifo_*_sweep_rd_wr`: when both resets overlap while the
-  writer is inside a frame and the writer resumes that frame, the rest of it is delivered as a
-  new frame: a joint reset cannot be told from the power-up reset. At the top level this is the
-  RX side (the MAC keeps sending through `mac_rst`), where the RX parser's length and CRC checks
-  drop the fragment. The TX side (the frame builder is reset with `core_rst`) leaves both sides
-  empty and the next frame whole after either reset or both (`async_fifo_*_frst`).
+- Asynchronous FIFO resets (RX side, writer not reset with the FIFO): power-up is told from a
+  joint reset under traffic only by its length (both resets together for more than 16 write
+  cycles; the *Integration guide* asks 32 cycles of the slower clock at power-up), and a MAC
+  that starts a new frame after a reset that cut one loses that frame, uncounted.
 
 Targets missed or not measured
 - Doorbell to first TX beat is missed after three attempts (the scheduler's idle-class bypass,
