@@ -438,7 +438,8 @@ later pieces are not placed, the NAK is NAK access for ``OMR_ERR_REM_ACC`` and N
 otherwise, and the code goes to the error controller (``OMR_ERR_REM_ACC`` for a Write,
 ``OMR_ERR_LOC_PROT`` for an SGE lkey, ``OMR_ERR_KEY_WALK``). The scatter stage marks the
 forwarding entry failed, so every later packet of the queue still inside the unit is
-suppressed: not placed, not acknowledged, frame freed. The failing packet's context write sets
+suppressed: not placed, not acknowledged, frame freed (an RQ flush is not suppressed, RQ flush
+below). The failing packet's context write sets
 EPSN back to its PSN and NAK_SENT, so packets arriving before the error controller's STATE
 write are out of sequence and silently dropped; no CQE is requested for it and the committed
 RQ index stays at its WQE, which the RQ flush then completes with the cause.
@@ -458,6 +459,15 @@ the committed index up to RQ_PI and requests one CQE per WQE with SEQ_VALID = 0:
 ERR_SYN from the context for the first (when not zero), ``OMR_ERR_FLUSH`` for the rest, opcode
 RECV (RAW_RECV for a raw queue). RQ_CI is then written as RQ_PI. A WQE whose blocks run past
 RQ_PI ends the walk.
+
+The flush's entries are never suppressed. When packets of the queue were still in the unit as
+the flush was classified (the failed packet's successors, suppressed), the flush shares their
+forwarding entry, which the scatter stage has marked failed; the scatter stage tells a flush
+entry by its having no frame (classify gives every packet one) and does not suppress it, so
+its CQEs and the RQ_CI commit reach the tail. Without that, such a flush requested no CQE and
+left RQ_CI at the failed WQE, and the queue's receive completions never came
+(``rc_dbg_desc_wimm_boot``: B QP 39, whose flush was classified with two of its packets still
+in the unit).
 
 Hazards and flow control
 ------------------------

@@ -10,7 +10,7 @@
 // Failures: a key-unit error (key, PD, bounds, rights, walk; check-only entries, a Read's
 //   access check, are never scattered) fails the packet: its later pieces are not placed and
 //   the forwarding entry is marked failed, so every later packet of the queue still in the
-//   responder is suppressed. NAK access for OMR_ERR_REM_ACC, NAK operational otherwise.
+//   responder is suppressed (never an RQ flush). NAK access for REM_ACC, NAK operational else.
 // Scatter completions: an error is looked up (tag to queue RAM) and reported as
 //   OMR_ERR_AXI_SCATTER once per failing one; the DMA engine's bound of four unacknowledged
 //   keeps the four-entry report FIFO from filling (asserted), so it has no drop path.
@@ -219,7 +219,13 @@ module omr_resp_scr #(
   reg [OUT_W-1:0] out_next;
   reg [7:0] tag_reg;
 
-  wire supp_now = open_reg ? supp_reg : scr_fail;
+  // Only an RQ flush's entries carry no frame (classify gives every packet one). A flush is
+  // never suppressed: it follows its queue's failure by design, and when packets of the queue
+  // were still in the unit at its classification it shares their failed forwarding entry; its
+  // CQEs and RQ_CI commit must still reach the tail.
+  wire ri_flush = !ri_frame;
+  wire supp_new = scr_fail && !ri_flush;
+  wire supp_now = open_reg ? supp_reg : supp_new;
   wire out_ok = (out_reg != OUT_MAX[OUT_W-1:0]);
 
   // Running a request entry
@@ -283,7 +289,7 @@ module omr_resp_scr #(
 
   always @(posedge clk) begin
     if (!open_reg && (piece_take || run_noreq)) begin
-      supp_reg <= scr_fail;
+      supp_reg <= supp_new;
     end
     if (piece_take && rp_err && !supp_now && !pfail_reg) begin
       psyn_reg  <= (rp_syn == `OMR_ERR_REM_ACC) ? `OMR_SYN_NAK_ACC : `OMR_SYN_NAK_OP;
