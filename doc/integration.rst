@@ -117,7 +117,9 @@ would say so (TMR_QUEUED), cannot be read. The sequence:
    fill error, so the entry is dropped and not linked again, and nothing links the queue while
    every fill of it fails. Do not shorten the wait by reading the context.
 4. The creation sequence: the new context in DRAM, ``QP_CMD`` INVAL (which also removes the
-   queue from the broken-queue set), the scheduler queue entry, ``QP_CMD`` ACCEPT with data 1.
+   queue from the broken-queue set and marks the queue's SQ and RQ descriptor cells invalid,
+   so the new queue, whose rings start again at index 0, never runs on WQE blocks of the
+   older one), the scheduler queue entry, ``QP_CMD`` ACCEPT with data 1.
 
 After ``OMR_ERR_CTX_FILL`` the context in DRAM is intact and later fills read it: firmware
 drops RX (step 1) and the requester's records (step 2), reads the context until TMR_QUEUED is

@@ -114,7 +114,8 @@ int omr_qp_create(struct omr_dev *dev, struct omr_qp *qp, const struct omr_qp_at
   put_bits(line, OMR_CX_UNA_PSN, 24, a->start_psn);
   put_bits(line, OMR_CX_EPSN, 24, a->start_psn);
   put_bits(line, OMR_CX_STATE, 8, OMR_QPS_READY);
-  /* Drop any stale cached copy, program the scheduler entry, then accept packets. */
+  /* Drop any stale cached copy (the context line and the queue's descriptor cells), program
+   * the scheduler entry, then accept packets. */
   wr(dev, OMR_R_QP_QID, a->qid);
   wr(dev, OMR_R_QP_CMD, OMR_QPC_INVAL);
   wr(dev, OMR_RB_SCHED + OMR_SCHED_QT_QID, a->qid);

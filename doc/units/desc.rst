@@ -169,8 +169,12 @@ command, long before the queue's first doorbell after ``ACCEPT`` can reach it. R
 older queue still pending when the cell is invalidated are answered from their own refills, as
 for a claimed cell; the re-creation sequence of the *Integration guide* leaves none.
 
-``rc_err_ctx_wb_enc`` runs the case (a re-created queue whose SQ cell held its two earlier
-WQEs at indices 0 and 1).
+``rc_err_ctx_wb_enc`` runs the case. Before the invalidation was built, A QP 3, created again
+after its context write-back error, sent its first two messages with the WQEs its earlier
+incarnation had at SQ indices 0 and 1 (their work request ids and lengths on the CQEs) and the
+next ones with blocks that were no WQE of its new ring. ``rc_err_ctx_wb_boot`` passed before
+the change too; with 8 cells shared by the queues of its 17 connections, the cell was probably
+claimed by another queue in the meantime (not traced).
 
 Registers (block 0x002000)
 --------------------------
