@@ -45,10 +45,12 @@ Frames cut by a reset
    * RX (``omr_rxp``'s FIFO; its writer is the MAC). The FIFO follows the MAC's frames through
      every reset short of a full reset, and after any reset discards the MAC's beats up to and
      including the ``tlast`` of the frame the MAC was inside, so the rest of a cut frame is never
-     delivered as a frame, whether the MAC goes on with it or not. The part of a cut frame that
-     had already crossed ends with an abort beat, and the RX parser drops it and counts it as
-     ``MALFORMED`` (cut by the RX FIFO), as it does a lone abort beat; a frame whose first
-     beat came after the reset is received whole. A MAC that starts a new frame after a reset
+     delivered as a frame, whether the MAC goes on with it or not. After a ``mac_rst`` the part
+     of a cut frame that had already crossed ends with an abort beat, and the RX parser drops it
+     and counts it as ``MALFORMED`` (cut by the RX FIFO). After a ``core_rst`` the RX parser is
+     reset with it and the part it held is gone; the FIFO then owes the cut frame an abort
+     beat, which reaches the parser alone and is dropped and counted the same way. A frame
+     whose first beat came after the reset is received whole. A MAC that starts a new frame after a reset
      that cut one loses that new frame (it cannot be told from the rest of the cut one), and
      the loss is not counted by the block. After a full reset the MAC must start at a frame
      boundary; if it does not, the fragment reaches the RX parser, whose length and CRC checks

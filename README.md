@@ -71,7 +71,8 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   full, freeze and single step.
 - Descriptor cache: SQ and RQ cell arrays with owner tags and generations, one operation per
   cycle on a two-port record array, threshold refill split at ring wrap and 4 KB, stale-refill
-  drop, WQE push install, replay restart, debug reads.
+  drop, WQE push install, replay restart, debug reads, cell invalidation by `QP_CMD` INVAL (a
+  queue created again).
 - Segmenter: eight services in flight, SGE walk (up to 16), per-packet commands at the QP's MTU,
   Write, Write with immediate, Send, Send with immediate, raw frames (a signaled frame's CQE
   follows the TX frame builder's last payload read; checksum requests passed to the TX frame
