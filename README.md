@@ -237,15 +237,11 @@ Failing tests
 - `rc_raw_burst_*`: 201 short raw frames back to back overflow the raw dispatch queue (63 and
   25 dropped as CLASS_FULL); the responder takes raw frames at about one per 6 to 10 cycles.
   The requirements give no raw frame rate.
-- `rc_err_ctx_wb_enc`: the context cache now holds a queue whose write-back failed as broken
-  (every fill of it fails until firmware's INVAL), which removes the fault this test showed (a
-  fill of the older context armed a queue still linked in the timer wheel); after the broken QP
-  is re-created, A now sends one message's packets with another WQE's fields (opcode, length,
-  remote address, rkey): not traced. `rc_err_ctx_wb_boot` passes.
-- `rc_dbg_desc_wimm_boot`: with Writes with immediate in the mix, B QP 39 goes to ERROR
-  (local length error, as the traffic makes it) and none of its receive CQEs is written, the
-  error CQE nor the flush CQEs (the same with the debug reads off): B's RQ flush of that queue
-  (responder or the error controller's flush request), not traced to a signal.
+- `rc_err_ctx_wb_enc`: the fault it showed after the broken QP was re-created (A sent the
+  first messages of the new queue with the WQEs its earlier incarnation had left in the
+  descriptor cell at the same SQ indices) is fixed: `QP_CMD` INVAL now invalidates the queue's
+  descriptor cells. On this loaded machine the run was stopped by `dv/run_tests.py`'s 600 s
+  wall-clock limit (it took 449 s unloaded), so the test is not yet shown to pass.
 - `rc_ack_stall_boot`: B's 8 KB RX buffer fills while its scatter is held, frames from A are
   dropped as BUF_FULL and recovered by the retransmit timer, so two Writes complete up to about
   7,600 cycles after their last packet, beyond the test's bound.
@@ -262,6 +258,11 @@ Failing tests
   client, because the TX frame builder pairs payload with headers by stream position, so a cold
   key's walk delays the later gathers of every QP on that client (about 2,200 cycles at the top
   level). Per-QP release needs a sequence tag through the DMA gather and the TX frame builder.
+- Descriptor cache: the cell invalidation of a `QP_CMD` INVAL reaches each cell array a few
+  cycles after the command's write has completed (the array's round robin); a block request of
+  that queue inside that window would still find the older queue's cells. The creation
+  sequence's later writes (scheduler entry, ACCEPT, doorbell) put the queue's first request far
+  later; no test checks the bound (found by reasoning).
 - Asynchronous FIFO resets (RX side, writer not reset with the FIFO): power-up is told from a
   joint reset under traffic only by its length (both resets together for more than 16 write
   cycles; the *Integration guide* asks 32 cycles of the slower clock at power-up), and a MAC
