@@ -237,11 +237,9 @@ Failing tests
 - `rc_raw_burst_*`: 201 short raw frames back to back overflow the raw dispatch queue (63 and
   25 dropped as CLASS_FULL); the responder takes raw frames at about one per 6 to 10 cycles.
   The requirements give no raw frame rate.
-- `rc_err_ctx_wb_enc`: the fault it showed after the broken QP was re-created (A sent the
-  first messages of the new queue with the WQEs its earlier incarnation had left in the
-  descriptor cell at the same SQ indices) is fixed: `QP_CMD` INVAL now invalidates the queue's
-  descriptor cells. On this loaded machine the run was stopped by `dv/run_tests.py`'s 600 s
-  wall-clock limit (it took 449 s unloaded), so the test is not yet shown to pass.
+- `rc_err_ctx_wb_enc` passes (295 CQEs matched), run with its test line's command outside
+  `dv/run_tests.py`: on a loaded machine it took about 17 minutes of wall-clock time and the
+  runner's 600 s limit stopped it (449 s unloaded), so on a busy CI host it can time out.
 - `rc_ack_stall_boot`: B's 8 KB RX buffer fills while its scatter is held, frames from A are
   dropped as BUF_FULL and recovered by the retransmit timer, so two Writes complete up to about
   7,600 cycles after their last packet, beyond the test's bound.
