@@ -14,14 +14,15 @@
 //   for the block at the cell's next-WQE index (the block after the last one requested, or the
 //   last pushed block): it is answered from the cell with that index when it is a hit, and
 //   otherwise answered at once as a miss with no other effect (no pending entry, no refill, no
-//   record change); a hit moves the window start like a request but issues no refill.
+//   record change); a hit moves the window start like a request but issues no refill. An
+//   invalidation (the queue created again) marks the queue's own cell invalid.
 // Latency: P0 reads the record, P1 decides and writes record and block RAMs, P2 answers (a
 //   request hit three cycles after acceptance). One operation per cycle: the record RAM is a
 //   two-port (1R1W) array, read in P0 while the previous operation writes in P1, and a record
 //   written in the cycle it is read is forwarded. A landing is not taken while one is in P1 (a
 //   block answering several waiting requests passes again).
-// Handshakes: s_req, s_push, s_dbg valid/ready; s_land is a peek with s_land_pop; m_rsp and
-//   m_dbg have no ready; m_cmd valid/ready (space checked before a request is taken).
+// Handshakes: s_req, s_push, s_dbg, s_inv valid/ready; s_land is a peek with s_land_pop; m_rsp
+//   and m_dbg have no ready; m_cmd valid/ready (space checked before a request is taken).
 `include "omr_defs.vh"
 module omr_desc_array #(
     parameter QID_W   = 15,
@@ -83,6 +84,10 @@ module omr_desc_array #(
     output wire [                  31:0] m_dbg_win,     // [15:0] start, [31:16] end
     output wire [        `OMR_IDX_W-1:0] m_dbg_fend,    // fill end
     output wire [        `OMR_BLK_W-1:0] m_dbg_data,    // the block
+    // invalidations (the queue is created again: its cached blocks are not its)
+    input  wire                          s_inv_valid,   // invalidation valid
+    output wire                          s_inv_ready,   // taken
+    input  wire [             QID_W-1:0] s_inv_qid,     // queue
     // configuration and status
     input  wire [   $clog2(SLOTS+1)-1:0] cfg_thresh,    // refill below this many ahead
     output wire                          init_done,     // record sweep after reset done
@@ -124,6 +129,9 @@ module omr_desc_array #(
   localparam OP_LAND = 1;
   localparam OP_PUSH = 2;
   localparam OP_DBG = 3;
+  localparam OP_INV = 4;
+  localparam N_OP = 5;
+  localparam OP_W = 3;
   localparam [N_W-1:0] SLOTS_N = SLOTS[N_W-1:0];
   localparam [IW-1:0] SLOTS_I = SLOTS[IW-1:0];
 
@@ -166,7 +174,7 @@ module omr_desc_array #(
   // P0: one operation every two cycles (the record RAM's read and write alternate).
   // ------------------------------------------------------------------------------------------
   reg                           p1_v_reg;
-  reg  [                   1:0] p1_op;
+  reg  [              OP_W-1:0] p1_op;
   reg  [             QID_W-1:0] p1_qid;
   reg  [                IW-1:0] p1_idx_reg;
   reg                           p1_hint;
@@ -185,9 +193,9 @@ module omr_desc_array #(
   wire                          land_p1;
   reg                           fwd_v_reg;
   reg  [        `OMR_BLK_W-1:0] rsp_data_reg;
-  wire [                   3:0] src_req;
-  wire [                   3:0] src_gnt;
-  wire [                   1:0] src_idx;
+  wire [              N_OP-1:0] src_req;
+  wire [              N_OP-1:0] src_gnt;
+  wire [              OP_W-1:0] src_idx;
   wire                          p0_go;
   wire [            CELL_W-1:0] p0_cell;
 
@@ -199,10 +207,11 @@ module omr_desc_array #(
   assign src_req[OP_LAND] = s_land_valid && !land_p1;
   assign src_req[OP_PUSH] = s_push_valid && (PUSH_EN != 0);
   assign src_req[OP_DBG] = s_dbg_valid;
-  assign p0_go = !init_reg && (src_req != 4'd0);
+  assign src_req[OP_INV] = s_inv_valid;
+  assign p0_go = !init_reg && (src_req != {N_OP{1'b0}});
 
   omr_rr_arb #(
-      .N(4)
+      .N(N_OP)
   ) u_src_arb (
       .clk      (clk),
       .rst      (rst),
@@ -215,9 +224,11 @@ module omr_desc_array #(
   assign s_req_ready = p0_go && src_gnt[OP_REQ];
   assign s_push_ready = p0_go && src_gnt[OP_PUSH];
   assign s_dbg_ready = p0_go && src_gnt[OP_DBG];
+  assign s_inv_ready = p0_go && src_gnt[OP_INV];
   assign p0_cell      = src_gnt[OP_REQ] ? s_req_qid[CELL_W-1:0] :
       src_gnt[OP_LAND] ? s_land_qid[CELL_W-1:0] :
-      src_gnt[OP_PUSH] ? s_push_qid[CELL_W-1:0] : s_dbg_cell;
+      src_gnt[OP_PUSH] ? s_push_qid[CELL_W-1:0] :
+      src_gnt[OP_INV] ? s_inv_qid[CELL_W-1:0] : s_dbg_cell;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -232,7 +243,8 @@ module omr_desc_array #(
     if (p0_go) begin
       p1_op <= src_idx;
       p1_qid <= src_gnt[OP_REQ] ? s_req_qid : src_gnt[OP_LAND] ? s_land_qid :
-          src_gnt[OP_PUSH] ? s_push_qid : {{OWN_W{1'b0}}, s_dbg_cell};
+          src_gnt[OP_PUSH] ? s_push_qid : src_gnt[OP_INV] ? s_inv_qid :
+          {{OWN_W{1'b0}}, s_dbg_cell};
       p1_idx_reg <= src_gnt[OP_REQ] ? s_req_idx : src_gnt[OP_LAND] ? s_land_idx : s_push_idx;
       p1_hint <= src_gnt[OP_REQ] && s_req_hint;
       p1_pi <= s_req_pi;
@@ -278,6 +290,7 @@ module omr_desc_array #(
   wire                  is_land;
   wire                  is_push;
   wire                  is_dbg;
+  wire                  is_inv;
 
   // The record of this operation: from the RAM, or forwarded when the previous operation wrote
   // the same cell in the cycle this one read it.
@@ -306,6 +319,7 @@ module omr_desc_array #(
   assign is_land = p1_v_reg && (p1_op == OP_LAND);
   assign is_push = p1_v_reg && (p1_op == OP_PUSH);
   assign is_dbg  = p1_v_reg && (p1_op == OP_DBG);
+  assign is_inv  = p1_v_reg && (p1_op == OP_INV);
 
   // Request. The window [start, end) holds at most SLOTS blocks; a larger distance means the
   // start passed the end (the queue asked ahead of its refill) and nothing is cached.
@@ -415,6 +429,13 @@ module omr_desc_array #(
       rec_we               = 1'b1;
       rec_wr[R_GEN+:GEN_W] = r_gen + 1'b1;
       rec_wr[R_FEND+:IW]   = r_end;
+    end
+    if (is_inv && mine) begin
+      // The queue was created again: its blocks are an older queue's. An invalid record makes
+      // its next request a claim (a new generation), so a refill still in flight for the older
+      // queue lands as stale, and a push finds the cell idle.
+      rec_we       = 1'b1;
+      rec_wr[R_OV] = 1'b0;
     end
     if (p_inst) begin
       rec_we             = 1'b1;

@@ -72,7 +72,8 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 - Descriptor cache: SQ and RQ cell arrays with owner tags and generations, one operation per
   cycle on a two-port record array, threshold refill split at ring wrap and 4 KB, stale-refill
   drop, WQE push install, replay restart, debug reads, hint requests (the block at a cell's
-  next-WQE index, asked for at dispatch beside the context read).
+  next-WQE index, asked for at dispatch beside the context read), cell invalidation by
+  `QP_CMD` INVAL (a queue created again).
 - Segmenter: eight services in flight, SGE walk (up to 16), per-packet commands at the QP's MTU,
   Write, Write with immediate, Send, Send with immediate, raw frames (a signaled frame's CQE
   follows the TX frame builder's last payload read; checksum requests passed to the TX frame
