@@ -92,15 +92,33 @@ Structure
    a RAM by tag; their tags queue in the context cache's response order. The port carries the
    processing stage's masked writes of bytes 84..99 from a write queue; a READ is admitted only while that queue
    is empty and is held until taken, exactly as in the responder.
+   Head prefetch: every admitted event also peeks its queue's oldest window record through the
+   multi-queue's peek port (the processing stage's own peeks first, so a prefetch takes a
+   free slot); the answer, two cycles later, is written into a head RAM by tag (469 bits:
+   the record and an empty flag), and an event goes to processing only once both its context
+   response and its head are in. A dequeue of the event's queue taken after its peek (the
+   multi-queue orders a peek after every earlier operation on its queue, so only a later
+   dequeue matters; peek and dequeue never share a cycle) marks the head stale, also while
+   the event waits in the output register. Per tag: queue, peek taken, head in, stale (flops,
+   eight queue comparators).
 
 ``omr_retx_fwd``
    16 entries of queues with ACKs in flight, holding the newest requester RX state the
    processing stage wrote, so that an ACK whose READ was issued before the previous ACK's write
    landed uses the newer state (the same argument as the responder's forwarding table). The
-   processing stage is serial, so a write is always visible to the next ACK's load.
+   processing pipeline reads an entry when it takes an event and writes it from its finish
+   stage; an event of the entry of an event still in either stage is not taken until that
+   write is in the table (Ordering and hazards), so the write is always visible to the next
+   event's load.
 
 ``omr_retx_proc``
-   One ACK, read response or timer event at a time; the record walk below.
+   A two-stage pipeline that takes one ACK, read response or timer event per cycle.
+   Evaluation: the record walk below, starting from the prefetched head; an event that needs
+   no record past it spends one cycle here. Finish: the group write (forwarding entry and
+   context write queue), rewind, kick, error report, wheel link and frame release, computed
+   from the finish stage's registers and pushed once every buffer it needs shows space; an
+   event moves from evaluation to finish in the cycle the finish stage takes it, and the next
+   event enters evaluation in the same cycle.
 
 ``omr_retx_rdp``
    Read-response placement (below): key requests, piece FIFO, scatter stage, completion FIFO,
@@ -125,10 +143,15 @@ ACK and NAK processing
 
 With ``A`` the last PSN acknowledged (the ACK's PSN; for a NAK, its PSN - 1):
 
-1. Peek the queue's oldest record. While its last PSN is not after ``A`` (24-bit serial),
-   dequeue it and, if signaled, request a CQE: CQN, QID, WRID, BYTES = message length,
-   WQE_IDX = SQ index, opcode SEND, WRITE, READ or RAW_SEND from the WQE opcode, status 0,
-   SEQ_VALID = 0 (no local payload write to wait for).
+1. Take the queue's oldest record (prefetched at admission, or peeked when the prefetched one
+   is stale). While its last PSN is not after ``A`` (24-bit serial), dequeue it and, if
+   signaled, request a CQE: CQN, QID, WRID, BYTES = message length, WQE_IDX = SQ index,
+   opcode SEND, WRITE, READ or RAW_SEND from the WQE opcode, status 0, SEQ_VALID = 0 (no
+   local payload write to wait for). An ACK (syndrome ACK, not a read response) whose ``A`` is
+   that record's last PSN ends the walk there: the next record starts at ``A + 1`` and is not
+   covered, so nothing is peeked after the dequeue (the oldest unfinished WQE is the one after
+   the record, step 2; the timer stays armed, Retransmit timer). Every other walk that retires
+   a record peeks the next one.
 2. The first record not covered is the oldest unfinished WQE: CPL_IDX = its SQ index. When
    every record of the queue is covered, the oldest unfinished WQE is the one after the last
    record retired: CPL_IDX = its SQ index + its blocks. A fatal NAK (step 4) sets CPL_IDX to
@@ -310,8 +333,14 @@ What is resent
    * An implied NAK (a read response past ``e``): the Read request for the rest from ``e``
      only. Responses leave the responder in request order, so a response past ``e`` shows the
      responder took every request up to it; the messages after the Read need no resend.
-   * A retransmit timeout: the oldest unacknowledged packet only, UNA_PSN inside the head record
-     (inside a Read: the Read request for the rest from ``e = UNA_PSN``).
+   * Go-Back-N for a retransmit timeout: the queue rewinds to the oldest unacknowledged PSN,
+     UNA_PSN inside the head record (inside a Read: the Read request for the rest from
+     ``e = UNA_PSN`` and every message after it), and resends everything outstanding
+     (*Architecture*, Paths, Retransmission). The requester cannot know which later packets
+     arrived; the responder discards those it has marked and acknowledges them (*Responder*,
+     Selective repeat: a marked PSN inside the window is a duplicate, re-ACKed, its frame
+     freed, not placed again). A lost tail therefore costs one timeout, not one timeout per
+     packet. ``m_rwd_one`` is clear; event 13 of ``ev_rd_pulse`` counts it.
    * Go-Back-N stays for a NAK sequence past an unfinished Read (``n``'s record is behind the
      Read in the multi-queue, which shows only its head, so its SQ index and offset are not
      known: the rewind goes to ``e`` and resends the rest of the Read and every message after
@@ -327,8 +356,7 @@ The request
 Counts and timer
    RETX_COUNT + 1 for every rewind, one-packet or not; NAK_COUNT + 1 for every NAK, as under
    Go-Back-N. The timer is re-armed (now + TIMEOUT) by the NAK that asks for the replay and by
-   a timeout's replay, exactly as by a Go-Back-N rewind; RETRY_CNT counts timeouts as before,
-   so RETRY_LIM bounds the one-packet timeouts without progress too.
+   a timeout's rewind, exactly as by a Go-Back-N rewind; RETRY_CNT counts timeouts as before.
 One replay per NAK
    Each NAK sequence processed asks for one replay. The responder sends one NAK per gap, so a
    second NAK for the same PSN normally comes only after the first replay was lost or a new gap
@@ -383,7 +411,11 @@ ACK and NAK
    When the walk leaves the window empty, TMR_ARMED is cleared (the linked entry, if any,
    stays and is discarded when it fires). When records remain and the ACK advanced UNA_PSN,
    the NAK rewound, or the timer was not armed (a dropped arm event), the timer is (re-)armed:
-   TMR_DEADLINE = now + TIMEOUT.
+   TMR_DEADLINE = now + TIMEOUT. An ACK whose walk ended on a record's last PSN without looking
+   further (ACK and NAK processing, step 1) does not know whether records remain and takes
+   them as remaining: the timer is re-armed, and if the window was empty its expiry finds no
+   record and disarms it (no rewind, no event 14). The cost is one expiry per queue that goes
+   idle, against a peek per ACK.
 Expiry
    The queue is no longer linked (TMR_QUEUED is cleared unless it is linked again here). A
    queue not READY, or with TMR_ARMED clear, is left unarmed. An armed queue whose deadline is
@@ -391,7 +423,7 @@ Expiry
    deadline. An armed queue whose deadline is due peeks its oldest record: none, and the timer
    is disarmed; otherwise, with RETRY_CNT below RETRY_LIM or RETRY_LIM = 7 (infinite), the
    segmenter is rewound Go-Back-N to UNA_PSN inside that record (``m_rwd``, the same request
-   as a NAK's; for an SR_MODE queue the one packet at UNA_PSN, Selective repeat), RETRY_CNT + 1 (saturating at 15), RETX_COUNT + 1, the timer re-armed and the
+   as a NAK's, for an SR_MODE queue too: Selective repeat), RETRY_CNT + 1 (saturating at 15), RETX_COUNT + 1, the timer re-armed and the
    scheduler kicked. With RETRY_CNT at or above a finite RETRY_LIM (that many timeouts have
    already been retried) the queue goes to the error controller with ``OMR_ERR_RETRY``, the
    timer is disarmed and nothing is rewound. An expiry never retires a record. A fill error on
@@ -482,6 +514,22 @@ Ordering and hazards
 * ACKs of one queue reach processing in arrival order (the context cache keeps per-queue
   order); records of one queue leave the multi-queue in message order, so CQEs of one SQ are
   requested in WQE order.
+* Pipeline hazards. The requester RX group of an event comes from the forwarding entry (or
+  the context response) when the event is taken; the finish stage writes the entry in the
+  cycle the event leaves it, visible one cycle later. An event of the same entry as the event
+  leaving evaluation in this cycle, or as the event in the finish stage, is therefore not
+  taken until that stage is empty of it: at most two idle cycles between two events of one
+  queue, none between events of different queues (checker properties ``a_one_per_entry`` and
+  ``a_take_after_write``). The timer-event fields computed at the take (UNA_PSN, due, fire)
+  read the same newest state. A drain holds no entry and is taken only when neither stage
+  holds another drain.
+* Record hazards. An event's prefetched head is stale when a dequeue of its queue was taken
+  after its peek; the stale event peeks again in evaluation. Dequeues come only from the
+  evaluation stage, which holds one event, and an event of the same queue is not taken in the
+  cycle the evaluation stage dequeues for it (same entry, above), so the head an event
+  evaluates is the queue's head in that cycle. A record enqueued after an event's peek is
+  newer than anything the event's PSN can cover; its arm event is admitted after the event
+  and arms the timer if the event disarmed it.
 * The multi-queue takes one dequeue or peek per cycle and answers two cycles later. A covered
   record's dequeue is issued in the cycle its peek answers and the next peek in the cycle after
   the dequeue is taken; the multi-queue orders an operation after every earlier one on the same
@@ -509,10 +557,17 @@ Ordering and hazards
 Latency and throughput
 ----------------------
 
-An ACK starts its walk two cycles after its context response; each retired record costs three
-cycles (multi-queue latency two, plus the next peek), the first peek and the finish about four
-more per ACK. At one single-packet message per packet and one ACK per four packets that is
-about 16 cycles per 4 packets; no test measures it yet. A read response costs the same
+An event reaches processing two cycles after its context response (and not before its
+prefetched head, which normally arrives first: the peek is issued at admission, beside the
+context READ). The evaluation stage then takes one event per cycle when the event needs no
+record past its head: an ACK that retires the head and ends on its last PSN, an ACK or NAK
+inside the head, a timer event, a read response placed in the head Read. Each further record
+a walk retires costs three cycles (multi-queue latency two, plus the next peek), and a stale
+head costs a peek (three cycles). The finish stage takes one event per cycle while its
+buffers have space. Two events of one queue back to back leave up to two idle cycles
+(Ordering and hazards). ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs,
+one ACK per frame) measures the frame rate this allows and prints each unit-boundary
+channel's busy and stalled cycles (Measured, below). A read response costs the same
 admission and walk as an ACK (about seven cycles when it retires nothing) plus one cycle to
 hand the job over. The SGE walk holds one job at a time: on a table hit the first part
 leaves four cycles after the job is taken (take, look-up, SGE read, offset) and its key
@@ -606,8 +661,13 @@ answers; key requests and scatters held until taken, key requests of local write
 key piece without a request, every frame taken on ``s_ack`` freed exactly once by ``m_free``
 or a scatter's ``free``, no completion without a scatter, and no CQE released before the last
 scatter of every Read end before it has its completion, counted by the checker), ``omr_retx_adm_chk`` (READ only with an empty write queue, tag FIFO
-never full), ``omr_retx_fwd_chk`` (one-hot match), ``omr_retx_proc_chk`` (one multi-queue
-request at a time, dequeue only after a non-empty peek, outputs only with room, a timer event
+never full, prefetch request FIFO never full, a prefetch answer exactly two cycles after its
+peek's transfer as routed by the unit's own requester shift register),
+``omr_retx_fwd_chk`` (one-hot match, writes and retirements of valid entries only),
+``omr_retx_proc_chk`` (pipeline: an event moves to the finish stage only when that stage takes
+it, a finish only with an event there, never two events of one forwarding entry in the two
+stages, no event taken in the cycle its entry is written; one multi-queue
+request at a time, dequeue only after a non-empty peek or prefetched head, outputs only with room, a timer event
 neither dequeues a record nor releases a frame, a timeout rewinds to the UNA_PSN it read;
 RNR wait: an RNR NAK never rewinds, the wait entry is linked only with RNR_WAIT written set,
 RNR_WAIT is set only by an RNR NAK linking its entry, ``OMR_ERR_RNR_RETRY`` only from an RNR
@@ -719,11 +779,12 @@ Selective-repeat limits
      one.
    * A replayed packet that is lost again is recovered by the retransmit timer: the responder
      NAKs a gap once (NAK_SENT) and sends no second NAK for it.
-   * The responder places out of order only Writes without immediate (*Responder*, Selective
-     repeat); a Send or Write with immediate that arrives after a gap is dropped there. It is
-     resent when a later NAK names it (a new gap with packets received after it) or, failing
-     that, by the timer, which resends the oldest unacknowledged packet only: several such
-     packets dropped at the end of a burst cost one timeout each.
+   * A packet the responder dropped unmarked after a gap (*Responder*, Selective repeat: a Send
+     of a later message than the expected one, a message end beyond its deferred-completion
+     record) is resent when a later NAK names it (a new gap with packets received after it)
+     or, failing that, by the timer, whose Go-Back-N rewind resends every packet from UNA_PSN:
+     such packets dropped at the end of a burst cost one timeout together, and the packets
+     among them that the responder had marked are resent too and discarded there.
    * When every segmenter slot is busy and its window-record output is held, a one-packet
      rewind is applied Go-Back-N (*WQE parser and segmenter*, One-packet replays), to avoid a
      wait between this unit and the segmenter.

@@ -1,7 +1,9 @@
 // omr_retx_adm_chk: bound checker of omr_retx_adm (admission and context port).
 // A READ is admitted only while no context write is queued and is held until taken; the
 // response tag FIFO never refuses a tag; in-flight ACKs stay within FE_N; writes are pushed
-// only with room; the ACK channel to the processing stage holds its payload.
+// only with room; the ACK channel to the processing stage holds its payload. Head prefetch:
+// a prefetch response comes exactly two cycles after its peek's transfer (no other), its tag
+// FIFO never refuses a tag.
 module omr_retx_adm_chk #(
     parameter int FE_N = 16
 ) (
@@ -18,7 +20,10 @@ module omr_retx_adm_chk #(
     input logic                      s_wq_ready,
     input logic                      m_ak_valid,
     input logic                      m_ak_ready,
-    input logic [              23:0] m_ak_psn
+    input logic [              23:0] m_ak_psn,
+    input logic                      s_pf_valid,
+    input logic                      pf_sh2_v_reg,
+    input logic                      pfq_s_ready
 );
 
   a_read_order :
@@ -48,6 +53,14 @@ module omr_retx_adm_chk #(
   ))
   else $error("omr_retx_adm_chk: ACK to processing dropped or changed before taken");
 
+
+  a_pf_rsp :
+  assert property (@(posedge clk) disable iff (rst) s_pf_valid == pf_sh2_v_reg)
+  else $error("omr_retx_adm_chk: prefetch response not two cycles after its peek");
+
+  a_pf_room :
+  assert property (@(posedge clk) disable iff (rst) adm_go |-> pfq_s_ready)
+  else $error("omr_retx_adm_chk: prefetch request lost");
 endmodule
 
 bind omr_retx_adm omr_retx_adm_chk #(
@@ -66,5 +79,8 @@ bind omr_retx_adm omr_retx_adm_chk #(
     .s_wq_ready     (s_wq_ready),
     .m_ak_valid     (m_ak_valid),
     .m_ak_ready     (m_ak_ready),
-    .m_ak_psn       (m_ak_psn)
+    .m_ak_psn       (m_ak_psn),
+    .s_pf_valid     (s_pf_valid),
+    .pf_sh2_v_reg   (pf_sh2_v_reg),
+    .pfq_s_ready    (u_pfq.s_ready)
 );

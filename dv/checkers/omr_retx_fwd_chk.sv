@@ -11,7 +11,7 @@ module omr_retx_fwd_chk #(
     input logic                    adm_inc,
     input logic                    lk_hit,
     input logic                    lk_free,
-    input logic [$clog2(FE_N)-1:0] p_idx,
+    input logic [$clog2(FE_N)-1:0] w_idx,
     input logic                    p_we,
     input logic                    p_dec
 );
@@ -25,7 +25,7 @@ module omr_retx_fwd_chk #(
   else $error("omr_retx_fwd_chk: admission without a hit or a free entry");
 
   a_p_valid :
-  assert property (@(posedge clk) disable iff (rst) (p_we || p_dec) |-> valid_reg[p_idx])
+  assert property (@(posedge clk) disable iff (rst) (p_we || p_dec) |-> valid_reg[w_idx])
   else $error("omr_retx_fwd_chk: processing writes or retires a free entry");
 
 endmodule
@@ -40,7 +40,7 @@ bind omr_retx_fwd omr_retx_fwd_chk #(
     .adm_inc  (adm_inc),
     .lk_hit   (lk_hit),
     .lk_free  (lk_free),
-    .p_idx    (p_idx),
+    .w_idx    (w_idx),
     .p_we     (p_we),
     .p_dec    (p_dec)
 );

@@ -1,6 +1,11 @@
 // omr_retx_proc_chk: bound checker of omr_retx_proc (ACK/NAK record walk).
+// Pipeline: an event moves to the finish stage only when that stage takes it; two events of
+// one forwarding entry are never in the two stages at once, and no event is taken in the
+// cycle its entry is written (it would read the state before the write). kind_reg, sr_reg
+// and stop_rd_reg are the finish stage's (its outputs); kind_ev is the evaluation stage's.
 // Peek and dequeue never requested together; a dequeue only of a head just peeked (in the
-// cycle its peek answers, or repeated while not taken); a peek answered only when awaited and
+// cycle its peek answers, or evaluated from the prefetched head, or repeated while not taken);
+// a peek answered only when awaited and
 // each dequeue answered once; outputs pushed only with room; a CQE only with its dequeue; a
 // timer event neither dequeues a record nor releases a frame; a timeout rewinds to UNA_PSN.
 // RNR wait: an RNR NAK never rewinds (its wait entry's expiry does); the wait entry is linked
@@ -56,12 +61,30 @@ module omr_retx_proc_chk (
     input logic        wake_due,
     input logic        stop_rd_reg,
     input logic [23:0] m_rwd_psn,
-    input logic [23:0] s_ak_psn
+    input logic [23:0] s_ak_psn,
+    // pipeline
+    input logic [ 2:0] kind_ev,
+    input logic        pk_ev,
+    input logic        hempty_reg,
+    input logic        f2,
+    input logic        f_free,
+    input logic        f_v_reg,
+    input logic        fin,
+    input logic        fe_own_reg,
+    input logic [ 3:0] fe_reg,
+    input logic        f_fe_own_reg,
+    input logic [ 3:0] f_fe_reg,
+    input logic        take,
+    input logic [ 3:0] p_idx,
+    input logic        p_we,
+    input logic [ 3:0] w_idx
 );
 
   localparam logic [2:0] S_PEEK = 3'd1;
   localparam logic [2:0] S_PWAIT = 3'd2;
   localparam logic [2:0] S_DEQ = 3'd3;
+  localparam logic [2:0] S_IDLE = 3'd0;
+  localparam logic [2:0] S_EVAL = 3'd4;
   localparam logic [2:0] K_RNR = 3'd2;
   localparam logic [2:0] S_RDP = 3'd6;
   localparam logic [2:0] K_TMO = 3'd6;
@@ -69,10 +92,30 @@ module omr_retx_proc_chk (
   localparam logic [2:0] K_NAKSEQ = 3'd1;
 
   // The PSN of the ACK or NAK being processed, as it was taken.
+  // The taken PSN, carried with the event through the two stages.
   logic [23:0] ak_psn_q;
+  logic [23:0] ak_psn_f;
   always_ff @(posedge clk) begin
     if (s_ak_valid && s_ak_ready) ak_psn_q <= s_ak_psn;
+    if (f2) ak_psn_f <= ak_psn_q;
   end
+
+  a_f2_free :
+  assert property (@(posedge clk) disable iff (rst) f2 |-> f_free)
+  else $error("omr_retx_proc_chk: an event moved into an occupied finish stage");
+
+  a_fin_valid :
+  assert property (@(posedge clk) disable iff (rst) fin |-> f_v_reg)
+  else $error("omr_retx_proc_chk: a finish without an event in the finish stage");
+
+  a_one_per_entry :
+  assert property (@(posedge clk) disable iff (rst)
+      st_reg != S_IDLE && f_v_reg && fe_own_reg && f_fe_own_reg |-> fe_reg != f_fe_reg)
+  else $error("omr_retx_proc_chk: two events of one forwarding entry in the two stages");
+
+  a_take_after_write :
+  assert property (@(posedge clk) disable iff (rst) take && p_we |-> p_idx != w_idx)
+  else $error("omr_retx_proc_chk: an event taken in the cycle its forwarding entry is written");
 
   a_rwd_one_sr :
   assert property (@(posedge clk) disable iff (rst) m_rwd_push && m_rwd_one |-> sr_reg)
@@ -84,7 +127,7 @@ module omr_retx_proc_chk (
 
   a_rwd_one_nak_psn :
   assert property (@(posedge clk) disable iff (rst)
-      m_rwd_push && m_rwd_one && kind_reg == K_NAKSEQ && !stop_rd_reg |-> m_rwd_psn == ak_psn_q)
+      m_rwd_push && m_rwd_one && kind_reg == K_NAKSEQ && !stop_rd_reg |-> m_rwd_psn == ak_psn_f)
   else $error("omr_retx_proc_chk: a selective-repeat NAK resent a PSN other than the NAKed one");
 
   int deq_out;
@@ -111,7 +154,7 @@ module omr_retx_proc_chk (
   a_deq_after_peek :
   assert property (@(posedge clk) disable iff (rst)
       m_deq_valid |-> (st_reg == S_PWAIT && s_peek_valid && !s_peek_empty) || st_reg == S_DEQ ||
-      st_reg == S_RDP)
+      st_reg == S_RDP || (st_reg == S_EVAL && pk_ev && !hempty_reg))
   else $error("omr_retx_proc_chk: dequeue without a non-empty peek");
 
   a_deq_hold :
@@ -133,7 +176,7 @@ module omr_retx_proc_chk (
   // the state the ACK wrote; an expiry never dequeues, so a record is never retired twice.
   a_tmo_no_deq :
   assert property (@(posedge clk) disable iff (rst)
-      m_deq_valid |-> kind_reg != K_TMO && kind_reg != K_ARM)
+      m_deq_valid |-> kind_ev != K_TMO && kind_ev != K_ARM)
   else $error("omr_retx_proc_chk: a timer event dequeued a window record");
 
   a_tmo_no_free :
@@ -173,12 +216,20 @@ module omr_retx_proc_chk (
   else $error("omr_retx_proc_chk: CQE without the dequeue of its record");
 
   // Read responses
+  // placed: the event in evaluation was handed to placement; placed_f: the one in the finish
+  // stage was.
   logic placed;
+  logic placed_f;
   always_ff @(posedge clk) begin
     if (rst || (s_ak_valid && s_ak_ready)) begin
       placed <= 1'b0;
     end else if (m_rdp_push) begin
       placed <= 1'b1;
+    end
+    if (rst) begin
+      placed_f <= 1'b0;
+    end else if (f2) begin
+      placed_f <= placed || m_rdp_push;
     end
   end
 
@@ -196,7 +247,7 @@ module omr_retx_proc_chk (
   else $error("omr_retx_proc_chk: a Read's last response without the retirement of its record");
 
   a_rdp_no_free :
-  assert property (@(posedge clk) disable iff (rst) m_free_push |-> !placed)
+  assert property (@(posedge clk) disable iff (rst) m_free_push |-> !placed_f)
   else $error("omr_retx_proc_chk: a placed response's frame also released by the walk");
 
 endmodule
@@ -224,13 +275,13 @@ bind omr_retx_proc omr_retx_proc_chk u_omr_retx_proc_chk (
     .m_free_ready      (m_free_ready),
     .m_wq_push         (m_wq_push),
     .m_wq_ready        (m_wq_ready),
-    .kind_reg          (kind_reg),
+    .kind_reg          (f_kind_reg),
     .m_arm_push        (m_arm_push),
     .m_arm_ready       (m_arm_ready),
-    .m_rwd_push_psn_una(m_rwd_psn == grp_reg[23:0]),
+    .m_rwd_push_psn_una(m_rwd_psn == f_grp_reg[23:0]),
     .m_arm_wait        (m_arm_wait),
     .wst_rnrw          (m_wq_grp[97]),
-    .grp_rnrw          (grp_reg[97]),
+    .grp_rnrw          (f_grp_reg[97]),
     .m_err_rnr         (m_err_code == `OMR_ERR_RNR_RETRY),
     .s_ak_valid        (s_ak_valid),
     .s_ak_ready        (s_ak_ready),
@@ -239,9 +290,24 @@ bind omr_retx_proc omr_retx_proc_chk u_omr_retx_proc_chk (
     .m_rdp_ready       (m_rdp_ready),
     .m_rdp_end         (m_rdp_end),
     .m_rwd_one         (m_rwd_one),
-    .sr_reg            (sr_reg),
+    .sr_reg            (f_sr_reg),
     .wake_due          (wake_due),
-    .stop_rd_reg       (stop_rd_reg),
+    .stop_rd_reg       (f_stop_rd_reg),
     .m_rwd_psn         (m_rwd_psn),
-    .s_ak_psn          (s_ak_psn)
+    .s_ak_psn          (s_ak_psn),
+    .kind_ev           (kind_reg),
+    .pk_ev             (pk_ev),
+    .hempty_reg        (hempty_reg),
+    .f2                (f2),
+    .f_free            (f_free),
+    .f_v_reg           (f_v_reg),
+    .fin               (fin),
+    .fe_own_reg        (fe_own_reg),
+    .fe_reg            (fe_reg),
+    .f_fe_own_reg      (f_fe_own_reg),
+    .f_fe_reg          (f_fe_reg),
+    .take              (take),
+    .p_idx             (p_idx),
+    .p_we              (p_we),
+    .w_idx             (w_idx)
 );

@@ -6,7 +6,11 @@
 // A's data frames between the 10th and 90th percentile of their last beats:
 //   MEASURE write64_core_cycles_per_frame_<config>   (target at most 5)
 //   MEASURE write64_frames_per_core_cycle_<config>    (target at least 0.2)
-// A figure above the target fails the test (the figures are printed either way).
+// A figure above the target fails the test (the figures are printed either way). Over the same
+// window the test prints, per instance, each unit-boundary channel's busy cycles (valid and
+// ready) and stalled cycles (valid, not ready: the receiving unit holds it) and the RX
+// parser's drops, from the bench's monitors (omr_unit_rate), so a missed rate names its unit:
+//   UNIT_RATE <A|B> <channel>: <busy> busy, <stalled> stalled of <window> cycles
 class omr_e2e_perf_rate extends omr_e2e_base;
   virtual task body();
     omr_cq           cq;
@@ -56,11 +60,28 @@ class omr_e2e_perf_rate extends omr_e2e_base;
                omr_tb_cfg_pkg::CFG_NAME, cpf);
       $display("MEASURE write64_frames_per_core_cycle_%s %0.3f frames_per_cycle",
                omr_tb_cfg_pkg::CFG_NAME, 1.0 / cpf);
+      print_unit_rate(t[lo], t[hi]);
       void'(check(
           cpf <= 5.0, $sformatf("target: at most 5 core_clk cycles per frame; measured %0.3f", cpf)
       ));
     end
   endtask
+
+  // Busy and stalled cycles of each unit-boundary channel of both instances between cycles c0
+  // and c1 (the rate window). A report without samples would read as all idle, so it fails.
+  function void print_unit_rate(longint unsigned c0, longint unsigned c1);
+    longint unsigned b;
+    longint unsigned st;
+    if (!check(omr_unit_rate::sampled(), "unit-boundary monitors sampled the run")) return;
+    for (int node = 0; node < 2; node++) begin
+      for (int ch = 0; ch < omr_unit_rate::N_CH; ch++) begin
+        b  = omr_unit_rate::at(1'b0, node, ch, c1) - omr_unit_rate::at(1'b0, node, ch, c0);
+        st = omr_unit_rate::at(1'b1, node, ch, c1) - omr_unit_rate::at(1'b1, node, ch, c0);
+        $display("UNIT_RATE %s %s: %0d busy, %0d stalled of %0d cycles", node == 0 ? "A" : "B",
+                 omr_unit_rate::name[ch], b, st, c1 - c0);
+      end
+    end
+  endfunction
 
   // A's data frames gathered by the base test's TX channel, in order.
   function void drain_data_frames(int node, ref omr_frame q[$]);

@@ -28,6 +28,7 @@ package omr_dv_pkg;
   `include "agents/omr_fw_agent.svh"
   // Environment
   `include "tb/omr_unit_stamps.svh"
+  `include "tb/omr_unit_rate.svh"
   `include "tb/omr_retx_probe_data.svh"
   `include "tb/omr_node.svh"
   `include "tb/omr_env.svh"

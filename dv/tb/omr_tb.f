@@ -21,5 +21,6 @@ dv/cov/omr_cov_ctx_probe.sv
 dv/e2e/omr_e2e_pkg.sv
 dv/tb/omr_tb_dut.sv
 dv/tb/omr_tb_lat_probe.sv
+dv/tb/omr_tb_rate_probe.sv
 dv/tb/omr_tb_retx_probe.sv
 dv/tb/omr_tb_top.sv

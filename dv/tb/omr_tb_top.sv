@@ -152,6 +152,81 @@ module omr_tb_top;
       })
   );
 
+  // Busy and stalled cycles of each instance's unit-boundary channels, for the rate test's
+  // per-unit report (omr_unit_rate).
+  omr_tb_rate_probe #(
+      .NODE(0)
+  ) u_rate_a (
+      .clk(core_clk),
+      .cycle(core_if.cycle),
+      .v({
+        u_a.u_dut.u_top.ev_rxp[9],
+        u_a.u_dut.u_top.ev_rxp[4],
+        u_a.u_dut.u_top.ctx_resp_req_valid,
+        u_a.u_dut.u_top.ctx_retx_req_valid,
+        u_a.u_dut.u_top.ctx_seg_req_valid,
+        u_a.u_dut.u_top.ackhd_valid,
+        u_a.u_dut.u_top.rxreq_valid,
+        u_a.u_dut.u_top.rxack_valid,
+        u_a.u_dut.u_top.wrec_valid,
+        u_a.u_dut.u_top.greq_data_valid,
+        u_a.u_dut.u_top.greq_valid,
+        u_a.u_dut.u_top.gat_valid,
+        u_a.u_dut.u_top.dsp_valid
+      }),
+      .r({
+        1'b1,
+        1'b1,
+        u_a.u_dut.u_top.ctx_resp_req_ready,
+        u_a.u_dut.u_top.ctx_retx_req_ready,
+        u_a.u_dut.u_top.ctx_seg_req_ready,
+        u_a.u_dut.u_top.ackhd_ready,
+        u_a.u_dut.u_top.rxreq_ready,
+        u_a.u_dut.u_top.rxack_ready,
+        u_a.u_dut.u_top.wrec_ready,
+        u_a.u_dut.u_top.greq_data_ready,
+        u_a.u_dut.u_top.greq_ready,
+        u_a.u_dut.u_top.gat_ready,
+        u_a.u_dut.u_top.dsp_ready
+      })
+  );
+  omr_tb_rate_probe #(
+      .NODE(1)
+  ) u_rate_b (
+      .clk(core_clk),
+      .cycle(core_if.cycle),
+      .v({
+        u_b.u_dut.u_top.ev_rxp[9],
+        u_b.u_dut.u_top.ev_rxp[4],
+        u_b.u_dut.u_top.ctx_resp_req_valid,
+        u_b.u_dut.u_top.ctx_retx_req_valid,
+        u_b.u_dut.u_top.ctx_seg_req_valid,
+        u_b.u_dut.u_top.ackhd_valid,
+        u_b.u_dut.u_top.rxreq_valid,
+        u_b.u_dut.u_top.rxack_valid,
+        u_b.u_dut.u_top.wrec_valid,
+        u_b.u_dut.u_top.greq_data_valid,
+        u_b.u_dut.u_top.greq_valid,
+        u_b.u_dut.u_top.gat_valid,
+        u_b.u_dut.u_top.dsp_valid
+      }),
+      .r({
+        1'b1,
+        1'b1,
+        u_b.u_dut.u_top.ctx_resp_req_ready,
+        u_b.u_dut.u_top.ctx_retx_req_ready,
+        u_b.u_dut.u_top.ctx_seg_req_ready,
+        u_b.u_dut.u_top.ackhd_ready,
+        u_b.u_dut.u_top.rxreq_ready,
+        u_b.u_dut.u_top.rxack_ready,
+        u_b.u_dut.u_top.wrec_ready,
+        u_b.u_dut.u_top.greq_data_ready,
+        u_b.u_dut.u_top.greq_ready,
+        u_b.u_dut.u_top.gat_ready,
+        u_b.u_dut.u_top.dsp_ready
+      })
+  );
+
   // Instance A's requester retransmission: timer-wheel links and expiries and ACK descriptors,
   // for the test of an ACK arriving in the cycle its timer fires (omr_retx_probe_data).
   omr_tb_retx_probe #(

@@ -12,11 +12,12 @@
 //   response or timer event), omr_retx_rdp (read-response placement), omr_dmq (window
 //   records), omr_retx_wheel (timer wheel), arm-event queue, CQE queue ordered behind the
 //   placements, output buffers, register block.
-// Latency: an ACK with a context hit starts its record walk about five cycles after it is
-//   taken; each record retired costs three cycles (multi-queue latency two).
+// Latency: an ACK with a context hit reaches processing about five cycles after it is taken,
+//   with its queue's oldest record peeked at admission; processing takes one event per cycle
+//   when it needs no record past that one, and three cycles per further record retired.
 // Handshakes: valid/ready on every channel except the response channels (s_ctx_rsp, s_rtxr,
 //   s_sct_cpl), whose space is reserved; s_rwd_done is a pulse.
-// Not built here: selective-repeat replay, rate-limiter wake-ups.
+// Not built here: rate-limiter wake-ups.
 `include "omr_defs.vh"
 
 module omr_retx #(
@@ -223,6 +224,14 @@ module omr_retx #(
   wire                           peek_rvalid;
   wire                           peek_empty;
   wire [              REC_W-1:0] peek_data;
+  wire                           pp_valid;  // processing stage's peek
+  wire                           pp_ready;
+  wire [               QP_W-1:0] pp_qid;
+  wire                           pf_valid;  // admission's head prefetch
+  wire                           pf_ready;
+  wire [               QP_W-1:0] pf_qid;
+  reg                            pk_own1_reg;  // the peek taken one cycle ago was a prefetch
+  reg                            pk_own2_reg;  // the one taken two cycles ago
   wire                           deq_valid;
   wire                           deq_ready;
   wire [               QP_W-1:0] deq_qid;
@@ -283,6 +292,24 @@ module omr_retx #(
       .init_done(dmq_init)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // The multi-queue's peek port serves the processing stage first, then admission's head
+  // prefetch. A response comes exactly two cycles after its request's transfer, so a
+  // two-stage shift register of the requester routes it.
+  assign peek_valid = pp_valid || pf_valid;
+  assign peek_qid   = pp_valid ? pp_qid : pf_qid;
+  assign pp_ready   = peek_ready;
+  assign pf_ready   = peek_ready && !pp_valid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pk_own1_reg <= 1'b0;
+      pk_own2_reg <= 1'b0;
+    end else begin
+      pk_own1_reg <= pf_valid && pf_ready;
+      pk_own2_reg <= pk_own1_reg;
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // Arm events: one per window record, to arm the queue's timer in context order. A record for
@@ -500,6 +527,10 @@ module omr_retx #(
   wire [     15:0] ak_pd;
   wire [     47:0] ak_sq_base;
   wire [      4:0] ak_sq_log;
+  wire             ak_hempty;
+  wire             ak_hstale;
+  wire [REC_W-1:0] ak_head;
+  wire [ FE_W-1:0] w_idx;
   wire [      3:0] ak_rlim;
   wire [      3:0] ak_nlim;
   wire             ak_sr;
@@ -514,7 +545,9 @@ module omr_retx #(
       .RXH_W   (RXH_W),
       .CTX_TAGS(CTX_TAGS),
       .FE_N    (FE_N),
-      .GRP_W   (GRP_W)
+      .GRP_W   (GRP_W),
+      .QP_W    (QP_W),
+      .REC_W   (REC_W)
   ) u_adm (
       .clk            (clk),
       .rst            (rst),
@@ -547,6 +580,14 @@ module omr_retx #(
       .s_ctx_rsp_tag  (s_ctx_rsp_tag),
       .s_ctx_rsp_data (s_ctx_rsp_data),
       .s_ctx_rsp_err  (s_ctx_rsp_err),
+      .m_pf_valid     (pf_valid),
+      .m_pf_ready     (pf_ready),
+      .m_pf_qid       (pf_qid),
+      .s_pf_valid     (peek_rvalid && pk_own2_reg),
+      .s_pf_empty     (peek_empty),
+      .s_pf_data      (peek_data),
+      .deq_fire       (deq_valid && deq_ready),
+      .deq_qid        (deq_qid),
       .m_ak_valid     (ak_valid),
       .m_ak_ready     (ak_ready),
       .m_ak_qid       (ak_qid),
@@ -569,6 +610,9 @@ module omr_retx #(
       .m_ak_pd        (ak_pd),
       .m_ak_sq_base   (ak_sq_base),
       .m_ak_sq_log    (ak_sq_log),
+      .m_ak_hempty    (ak_hempty),
+      .m_ak_hstale    (ak_hstale),
+      .m_ak_head      (ak_head),
       .m_nf_valid     (nf_valid),
       .m_nf_ready     (nf_ready),
       .m_nf_handle    (nf_handle),
@@ -590,6 +634,7 @@ module omr_retx #(
       .p_idx  (p_idx),
       .p_sv   (p_sv),
       .p_st   (p_st),
+      .w_idx  (w_idx),
       .p_we   (p_we),
       .p_wst  (p_wst),
       .p_dec  (p_dec)
@@ -692,6 +737,9 @@ module omr_retx #(
       .s_ak_pd      (ak_pd),
       .s_ak_sq_base (ak_sq_base),
       .s_ak_sq_log  (ak_sq_log),
+      .s_ak_hempty  (ak_hempty),
+      .s_ak_hstale  (ak_hstale),
+      .s_ak_head    (ak_head),
       .now_tick     (now_tick),
       .drain_valid  (drain_valid),
       .drain_qid    (drain_qid),
@@ -699,13 +747,14 @@ module omr_retx #(
       .p_idx        (p_idx),
       .p_sv         (p_sv),
       .p_st         (p_st),
+      .w_idx        (w_idx),
       .p_we         (p_we),
       .p_wst        (p_wst),
       .p_dec        (p_dec),
-      .m_peek_valid (peek_valid),
-      .m_peek_ready (peek_ready),
-      .m_peek_qid   (peek_qid),
-      .s_peek_valid (peek_rvalid),
+      .m_peek_valid (pp_valid),
+      .m_peek_ready (pp_ready),
+      .m_peek_qid   (pp_qid),
+      .s_peek_valid (peek_rvalid && !pk_own2_reg),
       .s_peek_empty (peek_empty),
       .s_peek_data  (peek_data),
       .m_deq_valid  (deq_valid),

@@ -1,20 +1,20 @@
 // omr_retx_adm: requester retransmission admission and context port.
-// Function: takes RX packet descriptors on the ack channel and timer events (expiries and
-//   arms, alternating with descriptors when both wait) into a skid buffer. An ACK/NAK or a
-//   timer event is admitted with a context tag, a forwarding-table entry and one context READ; its
-//   descriptor waits in a RAM by tag. A read response is admitted the same way, with its
-//   payload length and offset and the context's PD. Other opcodes release their frame at
-//   once. Context responses write the fields the processing stage needs into a RAM by tag
-//   (with RETRY_LIM, TIMEOUT, SR_MODE and PD) and queue their tags; the head tag is read out
-//   to the processing stage in the context cache's response order (per queue in request order). The
-//   context port also carries the processing stage's masked writes of the requester RX group.
+// Function: takes RX packet descriptors and timer events (expiries and arms, alternating with
+//   descriptors when both wait) into a skid buffer. An ACK/NAK, read response or timer event is
+//   admitted with a context tag, a forwarding-table entry, one context READ and a peek of its
+//   queue's oldest window record (head prefetch); the descriptor and the head wait in RAMs by
+//   tag. Context responses write the fields processing needs (requester RX group, RETRY_LIM,
+//   TIMEOUT, SR_MODE, PD, SQ ring) by tag and queue their tags; a tag goes to processing in the
+//   context cache's response order once its head is in. Other opcodes release their frame.
+//   The port also carries the processing stage's masked writes of the requester RX group.
 // Ordering: a READ is admitted only while the write queue is empty and is held on the port
-//   until taken (writes wait behind it), as in the responder: a write queued after the READ
-//   belongs to an entry the READ's ACK hits, so the ACK forwards from it.
-// Latency: an ACK's READ is on the port the cycle after admission; a response reaches the
-//   processing stage two cycles after it returns.
-// Handshakes: s_ack, s_tev valid/ready; m_ctx_req valid/ready; context responses without ready (one
-//   tag per outstanding READ); s_wq push while it shows space; m_ak, m_nf valid/ready.
+//   until taken, as in the responder, so the ACK forwards from any later write of its entry. A
+//   dequeue of the queue after an event's peek marks its head stale (also in the output
+//   register), and processing peeks again.
+// Latency: the READ is on the port the cycle after admission; a response reaches processing
+//   two cycles after it returns (the head, peeked at admission, is normally in by then).
+// Handshakes: s_ack, s_tev, m_ctx_req, m_pf, m_ak, m_nf valid/ready; context and prefetch
+//   responses without ready (space reserved by tag); s_wq push while it shows space.
 `include "omr_defs.vh"
 
 module omr_retx_adm #(
@@ -22,7 +22,9 @@ module omr_retx_adm #(
     parameter integer RXH_W    = 8,
     parameter integer CTX_TAGS = 8,
     parameter integer FE_N     = 16,
-    parameter integer GRP_W    = 128
+    parameter integer GRP_W    = 128,
+    parameter integer QP_W     = 14,
+    parameter integer REC_W    = 468
 ) (
     input  wire                       clk,              // clock
     input  wire                       rst,              // synchronous reset, active high
@@ -61,6 +63,15 @@ module omr_retx_adm #(
     input  wire [     `OMR_TAG_W-1:0] s_ctx_rsp_tag,    // its tag
     input  wire [`OMR_CTX_LINE_W-1:0] s_ctx_rsp_data,   // the line
     input  wire                       s_ctx_rsp_err,    // fill error
+    // head prefetch: peeks of the multi-queue (responses LATENCY 2 after the transfer)
+    output wire                       m_pf_valid,       // peek request
+    input  wire                       m_pf_ready,       // taken
+    output wire [           QP_W-1:0] m_pf_qid,         // queue
+    input  wire                       s_pf_valid,       // response of a prefetch peek
+    input  wire                       s_pf_empty,       // the queue was empty
+    input  wire [          REC_W-1:0] s_pf_data,        // its head record
+    input  wire                       deq_fire,         // a dequeue was taken by the queue
+    input  wire [           QP_W-1:0] deq_qid,          // its queue
     // admitted ACKs with their context fields, to the processing stage
     output wire                       m_ak_valid,       // ACK offered
     input  wire                       m_ak_ready,       // taken
@@ -84,6 +95,9 @@ module omr_retx_adm #(
     output wire [      `OMR_PD_W-1:0] m_ak_pd,          // the QP's protection domain
     output wire [    `OMR_ADDR_W-1:0] m_ak_sq_base,     // SQ ring base (Read placement)
     output wire [                4:0] m_ak_sq_log,      // SQ ring size log2
+    output wire                       m_ak_hempty,      // the prefetched peek found no record
+    output wire                       m_ak_hstale,      // a dequeue followed the peek
+    output wire [          REC_W-1:0] m_ak_head,        // the prefetched head record
     // frames of other opcodes to release
     output wire                       m_nf_valid,       // release offered
     input  wire                       m_nf_ready,       // taken
@@ -288,6 +302,102 @@ module omr_retx_adm #(
   end
 
   // ------------------------------------------------------------------------------------------
+  // Head prefetch. Each admitted event's tag and queue wait in a FIFO for the peek port; at
+  // most CTX_TAGS tags are in use, so the FIFO never refuses one. The response comes exactly
+  // two cycles after the peek's transfer (the multi-queue's latency), and the shift register
+  // names its tag. A dequeue of the same queue after the peek's transfer (never in the same
+  // cycle: peek and dequeue share one multi-queue slot) makes the head stale.
+  // ------------------------------------------------------------------------------------------
+  wire pfq_m_valid;
+  wire [TAG_IW-1:0] pfq_m_tag;
+  wire [QP_W-1:0] pfq_m_qid;
+  wire pf_go = pfq_m_valid && m_pf_ready;
+  reg pf_sh1_v_reg;
+  reg pf_sh2_v_reg;
+  reg [TAG_IW-1:0] pf_sh1_tag_reg;
+  reg [TAG_IW-1:0] pf_sh2_tag_reg;
+  reg [CTX_TAGS-1:0] pf_iss_reg;  // the tag's peek has been taken by the multi-queue
+  reg [CTX_TAGS-1:0] pf_hv_reg;  // the tag's head has arrived
+  reg [CTX_TAGS-1:0] pf_stale_reg;  // a dequeue of its queue followed the peek
+  reg [QP_W-1:0] pf_qid_reg[0:CTX_TAGS-1];
+  integer i_pf;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  omr_sync_fifo #(
+      .WIDTH(TAG_IW + QP_W),
+      .DEPTH(CTX_TAGS)
+  ) u_pfq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(adm_go),
+      .s_ready(),
+      .s_data ({tag_idx, h_qid[QP_W-1:0]}),
+      .m_valid(pfq_m_valid),
+      .m_ready(pf_go),
+      .m_data ({pfq_m_tag, pfq_m_qid}),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign m_pf_valid = pfq_m_valid;
+  assign m_pf_qid   = pfq_m_qid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pf_sh1_v_reg <= 1'b0;
+      pf_sh2_v_reg <= 1'b0;
+    end else begin
+      pf_sh1_v_reg <= pf_go;
+      pf_sh2_v_reg <= pf_sh1_v_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    pf_sh1_tag_reg <= pfq_m_tag;
+    pf_sh2_tag_reg <= pf_sh1_tag_reg;
+  end
+
+  always @(posedge clk) begin
+    if (adm_go) begin
+      pf_qid_reg[tag_idx] <= h_qid[QP_W-1:0];
+    end
+  end
+
+  // Per-tag flags: cleared at admission, issued at the peek's transfer, head valid at its
+  // response, stale on a later dequeue of the same queue.
+  always @(posedge clk) begin
+    if (rst) begin
+      pf_iss_reg   <= {CTX_TAGS{1'b0}};
+      pf_hv_reg    <= {CTX_TAGS{1'b0}};
+      pf_stale_reg <= {CTX_TAGS{1'b0}};
+    end else begin
+      for (i_pf = 0; i_pf < CTX_TAGS; i_pf = i_pf + 1) begin
+        if (adm_go && tag_idx == i_pf[TAG_IW-1:0]) begin
+          pf_iss_reg[i_pf]   <= 1'b0;
+          pf_hv_reg[i_pf]    <= 1'b0;
+          pf_stale_reg[i_pf] <= 1'b0;
+        end else begin
+          if (pf_go && pfq_m_tag == i_pf[TAG_IW-1:0]) begin
+            pf_iss_reg[i_pf] <= 1'b1;
+          end
+          if (s_pf_valid && pf_sh2_tag_reg == i_pf[TAG_IW-1:0]) begin
+            pf_hv_reg[i_pf] <= 1'b1;
+          end
+          if (deq_fire && pf_iss_reg[i_pf] && pf_qid_reg[i_pf] == deq_qid) begin
+            pf_stale_reg[i_pf] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The response's valid is the shift register's; the checker compares the two.
+  wire unused_pf;
+  assign unused_pf = &{1'b0, pf_sh2_v_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ------------------------------------------------------------------------------------------
   // Write queue and port
   // ------------------------------------------------------------------------------------------
   /* verilator lint_off PINCONNECTEMPTY */
@@ -326,18 +436,21 @@ module omr_retx_adm #(
   // ------------------------------------------------------------------------------------------
   // Responses: RAMs by tag, tags in arrival order, read out to the processing stage
   // ------------------------------------------------------------------------------------------
-  wire                       rsp_rd = s_ctx_rsp_valid && !s_ctx_rsp_tag[`OMR_TAG_W-1];
-  wire                       tq_m_valid;
-  wire [         TAG_IW-1:0] tq_m_data;
-  reg                        out_v_reg;
-  wire                       rd_go = tq_m_valid && (!out_v_reg || m_ak_ready);
-  wire [           PD_W-1:0] pd_rdata;
-  wire [           CX_W-1:0] cx_rdata;
+  wire rsp_rd = s_ctx_rsp_valid && !s_ctx_rsp_tag[`OMR_TAG_W-1];
+  wire tq_m_valid;
+  wire [TAG_IW-1:0] tq_m_data;
+  reg out_v_reg;
+  // A tag goes out once its context response and its prefetched head are both in.
+  wire rd_go = tq_m_valid && pf_hv_reg[tq_m_data] && (!out_v_reg || m_ak_ready);
+  wire [REC_W:0] hd_rdata;
+  reg out_stale_reg;
+  wire [PD_W-1:0] pd_rdata;
+  wire [CX_W-1:0] cx_rdata;
   wire [`OMR_CTX_LINE_W-1:0] cl = s_ctx_rsp_data;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Fields of other groups, and the write-tag bit of the response tag.
-  wire                       unused_cl;
+  wire unused_cl;
   assign unused_cl = &{1'b0, cl, s_ctx_rsp_tag};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -384,6 +497,35 @@ module omr_retx_adm #(
   // The SQ ring of the queue, for the Read SGE fetch of read-response placement.
   assign m_ak_sq_base = {cx_rdata[CX_W-1-:`OMR_ADDR_W-6], 6'd0};
   assign m_ak_sq_log  = cx_rdata[CX_W-`OMR_ADDR_W+6-1-:5];
+
+  omr_ram_1r1w #(
+      .WIDTH(REC_W + 1),
+      .DEPTH(CTX_TAGS)
+  ) u_hd_ram (
+      .clk    (clk),
+      .wr_en  (s_pf_valid),
+      .wr_mask(1'b1),
+      .wr_addr(pf_sh2_tag_reg),
+      .wr_data({s_pf_empty, s_pf_data}),
+      .rd_en  (rd_go),
+      .rd_addr(tq_m_data),
+      .rd_data(hd_rdata)
+  );
+
+  // The head in the output register goes stale on a dequeue of its queue while it waits.
+  always @(posedge clk) begin
+    if (rst) begin
+      out_stale_reg <= 1'b0;
+    end else if (rd_go) begin
+      out_stale_reg <= pf_stale_reg[tq_m_data] || (deq_fire && pf_qid_reg[tq_m_data] == deq_qid);
+    end else if (out_v_reg && deq_fire && m_ak_qid[QP_W-1:0] == deq_qid) begin
+      out_stale_reg <= 1'b1;
+    end
+  end
+
+  assign m_ak_hempty = hd_rdata[REC_W];
+  assign m_ak_head   = hd_rdata[REC_W-1:0];
+  assign m_ak_hstale = out_stale_reg;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // At most CTX_TAGS READs are outstanding, so the tag FIFO never refuses a tag.

@@ -3,7 +3,9 @@
 //   of the queue's requester RX group as written by the processing stage, so that an ACK
 //   whose context read was issued before the previous ACK's context write landed uses the
 //   newer state. Fields: qid, count of ACKs in flight, state-valid bit, and the state (UNA_PSN,
-//   RETRY_CNT, RNR_CNT, CPL_IDX, RETX_COUNT, NAK_COUNT).
+//   RETRY_CNT, RNR_CNT, CPL_IDX, RETX_COUNT, NAK_COUNT). The processing pipeline reads an
+//   entry when it takes an ACK (p_idx) and writes and retires entries from its finish stage
+//   (w_idx), so the two indices differ.
 // Lookup: FE_N comparators on flops (no RAM); hit index or the lowest free entry. An entry is
 //   freed when its count returns to zero; a lookup in that cycle still hits it.
 // Latency: a state write is visible on the read port in the next cycle.
@@ -21,10 +23,11 @@ module omr_retx_fwd #(
     output wire [$clog2(FE_N)-1:0] lk_idx,   // hit entry or lowest free entry
     output wire                    lk_free,  // a free entry exists
     input  wire                    adm_inc,  // an ACK of lk_qid is admitted
-    // processing: read, write and retire
-    input  wire [$clog2(FE_N)-1:0] p_idx,    // entry of the ACK being processed
+    // processing: read at the take, write and retire at the finish
+    input  wire [$clog2(FE_N)-1:0] p_idx,    // entry of the ACK being taken
     output wire                    p_sv,     // state valid
     output wire [        ST_W-1:0] p_st,     // state
+    input  wire [$clog2(FE_N)-1:0] w_idx,    // entry of the ACK being finished
     input  wire                    p_we,     // write the state
     input  wire [        ST_W-1:0] p_wst,    // new state
     input  wire                    p_dec     // the ACK is finished
@@ -89,9 +92,9 @@ module omr_retx_fwd #(
   always @* begin
     for (i3 = 0; i3 < FE_N; i3 = i3 + 1) begin
       cnt_next[i3] = cnt_reg[i3];
-      if (adm_inc && lk_idx == i3[IDX_W-1:0] && !(p_dec && p_idx == i3[IDX_W-1:0])) begin
+      if (adm_inc && lk_idx == i3[IDX_W-1:0] && !(p_dec && w_idx == i3[IDX_W-1:0])) begin
         cnt_next[i3] = cnt_reg[i3] + 1'b1;
-      end else if (p_dec && p_idx == i3[IDX_W-1:0] && !(adm_inc && lk_idx == i3[IDX_W-1:0])) begin
+      end else if (p_dec && w_idx == i3[IDX_W-1:0] && !(adm_inc && lk_idx == i3[IDX_W-1:0])) begin
         cnt_next[i3] = cnt_reg[i3] - 1'b1;
       end
     end
@@ -110,7 +113,7 @@ module omr_retx_fwd #(
         valid_reg[i4] <= (cnt_next[i4] != {CNT_W{1'b0}});
         if (cnt_next[i4] == {CNT_W{1'b0}}) begin
           sv_reg[i4] <= 1'b0;
-        end else if (p_we && p_idx == i4[IDX_W-1:0]) begin
+        end else if (p_we && w_idx == i4[IDX_W-1:0]) begin
           sv_reg[i4] <= 1'b1;
         end
       end
@@ -122,7 +125,7 @@ module omr_retx_fwd #(
       if (adm_inc && !lk_hit && lk_idx == i5[IDX_W-1:0]) begin
         qid_reg[i5] <= lk_qid;
       end
-      if (p_we && p_idx == i5[IDX_W-1:0]) begin
+      if (p_we && w_idx == i5[IDX_W-1:0]) begin
         st_reg[i5] <= p_wst;
       end
     end

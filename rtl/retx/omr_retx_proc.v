@@ -1,24 +1,16 @@
-// omr_retx_proc: ACK/NAK processing of requester retransmission, one ACK, read response or
-//   timer event at a time in the context cache's response order (per queue in arrival order).
-// Function: with A the last PSN acknowledged (the ACK's PSN; a NAK's PSN - 1), dequeue the
-//   queue's oldest window records whose last PSN is not after A, with CQEs for signaled WQEs; the
-//   first record not covered gives CPL_IDX. NAK sequence: rewind to the NAKed PSN (its SQ index,
-//   offset (PSN - first PSN) << log2(MTU)), or to the expected PSN of an unfinished Read that stops
-//   the walk. RNR NAK: an RNR wait (RNR_WAIT, deadline now + (code + 1) * 8 ticks, wait entry
-//   linked in the wheel, retransmit timer suspended) whose due expiry rewinds to UNA_PSN, or past
-//   RNR_LIM OMR_ERR_RNR_RETRY. Fatal NAK: the error controller, the remaining records dropped. Read
-//   response of PSN p: an ACK of p - 1 whose walk stops at the oldest unfinished Read; at that
-//   Read's expected PSN it is handed to placement (omr_retx_rdp), past it rewinds to the expected
-//   PSN once (implied NAK, RD_NAK_PSN), before it is a duplicate. Then UNA_PSN, counts and timer
-//   are written (forwarding entry, masked context write), the scheduler kicked on progress or
-//   rewind, the frame freed. Timer: disarmed when the window empties, re-armed (now + TIMEOUT) on
-//   progress or rewind; a due expiry of an armed queue rewinds to UNA_PSN or, past RETRY_LIM,
-//   reports OMR_ERR_RETRY. A drain command drops every record of a queue without CQEs.
-//   Selective repeat (SR_MODE): a NAK sequence, a timeout or an implied NAK asks the segmenter
-//   for one packet only (m_rwd_one: the NAKed PSN, UNA_PSN or the Read request for the rest);
-//   a NAK past an unfinished Read and the end of an RNR wait rewind Go-Back-N.
-// Latency: LATENCY + 1 = 3 cycles per record retired (the dequeue issued as its peek answers,
-//   not waited for), plus about four cycles per ACK.
+// omr_retx_proc: ACK/NAK processing of requester retransmission (Requester retransmission
+//   chapter: ACK and NAK processing, Read responses, Selective repeat, Retransmit timer, RNR wait).
+// Function: a two-stage pipeline over events in the context cache's response order. Evaluation:
+//   the record walk from the head prefetched at admission (a stale or empty-then-filled head is
+//   peeked again): records whose last PSN is not after A (the ACKed PSN, a NAK's PSN - 1) retire
+//   with CQEs; an ACK ending on the head's last PSN finishes without a further peek; read
+//   responses are placed, retire their Read or give an implied NAK. Finish: UNA_PSN, CPL_IDX,
+//   counts and timer to the forwarding entry and the context; rewinds (selective repeat: one
+//   packet for a NAK, Go-Back-N for a timeout), kicks, error reports, wheel links, frame frees.
+// Hazards: an event of the forwarding entry of an event still in either stage is not taken until
+//   the finish stage's write of that entry is in the table (at most two idle cycles).
+// Latency: one cycle per stage for an event that needs no record past its head; each further
+//   record retired costs LATENCY + 1 = 3 cycles (the dequeue issued as its peek answers).
 // Handshakes: s_ak valid/ready; multi-queue peek/dequeue requests valid/ready with responses
 //   LATENCY later (no ready); every output is pushed into a buffer while it shows space.
 `include "omr_defs.vh"
@@ -57,14 +49,18 @@ module omr_retx_proc #(
     input  wire [   `OMR_PD_W-1:0] s_ak_pd,        // protection domain of the queue
     input  wire [ `OMR_ADDR_W-1:0] s_ak_sq_base,   // SQ ring base
     input  wire [             4:0] s_ak_sq_log,    // SQ ring size log2
+    input  wire                    s_ak_hempty,    // prefetched peek: the queue was empty
+    input  wire                    s_ak_hstale,    // prefetched head removed since its peek
+    input  wire [       REC_W-1:0] s_ak_head,      // prefetched head record
     // drain command
     input  wire                    drain_valid,    // drain queue drain_qid
     input  wire [       QID_W-1:0] drain_qid,      // queue
     output wire                    drain_done,     // drain finished (pulse)
     // forwarding table
-    output wire [$clog2(FE_N)-1:0] p_idx,          // entry
+    output wire [$clog2(FE_N)-1:0] p_idx,          // entry read at the take
     input  wire                    p_sv,           // state valid
     input  wire [       GRP_W-1:0] p_st,           // state
+    output wire [$clog2(FE_N)-1:0] w_idx,          // entry written at the finish
     output wire                    p_we,           // write state
     output wire [       GRP_W-1:0] p_wst,          // new state
     output wire                    p_dec,          // ACK finished
@@ -157,7 +153,8 @@ module omr_retx_proc #(
   localparam [2:0] S_PEEK = 3'd1;
   localparam [2:0] S_PWAIT = 3'd2;
   localparam [2:0] S_DEQ = 3'd3;
-  localparam [2:0] S_DONE = 3'd5;
+  localparam [2:0] S_EVAL = 3'd4;
+  localparam [2:0] S_DONE = 3'd5;  // evaluated; waits for the finish stage
   localparam [2:0] S_RDP = 3'd6;
   localparam [2:0] K_ACK = 3'd0;
   localparam [2:0] K_NAKSEQ = 3'd1;
@@ -265,12 +262,33 @@ module omr_retx_proc #(
   reg rdend_reg;  // the head Read waiting in S_RDP ends with this response
   reg stop_rd_reg;  // the first record not covered is a Read
   reg [23:0] e_reg;  // that Read's next expected response PSN
+  reg walk_reg;  // the event examines records
+  reg hok_reg;  // head_reg holds the queue's head as prefetched (not stale)
+  reg hempty_reg;  // the prefetched peek found the queue empty
+  reg last_reg;  // the record waiting in S_DEQ ends the walk
+  reg unk_reg;  // the walk ended on a record's last PSN: records may remain after it
 
-  wire [23:0] h_last = s_peek_data[R_LAST+:24];
-  wire [23:0] h_first = s_peek_data[R_FIRST+:24];
-  wire h_read = (s_peek_data[R_OPC+:8] == `OMR_WOP_READ);
-  wire take = (st_reg == S_IDLE) && !drain_valid && s_ak_valid;
-  wire cmd = (st_reg == S_IDLE) && drain_valid;
+  // ------------------------------------------------------------------------------------------
+  // Take. The evaluation stage takes an event when it is empty or its event moves to the
+  // finish stage in this cycle. An event of the forwarding entry of the event leaving
+  // evaluation, or of the event in the finish stage, waits: that event's group write reaches
+  // the forwarding table in the cycle after its finish, and the waiting event then reads it
+  // (a drain, which holds no entry, is not compared). A drain is taken once: while it is in
+  // either stage its request stays up and nothing else is taken.
+  // ------------------------------------------------------------------------------------------
+  wire f2;  // the evaluation stage's event moves to the finish stage
+  wire f_v_reg_w;  // the finish stage holds an event
+  wire f_free;  // the finish stage takes an event in this cycle
+  wire [$clog2(FE_N)-1:0] f_fe_w;  // its forwarding entry
+  wire f_fe_own_w;  // it holds one
+  wire [2:0] f_kind_w;  // its kind
+  wire accept = (st_reg == S_IDLE) || f2;
+  wire haz = ((st_reg != S_IDLE) && fe_own_reg && (fe_reg == s_ak_fe)) ||
+      (f_v_reg_w && f_fe_own_w && (f_fe_w == s_ak_fe));
+  wire drain_busy = ((st_reg != S_IDLE) && (kind_reg == K_CMD)) ||
+      (f_v_reg_w && (f_kind_w == K_CMD));
+  wire take = accept && !drain_valid && s_ak_valid && !haz;
+  wire cmd = accept && drain_valid && !drain_busy;
   wire [7:0] syn_in = s_ak_syn;
   wire syn_ack = (syn_in == `OMR_SYN_ACK);
   wire syn_rnr = (syn_in[7:5] == `OMR_SYN_CODE_RNR);
@@ -319,75 +337,27 @@ module omr_retx_proc #(
   wire in_walk = !s_ak_err && ((!in_tev && (kind_in != K_DROP || !in_ready)) || fire_in);
   wire in_drain = !s_ak_err && !in_ready && !in_tev;
 
-  // Output space needed to finish
-  // State updates for ACKs and NAKs of a READY queue.
-  wire upd = qp_ready_reg && (kind_reg != K_DROP) && (kind_reg != K_CMD);
-  wire [23:0] a1 = a_reg + 24'd1;
-  wire [23:0] una = grp_reg[0+:24];
-  // A response placed inside its Read (not its last) advances UNA_PSN to p + 1; otherwise
-  // UNA_PSN follows the ACKed PSN but never passes the next expected response of a Read that
-  // stopped the walk.
-  wire place_mid = placed_reg && !rdend_reg;
-  wire [23:0] a1e = place_mid ? (psn_reg + 24'd1) : a1;
-  wire [23:0] una_d = a1e - una;
-  wire adv = upd && (una_d != 24'd0) && !una_d[23];
-  wire [23:0] una_base = adv ? a1e : una;
-  wire clamp = stop_reg && stop_rd_reg && !place_mid && !not_after(una_base, e_reg);
-  wire [23:0] n_una = clamp ? e_reg : una_base;
-  wire progress = upd && (n_una != una);
-  // Implied NAK: a response past the head Read's expected PSN (in that Read or a later one:
-  // responses leave the responder in request order); the marker keeps it to one rewind per
-  // expected PSN while the later responses of the gap arrive.
-  wire rd_gap = rdr_reg && !placed_reg && upd && stop_reg && stop_rd_reg && !not_after(
-      psn_reg, e_reg
-  );
-  wire rd_mark = grp_reg[G_RDNAK_V] && (grp_reg[G_RDNAK+:24] == e_reg);
-  wire rd_inak = rd_gap && !rd_mark;
-  wire [3:0] retry = grp_reg[24+:4];
-  wire [3:0] rnr = grp_reg[28+:4];
-  wire rnrw = grp_reg[G_RNRW];
-  wire in_win = stop_reg && not_after(stop_first_reg, psn_reg);
-  wire tmo_due = upd && (kind_reg == K_TMO) && !wait_reg && fire_reg && stop_reg;
-  wire tmo_exc = tmo_due && (rlim_reg != RLIM_INF) && (retry >= rlim_reg);
-  // RNR wait: an RNR NAK for a PSN inside the window, while no wait is running, retries after
-  // its delay unless RNR_LIM retries were made since UNA_PSN last advanced (an RNR NAK that
-  // advances UNA_PSN starts a new count). NAKs during a wait neither rewind nor restart it:
-  // the wait's end resends from UNA_PSN, which covers them.
-  wire [3:0] rnr_base = progress ? 4'd0 : rnr;
-  wire rnr_nak = upd && (kind_reg == K_RNR) && in_win && !rnrw;
-  wire rnr_exc = rnr_nak && (nlim_reg != NLIM_INF) && (rnr_base >= nlim_reg);
-  wire rnr_start = rnr_nak && !rnr_exc;
-  wire wake_due = upd && (kind_reg == K_TMO) && wait_reg && fire_reg && stop_reg;
-  wire rewind = (upd && (((kind_reg == K_NAKSEQ) && !rnrw) || (tmo_due && !tmo_exc) || wake_due)
-      && in_win) || rd_inak;
-  // A rewind whose record (the first not covered) is an unfinished Read resumes at the Read's
-  // expected PSN e, the PSN its SQ index and offset describe. A NAK sequence past the Read
-  // names a PSN of a later message (the responder's EPSN passed the Read's PSNs when it took
-  // the request, so its responses were lost or are still on the way), which that record does
-  // not hold: Go-Back-N from e resends the rest of the Read and the messages after it. For a
-  // timeout or the end of an RNR wait e is UNA_PSN.
-  wire rd_rwd = rewind && stop_rd_reg;
-  wire [23:0] rwd_psn = rd_rwd ? e_reg : psn_reg;
-  // Selective repeat resends one packet: the NAKed PSN (found in the head record, as the NAK
-  // acknowledges every PSN before it), UNA_PSN on a timeout, or, in an unfinished Read, the
-  // Read request for the rest from its expected PSN (a NAK naming the Read, a timeout, an
-  // implied NAK). Go-Back-N stays for a NAK past an unfinished Read (the NAKed PSN's record is
-  // behind the Read in the multi-queue, which shows only its head) and for the end of an RNR
-  // wait (the responder discarded the packets after the refused one).
-  wire nak_past_rd = (kind_reg == K_NAKSEQ) && stop_rd_reg && !not_after(psn_reg, stop_last_reg);
-  wire rwd_one = sr_reg && !wake_due && !nak_past_rd;
-  wire need_wr = (upd || (kind_reg == K_TMO)) && fe_own_reg;
-  wire need_kick = progress || rewind;
-  wire need_err = (kind_reg == K_FATAL) || tmo_exc || rnr_exc;
-  wire need_arm;
-  wire        done_ok = (!need_wr || m_wq_ready) && (!need_kick || m_kick_ready) &&
-      (!rewind || m_rwd_ready) && (!need_err || m_err_ready) && (!frame_reg || m_free_ready) &&
-      (!need_arm || m_arm_ready);
-  // The peeked head: retired (dequeued) in the cycle its peek answers, when the dequeue is
-  // taken and the CQE buffer has room; otherwise S_DEQ repeats the dequeue from head_reg.
-  wire pw_head = (st_reg == S_PWAIT) && s_peek_valid && !s_peek_empty;
+  // ------------------------------------------------------------------------------------------
+  // Evaluation stage: the record walk. Its head record comes from the prefetch (S_EVAL) or
+  // from its own peek (S_PWAIT).
+  // ------------------------------------------------------------------------------------------
+  wire pk_ev = (st_reg == S_EVAL) && walk_reg && hok_reg;
+  wire pk_valid = pk_ev || ((st_reg == S_PWAIT) && s_peek_valid);
+  wire pk_empty = pk_ev ? hempty_reg : s_peek_empty;
+  wire [REC_W-1:0] pk_data = pk_ev ? head_reg : s_peek_data;
+  wire [23:0] h_last = pk_data[R_LAST+:24];
+  wire [23:0] h_first = pk_data[R_FIRST+:24];
+  wire h_read = (pk_data[R_OPC+:8] == `OMR_WOP_READ);
+  // The head: retired (dequeued) in the cycle it is examined, when the dequeue is taken and
+  // the CQE buffer has room; otherwise S_DEQ repeats the dequeue from head_reg.
+  wire pw_head = pk_valid && !pk_empty;
   // A Read record is retired only by its last response, never by an ACK's coverage.
   wire pw_cover = not_after(h_last, a_reg) && !h_read;
+  // An ACK that ends on the head's last PSN needs no further record: the next record starts
+  // at the following PSN, so it is not covered, and the oldest unfinished WQE is the one after
+  // the head. NAKs need the record of their PSN, read responses the Read, so they go on.
+  wire pw_last = pw_head && !drain_mode_reg && (kind_reg == K_ACK) && !rdr_reg && pw_cover &&
+      (h_last == a_reg);
   // The head Read's next expected response PSN: UNA_PSN, or its first PSN when the walk has
   // just retired the records before it (UNA_PSN never passes an unfinished Read).
   wire [23:0] una_w = grp_reg[0+:24];
@@ -400,47 +370,135 @@ module omr_retx_proc #(
   wire rdp_go = in_rdp && m_rdp_ready && (!rdend_reg || (m_deq_ready && (!cqe_pend_reg ||
       m_cqe_ready)));
   wire pw_retire = pw_head && (drain_mode_reg || pw_cover || kind_reg == K_FATAL);
-  wire pw_cqe = !drain_mode_reg && pw_cover && s_peek_data[R_SIG];
+  wire pw_cqe = !drain_mode_reg && pw_cover && pk_data[R_SIG];
   wire deq_cqe = (st_reg == S_DEQ) ? cqe_pend_reg : pw_cqe;
   wire deq_req = pw_retire || (st_reg == S_DEQ);
   wire deq_go = deq_req && (!deq_cqe || m_cqe_ready) && m_deq_ready;
-  wire [REC_W-1:0] rec = ((st_reg == S_DEQ) || in_rdp) ? head_reg : s_peek_data;
+  wire [REC_W-1:0] rec = ((st_reg == S_DEQ) || in_rdp) ? head_reg : pk_data;
+
+  // Next state of the walk; S_DONE means evaluated, and the event moves to the finish stage
+  // in the same cycle when that stage takes it (f2).
+  reg [2:0] pk_next;
+  always @* begin
+    if (pw_place) begin
+      pk_next = S_RDP;
+    end else if (pk_empty || !pw_retire) begin
+      pk_next = S_DONE;
+    end else if (!deq_go) begin
+      pk_next = S_DEQ;
+    end else begin
+      // The next peek is accepted after the dequeue, so it sees the new head.
+      pk_next = pw_last ? S_DONE : S_PEEK;
+    end
+  end
+
+  reg [2:0] st_nx;
+  always @* begin
+    case (st_reg)
+      S_IDLE:  st_nx = S_IDLE;
+      S_EVAL:  st_nx = !walk_reg ? S_DONE : (!hok_reg ? S_PEEK : pk_next);
+      S_PEEK:  st_nx = m_peek_ready ? S_PWAIT : S_PEEK;
+      S_PWAIT: st_nx = s_peek_valid ? pk_next : S_PWAIT;
+      S_DEQ:   st_nx = deq_go ? (last_reg ? S_DONE : S_PEEK) : S_DEQ;
+      // A Read's last response retires its record; the walk goes on with the next record.
+      S_RDP:   st_nx = rdp_go ? (rdend_reg ? S_PEEK : S_DONE) : S_RDP;
+      S_DONE:  st_nx = S_DONE;
+      default: st_nx = S_IDLE;
+    endcase
+  end
+
+  assign f2 = (st_nx == S_DONE) && f_free;
 
   always @(posedge clk) begin
     if (rst) begin
       st_reg <= S_IDLE;
+    end else if (cmd) begin
+      st_reg <= S_PEEK;
+    end else if (take) begin
+      st_reg <= S_EVAL;
+    end else if (f2) begin
+      st_reg <= S_IDLE;
     end else begin
-      case (st_reg)
-        S_IDLE: begin
-          if (cmd) begin
-            st_reg <= S_PEEK;
-          end else if (take) begin
-            st_reg <= in_walk ? S_PEEK : S_DONE;
-          end
-        end
-        S_PEEK:  if (m_peek_ready) st_reg <= S_PWAIT;
-        S_PWAIT: begin
-          if (s_peek_valid) begin
-            if (pw_place) begin
-              st_reg <= S_RDP;
-            end else if (s_peek_empty || !pw_retire) begin
-              st_reg <= S_DONE;
-            end else begin
-              // The next peek is accepted after the dequeue, so it sees the new head.
-              st_reg <= deq_go ? S_PEEK : S_DEQ;
-            end
-          end
-        end
-        S_DEQ:   if (deq_go) st_reg <= S_PEEK;
-        // A Read's last response retires its record; the walk goes on with the next record.
-        S_RDP:   if (rdp_go) st_reg <= rdend_reg ? S_PEEK : S_DONE;
-        S_DONE:  if (done_ok) st_reg <= S_IDLE;
-        default: st_reg <= S_IDLE;
-      endcase
+      st_reg <= st_nx;
     end
   end
 
-  // ACK fields; the state comes from the forwarding entry when it is newer than the context.
+  // Walk results of this cycle (the registers' next values without a take): the finish stage
+  // loads these when the event moves to it in the same cycle.
+  reg        a_nx;
+  reg        frame_nx;
+  reg        placed_nx;
+  reg [23:0] a_v_nx;
+  reg        stop_nx;
+  reg        stop_rd_nx;
+  reg [23:0] e_nx;
+  reg [23:0] stop_first_nx;
+  reg [15:0] stop_sqidx_nx;
+  reg [23:0] stop_msn_nx;
+  reg [23:0] stop_last_nx;
+  reg [ 2:0] stop_nblk_nx;
+  reg        next_v_nx;
+  reg [15:0] next_idx_nx;
+  reg        rdend_nx;
+  reg        unk_nx;
+  reg        drain_mode_nx;
+  always @* begin
+    a_nx          = 1'b0;
+    a_v_nx        = a_reg;
+    frame_nx      = frame_reg;
+    placed_nx     = placed_reg;
+    stop_nx       = stop_reg;
+    stop_rd_nx    = stop_rd_reg;
+    e_nx          = e_reg;
+    stop_first_nx = stop_first_reg;
+    stop_sqidx_nx = stop_sqidx_reg;
+    stop_msn_nx   = stop_msn_reg;
+    stop_last_nx  = stop_last_reg;
+    stop_nblk_nx  = stop_nblk_reg;
+    next_v_nx     = next_v_reg;
+    next_idx_nx   = next_idx_reg;
+    rdend_nx      = rdend_reg;
+    unk_nx        = unk_reg;
+    drain_mode_nx = drain_mode_reg;
+    if (rdp_go) begin
+      // The placement job owns the frame now (it frees it with its last piece); after a
+      // Read's last response the walk covers up to p.
+      placed_nx = 1'b1;
+      frame_nx  = 1'b0;
+      if (rdend_reg) begin
+        a_nx   = 1'b1;
+        a_v_nx = psn_reg;
+      end
+    end
+    if (pw_head) begin
+      rdend_nx = pw_rdend;
+      unk_nx   = pw_last;
+      // A fatal NAK retires what it covers, then drops the rest without CQEs; its first
+      // record not covered is the failing WQE, where the segmenter's flush starts.
+      if (!drain_mode_reg && !pw_cover && !pw_rdend) begin
+        if (kind_reg == K_FATAL) begin
+          drain_mode_nx = 1'b1;
+        end
+        stop_nx       = 1'b1;
+        stop_rd_nx    = h_read;
+        e_nx          = pw_e;
+        stop_first_nx = pk_data[R_FIRST+:24];
+        stop_sqidx_nx = pk_data[R_SQIDX+:16];
+        stop_msn_nx   = pk_data[R_MSN+:24];
+        stop_last_nx  = pk_data[R_LAST+:24];
+        stop_nblk_nx  = pk_data[R_NBLK+:3];
+      end
+      // A covered record retires: while no record is left behind it, the oldest WQE not
+      // completed is the one after it.
+      if (!drain_mode_reg && (pw_cover || pw_rdend)) begin
+        next_v_nx   = 1'b1;
+        next_idx_nx = pk_data[R_SQIDX+:16] + {13'd0, pk_data[R_NBLK+:3]};
+      end
+    end
+  end
+
+  // Event fields at the take; the state comes from the forwarding entry when it is newer than
+  // the context. Without a take the registers follow the walk.
   always @(posedge clk) begin
     if (cmd) begin
       kind_reg       <= K_CMD;
@@ -458,6 +516,10 @@ module omr_retx_proc #(
       placed_reg     <= 1'b0;
       stop_rd_reg    <= 1'b0;
       sr_reg         <= 1'b0;
+      walk_reg       <= 1'b1;
+      hok_reg        <= 1'b0;
+      unk_reg        <= 1'b0;
+      last_reg       <= 1'b0;
     end else if (take) begin
       kind_reg <= kind_in;
       drain_mode_reg <= in_drain;
@@ -491,47 +553,134 @@ module omr_retx_proc #(
       sr_reg <= s_ak_sr;
       wait_reg <= wait_in;
       relink_reg <= relink_in;
+      walk_reg <= in_walk;
+      hok_reg <= !s_ak_hstale;
+      hempty_reg <= s_ak_hempty;
+      head_reg <= s_ak_head;
+      unk_reg <= 1'b0;
+      last_reg <= 1'b0;
     end else begin
-      if (rdp_go) begin
-        // The placement job owns the frame now (it frees it with its last piece); after a
-        // Read's last response the walk covers up to p.
-        placed_reg <= 1'b1;
-        frame_reg  <= 1'b0;
-        if (rdend_reg) begin
-          a_reg <= psn_reg;
-        end
+      placed_reg     <= placed_nx;
+      frame_reg      <= frame_nx;
+      drain_mode_reg <= drain_mode_nx;
+      stop_reg       <= stop_nx;
+      stop_rd_reg    <= stop_rd_nx;
+      e_reg          <= e_nx;
+      stop_first_reg <= stop_first_nx;
+      stop_sqidx_reg <= stop_sqidx_nx;
+      stop_msn_reg   <= stop_msn_nx;
+      stop_last_reg  <= stop_last_nx;
+      stop_nblk_reg  <= stop_nblk_nx;
+      next_v_reg     <= next_v_nx;
+      next_idx_reg   <= next_idx_nx;
+      rdend_reg      <= rdend_nx;
+      unk_reg        <= unk_nx;
+      if (a_nx) begin
+        a_reg <= a_v_nx;
       end
       if (pw_head) begin
-        head_reg     <= s_peek_data;
-        cqe_pend_reg <= pw_rdend ? s_peek_data[R_SIG] : pw_cqe;
-        rdend_reg    <= pw_rdend;
-        // A fatal NAK retires what it covers, then drops the rest without CQEs; its first
-        // record not covered is the failing WQE, where the segmenter's flush starts.
-        if (!drain_mode_reg && !pw_cover && !pw_rdend) begin
-          if (kind_reg == K_FATAL) begin
-            drain_mode_reg <= 1'b1;
-          end
-          stop_reg       <= 1'b1;
-          stop_rd_reg    <= h_read;
-          e_reg          <= pw_e;
-          stop_first_reg <= s_peek_data[R_FIRST+:24];
-          stop_sqidx_reg <= s_peek_data[R_SQIDX+:16];
-          stop_msn_reg   <= s_peek_data[R_MSN+:24];
-          stop_last_reg  <= s_peek_data[R_LAST+:24];
-          stop_nblk_reg  <= s_peek_data[R_NBLK+:3];
-        end
-        // A covered record retires: while no record is left behind it, the oldest WQE not
-        // completed is the one after it.
-        if (!drain_mode_reg && (pw_cover || pw_rdend)) begin
-          next_v_reg   <= 1'b1;
-          next_idx_reg <= s_peek_data[R_SQIDX+:16] + {13'd0, s_peek_data[R_NBLK+:3]};
-        end
+        head_reg     <= pk_data;
+        cqe_pend_reg <= pw_rdend ? pk_data[R_SIG] : pw_cqe;
+        last_reg     <= pw_last;
       end
     end
   end
 
+  // ------------------------------------------------------------------------------------------
+  // Finish stage registers: loaded from the evaluation stage's results when its event moves.
+  // ------------------------------------------------------------------------------------------
+  reg                     f_v_reg;
+  reg  [             2:0] f_kind_reg;
+  reg  [       QID_W-1:0] f_qid_reg;
+  reg  [            23:0] f_a_reg;
+  reg  [            23:0] f_psn_reg;
+  reg  [             7:0] f_syn_reg;
+  reg  [       RXH_W-1:0] f_handle_reg;
+  reg                     f_frame_reg;
+  reg  [$clog2(FE_N)-1:0] f_fe_reg;
+  reg                     f_fe_own_reg;
+  reg  [             2:0] f_mtu_reg;
+  reg  [       GRP_W-1:0] f_grp_reg;
+  reg                     f_fire_reg;
+  reg  [             3:0] f_rlim_reg;
+  reg  [             3:0] f_nlim_reg;
+  reg                     f_wait_reg;
+  reg                     f_relink_reg;
+  reg  [            15:0] f_tmo_reg;
+  reg                     f_stop_reg;
+  reg  [            23:0] f_stop_first_reg;
+  reg  [            15:0] f_stop_sqidx_reg;
+  reg  [            23:0] f_stop_msn_reg;
+  reg  [            23:0] f_stop_last_reg;
+  reg  [             2:0] f_stop_nblk_reg;
+  reg                     f_sr_reg;
+  reg                     f_next_v_reg;
+  reg  [            15:0] f_next_idx_reg;
+  reg                     f_qp_ready_reg;
+  reg                     f_rdr_reg;
+  reg                     f_placed_reg;
+  reg                     f_rdend_reg;
+  reg                     f_stop_rd_reg;
+  reg  [            23:0] f_e_reg;
+  reg                     f_unk_reg;
+  wire                    fin;
+
+  assign f_free     = !f_v_reg || fin;
+  assign f_v_reg_w  = f_v_reg;
+  assign f_fe_w     = f_fe_reg;
+  assign f_fe_own_w = f_fe_own_reg;
+  assign f_kind_w   = f_kind_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f_v_reg <= 1'b0;
+    end else if (f2) begin
+      f_v_reg <= 1'b1;
+    end else if (fin) begin
+      f_v_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f2) begin
+      f_kind_reg       <= kind_reg;
+      f_qid_reg        <= qid_reg;
+      f_a_reg          <= a_nx ? a_v_nx : a_reg;
+      f_psn_reg        <= psn_reg;
+      f_syn_reg        <= syn_reg;
+      f_handle_reg     <= handle_reg;
+      f_frame_reg      <= frame_nx;
+      f_fe_reg         <= fe_reg;
+      f_fe_own_reg     <= fe_own_reg;
+      f_mtu_reg        <= mtu_reg;
+      f_grp_reg        <= grp_reg;
+      f_fire_reg       <= fire_reg;
+      f_rlim_reg       <= rlim_reg;
+      f_nlim_reg       <= nlim_reg;
+      f_wait_reg       <= wait_reg;
+      f_relink_reg     <= relink_reg;
+      f_tmo_reg        <= tmo_reg;
+      f_stop_reg       <= stop_nx;
+      f_stop_first_reg <= stop_first_nx;
+      f_stop_sqidx_reg <= stop_sqidx_nx;
+      f_stop_msn_reg   <= stop_msn_nx;
+      f_stop_last_reg  <= stop_last_nx;
+      f_stop_nblk_reg  <= stop_nblk_nx;
+      f_sr_reg         <= sr_reg;
+      f_next_v_reg     <= next_v_nx;
+      f_next_idx_reg   <= next_idx_nx;
+      f_qp_ready_reg   <= qp_ready_reg;
+      f_rdr_reg        <= rdr_reg;
+      f_placed_reg     <= placed_nx;
+      f_rdend_reg      <= rdend_nx;
+      f_stop_rd_reg    <= stop_rd_nx;
+      f_e_reg          <= e_nx;
+      f_unk_reg        <= unk_nx;
+    end
+  end
+
   assign s_ak_ready = take;
-  assign p_idx = take ? s_ak_fe : fe_reg;
+  assign p_idx = s_ak_fe;
 
   // ------------------------------------------------------------------------------------------
   // Multi-queue requests
@@ -578,62 +727,134 @@ module omr_retx_proc #(
   assign m_cqe_desc  = cqr;
 
   // ------------------------------------------------------------------------------------------
-  // Finish
+  // Finish stage: the event's decisions from the f_* registers, pushed once every output it
+  // needs shows space.
   // ------------------------------------------------------------------------------------------
-  wire [15:0] cpl = grp_reg[32+:16];
-  wire [15:0] retx = grp_reg[48+:16];
-  wire [15:0] nak = grp_reg[64+:16];
-  wire is_nak = (kind_reg == K_NAKSEQ) || (kind_reg == K_RNR) || (kind_reg == K_FATAL);
+  // State updates for ACKs and NAKs of a READY queue.
+  wire upd = f_qp_ready_reg && (f_kind_reg != K_DROP) && (f_kind_reg != K_CMD);
+  wire [23:0] a1 = f_a_reg + 24'd1;
+  wire [23:0] una = f_grp_reg[0+:24];
+  // A response placed inside its Read (not its last) advances UNA_PSN to p + 1; otherwise
+  // UNA_PSN follows the ACKed PSN but never passes the next expected response of a Read that
+  // stopped the walk.
+  wire place_mid = f_placed_reg && !f_rdend_reg;
+  wire [23:0] a1e = place_mid ? (f_psn_reg + 24'd1) : a1;
+  wire [23:0] una_d = a1e - una;
+  wire adv = upd && (una_d != 24'd0) && !una_d[23];
+  wire [23:0] una_base = adv ? a1e : una;
+  wire clamp = f_stop_reg && f_stop_rd_reg && !place_mid && !not_after(una_base, f_e_reg);
+  wire [23:0] n_una = clamp ? f_e_reg : una_base;
+  wire progress = upd && (n_una != una);
+  // Implied NAK: a response past the head Read's expected PSN (in that Read or a later one:
+  // responses leave the responder in request order); the marker keeps it to one rewind per
+  // expected PSN while the later responses of the gap arrive.
+  wire rd_gap = f_rdr_reg && !f_placed_reg && upd && f_stop_reg && f_stop_rd_reg && !not_after(
+      f_psn_reg, f_e_reg
+  );
+  wire rd_mark = f_grp_reg[G_RDNAK_V] && (f_grp_reg[G_RDNAK+:24] == f_e_reg);
+  wire rd_inak = rd_gap && !rd_mark;
+  wire [3:0] retry = f_grp_reg[24+:4];
+  wire [3:0] rnr = f_grp_reg[28+:4];
+  wire rnrw = f_grp_reg[G_RNRW];
+  wire in_win = f_stop_reg && not_after(f_stop_first_reg, f_psn_reg);
+  wire tmo_due = upd && (f_kind_reg == K_TMO) && !f_wait_reg && f_fire_reg && f_stop_reg;
+  wire tmo_exc = tmo_due && (f_rlim_reg != RLIM_INF) && (retry >= f_rlim_reg);
+  // RNR wait: an RNR NAK for a PSN inside the window, while no wait is running, retries after
+  // its delay unless RNR_LIM retries were made since UNA_PSN last advanced (an RNR NAK that
+  // advances UNA_PSN starts a new count). NAKs during a wait neither rewind nor restart it:
+  // the wait's end resends from UNA_PSN, which covers them.
+  wire [3:0] rnr_base = progress ? 4'd0 : rnr;
+  wire rnr_nak = upd && (f_kind_reg == K_RNR) && in_win && !rnrw;
+  wire rnr_exc = rnr_nak && (f_nlim_reg != NLIM_INF) && (rnr_base >= f_nlim_reg);
+  wire rnr_start = rnr_nak && !rnr_exc;
+  wire wake_due = upd && (f_kind_reg == K_TMO) && f_wait_reg && f_fire_reg && f_stop_reg;
+  wire rewind = (upd && (((f_kind_reg == K_NAKSEQ) && !rnrw) || (tmo_due && !tmo_exc) || wake_due)
+      && in_win) || rd_inak;
+  // A rewind whose record (the first not covered) is an unfinished Read resumes at the Read's
+  // expected PSN e, the PSN its SQ index and offset describe. A NAK sequence past the Read
+  // names a PSN of a later message (the responder's EPSN passed the Read's PSNs when it took
+  // the request, so its responses were lost or are still on the way), which that record does
+  // not hold: Go-Back-N from e resends the rest of the Read and the messages after it. For a
+  // timeout or the end of an RNR wait e is UNA_PSN.
+  wire rd_rwd = rewind && f_stop_rd_reg;
+  wire [23:0] rwd_psn = rd_rwd ? f_e_reg : f_psn_reg;
+  // Selective repeat resends one packet for a NAK: the NAKed PSN (found in the head record, as
+  // the NAK acknowledges every PSN before it) or, in an unfinished Read, the Read request for
+  // the rest from its expected PSN (a NAK naming the Read, an implied NAK). Go-Back-N stays for
+  // a timeout (the requester cannot know which later packets arrived; the responder discards
+  // those it has marked and acknowledges them, so a lost tail costs one timeout), for a NAK
+  // past an unfinished Read (the NAKed PSN's record is behind the Read in the multi-queue,
+  // which shows only its head) and for the end of an RNR wait (the responder discarded the
+  // packets after the refused one).
+  wire nak_past_rd = (f_kind_reg == K_NAKSEQ) && f_stop_rd_reg && !not_after(
+      f_psn_reg, f_stop_last_reg
+  );
+  wire rwd_one = f_sr_reg && !wake_due && !tmo_due && !nak_past_rd;
+  wire need_wr = (upd || (f_kind_reg == K_TMO)) && f_fe_own_reg;
+  wire need_kick = progress || rewind;
+  wire need_err = (f_kind_reg == K_FATAL) || tmo_exc || rnr_exc;
+  wire need_arm;
+  wire        done_ok = (!need_wr || m_wq_ready) && (!need_kick || m_kick_ready) &&
+      (!rewind || m_rwd_ready) && (!need_err || m_err_ready) && (!f_frame_reg || m_free_ready) &&
+      (!need_arm || m_arm_ready);
+  wire [15:0] cpl = f_grp_reg[32+:16];
+  wire [15:0] retx = f_grp_reg[48+:16];
+  wire [15:0] nak = f_grp_reg[64+:16];
+  wire is_nak = (f_kind_reg == K_NAKSEQ) || (f_kind_reg == K_RNR) || (f_kind_reg == K_FATAL);
   wire [3:0] n_retry = progress ? 4'd0 : (rewind && tmo_due) ? ((retry == 4'hF) ? retry :
       (retry + 4'd1)) : retry;
   wire [3:0] n_rnr = rnr_start ? ((rnr_base == 4'hF) ? rnr_base : (rnr_base + 4'd1)) : rnr_base;
   // CPL_IDX: the first record not covered, else the WQE after the last one retired.
-  wire [15:0] n_cpl = stop_reg ? stop_sqidx_reg : (next_v_reg ? next_idx_reg : cpl);
+  wire [15:0] n_cpl = f_stop_reg ? f_stop_sqidx_reg : (f_next_v_reg ? f_next_idx_reg : cpl);
   wire [15:0] n_retx = rewind ? (retx + 16'd1) : retx;
   wire [15:0] n_nak = is_nak ? (nak + 16'd1) : nak;
   // Timer state. A queue whose expiry is processed here is no longer linked in the wheel.
-  wire armed = grp_reg[G_ARMED];
-  wire queued = grp_reg[G_QUEUED] && !((kind_reg == K_TMO) && !wait_reg);
-  wire ten = (tmo_reg != 16'd0);
-  wire ack_like = (kind_reg == K_ACK) || (kind_reg == K_NAKSEQ) || (kind_reg == K_RNR);
+  wire armed = f_grp_reg[G_ARMED];
+  wire queued = f_grp_reg[G_QUEUED] && !((f_kind_reg == K_TMO) && !f_wait_reg);
+  wire ten = (f_tmo_reg != 16'd0);
+  wire ack_like = (f_kind_reg == K_ACK) || (f_kind_reg == K_NAKSEQ) || (f_kind_reg == K_RNR);
   // An ACK or NAK that leaves records re-arms on progress or a rewind, and arms a queue found
   // unarmed (its arm event may have been dropped); during an RNR wait the timer stays
   // suspended, and an RNR NAK that starts or ends the retries sets the timer itself.
-  wire ack_arm = ack_like && !rnrw && !rnr_nak && stop_reg && (progress || rewind || !armed);
-  wire set_dl = upd && (ack_arm || ((kind_reg == K_ARM) && !armed && !rnrw) ||
+  // Records remain after the walk when it stopped at one, and may remain when it ended on a
+  // record's last PSN without looking further (f_unk_reg): the timer then stays armed, and an
+  // expiry that finds the window empty disarms it.
+  wire rem = f_stop_reg || f_unk_reg;
+  wire ack_arm = ack_like && !rnrw && !rnr_nak && rem && (progress || rewind || !armed);
+  wire set_dl = upd && (ack_arm || ((f_kind_reg == K_ARM) && !armed && !rnrw) ||
       (rewind && (tmo_due || wake_due)));
   reg n_armed;
   always @* begin
     if (!upd) begin
-      n_armed = (kind_reg == K_TMO) ? 1'b0 : armed;
+      n_armed = (f_kind_reg == K_TMO) ? 1'b0 : armed;
     end else if (rnr_nak) begin
       n_armed = 1'b0;
     end else if (ack_like) begin
-      n_armed = (!stop_reg && !rnrw) ? 1'b0 : (ack_arm ? ten : armed);
-    end else if (kind_reg == K_ARM) begin
+      n_armed = (!rem && !rnrw) ? 1'b0 : (ack_arm ? ten : armed);
+    end else if (f_kind_reg == K_ARM) begin
       n_armed = armed || (ten && !rnrw);
-    end else if (kind_reg == K_TMO) begin
-      n_armed = fire_reg ? (rewind && ten) : armed;
+    end else if (f_kind_reg == K_TMO) begin
+      n_armed = f_fire_reg ? (rewind && ten) : armed;
     end else begin
       n_armed = 1'b0;
     end
   end
   // RNR_WAIT: set by an RNR NAK that retries, cleared by the processing of its wait entry's
   // expiry (due, or the queue no longer READY), kept by an early expiry that links again.
-  wire n_rnrw = rnr_start || (rnrw && !(wait_reg && (kind_reg == K_TMO) && !relink_reg));
+  wire n_rnrw = rnr_start || (rnrw && !(f_wait_reg && (f_kind_reg == K_TMO) && !f_relink_reg));
   // The RNR delay of the NAK's code d: (d + 1) * 8 ticks (Transport format, ACK/NAK syndrome).
-  wire [15:0] rnr_dly = {7'd0, {1'b0, syn_reg[4:0]} + 6'd1, 3'd0};
-  wire [15:0] n_dl = rnr_start ? (now_tick + rnr_dly) : set_dl ? (now_tick + tmo_reg) :
-      grp_reg[G_DL+:16];
-  wire need_wlink = need_wr && (rnr_start || (upd && relink_reg));
+  wire [15:0] rnr_dly = {7'd0, {1'b0, f_syn_reg[4:0]} + 6'd1, 3'd0};
+  wire [15:0] n_dl = rnr_start ? (now_tick + rnr_dly) : set_dl ? (now_tick + f_tmo_reg) :
+      f_grp_reg[G_DL+:16];
+  wire need_wlink = need_wr && (rnr_start || (upd && f_relink_reg));
   assign need_arm = (need_wr && n_armed && !queued) || need_wlink;
   wire n_queued = queued || (need_arm && !need_wlink);
   // Every rewind to a Read's expected PSN records it: later responses of the same gap then
   // rewind nothing.
-  wire n_rdnak_v = rd_rwd || (grp_reg[G_RDNAK_V] && !progress);
-  wire [23:0] n_rdnak = rd_rwd ? e_reg : grp_reg[G_RDNAK+:24];
+  wire n_rdnak_v = rd_rwd || (f_grp_reg[G_RDNAK_V] && !progress);
+  wire [23:0] n_rdnak = rd_rwd ? f_e_reg : f_grp_reg[G_RDNAK+:24];
   wire [GRP_W-1:0] n_grp = {
-    grp_reg[GRP_W-1:G_RDNAK_V+1],
+    f_grp_reg[GRP_W-1:G_RDNAK_V+1],
     n_rdnak_v,
     n_rdnak,
     n_queued,
@@ -647,63 +868,64 @@ module omr_retx_proc #(
     n_retry,
     n_una
   };
-  wire fin = (st_reg == S_DONE) && done_ok;
+  assign fin = f_v_reg && done_ok;
   // The mtu shift: 256 << code bytes per packet.
-  wire [31:0] roff = {8'd0, rwd_psn - stop_first_reg} << (4'd8 + {1'b0, mtu_reg});
+  wire [31:0] roff = {8'd0, rwd_psn - f_stop_first_reg} << (4'd8 + {1'b0, f_mtu_reg});
 
   // Fatal NAKs write their counts too: the queue is going to ERROR but the counts stay visible.
+  assign w_idx = f_fe_reg;
   assign p_we = fin && need_wr;
   assign p_wst = n_grp;
-  assign p_dec = fin && fe_own_reg;
+  assign p_dec = fin && f_fe_own_reg;
   assign m_wq_push = fin && need_wr;
-  assign m_wq_qid = qid_reg;
+  assign m_wq_qid = f_qid_reg;
   assign m_wq_grp = n_grp;
   assign m_rwd_push = fin && rewind;
-  assign m_rwd_qid = qid_reg;
+  assign m_rwd_qid = f_qid_reg;
   assign m_rwd_psn = rwd_psn;
-  assign m_rwd_sq_idx = stop_sqidx_reg;
+  assign m_rwd_sq_idx = f_stop_sqidx_reg;
   assign m_rwd_msg_off = roff;
-  assign m_rwd_msn = stop_msn_reg;
+  assign m_rwd_msn = f_stop_msn_reg;
   assign m_rwd_one = rwd_one;
-  assign m_rwd_nblk = stop_nblk_reg;
+  assign m_rwd_nblk = f_stop_nblk_reg;
   assign m_kick_push = fin && need_kick;
-  assign m_kick_qid = qid_reg;
+  assign m_kick_qid = f_qid_reg;
   assign m_err_push = fin && need_err;
-  assign m_err_qid = qid_reg;
+  assign m_err_qid = f_qid_reg;
   assign m_err_code  = tmo_exc ? `OMR_ERR_RETRY : rnr_exc ? `OMR_ERR_RNR_RETRY :
-      (syn_reg == `OMR_SYN_NAK_ACC) ? `OMR_ERR_REM_ACC :
-      ((syn_reg == `OMR_SYN_NAK_INV) ? `OMR_ERR_REM_INV : `OMR_ERR_REM_OP);
+      (f_syn_reg == `OMR_SYN_NAK_ACC) ? `OMR_ERR_REM_ACC :
+      ((f_syn_reg == `OMR_SYN_NAK_INV) ? `OMR_ERR_REM_INV : `OMR_ERR_REM_OP);
   assign m_arm_push = fin && need_arm;
-  assign m_arm_qid = qid_reg[QP_W-1:0];
+  assign m_arm_qid = f_qid_reg[QP_W-1:0];
   assign m_arm_wait = need_wlink;
   assign m_arm_dl = n_dl;
-  assign m_free_push = fin && frame_reg;
-  assign m_free_handle = handle_reg;
-  assign drain_done = fin && (kind_reg == K_CMD);
+  assign m_free_push = fin && f_frame_reg;
+  assign m_free_handle = f_handle_reg;
+  assign drain_done = fin && (f_kind_reg == K_CMD);
 
-  assign busy = (st_reg != S_IDLE);
-  assign ev_ack = fin && (kind_reg == K_ACK);
-  assign ev_nak_seq = fin && (kind_reg == K_NAKSEQ);
-  assign ev_rnr = fin && (kind_reg == K_RNR);
-  assign ev_nak_fatal = fin && (kind_reg == K_FATAL);
-  assign ev_nak_acc = ev_nak_fatal && (syn_reg == `OMR_SYN_NAK_ACC);
-  assign ev_nak_inv = ev_nak_fatal && (syn_reg == `OMR_SYN_NAK_INV);
-  assign ev_nak_op = ev_nak_fatal && (syn_reg == `OMR_SYN_NAK_OP);
+  assign busy = (st_reg != S_IDLE) || f_v_reg;
+  assign ev_ack = fin && (f_kind_reg == K_ACK);
+  assign ev_nak_seq = fin && (f_kind_reg == K_NAKSEQ);
+  assign ev_rnr = fin && (f_kind_reg == K_RNR);
+  assign ev_nak_fatal = fin && (f_kind_reg == K_FATAL);
+  assign ev_nak_acc = ev_nak_fatal && (f_syn_reg == `OMR_SYN_NAK_ACC);
+  assign ev_nak_inv = ev_nak_fatal && (f_syn_reg == `OMR_SYN_NAK_INV);
+  assign ev_nak_op = ev_nak_fatal && (f_syn_reg == `OMR_SYN_NAK_OP);
   assign ev_rnr_retry = m_rwd_push && wake_due;
   assign ev_rwd_one = m_rwd_push && rwd_one;
-  assign ev_rwd_sr_gbn = m_rwd_push && sr_reg && !rwd_one;
+  assign ev_rwd_sr_gbn = m_rwd_push && f_sr_reg && !rwd_one;
   assign ev_retire = (deq_go && !drain_mode_reg && ((st_reg == S_DEQ) || pw_cover)) ||
       (rdp_go && rdend_reg);
   assign ev_cqe = m_cqe_push;
   assign ev_rewind = m_rwd_push;
-  assign ev_stale     = fin && ((kind_reg == K_DROP) || ((kind_reg == K_NAKSEQ) && !rewind) ||
-      ((kind_reg == K_RNR) && !rnr_nak));
+  assign ev_stale     = fin && ((f_kind_reg == K_DROP) || ((f_kind_reg == K_NAKSEQ) && !rewind) ||
+      ((f_kind_reg == K_RNR) && !rnr_nak));
   assign ev_timeout = fin && tmo_due;
   assign ev_retry_exc = fin && tmo_exc;
   assign ev_rnr_exc = fin && rnr_exc;
   assign ev_rd_place = rdp_go;
   assign ev_rd_inak = fin && rd_inak;
-  assign ev_rd_dup = fin && rdr_reg && !placed_reg && !rd_gap;
+  assign ev_rd_dup = fin && f_rdr_reg && !f_placed_reg && !rd_gap;
 
   // ------------------------------------------------------------------------------------------
   // Placement job of a response at its Read's expected PSN: the Read's SGEs and the offset of
