@@ -5,7 +5,7 @@
 // channel); an event channel (a drop pulse) counts its pulses as busy. The running counts are
 // kept every SNAP cycles, so a window's counts are read to within SNAP cycles.
 class omr_unit_rate;
-  localparam int SNAP = 16;
+  localparam longint unsigned SNAP = 16;
   // Channel numbers (bit positions of the probe's valid and ready inputs)
   localparam int DSP = 0;  // dispatch (sched -> seg)
   localparam int GAT = 1;  // gather piece (seg -> ktu)
@@ -57,14 +57,12 @@ class omr_unit_rate;
   // Count at cycle c (the last snapshot at or before it); 0 before the first.
   static function longint unsigned at(bit stalled, int node, int ch, longint unsigned c);
     longint unsigned i = c / SNAP;
-    if (stalled) begin
-      if (stall_snap[node][ch].size() == 0) return 0;
-      if (i >= stall_snap[node][ch].size()) i = stall_snap[node][ch].size() - 1;
-      return stall_snap[node][ch][i];
-    end
-    if (busy_snap[node][ch].size() == 0) return 0;
-    if (i >= busy_snap[node][ch].size()) i = busy_snap[node][ch].size() - 1;
-    return busy_snap[node][ch][i];
+    longint unsigned n;
+    if (stalled) n = longint'(stall_snap[node][ch].size());
+    else n = longint'(busy_snap[node][ch].size());
+    if (n == 0) return 0;
+    if (i >= n) i = n - 1;
+    return stalled ? stall_snap[node][ch][i] : busy_snap[node][ch][i];
   endfunction
 
   // Whether the probes ran (a report from no samples would read as all idle).
