@@ -371,11 +371,15 @@ Retirement
    records and request CQEs in WQE order. Packets the responder placed out of order are
    covered when its expected PSN passes them.
 Run and not run
-   The one-packet replay was built and passes lint (both configurations); no top-level test
-   has run on it yet, so nothing in this section is measured: not the resends per NAK
-   (``MEASURE a_retx_packets`` of the top-level bench, any traffic test), not the
-   selective-repeat goodput target (4 KB Writes, one drop per 1,000 packets, at least 90% of
-   the loss-free rate), and not the Go-Back-N tests' behaviour on this revision.
+   ``make test TESTS='rc_sr_replay_*'`` runs the directed replays (a lost middle packet, a lost
+   last packet, a lost packet and its NAK, a lost ACK, two gaps). With the Go-Back-N timeout,
+   ``rc_sr_replay_nak_enc`` sees packets 3 to 7 sent again where its expectation (written for
+   the earlier one-packet timeout) is packet 3 only: the packets after the lost one were marked
+   at B and are resent by the rewind, as the timeout rule says, and the run's data and CQEs
+   match the model; the test's expectation contradicts the rule and is listed in the
+   known-issues list, not changed here. The selective-repeat goodput target (4 KB Writes, one
+   drop per 1,000 packets, at least 90% of the loss-free rate) is not measured
+   (``rc_sr_goodput_enc`` does not end within the runner's time limit).
 
 Retransmit timer
 ----------------
@@ -565,7 +569,12 @@ inside the head, a timer event, a read response placed in the head Read. Each fu
 a walk retires costs three cycles (multi-queue latency two, plus the next peek), and a stale
 head costs a peek (three cycles). The finish stage takes one event per cycle while its
 buffers have space. Two events of one queue back to back leave up to two idle cycles
-(Ordering and hazards). ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs,
+(Ordering and hazards). Two shared ports bound the sustained rate below the pipeline's: the
+context port carries a READ (at admission) and a masked WRITE (from the finish stage) for each
+event, and the multi-queue takes one operation per cycle, a prefetch peek and a dequeue for
+an ACK that retires a record; each allows about one such ACK per two cycles, more than the
+frame rate the requirements ask for (one 64-byte frame per 5 cycles, one ACK each).
+``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs,
 one ACK per frame) measures the frame rate this allows and prints each unit-boundary
 channel's busy and stalled cycles (Measured, below). A read response costs the same
 admission and walk as an ACK (about seven cycles when it retires nothing) plus one cycle to
@@ -691,6 +700,21 @@ for by the slot rule above, computed in the checker). The write-group check of
 
 Measured
 --------
+
+``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs, 16 per QP, MAC always
+ready, one ACK per frame), on the pipelined processing: 5.546 core cycles per frame
+(``MEASURE write64_core_cycles_per_frame_enclosure_100g``; the target is at most 5, so it is
+missed), with no frame dropped by either RX parser (before this pipeline A's parser dropped ACK
+frames as CLASS_FULL at 5.544 cycles per frame, so the drops were not what held the rate). The
+test's per-unit report over its window of 18,180 cycles: rxp -> retx ACK descriptors 3,278
+taken, 4,216 cycles stalled (this unit's admission waits for the context port, next); retx ->
+ctx requests 13,115 cycles busy, 321 stalled, four requests per frame (a READ and a WRITE for
+the ACK and for the window record's arm event: the records of consecutive frames belong to
+different queues, so the arm events are not merged); seg -> ktu gather pieces 3,279 taken and
+never stalled, dma -> txb gather beats never stalled; on B, rxp -> resp 3,281 and resp -> txb
+ACK descriptors 3,279, neither stalled. So neither this unit nor B's receive side holds the
+rate: the segmenter issues a packet about every 5.5 cycles with nothing downstream stalling
+it (its chapter, Throughput and latency, gives the slot turnaround that explains it).
 
 ``make test TESTS='rc_rnr_*'`` (a Send posted before its receive WQE while seven other
 connections run Writes and Sends; the bench's QPs program TIMEOUT = 64 ticks, the RNR QP
