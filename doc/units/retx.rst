@@ -409,7 +409,14 @@ Arm
    stage only through admission, so a wait on the record would close a loop (it did, in
    ``rc_gbn_boot``, before this rule). When the queue is full the event is dropped and
    STATUS[2] is set. An arm event of a READY queue with TMR_ARMED clear and TIMEOUT
-   not zero sets TMR_ARMED and TMR_DEADLINE = now + TIMEOUT. TIMEOUT = 0 means no retransmit
+   not zero sets TMR_ARMED and TMR_DEADLINE = now + TIMEOUT. Each event carries its record's
+   first PSN (the arm-event queue is 16 x (queue, PSN)); when that record is the queue's
+   oldest (its prefetched head, not stale) the window held nothing before it, and the event
+   sets TMR_DEADLINE = now + TIMEOUT also with TMR_ARMED set: the timer may still be armed by
+   an ACK that emptied the window without knowing it (ACK and NAK, below), and the new
+   message's deadline counts from now, as it would after a disarm. With a stale head the
+   deadline is left as it is, and the new message may time out early (a resend the responder
+   discards; Limits). TIMEOUT = 0 means no retransmit
    timer for the queue.
 ACK and NAK
    When the walk leaves the window empty, TMR_ARMED is cleared (the linked entry, if any,
@@ -789,6 +796,13 @@ Limits
   suspended for the wait; the cost is the early resend and a second Go-Back-N. Found by
   reading the processing stage; no test provokes it (it needs a Read's lost response while
   an RNR wait for a later message runs), so it is left as it is.
+* An ACK whose walk ended on a record's last PSN leaves the timer armed (Retransmit timer,
+  ACK and NAK). If the window was in fact empty and the next message's arm event finds its
+  prefetched head stale (a dequeue of the queue between its peek and its processing, which
+  only another event of the queue in flight at the same time can cause), the deadline is not
+  moved to now + TIMEOUT: that message may time out before TIMEOUT has passed since it was
+  sent, and is resent (Go-Back-N; the responder discards what it holds). Found by reading the
+  design; no test provokes it.
 * A dropped arm event (STATUS[2]) leaves a queue whose window was empty unarmed until an ACK
   arrives with records left; if every packet of its messages is lost, nothing recovers it.
   No test fills the arm-event queue.

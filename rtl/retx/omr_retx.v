@@ -230,6 +230,8 @@ module omr_retx #(
   wire                           pf_valid;  // admission's head prefetch
   wire                           pf_ready;
   wire [               QP_W-1:0] pf_qid;
+  reg                            pk_lock_reg;  // a peek was offered and not taken: hold it
+  reg                            pk_lock_pf_reg;  // that peek is the prefetch's
   reg                            pk_own1_reg;  // the peek taken one cycle ago was a prefetch
   reg                            pk_own2_reg;  // the one taken two cycles ago
   wire                           deq_valid;
@@ -294,12 +296,28 @@ module omr_retx #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // The multi-queue's peek port serves the processing stage first, then admission's head
-  // prefetch. A response comes exactly two cycles after its request's transfer, so a
-  // two-stage shift register of the requester routes it.
-  assign peek_valid = pp_valid || pf_valid;
-  assign peek_qid   = pp_valid ? pp_qid : pf_qid;
-  assign pp_ready   = peek_ready;
-  assign pf_ready   = peek_ready && !pp_valid;
+  // prefetch; a peek offered and not taken (the port gives the slot to a dequeue) stays
+  // selected until taken, so the offer holds. A response comes exactly two cycles after its
+  // request's transfer, so a two-stage shift register of the requester routes it.
+  wire pk_sel_pf = pk_lock_reg ? pk_lock_pf_reg : !pp_valid;
+  assign peek_valid = pk_sel_pf ? pf_valid : pp_valid;
+  assign peek_qid   = pk_sel_pf ? pf_qid : pp_qid;
+  assign pp_ready   = peek_ready && !pk_sel_pf;
+  assign pf_ready   = peek_ready && pk_sel_pf;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pk_lock_reg <= 1'b0;
+    end else begin
+      pk_lock_reg <= peek_valid && !peek_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (peek_valid && !peek_ready) begin
+      pk_lock_pf_reg <= pk_sel_pf;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -322,6 +340,7 @@ module omr_retx #(
   wire afq_m_valid;
   wire afq_m_ready;
   wire [QP_W-1:0] afq_m_qid;
+  wire [23:0] afq_m_psn;  // first PSN of the event's record
   wire [AFQ_CW-1:0] afq_count;
   reg [QP_W-1:0] afq_last_reg;
   reg afq_lost_reg;
@@ -337,18 +356,20 @@ module omr_retx #(
     end
   end
 
+  // Each event carries its record's first PSN: processing compares it with the queue's oldest
+  // record to see that the window held nothing before this record.
   omr_sync_fifo #(
-      .WIDTH(QP_W),
+      .WIDTH(QP_W + 24),
       .DEPTH(AFQ_DEPTH)
   ) u_armq (
       .clk    (clk),
       .rst    (rst),
       .s_valid(afq_push),
       .s_ready(afq_s_ready),
-      .s_data (s_wrec_qid[QP_W-1:0]),
+      .s_data ({s_wrec_first_psn, s_wrec_qid[QP_W-1:0]}),
       .m_valid(afq_m_valid),
       .m_ready(afq_m_ready),
-      .m_data (afq_m_qid),
+      .m_data ({afq_m_psn, afq_m_qid}),
       .count  (afq_count)
   );
 
@@ -559,6 +580,7 @@ module omr_retx #(
       .s_tev_qid      ({{(QID_W - QP_W) {1'b0}}, tev_arm ? afq_m_qid : exp_ent[QP_W-1:0]}),
       .s_tev_arm      (tev_arm),
       .s_tev_wait     (exp_ent[QP_W]),
+      .s_tev_psn      (afq_m_psn),
       .lk_qid         (lk_qid),
       .lk_hit         (lk_hit),
       .lk_idx         (lk_idx),

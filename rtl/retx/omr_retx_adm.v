@@ -38,6 +38,7 @@ module omr_retx_adm #(
     input  wire [          QID_W-1:0] s_tev_qid,        // queue
     input  wire                       s_tev_arm,        // 1: arm, 0: expiry
     input  wire                       s_tev_wait,       // expiry of the RNR wait entry
+    input  wire [               23:0] s_tev_psn,        // arm: first PSN of its record
     // forwarding table lookup
     output wire [          QID_W-1:0] lk_qid,           // queue of the skid head
     input  wire                       lk_hit,           // entry found
@@ -166,7 +167,8 @@ module omr_retx_adm #(
     {RR_W{1'b0}},
     (s_tev_arm ? K_ARM : K_EXP),
     s_tev_qid,
-    31'd0,
+    (s_tev_arm ? s_tev_psn : 24'd0),
+    7'd0,
     s_tev_wait && !s_tev_arm,
     {RXH_W{1'b0}}
   } : {

@@ -267,6 +267,7 @@ module omr_retx_proc #(
   reg hempty_reg;  // the prefetched peek found the queue empty
   reg last_reg;  // the record waiting in S_DEQ ends the walk
   reg unk_reg;  // the walk ended on a record's last PSN: records may remain after it
+  reg fresh_reg;  // an arm event whose record is the queue's oldest: the window was empty
 
   // ------------------------------------------------------------------------------------------
   // Take. The evaluation stage takes an event when it is empty or its event moves to the
@@ -517,6 +518,7 @@ module omr_retx_proc #(
       stop_rd_reg    <= 1'b0;
       sr_reg         <= 1'b0;
       walk_reg       <= 1'b1;
+      fresh_reg      <= 1'b0;
       hok_reg        <= 1'b0;
       unk_reg        <= 1'b0;
       last_reg       <= 1'b0;
@@ -554,6 +556,10 @@ module omr_retx_proc #(
       wait_reg <= wait_in;
       relink_reg <= relink_in;
       walk_reg <= in_walk;
+      // An arm event carries its record's first PSN; when that record is the queue's oldest
+      // (prefetched head, not stale) the window was empty before it.
+      fresh_reg <= (kind_in == K_ARM) && !s_ak_hstale && !s_ak_hempty &&
+          (s_ak_head[R_FIRST+:24] == s_ak_psn);
       hok_reg <= !s_ak_hstale;
       hempty_reg <= s_ak_hempty;
       head_reg <= s_ak_head;
@@ -623,6 +629,7 @@ module omr_retx_proc #(
   reg                     f_stop_rd_reg;
   reg  [            23:0] f_e_reg;
   reg                     f_unk_reg;
+  reg                     f_fresh_reg;
   wire                    fin;
 
   assign f_free     = !f_v_reg || fin;
@@ -676,6 +683,7 @@ module omr_retx_proc #(
       f_stop_rd_reg    <= stop_rd_nx;
       f_e_reg          <= e_nx;
       f_unk_reg        <= unk_nx;
+      f_fresh_reg      <= fresh_reg;
     end
   end
 
@@ -821,7 +829,10 @@ module omr_retx_proc #(
   // expiry that finds the window empty disarms it.
   wire rem = f_stop_reg || f_unk_reg;
   wire ack_arm = ack_like && !rnrw && !rnr_nak && rem && (progress || rewind || !armed);
-  wire set_dl = upd && (ack_arm || ((f_kind_reg == K_ARM) && !armed && !rnrw) ||
+  // An arm event sets the deadline when the timer is not armed, or when its record is the
+  // queue's oldest: the timer may still be armed from an ACK that emptied the window without
+  // knowing it (rem above), and the new message's deadline is counted from now.
+  wire set_dl = upd && (ack_arm || ((f_kind_reg == K_ARM) && (!armed || f_fresh_reg) && !rnrw) ||
       (rewind && (tmo_due || wake_due)));
   reg n_armed;
   always @* begin
