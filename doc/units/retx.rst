@@ -723,6 +723,20 @@ ACK descriptors 3,279, neither stalled. So neither this unit nor B's receive sid
 rate: the segmenter issues a packet about every 5.5 cycles with nothing downstream stalling
 it (its chapter, Throughput and latency, gives the slot turnaround that explains it).
 
+The retransmission, Read, RNR and selective-repeat tests of both configurations (``make test``
+with ``TESTS`` set to ``rc_drop_*``, ``rc_retry_exhaust_*``, ``rc_gbn_*``, ``rc_psn_wrap_*``,
+``rc_ack_*``, ``rc_sr_*`` but the goodput, Send and RNR ones, ``rc_rnr_*``, ``rd_req_*``,
+``rc_read_enc``, ``rc_read_boot``, ``rc_read_mix_1qp_*``, ``rc_read_gbn_drop_*``,
+``rc_read_fence_*``, ``rc_lat_ack_*``) ran on the pipeline before the peek port held an offered
+peek: 48 of 57 passed; ``rc_read_enc``, ``rc_read_gbn_drop_enc`` and ``rc_read_gbn_drop_boot``
+stopped on the multi-queue checker's ``a_peek_hold`` (the peek request changed before it was
+taken; fixed since, see the known-issues list for the rerun), ``rc_ack_at_expiry_enc`` ran
+into the runner's 600 s limit (``rc_ack_at_expiry_boot`` passed, 2 cycles with the ACK and
+the expiry together), and the four ``rc_sr_replay_nak_*`` and ``rc_sr_replay_ack_*`` tests
+failed on their one-packet-timeout expectation only (Selective repeat, Run and not run).
+``rc_lat_ack_enc`` and ``rc_lat_ack_boot``: last RX beat to the ACK's first beat 54 and 55
+cycles (``MEASURE lat_rx_to_ack_max_*``; target at most 60).
+
 ``make test TESTS='rc_rnr_*'`` (a Send posted before its receive WQE while seven other
 connections run Writes and Sends; the bench's QPs program TIMEOUT = 64 ticks, the RNR QP
 RNR_LIM = 7, or 2 in the exhaustion tests; TICK = 400 core cycles): ``rc_rnr_enc`` and
