@@ -725,9 +725,9 @@ it (its chapter, Throughput and latency, gives the slot turnaround that explains
 
 The retransmission, Read, RNR and selective-repeat tests of both configurations (``make test``
 with ``TESTS`` set to ``rc_drop_*``, ``rc_retry_exhaust_*``, ``rc_gbn_*``, ``rc_psn_wrap_*``,
-``rc_ack_count_*``, ``rc_ack_at_expiry_*``, ``rc_sr_*`` but the goodput, Send and RNR ones, ``rc_rnr_*``, ``rd_req_*``,
-``rc_read_enc``, ``rc_read_boot``, ``rc_read_mix_1qp_*``, ``rc_read_gbn_drop_*``,
-``rc_read_fence_*``, ``rc_lat_ack_*``) ran on the pipeline before the peek port held an offered
+``rc_ack_count_*``, ``rc_ack_at_expiry_*``, ``rc_sr_*`` but the goodput, Send and RNR ones,
+``rc_rnr_*``, ``rd_req_*``, ``rc_read_enc``, ``rc_read_boot``, ``rc_read_mix_1qp_*``,
+``rc_read_gbn_drop_*``, ``rc_read_fence_*``, ``rc_lat_ack_*``) ran on the pipeline before the peek port held an offered
 peek: 48 of 57 passed; ``rc_read_enc``, ``rc_read_gbn_drop_enc`` and ``rc_read_gbn_drop_boot``
 stopped on the multi-queue checker's ``a_peek_hold`` (the peek request changed before it was
 taken; fixed since, see the known-issues list for the rerun), ``rc_ack_at_expiry_enc`` ran
