@@ -29,6 +29,7 @@ package omr_dv_pkg;
   `include "agents/omr_irq_handler.svh"
   // Environment
   `include "tb/omr_unit_stamps.svh"
+  `include "tb/omr_unit_rate.svh"
   `include "tb/omr_retx_probe_data.svh"
   `include "tb/omr_node.svh"
   `include "tb/omr_env.svh"
