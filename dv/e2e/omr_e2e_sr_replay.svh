@@ -9,9 +9,10 @@
 //   two   its packets 2 and 5 (two gaps in one window).
 // +sr=1 creates both QPs of every connection with SR_MODE set (the line's choice; the mid mode
 // also runs with SR_MODE clear, the Go-Back-N sibling).
-// Expected, from Requester retransmission (ACK and NAK processing, Retransmit timer, and the
-// selective-repeat replay: resend only the NAKed packet; on a timeout, the oldest
-// unacknowledged packet), Responder (Selective repeat: one NAK sequence per gap, a NAK for a
+// Expected, from Requester retransmission (ACK and NAK processing, Retransmit timer, and
+// selective repeat: resend only the NAKed packet on a NAK sequence; on a timeout, rewind like
+// Go-Back-N to the oldest unacknowledged PSN and resend everything outstanding, the
+// architecture's retransmission decision), Responder (Selective repeat: one NAK sequence per gap, a NAK for a
 // new gap left after the run) and Transport format (ACK/NAK syndrome), with the bench's
 // ACK_TIMER (1,024 cycles, the register's reset value) and TIMEOUT (64 ticks of 400 cycles):
 //   mid, SR    exactly one packet of the Write sent again, packet 3, before a timeout could
@@ -22,20 +23,18 @@
 //   last       packet 7 sent again, once, and nothing else, no sooner than TIMEOUT - 1 ticks
 //              after the Write's first packet; B sends no NAK (packets 0 to 6 are acknowledged
 //              by the coalescing timer long before the retransmit timer fires);
-//   nak        packet 3 sent again, once, and nothing else, after the timeout (the NAK is
-//              lost; packets 0 to 2 were acknowledged by the coalescing timer's ACK, which
-//              leaves before the NAK, so the oldest unacknowledged packet is packet 3);
-//   ack        the oldest unacknowledged packet sent again, once, and nothing else, after
-//              the timeout (the ACK of PSN 7 is lost; the oldest unacknowledged packet is
-//              packet 0 unless a coalescing-timer ACK of B reached A first; B answers the
-//              duplicate with an ACK of PSN 7);
+//   nak        packets 3 to 7 sent again, once each, and nothing else, after the timeout
+//              (the NAK is lost; packets 0 to 2 were acknowledged by the coalescing timer's
+//              ACK, which leaves before the NAK, so the rewind starts at packet 3);
+//   ack        every packet from the oldest unacknowledged one to packet 7 sent again, once
+//              each, and nothing else, after the timeout (the ACK of PSN 7 is lost; the oldest
+//              unacknowledged packet is packet 0 unless a coalescing-timer ACK of B reached A
+//              first; B answers the duplicates with ACKs);
 //   two        packets 2 and 5 sent again, once each, and nothing else; B sends two NAK
 //              sequences, for packet 2 and then packet 5 (one per gap).
 // In every mode: each drop rule took exactly one frame, no packet of the Write is sent more
 // than twice, and the Write and the other connections complete with correct data (model and
-// scoreboard). Where the specification of selective-repeat replay is silent (which packets a
-// timeout resends beyond the oldest unacknowledged one), the test expects what a production
-// RNIC's user expects: nothing B already holds is resent.
+// scoreboard).
 // With +counts=1 the test also reads A's QP context of connection 0 (QP_CMD READ) at the end
 // and checks the per-QP counts (Requester retransmission, Selective repeat and ACK and NAK
 // processing: RETX_COUNT + 1 per rewind or one-packet replay, NAK_COUNT + 1 per NAK received)
@@ -75,9 +74,9 @@ class omr_e2e_sr_replay extends omr_e2e_base;
     omr_e2e_conn c0;
     omr_wqe      w;
     omr_ref_msg  wm;
-    int          r [$];
-    info($sformatf(
-         "selective-repeat replay: mode %s, SR_MODE %0d, %0d connections", mode, sr, n_qps));
+    int          r  [$];
+    info($sformatf("selective-repeat replay: mode %s, SR_MODE %0d, %0d connections", mode, sr, n_qps
+         ));
     if (mode != "mid" && mode != "last" && mode != "nak" && mode != "ack" && mode != "two")
       error({"unknown +mode=", mode});
     setup_eq();
@@ -103,8 +102,14 @@ class omr_e2e_sr_replay extends omr_e2e_base;
         r.push_back(env.link.add_drop(1, int'(c0.qp[0].qid), omr_link_model::DROP_NAK, -1, 0, 1));
       end
       "ack":
-      r.push_back(env.link.add_drop(1, int'(c0.qp[0].qid), omr_link_model::DROP_ACK,
-                                    int'(24'(c0.qp[0].npsn0 + 24'(NPKT - 1))), 0, 1));
+      r.push_back(env.link.add_drop(
+                  1,
+                  int'(c0.qp[0].qid),
+                  omr_link_model::DROP_ACK,
+                  int'(24'(c0.qp[0].npsn0 + 24'(NPKT - 1))),
+                  0,
+                  1
+                  ));
       default: begin
         r.push_back(drop_data(c0, 2));
         r.push_back(drop_data(c0, 5));
@@ -163,10 +168,19 @@ class omr_e2e_sr_replay extends omr_e2e_base;
     exp_retx = n_data + n_ack;
     exp_nak  = (n_nak_frames >= n_nak) ? n_nak_frames - n_nak : 0;
     env.node[0].fw.qp_read_line(c.qp[0].qid, l);
-    info($sformatf({"A's QP %0d: RETX_COUNT %0d NAK_COUNT %0d; link dropped %0d data, %0d ACK, ",
-                    "%0d NAK frames; B sent %0d NAK sequences"},
-                   c.qp[0].qid, l[`OMR_CX_RETX_COUNT+:16], l[`OMR_CX_NAK_COUNT+:16], n_data,
-                   n_ack, n_nak, n_nak_frames));
+    info($sformatf(
+         {
+           "A's QP %0d: RETX_COUNT %0d NAK_COUNT %0d; link dropped %0d data, %0d ACK, ",
+           "%0d NAK frames; B sent %0d NAK sequences"
+         },
+         c.qp[0].qid,
+         l[`OMR_CX_RETX_COUNT+:16],
+         l[`OMR_CX_NAK_COUNT+:16],
+         n_data,
+         n_ack,
+         n_nak,
+         n_nak_frames
+         ));
     void'(check(
         32'(l[`OMR_CX_RETX_COUNT+:16]) == exp_retx,
         $sformatf(
@@ -202,18 +216,18 @@ class omr_e2e_sr_replay extends omr_e2e_base;
 
   // A's copies of the Write's packets and B's NAK sequences to A's QP, against the mode.
   function void check_frames(omr_e2e_conn c, omr_ref_msg wm);
-    omr_frame        fa                   [$];
-    omr_frame        fb                   [$];
+    omr_frame        fa                                                              [   $];
+    omr_frame        fb                                                              [   $];
     omr_pkt          p;
-    int unsigned     copies               [NPKT];
-    longint unsigned t1                   [NPKT];
-    longint unsigned t2                   [NPKT];
+    int unsigned     copies                                                          [NPKT];
+    longint unsigned t1                                                              [NPKT];
+    longint unsigned t2                                                              [NPKT];
     longint unsigned t_first = 0;
     longint unsigned t_rep = 0;
-    int unsigned     naks                 [$];
-    int unsigned     exp_rep              [$];
-    int unsigned     exp_nak              [$];
-    int unsigned     got_rep              [$];
+    int unsigned     naks                                                            [   $];
+    int unsigned     exp_rep                                                         [   $];
+    int unsigned     exp_nak                                                         [   $];
+    int unsigned     got_rep                                                         [   $];
     longint unsigned tmo_cyc = (64'(c.qp[0].timeout) - 1) * 64'(env.node[0].fw.tick);
     bit              timer = (mode == "last" || mode == "nak" || mode == "ack");
     int unsigned     una = 0;
@@ -277,19 +291,23 @@ class omr_e2e_sr_replay extends omr_e2e_base;
         if (sr) exp_rep = '{3};
       end
       "last": begin
-        exp_rep = '{una};
-        void'(check(una == NPKT - 1, $sformatf(
-                    "packets 0..6 acknowledged before the timeout (oldest unacknowledged %0d)",
-                    una)));
+        for (int unsigned k = una; k < NPKT; k++) exp_rep.push_back(k);
+        void'(check(
+            una == NPKT - 1,
+            $sformatf(
+                "packets 0..6 acknowledged before the timeout (oldest unacknowledged %0d)", una)
+        ));
       end
       "nak": begin
-        exp_rep = '{una};
+        for (int unsigned k = una; k < NPKT; k++) exp_rep.push_back(k);
         exp_nak = '{3};
-        void'(check(una == 3, $sformatf(
-                    "packets 0..2 acknowledged before the timeout (oldest unacknowledged %0d)",
-                    una)));
+        void'(check(
+            una == 3,
+            $sformatf(
+                "packets 0..2 acknowledged before the timeout (oldest unacknowledged %0d)", una)
+        ));
       end
-      "ack": exp_rep = '{una};
+      "ack": for (int unsigned k = una; k < NPKT; k++) exp_rep.push_back(k);
       default: begin
         exp_rep = '{2, 5};
         exp_nak = '{2, 5};
@@ -300,12 +318,15 @@ class omr_e2e_sr_replay extends omr_e2e_base;
       // sent again; none before packet 3.
       void'(check(copies[3] == 2, "Go-Back-N: packet 3 sent again"));
       for (int unsigned k = 0; k < 3; k++)
-        void'(check(copies[k] == 1, $sformatf("Go-Back-N: packet %0d (before 3) not sent again", k)));
+      void'(check(copies[k] == 1, $sformatf("Go-Back-N: packet %0d (before 3) not sent again", k)));
       for (int unsigned k = 4; k < NPKT; k++)
-        if (copies[3] == 2 && t1[k] < t2[3])
-          void'(check(copies[k] == 2 && t2[k] > t2[3], $sformatf(
-                      "Go-Back-N: packet %0d, first sent before packet 3's resend, sent again after it",
-                      k)));
+      if (copies[3] == 2 && t1[k] < t2[3])
+        void'(check(
+            copies[k] == 2 && t2[k] > t2[3],
+            $sformatf(
+                "Go-Back-N: packet %0d, first sent before packet 3's resend, sent again after it",
+                k)
+        ));
     end else begin
       void'(check(
           got_rep == exp_rep,
