@@ -115,6 +115,17 @@ Ordering
 * Per queue: WQEs start in SQ order; packets leave in PSN order except retransmissions; context
   operations on one queue complete in issue order (the context cache keeps per-queue order).
 * Per DMA client stream: read data returns in request order, whatever order AXI returns it.
+* Key and translation results on the two gather streams (requester payload, read-response
+  payload) are to leave per queue in request order and across queues as soon as they are
+  ready, so that a key or page walk delays only its own queue: each gather request carries the
+  TX buffer frame handle that the segmenter or the read-response generator reserved with the
+  frame's credits, the DMA gather writes by handle, and the TX frame builder pairs header and
+  payload by handle and offers a frame to egress, within its class, once its last byte is in;
+  a gather client's result queue holds at least the requests issued during one walk at the
+  packet rate. Not built on this revision: results leave in request order per client and the
+  TX frame builder pairs by stream position (the known-issues list). The placement streams
+  (responder rkey and receive-SGE lkey, requester read-response placement) stay in client
+  order.
 * A CQE is written only after every payload write before it has its write response.
 * ACKs and read responses never wait behind request data: whole frames are arbitrated by class,
   ACK first, then read responses, then requests; a frame is eligible only with all its payload

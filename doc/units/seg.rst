@@ -438,10 +438,12 @@ Measured (enclosure-100g):
   in about 41 cycles, and eight slots give one message per about 5.1 cycles. What makes the turn
   that long was not isolated (the rate probe of ``dv/probes`` counts where the path waits). The
   test itself fails on a stall of the ACK path (the requester's RX buffer drops ACK frames; see
-  the known-issues list), after the rate is printed.
+  the known-issues list), after the rate is printed. With requester retransmission's ACK
+  pipeline no RX parser drops a frame and the rate is 5.546: the segmenter's turn sets it.
 * Doorbell to first TX beat, ``make test TESTS='rc_lat_db_enc'`` (64-byte single-packet Writes,
   pushed WQE, context hit, 20-cycle memory; ``MEASURE lat_doorbell_to_tx_max_enclosure_100g``):
-  worst of 8 samples 73 core cycles (samples 71 to 73); the target is 40 plus one memory read
+  worst of 8 samples 73 core cycles (samples 71 to 73; 71 on the merged tree, with the
+  scheduler's line at 3 and egress at 13); the target is 40 plus one memory read
   latency, 60 here, so it is missed. The test's split of the worst sample against the budget
   of the architecture decisions: register block 2 (2), scheduler 4 (4), context and descriptor
   hit, both answered 5 (5), first packet command 7 (3), key and page hit 8 (5), DMA issue to AR

@@ -8,10 +8,10 @@ verification environment on Verilator, and the specification in `doc/`.
 This is a development snapshot: every unit is in RTL and connected in the final top level.
 RDMA Write, Write with immediate, Send and Send with immediate run between two linked instances
 under the reference model and the end-to-end scoreboard; RDMA Read runs end to end (up to 16 local
-SGEs); selective repeat runs on both sides for Writes, and at the responder for Sends of the
-expected message; raw Ethernet queues with Toeplitz steering and checksum offload
-run. Several features are not built or partial and several targets are missed; the lists below
-say which.
+SGEs, with the requester's outstanding-Read limit); selective repeat runs on both sides for
+Writes, and at the responder for Sends of the expected message; raw Ethernet queues with
+Toeplitz steering and checksum offload run. Several features
+are not built or partial and several targets are missed; the lists below say which.
 
 ## Block diagram
 
@@ -104,34 +104,40 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 - RX parser: RX asynchronous FIFO, store-and-forward buffer in 256-byte blocks, parse and checks
   of every header, CRC and checksums, a dispatch queue per class (requests, ACKs and read
   responses, raw frames) with its own descriptor and block credits, so that ACKs never wait
-  behind requests, drops counted by reason with a log; raw frames steered by a Toeplitz hash
+  behind requests (the raw queue as deep as the raw class's blocks), drops counted by reason
+  with a log; the RX asynchronous FIFO follows the MAC's frames through every reset short of
+  the power-up one, so the rest of a frame cut by a reset is dropped; raw frames steered by a Toeplitz hash
   over the IPv4 4-tuple or 2-tuple (40-byte key) through a 128-entry indirection table, non-IPv4
   to a default queue, IPv4/UDP/TCP checks and the hash in the receive CQE.
 - Responder: PSN check (expected, duplicate, out of sequence with one NAK per gap), Write
   placement, Send and Write with immediate into receive WQEs, receive CQEs, NAK access, RNR NAK
   with the queue's RNR timer code, opcode-sequence checks (NAK invalid), ACK coalescing by count
   (`ACK_EVERY`) and by timer (`ACK_TIMER`), ack request forcing an ACK, no lost scatter-error
-  report; selective repeat (out-of-order placement of Writes and of Send segments of the
-  expected message, deferred completions of message ends placed out of order, SR bitmap shifted
-  over Reads, EPSN advance over the received run, opcode-sequence checks on in-order packets); RDMA Read: the read-request table (per-queue lists in RAM, one operation per cycle,
-  a duplicate walking only its queue's list; 256 entries, 16 at
-  boot-25g; per-queue depth in the context), the read-response generator (round robin over
-  queues, one packet per cycle within a Read, TX credits), duplicate Read replay from its PSN,
-  NAK invalid for a full table or depth (on the ACK class, so it never waits on TX), NAK access
-  for a refused rkey, PD, bounds or rights (decided when the Read is accepted, in order with the
-  queue's other packets, so nothing behind a refused Read is placed).
-- Requester retransmission: window records per QP, cumulative ACK retirement with CQEs,
-  Go-Back-N rewind on NAK sequence, completion index kept at the oldest unfinished WQE, a
+  report, an RQ flush never suppressed behind its queue's failed packets; selective repeat
+  (out-of-order placement of Writes and of Send segments of the expected message, deferred
+  completions of message ends placed out of order, SR bitmap shifted over Reads, EPSN advance
+  over the received run, opcode-sequence checks on in-order packets); RDMA Read:
+  the read-request table (256 entries, 16 at boot-25g, on per-queue lists in RAM, one
+  operation per cycle, a duplicate walking only its own queue's list; per-queue depth in the
+  context), the read-response generator (round robin over queues, one packet per cycle within
+  a Read, TX credits), duplicate Read replay from its PSN, NAK invalid for a full table or
+  depth (never waiting on TX), NAK access for a refused rkey, PD, bounds or rights (decided
+  when the Read is accepted, in order with the queue's other packets, so nothing behind a
+  refused Read is placed).
+- Requester retransmission: window records per QP, ACK processing as a pipeline taking one
+  ACK, read response or timer event per cycle (the queue's oldest record prefetched at
+  admission, hazards between events of one queue by forwarding), cumulative ACK retirement with
+  CQEs, Go-Back-N rewind on NAK sequence, completion index kept at the oldest unfinished WQE, a
   retransmit timer wheel (1,024 slots at enclosure-100g, 64 at boot-25g; linked lists in RAM,
   one slot per timer tick) with the per-QP timeout and retry limit (7: no limit), a Go-Back-N
   rewind to the oldest unacknowledged PSN on expiry, and the retry-exceeded error past the
   limit; RNR retry after the NAK's delay through a second wheel entry per queue, with the RNR
-  retry limit; selective repeat (SR_MODE): a NAK sequence resends the NAKed packet only and a
-  timeout the oldest unacknowledged one; NAK-kind and rewind-kind events; read responses:
+  retry limit; selective repeat (SR_MODE): a NAK sequence resends the NAKed packet only, a
+  timeout rewinds Go-Back-N to UNA_PSN; NAK-kind and rewind-kind events; read responses:
   implied ACK, placement through the key unit and the requester scatter client into all SGEs of
   the Read WQE (an SGE walk with a kept position per Read, the WQE's further blocks fetched
   through the descriptor cache's refill engine), implied NAK on a gap, Read CQEs after their
-  write completions.
+  write completions, retired Reads counted for the segmenter's outstanding-Read limit.
 - Completion unit: CQ table, CQEs held until their payload writes retired, a scatter write
   error marking its message's CQE, overflow (the CQ's QPs move to ERROR on their next CQE),
   moderation by count and timer on eight vectors, async event ring, the QP error controller
@@ -145,13 +151,21 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 
 ## Not built yet
 
-Out-of-order placement of Sends of a later message than the expected one at the responder
-(dropped, resent by the requester); the rate limiter's wake-up by the timer wheel (a
-queue out of tokens busy-retries); the responder's receive-WQE prefetch and one-SGE-per-cycle
-walk (a Send stalls the packets behind it); the segmenter's first packet command taken
-straight from the context and WQE words (its line of the doorbell-to-first-beat budget); the CI
-stages that come once every unit runs at the top level (coverage, formal, mutants); and
-`make pnr`.
+Receive WQEs at a fixed stride per queue and, with it, the responder's out-of-order placement
+of Sends of a later message than the expected one with deferred completions in a shared pool
+(such a Send is dropped and resent by the requester; the *Responder* chapter describes the
+one-record-per-queue design that is built); key and page walks that delay only their own QP on the gather streams (the key unit releases
+results in request order per client, and the TX frame builder pairs payload with headers by
+stream position, so a cold key's walk delays every QP's gathers on that client; the
+*Architecture* chapter's Ordering section gives the decision, per-QP release with TX buffer
+frame handles); the rate limiter's wake-up by the timer wheel (a queue out of tokens
+busy-retries); the responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue
+set-aside of a Send whose receive WQE is not yet in its cell (a Send stalls the packets behind
+it); the segmenter's first packet command taken straight from the context and WQE words (its
+line of the doorbell-to-first-beat budget); the tail NAK's place in its queue's read-response
+order (`rc_read_nak_order_*`); the enclosure-100g timing unit by unit and the area work for a
+unit-by-unit layout; the CI stages that come once every unit runs at the top level (coverage,
+formal, mutants); and `make pnr`.
 
 ## Build and test
 
@@ -167,15 +181,13 @@ the clock gate's, no combinational loop, no undriven or multiply driven net) and
 (every test of `dv/tests.txt` and `dv/**/tests.txt` through `dv/run_tests.py`). `.ci/run`
 installs what these use and prints the summary line. `make test TESTS='ctx_*'` runs a subset.
 Every top-level test runs on one bench top, `omr_tb_top` (one compile per configuration),
-against the reference model and the end-to-end scoreboard. On an eight-core machine with nothing
-else running, `.ci/run` on a clean clone took 7.5 minutes, package installs included (`make
-test` 391 s of it), before the Read, retransmission, error, raw-queue and trace tests were
-added; with them, and with a two-job synthesis running beside it, it took about 17 minutes
-(`make test` 921 s). With the selective-repeat, 16-SGE Read, debug-window and error-counter
-tests and the larger RTL, `make test` took 2,086 s on this machine with little else running
-(the run ended '388 passed, 1 failed', the failure fixed since), far over the ten-minute aim;
-the longest tests are `rc_ctx_1024_enc` (438 s), `rc_err_ctx_wb_enc`, `rc_sr_goodput_enc`
-and `rc_read_table_full_enc` (the last two stopped by the runner's 600 s limit).
+against the reference model and the end-to-end scoreboard, and every one ends with the loss-free
+check of A's retransmissions. `.ci/run` on a clean clone of the previous revision took 2,010 s
+(`make test` 1,927 s); this revision adds about 110 tests and was tested in two runs of
+`dv/run_tests.py` on a machine shared with other builds (the first stopped after 267 tests in 33 minutes beside a second run, the second took about 40 minutes for 171), so its idle-machine time is
+not measured; it is far over the ten-minute aim, the longest tests being `rc_ctx_1024_enc`,
+`rc_err_ctx_wb_enc`, `rc_sr_goodput_enc`, `rc_ack_at_expiry_enc` and
+`rc_read_table_full_enc` (the last four at the runner's 600 s limit).
 
 Synthesis runs outside `make ci`: `make synth` (enclosure-100g), `make synth-boot` (boot-25g),
 `make synth-unit UNIT=omr_csr SYN_CONFIG=boot`, then `make synth-timing SYN_CONFIG=...`
@@ -194,23 +206,19 @@ Each figure names the make target that measured it; targets are the requirements
 | context cache miss latency, 200-cycle memory | — | 214 cycles enclosure, 220 boot | `make test TESTS='ctx_miss_lat_*'` |
 | 1,024 QPs over 512 context entries, 200-cycle memory, 4 KB Writes, MAC paced: throughput against the all-hit case | within 10% | 30.520 against 30.519 payload bytes per cycle, ratio 1.000 (both at the paced port rate: the margin is not shown) | `make test TESTS='rc_ctx_1024_enc'` |
 | key unit: other clients' hits during a 1,000-cycle walk | not delayed by the walk | mean 24.2, max 27 cycles (enclosure) | `make test TESTS='ktu_nonblock_*'` |
-| doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 73 enclosure (missed), 77 boot | `make test TESTS='rc_lat_db_*'` |
-| last RX beat to the ACK's first TX beat | at most 60 cycles | 54 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
-| 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 5.544 (missed) | `make test TESTS='rc_perf_rate_enc'` |
+| doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 71 enclosure (missed), 76 boot | `make test TESTS='rc_lat_db_*'` |
+| last RX beat to the ACK's first TX beat | at most 60 cycles | 53 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
+| 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 5.501 (missed; no RX drop) | `make test TESTS='rc_perf_rate_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
 | a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 70.376% (missed) | `make test TESTS='rc_cold_key_idle_enc'` |
 | selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 1.0000 (30.476 against 30.477 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (run by its command line directly, without the runner's 600 s limit: 454 s) |
-| boot-25g synthesis: standard cells, flops, macros (revision e7f20fd) | — | 1,009,582 cells, 180,061 flops, 204 macros | `make synth-boot` |
-| boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision e7f20fd) | no negative slack | core_clk +413.8 ps, mac_clk +1,914.8 ps, crossings +2,081.4 ps (ab7d013, before the register stage into the timer wheel: core_clk -76.7 ps) | `make synth-boot` (its timing step) |
+| boot-25g synthesis: standard cells, flops, macros (revision 633d848) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,039,912 cells, 183,993 flops, 212 macros (missed) | `make synth-boot` |
+| boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 633d848) | no negative slack | core_clk -231.1 ps (missed), mac_clk +1,808.3 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
 
 Not measured: the responder's 64-byte Send rate (`rc_perf_send_enc` stalls before a figure,
-below), enclosure-100g timing (below). The boot-25g figures are of revision e7f20fd, the first landing's
-merged RTL with the register stage between requester retransmission's record walk and the
-timer wheel; nothing merged after it is synthesized (a `make synth-boot` of the revision
-before this tree's selective-repeat, Read-placement, debug-window and egress changes was killed
-by the machine's memory limit while other builds ran, so those changes have no synthesis or
-timing figure; the *Synthesis* chapter gives the runs of a230bab, d028202, ab7d013 and
-e7f20fd).
+below), enclosure-100g timing (below). The boot-25g figures are of revision 633d848, the tree
+before this revision's merges; nothing merged after it is synthesized (the *Synthesis* chapter
+gives the runs of a230bab, d028202, ab7d013, e7f20fd and 633d848, with the per-unit table).
 
 ## Known issues
 
@@ -218,114 +226,137 @@ Failing tests stay in the suite; each is listed in `dv/known_failing.txt` with i
 reason and reported there as KNOWN-FAIL (not counted as a failure) until it passes.
 
 Failing tests
-- `rc_sr_send_enc`: a gap closes with nothing marked beyond it while the packets A sent after
-  it were not marked at B (a Send whose MSN is not RMSN is dropped on arrival), so no NAK names
-  them and A's selective-repeat timeout resends one packet per retransmit timeout; the traffic
-  test's CQE watchdog fires with 6 CQEs outstanding. Not fixed.
-- `rc_sr_goodput_enc`: decided now (one drop in the block of 1,000 frames, the periodic drop
-  of the link model; ratio 1.0000, target met), but not within the three-minute aim: the run
-  took 454 s (434 s of CPU) on this machine with other builds running, 487 us of simulated time
-  at about 1.1 us per second, most of it the 1,000-frame block at 100 Gb/s (about 335 us); on
-  a loaded CI machine it may still exceed the runner's 600 s per-test limit, so it stays
-  listed.
-- `rc_read_nak_order_*` (both configurations, a Read refused at acceptance or a refused Write
-  behind a Read whose responses are still being generated): the tail's NAK access leaves on
-  the ACK class and reaches A before every read response of the queue's earlier Read, so A
-  completes that Read with a remote access error where the Responder chapter's ordering rule
-  (Read requests, Table: per-queue order of the responder's answers) has it complete with its
-  data. Found by reasoning, now driven by these tests; the RTL is not fixed.
-- `rc_sr_send_all_*`: selective repeat for Sends of any message in the window (placement at
-  RQ_CI + (MSN - RMSN) x stride) is not built on this tree: A sends again a Send that B had
-  received (dropped unmarked behind a gap), which the test reports and stops at.
+- `rc_lat_db_enc`: doorbell to first TX beat 71 cycles against 60 (76 at boot-25g, printed
+  without a verdict). Measured (budget) per unit: csr 2 (2), scheduler 3 (4), context and
+  descriptor 5 (5, the descriptor hint read beside the context read), segmenter 7 (3: the first
+  packet command goes through the load pipeline, the engine's swap and the piece queue; taking
+  its fields straight from the context and WQE words is not built), key unit 8 (5), DMA to AR 4
+  (3), ROB to TX buffer 8 (4), TX frame builder egress and TX FIFO 13 (10).
+- `rc_perf_rate_enc`: 5.501 core_clk cycles per 64-byte frame against at most 5. With the ACK
+  pipeline neither RX parser drops a frame; the per-unit report in the test's log shows the
+  segmenter issuing a packet about every 5.5 cycles with nothing downstream stalling it (its
+  eight service slots and their per-message turnaround).
+- `rc_cold_key_*`, `ktu_nonblock_same_*`, `rc_cold_key_idle_enc`, `rc_cold_key_frames_enc`: the
+  key unit releases results in request order per client and the TX frame builder pairs payload
+  with headers by stream position, so a cold key's walk delays every QP's gathers on that client
+  (about 2,200 cycles at the top level); with 4 KB Writes on 64 hot QPs, MACs paced, the hot
+  QPs' TX idles 70.4% of the cycles with work pending during one 2,000-cycle walk (the
+  architecture's figure is under 3%), 81.0% with four walks of 200 to 3,000 cycles (their
+  payload-against-header frame checker finds no mismatch). Per-QP release with frame handles
+  is not built on this tree.
+- `rc_sr_send_all_*`, `rc_sr_send_enc`: selective repeat of Sends of a later message than the
+  expected one is not built (fixed receive-WQE stride and pooled deferred completions): a Send
+  B received behind a gap is dropped unmarked and sent again; `rc_sr_send_enc`'s traffic
+  watchdog fires with CQEs outstanding.
 - `rc_perf_send_enc`, `rc_perf_send_rq_enc`: 64-byte Sends over 256 QPs overflow B's request
-  dispatch (487 frames dropped as CLASS_FULL: the responder takes Sends more slowly than A sends
-  them), then the traffic stalls with 1,952 CQEs outstanding: a Send delivered to B and not
-  placed is never resent by A in 50,000 cycles, and one requester stops at SQ_CI 6 of 8 with
-  nothing unacknowledged (not traced; the arm-event queue overflow listed below is suspected).
-  No rate is measured; the second line also runs out of the runner's 600 s.
-- `rc_read_gbn_boot`: a Read of A QP 7 completes with a remote invalid-request error where
-  the model expects success. Traced in the dumped frames: A stays within its outstanding-Read
-  limit of 2 (now built), but reordered read responses made A rewind twice into an earlier
-  Read, B replayed it twice, and A's next new Read reached B while B still generated the
-  second replay; B, at its depth with the oldest entry still being answered, refused it with
-  NAK invalid (the responder's rule). Not fixed: it needs the responder to recycle an entry
-  whose replay the requester no longer needs, or the requester to account for the Read
-  requests it sent again.
-- `rc_read_table_full_enc`: the run needs far more simulated time than the 600 s wall-clock
-  limit of `dv/run_tests.py` allows (a direct run had not ended after 25 minutes), and its
-  cycle limits (+stall_cycles=400000, +max_cycles=3000000) lie far beyond what the
-  enclosure-100g bench simulates in 600 s (roughly 300 to 500 core cycles per CPU second), so
-  no cycle watchdog fires. By reasoning: each of B's data reads is held +hold = 81,200 cycles
-  from its own issue and at most 64 reads are outstanding, so the 256 Reads' data come in at
-  least four rounds of the hold, and A's retransmissions during the hold add replays whose
-  reads are held again. The test's premise of one hold for all Reads contradicts the 64
-  outstanding reads; whether the run would end and pass is not determined.
+  dispatch (frames dropped as CLASS_FULL: the responder places one Send at a time), then the
+  traffic stalls with CQEs outstanding (a Send delivered to B and not placed is not resent by A
+  within the test's window; not traced). No Send rate is measured; the second line also runs
+  out of the runner's 600 s.
+- `rc_read_nak_order_*` (both configurations): a NAK access of a Read refused at acceptance, or
+  of a Write refused behind a Read whose responses are still being generated, leaves on the ACK
+  class and reaches A before the earlier Read's responses, so A completes that Read with a
+  remote access error where the Responder chapter's ordering rule has it complete with its
+  data. Found by reasoning, driven by these tests; the RTL is not fixed.
+- `rc_read_table_full_enc`: the run needs far more simulated time than the runner's 600 s
+  allow, and its cycle limits lie beyond what the enclosure-100g bench simulates in 600 s, so
+  no cycle watchdog fires. By reasoning, each of B's data reads is held 81,200 cycles from its
+  own issue with at most 64 reads outstanding, so the 256 Reads' data come in at least four
+  rounds of the hold: the test's premise of one hold contradicts the 64 outstanding reads.
+  `rc_read_table_full_boot` passes.
+- `rc_err_ctx_wb_enc`: the fault it showed (a queue created again hit on its older
+  incarnation's descriptor cells and sent their WQEs) is fixed (`QP_CMD` INVAL drops the
+  queue's cells); the test passed when run directly with its command line (295 of 295 CQEs,
+  about 17 minutes on a loaded machine) but exceeds the runner's 600 s. `rc_err_ctx_wb_boot`
+  passes.
+- `rc_recreate_refill_boot`: a segmenter service started before the context write-back error
+  waits for a delayed descriptor refill; when the refill lands after the QP's re-creation the
+  service sends the old ring's WQEs with the old PSNs on the new QP (frame checker: a PSN of no
+  posted message), and A writes CQEs of old WQEs where the new QP's are expected. Wrong data on
+  the wire; not fixed.
 - `rc_raw_burst_boot`: the raw dispatch queue now holds as many frames as the raw class's
-  blocks (32 descriptors at boot-25g, 256 at enclosure-100g, where `rc_raw_burst_enc` now
-  passes), but at boot-25g the 8 KB RX buffer's 30 raw blocks still overflow: 24 of 201 frames
-  dropped as CLASS_FULL, because the responder takes raw frames far more slowly than short
-  frames arrive (about one per 60 core cycles in this test, with a descriptor-cache refill of
-  a raw queue's receive WQEs about every second frame; not traced to signals). The
-  requirements give no raw frame rate; the responder's raw rate is not measured by a monitor.
-- `rc_err_ctx_wb_enc`: the context cache now holds a queue whose write-back failed as broken
-  (every fill of it fails until firmware's INVAL), which removes the fault this test showed (a
-  fill of the older context armed a queue still linked in the timer wheel); after the broken QP
-  is re-created, A now sends one message's packets with another WQE's fields (opcode, length,
-  remote address, rkey): not traced. `rc_err_ctx_wb_boot` passes.
-- `rc_dbg_desc_wimm_boot`: with Writes with immediate in the mix, B QP 39 goes to ERROR
-  (local length error, as the traffic makes it) and none of its receive CQEs is written, the
-  error CQE nor the flush CQEs (the same with the debug reads off): B's RQ flush of that queue
-  (responder or the error controller's flush request), not traced to a signal.
-- `rc_perf_rate_enc`: 5.544 core_clk cycles per 64-byte frame against at most 5. Requester
-  retransmission retires ACKs one at a time (about seven cycles each) while they arrive about
-  every five, so A's RX parser drops ACK frames (CLASS_FULL); the timer recovers them.
-- `rc_lat_db_enc`: doorbell to first TX beat 73 cycles against 60 (77 at boot-25g, printed
-  without a verdict). Measured (budget) per unit: csr 2 (2), scheduler 4 (4), context and
-  descriptor 5 (5, the descriptor hint read beside the context read), segmenter 7 (3: the
-  first packet command goes through the load pipeline, the engine's swap and the piece queue;
-  taking its fields straight from the context and WQE words is not built), key unit 8 (5), DMA
-  to AR 4 (3), ROB to TX buffer 8 (4), TX frame builder egress and TX FIFO 14 (10).
-- `rc_cold_key_*`, `ktu_nonblock_same_*`: the key unit releases results in request order per
-  client, because the TX frame builder pairs payload with headers by stream position, so a cold
-  key's walk delays the later gathers of every QP on that client (about 2,200 cycles at the top
-  level). Per-QP release needs a sequence tag through the DMA gather and the TX frame builder.
-  With 4 KB Writes on 64 hot QPs, MACs paced, the hot QPs' TX idles 70.4% of the cycles with
-  work pending during one 2,000-cycle walk (`rc_cold_key_idle_enc`; the architecture's figure
-  is under 3%), 81.0% with four walks of 200 to 3,000 cycles (`rc_cold_key_frames_enc`); the
-  payload-against-header frame checker of those tests finds no mismatch (321 and 132 frames).
-- `async_fifo_*_sweep_wr_rd`, `async_fifo_*_sweep_rd_wr`: when both resets overlap while the
-  writer is inside a frame and the writer resumes that frame, the rest of it is delivered as a
-  new frame: a joint reset cannot be told from the power-up reset. At the top level this is the
-  RX side (the MAC keeps sending through `mac_rst`), where the RX parser's length and CRC checks
-  drop the fragment. The TX side (the frame builder is reset with `core_rst`) leaves both sides
-  empty and the next frame whole after either reset or both (`async_fifo_*_frst`).
+  blocks (`rc_raw_burst_enc` passes), but the 8 KB RX buffer's 30 raw blocks overflow at
+  boot-25g: 24 of 201 frames dropped as CLASS_FULL, the responder taking raw frames at about
+  one per 60 core cycles (a raw queue's receive-WQE refill about every second frame; not traced
+  to signals). The requirements give no raw frame rate.
+- `rc_mix_64qp_boot`: the loss-free check (every top-level test: A's NAK sequences, retransmit
+  timeouts and rewinds in a run where nothing was lost) finds 20 retransmit timeouts with
+  nothing lost on the link, no RX parser drop and no memory error; every CQE, byte and frame
+  check of the test passes. The same run on the RTL before this revision's changes had 19, so
+  they are not from them; ACK latency under the responder's one-Send-at-a-time placement above
+  the 64-tick timeout is suspected, not traced.
+- `rc_read_mix_1qp_enc`: the same check finds 1 retransmit timeout and 1 rewind on one
+  connection with Writes, Sends and Reads and nothing lost; every other check passes. Not
+  traced: the retransmit timer of a queue whose Read responses are still arriving, or the
+  early timeout of an arm event whose prefetched window head went stale (*Requester
+  retransmission*, Limits), is suspected.
+- `rc_sr_goodput_enc`, `rc_ack_at_expiry_enc`: pass when run without the runner's limit (454 s,
+  goodput ratio 1.0000 against at least 0.90; 965 s with the ACK and the expiry together in 3
+  cycles) but may exceed the runner's 600 s per-test limit on a loaded machine.
+- `rc_irq_boot`: the test's monitor, not the design: it records the interrupt levels from time
+  0, so the random levels before reset read as rises and falls without a fire, and on two
+  vectors no CQE counts as surely counted for the lazy-disarm rule; its count, timer and
+  event-ring rules found no error.
+- `rc_esrc_lkey_bounds_boot`: the reference model fails the first packet of an SGE that starts
+  inside its region and runs past its end, the design the second; the specification does not
+  settle which. `rc_esrc_lkey_tag_boot`, `rc_esrc_lkey_rights_boot`: the test expects one
+  key-unit report for a 2-packet Write, the design sends one per packet.
 
 Targets missed or not measured
-- Doorbell to first TX beat is missed after three attempts (the scheduler's idle-class bypass,
+- Doorbell to first TX beat is missed after four attempts (the scheduler's idle-class bypass,
   the cut-through TX FIFO, egress before the frame's CRC and checksums, the descriptor hint
-  beside the context read): 73 cycles against 60.
-  The 64-byte frame rate is missed; its cause (ACK retirement at about seven cycles each) is
-  diagnosed and not yet fixed. The last RX beat to the ACK meets 60 cycles at enclosure-100g
-  (54).
-- enclosure-100g was synthesized once (1,889,553 cells, 1,445 macros, 327,973 flops, of them
-  74,121 in the TX FIFO's flops of that revision) but not timed: OpenSTA on that netlist ran out
-  of the machine's 24 GB twice; `make synth` on a later revision was stopped in mapping for the
-  same reason. No enclosure-100g slack is claimed.
-- boot-25g is far past the 40,000-cell rule (1,009,582 cells at e7f20fd; eleven of its thirteen
-  units are each over 40,000), so `make pnr` must run unit by unit after the units shrink (the
-  *Synthesis* chapter lists the largest arrays per unit). No layout has been run.
+  beside the context read with the register block, scheduler and context lines at their
+  budgets): 71 cycles against 60; the segmenter, key unit, DMA and TX frame builder lines
+  are over theirs (above).
+- The 64-byte frame rate is missed (5.501 cycles per frame against 5): with ACKs taken one
+  per cycle the limit is now the segmenter's service turnaround. The last RX beat to the ACK
+  meets 60 cycles at enclosure-100g (53).
+- Key-walk isolation (the architecture's figure: under 3% TX idle during one QP's walk) is
+  missed: 70.4% (`rc_cold_key_idle_enc`); per-QP release is not built.
+- The responder's 64-byte Send rate (the architecture's figure) is not measured:
+  `rc_perf_send_enc` stalls before a figure.
 - Selective-repeat goodput is measured (ratio 1.0000 against at least 0.90) by a run of 454 s,
-  over the three-minute aim for that test; the architecture's 64-byte Send rate at the
-  responder is not measured (`rc_perf_send_enc` stalls).
-- `make ci` takes about 35 minutes on this machine (above), over the ten-minute aim; the
-  longest tests are `rc_ctx_1024_enc` (438 s), `rc_err_ctx_wb_enc` (449 s) and two that the
-  runner stops at 600 s.
+  over the three-minute aim for that test.
+- boot-25g synthesis of revision 633d848 fails core_clk by -231.1 ps (the responder's classify
+  stage, Weaknesses below); boot-25g has 1,039,912 cells against the architecture's 500,000
+  and every unit but `u_csr` and `u_sched` is over 40,000, so `make pnr` must run unit by unit
+  after the units shrink; no layout has been run. enclosure-100g has no timing figure
+  (`make synth` and OpenSTA ran out of the machine's memory in earlier runs; the unit-by-unit
+  timing is not built).
+- `make ci` takes over 35 minutes on this machine (above), over the ten-minute aim; the longest
+  tests are `rc_ctx_1024_enc`, `rc_err_ctx_wb_enc`, `rc_sr_goodput_enc`, `rc_ack_at_expiry_enc`
+  and `rc_read_table_full_enc` (the last four at the runner's 600 s limit).
 
 Weaknesses found by reasoning or probes
+- Synthesis: `make synth-boot` of revision 633d848 (before this tree's merges) fails core_clk by
+  -231.1 ps: the responder classify stage's C1 decision drives its advance, the context-tag
+  return and the tag queue's pop through an unbuffered net of fanout 26 (*Synthesis*, boot-25g);
+  the fix (register the advance's decision or return the tag a stage later) is not made, and
+  none of the RTL merged after 633d848 (the ACK pipeline, the read table's lists, the
+  descriptor hint, the outstanding-Read limit) is synthesized or timed. The new paths most at
+  risk: requester retransmission's take/finish select (about 1,200 register enables), the read
+  table's D stage, the scheduler's PI RAM into the segmenter's dispatch registers.
+- Area: boot-25g is 1,039,912 cells at 633d848, against the architecture's 500,000 and 60,000
+  per unit; no unit was moved to macros.
+- Requester retransmission: the context port (a READ and a WRITE per event) and the
+  multi-queue (a peek and a dequeue per ACK) hold the sustained rate near one ACK per two
+  cycles; after an ACK that ends on a record's last PSN the timer stays armed, and an arm event
+  whose prefetched head went stale may let a new message time out early (found by reasoning).
+- Outstanding-Read limit: the driver (`sw/`) sets neither RD_RESP_DEPTH nor RD_REQ_DEPTH (the
+  firmware agent sets both); no test has a requester depth below the responder's, so no test
+  shows a Read held at the limit.
+- Asynchronous FIFO, RX side: the power-up reset is told from a joint reset only by its length
+  (the Integration guide asks for both resets together for at least 32 cycles of the slower
+  clock at power-up), and a MAC that starts a new frame right after a reset that cut one loses
+  that frame, uncounted.
+- Descriptor cache: `QP_CMD` INVAL drops the queue's cells a few cycles after the command's
+  write completes; a request of that queue inside that window would still find the old cells
+  (found by reasoning; no test checks the bound).
 - Selective repeat at the responder: a Send segment out of order is placed only for the
   expected message (MSN = RMSN: the WQE of a later message cannot be found without reading the
-  ones before it); the opcode sequence is not checked over a run of marked packets nor on the
-  first in-order packet after one.
+  ones before it); deferred completions are 8 records for the unit, one per queue (a second
+  message end out of order is dropped and resent); the opcode sequence is not checked over a
+  run of marked packets nor on the first in-order packet after one.
 - Read: the requester's fence waits for every earlier WQE, not only Reads, and counts a Read
   complete when its record retires (before its write completions); the outstanding-Read
   limit's wake-up can race the retirement's context write (a hang not excluded by design,
@@ -358,11 +389,8 @@ Weaknesses found by reasoning or probes
   steered or offloaded.
 - Debug window: a wheel entry read in the cycle of an arm may return the pointer from before
   the arm (a walk of the wheel through the window is not atomic, as the chapter says).
-- Selective repeat: the requester resends one packet per NAK or timeout, so a tail of packets
-  that B did not mark (a later message's Send, dropped on arrival) is recovered one packet per
-  retransmit timeout (`rc_sr_send_enc`); a NAK past an unfinished Read and the end of an RNR
-  wait still rewind Go-Back-N on a selective-repeat queue; deferred completions are 8 records
-  for the unit, one per queue (a second message end out of order is dropped and resent).
+- Selective repeat, requester: a NAK past an unfinished Read and the end of an RNR wait still
+  rewind Go-Back-N on a selective-repeat queue.
 - Context cache: the broken-queue set that keeps a QP broken by a write-back error from running
   on the older context holds 8 queues; a ninth broken queue before firmware re-creates one is
   not recorded (`QP_STATUS[1]`) and runs on the older context. The unit testbench runs the
@@ -370,8 +398,8 @@ Weaknesses found by reasoning or probes
   `rc_err_ctx_wb_*` run it.
 - Responder placement engine: it walks one Send at a time (one SGE per three cycles, one RQ
   block read outstanding), so a Send stalls the packets of every queue behind it;
-  `omr_resp.v`, `omr_retx.v` and `omr_seg_ctl.v` are still past the coding standard's size
-  (mostly ports and wiring in the first two).
+  `omr_resp.v`, `omr_retx.v`, `omr_seg_ctl.v` and `omr_resp_cls.v` (1,027 lines) are past the
+  coding standard's size (mostly ports and wiring in the first two).
 - Responder ACK latency: about 20 core cycles from the RX descriptor to the ACK descriptor on a
   context hit, above its 12-cycle share, because the ACK waits for the key unit's check of the
   packet's placement.
@@ -408,3 +436,7 @@ Weaknesses found by reasoning or probes
   scatter error the context's ERR_SYN reads the flush status. A deadlock of four held failing
   scatters against an error controller waiting on the responder is not excluded by design.
 - DRR shares are exact only when the quantum is large against a burst.
+- The loss-free check allows one NAK sequence per RNR NAK and one rewind per RNR NAK or NAK
+  sequence (a selective-repeat queue's refused Send draws the new gap's NAK); a run in which
+  either RX parser dropped a frame is not checked, so the `rc_*` random tests that run their
+  MAC models above the port rate check nothing of A's retransmissions.
