@@ -101,14 +101,14 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   raw frames (request class), ACK > read response > request arbitration of whole frames, a
   cut-through TX asynchronous FIFO (a frame's beats leave on consecutive cycles) with its
   storage in a two-clock RAM.
-- RX parser: RX asynchronous FIFO, store-and-forward buffer in 256-byte blocks, parse and checks
-  of every header, CRC and checksums, a dispatch queue per class (requests, ACKs and read
-  responses, raw frames) with its own descriptor and block credits, so that ACKs never wait
-  behind requests (the raw queue as deep as the raw class's blocks), drops counted by reason
-  with a log; the RX asynchronous FIFO follows the MAC's frames through every reset short of
-  the power-up one, so the rest of a frame cut by a reset is dropped; raw frames steered by a Toeplitz hash
-  over the IPv4 4-tuple or 2-tuple (40-byte key) through a 128-entry indirection table, non-IPv4
-  to a default queue, IPv4/UDP/TCP checks and the hash in the receive CQE.
+- RX parser: RX asynchronous FIFO, store-and-forward buffer in 256-byte blocks, parse and checks of
+  every header, CRC and checksums, a dispatch queue per class (requests, ACKs and read responses,
+  raw frames) with its own descriptor and block credits, so that ACKs never wait behind requests
+  (the raw queue as deep as the raw class's blocks), drops counted by reason with a log; the RX
+  asynchronous FIFO follows the MAC's frames through every reset short of the power-up one, so the
+  rest of a frame cut by a reset is dropped; raw frames steered by a Toeplitz hash over the IPv4
+  4-tuple or 2-tuple (40-byte key) through a 128-entry indirection table, non-IPv4 to a default
+  queue, IPv4/UDP/TCP checks and the hash in the receive CQE.
 - Responder: PSN check (expected, duplicate, out of sequence with one NAK per gap), Write
   placement, Send and Write with immediate into receive WQEs, receive CQEs, NAK access, RNR NAK
   with the queue's RNR timer code, opcode-sequence checks (NAK invalid), ACK coalescing by count
@@ -151,21 +151,20 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 
 ## Not built yet
 
-Receive WQEs at a fixed stride per queue and, with it, the responder's out-of-order placement
-of Sends of a later message than the expected one with deferred completions in a shared pool
-(such a Send is dropped and resent by the requester; the *Responder* chapter describes the
-one-record-per-queue design that is built); key and page walks that delay only their own QP on the gather streams (the key unit releases
-results in request order per client, and the TX frame builder pairs payload with headers by
-stream position, so a cold key's walk delays every QP's gathers on that client; the
-*Architecture* chapter's Ordering section gives the decision, per-QP release with TX buffer
-frame handles); the rate limiter's wake-up by the timer wheel (a queue out of tokens
-busy-retries); the responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue
-set-aside of a Send whose receive WQE is not yet in its cell (a Send stalls the packets behind
-it); the segmenter's first packet command taken straight from the context and WQE words (its
-line of the doorbell-to-first-beat budget); the tail NAK's place in its queue's read-response
-order (`rc_read_nak_order_*`); the enclosure-100g timing unit by unit and the area work for a
-unit-by-unit layout; the CI stages that come once every unit runs at the top level (coverage,
-formal, mutants); and `make pnr`.
+Receive WQEs at a fixed stride per queue and, with it, the responder's out-of-order placement of
+Sends of a later message than the expected one with deferred completions in a shared pool (such a
+Send is dropped and resent by the requester; the *Responder* chapter describes the
+one-record-per-queue design that is built); key and page walks that delay only their own QP on the gather streams
+(the key unit releases results in request order per client, and the TX frame builder pairs payload
+with headers by stream position, so a cold key's walk delays every QP's gathers on that client; the
+*Architecture* chapter's Ordering section gives the decision, per-QP release with TX buffer frame
+handles); the rate limiter's wake-up by the timer wheel (a queue out of tokens busy-retries); the
+responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue set-aside of a Send whose
+receive WQE is not yet in its cell (a Send stalls the packets behind it); the segmenter's first
+packet command taken straight from the context and WQE words (its line of the doorbell-to-first-beat
+budget); the tail NAK's place in its queue's read-response order (`rc_read_nak_order_*`); the
+enclosure-100g timing unit by unit and the area work for a unit-by-unit layout; the CI stages that
+come once every unit runs at the top level (coverage, formal, mutants); and `make pnr`.
 
 ## Build and test
 
@@ -175,19 +174,19 @@ The test command is
 make ci
 ```
 
-which runs `make lint` (Verilator -Wall and slang on both configurations, Verible format check,
-the driver's compile), `make elab` (Yosys with read_slang on both configurations: no latch but
-the clock gate's, no combinational loop, no undriven or multiply driven net) and `make test`
-(every test of `dv/tests.txt` and `dv/**/tests.txt` through `dv/run_tests.py`). `.ci/run`
-installs what these use and prints the summary line. `make test TESTS='ctx_*'` runs a subset.
-Every top-level test runs on one bench top, `omr_tb_top` (one compile per configuration),
-against the reference model and the end-to-end scoreboard, and every one ends with the loss-free
-check of A's retransmissions. `.ci/run` on a clean clone of the previous revision took 2,010 s
-(`make test` 1,927 s); this revision adds about 110 tests and was tested in two runs of
-`dv/run_tests.py` on a machine shared with other builds (the first stopped after 267 tests in 33 minutes beside a second run, the second took about 40 minutes for 171), so its idle-machine time is
-not measured; it is far over the ten-minute aim, the longest tests being `rc_ctx_1024_enc`,
-`rc_err_ctx_wb_enc`, `rc_sr_goodput_enc`, `rc_ack_at_expiry_enc` and
-`rc_read_table_full_enc` (the last four at the runner's 600 s limit).
+which runs `make lint` (Verilator -Wall and slang on both configurations, Verible format check, the
+driver's compile), `make elab` (Yosys with read_slang on both configurations: no latch but the clock
+gate's, no combinational loop, no undriven or multiply driven net) and `make test` (every test of
+`dv/tests.txt` and `dv/**/tests.txt` through `dv/run_tests.py`). `.ci/run` installs what these use
+and prints the summary line. `make test TESTS='ctx_*'` runs a subset. Every top-level test runs on
+one bench top, `omr_tb_top` (one compile per configuration), against the reference model and the
+end-to-end scoreboard, and every one ends with the loss-free check of A's retransmissions. `.ci/run`
+on a clean clone of the previous revision took 2,010 s (`make test` 1,927 s); this revision adds
+about 110 tests and was tested in two runs of `dv/run_tests.py` on a machine shared with other
+builds (the first stopped after 267 tests in 33 minutes beside a second run, the second took about
+40 minutes for 171), so its idle-machine time is not measured; it is far over the ten-minute aim,
+the longest tests being `rc_ctx_1024_enc`, `rc_err_ctx_wb_enc`, `rc_sr_goodput_enc`,
+`rc_ack_at_expiry_enc` and `rc_read_table_full_enc` (the last four at the runner's 600 s limit).
 
 Synthesis runs outside `make ci`: `make synth` (enclosure-100g), `make synth-boot` (boot-25g),
 `make synth-unit UNIT=omr_csr SYN_CONFIG=boot`, then `make synth-timing SYN_CONFIG=...`
@@ -358,26 +357,25 @@ Weaknesses found by reasoning or probes
   message end out of order is dropped and resent); the opcode sequence is not checked over a
   run of marked packets nor on the first in-order packet after one.
 - Read: the requester's fence waits for every earlier WQE, not only Reads, and counts a Read
-  complete when its record retires (before its write completions); the outstanding-Read
-  limit's wake-up can race the retirement's context write (a hang not excluded by design,
-  *WQE parser and segmenter*, Not built and limits);
-  an ACK covering Writes past an unfinished Read retires nothing past the Read; the requester's
-  failed-queue list holds four queues; a refusal that finds the responder's 4-entry refusal
-  queue full is dropped (counted); read-response jobs queued for a queue still run after it
-  enters the error state; after a key refusal the Read's remaining packets are still issued and
-  each is NAKed; read-request table entries stay with their queue (firmware keeps the sum of
-  depths within the table); the table's per-queue lists need a queue table of `NUM_QP` rows
-  (33 bits each, 540 Kbit at enclosure-100g) and its D stage (row forwarding, then a 256-way
-  select of the head's job count) is not synthesized or timed; a duplicate Read holds the table
-  for its walk (up to 17 cycles), and the Read of a queue whose last 16 Reads wrapped the PSN
-  space is not compared with the older entry holding its PSN (a duplicate takes the newest); the Read requester's window record is 468 bits (256 Kbit more at enclosure-100g);
-  the read-request table's refusal NAKs leave after the queue's earlier read responses, but the
-  NAKs the responder's tail sends on the ACK class (a Read refused at acceptance, a Write, Send
-  or Read refused while an earlier Read of its queue is still being answered) overtake those
-  responses, so the requester completes the earlier Read in error without its data (shown for
-  a Read refused at acceptance and a refused Write by `rc_read_nak_order_*`, failing); a
-  refusal of a queue that already has a deferred refusal sends
-  its error report but no NAK.
+  complete when its record retires (before its write completions); the outstanding-Read limit's
+  wake-up can race the retirement's context write (a hang not excluded by design, *WQE parser and
+  segmenter*, Not built and limits); an ACK covering Writes past an unfinished Read retires nothing
+  past the Read; the requester's failed-queue list holds four queues; a refusal that finds the
+  responder's 4-entry refusal queue full is dropped (counted); read-response jobs queued for a queue
+  still run after it enters the error state; after a key refusal the Read's remaining packets are
+  still issued and each is NAKed; read-request table entries stay with their queue (firmware keeps
+  the sum of depths within the table); the table's per-queue lists need a queue table of `NUM_QP`
+  rows (33 bits each, 540 Kbit at enclosure-100g) and its D stage (row forwarding, then a 256-way
+  select of the head's job count) is not synthesized or timed; a duplicate Read holds the table for
+  its walk (up to 17 cycles), and the Read of a queue whose last 16 Reads wrapped the PSN space is
+  not compared with the older entry holding its PSN (a duplicate takes the newest); the Read
+  requester's window record is 468 bits (256 Kbit more at enclosure-100g); the read-request table's
+  refusal NAKs leave after the queue's earlier read responses, but the NAKs the responder's tail
+  sends on the ACK class (a Read refused at acceptance, a Write, Send or Read refused while an
+  earlier Read of its queue is still being answered) overtake those responses, so the requester
+  completes the earlier Read in error without its data (shown for a Read refused at acceptance and a
+  refused Write by `rc_read_nak_order_*`, failing); a refusal of a queue that already has a deferred
+  refusal sends its error report but no NAK.
 - RNR: during an RNR wait the segmenter keeps sending the packets after the NAKed one, up to
   the window, and they are resent; a fill error on the RNR wait expiry's context read leaves
   RNR_WAIT set; `rc_ack_at_expiry_*` depends on a calibration of tick spacing and ACK latency.
