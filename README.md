@@ -154,8 +154,8 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 Receive WQEs at a fixed stride per queue and, with it, the responder's out-of-order placement of
 Sends of a later message than the expected one with deferred completions in a shared pool (such a
 Send is dropped and resent by the requester; the *Responder* chapter describes the
-one-record-per-queue design that is built); key and page walks that delay only their own QP on the gather streams
-(the key unit releases results in request order per client, and the TX frame builder pairs payload
+one-record-per-queue design that is built); key and page walks that delay only their own QP on
+the gather streams (the key unit releases results in request order per client, and the TX frame builder pairs payload
 with headers by stream position, so a cold key's walk delays every QP's gathers on that client; the
 *Architecture* chapter's Ordering section gives the decision, per-QP release with TX buffer frame
 handles); the rate limiter's wake-up by the timer wheel (a queue out of tokens busy-retries); the
