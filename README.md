@@ -154,17 +154,18 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 Receive WQEs at a fixed stride per queue and, with it, the responder's out-of-order placement of
 Sends of a later message than the expected one with deferred completions in a shared pool (such a
 Send is dropped and resent by the requester; the *Responder* chapter describes the
-one-record-per-queue design that is built); key and page walks that delay only their own QP on
-the gather streams (the key unit releases results in request order per client, and the TX frame builder pairs payload
-with headers by stream position, so a cold key's walk delays every QP's gathers on that client; the
-*Architecture* chapter's Ordering section gives the decision, per-QP release with TX buffer frame
-handles); the rate limiter's wake-up by the timer wheel (a queue out of tokens busy-retries); the
-responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue set-aside of a Send whose
-receive WQE is not yet in its cell (a Send stalls the packets behind it); the segmenter's first
-packet command taken straight from the context and WQE words (its line of the doorbell-to-first-beat
-budget); the tail NAK's place in its queue's read-response order (`rc_read_nak_order_*`); the
-enclosure-100g timing unit by unit and the area work for a unit-by-unit layout; the CI stages that
-come once every unit runs at the top level (coverage, formal, mutants); and `make pnr`.
+one-record-per-queue design that is built); key and page walks that delay only their own QP on the
+gather streams (the key unit releases results in request order per client, and the TX frame builder
+pairs payload with headers by stream position, so a cold key's walk delays every QP's gathers on
+that client; the *Architecture* chapter's Ordering section gives the decision, per-QP release with
+TX buffer frame handles); the rate limiter's wake-up by the timer wheel (a queue out of tokens
+busy-retries); the responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue set-aside
+of a Send whose receive WQE is not yet in its cell (a Send stalls the packets behind it); the
+segmenter's first packet command taken straight from the context and WQE words (its line of the
+doorbell-to-first-beat budget); the tail NAK's place in its queue's read-response order
+(`rc_read_nak_order_*`); the enclosure-100g timing unit by unit and the area work for a unit-by-unit
+layout; the CI stages that come once every unit runs at the top level (coverage, formal, mutants);
+and `make pnr`.
 
 ## Build and test
 
