@@ -210,8 +210,8 @@ Each figure names the make target that measured it; targets are the requirements
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 53 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 5.501 (missed; no RX drop) | `make test TESTS='rc_perf_rate_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
-| a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 70.376% (missed) | `make test TESTS='rc_cold_key_idle_enc'` |
-| selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 1.0000 (30.476 against 30.477 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (run by its command line directly, without the runner's 600 s limit: 454 s) |
+| a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 70.451% (missed) | `make test TESTS='rc_cold_key_idle_enc'` |
+| selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 1.0000 (30.476 against 30.477 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (281 s in the runner on this tree) |
 | boot-25g synthesis: standard cells, flops, macros (revision 633d848) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,039,912 cells, 183,993 flops, 212 macros (missed) | `make synth-boot` |
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 633d848) | no negative slack | core_clk -231.1 ps (missed), mac_clk +1,808.3 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
 
@@ -244,10 +244,11 @@ Failing tests
   architecture's figure is under 3%), 81.0% with four walks of 200 to 3,000 cycles (their
   payload-against-header frame checker finds no mismatch). Per-QP release with frame handles
   is not built on this tree.
-- `rc_sr_send_all_*`, `rc_sr_send_enc`: selective repeat of Sends of a later message than the
-  expected one is not built (fixed receive-WQE stride and pooled deferred completions): a Send
-  B received behind a gap is dropped unmarked and sent again; `rc_sr_send_enc`'s traffic
-  watchdog fires with CQEs outstanding.
+- `rc_sr_send_all_*`: selective repeat of Sends of a later message than the expected one is not
+  built (fixed receive-WQE stride and pooled deferred completions): a Send B received behind a
+  gap is dropped unmarked and sent again, which the test reports. `rc_sr_send_enc`, listed
+  before for the unmarked tail recovered one packet per timeout, passes with the Go-Back-N
+  timeout on selective-repeat queues.
 - `rc_perf_send_enc`, `rc_perf_send_rq_enc`: 64-byte Sends over 256 QPs overflow B's request
   dispatch (frames dropped as CLASS_FULL: the responder places one Send at a time), then the
   traffic stalls with CQEs outstanding (a Send delivered to B and not placed is not resent by A
@@ -266,9 +267,7 @@ Failing tests
   `rc_read_table_full_boot` passes.
 - `rc_err_ctx_wb_enc`: the fault it showed (a queue created again hit on its older
   incarnation's descriptor cells and sent their WQEs) is fixed (`QP_CMD` INVAL drops the
-  queue's cells); the test passed when run directly with its command line (295 of 295 CQEs,
-  about 17 minutes on a loaded machine) but exceeds the runner's 600 s. `rc_err_ctx_wb_boot`
-  passes.
+  queue's cells); the test passes (below).
 - `rc_recreate_refill_boot`: a segmenter service started before the context write-back error
   waits for a delayed descriptor refill; when the refill lands after the QP's re-creation the
   service sends the old ring's WQEs with the old PSNs on the new QP (frame checker: a PSN of no
@@ -290,9 +289,9 @@ Failing tests
   traced: the retransmit timer of a queue whose Read responses are still arriving, or the
   early timeout of an arm event whose prefetched window head went stale (*Requester
   retransmission*, Limits), is suspected.
-- `rc_sr_goodput_enc`, `rc_ack_at_expiry_enc`: pass when run without the runner's limit (454 s,
-  goodput ratio 1.0000 against at least 0.90; 965 s with the ACK and the expiry together in 3
-  cycles) but may exceed the runner's 600 s per-test limit on a loaded machine.
+- `rc_sr_goodput_enc`, `rc_ack_at_expiry_enc`, `rc_err_ctx_wb_enc`: pass (goodput ratio 1.0000
+  against at least 0.90 in 281 s; the ACK and the expiry together; 295 of 295 CQEs in 475 s)
+  but near or, on a loaded machine, past the runner's 600 s per-test limit, so they stay listed.
 - `rc_irq_boot`: the test's monitor, not the design: it records the interrupt levels from time
   0, so the random levels before reset read as rises and falls without a fire, and on two
   vectors no CQE counts as surely counted for the lazy-disarm rule; its count, timer and
@@ -315,7 +314,7 @@ Targets missed or not measured
   missed: 70.4% (`rc_cold_key_idle_enc`); per-QP release is not built.
 - The responder's 64-byte Send rate (the architecture's figure) is not measured:
   `rc_perf_send_enc` stalls before a figure.
-- Selective-repeat goodput is measured (ratio 1.0000 against at least 0.90) by a run of 454 s,
+- Selective-repeat goodput is measured (ratio 1.0000 against at least 0.90) by a run of 281 s,
   over the three-minute aim for that test.
 - boot-25g synthesis of revision 633d848 fails core_clk by -231.1 ps (the responder's classify
   stage, Weaknesses below); boot-25g has 1,039,912 cells against the architecture's 500,000
