@@ -58,6 +58,7 @@ dv/checkers/omr_resp_rrg_chk.sv
 dv/checkers/omr_resp_scr_chk.sv
 dv/checkers/omr_resp_tail_chk.sv
 dv/checkers/omr_retx_adm_chk.sv
+dv/checkers/omr_retx_arm_chk.sv
 dv/checkers/omr_retx_chk.sv
 dv/checkers/omr_retx_fwd_chk.sv
 dv/checkers/omr_retx_proc_chk.sv

@@ -243,10 +243,10 @@ module omr_retx #(
   // Raw queues have no retransmission: a record for one would alias a QP and is discarded.
   wire                           wrec_raw = (s_wrec_qid >= NUM_QP[QID_W-1:0]);
 
-  wire                           afq_s_ready;
   // The arm-event queue never holds a record back: the segmenter may wait for a rewind to be
   // taken, and a rewind waits for processing, which the arm events reach only through
-  // admission; a wait here would close that loop. A full queue drops the event (STATUS[2]).
+  // admission; a wait here would close that loop. A full event FIFO never drops an event:
+  // the queue waits in the arm unit's pending set.
   assign s_wrec_ready = wrec_raw || enq_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -330,52 +330,42 @@ module omr_retx #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Arm events: one per window record, to arm the queue's timer in context order. A record for
-  // the queue of the newest event still queued adds none: that event is processed after the
-  // record is in the window. An event dropped when the queue is full is recorded in STATUS[2];
-  // the queue's timer is then armed by its next ACK that leaves records in the window.
+  // Arm events: one per window record, to arm the queue's timer in context order (a record of
+  // the queue of the newest event still queued adds none). None is ever dropped: when the
+  // event FIFO is full the queue is kept in omr_retx_arm's pending set, which holds every
+  // queue; such an event carries no PSN. STATUS[2] records that the pending set was used.
   // ------------------------------------------------------------------------------------------
-  localparam integer AFQ_DEPTH = 16;
-  localparam integer AFQ_CW = $clog2(AFQ_DEPTH + 1);
-  wire afq_m_valid;
-  wire afq_m_ready;
+  wire            afq_m_valid;
+  wire            afq_m_ready;
   wire [QP_W-1:0] afq_m_qid;
-  wire [23:0] afq_m_psn;  // first PSN of the event's record
-  wire [AFQ_CW-1:0] afq_count;
-  reg [QP_W-1:0] afq_last_reg;
-  reg afq_lost_reg;
-  wire wrec_take = s_wrec_valid && s_wrec_ready && !wrec_raw;
-  wire afq_dup = (afq_count != {AFQ_CW{1'b0}}) && (afq_last_reg == s_wrec_qid[QP_W-1:0]);
-  wire afq_push = wrec_take && !afq_dup && afq_s_ready;
+  wire [    23:0] afq_m_psn;  // first PSN of the event's record
+  wire            afq_m_nopsn;  // the event is from the pending set: no PSN
+  wire            afq_ovf;
+  reg             afq_ovf_reg;
+  wire            wrec_take = s_wrec_valid && s_wrec_ready && !wrec_raw;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      afq_lost_reg <= 1'b0;
-    end else if (wrec_take && !afq_dup && !afq_s_ready) begin
-      afq_lost_reg <= 1'b1;
-    end
-  end
-
-  // Each event carries its record's first PSN: processing compares it with the queue's oldest
-  // record to see that the window held nothing before this record.
-  omr_sync_fifo #(
-      .WIDTH(QP_W + 24),
-      .DEPTH(AFQ_DEPTH)
-  ) u_armq (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(afq_push),
-      .s_ready(afq_s_ready),
-      .s_data ({s_wrec_first_psn, s_wrec_qid[QP_W-1:0]}),
-      .m_valid(afq_m_valid),
-      .m_ready(afq_m_ready),
-      .m_data ({afq_m_psn, afq_m_qid}),
-      .count  (afq_count)
+  omr_retx_arm #(
+      .NUM_QP(NUM_QP),
+      .QP_W  (QP_W)
+  ) u_arm (
+      .clk        (clk),
+      .rst        (rst),
+      .s_rec_valid(wrec_take),
+      .s_rec_qid  (s_wrec_qid[QP_W-1:0]),
+      .s_rec_psn  (s_wrec_first_psn),
+      .m_valid    (afq_m_valid),
+      .m_ready    (afq_m_ready),
+      .m_qid      (afq_m_qid),
+      .m_psn      (afq_m_psn),
+      .m_nopsn    (afq_m_nopsn),
+      .ovf        (afq_ovf)
   );
 
   always @(posedge clk) begin
-    if (afq_push) begin
-      afq_last_reg <= s_wrec_qid[QP_W-1:0];
+    if (rst) begin
+      afq_ovf_reg <= 1'b0;
+    end else if (afq_ovf) begin
+      afq_ovf_reg <= 1'b1;
     end
   end
 
@@ -579,7 +569,7 @@ module omr_retx #(
       .s_tev_ready    (tev_ready),
       .s_tev_qid      ({{(QID_W - QP_W) {1'b0}}, tev_arm ? afq_m_qid : exp_ent[QP_W-1:0]}),
       .s_tev_arm      (tev_arm),
-      .s_tev_wait     (exp_ent[QP_W]),
+      .s_tev_wait     (tev_arm ? afq_m_nopsn : exp_ent[QP_W]),
       .s_tev_psn      (afq_m_psn),
       .lk_qid         (lk_qid),
       .lk_hit         (lk_hit),
@@ -1175,7 +1165,7 @@ module omr_retx #(
     case (s_reg_addr)
       R_DRAIN:    r_data = {drain_v_reg, {(31 - QID_W) {1'b0}}, drain_q_reg};
       R_WIN_FREE: r_data = {{(32 - $clog2(WIN_DEPTH + 1)) {1'b0}}, win_free};
-      R_STATUS:   r_data = {28'd0, rdp_busy, afq_lost_reg, proc_busy, init_done};
+      R_STATUS:   r_data = {28'd0, rdp_busy, afq_ovf_reg, proc_busy, init_done};
       default:    r_data = 32'd0;
     endcase
   end

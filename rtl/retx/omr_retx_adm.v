@@ -37,7 +37,7 @@ module omr_retx_adm #(
     output wire                       s_tev_ready,      // taken
     input  wire [          QID_W-1:0] s_tev_qid,        // queue
     input  wire                       s_tev_arm,        // 1: arm, 0: expiry
-    input  wire                       s_tev_wait,       // expiry of the RNR wait entry
+    input  wire                       s_tev_wait,       // expiry: RNR wait entry; arm: no PSN
     input  wire [               23:0] s_tev_psn,        // arm: first PSN of its record
     // forwarding table lookup
     output wire [          QID_W-1:0] lk_qid,           // queue of the skid head
@@ -169,7 +169,7 @@ module omr_retx_adm #(
     s_tev_qid,
     (s_tev_arm ? s_tev_psn : 24'd0),
     7'd0,
-    s_tev_wait && !s_tev_arm,
+    s_tev_wait,
     {RXH_W{1'b0}}
   } : {
     in_rr,

@@ -557,9 +557,12 @@ module omr_retx_proc #(
       relink_reg <= relink_in;
       walk_reg <= in_walk;
       // An arm event carries its record's first PSN; when that record is the queue's oldest
-      // (prefetched head, not stale) the window was empty before it.
+      // (prefetched head, not stale) the window was empty before it. An event from the arm
+      // unit's pending set (syndrome bit 0) has no PSN: it takes a head that nothing has
+      // acknowledged (first PSN = UNA_PSN) as its own record, which at worst moves an older
+      // record's deadline to now + TIMEOUT.
       fresh_reg <= (kind_in == K_ARM) && !s_ak_hstale && !s_ak_hempty &&
-          (s_ak_head[R_FIRST+:24] == s_ak_psn);
+          (s_ak_head[R_FIRST+:24] == (s_ak_syn[0] ? una_in : s_ak_psn));
       hok_reg <= !s_ak_hstale;
       hempty_reg <= s_ak_hempty;
       head_reg <= s_ak_head;

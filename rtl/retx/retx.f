@@ -4,4 +4,5 @@ rtl/retx/omr_retx_proc.v
 rtl/retx/omr_retx_rdp_sge.v
 rtl/retx/omr_retx_rdp.v
 rtl/retx/omr_retx_wheel.v
+rtl/retx/omr_retx_arm.v
 rtl/retx/omr_retx.v
