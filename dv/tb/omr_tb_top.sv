@@ -247,6 +247,42 @@ module omr_tb_top;
       .ack_desc(u_a.u_dut.u_top.u_retx.s_ack_desc)
   );
 
+  // Instance A's requester retransmission, event by event, with +retx_trace=1 (a diagnostic:
+  // omr_tb_retx_trace prints and checks nothing).
+  omr_tb_retx_trace #(
+      .QP_W ($clog2(omr_tb_cfg_pkg::NUM_QP)),
+      .QID_W(omr_tb_cfg_pkg::QID_W)
+  ) u_retx_trace_a (
+      .clk(core_clk),
+      .cycle(core_if.cycle),
+      .now_tick(u_a.u_dut.u_top.u_retx.u_wheel.now_tick),
+      .wrec_go(u_a.u_dut.u_top.u_retx.s_wrec_valid && u_a.u_dut.u_top.u_retx.s_wrec_ready),
+      .wrec_qid(u_a.u_dut.u_top.u_retx.s_wrec_qid),
+      .wrec_first(u_a.u_dut.u_top.u_retx.s_wrec_first_psn),
+      .wrec_last(u_a.u_dut.u_top.u_retx.s_wrec_last_psn),
+      .wrec_opc(u_a.u_dut.u_top.u_retx.s_wrec_wqe_opc),
+      .ack_go(u_a.u_dut.u_top.u_retx.s_ack_valid && u_a.u_dut.u_top.u_retx.s_ack_ready),
+      .ack_desc(u_a.u_dut.u_top.u_retx.s_ack_desc),
+      .tev_go(u_a.u_dut.u_top.u_retx.tev_valid && u_a.u_dut.u_top.u_retx.tev_ready),
+      .tev_arm(u_a.u_dut.u_top.u_retx.tev_arm),
+      .tev_qid(u_a.u_dut.u_top.u_retx.u_adm.s_tev_qid),
+      .fin(u_a.u_dut.u_top.u_retx.u_proc.fin),
+      .fin_kind(u_a.u_dut.u_top.u_retx.u_proc.f_kind_reg),
+      .fin_qid(u_a.u_dut.u_top.u_retx.u_proc.f_qid_reg),
+      .fin_a(u_a.u_dut.u_top.u_retx.u_proc.f_a_reg),
+      .fin_grp_old(u_a.u_dut.u_top.u_retx.u_proc.f_grp_reg),
+      .fin_we(u_a.u_dut.u_top.u_retx.u_proc.p_we),
+      .fin_grp_new(u_a.u_dut.u_top.u_retx.u_proc.p_wst),
+      .fin_rwd(u_a.u_dut.u_top.u_retx.u_proc.m_rwd_push),
+      .fin_rwd_psn(u_a.u_dut.u_top.u_retx.u_proc.m_rwd_psn),
+      .fin_tmo(u_a.u_dut.u_top.u_retx.u_proc.ev_timeout),
+      .link_go    (u_a.u_dut.u_top.u_retx.u_wheel.s_arm_valid && u_a.u_dut.u_top.u_retx.u_wheel.s_arm_ready),
+      .link_ent(u_a.u_dut.u_top.u_retx.u_wheel.s_arm_qid),
+      .link_dl(u_a.u_dut.u_top.u_retx.u_wheel.s_arm_dl),
+      .kick_go(u_a.u_dut.u_top.u_retx.kick_push && u_a.u_dut.u_top.u_retx.kick_s_ready),
+      .kick_qid(u_a.u_dut.u_top.u_retx.kick_qid)
+  );
+
   // Instance A's request packets, those carrying the retransmission flag, and its requester's
   // NAK sequences, RNR NAKs, retransmit timeouts and rewinds, counted only while A's core_rst
   // is low: before the first reset the event registers hold the random initial state, whose
