@@ -102,8 +102,10 @@ RNR_WAIT               769     1      waiting out an RNR delay
 TMR_QUEUED             770     1      the queue is linked in the timer wheel; the host writes
                                       0 only to a queue not linked (see *Requester
                                       retransmission*)
-RD_NAK_PSN             771     24     the expected read-response PSN an implied NAK was
-                                      already issued for (*Requester retransmission*, Read
+RD_NAK_PSN             771     24     inside the oldest unfinished Read: the expected
+                                      read-response PSN an implied NAK was already issued
+                                      for; after its last PSN: the newest PSN an ACK
+                                      acknowledged past it (*Requester retransmission*, Read
                                       responses)
 RD_NAK_V               795     1      RD_NAK_PSN is valid (firmware initialises it to 0)
 RD_RET                 796     4      Read records retired by their last response, modulo 16

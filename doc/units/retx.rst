@@ -133,6 +133,10 @@ CQE queue
    Four entries in ``omr_retx``; each CQE request waits there for the Read ends before it (see
    Read responses).
 
+``omr_retx_arm``
+   The arm events of the retransmit timer (Retransmit timer, Arm): a 16-entry FIFO and a
+   pending set of one bit per queue for the events the FIFO has no room for.
+
 ``omr_retx_wheel``
    The timer wheel (below): head RAM of ``TIMER_SLOTS`` words, next-pointer RAM of
    ``2 * NUM_QP`` words (two entries per queue: the retransmit timer and the RNR wait), both
@@ -211,12 +215,30 @@ walk does not retire, ``H``:
    it sends a Read request for the rest (remote address + offset, length - offset, PSN ``e``)
    and, Go-Back-N, the messages after it. RETX_COUNT + 1. The marker RD_NAK_PSN / RD_NAK_V
    (bytes 96..99) records ``e``: the later responses of the same gap find the marker and
-   rewind nothing. Any progress of UNA_PSN clears RD_NAK_V. The frame is freed.
+   rewind nothing. Any progress of UNA_PSN clears the marker. The frame is freed.
 3. Otherwise (``p`` before ``e``, no outstanding Read, an empty window): a duplicate, counted
    and freed.
 
 The retransmit timer treats a Read like any record: a timeout rewinds to UNA_PSN, inside the
 Read when it is the oldest record.
+
+ACK past an unfinished Read
+   An ACK of PSN ``A`` whose walk stops at an unfinished Read ``H`` with ``A`` after ``H``'s
+   last PSN acknowledges the messages after ``H`` (the responder took them, and ``H``, in
+   order), but they stay behind ``H`` in the window, as CQEs leave in WQE order. The finish
+   stage keeps ``A`` in RD_NAK_PSN with RD_NAK_V set; the read response that retires ``H``
+   (its last PSN) then continues the walk with ``A`` instead of that PSN, so the records up
+   to ``A`` retire with it (the timer is disarmed if the window empties, re-armed otherwise).
+   RD_NAK_PSN holds one PSN for two uses: inside ``H`` it is the implied-NAK marker
+   (below), after ``H``'s last PSN the PSN of such an ACK. A rewind to ``H``'s expected PSN
+   (implied NAK, NAK past the Read, timeout inside it) writes the marker over a kept ACK
+   PSN, and an ACK does not replace a valid marker: the rewind resends the messages after
+   ``H`` Go-Back-N, whose duplicates the responder acknowledges again (a selective-repeat
+   queue's implied NAK resends only the Read request, so there the records after ``H`` then
+   wait for a later ACK or the timer, as before). The field stays valid while UNA_PSN has not
+   passed it; an ACK PSN inside a later Read (an ACK naming a Read's last PSN) could read as
+   that Read's marker and hold back one implied NAK, recovered by the timer (found by
+   reasoning; no test provokes it).
 
 A NAK sequence for a PSN ``n`` past an unfinished Read ``H`` (the responder's expected PSN
 passed the Read's PSNs when it took the request, so the Read's responses were lost or are
@@ -405,25 +427,40 @@ Wheel (``omr_retx_wheel``)
    (lazy cancel): each expiry is checked against the context.
 Arm
    Every window record taken sends an arm event with its queue, unless the newest event still
-   in the 16-entry arm-event queue is for the same queue (that event is processed after the
-   record is in the window). The queue never holds a record back: the segmenter may wait for
-   its rewind to be taken, a rewind waits for the processing stage, and arm events reach that
+   in the 16-entry arm-event FIFO is for the same queue (that event is processed after the
+   record is in the window). No arm event is ever dropped: a queue with unacknowledged
+   packets must never be without an armed timer (a queue whose packets are all lost would
+   otherwise hang). The unit never holds a record back either: the segmenter may wait for its
+   rewind to be taken, a rewind waits for the processing stage, and arm events reach that
    stage only through admission, so a wait on the record would close a loop (it did, in
-   ``rc_gbn_boot``, before this rule). When the queue is full the event is dropped and
-   STATUS[2] is set. An arm event of a READY queue with TMR_ARMED clear and TIMEOUT
-   not zero sets TMR_ARMED and TMR_DEADLINE = now + TIMEOUT. Each event carries its record's
-   first PSN (the arm-event queue is 16 x (queue, PSN)); when that record is the queue's
-   oldest (its prefetched head, not stale) the window held nothing before it, and the event
-   sets TMR_DEADLINE = now + TIMEOUT also with TMR_ARMED set: the timer may still be armed by
-   an ACK that emptied the window without knowing it (ACK and NAK, below), and the new
-   message's deadline counts from now, as it would after a disarm. With a stale head the
+   ``rc_gbn_boot``, before this rule). So ``omr_retx_arm`` keeps, beside the FIFO, a pending
+   set of one bit per queue: a record whose event finds the FIFO full sets its queue's bit
+   (setting a set bit changes nothing), and the set cannot overflow. The set is ``NUM_QP``
+   bits in a two-port RAM of 64-bit words (32-bit at boot-25g: 2 words) with a summary bit
+   per word in flops (256 at enclosure-100g); one RAM operation per cycle in two stages
+   (read the word; modify and write it, forwarded to the next operation of the same word), a
+   set taking the port in its record's cycle and a drain taking a free cycle: the summary's
+   next non-empty word in round-robin order, whose lowest set bit is cleared and becomes an
+   event. A word whose summary bit is clear reads as zero, so the RAM needs no reset sweep.
+   The FIFO and the pending set alternate into admission when both hold events. STATUS[2]
+   records that the pending set was used. An arm event of a READY queue with TMR_ARMED clear
+   and TIMEOUT not zero sets TMR_ARMED and TMR_DEADLINE = now + TIMEOUT. Each FIFO event
+   carries its record's first PSN (the FIFO is 16 x (queue, PSN)); when that record is the
+   queue's oldest (its prefetched head, not stale) the window held nothing before it, and the
+   event sets TMR_DEADLINE = now + TIMEOUT also with TMR_ARMED set: the timer may still be
+   armed by an ACK that emptied the window without knowing it (ACK and NAK, below), and the
+   new message's deadline counts from now, as it would after a disarm. With a stale head the
    deadline is left as it is, and the new message may time out early (a resend the responder
-   discards; Limits). TIMEOUT = 0 means no retransmit
-   timer for the queue.
+   discards; Limits). An event from the pending set carries no PSN (admission gets it with
+   syndrome bit 0 set): it takes a head record with first PSN = UNA_PSN (nothing of it
+   acknowledged) as its own, so when the head is an older record not yet acknowledged at all,
+   that record's deadline moves to now + TIMEOUT (a later timeout, never a lost one).
+   TIMEOUT = 0 means no retransmit timer for the queue.
 ACK and NAK
    When the walk leaves the window empty, TMR_ARMED is cleared (the linked entry, if any,
    stays and is discarded when it fires). When records remain and the ACK advanced UNA_PSN,
-   the NAK rewound, or the timer was not armed (a dropped arm event), the timer is (re-)armed:
+   the NAK rewound, or the timer was not armed (its arm event not yet processed), the timer
+   is (re-)armed:
    TMR_DEADLINE = now + TIMEOUT. An ACK whose walk ended on a record's last PSN without looking
    further (ACK and NAK processing, step 1) does not know whether records remain and takes
    them as remaining: the timer is re-armed, and if the window was empty its expiry finds no
@@ -563,9 +600,12 @@ Ordering and hazards
 * A placed response's frame is owned by the placement from its job on (the walk does not free
   it); every other read response's frame is freed by the walk.
 * An ACK that covers PSNs past an unfinished Read (the TX frame builder sends ACKs ahead of
-  read responses, so one for a later Write may arrive first) retires nothing past the Read;
-  those records wait for the next ACK or for the retransmit timer, whose rewind resends the
-  messages after the Read (the responder acknowledges them as duplicates).
+  read responses, so the responder's ACK of the messages after a Read may arrive before the
+  Read's responses) retires nothing past the Read, but its PSN is kept in RD_NAK_PSN (ACK
+  past an unfinished Read, under Read responses); the response that retires the Read walks
+  on to that PSN and retires the records the ACK covered, with their CQEs after the Read's.
+  Before this, those records waited for a later ACK or for the retransmit timer (a timeout
+  with nothing lost, the last message of ``rc_read_mix_1qp_enc`` among them).
 
 Latency and throughput
 ----------------------
@@ -612,7 +652,8 @@ offset   name        mode  reset   content
                                    [31] busy, [14:0] the queue
 0x004    WIN_FREE    RO    —       free window record slots
 0x008    STATUS      RO    —       [0] reset sweeps done, [1] an ACK or drain in progress,
-                                   [2] an arm event was dropped (sticky until reset),
+                                   [2] an arm event went to the pending set (sticky until
+                                   reset),
                                    [3] read-response placement busy
 =======  ==========  ====  ======  ==========================================================
 
@@ -702,6 +743,11 @@ reservations within the piece FIFO, pieces only
 against a reservation and a request, at most two per request, completions only for issued
 scatters, the report FIFO never full at a failure, one ``free`` per job in job order, the Read
 end on the completion of the scatter that carried it, zero-length scatters without address),
+``omr_retx_arm_chk`` (no arm event lost, end to end against the checker's own record of the
+queues owed an event: whenever the unit is idle, no queue with a record taken since its last
+event is left without one; every drain of the pending set emits a queue whose bit was set and
+not drained, checked against the checker's copy; the drain FIFO never full at a drain; the
+output held until taken),
 ``omr_retx_wheel_chk`` (arm and expiry channel rules, nothing before the reset sweep, an
 entry linked at most once and every expiry of a linked entry, each expiry at the tick its arm asked
 for by the slot rule above, computed in the checker). The write-group check of
@@ -819,9 +865,9 @@ Limits
   moved to now + TIMEOUT: that message may time out before TIMEOUT has passed since it was
   sent, and is resent (Go-Back-N; the responder discards what it holds). Found by reading the
   design; no test provokes it.
-* A dropped arm event (STATUS[2]) leaves a queue whose window was empty unarmed until an ACK
-  arrives with records left; if every packet of its messages is lost, nothing recovers it.
-  No test fills the arm-event queue.
+* An arm event that waits in the pending set reaches admission later than a FIFO event would
+  (at least three cycles after its record, then alternating with the FIFO); until then the
+  queue's timer may be unarmed, which delays a timeout by that wait, never loses it.
 * Each window record costs an admission slot, a context READ and a write for its arm event
   (fewer when consecutive records are for one queue); with one-packet messages this competes
   with the ACKs for the admission path. Not measured.
@@ -849,7 +895,9 @@ Not built
 
 * The rate limiter's wake-ups through the timer wheel.
 * Implied NAK from an ACK past an unfinished Read: such an ACK is taken as an ACK of the
-  records before the Read only.
+  records before the Read, and its PSN is kept for the walk that retires the Read (ACK past
+  an unfinished Read); it does not signal lost responses (the TX frame builder sends ACKs
+  ahead of read responses, so such an ACK is normal).
 * Records of a queue moved to ERROR by another unit stay until an ACK or a ``DRAIN``.
 
 Read-path limits

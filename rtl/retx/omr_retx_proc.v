@@ -268,6 +268,7 @@ module omr_retx_proc #(
   reg last_reg;  // the record waiting in S_DEQ ends the walk
   reg unk_reg;  // the walk ended on a record's last PSN: records may remain after it
   reg fresh_reg;  // an arm event whose record is the queue's oldest: the window was empty
+  reg rdret_reg;  // the walk retired a Read by its last response
 
   // ------------------------------------------------------------------------------------------
   // Take. The evaluation stage takes an event when it is empty or its event moves to the
@@ -426,23 +427,29 @@ module omr_retx_proc #(
 
   // Walk results of this cycle (the registers' next values without a take): the finish stage
   // loads these when the event moves to it in the same cycle.
-  reg        a_nx;
-  reg        frame_nx;
-  reg        placed_nx;
-  reg [23:0] a_v_nx;
-  reg        stop_nx;
-  reg        stop_rd_nx;
-  reg [23:0] e_nx;
-  reg [23:0] stop_first_nx;
-  reg [15:0] stop_sqidx_nx;
-  reg [23:0] stop_msn_nx;
-  reg [23:0] stop_last_nx;
-  reg [ 2:0] stop_nblk_nx;
-  reg        next_v_nx;
-  reg [15:0] next_idx_nx;
-  reg        rdend_nx;
-  reg        unk_nx;
-  reg        drain_mode_nx;
+  reg         a_nx;
+  reg         frame_nx;
+  reg         placed_nx;
+  reg  [23:0] a_v_nx;
+  reg         stop_nx;
+  reg         stop_rd_nx;
+  reg  [23:0] e_nx;
+  reg  [23:0] stop_first_nx;
+  reg  [15:0] stop_sqidx_nx;
+  reg  [23:0] stop_msn_nx;
+  reg  [23:0] stop_last_nx;
+  reg  [ 2:0] stop_nblk_nx;
+  reg         next_v_nx;
+  reg  [15:0] next_idx_nx;
+  reg         rdend_nx;
+  reg         unk_nx;
+  reg         drain_mode_nx;
+  reg         rdret_nx;
+  // RD_NAK_PSN holding a PSN after the Read's last one is the newest PSN an ACK acknowledged
+  // past the unfinished Read (finish stage, below): once the Read retires, the walk goes on
+  // with A at that PSN, retiring the records that ACK covered.
+  wire [23:0] ackp = grp_reg[G_RDNAK+:24];
+  wire        ackp_use = grp_reg[G_RDNAK_V] && !not_after(ackp, psn_reg);
   always @* begin
     a_nx          = 1'b0;
     a_v_nx        = a_reg;
@@ -461,14 +468,16 @@ module omr_retx_proc #(
     rdend_nx      = rdend_reg;
     unk_nx        = unk_reg;
     drain_mode_nx = drain_mode_reg;
+    rdret_nx      = rdret_reg;
     if (rdp_go) begin
       // The placement job owns the frame now (it frees it with its last piece); after a
       // Read's last response the walk covers up to p.
       placed_nx = 1'b1;
       frame_nx  = 1'b0;
       if (rdend_reg) begin
-        a_nx   = 1'b1;
-        a_v_nx = psn_reg;
+        a_nx     = 1'b1;
+        a_v_nx   = ackp_use ? ackp : psn_reg;
+        rdret_nx = 1'b1;
       end
     end
     if (pw_head) begin
@@ -519,6 +528,7 @@ module omr_retx_proc #(
       sr_reg         <= 1'b0;
       walk_reg       <= 1'b1;
       fresh_reg      <= 1'b0;
+      rdret_reg      <= 1'b0;
       hok_reg        <= 1'b0;
       unk_reg        <= 1'b0;
       last_reg       <= 1'b0;
@@ -563,6 +573,7 @@ module omr_retx_proc #(
       // record's deadline to now + TIMEOUT.
       fresh_reg <= (kind_in == K_ARM) && !s_ak_hstale && !s_ak_hempty &&
           (s_ak_head[R_FIRST+:24] == (s_ak_syn[0] ? una_in : s_ak_psn));
+      rdret_reg <= 1'b0;
       hok_reg <= !s_ak_hstale;
       hempty_reg <= s_ak_hempty;
       head_reg <= s_ak_head;
@@ -584,6 +595,7 @@ module omr_retx_proc #(
       next_idx_reg   <= next_idx_nx;
       rdend_reg      <= rdend_nx;
       unk_reg        <= unk_nx;
+      rdret_reg      <= rdret_nx;
       if (a_nx) begin
         a_reg <= a_v_nx;
       end
@@ -633,6 +645,7 @@ module omr_retx_proc #(
   reg  [            23:0] f_e_reg;
   reg                     f_unk_reg;
   reg                     f_fresh_reg;
+  reg                     f_rdret_reg;
   wire                    fin;
 
   assign f_free     = !f_v_reg || fin;
@@ -687,6 +700,7 @@ module omr_retx_proc #(
       f_e_reg          <= e_nx;
       f_unk_reg        <= unk_nx;
       f_fresh_reg      <= fresh_reg;
+      f_rdret_reg      <= rdret_nx;
     end
   end
 
@@ -863,13 +877,30 @@ module omr_retx_proc #(
   wire need_wlink = need_wr && (rnr_start || (upd && f_relink_reg));
   assign need_arm = (need_wr && n_armed && !queued) || need_wlink;
   wire n_queued = queued || (need_arm && !need_wlink);
-  // Every rewind to a Read's expected PSN records it: later responses of the same gap then
-  // rewind nothing.
-  wire n_rdnak_v = rd_rwd || (f_grp_reg[G_RDNAK_V] && !progress);
-  wire [23:0] n_rdnak = rd_rwd ? f_e_reg : f_grp_reg[G_RDNAK+:24];
+  // RD_NAK_PSN / RD_NAK_V hold one of two PSNs about the unfinished Read at the head:
+  // * inside the Read: the expected PSN e an implied NAK (or any rewind to e) was issued for,
+  //   so that later responses of the same gap rewind nothing; it equals UNA_PSN when set and
+  //   is cleared by any progress;
+  // * after the Read's last PSN: the newest PSN an ACK acknowledged past the Read. The TX
+  //   frame builder sends ACKs ahead of read responses, so the responder's ACK of the
+  //   messages after a Read may arrive before the Read's responses; it retires nothing past
+  //   the Read, and the walk that retires the Read goes on to that PSN (above). Without it the
+  //   records after the Read would wait for a later ACK or for a timeout.
+  // A rewind to e takes the field (as before: the rewind resends the messages after the Read,
+  // whose duplicates the responder acknowledges again); an ACK does not replace a valid mark.
+  // The field stays valid while UNA_PSN has not passed it.
+  wire [23:0] rdnak_old = f_grp_reg[G_RDNAK+:24];
+  wire rdnak_v_old = f_grp_reg[G_RDNAK_V];
+  wire mark_valid = rdnak_v_old && f_stop_rd_reg && not_after(rdnak_old, f_stop_last_reg);
+  wire ack_past = upd && (f_kind_reg == K_ACK) && !f_rdr_reg && f_stop_reg && f_stop_rd_reg &&
+      !not_after(
+      f_a_reg, f_stop_last_reg
+  ) && !mark_valid;
+  wire n_rdnak_v = ack_past || rd_rwd || (rdnak_v_old && not_after(n_una, rdnak_old));
+  wire [23:0] n_rdnak = ack_past ? f_a_reg : (rd_rwd ? f_e_reg : rdnak_old);
   // RD_RET (the group's top bits) counts retired Read records modulo 16 for the segmenter's
-  // outstanding-Read limit: a response that retired its Read moved A to its PSN.
-  wire rd_retired = f_placed_reg && (f_a_reg == f_psn_reg);
+  // outstanding-Read limit.
+  wire rd_retired = f_rdret_reg;
   wire [GRP_W-G_RDNAK_V-2:0] n_rdret = f_grp_reg[GRP_W-1:G_RDNAK_V+1] + {3'd0, rd_retired};
   wire [GRP_W-1:0] n_grp = {
     n_rdret,
