@@ -24,6 +24,7 @@ module omr_tb_retx_trace #(
     // timer events into admission
     input logic                             tev_go,
     input logic                             tev_arm,
+    input logic                             tev_nopsn,
     input logic            [     QID_W-1:0] tev_qid,
     // processing finish
     input logic                             fin,
@@ -95,7 +96,11 @@ module omr_tb_retx_trace #(
       );
     if (tev_go && pick(int'(tev_qid)))
       $display(
-          "RETXTRACE c=%0d t=%0d q=%0d TEV %s", cycle, now_tick, tev_qid, tev_arm ? "arm" : "expiry"
+          "RETXTRACE c=%0d t=%0d q=%0d TEV %s",
+          cycle,
+          now_tick,
+          tev_qid,
+          tev_arm ? (tev_nopsn ? "arm from the pending set" : "arm") : "expiry"
       );
     if (fin && pick(int'(fin_qid)))
       $display(

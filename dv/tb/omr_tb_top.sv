@@ -265,6 +265,7 @@ module omr_tb_top;
       .ack_desc(u_a.u_dut.u_top.u_retx.s_ack_desc),
       .tev_go(u_a.u_dut.u_top.u_retx.tev_valid && u_a.u_dut.u_top.u_retx.tev_ready),
       .tev_arm(u_a.u_dut.u_top.u_retx.tev_arm),
+      .tev_nopsn(u_a.u_dut.u_top.u_retx.afq_m_nopsn),
       .tev_qid(u_a.u_dut.u_top.u_retx.u_adm.s_tev_qid),
       .fin(u_a.u_dut.u_top.u_retx.u_proc.fin),
       .fin_kind(u_a.u_dut.u_top.u_retx.u_proc.f_kind_reg),
