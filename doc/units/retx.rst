@@ -88,8 +88,9 @@ Structure
    A read response (READ_RSP_FIRST .. ONLY) is admitted the same way, with its payload length
    and offset in the frame and the QP's PD (static group) from the context response. Another
    opcode releases its frame at once. Context responses
-   write the requester RX group (bytes 84..99), RETRY_LIM, TIMEOUT, MTU_CODE, STATE and PD into
-   a RAM by tag; their tags queue in the context cache's response order. The port carries the
+   write the requester RX group (bytes 84..99), RETRY_LIM, TIMEOUT, MTU_CODE, STATE, PD and
+   the segmenter's NPSN (read only, for the expiry's test of packets in flight) into a RAM by
+   tag; their tags queue in the context cache's response order. The port carries the
    processing stage's masked writes of bytes 84..99 from a write queue; a READ is admitted only while that queue
    is empty and is held until taken, exactly as in the responder.
    Head prefetch: every admitted event also peeks its queue's oldest window record through the
@@ -471,7 +472,15 @@ Expiry
    queue not READY, or with TMR_ARMED clear, is left unarmed. An armed queue whose deadline is
    after ``now`` (re-armed since it was linked, or linked early) is linked again for its
    deadline. An armed queue whose deadline is due peeks its oldest record: none, and the timer
-   is disarmed; otherwise, with RETRY_CNT below RETRY_LIM or RETRY_LIM = 7 (infinite), the
+   is disarmed. With a record but every packet sent acknowledged (UNA_PSN equals the NPSN of
+   the expiry's context READ, the segmenter's next PSN, written back at the end of each
+   service) nothing is in flight: the record's later packets wait for the queue's next
+   service, as a message longer than a burst does while the scheduler serves other queues.
+   That is no timeout: the timer is re-armed (now + TIMEOUT), nothing is rewound, RETRY_CNT
+   and event 14 are not counted. The context's NPSN may lag the segmenter by one service in
+   progress; an expiry in that window re-arms instead of rewinding, which delays a timeout by
+   at most one TIMEOUT, never loses it (the next expiry reads the written-back NPSN).
+   Otherwise, with RETRY_CNT below RETRY_LIM or RETRY_LIM = 7 (infinite), the
    segmenter is rewound Go-Back-N to UNA_PSN inside that record (``m_rwd``, the same request
    as a NAK's, for an SR_MODE queue too: Selective repeat), RETRY_CNT + 1 (saturating at 15), RETX_COUNT + 1, the timer re-armed and the
    scheduler kicked. With RETRY_CNT at or above a finite RETRY_LIM (that many timeouts have
@@ -679,7 +688,8 @@ bit    event (``ev_pulse``, registered)
 11     window record waits: no free slot
 12     drain command finished
 13     rewind applied by the segmenter (``s_rwd_done``)
-14     retransmit timeout: a due expiry of an armed queue with records outstanding
+14     retransmit timeout: a due expiry of an armed queue with records outstanding and a
+       packet sent unacknowledged (UNA_PSN != NPSN)
 15     retry limit exceeded (``OMR_ERR_RETRY`` or ``OMR_ERR_RNR_RETRY`` reported)
 =====  ===============================================================
 
@@ -727,7 +737,8 @@ peek's transfer as routed by the unit's own requester shift register),
 it, a finish only with an event there, never two events of one forwarding entry in the two
 stages, no event taken in the cycle its entry is written; one multi-queue
 request at a time, dequeue only after a non-empty peek or prefetched head, outputs only with room, a timer event
-neither dequeues a record nor releases a frame, a timeout rewinds to the UNA_PSN it read;
+neither dequeues a record nor releases a frame, a timeout rewinds to the UNA_PSN it read, and
+only when the NPSN and UNA_PSN it read differ, recomputed by the checker at the take;
 RNR wait: an RNR NAK never rewinds, the wait entry is linked only with RNR_WAIT written set,
 RNR_WAIT is set only by an RNR NAK linking its entry, ``OMR_ERR_RNR_RETRY`` only from an RNR
 NAK; a placement job only for a read response, with room, once per packet, a Read's last
@@ -755,6 +766,18 @@ for by the slot rule above, computed in the checker). The write-group check of
 
 Measured
 --------
+
+``rc_perf_send_enc`` (64-byte Sends over 256 QPs, 8 per QP, MAC always ready; run with its
+test line's command through ``dv/run_tests.py``, with ``+retx_trace=1``), with the arm unit:
+B's RX parser drops 923 frames (the responder takes Sends more slowly than A sends them), A
+resends 1,838 packets (95 retransmit timeouts, 223 NAKs from B) and every one of the 2,304
+CQEs, the memory areas and the frames check; the run ends (before the arm unit it stalled with
+1,952 CQEs outstanding: a queue whose arm event had been dropped kept a Send outstanding with
+no timer). B took a request descriptor every 11.461 core cycles (``MEASURE
+send64_core_cycles_per_send_enclosure_100g``), against the architecture's one Send per 5
+cycles at most: missed by 6.461 cycles, the responder's rate (*Responder*); the test fails on
+that figure only. That run was of the arm unit without the ACK-past-Read change, which does
+not act on Sends.
 
 ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs, 16 per QP, MAC always
 ready, one ACK per frame), on the pipelined processing: 5.546 core cycles per frame

@@ -7,7 +7,9 @@
 // cycle its peek answers, or evaluated from the prefetched head, or repeated while not taken);
 // a peek answered only when awaited and
 // each dequeue answered once; outputs pushed only with room; a CQE only with its dequeue; a
-// timer event neither dequeues a record nor releases a frame; a timeout rewinds to UNA_PSN.
+// timer event neither dequeues a record nor releases a frame; a timeout rewinds to UNA_PSN,
+// and only when a packet sent was unacknowledged: the NPSN its context READ returned differs
+// from the UNA_PSN it read (recomputed here at the take and carried with the event).
 // RNR wait: an RNR NAK never rewinds (its wait entry's expiry does); the wait entry is linked
 // only with RNR_WAIT set in the group written, and RNR_WAIT is set only by an RNR NAK or kept
 // by an expiry; the RNR-retry-exceeded error comes only from an RNR NAK.
@@ -22,6 +24,10 @@
 module omr_retx_proc_chk (
     input logic        clk,
     input logic        rst,
+    input logic [23:0] s_ak_npsn,
+    input logic        p_sv,
+    input logic [23:0] p_st_una,
+    input logic [23:0] s_ak_grp_una,
     input logic [ 2:0] st_reg,
     input logic        m_peek_valid,
     input logic        m_peek_ready,
@@ -184,6 +190,20 @@ module omr_retx_proc_chk (
       m_free_push |-> kind_reg != K_TMO && kind_reg != K_ARM)
   else $error("omr_retx_proc_chk: a timer event released a frame");
 
+  // Whether the event found every packet sent acknowledged, carried from the take to the
+  // finish stage with the event.
+  logic ev_idle_q;
+  logic f_idle_q;
+  always @(posedge clk) begin
+    if (take) ev_idle_q <= (s_ak_npsn == (p_sv ? p_st_una : s_ak_grp_una));
+    if (f2) f_idle_q <= ev_idle_q;
+  end
+
+  a_tmo_idle_no_rwd :
+  assert property (@(posedge clk) disable iff (rst)
+      m_rwd_push && kind_reg == K_TMO && !wake_due |-> !f_idle_q)
+  else $error("omr_retx_proc_chk: a timeout rewound a queue with nothing sent unacknowledged");
+
   a_tmo_rwd_una :
   assert property (@(posedge clk) disable iff (rst)
       m_rwd_push && kind_reg == K_TMO |-> m_rwd_push_psn_una)
@@ -255,6 +275,10 @@ endmodule
 bind omr_retx_proc omr_retx_proc_chk u_omr_retx_proc_chk (
     .clk               (clk),
     .rst               (rst),
+    .s_ak_npsn         (s_ak_npsn),
+    .p_sv              (p_sv),
+    .p_st_una          (p_st[23:0]),
+    .s_ak_grp_una      (s_ak_grp[23:0]),
     .st_reg            (st_reg),
     .m_peek_valid      (m_peek_valid),
     .m_peek_ready      (m_peek_ready),

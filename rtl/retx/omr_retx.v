@@ -531,6 +531,7 @@ module omr_retx #(
   wire [      2:0] ak_mtu;
   wire [      7:0] ak_state;
   wire [GRP_W-1:0] ak_grp;
+  wire [     23:0] ak_npsn;
   wire [      1:0] ak_kind;
   wire             ak_rdr;
   wire [     12:0] ak_plen;
@@ -616,6 +617,7 @@ module omr_retx #(
       .m_ak_mtu       (ak_mtu),
       .m_ak_state     (ak_state),
       .m_ak_grp       (ak_grp),
+      .m_ak_npsn      (ak_npsn),
       .m_ak_rdr       (ak_rdr),
       .m_ak_plen      (ak_plen),
       .m_ak_poff      (ak_poff),
@@ -738,6 +740,7 @@ module omr_retx #(
       .s_ak_mtu     (ak_mtu),
       .s_ak_state   (ak_state),
       .s_ak_grp     (ak_grp),
+      .s_ak_npsn    (ak_npsn),
       .s_ak_kind    (ak_kind),
       .s_ak_rlim    (ak_rlim),
       .s_ak_nlim    (ak_nlim),

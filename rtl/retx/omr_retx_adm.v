@@ -90,6 +90,7 @@ module omr_retx_adm #(
     output wire [                2:0] m_ak_mtu,         // MTU code
     output wire [                7:0] m_ak_state,       // QP state
     output wire [          GRP_W-1:0] m_ak_grp,         // context bytes 84..99
+    output wire [               23:0] m_ak_npsn,        // NPSN (segmenter): next PSN to send
     output wire                       m_ak_rdr,         // a read response
     output wire [    `OMR_FLEN_W-1:0] m_ak_plen,        // its payload bytes
     output wire [    `OMR_FLEN_W-1:0] m_ak_poff,        // payload offset in the frame
@@ -115,7 +116,8 @@ module omr_retx_adm #(
   localparam integer SK_W = RR_W + 2 + QID_W + 24 + 8 + RXH_W;
   localparam integer PD_W = RR_W + 2 + QID_W + 24 + 8 + RXH_W + FE_W;
   localparam integer RING_W = `OMR_ADDR_W - 6 + 5;  // SQ ring base (64-byte aligned), size
-  localparam integer CX_W = RING_W + `OMR_PD_W + 1 + 1 + 4 + 4 + 16 + 3 + 8 + GRP_W;
+  localparam integer CX0_W = RING_W + `OMR_PD_W + 1 + 1 + 4 + 4 + 16 + 3 + 8 + GRP_W;
+  localparam integer CX_W = CX0_W + 24;  // NPSN (segmenter group) above the fields
   localparam integer WQ_W = QID_W + GRP_W;
   // Entry kinds: other RX opcodes (frame released), ACK/NAK, timer expiry, timer arm
   localparam [1:0] K_RXO = 2'd0;
@@ -479,6 +481,7 @@ module omr_retx_adm #(
       .wr_mask(1'b1),
       .wr_addr(s_ctx_rsp_tag[TAG_IW-1:0]),
       .wr_data({
+        cl[`OMR_CX_NPSN+:24],
         cl[`OMR_CX_SQ_BASE+6+:`OMR_ADDR_W-6],
         cl[`OMR_CX_SQ_LOG+:5],
         cl[`OMR_CX_PD+:`OMR_PD_W],
@@ -497,8 +500,8 @@ module omr_retx_adm #(
   );
 
   // The SQ ring of the queue, for the Read SGE fetch of read-response placement.
-  assign m_ak_sq_base = {cx_rdata[CX_W-1-:`OMR_ADDR_W-6], 6'd0};
-  assign m_ak_sq_log  = cx_rdata[CX_W-`OMR_ADDR_W+6-1-:5];
+  assign m_ak_sq_base = {cx_rdata[CX0_W-1-:`OMR_ADDR_W-6], 6'd0};
+  assign m_ak_sq_log  = cx_rdata[CX0_W-`OMR_ADDR_W+6-1-:5];
 
   omr_ram_1r1w #(
       .WIDTH(REC_W + 1),
@@ -571,15 +574,16 @@ module omr_retx_adm #(
   assign m_ak_syn    = pd_rdata[FE_W+RXH_W+:8];
   assign m_ak_handle = pd_rdata[FE_W+:RXH_W];
   assign m_ak_fe     = pd_rdata[0+:FE_W];
-  assign m_ak_pd     = cx_rdata[CX_W-RING_W-1-:`OMR_PD_W];
-  assign m_ak_err    = cx_rdata[CX_W-RING_W-`OMR_PD_W-1];
-  assign m_ak_sr     = cx_rdata[CX_W-RING_W-`OMR_PD_W-2];
+  assign m_ak_pd     = cx_rdata[CX0_W-RING_W-1-:`OMR_PD_W];
+  assign m_ak_err    = cx_rdata[CX0_W-RING_W-`OMR_PD_W-1];
+  assign m_ak_sr     = cx_rdata[CX0_W-RING_W-`OMR_PD_W-2];
   assign m_ak_nlim   = cx_rdata[GRP_W+31+:4];
   assign m_ak_rlim   = cx_rdata[GRP_W+27+:4];
   assign m_ak_tmo    = cx_rdata[GRP_W+11+:16];
   assign m_ak_mtu    = cx_rdata[GRP_W+8+:3];
   assign m_ak_state  = cx_rdata[GRP_W+:8];
   assign m_ak_grp    = cx_rdata[0+:GRP_W];
+  assign m_ak_npsn   = cx_rdata[CX_W-1-:24];
 
   assign init_done   = tag_init;
 

@@ -43,6 +43,7 @@ module omr_retx_proc #(
     input  wire [            15:0] s_ak_tmo,       // TIMEOUT in ticks (0: no timer)
     input  wire [            15:0] now_tick,       // current timer tick
     input  wire [       GRP_W-1:0] s_ak_grp,       // context requester RX group
+    input  wire [            23:0] s_ak_npsn,      // NPSN: the segmenter's next PSN to send
     input  wire                    s_ak_rdr,       // a read response
     input  wire [ `OMR_FLEN_W-1:0] s_ak_plen,      // its payload bytes
     input  wire [ `OMR_FLEN_W-1:0] s_ak_poff,      // payload offset in the frame
@@ -269,6 +270,7 @@ module omr_retx_proc #(
   reg unk_reg;  // the walk ended on a record's last PSN: records may remain after it
   reg fresh_reg;  // an arm event whose record is the queue's oldest: the window was empty
   reg rdret_reg;  // the walk retired a Read by its last response
+  reg idle_reg;  // an expiry found nothing sent unacknowledged (UNA_PSN = NPSN)
 
   // ------------------------------------------------------------------------------------------
   // Take. The evaluation stage takes an event when it is empty or its event moves to the
@@ -529,6 +531,7 @@ module omr_retx_proc #(
       walk_reg       <= 1'b1;
       fresh_reg      <= 1'b0;
       rdret_reg      <= 1'b0;
+      idle_reg       <= 1'b0;
       hok_reg        <= 1'b0;
       unk_reg        <= 1'b0;
       last_reg       <= 1'b0;
@@ -574,6 +577,10 @@ module omr_retx_proc #(
       fresh_reg <= (kind_in == K_ARM) && !s_ak_hstale && !s_ak_hempty &&
           (s_ak_head[R_FIRST+:24] == (s_ak_syn[0] ? una_in : s_ak_psn));
       rdret_reg <= 1'b0;
+      // Every packet sent has been acknowledged: the context's NPSN (the segmenter's next PSN,
+      // written back at the end of each service) equals UNA_PSN. The queue's records are
+      // messages whose later packets wait for their next service, not packets in flight.
+      idle_reg <= (s_ak_npsn == una_in);
       hok_reg <= !s_ak_hstale;
       hempty_reg <= s_ak_hempty;
       head_reg <= s_ak_head;
@@ -646,6 +653,7 @@ module omr_retx_proc #(
   reg                     f_unk_reg;
   reg                     f_fresh_reg;
   reg                     f_rdret_reg;
+  reg                     f_idle_reg;
   wire                    fin;
 
   assign f_free     = !f_v_reg || fin;
@@ -701,6 +709,7 @@ module omr_retx_proc #(
       f_unk_reg        <= unk_nx;
       f_fresh_reg      <= fresh_reg;
       f_rdret_reg      <= rdret_nx;
+      f_idle_reg       <= idle_reg;
     end
   end
 
@@ -782,7 +791,13 @@ module omr_retx_proc #(
   wire [3:0] rnr = f_grp_reg[28+:4];
   wire rnrw = f_grp_reg[G_RNRW];
   wire in_win = f_stop_reg && not_after(f_stop_first_reg, f_psn_reg);
-  wire tmo_due = upd && (f_kind_reg == K_TMO) && !f_wait_reg && f_fire_reg && f_stop_reg;
+  // A due expiry of an armed queue with records is a timeout only while a packet sent is
+  // unacknowledged (UNA_PSN != NPSN); with none (the records' later packets wait for their
+  // next service, as a message longer than a burst does while the scheduler serves other
+  // queues) it re-arms the timer (now + TIMEOUT) and rewinds nothing.
+  wire tmo_fire = upd && (f_kind_reg == K_TMO) && !f_wait_reg && f_fire_reg && f_stop_reg;
+  wire tmo_idle = tmo_fire && f_idle_reg;
+  wire tmo_due = tmo_fire && !f_idle_reg;
   wire tmo_exc = tmo_due && (f_rlim_reg != RLIM_INF) && (retry >= f_rlim_reg);
   // RNR wait: an RNR NAK for a PSN inside the window, while no wait is running, retries after
   // its delay unless RNR_LIM retries were made since UNA_PSN last advanced (an RNR NAK that
@@ -850,7 +865,7 @@ module omr_retx_proc #(
   // queue's oldest: the timer may still be armed from an ACK that emptied the window without
   // knowing it (rem above), and the new message's deadline is counted from now.
   wire set_dl = upd && (ack_arm || ((f_kind_reg == K_ARM) && (!armed || f_fresh_reg) && !rnrw) ||
-      (rewind && (tmo_due || wake_due)));
+      (rewind && (tmo_due || wake_due)) || tmo_idle);
   reg n_armed;
   always @* begin
     if (!upd) begin
@@ -862,7 +877,7 @@ module omr_retx_proc #(
     end else if (f_kind_reg == K_ARM) begin
       n_armed = armed || (ten && !rnrw);
     end else if (f_kind_reg == K_TMO) begin
-      n_armed = f_fire_reg ? (rewind && ten) : armed;
+      n_armed = f_fire_reg ? ((rewind || tmo_idle) && ten) : armed;
     end else begin
       n_armed = 1'b0;
     end
