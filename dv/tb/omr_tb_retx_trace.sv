@@ -37,6 +37,7 @@ module omr_tb_retx_trace #(
     input logic                             fin_rwd,
     input logic            [          23:0] fin_rwd_psn,
     input logic                             fin_tmo,
+    input logic                             fin_idle,
     // wheel links and kicks
     input logic                             link_go,
     input logic            [        QP_W:0] link_ent,
@@ -104,7 +105,7 @@ module omr_tb_retx_trace #(
       );
     if (fin && pick(int'(fin_qid)))
       $display(
-          "RETXTRACE c=%0d t=%0d q=%0d FIN kind=%0d a=%06h old: %s new: %s%s%s",
+          "RETXTRACE c=%0d t=%0d q=%0d FIN kind=%0d a=%06h old: %s new: %s%s%s%s",
           cycle,
           now_tick,
           fin_qid,
@@ -119,7 +120,8 @@ module omr_tb_retx_trace #(
           fin_rwd ? $sformatf(
               " REWIND psn=%06h", fin_rwd_psn
           ) : "",
-          fin_tmo ? " TIMEOUT" : ""
+          fin_tmo ? " TIMEOUT" : "",
+          fin_idle ? " DUE, NOTHING SENT UNACKNOWLEDGED (UNA_PSN = NPSN): RE-ARMED" : ""
       );
     if (link_go && pick(int'(link_ent[QP_W-1:0])))
       $display(

@@ -277,6 +277,7 @@ module omr_tb_top;
       .fin_rwd(u_a.u_dut.u_top.u_retx.u_proc.m_rwd_push),
       .fin_rwd_psn(u_a.u_dut.u_top.u_retx.u_proc.m_rwd_psn),
       .fin_tmo(u_a.u_dut.u_top.u_retx.u_proc.ev_timeout),
+      .fin_idle(u_a.u_dut.u_top.u_retx.u_proc.tmo_idle),
       .link_go    (u_a.u_dut.u_top.u_retx.u_wheel.s_arm_valid && u_a.u_dut.u_top.u_retx.u_wheel.s_arm_ready),
       .link_ent(u_a.u_dut.u_top.u_retx.u_wheel.s_arm_qid),
       .link_dl(u_a.u_dut.u_top.u_retx.u_wheel.s_arm_dl),
