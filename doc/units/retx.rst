@@ -779,6 +779,27 @@ cycles at most: missed by 6.461 cycles, the responder's rate (*Responder*); the 
 that figure only. That run was of the arm unit without the ACK-past-Read change, which does
 not act on Sends.
 
+The loss-free check (every top-level test: no NAK sequence, retransmit timeout or rewind at A
+in a run where nothing was lost) traced with ``+retx_trace=1`` (the bench's event trace of
+this unit) through ``dv/run_tests.py`` with the tests' own lines:
+
+* ``rc_mix_64qp_boot`` had 20 timeouts and 20 rewinds with nothing lost. Each was a due
+  expiry of a queue whose message was longer than its burst of 16 packets: the burst's
+  packets were all acknowledged (queue 8: PSNs 0xe11e63 .. 0xe11e72 acknowledged at cycle
+  17,071) and the rest of the message (0xe11e73 .. 0xe11e76) waited for the queue's next
+  service while the scheduler served the other 63 queues, past the 64-tick TIMEOUT (the
+  next ACK at cycle 46,474, about 29,400 cycles later against 25,600). TIMEOUT = 64 ticks of
+  400 cycles is legal (*DRAM structures*, QP context line; *Register map*, TICK); the timeouts were
+  not: nothing was in flight. With the NPSN test of the expiry the same run shows 20 due
+  expiries re-armed without a rewind (``RE-ARMED`` in the trace), 0 timeouts, 0 rewinds,
+  and passes.
+* ``rc_read_mix_1qp_enc`` had 1 timeout and 1 rewind: the responder's ACKs of PSNs 0x72808b
+  and 0x72808c reached A at cycles 20,534 and 20,538, before the last responses of the Read
+  ending at 0x72807b; they retired nothing past the Read, the Read's last response retired
+  only the Read, and the records up to 0x72808c timed out at tick 115. The ACK past an
+  unfinished Read is now kept (Read responses).
+* ``rc_read_mix_boot`` and ``rc_read_mix_1qp_boot`` pass with 0 timeouts and 0 rewinds.
+
 ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs, 16 per QP, MAC always
 ready, one ACK per frame), on the pipelined processing: 5.546 core cycles per frame
 (``MEASURE write64_core_cycles_per_frame_enclosure_100g``; the target is at most 5, so it is

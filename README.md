@@ -129,15 +129,20 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   admission, hazards between events of one queue by forwarding), cumulative ACK retirement with
   CQEs, Go-Back-N rewind on NAK sequence, completion index kept at the oldest unfinished WQE, a
   retransmit timer wheel (1,024 slots at enclosure-100g, 64 at boot-25g; linked lists in RAM,
-  one slot per timer tick) with the per-QP timeout and retry limit (7: no limit), a Go-Back-N
-  rewind to the oldest unacknowledged PSN on expiry, and the retry-exceeded error past the
+  one slot per timer tick) with the per-QP timeout and retry limit (7: no limit), arm events
+  that are never dropped (a 16-entry FIFO and a pending set of one bit per queue), a Go-Back-N
+  rewind to the oldest unacknowledged PSN on expiry (an expiry that finds every packet sent
+  acknowledged, UNA_PSN = NPSN, re-arms instead: the rest of the message waits for its next
+  service), and the retry-exceeded error past the
   limit; RNR retry after the NAK's delay through a second wheel entry per queue, with the RNR
   retry limit; selective repeat (SR_MODE): a NAK sequence resends the NAKed packet only, a
   timeout rewinds Go-Back-N to UNA_PSN; NAK-kind and rewind-kind events; read responses:
   implied ACK, placement through the key unit and the requester scatter client into all SGEs of
   the Read WQE (an SGE walk with a kept position per Read, the WQE's further blocks fetched
   through the descriptor cache's refill engine), implied NAK on a gap, Read CQEs after their
-  write completions, retired Reads counted for the segmenter's outstanding-Read limit.
+  write completions, retired Reads counted for the segmenter's outstanding-Read limit; an ACK
+  that arrives past an unfinished Read (ACKs overtake read responses) is kept and retires its
+  records when the Read's last response retires the Read.
 - Completion unit: CQ table, CQEs held until their payload writes retired, a scatter write
   error marking its message's CQE, overflow (the CQ's QPs move to ERROR on their next CQE),
   moderation by count and timer on eight vectors, async event ring, the QP error controller
@@ -209,14 +214,14 @@ Each figure names the make target that measured it; targets are the requirements
 | doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 71 enclosure (missed), 76 boot | `make test TESTS='rc_lat_db_*'` |
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 53 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 5.501 (missed; no RX drop) | `make test TESTS='rc_perf_rate_enc'` |
+| 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 11.461 cycles per request descriptor taken at B (missed; 923 RX drops at B, all CQEs checked) | `make test TESTS='rc_perf_send_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
 | a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 70.451% (missed) | `make test TESTS='rc_cold_key_idle_enc'` |
 | selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 1.0000 (30.476 against 30.477 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (281 s in the runner on this tree) |
 | boot-25g synthesis: standard cells, flops, macros (revision 633d848) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,039,912 cells, 183,993 flops, 212 macros (missed) | `make synth-boot` |
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 633d848) | no negative slack | core_clk -231.1 ps (missed), mac_clk +1,808.3 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
 
-Not measured: the responder's 64-byte Send rate (`rc_perf_send_enc` stalls before a figure,
-below), enclosure-100g timing (below). The boot-25g figures are of revision 633d848, the tree
+Not measured: enclosure-100g timing (below). The boot-25g figures are of revision 633d848, the tree
 before this revision's merges; nothing merged after it is synthesized (the *Synthesis* chapter
 gives the runs of a230bab, d028202, ab7d013, e7f20fd and 633d848, with the per-unit table).
 
@@ -249,11 +254,15 @@ Failing tests
   gap is dropped unmarked and sent again, which the test reports. `rc_sr_send_enc`, listed
   before for the unmarked tail recovered one packet per timeout, passes with the Go-Back-N
   timeout on selective-repeat queues.
-- `rc_perf_send_enc`, `rc_perf_send_rq_enc`: 64-byte Sends over 256 QPs overflow B's request
-  dispatch (frames dropped as CLASS_FULL: the responder places one Send at a time), then the
-  traffic stalls with CQEs outstanding (a Send delivered to B and not placed is not resent by A
-  within the test's window; not traced). No Send rate is measured; the second line also runs
-  out of the runner's 600 s.
+- `rc_perf_send_enc`: 64-byte Sends over 256 QPs: B takes a request descriptor every 11.461
+  core cycles against the architecture's at most 5 (missed by 6.461 cycles: the responder's
+  rate; it places one Send at a time). The traffic no longer stalls: B's RX parser drops 923
+  frames as CLASS_FULL, A resends 1,838 packets (95 retransmit timeouts) and all 2,304 CQEs,
+  memory areas and frames check. The stall was requester retransmission's: an arm event of the
+  retransmit timer dropped when its 16-entry queue was full left a queue with a Send in flight
+  and no timer; no arm event is dropped now (pending set). `rc_perf_send_rq_enc` (the same
+  traffic in its first phase) was not run on this revision; before, it ran out of the
+  runner's 600 s.
 - `rc_read_nak_order_*` (both configurations): a NAK access of a Read refused at acceptance, or
   of a Write refused behind a Read whose responses are still being generated, leaves on the ACK
   class and reaches A before the earlier Read's responses, so A completes that Read with a
@@ -278,12 +287,6 @@ Failing tests
   boot-25g: 24 of 201 frames dropped as CLASS_FULL, the responder taking raw frames at about
   one per 60 core cycles (a raw queue's receive-WQE refill about every second frame; not traced
   to signals). The requirements give no raw frame rate.
-- `rc_mix_64qp_boot`: the loss-free check (every top-level test: A's NAK sequences, retransmit
-  timeouts and rewinds in a run where nothing was lost) finds 20 retransmit timeouts with
-  nothing lost on the link, no RX parser drop and no memory error; every CQE, byte and frame
-  check of the test passes. The same run on the RTL before this revision's changes had 19, so
-  they are not from them; ACK latency under the responder's one-Send-at-a-time placement above
-  the 64-tick timeout is suspected, not traced.
 - `rc_read_mix_1qp_enc`: the same check finds 1 retransmit timeout and 1 rewind on one
   connection with Writes, Sends and Reads and nothing lost; every other check passes. Not
   traced: the retransmit timer of a queue whose Read responses are still arriving, or the
@@ -312,8 +315,8 @@ Targets missed or not measured
   meets 60 cycles at enclosure-100g (53).
 - Key-walk isolation (the architecture's figure: under 3% TX idle during one QP's walk) is
   missed: 70.4% (`rc_cold_key_idle_enc`); per-QP release is not built.
-- The responder's 64-byte Send rate (the architecture's figure) is not measured:
-  `rc_perf_send_enc` stalls before a figure.
+- The responder's 64-byte Send rate (the architecture's figure) is missed: 11.461 core cycles
+  per Send taken at B against at most 5 (`rc_perf_send_enc`, which no longer stalls).
 - Selective-repeat goodput is measured (ratio 1.0000 against at least 0.90) by a run of 281 s,
   over the three-minute aim for that test.
 - boot-25g synthesis of revision 633d848 fails core_clk by -231.1 ps (the responder's classify
@@ -360,7 +363,9 @@ Weaknesses found by reasoning or probes
   complete when its record retires (before its write completions); the outstanding-Read limit's
   wake-up can race the retirement's context write (a hang not excluded by design, *WQE parser and
   segmenter*, Not built and limits); an ACK covering Writes past an unfinished Read retires nothing
-  past the Read; the requester's failed-queue list holds four queues; a refusal that finds the
+  past the Read until the Read retires, and is forgotten when a rewind into the Read takes its
+  context field (the records then wait for a later ACK or the timer, as before); the
+  requester's failed-queue list holds four queues; a refusal that finds the
   responder's 4-entry refusal queue full is dropped (counted); read-response jobs queued for a queue
   still run after it enters the error state; after a key refusal the Read's remaining packets are
   still issued and each is NAKed; read-request table entries stay with their queue (firmware keeps
@@ -408,9 +413,10 @@ Weaknesses found by reasoning or probes
   it after fewer than `ACK_EVERY` packets.
 - The `rc_*` random tests run the MAC models unpaced, above the port rate, so RX drops happen
   by design of the test and are recovered by the retransmit timer.
-- Retransmit timer: an arm event dropped when its 16-entry queue is full (sticky STATUS[2])
-  leaves that queue unprotected until its next ACK; firmware must not clear TMR_QUEUED or
-  RNR_WAIT while the queue is linked. The wheel has two entries per queue (retransmit and RNR
+- Retransmit timer: no arm event is dropped any more (an event that finds the 16-entry FIFO
+  full waits in the pending set, sticky STATUS[2]); such an event carries no PSN and may move
+  the deadline of an older record not yet acknowledged to now + TIMEOUT (a later timeout, never
+  a lost one); firmware must not clear TMR_QUEUED or RNR_WAIT while the queue is linked. The wheel has two entries per queue (retransmit and RNR
   wait): its next-pointer RAM is 32,768 x 16 bits at enclosure-100g.
 - Context cache: an internal re-try waits up to 15 cycles while clients are eligible, so chains
   of parked requests drain more slowly under load; a set with more distinct parked QPs than ways
