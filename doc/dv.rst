@@ -93,7 +93,8 @@ folder            content
 
 Compilation order (``dv/tb/omr_tb.f``): ``omr_tb_cfg_pkg``, interfaces, ``omr_base_pkg``,
 ``omr_dv_pkg``, ``omr_ref_pkg``, ``omr_cov_pkg``, ``omr_cov_ctx_probe``, ``omr_e2e_pkg``,
-``omr_tb_dut``, ``omr_tb_lat_probe``, ``omr_tb_retx_probe``, ``omr_tb_top``.
+``omr_tb_dut``, ``omr_tb_lat_probe``, ``omr_tb_retx_probe``, ``omr_tb_retx_trace``,
+``omr_tb_top``.
 
 Base classes (``dv/base``)
 --------------------------
@@ -311,6 +312,16 @@ Retransmission probe (``dv/tb``)
    the cycle of the last timer tick and the wheel's tick count, and counts per queue the
    cycles in which the wheel offers the queue's expiry while an ACK descriptor of the same
    queue is offered (``together(q)``).
+
+Retransmission trace (``dv/tb``)
+   ``omr_tb_retx_trace``, one instance in ``omr_tb_top`` connected by hierarchical reference to
+   instance A's ``omr_retx``: with ``+retx_trace=1`` it prints a line starting ``RETXTRACE``
+   per window record taken, RX descriptor taken, timer event taken by admission (an arm event
+   from the arm unit's pending set named as such), event finished by the processing stage
+   (UNA_PSN, TMR_ARMED, TMR_QUEUED and TMR_DEADLINE before and after, a rewind, a timeout, a
+   due expiry re-armed with nothing sent unacknowledged), wheel link and scheduler kick, with
+   the core cycle and the wheel's tick; ``+retx_trace_q=<queue>`` keeps one queue. A
+   diagnostic: it checks nothing, and no test line turns it on.
 
 Retransmission counts and the loss-free check (``dv/tb``, ``dv/e2e``)
    ``omr_tb_top`` counts, only while instance A's ``core_rst`` is low (before the first reset
