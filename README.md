@@ -416,7 +416,10 @@ Weaknesses found by reasoning or probes
 - Retransmit timer: no arm event is dropped any more (an event that finds the 16-entry FIFO
   full waits in the pending set, sticky STATUS[2]); such an event carries no PSN and may move
   the deadline of an older record not yet acknowledged to now + TIMEOUT (a later timeout, never
-  a lost one); firmware must not clear TMR_QUEUED or RNR_WAIT while the queue is linked. The wheel has two entries per queue (retransmit and RNR
+  a lost one); an expiry reads the context's NPSN, which lags a segmenter service in progress,
+  so an expiry during a service that sent packets re-arms instead of timing out (a timeout
+  delayed by at most one TIMEOUT, found by reasoning); firmware must not clear TMR_QUEUED or
+  RNR_WAIT while the queue is linked. The wheel has two entries per queue (retransmit and RNR
   wait): its next-pointer RAM is 32,768 x 16 bits at enclosure-100g.
 - Context cache: an internal re-try waits up to 15 cycles while clients are eligible, so chains
   of parked requests drain more slowly under load; a set with more distinct parked QPs than ways
