@@ -647,7 +647,6 @@ module omr_retx_proc #(
   reg                     f_qp_ready_reg;
   reg                     f_rdr_reg;
   reg                     f_placed_reg;
-  reg                     f_rdend_reg;
   reg                     f_stop_rd_reg;
   reg  [            23:0] f_e_reg;
   reg                     f_unk_reg;
@@ -703,7 +702,6 @@ module omr_retx_proc #(
       f_qp_ready_reg   <= qp_ready_reg;
       f_rdr_reg        <= rdr_reg;
       f_placed_reg     <= placed_nx;
-      f_rdend_reg      <= rdend_nx;
       f_stop_rd_reg    <= stop_rd_nx;
       f_e_reg          <= e_nx;
       f_unk_reg        <= unk_nx;
@@ -771,7 +769,9 @@ module omr_retx_proc #(
   // A response placed inside its Read (not its last) advances UNA_PSN to p + 1; otherwise
   // UNA_PSN follows the ACKed PSN but never passes the next expected response of a Read that
   // stopped the walk.
-  wire place_mid = f_placed_reg && !f_rdend_reg;
+  // A response that retired its Read is not one inside it: its walk went on with the records
+  // after the Read, and A may be past the response's PSN (an ACK kept past the Read).
+  wire place_mid = f_placed_reg && !f_rdret_reg;
   wire [23:0] a1e = place_mid ? (f_psn_reg + 24'd1) : a1;
   wire [23:0] una_d = a1e - una;
   wire adv = upd && (una_d != 24'd0) && !una_d[23];
