@@ -771,13 +771,16 @@ Measured
 test line's command through ``dv/run_tests.py``, with ``+retx_trace=1``), with the arm unit:
 B's RX parser drops 923 frames (the responder takes Sends more slowly than A sends them), A
 resends 1,838 packets (95 retransmit timeouts, 223 NAKs from B) and every one of the 2,304
-CQEs, the memory areas and the frames check; the run ends (before the arm unit it stalled with
-1,952 CQEs outstanding: a queue whose arm event had been dropped kept a Send outstanding with
-no timer). B took a request descriptor every 11.461 core cycles (``MEASURE
+CQEs, the memory areas and the frames check; the run ends. The stall listed for it before
+(1,952 CQEs outstanding) was not reproduced: no arm event of the run found the FIFO full (the
+trace shows none from the pending set), so the arm unit changed nothing there, and the RTL
+before it was not run on this test here; the pending set is exercised by no test of the
+project (a scratch bench outside it filled the FIFO with the checker bound, both
+configurations' sizes). B took a request descriptor every 11.461 core cycles (``MEASURE
 send64_core_cycles_per_send_enclosure_100g``), against the architecture's one Send per 5
 cycles at most: missed by 6.461 cycles, the responder's rate (*Responder*); the test fails on
-that figure only. That run was of the arm unit without the ACK-past-Read change, which does
-not act on Sends.
+that figure only. The same figures came from the arm unit alone and with the ACK-past-Read
+and NPSN changes.
 
 The loss-free check (every top-level test: no NAK sequence, retransmit timeout or rewind at A
 in a run where nothing was lost) traced with ``+retx_trace=1`` (the bench's event trace of
@@ -911,7 +914,9 @@ Limits
   design; no test provokes it.
 * An arm event that waits in the pending set reaches admission later than a FIFO event would
   (at least three cycles after its record, then alternating with the FIFO); until then the
-  queue's timer may be unarmed, which delays a timeout by that wait, never loses it.
+  queue's timer may be unarmed, which delays a timeout by that wait, never loses it. No test
+  of the project fills the FIFO, so the pending set runs in no test (``rc_perf_send_enc``
+  with 256 queues did not fill it).
 * Each window record costs an admission slot, a context READ and a write for its arm event
   (fewer when consecutive records are for one queue); with one-packet messages this competes
   with the ACKs for the admission path. Not measured.

@@ -256,11 +256,13 @@ Failing tests
   timeout on selective-repeat queues.
 - `rc_perf_send_enc`: 64-byte Sends over 256 QPs: B takes a request descriptor every 11.461
   core cycles against the architecture's at most 5 (missed by 6.461 cycles: the responder's
-  rate; it places one Send at a time). The traffic no longer stalls: B's RX parser drops 923
-  frames as CLASS_FULL, A resends 1,838 packets (95 retransmit timeouts) and all 2,304 CQEs,
-  memory areas and frames check. The stall was requester retransmission's: an arm event of the
-  retransmit timer dropped when its 16-entry queue was full left a queue with a Send in flight
-  and no timer; no arm event is dropped now (pending set). `rc_perf_send_rq_enc` (the same
+  rate; it places one Send at a time). On this revision the traffic does not stall: B's RX
+  parser drops 923 frames as CLASS_FULL, A resends 1,838 packets (95 retransmit timeouts) and
+  all 2,304 CQEs, memory areas and frames check. The stall listed before (1,952 CQEs
+  outstanding at cycle 130,047) was not reproduced and not traced: in these runs no arm event
+  found the 16-entry FIFO full (none came from the pending set, `+retx_trace=1`), so the arm
+  unit did not act, and the RTL before this revision was not run on this test here. A dropped
+  arm event (the suspected cause) can no longer happen. `rc_perf_send_rq_enc` (the same
   traffic in its first phase) was not run on this revision; before, it ran out of the
   runner's 600 s.
 - `rc_read_nak_order_*` (both configurations): a NAK access of a Read refused at acceptance, or
@@ -414,7 +416,8 @@ Weaknesses found by reasoning or probes
 - The `rc_*` random tests run the MAC models unpaced, above the port rate, so RX drops happen
   by design of the test and are recovered by the retransmit timer.
 - Retransmit timer: no arm event is dropped any more (an event that finds the 16-entry FIFO
-  full waits in the pending set, sticky STATUS[2]); such an event carries no PSN and may move
+  full waits in the pending set, sticky STATUS[2]; no test fills the FIFO, so no test runs the
+  pending set); such an event carries no PSN and may move
   the deadline of an older record not yet acknowledged to now + TIMEOUT (a later timeout, never
   a lost one); an expiry reads the context's NPSN, which lags a segmenter service in progress,
   so an expiry during a service that sent packets re-arms instead of timing out (a timeout
