@@ -800,7 +800,11 @@ this unit) through ``dv/run_tests.py`` with the tests' own lines:
   and 0x72808c reached A at cycles 20,534 and 20,538, before the last responses of the Read
   ending at 0x72807b; they retired nothing past the Read, the Read's last response retired
   only the Read, and the records up to 0x72808c timed out at tick 115. The ACK past an
-  unfinished Read is now kept (Read responses).
+  unfinished Read is now kept (Read responses): the Read's last response at cycle 20,597
+  retires the records up to 0x72808c and sets UNA_PSN to 0x72808d; the run passes with 0
+  timeouts and 0 rewinds (revision with the finish stage's retired-Read flag; a run before
+  that flag had passed too, with UNA_PSN 0x72807c written at that response until the next
+  ACK set it right).
 * ``rc_read_mix_boot`` and ``rc_read_mix_1qp_boot`` pass with 0 timeouts and 0 rewinds.
 
 ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs, 16 per QP, MAC always

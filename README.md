@@ -289,11 +289,6 @@ Failing tests
   boot-25g: 24 of 201 frames dropped as CLASS_FULL, the responder taking raw frames at about
   one per 60 core cycles (a raw queue's receive-WQE refill about every second frame; not traced
   to signals). The requirements give no raw frame rate.
-- `rc_read_mix_1qp_enc`: the same check finds 1 retransmit timeout and 1 rewind on one
-  connection with Writes, Sends and Reads and nothing lost; every other check passes. Not
-  traced: the retransmit timer of a queue whose Read responses are still arriving, or the
-  early timeout of an arm event whose prefetched window head went stale (*Requester
-  retransmission*, Limits), is suspected.
 - `rc_sr_goodput_enc`, `rc_ack_at_expiry_enc`, `rc_err_ctx_wb_enc`: pass (goodput ratio 1.0000
   against at least 0.90 in 281 s; the ACK and the expiry together; 295 of 295 CQEs in 475 s)
   but near or, on a loaded machine, past the runner's 600 s per-test limit, so they stay listed.
