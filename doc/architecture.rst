@@ -116,16 +116,16 @@ Ordering
   operations on one queue complete in issue order (the context cache keeps per-queue order).
 * Per DMA client stream: read data returns in request order, whatever order AXI returns it.
 * Key and translation results on the two gather streams (requester payload, read-response
-  payload) are to leave per queue in request order and across queues as soon as they are
-  ready, so that a key or page walk delays only its own queue: each gather request carries the
-  TX buffer frame handle that the segmenter or the read-response generator reserved with the
-  frame's credits, the DMA gather writes by handle, and the TX frame builder pairs header and
-  payload by handle and offers a frame to egress, within its class, once its last byte is in;
-  a gather client's result queue holds at least the requests issued during one walk at the
-  packet rate. Not built on this revision: results leave in request order per client and the
-  TX frame builder pairs by stream position (the known-issues list). The placement streams
-  (responder rkey and receive-SGE lkey, requester read-response placement) stay in client
-  order.
+  payload) leave per queue in request order and across queues as soon as they are ready, so a
+  key or page walk delays only its own queue. Each frame of the two payload classes carries the
+  TX buffer frame handle its sender (segmenter, read-response generator) took with the frame's
+  credits; the gather request, its key-unit result and the DMA payload beats carry it, and the
+  TX frame builder pairs header and payload by handle. A frame starts ingress, and so leaves
+  within its class, once its payload arrives and the earlier frames of its queue have started:
+  frames of one queue keep their order, frames of other queues overtake a frame that waits for
+  a walk. The placement streams (responder rkey and receive-SGE lkey, requester read-response
+  placement) stay in client order. Sizes: *Key and translation unit* (Request queues) and *TX
+  frame builder* (Frame handles).
 * A CQE is written only after every payload write before it has its write response.
 * ACKs and read responses never wait behind request data: whole frames are arbitrated by class,
   ACK first, then read responses, then requests; a frame is eligible only with all its payload
@@ -180,6 +180,8 @@ Decisions taken by this specification
   register block is the writer of the static group.
 * The register block forwards every access inside a unit's 4 KB block on that unit's register
   bus; units own their registers.
-* The key unit keeps its results in request order per client, because its consumers pair them
-  by stream position; a miss delays only that client's later results, while the lookups of all
-  clients continue and up to ``KTU_WALKS`` walks are in flight.
+* The key unit releases its gather clients' results per queue in request order (their
+  consumers pair payload and header by TX buffer frame handle) and its placement clients'
+  results in client order (their consumers pair by stream position); a miss delays only its
+  queue's later gather results, or that placement client's later results, while the lookups of
+  all clients continue and up to ``KTU_WALKS`` walks are in flight.

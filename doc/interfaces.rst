@@ -293,14 +293,17 @@ Write client (context ``ctx`` write-back, completion ``cq``)
    write response, in request order per client.
 
 Gather (requester stream ``greq`` and response stream ``grsp``, from the key unit)
-   ``s_gX_valid, s_gX_ready, s_gX_addr[48], s_gX_len[13], s_gX_first, s_gX_last, s_gX_err``: one
+   ``s_gX_valid, s_gX_ready, s_gX_addr[48], s_gX_len[13], s_gX_first, s_gX_last, s_gX_err``,
+   ``s_gX_hdl[6]`` (``OMR_TXH_W``: the TX buffer frame handle of the packet, the same on all
+   its fragments): one
    fragment (a physical range that does not cross 4 KB) of a packet's payload, fragments of one
    packet consecutive, ``first``/``last`` marking the packet's first and last fragment. A
    fragment with ``err`` set is not read; it contributes ``len`` zero bytes and marks the packet.
    A zero-length fragment with ``first`` and ``last`` is a packet without payload and produces
    no data beat. Payload out, per stream, to the TX frame builder:
    ``m_gX_data_valid, m_gX_data_ready, m_gX_data_data[DATA_W], m_gX_data_keep[KEEP_W],
-   m_gX_data_last, m_gX_data_err``: each packet's fragments concatenated byte-contiguously from lane 0 of its first
+   m_gX_data_last, m_gX_data_err, m_gX_data_hdl[6]`` (every beat carries its packet's frame
+   handle; packets in fragment order): each packet's fragments concatenated byte-contiguously from lane 0 of its first
    beat, ``keep`` all ones but on the last beat, ``err`` on the last beat if any fragment was
    marked or returned SLVERR/DECERR. The response stream has priority at the AXI read port. A
    gather error reaches the rest of the block only through ``m_gX_err``: the TX frame builder,
@@ -457,13 +460,17 @@ Segmenter (``omr_seg``)
    * ``dsp`` in, ``rpt`` out (scheduler); context client ``ctx``; ``dreq``/``drsp`` (descriptor
      cache): a hint request beside the context READ at dispatch, then requests by index after
      the context returns (the refill needs the ring base).
-   * ``gat`` to the key unit: ``qid, pd[16], key[32], va[64], len[13], first, last``: one
-     SGE piece of one packet's payload (``first``/``last`` of the packet); a packet without
-     payload is one piece with ``len = 0``, ``first`` and ``last``.
-   * ``reqhd`` to the TX frame builder: one header descriptor per packet, in the same order as
-     the packets' pieces on ``gat``. ``reqcr`` from the TX frame builder (no ready):
+   * ``gat`` to the key unit: ``qid, pd[16], key[32], va[64], len[13], first, last, hdl[6]``:
+     one SGE piece of one packet's payload (``first``/``last`` of the packet, ``hdl`` its TX
+     buffer frame handle); a packet without payload is one piece with ``len = 0``, ``first``
+     and ``last``.
+   * ``reqhd`` to the TX frame builder: one header descriptor per packet with its frame handle
+     ``hdl[6]``, in the same order as the packets' pieces on ``gat``. ``reqhdl`` from the TX
+     frame builder (valid/ready): ``hdl[6]``, a free request-class frame handle, taken with
+     each header descriptor. ``reqcr`` from the TX frame builder (no ready):
      ``amt[10]`` 64-byte buffer blocks returned; the segmenter takes
-     ``ceil((74 + 4 + 4 + payload)/64)`` blocks before it emits a packet.
+     ``ceil((74 + 4 + 4 + payload)/64)`` blocks before it emits a packet. ``reqin`` (no
+     ready): ``done`` pulse with ``hdl[6]``, a request frame's payload has been read.
    * ``wrec`` to requester retransmission: ``qid, sq_idx[16], first_psn[24], last_psn[24],
      wqe_opc[8], signaled, wrid[64], len[32], cqn[16], msn[24], nblk[3], sge0[128],
      sge1[128]``, one per message, sent with its first packet (``msn``: the message's MSN,
@@ -477,9 +484,10 @@ Segmenter (``omr_seg``)
 
 Key and translation unit (``omr_ktu``)
    * ``gat`` in (local read rights) and ``greq`` out to the DMA gather request stream:
-     ``addr[48], len[13], first, last, err``, split at 4 KB pages, in order.
-   * ``rrd`` in from the responder's read-response generator (remote read rights), ``grsp``
-     out to the DMA gather response stream.
+     ``addr[48], len[13], first, last, err, hdl[6]``, split at 4 KB pages, per queue in
+     request order and across queues as soon as ready (a packet's pieces consecutive).
+   * ``rrd`` in from the responder's read-response generator (remote read rights, with
+     ``hdl[6]``), ``grsp`` out to the DMA gather response stream (as ``greq``).
    * ``rpl`` in from the responder: ``qid, pd, key, va[64], len[13], acc[2], tag[8]``
      (``OMR_ACC_*``: remote write for Write packets, local write for receive SGEs); ``rplr``
      back (no ready): ``tag, addr[48], len[13], last, err, syn[8]``, one per 4 KB piece.
@@ -490,8 +498,9 @@ Key and translation unit (``omr_ktu``)
 
 TX frame builder (``omr_txb``)
    * ``reqhd`` (segmenter) with ``greq_data`` (DMA), ``rsphd`` (responder) with ``grsp_data``
-     (DMA), ``ackhd`` (responder, header only). Header and payload pair by order within a
-     class. ``reqcr``/``rspcr`` credits back.
+     (DMA), ``ackhd`` (responder, header only). Header and payload pair by frame handle
+     (``reqhd``/``rsphd`` carry ``hdl``, the payload beats too); the handles come from
+     ``reqhdl``/``rsphdl`` and return with the credits. ``reqcr``/``rspcr`` credits back.
    * ``m_axis_tx_*`` on mac_clk through the TX asynchronous FIFO.
    * ``err`` to the error controller (a gather error aborted a frame: ``OMR_ERR_AXI_GATHER``).
    * ``cfg_local_mac[48]``, ``cfg_local_ip[32]``, ``cfg_udp_port[16]``, ``cfg_ttl[8]``.
@@ -514,8 +523,10 @@ Responder (``omr_resp``)
      to the RX parser.
    * ``ackhd`` to the TX frame builder (ACK, NAK, RNR NAK: every header field filled);
      ``rrd`` to the key unit and ``rsphd`` to the TX frame builder with ``rspcr`` credits
-     (read responses); ``gmon`` (``valid``, ``last``, ``err``: the transfers of the key unit's
-     ``grsp`` stream, watched for refused read-response packets, no ready); a second event
+     and ``rsphdl`` frame handles (read responses and the NAKs of the response class; each
+     descriptor takes a handle, a read response's ``rrd`` request carries it); ``gmon``
+     (``valid``, ``last``, ``err``, ``hdl``: the transfers of the key unit's ``grsp`` stream,
+     watched for refused read-response packets, no ready); a second event
      word ``ev_pulse_rd[16]`` (Read events).
    * ``cqe`` to the completion unit (receive CQEs), ``err`` to the error controller,
      ``rqflush`` from the error controller (``qid``: flush the RQ).

@@ -759,12 +759,18 @@ Stimulus (``txb_test``)
    to ``MAX_MTU`` bytes weighted on 0, 1 to 16, beat boundaries and the MTU; 10% of requests
    raw frames (14 to ``MAX_MTU + 82`` bytes); 6% of payload frames with a gather error (``err``
    on the last beat); ACK descriptors with a random ``PAYLEN`` (ignored). Senders take
-   ``ceil((82 + PAYLEN) / 64)`` blocks of their class's credits before offering a descriptor and
-   the payload of a frame starts only once its credits are taken; inputs have random gaps and
-   the MAC a random tready. Phases: random (MAC ready 70%); a new configuration (MAC, IP, UDP
-   port, TTL) and full rate; 200 back-to-back 64-byte requests (``MEASURE
-   txb_core_cycles_per_frame_64b``, a figure only); priority (below); heavy back-pressure (MAC
-   ready 15%).
+   ``ceil((82 + PAYLEN) / 64)`` blocks of their class's credits before offering a descriptor
+   with the frame handle they take from ``m_reqhdl`` or ``m_rsphdl``; every payload beat carries
+   its frame's handle. Descriptors carry one of 16 queue numbers. The payload of a frame starts
+   once its descriptor was taken, and the next payload frame of a class is the oldest waiting
+   frame of one queue (per queue the payload follows descriptor order, as the key unit and the
+   DMA gather keep it): the oldest of all on half the picks, else one of the queues' oldest at
+   random, so a later queue's payload often comes before an earlier queue's. Inputs have random
+   gaps and the MAC a random tready. Phases: random (MAC ready 70%); a new configuration (MAC,
+   IP, UDP port, TTL) and full rate; 200 back-to-back 64-byte requests (``MEASURE
+   txb_core_cycles_per_frame_64b``, a figure only); priority (below); handle order (200 request
+   and response frames of 1 to 128 payload bytes, every payload pick at random among the
+   queues' oldest); heavy back-pressure (MAC ready 15%).
 Independent model (``txb_frame_model``, ``txb_crc32``)
    The expected frame from the *Transport format* chapter alone: Ethernet II, tag, IPv4 (with
    its header checksum), UDP (checksum over the pseudo-header, UDP header, transport header,
@@ -774,18 +780,34 @@ Independent model (``txb_frame_model``, ``txb_crc32``)
    x^31 first), checked at start against the CRC catalogue's check value (``123456789`` gives
    0xCBF43926); a raw frame is its payload.
 Checks
-   Every frame on the MAC port equals the head of one class's queue byte for byte (a mismatch
-   is reported field by field); a frame with a gather error never appears and its report
-   ``(qid, OMR_ERR_AXI_GATHER)`` comes on ``m_err``; each credit return equals the blocks of the
-   oldest frame of its class with blocks out, comes after that frame's descriptor and payload
-   were taken, and never lifts the account above its initial value, and at the end every block
-   is back; ``reqcr_init`` and ``rspcr_init`` equal the chapter's defaults (384 and 128 at 512
-   bits, 46 and 18 at 128); on the MAC port no bubble inside a frame, ``tkeep`` full but on the
-   last beat and contiguous, ``tuser`` never set. Priority: with the MAC stalled, requests are
-   submitted until the buffer holds some, then responses and ACKs; once released, the frames
-   after those already committed to egress must be every ACK, then every response, then the
-   remaining requests, and at least one request must still have been waiting (so the check
-   cannot pass vacuously). The bench prints ``TEST PASSED`` only after frames were checked.
+   Order as the *TX frame builder* chapter gives it (Arbitration and ordering, Credits): per queue
+   descriptor order, across queues of a payload class any order. Every frame on the MAC port equals
+   byte for byte the oldest expected frame of one queue in a payload class, or the head of the ACK
+   class (ACKs carry no handle and keep descriptor order); a mismatch is reported field by field. A
+   frame with a gather error never appears and its report ``(qid, OMR_ERR_AXI_GATHER)`` comes on
+   ``m_err``, matched with the oldest dropped frame of that queue. The credit return ports carry no
+   handle, and frames of different queues may take the same amount, so the bench cannot tell which
+   frame a return belongs to and does not check the per-queue order of returns: a return is charged
+   to the first frame of that amount whose descriptor and payload were taken and whose queue's
+   earlier frames with payload were taken too (a frame without payload holds no queue; the chapter
+   leaves its return time open). Some frame with blocks out must have taken exactly that amount, the
+   frame charged must have had its descriptor and payload taken, a return never lifts the account
+   above its initial value, and at the end every block is back. Each payload class must have sent
+   some frame's payload before that of a frame whose descriptor came earlier (else the freedom of
+   pairing by handle was not exercised); ``reqcr_init`` and ``rspcr_init`` equal the chapter's
+   defaults (384 and 128 at 512 bits, 46 and 18 at 128); on the MAC port no bubble inside a frame,
+   ``tkeep`` full but on the last beat and contiguous, ``tuser`` never set. Priority: with the MAC
+   stalled, requests are submitted until the buffer holds some, then responses and ACKs; once
+   released, the frames after those already committed to egress must be every ACK, then every
+   response, then the remaining requests, and at least one request must still have been waiting (so
+   the check cannot pass vacuously). The bench prints ``TEST PASSED`` only after frames were
+   checked.
+
+Runs of ``make test TESTS='txb_*' JOBS=3``: all four tests pass. The per-queue frame check was shown
+to fail on a deliberately faulty design in a scratch copy, not committed: with the queue-predecessor
+condition removed for frames without payload in ``omr_txb_pair``, ``txb_w128_s2`` and
+``txb_w128_s6`` fail with "matches no queue's oldest expected frame". The credit monitor's checks
+were not shown to fail on a planted fault.
 
 Status
 ------

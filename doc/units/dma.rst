@@ -49,8 +49,8 @@ context cache read     ``s_ctx_rd_*``, ``m_ctx_rdr_*`` (as the descriptor client
 context write-back     ``s_ctx_wr_{valid,ready,addr,len,tag}``, ``s_ctx_wrd_{valid,ready,data,
                        last}``, ``m_ctx_wrc_{valid,tag,err}``
 key unit walk read     ``s_ktu_rd_*``, ``m_ktu_rdr_*``
-gather request         ``s_greq_{valid,ready,addr,len,first,last,err}``,
-                       ``m_greq_data_{valid,ready,data,keep,last,err}``
+gather request         ``s_greq_{valid,ready,addr,len,first,last,err,hdl}``,
+                       ``m_greq_data_{valid,ready,data,keep,last,err,hdl}``
 gather response        ``s_grsp_*``, ``m_grsp_data_*`` (as the request stream)
 scatter, responder     ``s_scr_{valid,ready,addr,len,handle,off,free,tag}``, ``m_scr_seq``,
                        ``m_scr_cpl_{valid,tag,err}``
@@ -201,6 +201,17 @@ Byte accounting and realignment
    For read clients each request is its own packet starting at lane 0; for gather, ``F``
    carries across the fragments of a packet, which concatenates them byte-contiguously. Output
    lanes past the end are zero; gather beats carry ``keep`` (all ones but on the last beat).
+
+Frame handles on the gather streams
+   A gather fragment's ``hdl`` (the TX buffer frame handle of its packet, ``OMR_TXH_W`` bits)
+   is the stream's read tag: it is stored in each burst record with the other request fields,
+   travels with the beat through the drain, rotator and merge stages, and is written into the
+   stream's output FIFO with the beat (``m_gX_data_hdl``). A packet's fragments carry one
+   handle and a merged beat holds bytes of one packet only, so every beat of a packet carries
+   its handle; the TX frame builder writes the beat into the frame of that handle. The
+   engine's order is unchanged: a stream's packets leave in fragment order, which the key unit
+   makes per-queue request order. ``omr_dma_hdl_chk`` checks the handles of the beats against
+   the accepted packets, per stream.
 
 Errors on reads
    Descriptor, context and key responses carry ``err`` on every beat from the first burst that

@@ -37,33 +37,37 @@ parameter          enclosure-100g  boot-25g   meaning
 ``KTU_WALKS``      4               2          walks in flight on the DMA read client
 =================  ==============  =========  ==================================================
 
-Fixed sizes: eight request entries per client (``REQ_DEPTH``), a two-piece output queue per
-client, a four-entry error queue, and a miss queue of 32 entries (one per request entry of the
-unit). Elaboration stops with ``$error`` unless ``KEY_ENTRIES`` and
-``PAGE_ENTRIES`` are powers of two of at least 2 and 4, ``KTU_WALKS`` is a power of two from 2
-to 8, and ``QID_W`` is at most 16.
+``REQ_DEPTH`` (64 at enclosure-100g, 32 at boot-25g; set by ``omr_top`` from ``DATA_W``) is the
+number of request entries of each gather client (``gat``, ``rrd``); its derivation is under
+*Request queues*. Fixed sizes: eight request entries per placement client, at most eight
+requests of any client accepted and not yet issued to the lookup pipeline, a two-piece output
+queue per client, a four-entry error queue, and a miss queue of one entry per request entry of
+the unit, rounded up to a power of two (256 at enclosure-100g, 128 at boot-25g). Elaboration
+stops with ``$error`` unless ``KEY_ENTRIES`` and ``PAGE_ENTRIES`` are powers of two of at least
+2 and 4, ``KTU_WALKS`` is a power of two from 2 to 8, ``REQ_DEPTH`` is a power of two from 8 to
+256, and ``QID_W`` is at most 16.
 
 Ordering decision
 -----------------
 
-The requirement is that one QP's miss does not stall the other QPs' requests, with results in
-order per QP. Every consumer of the unit's result streams, however, pairs results with
-something else by position in its client stream, and none of them reads a queue number or tag
-from the result:
+The architecture decisions (*Ordering*) ask that results on the two gather streams leave per
+queue in request order and across queues as soon as they are ready, so that a key or page walk
+delays only its own queue, while the placement streams stay in client order. The consumers are
+built for it:
 
-* ``greq``: the DMA gather engine reads the pieces in stream order and the TX frame builder pairs
-  each packet's payload with the segmenter's header descriptors (``reqhd``) by order. A piece of
-  QP A overtaking a piece of QP B would put B's payload under A's header.
-* ``grsp``: likewise with the responder's read-response headers (``rsphd``).
+* ``greq`` and ``grsp``: every request carries the TX buffer frame handle of its packet
+  (``s_gat_hdl``, ``s_rrd_hdl``), which the unit returns with each piece (``m_greq_hdl``,
+  ``m_grsp_hdl``, in the request tag). The DMA gather returns it on the payload beats and the TX
+  frame builder pairs payload and header by it, so a piece of queue A may overtake an earlier
+  piece of queue B. The DMA gather concatenates a packet's fragments between ``first`` and
+  ``last``, so a packet's pieces must stay consecutive on the stream: the unit releases a packet
+  only once every request of it has its result, and then releases its requests back to back.
 * ``rplr``: the responder's scatter stage pairs each result with its own request-information
-  queue by order; the result's ``tag`` is not used.
-* ``rtxr``: requester retransmission does not consume the result yet; its request stream is
-  in order too.
+  queue by order; ``rtxr``: requester retransmission's request stream is in order too. Both
+  placement clients keep release in client order.
 
-Per-QP release would therefore need a queue number or sequence tag on every result stream and
-reordering in the DMA gather engine, the TX frame builder and the responder. That is not a small
-change, so the unit releases results **in client order**, which implies per-QP order, and gets
-the non-blocking behaviour from the lookup side instead:
+So the two gather clients release **per queue**, the two placement clients **in client
+order**, and the non-blocking behaviour comes from both sides:
 
 * every request gets an entry in its client's request queue, which is also the client's result
   reorder buffer; a hit's result is written into the entry, a miss leaves its entry waiting;
@@ -71,14 +75,14 @@ the non-blocking behaviour from the lookup side instead:
   request (of any client, including the missing one) in the next cycle;
 * walks run concurrently (up to ``KTU_WALKS``) and complete in the order they were issued; the
   fill of a walk re-enters the pipeline as an operation of its own;
-* each client releases its entries from the head in request order as soon as the head's result
-  is written.
+* a gather client releases a packet as soon as its results are written and the earlier
+  requests of its queue are released; a placement client releases from the head in request
+  order.
 
-So a miss of one QP delays that client's later results by the walk latency, but other clients
-are never delayed, the lookups of later requests of the same client (other QPs or the same QP)
-proceed under the walk, and their results are ready when the walk completes. Up to
-``KTU_WALKS`` misses of any clients are walked at the same time; further misses wait in the miss
-queue, while the lookup pipeline still runs.
+A miss of one queue therefore delays only the later requests of that queue on a gather client
+(and the later requests of that placement client). Up to ``KTU_WALKS`` misses of any clients
+are walked at the same time; further misses wait in the miss queue, while the lookup pipeline
+still runs.
 
 Structure
 ---------
@@ -99,11 +103,43 @@ module                 function
 =====================  ========================================================================
 
 Request queues (``omr_ktu_rq``)
-   ``REQ_DEPTH = 8`` entries per client. A request is accepted (``s_X_ready`` high) while the
-   client has a free entry; ``s_X_ready`` depends only on registered pointers. Three pointers:
-   tail (next free entry), issue (oldest request not yet sent into the pipeline) and head
-   (oldest request not yet released). An entry is freed when its last piece enters the output
-   queue, and can be reused by a new request in the next cycle.
+   A request is accepted (``s_X_ready`` high) while the client has a free entry and fewer than
+   eight of its requests wait for the lookup pipeline; ``s_X_ready`` depends only on registered
+   state. The pipeline is shared by the four clients at one operation per cycle, so the second
+   rule keeps a deep queue from adding queueing delay in front of it (at most eight requests of
+   each client wait there, as with the eight-entry queues before). Requests are issued to the
+   pipeline in acceptance order.
+
+   Placement clients: eight entries in a ring with tail (next free entry), issue (oldest
+   request not yet sent into the pipeline) and head (oldest request not yet released)
+   pointers. An entry is freed when its last piece enters the output queue, and can be reused
+   by a new request in the next cycle.
+
+   Gather clients: ``REQ_DEPTH`` entries from a free list (``omr_free_list``), an eight-entry
+   issue FIFO of entry numbers in acceptance order, and per entry the order state: live
+   (accepted, not released), youngest live entry of its queue, predecessor pending, its
+   predecessor's entry (the youngest live entry of the same queue at acceptance: found by
+   comparing the new request's queue with the queue of every entry marked youngest, one compare
+   per entry, at most one match), the entry of its packet's first request, the next entry of
+   its packet, and at the packet's first entry a count of the packet's requests not yet
+   committed and a closed flag (its last request accepted). An entry is a release candidate
+   when it is a packet's first request, live, its predecessor released, its packet closed and
+   the count zero. A released entry goes back to the free list (usable two cycles later), and
+   the entries whose predecessor it was lose their wait.
+
+   ``REQ_DEPTH``: the architecture decisions (*Ordering*) ask that a gather client's result
+   queue hold at least the requests issued during one walk at the packet rate, one 64-byte
+   packet per 5 cycles over a walk at 200-cycle memory latency. A walk takes, from the miss's
+   commit in P5: 2 cycles to the walk read, 4 from the DMA request to AR, 200 of memory, 7 from
+   R to the walk data, 1 to the fill in P0 and 7 to the result on the stream, about 221 cycles.
+   At one packet (at least one request) per 5 cycles that is 45 requests: ``REQ_DEPTH = 64`` at
+   enclosure-100g. At boot-25g a 64-byte Write frame is nine 128-bit beats, so packets come at
+   most one per 9 cycles: 25 requests, ``REQ_DEPTH = 32``. Because released entries return to
+   the free list at once, the entries held during a walk are only those of the walking queue
+   and the requests in flight behind it (at most eight waiting for the pipeline and the six
+   pipeline stages), so the figure also covers a walking queue that keeps sending; a queue whose
+   key walk is followed by a page walk holds its entries for two walks. Counted from the RTL,
+   not measured.
 
 Lookup pipeline (``omr_ktu_look``)
    One operation per cycle enters P0 and passes P1 to P5 in order, one stage per cycle, with no
@@ -166,15 +202,20 @@ Walks (``omr_ktu_walk``)
 
 Result reorder buffers and release (``omr_ktu_rob``)
    Each entry holds its result once P5 writes it: error flag and syndrome, split flag, the
-   address and length of the first piece and of the second. The head entry is released when its
-   result is written and the output queue has space: one piece per cycle, the second piece of a
-   crossing request in the cycle after the first. Pieces go through a two-entry output queue
+   address and length of the first piece and of the second. Placement clients: the head entry
+   is released when its result is written and the output queue has space. Gather clients: a
+   round-robin arbiter (``omr_rr_arb``) over the request queue's candidates picks the next
+   packet into a registered current entry (one cycle, overlapped with the release of the
+   previous packet's last piece); the current entry is released, then the packet's next entry
+   (followed through the request queue's link), until the packet's last. One piece per cycle,
+   the second piece of a crossing request in the cycle after the first. Pieces go through a two-entry output queue
    (``omr_sync_fifo``, registered outputs) to ``greq``, ``grsp``, ``rplr`` or ``rtxr``; the
    placement clients have no ready (the responder and retransmission limit their outstanding
    requests), so their queues drain every cycle.
 
 Ordering guarantee
-   Per client, the pieces leave in request acceptance order, and a request's pieces are
+   On a placement client the pieces leave in request acceptance order; on a gather client in
+   acceptance order per queue, a packet's pieces consecutive. A request's pieces are
    consecutive (the first, then the second). Between clients there is no ordering. For one QP
    this gives request order on every stream.
 
@@ -212,9 +253,15 @@ Figures from the design's stage count; no test in the repository measures them y
 
 * Hit: a request accepted in cycle ``t`` (``s_X_valid`` and ``s_X_ready`` high) is selected in
   P0 in cycle ``t + 1`` at the earliest, commits in P5 in ``t + 6``, is released in ``t + 7``
-  and its first piece is valid on the result stream in cycle ``t + 8``. P0 may select it later
-  when a fill, a debug read or another client's request takes P0 (round-robin), and the
-  release waits for the earlier requests of the same client.
+  and its first piece is valid on the result stream in cycle ``t + 8`` (a gather client adds the
+  pick register: ``t + 9`` when no release is in progress). P0 may select it later when a fill,
+  a debug read or another client's request takes P0 (round-robin), and the release waits for
+  the earlier requests of the same client (placement clients) or of the same queue (gather
+  clients). ``make test TESTS='ktu_nonblock_*'`` prints the hot requests' latency during a
+  1,000-cycle walk (``ktu_hot_lat_during_walk_*``): with the cold request on the gather client
+  itself (``ktu_nonblock_same_*``) mean 18.8, max 30 cycles at enclosure-100g and 20.2 / 31 at
+  boot-25g; those runs fail on the bench scoreboard's client-order match (see the known-issues
+  list), so the figures are printed by failing tests.
 * Miss: P5 pushes the walk into the miss queue in ``t + 6``; with an empty miss queue and a
   free walk slot, the read is offered on ``m_dma_rd`` in ``t + 8``. The fill is in P0 in the
   cycle after the response's last beat, say ``f``, and the result is on the stream in
@@ -222,8 +269,8 @@ Figures from the design's stage count; no test in the repository measures them y
   key walk on a paged region whose pages miss the page cache is followed by a page walk.
 * Throughput: one operation per cycle through the pipeline for all clients together (a
   crossing request is one operation); per client one piece per cycle at the output. With
-  ``REQ_DEPTH = 8`` and an eight-cycle hit latency, one client can keep one request per
-  cycle flowing while its results are taken every cycle.
+  eight requests waiting for the pipeline per client and an eight-cycle hit latency, one
+  client can keep one request per cycle flowing while its results are taken every cycle.
 
 Registers (block 0x003000)
 --------------------------
@@ -269,8 +316,8 @@ bit    event
 Not built
 ---------
 
-* Per-QP release (a QP's results overtaking another QP's earlier results of the same client):
-  the consumers pair by client order, see *Ordering decision*.
+* Per-queue release on the placement clients: their consumers pair results by client order
+  (*Ordering decision*).
 * Merging of misses to one key or page: requests that miss the same key or page before its
   fill each walk it (at a cold start, one walk per request in flight for that key; the walks
   run concurrently, up to ``KTU_WALKS``, and each request's fill carries its own copy).

@@ -41,10 +41,16 @@ samples the values before it.
    port. Clients are indexed as in the chapter's client table: 0 ``gat``, 1 ``rrd``, 2
    ``rpl``, 3 ``rtx``; index ``c`` of the result arrays is client ``c``'s result port.
 ``ktu_client_agent`` (four)
-   Offers queued requests in order, holds each until taken; random idle cycles.
+   Offers queued requests in order, holds each until taken; random idle cycles. On ``gat`` and
+   ``rrd`` each packet takes a frame handle (``s_gat_hdl``, ``s_rrd_hdl``) from a pool of
+   ``2^OMR_TXH_W`` per client when its first request is offered, waiting while none is free (as a
+   sender waits for a TX buffer handle), so outstanding packets of one client have distinct
+   handles; every request of the packet carries it, and the handle is free again once the
+   packet's last piece is taken.
 ``ktu_out_mon`` (four)
-   Takes result pieces: random ready on ``greq`` and ``grsp``; ``rplr`` and ``rtxr`` have no
-   ready and are taken every valid cycle.
+   Takes result pieces: random ready on ``greq`` and ``grsp`` (with the handle on
+   ``m_greq_hdl``, ``m_grsp_hdl``); ``rplr`` and ``rtxr`` have no ready and are taken every
+   valid cycle.
 ``ktu_err_mon``
    ``m_err`` with random ready.
 ``ktu_reg_driver``
@@ -60,10 +66,17 @@ samples the values before it.
    The checks and the translation (below), given the key table the test wrote, ``KEY_BASE``,
    ``KEY_COUNT`` and the error ranges.
 ``ktu_scoreboard``
-   One expected queue per client, in that client's acceptance order (the chapter orders results
-   per client; clients overtake each other). Each piece is compared field by field; a
-   placement piece with ``last`` or any errored piece ends its request, so one mismatch does not
-   misalign the rest. ``m_err`` reports are matched as a multiset of (qid, syndrome), since no
+   The order the chapter promises (Ordering decision, Ordering guarantee); clients overtake each
+   other. Placement clients (``rplr``, ``rtxr``): one expected queue per client in acceptance
+   order. Gather clients (``greq``, ``grsp``): per queue in acceptance order, across queues in
+   any order, a packet's pieces consecutive. A gather piece outside a packet must carry the
+   handle of an outstanding packet's first request, and that request must be the oldest
+   outstanding request of its queue (else "overtakes ... of the same queue"); the pieces after
+   it, up to the packet's last, must carry the same handle (else "a packet's pieces must be
+   consecutive"), and when a request of the packet is complete its next request must already be
+   accepted (the unit releases a packet only when all its requests have results). Each piece is
+   compared field by field; a placement piece with ``last`` or any errored piece ends its
+   request, so one mismatch does not misalign the rest. ``m_err`` reports are matched as a multiset of (qid, syndrome), since no
    order across clients is stated. Latency: acceptance to the transfer of a request's last
    piece.
 ``ktu_test`` and one class per test
@@ -102,7 +115,8 @@ Tests
 Each runs on both configurations (``_enc``, ``_boot``), seeds fixed in the test list.
 
 ``ktu_random``
-   Mixed hits and misses on all clients: three times as many keys as the key cache holds (a
+   Mixed hits and misses on all clients (the gather clients' requests on eight queues, so
+   requests of one queue are often outstanding behind a miss): three times as many keys as the key cache holds (a
    tenth not valid), 40% paged, 70% of requests to a hot half-cache set; gather packets of one to
    three pieces; 8% of requests made to violate one check; 4% zero-length gathers; random gaps
    and backpressure; walk latency 20 to 200 cycles.
@@ -125,7 +139,9 @@ Each runs on both configurations (``_enc``, ``_boot``), seeds fixed in the test 
    (1000). The cold QP's request goes to ``+cold_client`` (default ``rpl``) while the hot QPs'
    requests stream on the clients of ``+hot_mask`` (default all others). Each hot request
    offered while the walk is pending must have its result within 64 cycles of being offered
-   (a request held at its port counts); the cold request must take at least the walk latency. Prints ``MEASURE ktu_hot_lat_during_walk_mean`` and
+   (a request held at its port counts); the cold request must take at least the walk latency,
+   and a second request of the cold QP (to a hot key) behind it on the same client must complete
+   after it (per-queue order on a gather client, client order on a placement client). Prints ``MEASURE ktu_hot_lat_during_walk_mean`` and
    ``_max``. ``ktu_nonblock_same`` puts the cold QP on ``gat`` with hot QPs on every client,
    ``gat`` included.
 ``ktu_walks``
@@ -140,33 +156,15 @@ Each runs on both configurations (``_enc``, ``_boot``), seeds fixed in the test 
 Results
 -------
 
-Runs of ``make test TESTS='ktu_*'`` on the current RTL:
+Runs of ``make test TESTS='ktu_*' JOBS=3`` on the current RTL: all 16 tests pass (``ktu_*_enc``
+and ``ktu_*_boot``). ``ktu_nonblock_same_enc`` prints ``MEASURE ktu_hot_lat_during_walk_mean``
+36.6 and ``_max`` 43 cycles, ``ktu_nonblock_same_boot`` 36.9 and 43 (hot requests on every
+client, ``gat`` included, during the cold request's 1,000-cycle walk on ``gat``);
+``ktu_nonblock_enc`` 28.7 and 34, ``ktu_nonblock_boot`` 28.4 and 34.
 
-==========================  ===========================================================
-test                        result
-==========================  ===========================================================
-``ktu_nonblock_enc``        passes: hot latency during the walk mean 13.4, max 17 cycles
-``ktu_nonblock_boot``       passes: mean 13.7, max 20 cycles
-``ktu_walks_enc``           passes: 4 walk reads outstanding at most (``KTU_WALKS`` 4)
-``ktu_nonblock_same_*``     fails: hot ``gat`` requests behind the cold one wait for its walk
-                            (about 1,013 cycles)
-other ``ktu_*``             fail: valid requests refused as violations (below)
-==========================  ===========================================================
-
-Failures, with the diagnosis from ``+verbose=2`` traces (listed in the known-issues list):
-
-* Valid requests refused. A request whose key hit and whose page missed (or whose key was
-  fetched) is refused with ``OMR_ERR_LOC_PROT`` or ``OMR_ERR_REM_ACC`` when another request's key
-  fill, for a key in the same direct-mapped slot, lands between its walk and its replay. The
-  replay then misses the key, and the chapter's rule "a walk completed and still missing is a
-  violation" makes it refuse a key that is valid in DRAM. Seen in every test with more keys than
-  slots (most often at boot-25g, 16 slots). The rule needs to tell a tag mismatch in the walked
-  entry apart from a slot lost to another fill (for instance, by comparing the walk's own data).
-* Same-client non-blocking. The chapter orders results per client and lists hit-under-miss
-  within one client as not built; since the gather stream pairs with the header stream by
-  order, a hot QP's gather behind a cold one on the same client waits for the walk.
-* ``ktu_walks_boot``: the refusal above (the two-slot walk queue itself reached 2).
-
-A check was shown to fail on a deliberately wrong expectation once, in a scratch copy not
-committed: one byte added to the model's contiguous translation made ``ktu_nonblock_enc`` fail
-on its first piece.
+The per-queue check was shown to fail once on a deliberately faulty design, in a scratch copy not
+committed: with the queue-predecessor condition removed from the gather clients' release
+candidates (``omr_ktu_rq``), ``ktu_split_enc``, ``ktu_walk_err_enc``, ``ktu_random_enc`` and
+``ktu_nonblock_same_enc`` fail with "overtakes ... of the same queue" (and the last also with the
+cold QP's second request leaving before its first). The consecutive-pieces check and the
+check that a packet's next request is accepted were not shown to fail on a planted fault.

@@ -739,9 +739,12 @@ Generator
    cycle while it holds the packet's ``ceil((82 + PAYLEN) / 64)`` response-class credits and
    both output buffers have room: a key-unit request (rkey, VA + offset * MTU, PAYLEN, PD,
    first and last set) on ``m_rrd`` and a header descriptor on ``m_rsphd`` in the same cycle.
-   The payload comes from the key unit through the DMA gather response stream; the TX frame
-   builder pairs it with the descriptors by order, and the key unit keeps its ``rrd`` results
-   in request order. Opcode by the packet's place in the original response: ONLY for a one-PSN
+   The payload comes from the key unit through the DMA gather response stream; every
+   descriptor (a NAK of the class too) takes a TX buffer frame handle of the response class
+   with its credits, the ``rrd`` request carries it, and the TX frame builder pairs payload and
+   descriptor by it (*Architecture*, Ordering); the key unit keeps a queue's ``rrd`` results in
+   request order. A refused packet is found on ``gmon`` by its handle: the packet's entry and
+   PSN are written at issue into a table by handle and read at the refusal. Opcode by the packet's place in the original response: ONLY for a one-PSN
    Read, else FIRST, MIDDLE or LAST; PAYLEN is the MTU but on the last packet. The *Transport
    format* chapter's header table gives a read response only opcode, QPN and PSN (its length
    field zero, and fields an opcode does not use are sent as zero), so bytes 12..31 are zero:

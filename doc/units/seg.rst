@@ -32,8 +32,9 @@ Internal sizes: ``NSLOT = OMR_SCHED_AHEAD`` (8) service slots, ``DREQ_MAX`` = 16
 requests in flight, storage for one WQE per slot (its control block header and 16 SGEs).
 
 Channels: ``s_dsp``, ``m_rpt``, ``m_ctx_req`` / ``s_ctx_rsp``, ``m_dreq`` / ``s_drsp``, ``m_gat``,
-``m_reqhd_data[OMR_HD_W]``, ``s_reqcr``, the pulse ``s_reqin_done`` (the TX frame builder
-has read the whole payload of the oldest request frame not yet reported), ``m_wrec`` (with
+``m_reqhd_data[OMR_HD_W]`` with ``m_reqhd_hdl``, ``s_reqhdl`` (free TX buffer frame handles,
+valid/ready), ``s_reqcr``, the pulse ``s_reqin_done`` with ``s_reqin_hdl`` (the TX frame
+builder has read the whole payload of the request frame of that handle), ``m_wrec`` (with
 ``m_wrec_msn[24]``: the message's
 MSN), ``s_rwd`` (with ``s_rwd_msn[24]``) and the pulse ``s_rwd_done``, ``m_cqe_data[OMR_CQR_W]``,
 ``m_err``, ``cfg_tick`` (the timer tick pulse of the register block), ``ev_pulse[16]``. The
@@ -101,7 +102,10 @@ Structure
 ``omr_seg_emit``
    The engine's output queues: header descriptors (2 entries), gather pieces (4), window
    records (2) and raw-frame CQE requests (4, each held until its frame's payload was read,
-   below).
+   below). A header descriptor leaves only with a free frame handle from the TX frame builder
+   (taken with it, after the engine took the frame's credits); the handle is queued (4
+   entries) and every gather piece of that packet leaves with it (``m_gat_hdl``), so a piece
+   waits for its packet's header.
 
 Service flow
 ------------
@@ -201,13 +205,14 @@ Window records: one per message with its first packet (queue, SQ index, first an
 opcode, signaled, wrid, length, CQN, MSN, blocks of the WQE, and the control block's two SGEs,
 which requester retransmission uses to place a Read's responses), except raw messages and messages whose first packet
 is a retransmission (their record exists). A signaled raw frame's CQE request (opcode RAW_SEND,
-status NONE, byte count = length) is queued (4 entries) with the frame's number when its header
+status NONE, byte count = length) is queued (4 entries, in request order) when its header
 descriptor is emitted, and leaves only when the TX frame builder has read that frame's whole
-payload: request frames are numbered modulo 2^10 as their headers leave, ``s_reqin_done``
-pulses once per frame in the same order, and the head request waits until the count of pulses
-has reached its number (a serial compare; fewer than 2^9 request frames are ever between header
-and payload end, as each holds at least two of the TX buffer's request credits). Firmware can
-therefore not reuse a raw frame's buffer before the gather has read it.
+payload: the entry takes the frame's handle when the header leaves (the queue and the header
+queue are in the same order), ``s_reqin_done`` names the handle of each frame whose payload was
+read (frames of different queues in any order), and an entry whose handle is named gets its
+done flag; the head request leaves once its flag is set. A handle is in use from its header to
+the return of the frame's credits, after the pulse, so a pulse marks only its own frame's
+entry. Firmware can therefore not reuse a raw frame's buffer before the gather has read it.
 
 Fence
 -----
@@ -438,12 +443,10 @@ Measured (enclosure-100g):
   in about 41 cycles, and eight slots give one message per about 5.1 cycles. What makes the turn
   that long was not isolated (the rate probe of ``dv/probes`` counts where the path waits). The
   test itself fails on a stall of the ACK path (the requester's RX buffer drops ACK frames; see
-  the known-issues list), after the rate is printed. With requester retransmission's ACK
-  pipeline no RX parser drops a frame and the rate is 5.546: the segmenter's turn sets it.
+  the known-issues list), after the rate is printed.
 * Doorbell to first TX beat, ``make test TESTS='rc_lat_db_enc'`` (64-byte single-packet Writes,
   pushed WQE, context hit, 20-cycle memory; ``MEASURE lat_doorbell_to_tx_max_enclosure_100g``):
-  worst of 8 samples 73 core cycles (samples 71 to 73; 71 on the merged tree, with the
-  scheduler's line at 3 and egress at 13); the target is 40 plus one memory read
+  worst of 8 samples 73 core cycles (samples 71 to 73); the target is 40 plus one memory read
   latency, 60 here, so it is missed. The test's split of the worst sample against the budget
   of the architecture decisions: register block 2 (2), scheduler 4 (4), context and descriptor
   hit, both answered 5 (5), first packet command 7 (3), key and page hit 8 (5), DMA issue to AR

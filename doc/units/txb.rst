@@ -22,10 +22,13 @@ QID_W          queue index width (``m_err_qid``)
 RSP_CREDITS    response class credits in 64-byte blocks; default: a quarter of the buffer, but
                at least one largest frame (``ceil((82 + MAX_MTU) / 64)``), rounded up to even
 REQ_CREDITS    request class credits; default: the rest of the buffer
+REQ_HANDLES    request class frame handles; default: one per frame the credits allow (at least
+               two blocks each), rounded up to a power of two, at most 64
+RSP_HANDLES    response class frame handles; default as for requests
 =============  ==============================================================================
 
 With the defaults, enclosure-100g has 384 request and 128 response credits and boot-25g 46 and
-18. Elaboration checks that each class holds at least one largest frame, that both fit the
+18, and 64 request and 64 response frame handles at enclosure-100g, 32 and 16 at boot-25g. Elaboration checks that each class holds at least one largest frame, that both fit the
 buffer, that each fills whole buffer rows and that each fits the 10-bit credit field.
 
 Credits
@@ -42,9 +45,26 @@ take no credit: ``ackhd`` back-pressures instead.
 
 Payload read: ``m_reqin_done`` pulses (registered, one cycle after the event) once per request
 frame when the request ingress has taken its last payload beat (or, for a frame without payload,
-its header), in header-descriptor order, gather errors included. The segmenter holds a signaled
-raw frame's CQE request until the pulse of that frame, so the completion follows the last read of
-the frame's payload. The response class has no such output.
+its header), gather errors included, with the frame's handle on ``m_reqin_hdl``; frames of
+different queues finish in any order. The segmenter holds a signaled raw frame's CQE request
+until the pulse naming that frame's handle, so the completion follows the last read of the
+frame's payload. The response class has no such output.
+
+Frame handles
+-------------
+
+Each payload class has a free list of frame handles (``omr_free_list``, filled after reset in
+``REQ_HANDLES`` or ``RSP_HANDLES`` cycles), offered on ``m_reqhdl_*`` and ``m_rsphdl_*``
+(valid/ready). A sender takes one handle with each header descriptor, after it has taken the
+frame's credits, and sends it with the descriptor (``s_reqhd_hdl``, ``s_rsphd_hdl``) and with
+the frame's gather requests; the DMA gather returns it on every payload beat
+(``s_greq_data_hdl``, ``s_grsp_data_hdl``). The handle goes back to its free list in the cycle
+the frame's credits return (the frame's last row read, or the frame dropped). A handle is
+therefore named by one frame from its descriptor to its departure, and a frame without payload
+takes one as well (it orders the frame in its queue, below). The handle counts cover one frame
+per two blocks of credit up to 64 handles: at enclosure-100g, 64 request handles cover the
+frames of 64-byte Writes in flight at one per 5 cycles over about 250 cycles of memory and
+pipeline latency (50); the credits allow 192 header-only frames, which the handles then limit.
 
 Structure
 ---------
@@ -53,8 +73,27 @@ Ingress, one ``omr_txb_ing`` per class
    * ``omr_txb_hsum``: a skid buffer and four stall-together stages compute, from the
      descriptor and the configuration, the IPv4 header checksum and the folded sum of the UDP
      pseudo-header, UDP header (checksum zero) and transport header, before the frame starts.
-   * The current frame takes payload beats in order. Pairing is by order within the class: the
-     next descriptor becomes current in the cycle the current frame finishes.
+   * ``omr_txb_pair`` (payload classes): the descriptors with their header sums are written
+     into a table at their handle (``omr_ram_1r1w``, ``NH`` words of the descriptor and sums)
+     and the next frame to start is chosen by handle: a frame without payload whose queue
+     predecessor has started (round-robin among such frames), else the frame whose handle is on
+     the payload stream's head beat, once its descriptor is in the table and its queue
+     predecessor has started. A frame's predecessor is the youngest frame of the same queue
+     (descriptor ``QID``) whose descriptor was written and which had not started when this
+     descriptor was written: one compare per handle against the handles marked youngest of
+     their queue, at most one match, no search of a RAM. A frame is live from its descriptor to
+     its start, so a live handle at the stream's head is always a packet's first beat. The
+     table read adds two cycles: the chosen frame is on the ingress input two cycles after the
+     head beat shows its handle (a frame with payload following another loses two ingress
+     cycles against pairing by order).
+   * Hazards of the choice: the frames of one queue start, and so leave, in descriptor order
+     (PSN order), since each waits for its predecessor; a frame without payload never waits for
+     the payload of another queue's frame; a payload frame at the stream's head whose
+     predecessor has not started stops the stream until it has, which cannot deadlock, since
+     that predecessor's own payload (if any) is earlier in the same stream (the key unit keeps
+     per-queue order and the DMA gather keeps stream order).
+   * The current frame takes payload beats in order; the next frame becomes current in the
+     cycle the current frame finishes.
    * Payload beats are assembled into rows of two beats and queued (two rows) for the buffer.
    * The CRC stream (transport header, then payload) goes to ``omr_crc32``; the payload to
      ``omr_csum16``.
@@ -142,10 +181,12 @@ read port (one beat per cycle, half a row per cycle); a write that waits for the
 in its two-row queue and the stream is back-pressured.
 
 The two classes share the array as two rings: request rows from 0, response rows after them.
-Each class frees its frames in the order it writes them (frames of one class leave in order,
-dropped frames included), and the senders reserve space per class by credits, so a block free
-list would give no more capacity than a ring; the rings need no link table and let two beats
-of a frame share a row. A frame's rows start at a row boundary and use
+Each class writes its frames' rows in the order its frames start ingress (the payload stream is
+one packet at a time), and frames of one class leave in that order (dropped frames included),
+so each class frees its rows in the order it writes them even though frames of different
+queues start out of descriptor order; with the senders' reservation per class by credits, a
+block free list per frame would give no more capacity than a ring; the rings need no link
+table and let two beats of a frame share a row. A frame's rows start at a row boundary and use
 ``ceil(PAYLEN / (2 * KEEP_W))`` rows; this never exceeds the bytes the sender reserved: at
 512 bits, ``128 * ceil(L / 128) <= 64 * ceil((82 + L) / 64)`` for every ``L``, since 82 bytes
 exceed the largest rounding of the payload to a row, less one block. Each ring is exactly its
@@ -179,9 +220,10 @@ inverts. Each stage holds at most two additions of up to 18 bits.
 Arbitration and ordering
 ------------------------
 
-Frames leave whole, ACK first, then read responses, then requests, each class in order. A frame
+Frames leave whole, ACK first, then read responses, then requests, each class in the order its
+frames started ingress (per queue, descriptor order; across queues, payload arrival). A frame
 competes once its ingress is done and all its payload is in the buffer, so a frame whose payload
-is still arriving never holds up another class. Its CRC and checksums are then still in the
+is still arriving never holds up another class, nor a frame of another queue of its class. Its CRC and checksums are then still in the
 pipeline (at most the CRC cell's latency plus two cycles, with no stall in between, or the raw
 checksum cell's latency for a raw frame that asks for offload), and the beat generator waits
 for them at its first beat. Hazard: a frame of a higher class that becomes eligible during that
@@ -309,6 +351,10 @@ not shortened. At boot-25g (128-bit beats, so the frames are four times longer i
 change, run with the same test) and ``rc_lat_ack_boot`` 60 cycles last RX beat to ACK (64
 before); these are printed beside the enclosure-100g figures, with no verdict.
 
+With pairing by frame handle, ``make test TESTS='rc_lat_db_*'`` prints 86 cycles doorbell to
+first TX beat at enclosure-100g (82 before; the DMA-to-TX-buffer part 10 cycles against 8, the
+two cycles of the descriptor table read in ``omr_txb_pair``) and 91 at boot-25g.
+
 Those figures were taken before the egress set-up was overlapped with the sums (Structure,
 Arbitration and ordering). The path of a 64-byte Write at 512 bits after that change, counted
 from the RTL in cycles after the last payload beat is taken (cycle 0), not measured: CRC half
@@ -322,7 +368,9 @@ asynchronous FIFO adds its own latency after the write.
 Checkers
 --------
 
-``dv/checkers/omr_txb_chk.sv`` (ports: channel rules, pairing of payload beats with ``PAYLEN``,
+``dv/checkers/omr_txb_chk.sv`` (ports: channel rules, pairing of payload beats with the
+``PAYLEN`` of their handle's descriptor, handles offered only while free and freed with their
+frame's credits,
 credits returned never above those taken, raw length, no TX FIFO overflow, MAC port hold and
 no underrun, keep shape, tuser only on tlast), ``omr_txb_ing_chk.sv`` (frames in flight, queue
 room, commit count, phases), ``omr_txb_egr_chk.sv`` (one-hot priority grant, job queue room,

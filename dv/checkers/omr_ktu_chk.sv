@@ -3,12 +3,15 @@
 // until taken; the pipeline takes at most one request per cycle, only from a client that
 // offers one; a miss is never pushed into a full miss queue. Walks: never more than KTU_WALKS
 // in flight; a walk reads 8, 16 or 32 bytes. Order: per client, a shadow queue of the accepted
-// requests (length, first, last, tag) is matched against the result pieces in order: each
-// request yields pieces whose lengths add up to its length (one piece for a failed request),
-// the first piece carries the request's first flag, only its last carries the last flag, a
-// placement piece carries its request's tag, and a piece without error stays within one 4 KB
-// page. A placement result with an error carries a syndrome. Progress: a client with accepted
-// requests offers a result within STUCK_MAX cycles.
+// requests (length, first, last, tag) is matched against the result pieces in order on the
+// placement clients, which release in client order: each request yields pieces whose lengths
+// add up to its length (one piece for a failed request), the first piece carries the request's
+// first flag, only its last carries the last flag, and a placement piece carries its request's
+// tag. The gather clients release per queue, so their pieces are checked for packet shape
+// instead: a packet's pieces are consecutive (first opens a packet, last closes it, no first
+// inside one) and a failed piece is at address zero. Every piece without error stays within one
+// 4 KB page. A placement result with an error carries a syndrome. Progress: a client with
+// accepted requests offers a result within STUCK_MAX cycles.
 module omr_ktu_chk #(
     parameter int NCL       = 4,
     parameter int QID_W     = 15,
@@ -40,6 +43,7 @@ module omr_ktu_chk #(
     input logic              miss_valid,
     input logic              miss_ready,
     input logic [WCNT_W-1:0] walks,
+    input logic [   NCL-1:0] pop,
 
     // error reports
     input logic             m_err_valid,
@@ -127,7 +131,7 @@ module omr_ktu_chk #(
   else $error("omr_ktu_chk: read-response placement result with an error and no syndrome");
 
   // Per-client order: shadow queue of accepted requests matched against the pieces.
-  for (genvar c = 0; c < NCL; c++) begin : g_order
+  for (genvar c = 2; c < NCL; c++) begin : g_order
     logic [12:0] sq_len                                     [SQ_D];
     logic        sq_first                                   [SQ_D];
     logic        sq_last                                    [SQ_D];
@@ -216,12 +220,55 @@ module omr_ktu_chk #(
         take && !out_err[c] |-> {1'b0, p_addr[11:0]} + {1'b0, p_len} <= 14'd4096)
     else $error("omr_ktu_chk: client %0d piece crosses a 4 KB page", c);
 
-    if (c >= 2) begin : g_tag
-      a_piece_tag :
-      assert property (@(posedge clk) disable iff (rst)
-          take && wr_ptr != rd_ptr |-> out_tag[c*8+:8] == sq_tag[rd])
-      else $error("omr_ktu_chk: client %0d result tag out of order", c);
+    a_piece_tag :
+    assert property (@(posedge clk) disable iff (rst)
+        take && wr_ptr != rd_ptr |-> out_tag[c*8+:8] == sq_tag[rd])
+    else $error("omr_ktu_chk: client %0d result tag out of order", c);
+  end
+
+  // Gather clients: packet shape and progress (entries released per queue).
+  for (genvar c = 0; c < 2; c++) begin : g_gather
+    logic               in_pkt;
+    int unsigned        outst;
+    int                 idle;
+    wire                acc = in_valid[c] && in_ready[c];
+    wire                take = out_valid[c] && out_ready[c];
+    wire         [47:0] p_addr = out_addr[c*48+:48];
+    wire         [12:0] p_len = out_len[c*13+:13];
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        in_pkt <= 1'b0;
+        outst  <= 0;
+        idle   <= 0;
+      end else begin
+        if (take) in_pkt <= !out_last[c];
+        outst <= outst + (acc ? 1 : 0) - (pop[c] ? 1 : 0);
+        if (outst == 0 || out_valid[c]) idle <= 0;
+        else idle <= idle + 1;
+      end
     end
+
+    a_pkt_first :
+    assert property (@(posedge clk) disable iff (rst) take |-> out_first[c] == !in_pkt)
+    else $error("omr_ktu_chk: client %0d packet pieces not consecutive", c);
+
+    a_pop_req :
+    assert property (@(posedge clk) disable iff (rst) pop[c] |-> outst > 0 || acc)
+    else $error("omr_ktu_chk: client %0d released a request it did not accept", c);
+
+    a_progress :
+    assert property (@(posedge clk) disable iff (rst) idle < STUCK_MAX)
+    else $error("omr_ktu_chk: client %0d has had requests and no result for %0d cycles", c, idle);
+
+    a_piece_err :
+    assert property (@(posedge clk) disable iff (rst) take && out_err[c] |-> p_addr == '0)
+    else $error("omr_ktu_chk: client %0d failed piece not at address zero", c);
+
+    a_piece_page :
+    assert property (@(posedge clk) disable iff (rst)
+        take && !out_err[c] |-> {1'b0, p_addr[11:0]} + {1'b0, p_len} <= 14'd4096)
+    else $error("omr_ktu_chk: client %0d piece crosses a 4 KB page", c);
   end
 
 endmodule
@@ -254,6 +301,7 @@ bind omr_ktu omr_ktu_chk #(
     .miss_valid(miss_valid),
     .miss_ready(miss_ready),
     .walks     (walks),
+    .pop       (pop),
 
     .m_err_valid   (m_err_valid),
     .m_err_ready   (m_err_ready),

@@ -1,6 +1,8 @@
 // omr_txb_chk: bound checker of omr_txb (ports of the TX frame builder).
 // Channel rules on every valid/ready port; pairing of each payload stream with its header
-// descriptors (beat count and last-beat byte count from PAYLEN, contiguous keep); credits
+// descriptors by frame handle (beat count and last-beat byte count from the PAYLEN of the
+// handle's descriptor, contiguous keep; a handle offered only while free, named by one
+// descriptor, and freed with its frame's credits); credits
 // returned never exceed credits taken by the senders' formula ceil((82 + PAYLEN) / 64); raw
 // frames fit the TX FIFO; the TX FIFO drops no beat for lack of room; on the MAC port, hold
 // rules, no underrun inside a frame, tkeep full but on the last beat and contiguous, tuser only
@@ -56,7 +58,19 @@ module omr_txb_chk #(
     input logic                  m_axis_tx_tlast,
     input logic                  m_axis_tx_tuser,
     input logic                  m_axis_tx_tvalid,
-    input logic                  m_axis_tx_tready
+    input logic                  m_axis_tx_tready,
+    // frame handles
+    input logic [`OMR_TXH_W-1:0] s_reqhd_hdl,
+    input logic [`OMR_TXH_W-1:0] s_rsphd_hdl,
+    input logic [`OMR_TXH_W-1:0] s_greq_data_hdl,
+    input logic [`OMR_TXH_W-1:0] s_grsp_data_hdl,
+    input logic [`OMR_TXH_W-1:0] m_cr_hdl,
+    input logic                  m_reqhdl_valid,
+    input logic                  m_reqhdl_ready,
+    input logic [`OMR_TXH_W-1:0] m_reqhdl_hdl,
+    input logic                  m_rsphdl_valid,
+    input logic                  m_rsphdl_ready,
+    input logic [`OMR_TXH_W-1:0] m_rsphdl_hdl
 );
 
   localparam int KEEP_W = DATA_W / 8;
@@ -152,18 +166,26 @@ module omr_txb_chk #(
   else $error("omr_txb_chk: TX FIFO overflow");
 
   // ------------------------------------------------------------------------------------------
-  // Payload pairing and credits, per payload class (0 read response, 1 request).
+  // Payload pairing by frame handle and credits, per payload class (0 read response, 1
+  // request): a handle is taken from the builder's free list, named by one header descriptor
+  // and its payload, and comes back with the frame's credits; the payload of a handle matches
+  // the PAYLEN of that handle's descriptor.
   // ------------------------------------------------------------------------------------------
-  int                   len_q   [2] [$];
-  int                   beats   [2];
-  int                   out_cr  [2];
-  logic                 hd_fire [2];
-  logic                 dt_fire [2];
-  logic [`OMR_HD_W-1:0] hd_desc [2];
-  logic [   KEEP_W-1:0] dt_keep [2];
-  logic                 dt_last [2];
-  logic                 cr_valid[2];
-  int                   cr_amt  [2];
+  int                    len_h   [2] [int];
+  bit                    used_h  [2] [int];
+  logic [`OMR_TXH_W-1:0] hd_hdl  [2];
+  logic [`OMR_TXH_W-1:0] dt_hdl  [2];
+  logic                  ha_fire [2];
+  logic [`OMR_TXH_W-1:0] ha_hdl  [2];
+  int                    beats   [2];
+  int                    out_cr  [2];
+  logic                  hd_fire [2];
+  logic                  dt_fire [2];
+  logic [ `OMR_HD_W-1:0] hd_desc [2];
+  logic [    KEEP_W-1:0] dt_keep [2];
+  logic                  dt_last [2];
+  logic                  cr_valid[2];
+  int                    cr_amt  [2];
 
   assign hd_fire[0]  = s_rsphd_valid && s_rsphd_ready;
   assign hd_fire[1]  = s_reqhd_valid && s_reqhd_ready;
@@ -179,24 +201,47 @@ module omr_txb_chk #(
   assign cr_valid[1] = m_reqcr_valid;
   assign cr_amt[0]   = int'(m_rspcr_amt);
   assign cr_amt[1]   = int'(m_reqcr_amt);
+  assign hd_hdl[0]   = s_rsphd_hdl;
+  assign hd_hdl[1]   = s_reqhd_hdl;
+  assign dt_hdl[0]   = s_grsp_data_hdl;
+  assign dt_hdl[1]   = s_greq_data_hdl;
+  assign ha_fire[0]  = m_rsphdl_valid && m_rsphdl_ready;
+  assign ha_fire[1]  = m_reqhdl_valid && m_reqhdl_ready;
+  assign ha_hdl[0]   = m_rsphdl_hdl;
+  assign ha_hdl[1]   = m_reqhdl_hdl;
 
   for (genvar c = 0; c < 2; c++) begin : g_class
     localparam int INIT = (c == 0) ? RSP_CREDITS : REQ_CREDITS;
     always_ff @(posedge clk) begin
       if (rst) begin
-        len_q[c].delete();
+        len_h[c].delete();
+        used_h[c].delete();
         beats[c]  <= 0;
         out_cr[c] <= 0;
       end else begin
         int oc;
         oc = out_cr[c];
+        if (ha_fire[c]) begin
+          if (used_h[c].exists(int'(ha_hdl[c]))) begin
+            $error("omr_txb_chk: class %0d handle %0d offered while in use", c, ha_hdl[c]);
+          end
+          used_h[c][int'(ha_hdl[c])] = 1'b1;
+        end
         if (hd_fire[c]) begin
           oc = oc + need(hd_desc[c]);
-          if (int'(hd_desc[c][`OMR_HD_PAYLEN+:LEN_W]) != 0) begin
-            len_q[c].push_back(int'(hd_desc[c][`OMR_HD_PAYLEN+:LEN_W]));
+          if (!used_h[c].exists(int'(hd_hdl[c])) || len_h[c].exists(int'(hd_hdl[c]))) begin
+            $error("omr_txb_chk: class %0d descriptor with handle %0d not taken or reused", c,
+                   hd_hdl[c]);
           end
+          len_h[c][int'(hd_hdl[c])] = int'(hd_desc[c][`OMR_HD_PAYLEN+:LEN_W]);
         end
         if (cr_valid[c]) begin
+          if (!len_h[c].exists(int'(m_cr_hdl))) begin
+            $error("omr_txb_chk: class %0d credits returned for handle %0d not in use", c,
+                   m_cr_hdl);
+          end
+          len_h[c].delete(int'(m_cr_hdl));
+          used_h[c].delete(int'(m_cr_hdl));
           oc = oc - cr_amt[c];
           if (cr_amt[c] == 0) begin
             $error("omr_txb_chk: class %0d credit return of zero blocks", c);
@@ -217,11 +262,12 @@ module omr_txb_chk #(
             if (!keep_ok(dt_keep[c])) begin
               $error("omr_txb_chk: class %0d last-beat keep not contiguous", c);
             end
-            if (len_q[c].size() == 0) begin
-              $error("omr_txb_chk: class %0d payload without a descriptor", c);
+            if (!len_h[c].exists(int'(dt_hdl[c]))) begin
+              $error("omr_txb_chk: class %0d payload of handle %0d without a descriptor", c,
+                     dt_hdl[c]);
             end else begin
               int l;
-              l = len_q[c].pop_front();
+              l = len_h[c][int'(dt_hdl[c])];
               if ((l + KEEP_W - 1) / KEEP_W != beats[c] + 1 || l - beats[c] * KEEP_W != $countones(
                       dt_keep[c]
                   )) begin
@@ -345,5 +391,16 @@ bind omr_txb omr_txb_chk #(
     .m_axis_tx_tlast  (m_axis_tx_tlast),
     .m_axis_tx_tuser  (m_axis_tx_tuser),
     .m_axis_tx_tvalid (m_axis_tx_tvalid),
-    .m_axis_tx_tready (m_axis_tx_tready)
+    .m_axis_tx_tready (m_axis_tx_tready),
+    .s_reqhd_hdl      (s_reqhd_hdl),
+    .s_rsphd_hdl      (s_rsphd_hdl),
+    .s_greq_data_hdl  (s_greq_data_hdl),
+    .s_grsp_data_hdl  (s_grsp_data_hdl),
+    .m_cr_hdl         (cr_hdl),
+    .m_reqhdl_valid   (m_reqhdl_valid),
+    .m_reqhdl_ready   (m_reqhdl_ready),
+    .m_reqhdl_hdl     (m_reqhdl_hdl),
+    .m_rsphdl_valid   (m_rsphdl_valid),
+    .m_rsphdl_ready   (m_rsphdl_ready),
+    .m_rsphdl_hdl     (m_rsphdl_hdl)
 );

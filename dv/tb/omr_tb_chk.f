@@ -27,6 +27,7 @@ dv/checkers/omr_ctx_park_chk.sv
 dv/checkers/omr_ctx_rob_chk.sv
 dv/checkers/omr_ctx_wb_chk.sv
 dv/checkers/omr_dma_chk.sv
+dv/checkers/omr_dma_hdl_chk.sv
 dv/checkers/omr_dma_rd_drain_chk.sv
 dv/checkers/omr_dma_rd_issue_chk.sv
 dv/checkers/omr_dma_rd_out_chk.sv

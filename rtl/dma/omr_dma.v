@@ -85,12 +85,14 @@ module omr_dma #(
     input  wire                               s_greq_first,       // first fragment of packet
     input  wire                               s_greq_last,        // last fragment of packet
     input  wire                               s_greq_err,         // not read: len zero bytes
+    input  wire [             `OMR_TXH_W-1:0] s_greq_hdl,         // TX buffer frame handle
     output wire                               m_greq_data_valid,  // payload beat
     input  wire                               m_greq_data_ready,  // beat taken
     output wire [                 DATA_W-1:0] m_greq_data_data,   // payload
     output wire [               DATA_W/8-1:0] m_greq_data_keep,   // bytes valid
     output wire                               m_greq_data_last,   // last beat of the packet
     output wire                               m_greq_data_err,    // packet error, last beat
+    output wire [             `OMR_TXH_W-1:0] m_greq_data_hdl,    // its packet's frame handle
     // gather, response stream (first at the AXI read port)
     input  wire                               s_grsp_valid,       // fragment
     output wire                               s_grsp_ready,       // fragment taken
@@ -99,12 +101,14 @@ module omr_dma #(
     input  wire                               s_grsp_first,       // first fragment of packet
     input  wire                               s_grsp_last,        // last fragment of packet
     input  wire                               s_grsp_err,         // not read: len zero bytes
+    input  wire [             `OMR_TXH_W-1:0] s_grsp_hdl,         // TX buffer frame handle
     output wire                               m_grsp_data_valid,  // payload beat
     input  wire                               m_grsp_data_ready,  // beat taken
     output wire [                 DATA_W-1:0] m_grsp_data_data,   // payload
     output wire [               DATA_W/8-1:0] m_grsp_data_keep,   // bytes valid
     output wire                               m_grsp_data_last,   // last beat of the packet
     output wire                               m_grsp_data_err,    // packet error, last beat
+    output wire [             `OMR_TXH_W-1:0] m_grsp_data_hdl,    // its packet's frame handle
     // scatter, responder
     input  wire                               s_scr_valid,        // scatter request
     output wire                               s_scr_ready,        // request taken
@@ -311,7 +315,16 @@ module omr_dma #(
       .s_ready({s_grsp_ready, s_greq_ready, s_ktu_rd_ready, s_ctx_rd_ready, s_desc_rd_ready}),
       .s_addr({s_grsp_addr, s_greq_addr, s_ktu_rd_addr, s_ctx_rd_addr, s_desc_rd_addr}),
       .s_len({s_grsp_len, s_greq_len, s_ktu_rd_len, s_ctx_rd_len, s_desc_rd_len}),
-      .s_tag({8'd0, 8'd0, s_ktu_rd_tag, s_ctx_rd_tag, s_desc_rd_tag}),
+      // The gather streams' tag is the packet's frame handle, returned on its payload beats.
+      .s_tag({
+        {(8 - `OMR_TXH_W) {1'b0}},
+        s_grsp_hdl,
+        {(8 - `OMR_TXH_W) {1'b0}},
+        s_greq_hdl,
+        s_ktu_rd_tag,
+        s_ctx_rd_tag,
+        s_desc_rd_tag
+      }),
       .s_first({s_grsp_first, s_greq_first, 3'b111}),
       .s_last({s_grsp_last, s_greq_last, 3'b111}),
       .s_err({s_grsp_err, s_greq_err, 3'b000}),
@@ -471,12 +484,14 @@ module omr_dma #(
       .m_greq_data_keep (m_greq_data_keep),
       .m_greq_data_last (m_greq_data_last),
       .m_greq_data_err  (m_greq_data_err),
+      .m_greq_data_hdl  (m_greq_data_hdl),
       .m_grsp_data_valid(m_grsp_data_valid),
       .m_grsp_data_ready(m_grsp_data_ready),
       .m_grsp_data_data (m_grsp_data_data),
       .m_grsp_data_keep (m_grsp_data_keep),
       .m_grsp_data_last (m_grsp_data_last),
-      .m_grsp_data_err  (m_grsp_data_err)
+      .m_grsp_data_err  (m_grsp_data_err),
+      .m_grsp_data_hdl  (m_grsp_data_hdl)
   );
 
   // ------------------------------------------------------------------------------------------

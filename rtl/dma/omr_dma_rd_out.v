@@ -57,18 +57,21 @@ module omr_dma_rd_out #(
     output wire [        DATA_W/8-1:0] m_greq_data_keep,   // bytes valid
     output wire                        m_greq_data_last,   // last beat of the packet
     output wire                        m_greq_data_err,    // packet error (last beat)
+    output wire [      `OMR_TXH_W-1:0] m_greq_data_hdl,    // TX buffer frame handle
     // gather response stream payload
     output wire                        m_grsp_data_valid,  // beat valid
     input  wire                        m_grsp_data_ready,  // beat taken
     output wire [          DATA_W-1:0] m_grsp_data_data,   // payload
     output wire [        DATA_W/8-1:0] m_grsp_data_keep,   // bytes valid
     output wire                        m_grsp_data_last,   // last beat of the packet
-    output wire                        m_grsp_data_err     // packet error (last beat)
+    output wire                        m_grsp_data_err,    // packet error (last beat)
+    output wire [      `OMR_TXH_W-1:0] m_grsp_data_hdl     // TX buffer frame handle
 );
 
   localparam KEEP_W = DATA_W / 8;
   localparam RD_W = DATA_W + 10;
-  localparam G_W = DATA_W + KEEP_W + 2;
+  // Gather beats carry their packet's frame handle (the request tag's low bits).
+  localparam G_W = DATA_W + KEEP_W + 2 + `OMR_TXH_W;
 
   wire              mg_valid;
   wire [       2:0] mg_stream;
@@ -134,7 +137,7 @@ module omr_dma_rd_out #(
           .rst    (rst),
           .s_valid(push[3+s]),
           .s_ready(fq_ready[3+s]),
-          .s_data ({mg_data, mg_keep, s_last, s_err}),
+          .s_data ({mg_data, mg_keep, s_last, s_err, s_tag[`OMR_TXH_W-1:0]}),
           .m_valid(fq_valid[3+s]),
           .m_ready(fq_pop[3+s]),
           .m_data (g_q[s]),
@@ -164,8 +167,10 @@ module omr_dma_rd_out #(
   assign m_ktu_rdr_valid = fq_valid[2];
   assign {m_ktu_rdr_data, m_ktu_rdr_tag, m_ktu_rdr_last, m_ktu_rdr_err} = rd_q[2];
   assign m_greq_data_valid = fq_valid[3];
-  assign {m_greq_data_data, m_greq_data_keep, m_greq_data_last, m_greq_data_err} = g_q[0];
+  assign {m_greq_data_data, m_greq_data_keep, m_greq_data_last, m_greq_data_err,
+          m_greq_data_hdl} = g_q[0];
   assign m_grsp_data_valid = fq_valid[4];
-  assign {m_grsp_data_data, m_grsp_data_keep, m_grsp_data_last, m_grsp_data_err} = g_q[1];
+  assign {m_grsp_data_data, m_grsp_data_keep, m_grsp_data_last, m_grsp_data_err,
+          m_grsp_data_hdl} = g_q[1];
 
 endmodule

@@ -596,4 +596,10 @@
 `define OMR_CX_RD_RET 796
 `define OMR_CX_RD_CNT_W 4
 
+// TX buffer frame handle: reserved by the segmenter or the read-response generator with the
+// frame's credits, carried by the header descriptor, the key unit's gather requests and the
+// DMA gather payload; the TX frame builder pairs header and payload by it (at most 64 per
+// payload class).
+`define OMR_TXH_W 6
+
 `endif

@@ -7,8 +7,10 @@
 //   miss queue and walk engine with up to KTU_WALKS walks in flight (omr_ktu_walk); the error
 //   queue, the register block and the events here.
 // Non-blocking: a miss leaves its request's entry waiting and the pipeline continues with any
-//   client's next request; the walk's fill re-enters the pipeline. Results leave in request
-//   order per client (the consumers pair them by stream position), so per QP as well.
+//   client's next request; the walk's fill re-enters the pipeline. On the two gather clients
+//   results leave per queue in request order and across queues as soon as they are ready (a
+//   packet's pieces consecutive; each piece carries its TX buffer frame handle); on the two
+//   placement clients they leave in client order.
 // Handshakes: s_<client> valid/ready; m_greq/m_grsp valid/ready; m_rplr/m_rtxr have no ready
 //   (the client limits its outstanding requests); m_err valid/ready; register bus ack next cycle.
 // Latency: a hit accepted in cycle t is on its result stream in t+8 at the earliest; a miss adds
@@ -20,7 +22,8 @@ module omr_ktu #(
     parameter integer QID_W        = 15,
     parameter integer KEY_ENTRIES  = 128,
     parameter integer PAGE_ENTRIES = 256,
-    parameter integer KTU_WALKS    = 4
+    parameter integer KTU_WALKS    = 4,
+    parameter integer REQ_DEPTH    = 64    // request entries of each gather client
 ) (
     input  wire                       clk,
     input  wire                       rst,
@@ -34,6 +37,7 @@ module omr_ktu #(
     input  wire [    `OMR_FLEN_W-1:0] s_gat_len,
     input  wire                       s_gat_first,
     input  wire                       s_gat_last,
+    input  wire [     `OMR_TXH_W-1:0] s_gat_hdl,       // TX buffer frame handle of the packet
     // Read-response gather pieces from the responder (remote read)
     input  wire                       s_rrd_valid,
     output wire                       s_rrd_ready,
@@ -44,6 +48,7 @@ module omr_ktu #(
     input  wire [    `OMR_FLEN_W-1:0] s_rrd_len,
     input  wire                       s_rrd_first,
     input  wire                       s_rrd_last,
+    input  wire [     `OMR_TXH_W-1:0] s_rrd_hdl,       // TX buffer frame handle of the packet
     // Placement requests from the responder
     input  wire                       s_rpl_valid,
     output wire                       s_rpl_ready,
@@ -72,6 +77,7 @@ module omr_ktu #(
     output wire                       m_greq_first,
     output wire                       m_greq_last,
     output wire                       m_greq_err,
+    output wire [     `OMR_TXH_W-1:0] m_greq_hdl,
     // Gather response stream to the DMA engine
     output wire                       m_grsp_valid,
     input  wire                       m_grsp_ready,
@@ -80,6 +86,7 @@ module omr_ktu #(
     output wire                       m_grsp_first,
     output wire                       m_grsp_last,
     output wire                       m_grsp_err,
+    output wire [     `OMR_TXH_W-1:0] m_grsp_hdl,
     // Placement results to the responder (no ready)
     output wire                       m_rplr_valid,
     output wire [     `OMR_TAG_W-1:0] m_rplr_tag,
@@ -135,10 +142,14 @@ module omr_ktu #(
 );
 
   localparam integer NCL = 4;
-  localparam integer REQ_DEPTH = 8;
+  // Placement clients keep eight entries; the gather clients REQ_DEPTH (Key and translation
+  // unit chapter, Request queues). Entry references are {client, entry} of the wider width.
+  localparam integer PL_DEPTH = 8;
   localparam integer SLOT_W = $clog2(REQ_DEPTH);
+  localparam integer PL_SLOT_W = $clog2(PL_DEPTH);
   localparam integer REF_W = SLOT_W + 2;
-  localparam integer MISS_DEPTH = NCL * REQ_DEPTH;
+  localparam integer MISS_RAW = 2 * REQ_DEPTH + 2 * PL_DEPTH;
+  localparam integer MISS_DEPTH = 1 << $clog2(MISS_RAW);
   localparam integer GEN_W = 4;
   localparam integer ERR_DEPTH = 4;
   // Key cache entry: {pa, valid, paged, rights, pd, length, va, key index, tag}
@@ -181,6 +192,13 @@ module omr_ktu #(
     if (KTU_WALKS < 2 || KTU_WALKS > 8 || (KTU_WALKS & (KTU_WALKS - 1)) != 0) begin : g_bad_walks
       $error("omr_ktu: KTU_WALKS must be a power of two from 2 to 8");
     end
+    if (REQ_DEPTH < PL_DEPTH || REQ_DEPTH > 256 || (REQ_DEPTH & (REQ_DEPTH - 1)) != 0)
+    begin : g_bad_req_depth
+      $error("omr_ktu: REQ_DEPTH must be a power of two from 8 to 256");
+    end
+    if (`OMR_TXH_W > `OMR_TAG_W) begin : g_bad_txh
+      $error("omr_ktu: the frame handle must fit the request tag");
+    end
     if (QID_W > `OMR_QIDF_W) begin : g_bad_qid
       $error("omr_ktu: QID_W exceeds the 16-bit queue field");
     end
@@ -189,18 +207,24 @@ module omr_ktu #(
   // -------------------------------------------------------------------------------------------
   // Client request ports, flattened per client: 0 gat, 1 rrd, 2 rpl, 3 rtx
   // -------------------------------------------------------------------------------------------
-  wire [            NCL-1:0] in_valid = {s_rtx_valid, s_rpl_valid, s_rrd_valid, s_gat_valid};
-  wire [            NCL-1:0] in_ready;
-  wire [      NCL*QID_W-1:0] in_qid = {s_rtx_qid, s_rpl_qid, s_rrd_qid, s_gat_qid};
-  wire [  NCL*`OMR_PD_W-1:0] in_pd = {s_rtx_pd, s_rpl_pd, s_rrd_pd, s_gat_pd};
-  wire [ NCL*`OMR_KEY_W-1:0] in_key = {s_rtx_key, s_rpl_key, s_rrd_key, s_gat_key};
-  wire [  NCL*`OMR_VA_W-1:0] in_va = {s_rtx_va, s_rpl_va, s_rrd_va, s_gat_va};
+  wire [NCL-1:0] in_valid = {s_rtx_valid, s_rpl_valid, s_rrd_valid, s_gat_valid};
+  wire [NCL-1:0] in_ready;
+  wire [NCL*QID_W-1:0] in_qid = {s_rtx_qid, s_rpl_qid, s_rrd_qid, s_gat_qid};
+  wire [NCL*`OMR_PD_W-1:0] in_pd = {s_rtx_pd, s_rpl_pd, s_rrd_pd, s_gat_pd};
+  wire [NCL*`OMR_KEY_W-1:0] in_key = {s_rtx_key, s_rpl_key, s_rrd_key, s_gat_key};
+  wire [NCL*`OMR_VA_W-1:0] in_va = {s_rtx_va, s_rpl_va, s_rrd_va, s_gat_va};
   wire [NCL*`OMR_FLEN_W-1:0] in_len = {s_rtx_len, s_rpl_len, s_rrd_len, s_gat_len};
   // Placement requests are whole: each is its own first and last.
-  wire [            NCL-1:0] in_first = {1'b1, 1'b1, s_rrd_first, s_gat_first};
-  wire [            NCL-1:0] in_last = {1'b1, 1'b1, s_rrd_last, s_gat_last};
-  wire [          NCL*2-1:0] in_acc = {s_rtx_acc, s_rpl_acc, ACC_RRD, ACC_GAT};
-  wire [ NCL*`OMR_TAG_W-1:0] in_tag = {s_rtx_tag, s_rpl_tag, {(2 * `OMR_TAG_W) {1'b0}}};
+  wire [NCL-1:0] in_first = {1'b1, 1'b1, s_rrd_first, s_gat_first};
+  wire [NCL-1:0] in_last = {1'b1, 1'b1, s_rrd_last, s_gat_last};
+  wire [NCL*2-1:0] in_acc = {s_rtx_acc, s_rpl_acc, ACC_RRD, ACC_GAT};
+  // The gather clients' frame handles travel in the request tag.
+  wire [NCL*`OMR_TAG_W-1:0] in_tag = {
+    s_rtx_tag,
+    s_rpl_tag,
+    {{(`OMR_TAG_W - `OMR_TXH_W) {1'b0}}, s_rrd_hdl},
+    {{(`OMR_TAG_W - `OMR_TXH_W) {1'b0}}, s_gat_hdl}
+  };
 
   assign s_gat_ready = in_ready[0];
   assign s_rrd_ready = in_ready[1];
@@ -223,6 +247,7 @@ module omr_ktu #(
   wire [            NCL-1:0] head_last;
   wire [ NCL*`OMR_TAG_W-1:0] head_tag;
   wire [            NCL-1:0] pop;
+  wire [     NCL*SLOT_W-1:0] rel_slot;
   wire [            NCL-1:0] rep_req;
   wire [            NCL-1:0] rep_gnt;
   wire [ NCL*`OMR_ERR_W-1:0] rep_code;
@@ -252,49 +277,70 @@ module omr_ktu #(
   genvar g;
   generate
     for (g = 0; g < NCL; g = g + 1) begin : g_client
+      // Gather clients: REQ_DEPTH entries released per queue; placement clients: PL_DEPTH
+      // entries released in client order. Slot ports are SLOT_W wide, zero-extended.
+      localparam integer DEP = (g < 2) ? REQ_DEPTH : PL_DEPTH;
+      localparam integer SW = (g < 2) ? SLOT_W : PL_SLOT_W;
+      wire [ SW-1:0] c_iss_slot;
+      wire [ SW-1:0] c_head_slot;
+      wire [ SW-1:0] c_rel_slot;
+      wire [DEP-1:0] c_cand;
+      wire [ SW-1:0] c_rel_next;
+      wire           c_cm = cm_valid && cm_ref[REF_W-1:SLOT_W] == g[1:0];
+
+
       omr_ktu_rq #(
-          .QID_W(QID_W),
-          .DEPTH(REQ_DEPTH)
+          .QID_W   (QID_W),
+          .DEPTH   (DEP),
+          .QP_ORDER((g < 2) ? 1 : 0),
+          .ISS_MAX (PL_DEPTH)
       ) u_rq (
-          .clk         (clk),
-          .rst         (rst),
-          .s_valid     (in_valid[g]),
-          .s_ready     (in_ready[g]),
-          .s_qid       (in_qid[g*QID_W+:QID_W]),
-          .s_pd        (in_pd[g*`OMR_PD_W+:`OMR_PD_W]),
-          .s_key       (in_key[g*`OMR_KEY_W+:`OMR_KEY_W]),
-          .s_va        (in_va[g*`OMR_VA_W+:`OMR_VA_W]),
-          .s_len       (in_len[g*`OMR_FLEN_W+:`OMR_FLEN_W]),
-          .s_first     (in_first[g]),
-          .s_last      (in_last[g]),
-          .s_acc       (in_acc[g*2+:2]),
-          .s_tag       (in_tag[g*`OMR_TAG_W+:`OMR_TAG_W]),
-          .m_iss_valid (iss_valid[g]),
-          .m_iss_slot  (iss_slot[g*SLOT_W+:SLOT_W]),
-          .s_iss_take  (iss_take[g]),
-          .s_rd_slot   (rd_slot[g*SLOT_W+:SLOT_W]),
-          .m_rd_pd     (rd_pd[g*`OMR_PD_W+:`OMR_PD_W]),
-          .m_rd_key    (rd_key[g*`OMR_KEY_W+:`OMR_KEY_W]),
-          .m_rd_va     (rd_va[g*`OMR_VA_W+:`OMR_VA_W]),
-          .m_rd_len    (rd_len[g*`OMR_FLEN_W+:`OMR_FLEN_W]),
-          .m_rd_acc    (rd_acc[g*2+:2]),
-          .m_head_slot (head_slot[g*SLOT_W+:SLOT_W]),
-          .m_head_qid  (head_qid[g*QID_W+:QID_W]),
-          .m_head_first(head_first[g]),
-          .m_head_last (head_last[g]),
-          .m_head_tag  (head_tag[g*`OMR_TAG_W+:`OMR_TAG_W]),
-          .s_pop       (pop[g])
+          .clk        (clk),
+          .rst        (rst),
+          .s_valid    (in_valid[g]),
+          .s_ready    (in_ready[g]),
+          .s_qid      (in_qid[g*QID_W+:QID_W]),
+          .s_pd       (in_pd[g*`OMR_PD_W+:`OMR_PD_W]),
+          .s_key      (in_key[g*`OMR_KEY_W+:`OMR_KEY_W]),
+          .s_va       (in_va[g*`OMR_VA_W+:`OMR_VA_W]),
+          .s_len      (in_len[g*`OMR_FLEN_W+:`OMR_FLEN_W]),
+          .s_first    (in_first[g]),
+          .s_last     (in_last[g]),
+          .s_acc      (in_acc[g*2+:2]),
+          .s_tag      (in_tag[g*`OMR_TAG_W+:`OMR_TAG_W]),
+          .m_iss_valid(iss_valid[g]),
+          .m_iss_slot (c_iss_slot),
+          .s_iss_take (iss_take[g]),
+          .s_rd_slot  (rd_slot[g*SLOT_W+:SW]),
+          .m_rd_pd    (rd_pd[g*`OMR_PD_W+:`OMR_PD_W]),
+          .m_rd_key   (rd_key[g*`OMR_KEY_W+:`OMR_KEY_W]),
+          .m_rd_va    (rd_va[g*`OMR_VA_W+:`OMR_VA_W]),
+          .m_rd_len   (rd_len[g*`OMR_FLEN_W+:`OMR_FLEN_W]),
+          .m_rd_acc   (rd_acc[g*2+:2]),
+          .s_cm_valid (c_cm),
+          .s_cm_slot  (cm_ref[SW-1:0]),
+          .m_head_slot(c_head_slot),
+          .m_cand     (c_cand),
+          .s_rel_slot (c_rel_slot),
+          .m_rel_qid  (head_qid[g*QID_W+:QID_W]),
+          .m_rel_first(head_first[g]),
+          .m_rel_last (head_last[g]),
+          .m_rel_tag  (head_tag[g*`OMR_TAG_W+:`OMR_TAG_W]),
+          .m_rel_next (c_rel_next),
+          .s_pop      (pop[g]),
+          .s_pop_slot (c_rel_slot)
       );
 
       // The gather clients report failures on m_err; the placement clients act on the result.
       omr_ktu_rob #(
-          .DEPTH (REQ_DEPTH),
-          .REPORT((g < 2) ? 1 : 0)
+          .DEPTH   (DEP),
+          .REPORT  ((g < 2) ? 1 : 0),
+          .QP_ORDER((g < 2) ? 1 : 0)
       ) u_rob (
           .clk         (clk),
           .rst         (rst),
-          .s_cm_valid  (cm_valid && cm_ref[REF_W-1:SLOT_W] == g[1:0]),
-          .s_cm_slot   (cm_ref[SLOT_W-1:0]),
+          .s_cm_valid  (c_cm),
+          .s_cm_slot   (cm_ref[SW-1:0]),
           .s_cm_err    (cm_err),
           .s_cm_syn    (cm_syn),
           .s_cm_split  (cm_split),
@@ -302,10 +348,13 @@ module omr_ktu #(
           .s_cm_len_a  (cm_len_a),
           .s_cm_ppn_b  (cm_ppn_b),
           .s_cm_len_b  (cm_len_b),
-          .s_head_slot (head_slot[g*SLOT_W+:SLOT_W]),
+          .s_head_slot (c_head_slot),
+          .s_cand      (c_cand),
+          .m_rel_slot  (c_rel_slot),
           .s_head_first(head_first[g]),
           .s_head_last (head_last[g]),
           .s_head_tag  (head_tag[g*`OMR_TAG_W+:`OMR_TAG_W]),
+          .s_head_next (c_rel_next),
           .m_pop       (pop[g]),
           .m_rep_req   (rep_req[g]),
           .s_rep_gnt   (rep_gnt[g]),
@@ -320,6 +369,20 @@ module omr_ktu #(
           .m_syn       (out_syn[g*`OMR_ERR_W+:`OMR_ERR_W]),
           .m_tag       (out_tag[g*`OMR_TAG_W+:`OMR_TAG_W])
       );
+
+      if (SW < SLOT_W) begin : g_narrow
+        assign iss_slot[g*SLOT_W+:SLOT_W]  = {{(SLOT_W - SW) {1'b0}}, c_iss_slot};
+        assign head_slot[g*SLOT_W+:SLOT_W] = {{(SLOT_W - SW) {1'b0}}, c_head_slot};
+        assign rel_slot[g*SLOT_W+:SLOT_W]  = {{(SLOT_W - SW) {1'b0}}, c_rel_slot};
+        /* verilator lint_off UNUSEDSIGNAL */
+        // The placement clients use the low bits of the wider entry references.
+        wire unused_narrow = ^{rd_slot[g*SLOT_W+SW+:SLOT_W-SW], cm_ref[SLOT_W-1:SW]};
+        /* verilator lint_on UNUSEDSIGNAL */
+      end else begin : g_full
+        assign iss_slot[g*SLOT_W+:SLOT_W]  = c_iss_slot;
+        assign head_slot[g*SLOT_W+:SLOT_W] = c_head_slot;
+        assign rel_slot[g*SLOT_W+:SLOT_W]  = c_rel_slot;
+      end
     end
   endgenerate
 
@@ -614,12 +677,14 @@ module omr_ktu #(
   assign m_greq_first = out_first[0];
   assign m_greq_last  = out_last[0];
   assign m_greq_err   = out_err[0];
+  assign m_greq_hdl   = out_tag[0+:`OMR_TXH_W];
   assign m_grsp_valid = out_valid[1];
   assign m_grsp_addr  = out_addr[`OMR_ADDR_W+:`OMR_ADDR_W];
   assign m_grsp_len   = out_len[`OMR_FLEN_W+:`OMR_FLEN_W];
   assign m_grsp_first = out_first[1];
   assign m_grsp_last  = out_last[1];
   assign m_grsp_err   = out_err[1];
+  assign m_grsp_hdl   = out_tag[`OMR_TAG_W+:`OMR_TXH_W];
   assign m_rplr_valid = out_valid[2];
   assign m_rplr_tag   = out_tag[2*`OMR_TAG_W+:`OMR_TAG_W];
   assign m_rplr_addr  = out_addr[2*`OMR_ADDR_W+:`OMR_ADDR_W];
@@ -663,8 +728,9 @@ module omr_ktu #(
   // the miss queue's ready (never low: one entry per request entry, checked by the bound
   // checker), the walk count (checked by the bound checker), the error queue count, byte 3 of
   // register writes.
-  wire unused_ktu = ^{out_first[3:2], out_tag[2*`OMR_TAG_W-1:0], out_syn[2*`OMR_ERR_W-1:0],
-      miss_ready, walks, err_count, s_reg_wdata[31:24], rep_req[3:2]};
+  wire unused_ktu = ^{out_first[3:2], out_tag[`OMR_TAG_W+`OMR_TXH_W+:`OMR_TAG_W-`OMR_TXH_W],
+      out_tag[`OMR_TXH_W+:`OMR_TAG_W-`OMR_TXH_W], out_syn[2*`OMR_ERR_W-1:0], miss_ready, walks,
+      err_count, s_reg_wdata[31:24], rep_req[3:2], head_slot, rel_slot};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

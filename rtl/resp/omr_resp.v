@@ -94,10 +94,12 @@ module omr_resp #(
     output wire [       `OMR_FLEN_W-1:0] m_rrd_len,        // bytes
     output wire                          m_rrd_first,      // first piece of the packet
     output wire                          m_rrd_last,       // last piece of the packet
+    output wire [        `OMR_TXH_W-1:0] m_rrd_hdl,        // TX buffer frame handle
     // key unit's gather response stream to the DMA engine (monitor of its transfers)
     input  wire                          s_gmon_valid,     // a piece was taken
     input  wire                          s_gmon_last,      // last piece of its packet
     input  wire                          s_gmon_err,       // refused by the key unit
+    input  wire [        `OMR_TXH_W-1:0] s_gmon_hdl,       // its packet's frame handle
     // DMA scatter client
     output wire                          m_scr_valid,      // scatter request
     input  wire                          m_scr_ready,      // taken
@@ -124,6 +126,10 @@ module omr_resp #(
     output wire                          m_rsphd_valid,    // descriptor offered
     input  wire                          m_rsphd_ready,    // taken
     output wire [         `OMR_HD_W-1:0] m_rsphd_desc,     // header descriptor
+    output wire [        `OMR_TXH_W-1:0] m_rsphd_hdl,      // its frame handle
+    input  wire                          s_rsphdl_valid,   // free response frame handle
+    output wire                          s_rsphdl_ready,   // taken
+    input  wire [        `OMR_TXH_W-1:0] s_rsphdl_hdl,     // the handle
     input  wire                          s_rspcr_valid,    // credits returned (no ready)
     input  wire [                   9:0] s_rspcr_amt,      // 64-byte blocks
     // receive CQE requests to the completion unit
@@ -1194,15 +1200,21 @@ module omr_resp #(
       .m_rrd_key    (m_rrd_key),
       .m_rrd_va     (m_rrd_va),
       .m_rrd_len    (m_rrd_len),
+      .m_rrd_hdl    (m_rrd_hdl),
       .m_rsphd_valid(m_rsphd_valid),
       .m_rsphd_ready(m_rsphd_ready),
       .m_rsphd_desc (m_rsphd_desc),
+      .m_rsphd_hdl  (m_rsphd_hdl),
+      .s_hdl_valid  (s_rsphdl_valid),
+      .s_hdl_ready  (s_rsphdl_ready),
+      .s_hdl        (s_rsphdl_hdl),
       .s_rspcr_valid(s_rspcr_valid),
       .s_rspcr_amt  (s_rspcr_amt),
       .ev_pkt       (ev_rd_pkt),
       .s_gmon_valid (s_gmon_valid),
       .s_gmon_last  (s_gmon_last),
       .s_gmon_err   (s_gmon_err),
+      .s_gmon_hdl   (s_gmon_hdl),
       .ev_nak_acc   (ev_rd_nak_acc),
       .ev_acc_lost  (ev_rd_acc_lost)
   );

@@ -9,9 +9,12 @@
 //   A packet is issued only with ceil((82 + PAYLEN) / 64) TX buffer credits of the response
 //   class in hand (taken at issue, returned on s_rspcr). After BURST packets it puts the job
 //   back behind the waiting ones (round-robin over queues); at the last packet it reports the
-//   job done to the table. Between jobs it sends the key unit's refusals of its packets (seen
-//   on the gather response stream, s_gmon, in request order) as NAK access descriptors on the
-//   same class (two credits each) with the refused packet's PSN (the key unit reports
+//   job done to the table. Every descriptor takes a TX buffer frame handle of the response
+//   class with its credits; a packet's key-unit request carries it. Between jobs it sends the
+//   key unit's refusals of its packets (seen on the gather response stream, s_gmon, by handle:
+//   the key unit releases per queue, so pieces of different queues come in any order) as NAK
+//   access descriptors on the same class (two credits each) with the refused packet's PSN,
+//   read from a table by handle written at issue (the key unit reports
 //   OMR_ERR_REM_ACC to the error controller itself). A deferred-refusal job of the table is
 //   sent as a NAK invalid descriptor on the same class (two credits), then reported done.
 // Latency: four cycles from a job to its first packet, then one packet per cycle while
@@ -60,16 +63,22 @@ module omr_resp_rrg #(
     output wire [ `OMR_KEY_W-1:0] m_rrd_key,      // rkey
     output wire [  `OMR_VA_W-1:0] m_rrd_va,       // virtual address
     output wire [`OMR_FLEN_W-1:0] m_rrd_len,      // bytes
+    output wire [ `OMR_TXH_W-1:0] m_rrd_hdl,      // the packet's TX buffer frame handle
     // read-response header descriptors and their credits
     output wire                   m_rsphd_valid,  // descriptor offered
     input  wire                   m_rsphd_ready,  // taken
     output wire [  `OMR_HD_W-1:0] m_rsphd_desc,   // header descriptor
+    output wire [ `OMR_TXH_W-1:0] m_rsphd_hdl,    // its frame handle
+    input  wire                   s_hdl_valid,    // free response frame handle offered
+    output wire                   s_hdl_ready,    // taken with a descriptor
+    input  wire [ `OMR_TXH_W-1:0] s_hdl,          // the handle
     input  wire                   s_rspcr_valid,  // credits returned (no ready)
     input  wire [            9:0] s_rspcr_amt,    // 64-byte blocks
     // key unit's pieces on the gather response stream (monitor, no ready)
     input  wire                   s_gmon_valid,   // a piece was taken by the DMA engine
     input  wire                   s_gmon_last,    // last piece of its packet
     input  wire                   s_gmon_err,     // refused by the key unit
+    input  wire [ `OMR_TXH_W-1:0] s_gmon_hdl,     // its packet's frame handle
     // events
     output wire                   ev_pkt,         // read-response header issued
     output wire                   ev_nak_acc,     // NAK access issued
@@ -89,9 +98,8 @@ module omr_resp_rrg #(
   localparam [3:0] G_ARD = 4'd7;
   localparam [3:0] G_ANK = 4'd8;
   localparam [3:0] G_RNK = 4'd9;
-  // Packets between issue and the key unit's output: two in the request buffer, eight in the
-  // key unit's request queue, two in its output queue, one on the stream.
-  localparam integer ISQ_D = 16;
+  // Issued packets, by frame handle, until their pieces have passed the key unit.
+  localparam integer NHDL = 1 << `OMR_TXH_W;
   localparam integer BC_W = $clog2(BURST + 1);
   // Entry RAM fields (omr_resp_rdt writes them in this order)
   localparam integer B_CXA = 0;
@@ -149,10 +157,7 @@ module omr_resp_rrg #(
   reg  [      6:0] p_cr_reg;
   reg  [ BC_W-1:0] p_burst_reg;
 
-  // Access refusals: the packets issued, in key-unit request order, and the refused ones.
-  wire             isq_s_ready;
-  wire             isq_m_valid;
-  wire [IW+24-1:0] isq_m_data;
+  // Access refusals: the packets issued, by handle, and the refused ones.
   wire             afq_s_ready;
   wire             afq_m_valid;
   wire [IW+24-1:0] afq_m_data;
@@ -160,9 +165,14 @@ module omr_resp_rrg #(
   wire             ank_go;
   wire             rnk_go;
   reg              gm_err_reg;
+  reg              gm_ref_reg;
   reg  [     23:0] a_psn_reg;
+  reg  [ NHDL-1:0] pk_live_reg;
+  wire [IW+24-1:0] isq_rd;
   wire             gm_end = s_gmon_valid && s_gmon_last;
   wire             gm_refused = gm_end && (gm_err_reg || s_gmon_err);
+  // An issued packet awaits its pieces (the checker pairs every piece's end with one).
+  wire             isq_m_valid = pk_live_reg[s_gmon_hdl];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -174,33 +184,44 @@ module omr_resp_rrg #(
     end
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  omr_sync_fifo #(
+  always @(posedge clk) begin
+    if (rst) begin
+      gm_ref_reg  <= 1'b0;
+      pk_live_reg <= {NHDL{1'b0}};
+    end else begin
+      gm_ref_reg <= gm_refused;
+      if (gm_end) pk_live_reg[s_gmon_hdl] <= 1'b0;
+      if (iss_go) pk_live_reg[s_hdl] <= 1'b1;
+    end
+  end
+
+  // Entry and PSN of each issued packet, at its handle; a refusal reads its packet's.
+  omr_ram_1r1w #(
       .WIDTH(IW + 24),
-      .DEPTH(ISQ_D)
+      .DEPTH(NHDL)
   ) u_isq (
       .clk    (clk),
-      .rst    (rst),
-      .s_valid(iss_go),
-      .s_ready(isq_s_ready),
-      .s_data ({j_idx_reg, p_psn_reg}),
-      .m_valid(isq_m_valid),
-      .m_ready(gm_end),
-      .m_data (isq_m_data),
-      .count  ()
+      .wr_en  (iss_go),
+      .wr_mask(1'b1),
+      .wr_addr(s_hdl),
+      .wr_data({j_idx_reg, p_psn_reg}),
+      .rd_en  (gm_refused),
+      .rd_addr(s_gmon_hdl),
+      .rd_data(isq_rd)
   );
 
   // A refusal that finds this queue full is not answered (counted); the key unit's error
   // report still puts the queue in the error state.
+  /* verilator lint_off PINCONNECTEMPTY */
   omr_sync_fifo #(
       .WIDTH(IW + 24),
       .DEPTH(4)
   ) u_afq (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(gm_refused),
+      .s_valid(gm_ref_reg),
       .s_ready(afq_s_ready),
-      .s_data (isq_m_data),
+      .s_data (isq_rd),
       .m_valid(afq_m_valid),
       .m_ready(acc_go),
       .m_data (afq_m_data),
@@ -211,8 +232,8 @@ module omr_resp_rrg #(
   // In IDLE: access refusals first (their entry is read for the ACK fields: no job is held in
   // IDLE, so the job registers take them), then jobs.
   assign acc_go      = (st_reg == G_IDLE) && afq_m_valid;
-  assign ank_go      = (st_reg == G_ANK) && (NAK_CR[9:0] <= cr_avail) && hd_ready;
-  assign rnk_go      = (st_reg == G_RNK) && (NAK_CR[9:0] <= cr_avail) && hd_ready;
+  assign ank_go      = (st_reg == G_ANK) && (NAK_CR[9:0] <= cr_avail) && hd_ready && s_hdl_valid;
+  assign rnk_go      = (st_reg == G_RNK) && (NAK_CR[9:0] <= cr_avail) && hd_ready && s_hdl_valid;
   assign job_take    = (st_reg == G_IDLE) && !afq_m_valid && s_job_valid;
   assign s_job_ready = (st_reg == G_IDLE) && !afq_m_valid;
   assign rd_en       = job_take || acc_go;
@@ -331,7 +352,8 @@ module omr_resp_rrg #(
   // Issue and control
   // ------------------------------------------------------------------------------------------
   assign iss_go = (st_reg == G_ISS) && ({3'd0, p_cr_reg} <= cr_avail) && hd_ready && rrd_ready &&
-      isq_s_ready;
+      s_hdl_valid;
+  assign s_hdl_ready = iss_go || ank_go || rnk_go;
   // Rotate after a burst only when another job waits; the job's offset is the next packet.
   wire burst_end = (p_burst_reg == BURST[BC_W-1:0] - {{(BC_W - 1) {1'b0}}, 1'b1});
 
@@ -465,38 +487,37 @@ module omr_resp_rrg #(
   // Output buffers
   // ------------------------------------------------------------------------------------------
   omr_skid_buf #(
-      .WIDTH(`OMR_HD_W)
+      .WIDTH(`OMR_HD_W + `OMR_TXH_W)
   ) u_hd_buf (
       .clk    (clk),
       .rst    (rst),
       .s_valid(iss_go || h_nak),
       .s_ready(hd_ready),
-      .s_data (hd),
+      .s_data ({s_hdl, hd}),
       .m_valid(m_rsphd_valid),
       .m_ready(m_rsphd_ready),
-      .m_data (m_rsphd_desc)
+      .m_data ({m_rsphd_hdl, m_rsphd_desc})
   );
 
   omr_skid_buf #(
-      .WIDTH(QID_W + 16 + 32 + 64 + 13)
+      .WIDTH(QID_W + 16 + 32 + 64 + 13 + `OMR_TXH_W)
   ) u_rrd_buf (
       .clk    (clk),
       .rst    (rst),
       .s_valid(iss_go),
       .s_ready(rrd_ready),
-      .s_data ({j_qid_reg, j_pd_reg, j_rkey_reg, p_va_reg, p_len_reg}),
+      .s_data ({j_qid_reg, j_pd_reg, j_rkey_reg, p_va_reg, p_len_reg, s_hdl}),
       .m_valid(m_rrd_valid),
       .m_ready(m_rrd_ready),
-      .m_data ({m_rrd_qid, m_rrd_pd, m_rrd_key, m_rrd_va, m_rrd_len})
+      .m_data ({m_rrd_qid, m_rrd_pd, m_rrd_key, m_rrd_va, m_rrd_len, m_rrd_hdl})
   );
 
   assign ev_pkt      = iss_go;
   assign ev_nak_acc  = ank_go;
-  assign ev_acc_lost = gm_refused && !afq_s_ready;
+  assign ev_acc_lost = gm_ref_reg && !afq_s_ready;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The issued-packet FIFO is never empty at a piece's end: every piece follows its request
-  // (the checker asserts it).
+  // Every piece's end belongs to an issued packet (the checker asserts it).
   wire unused_isq = isq_m_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 

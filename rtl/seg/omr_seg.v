@@ -74,13 +74,19 @@ module omr_seg #(
     output wire [       `OMR_FLEN_W-1:0] m_gat_len,         // bytes
     output wire                          m_gat_first,       // first piece of a packet
     output wire                          m_gat_last,        // last piece of a packet
+    output wire [        `OMR_TXH_W-1:0] m_gat_hdl,         // its TX buffer frame handle
     // header descriptors to the TX frame builder, credits back
     output wire                          m_reqhd_valid,     // descriptor valid
     input  wire                          m_reqhd_ready,     // taken
     output wire [         `OMR_HD_W-1:0] m_reqhd_data,      // header descriptor
+    output wire [        `OMR_TXH_W-1:0] m_reqhd_hdl,       // its TX buffer frame handle
+    input  wire                          s_reqhdl_valid,    // free frame handle offered
+    output wire                          s_reqhdl_ready,    // taken
+    input  wire [        `OMR_TXH_W-1:0] s_reqhdl_hdl,      // the handle
     input  wire                          s_reqcr_valid,     // credits returned (no ready)
     input  wire [                   9:0] s_reqcr_amt,       // 64-byte blocks
     input  wire                          s_reqin_done,      // a frame's payload read (pulse)
+    input  wire [        `OMR_TXH_W-1:0] s_reqin_hdl,       // that frame's handle
     // window records to requester retransmission
     output wire                          m_wrec_valid,      // record valid
     input  wire                          m_wrec_ready,      // taken
@@ -783,9 +789,14 @@ module omr_seg #(
       .m_gat_len       (m_gat_len),
       .m_gat_first     (m_gat_first),
       .m_gat_last      (m_gat_last),
+      .m_gat_hdl       (m_gat_hdl),
       .m_reqhd_valid   (m_reqhd_valid),
       .m_reqhd_ready   (m_reqhd_ready),
       .m_reqhd_data    (m_reqhd_data),
+      .m_reqhd_hdl     (m_reqhd_hdl),
+      .s_hdl_valid     (s_reqhdl_valid),
+      .s_hdl_ready     (s_reqhdl_ready),
+      .s_hdl           (s_reqhdl_hdl),
       .m_wrec_valid    (m_wrec_valid),
       .m_wrec_ready    (m_wrec_ready),
       .m_wrec_qid      (m_wrec_qid),
@@ -802,6 +813,7 @@ module omr_seg #(
       .m_wrec_sge0     (m_wrec_sge0),
       .m_wrec_sge1     (m_wrec_sge1),
       .s_reqin_done    (s_reqin_done),
+      .s_reqin_hdl     (s_reqin_hdl),
       .m_rcqe_valid    (rcqe_valid),
       .m_rcqe_ready    (rcqe_ready),
       .m_rcqe_data     (rcqe_data),

@@ -2,13 +2,17 @@
 // Function: four FIFOs between the engine and its consumers: header descriptors (to the TX
 //   frame builder), gather pieces (to the key unit), window records (to requester
 //   retransmission) and CQE requests of signaled raw frames (to the segmenter's CQE merge).
-//   A raw-frame CQE request is queued with its frame's number (request frames are numbered as
-//   their header descriptors enter) and leaves only once the TX frame builder has read that
-//   frame's whole payload (s_reqin_done pulses once per request frame, in header order).
-// Latency: one cycle from a push to the FIFO output; a raw-frame CQE request waits for its
-//   frame's payload read in addition.
+//   Each header descriptor leaves with a TX buffer frame handle taken from the TX frame
+//   builder's free list (the frame's credits were taken by the engine before the push); the
+//   handle is queued, and every gather piece of that packet leaves with it (the packets'
+//   pieces are in header order). A raw-frame CQE request is queued with its frame's handle and
+//   leaves only once the TX frame builder has read that frame's whole payload (s_reqin_done
+//   names the frame's handle; frames of different queues may finish in any order).
+// Latency: one cycle from a push to the FIFO output; a header waits for a free handle, a
+//   gather piece for its packet's header; a raw-frame CQE request waits for its frame's
+//   payload read in addition.
 // Handshakes: pushes are strobes, allowed only while the matching *_room is high (the
-//   registered s_ready of each FIFO); the outputs are valid/ready.
+//   registered s_ready of each FIFO); the outputs and the handle supply are valid/ready.
 `include "omr_defs.vh"
 module omr_seg_emit #(
     parameter GAT_W  = 128,  // gather piece word
@@ -29,15 +33,21 @@ module omr_seg_emit #(
     input  wire                  rcqe_push,      // raw-frame CQE request, with hd_push
     input  wire [`OMR_CQR_W-1:0] rcqe_word,
     output wire                  rcqe_room,
-    // TX frame builder: a request frame's payload has been read
-    input  wire                  s_reqin_done,   // pulse, one per request frame in order
+    // TX frame builder: free frame handles, and a request frame's payload has been read
+    input  wire                  s_hdl_valid,    // a free handle offered
+    output wire                  s_hdl_ready,    // taken with a header descriptor
+    input  wire [`OMR_TXH_W-1:0] s_hdl,          // the handle
+    input  wire                  s_reqin_done,   // pulse, one per request frame
+    input  wire [`OMR_TXH_W-1:0] s_reqin_hdl,    // that frame's handle
     // outputs
     output wire                  m_reqhd_valid,  // header descriptor
     input  wire                  m_reqhd_ready,
     output wire [ `OMR_HD_W-1:0] m_reqhd_data,
+    output wire [`OMR_TXH_W-1:0] m_reqhd_hdl,    // its frame handle
     output wire                  m_gat_valid,    // gather piece
     input  wire                  m_gat_ready,
     output wire [     GAT_W-1:0] m_gat_word,
+    output wire [`OMR_TXH_W-1:0] m_gat_hdl,      // its packet's frame handle
     output wire                  m_wrec_valid,   // window record
     input  wire                  m_wrec_ready,
     output wire [    WREC_W-1:0] m_wrec_word,
@@ -46,32 +56,64 @@ module omr_seg_emit #(
     output wire [`OMR_CQR_W-1:0] m_rcqe_data
 );
 
-  // Request frames are numbered modulo 2^FSEQ_W; fewer than 2^(FSEQ_W-1) are ever between
-  // their header descriptor and the end of their payload in the TX frame builder (each holds
-  // at least two of its at most 1,023 request credits).
-  localparam FSEQ_W = 10;
   localparam RCQ_DEPTH = 4;
+  localparam AF_DEPTH = 4;
+  // Bit 0 of a gather piece word is its packet's last flag (the engine's word layout).
+  localparam G_LAST = 0;
 
   generate
-    if (GAT_W < 1 || WREC_W < 1) begin : g_bad_w
-      $error("omr_seg_emit: GAT_W and WREC_W must be at least 1");
+    if (GAT_W < 2 || WREC_W < 1) begin : g_bad_w
+      $error("omr_seg_emit: GAT_W must be at least 2 and WREC_W at least 1");
     end
   endgenerate
+
+  // ------------------------------------------------------------------------------------------
+  // Header descriptors: each leaves with a free handle, which is queued for its gather pieces.
+  // A header that starts a signaled raw frame carries a mark for its CQE request.
+  // ------------------------------------------------------------------------------------------
+  wire                  hdq_valid;
+  wire                  hdq_rcqe;
+  wire                  hd_go;
+  wire                  af_room;
+  wire                  af_valid;
+  wire [`OMR_TXH_W-1:0] af_hdl;
+  wire                  gq_valid;
+  wire                  gat_go;
 
   // The FIFO occupancy counts are not needed: their registered s_ready is the room check.
   /* verilator lint_off PINCONNECTEMPTY */
   omr_sync_fifo #(
-      .WIDTH(`OMR_HD_W),
+      .WIDTH(`OMR_HD_W + 1),
       .DEPTH(2)
   ) u_hd_fifo (
       .clk    (clk),
       .rst    (rst),
       .s_valid(hd_push),
       .s_ready(hd_room),
-      .s_data (hd_word),
-      .m_valid(m_reqhd_valid),
-      .m_ready(m_reqhd_ready),
-      .m_data (m_reqhd_data),
+      .s_data ({rcqe_push, hd_word}),
+      .m_valid(hdq_valid),
+      .m_ready(hd_go),
+      .m_data ({hdq_rcqe, m_reqhd_data}),
+      .count  ()
+  );
+
+  assign m_reqhd_valid = hdq_valid && s_hdl_valid && af_room;
+  assign hd_go         = m_reqhd_valid && m_reqhd_ready;
+  assign s_hdl_ready   = hd_go;
+  assign m_reqhd_hdl   = s_hdl;
+
+  omr_sync_fifo #(
+      .WIDTH(`OMR_TXH_W),
+      .DEPTH(AF_DEPTH)
+  ) u_af_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(hd_go),
+      .s_ready(af_room),
+      .s_data (s_hdl),
+      .m_valid(af_valid),
+      .m_ready(gat_go && m_gat_word[G_LAST]),
+      .m_data (af_hdl),
       .count  ()
   );
 
@@ -84,11 +126,16 @@ module omr_seg_emit #(
       .s_valid(gat_push),
       .s_ready(gat_room),
       .s_data (gat_word),
-      .m_valid(m_gat_valid),
-      .m_ready(m_gat_ready),
+      .m_valid(gq_valid),
+      .m_ready(gat_go),
       .m_data (m_gat_word),
       .count  ()
   );
+
+  // A gather piece leaves once its packet's header has its handle.
+  assign m_gat_valid = gq_valid && af_valid;
+  assign gat_go      = m_gat_valid && m_gat_ready;
+  assign m_gat_hdl   = af_hdl;
 
   omr_sync_fifo #(
       .WIDTH(WREC_W),
@@ -104,56 +151,73 @@ module omr_seg_emit #(
       .m_data (m_wrec_word),
       .count  ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ------------------------------------------------------------------------------------------
   // Raw-frame CQE requests: held until the TX frame builder has read the frame, so firmware
-  // cannot reuse the frame's buffer before the gather read it.
+  // cannot reuse the frame's buffer before the gather read it. Entries in request order, each
+  // with its frame's handle (written when the frame's header leaves, in the same order) and a
+  // done flag (set by the payload-read pulse naming that handle). A handle is in use from its
+  // header until the frame's credits return, which is after the pulse, so a pulse matches only
+  // the entry of its own frame.
   // ------------------------------------------------------------------------------------------
-  reg  [FSEQ_W-1:0] fseq_reg;
-  reg  [FSEQ_W-1:0] fdone_reg;
-  wire [FSEQ_W-1:0] fseq_inc;
-  wire [FSEQ_W-1:0] rcq_tag;
-  wire [FSEQ_W-1:0] rcq_wait;
-  wire              rcq_valid;
-  wire              rcq_free;
+  localparam RP_W = $clog2(RCQ_DEPTH);
+  reg     [`OMR_CQR_W-1:0] rcq_cqr_mem                  [0:RCQ_DEPTH-1];
+  reg     [`OMR_TXH_W-1:0] rcq_hdl_mem                  [0:RCQ_DEPTH-1];
+  reg     [ RCQ_DEPTH-1:0] rcq_hv_reg;
+  reg     [ RCQ_DEPTH-1:0] rcq_done_reg;
+  reg     [      RP_W-1:0] rcq_wr_reg;
+  reg     [      RP_W-1:0] rcq_rd_reg;
+  reg     [      RP_W-1:0] rcq_hs_reg;
+  reg     [        RP_W:0] rcq_cnt_reg;
+  wire                     rcq_pop;
+  wire                     rcq_hset = hd_go && hdq_rcqe;
+  integer                  k;
 
-  assign fseq_inc = fseq_reg + 1'b1;
+  assign rcqe_room    = (rcq_cnt_reg != RCQ_DEPTH[RP_W:0]);
+  assign m_rcqe_valid = (rcq_cnt_reg != {(RP_W + 1) {1'b0}}) && rcq_done_reg[rcq_rd_reg];
+  assign m_rcqe_data  = rcq_cqr_mem[rcq_rd_reg];
+  assign rcq_pop      = m_rcqe_valid && m_rcqe_ready;
 
   always @(posedge clk) begin
-    if (rst) begin
-      fseq_reg <= {FSEQ_W{1'b0}};
-    end else if (hd_push) begin
-      fseq_reg <= fseq_inc;
+    if (rcqe_push) begin
+      rcq_cqr_mem[rcq_wr_reg] <= rcqe_word;
+    end
+    if (rcq_hset) begin
+      rcq_hdl_mem[rcq_hs_reg] <= s_hdl;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      fdone_reg <= {FSEQ_W{1'b0}};
-    end else if (s_reqin_done) begin
-      fdone_reg <= fdone_reg + 1'b1;
+      rcq_wr_reg  <= {RP_W{1'b0}};
+      rcq_rd_reg  <= {RP_W{1'b0}};
+      rcq_hs_reg  <= {RP_W{1'b0}};
+      rcq_cnt_reg <= {(RP_W + 1) {1'b0}};
+    end else begin
+      if (rcqe_push) rcq_wr_reg <= rcq_wr_reg + 1'b1;
+      if (rcq_pop) rcq_rd_reg <= rcq_rd_reg + 1'b1;
+      if (rcq_hset) rcq_hs_reg <= rcq_hs_reg + 1'b1;
+      rcq_cnt_reg <= rcq_cnt_reg + {{RP_W{1'b0}}, rcqe_push} - {{RP_W{1'b0}}, rcq_pop};
     end
   end
 
-  omr_sync_fifo #(
-      .WIDTH(FSEQ_W + `OMR_CQR_W),
-      .DEPTH(RCQ_DEPTH)
-  ) u_rcqe_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(rcqe_push),
-      .s_ready(rcqe_room),
-      .s_data ({fseq_inc, rcqe_word}),
-      .m_valid(rcq_valid),
-      .m_ready(m_rcqe_ready && rcq_free),
-      .m_data ({rcq_tag, m_rcqe_data}),
-      .count  ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // The head's frame has been read once the done count reached its number (serial compare).
-  assign rcq_wait     = fdone_reg - rcq_tag;
-  assign rcq_free     = !rcq_wait[FSEQ_W-1];
-  assign m_rcqe_valid = rcq_valid && rcq_free;
+  always @(posedge clk) begin
+    if (rst) begin
+      rcq_hv_reg   <= {RCQ_DEPTH{1'b0}};
+      rcq_done_reg <= {RCQ_DEPTH{1'b0}};
+    end else begin
+      for (k = 0; k < RCQ_DEPTH; k = k + 1) begin
+        if (s_reqin_done && rcq_hv_reg[k] && rcq_hdl_mem[k] == s_reqin_hdl) begin
+          rcq_done_reg[k] <= 1'b1;
+        end
+      end
+      if (rcq_hset) rcq_hv_reg[rcq_hs_reg] <= 1'b1;
+      if (rcq_pop) begin
+        rcq_hv_reg[rcq_rd_reg]   <= 1'b0;
+        rcq_done_reg[rcq_rd_reg] <= 1'b0;
+      end
+    end
+  end
 
 endmodule

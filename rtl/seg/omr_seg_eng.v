@@ -109,10 +109,15 @@ module omr_seg_eng #(
     output wire [          `OMR_FLEN_W-1:0] m_gat_len,         // bytes
     output wire                             m_gat_first,       // first piece of packet
     output wire                             m_gat_last,        // last piece of packet
+    output wire [           `OMR_TXH_W-1:0] m_gat_hdl,         // its TX buffer frame handle
     // header descriptors to the TX frame builder
     output wire                             m_reqhd_valid,     // descriptor valid
     input  wire                             m_reqhd_ready,     // descriptor taken
     output wire [            `OMR_HD_W-1:0] m_reqhd_data,      // descriptor
+    output wire [           `OMR_TXH_W-1:0] m_reqhd_hdl,       // its TX buffer frame handle
+    input  wire                             s_hdl_valid,       // free frame handle offered
+    output wire                             s_hdl_ready,       // taken with a descriptor
+    input  wire [           `OMR_TXH_W-1:0] s_hdl,             // the handle
     // window records to requester retransmission
     output wire                             m_wrec_valid,      // record valid
     input  wire                             m_wrec_ready,      // record taken
@@ -131,6 +136,7 @@ module omr_seg_eng #(
     output wire [                    127:0] m_wrec_sge1,       // SGE 1 (Read placement)
     // CQE requests of signaled raw frames, each held until its frame's payload was read
     input  wire                             s_reqin_done,      // TX builder: frame read (pulse)
+    input  wire [           `OMR_TXH_W-1:0] s_reqin_hdl,       // that frame's handle
     output wire                             m_rcqe_valid,      // request valid
     input  wire                             m_rcqe_ready,      // request taken
     output wire [           `OMR_CQR_W-1:0] m_rcqe_data,       // CQE request
@@ -719,13 +725,19 @@ module omr_seg_eng #(
       .rcqe_push    (hdr_go && need_rcqe),
       .rcqe_word    (rcqe_word),
       .rcqe_room    (rcqe_ready),
+      .s_hdl_valid  (s_hdl_valid),
+      .s_hdl_ready  (s_hdl_ready),
+      .s_hdl        (s_hdl),
       .s_reqin_done (s_reqin_done),
+      .s_reqin_hdl  (s_reqin_hdl),
       .m_reqhd_valid(m_reqhd_valid),
       .m_reqhd_ready(m_reqhd_ready),
       .m_reqhd_data (m_reqhd_data),
+      .m_reqhd_hdl  (m_reqhd_hdl),
       .m_gat_valid  (m_gat_valid),
       .m_gat_ready  (m_gat_ready),
       .m_gat_word   (gat_out),
+      .m_gat_hdl    (m_gat_hdl),
       .m_wrec_valid (m_wrec_valid),
       .m_wrec_ready (m_wrec_ready),
       .m_wrec_word  (wrec_out),

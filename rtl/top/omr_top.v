@@ -122,6 +122,9 @@ module omr_top #(
   localparam integer TX_RSP_CREDITS = 2 * ((((TXBUF_BYTES / 256 > (MAX_MTU + 145) / 64) ?
       TXBUF_BYTES / 256 : (MAX_MTU + 145) / 64) + 1) / 2);
   localparam integer TX_REQ_CREDITS = TXBUF_BYTES / 64 - TX_RSP_CREDITS;
+  // Key unit request entries per gather client: the requests issued during one walk at the
+  // packet rate (Key and translation unit chapter, Request queues): 64 at 512 bits, 32 below.
+  localparam integer KTU_REQ_DEPTH = (DATA_W >= 512) ? 64 : 32;
   // Register bus blocks, in address order
   localparam integer RB_SCHED = 0;
   localparam integer RB_DESC = 1;
@@ -491,6 +494,23 @@ module omr_top #(
   wire [                   9:0] reqcr_init;
   wire [                   9:0] rspcr_init;
   wire                          reqin_done;
+  // TX buffer frame handles: reserved by the segmenter and the read-response generator,
+  // carried through the key unit and the DMA gather to the TX frame builder.
+  wire [        `OMR_TXH_W-1:0] reqin_hdl;
+  wire [        `OMR_TXH_W-1:0] gat_hdl;
+  wire [        `OMR_TXH_W-1:0] rrd_hdl;
+  wire [        `OMR_TXH_W-1:0] greq_hdl;
+  wire [        `OMR_TXH_W-1:0] grsp_hdl;
+  wire [        `OMR_TXH_W-1:0] greq_dhdl;
+  wire [        `OMR_TXH_W-1:0] grsp_dhdl;
+  wire [        `OMR_TXH_W-1:0] reqhd_hdl;
+  wire [        `OMR_TXH_W-1:0] rsphd_hdl;
+  wire                          reqhdl_valid;
+  wire                          reqhdl_ready;
+  wire [        `OMR_TXH_W-1:0] reqhdl_hdl;
+  wire                          rsphdl_valid;
+  wire                          rsphdl_ready;
+  wire [        `OMR_TXH_W-1:0] rsphdl_hdl;
   // Window records and rewinds
   wire                          wrec_valid;
   wire                          wrec_ready;
@@ -1052,12 +1072,18 @@ module omr_top #(
       .m_gat_len       (gat_len),
       .m_gat_first     (gat_first),
       .m_gat_last      (gat_last),
+      .m_gat_hdl       (gat_hdl),
       .m_reqhd_valid   (reqhd_valid),
       .m_reqhd_ready   (reqhd_ready),
       .m_reqhd_data    (reqhd_desc),
+      .m_reqhd_hdl     (reqhd_hdl),
+      .s_reqhdl_valid  (reqhdl_valid),
+      .s_reqhdl_ready  (reqhdl_ready),
+      .s_reqhdl_hdl    (reqhdl_hdl),
       .s_reqcr_valid   (reqcr_valid),
       .s_reqcr_amt     (reqcr_amt),
       .s_reqin_done    (reqin_done),
+      .s_reqin_hdl     (reqin_hdl),
       .m_wrec_valid    (wrec_valid),
       .m_wrec_ready    (wrec_ready),
       .m_wrec_qid      (wrec_qid),
@@ -1243,7 +1269,8 @@ module omr_top #(
       .QID_W       (QID_W),
       .KEY_ENTRIES (KEY_ENTRIES),
       .PAGE_ENTRIES(PAGE_ENTRIES),
-      .KTU_WALKS   (KTU_WALKS)
+      .KTU_WALKS   (KTU_WALKS),
+      .REQ_DEPTH   (KTU_REQ_DEPTH)
   ) u_ktu (
       .clk           (clk),
       .rst           (rst),
@@ -1256,6 +1283,7 @@ module omr_top #(
       .s_gat_len     (gat_len),
       .s_gat_first   (gat_first),
       .s_gat_last    (gat_last),
+      .s_gat_hdl     (gat_hdl),
       .s_rrd_valid   (rrd_valid),
       .s_rrd_ready   (rrd_ready),
       .s_rrd_qid     (rrd_qid),
@@ -1265,6 +1293,7 @@ module omr_top #(
       .s_rrd_len     (rrd_len),
       .s_rrd_first   (rrd_first),
       .s_rrd_last    (rrd_last),
+      .s_rrd_hdl     (rrd_hdl),
       .s_rpl_valid   (rpl_valid),
       .s_rpl_ready   (rpl_ready),
       .s_rpl_qid     (rpl_qid),
@@ -1290,6 +1319,7 @@ module omr_top #(
       .m_greq_first  (greq_first),
       .m_greq_last   (greq_last),
       .m_greq_err    (greq_err),
+      .m_greq_hdl    (greq_hdl),
       .m_grsp_valid  (grsp_valid),
       .m_grsp_ready  (grsp_ready),
       .m_grsp_addr   (grsp_addr),
@@ -1297,6 +1327,7 @@ module omr_top #(
       .m_grsp_first  (grsp_first),
       .m_grsp_last   (grsp_last),
       .m_grsp_err    (grsp_err),
+      .m_grsp_hdl    (grsp_hdl),
       .m_rplr_valid  (rplr_valid),
       .m_rplr_tag    (rplr_tag),
       .m_rplr_addr   (rplr_addr),
@@ -1411,12 +1442,14 @@ module omr_top #(
       .s_greq_first     (greq_first),
       .s_greq_last      (greq_last),
       .s_greq_err       (greq_err),
+      .s_greq_hdl       (greq_hdl),
       .m_greq_data_valid(greq_data_valid),
       .m_greq_data_ready(greq_data_ready),
       .m_greq_data_data (greq_data),
       .m_greq_data_keep (greq_keep),
       .m_greq_data_last (greq_dlast),
       .m_greq_data_err  (greq_derr),
+      .m_greq_data_hdl  (greq_dhdl),
       .s_grsp_valid     (grsp_valid),
       .s_grsp_ready     (grsp_ready),
       .s_grsp_addr      (grsp_addr),
@@ -1424,12 +1457,14 @@ module omr_top #(
       .s_grsp_first     (grsp_first),
       .s_grsp_last      (grsp_last),
       .s_grsp_err       (grsp_err),
+      .s_grsp_hdl       (grsp_hdl),
       .m_grsp_data_valid(grsp_data_valid),
       .m_grsp_data_ready(grsp_data_ready),
       .m_grsp_data_data (grsp_data),
       .m_grsp_data_keep (grsp_keep),
       .m_grsp_data_last (grsp_dlast),
       .m_grsp_data_err  (grsp_derr),
+      .m_grsp_data_hdl  (grsp_dhdl),
       .s_scr_valid      (scr_valid),
       .s_scr_ready      (scr_ready),
       .s_scr_addr       (scr_addr),
@@ -1531,21 +1566,25 @@ module omr_top #(
       .s_reqhd_valid    (reqhd_valid),
       .s_reqhd_ready    (reqhd_ready),
       .s_reqhd_desc     (reqhd_desc),
+      .s_reqhd_hdl      (reqhd_hdl),
       .s_greq_data_valid(greq_data_valid),
       .s_greq_data_ready(greq_data_ready),
       .s_greq_data_data (greq_data),
       .s_greq_data_keep (greq_keep),
       .s_greq_data_last (greq_dlast),
       .s_greq_data_err  (greq_derr),
+      .s_greq_data_hdl  (greq_dhdl),
       .s_rsphd_valid    (rsphd_valid),
       .s_rsphd_ready    (rsphd_ready),
       .s_rsphd_desc     (rsphd_desc),
+      .s_rsphd_hdl      (rsphd_hdl),
       .s_grsp_data_valid(grsp_data_valid),
       .s_grsp_data_ready(grsp_data_ready),
       .s_grsp_data_data (grsp_data),
       .s_grsp_data_keep (grsp_keep),
       .s_grsp_data_last (grsp_dlast),
       .s_grsp_data_err  (grsp_derr),
+      .s_grsp_data_hdl  (grsp_dhdl),
       .s_ackhd_valid    (ackhd_valid),
       .s_ackhd_ready    (ackhd_ready),
       .s_ackhd_desc     (ackhd_desc),
@@ -1556,6 +1595,13 @@ module omr_top #(
       .reqcr_init       (reqcr_init),
       .rspcr_init       (rspcr_init),
       .m_reqin_done     (reqin_done),
+      .m_reqin_hdl      (reqin_hdl),
+      .m_reqhdl_valid   (reqhdl_valid),
+      .m_reqhdl_ready   (reqhdl_ready),
+      .m_reqhdl_hdl     (reqhdl_hdl),
+      .m_rsphdl_valid   (rsphdl_valid),
+      .m_rsphdl_ready   (rsphdl_ready),
+      .m_rsphdl_hdl     (rsphdl_hdl),
       .m_err_valid      (err_valid[`OMR_ESRC_TXB]),
       .m_err_ready      (err_ready[`OMR_ESRC_TXB]),
       .m_err_qid        (err_qid[`OMR_ESRC_TXB]),
@@ -1703,10 +1749,12 @@ module omr_top #(
       .m_rrd_len      (rrd_len),
       .m_rrd_first    (rrd_first),
       .m_rrd_last     (rrd_last),
+      .m_rrd_hdl      (rrd_hdl),
       .s_scat_retire  (scat_retire),
       .s_gmon_valid   (grsp_valid && grsp_ready),
       .s_gmon_last    (grsp_last),
       .s_gmon_err     (grsp_err),
+      .s_gmon_hdl     (grsp_hdl),
       .m_scr_valid    (scr_valid),
       .m_scr_ready    (scr_ready),
       .m_scr_addr     (scr_addr),
@@ -1728,6 +1776,10 @@ module omr_top #(
       .m_rsphd_valid  (rsphd_valid),
       .m_rsphd_ready  (rsphd_ready),
       .m_rsphd_desc   (rsphd_desc),
+      .m_rsphd_hdl    (rsphd_hdl),
+      .s_rsphdl_valid (rsphdl_valid),
+      .s_rsphdl_ready (rsphdl_ready),
+      .s_rsphdl_hdl   (rsphdl_hdl),
       .s_rspcr_valid  (rspcr_valid),
       .s_rspcr_amt    (rspcr_amt),
       .m_cqe_valid    (cqe_resp_valid),

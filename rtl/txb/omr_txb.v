@@ -27,7 +27,13 @@ module omr_txb #(
     // requests get the rest. 384 / 128 at enclosure-100g, 46 / 18 at boot-25g.
     parameter RSP_CREDITS = 2 * ((((TXBUF_BYTES / 256 > (MAX_MTU + 145) / 64) ?
         TXBUF_BYTES / 256 : (MAX_MTU + 145) / 64) + 1) / 2),
-    parameter REQ_CREDITS = TXBUF_BYTES / 64 - RSP_CREDITS
+    parameter REQ_CREDITS = TXBUF_BYTES / 64 - RSP_CREDITS,
+    // Frame handles per payload class: one per frame the credits allow (at least two blocks
+    // each), rounded up to a power of two, at most 64: 64 / 64 at enclosure-100g, 32 / 16 at
+    // boot-25g.
+    parameter REQ_HANDLES = (REQ_CREDITS / 2 > 32) ? 64 : ((REQ_CREDITS / 2 > 16) ? 32 : 16),
+    parameter RSP_HANDLES = (RSP_CREDITS / 2 > 32) ? 64 : ((RSP_CREDITS / 2 > 16) ? 32 :
+        ((RSP_CREDITS / 2 > 8) ? 16 : 8))
 ) (
     // core clock domain
     input  wire                  clk,                // core clock
@@ -36,22 +42,26 @@ module omr_txb #(
     input  wire                  s_reqhd_valid,      // header descriptor offered
     output wire                  s_reqhd_ready,      // header descriptor taken
     input  wire [ `OMR_HD_W-1:0] s_reqhd_desc,       // header descriptor
+    input  wire [`OMR_TXH_W-1:0] s_reqhd_hdl,        // its frame handle
     input  wire                  s_greq_data_valid,  // payload beat offered
     output wire                  s_greq_data_ready,  // payload beat taken
     input  wire [    DATA_W-1:0] s_greq_data_data,   // payload beat, byte 0 in lane 0
     input  wire [  DATA_W/8-1:0] s_greq_data_keep,   // byte enables
     input  wire                  s_greq_data_last,   // last beat of a packet's payload
     input  wire                  s_greq_data_err,    // gather error (on the last beat)
+    input  wire [`OMR_TXH_W-1:0] s_greq_data_hdl,    // the beat's frame handle
     // read response headers (responder) and payload (DMA gather response stream)
     input  wire                  s_rsphd_valid,      // header descriptor offered
     output wire                  s_rsphd_ready,      // header descriptor taken
     input  wire [ `OMR_HD_W-1:0] s_rsphd_desc,       // header descriptor
+    input  wire [`OMR_TXH_W-1:0] s_rsphd_hdl,        // its frame handle
     input  wire                  s_grsp_data_valid,  // payload beat offered
     output wire                  s_grsp_data_ready,  // payload beat taken
     input  wire [    DATA_W-1:0] s_grsp_data_data,   // payload beat
     input  wire [  DATA_W/8-1:0] s_grsp_data_keep,   // byte enables
     input  wire                  s_grsp_data_last,   // last beat of a packet's payload
     input  wire                  s_grsp_data_err,    // gather error (on the last beat)
+    input  wire [`OMR_TXH_W-1:0] s_grsp_data_hdl,    // the beat's frame handle
     // ACK and NAK headers (responder), no payload
     input  wire                  s_ackhd_valid,      // header descriptor offered
     output wire                  s_ackhd_ready,      // header descriptor taken
@@ -63,8 +73,16 @@ module omr_txb #(
     output wire [           9:0] m_rspcr_amt,        // blocks
     output wire [           9:0] reqcr_init,         // initial request credits (constant)
     output wire [           9:0] rspcr_init,         // initial response credits (constant)
-    // request frames whose payload is all in the buffer, in header order (pulse, no ready)
+    // free frame handles for the senders, taken with a frame's credits
+    output wire                  m_reqhdl_valid,     // a request frame handle offered
+    input  wire                  m_reqhdl_ready,     // taken
+    output wire [`OMR_TXH_W-1:0] m_reqhdl_hdl,       // the handle
+    output wire                  m_rsphdl_valid,     // a response frame handle offered
+    input  wire                  m_rsphdl_ready,     // taken
+    output wire [`OMR_TXH_W-1:0] m_rsphdl_hdl,       // the handle
+    // request frames whose payload is all in the buffer, by handle (pulse, no ready)
     output reg                   m_reqin_done,       // one request frame's last payload read
+    output reg  [`OMR_TXH_W-1:0] m_reqin_hdl,        // that frame's handle
     // gather errors to the error controller
     output wire                  m_err_valid,        // error report
     input  wire                  m_err_ready,        // report taken
@@ -104,6 +122,8 @@ module omr_txb #(
   localparam TXF_W = DATA_W + KEEP_W;
   localparam PEND_PAY = 8;
   localparam PEND_ACK = 4;
+  localparam QH_W = $clog2(REQ_HANDLES);
+  localparam SH_W = $clog2(RSP_HANDLES);
   // Event bits of ev_pulse.
   localparam EV_ACK_FRAME = 0;
   localparam EV_RSP_FRAME = 1;
@@ -137,6 +157,11 @@ module omr_txb #(
     if (REQ_CREDITS > 1023 || RSP_CREDITS > 1023) begin : g_bad_credit_w
       $error("omr_txb: credits must fit in 10 bits");
     end
+    if (REQ_HANDLES < 2 || REQ_HANDLES > 64 || (REQ_HANDLES & (REQ_HANDLES - 1)) != 0 ||
+        RSP_HANDLES < 2 || RSP_HANDLES > 64 || (RSP_HANDLES & (RSP_HANDLES - 1)) != 0)
+    begin : g_bad_handles
+      $error("omr_txb: REQ_HANDLES and RSP_HANDLES must be powers of two from 2 to 64");
+    end
     if (QID_W < 1 || QID_W > `OMR_QIDF_W) begin : g_bad_qid_w
       $error("omr_txb: QID_W must be 1 to 16");
     end
@@ -148,32 +173,37 @@ module omr_txb #(
   // ------------------------------------------------------------------------------------------
   // Ingress per class: 0 ACK, 1 read response, 2 request.
   // ------------------------------------------------------------------------------------------
-  wire [            2:0] frm_valid;
-  wire [            2:0] frm_ready;
-  wire [3*`OMR_HD_W-1:0] frm_desc;
-  wire [   3*ROW_AW-1:0] frm_row;
-  wire [            2:0] frm_err;
-  wire [           47:0] frm_ip_csum;
-  wire [            2:0] sum_valid;
-  wire [            2:0] sum_ready;
-  wire [           47:0] sum_udp_csum;
-  wire [           95:0] sum_crc;
-  wire [           47:0] sum_raw_ip;
-  wire [           11:0] sum_raw_patch;
-  wire                   rsp_wr_valid;
-  wire                   rsp_wr_ready;
-  wire [     ROW_AW-1:0] rsp_wr_addr;
-  wire [   2*DATA_W-1:0] rsp_wr_data;
-  wire [            1:0] rsp_wr_mask;
-  wire                   req_wr_valid;
-  wire                   req_wr_ready;
-  wire [     ROW_AW-1:0] req_wr_addr;
-  wire [   2*DATA_W-1:0] req_wr_data;
-  wire [            1:0] req_wr_mask;
-  wire                   ev_req_in;
-  wire                   ev_rsp_in;
-  wire                   req_in_done;
-  wire                   rsp_in_done;
+  wire [             2:0] frm_valid;
+  wire [             2:0] frm_ready;
+  wire [ 3*`OMR_HD_W-1:0] frm_desc;
+  wire [    3*ROW_AW-1:0] frm_row;
+  wire [             2:0] frm_err;
+  wire [            47:0] frm_ip_csum;
+  wire [             2:0] sum_valid;
+  wire [             2:0] sum_ready;
+  wire [            47:0] sum_udp_csum;
+  wire [            95:0] sum_crc;
+  wire [            47:0] sum_raw_ip;
+  wire [            11:0] sum_raw_patch;
+  wire                    rsp_wr_valid;
+  wire                    rsp_wr_ready;
+  wire [      ROW_AW-1:0] rsp_wr_addr;
+  wire [    2*DATA_W-1:0] rsp_wr_data;
+  wire [             1:0] rsp_wr_mask;
+  wire                    req_wr_valid;
+  wire                    req_wr_ready;
+  wire [      ROW_AW-1:0] req_wr_addr;
+  wire [    2*DATA_W-1:0] req_wr_data;
+  wire [             1:0] req_wr_mask;
+  wire                    ev_req_in;
+  wire                    ev_rsp_in;
+  wire                    req_in_done;
+  wire                    rsp_in_done;
+  wire [        QH_W-1:0] req_in_hdl;
+  wire [        SH_W-1:0] rsp_in_hdl;
+  wire [3*`OMR_TXH_W-1:0] frm_hdl;
+  wire [        QH_W-1:0] req_frm_hdl;
+  wire [        SH_W-1:0] rsp_frm_hdl;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The ACK class has no payload port, no buffer writes and no payload event.
@@ -183,19 +213,23 @@ module omr_txb #(
       .ROW_AW    (ROW_AW),
       .ROW_BASE  (0),
       .ROW_NUM   (REQ_ROWS),
-      .PEND_DEPTH(PEND_ACK)
+      .PEND_DEPTH(PEND_ACK),
+      .NH        (2),
+      .QID_W     (QID_W)
   ) u_ing_ack (
       .clk            (clk),
       .rst            (rst),
       .s_hd_valid     (s_ackhd_valid),
       .s_hd_ready     (s_ackhd_ready),
       .s_hd_desc      (s_ackhd_desc),
+      .s_hd_hdl       (1'b0),
       .s_data_valid   (1'b0),
       .s_data_ready   (),
       .s_data         ({DATA_W{1'b0}}),
       .s_keep         ({KEEP_W{1'b0}}),
       .s_last         (1'b0),
       .s_err          (1'b0),
+      .s_data_hdl     (1'b0),
       .cfg_local_ip   (cfg_local_ip),
       .cfg_udp_port   (cfg_udp_port),
       .cfg_ttl        (cfg_ttl),
@@ -210,6 +244,7 @@ module omr_txb #(
       .m_frm_row      (frm_row[0+:ROW_AW]),
       .m_frm_err      (frm_err[0]),
       .m_frm_ip_csum  (frm_ip_csum[0+:16]),
+      .m_frm_hdl      (),
       .m_sum_valid    (sum_valid[0]),
       .m_sum_ready    (sum_ready[0]),
       .m_sum_udp_csum (sum_udp_csum[0+:16]),
@@ -217,6 +252,7 @@ module omr_txb #(
       .m_sum_raw_ip   (sum_raw_ip[0+:16]),
       .m_sum_raw_patch(sum_raw_patch[0+:4]),
       .frm_in_done    (),
+      .frm_in_hdl     (),
       .ev_beat        ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -227,19 +263,23 @@ module omr_txb #(
       .ROW_AW    (ROW_AW),
       .ROW_BASE  (REQ_ROWS),
       .ROW_NUM   (RSP_ROWS),
-      .PEND_DEPTH(PEND_PAY)
+      .PEND_DEPTH(PEND_PAY),
+      .NH        (RSP_HANDLES),
+      .QID_W     (QID_W)
   ) u_ing_rsp (
       .clk            (clk),
       .rst            (rst),
       .s_hd_valid     (s_rsphd_valid),
       .s_hd_ready     (s_rsphd_ready),
       .s_hd_desc      (s_rsphd_desc),
+      .s_hd_hdl       (s_rsphd_hdl[SH_W-1:0]),
       .s_data_valid   (s_grsp_data_valid),
       .s_data_ready   (s_grsp_data_ready),
       .s_data         (s_grsp_data_data),
       .s_keep         (s_grsp_data_keep),
       .s_last         (s_grsp_data_last),
       .s_err          (s_grsp_data_err),
+      .s_data_hdl     (s_grsp_data_hdl[SH_W-1:0]),
       .cfg_local_ip   (cfg_local_ip),
       .cfg_udp_port   (cfg_udp_port),
       .cfg_ttl        (cfg_ttl),
@@ -254,6 +294,7 @@ module omr_txb #(
       .m_frm_row      (frm_row[ROW_AW+:ROW_AW]),
       .m_frm_err      (frm_err[1]),
       .m_frm_ip_csum  (frm_ip_csum[16+:16]),
+      .m_frm_hdl      (rsp_frm_hdl),
       .m_sum_valid    (sum_valid[1]),
       .m_sum_ready    (sum_ready[1]),
       .m_sum_udp_csum (sum_udp_csum[16+:16]),
@@ -261,6 +302,7 @@ module omr_txb #(
       .m_sum_raw_ip   (sum_raw_ip[16+:16]),
       .m_sum_raw_patch(sum_raw_patch[4+:4]),
       .frm_in_done    (rsp_in_done),
+      .frm_in_hdl     (rsp_in_hdl),
       .ev_beat        (ev_rsp_in)
   );
 
@@ -271,19 +313,23 @@ module omr_txb #(
       .ROW_BASE  (0),
       .ROW_NUM   (REQ_ROWS),
       .PEND_DEPTH(PEND_PAY),
-      .RAW_SUM   (1)
+      .RAW_SUM   (1),
+      .NH        (REQ_HANDLES),
+      .QID_W     (QID_W)
   ) u_ing_req (
       .clk            (clk),
       .rst            (rst),
       .s_hd_valid     (s_reqhd_valid),
       .s_hd_ready     (s_reqhd_ready),
       .s_hd_desc      (s_reqhd_desc),
+      .s_hd_hdl       (s_reqhd_hdl[QH_W-1:0]),
       .s_data_valid   (s_greq_data_valid),
       .s_data_ready   (s_greq_data_ready),
       .s_data         (s_greq_data_data),
       .s_keep         (s_greq_data_keep),
       .s_last         (s_greq_data_last),
       .s_err          (s_greq_data_err),
+      .s_data_hdl     (s_greq_data_hdl[QH_W-1:0]),
       .cfg_local_ip   (cfg_local_ip),
       .cfg_udp_port   (cfg_udp_port),
       .cfg_ttl        (cfg_ttl),
@@ -298,6 +344,7 @@ module omr_txb #(
       .m_frm_row      (frm_row[2*ROW_AW+:ROW_AW]),
       .m_frm_err      (frm_err[2]),
       .m_frm_ip_csum  (frm_ip_csum[32+:16]),
+      .m_frm_hdl      (req_frm_hdl),
       .m_sum_valid    (sum_valid[2]),
       .m_sum_ready    (sum_ready[2]),
       .m_sum_udp_csum (sum_udp_csum[32+:16]),
@@ -305,6 +352,7 @@ module omr_txb #(
       .m_sum_raw_ip   (sum_raw_ip[32+:16]),
       .m_sum_raw_patch(sum_raw_patch[8+:4]),
       .frm_in_done    (req_in_done),
+      .frm_in_hdl     (req_in_hdl),
       .ev_beat        (ev_req_in)
   );
 
@@ -317,19 +365,85 @@ module omr_txb #(
     end
   end
 
+  // Class handles are zero-extended to the port width (one spare bit, so that no
+  // replication is of width zero).
+  wire [`OMR_TXH_W:0] req_in_hdl_x = {{(`OMR_TXH_W - QH_W + 1) {1'b0}}, req_in_hdl};
+  wire [`OMR_TXH_W:0] req_frm_hdl_x = {{(`OMR_TXH_W - QH_W + 1) {1'b0}}, req_frm_hdl};
+  wire [`OMR_TXH_W:0] rsp_frm_hdl_x = {{(`OMR_TXH_W - SH_W + 1) {1'b0}}, rsp_frm_hdl};
+
+  always @(posedge clk) begin
+    if (req_in_done) begin
+      m_reqin_hdl <= req_in_hdl_x[`OMR_TXH_W-1:0];
+    end
+  end
+
+  assign frm_hdl = {
+    req_frm_hdl_x[`OMR_TXH_W-1:0], rsp_frm_hdl_x[`OMR_TXH_W-1:0], {`OMR_TXH_W{1'b0}}
+  };
+
+  // ------------------------------------------------------------------------------------------
+  // Frame handles: one free list per payload class. A handle goes back with its frame's
+  // credits (the frame's last row read, or the frame dropped).
+  // ------------------------------------------------------------------------------------------
+  wire [`OMR_TXH_W-1:0] cr_hdl;
+  wire [      QH_W-1:0] reqhdl_idx;
+  wire [      SH_W-1:0] rsphdl_idx;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  omr_free_list #(
+      .DEPTH(REQ_HANDLES)
+  ) u_req_hdl (
+      .clk        (clk),
+      .rst        (rst),
+      .alloc_valid(m_reqhdl_valid),
+      .alloc_ready(m_reqhdl_ready),
+      .alloc_idx  (reqhdl_idx),
+      .free_valid (m_reqcr_valid),
+      .free_idx   (cr_hdl[QH_W-1:0]),
+      .free_count (),
+      .init_done  ()
+  );
+
+  omr_free_list #(
+      .DEPTH(RSP_HANDLES)
+  ) u_rsp_hdl (
+      .clk        (clk),
+      .rst        (rst),
+      .alloc_valid(m_rsphdl_valid),
+      .alloc_ready(m_rsphdl_ready),
+      .alloc_idx  (rsphdl_idx),
+      .free_valid (m_rspcr_valid),
+      .free_idx   (cr_hdl[SH_W-1:0]),
+      .free_count (),
+      .init_done  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire [`OMR_TXH_W:0] reqhdl_x = {{(`OMR_TXH_W - QH_W + 1) {1'b0}}, reqhdl_idx};
+  wire [`OMR_TXH_W:0] rsphdl_x = {{(`OMR_TXH_W - SH_W + 1) {1'b0}}, rsphdl_idx};
+
+  assign m_reqhdl_hdl = reqhdl_x[`OMR_TXH_W-1:0];
+  assign m_rsphdl_hdl = rsphdl_x[`OMR_TXH_W-1:0];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The spare extension bits; the handle bits above a class's handle count are zero.
+  wire unused_hdl = ^{req_in_hdl_x, req_frm_hdl_x, rsp_frm_hdl_x, reqhdl_x, rsphdl_x,
+      s_reqhd_hdl, s_rsphd_hdl, s_greq_data_hdl, s_grsp_data_hdl, cr_hdl, rsp_in_hdl};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ------------------------------------------------------------------------------------------
   // Packet buffer: one single-port RAM of rows of two beats. Each payload stream writes at most
   // one row per two cycles and egress reads at most one row per two beats sent, so the port is
   // shared by priority: egress read, then response write, then request write.
   // ------------------------------------------------------------------------------------------
-  wire                rd_valid;
-  wire [  ROW_AW-1:0] rd_addr;
+  wire rd_valid;
+  wire [ROW_AW-1:0] rd_addr;
   wire [2*DATA_W-1:0] ram_rdata;
-  reg                 ram_en;
-  reg                 ram_we;
-  reg  [  ROW_AW-1:0] ram_addr;
-  reg  [2*DATA_W-1:0] ram_wdata;
-  reg  [         1:0] ram_wmask;
+  reg ram_en;
+  reg ram_we;
+  reg [ROW_AW-1:0] ram_addr;
+  reg [2*DATA_W-1:0] ram_wdata;
+  reg [1:0] ram_wmask;
 
   assign rsp_wr_ready = !rd_valid;
   assign req_wr_ready = !rd_valid && !rsp_wr_valid;
@@ -394,6 +508,7 @@ module omr_txb #(
       .s_frm_desc     (frm_desc),
       .s_frm_row      (frm_row),
       .s_frm_err      (frm_err),
+      .s_frm_hdl      (frm_hdl),
       .s_frm_ip_csum  (frm_ip_csum),
       .s_sum_valid    (sum_valid),
       .s_sum_ready    (sum_ready),
@@ -417,6 +532,7 @@ module omr_txb #(
       .m_reqcr_amt    (m_reqcr_amt),
       .m_rspcr_valid  (m_rspcr_valid),
       .m_rspcr_amt    (m_rspcr_amt),
+      .m_cr_hdl       (cr_hdl),
       .m_err_valid    (m_err_valid),
       .m_err_ready    (m_err_ready),
       .m_err_qid      (m_err_qid),

@@ -24,53 +24,55 @@ module omr_txb_egr #(
     parameter RSP_ROWS  = 64,   // response ring: rows
     parameter ROW_DEPTH = 4     // row FIFO entries
 ) (
-    input  wire                   clk,              // core clock
-    input  wire                   rst,              // synchronous reset, active high
+    input  wire                    clk,              // core clock
+    input  wire                    rst,              // synchronous reset, active high
     // finished frames, class c at [c]: 0 ACK, 1 read response, 2 request
-    input  wire [            2:0] s_frm_valid,      // class head valid
-    output wire [            2:0] s_frm_ready,      // class head taken
-    input  wire [3*`OMR_HD_W-1:0] s_frm_desc,       // descriptors
-    input  wire [   3*ROW_AW-1:0] s_frm_row,        // first rows
-    input  wire [            2:0] s_frm_err,        // gather errors
-    input  wire [           47:0] s_frm_ip_csum,    // IPv4 checksums
+    input  wire [             2:0] s_frm_valid,      // class head valid
+    output wire [             2:0] s_frm_ready,      // class head taken
+    input  wire [ 3*`OMR_HD_W-1:0] s_frm_desc,       // descriptors
+    input  wire [    3*ROW_AW-1:0] s_frm_row,        // first rows
+    input  wire [             2:0] s_frm_err,        // gather errors
+    input  wire [3*`OMR_TXH_W-1:0] s_frm_hdl,        // frame handles (payload classes)
+    input  wire [            47:0] s_frm_ip_csum,    // IPv4 checksums
     // finished frames' sums, class c at [c], in frame order (none for a dropped frame)
-    input  wire [            2:0] s_sum_valid,      // class's next sums valid
-    output wire [            2:0] s_sum_ready,      // sums taken (at the frame's first beat)
-    input  wire [           47:0] s_sum_udp_csum,   // UDP (raw: L4) checksums
-    input  wire [           95:0] s_sum_crc,        // CRC trailers
-    input  wire [           47:0] s_sum_raw_ip,     // raw frames' IPv4 header checksums
-    input  wire [           11:0] s_sum_raw_patch,  // raw frames' patch bits
+    input  wire [             2:0] s_sum_valid,      // class's next sums valid
+    output wire [             2:0] s_sum_ready,      // sums taken (at the frame's first beat)
+    input  wire [            47:0] s_sum_udp_csum,   // UDP (raw: L4) checksums
+    input  wire [            95:0] s_sum_crc,        // CRC trailers
+    input  wire [            47:0] s_sum_raw_ip,     // raw frames' IPv4 header checksums
+    input  wire [            11:0] s_sum_raw_patch,  // raw frames' patch bits
     // configuration
-    input  wire [           47:0] cfg_local_mac,    // Ethernet source address
-    input  wire [           31:0] cfg_local_ip,     // IPv4 source address
-    input  wire [           15:0] cfg_udp_port,     // UDP destination port
-    input  wire [            7:0] cfg_ttl,          // IPv4 time to live
+    input  wire [            47:0] cfg_local_mac,    // Ethernet source address
+    input  wire [            31:0] cfg_local_ip,     // IPv4 source address
+    input  wire [            15:0] cfg_udp_port,     // UDP destination port
+    input  wire [             7:0] cfg_ttl,          // IPv4 time to live
     // buffer row reads
-    output wire                   m_rd_valid,       // row read (always granted)
-    output wire [     ROW_AW-1:0] m_rd_addr,        // row address
-    input  wire [   2*DATA_W-1:0] s_rd_data,        // row, one cycle after the read
+    output wire                    m_rd_valid,       // row read (always granted)
+    output wire [      ROW_AW-1:0] m_rd_addr,        // row address
+    input  wire [    2*DATA_W-1:0] s_rd_data,        // row, one cycle after the read
     // frame beats to the TX asynchronous FIFO
-    output wire                   m_tx_valid,       // beat valid
-    input  wire                   m_tx_ready,       // beat taken
-    output wire [     DATA_W-1:0] m_tx_data,        // beat data, byte 0 in lane 0
-    output wire [   DATA_W/8-1:0] m_tx_keep,        // byte enables
-    output wire                   m_tx_last,        // last beat of the frame
+    output wire                    m_tx_valid,       // beat valid
+    input  wire                    m_tx_ready,       // beat taken
+    output wire [      DATA_W-1:0] m_tx_data,        // beat data, byte 0 in lane 0
+    output wire [    DATA_W/8-1:0] m_tx_keep,        // byte enables
+    output wire                    m_tx_last,        // last beat of the frame
     // credits back to the senders (64-byte blocks)
-    output wire                   m_reqcr_valid,    // request credits returned (pulse)
-    output wire [            9:0] m_reqcr_amt,      // blocks returned
-    output wire                   m_rspcr_valid,    // response credits returned (pulse)
-    output wire [            9:0] m_rspcr_amt,      // blocks returned
+    output wire                    m_reqcr_valid,    // request credits returned (pulse)
+    output wire [             9:0] m_reqcr_amt,      // blocks returned
+    output wire                    m_rspcr_valid,    // response credits returned (pulse)
+    output wire [             9:0] m_rspcr_amt,      // blocks returned
+    output wire [  `OMR_TXH_W-1:0] m_cr_hdl,         // the frame's handle, with either pulse
     // gather errors to the error controller
-    output wire                   m_err_valid,      // error report
-    input  wire                   m_err_ready,      // report taken
-    output wire [      QID_W-1:0] m_err_qid,        // queue of the dropped frame
-    output wire [ `OMR_ERR_W-1:0] m_err_code,       // OMR_ERR_AXI_GATHER
+    output wire                    m_err_valid,      // error report
+    input  wire                    m_err_ready,      // report taken
+    output wire [       QID_W-1:0] m_err_qid,        // queue of the dropped frame
+    output wire [  `OMR_ERR_W-1:0] m_err_code,       // OMR_ERR_AXI_GATHER
     // events (pulses)
-    output wire [            2:0] ev_frame,         // frame sent, per class
-    output wire [            2:0] ev_beat,          // beat sent, per class
-    output wire                   ev_drop,          // frame dropped for a gather error
-    output wire                   ev_idle,          // no beat while work was pending
-    output wire                   ev_stall          // beat ready but the TX FIFO was full
+    output wire [             2:0] ev_frame,         // frame sent, per class
+    output wire [             2:0] ev_beat,          // beat sent, per class
+    output wire                    ev_drop,          // frame dropped for a gather error
+    output wire                    ev_idle,          // no beat while work was pending
+    output wire                    ev_stall          // beat ready but the TX FIFO was full
 );
 
   localparam KEEP_W = DATA_W / 8;
@@ -96,7 +98,7 @@ module omr_txb_egr #(
   localparam ROW_ROUND_I = 2 * KEEP_W - 1;
   localparam [LEN_W:0] BEAT_ROUND = BEAT_ROUND_I[LEN_W:0];
   localparam [LEN_W:0] ROW_ROUND = ROW_ROUND_I[LEN_W:0];
-  localparam RJ_W = 1 + ROW_AW + RCNT_W + CR_W;
+  localparam RJ_W = 1 + `OMR_TXH_W + ROW_AW + RCNT_W + CR_W;
   localparam BJ_W = HD_W + 16 + 16 + 16 + 3 * CNT_W + LOG2K + LOG2K + 2;
   localparam RC_W = $clog2(ROW_DEPTH + 1);
   localparam REQ_LAST_I = REQ_BASE + REQ_ROWS - 1;
@@ -123,13 +125,14 @@ module omr_txb_egr #(
       3'b000;
   assign s_frm_ready = grant & {3{s1_free}};
 
-  reg              s1_valid_reg;
-  reg [       1:0] s1_cls_reg;
-  reg [  HD_W-1:0] s1_desc_reg;
-  reg [ROW_AW-1:0] s1_row_reg;
-  reg              s1_err_reg;
-  reg [      15:0] s1_ip_csum_reg;
-  reg [       1:0] pick_cls;
+  reg                  s1_valid_reg;
+  reg [           1:0] s1_cls_reg;
+  reg [      HD_W-1:0] s1_desc_reg;
+  reg [`OMR_TXH_W-1:0] s1_hdl_reg;
+  reg [    ROW_AW-1:0] s1_row_reg;
+  reg                  s1_err_reg;
+  reg [          15:0] s1_ip_csum_reg;
+  reg [           1:0] pick_cls;
 
   always @* begin
     pick_cls = CLS_REQ;
@@ -152,6 +155,7 @@ module omr_txb_egr #(
     if (s1_free && (grant != 3'b000)) begin
       s1_cls_reg     <= pick_cls;
       s1_desc_reg    <= s_frm_desc[pick_cls*HD_W+:HD_W];
+      s1_hdl_reg     <= s_frm_hdl[pick_cls*`OMR_TXH_W+:`OMR_TXH_W];
       s1_row_reg     <= s_frm_row[pick_cls*ROW_AW+:ROW_AW];
       s1_err_reg     <= s_frm_err[pick_cls];
       s1_ip_csum_reg <= s_frm_ip_csum[pick_cls*16+:16];
@@ -261,15 +265,17 @@ module omr_txb_egr #(
       .WIDTH(RJ_W),
       .DEPTH(4)
   ) u_readq (
-      .clk    (clk),
-      .rst    (rst),
+      .clk(clk),
+      .rst(rst),
       .s_valid(s1_adv && s1_pays),
       .s_ready(rq_s_ready),
-      .s_data ({s1_cls_reg == CLS_REQ, s1_row_reg, s1_err_reg ? {RCNT_W{1'b0}} : s1_rows, s1_amt}),
+      .s_data({
+        s1_cls_reg == CLS_REQ, s1_hdl_reg, s1_row_reg, s1_err_reg ? {RCNT_W{1'b0}} : s1_rows, s1_amt
+      }),
       .m_valid(rq_valid),
       .m_ready(rq_ready),
-      .m_data (rq_data),
-      .count  (readq_count)
+      .m_data(rq_data),
+      .count(readq_count)
   );
 
   omr_sync_fifo #(
@@ -294,23 +300,24 @@ module omr_txb_egr #(
   // are returned when its last row read is issued (or at once for a frame without rows or one
   // dropped): later writes of that class reach the freed rows only after this read.
   // ------------------------------------------------------------------------------------------
-  reg               rj_active_reg;
-  reg               rj_active_next;
-  reg               rj_req_reg;
-  reg  [ROW_AW-1:0] rj_addr_reg;
-  reg  [ROW_AW-1:0] rj_addr_next;
-  reg  [RCNT_W-1:0] rj_left_reg;
-  reg  [RCNT_W-1:0] rj_left_next;
-  reg  [  CR_W-1:0] rj_amt_reg;
-  reg  [  RC_W-1:0] row_cred_reg;
-  reg  [  RC_W-1:0] row_cred_next;
-  reg               rd_pending_reg;
+  reg                   rj_active_reg;
+  reg                   rj_active_next;
+  reg                   rj_req_reg;
+  reg  [    ROW_AW-1:0] rj_addr_reg;
+  reg  [    ROW_AW-1:0] rj_addr_next;
+  reg  [    RCNT_W-1:0] rj_left_reg;
+  reg  [    RCNT_W-1:0] rj_left_next;
+  reg  [      CR_W-1:0] rj_amt_reg;
+  reg  [`OMR_TXH_W-1:0] rj_hdl_reg;
+  reg  [      RC_W-1:0] row_cred_reg;
+  reg  [      RC_W-1:0] row_cred_next;
+  reg                   rd_pending_reg;
 
-  wire              rj_issue;
-  wire              rj_finish;
-  wire              rj_load;
-  wire              row_pop;
-  wire              rf_s_ready;
+  wire                  rj_issue;
+  wire                  rj_finish;
+  wire                  rj_load;
+  wire                  row_pop;
+  wire                  rf_s_ready;
 
   assign rj_issue  = rj_active_reg && (rj_left_reg != {RCNT_W{1'b0}}) &&
       (row_cred_reg != {RC_W{1'b0}});
@@ -380,6 +387,7 @@ module omr_txb_egr #(
   always @(posedge clk) begin
     if (rj_load) begin
       rj_req_reg <= rq_data[RJ_W-1];
+      rj_hdl_reg <= rq_data[RJ_W-2-:`OMR_TXH_W];
       rj_amt_reg <= rq_data[CR_W-1:0];
     end
   end
@@ -390,6 +398,8 @@ module omr_txb_egr #(
   assign m_rspcr_valid = rj_finish && !rj_req_reg;
   assign m_reqcr_amt   = rj_amt_reg;
   assign m_rspcr_amt   = rj_amt_reg;
+  // The frame's handle goes back to its class's free list with the credits.
+  assign m_cr_hdl      = rj_hdl_reg;
 
   // ------------------------------------------------------------------------------------------
   // Row FIFO: rows of sent frames, in frame order.

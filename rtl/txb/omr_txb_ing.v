@@ -23,49 +23,55 @@ module omr_txb_ing #(
     parameter ROW_BASE   = 0,    // first row of this class's ring
     parameter ROW_NUM    = 128,  // rows in this class's ring
     parameter PEND_DEPTH = 8,    // frames in flight between frame start and m_frm
-    parameter RAW_SUM    = 0     // 1: raw frames of this class may ask for checksum offload
+    parameter RAW_SUM    = 0,    // 1: raw frames of this class may ask for checksum offload
+    parameter NH         = 64,   // frame handles of the class (PAYLOAD = 1)
+    parameter QID_W      = 16    // queue field bits compared for the per-queue frame order
 ) (
-    input  wire                 clk,              // core clock
-    input  wire                 rst,              // synchronous reset, active high
+    input  wire                  clk,              // core clock
+    input  wire                  rst,              // synchronous reset, active high
     // header descriptors
-    input  wire                 s_hd_valid,       // descriptor offered
-    output wire                 s_hd_ready,       // descriptor taken
-    input  wire [`OMR_HD_W-1:0] s_hd_desc,        // header descriptor
+    input  wire                  s_hd_valid,       // descriptor offered
+    output wire                  s_hd_ready,       // descriptor taken
+    input  wire [ `OMR_HD_W-1:0] s_hd_desc,        // header descriptor
+    input  wire [$clog2(NH)-1:0] s_hd_hdl,         // its frame handle (PAYLOAD = 1)
     // payload stream (unused with PAYLOAD = 0)
-    input  wire                 s_data_valid,     // payload beat offered
-    output wire                 s_data_ready,     // payload beat taken
-    input  wire [   DATA_W-1:0] s_data,           // payload beat, byte 0 in lane 0
-    input  wire [ DATA_W/8-1:0] s_keep,           // byte enables, all ones but on the last beat
-    input  wire                 s_last,           // last beat of the frame's payload
-    input  wire                 s_err,            // gather error (on the last beat)
+    input  wire                  s_data_valid,     // payload beat offered
+    output wire                  s_data_ready,     // payload beat taken
+    input  wire [    DATA_W-1:0] s_data,           // payload beat, byte 0 in lane 0
+    input  wire [  DATA_W/8-1:0] s_keep,           // byte enables, all ones but on the last beat
+    input  wire                  s_last,           // last beat of the frame's payload
+    input  wire                  s_err,            // gather error (on the last beat)
+    input  wire [$clog2(NH)-1:0] s_data_hdl,       // the beat's frame handle
     // configuration
-    input  wire [         31:0] cfg_local_ip,     // IPv4 source address
-    input  wire [         15:0] cfg_udp_port,     // UDP destination port
-    input  wire [          7:0] cfg_ttl,          // IPv4 time to live
+    input  wire [          31:0] cfg_local_ip,     // IPv4 source address
+    input  wire [          15:0] cfg_udp_port,     // UDP destination port
+    input  wire [           7:0] cfg_ttl,          // IPv4 time to live
     // buffer row writes (m_wr_ready: the write is done this cycle)
-    output wire                 m_wr_valid,       // row write request
-    input  wire                 m_wr_ready,       // row write granted
-    output wire [   ROW_AW-1:0] m_wr_addr,        // row address
-    output wire [ 2*DATA_W-1:0] m_wr_data,        // row: beat 2r in the low half
-    output wire [          1:0] m_wr_mask,        // halves written
+    output wire                  m_wr_valid,       // row write request
+    input  wire                  m_wr_ready,       // row write granted
+    output wire [    ROW_AW-1:0] m_wr_addr,        // row address
+    output wire [  2*DATA_W-1:0] m_wr_data,        // row: beat 2r in the low half
+    output wire [           1:0] m_wr_mask,        // halves written
     // finished frames
-    output wire                 m_frm_valid,      // a finished frame
-    input  wire                 m_frm_ready,      // frame taken
-    output wire [`OMR_HD_W-1:0] m_frm_desc,       // its descriptor
-    output wire [   ROW_AW-1:0] m_frm_row,        // its first buffer row
-    output wire                 m_frm_err,        // gather error: drop and report
-    output wire [         15:0] m_frm_ip_csum,    // IPv4 header checksum (transport frames)
+    output wire                  m_frm_valid,      // a finished frame
+    input  wire                  m_frm_ready,      // frame taken
+    output wire [ `OMR_HD_W-1:0] m_frm_desc,       // its descriptor
+    output wire [    ROW_AW-1:0] m_frm_row,        // its first buffer row
+    output wire                  m_frm_err,        // gather error: drop and report
+    output wire [          15:0] m_frm_ip_csum,    // IPv4 header checksum (transport frames)
+    output wire [$clog2(NH)-1:0] m_frm_hdl,        // its frame handle
     // finished frames' sums, in frame order, gather-error frames left out
-    output wire                 m_sum_valid,      // the next sent frame's sums
-    input  wire                 m_sum_ready,      // sums taken
-    output wire [         15:0] m_sum_udp_csum,   // UDP checksum, or a raw frame's L4 checksum
-    output wire [         31:0] m_sum_crc,        // CRC-32 trailer value
-    output wire [         15:0] m_sum_raw_ip,     // a raw frame's IPv4 header checksum
-    output wire [          3:0] m_sum_raw_patch,  // a raw frame's patch (OMR_HD_RPATCH layout)
+    output wire                  m_sum_valid,      // the next sent frame's sums
+    input  wire                  m_sum_ready,      // sums taken
+    output wire [          15:0] m_sum_udp_csum,   // UDP checksum, or a raw frame's L4 checksum
+    output wire [          31:0] m_sum_crc,        // CRC-32 trailer value
+    output wire [          15:0] m_sum_raw_ip,     // a raw frame's IPv4 header checksum
+    output wire [           3:0] m_sum_raw_patch,  // a raw frame's patch (OMR_HD_RPATCH layout)
     // ingress progress
-    output wire                 frm_in_done,      // a frame's last payload beat taken (pulse)
+    output wire                  frm_in_done,      // a frame's last payload beat taken (pulse)
+    output wire [$clog2(NH)-1:0] frm_in_hdl,       // that frame's handle
     // events
-    output wire                 ev_beat           // payload beat accepted (pulse)
+    output wire                  ev_beat           // payload beat accepted (pulse)
 );
 
   localparam KEEP_W = DATA_W / 8;
@@ -77,7 +83,8 @@ module omr_txb_ing #(
   localparam TH_BEATS = (HALF == 1) ? 1 : TH_W / DATA_W;
   localparam THB_W = (TH_BEATS > 1) ? $clog2(TH_BEATS) : 1;
   localparam CNT_W = $clog2(PEND_DEPTH + 1);
-  localparam PEND_W = `OMR_HD_W + ROW_AW + 16 + 1;
+  localparam HW = $clog2(NH);
+  localparam PEND_W = HW + `OMR_HD_W + ROW_AW + 16 + 1;
   localparam WQ_W = ROW_AW + 2 + 1 + 2 * DATA_W;
   localparam FIN_W = 16 + 1 + 1 + 1 + 1;
   localparam RI_W = 4 + 16;
@@ -150,6 +157,83 @@ module omr_txb_ing #(
   );
 
   // ------------------------------------------------------------------------------------------
+  // Pairing by frame handle (payload classes): the descriptors wait in omr_txb_pair's table
+  // and the frame to start is chosen by the payload stream's head. The handles follow the
+  // in-order header sum pipeline in a FIFO beside it (at most its six descriptors).
+  // ------------------------------------------------------------------------------------------
+  wire                 st_valid;
+  wire                 st_ready;
+  wire [`OMR_HD_W-1:0] st_desc;
+  wire [         15:0] st_ip_csum;
+  wire [         15:0] st_udp_sum;
+  wire [       HW-1:0] st_hdl;
+
+  generate
+    if (PAYLOAD == 1) begin : g_pair
+      wire          hq_valid;
+      wire [HW-1:0] hq_hdl;
+      wire          hq_ready;
+      wire [   3:0] hq_count;
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      omr_sync_fifo #(
+          .WIDTH(HW),
+          .DEPTH(8)
+      ) u_hdlq (
+          .clk    (clk),
+          .rst    (rst),
+          .s_valid(s_hd_valid && s_hd_ready),
+          .s_ready(hq_ready),
+          .s_data (s_hd_hdl),
+          .m_valid(hq_valid),
+          .m_ready(hs_valid),
+          .m_data (hq_hdl),
+          .count  (hq_count)
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      assign hs_ready = 1'b1;
+
+      omr_txb_pair #(
+          .NH   (NH),
+          .QID_W(QID_W)
+      ) u_pair (
+          .clk         (clk),
+          .rst         (rst),
+          .s_valid     (hs_valid),
+          .s_desc      (hs_desc),
+          .s_ip_csum   (hs_ip_csum),
+          .s_udp_sum   (hs_udp_sum),
+          .s_hdl       (hq_hdl),
+          .s_data_valid(s_data_valid),
+          .s_data_hdl  (s_data_hdl),
+          .m_valid     (st_valid),
+          .m_ready     (st_ready),
+          .m_desc      (st_desc),
+          .m_ip_csum   (st_ip_csum),
+          .m_udp_sum   (st_udp_sum),
+          .m_hdl       (st_hdl)
+      );
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The handle FIFO holds at most the header sum pipeline's six descriptors, so it is
+      // never full and its head is valid whenever a descriptor leaves the pipeline.
+      wire unused_hq = ^{hq_valid, hq_ready, hq_count};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end else begin : g_no_pair
+      assign st_valid   = hs_valid;
+      assign hs_ready   = st_ready;
+      assign st_desc    = hs_desc;
+      assign st_ip_csum = hs_ip_csum;
+      assign st_udp_sum = hs_udp_sum;
+      assign st_hdl     = {HW{1'b0}};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_no_pair = ^{s_hd_hdl, s_data_hdl};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  // ------------------------------------------------------------------------------------------
   // Current frame.
   // ------------------------------------------------------------------------------------------
   reg  [          1:0] phase_reg;
@@ -165,10 +249,11 @@ module omr_txb_ing #(
   reg  [         15:0] cur_ip_csum_reg;
   reg  [         15:0] cur_udp_sum_reg;
   reg  [   ROW_AW-1:0] cur_row_reg;
+  reg  [       HW-1:0] cur_hdl_reg;
   reg                  cur_err_reg;
 
   wire [    LEN_W-1:0] cur_len;
-  wire [    LEN_W-1:0] hs_len;
+  wire [    LEN_W-1:0] st_len;
   wire                 beat_fire;
   wire                 frame_done;
   wire                 frame_load;
@@ -179,7 +264,7 @@ module omr_txb_ing #(
   wire [   ROW_AW-1:0] wr_ptr_next;
 
   assign cur_len = cur_desc_reg[`OMR_HD_PAYLEN+:LEN_W];
-  assign hs_len = hs_desc[`OMR_HD_PAYLEN+:LEN_W];
+  assign st_len = st_desc[`OMR_HD_PAYLEN+:LEN_W];
   assign beat_fire = s_data_valid && s_data_ready;
   // Two counts of frames in flight: up to m_frm (the frame queue, the commit count) and up to
   // m_sum or the drop of the sums (the CRC, payload-sum, finisher and result queues). A frame
@@ -187,10 +272,11 @@ module omr_txb_ing #(
   assign room = (inflight_reg != PEND_DEPTH[CNT_W-1:0]) && (sumfl_reg != PEND_DEPTH[CNT_W-1:0]);
   // A new frame starts in the cycle the current one finishes, so back-to-back frames lose no
   // cycle here.
-  assign frame_load = hs_valid && room && ((phase_reg == PH_IDLE) || frame_done);
-  assign hs_ready = frame_load;
+  assign frame_load = st_valid && room && ((phase_reg == PH_IDLE) || frame_done);
+  assign st_ready = frame_load;
   // Frames finish ingress in descriptor order, one pulse each (with or without payload).
   assign frm_in_done = frame_done;
+  assign frm_in_hdl = cur_hdl_reg;
 
   // The frame is complete in the cycle its last CRC beat is sent.
   generate
@@ -207,7 +293,7 @@ module omr_txb_ing #(
   reg [1:0] start_phase;
   always @* begin
     if (HALF == 1) begin
-      start_phase = (hs_len == {LEN_W{1'b0}}) ? PH_TH : PH_PAY;
+      start_phase = (st_len == {LEN_W{1'b0}}) ? PH_TH : PH_PAY;
     end else begin
       start_phase = PH_TH;
     end
@@ -265,10 +351,11 @@ module omr_txb_ing #(
 
   always @(posedge clk) begin
     if (frame_load) begin
-      cur_desc_reg    <= hs_desc;
-      cur_ip_csum_reg <= hs_ip_csum;
-      cur_udp_sum_reg <= hs_udp_sum;
+      cur_desc_reg    <= st_desc;
+      cur_ip_csum_reg <= st_ip_csum;
+      cur_udp_sum_reg <= st_udp_sum;
       cur_row_reg     <= wr_ptr_next;
+      cur_hdl_reg     <= st_hdl;
     end
   end
 
@@ -310,7 +397,7 @@ module omr_txb_ing #(
       // half of each payload beat.
       always @(posedge clk) begin
         if (frame_load) begin
-          carry_reg      <= hs_desc[`OMR_HD_TH+:TH_W];
+          carry_reg      <= st_desc[`OMR_HD_TH+:TH_W];
           carry_keep_reg <= {(TH_W / 8) {1'b1}};
         end else if (beat_fire) begin
           carry_reg      <= s_data[DATA_W-1-:TH_W];
@@ -437,7 +524,7 @@ module omr_txb_ing #(
       .rst    (rst),
       .s_valid(frame_done),
       .s_ready(pend_s_ready),
-      .s_data ({done_err, cur_ip_csum_reg, cur_row_reg, cur_desc_reg}),
+      .s_data ({cur_hdl_reg, done_err, cur_ip_csum_reg, cur_row_reg, cur_desc_reg}),
       .m_valid(pend_valid),
       .m_ready(frm_pop),
       .m_data (pend_data),
@@ -744,9 +831,9 @@ module omr_txb_ing #(
           .clk      (clk),
           .rst      (rst),
           .s_start  (frame_load),
-          .s_req    (hs_desc[`OMR_HD_RAW] && (hs_desc[`OMR_HD_RCS+:3] != 3'd0)),
-          .s_req_sel(hs_desc[`OMR_HD_RCS+:3]),
-          .s_len    (hs_len),
+          .s_req    (st_desc[`OMR_HD_RAW] && (st_desc[`OMR_HD_RCS+:3] != 3'd0)),
+          .s_req_sel(st_desc[`OMR_HD_RCS+:3]),
+          .s_len    (st_len),
           .s_beat   (beat_fire),
           .s_data   (s_data),
           .s_last   (s_last),
@@ -779,7 +866,8 @@ module omr_txb_ing #(
   assign m_frm_desc    = pend_data[`OMR_HD_W-1:0];
   assign m_frm_row     = pend_data[`OMR_HD_W+:ROW_AW];
   assign m_frm_ip_csum = pend_data[`OMR_HD_W+ROW_AW+:16];
-  assign m_frm_err     = pend_data[PEND_W-1];
+  assign m_frm_err     = pend_data[PEND_W-HW-1];
+  assign m_frm_hdl     = pend_data[PEND_W-1-:HW];
 
   /* verilator lint_off UNUSEDSIGNAL */
   // FIFO ready flags and counts: the queues are sized for every frame in flight, so they are

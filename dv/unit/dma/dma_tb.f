@@ -3,6 +3,7 @@
 -f rtl/dma/dma.f
 -f dv/unit/common/common_chk.f
 dv/checkers/omr_dma_chk.sv
+dv/checkers/omr_dma_hdl_chk.sv
 dv/checkers/omr_dma_split_chk.sv
 dv/checkers/omr_dma_rd_issue_chk.sv
 dv/checkers/omr_dma_rd_rob_chk.sv

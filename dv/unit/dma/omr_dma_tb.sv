@@ -43,6 +43,22 @@ module omr_dma_tb;
   end
   assign scat_err_ack = (scat_err_pend != '0) && (scat_err_wait == 3'd7);
 
+  // Frame handles on the gather streams: a packet count per stream (the engine returns the
+  // handle on the packet's payload beats; omr_dma_hdl_chk checks it).
+  logic [`OMR_TXH_W-1:0] greq_hdl;
+  logic [`OMR_TXH_W-1:0] grsp_hdl;
+  always_ff @(posedge clk) begin
+    if (misc_if.rst) begin
+      greq_hdl <= '0;
+      grsp_hdl <= '0;
+    end else begin
+      if (greq_if.frag_valid && greq_if.frag_ready && greq_if.frag_last)
+        greq_hdl <= greq_hdl + 1'b1;
+      if (grsp_if.frag_valid && grsp_if.frag_ready && grsp_if.frag_last)
+        grsp_hdl <= grsp_hdl + 1'b1;
+    end
+  end
+
   omr_dma #(
       .DATA_W     (DATA_W),
       .AXI_ID_W   (AXI_ID_W),
@@ -105,12 +121,14 @@ module omr_dma_tb;
       .s_greq_first     (greq_if.frag_first),
       .s_greq_last      (greq_if.frag_last),
       .s_greq_err       (greq_if.frag_err),
+      .s_greq_hdl       (greq_hdl),
       .m_greq_data_valid(greq_if.data_valid),
       .m_greq_data_ready(greq_if.data_ready),
       .m_greq_data_data (greq_if.data_data),
       .m_greq_data_keep (greq_if.data_keep),
       .m_greq_data_last (greq_if.data_last),
       .m_greq_data_err  (greq_if.data_err),
+      .m_greq_data_hdl  (),
       .s_grsp_valid     (grsp_if.frag_valid),
       .s_grsp_ready     (grsp_if.frag_ready),
       .s_grsp_addr      (grsp_if.frag_addr),
@@ -118,12 +136,14 @@ module omr_dma_tb;
       .s_grsp_first     (grsp_if.frag_first),
       .s_grsp_last      (grsp_if.frag_last),
       .s_grsp_err       (grsp_if.frag_err),
+      .s_grsp_hdl       (grsp_hdl),
       .m_grsp_data_valid(grsp_if.data_valid),
       .m_grsp_data_ready(grsp_if.data_ready),
       .m_grsp_data_data (grsp_if.data_data),
       .m_grsp_data_keep (grsp_if.data_keep),
       .m_grsp_data_last (grsp_if.data_last),
       .m_grsp_data_err  (grsp_if.data_err),
+      .m_grsp_data_hdl  (),
       .s_scr_valid      (scr_if.valid),
       .s_scr_ready      (scr_if.ready),
       .s_scr_addr       (scr_if.addr),

@@ -2,17 +2,20 @@
 // Requests queued by the test are offered in order; once valid, a request is held with its
 // payload unchanged until it is taken (Unit interfaces, Channel handshake). gap_pct is the
 // share of cycles on which no new request is started; hold stops new ones. At acceptance the
-// request goes to the scoreboard.
+// request goes to the scoreboard. On the gather clients each packet takes a frame handle from
+// the scoreboard's free handles when its first request is offered (waiting while none is free,
+// as a sender waits for a TX buffer handle) and every request of the packet carries it.
 class ktu_client_agent extends omr_component;
-  vif_t              vif;
-  virtual omr_clk_if core;
-  int                c;
-  ktu_scoreboard     sb;
-  ktu_req            q      [$];
-  ktu_req            cur;
-  int unsigned       gap_pct     = 20;
-  bit                hold;
-  longint unsigned   n_acc;
+  vif_t                               vif;
+  virtual omr_clk_if                  core;
+  int                                 c;
+  ktu_scoreboard                      sb;
+  ktu_req                             q       [$];
+  ktu_req                             cur;
+  int unsigned                        gap_pct      = 20;
+  bit                                 hold;
+  longint unsigned                    n_acc;
+  bit                [`OMR_TAG_W-1:0] pkt_hdl;
 
   function new(string name, omr_component parent, vif_t vif, virtual omr_clk_if core, int c,
                ktu_scoreboard sb);
@@ -48,8 +51,11 @@ class ktu_client_agent extends omr_component;
         cur = null;
       end
       if (cur == null && q.size() != 0 && !hold && !rng.chance(gap_pct)) begin
-        cur             = q.pop_front();
-        cur.offer_cycle = core.cycle + 1;
+        if (c > CL_RRD || !q[0].first || sb.take_handle(c, pkt_hdl)) begin
+          cur             = q.pop_front();
+          cur.offer_cycle = core.cycle + 1;
+          if (c <= CL_RRD) cur.tag = pkt_hdl;
+        end
       end
       vif.req_valid[c] <= (cur != null);
       if (cur != null) begin

@@ -8,7 +8,9 @@
 // being offered, a request held back at its port included (twelve times the chapter's five-cycle
 // hit latency, far below the walk): a hot request that waited for the walk fails. The hot requests'
 // latency during the walk is printed (MEASURE ktu_hot_lat_during_walk_{mean,max}); the cold request
-// must take at least the walk latency (it did miss).
+// must take at least the walk latency (it did miss). A second request of the cold QP, to a hot
+// key, follows the cold one on the same client: it must not leave before the cold request
+// (per-queue order on the gather clients, client order on the placement clients).
 class ktu_test_nonblock extends ktu_test;
   localparam int N_HOT_QP = 16;
   localparam int HOT_BOUND = 64;
@@ -21,6 +23,7 @@ class ktu_test_nonblock extends ktu_test;
     ktu_region               hot_key                                                         [$];
     ktu_region               cold;
     ktu_req                  cold_q;
+    ktu_req                  cold_next;
     ktu_req                  hots                                                            [$];
     ktu_lat_stat             st = new("hot latency during the walk");
     int unsigned             nh = (N_HOT_QP < KEY_ENTRIES - 1) ? N_HOT_QP : KEY_ENTRIES - 1;
@@ -55,6 +58,9 @@ class ktu_test_nonblock extends ktu_test;
     cold_q           = in_region(cold_client, cold, 256);
     cold_q.qid       = cold_qp;
     void'(send(cold_q));
+    cold_next     = in_region(cold_client, hot_key[0], 64);
+    cold_next.qid = cold_qp;
+    void'(send(cold_next));
     for (int c = 0; c < NCL; c++) env.ag[c].gap_pct = 50;
     for (int i = 0; i < int'(n); i++) begin
       for (int c = 0; c < NCL; c++) begin
@@ -75,6 +81,13 @@ class ktu_test_nonblock extends ktu_test;
             "the cold request took %0d cycles, less than the walk latency %0d (no miss?)",
             cold_q.done_cycle - cold_q.acc_cycle,
             walk_lat)
+    ));
+    void'(check(
+        cold_next.done_cycle > cold_q.done_cycle,
+        $sformatf(
+            "the cold QP's second request left in cycle %0d, not after its first (cycle %0d)",
+            cold_next.done_cycle,
+            cold_q.done_cycle)
     ));
     foreach (hots[i]) begin
       if (hots[i].offer_cycle > cold_q.acc_cycle && hots[i].offer_cycle < cold_q.done_cycle) begin

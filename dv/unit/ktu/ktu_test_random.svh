@@ -3,8 +3,12 @@
 // hot set of half the cache's size, the rest anywhere, so key and page hits and misses mix. 8%
 // of requests are made to violate one check (ktu_test_viol lists the kinds). Random request
 // gaps, output ready on 60 to 100% of cycles, error-report ready on 70%, walk latency 20 to
-// 200 cycles, walk-request ready on 80%. Plusargs: +n=N requests per client.
+// 200 cycles, walk-request ready on 80%. The gather clients' requests use eight queues, so a
+// queue often has several requests outstanding behind a miss and per-queue order is checked.
+// Plusargs: +n=N requests per client.
 class ktu_test_random extends ktu_test;
+  localparam int N_GATHER_QUEUES = 8;
+
   function new(string name, ktu_env env);
     super.new(name, env);
   endfunction
@@ -75,11 +79,12 @@ class ktu_test_random extends ktu_test;
           rs.push_back(r);
           rs.push_back(rng.chance(70) ? hot[rng.range(0, hot.size()-1)] : all[rng.range(
                        0, all.size()-1)]);
-          send_packet(c, rs);
+          send_packet(c, rs, rng.range(0, N_GATHER_QUEUES - 1));
         end else begin
           ktu_req q = in_region(c, r);
           if (rng.chance(8)) void'(spoil(q, r));
           if (c <= CL_RRD && rng.chance(4)) q.len = 0;
+          if (c <= CL_RRD) q.qid = QID_W'(rng.range(0, N_GATHER_QUEUES - 1));
           void'(send(q));
         end
       end

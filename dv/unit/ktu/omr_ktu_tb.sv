@@ -21,20 +21,26 @@ module omr_ktu_tb;
       .clk(clk)
   );
 
-  // Fields the placement ports do not carry, and the gather ports' missing tag and syndrome.
-  assign tif.out_first[CL_RPL] = 1'b0;
-  assign tif.out_first[CL_RTX] = 1'b0;
-  assign tif.out_syn[CL_GAT]   = '0;
-  assign tif.out_syn[CL_RRD]   = '0;
-  assign tif.out_tag[CL_GAT]   = '0;
-  assign tif.out_tag[CL_RRD]   = '0;
+  // Fields the placement ports do not carry, the gather ports' missing syndrome, and the gather
+  // ports' frame handles carried in the low bits of the tag.
+  assign tif.out_first[CL_RPL]                        = 1'b0;
+  assign tif.out_first[CL_RTX]                        = 1'b0;
+  assign tif.out_syn[CL_GAT]                          = '0;
+  assign tif.out_syn[CL_RRD]                          = '0;
+  assign tif.out_tag[CL_GAT][`OMR_TAG_W-1:`OMR_TXH_W] = '0;
+  assign tif.out_tag[CL_RRD][`OMR_TAG_W-1:`OMR_TXH_W] = '0;
 
   omr_ktu #(
       .DATA_W      (DATA_W),
       .QID_W       (QID_W),
       .KEY_ENTRIES (KEY_ENTRIES),
       .PAGE_ENTRIES(PAGE_ENTRIES),
-      .KTU_WALKS   (KTU_WALKS)
+      .KTU_WALKS   (KTU_WALKS),
+`ifdef CFG_BOOT
+      .REQ_DEPTH   (32)
+`else
+      .REQ_DEPTH   (64)
+`endif
   ) u_dut (
       .clk           (clk),
       .rst           (tif.rst),
@@ -47,6 +53,7 @@ module omr_ktu_tb;
       .s_gat_len     (tif.req_len[CL_GAT]),
       .s_gat_first   (tif.req_first[CL_GAT]),
       .s_gat_last    (tif.req_last[CL_GAT]),
+      .s_gat_hdl     (tif.req_tag[CL_GAT][`OMR_TXH_W-1:0]),
       .s_rrd_valid   (tif.req_valid[CL_RRD]),
       .s_rrd_ready   (tif.req_ready[CL_RRD]),
       .s_rrd_qid     (tif.req_qid[CL_RRD]),
@@ -56,6 +63,7 @@ module omr_ktu_tb;
       .s_rrd_len     (tif.req_len[CL_RRD]),
       .s_rrd_first   (tif.req_first[CL_RRD]),
       .s_rrd_last    (tif.req_last[CL_RRD]),
+      .s_rrd_hdl     (tif.req_tag[CL_RRD][`OMR_TXH_W-1:0]),
       .s_rpl_valid   (tif.req_valid[CL_RPL]),
       .s_rpl_ready   (tif.req_ready[CL_RPL]),
       .s_rpl_qid     (tif.req_qid[CL_RPL]),
@@ -81,6 +89,7 @@ module omr_ktu_tb;
       .m_greq_first  (tif.out_first[CL_GAT]),
       .m_greq_last   (tif.out_last[CL_GAT]),
       .m_greq_err    (tif.out_err[CL_GAT]),
+      .m_greq_hdl    (tif.out_tag[CL_GAT][`OMR_TXH_W-1:0]),
       .m_grsp_valid  (tif.out_valid[CL_RRD]),
       .m_grsp_ready  (tif.out_ready[CL_RRD]),
       .m_grsp_addr   (tif.out_addr[CL_RRD]),
@@ -88,6 +97,7 @@ module omr_ktu_tb;
       .m_grsp_first  (tif.out_first[CL_RRD]),
       .m_grsp_last   (tif.out_last[CL_RRD]),
       .m_grsp_err    (tif.out_err[CL_RRD]),
+      .m_grsp_hdl    (tif.out_tag[CL_RRD][`OMR_TXH_W-1:0]),
       .m_rplr_valid  (tif.out_valid[CL_RPL]),
       .m_rplr_tag    (tif.out_tag[CL_RPL]),
       .m_rplr_addr   (tif.out_addr[CL_RPL]),

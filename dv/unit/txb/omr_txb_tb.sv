@@ -33,6 +33,31 @@ module omr_txb_tb;
   assign tif.cr_valid[0]  = 1'b0;
   assign tif.cr_amt[0]    = '0;
 
+  // Frame handles (port plumbing): a header of a payload class is passed on only with a free
+  // handle from the builder, which it takes; the header driver records the handle it took
+  // (hd_hdl) and the payload driver sends each frame's beats with that handle (pay_hdl), in any
+  // order across queues.
+  assign tif.hd_hdl[0]    = '0;
+  logic [           1:0] hdl_valid;
+  logic [           1:0] hdl_ready;
+  logic [`OMR_TXH_W-1:0] hdl_free      [2];
+  logic [           1:0] dut_hd_valid;
+  logic [           1:0] dut_hd_ready;
+  logic [           1:0] dut_pay_valid;
+  logic [           1:0] dut_pay_ready;
+
+  for (genvar k = 0; k < 2; k++) begin : g_hdl
+    // index k: 0 request class, 1 response class
+    localparam int C = (k == 0) ? CLS_REQ : CLS_RSP;
+    wire hd_go = tif.hd_valid[C] && dut_hd_ready[k] && hdl_valid[k];
+    assign dut_hd_valid[k]  = tif.hd_valid[C] && hdl_valid[k];
+    assign tif.hd_ready[C]  = dut_hd_ready[k] && hdl_valid[k];
+    assign tif.hd_hdl[C]    = hdl_free[k];
+    assign hdl_ready[k]     = hd_go;
+    assign dut_pay_valid[k] = tif.pay_valid[C];
+    assign tif.pay_ready[C] = dut_pay_ready[k];
+  end
+
   omr_txb #(
       .DATA_W     (DATA_W),
       .TXBUF_BYTES(TXBUF_BYTES),
@@ -41,20 +66,24 @@ module omr_txb_tb;
   ) u_dut (
       .clk              (clk),
       .rst              (tif.rst),
-      .s_reqhd_valid    (tif.hd_valid[CLS_REQ]),
-      .s_reqhd_ready    (tif.hd_ready[CLS_REQ]),
+      .s_reqhd_valid    (dut_hd_valid[0]),
+      .s_reqhd_ready    (dut_hd_ready[0]),
       .s_reqhd_desc     (tif.hd_desc[CLS_REQ]),
-      .s_greq_data_valid(tif.pay_valid[CLS_REQ]),
-      .s_greq_data_ready(tif.pay_ready[CLS_REQ]),
+      .s_reqhd_hdl      (hdl_free[0]),
+      .s_greq_data_valid(dut_pay_valid[0]),
+      .s_greq_data_ready(dut_pay_ready[0]),
+      .s_greq_data_hdl  (tif.pay_hdl[CLS_REQ]),
       .s_greq_data_data (tif.pay_data[CLS_REQ]),
       .s_greq_data_keep (tif.pay_keep[CLS_REQ]),
       .s_greq_data_last (tif.pay_last[CLS_REQ]),
       .s_greq_data_err  (tif.pay_err[CLS_REQ]),
-      .s_rsphd_valid    (tif.hd_valid[CLS_RSP]),
-      .s_rsphd_ready    (tif.hd_ready[CLS_RSP]),
+      .s_rsphd_valid    (dut_hd_valid[1]),
+      .s_rsphd_ready    (dut_hd_ready[1]),
       .s_rsphd_desc     (tif.hd_desc[CLS_RSP]),
-      .s_grsp_data_valid(tif.pay_valid[CLS_RSP]),
-      .s_grsp_data_ready(tif.pay_ready[CLS_RSP]),
+      .s_rsphd_hdl      (hdl_free[1]),
+      .s_grsp_data_valid(dut_pay_valid[1]),
+      .s_grsp_data_ready(dut_pay_ready[1]),
+      .s_grsp_data_hdl  (tif.pay_hdl[CLS_RSP]),
       .s_grsp_data_data (tif.pay_data[CLS_RSP]),
       .s_grsp_data_keep (tif.pay_keep[CLS_RSP]),
       .s_grsp_data_last (tif.pay_last[CLS_RSP]),
@@ -68,7 +97,14 @@ module omr_txb_tb;
       .m_rspcr_amt      (tif.cr_amt[CLS_RSP]),
       .reqcr_init       (tif.reqcr_init),
       .rspcr_init       (tif.rspcr_init),
+      .m_reqhdl_valid   (hdl_valid[0]),
+      .m_reqhdl_ready   (hdl_ready[0]),
+      .m_reqhdl_hdl     (hdl_free[0]),
+      .m_rsphdl_valid   (hdl_valid[1]),
+      .m_rsphdl_ready   (hdl_ready[1]),
+      .m_rsphdl_hdl     (hdl_free[1]),
       .m_reqin_done     (),
+      .m_reqin_hdl      (),
       .m_err_valid      (tif.err_valid),
       .m_err_ready      (tif.err_ready),
       .m_err_qid        (tif.err_qid),

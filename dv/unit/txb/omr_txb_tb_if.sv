@@ -15,6 +15,7 @@ interface omr_txb_tb_if #(
   logic                  hd_valid      [3];
   logic                  hd_ready      [3];
   logic [ `OMR_HD_W-1:0] hd_desc       [3];
+  logic [`OMR_TXH_W-1:0] hd_hdl        [3];  // the frame handle the descriptor takes
   // Payload streams, per class (1 response, 2 request)
   logic                  pay_valid     [3];
   logic                  pay_ready     [3];
@@ -22,6 +23,7 @@ interface omr_txb_tb_if #(
   logic [  DATA_W/8-1:0] pay_keep      [3];
   logic                  pay_last      [3];
   logic                  pay_err       [3];
+  logic [`OMR_TXH_W-1:0] pay_hdl       [3];  // the frame handle of the beat
   // Credit returns, per class (1 response, 2 request)
   logic                  cr_valid      [3];
   logic [           9:0] cr_amt        [3];

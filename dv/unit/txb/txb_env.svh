@@ -87,7 +87,7 @@ class txb_env extends omr_component;
     if (it.dropped()) it.exp.delete();
     sb.add(it);
     hd[it.cls].q.push_back(it);
-    if (it.cls != CLS_ACK) pay[it.cls].q.push_back(it);
+    if (it.cls != CLS_ACK && it.paylen() != 0) pay[it.cls].q.push_back(it);
   endfunction
 
   function bit idle();
@@ -111,5 +111,23 @@ class txb_env extends omr_component;
     sb.end_check();
     crm.end_check();
     mac.end_check();
+    // The payload drivers must have used the freedom of pairing by handle.
+    for (int c = CLS_RSP; c <= CLS_REQ; c++) begin
+      void'(check(
+          pay[c].n_ooo > 0,
+          $sformatf(
+              "%s payload: no frame's payload was sent before an earlier descriptor's",
+              txb_item::cls_name(
+                  c
+              ))
+      ));
+      info($sformatf(
+           "%s payload: %0d frames sent before an earlier descriptor's frame",
+           txb_item::cls_name(
+               c
+           ),
+           pay[c].n_ooo
+           ));
+    end
   endfunction
 endclass

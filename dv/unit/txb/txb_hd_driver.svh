@@ -2,7 +2,8 @@
 // it offers a request or response descriptor it takes the frame's blocks from the class's
 // credit account, waiting while they are not available; ACKs take none. Once offered, a
 // descriptor is held until it is taken (channel handshake, Unit interfaces). gap_pct is the
-// share of cycles on which no new descriptor is started; hold stops new ones.
+// share of cycles on which no new descriptor is started; hold stops new ones. At acceptance the
+// frame handle the descriptor took is recorded in the item (its payload beats carry it).
 class txb_hd_driver extends omr_component;
   vif_t            vif;
   int              cls;
@@ -35,6 +36,7 @@ class txb_hd_driver extends omr_component;
       if (cur != null && vif.hd_valid[cls] && vif.hd_ready[cls]) begin
         cur.hdr_done  = 1'b1;
         cur.hdr_cycle = cycle;
+        cur.hdl       = vif.hd_hdl[cls];
         if (cur.paylen() == 0) cur.pay_done = 1'b1;
         n_sent++;
         cur = null;

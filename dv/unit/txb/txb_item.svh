@@ -4,27 +4,28 @@
 // reported). exp holds the frame the model expects on the MAC port (empty for a dropped
 // frame); credits the 64-byte blocks its sender took. Progress flags are set by the drivers.
 class txb_item extends omr_transaction;
-  int                      cls;
-  int unsigned             seq;  // position in its class
-  bit              [255:0] th;  // transport header, byte 0 in bits [7:0]
-  bit              [ 47:0] dmac;
-  bit              [ 31:0] dip;
-  bit              [ 15:0] sport;
-  bit              [  7:0] tos;
-  bit              [ 15:0] vtci;
-  bit                      vlan;
-  bit                      raw;
-  bit              [ 12:0] paylen_field;  // PAYLEN as put in the descriptor
-  bit              [ 15:0] qid;
-  byte unsigned            payload                                          [$];
-  bit                      err;
-  int unsigned             credits;
-  byte unsigned            exp                                              [$];
+  int                               cls;
+  int unsigned                      seq;  // position in its class
+  bit              [         255:0] th;  // transport header, byte 0 in bits [7:0]
+  bit              [          47:0] dmac;
+  bit              [          31:0] dip;
+  bit              [          15:0] sport;
+  bit              [           7:0] tos;
+  bit              [          15:0] vtci;
+  bit                               vlan;
+  bit                               raw;
+  bit              [          12:0] paylen_field;  // PAYLEN as put in the descriptor
+  bit              [          15:0] qid;
+  byte unsigned                     payload                                          [$];
+  bit                               err;
+  int unsigned                      credits;
+  byte unsigned                     exp                                              [$];
   // Progress
-  bit                      cr_taken;
-  bit                      hdr_done;
-  bit                      pay_done;
-  longint unsigned         hdr_cycle;
+  bit                               cr_taken;
+  bit                               hdr_done;
+  bit                               pay_done;
+  bit              [`OMR_TXH_W-1:0] hdl;  // the frame handle its descriptor took
+  longint unsigned                  hdr_cycle;
 
   // Payload bytes the builder takes (ACKs: none, whatever PAYLEN says).
   function int unsigned paylen();

@@ -3,16 +3,23 @@
 // frame's payload from lane 0 of its first beat, keep all ones but on the last beat, err on
 // the last beat of a frame whose gather failed; a frame without payload has no beat. A
 // frame's beats start only once its sender has taken its credits (the gather is requested
-// after that in the block). A beat once offered is held until taken; gap_pct is the share of
-// cycles without a new beat.
+// after that in the block) and its descriptor has been taken with its frame handle, which
+// every beat carries (pairing by handle, TX frame builder chapter, Frame handles). The next
+// frame is the oldest waiting frame of one queue (per queue the payload follows descriptor
+// order, as the key unit and the DMA gather keep it): the oldest of all on half the picks,
+// otherwise one of those chosen at random, so payload of a later queue's frame often comes
+// before that of an earlier queue's frame. q holds the frames with payload only. A beat once
+// offered is held until taken; gap_pct is the share of cycles without a new beat.
 class txb_pay_driver extends omr_component;
   vif_t            vif;
   int              cls;
-  txb_item         q       [$];
+  txb_item         q                                                               [$];
   txb_item         cur;
   int unsigned     beat;
-  int unsigned     gap_pct      = 20;
+  int unsigned     gap_pct                                                              = 20;
   longint unsigned n_beats;
+  int unsigned     ooo_pct                                                              = 50;
+  int unsigned     n_ooo;  // frames whose payload overtook an earlier descriptor's
 
   function new(string name, omr_component parent, vif_t vif, int cls);
     super.new(name, parent);
@@ -44,7 +51,23 @@ class txb_pay_driver extends omr_component;
     vif.pay_keep[cls]  <= k;
     vif.pay_last[cls]  <= last;
     vif.pay_err[cls]   <= last && cur.err;
+    vif.pay_hdl[cls]   <= cur.hdl;
   endtask
+
+  // The index in q of the next frame to send, or -1: among the oldest waiting frame of each
+  // queue, those whose descriptor was taken.
+  protected function int pick();
+    bit seen[int];
+    int ok  [$];
+    foreach (q[i]) begin
+      if (seen.exists(int'(q[i].qid))) continue;
+      seen[int'(q[i].qid)] = 1'b1;
+      if (q[i].hdr_done) ok.push_back(i);
+    end
+    if (ok.size() == 0) return -1;
+    if (rng.chance(ooo_pct)) return ok[rng.range(0, ok.size()-1)];
+    return ok[0];
+  endfunction
 
   virtual task run();
     bit offered = 1'b0;
@@ -53,6 +76,7 @@ class txb_pay_driver extends omr_component;
     vif.pay_keep[cls]  <= '0;
     vif.pay_last[cls]  <= 1'b0;
     vif.pay_err[cls]   <= 1'b0;
+    vif.pay_hdl[cls]   <= '0;
     forever begin
       @(posedge vif.clk);
       if (vif.rst) continue;
@@ -66,10 +90,14 @@ class txb_pay_driver extends omr_component;
         end
       end
       if (offered) continue;  // held until taken
-      while (cur == null && q.size() != 0 && q[0].paylen() == 0) void'(q.pop_front());
-      if (cur == null && q.size() != 0 && q[0].cr_taken) begin
-        cur  = q.pop_front();
-        beat = 0;
+      if (cur == null) begin
+        int k = pick();
+        if (k >= 0) begin
+          cur = q[k];
+          q.delete(k);
+          beat = 0;
+          if (k > 0) n_ooo++;
+        end
       end
       if (cur != null && !rng.chance(gap_pct)) begin
         drive_beat();

@@ -1,9 +1,14 @@
-// txb_scoreboard: expected frames per class, in class order, and the checks on what leaves
-// the builder. A frame on the MAC port must equal the head of one class's queue, byte for byte
-// (the model's frame covers every header field, both checksums, payload and CRC trailer);
-// on a mismatch each differing field is reported and the head is consumed. A dropped frame
-// (gather error) must not appear; its report (queue, OMR_ERR_AXI_GATHER) must come on m_err,
-// in class order. While `logging` is set, the class of each frame sent is recorded (the test's
+// txb_scoreboard: expected frames per class, in header order, and the checks on what leaves
+// the builder, in the order the TX frame builder chapter promises (Arbitration and ordering):
+// frames of one queue in descriptor order, across queues of a payload class in the order
+// their payload arrives, which pairing by frame handle leaves free. A frame on the MAC port
+// must equal, byte for byte, the oldest expected frame of one queue in one payload class, or
+// the head of the ACK class (ACKs have no payload and no handle: their class keeps descriptor
+// order). The model's frame covers every header field, both checksums, payload and CRC
+// trailer; on a mismatch each differing field is reported against the closest candidate
+// (same length), which is consumed. A dropped frame (gather error) must not appear; its report
+// (queue, OMR_ERR_AXI_GATHER) must come on m_err and is matched with the oldest dropped frame
+// of that queue. While `logging` is set, the class of each frame sent is recorded (the test's
 // priority check reads it).
 class txb_scoreboard extends omr_component;
   txb_item         exp_q                              [3] [$];
@@ -64,33 +69,58 @@ class txb_scoreboard extends omr_component;
     end
   endfunction
 
+  // The candidates for the next frame of class k: the ACK head, or the oldest expected frame
+  // of each queue (indices into exp_q[k]).
+  function void candidates(int k, ref int idx[$]);
+    bit seen[int];
+    idx.delete();
+    if (k == CLS_ACK) begin
+      if (exp_q[k].size() != 0) idx.push_back(0);
+      return;
+    end
+    foreach (exp_q[k][i]) begin
+      if (seen.exists(int'(exp_q[k][i].qid))) continue;
+      seen[int'(exp_q[k][i].qid)] = 1'b1;
+      idx.push_back(i);
+    end
+  endfunction
+
   // A frame taken from the MAC port.
   function void frame(const ref byte unsigned got[$], input bit tuser);
     int      c = -1;
+    int      ci = -1;
     int      best = -1;
+    int      bi = -1;
+    int      idx       [$];
     txb_item it;
     void'(check(!tuser, "a frame ended with tuser set (no reset was applied)"));
-    for (int k = 0; k < 3; k++) begin
-      if (exp_q[k].size() != 0 && exp_q[k][0].exp == got) begin
-        c = k;
-        break;
+    for (int k = 0; k < 3 && c < 0; k++) begin
+      candidates(k, idx);
+      foreach (idx[j]) begin
+        txb_item e = exp_q[k][idx[j]];
+        if (e.exp.size() == got.size() && e.exp == got) begin
+          c  = k;
+          ci = idx[j];
+          break;
+        end
+        if (best < 0 || (exp_q[best][bi].exp.size() != got.size() && e.exp.size() == got.size()))
+        begin
+          best = k;
+          bi   = idx[j];
+        end
       end
     end
     if (c < 0) begin
       n_bad_frames++;
-      // Not the head of any class: compare with the head of equal length, else any head.
-      for (int k = 0; k < 3; k++) begin
-        if (exp_q[k].size() == 0) continue;
-        if (best < 0 || exp_q[k][0].exp.size() == got.size()) best = k;
-      end
       if (best < 0) begin
         error($sformatf("unexpected frame of %0d bytes: no frame is expected", got.size()));
         void'(check(1'b0, "frame matches an expected frame"));
         return;
       end
-      it = exp_q[best].pop_front();
+      it = exp_q[best][bi];
+      exp_q[best].delete(bi);
       error($sformatf(
-            "frame of %0d bytes matches no class head; compared with %s",
+            "frame of %0d bytes matches no queue's oldest expected frame; compared with %s",
             got.size(),
             it.convert2string()
             ));
@@ -99,7 +129,8 @@ class txb_scoreboard extends omr_component;
       if (logging) log_cls.push_back(best);
       return;
     end
-    it = exp_q[c].pop_front();
+    it = exp_q[c][ci];
+    exp_q[c].delete(ci);
     void'(check(1'b1, "frame matches an expected frame"));
     n_frames[c]++;
     n_bytes += 64'(got.size());
@@ -113,21 +144,25 @@ class txb_scoreboard extends omr_component;
   // A report taken from m_err.
   function void err_report(bit [15:0] qid, bit [7:0] code);
     int c = -1;
+    int i = -1;
     n_err_reports++;
     void'(check(
         code == `OMR_ERR_AXI_GATHER,
         $sformatf(
             "error report code 0x%02h, expected OMR_ERR_AXI_GATHER", code)
     ));
-    for (int k = 1; k < 3; k++) begin
-      if (err_q[k].size() != 0 && err_q[k][0].qid == qid) begin
-        c = k;
-        break;
+    for (int k = 1; k < 3 && c < 0; k++) begin
+      foreach (err_q[k][j]) begin
+        if (err_q[k][j].qid == qid) begin
+          c = k;
+          i = j;
+          break;
+        end
       end
     end
     if (!check(c >= 0, $sformatf("error report for queue %0d matches no dropped frame", qid)))
       return;
-    void'(err_q[c].pop_front());
+    err_q[c].delete(i);
   endfunction
 
   virtual function void end_check();

@@ -6,16 +6,23 @@
 //   3. priority: the MAC stalled, requests submitted until the buffer holds some, then read
 //      responses and ACKs; once the MAC is released, the frames after those already committed
 //      to egress must be every ACK, then every response, then the remaining requests;
-//   4. random again with the MAC ready on 15% of cycles.
+//   4. handle order: short request and response frames (1 to 128 payload bytes, so several
+//      fit a class's credits at boot-25g too) with every payload pick made at random among the
+//      queues' oldest frames, descriptors without gaps and payload on half the cycles;
+//   5. random again with the MAC ready on 15% of cycles.
+// At the end each payload class must have sent some frame's payload before that of a frame
+// whose descriptor came earlier (the freedom of pairing by frame handle).
 // Items: payload lengths 0 to MAX_MTU with weight on 0, 1, beat and row boundaries and the
 // MTU; 40% with an 802.1Q tag; 10% of requests raw frames (14 to MAX_MTU + 82 bytes); 6% of
 // payload frames with a gather error; ACK descriptors with a random PAYLEN (ignored); a random
-// transport header with the class's opcode. Plusargs: +frames=N (phases 1 and 4, default
-// 600), +seed=N.
+// transport header with the class's opcode; one of 16 queue numbers, so frames of one queue
+// are often in flight together (per-queue order is checked). Plusargs: +frames=N (phases 1
+// and 4, default 600), +seed=N.
 class txb_test extends omr_component;
   txb_env      env;
   int unsigned n_frames;
   int unsigned seq      [3];
+  localparam int N_QUEUES = 16;
 
   function new(string name, txb_env env);
     super.new(name, env);
@@ -67,7 +74,7 @@ class txb_test extends omr_component;
     it.tos     = rng.next_byte();
     it.vtci    = 16'(rng.next());
     it.vlan    = rng.chance(40);
-    it.qid     = 16'(rng.range(0, (1 << QID_W) - 1));
+    it.qid     = 16'(rng.range(0, N_QUEUES - 1));
     it.raw     = (cls == CLS_REQ) && ((raw < 0) ? rng.chance(10) : (raw != 0));
     if (cls == CLS_ACK) begin
       n               = 0;
@@ -132,6 +139,19 @@ class txb_test extends omr_component;
     if (c1 > c0)
       omr_report::measure("txb_core_cycles_per_frame_64b", real'(c1 - c0) / real'(n - 1),
                           "core_cycles");
+  endtask
+
+  task phase_handle_order();
+    info("phase handle order: short payload frames, payload picked at random among the queues");
+    set_gaps(0, 50);
+    env.mac.ready_pct = 100;
+    for (int c = CLS_RSP; c <= CLS_REQ; c++) env.pay[c].ooo_pct = 100;
+    for (int unsigned i = 0; i < 200; i++) begin
+      int cls = rng.chance(50) ? CLS_RSP : CLS_REQ;
+      env.submit(make_item(cls, rng.range(1, 128), 0, 0));
+    end
+    env.wait_idle("phase handle order");
+    for (int c = CLS_RSP; c <= CLS_REQ; c++) env.pay[c].ooo_pct = 50;
   endtask
 
   task phase_priority();
@@ -215,6 +235,7 @@ class txb_test extends omr_component;
     phase_random("full rate", n_frames / 2, 100);
     phase_rate();
     phase_priority();
+    phase_handle_order();
     set_gaps(40, 40);
     phase_random("back-pressure", n_frames / 2, 15);
     env.end_check();

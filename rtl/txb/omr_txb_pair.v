@@ -1,0 +1,199 @@
+// omr_txb_pair: header descriptor table of one payload class of the TX frame builder.
+// Function: header descriptors (with their header sums, from omr_txb_hsum) are written into a
+//   table at their TX buffer frame handle; the next frame to start ingress is chosen by handle:
+//   a frame without payload whose queue predecessor has started, or else the frame whose handle
+//   is on the first beat at the head of the payload stream, once its descriptor is in the table
+//   and its queue predecessor has started. The predecessor of a frame is the youngest frame of
+//   the same queue that had not started when its descriptor was written (one compare per
+//   handle, no search of a RAM), so the frames of one queue start, and leave, in descriptor
+//   order, while frames of other queues start as their payload arrives.
+// Latency: a descriptor written in cycle t can be chosen in t+1 and is on m_ in t+2 (table read);
+//   one frame per cycle while m_ready is high.
+// Handshakes: s_ is always ready (every handle has its table entry); s_data_valid/s_data_hdl is
+//   the payload stream's head, observed only; m_valid/m_ready out (m_ data held while waiting).
+`include "omr_defs.vh"
+
+module omr_txb_pair #(
+    parameter NH    = 64,  // frame handles of the class
+    parameter QID_W = 16   // queue field bits compared
+) (
+    input  wire                  clk,           // core clock
+    input  wire                  rst,           // synchronous reset, active high
+    // descriptors with their sums (omr_txb_hsum), always taken
+    input  wire                  s_valid,       // descriptor
+    input  wire [ `OMR_HD_W-1:0] s_desc,        // header descriptor
+    input  wire [          15:0] s_ip_csum,     // IPv4 header checksum
+    input  wire [          15:0] s_udp_sum,     // UDP header-part sum
+    input  wire [$clog2(NH)-1:0] s_hdl,         // its frame handle
+    // head of the payload stream (observed)
+    input  wire                  s_data_valid,  // a payload beat at the head
+    input  wire [$clog2(NH)-1:0] s_data_hdl,    // its frame handle
+    // next frame to start
+    output wire                  m_valid,       // a frame chosen
+    input  wire                  m_ready,       // it started
+    output wire [ `OMR_HD_W-1:0] m_desc,        // its descriptor
+    output wire [          15:0] m_ip_csum,     // IPv4 header checksum
+    output wire [          15:0] m_udp_sum,     // UDP header-part sum
+    output wire [$clog2(NH)-1:0] m_hdl          // its frame handle
+);
+
+  localparam HW = $clog2(NH);
+  localparam TW = `OMR_HD_W + 32;
+  localparam LEN_W = `OMR_FLEN_W;
+
+  generate
+    if (NH < 2 || (NH & (NH - 1)) != 0 || NH > 64) begin : g_bad_nh
+      $error("omr_txb_pair: NH must be a power of two from 2 to 64");
+    end
+    if (QID_W < 1 || QID_W > `OMR_QIDF_W) begin : g_bad_qid
+      $error("omr_txb_pair: QID_W must be 1 to the queue field width");
+    end
+  endgenerate
+
+  // Per-handle state (control, reset): descriptor written and frame not started, youngest such
+  // frame of its queue, predecessor not started, frame without payload.
+  reg     [   NH-1:0] live_reg;
+  reg     [   NH-1:0] qtail_reg;
+  reg     [   NH-1:0] haspred_reg;
+  reg     [   NH-1:0] nopay_reg;
+  reg     [   HW-1:0] pred_mem                                                   [0:NH-1];
+  reg     [QID_W-1:0] qid_mem                                                    [0:NH-1];
+  reg                 o_valid_reg;
+  reg     [   HW-1:0] o_hdl_reg;
+
+  wire    [QID_W-1:0] s_qid = s_desc[`OMR_HD_QID+:QID_W];
+  wire                s_nopay = (s_desc[`OMR_HD_PAYLEN+:LEN_W] == {LEN_W{1'b0}});
+  wire    [   NH-1:0] ready_h;
+  wire    [   NH-1:0] h_gnt;
+  wire    [   HW-1:0] h_idx;
+  wire                pay_ok;
+  wire                sel_en;
+  wire                sel;
+  wire                sel_h;
+  wire    [   HW-1:0] sel_idx;
+  wire    [   NH-1:0] match;
+  reg     [   HW-1:0] match_idx;
+  integer             km;
+  integer             kl;
+
+  // ------------------------------------------------------------------------------------------
+  // Choice of the next frame: frames without payload first (they wait for nothing but their
+  // predecessor), then the payload stream's head. A frame of the payload stream is live only
+  // until it is chosen, so a live handle at the head is always a packet's first beat.
+  // ------------------------------------------------------------------------------------------
+  genvar i;
+  generate
+    for (i = 0; i < NH; i = i + 1) begin : g_cand
+      assign ready_h[i] = live_reg[i] && nopay_reg[i] && !haspred_reg[i];
+      assign match[i] = live_reg[i] && qtail_reg[i] && (qid_mem[i] == s_qid) &&
+          !(sel && sel_idx == i[HW-1:0]);
+    end
+  endgenerate
+
+  omr_rr_arb #(
+      .N(NH)
+  ) u_arb (
+      .clk      (clk),
+      .rst      (rst),
+      .req      (ready_h),
+      .grant    (h_gnt),
+      .grant_idx(h_idx),
+      .accept   (sel_h)
+  );
+
+  assign pay_ok  = s_data_valid && live_reg[s_data_hdl] && !nopay_reg[s_data_hdl] &&
+      !haspred_reg[s_data_hdl];
+  assign sel_en = !o_valid_reg || m_ready;
+  assign sel_h = sel_en && (ready_h != {NH{1'b0}});
+  assign sel = sel_h || (sel_en && pay_ok);
+  assign sel_idx = sel_h ? h_idx : s_data_hdl;
+
+  // At most one handle matches: the OR of the matching indices is its index.
+  always @* begin
+    match_idx = {HW{1'b0}};
+    for (km = 0; km < NH; km = km + 1) begin
+      if (match[km]) match_idx = match_idx | km[HW-1:0];
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Per-handle state
+  // ------------------------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (s_valid) begin
+      pred_mem[s_hdl] <= match_idx;
+      qid_mem[s_hdl]  <= s_qid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      live_reg    <= {NH{1'b0}};
+      qtail_reg   <= {NH{1'b0}};
+      haspred_reg <= {NH{1'b0}};
+      nopay_reg   <= {NH{1'b0}};
+    end else begin
+      for (kl = 0; kl < NH; kl = kl + 1) begin
+        if (sel && sel_idx == kl[HW-1:0]) begin
+          live_reg[kl]  <= 1'b0;
+          qtail_reg[kl] <= 1'b0;
+        end
+        if (sel && haspred_reg[kl] && pred_mem[kl] == sel_idx) begin
+          haspred_reg[kl] <= 1'b0;
+        end
+        if (s_valid && match[kl]) begin
+          qtail_reg[kl] <= 1'b0;
+        end
+      end
+      if (s_valid) begin
+        live_reg[s_hdl]    <= 1'b1;
+        qtail_reg[s_hdl]   <= 1'b1;
+        haspred_reg[s_hdl] <= |match;
+        nopay_reg[s_hdl]   <= s_nopay;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Descriptor table and output
+  // ------------------------------------------------------------------------------------------
+  wire [TW-1:0] rd_word;
+
+  omr_ram_1r1w #(
+      .WIDTH(TW),
+      .DEPTH(NH)
+  ) u_tab (
+      .clk    (clk),
+      .wr_en  (s_valid),
+      .wr_mask(1'b1),
+      .wr_addr(s_hdl),
+      .wr_data({s_udp_sum, s_ip_csum, s_desc}),
+      .rd_en  (sel),
+      .rd_addr(sel_idx),
+      .rd_data(rd_word)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      o_valid_reg <= 1'b0;
+    end else if (sel_en) begin
+      o_valid_reg <= sel;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sel) begin
+      o_hdl_reg <= sel_idx;
+    end
+  end
+
+  assign m_valid                        = o_valid_reg;
+  assign m_hdl                          = o_hdl_reg;
+  assign {m_udp_sum, m_ip_csum, m_desc} = rd_word;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The round-robin grant is used through its index.
+  wire unused_pair = ^h_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
