@@ -187,6 +187,41 @@ core_clk paths (+413.8 ps) end in the responder classify stage's tag FIFO (``u_r
 78,421, ``u_retx`` 78,060, ``u_ktu`` 64,812, ``u_desc`` 43,708, ``u_cq`` 43,350, ``u_sched``
 20,536, ``u_csr`` 16,185.
 
+A fifth run, of revision 633d848 (the tree with requester selective repeat, 16-SGE Read
+placement, the responder's deferred completions, the broken-queue set, the debug-window paths
+and the egress change; ``make synth-boot``, synthesis 86 minutes with 2 jobs, peak 2.3 GB,
+timing 4 minutes), failed its report step on negative setup slack:
+
+==========  ================  =======  ======
+unit        standard cells    flops    macros
+==========  ================  =======  ======
+u_resp      181,892           30,152   47
+u_txb       149,822           29,725   7
+u_dma       100,090           18,499   4
+u_seg       86,144            15,025   17
+u_obs       84,479            10,592   1
+u_retx      83,479            15,188   15
+u_ctx       82,735            13,992   42
+u_rxp       78,717            14,472   37
+u_ktu       65,025            12,479   13
+u_desc      43,755            8,166    4
+u_cq        43,271            8,145    21
+u_sched     20,444            3,082    4
+u_csr       16,061            3,360    0
+top glue    3,998             1,116    0
+total       1,039,912         183,993  212
+==========  ================  =======  ======
+
+Setup WNS at WC: core_clk -231.1 ps, mac_clk +1,808.3 ps, crossings +2,081.7 ps; hold WNS at
+BC (ideal clocks): core_clk -2.0 ps. Every one of the 20 worst core_clk paths starts at the
+responder classify stage's C1 register (``u_resp/u_cls.c1_pd_reg``) and ends in the
+admission stage's free-tag FIFO (``u_resp/u_adm.u_tags``) or the classify tag queue's
+``m_valid`` (``u_resp/u_cls.u_tagq``): the C1 decision (about 1.7 ns of logic) drives the
+stage's advance, which returns the context tag and pops the tag queue, through one net of
+fanout 26 that synthesis leaves unbuffered (573 ps). The fix belongs in the classify stage
+(register the advance's decision, or return the tag from the next stage); it is not made.
+None of the RTL merged after 633d848 is synthesized.
+
 The worst core_clk paths of the first two runs end in the descriptor cache's record array
 (``u_desc/u_sq`` and ``u_rq.u_rec_ram``, the read-modify-write in one cycle, below); the
 lower slack of the second run is in ``u_rq`` (684.7 ps from ``fwd_v_reg``). The observability

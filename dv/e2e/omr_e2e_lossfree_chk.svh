@@ -1,19 +1,24 @@
 // omr_e2e_lossfree_chk: in a loss-free run, instance A's requester had no NAK sequence, no
 // retransmit timeout and no rewind but those that end RNR waits (Requester retransmission,
-// Events: event 6 counts each rewind, the end of an RNR wait among them). A run is loss-free
-// when, over the whole test, the link model dropped, duplicated, reordered, corrupted, held
-// back by a gate or did not deliver (direction off, frame aborted by the instance) no frame,
-// neither memory model answered a burst with SLVERR or DECERR, neither RX parser dropped a
-// frame (any drop reason: a test that runs its MAC models above the port rate drops by design),
-// no frame was injected into an RX port, neither instance's core_rst or mac_rst was released more than once (a reset under
-// traffic cuts frames), and neither completion unit moved a queue to ERROR or reported one
-// broken (events 7 and 8; a queue in error drops its own frames or refuses its peer's, so
-// sequence gaps follow without any loss on the link). Otherwise end_check prints which of these made the run lossy
-// and checks nothing of A's retransmissions. The counts come from omr_tb_top
-// (omr_retx_probe_data), taken only while A's core_rst is low. Added by omr_tb_top to every
-// top-level test as an environment extension. +lossfree_check=0 turns it off, which counts as
-// a failed check; +lossfree_check=2 applies it even to a run that is not loss-free (to show
-// that it fails when A retransmits).
+// Events: event 6 counts each rewind, the end of an RNR wait among them). An RNR NAK refuses a
+// Send and drops what follows it at the responder; on a selective-repeat queue the packets
+// behind it are marked, so the refused Send's resent FIRST, taken with its LAST unmarked,
+// draws one NAK sequence for the new gap and a one-packet replay (Responder, Selective
+// repeat): each RNR NAK allows one NAK sequence, and each NAK sequence one more rewind. A run
+// is loss-free when, over the whole test, the link model dropped, duplicated, reordered,
+// corrupted, held back by a gate or did not deliver (direction off, frame aborted by the
+// instance) no frame, neither memory model answered a burst with SLVERR or DECERR, neither RX
+// parser dropped a frame (any drop reason: a test that runs its MAC models above the port
+// rate drops by design), no frame was injected into an RX port, neither instance's core_rst
+// or mac_rst was released more than once (a reset under traffic cuts frames), and neither
+// completion unit moved a queue to ERROR or reported one broken (events 7 and 8; a queue in
+// error drops its own frames or refuses its peer's, so sequence gaps follow without any loss
+// on the link). Otherwise end_check prints which of these made the run lossy and checks
+// nothing of A's retransmissions. The counts come from omr_tb_top (omr_retx_probe_data),
+// taken only while A's core_rst is low. Added by omr_tb_top to every top-level test as an
+// environment extension. +lossfree_check=0 turns it off, which counts as a failed check;
+// +lossfree_check=2 applies it even to a run that is not loss-free (to show that it fails
+// when A retransmits).
 class omr_e2e_lossfree_chk extends omr_component;
   omr_env env;
 
@@ -108,10 +113,11 @@ class omr_e2e_lossfree_chk extends omr_component;
          omr_retx_probe_data::a_rewinds
          ));
     void'(check(
-        omr_retx_probe_data::a_nak_seqs == 0,
+        omr_retx_probe_data::a_nak_seqs <= omr_retx_probe_data::a_rnr_naks,
         $sformatf(
-            "loss-free run: A's requester processed %0d NAK sequences, expected none",
-            omr_retx_probe_data::a_nak_seqs)
+            "loss-free run: A's requester processed %0d NAK sequences for %0d RNR NAKs",
+            omr_retx_probe_data::a_nak_seqs,
+            omr_retx_probe_data::a_rnr_naks)
     ));
     void'(check(
         omr_retx_probe_data::a_timeouts == 0,
@@ -120,11 +126,13 @@ class omr_e2e_lossfree_chk extends omr_component;
             omr_retx_probe_data::a_timeouts)
     ));
     void'(check(
-        omr_retx_probe_data::a_rewinds <= omr_retx_probe_data::a_rnr_naks,
+        omr_retx_probe_data::a_rewinds <=
+            omr_retx_probe_data::a_rnr_naks + omr_retx_probe_data::a_nak_seqs,
         $sformatf(
-            "loss-free run: A's requester issued %0d rewinds for %0d RNR NAKs, expected no more",
+            "loss-free run: A's requester issued %0d rewinds for %0d RNR NAKs, %0d NAK sequences",
             omr_retx_probe_data::a_rewinds,
-            omr_retx_probe_data::a_rnr_naks)
+            omr_retx_probe_data::a_rnr_naks,
+            omr_retx_probe_data::a_nak_seqs)
     ));
   endfunction
 endclass
