@@ -503,6 +503,9 @@ TX frame builder (``omr_txb``)
      ``reqhdl``/``rsphdl`` and return with the credits. ``reqcr``/``rspcr`` credits back.
    * ``m_axis_tx_*`` on mac_clk through the TX asynchronous FIFO.
    * ``err`` to the error controller (a gather error aborted a frame: ``OMR_ERR_AXI_GATHER``).
+   * ``trc`` to the observability unit's trace (``m_trc_valid[3]`` one pulse per frame queued
+     for the wire, bit c for class c: 0 ACK, 1 read response, 2 request; ``m_trc_desc`` its
+     header descriptor), in wire order.
    * ``cfg_local_mac[48]``, ``cfg_local_ip[32]``, ``cfg_udp_port[16]``, ``cfg_ttl[8]``.
 
 RX parser and steering (``omr_rxp``)

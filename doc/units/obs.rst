@@ -45,17 +45,23 @@ Trace buffer
 Sources
 ~~~~~~~
 
-Eight sources, each recorded when its channel transfers (valid and ready at the top level):
+Eight sources, each recorded when its channel transfers (valid and ready at the top level).
+The three TX sources are taken where the TX frame builder's egress queues a frame for the wire
+(``m_trc_valid``, ``m_trc_desc`` of ``omr_txb``), so they record the frames in the order they
+go on the wire; a frame dropped for a gather error is not recorded. (Request and read-response
+frames are paired with their payload by TX buffer frame handle and may leave in another order
+than their header descriptors came from the segmenter and the responder.)
 
 ======  ==============================  ==========  ===========  ======  ========================
 source  channel                         QPN         opcode       PSN     information word
 ======  ==============================  ==========  ===========  ======  ========================
-0       TX request header (segmenter)   local QID   header's     header  [31:24] syndrome byte,
-                                                                         [23:16] flags byte,
+0       TX request frame (segmenter's   local QID   header's     header  [31:24] syndrome byte,
+        header), in wire order                                           [23:16] flags byte,
                                                                          [12:0] payload length
-1       TX read-response header         local QID   header's     header  as source 0
-        (responder)
-2       TX ACK/NAK header (responder)   local QID   header's     header  as source 0
+1       TX read-response frame          local QID   header's     header  as source 0
+        (responder), in wire order
+2       TX ACK/NAK frame (responder),   local QID   header's     header  as source 0
+        in wire order
 3       RX request (to the responder)   local QID   header's     header  as source 0
 4       RX ACK or read response (to     local QID   header's     header  as source 0
         requester retransmission)

@@ -633,6 +633,8 @@ module omr_top #(
   wire [         `OMR_EV_W-1:0] ev_cq;
   wire [         `OMR_EV_W-1:0] ev_obs;
   wire [         `OMR_EV_W-1:0] ev_cq_err;
+  wire [                   2:0] txb_trc_valid;
+  wire [         `OMR_HD_W-1:0] txb_trc_desc;
   wire [      `OMR_EVBUS_W-1:0] ev_bus;
 
   genvar e;
@@ -1611,6 +1613,8 @@ module omr_top #(
       .cfg_udp_port     (cfg_udp_port),
       .cfg_ttl          (cfg_ttl),
       .ev_pulse         (ev_txb),
+      .m_trc_valid      (txb_trc_valid),
+      .m_trc_desc       (txb_trc_desc),
       .mac_clk          (mac_clk),
       .mac_rst          (mac_rst),
       .m_axis_tx_tdata  (m_axis_tx_tdata),
@@ -2010,10 +2014,11 @@ module omr_top #(
   wire                    trc_dsp_fire;
   wire                    trc_fill_fire;
 
-  assign trc_txhd_fire = {
-    ackhd_valid && ackhd_ready, rsphd_valid && rsphd_ready, reqhd_valid && reqhd_ready
-  };
-  assign trc_txhd_desc = {ackhd_desc, rsphd_desc, reqhd_desc};
+  // TX headers are taken where the TX frame builder queues a frame for the wire, in wire
+  // order: request and response frames are paired with their payload by handle and may leave
+  // in another order than their headers came in.
+  assign trc_txhd_fire = txb_trc_valid;
+  assign trc_txhd_desc = {3{txb_trc_desc}};
   assign trc_rxpd_fire = {
     rxraw_valid && rxraw_ready, rxack_valid && rxack_ready, rxreq_valid && rxreq_ready
   };

@@ -95,6 +95,9 @@ module omr_txb #(
     input  wire [           7:0] cfg_ttl,            // IPv4 time to live
     // events
     output wire [ `OMR_EV_W-1:0] ev_pulse,           // one-cycle event pulses
+    // frames in wire order, for the trace: class c at [c] (0 ACK, 1 response, 2 request)
+    output wire [           2:0] m_trc_valid,        // a frame queued for the wire (pulse)
+    output wire [ `OMR_HD_W-1:0] m_trc_desc,         // its header descriptor
     // MAC clock domain: AXI4-Stream TX manager
     input  wire                  mac_clk,            // MAC clock
     input  wire                  mac_rst,            // MAC reset, synchronous, active high
@@ -541,7 +544,9 @@ module omr_txb #(
       .ev_beat        (ev_beat),
       .ev_drop        (ev_drop),
       .ev_idle        (ev_idle),
-      .ev_stall       (ev_stall)
+      .ev_stall       (ev_stall),
+      .m_trc_valid    (m_trc_valid),
+      .m_trc_desc     (m_trc_desc)
   );
 
   wire [TXF_W-1:0] txf_data;

@@ -72,7 +72,10 @@ module omr_txb_egr #(
     output wire [             2:0] ev_beat,          // beat sent, per class
     output wire                    ev_drop,          // frame dropped for a gather error
     output wire                    ev_idle,          // no beat while work was pending
-    output wire                    ev_stall          // beat ready but the TX FIFO was full
+    output wire                    ev_stall,         // beat ready but the TX FIFO was full
+    // frames in the order they go on the wire (trace tap), class c at [c] (pulse)
+    output wire [             2:0] m_trc_valid,      // a frame's beat job queued (not dropped)
+    output wire [   `OMR_HD_W-1:0] m_trc_desc        // its descriptor
 );
 
   localparam KEEP_W = DATA_W / 8;
@@ -294,6 +297,14 @@ module omr_txb_egr #(
   );
 
   assign ev_drop = s1_adv && s1_err_reg;
+
+  // Beat jobs are served in queue order, one whole frame at a time, so the order of their pushes
+  // is the order of the frames on the wire (a frame paired by handle can leave before an older
+  // header of its class).
+  assign m_trc_valid = {3{s1_adv && !s1_err_reg}} & {
+    s1_cls_reg == CLS_REQ, s1_cls_reg == CLS_RSP, s1_cls_reg == CLS_ACK
+  };
+  assign m_trc_desc = s1_desc_reg;
 
   // ------------------------------------------------------------------------------------------
   // Read issuer: one row read per cycle while the row FIFO has room for it. Credits of a frame

@@ -114,6 +114,8 @@ module omr_txb_tb;
       .cfg_udp_port     (tif.cfg_udp_port),
       .cfg_ttl          (tif.cfg_ttl),
       .ev_pulse         (tif.ev_pulse),
+      .m_trc_valid      (),
+      .m_trc_desc       (),
       .mac_clk          (mac_clk),
       .mac_rst          (tif.mac_rst),
       .m_axis_tx_tdata  (tif.tdata),
