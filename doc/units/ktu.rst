@@ -205,9 +205,11 @@ Result reorder buffers and release (``omr_ktu_rob``)
    address and length of the first piece and of the second. Placement clients: the head entry
    is released when its result is written and the output queue has space. Gather clients: a
    round-robin arbiter (``omr_rr_arb``) over the request queue's candidates picks the next
-   packet into a registered current entry (one cycle, overlapped with the release of the
-   previous packet's last piece); the current entry is released, then the packet's next entry
-   (followed through the request queue's link), until the packet's last. One piece per cycle,
+   packet. With no release in progress the pick is released in its own cycle (an idle client
+   loses no cycle to the pick); during a release the next pick is made into a registered
+   current entry (one cycle, after the previous packet's last piece). The packet's further
+   entries are released next (followed through the request queue's link), until the packet's
+   last. One piece per cycle,
    the second piece of a crossing request in the cycle after the first. Pieces go through a two-entry output queue
    (``omr_sync_fifo``, registered outputs) to ``greq``, ``grsp``, ``rplr`` or ``rtxr``; the
    placement clients have no ready (the responder and retransmission limit their outstanding
@@ -253,15 +255,17 @@ Figures from the design's stage count; no test in the repository measures them y
 
 * Hit: a request accepted in cycle ``t`` (``s_X_valid`` and ``s_X_ready`` high) is selected in
   P0 in cycle ``t + 1`` at the earliest, commits in P5 in ``t + 6``, is released in ``t + 7``
-  and its first piece is valid on the result stream in cycle ``t + 8`` (a gather client adds the
-  pick register: ``t + 9`` when no release is in progress). P0 may select it later when a fill,
+  and its first piece is valid on the result stream in cycle ``t + 8``, on a gather client too
+  when no release is in progress (a packet picked while another is being released waits for
+  that packet's last piece and one cycle for the pick register). P0 may select it later when a fill,
   a debug read or another client's request takes P0 (round-robin), and the release waits for
   the earlier requests of the same client (placement clients) or of the same queue (gather
   clients). ``make test TESTS='ktu_nonblock_*'`` prints the hot requests' latency during a
   1,000-cycle walk (``ktu_hot_lat_during_walk_*``): with the cold request on the gather client
-  itself (``ktu_nonblock_same_*``) mean 18.8, max 30 cycles at enclosure-100g and 20.2 / 31 at
-  boot-25g; those runs fail on the bench scoreboard's client-order match (see the known-issues
-  list), so the figures are printed by failing tests.
+  itself (``ktu_nonblock_same_*``, which pass with per-queue release) mean 36.1, max 42 cycles
+  at enclosure-100g and 36.4 / 42 at boot-25g; with the cold request on another client
+  (``ktu_nonblock_enc``, ``ktu_nonblock_boot``) mean 28.0 / 27.7, max 33: far below the walk's 1,000 cycles (what the rest of
+  the hot latency is made of was not traced).
 * Miss: P5 pushes the walk into the miss queue in ``t + 6``; with an empty miss queue and a
   free walk slot, the read is offered on ``m_dma_rd`` in ``t + 8``. The fill is in P0 in the
   cycle after the response's last beat, say ``f``, and the result is on the stream in

@@ -28,8 +28,9 @@ RSP_HANDLES    response class frame handles; default as for requests
 =============  ==============================================================================
 
 With the defaults, enclosure-100g has 384 request and 128 response credits and boot-25g 46 and
-18, and 64 request and 64 response frame handles at enclosure-100g, 32 and 16 at boot-25g. Elaboration checks that each class holds at least one largest frame, that both fit the
-buffer, that each fills whole buffer rows and that each fits the 10-bit credit field.
+18, and 64 request and 64 response frame handles at enclosure-100g, 32 and 16 at boot-25g.
+Elaboration checks that each class holds at least one largest frame, that both fit the buffer,
+that each fills whole buffer rows and that each fits the 10-bit credit field.
 
 Credits
 -------
@@ -85,7 +86,13 @@ Ingress, one ``omr_txb_ing`` per class
      its start, so a live handle at the stream's head is always a packet's first beat. The
      table read adds two cycles: the chosen frame is on the ingress input two cycles after the
      head beat shows its handle (a frame with payload following another loses two ingress
-     cycles against pairing by order).
+     cycles against pairing by order). The last descriptor written is also held in a bypass
+     register: when nothing waits on the ingress input and the head beat is that frame's, the
+     frame is offered in the head beat's own cycle, from the register (the path of a frame on
+     an idle class, which the doorbell-to-first-beat latency takes); the frame's first payload
+     beat is then taken one cycle later, one cycle after it would be with the frame loaded
+     before its payload. A bypass frame not taken in its cycle is chosen through the table as
+     any other (the same frame, m_valid held).
    * Hazards of the choice: the frames of one queue start, and so leave, in descriptor order
      (PSN order), since each waits for its predecessor; a frame without payload never waits for
      the payload of another queue's frame; a payload frame at the stream's head whose
@@ -127,6 +134,10 @@ Egress, ``omr_txb_egr`` and ``omr_txb_beat``
      count, payload beat count, the CRC trailer's beat and lane, the last beat's byte count,
      the row count, the credit amount, the IPv4 total length and the UDP length, and writes a
      beat job (2 deep), a read job (4 deep) and, for a dropped frame, an error report (2 deep).
+     The beat generator serves beat jobs in queue order, one whole frame at a time, so the
+     pushes of beat jobs are the frames in wire order: ``m_trc_valid`` (one bit per class) and
+     ``m_trc_desc`` give each such push with the frame's descriptor to the trace
+     (*Observability*, Trace buffer, Sources); a dropped frame has no beat job and no pulse.
    * The read issuer reads the frame's rows into a 4-row FIFO against a row credit (entries
      free minus reads in flight), one row per cycle, and returns the credits.
    * The beat generator waits at a frame's first beat until that frame's sums are on its

@@ -9,8 +9,9 @@
 //   the request queue). With REPORT set, a failed request is released only together with a
 //   grant of the unit's error queue.
 // Latency: a result committed in cycle t to the head entry is released in cycle t+1 and is on
-//   m_ in cycle t+2 (output queue registered); QP_ORDER = 1 adds one cycle for the pick when no
-//   release is in progress.
+//   m_ in cycle t+2 (output queue registered); QP_ORDER = 1 releases a pick made while no
+//   release is in progress in the pick's cycle (t+1 after the commit that made the candidate),
+//   and registers the pick after a packet's end (one cycle between packets).
 // Handshakes: s_cm is a push without ready (the entry is reserved); m_ valid/ready (tie m_ready
 //   high for a client without ready); m_rep_req/s_rep_gnt in one cycle (gnt only with req).
 `include "omr_defs.vh"
@@ -131,12 +132,15 @@ module omr_ktu_rob #(
       wire [SLOT_W-1:0] pick_idx;
       wire              pkt_end = m_pop && s_head_last;
       wire              pick_go = (!cur_valid_reg || pkt_end) && (pick_req != {DEPTH{1'b0}});
+      // With no release in progress the pick is released in its own cycle (no cycle for the
+      // pick on an idle client); after a packet's end the next pick is registered first.
+      wire              pick_now = !cur_valid_reg && (pick_req != {DEPTH{1'b0}});
       // The current entry is still a candidate until it is released: leave it out.
       wire [ DEPTH-1:0] cur_mask = {{(DEPTH - 1) {1'b0}}, cur_valid_reg} << cur_slot_reg;
 
       assign pick_req = s_cand & ~cur_mask;
-      assign rel_slot = cur_slot_reg;
-      assign rel_on   = cur_valid_reg;
+      assign rel_slot = cur_valid_reg ? cur_slot_reg : pick_idx;
+      assign rel_on   = cur_valid_reg || pick_now;
 
       omr_rr_arb #(
           .N(DEPTH)
@@ -155,7 +159,12 @@ module omr_ktu_rob #(
         if (rst) begin
           cur_valid_reg <= 1'b0;
           cur_slot_reg  <= {SLOT_W{1'b0}};
-        end else if (!cur_valid_reg || pkt_end) begin
+        end else if (!cur_valid_reg) begin
+          // A pick released whole in its cycle leaves nothing current; one released in part
+          // goes on at its packet's next entry, or at its second piece.
+          cur_valid_reg <= pick_now && !pkt_end;
+          cur_slot_reg  <= m_pop ? s_head_next : pick_idx;
+        end else if (pkt_end) begin
           cur_valid_reg <= pick_go;
           cur_slot_reg  <= pick_idx;
         end else if (m_pop) begin

@@ -8,7 +8,9 @@
 //   handle, no search of a RAM), so the frames of one queue start, and leave, in descriptor
 //   order, while frames of other queues start as their payload arrives.
 // Latency: a descriptor written in cycle t can be chosen in t+1 and is on m_ in t+2 (table read);
-//   one frame per cycle while m_ready is high.
+//   one frame per cycle while m_ready is high. The last descriptor written is also held in a
+//   bypass register: when m_ is empty and that frame's first beat reaches the payload head, it
+//   is offered on m_ in the same cycle (no table read), which is the path of an idle TX.
 // Handshakes: s_ is always ready (every handle has its table entry); s_data_valid/s_data_hdl is
 //   the payload stream's head, observed only; m_valid/m_ready out (m_ data held while waiting).
 `include "omr_defs.vh"
@@ -67,6 +69,11 @@ module omr_txb_pair #(
   wire    [   NH-1:0] h_gnt;
   wire    [   HW-1:0] h_idx;
   wire                pay_ok;
+  wire                byp_hit;
+  wire                byp_take;
+  reg                 byp_valid_reg;
+  reg     [   HW-1:0] byp_hdl_reg;
+  reg     [   TW-1:0] byp_word_reg;
   wire                sel_en;
   wire                sel;
   wire                sel_h;
@@ -107,6 +114,14 @@ module omr_txb_pair #(
   assign sel_h = sel_en && (ready_h != {NH{1'b0}});
   assign sel = sel_h || (sel_en && pay_ok);
   assign sel_idx = sel_h ? h_idx : s_data_hdl;
+  // Bypass: the payload head is the last descriptor written and nothing is on m_. A bypass
+  // frame that is not taken in its cycle goes through the table like any other (same frame,
+  // same fields, m_valid held).
+  // (With m_ empty, sel_en is high and sel_h is the no-payload request alone: the bypass does
+  // not depend on m_ready, which depends on m_valid.)
+  assign byp_hit = !o_valid_reg && (ready_h == {NH{1'b0}}) && pay_ok && byp_valid_reg &&
+      (byp_hdl_reg == s_data_hdl);
+  assign byp_take = byp_hit && m_ready;
 
   // At most one handle matches: the OR of the matching indices is its index.
   always @* begin
@@ -177,7 +192,7 @@ module omr_txb_pair #(
     if (rst) begin
       o_valid_reg <= 1'b0;
     end else if (sel_en) begin
-      o_valid_reg <= sel;
+      o_valid_reg <= sel && !byp_take;
     end
   end
 
@@ -187,9 +202,29 @@ module omr_txb_pair #(
     end
   end
 
-  assign m_valid                        = o_valid_reg;
-  assign m_hdl                          = o_hdl_reg;
-  assign {m_udp_sum, m_ip_csum, m_desc} = rd_word;
+  // The bypass register holds the last descriptor written while its frame has not started.
+  always @(posedge clk) begin
+    if (rst) begin
+      byp_valid_reg <= 1'b0;
+    end else if (s_valid) begin
+      byp_valid_reg <= 1'b1;
+    end else if (sel && sel_idx == byp_hdl_reg) begin
+      byp_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      byp_hdl_reg  <= s_hdl;
+      byp_word_reg <= {s_udp_sum, s_ip_csum, s_desc};
+    end
+  end
+
+  wire [TW-1:0] m_word = byp_hit ? byp_word_reg : rd_word;
+
+  assign m_valid                        = o_valid_reg || byp_hit;
+  assign m_hdl                          = byp_hit ? s_data_hdl : o_hdl_reg;
+  assign {m_udp_sum, m_ip_csum, m_desc} = m_word;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The round-robin grant is used through its index.
