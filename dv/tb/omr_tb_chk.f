@@ -85,4 +85,5 @@ dv/checkers/omr_txb_beat_chk.sv
 dv/checkers/omr_txb_chk.sv
 dv/checkers/omr_txb_egr_chk.sv
 dv/checkers/omr_txb_ing_chk.sv
+dv/checkers/omr_txb_pair_chk.sv
 dv/checkers/omr_wrr_arb_chk.sv

@@ -16,6 +16,7 @@ dv/checkers/omr_crc32_chk.sv
 dv/checkers/omr_csum16_chk.sv
 dv/checkers/omr_txb_chk.sv
 dv/checkers/omr_txb_ing_chk.sv
+dv/checkers/omr_txb_pair_chk.sv
 dv/checkers/omr_txb_egr_chk.sv
 dv/checkers/omr_txb_beat_chk.sv
 dv/base/omr_clk_if.sv
