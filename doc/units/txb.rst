@@ -385,5 +385,9 @@ frame's credits,
 credits returned never above those taken, raw length, no TX FIFO overflow, MAC port hold and
 no underrun, keep shape, tuser only on tlast), ``omr_txb_ing_chk.sv`` (frames in flight, queue
 room, commit count, phases), ``omr_txb_egr_chk.sv`` (one-hot priority grant, job queue room,
-row credit identity, one credit return per cycle) and ``omr_txb_beat_chk.sv`` (job and row
-handshakes, counters within the frame, keep shape).
+row credit identity, one credit return per cycle), ``omr_txb_beat_chk.sv`` (job and row
+handshakes, counters within the frame, keep shape) and ``omr_txb_pair_chk.sv`` (each descriptor
+written starts exactly once, the frames of one queue start in descriptor order, a frame with
+payload starts only while its handle is at the payload head, an offered frame is held until it
+starts). ``make test TESTS='txb_*'`` passed with ``omr_txb_pair_chk`` bound; it was not shown to
+fail on a planted fault.
