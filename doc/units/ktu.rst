@@ -209,11 +209,11 @@ Result reorder buffers and release (``omr_ktu_rob``)
    loses no cycle to the pick); during a release the next pick is made into a registered
    current entry (one cycle, after the previous packet's last piece). The packet's further
    entries are released next (followed through the request queue's link), until the packet's
-   last. One piece per cycle,
-   the second piece of a crossing request in the cycle after the first. Pieces go through a two-entry output queue
-   (``omr_sync_fifo``, registered outputs) to ``greq``, ``grsp``, ``rplr`` or ``rtxr``; the
-   placement clients have no ready (the responder and retransmission limit their outstanding
-   requests), so their queues drain every cycle.
+   last. One piece per cycle, the second piece of a crossing request in the cycle after the
+   first. Pieces go through a two-entry output queue (``omr_sync_fifo``, registered outputs)
+   to ``greq``, ``grsp``, ``rplr`` or ``rtxr``; the placement clients have no ready (the
+   responder and retransmission limit their outstanding requests), so their queues drain
+   every cycle.
 
 Ordering guarantee
    On a placement client the pieces leave in request acceptance order; on a gather client in
@@ -264,8 +264,8 @@ Figures from the design's stage count; no test in the repository measures them y
   1,000-cycle walk (``ktu_hot_lat_during_walk_*``): with the cold request on the gather client
   itself (``ktu_nonblock_same_*``, which pass with per-queue release) mean 36.1, max 42 cycles
   at enclosure-100g and 36.4 / 42 at boot-25g; with the cold request on another client
-  (``ktu_nonblock_enc``, ``ktu_nonblock_boot``) mean 28.0 / 27.7, max 33: far below the walk's 1,000 cycles (what the rest of
-  the hot latency is made of was not traced).
+  (``ktu_nonblock_enc``, ``ktu_nonblock_boot``) mean 28.0 / 27.7, max 33: far below the
+  walk's 1,000 cycles (what the rest of the hot latency is made of was not traced).
 * Miss: P5 pushes the walk into the miss queue in ``t + 6``; with an empty miss queue and a
   free walk slot, the read is offered on ``m_dma_rd`` in ``t + 8``. The fill is in P0 in the
   cycle after the response's last beat, say ``f``, and the result is on the stream in
