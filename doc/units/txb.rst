@@ -389,5 +389,6 @@ row credit identity, one credit return per cycle), ``omr_txb_beat_chk.sv`` (job 
 handshakes, counters within the frame, keep shape) and ``omr_txb_pair_chk.sv`` (each descriptor
 written starts exactly once, the frames of one queue start in descriptor order, a frame with
 payload starts only while its handle is at the payload head, an offered frame is held until it
-starts). ``make test TESTS='txb_*'`` passed with ``omr_txb_pair_chk`` bound; it was not shown to
-fail on a planted fault.
+starts). ``make test TESTS='txb_*'`` passed with ``omr_txb_pair_chk`` bound. Applied to a scratch copy,
+not committed, a deliberate test fault (the queue-predecessor condition removed for frames
+without payload) stops ``txb_w128_s2`` and ``txb_w128_s6`` on its ``a_start_queue_order``.
