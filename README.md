@@ -91,14 +91,18 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   debug reads.
 - Key and translation unit: key and page caches, a lookup pipeline that never stalls, a miss
   queue with up to four walks in flight (two at boot-25g) through the DMA context client, result
-  reorder buffers per client, PD, bounds and rights checks, 4 KB split, violations marked in
-  their stream.
+  reorder buffers per client (the two gather clients release per queue in request order and
+  across queues as soon as ready, so a walk delays only its own QP; the placement clients in
+  client order), PD, bounds and rights checks, 4 KB split, violations marked in their stream.
 - DMA engine: five weighted clients, bursts of at most 1 KB never crossing 4 KB, read ROB
   reserved at issue, realignment both ways, scatter from the RX buffer, retirement pointer held
-  at a failing scatter write until the completion unit has its error.
+  at a failing scatter write until the completion unit has its error; gather payload beats
+  carry their packet's TX buffer frame handle.
 - TX frame builder: shared packet buffer with credits, Ethernet/802.1Q/IPv4/UDP headers,
   checksums and CRC-32 computed as payload is written, IPv4, UDP and TCP checksum offload for
-  raw frames (request class), ACK > read response > request arbitration of whole frames, a
+  raw frames (request class), frame handles per payload class (header descriptors held in a
+  table by handle and paired with their payload by handle, per queue in descriptor order),
+  ACK > read response > request arbitration of whole frames, a
   cut-through TX asynchronous FIFO (a frame's beats leave on consecutive cycles) with its
   storage in a two-clock RAM.
 - RX parser: RX asynchronous FIFO, store-and-forward buffer in 256-byte blocks, parse and checks of
@@ -154,11 +158,7 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 Receive WQEs at a fixed stride per queue and, with it, the responder's out-of-order placement of
 Sends of a later message than the expected one with deferred completions in a shared pool (such a
 Send is dropped and resent by the requester; the *Responder* chapter describes the
-one-record-per-queue design that is built); key and page walks that delay only their own QP on the
-gather streams (the key unit releases results in request order per client, and the TX frame builder
-pairs payload with headers by stream position, so a cold key's walk delays every QP's gathers on
-that client; the *Architecture* chapter's Ordering section gives the decision, per-QP release with
-TX buffer frame handles); the rate limiter's wake-up by the timer wheel (a queue out of tokens
+one-record-per-queue design that is built); the rate limiter's wake-up by the timer wheel (a queue out of tokens
 busy-retries); the responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue set-aside
 of a Send whose receive WQE is not yet in its cell (a Send stalls the packets behind it); the
 segmenter's first packet command taken straight from the context and WQE words (its line of the
