@@ -3,8 +3,9 @@
 // descriptor waiting, and a frame starts only with a handle whose descriptor is waiting. The
 // frames of one queue start in the order of their descriptors (a sequence number per queue,
 // taken at the write and compared at the start). A frame with payload starts only while its
-// handle is on the payload stream's head. An offered frame is held, with its handle, until it
-// starts.
+// handle is on the payload stream's head, or, with the stream empty, on the beat announced for
+// the next cycle, which must then be at the head. An offered frame is held, with its handle,
+// until it starts.
 `include "omr_defs.vh"
 
 module omr_txb_pair_chk #(
@@ -18,6 +19,8 @@ module omr_txb_pair_chk #(
     input logic [$clog2(NH)-1:0] s_hdl,
     input logic                  s_data_valid,
     input logic [$clog2(NH)-1:0] s_data_hdl,
+    input logic                  s_next_valid,
+    input logic [$clog2(NH)-1:0] s_next_hdl,
     input logic                  m_valid,
     input logic                  m_ready,
     input logic [ `OMR_HD_W-1:0] m_desc,
@@ -54,7 +57,8 @@ module omr_txb_pair_chk #(
               "omr_txb_pair_chk: frame %0d of queue %0d started out of descriptor order", m_hdl, q
           );
         a_start_payload_head :
-        assert (!m_pays || (s_data_valid && s_data_hdl == m_hdl))
+        assert (!m_pays || (s_data_valid && s_data_hdl == m_hdl) ||
+                (!s_data_valid && s_next_valid && s_next_hdl == m_hdl))
         else $error("omr_txb_pair_chk: frame %0d with payload started off the payload head", m_hdl);
         st_seq[q] = seq_h[m_hdl] + 1;
         waiting[m_hdl] <= 1'b0;
@@ -75,6 +79,15 @@ module omr_txb_pair_chk #(
       end
     end
   end
+
+  // A frame started on the announced beat finds that beat at the head in the next cycle.
+  wire early = start && m_pays && !s_data_valid;
+
+  a_early_head :
+  assert property (@(posedge clk) disable iff (rst) early |=> s_data_valid && s_data_hdl == $past(
+      m_hdl
+  ))
+  else $error("omr_txb_pair_chk: announced payload beat not at the head in the next cycle");
 
   a_hold :
   assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
@@ -97,6 +110,8 @@ bind omr_txb_pair omr_txb_pair_chk #(
     .s_hdl       (s_hdl),
     .s_data_valid(s_data_valid),
     .s_data_hdl  (s_data_hdl),
+    .s_next_valid(s_next_valid),
+    .s_next_hdl  (s_next_hdl),
     .m_valid     (m_valid),
     .m_ready     (m_ready),
     .m_desc      (m_desc),

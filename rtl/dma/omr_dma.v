@@ -93,6 +93,8 @@ module omr_dma #(
     output wire                               m_greq_data_last,   // last beat of the packet
     output wire                               m_greq_data_err,    // packet error, last beat
     output wire [             `OMR_TXH_W-1:0] m_greq_data_hdl,    // its packet's frame handle
+    output wire                               m_greq_nxt_valid,   // next head beat announced
+    output wire [             `OMR_TXH_W-1:0] m_greq_nxt_hdl,     // its frame handle
     // gather, response stream (first at the AXI read port)
     input  wire                               s_grsp_valid,       // fragment
     output wire                               s_grsp_ready,       // fragment taken
@@ -109,6 +111,8 @@ module omr_dma #(
     output wire                               m_grsp_data_last,   // last beat of the packet
     output wire                               m_grsp_data_err,    // packet error, last beat
     output wire [             `OMR_TXH_W-1:0] m_grsp_data_hdl,    // its packet's frame handle
+    output wire                               m_grsp_nxt_valid,   // next head beat announced
+    output wire [             `OMR_TXH_W-1:0] m_grsp_nxt_hdl,     // its frame handle
     // scatter, responder
     input  wire                               s_scr_valid,        // scatter request
     output wire                               s_scr_ready,        // request taken
@@ -485,13 +489,17 @@ module omr_dma #(
       .m_greq_data_last (m_greq_data_last),
       .m_greq_data_err  (m_greq_data_err),
       .m_greq_data_hdl  (m_greq_data_hdl),
+      .m_greq_nxt_valid (m_greq_nxt_valid),
+      .m_greq_nxt_hdl   (m_greq_nxt_hdl),
       .m_grsp_data_valid(m_grsp_data_valid),
       .m_grsp_data_ready(m_grsp_data_ready),
       .m_grsp_data_data (m_grsp_data_data),
       .m_grsp_data_keep (m_grsp_data_keep),
       .m_grsp_data_last (m_grsp_data_last),
       .m_grsp_data_err  (m_grsp_data_err),
-      .m_grsp_data_hdl  (m_grsp_data_hdl)
+      .m_grsp_data_hdl  (m_grsp_data_hdl),
+      .m_grsp_nxt_valid (m_grsp_nxt_valid),
+      .m_grsp_nxt_hdl   (m_grsp_nxt_hdl)
   );
 
   // ------------------------------------------------------------------------------------------

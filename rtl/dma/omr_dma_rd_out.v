@@ -6,7 +6,8 @@
 //   (data, keep, last, err; eight entries). out_pop returns the drain's credit for each beat
 //   that leaves.
 // Latency: merge and FIFO write in the cycle the beat leaves the rotator; the beat is at the
-//   client port one cycle later.
+//   client port one cycle later. m_g*_nxt_valid/hdl announce, in the write cycle, a gather beat
+//   written into its empty FIFO (the port's head in the next cycle).
 // Handshakes: s_valid without ready (credits were taken by the drain); client ports
 //   valid/ready with registered valid and data.
 `include "omr_defs.vh"
@@ -58,6 +59,8 @@ module omr_dma_rd_out #(
     output wire                        m_greq_data_last,   // last beat of the packet
     output wire                        m_greq_data_err,    // packet error (last beat)
     output wire [      `OMR_TXH_W-1:0] m_greq_data_hdl,    // TX buffer frame handle
+    output wire                        m_greq_nxt_valid,   // a beat enters the empty FIFO
+    output wire [      `OMR_TXH_W-1:0] m_greq_nxt_hdl,     // its handle (head next cycle)
     // gather response stream payload
     output wire                        m_grsp_data_valid,  // beat valid
     input  wire                        m_grsp_data_ready,  // beat taken
@@ -65,7 +68,9 @@ module omr_dma_rd_out #(
     output wire [        DATA_W/8-1:0] m_grsp_data_keep,   // bytes valid
     output wire                        m_grsp_data_last,   // last beat of the packet
     output wire                        m_grsp_data_err,    // packet error (last beat)
-    output wire [      `OMR_TXH_W-1:0] m_grsp_data_hdl     // TX buffer frame handle
+    output wire [      `OMR_TXH_W-1:0] m_grsp_data_hdl,    // TX buffer frame handle
+    output wire                        m_grsp_nxt_valid,   // a beat enters the empty FIFO
+    output wire [      `OMR_TXH_W-1:0] m_grsp_nxt_hdl      // its handle (head next cycle)
 );
 
   localparam KEEP_W = DATA_W / 8;
@@ -172,5 +177,13 @@ module omr_dma_rd_out #(
   assign m_grsp_data_valid = fq_valid[4];
   assign {m_grsp_data_data, m_grsp_data_keep, m_grsp_data_last, m_grsp_data_err,
           m_grsp_data_hdl} = g_q[1];
+
+  // Next head of a gather stream: a beat written into its empty FIFO is on the client port in
+  // the next cycle (the FIFO has no pass-through), so the TX frame builder can choose that
+  // beat's frame one cycle ahead.
+  assign m_greq_nxt_valid = push[3] && (g_cnt[0] == 4'd0);
+  assign m_greq_nxt_hdl = s_tag[`OMR_TXH_W-1:0];
+  assign m_grsp_nxt_valid = push[4] && (g_cnt[1] == 4'd0);
+  assign m_grsp_nxt_hdl = s_tag[`OMR_TXH_W-1:0];
 
 endmodule

@@ -9,8 +9,8 @@
 //   leaves only once the TX frame builder has read that frame's whole payload (s_reqin_done
 //   names the frame's handle; frames of different queues may finish in any order).
 // Latency: one cycle from a push to the FIFO output; a header waits for a free handle, a
-//   gather piece for its packet's header; a raw-frame CQE request waits for its frame's
-//   payload read in addition.
+//   gather piece for its packet's header (it may leave in the header's cycle, with the handle
+//   the header takes); a raw-frame CQE request waits for its frame's payload read in addition.
 // Handshakes: pushes are strobes, allowed only while the matching *_room is high (the
 //   registered s_ready of each FIFO); the outputs and the handle supply are valid/ready.
 `include "omr_defs.vh"
@@ -76,6 +76,7 @@ module omr_seg_emit #(
   wire                  hd_go;
   wire                  af_room;
   wire                  af_valid;
+  wire                  af_byp;
   wire [`OMR_TXH_W-1:0] af_hdl;
   wire                  gq_valid;
   wire                  gat_go;
@@ -108,11 +109,11 @@ module omr_seg_emit #(
   ) u_af_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(hd_go),
+      .s_valid(hd_go && !(af_byp && gat_go && m_gat_word[G_LAST])),
       .s_ready(af_room),
       .s_data (s_hdl),
       .m_valid(af_valid),
-      .m_ready(gat_go && m_gat_word[G_LAST]),
+      .m_ready(gat_go && m_gat_word[G_LAST] && af_valid),
       .m_data (af_hdl),
       .count  ()
   );
@@ -132,10 +133,14 @@ module omr_seg_emit #(
       .count  ()
   );
 
-  // A gather piece leaves once its packet's header has its handle.
-  assign m_gat_valid = gq_valid && af_valid;
+  // A gather piece leaves once its packet's header has its handle. With no handle queued, the
+  // head piece belongs to the header now leaving (pieces follow header order and every earlier
+  // packet's pieces have left), so it may leave in that cycle with the header's handle; a
+  // packet whose last piece leaves so does not queue its handle.
+  assign af_byp      = !af_valid && hd_go;
+  assign m_gat_valid = gq_valid && (af_valid || hd_go);
   assign gat_go      = m_gat_valid && m_gat_ready;
-  assign m_gat_hdl   = af_hdl;
+  assign m_gat_hdl   = af_valid ? af_hdl : s_hdl;
 
   omr_sync_fifo #(
       .WIDTH(WREC_W),

@@ -503,6 +503,10 @@ module omr_top #(
   wire [        `OMR_TXH_W-1:0] grsp_hdl;
   wire [        `OMR_TXH_W-1:0] greq_dhdl;
   wire [        `OMR_TXH_W-1:0] grsp_dhdl;
+  wire                          greq_nvalid;
+  wire [        `OMR_TXH_W-1:0] greq_nhdl;
+  wire                          grsp_nvalid;
+  wire [        `OMR_TXH_W-1:0] grsp_nhdl;
   wire [        `OMR_TXH_W-1:0] reqhd_hdl;
   wire [        `OMR_TXH_W-1:0] rsphd_hdl;
   wire                          reqhdl_valid;
@@ -1452,6 +1456,8 @@ module omr_top #(
       .m_greq_data_last (greq_dlast),
       .m_greq_data_err  (greq_derr),
       .m_greq_data_hdl  (greq_dhdl),
+      .m_greq_nxt_valid (greq_nvalid),
+      .m_greq_nxt_hdl   (greq_nhdl),
       .s_grsp_valid     (grsp_valid),
       .s_grsp_ready     (grsp_ready),
       .s_grsp_addr      (grsp_addr),
@@ -1467,6 +1473,8 @@ module omr_top #(
       .m_grsp_data_last (grsp_dlast),
       .m_grsp_data_err  (grsp_derr),
       .m_grsp_data_hdl  (grsp_dhdl),
+      .m_grsp_nxt_valid (grsp_nvalid),
+      .m_grsp_nxt_hdl   (grsp_nhdl),
       .s_scr_valid      (scr_valid),
       .s_scr_ready      (scr_ready),
       .s_scr_addr       (scr_addr),
@@ -1576,6 +1584,8 @@ module omr_top #(
       .s_greq_data_last (greq_dlast),
       .s_greq_data_err  (greq_derr),
       .s_greq_data_hdl  (greq_dhdl),
+      .s_greq_nxt_valid (greq_nvalid),
+      .s_greq_nxt_hdl   (greq_nhdl),
       .s_rsphd_valid    (rsphd_valid),
       .s_rsphd_ready    (rsphd_ready),
       .s_rsphd_desc     (rsphd_desc),
@@ -1587,6 +1597,8 @@ module omr_top #(
       .s_grsp_data_last (grsp_dlast),
       .s_grsp_data_err  (grsp_derr),
       .s_grsp_data_hdl  (grsp_dhdl),
+      .s_grsp_nxt_valid (grsp_nvalid),
+      .s_grsp_nxt_hdl   (grsp_nhdl),
       .s_ackhd_valid    (ackhd_valid),
       .s_ackhd_ready    (ackhd_ready),
       .s_ackhd_desc     (ackhd_desc),
@@ -2017,7 +2029,9 @@ module omr_top #(
   // TX headers are taken where the TX frame builder queues a frame for the wire, in wire
   // order: request and response frames are paired with their payload by handle and may leave
   // in another order than their headers came in.
-  assign trc_txhd_fire = txb_trc_valid;
+  // (Trace source order: request, read response, ACK; the builder's class order is the
+  // reverse.)
+  assign trc_txhd_fire = {txb_trc_valid[0], txb_trc_valid[1], txb_trc_valid[2]};
   assign trc_txhd_desc = {3{txb_trc_desc}};
   assign trc_rxpd_fire = {
     rxraw_valid && rxraw_ready, rxack_valid && rxack_ready, rxreq_valid && rxreq_ready

@@ -50,6 +50,8 @@ module omr_txb #(
     input  wire                  s_greq_data_last,   // last beat of a packet's payload
     input  wire                  s_greq_data_err,    // gather error (on the last beat)
     input  wire [`OMR_TXH_W-1:0] s_greq_data_hdl,    // the beat's frame handle
+    input  wire                  s_greq_nxt_valid,   // next cycle's head beat announced
+    input  wire [`OMR_TXH_W-1:0] s_greq_nxt_hdl,     // its frame handle
     // read response headers (responder) and payload (DMA gather response stream)
     input  wire                  s_rsphd_valid,      // header descriptor offered
     output wire                  s_rsphd_ready,      // header descriptor taken
@@ -62,6 +64,8 @@ module omr_txb #(
     input  wire                  s_grsp_data_last,   // last beat of a packet's payload
     input  wire                  s_grsp_data_err,    // gather error (on the last beat)
     input  wire [`OMR_TXH_W-1:0] s_grsp_data_hdl,    // the beat's frame handle
+    input  wire                  s_grsp_nxt_valid,   // next cycle's head beat announced
+    input  wire [`OMR_TXH_W-1:0] s_grsp_nxt_hdl,     // its frame handle
     // ACK and NAK headers (responder), no payload
     input  wire                  s_ackhd_valid,      // header descriptor offered
     output wire                  s_ackhd_ready,      // header descriptor taken
@@ -233,6 +237,8 @@ module omr_txb #(
       .s_last         (1'b0),
       .s_err          (1'b0),
       .s_data_hdl     (1'b0),
+      .s_nxt_valid    (1'b0),
+      .s_nxt_hdl      (1'b0),
       .cfg_local_ip   (cfg_local_ip),
       .cfg_udp_port   (cfg_udp_port),
       .cfg_ttl        (cfg_ttl),
@@ -283,6 +289,8 @@ module omr_txb #(
       .s_last         (s_grsp_data_last),
       .s_err          (s_grsp_data_err),
       .s_data_hdl     (s_grsp_data_hdl[SH_W-1:0]),
+      .s_nxt_valid    (s_grsp_nxt_valid),
+      .s_nxt_hdl      (s_grsp_nxt_hdl[SH_W-1:0]),
       .cfg_local_ip   (cfg_local_ip),
       .cfg_udp_port   (cfg_udp_port),
       .cfg_ttl        (cfg_ttl),
@@ -333,6 +341,8 @@ module omr_txb #(
       .s_last         (s_greq_data_last),
       .s_err          (s_greq_data_err),
       .s_data_hdl     (s_greq_data_hdl[QH_W-1:0]),
+      .s_nxt_valid    (s_greq_nxt_valid),
+      .s_nxt_hdl      (s_greq_nxt_hdl[QH_W-1:0]),
       .cfg_local_ip   (cfg_local_ip),
       .cfg_udp_port   (cfg_udp_port),
       .cfg_ttl        (cfg_ttl),
@@ -431,7 +441,8 @@ module omr_txb #(
   /* verilator lint_off UNUSEDSIGNAL */
   // The spare extension bits; the handle bits above a class's handle count are zero.
   wire unused_hdl = ^{req_in_hdl_x, req_frm_hdl_x, rsp_frm_hdl_x, reqhdl_x, rsphdl_x,
-      s_reqhd_hdl, s_rsphd_hdl, s_greq_data_hdl, s_grsp_data_hdl, cr_hdl, rsp_in_hdl};
+      s_reqhd_hdl, s_rsphd_hdl, s_greq_data_hdl, s_grsp_data_hdl, cr_hdl, rsp_in_hdl,
+      s_greq_nxt_hdl, s_grsp_nxt_hdl};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ------------------------------------------------------------------------------------------

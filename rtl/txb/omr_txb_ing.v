@@ -42,6 +42,8 @@ module omr_txb_ing #(
     input  wire                  s_last,           // last beat of the frame's payload
     input  wire                  s_err,            // gather error (on the last beat)
     input  wire [$clog2(NH)-1:0] s_data_hdl,       // the beat's frame handle
+    input  wire                  s_nxt_valid,      // next cycle's head beat announced
+    input  wire [$clog2(NH)-1:0] s_nxt_hdl,        // its frame handle
     // configuration
     input  wire [          31:0] cfg_local_ip,     // IPv4 source address
     input  wire [          15:0] cfg_udp_port,     // UDP destination port
@@ -207,6 +209,8 @@ module omr_txb_ing #(
           .s_hdl       (hq_hdl),
           .s_data_valid(s_data_valid),
           .s_data_hdl  (s_data_hdl),
+          .s_next_valid(s_nxt_valid),
+          .s_next_hdl  (s_nxt_hdl),
           .m_valid     (st_valid),
           .m_ready     (st_ready),
           .m_desc      (st_desc),
@@ -228,7 +232,7 @@ module omr_txb_ing #(
       assign st_udp_sum = hs_udp_sum;
       assign st_hdl     = {HW{1'b0}};
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_no_pair = ^{s_hd_hdl, s_data_hdl};
+      wire unused_no_pair = ^{s_hd_hdl, s_data_hdl, s_nxt_valid, s_nxt_hdl};
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate

@@ -10,7 +10,8 @@
 // Latency: a descriptor written in cycle t can be chosen in t+1 and is on m_ in t+2 (table read);
 //   one frame per cycle while m_ready is high. The last descriptor written is also held in a
 //   bypass register: when m_ is empty and that frame's first beat reaches the payload head, it
-//   is offered on m_ in the same cycle (no table read), which is the path of an idle TX.
+//   is offered on m_ in the same cycle (no table read), or one cycle earlier when the stream is
+//   empty and that beat is announced on s_next (the path of an idle TX).
 // Handshakes: s_ is always ready (every handle has its table entry); s_data_valid/s_data_hdl is
 //   the payload stream's head, observed only; m_valid/m_ready out (m_ data held while waiting).
 `include "omr_defs.vh"
@@ -30,6 +31,8 @@ module omr_txb_pair #(
     // head of the payload stream (observed)
     input  wire                  s_data_valid,  // a payload beat at the head
     input  wire [$clog2(NH)-1:0] s_data_hdl,    // its frame handle
+    input  wire                  s_next_valid,  // head beat of the next cycle (stream empty)
+    input  wire [$clog2(NH)-1:0] s_next_hdl,    // its frame handle
     // next frame to start
     output wire                  m_valid,       // a frame chosen
     input  wire                  m_ready,       // it started
@@ -70,6 +73,8 @@ module omr_txb_pair #(
   wire    [   HW-1:0] h_idx;
   wire                pay_ok;
   wire                byp_hit;
+  wire                nxt_ok;
+  wire                early_hit;
   wire                byp_take;
   reg                 byp_valid_reg;
   reg     [   HW-1:0] byp_hdl_reg;
@@ -112,8 +117,8 @@ module omr_txb_pair #(
       !haspred_reg[s_data_hdl];
   assign sel_en = !o_valid_reg || m_ready;
   assign sel_h = sel_en && (ready_h != {NH{1'b0}});
-  assign sel = sel_h || (sel_en && pay_ok);
-  assign sel_idx = sel_h ? h_idx : s_data_hdl;
+  assign sel = sel_h || (sel_en && pay_ok) || (early_hit && m_ready);
+  assign sel_idx = sel_h ? h_idx : (s_data_valid ? s_data_hdl : s_next_hdl);
   // Bypass: the payload head is the last descriptor written and nothing is on m_. A bypass
   // frame that is not taken in its cycle goes through the table like any other (same frame,
   // same fields, m_valid held).
@@ -121,7 +126,15 @@ module omr_txb_pair #(
   // not depend on m_ready, which depends on m_valid.)
   assign byp_hit = !o_valid_reg && (ready_h == {NH{1'b0}}) && pay_ok && byp_valid_reg &&
       (byp_hdl_reg == s_data_hdl);
-  assign byp_take = byp_hit && m_ready;
+  // Early bypass: the stream is empty and the beat announced for the next cycle is the bypass
+  // frame's first beat (its handle live: a frame is live only until it starts). The frame then
+  // starts one cycle before its first beat is at the head. Not taken, it is not chosen now and
+  // goes the regular way when the beat is at the head.
+  assign nxt_ok = s_next_valid && !s_data_valid && live_reg[s_next_hdl] &&
+      !nopay_reg[s_next_hdl] && !haspred_reg[s_next_hdl];
+  assign early_hit = !o_valid_reg && (ready_h == {NH{1'b0}}) && nxt_ok && byp_valid_reg &&
+      (byp_hdl_reg == s_next_hdl);
+  assign byp_take = (byp_hit || early_hit) && m_ready;
 
   // At most one handle matches: the OR of the matching indices is its index.
   always @* begin
@@ -220,10 +233,10 @@ module omr_txb_pair #(
     end
   end
 
-  wire [TW-1:0] m_word = byp_hit ? byp_word_reg : rd_word;
+  wire [TW-1:0] m_word = (byp_hit || early_hit) ? byp_word_reg : rd_word;
 
-  assign m_valid                        = o_valid_reg || byp_hit;
-  assign m_hdl                          = byp_hit ? s_data_hdl : o_hdl_reg;
+  assign m_valid                        = o_valid_reg || byp_hit || early_hit;
+  assign m_hdl                          = (byp_hit || early_hit) ? byp_hdl_reg : o_hdl_reg;
   assign {m_udp_sum, m_ip_csum, m_desc} = m_word;
 
   /* verilator lint_off UNUSEDSIGNAL */
