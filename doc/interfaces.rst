@@ -501,6 +501,8 @@ TX frame builder (``omr_txb``)
      (DMA), ``ackhd`` (responder, header only). Header and payload pair by frame handle
      (``reqhd``/``rsphd`` carry ``hdl``, the payload beats too); the handles come from
      ``reqhdl``/``rsphdl`` and return with the credits. ``reqcr``/``rspcr`` credits back.
+     ``greq_nxt``/``grsp_nxt`` from the DMA engine (``valid``, ``hdl``, no ready): the beat
+     written this cycle into the DMA's empty output FIFO, the payload head of the next cycle.
    * ``m_axis_tx_*`` on mac_clk through the TX asynchronous FIFO.
    * ``err`` to the error controller (a gather error aborted a frame: ``OMR_ERR_AXI_GATHER``).
    * ``trc`` to the observability unit's trace (``m_trc_valid[3]`` one pulse per frame queued

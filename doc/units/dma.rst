@@ -50,7 +50,8 @@ context write-back     ``s_ctx_wr_{valid,ready,addr,len,tag}``, ``s_ctx_wrd_{val
                        last}``, ``m_ctx_wrc_{valid,tag,err}``
 key unit walk read     ``s_ktu_rd_*``, ``m_ktu_rdr_*``
 gather request         ``s_greq_{valid,ready,addr,len,first,last,err,hdl}``,
-                       ``m_greq_data_{valid,ready,data,keep,last,err,hdl}``
+                       ``m_greq_data_{valid,ready,data,keep,last,err,hdl}``,
+                       ``m_greq_nxt_{valid,hdl}`` (likewise ``grsp``)
 gather response        ``s_grsp_*``, ``m_grsp_data_*`` (as the request stream)
 scatter, responder     ``s_scr_{valid,ready,addr,len,handle,off,free,tag}``, ``m_scr_seq``,
                        ``m_scr_cpl_{valid,tag,err}``
@@ -211,7 +212,10 @@ Frame handles on the gather streams
    its handle; the TX frame builder writes the beat into the frame of that handle. The
    engine's order is unchanged: a stream's packets leave in fragment order, which the key unit
    makes per-queue request order. ``omr_dma_hdl_chk`` checks the handles of the beats against
-   the accepted packets, per stream.
+   the accepted packets, per stream. ``m_gX_nxt_valid`` pulses in the cycle a beat is written
+   into its stream's empty output FIFO, with the beat's handle on ``m_gX_nxt_hdl``: that beat
+   is the port's head in the next cycle (the FIFO has no pass-through), so the TX frame builder
+   can start the beat's frame a cycle ahead (*TX frame builder*, Structure).
 
 Errors on reads
    Descriptor, context and key responses carry ``err`` on every beat from the first burst that

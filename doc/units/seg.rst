@@ -105,7 +105,10 @@ Structure
    below). A header descriptor leaves only with a free frame handle from the TX frame builder
    (taken with it, after the engine took the frame's credits); the handle is queued (4
    entries) and every gather piece of that packet leaves with it (``m_gat_hdl``), so a piece
-   waits for its packet's header.
+   waits for its packet's header. With no handle queued, the head piece belongs to the header
+   now leaving (pieces follow header order and every earlier packet's pieces have left), so it
+   leaves in the header's cycle with the header's handle; a packet whose last piece leaves so
+   does not queue its handle.
 
 Service flow
 ------------

@@ -91,8 +91,13 @@ Ingress, one ``omr_txb_ing`` per class
      frame is offered in the head beat's own cycle, from the register (the path of a frame on
      an idle class, which the doorbell-to-first-beat latency takes); the frame's first payload
      beat is then taken one cycle later, one cycle after it would be with the frame loaded
-     before its payload. A bypass frame not taken in its cycle is chosen through the table as
-     any other (the same frame, m_valid held).
+     before its payload. With the payload stream empty, the DMA engine announces the beat it
+     writes into its output FIFO (``s_gX_nxt_valid``, ``s_gX_nxt_hdl``: the head of the next
+     cycle); when that beat is the bypass frame's (its handle live, so its first beat), the
+     frame is offered one cycle early and starts before the beat is at the head, so the first
+     beat is taken in the cycle it arrives, as with the frame loaded before its payload. A
+     bypass frame not taken in its cycle is chosen the regular way when its beat is at the head
+     (the same frame, m_valid held).
    * Hazards of the choice: the frames of one queue start, and so leave, in descriptor order
      (PSN order), since each waits for its predecessor; a frame without payload never waits for
      the payload of another queue's frame; a payload frame at the stream's head whose
