@@ -367,9 +367,15 @@ not shortened. At boot-25g (128-bit beats, so the frames are four times longer i
 change, run with the same test) and ``rc_lat_ack_boot`` 60 cycles last RX beat to ACK (64
 before); these are printed beside the enclosure-100g figures, with no verdict.
 
-With pairing by frame handle, ``make test TESTS='rc_lat_db_*'`` prints 86 cycles doorbell to
-first TX beat at enclosure-100g (82 before; the DMA-to-TX-buffer part 10 cycles against 8, the
-two cycles of the descriptor table read in ``omr_txb_pair``) and 91 at boot-25g.
+With pairing by frame handle, the bypass register and the early start on the DMA's
+announcement, ``make test TESTS='rc_lat_db_enc'`` prints a worst sample of 71 cycles doorbell to
+first TX beat (samples 70 and 71; ``MEASURE lat_doorbell_to_tx_max_enclosure_100g``), split as
+on the tree that paired by order: read data through the ROB into the TX buffer 8 (budget 4),
+frame to egress and TX asynchronous FIFO 13 (budget 10). Without the bypass and the early start
+the same test printed 74 (that step 9), and before the bypass 73 on an earlier run. The budget
+lines of this unit are not reached: the ROB-to-buffer step is the DMA engine's read path and the
+builder's first-beat cycle, the egress step the CRC cell, the finisher and egress set-up (by the
+path count below, not traced in this run).
 
 Those figures were taken before the egress set-up was overlapped with the sums (Structure,
 Arbitration and ordering). The path of a 64-byte Write at 512 bits after that change, counted
