@@ -236,14 +236,13 @@ Failing tests
   pipeline neither RX parser drops a frame; the per-unit report in the test's log shows the
   segmenter issuing a packet about every 5.5 cycles with nothing downstream stalling it (its
   eight service slots and their per-message turnaround).
-- `rc_cold_key_*`, `ktu_nonblock_same_*`, `rc_cold_key_idle_enc`, `rc_cold_key_frames_enc`: the
-  key unit releases results in request order per client and the TX frame builder pairs payload
-  with headers by stream position, so a cold key's walk delays every QP's gathers on that client
-  (about 2,200 cycles at the top level); with 4 KB Writes on 64 hot QPs, MACs paced, the hot
-  QPs' TX idles 70.4% of the cycles with work pending during one 2,000-cycle walk (the
-  architecture's figure is under 3%), 81.0% with four walks of 200 to 3,000 cycles (their
-  payload-against-header frame checker finds no mismatch). Per-QP release with frame handles
-  is not built on this tree.
+- `rc_cold_key_boot`: with per-QP release no hot Write waits for the cold key's walk (the cold
+  Write leaves last, about 2,500 cycles after its doorbell), but 16 of the 32 hot Writes rung
+  during the 2,000-cycle walk exceed the test's own bound of half the walk (mean 951.8, max 1,653
+  cycles doorbell to first TX): A's TX dump shows the 32 hot frames (18,890 bytes, 64 to 1,024
+  payload bytes) back to back from 12,412 to 16,476 ns, about 37 Gb/s against the port's 40
+  (128 bits at 312.5 MHz), so the later ones wait for the wire; the bound holds at
+  enclosure-100g (`rc_cold_key_enc` passes). The test is left as written.
 - `rc_sr_send_all_*`: selective repeat of Sends of a later message than the expected one is not
   built (fixed receive-WQE stride and pooled deferred completions): a Send B received behind a
   gap is dropped unmarked and sent again, which the test reports. `rc_sr_send_enc`, listed
