@@ -205,12 +205,13 @@ Each figure names the make target that measured it; targets are the requirements
 | context cache, hit clients beside 32 sets of parked misses | no loss | 0.547 lookups per cycle against 0.559 alone (enclosure) | `make test TESTS='ctx_conflict_hit_*'` |
 | context cache miss latency, 200-cycle memory | — | 214 cycles enclosure, 220 boot | `make test TESTS='ctx_miss_lat_*'` |
 | 1,024 QPs over 512 context entries, 200-cycle memory, 4 KB Writes, MAC paced: throughput against the all-hit case | within 10% | 30.520 against 30.519 payload bytes per cycle, ratio 1.000 (both at the paced port rate: the margin is not shown) | `make test TESTS='rc_ctx_1024_enc'` |
-| key unit: other clients' hits during a 1,000-cycle walk | not delayed by the walk | mean 24.2, max 27 cycles (enclosure) | `make test TESTS='ktu_nonblock_*'` |
-| doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 71 enclosure (missed), 76 boot | `make test TESTS='rc_lat_db_*'` |
+| key unit: other clients' hits during a 1,000-cycle walk | not delayed by the walk | mean 28.0, max 33 cycles (enclosure; 24.2 / 27 on the tree that released in client order, with the bench before its per-queue rewrite: the difference is not traced); other QPs on the walking client mean 36.1, max 42 | `make test TESTS='ktu_nonblock_*'` |
+| doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 71 enclosure (missed; with pairing by frame handle), 76 boot (before pairing by handle) | `make test TESTS='rc_lat_db_*'` |
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 53 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 5.501 (missed; no RX drop) | `make test TESTS='rc_perf_rate_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
-| a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 70.451% (missed) | `make test TESTS='rc_cold_key_idle_enc'` |
+| a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 0.000% (met, per-QP release with frame handles) | `make test TESTS='rc_cold_key_idle_enc'` |
+| four key walks of 200 to 3,000 cycles while 32 QPs send 4 KB Writes: those QPs' TX idle over the walks; every frame's payload against its header | under 3% (the test's, after the architecture's figure); no mismatch | 26.716% (missed: the walking frames hold TX buffer credits); 132 frames, no mismatch | `make test TESTS='rc_cold_key_frames_enc'` |
 | selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 1.0000 (30.476 against 30.477 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (281 s in the runner on this tree) |
 | boot-25g synthesis: standard cells, flops, macros (revision 633d848) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,039,912 cells, 183,993 flops, 212 macros (missed) | `make synth-boot` |
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 633d848) | no negative slack | core_clk -231.1 ps (missed), mac_clk +1,808.3 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
@@ -226,8 +227,9 @@ Failing tests stay in the suite; each is listed in `dv/known_failing.txt` with i
 reason and reported there as KNOWN-FAIL (not counted as a failure) until it passes.
 
 Failing tests
-- `rc_lat_db_enc`: doorbell to first TX beat 71 cycles against 60 (76 at boot-25g, printed
-  without a verdict). Measured (budget) per unit: csr 2 (2), scheduler 3 (4), context and
+- `rc_lat_db_enc`: doorbell to first TX beat 71 cycles against 60 (samples 70 and 71 with
+  pairing by frame handle; 76 at boot-25g on the tree that paired by order, printed without a
+  verdict). Measured (budget) per unit: csr 2 (2), scheduler 3 (4), context and
   descriptor 5 (5, the descriptor hint read beside the context read), segmenter 7 (3: the first
   packet command goes through the load pipeline, the engine's swap and the piece queue; taking
   its fields straight from the context and WQE words is not built), key unit 8 (5), DMA to AR 4
@@ -309,8 +311,10 @@ Targets missed or not measured
 - The 64-byte frame rate is missed (5.501 cycles per frame against 5): with ACKs taken one
   per cycle the limit is now the segmenter's service turnaround. The last RX beat to the ACK
   meets 60 cycles at enclosure-100g (53).
-- Key-walk isolation (the architecture's figure: under 3% TX idle during one QP's walk) is
-  missed: 70.4% (`rc_cold_key_idle_enc`); per-QP release is not built.
+- Key-walk isolation: met for one walk (0.000% against under 3%, `rc_cold_key_idle_enc`); with
+  four walks of up to 3,000 cycles `rc_cold_key_frames_enc` measures 26.7%: each walking 4 KB
+  frame holds its TX buffer credits, four of them 264 of the 384 request credits, so the hot
+  QPs' last frames go one at a time (from the dump and the credit counts, not traced).
 - The responder's 64-byte Send rate (the architecture's figure) is not measured:
   `rc_perf_send_enc` stalls before a figure.
 - Selective-repeat goodput is measured (ratio 1.0000 against at least 0.90) by a run of 281 s,
