@@ -418,6 +418,11 @@ Weaknesses found by reasoning or probes
 - Context cache: an internal re-try waits up to 15 cycles while clients are eligible, so chains
   of parked requests drain more slowly under load; a set with more distinct parked QPs than ways
   parks every request until its queue empties.
+- Per-QP release paths not synthesized or timed (found by reasoning): the key unit's release of a
+  pick in its own cycle (64-way round-robin, then the result and request-queue reads by that
+  slot, into the output queue and the request queue's free and predecessor updates), and the
+  TX frame builder's early start (the DMA's FIFO write through the descriptor table's live, bypass
+  and phase checks to the ingress frame load).
 - Key unit: misses to the same key or page are not merged; the 4-bit invalidation generation
   could let a walk in flight across 16 invalidations install stale data; invalidating one key
   drops every cached page.
