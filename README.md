@@ -245,8 +245,8 @@ Failing tests
   payload bytes) back to back from 12,412 to 16,476 ns, about 37 Gb/s against the port's 40
   (128 bits at 312.5 MHz), so the later ones wait for the wire; the bound holds at
   enclosure-100g (`rc_cold_key_enc` passes). The test is left as written.
-- `rc_read_mix_boot`, `rc_read_gbn_boot` (fail with pairing by frame handle; both pass on the
-  tree that paired by order): a queue stopped by the outstanding-Read limit's 16-PSN rule whose
+- `rc_read_mix_boot`, `rc_read_gbn_boot` (fail with pairing by frame handle; neither is listed
+  as failing on main, where they were not run here): a queue stopped by the outstanding-Read limit's 16-PSN rule whose
   retransmit timer then rewinds to a PSN already acknowledged, and the responder's NAK invalid
   for a new Read while a duplicate's replay is generated under the link's duplicates and
   reordering; neither is in the TX frame builder's order (`dv/known_failing.txt` gives the
