@@ -27,6 +27,7 @@ dv/checkers/omr_ctx_park_chk.sv
 dv/checkers/omr_ctx_rob_chk.sv
 dv/checkers/omr_ctx_wb_chk.sv
 dv/checkers/omr_dma_chk.sv
+dv/checkers/omr_dma_hdl_chk.sv
 dv/checkers/omr_dma_rd_drain_chk.sv
 dv/checkers/omr_dma_rd_issue_chk.sv
 dv/checkers/omr_dma_rd_out_chk.sv
@@ -85,4 +86,5 @@ dv/checkers/omr_txb_beat_chk.sv
 dv/checkers/omr_txb_chk.sv
 dv/checkers/omr_txb_egr_chk.sv
 dv/checkers/omr_txb_ing_chk.sv
+dv/checkers/omr_txb_pair_chk.sv
 dv/checkers/omr_wrr_arb_chk.sv

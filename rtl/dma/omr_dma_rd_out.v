@@ -6,7 +6,8 @@
 //   (data, keep, last, err; eight entries). out_pop returns the drain's credit for each beat
 //   that leaves.
 // Latency: merge and FIFO write in the cycle the beat leaves the rotator; the beat is at the
-//   client port one cycle later.
+//   client port one cycle later. m_g*_nxt_valid/hdl announce, in the write cycle, a gather beat
+//   written into its empty FIFO (the port's head in the next cycle).
 // Handshakes: s_valid without ready (credits were taken by the drain); client ports
 //   valid/ready with registered valid and data.
 `include "omr_defs.vh"
@@ -57,18 +58,25 @@ module omr_dma_rd_out #(
     output wire [        DATA_W/8-1:0] m_greq_data_keep,   // bytes valid
     output wire                        m_greq_data_last,   // last beat of the packet
     output wire                        m_greq_data_err,    // packet error (last beat)
+    output wire [      `OMR_TXH_W-1:0] m_greq_data_hdl,    // TX buffer frame handle
+    output wire                        m_greq_nxt_valid,   // a beat enters the empty FIFO
+    output wire [      `OMR_TXH_W-1:0] m_greq_nxt_hdl,     // its handle (head next cycle)
     // gather response stream payload
     output wire                        m_grsp_data_valid,  // beat valid
     input  wire                        m_grsp_data_ready,  // beat taken
     output wire [          DATA_W-1:0] m_grsp_data_data,   // payload
     output wire [        DATA_W/8-1:0] m_grsp_data_keep,   // bytes valid
     output wire                        m_grsp_data_last,   // last beat of the packet
-    output wire                        m_grsp_data_err     // packet error (last beat)
+    output wire                        m_grsp_data_err,    // packet error (last beat)
+    output wire [      `OMR_TXH_W-1:0] m_grsp_data_hdl,    // TX buffer frame handle
+    output wire                        m_grsp_nxt_valid,   // a beat enters the empty FIFO
+    output wire [      `OMR_TXH_W-1:0] m_grsp_nxt_hdl      // its handle (head next cycle)
 );
 
   localparam KEEP_W = DATA_W / 8;
   localparam RD_W = DATA_W + 10;
-  localparam G_W = DATA_W + KEEP_W + 2;
+  // Gather beats carry their packet's frame handle (the request tag's low bits).
+  localparam G_W = DATA_W + KEEP_W + 2 + `OMR_TXH_W;
 
   wire              mg_valid;
   wire [       2:0] mg_stream;
@@ -134,7 +142,7 @@ module omr_dma_rd_out #(
           .rst    (rst),
           .s_valid(push[3+s]),
           .s_ready(fq_ready[3+s]),
-          .s_data ({mg_data, mg_keep, s_last, s_err}),
+          .s_data ({mg_data, mg_keep, s_last, s_err, s_tag[`OMR_TXH_W-1:0]}),
           .m_valid(fq_valid[3+s]),
           .m_ready(fq_pop[3+s]),
           .m_data (g_q[s]),
@@ -164,8 +172,18 @@ module omr_dma_rd_out #(
   assign m_ktu_rdr_valid = fq_valid[2];
   assign {m_ktu_rdr_data, m_ktu_rdr_tag, m_ktu_rdr_last, m_ktu_rdr_err} = rd_q[2];
   assign m_greq_data_valid = fq_valid[3];
-  assign {m_greq_data_data, m_greq_data_keep, m_greq_data_last, m_greq_data_err} = g_q[0];
+  assign {m_greq_data_data, m_greq_data_keep, m_greq_data_last, m_greq_data_err,
+          m_greq_data_hdl} = g_q[0];
   assign m_grsp_data_valid = fq_valid[4];
-  assign {m_grsp_data_data, m_grsp_data_keep, m_grsp_data_last, m_grsp_data_err} = g_q[1];
+  assign {m_grsp_data_data, m_grsp_data_keep, m_grsp_data_last, m_grsp_data_err,
+          m_grsp_data_hdl} = g_q[1];
+
+  // Next head of a gather stream: a beat written into its empty FIFO is on the client port in
+  // the next cycle (the FIFO has no pass-through), so the TX frame builder can choose that
+  // beat's frame one cycle ahead.
+  assign m_greq_nxt_valid = push[3] && (g_cnt[0] == 4'd0);
+  assign m_greq_nxt_hdl = s_tag[`OMR_TXH_W-1:0];
+  assign m_grsp_nxt_valid = push[4] && (g_cnt[1] == 4'd0);
+  assign m_grsp_nxt_hdl = s_tag[`OMR_TXH_W-1:0];
 
 endmodule

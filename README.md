@@ -91,14 +91,18 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   debug reads.
 - Key and translation unit: key and page caches, a lookup pipeline that never stalls, a miss
   queue with up to four walks in flight (two at boot-25g) through the DMA context client, result
-  reorder buffers per client, PD, bounds and rights checks, 4 KB split, violations marked in
-  their stream.
+  reorder buffers per client (the two gather clients release per queue in request order and
+  across queues as soon as ready, so a walk delays only its own QP; the placement clients in
+  client order), PD, bounds and rights checks, 4 KB split, violations marked in their stream.
 - DMA engine: five weighted clients, bursts of at most 1 KB never crossing 4 KB, read ROB
   reserved at issue, realignment both ways, scatter from the RX buffer, retirement pointer held
-  at a failing scatter write until the completion unit has its error.
+  at a failing scatter write until the completion unit has its error; gather payload beats
+  carry their packet's TX buffer frame handle.
 - TX frame builder: shared packet buffer with credits, Ethernet/802.1Q/IPv4/UDP headers,
   checksums and CRC-32 computed as payload is written, IPv4, UDP and TCP checksum offload for
-  raw frames (request class), ACK > read response > request arbitration of whole frames, a
+  raw frames (request class), frame handles per payload class (header descriptors held in a
+  table by handle and paired with their payload by handle, per queue in descriptor order),
+  ACK > read response > request arbitration of whole frames, a
   cut-through TX asynchronous FIFO (a frame's beats leave on consecutive cycles) with its
   storage in a two-clock RAM.
 - RX parser: RX asynchronous FIFO, store-and-forward buffer in 256-byte blocks, parse and checks of
@@ -159,11 +163,7 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 Receive WQEs at a fixed stride per queue and, with it, the responder's out-of-order placement of
 Sends of a later message than the expected one with deferred completions in a shared pool (such a
 Send is dropped and resent by the requester; the *Responder* chapter describes the
-one-record-per-queue design that is built); key and page walks that delay only their own QP on the
-gather streams (the key unit releases results in request order per client, and the TX frame builder
-pairs payload with headers by stream position, so a cold key's walk delays every QP's gathers on
-that client; the *Architecture* chapter's Ordering section gives the decision, per-QP release with
-TX buffer frame handles); the rate limiter's wake-up by the timer wheel (a queue out of tokens
+one-record-per-queue design that is built); the rate limiter's wake-up by the timer wheel (a queue out of tokens
 busy-retries); the responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue set-aside
 of a Send whose receive WQE is not yet in its cell (a Send stalls the packets behind it); the
 segmenter's first packet command taken straight from the context and WQE words (its line of the
@@ -210,13 +210,14 @@ Each figure names the make target that measured it; targets are the requirements
 | context cache, hit clients beside 32 sets of parked misses | no loss | 0.547 lookups per cycle against 0.559 alone (enclosure) | `make test TESTS='ctx_conflict_hit_*'` |
 | context cache miss latency, 200-cycle memory | — | 214 cycles enclosure, 220 boot | `make test TESTS='ctx_miss_lat_*'` |
 | 1,024 QPs over 512 context entries, 200-cycle memory, 4 KB Writes, MAC paced: throughput against the all-hit case | within 10% | 30.520 against 30.519 payload bytes per cycle, ratio 1.000 (both at the paced port rate: the margin is not shown) | `make test TESTS='rc_ctx_1024_enc'` |
-| key unit: other clients' hits during a 1,000-cycle walk | not delayed by the walk | mean 24.2, max 27 cycles (enclosure) | `make test TESTS='ktu_nonblock_*'` |
-| doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 71 enclosure (missed), 76 boot | `make test TESTS='rc_lat_db_*'` |
+| key unit: other clients' hits during a 1,000-cycle walk | not delayed by the walk | mean 28.0, max 33 cycles (enclosure; 24.2 / 27 on the tree that released in client order, with the bench before its per-queue rewrite: the difference is not traced); other QPs on the walking client mean 36.1, max 42 | `make test TESTS='ktu_nonblock_*'` |
+| doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 71 enclosure (missed; with pairing by frame handle), 76 boot (before pairing by handle) | `make test TESTS='rc_lat_db_*'` |
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 53 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 5.501 (missed; no RX drop) | `make test TESTS='rc_perf_rate_enc'` |
 | 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 11.461 cycles per request descriptor taken at B (missed; 923 RX drops at B, all CQEs checked) | `make test TESTS='rc_perf_send_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
-| a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 70.451% (missed) | `make test TESTS='rc_cold_key_idle_enc'` |
+| a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 0.000% (met, per-QP release with frame handles) | `make test TESTS='rc_cold_key_idle_enc'` |
+| four key walks of 200 to 3,000 cycles while 32 QPs send 4 KB Writes: those QPs' TX idle over the walks; every frame's payload against its header | under 3% (the test's, after the architecture's figure); no mismatch | 26.716% (missed: the walking frames hold TX buffer credits); 132 frames, no mismatch | `make test TESTS='rc_cold_key_frames_enc'` |
 | selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 1.0000 (30.476 against 30.477 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (281 s in the runner on this tree) |
 | boot-25g synthesis: standard cells, flops, macros (revision 633d848) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,039,912 cells, 183,993 flops, 212 macros (missed) | `make synth-boot` |
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 633d848) | no negative slack | core_clk -231.1 ps (missed), mac_clk +1,808.3 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
@@ -231,8 +232,9 @@ Failing tests stay in the suite; each is listed in `dv/known_failing.txt` with i
 reason and reported there as KNOWN-FAIL (not counted as a failure) until it passes.
 
 Failing tests
-- `rc_lat_db_enc`: doorbell to first TX beat 71 cycles against 60 (76 at boot-25g, printed
-  without a verdict). Measured (budget) per unit: csr 2 (2), scheduler 3 (4), context and
+- `rc_lat_db_enc`: doorbell to first TX beat 71 cycles against 60 (samples 70 and 71 with
+  pairing by frame handle; 76 at boot-25g on the tree that paired by order, printed without a
+  verdict). Measured (budget) per unit: csr 2 (2), scheduler 3 (4), context and
   descriptor 5 (5, the descriptor hint read beside the context read), segmenter 7 (3: the first
   packet command goes through the load pipeline, the engine's swap and the piece queue; taking
   its fields straight from the context and WQE words is not built), key unit 8 (5), DMA to AR 4
@@ -241,14 +243,20 @@ Failing tests
   pipeline neither RX parser drops a frame; the per-unit report in the test's log shows the
   segmenter issuing a packet about every 5.5 cycles with nothing downstream stalling it (its
   eight service slots and their per-message turnaround).
-- `rc_cold_key_*`, `ktu_nonblock_same_*`, `rc_cold_key_idle_enc`, `rc_cold_key_frames_enc`: the
-  key unit releases results in request order per client and the TX frame builder pairs payload
-  with headers by stream position, so a cold key's walk delays every QP's gathers on that client
-  (about 2,200 cycles at the top level); with 4 KB Writes on 64 hot QPs, MACs paced, the hot
-  QPs' TX idles 70.4% of the cycles with work pending during one 2,000-cycle walk (the
-  architecture's figure is under 3%), 81.0% with four walks of 200 to 3,000 cycles (their
-  payload-against-header frame checker finds no mismatch). Per-QP release with frame handles
-  is not built on this tree.
+- `rc_cold_key_boot`: with per-QP release no hot Write waits for the cold key's walk (the cold
+  Write leaves last, about 2,500 cycles after its doorbell), but 16 of the 32 hot Writes rung
+  during the 2,000-cycle walk exceed the test's own bound of half the walk (mean 951.8, max 1,653
+  cycles doorbell to first TX): A's TX dump shows the 32 hot frames (18,890 bytes, 64 to 1,024
+  payload bytes) back to back from 12,412 to 16,476 ns, about 37 Gb/s against the port's 40
+  (128 bits at 312.5 MHz), so the later ones wait for the wire; the bound holds at
+  enclosure-100g (`rc_cold_key_enc` passes). The test is left as written.
+- `rc_read_mix_boot`, `rc_read_gbn_boot` (fail with pairing by frame handle; neither is listed
+  as failing on main, where they were not run here): a queue stopped by the outstanding-Read limit's 16-PSN rule whose
+  retransmit timer then rewinds to a PSN already acknowledged, and the responder's NAK invalid
+  for a new Read while a duplicate's replay is generated under the link's duplicates and
+  reordering; neither is in the TX frame builder's order (`dv/known_failing.txt` gives the
+  dumps' evidence). `rc_trace_wrap_enc`, `rc_trace_wrap_ev_enc`: not decided within the
+  runner's 600 s on a loaded machine.
 - `rc_sr_send_all_*`: selective repeat of Sends of a later message than the expected one is not
   built (fixed receive-WQE stride and pooled deferred completions): a Send B received behind a
   gap is dropped unmarked and sent again, which the test reports. `rc_sr_send_enc`, listed
@@ -314,6 +322,12 @@ Targets missed or not measured
   missed: 70.4% (`rc_cold_key_idle_enc`); per-QP release is not built.
 - The responder's 64-byte Send rate (the architecture's figure) is missed: 11.461 core cycles
   per Send taken at B against at most 5 (`rc_perf_send_enc`, which no longer stalls).
+- Key-walk isolation: met for one walk (0.000% against under 3%, `rc_cold_key_idle_enc`); with
+  four walks of up to 3,000 cycles `rc_cold_key_frames_enc` measures 26.7%: each walking 4 KB
+  frame holds its TX buffer credits, four of them 264 of the 384 request credits, so the hot
+  QPs' last frames go one at a time (from the dump and the credit counts, not traced).
+- The responder's 64-byte Send rate (the architecture's figure) is not measured:
+  `rc_perf_send_enc` stalls before a figure.
 - Selective-repeat goodput is measured (ratio 1.0000 against at least 0.90) by a run of 281 s,
   over the three-minute aim for that test.
 - boot-25g synthesis of revision 633d848 fails core_clk by -231.1 ps (the responder's classify
@@ -422,6 +436,11 @@ Weaknesses found by reasoning or probes
 - Context cache: an internal re-try waits up to 15 cycles while clients are eligible, so chains
   of parked requests drain more slowly under load; a set with more distinct parked QPs than ways
   parks every request until its queue empties.
+- Per-QP release paths not synthesized or timed (found by reasoning): the key unit's release of a
+  pick in its own cycle (64-way round-robin, then the result and request-queue reads by that
+  slot, into the output queue and the request queue's free and predecessor updates), and the
+  TX frame builder's early start (the DMA's FIFO write through the descriptor table's live, bypass
+  and phase checks to the ingress frame load).
 - Key unit: misses to the same key or page are not merged; the 4-bit invalidation generation
   could let a walk in flight across 16 invalidations install stale data; invalidating one key
   drops every cached page.
