@@ -95,8 +95,15 @@ Packets flow through six stages in one order from classification on::
 
 ``omr_resp_ackt`` (ACK coalescing timer and ACK output)
    Takes the tail's ACK and NAK descriptors and the ACKs the count left to the timer (see ACK
-   coalescing), and the read-request table's refusal NAKs from ``omr_resp_rfq`` (Read
-   requests, Table), and queues them for the TX frame builder in a two-entry output FIFO.
+   coalescing) and queues them in a two-entry output FIFO. Its refusal input is not connected
+   (tied off by ``omr_resp``): the table's refusal NAKs merge after it, in ``omr_resp_nakq``.
+
+``omr_resp_nakq`` (ACK-class output)
+   Between the tail's ACK output and the TX frame builder: passes the tail's descriptors,
+   holds the tail's NAK access, invalid and operational until they are in their queue's
+   read-response order (Read requests, Tail NAKs in read-response order), and merges the
+   table's refusal NAKs from ``omr_resp_rfq``. ``omr_resp_hd`` builds the header descriptor
+   of a responder frame from the ACK addressing fields (used by ``omr_resp_rfq``).
 
 PSN classification
 ------------------
@@ -356,8 +363,11 @@ packet's fate is known; nothing is held while ``cfg_ack_timer`` (``ACK_TIMER``) 
 * The timer's ACK does not write the context: ACK_PEND keeps counting from its value, so the
   next ACK by count may come sooner than ``cfg_ack_every`` packets after a timer ACK.
 * One push into the output FIFO per cycle: the tail's descriptor first (or the held entry of
-  a NAK's queue), then a refusal NAK of the read-request table, then an expired entry. The tail waits only while the output FIFO is full (as it did on the skid buffer it
-  replaces) or for the one cycle of a NAK behind an entry.
+  a NAK's queue), then an expired entry (the refusal input, between them, is tied off). The
+  tail waits only while the output FIFO is full (as it did on the skid buffer it replaces) or
+  for the one cycle of a NAK behind an entry. The FIFO drains into ``omr_resp_nakq``, which
+  takes a descriptor in the cycle it is offered when the TX frame builder takes it and no
+  held NAK or table refusal is ready (those go first; they exist only after an error).
 
 The ACK does not wait for the payload's scatter writes beyond the tail's order: an ACK leaves
 the tail once the packet's last scatter is taken by the DMA engine, not when it is written
@@ -662,9 +672,9 @@ Table
    * The queue holds no entry: it never had a Read recorded (entries are never returned to
      other queues), so no read response of it can be waiting. The NAK goes with the report
      into ``omr_resp_rfq``, which forms the header descriptor in a second skid buffer and
-     takes the refusal when both buffers have room; the descriptor goes to the ACK output
-     (``omr_resp_ackt``, after the tail's descriptor and a NAK's held entry, before the
-     timer's entries) and leaves on the ACK class, which takes no TX buffer credits.
+     takes the refusal when both buffers have room; the descriptor goes to the ACK-class
+     output (``omr_resp_nakq``: after a held tail NAK that is ready, before the tail's ACK
+     output) and leaves on the ACK class, which takes no TX buffer credits.
    * The queue holds an entry and has no deferred refusal: the refusal becomes a job of the
      queue (a deferred refusal), appended to the queue's job order exactly like a replay job:
      to the run FIFO when the queue has no job outstanding, else to the queue's FIFO in the
@@ -700,13 +710,64 @@ Table
    other queues' refusals are not held behind it (their NAKs go at once or in their own
    queue's order).
 
-   The same ordering rule covers the NAKs of the responder's tail (a Read refused at
-   acceptance by its Access check, a Write refused by its rkey) while an earlier Read of the
-   queue is still being answered; those NAKs leave on the ACK class and are not ordered after
-   the queue's read responses. ``rc_read_nak_order_read_*`` and ``rc_read_nak_order_write_*``
-   drive both cases behind a Read whose data reads are held, and check at the requester that
-   the NAK arrives after every response of the earlier Read; they fail on this tree (the NAK
-   arrives first and the requester completes the earlier Read in error).
+Tail NAKs in read-response order
+   The same ordering rule covers the NAKs of the responder's tail: a NAK access (a Read
+   refused at acceptance by its Access check, a Write, Send or Read refused by the key unit),
+   a NAK invalid (an opcode or length refused at classify) or a NAK operational (a key walk
+   error) of a queue whose earlier Read is still being answered. Such a NAK names a PSN after
+   the Read's, so on the ACK class, which the TX frame builder serves first, it overtook the
+   Read's responses and the requester completed the Read in error without its data. The tail
+   itself sends it as before (in packet order, after its queue's held ACK, with its error
+   report at once); ``omr_resp_nakq``, between the tail's ACK output and the TX frame
+   builder, holds it back:
+
+   1. A descriptor with opcode ACK and one of those three syndromes goes into one of four
+      slots, with a snapshot of the Reads (and RQ flushes) retired into the Read path's
+      release FIFO so far; every other descriptor passes. A Read of the queue before the
+      failing packet retired before it, so it is in that count.
+   2. Once as many Reads have left the release FIFO (to the table, or dropped as failed), the
+      slot is offered to the table (``s_tn``, queue and slot), which takes it behind those
+      Reads (done reports first, then tail NAKs, then requests) and decides in D: the queue
+      holds no entry (no read response of it can exist): send now; the queue already has a
+      deferred refusal (whose NAK names an earlier PSN and ends the connection): drop; else a
+      deferred job of the queue, exactly like a table refusal's (the queue's job count and the
+      deferred-refusal flag of its newest entry, appended to the queue's job order), marked
+      as a tail NAK, its offset holding queue and slot.
+   3. A tail NAK's job is never offered to the generator. When it reaches the run FIFO head
+      every earlier job of its queue has issued its last response descriptor (a queue's next
+      job enters the run FIFO only after its previous job's done report); the table takes it
+      from the head, reports it done itself (a done report register, taken before the
+      generator's reports) and names the slot (``m_tnj``). The slot then snapshots the
+      response-class descriptors issued so far (read responses, the generator's NAK access
+      and NAK invalid, counted from the generator's issue events and its deferred-refusal done
+      reports) and waits until as many response-class frames have returned their TX buffer
+      credits (``s_rspcr``): the TX frame builder returns a frame's credits, in class order,
+      when it has read the frame's last row for egress, so every response frame of the queue
+      issued before is then on its way to the MAC ahead of anything picked later.
+   4. The slot's descriptor leaves on the ACK class (held slots first, then the table's
+      refusal NAKs, then the tail's descriptors; a descriptor offered and not taken keeps its
+      source until taken).
+
+   Only the failing queue's NAK waits; the tail's ACKs and its NAK sequence and RNR NAK pass
+   at once, and so do other queues' NAKs while a slot is free. The tail waits only when all
+   four slots are taken and its head is such a NAK (four queues failing at once with Reads
+   being answered); the slots drain without the tail (the table, the generator and the TX
+   frame builder's egress do not wait on it), and the table's refusal NAKs merge after the
+   slots, not behind the tail's output, so a tail waiting on a slot cannot hold the table.
+   The bound of a held NAK: the Reads ahead of it in the release FIFO, the queue's earlier
+   jobs and the round-robin turns of other queues' jobs, then the egress of the response
+   frames issued before its turn.
+
+   Reason: per-queue order of the responder's answers (above). Not done: the NAK sequence and
+   the RNR NAK are not held (the requester does not complete a Read on them: a NAK sequence
+   past an unfinished Read rewinds to the Read's expected PSN, *Requester retransmission*,
+   ACK and NAK processing); a held NAK's queue's later duplicates may still be re-ACKed
+   before it (as after any ACK past an unfinished Read, Hazards). ``make test
+   TESTS='rc_read_nak_order_*'`` drives a Read refused at acceptance and a refused Write
+   behind a Read whose data reads are held, at both configurations, and checks at the
+   requester that the NAK arrives after every response of the earlier Read. The read-request
+   table's unit test does not drive tail NAKs (its bench ties ``s_tn`` off); the table's
+   checker covers their decisions in the top-level runs.
 
 Window
    The depth of a queue is its RD_RESP_DEPTH, 0 meaning 16, capped at ``RDREQ_ENTRIES``. A
@@ -805,19 +866,9 @@ Hazards
      Its error report does not wait: the queue enters the error state while the earlier jobs
      still run to their end (as after any error, below), and the requester learns of the
      refusal only from the NAK.
-   * Not built: the same order for the NAKs the tail sends on the ACK class. A Read refused at
-     acceptance (NAK access, Access check) and a Write, Send or Read refused at the tail
-     (NAK access, NAK operational, NAK invalid) while an earlier Read of the same queue is
-     still being answered leave on the ACK class ahead of that Read's responses, so the
-     requester can complete the earlier Read in error without its data, the hazard the Table
-     removes for its own refusals. Found by reasoning from the structure; no test drives it
-     (the known-issues list names it). A fix would hand such a NAK to the table as a deferred
-     refusal of its queue when the queue holds a job: the tail would queue it behind the
-     queue's Reads on the table's request path (a Read before the failing packet is still
-     ahead of it there, since Reads reach the table after they retire), the table would make
-     it a job when the queue's row shows jobs outstanding and send it at once otherwise, and
-     the generator's deferred refusal would carry the NAK's syndrome, not only NAK invalid
-     (not built: it changes the tail, the request path and the generator).
+   * The NAKs the tail sends for a queue whose earlier Read is still being answered (NAK
+     access, invalid, operational) leave after that Read's responses too (Tail NAKs in
+     read-response order); its NAK sequence and RNR NAK do not wait.
    * EPSN has advanced over a Read that the table then refuses; the queue goes to the error
      state, so no later packet is accepted against it.
    * Entries stay with their queue when it enters the error state: the RQ flush the error
@@ -913,7 +964,14 @@ FIFO, at most one push into the run FIFO per cycle from its three sources (a deq
 push of D, a put-back job), refusals held until taken; refusal order: a NAK sent at once only for a
 queue with no entry and withheld only for a queue with one, at most one deferred refusal per
 queue, and a deferred refusal's job done only after as many done reports of its queue as the
-queue had jobs outstanding when it was deferred), ``omr_resp_rfq_chk`` (a refusal taken only
+queue had jobs outstanding when it was deferred; a tail NAK sent now only for a queue with no
+entry, deferred only for a queue with an entry and no deferred refusal, on its newest entry,
+dropped otherwise, its job never offered to the generator), ``omr_resp_nakq_chk`` (ACK-class
+output and the offer to the table held until taken, decisions and job turns only for slots the
+table holds, a slot's descriptor always a NAK access, invalid or operational and a passed one
+never, response frames returned never above those issued and fewer than 1,024 in flight, Reads
+in the release FIFO by the counts within 0 to 8, every held NAK sent, dropped or still held;
+it prints the counts at the end), ``omr_resp_rfq_chk`` (a refusal taken only
 with room in the report buffer and, when its NAK is sent, the descriptor buffer, both outputs
 held until taken, the descriptor a NAK invalid without payload, the code
 ``OMR_ERR_REM_INV``, one report per refusal and one descriptor per refusal taken with its

@@ -11,7 +11,10 @@
 // order: a refusal NAK goes straight out only for a queue with no entry and is withheld only
 // for a queue with one; a queue has at most one deferred refusal, and its job is done only
 // after every job the queue had outstanding when it was deferred; the refusal output holds its
-// payload until taken.
+// payload until taken. A tail NAK is sent now only for a queue with no entry, becomes a
+// deferred job only for a queue with an entry and no deferred refusal (then on its newest
+// entry, done only after the queue's earlier jobs), and is dropped otherwise; its job is never
+// offered to the generator and is taken from the run FIFO head only as the queue's next job.
 module omr_resp_rdt_chk #(
     parameter integer ENTRIES = 256,
     parameter integer QID_W   = 15,
@@ -31,6 +34,11 @@ module omr_resp_rdt_chk #(
     input logic [                2:0] dec,
     input logic [$clog2(ENTRIES)-1:0] dec_idx,
     input logic                       u_rfj,
+    input logic                       u_tjob,
+    input logic                       tnd_valid,
+    input logic                       tnd_send,
+    input logic                       m_job_valid,
+    input logic                       ring_tj,
     input logic                       nak_now,
     input logic [$clog2(ENTRIES)-1:0] q_head,
     input logic [$clog2(ENTRIES)-1:0] q_tail,
@@ -64,6 +72,7 @@ module omr_resp_rdt_chk #(
   localparam logic [1:0] K_FLUSH = 2'd3;
   localparam logic [2:0] D_ALLOC = 3'd0;
   localparam logic [2:0] D_RECYCLE = 3'd1;
+  localparam logic [2:0] D_TAIL = 3'd2;
   localparam logic [2:0] D_REPLAY = 3'd3;
   localparam logic [2:0] D_DROP = 3'd4;
   localparam logic [2:0] D_REFUSE = 3'd5;
@@ -257,6 +266,28 @@ module omr_resp_rdt_chk #(
           m_rf[di]   = 1'b1;
         end
       end
+      if (dec == D_TAIL) begin
+        a_tail_job :
+        assert (u_tjob == (m_list[q].size() != 0 && !q_has_rf(q)))
+        else $error("omr_resp_rdt_chk: tail NAK of queue %0d deferred %0b", q, u_tjob);
+        a_tail_decided :
+        assert (tnd_valid == !u_tjob && (!tnd_valid || tnd_send == (m_list[q].size() == 0)))
+        else
+          $error(
+              "omr_resp_rdt_chk: tail NAK of queue %0d with %0d entries: decided %0b, send %0b",
+              q,
+              m_list[q].size(),
+              tnd_valid,
+              tnd_send
+          );
+        a_tail_newest :
+        assert (!u_tjob || int'(di) == m_list[q][$])
+        else $error("omr_resp_rdt_chk: tail NAK's job not on queue %0d's newest entry", q);
+        if (u_tjob) begin
+          rf_wait[q] = q_jobs(q);
+          m_rf[di]   = 1'b1;
+        end
+      end
       if (dec == D_DONE) begin
         a_done_count :
         assert (m_owned.exists(oi) && (op_dnrf ? m_rf[oi] : m_jc[oi] != 0))
@@ -299,6 +330,14 @@ module omr_resp_rdt_chk #(
         rot_push
     );
 
+  a_tail_decided_at_d :
+  assert property (@(posedge clk) disable iff (rst) tnd_valid |-> d_go && dec == D_TAIL)
+  else $error("omr_resp_rdt_chk: tail NAK decision outside its D transfer");
+
+  a_tail_not_generator :
+  assert property (@(posedge clk) disable iff (rst) m_job_valid |-> !ring_tj)
+  else $error("omr_resp_rdt_chk: a tail NAK's job offered to the generator");
+
   a_nak_hold :
   assert property (@(posedge clk) disable iff (rst) m_nak_valid && !m_nak_ready |=>
       m_nak_valid && $stable(
@@ -327,6 +366,11 @@ bind omr_resp_rdt omr_resp_rdt_chk #(
     .dec         (dec),
     .dec_idx     (dec_idx),
     .u_rfj       (u_rfj),
+    .u_tjob      (u_tjob),
+    .tnd_valid   (m_tnd_valid),
+    .tnd_send    (m_tnd_send),
+    .m_job_valid (m_job_valid),
+    .ring_tj     (ring_tj),
     .nak_now     (!q_any),
     .q_head      (q_head),
     .q_tail      (q_tail),

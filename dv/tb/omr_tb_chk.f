@@ -53,6 +53,7 @@ dv/checkers/omr_resp_eng_chk.sv
 dv/checkers/omr_resp_eng_req_chk.sv
 dv/checkers/omr_resp_fwd_chk.sv
 dv/checkers/omr_resp_rdt_chk.sv
+dv/checkers/omr_resp_nakq_chk.sv
 dv/checkers/omr_resp_rfq_chk.sv
 dv/checkers/omr_resp_rrg_chk.sv
 dv/checkers/omr_resp_scr_chk.sv

@@ -258,6 +258,10 @@ module omr_resp #(
   wire                      rf_hd_valid;
   wire                      rf_hd_ready;
   wire [     `OMR_HD_W-1:0] rf_hd_desc;
+  wire                      tl_ackhd_valid;
+  wire                      tl_ackhd_ready;
+  wire [     `OMR_HD_W-1:0] tl_ackhd_desc;
+  wire                      tl_rf_ready;
   // admission to classify
   wire                      pd_we;
   wire [        TAG_IW-1:0] pd_tag;
@@ -929,12 +933,12 @@ module omr_resp #(
       .m_wq_ack_pend (wq_ack_pend),
       .m_wq_rmsn     (wq_rmsn),
       .m_wq_rq_ci    (wq_rq_ci),
-      .m_ackhd_valid (m_ackhd_valid),
-      .m_ackhd_ready (m_ackhd_ready),
-      .m_ackhd_desc  (m_ackhd_desc),
-      .s_rf_valid    (rf_hd_valid),
-      .s_rf_ready    (rf_hd_ready),
-      .s_rf_desc     (rf_hd_desc),
+      .m_ackhd_valid (tl_ackhd_valid),
+      .m_ackhd_ready (tl_ackhd_ready),
+      .m_ackhd_desc  (tl_ackhd_desc),
+      .s_rf_valid    (1'b0),
+      .s_rf_ready    (tl_rf_ready),
+      .s_rf_desc     ({`OMR_HD_W{1'b0}}),
       .m_cqe_valid   (m_cqe_valid),
       .m_cqe_ready   (m_cqe_ready),
       .m_cqe_desc    (m_cqe_desc),
@@ -1029,6 +1033,9 @@ module omr_resp #(
   // Readies and valid of the two FIFOs are for the checker (bounds by construction); of the
   // serial distance only the sign is used.
   wire unused_rd_ord = &{1'b0, ord_s_ready, ord_m_valid, rel_s_ready, rel_dist};
+  // The tail's refusal input is not used: the table's refusal NAKs merge after the tail's ACK
+  // output, in omr_resp_nakq.
+  wire unused_tl_rf = &{1'b0, tl_rf_ready};
   /* verilator lint_on UNUSEDSIGNAL */
   assign pk_ready = pk_eng_ready && (!pk_is_rd || rqf_s_ready);
 
@@ -1104,11 +1111,22 @@ module omr_resp #(
   wire                  ev_rd_nak;
   wire                  ev_rd_nak_acc;
   wire                  ev_rd_acc_lost;
+  localparam integer TN_SW = 2;
+  wire             tn_valid;
+  wire             tn_ready;
+  wire [QID_W-1:0] tn_qid;
+  wire [TN_SW-1:0] tn_slot;
+  wire             tnd_valid;
+  wire [TN_SW-1:0] tnd_slot;
+  wire             tnd_send;
+  wire             tnj_valid;
+  wire [TN_SW-1:0] tnj_slot;
 
   omr_resp_rdt #(
       .QID_W  (QID_W),
       .NUM_QP (NUM_QP),
-      .ENTRIES(RDREQ_ENTRIES)
+      .ENTRIES(RDREQ_ENTRIES),
+      .TSW    (TN_SW)
   ) u_rdt (
       .clk        (clk),
       .rst        (rst),
@@ -1132,6 +1150,15 @@ module omr_resp #(
       .s_dn_idx   (rdn_idx),
       .s_dn_qid   (rdn_qid),
       .s_dn_rf    (rdn_rf),
+      .s_tn_valid (tn_valid),
+      .s_tn_ready (tn_ready),
+      .s_tn_qid   (tn_qid),
+      .s_tn_slot  (tn_slot),
+      .m_tnd_valid(tnd_valid),
+      .m_tnd_slot (tnd_slot),
+      .m_tnd_send (tnd_send),
+      .m_tnj_valid(tnj_valid),
+      .m_tnj_slot (tnj_slot),
       .m_nak_valid(nak_valid),
       .m_nak_ready(nak_ready),
       .m_nak_qid  (nak_qid),
@@ -1234,6 +1261,46 @@ module omr_resp #(
   );
 
   assign ev_rd_nak = nak_valid && nak_ready;
+
+  // ACK-class output. The tail's NAK access, invalid or operational waits in a slot until the
+  // table has placed it in its queue's read-response order and the response frames issued
+  // before its turn have left the TX buffer (Responder chapter, Read requests, Table), so it
+  // never overtakes a read response of an earlier Read of its queue; the tail's ACKs and the
+  // other NAKs pass at once, and the table's refusal NAKs for queues without entries merge
+  // here (after the tail's ACK output, so that they never wait behind a held NAK).
+  wire [1:0] rsp_iss = {1'b0, ev_rd_pkt} + {1'b0, ev_rd_nak_acc} +
+      {1'b0, rdn_valid && rdn_ready && rdn_rf};
+
+  omr_resp_nakq #(
+      .QID_W(QID_W),
+      .SLOTS(4),
+      .TSW  (TN_SW)
+  ) u_nakq (
+      .clk        (clk),
+      .rst        (rst),
+      .s_hd_valid (tl_ackhd_valid),
+      .s_hd_ready (tl_ackhd_ready),
+      .s_hd_desc  (tl_ackhd_desc),
+      .s_rf_valid (rf_hd_valid),
+      .s_rf_ready (rf_hd_ready),
+      .s_rf_desc  (rf_hd_desc),
+      .m_op_valid (tn_valid),
+      .m_op_ready (tn_ready),
+      .m_op_qid   (tn_qid),
+      .m_op_slot  (tn_slot),
+      .s_tnd_valid(tnd_valid),
+      .s_tnd_slot (tnd_slot),
+      .s_tnd_send (tnd_send),
+      .s_tnj_valid(tnj_valid),
+      .s_tnj_slot (tnj_slot),
+      .rd_push    (tl_dec && ord_m_data),
+      .rd_pop     (rq_drop || (rqf_m_valid && rq_release && rq_ready)),
+      .rsp_iss    (rsp_iss),
+      .rsp_ret    (s_rspcr_valid),
+      .m_hd_valid (m_ackhd_valid),
+      .m_hd_ready (m_ackhd_ready),
+      .m_hd_desc  (m_ackhd_desc)
+  );
 
   assign init_done = adm_init && rd_init;
 

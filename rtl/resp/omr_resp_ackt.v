@@ -6,8 +6,8 @@
 //   when its timer reaches cfg_ack_timer core cycles; it is dropped when an ACK of its queue
 //   is sent now (that ACK is newer); a NAK of its queue is sent one cycle after the entry, so
 //   ACKs and NAKs of a queue leave in packet order. A held ACK that finds no entry is sent now.
-//   The read-request table's refusal NAKs (rf) share the output: they never wait for TX
-//   buffer credits, so the table that decides them never waits on TX.
+//   A refusal-NAK input (rf) shares the output; omr_resp ties it off (the read-request
+//   table's refusal NAKs merge after this unit, in omr_resp_nakq).
 // Latency: a send-now descriptor is on m_ one cycle after it is taken; an entry leaves at
 //   most two cycles after its timer expires while the output has room.
 // Handshakes: s_valid/s_ready in (s_ready is low while the output queue is full, or for one

@@ -9,14 +9,16 @@
 //   refused; a done report releases the entry's job and starts the queue's next; an RQ flush
 //   marks the queue's entries stale. A refusal sends its error report; its NAK goes with it
 //   for a queue with no entry, else it is a deferred-refusal job in the queue's order (one per
-//   queue). A job goes to the run FIFO when its queue has none outstanding, else to the
-//   queue's FIFO in an omr_dmq (one job per queue in the generator, arrival order per queue).
+//   queue). A NAK of the tail (s_tn, a slot of omr_resp_nakq) is decided the same way: sent
+//   now for a queue with no entry, else a deferred job that the table takes back from the run
+//   FIFO head (m_tnj) and reports done itself, or dropped behind a deferred refusal. A job goes
+//   to the run FIFO when its queue has none outstanding, else to the queue's FIFO in an omr_dmq.
 // Latency: one operation per cycle through I (queue-table read), D (decide; entry RAMs, flops,
 //   jobs and refusals) and C (queue-table write); D forwards the row from C and from the last
 //   write. A duplicate holds D for its walk: one cycle per entry of its queue plus one. A job
 //   reaches the run FIFO at D, or two cycles after the D of the done report that dequeues it.
-// Handshakes: s_rq, s_dn, m_nak (from a skid buffer), m_job, s_rot valid/ready; the RAM read
-//   port has no handshake (one-cycle latency). Done reports are taken before new requests.
+// Handshakes: s_rq, s_dn, s_tn, m_nak (skid buffer), m_job, s_rot valid/ready; m_tnd, m_tnj
+//   pulses; the RAM read port has no handshake. Done reports go first, then s_tn, then s_rq.
 `include "omr_defs.vh"
 
 module omr_resp_rdt #(
@@ -24,7 +26,8 @@ module omr_resp_rdt #(
     parameter integer NUM_QP  = 16384,
     parameter integer ENTRIES = 256,
     parameter integer IW      = $clog2(ENTRIES),
-    parameter integer BW      = 339 + QID_W
+    parameter integer BW      = 339 + QID_W,
+    parameter integer TSW     = 2
 ) (
     input  wire             clk,          // clock
     input  wire             rst,          // synchronous reset, active high
@@ -50,6 +53,16 @@ module omr_resp_rdt #(
     input  wire [   IW-1:0] s_dn_idx,     // entry whose job finished
     input  wire [QID_W-1:0] s_dn_qid,     // its queue
     input  wire             s_dn_rf,      // the job was a deferred refusal
+    // NAKs of the responder's tail, each held in a slot of omr_resp_nakq
+    input  wire             s_tn_valid,   // NAK offered
+    output wire             s_tn_ready,   // taken
+    input  wire [QID_W-1:0] s_tn_qid,     // its queue
+    input  wire [  TSW-1:0] s_tn_slot,    // its slot
+    output wire             m_tnd_valid,  // decided at D without a job (pulse)
+    output wire [  TSW-1:0] m_tnd_slot,   // slot
+    output wire             m_tnd_send,   // 1: send now (no entry); 0: drop (refusal deferred)
+    output wire             m_tnj_valid,  // its deferred job reached the run FIFO head (pulse)
+    output wire [  TSW-1:0] m_tnj_slot,   // slot
     // refused requests, to the refusal output (NAK invalid and error report)
     output wire             m_nak_valid,  // refusal offered
     input  wire             m_nak_ready,  // taken
@@ -84,7 +97,9 @@ module omr_resp_rdt #(
     output wire             ev_stall      // an operation waits at D
 );
 
-  localparam integer JW = IW + 25;
+  // Job word: {tail NAK, deferred refusal, entry, offset}; a tail NAK's offset holds {queue,
+  // slot}.
+  localparam integer JW = IW + 26;
   localparam integer QW = (NUM_QP > 2) ? $clog2(NUM_QP) : 1;
   localparam integer DMAX = (ENTRIES < `OMR_RD_DEPTH_MAX) ? ENTRIES : `OMR_RD_DEPTH_MAX;
   localparam integer Q_LAST_I = NUM_QP - 1;
@@ -111,6 +126,7 @@ module omr_resp_rdt #(
   // Decisions
   localparam [2:0] D_ALLOC = 3'd0;
   localparam [2:0] D_RECYCLE = 3'd1;
+  localparam [2:0] D_TAIL = 3'd2;
   localparam [2:0] D_REPLAY = 3'd3;
   localparam [2:0] D_DROP = 3'd4;
   localparam [2:0] D_REFUSE = 3'd5;
@@ -132,10 +148,14 @@ module omr_resp_rdt #(
     if (`OMR_RD_DEPTH_MAX > 16) begin : g_bad_depth_max
       $error("omr_resp_rdt: the queue-table counts are sized for depths of at most 16");
     end
+    if (TSW < 1 || QID_W + TSW > 24) begin : g_bad_tsw
+      $error("omr_resp_rdt: a tail NAK's queue and slot must fit the job's 24-bit offset");
+    end
   endgenerate
 
   // ------------------------------------------------------------------------------------------
-  // I: take an operation (done reports first) and read its queue-table row.
+  // I: take an operation (done reports first: the table's own for a tail NAK's job, then the
+  // generator's; then a tail NAK, then a request) and read its queue-table row.
   // ------------------------------------------------------------------------------------------
   reg              d_v_reg;
   reg              d_first_reg;
@@ -157,16 +177,26 @@ module omr_resp_rdt #(
   reg  [    143:0] op_cxa_reg;
   reg  [   IW-1:0] op_idx_reg;
   reg              op_dnrf_reg;
+  reg              op_tn_reg;
+  reg  [  TSW-1:0] op_slot_reg;
+  reg              idn_pend_reg;
+  reg  [   IW-1:0] idn_idx_reg;
+  reg  [QID_W-1:0] idn_qid_reg;
+  wire             in_idn;
+  wire             in_tn;
   wire             dmq_init;
   wire             fl_init;
   reg              sw_done_reg;
 
   assign init_done  = dmq_init && fl_init && sw_done_reg;
   assign in_take    = init_done && (!d_v_reg || d_go);
-  assign in_dn      = in_take && s_dn_valid;
-  assign in_load    = in_take && (s_dn_valid || s_rq_valid);
-  assign s_dn_ready = in_take;
-  assign s_rq_ready = in_take && !s_dn_valid;
+  assign in_idn     = in_take && idn_pend_reg;
+  assign in_dn      = in_take && !idn_pend_reg && s_dn_valid;
+  assign in_tn      = in_take && !idn_pend_reg && !s_dn_valid && s_tn_valid;
+  assign in_load    = in_take && (idn_pend_reg || s_dn_valid || s_tn_valid || s_rq_valid);
+  assign s_dn_ready = in_take && !idn_pend_reg;
+  assign s_tn_ready = in_take && !idn_pend_reg && !s_dn_valid;
+  assign s_rq_ready = in_take && !idn_pend_reg && !s_dn_valid && !s_tn_valid;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -178,12 +208,19 @@ module omr_resp_rdt #(
     end
   end
 
+  wire [      1:0] in_kind = (in_idn || in_dn) ? K_DONE :
+      (in_tn ? K_NEW : (s_rq_flush ? K_FLUSH : (s_rq_dup ? K_DUP : K_NEW)));
+  wire [QID_W-1:0] in_qid = in_idn ? idn_qid_reg : (in_dn ? s_dn_qid :
+      (in_tn ? s_tn_qid : s_rq_qid));
+
   always @(posedge clk) begin
     if (in_load) begin
-      op_kind_reg  <= in_dn ? K_DONE : (s_rq_flush ? K_FLUSH : (s_rq_dup ? K_DUP : K_NEW));
-      op_qid_reg   <= in_dn ? s_dn_qid : s_rq_qid;
-      op_idx_reg   <= s_dn_idx;
-      op_dnrf_reg  <= in_dn && s_dn_rf;
+      op_kind_reg  <= in_kind;
+      op_qid_reg   <= in_qid;
+      op_idx_reg   <= in_idn ? idn_idx_reg : s_dn_idx;
+      op_dnrf_reg  <= in_idn || (in_dn && s_dn_rf);
+      op_tn_reg    <= in_tn;
+      op_slot_reg  <= s_tn_slot;
       op_psn_reg   <= s_rq_psn;
       op_npsn_reg  <= s_rq_npsn;
       op_va_reg    <= s_rq_va;
@@ -197,7 +234,7 @@ module omr_resp_rdt #(
     end
   end
 
-  wire [  QW-1:0] in_q = in_dn ? s_dn_qid[QW-1:0] : s_rq_qid[QW-1:0];
+  wire [  QW-1:0] in_q = in_qid[QW-1:0];
   wire [  QW-1:0] op_q = op_qid_reg[QW-1:0];
   // RQ flushes of raw queues pass the table too; raw queues hold no entry.
   wire            op_in_range = ({1'b0, op_qid_reg} < NUM_QP_Q);
@@ -364,7 +401,7 @@ module omr_resp_rdt #(
   reg  [   2:0] dec;
   reg  [IW-1:0] dec_idx;
 
-  // A refusal of a queue that holds an entry hangs on its newest entry.
+  // A refusal of a queue that holds an entry hangs on its newest entry; so does a tail NAK.
   always @* begin
     dec     = D_REFUSE;
     dec_idx = q_tail;
@@ -393,12 +430,22 @@ module omr_resp_rdt #(
         end
       end
     endcase
+    if (op_tn_reg) begin
+      dec     = D_TAIL;
+      dec_idx = q_tail;
+    end
   end
 
   wire u_new = (dec == D_ALLOC) || (dec == D_RECYCLE);
   wire u_rfj = (dec == D_REFUSE) && q_any && !q_rf;
-  wire u_job = u_new || (dec == D_REPLAY) || u_rfj;
-  wire [23:0] u_off = (dec == D_REPLAY) ? (op_psn_reg - w_hit_first_reg) : 24'd0;
+  // A tail NAK of a queue that holds an entry and no deferred refusal becomes its queue's
+  // deferred job; with no entry it is sent now (no read response of the queue can exist); with
+  // a deferred refusal it is dropped (that refusal's NAK has an earlier PSN).
+  wire u_tjob = (dec == D_TAIL) && q_any && !q_rf;
+  wire u_rfa = u_rfj || u_tjob;
+  wire u_job = u_new || (dec == D_REPLAY) || u_rfa;
+  wire [23:0] u_off = (dec == D_REPLAY) ? (op_psn_reg - w_hit_first_reg) :
+      (u_tjob ? {{(24 - QID_W - TSW) {1'b0}}, op_qid_reg, op_slot_reg} : 24'd0);
   wire enq_ready;
   wire deq_ready;
   wire ring_s_ready;
@@ -445,8 +492,8 @@ module omr_resp_rdt #(
         nrow[QT_NJ+:NJW]  = nj_p1;
       end
       D_REPLAY: nrow[QT_NJ+:NJW] = nj_p1;
-      D_REFUSE: begin
-        if (u_rfj) begin
+      D_REFUSE, D_TAIL: begin
+        if (u_rfa) begin
           nrow[QT_NJ+:NJW] = nj_p1;
           nrow[QT_RF]      = 1'b1;
         end
@@ -504,8 +551,8 @@ module omr_resp_rdt #(
                 e_jc_reg[g] <= e_jc_reg[g] - 2'd1;
               end
             end
-            D_REFUSE: begin
-              if (u_rfj) begin
+            D_REFUSE, D_TAIL: begin
+              if (u_rfa) begin
                 e_rf_reg[g] <= 1'b1;
               end
             end
@@ -615,7 +662,7 @@ module omr_resp_rdt #(
   // two). A queue with jobs outstanding has exactly one of them in the run FIFO, the generator
   // or on its way from the dmq, the others in its dmq FIFO.
   // ------------------------------------------------------------------------------------------
-  wire [JW-1:0] d_job = {u_rfj, dec_idx, u_off};
+  wire [JW-1:0] d_job = {u_tjob, u_rfa, dec_idx, u_off};
 
   /* verilator lint_off PINCONNECTEMPTY */
   omr_dmq #(
@@ -653,8 +700,16 @@ module omr_resp_rdt #(
   // else a job of D, else a job the generator puts back.
   wire d_push_req = d_v_reg && dec_ready && u_job && !q_busy;
   wire ring_push = deq_push || d_push || (s_rot_valid && s_rot_ready);
-  wire [JW-1:0] ring_data = deq_push ? deq_rsp_data : d_push ? d_job : {1'b0, s_rot_idx, s_rot_off};
+  wire [JW-1:0] ring_data = deq_push ? deq_rsp_data : d_push ? d_job :
+      {2'b00, s_rot_idx, s_rot_off};
   wire [JW-1:0] ring_m_data;
+  wire ring_m_valid;
+  wire ring_tj = ring_m_data[JW-1];
+  // A tail NAK's job at the run FIFO head is the table's, not the generator's: every earlier
+  // job of its queue has issued its last response descriptor (a queue's next job enters the run
+  // FIFO only after its previous job's done report). The table takes it when its own done
+  // report register is free, hands the slot to omr_resp_nakq and reports the job done.
+  wire tj_take = ring_m_valid && ring_tj && !idn_pend_reg;
 
   assign s_rot_ready = ring_s_ready && !deq_push && !d_push_req;
 
@@ -668,16 +723,38 @@ module omr_resp_rdt #(
       .s_valid(ring_push),
       .s_ready(ring_s_ready),
       .s_data (ring_data),
-      .m_valid(m_job_valid),
-      .m_ready(m_job_ready),
+      .m_valid(ring_m_valid),
+      .m_ready(ring_tj ? tj_take : m_job_ready),
       .m_data (ring_m_data),
       .count  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign m_job_idx = ring_m_data[24+:IW];
-  assign m_job_off = ring_m_data[0+:24];
-  assign m_job_rf  = ring_m_data[JW-1];
+  assign m_job_valid = ring_m_valid && !ring_tj;
+  assign m_job_idx   = ring_m_data[24+:IW];
+  assign m_job_off   = ring_m_data[0+:24];
+  assign m_job_rf    = ring_m_data[JW-2];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      idn_pend_reg <= 1'b0;
+    end else begin
+      idn_pend_reg <= tj_take || (idn_pend_reg && !in_take);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tj_take) begin
+      idn_idx_reg <= ring_m_data[24+:IW];
+      idn_qid_reg <= ring_m_data[TSW+:QID_W];
+    end
+  end
+
+  assign m_tnj_valid = tj_take;
+  assign m_tnj_slot  = ring_m_data[0+:TSW];
+  assign m_tnd_valid = d_go && (dec == D_TAIL) && !u_tjob;
+  assign m_tnd_slot  = op_slot_reg;
+  assign m_tnd_send  = !q_any;
 
   // ------------------------------------------------------------------------------------------
   // Refusals: every one sends its error report; the NAK goes with it only when the queue holds

@@ -2,8 +2,9 @@
 // Function: turns a Read the table refuses (table full, depth exceeded, duplicate outside the
 //   window) into an OMR_ERR_REM_INV error report for the error controller and, with s_nak (the
 //   queue holds no table entry), a NAK invalid header descriptor (PSN = the Read's, MSN = RMSN
-//   at the Read, addressing from the queue's ACK fields) for the ACK class. The ACK class needs
-//   no TX buffer credits, so a refusal waits only on the ACK output and the error port.
+//   at the Read, addressing from the queue's ACK fields, built by omr_resp_hd) for the ACK
+//   class. The ACK class needs no TX buffer credits, so a refusal waits only on the ACK output
+//   (omr_resp_nakq) and the error port.
 // Latency: one cycle from s_ to both outputs.
 // Handshakes: s_ valid/ready (taken when the report buffer, and with s_nak the descriptor
 //   buffer, has room; s_ready is the buffers' registered readies selected by s_nak); m_hd and
@@ -43,45 +44,26 @@ module omr_resp_rfq #(
   wire                 hd_ready;
   wire                 err_ready;
   wire                 take;
-  wire [         23:0] rqpn = s_cxa[112+:24];
-  reg  [`OMR_TH_W-1:0] th;
-  reg  [`OMR_HD_W-1:0] hd;
+  wire [`OMR_HD_W-1:0] hd;
 
   assign s_ready = err_ready && (hd_ready || !s_nak);
   assign take    = s_valid && s_ready;
 
-  // Transport header of a NAK: opcode ACK, destination QPN, PSN, MSN and syndrome.
-  always @* begin
-    th                        = {`OMR_TH_W{1'b0}};
-    th[8*`OMR_TH_OPCODE+:8]   = `OMR_OPC_ACK;
-    th[8*`OMR_TH_DQPN+:8]     = rqpn[23:16];
-    th[8*(`OMR_TH_DQPN+1)+:8] = rqpn[15:8];
-    th[8*(`OMR_TH_DQPN+2)+:8] = rqpn[7:0];
-    th[8*`OMR_TH_PSN+:8]      = s_psn[23:16];
-    th[8*(`OMR_TH_PSN+1)+:8]  = s_psn[15:8];
-    th[8*(`OMR_TH_PSN+2)+:8]  = s_psn[7:0];
-    th[8*`OMR_TH_MSN+:8]      = s_msn[23:16];
-    th[8*(`OMR_TH_MSN+1)+:8]  = s_msn[15:8];
-    th[8*(`OMR_TH_MSN+2)+:8]  = s_msn[7:0];
-    th[8*`OMR_TH_SYNDROME+:8] = `OMR_SYN_NAK_INV;
-  end
-
-  // Header descriptor: addressing from the ACK fields (TOS, remote QPN, UDP source port,
-  // remote IP and MAC, VLAN), no payload.
-  always @* begin
-    hd                           = {`OMR_HD_W{1'b0}};
-    hd[`OMR_HD_TH+:`OMR_TH_W]    = th;
-    hd[`OMR_HD_DMAC+:48]         = s_cxa[16+:48];
-    hd[`OMR_HD_DIP+:32]          = s_cxa[64+:32];
-    hd[`OMR_HD_SPORT+:16]        = s_cxa[96+:16];
-    hd[`OMR_HD_TOS+:8]           = s_cxa[136+:8];
-    // 802.1Q tag control: PCP in [15:13], DEI zero, VID in [11:0].
-    hd[`OMR_HD_VTCI+:16]         = {s_cxa[0+:3], 1'b0, s_cxa[3+:12]};
-    hd[`OMR_HD_VLAN]             = s_cxa[15];
-    hd[`OMR_HD_RAW]              = 1'b0;
-    hd[`OMR_HD_PAYLEN+:13]       = 13'd0;
-    hd[`OMR_HD_QID+:`OMR_QIDF_W] = {{(`OMR_QIDF_W - QID_W) {1'b0}}, s_qid};
-  end
+  // NAK invalid: PSN = the Read's, MSN = RMSN at the Read, addressing from the ACK fields, no
+  // payload.
+  omr_resp_hd #(
+      .QID_W(QID_W)
+  ) u_hd (
+      .opc   (`OMR_OPC_ACK),
+      .psn   (s_psn),
+      .syn_en(1'b1),
+      .msn   (s_msn),
+      .syn   (`OMR_SYN_NAK_INV),
+      .cxa   (s_cxa),
+      .paylen(13'd0),
+      .qid   (s_qid),
+      .hd    (hd)
+  );
 
   omr_skid_buf #(
       .WIDTH(`OMR_HD_W)

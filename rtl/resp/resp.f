@@ -11,6 +11,8 @@ rtl/resp/omr_resp_scr.v
 rtl/resp/omr_resp_ackt.v
 rtl/resp/omr_resp_tail.v
 rtl/resp/omr_resp_rdt.v
+rtl/resp/omr_resp_hd.v
 rtl/resp/omr_resp_rfq.v
+rtl/resp/omr_resp_nakq.v
 rtl/resp/omr_resp_rrg.v
 rtl/resp/omr_resp.v

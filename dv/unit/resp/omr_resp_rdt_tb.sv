@@ -103,6 +103,17 @@ module omr_resp_rdt_tb;
       .s_dn_idx   (s_dn_idx),
       .s_dn_qid   (s_dn_qid),
       .s_dn_rf    (s_dn_rf),
+      // Tail NAKs are not driven by this bench (the top-level rc_read_nak_order tests drive
+      // them).
+      .s_tn_valid (1'b0),
+      .s_tn_ready (),
+      .s_tn_qid   ('0),
+      .s_tn_slot  (2'd0),
+      .m_tnd_valid(),
+      .m_tnd_slot (),
+      .m_tnd_send (),
+      .m_tnj_valid(),
+      .m_tnj_slot (),
       .m_nak_valid(m_nak_valid),
       .m_nak_ready(m_nak_ready),
       .m_nak_qid  (m_nak_qid),
