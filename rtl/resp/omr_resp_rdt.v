@@ -9,10 +9,9 @@
 //   refused; a done report releases the entry's job and starts the queue's next; an RQ flush
 //   marks the queue's entries stale. A refusal sends its error report; its NAK goes with it
 //   for a queue with no entry, else it is a deferred-refusal job in the queue's order (one per
-//   queue). A NAK of the tail (s_tn, a slot of omr_resp_nakq) is decided the same way: sent
-//   now for a queue with no entry, else a deferred job that the table takes back from the run
-//   FIFO head (m_tnj) and reports done itself, or dropped behind a deferred refusal. A job goes
-//   to the run FIFO when its queue has none outstanding, else to the queue's FIFO in an omr_dmq.
+//   queue). A tail NAK (s_tn, a slot of omr_resp_nakq) likewise: sent now, or a deferred job
+//   that the table takes back at the run FIFO head (m_tnj) and reports done itself, or dropped.
+//   Jobs go to the run FIFO, or behind the queue's earlier jobs in an omr_dmq.
 // Latency: one operation per cycle through I (queue-table read), D (decide; entry RAMs, flops,
 //   jobs and refusals) and C (queue-table write); D forwards the row from C and from the last
 //   write. A duplicate holds D for its walk: one cycle per entry of its queue plus one. A job
