@@ -201,6 +201,7 @@ virtual class omr_e2e_base extends omr_test_base;
         c.qp[s].rip   = env.node[1-s].fw.ip;
         c.qp[s].epsn0 = c.qp[1-s].npsn0;
       end
+      shape_qps(c);
       env.wd.set_note($sformatf("creating %s", c.name()));
       env.node[0].fw.create_qp(c.qp[0]);
       env.node[1].fw.create_qp(c.qp[1]);
@@ -208,6 +209,10 @@ virtual class omr_e2e_base extends omr_test_base;
       conns.push_back(c);
     end
   endtask
+
+  // A test's changes to a connection's two QPs before connect() creates them (none here).
+  virtual function void shape_qps(omr_e2e_conn c);
+  endfunction
 
   // ---------------------------------------------------------------------------------------
   // Buffers and WQEs

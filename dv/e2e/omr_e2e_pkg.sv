@@ -76,6 +76,8 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_irq_mon.svh"
   `include "e2e/omr_e2e_irq.svh"
   `include "e2e/omr_e2e_err_source.svh"
+  `include "e2e/omr_e2e_retx_counts.svh"
+  `include "e2e/omr_e2e_rate_8.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -329,6 +331,14 @@ package omr_e2e_pkg;
       "err_source": begin
         omr_e2e_err_source t_err_source = new(name, env);
         return t_err_source;
+      end
+      "retx_counts": begin
+        omr_e2e_retx_counts t_retx_counts = new(name, env);
+        return t_retx_counts;
+      end
+      "rate_8": begin
+        omr_e2e_rate_8 t_rate_8 = new(name, env);
+        return t_rate_8;
       end
       default: return null;
     endcase
