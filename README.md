@@ -123,7 +123,10 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   a Read, TX credits), duplicate Read replay from its PSN, NAK invalid for a full table or
   depth (never waiting on TX), NAK access for a refused rkey, PD, bounds or rights (decided
   when the Read is accepted, in order with the queue's other packets, so nothing behind a
-  refused Read is placed).
+  refused Read is placed); every NAK that ends a connection (the table's refusals and the
+  tail's NAK access, invalid and operational) leaves after the read responses of its queue's
+  earlier Reads (the tail's held in four slots until their turn in the queue's job order and
+  the egress of the response frames issued before it).
 - Requester retransmission: window records per QP, ACK processing as a pipeline taking one
   ACK, read response or timer event per cycle (the queue's oldest record prefetched at
   admission, hazards between events of one queue by forwarding), cumulative ACK retirement with
@@ -162,10 +165,9 @@ TX buffer frame handles); the rate limiter's wake-up by the timer wheel (a queue
 busy-retries); the responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue set-aside
 of a Send whose receive WQE is not yet in its cell (a Send stalls the packets behind it); the
 segmenter's first packet command taken straight from the context and WQE words (its line of the
-doorbell-to-first-beat budget); the tail NAK's place in its queue's read-response order
-(`rc_read_nak_order_*`); the enclosure-100g timing unit by unit and the area work for a unit-by-unit
-layout; the CI stages that come once every unit runs at the top level (coverage, formal, mutants);
-and `make pnr`.
+doorbell-to-first-beat budget); the enclosure-100g timing unit by unit and the area work for a
+unit-by-unit layout; the CI stages that come once every unit runs at the top level (coverage,
+formal, mutants); and `make pnr`.
 
 ## Build and test
 
@@ -254,11 +256,6 @@ Failing tests
   traffic stalls with CQEs outstanding (a Send delivered to B and not placed is not resent by A
   within the test's window; not traced). No Send rate is measured; the second line also runs
   out of the runner's 600 s.
-- `rc_read_nak_order_*` (both configurations): a NAK access of a Read refused at acceptance, or
-  of a Write refused behind a Read whose responses are still being generated, leaves on the ACK
-  class and reaches A before the earlier Read's responses, so A completes that Read with a
-  remote access error where the Responder chapter's ordering rule has it complete with its
-  data. Found by reasoning, driven by these tests; the RTL is not fixed.
 - `rc_read_table_full_enc`: the run needs far more simulated time than the runner's 600 s
   allow, and its cycle limits lie beyond what the enclosure-100g bench simulates in 600 s, so
   no cycle watchdog fires. By reasoning, each of B's data reads is held 81,200 cycles from its
@@ -369,13 +366,14 @@ Weaknesses found by reasoning or probes
   select of the head's job count) is not synthesized or timed; a duplicate Read holds the table for
   its walk (up to 17 cycles), and the Read of a queue whose last 16 Reads wrapped the PSN space is
   not compared with the older entry holding its PSN (a duplicate takes the newest); the Read
-  requester's window record is 468 bits (256 Kbit more at enclosure-100g); the read-request table's
-  refusal NAKs leave after the queue's earlier read responses, but the NAKs the responder's tail
-  sends on the ACK class (a Read refused at acceptance, a Write, Send or Read refused while an
-  earlier Read of its queue is still being answered) overtake those responses, so the requester
-  completes the earlier Read in error without its data (shown for a Read refused at acceptance and a
-  refused Write by `rc_read_nak_order_*`, failing); a refusal of a queue that already has a deferred
-  refusal sends its error report but no NAK.
+  requester's window record is 468 bits (256 Kbit more at enclosure-100g); a tail NAK access,
+  invalid or operational is held in one of four slots until its turn: with all four taken (four queues
+  failing at once with Reads being answered) the tail waits, and the ACKs of every queue behind it;
+  the slots are 1,632 bits of flops; the tail's NAK sequence and RNR NAK are not held; the
+  read-request table's unit test does not drive tail NAKs (only the top-level tests do); a refusal
+  of a queue that already has a deferred refusal sends its error report but no NAK, and a tail NAK
+  of such a queue is dropped (its error report was sent); `omr_resp_rdt.v` is 793 lines with ports
+  and comments, past the coding standard's size.
 - RNR: during an RNR wait the segmenter keeps sending the packets after the NAKed one, up to
   the window, and they are resent; a fill error on the RNR wait expiry's context read leaves
   RNR_WAIT set; `rc_ack_at_expiry_*` depends on a calibration of tick spacing and ACK latency.
