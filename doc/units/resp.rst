@@ -765,9 +765,12 @@ Tail NAKs in read-response order
    before it (as after any ACK past an unfinished Read, Hazards). ``make test
    TESTS='rc_read_nak_order_*'`` drives a Read refused at acceptance and a refused Write
    behind a Read whose data reads are held, at both configurations, and checks at the
-   requester that the NAK arrives after every response of the earlier Read. The read-request
-   table's unit test does not drive tail NAKs (its bench ties ``s_tn`` off); the table's
-   checker covers their decisions in the top-level runs.
+   requester that the NAK arrives after every response of the earlier Read. ``make test
+   TESTS='rdt_*'`` (the table's unit test) offers tail NAKs for random queues among its
+   requests and checks one outcome per NAK, the table's checker each decision against its
+   model (all three outcomes at 16 entries and 64 queues; no NAK sent now at the other two
+   sizes, where every queue holds an entry); on a copy of the table that defers a tail NAK of
+   a queue that already has a deferred refusal, the checker fails all three sizes.
 
 Window
    The depth of a queue is its RD_RESP_DEPTH, 0 meaning 16, capped at ``RDREQ_ENTRIES``. A

@@ -7,12 +7,15 @@
 // (also of raw queues, above NUM_QP), phases on one or two hot queues so that operations of a
 // queue come back to back, and a generator model that takes jobs, reads their entries, puts
 // some back after a burst and reports them done after random delays, with random readies on
-// the job, done and refusal channels. Checked here:
+// the job, done and refusal channels, and tail NAKs (omr_resp_nakq's slots) for random queues.
+// Checked here:
 //   - every request has exactly one outcome (accepted, replayed, dropped or refused; a flush
 //     none), and refusals reach the refusal output in decision order with the request's PSN;
 //   - the generator never holds two jobs of one queue; a job's entry row names its queue and a
 //     Read the bench sent on it, and a replay's offset is inside that Read;
 //   - at the end every job is done and nothing is left in the run FIFO;
+//   - every tail NAK gets one outcome (sent now, dropped, or its deferred job's turn), some
+//     become deferred jobs, and with more queues than entries some are sent now;
 //   - in a phase of new Reads offered back to back, with the generator and the refusal output
 //     always ready, the table takes at least 0.85 operations (requests and done reports) per
 //     cycle (one per cycle by design; the first cycles of the phase are counted).
@@ -48,6 +51,15 @@ module omr_resp_rdt_tb;
   logic [   IW-1:0] s_dn_idx;
   logic [QID_W-1:0] s_dn_qid;
   logic             s_dn_rf;
+  logic             s_tn_valid;
+  logic             s_tn_ready;
+  logic [QID_W-1:0] s_tn_qid;
+  logic [      1:0] s_tn_slot;
+  logic             m_tnd_valid;
+  logic [      1:0] m_tnd_slot;
+  logic             m_tnd_send;
+  logic             m_tnj_valid;
+  logic [      1:0] m_tnj_slot;
   logic             m_nak_valid;
   logic             m_nak_ready;
   logic [QID_W-1:0] m_nak_qid;
@@ -103,17 +115,15 @@ module omr_resp_rdt_tb;
       .s_dn_idx   (s_dn_idx),
       .s_dn_qid   (s_dn_qid),
       .s_dn_rf    (s_dn_rf),
-      // Tail NAKs are not driven by this bench (the top-level rc_read_nak_order tests drive
-      // them).
-      .s_tn_valid (1'b0),
-      .s_tn_ready (),
-      .s_tn_qid   ('0),
-      .s_tn_slot  (2'd0),
-      .m_tnd_valid(),
-      .m_tnd_slot (),
-      .m_tnd_send (),
-      .m_tnj_valid(),
-      .m_tnj_slot (),
+      .s_tn_valid (s_tn_valid),
+      .s_tn_ready (s_tn_ready),
+      .s_tn_qid   (s_tn_qid),
+      .s_tn_slot  (s_tn_slot),
+      .m_tnd_valid(m_tnd_valid),
+      .m_tnd_slot (m_tnd_slot),
+      .m_tnd_send (m_tnd_send),
+      .m_tnj_valid(m_tnj_valid),
+      .m_tnj_slot (m_tnj_slot),
       .m_nak_valid(m_nak_valid),
       .m_nak_ready(m_nak_ready),
       .m_nak_qid  (m_nak_qid),
@@ -331,6 +341,58 @@ module omr_resp_rdt_tb;
   always @(posedge clk) m_nak_ready <= rst ? 1'b0 : tb_chance(nak_rdy_pct);
 
   // ----------------------------------------------------------------------------------------
+  // Tail NAKs (omr_resp_nakq's slots): now and then one for a random queue in a free slot;
+  // each must get exactly one outcome (sent now, dropped, or its job's turn), and a job's turn
+  // only for a queue that held an entry. The bound checker checks each decision against its
+  // model of the queue.
+  // ----------------------------------------------------------------------------------------
+  bit          tn_busy      [4];
+  int unsigned tn_q         [4];
+  int unsigned n_tn = 0;
+  int unsigned n_tn_out     [3];
+  bit          tn_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (m_tnd_valid) begin
+        if (!tn_busy[m_tnd_slot]) tb_fail($sformatf("decision for idle slot %0d", m_tnd_slot));
+        tn_busy[m_tnd_slot] <= 1'b0;
+        n_tn_out[m_tnd_send?0 : 1]++;
+      end
+      if (m_tnj_valid) begin
+        if (!tn_busy[m_tnj_slot]) tb_fail($sformatf("job turn for idle slot %0d", m_tnj_slot));
+        if (m_tnd_valid && m_tnd_slot == m_tnj_slot)
+          tb_fail($sformatf("slot %0d decided and turned in one cycle", m_tnj_slot));
+        tn_busy[m_tnj_slot] <= 1'b0;
+        n_tn_out[2]++;
+      end
+    end
+  end
+
+  initial begin
+    s_tn_valid = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (!rst && tn_on && tb_chance(3)) begin
+        automatic int k = -1;
+        for (int i = 0; i < 4; i++) if (!tn_busy[i] && k < 0) k = i;
+        if (k >= 0) begin
+          automatic int unsigned q = tb_chance(hot_pct) ? hot_q : tb_range(0, NUM_QP - 1);
+          tn_busy[k] = 1'b1;
+          tn_q[k]    = q;
+          s_tn_valid <= 1'b1;
+          s_tn_qid   <= QID_W'(q);
+          s_tn_slot  <= 2'(k);
+          @(posedge clk);
+          while (!s_tn_ready) @(posedge clk);
+          s_tn_valid <= 1'b0;
+          n_tn++;
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------
   // Test
   // ----------------------------------------------------------------------------------------
   initial begin
@@ -369,6 +431,7 @@ module omr_resp_rdt_tb;
     nak_rdy_pct = 60;
     job_rdy_pct = 70;
     rq_gap_pct  = 30;
+    tn_on       = 1'b1;
     // Random phases: hot queues, then spread.
     for (int p = 0; p < OPS / 500; p++) begin
       hot_q       = tb_range(0, NUM_QP - 1);
@@ -377,20 +440,33 @@ module omr_resp_rdt_tb;
       for (int i = 0; i < 500; i++) one_req();
     end
     s_rq_valid <= 1'b0;
+    tn_on       = 1'b0;
     // Drain: every job done, nothing left.
     job_rdy_pct = 100;
     repeat (20000) begin
       @(posedge clk);
       if (n_jobs == n_done && held.size() == 0 && !m_job_valid && refuse_psn.size() == 0 &&
-          !u_dut.d_v_reg)
+          !u_dut.d_v_reg && !s_tn_valid && tn_busy ==
+          '{default: 1'b0}
+          )
         break;
     end
     if (n_out != n_req) tb_fail($sformatf("%0d requests, %0d outcomes", n_req, n_out));
     if (m_job_valid || held.size() != 0) tb_fail("jobs left at the end");
     if (refuse_psn.size() != 0) tb_fail("refusals not delivered");
+    if (n_tn_out[0] + n_tn_out[1] + n_tn_out[2] != n_tn)
+      tb_fail($sformatf("%0d tail NAKs, %0d outcomes", n_tn, n_tn_out[0] + n_tn_out[1] + n_tn_out[2]
+              ));
+    // A deferred job is reached in every size; a NAK sent now only where some queue never
+    // gets an entry (more queues than entries: rdt_e16_q64).
+    if (n_tn_out[2] == 0) tb_fail("no tail NAK became a deferred job: the bench missed the case");
+    if (NUM_QP > ENTRIES && n_tn_out[0] == 0)
+      tb_fail("no tail NAK sent now with more queues than entries: the bench missed the case");
     $display("requests %0d, flushes %0d, jobs %0d", n_req, n_flush, n_jobs);
     $display("accepted %0d (recycled %0d), replayed %0d, dropped %0d, refused %0d (deferred %0d)",
              n_ev[0], n_ev[1], n_ev[2], n_ev[3], n_ev[4], n_ev[5]);
+    $display("tail NAKs %0d: sent now %0d, dropped %0d, deferred jobs %0d", n_tn, n_tn_out[0],
+             n_tn_out[1], n_tn_out[2]);
     $display("TEST PASSED");
     $finish;
   end

@@ -369,8 +369,7 @@ Weaknesses found by reasoning or probes
   requester's window record is 468 bits (256 Kbit more at enclosure-100g); a tail NAK access,
   invalid or operational is held in one of four slots until its turn: with all four taken (four queues
   failing at once with Reads being answered) the tail waits, and the ACKs of every queue behind it;
-  the slots are 1,632 bits of flops; the tail's NAK sequence and RNR NAK are not held; the
-  read-request table's unit test does not drive tail NAKs (only the top-level tests do); a refusal
+  the slots are 1,632 bits of flops; the tail's NAK sequence and RNR NAK are not held; a refusal
   of a queue that already has a deferred refusal sends its error report but no NAK, and a tail NAK
   of such a queue is dropped (its error report was sent); `omr_resp_rdt.v` is 793 lines with ports
   and comments, past the coding standard's size.
