@@ -169,6 +169,12 @@ Selective repeat for every Send        top: rc_sr_send_all,                   co
 Per-QP retransmit and NAK counts       top: rc_sr_counts_two, _nak, _mid_gbn  RETX_COUNT and NAK_COUNT against the
                                        (sr_replay +counts=1: the context      link model's drops
                                        read at the end)
+Per-QP counts, debug window            top: rc_retx_counts (eight QPs: no     RETX_COUNT = data frames dropped,
+                                       drop, a middle packet, the last        NAK_COUNT = B's NAKs less those
+                                       packet, a middle packet and its NAK;   dropped, one NAK sequence per gap
+                                       Go-Back-N at enc, SR at boot)
+Token bucket at eight rates            top: rc_rate_8 (64 QPs, eight          each QP within 2% of its setting;
+                                       TOKEN_RATE settings)                   no-tokens reports not above frames
 Hot QPs during a cold key walk;        top: rc_cold_key_idle (64 hot QPs,     TX idle under 3% over the walk; every
 payload against header                 one 2,000-cycle walk),                 tagged frame's payload is its header's
                                        rc_cold_key_frames (four cold QPs,     QP, message and offset
@@ -272,3 +278,7 @@ Each figure is measured in cycles by a testbench monitor and printed in a parsea
   within 10%: ``rc_perf_send_rq_enc``.
 * A key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits: their TX idle
   under 3%: ``rc_cold_key_idle_enc``.
+* 64 QPs rate-limited to eight different rates: each QP's rate within 2% of its setting over
+  the steady state, with no busy retry: ``rc_rate_8_enc`` (rates from A's TX frames over a
+  30,000-cycle window at TICK 100; retries from the scheduler's no-tokens reports against the
+  frames sent).
