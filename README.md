@@ -251,6 +251,13 @@ Failing tests
   gap is dropped unmarked and sent again, which the test reports. `rc_sr_send_enc`, listed
   before for the unmarked tail recovered one packet per timeout, passes with the Go-Back-N
   timeout on selective-repeat queues.
+- `rc_rate_8_enc` (new): 64 QPs at eight token-bucket rates, each within 2% of its setting,
+  and no busy retry by the scheduler's no-tokens reports against the frames sent. A queue out of
+  tokens busy-retries on this tree (rate parking not built), so the retry check is expected to
+  fail; the test has not run yet (no top-level bench slot came free in the revision that added
+  it), so no rate or first wrong event is recorded. `rc_retx_counts_enc` and
+  `rc_retx_counts_boot` (new, per-QP counts through the debug window) have not run either and
+  are not listed: their result is unknown.
 - `rc_perf_send_enc`, `rc_perf_send_rq_enc`: 64-byte Sends over 256 QPs overflow B's request
   dispatch (frames dropped as CLASS_FULL: the responder places one Send at a time), then the
   traffic stalls with CQEs outstanding (a Send delivered to B and not placed is not resent by A
