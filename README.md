@@ -253,11 +253,12 @@ Failing tests
   timeout on selective-repeat queues.
 - `rc_rate_8_enc` (new): 64 QPs at eight token-bucket rates, each within 2% of its setting,
   and no busy retry by the scheduler's no-tokens reports against the frames sent. A queue out of
-  tokens busy-retries on this tree (rate parking not built), so the retry check is expected to
-  fail; the test has not run yet (no top-level bench slot came free in the revision that added
-  it), so no rate or first wrong event is recorded. `rc_retx_counts_enc` and
-  `rc_retx_counts_boot` (new, per-QP counts through the debug window) have not run either and
-  are not listed: their result is unknown.
+  tokens busy-retries on this tree (rate parking not built). Not run at enclosure-100g; one run
+  at boot-25g (outside the list) showed two defects of the test: its feeder (four outstanding
+  128-byte Writes per QP) caps each QP near 0.05 bytes per cycle, so faster settings miss by up
+  to 71.86%, and its retry bound (no-tokens reports not above frames sent: 703 against 1,239,
+  with 0 parks) did not catch the busy retry; a check that every no-tokens report parks its
+  queue would. `rc_retx_counts_boot` passes (21.5 s); `rc_retx_counts_enc` has not run.
 - `rc_perf_send_enc`, `rc_perf_send_rq_enc`: 64-byte Sends over 256 QPs overflow B's request
   dispatch (frames dropped as CLASS_FULL: the responder places one Send at a time), then the
   traffic stalls with CQEs outstanding (a Send delivered to B and not placed is not resent by A
