@@ -70,6 +70,9 @@ RNR_TIMER              341     5      RNR delay code the responder sends in its 
                                       (*Transport format*, ACK/NAK syndrome)
 RQ_BASE                352     48     RQ ring base (64-byte aligned)
 RQ_LOG                 400     5      RQ ring size: 2^RQ_LOG blocks
+RQ_STRIDE              405     2      receive WQE stride of a reliable-connection queue: 1, 2,
+                                      4 or 8 blocks (code 0 to 3; RQ ring, below); ignored on
+                                      a raw queue
 RQ_PI                  416     16     RQ producer index (written by the RQ doorbell)
 NPSN                   448     24     next PSN to send
 AR_CNT                 472     8      packets since the last ack request
@@ -112,7 +115,9 @@ SR_BITMAP              800     128    selective repeat: bit i set when EPSN+1+i 
 EPSN                   928     24     expected PSN
 NAK_SENT               952     1      a NAK sequence was sent for the current gap
 ACK_PEND               953     7      packets received since the last ACK
-RMSN                   960     24     responder MSN: messages completed
+RMSN                   960     24     responder MSN: messages completed (RQ_CI is the index
+                                      of the WQE of message RMSN whenever no packet of the
+                                      queue is inside the responder)
 OPSEQ                  988     2      opcode family of the message in progress: 0 none, 1
                                       Write, 2 Send (*Transport format*, Opcode sequence);
                                       byte 123 is written whole with the responder group
@@ -154,6 +159,18 @@ SGE (16 bytes): address (8), length (4), local key (4). Continuation blocks hold
 at offsets 0, 16, 32, 48. A WQE with ``n`` SGEs takes ``1 + ceil(max(n - 2, 0) / 4)`` blocks:
 five for 16 SGEs. A receive WQE (RQ) has the same layout with opcode RECV; its remote fields are
 unused. A RAW WQE's SGEs gather a whole Ethernet frame, sent as it is.
+
+RQ ring of a reliable-connection queue. Receive WQEs sit at a fixed stride of ``2^RQ_STRIDE``
+blocks: the WQE posted ``j``-th after the one at RQ_CI starts at block ``RQ_CI + j x stride``,
+and message ``m`` consumes the WQE at ``RQ_CI + (m - RMSN) x stride`` (modulo 2^16). Firmware
+chooses the stride when it creates the queue, from the largest SGE count it will post to the RQ
+(the WQE's block count rounded up to a power of two: up to 2 SGEs 1 block, up to 6 2, up to 14
+4, up to 16 8), writes each receive WQE at RQ_PI and advances RQ_PI by the stride; blocks after
+a shorter WQE's last block up to the next WQE are not read. A WQE of more blocks than the
+stride is a bad WQE. The ring holds ``2^RQ_LOG / stride`` receive WQEs. RQ_CI and RMSN are 0
+when the queue is created (or any pair with RQ_CI the index of the WQE of message RMSN). A raw
+queue's RQ keeps WQEs back to back, each its own block count apart. SQ rings are always back
+to back.
 
 CQ ring and CQE
 ---------------

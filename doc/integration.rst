@@ -94,7 +94,12 @@ Bring-up sequence
 2. Program ``MAC_LO/HI``, ``IP``, ``UDP_PORT``, ``TTL``, ``TICK``, ``CTX_BASE``, ``KEY_BASE``,
    ``KEY_COUNT``, ``DMA_WEIGHTS``; unmask the interrupt vectors in use.
 3. Create CQs (completion unit block), register memory (key table entries), create QPs
-   (context in DRAM, ``QP_CMD`` INVAL, scheduler queue entry, ``QP_CMD`` ACCEPT).
+   (context in DRAM, ``QP_CMD`` INVAL, scheduler queue entry, ``QP_CMD`` ACCEPT). For each
+   reliable-connection QP firmware sets RQ_STRIDE from the largest SGE count it will post to
+   that RQ, sizes the RQ ring for ``2^RQ_LOG / stride`` receive WQEs, and from then on writes
+   each receive WQE at RQ_PI and advances RQ_PI by the stride (*DRAM structures*, RQ ring; the
+   reference driver's ``omr_qp_create`` and ``omr_post_recv`` do so). A receive WQE longer
+   than the stride fails its message with a bad-WQE error.
 4. Set ``CTRL[0]``.
 
 Re-creating a broken QP

@@ -72,9 +72,10 @@ offset; each read response carries its PSN, from which the requester derives the
 
 The MSN of a Send is the number of earlier messages on the QP that consume a receive WQE (Sends
 and Writes with immediate), modulo 2^24. The responder maps it to its receive WQE: RQ index =
-RQ consumer index + (packet MSN - responder MSN). The responder's MSN, carried in every ACK,
-counts the messages it has completed that consumed a receive WQE, so it and the RQ consumer index
-advance together.
+RQ consumer index + (packet MSN - responder MSN) x the queue's receive WQE stride (*DRAM
+structures*, RQ ring: 1, 2, 4 or 8 blocks per WQE), without reading the WQEs between. The
+responder's MSN, carried in every ACK, counts the messages it has completed that consumed a
+receive WQE, so it and the RQ consumer index advance together, one stride per message.
 
 Opcodes
 -------

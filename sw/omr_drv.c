@@ -89,8 +89,19 @@ int omr_key_register(struct omr_dev *dev, uint32_t index, uint8_t tag,
   return 0;
 }
 
+/* Blocks of a WQE: the control block holds SGEs 0 and 1, each further block four SGEs. */
+static unsigned wqe_blocks(unsigned nsge) { return nsge <= 2u ? 1u : 1u + (nsge - 2u + 3u) / 4u; }
+
+/* RQ_STRIDE code: the block count of the largest receive WQE, rounded up to a power of two. */
+static unsigned rq_stride_code(unsigned max_sge) {
+  unsigned nblk = wqe_blocks(max_sge);
+  return nblk <= 1u ? 0u : nblk <= 2u ? 1u : nblk <= 4u ? 2u : 3u;
+}
+
 int omr_qp_create(struct omr_dev *dev, struct omr_qp *qp, const struct omr_qp_attr *a) {
   uint8_t *line = dev->phys_to_virt(dev->ctx_base + (uint64_t)a->qid * OMR_CTX_BYTES);
+  unsigned stride_code = rq_stride_code(a->rq_max_sge);
+  if (a->rq_max_sge > OMR_WQE_MAX_SGE) return -1;
   memset(line, 0, OMR_CTX_BYTES);
   put_bits(line, OMR_CX_ENABLE, 1, 1);
   put_bits(line, OMR_CX_SR_MODE, 1, a->sr_mode);
@@ -110,6 +121,7 @@ int omr_qp_create(struct omr_dev *dev, struct omr_qp *qp, const struct omr_qp_at
   put_bits(line, OMR_CX_RQ_BASE, 32, a->rq_base & 0xFFFFFFFFu);
   put_bits(line, OMR_CX_RQ_BASE + 32, 16, a->rq_base >> 32);
   put_bits(line, OMR_CX_RQ_LOG, 5, a->rq_log);
+  put_bits(line, OMR_CX_RQ_STRIDE, 2, stride_code);
   put_bits(line, OMR_CX_NPSN, 24, a->start_psn);
   put_bits(line, OMR_CX_UNA_PSN, 24, a->start_psn);
   put_bits(line, OMR_CX_EPSN, 24, a->start_psn);
@@ -130,12 +142,10 @@ int omr_qp_create(struct omr_dev *dev, struct omr_qp *qp, const struct omr_qp_at
   qp->sq_pi = 0;
   qp->rq_base = a->rq_base;
   qp->rq_log = a->rq_log;
+  qp->rq_stride = (uint8_t)(1u << stride_code);
   qp->rq_pi = 0;
   return 0;
 }
-
-/* Blocks of a WQE: the control block holds SGEs 0 and 1, each further block four SGEs. */
-static unsigned wqe_blocks(unsigned nsge) { return nsge <= 2u ? 1u : 1u + (nsge - 2u + 3u) / 4u; }
 
 static void write_wqe(struct omr_dev *dev, uint64_t base, uint8_t log, uint16_t idx,
                       const struct omr_wqe_ctrl *ctrl, const struct omr_sge *sge,
@@ -187,12 +197,13 @@ int omr_post_send(struct omr_dev *dev, struct omr_qp *qp, const struct omr_wqe_c
 int omr_post_recv(struct omr_dev *dev, struct omr_qp *qp, uint64_t wrid,
                   const struct omr_sge *sge, unsigned nsge) {
   struct omr_wqe_ctrl ctrl;
-  if (nsge > OMR_WQE_MAX_SGE) return -1;
+  if (nsge > OMR_WQE_MAX_SGE || wqe_blocks(nsge) > qp->rq_stride) return -1;
   memset(&ctrl, 0, sizeof(ctrl));
   ctrl.opcode = OMR_WOP_RECV;
   ctrl.wrid = wrid;
   write_wqe(dev, qp->rq_base, qp->rq_log, qp->rq_pi, &ctrl, sge, nsge, NULL);
-  qp->rq_pi = (uint16_t)(qp->rq_pi + wqe_blocks(nsge));
+  /* Receive WQEs sit at the queue's stride, whatever their own block count. */
+  qp->rq_pi = (uint16_t)(qp->rq_pi + qp->rq_stride);
   wr(dev, OMR_RB_RQDB + qp->qid * 4u, qp->rq_pi);
   return 0;
 }

@@ -42,7 +42,8 @@ struct omr_qp_attr {
   uint64_t sq_base;
   uint8_t sq_log;
   uint64_t rq_base;
-  uint8_t rq_log;
+  uint8_t rq_log;     /* ring of 2^rq_log blocks: 2^rq_log / stride receive WQEs */
+  uint8_t rq_max_sge; /* largest SGE count posted to the RQ: sets RQ_STRIDE */
   uint32_t start_psn;
 };
 
@@ -53,6 +54,7 @@ struct omr_qp {
   uint16_t sq_pi;
   uint64_t rq_base;
   uint8_t rq_log;
+  uint8_t rq_stride; /* blocks between receive WQEs (DRAM structures, RQ ring) */
   uint16_t rq_pi;
 };
 

@@ -92,6 +92,7 @@
 #define OMR_CX_SQ_LOG 336
 #define OMR_CX_RQ_BASE 352
 #define OMR_CX_RQ_LOG 400
+#define OMR_CX_RQ_STRIDE 405 /* 2 bits: receive WQE stride 2^code blocks */
 #define OMR_CX_RQ_PI 416
 #define OMR_CX_NPSN 448
 #define OMR_CX_SQ_CI 480

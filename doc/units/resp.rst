@@ -19,8 +19,10 @@ Parameters and ports
 Parameters ``DATA_W``, ``QID_W``, ``NUM_QP``, ``NUM_RAW``, ``RXBUF_BYTES``, ``MAX_MTU`` and
 ``RXH_W = $clog2(RXBUF_BYTES / 256)``, checked at elaboration. Internal sizes (localparams of
 ``omr_resp``): 16 context tags (READs outstanding), 32 forwarding entries (packets inside the
-unit), 8 placement-result credits, a 16-entry tail FIFO. Both configurations use the same
-internal sizes.
+unit), 8 placement-result credits, a 16-entry tail FIFO, and for selective repeat's deferred
+completions ``SRDC_DIR`` directory slots and ``SRDC_POOL`` records (16 and 256 when ``NUM_QP``
+is at least 1,024, as at enclosure-100g; 8 and 128 otherwise, as at boot-25g). The other
+internal sizes are the same in both configurations.
 
 Channels (names as in the unit): ``s_req``, ``s_raw`` (RX packet descriptors, bus ``_desc``),
 ``m_ctx_req`` / ``s_ctx_rsp`` (context client), ``m_rreq`` / ``s_rrsp`` (RQ blocks),
@@ -57,8 +59,8 @@ Packets flow through six stages in one order from classification on::
 
 ``omr_resp_fwd`` (forwarding table)
    32 entries, each a queue with packets inside the unit: qid, packet count, the classify state
-   (EPSN, NAK_SENT, ACK_PEND, RMSN, count of WQE-consuming messages completed by classify,
-   state-valid bit), the engine state (speculative RQ index, messages applied), the committed
+   (EPSN, NAK_SENT, ACK_PEND, RMSN, the WQE index of message RMSN, count of WQE-consuming
+   messages completed by classify, state-valid bit), the engine state (speculative RQ index, messages applied), the committed
    RQ index and a queue-failed bit. Each field group has one writer (classify, engine, tail,
    scatter stage). The lookup is 32 qid comparators on flops; the total number of packets in
    the unit is bounded to 32, so an entry is always free.
@@ -68,10 +70,10 @@ Packets flow through six stages in one order from classification on::
    responder uses (ACK addressing: TOS, remote QPN, UDP source port, remote IP and MAC, VLAN;
    and PD, RQ CQN, RQ ring, RQ_PI, responder group, STATE, ERR_SYN, fill error); their tags
    queue in arrival order. R reads the descriptor and context RAMs, C0 selects the packet's
-   state and looks its queue up in the deferred-completion records, C1 classifies and writes
+   state and looks its queue up in the deferred-completion directory, C1 classifies and writes
    the new state into the forwarding entry. Selective repeat's bitmap advance is
-   ``omr_resp_srbm`` (C1) and its deferred-completion records ``omr_resp_srdc`` (Selective
-   repeat).
+   ``omr_resp_srbm`` (C1) and its deferred-completion directory ``omr_resp_srdc`` (Selective
+   repeat); the records' pool (an ``omr_dmq``) is written and read by the tail.
 
 ``omr_resp_eng`` (placement engine)
    Emits key-unit placement requests, request-info entries for the scatter stage and tail
@@ -165,9 +167,9 @@ case                        action
                             (or held ACK) names ``EPSN + run``, the newest in-order PSN. When
                             marked PSNs remain after the shift (a new gap), a NAK sequence
                             names the new EPSN instead (it acknowledges every PSN before it)
-                            and NAK_SENT is set: one NAK per gap. A run that reaches the
-                            queue's deferred-completion record completes that message or stops
-                            in front of it (Deferred completion, below)
+                            and NAK_SENT is set: one NAK per gap. The deferred completions
+                            of the message ends the run passes are released in MSN order after
+                            the packet's own (Deferred completion, below)
 ``d = 0``, Read request     EPSN moves by the Read's PSN count ``n``, then over the run of
                             marked PSNs after its last PSN: the bitmap is first shifted by
                             ``n - 1`` (``n - 1`` above 127 clears it: every mark would lie
@@ -179,16 +181,20 @@ case                        action
 ``d`` in 1..128, unmarked,  placed out of order at its own address and marked; EPSN kept;
 Write without immediate     NAK sequence with PSN = EPSN if NAK_SENT is clear, then NAK_SENT
                             set
-``d`` in 1..128, unmarked,  MSN = RMSN and the receive WQE surely present (the RQ test of
-Send FIRST or MIDDLE        *Forwarding of the newest state* for a new message): placed out of
-                            order at that WQE and the header's byte offset, marked, NAK once
-                            per gap as for a Write; otherwise dropped as out of sequence
-``d`` in 1..128, unmarked,  (Send: MSN = RMSN) the receive WQE surely present, the queue
-Send LAST or ONLY, Write    without a record and a record free: placed out of order as above
-with immediate LAST or      (a Write with immediate at its own address, no WQE read), marked,
-ONLY                        and a deferred-completion record written; otherwise dropped as out
-                            of sequence (event 14, and event 13 when the record bound refused
-                            it)
+``d`` in 1..128, unmarked,  the receive WQE of its message present (Receive WQE stride: the
+Send FIRST or MIDDLE        WQE of MSN ``m`` is known from the header's MSN alone): placed out
+                            of order at that WQE and the header's byte offset, marked, NAK
+                            once per gap as for a Write; otherwise dropped as out of sequence
+``d`` in 1..128, unmarked,  the receive WQE present, the queue holding a directory slot or one
+Send LAST or ONLY           free, a pool record free, and every record of the queue for an
+                            earlier PSN (the new one goes to the tail of the queue's list, so
+                            the list stays in MSN order): placed out of order as above, marked,
+                            and a deferred-completion record written (Deferred completion);
+                            otherwise dropped as out of sequence (event 14, and event 13 when
+                            a directory slot, a record or the list order refused it)
+``d`` in 1..128, unmarked,  dropped as out of sequence (event 14): its header carries no MSN,
+Write with immediate LAST   so the WQE and the place in MSN order of its completion are not
+or ONLY                     known until the packets before it are taken
 ``d`` in 1..128, Read       as out of sequence under Go-Back-N: NAK sequence once per gap,
                             frame freed (event 14)
 ``d`` in 129..2^23 - 1      past the window: as out of sequence (dropped, counted in event 2,
@@ -198,76 +204,92 @@ ONLY                        and a deferred-completion record written; otherwise 
 The run is computed in C1 by ``omr_resp_srbm`` from the selected state: the bitmap shifted by
 the Read's ``n - 1`` (zero for other packets; computed in C0 as ``floor((length - 1) / MTU)``
 clamped to 128, one decrement and a select), the lowest zero isolated (``~b & (b + 1)``),
-encoded to seven bits (the all-ones bitmap gives 128), the compare with the record's place,
-and the shift by one then by ``run``, so no adder sits in front of the last shifter. This path
-(shifter, increment, encoder, compare, shifter, then the C0 bypass mux) and the C1 wait that
-depends on it were not run through synthesis; they are the first candidates for a register
-stage if C1 misses 400 MHz.
+encoded to seven bits (the all-ones bitmap gives 128), and the shift by one then by ``run``,
+so no adder sits in front of the last shifter; beside it the end bitmap takes the same shifts
+and its bits below ``pre + run`` are counted (a 128-bit population count, then two adds into
+RMSN and the RQ index). This path (shifter, increment, encoder, mask, population count, add,
+then the C0 bypass mux) was not run through synthesis; it is the first candidate for a
+register stage if C1 misses 400 MHz.
 
-Where an out-of-order Send goes
-   A Send packet carries its message's MSN (bytes 13..15) and the byte offset of its payload
-   in the message (bytes 16..19) (*Transport format*, Transport header), so its placement
-   needs no first PSN: the walk takes the offset from the header, as it does in order. The
-   first PSN of its message, were it needed, is ``PSN - (offset >> (8 + MTU_CODE))``, every
-   packet before the last carrying exactly one MTU (*Transport format*, Opcodes). The receive
-   WQE is the one at ``RQ_CI + (MSN - RMSN)`` counted in WQEs; RQ indices count 64-byte blocks
-   and a WQE takes one to five, so the block index of a WQE beyond the next one is known only
-   after every WQE before it has been read. The responder therefore places out of order only
-   Sends with ``MSN = RMSN``: their WQE is the one the engine's speculative index names when
-   the packet reaches the engine, since every packet classified before it, and so every
-   earlier message end, has passed the engine first. A Send of a later message is dropped
-   (counted in event 14) and resent by the requester; placing it would need the engine to
-   read the control blocks of the WQEs in between, which is not built.
+Receive WQE stride
+   Receive WQEs of a reliable-connection queue sit at a fixed stride: the static context field
+   RQ_STRIDE (bits 405..406) gives 1, 2, 4 or 8 blocks (code 0 to 3), and firmware sets it when
+   it creates the queue from the largest SGE count it will post to that RQ: ``1 + ceil(max(n -
+   2, 0) / 4)`` blocks rounded up to a power of two (up to 2 SGEs: 1 block; 6: 2; 14: 4; 16: 8).
+   Firmware writes each receive WQE at its producer index and then advances RQ_PI by the stride,
+   whatever the WQE's own block count; the blocks between a WQE's last and the next WQE are not
+   read. So message ``m`` consumes the WQE at block index ``RQ_CI + (m - RMSN) x stride``
+   (modulo 2^16), known without reading the WQEs between: a Send of any message inside the
+   window finds its WQE from its header's MSN (bytes 13..15). A receive WQE whose block count
+   exceeds the stride is a bad WQE (NAK operational, ``OMR_ERR_BAD_WQE``, the queue to the error
+   state). Raw queues ignore RQ_STRIDE: raw frames take their WQEs in order, each WQE's own block
+   count apart (Send and raw frame, Placement).
+
+   Classify keeps the block index of the WQE of message RMSN as its own state beside RMSN (the
+   forwarding entry's RQ index of classify, loaded from RQ_CI with the packet's READ when the
+   entry is new, when the pair RQ_CI, RMSN read from the context is consistent: Forwarding of
+   the newest state). A Send of MSN ``m`` takes the WQE at that index plus ``(m - RMSN) x
+   stride``; a Write with immediate and a packet taken in order take the WQE of RMSN. The WQE is
+   present when ``((m - RMSN) + 1) x stride <= RQ_PI - index`` (modulo 2^16, with ``m - RMSN``
+   below 2^13): the test is exact for every message, in order or not, so no packet waits in C1
+   for the engine's RQ index (the wait on messages pending in the engine remains only for raw
+   queues). Each message end taken in order and each deferred completion passed by EPSN moves
+   RMSN by one and the index by the stride; the context write at the tail carries both (RQ_CI as
+   committed, Completion).
 
 Deferred completion
-   A WQE-consuming message end (Send LAST or ONLY, Write with immediate LAST or ONLY) placed
-   out of order completes nothing when it lands: its receive CQE, RMSN step and RQ_CI commit
-   wait until EPSN passes its PSN, so completions stay in MSN order. The state of such a
-   message is a record in ``omr_resp_srdc``: queue, the packet's PSN, Send or Write with
-   immediate, immediate present, solicited, the immediate and the CQE byte count (``OFFSET +
-   PAYLEN`` of a Send, the header's length of a Write with immediate): 91 bits and the queue.
-   The bound is one record per queue and ``SRDC_N`` = 8 records in the unit (both
-   configurations), flops with eight queue comparators, looked up in C0 and written in C1 like
-   the forwarding entry (bypassed from C1 to a C0 packet of the same queue). One per queue
-   suffices for a queue whose one message end is out of order at a time; at the bound (the
-   queue already has a record, or all eight are taken) the message end is dropped and counted
-   (events 13 and 14), not marked, and the requester resends it. A record is freed when its
-   message completes, when a run stops in front of it, when a Read's PSNs cover it, and by the
-   queue's RQ flush.
+   A Send LAST or ONLY placed out of order completes nothing when it lands: its receive CQE,
+   RMSN step and RQ_CI commit wait until EPSN passes its PSN, so receive CQEs stay in MSN order.
+   Its completion is a record of a pool shared by all queues: ``SRDC_POOL`` records (256 at
+   enclosure-100g, 128 at boot-25g, so one queue can hold a window's worth of single-packet
+   Sends at either configuration), in an ``omr_dmq`` behind the RAM wrappers, one list per
+   directory slot in MSN order. The directory (``omr_resp_srdc``) has ``SRDC_DIR`` slots (16 at
+   enclosure-100g, 8 at boot-25g), each the queue that holds it and an end bitmap of 128 bits
+   (bit ``i`` set when ``EPSN + 1 + i`` is a marked message end with a record), flops looked up
+   in C0 by ``SRDC_DIR`` queue comparators and written in C1 (bypassed from C1 to a C0 packet of
+   the same queue, like the forwarding state). The end bitmap moves with the SR bitmap: shifted
+   by a Read's ``n - 1`` and by ``run + 1`` on every EPSN advance.
 
-   The packet taken in order whose run passes the record's PSN carries the completion: it
-   leaves classify as a message end (RMSN + 1, the engine's message count), with the record's
-   immediate, flags and byte count and the record's kind, which selects the CQE opcode (RECV,
-   RECV_IMM or WRITE_IMM_RECV). A Send FIRST or MIDDLE carrying it walks its own WQE (the
-   same one) and consumes it at the end of its walk; a Write without immediate carrying it
-   first reads the WQE's control block, as a Write with immediate does, then places its own
-   payload and consumes the WQE. The CQE's SEQ is the carrying packet's last scatter (a
-   zero-length scatter when it has no payload): every scatter of the deferred message was
-   issued before it, so the completion unit's hold covers them (requirement 7, through the
-   *Completion unit* chapter's SEQ rule). The ACK of the carrying packet names the new RMSN.
+   A record holds the CQE of its message as the engine formed it (WRID, byte count ``OFFSET +
+   PAYLEN``, immediate, immediate and solicited flags, opcode RECV or RECV_IMM, WQE index, CQN).
+   Classify decides the record in C1 (a pool credit taken, the end bitmap's bit set, a directory
+   slot allocated when the queue has none); the engine walks the WQE and places the payload as
+   for any Send; the tail, when the packet retires without failure, appends the record to its
+   slot's list instead of requesting the CQE. A new record is taken only when it lies after
+   every record of its queue (no end bitmap bit above its own), so appending keeps the list in
+   MSN order; a message end that arrives before a later one already recorded (the link
+   reordered them) is dropped unmarked and resent on its gap's NAK.
 
-   A packet that cannot carry it stops the run in front of the record: a packet that ends a
-   message itself (a second completion from one packet is not built), a Read request, or a
-   packet that finds the RQ empty for the record's message (the RQ test of a new message; an
-   undecided test waits in C1 as for a message start). EPSN then becomes the record's PSN,
-   the record is freed and its mark shifted out, so the requester's resend of that packet is
-   taken in order: placed again at the same place and completed, or answered with an RNR NAK
-   and not consumed when the RQ is still empty. The NAK sequence of the new gap, when marks
-   remain beyond it, asks for that resend at once; otherwise the requester's retransmit timer
-   does.
+   Release. When a packet taken in order (a Read by its PSN count) moves EPSN over a run,
+   classify counts the end bitmap's bits the advance passes, ``k`` (a population count of the
+   bits below ``pre + run``), adds ``k`` (and one for the packet's own message end) to RMSN and
+   ``k x stride`` to its RQ index, so the ACK of the packet names the new RMSN, and hands ``k``
+   and the slot to the tail with the packet. The tail, after the packet's own CQE, takes the
+   first ``k`` records of the slot's list one per cycle (the dmq's dequeue; a four-entry buffer
+   covers its two-cycle latency) and requests their CQEs in list order, each with SEQ = the
+   releasing packet's last scatter (a zero-length scatter when it placed nothing): every scatter
+   of the released messages was issued before it, so the completion unit's hold covers them
+   (requirement 7, through the *Completion unit* chapter's SEQ rule). The tail retires no other
+   packet until the ``k`` are requested. The slot is freed in C1 when the end bitmap becomes
+   empty; its list still holds the released records, which the tail takes before any record of
+   a later holder of the slot (one order through the tail). Any packet taken in order can
+   release records, a message end too (its own CQE, of an earlier MSN, goes first), so no run
+   stops in front of a record.
 
-   The MSN of a Write with immediate is not in its header, so its record does not name the
-   WQE it will take: the WQE is the one next at the engine when the carrying packet reaches
-   it, the right one because every message end before the record's PSN has been taken by
-   then (a message end out of order before it would need a second record of the queue, which
-   the bound refuses).
+   Credits. Classify holds the pool's free count: minus one per record decided in C1, plus one
+   per record the tail takes from a list and per decided record the tail never appends (its
+   packet failed or was suppressed). A record is decided only with a credit, so the dmq's
+   enqueue never waits.
 
+   RQ flush. The flush of a queue with a slot frees the slot in C1 and takes its whole list at
+   the tail (dequeues until the list is empty) without CQEs: the flush walk requests a flush CQE
+   for every WQE from the committed index, those of the recorded messages included.
 RNR
    The RNR NAK of a Send FIRST or ONLY, or a Write with immediate LAST or ONLY, taken in order
    with no receive WQE is as under Go-Back-N: PSN = the packet's PSN, syndrome ``0x20 |
-   RNR_TIMER``, EPSN and the bitmap kept, the packet not consumed. Out of order, a packet whose
-   WQE is not surely present is not placed (dropped as out of sequence), so no out-of-order
-   placement goes to a WQE that does not exist. The packets behind the refused one are
+   RNR_TIMER``, EPSN and the bitmap kept, the packet not consumed. Out of order, a Send whose
+   WQE is not present is not placed (dropped as out of sequence), so no out-of-order
+   placement goes to a WQE that does not exist, and no record waits for a WQE. The packets behind the refused one are
    classified by the table above like any others: a Write without immediate behind an
    RNR-NAKed Send is placed out of order and marked when it arrives (before the receive WQE
    exists), the Send's own later packets are dropped; NAK_SENT, set by the RNR NAK, holds off
@@ -292,15 +314,16 @@ Opcode sequence on selective-repeat queues
    a LAST, ONLY or Read none), and checking resumes with the packet after it. What is not
    checked: the opcode of a packet placed out of order against its neighbours, and the first
    packet taken in order after a run. A Send out of order is still bound to its message by its
-   MSN (placed only with MSN = RMSN).
+   MSN (placed into the WQE of that MSN).
 
 Hazards:
 
 * Completions stay in MSN order. Out of order, only packets that complete nothing are
-  placed with their completion: Writes without immediate and Send FIRST and MIDDLE; a message
-  end out of order completes only through its record, when EPSN passes it, one message per
-  carrying packet. Every receive CQE, Write-with-immediate CQE, RMSN step and RQ_CI commit
-  therefore still comes from a packet taken in order.
+  placed with their completion: Writes without immediate and Send FIRST and MIDDLE; a Send end
+  out of order completes only through its record, when EPSN passes it, and the records of a
+  queue are released from its list in MSN order after the releasing packet's own CQE (of an
+  earlier MSN). Every receive CQE, Write-with-immediate CQE, RMSN step and RQ_CI commit
+  therefore comes from a packet taken in order or from a release that such a packet carries.
 * ACK coverage. A cumulative ACK names at most the newest in-order PSN. The packets of a run
   passed the tail before the packet that closes the gap (one order per queue through the
   unit), so their fate is known when its ACK leaves; had one of them failed, the queue's
@@ -309,28 +332,38 @@ Hazards:
   error, and its context write keeps EPSN (the gap before it is still open) and fills the
   bitmap with ones, so that a packet of the window arriving before the error controller's
   STATE write is taken as a duplicate and never placed. A failure of an in-order packet of a
-  selective-repeat queue fills the bitmap the same way. The record of a failing message end
-  stays until the RQ flush frees it. Weakness found by reasoning, not by a test: a packet at
-  EPSN of that queue arriving after its forwarding entry is released and before the STATE
-  write would be accepted, its run of 128 would pass the record and carry a CQE with success
-  status for the failed message (the same window lets such a packet be placed today).
-* Stale records. A record is freed by the RQ flush; a queue that firmware destroys and
-  re-creates without an RQ flush (no error) keeps a record whose PSN may fall inside the new
-  connection's window. Not handled, and not checked by a test.
-* Forwarding-state bypass. The bitmap and the record are part of the state the C1 packet
+  selective-repeat queue fills the bitmap the same way. A failing Send end out of order is not
+  appended to its list (its credit returns); its end bitmap bit stays until the RQ flush frees
+  the slot. A releasing packet that fails releases nothing: the records stay in the list until
+  the RQ flush takes them, and the flush walk completes their WQEs with flush CQEs. Weakness
+  found by reasoning, not by a test: a packet at EPSN of that queue arriving after its
+  forwarding entry is released and before the STATE write would be accepted, its run of 128
+  could pass records and release them with success status (the same window lets such a packet
+  be placed today).
+* Stale records. A directory slot is freed by its release and by the RQ flush; a queue that
+  firmware destroys and re-creates without an RQ flush (no error) while it holds a slot keeps
+  the slot and its records, whose end bits may then fall inside the new connection's window.
+  Not handled, and not checked by a test.
+* Forwarding-state bypass. The bitmap, the RQ index and the directory slot are part of the
+  state the C1 packet
   bypasses to the C0 packet of the same entry, so back-to-back packets of one queue see every
   earlier mark, shift and record; an out-of-order packet and the packet that closes its gap
   may follow each other in consecutive cycles.
 * Recovery without marks. A run that closes a gap and leaves the bitmap empty sends no NAK
   sequence; NAK_SENT is then clear and only a later out-of-sequence arrival sends one. When
-  every packet the requester sent after the gap was dropped unmarked (a Send of a later
-  message, a message end at the record bound, or a loss) and nothing more arrives, no NAK names
-  them, and the requester's selective-repeat timeout resends one packet per retransmit
-  timeout: one timeout per dropped packet. Found by ``rc_sr_send_enc`` (a
-  Write with immediate LAST and an 8,321-byte Send behind a closed gap, one packet resent per
-  timeout, and the test's CQE watchdog fires); not fixed.
-* PSN wrap. ``d``, the record's place (``PSN - EPSN - 1``) and the EPSN advance are computed
-  modulo 2^24, so a window that spans the wrap behaves as any other.
+  every packet the requester sent after the gap was dropped unmarked (a Write with immediate
+  end, a Send end beyond the pool, or a loss) and nothing more arrives, no NAK names them. The
+  requester's timeout on a selective-repeat queue then rewinds Go-Back-N to the oldest
+  unacknowledged PSN and resends everything (*Requester retransmission*, Selective repeat);
+  the packets this responder has marked are taken as duplicates (re-ACK), the rest in order.
+  Found by ``rc_sr_send_enc``, which failed while the requester resent one packet per
+  timeout.
+* PSN wrap. ``d``, the end bitmap's positions (relative to EPSN like the SR bitmap) and the
+  EPSN advance are computed modulo 2^24, and ``m - RMSN`` and the WQE index modulo 2^24 and
+  2^16, so a window that spans a PSN or MSN wrap behaves as any other.
+* Release and the tail. While the tail takes a release's records it retires no packet, so a
+  release of ``k`` records costs the unit about ``k`` cycles at the tail (one per cycle when the
+  completion unit takes each request at once); packets of other queues wait behind it.
 
 With a Go-Back-N requester on the other side (a NAK sequence rewinds it to the missing PSN),
 the packets it resends that were already placed are marked and taken as duplicates.
@@ -380,13 +413,21 @@ inside the unit takes its state from the forwarding entry instead of from its RE
   entry; later packets use the entry. A packet's C0 state is the result of the packet in C1 of
   the same entry when that packet leaves C1 in the same cycle (bypass), else the entry (which
   already holds every earlier packet's write), else the READ.
-* RQ index. Which receive WQE a message consumes is known only after the engine reads the
-  previous WQE's SGE count (a WQE takes 1 to 5 blocks). Classify keeps a count of messages it
-  completed (mod 4) and the engine a count it applied; with ``m`` messages pending, the WQE for
-  a new message surely exists when ``RQ_PI - RQ_index > 5m``. With ``m = 0`` the test is exact
-  and failing it gives RNR NAK; with ``m > 0`` C1 waits until the engine catches up (the
-  classify stage's only wait), which happens only when the RQ holds few blocks beyond the
-  message in progress. At most three messages are pending per queue.
+* RQ index. On a reliable-connection queue every message takes one stride of blocks
+  (Selective repeat, Receive WQE stride), so classify keeps the WQE index of message RMSN with
+  RMSN and its RQ test is exact: failing it for the packet's own message gives RNR NAK (in
+  order) or a drop (out of order), and C1 never waits for the engine. A raw queue's WQEs take 1
+  to 5 blocks each, known only after the engine reads the previous WQE's SGE count: classify
+  keeps a count of raw frames it took (mod 4) and the engine a count it applied; with ``m``
+  pending, the WQE for a new frame surely exists when ``RQ_PI - RQ_index > 5m``. With ``m = 0``
+  the test is exact (failing it drops the frame); with ``m > 0`` C1 waits until the engine
+  catches up. At most three messages are pending per queue on either kind (C1 waits before a
+  fourth).
+* The context's RQ_CI and RMSN. The tail writes RMSN from the forwarding entry (the newest
+  classified) and RQ_CI as committed at the tail, so while packets of the queue are inside the
+  unit the pair in the context may disagree; it is read only by the first packet of a new
+  entry, when nothing of the queue is inside and the two agree (RQ_CI = the index of the WQE of
+  message RMSN).
 
 Because packets of one queue leave the context cache in request order, every stage after C1
 sees one queue's packets in PSN order; packets of different queues may be reordered by the
@@ -404,18 +445,19 @@ Write
    ``m_free``.
 
 Send and raw frame
-   The receive WQE is at the speculative RQ index (exact for in-order delivery; the index from
-   ``RQ_CI + (MSN - RMSN)`` in the *Transport format* chapter is the same WQE when packets
-   arrive in order, and under selective repeat for the Sends placed out of order, which have
-   ``MSN = RMSN``: Selective repeat). The engine reads the control block
+   The receive WQE of a reliable-connection queue is the one classify names: the WQE of the
+   message's MSN at the queue's stride (Selective repeat, Receive WQE stride; in order it is the
+   WQE of RMSN). A raw frame's WQE is at the engine's speculative RQ index, which advances by
+   each WQE's own block count. The engine reads the control block
    (SGE count, wrid) and continuation blocks as the walk reaches them, and walks the SGEs from
    the start of the message: each SGE ``[s, s + len)`` overlapping the packet's bytes
    ``[OFFSET, OFFSET + PAYLEN)`` gives one placement request with the SGE's lkey, access local
    write, VA = SGE address + (overlap start - s), length = overlap, and source offset PAYOFF +
    (overlap start - OFFSET). A raw frame is a Send of offset 0 into its raw queue's RQ.
    Payload beyond the SGEs is a local length error (NAK invalid, ``OMR_ERR_LOC_LEN``); an SGE
-   count above 16 is a bad WQE (NAK operational, ``OMR_ERR_BAD_WQE``); a refill error is NAK
-   operational with ``OMR_ERR_AXI_DESC``.
+   count above 16, or a block count above the queue's stride (not on a raw queue), is a bad WQE
+   (NAK operational, ``OMR_ERR_BAD_WQE``); a refill error is NAK operational with
+   ``OMR_ERR_AXI_DESC``.
 
 Write with immediate
    The last or only packet first reads the receive WQE's control block, then places as a Write
@@ -428,10 +470,12 @@ Completion
    the immediate and flag bit 0 when present, flag bit 1 = the solicited flag, WQE_IDX = the
    WQE's RQ block index, opcode RECV, RECV_IMM, WRITE_IMM_RECV or RAW_RECV, SEQ = the scatter
    sequence number of the message's last scatter and SEQ_VALID = 1. A message end that placed
-   nothing (no payload) issues a zero-length scatter with free to get that number. The engine
-   advances the speculative RQ index by the WQE's block count and the tail commits the same
-   value (RQ_CI in the context) when the message ends without error; RMSN counts messages that
-   consumed a WQE.
+   nothing (no payload) issues a zero-length scatter with free to get that number. On a
+   reliable-connection queue the tail commits classify's WQE index after the packet (the WQE
+   index plus one stride, plus one stride per deferred completion the packet releases) as
+   RQ_CI when the packet ends a message or releases completions without error; on a raw queue
+   the engine advances its speculative RQ index by the WQE's block count and the tail commits
+   that. RMSN counts messages of a reliable-connection queue that consumed a WQE.
 
 Failures and ordering
 ---------------------
@@ -461,8 +505,10 @@ it passed on has retired at the tail, so the committed RQ index is final and no 
 unknown (packets behind the flush cannot pass it, so the wait ends), then reads each WQE from
 the committed index up to RQ_PI and requests one CQE per WQE with SEQ_VALID = 0: status =
 ERR_SYN from the context for the first (when not zero), ``OMR_ERR_FLUSH`` for the rest, opcode
-RECV (RAW_RECV for a raw queue). RQ_CI is then written as RQ_PI. A WQE whose blocks run past
-RQ_PI ends the walk.
+RECV (RAW_RECV for a raw queue). RQ_CI is then written as RQ_PI. The walk steps by the stride
+on a reliable-connection queue and by each WQE's block count on a raw queue; a WQE whose step
+runs past RQ_PI ends the walk. A queue holding a directory slot of deferred completions has it
+freed and its list taken at the tail without CQEs (Selective repeat, Deferred completion).
 
 The flush's entries are never suppressed. When packets of the queue were still in the unit as
 the flush was classified (the failed packet's successors, suppressed), the flush shares their
@@ -869,13 +915,14 @@ bit    event
 7      stall: a table operation waits for the run FIFO, the job FIFO or the refusal output
 8      NAK access issued for a packet the key unit refused
 9      access refusal not answered: the refusal queue was full
-12     selective repeat: a deferred completion carried by a packet taken in order
-       (``OMR_EV_RSR_DC``)
-13     selective repeat: a message end out of order dropped at the record bound (its queue
-       has a record, or all ``SRDC_N`` are taken; ``OMR_EV_RSR_DC_FULL``)
+12     selective repeat: a packet taken in order releases deferred completions (one pulse per
+       releasing packet, whatever its ``k``; ``OMR_EV_RSR_DC``)
+13     selective repeat: a Send end out of order dropped at the bound of the deferred
+       completions (no directory slot, no pool credit, or a later record of its queue already
+       held; ``OMR_EV_RSR_DC_FULL``)
 14     selective repeat: an unmarked packet inside the window not placed out of order (a Send
-       of a later message or without a surely present WQE, a Read, a message end at the
-       bound; ``OMR_EV_RSR_OOO_DROP``)
+       without its WQE present, a Write with immediate end, a Read, a Send end at the bound;
+       ``OMR_EV_RSR_OOO_DROP``)
 15     selective repeat: a Send segment placed out of order (``OMR_EV_RSR_SEND_OOO``)
 =====  =============================================================================
 
@@ -894,12 +941,15 @@ descriptors header-only, CQE SEQ already issued, read-path outputs held until ta
 errors unreported) and one checker per stage (``omr_resp_adm_chk``: READ only with an empty write
 queue; ``_fwd_chk``: one-hot match, writes to valid entries; ``_cls_chk``: tag FIFO never
 full, held payload, the selective-repeat rules of Selective repeat (placement out of order only
-as the table allows, EPSN advance by the run or up to the record, Read advance by its PSN
-count and run, deferred completion only when EPSN passes its record, records allocated only
-into a free entry for a queue without one); ``_eng_chk``: blocks only while awaited, pushes only with room;
+as the table allows, EPSN advance by the whole run, Read advance by its PSN count and run, a
+deferred-completion record decided only for a Send end out of order with a credit, a slot and
+no later record of its queue, the count of completions a packet releases equal to the recorded
+ends its advance passes, counted by the checker with a loop over the end bitmap, and RMSN
+moving by that count plus the packet's own end); ``_eng_chk``: blocks only while awaited, pushes only with room;
 ``_eng_req_chk``: credits, one block outstanding; ``_scr_chk``: piece FIFO never full, one
 release per frame, scatter-error report FIFO never full at a push; ``_tail_chk``: paired
-retirement, suppressed packets silent; ``_ackt_chk``: descriptors offered only when taken,
+retirement, suppressed packets silent, a record appended only while the pool takes it, no
+retirement while the release walker runs, no released record lost in its buffer; ``_ackt_chk``: descriptors offered only when taken,
 one entry per queue, output held until taken, a held entry sent within ``cfg_ack_timer`` + 4
 cycles not counting cycles with the output FIFO full, and per queue the PSN of each ACK not
 before the previous ACK's). Read path: ``omr_resp_rdt_chk``
@@ -942,13 +992,11 @@ Not built
   one report per failing completion; the CQE of that message may already have been requested
   with success status, and the completion unit changes it (*Completion unit*, Scatter write
   errors). The ACK of that message was sent before the write response.
-* Selective repeat: a Send out of order of a message after the next one (``MSN != RMSN``: its
-  WQE's block index needs the WQEs before it read) is dropped and resent; a second message
-  end out of order on one queue, or a ninth queue's, is dropped at the record bound; a packet
-  that ends a message itself, or a Read, does not carry a deferred completion (the run stops
-  in front of the record and the record's packet is resent); the opcode family of packets
-  placed out of order is not kept, so they and the first packet taken in order after a run
-  are not checked (Selective repeat).
+* Selective repeat: a Write with immediate LAST or ONLY out of order is dropped and resent
+  (its MSN is not in its header); a Send end out of order beyond the directory's ``SRDC_DIR``
+  queues, the pool, or before a record its queue already holds is dropped and resent; the
+  opcode family of packets placed out of order is not kept, so they and the first packet taken
+  in order after a run are not checked (Selective repeat).
 * The engine walks one Send at a time; a Send stalls the Writes behind it (the receive-WQE
   prefetch and one SGE per cycle are not built).
 * The responder's group write covers byte 123 whole: OPSEQ in bits 988..989 and bits 984..987

@@ -315,7 +315,14 @@ class omr_fw_agent extends omr_component;
   task create_qp(omr_qp q, int unsigned cls = 0);
     byte unsigned b[$];
     if (q.sq_base == 0) q.sq_base = dram.alloc(64'(1 << q.sq_log) * `OMR_BLK_BYTES, 4096);
-    if (q.rq_base == 0) q.rq_base = dram.alloc(64'(1 << q.rq_log) * `OMR_BLK_BYTES, 4096);
+    if (q.rq_base == 0) begin
+      // The ring the agent allocates holds as many receive WQEs at the queue's stride as it
+      // has blocks at rq_log: rq_log is widened by the stride code (at most 2^16 blocks).
+      if (!q.raw)
+        q.rq_log = 5'((int'(q.rq_log) + int'(q.rq_stride_code()) > 16) ? 16 :
+                                int'(q.rq_log) + int'(q.rq_stride_code()));
+      q.rq_base = dram.alloc(64'(1 << q.rq_log) * `OMR_BLK_BYTES, 4096);
+    end
     mem.fill(q.sq_base, (1 << q.sq_log) * `OMR_BLK_BYTES, 8'h00);
     mem.fill(q.rq_base, (1 << q.rq_log) * `OMR_BLK_BYTES, 8'h00);
     q.context_bytes(b);
@@ -383,16 +390,28 @@ class omr_fw_agent extends omr_component;
     last_db_cycle = axil.last_wr_cycle;
   endtask
 
+  // Writes a receive WQE at the RQ producer index and advances it by the queue's stride (a raw
+  // queue: by the WQE's own block count), as the driver's omr_post_recv does. A WQE longer
+  // than the stride is a test error (the responder would fail it as a bad WQE).
   task post_recv(omr_qp q, omr_wqe w, output bit [15:0] idx);
-    byte unsigned b  [$];
-    byte unsigned blk[$];
+    byte unsigned b                                                         [$];
+    byte unsigned blk                                                       [$];
+    int unsigned  step = (q.rq_stride() == 0) ? w.nblocks() : q.rq_stride();
     w.to_bytes(b);
     idx = q.rq_pi;
+    if (w.nblocks() > step) begin
+      error($sformatf(
+            "receive WQE of %0d blocks on queue %0d, above its RQ stride of %0d",
+            w.nblocks(),
+            q.qid,
+            step
+            ));
+    end
     for (int unsigned k = 0; k < w.nblocks(); k++) begin
       blk = b[k*`OMR_BLK_BYTES : k*`OMR_BLK_BYTES+`OMR_BLK_BYTES-1];
       mem.write_bytes(q.rq_block_addr(q.rq_pi + 16'(k)), blk);
     end
-    q.rq_pi += 16'(w.nblocks());
+    q.rq_pi += 16'(step);
   endtask
 
   task ring_rq(omr_qp q);

@@ -1,6 +1,12 @@
 // omr_qp: one queue pair as firmware creates it: the static fields of its context line, the
 // initial values of the other groups, its rings, and firmware's producer indices. context()
 // builds the 128-byte line in the DRAM structures chapter's layout (bit offsets OMR_CX_*).
+// Receive WQEs of a reliable-connection QP sit at a fixed stride (DRAM structures, RQ ring):
+// rq_max_sge, the largest SGE count the test will post to the RQ (16 unless set before the QP
+// is created), gives RQ_STRIDE; rq_log counts ring blocks, so the ring holds 2^rq_log /
+// stride receive WQEs. When the firmware agent allocates the RQ ring (rq_base 0 at
+// create_qp), it widens rq_log by the stride code first, so that the ring holds as many
+// receive WQEs as the requested rq_log had blocks.
 class omr_qp;
   int unsigned qid;
   // Static group
@@ -35,12 +41,28 @@ class omr_qp;
   bit [4:0] rnr_timer;  // RNR_TIMER: delay code of the responder's RNR NAK
   longint unsigned rq_base;
   bit [4:0] rq_log = 5'd6;
+  int unsigned rq_max_sge = 16;  // largest SGE count posted to the RQ: sets RQ_STRIDE
   // Initial values of the other groups
   bit [23:0] npsn0;  // first PSN this QP sends
   bit [23:0] epsn0;  // first PSN it expects (the peer's npsn0)
   // Firmware state
   bit [15:0] sq_pi;
   bit [15:0] rq_pi;
+
+  // RQ_STRIDE code: the block count of a WQE of rq_max_sge SGEs, rounded up to a power of two
+  // (up to 2 SGEs: 1 block, 6: 2, 14: 4, 16: 8). A raw queue keeps its WQEs back to back.
+  function bit [1:0] rq_stride_code();
+    int unsigned nblk = (rq_max_sge <= 2) ? 1 : 1 + (rq_max_sge - 2 + 3) / 4;
+    if (raw || nblk <= 1) return 2'd0;
+    if (nblk <= 2) return 2'd1;
+    if (nblk <= 4) return 2'd2;
+    return 2'd3;
+  endfunction
+
+  // Blocks between consecutive receive WQEs (0: a raw queue, each WQE its own block count)
+  function int unsigned rq_stride();
+    return raw ? 0 : (1 << rq_stride_code());
+  endfunction
 
   function int unsigned mtu();
     return 256 << mtu_code;
@@ -90,6 +112,7 @@ class omr_qp;
     set(l, `OMR_CX_RNR_TIMER, `OMR_CX_RNR_TIMER_W, 64'(rnr_timer));
     set(l, `OMR_CX_RQ_BASE, 48, 64'(rq_base));
     set(l, `OMR_CX_RQ_LOG, 5, 64'(rq_log));
+    set(l, `OMR_CX_RQ_STRIDE, `OMR_CX_RQ_STRIDE_W, 64'(rq_stride_code()));
     set(l, `OMR_CX_RQ_PI, 16, 0);
     // Requester TX: next PSN, nothing sent yet, tokens full.
     set(l, `OMR_CX_NPSN, 24, 64'(npsn0));

@@ -2,16 +2,17 @@
 // The response tag FIFO never refuses a tag; the classified-packet channel holds its payload
 // until taken; a stalled packet is never offered; the forwarding-state bypass only joins
 // packets of one entry. Selective repeat, for each packet leaving C1 with its state written:
-// a Go-Back-N queue's bitmap never changes; a packet placed out of order is a Write (its
-// immediate end without the WQE read), or a Send whose MSN equals RMSN, inside the window whose
-// bit was clear, sets exactly that bit and keeps EPSN; EPSN advances only with the expected
-// packet, by one plus the run of set bits after it (or less, stopping just in front of the
-// queue's deferred-completion record), the bitmap shifting by as much (computed here with a
-// loop, apart from the RTL's encoder), or for an accepted Read request by its PSN count
-// (nonzero) and, on a selective-repeat queue, the run after its last PSN; a message completes
-// (WQE-consuming end) only in order, and a deferred completion only with a packet taken in
-// order whose advance passes the record's PSN; a record is allocated only for a queue without
-// one and into a free entry; a NAK sequence for a packet out of order only with NAK_SENT clear
+// a Go-Back-N queue's bitmap never changes; a packet placed out of order is a Write without
+// immediate or a Send, inside the window whose bit was clear, sets exactly that bit and keeps
+// EPSN; EPSN advances only with the expected packet, by one plus the run of set bits after it,
+// the bitmap shifting by as much (computed here with a loop, apart from the RTL's encoder), or
+// for an accepted Read request by its PSN count (nonzero) and, on a selective-repeat queue,
+// the run after its last PSN; a message completes (WQE-consuming end) only in order; a
+// deferred-completion record is decided only for a Send end out of order, with a pool credit,
+// a directory slot (its queue's or a free one) and no recorded end of its queue at a later
+// PSN; the count of deferred completions a packet releases equals the recorded ends that its
+// advance passes (counted here with a loop over the end bitmap), and RMSN moves by it plus the
+// packet's own message end; a NAK sequence for a packet out of order only with NAK_SENT clear
 // (one per gap). At the end of the run it prints the counts of
 // the selective-repeat events (Send segments placed out of order, unmarked packets in the
 // window dropped), the responder's event bits OMR_EV_RSR_SEND_OOO and OMR_EV_RSR_OOO_DROP.
@@ -30,12 +31,15 @@ module omr_resp_cls_chk (
     input logic [ 23:0] st_rmsn,
     input logic         ev_sr_send,
     input logic         ev_sr_drop,
-    input logic         rec_hit,
-    input logic [ 23:0] rec_psn,
-    input logic         dc_done,
-    input logic         dc_we,
-    input logic         dc_set,
-    input logic         dc_free_any,
+    input logic         dir_hit,
+    input logic         dir_free_any,
+    input logic [127:0] ebm,
+    input logic         dc_cred_any,
+    input logic         dc_ready,
+    input logic         m_pk_dc_new,
+    input logic [  7:0] m_pk_dc_rel,
+    input logic [ 23:0] m_pk_ack_msn,
+    input logic         pkt,
     input logic [ 23:0] m_pk_psn,
     input logic         m_pk_ack_en,
     input logic [ 23:0] m_pk_ack_psn,
@@ -84,19 +88,33 @@ module omr_resp_cls_chk (
   assign rd_src = (rd_npsn == 24'd0 || rd_npsn > 24'd128) ? '0 : (st_bm >> (rd_npsn - 24'd1));
   assign rd_run = run_of(rd_src);
 
-  // Advance by r marked PSNs after the packet's last PSN: the run, or fewer when the run
-  // stops in front of the queue's record (whose PSN then becomes EPSN).
+  // Advance by the whole run of marked PSNs after the packet's last PSN.
   function automatic logic adv_ok(logic [127:0] src, int full, logic [23:0] base,
-                                  logic [23:0] e_new, logic [127:0] b_new, logic hit,
-                                  logic [23:0] r_psn);
+                                  logic [23:0] e_new, logic [127:0] b_new);
     int r;
     r = int'(24'(e_new - base));
-    if (r > full) return 1'b0;
-    if (r < full && !(hit && r_psn == e_new)) return 1'b0;
+    if (r != full) return 1'b0;
     return b_new == ((r >= 127) ? 128'd0 : (src >> (r + 1)));
   endfunction
 
+  // Recorded ends strictly between EPSN and the new EPSN (bit i is EPSN + 1 + i).
+  function automatic int ends_passed(logic [127:0] b, logic [23:0] e_old, logic [23:0] e_new);
+    int n = 0;
+    int lim = int'(24'(e_new - e_old)) - 1;
+    for (int i = 0; i < 128; i++) if (i < lim && b[i]) n++;
+    return n;
+  endfunction
+
+  // Recorded ends at or after bit k.
+  function automatic logic ends_from(logic [127:0] b, int k);
+    for (int i = 0; i < 128; i++) if (i >= k && b[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   assign sd_any = (m_pk_opc >= `OMR_OPC_SEND_FIRST && m_pk_opc <= `OMR_OPC_SEND_ONLY_IMM);
+  logic sd_end_op;
+  assign sd_end_op = (m_pk_opc == `OMR_OPC_SEND_LAST) || (m_pk_opc == `OMR_OPC_SEND_LAST_IMM) ||
+      (m_pk_opc == `OMR_OPC_SEND_ONLY) || (m_pk_opc == `OMR_OPC_SEND_ONLY_IMM);
 
   int unsigned n_sr_send;
   int unsigned n_sr_drop;
@@ -125,7 +143,7 @@ module omr_resp_cls_chk (
   a_sr_oos_place :
   assert property (@(posedge clk) disable iff (rst) go_w && oos |->
       cx_sr && ((m_pk_act == 2'd1 && m_pk_opc <= `OMR_OPC_WRITE_ONLY_IMM && !m_pk_need_wqe) ||
-                (m_pk_act == 2'd2 && sd_any && m_pk_w12[55:32] == st_rmsn)) &&
+                (m_pk_act == 2'd2 && sd_any)) &&
       d >= 24'd1 && d <= 24'd128 &&
       !st_bm[d-1] && n_bm == (st_bm | (128'd1 << (d - 1))) && n_epsn == st_epsn)
   else $error("omr_resp_cls_chk: out-of-order placement outside its rule (PSN 0x%06h)", m_pk_psn);
@@ -135,7 +153,7 @@ module omr_resp_cls_chk (
   assert property (@(posedge clk) disable iff (rst) go_w && cx_sr && n_epsn != st_epsn && !rd_new |->
       expected && accept &&
       adv_ok(
-      st_bm, run, st_epsn + 24'd1, n_epsn, n_bm, rec_hit, rec_psn
+      st_bm, run, st_epsn + 24'd1, n_epsn, n_bm
   ))
   else
     $error(
@@ -153,7 +171,7 @@ module omr_resp_cls_chk (
   assert property (@(posedge clk) disable iff (rst) go_w && rd_new |->
       expected && rd_npsn != 24'd0 &&
       (cx_sr ? adv_ok(
-      rd_src, rd_run, st_epsn + rd_npsn, n_epsn, n_bm, rec_hit, rec_psn
+      rd_src, rd_run, st_epsn + rd_npsn, n_epsn, n_bm
   ) : n_epsn == st_epsn + rd_npsn))
   else
     $error(
@@ -163,18 +181,38 @@ module omr_resp_cls_chk (
         rd_npsn
     );
 
-  a_dc_passed :
-  assert property (@(posedge clk) disable iff (rst) go_w && dc_done |->
-      cx_sr && expected && accept && rec_hit && m_pk_msg_end && !oos &&
-      24'(rec_psn - st_epsn) >= 24'd1 && 24'(n_epsn - rec_psn) >= 24'd1 &&
-      24'(n_epsn - rec_psn) <= 24'd128)
-  else $error("omr_resp_cls_chk: deferred completion without EPSN passing its record");
-
-  a_dc_alloc :
-  assert property (@(posedge clk) disable iff (rst) dc_we && dc_set |->
-      !rec_hit && dc_free_any && oos)
+  a_dc_release :
+  assert property (@(posedge clk) disable iff (rst) go_w && cx_sr && pkt && expected && accept |->
+      int'(m_pk_dc_rel) == ends_passed(
+      ebm, st_epsn, n_epsn
+  ) && m_pk_ack_msn == st_rmsn + 24'(m_pk_msg_end) + 24'(m_pk_dc_rel))
   else
-    $error("omr_resp_cls_chk: deferred-completion record allocated over a record or a full table");
+    $error(
+        "omr_resp_cls_chk: %0d deferred completions released where the advance 0x%06h -> 0x%06h passes %0d",
+        m_pk_dc_rel,
+        st_epsn,
+        n_epsn,
+        ends_passed(
+            ebm, st_epsn, n_epsn
+        )
+    );
+
+  a_dc_release_only :
+  assert property (@(posedge clk) disable iff (rst) c1_go && m_pk_dc_rel != 8'd0 |->
+      cx_sr && pkt && expected && accept)
+  else $error("omr_resp_cls_chk: deferred completions released by a packet not taken in order");
+
+  a_dc_record :
+  assert property (@(posedge clk) disable iff (rst) go_w && m_pk_dc_new |->
+      oos && m_pk_act == 2'd2 && sd_end_op && dc_ready && dc_cred_any &&
+      (dir_hit || dir_free_any) && !ends_from(
+      ebm, int'(d) - 1
+  ))
+  else
+    $error(
+        "omr_resp_cls_chk: deferred-completion record decided outside its rule (PSN 0x%06h)",
+        m_pk_psn
+    );
 
   a_sr_send_ev :
   assert property (@(posedge clk) disable iff (rst) ev_sr_send |-> go_w && oos && m_pk_act == 2'd2)
@@ -228,12 +266,15 @@ bind omr_resp_cls omr_resp_cls_chk u_omr_resp_cls_chk (
     .st_rmsn      (st_rmsn),
     .ev_sr_send   (ev_sr_send),
     .ev_sr_drop   (ev_sr_drop),
-    .rec_hit      (c1_rec_hit_reg),
-    .rec_psn      (rec_psn),
-    .dc_done      (dc_done),
-    .dc_we        (dc_we),
-    .dc_set       (dc_set),
-    .dc_free_any  (dc_free_any),
+    .dir_hit      (c1_dir_hit_reg),
+    .dir_free_any (dir_free_any),
+    .ebm          (c1_ebm_reg),
+    .dc_cred_any  (dc_cred_reg != '0),
+    .dc_ready     (dc_ready),
+    .m_pk_dc_new  (m_pk_dc_new),
+    .m_pk_dc_rel  (m_pk_dc_rel),
+    .m_pk_ack_msn (m_pk_ack_msn),
+    .pkt          (kind == 2'd0),
     .m_pk_psn     (m_pk_psn),
     .m_pk_ack_en  (m_pk_ack_en),
     .m_pk_ack_psn (m_pk_ack_psn),

@@ -595,5 +595,10 @@
 `define OMR_CX_RD_ISS 504
 `define OMR_CX_RD_RET 796
 `define OMR_CX_RD_CNT_W 4
+// Receive WQE stride (static group, byte 50 bits 5..6): receive WQEs of a reliable-connection
+// queue sit 2^RQ_STRIDE blocks apart (1, 2, 4 or 8), so the WQE of message m is at RQ_CI +
+// (m - RMSN) x stride (DRAM structures, RQ ring). Ignored on a raw queue.
+`define OMR_CX_RQ_STRIDE 405
+`define OMR_CX_RQ_STRIDE_W 2
 
 `endif

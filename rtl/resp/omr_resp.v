@@ -149,8 +149,11 @@ module omr_resp #(
 
   localparam integer CTX_TAGS = 16;
   localparam integer FE_N = 32;
-  // Deferred completions of selective repeat (queues with a message end placed out of order).
-  localparam integer SRDC_N = 8;
+  // Deferred completions of selective repeat (Responder, Selective repeat): directory slots
+  // (queues holding records) and pool records, one queue able to hold a window's worth.
+  localparam integer SRDC_DIR = (NUM_QP >= 1024) ? 16 : 8;
+  localparam integer SRDC_POOL = (NUM_QP >= 1024) ? 256 : 128;
+  localparam integer DC_IW = $clog2(SRDC_DIR);
   localparam integer FE_W = $clog2(FE_N);
   localparam integer TAG_IW = $clog2(CTX_TAGS);
   localparam integer RPLR_D = 8;
@@ -303,8 +306,22 @@ module omr_resp #(
   wire                      pk_imm_en;
   wire                      pk_need_wqe;
   wire                      pk_msg_end;
-  wire                      pk_dc;
-  wire                      pk_dc_send;
+  wire [              15:0] pk_wqe_idx;
+  wire [               1:0] pk_stride;
+  wire [              15:0] pk_rqi_next;
+  wire                      pk_dc_new;
+  wire [               7:0] pk_dc_rel;
+  wire                      pk_dc_flush;
+  wire [         DC_IW-1:0] pk_dc_slot;
+  wire [              15:0] c0_rqi;
+  wire [              15:0] cls_rqi;
+  wire                      tl_dc_new;
+  wire [               7:0] tl_dc_rel;
+  wire                      tl_dc_flush;
+  wire [         DC_IW-1:0] tl_dc_slot;
+  wire                      dc_init_done;
+  wire                      dc_ret;
+  wire                      dc_ret2;
   wire [              63:0] pk_w12;
   wire [              31:0] pk_rkey;
   wire [              31:0] pk_mlen;
@@ -518,6 +535,7 @@ module omr_resp #(
       .c0_ack_pend (c0_ack_pend),
       .c0_rmsn     (c0_rmsn),
       .c0_pinc     (c0_pinc),
+      .c0_rqi      (c0_rqi),
       .c0_fail     (c0_fail),
       .c1_idx      (c1_idx),
       .c1_rqb      (c1_rqb),
@@ -531,6 +549,7 @@ module omr_resp #(
       .cls_ack_pend(cls_ack_pend),
       .cls_rmsn    (cls_rmsn),
       .cls_pinc    (cls_pinc),
+      .cls_rqi     (cls_rqi),
       .cls_rqb     (cls_rqb),
       .eng_idx     (eng_idx),
       .eng_rqb_rd  (eng_rqb_rd),
@@ -557,11 +576,12 @@ module omr_resp #(
   );
 
   omr_resp_cls #(
-      .QID_W   (QID_W),
-      .RXH_W   (RXH_W),
-      .CTX_TAGS(CTX_TAGS),
-      .FE_N    (FE_N),
-      .SRDC_N  (SRDC_N)
+      .QID_W    (QID_W),
+      .RXH_W    (RXH_W),
+      .CTX_TAGS (CTX_TAGS),
+      .FE_N     (FE_N),
+      .SRDC_DIR (SRDC_DIR),
+      .SRDC_POOL(SRDC_POOL)
   ) u_cls (
       .clk            (clk),
       .rst            (rst),
@@ -597,6 +617,7 @@ module omr_resp #(
       .c0_ack_pend    (c0_ack_pend),
       .c0_rmsn        (c0_rmsn),
       .c0_pinc        (c0_pinc),
+      .c0_rqi         (c0_rqi),
       .c0_fail        (c0_fail),
       .c1_idx         (c1_idx),
       .c1_rqb         (c1_rqb),
@@ -610,6 +631,7 @@ module omr_resp #(
       .cls_ack_pend   (cls_ack_pend),
       .cls_rmsn       (cls_rmsn),
       .cls_pinc       (cls_pinc),
+      .cls_rqi        (cls_rqi),
       .cls_rqb        (cls_rqb),
       .m_pk_valid     (pk_valid),
       .m_pk_ready     (pk_ready),
@@ -625,8 +647,13 @@ module omr_resp #(
       .m_pk_imm_en    (pk_imm_en),
       .m_pk_need_wqe  (pk_need_wqe),
       .m_pk_msg_end   (pk_msg_end),
-      .m_pk_dc        (pk_dc),
-      .m_pk_dc_send   (pk_dc_send),
+      .m_pk_wqe_idx   (pk_wqe_idx),
+      .m_pk_stride    (pk_stride),
+      .m_pk_rqi_next  (pk_rqi_next),
+      .m_pk_dc_new    (pk_dc_new),
+      .m_pk_dc_rel    (pk_dc_rel),
+      .m_pk_dc_flush  (pk_dc_flush),
+      .m_pk_dc_slot   (pk_dc_slot),
       .m_pk_w12       (pk_w12),
       .m_pk_rkey      (pk_rkey),
       .m_pk_mlen      (pk_mlen),
@@ -668,14 +695,18 @@ module omr_resp #(
       .ev_sr_drop     (ev_sr_drop),
       .ev_sr_dc       (ev_sr_dc),
       .ev_sr_dc_full  (ev_sr_dc_full),
-      .ev_stall       (ev_stall)
+      .ev_stall       (ev_stall),
+      .dc_ready       (dc_init_done),
+      .dc_ret         (dc_ret),
+      .dc_ret2        (dc_ret2)
   );
 
   omr_resp_eng #(
-      .QID_W (QID_W),
-      .RXH_W (RXH_W),
-      .FE_N  (FE_N),
-      .RPLR_D(RPLR_D)
+      .QID_W   (QID_W),
+      .RXH_W   (RXH_W),
+      .FE_N    (FE_N),
+      .RPLR_D  (RPLR_D),
+      .SRDC_DIR(SRDC_DIR)
   ) u_eng (
       .clk           (clk),
       .rst           (rst),
@@ -694,8 +725,13 @@ module omr_resp #(
       .s_pk_imm_en   (pk_imm_en),
       .s_pk_need_wqe (pk_need_wqe),
       .s_pk_msg_end  (pk_msg_end),
-      .s_pk_dc       (pk_dc),
-      .s_pk_dc_send  (pk_dc_send),
+      .s_pk_wqe_idx  (pk_wqe_idx),
+      .s_pk_stride   (pk_stride),
+      .s_pk_rqi_next (pk_rqi_next),
+      .s_pk_dc_new   (pk_dc_new),
+      .s_pk_dc_rel   (pk_dc_rel),
+      .s_pk_dc_flush (pk_dc_flush),
+      .s_pk_dc_slot  (pk_dc_slot),
       .s_pk_w12      (pk_w12),
       .s_pk_rkey     (pk_rkey),
       .s_pk_mlen     (pk_mlen),
@@ -792,6 +828,10 @@ module omr_resp #(
       .m_tl_wqe_idx  (tl_wqe_idx),
       .m_tl_rqc_we   (tl_rqc_we_e),
       .m_tl_rq_next  (tl_rq_next),
+      .m_tl_dc_new   (tl_dc_new),
+      .m_tl_dc_rel   (tl_dc_rel),
+      .m_tl_dc_flush (tl_dc_flush),
+      .m_tl_dc_slot  (tl_dc_slot),
       .ev_wqe_blk    (ev_wqe_blk),
       .ev_len_err    (ev_len_err),
       .ev_flush_cqe  (ev_flush_cqe)
@@ -864,9 +904,11 @@ module omr_resp #(
   );
 
   omr_resp_tail #(
-      .QID_W(QID_W),
-      .FE_N (FE_N),
-      .TL_D (TL_D)
+      .QID_W    (QID_W),
+      .FE_N     (FE_N),
+      .TL_D     (TL_D),
+      .SRDC_DIR (SRDC_DIR),
+      .SRDC_POOL(SRDC_POOL)
   ) u_tail (
       .clk           (clk),
       .rst           (rst),
@@ -897,6 +939,10 @@ module omr_resp #(
       .s_tl_wqe_idx  (tl_wqe_idx),
       .s_tl_rqc_we   (tl_rqc_we_e),
       .s_tl_rq_next  (tl_rq_next),
+      .s_tl_dc_new   (tl_dc_new),
+      .s_tl_dc_rel   (tl_dc_rel),
+      .s_tl_dc_flush (tl_dc_flush),
+      .s_tl_dc_slot  (tl_dc_slot),
       .s_dn_push     (dn_push),
       .s_dn_ready    (dn_ready),
       .s_dn_seq      (dn_seq),
@@ -947,7 +993,10 @@ module omr_resp #(
       .ev_nak        (ev_nak),
       .ev_cqe        (ev_cqe),
       .ev_err        (ev_err),
-      .ev_supp       (ev_supp)
+      .ev_supp       (ev_supp),
+      .dc_init_done  (dc_init_done),
+      .dc_ret        (dc_ret),
+      .dc_ret2       (dc_ret2)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -1235,7 +1284,7 @@ module omr_resp #(
 
   assign ev_rd_nak = nak_valid && nak_ready;
 
-  assign init_done = adm_init && rd_init;
+  assign init_done = adm_init && rd_init && dc_init_done;
 
   // Error reports: the tail's first; a report offered and not yet taken keeps the port.
   localparam [1:0] EL_NONE = 2'd0;

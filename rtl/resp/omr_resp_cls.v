@@ -9,15 +9,18 @@
 //   (no placement, Write, Send or raw receive, RQ flush), the ACK or NAK, writes the new state
 //   into the forwarding entry and hands the packet to the engine.
 // Selective repeat: with PSN - EPSN in 1..128, a Write without immediate and a Send segment
-//   of the message the next receive WQE serves (MSN = RMSN, the WQE known to exist) are placed
-//   out of order and marked in the SR bitmap; a WQE-consuming message end (Send LAST or ONLY,
-//   Write with immediate LAST or ONLY) so placed leaves a deferred-completion record
-//   (omr_resp_srdc, one per queue). A packet taken in order (a Read by its PSN count) advances
-//   EPSN over the marked run (omr_resp_srbm) and, when the run passes a record, carries that
-//   message's completion to the engine and the tail.
-// RQ space: with m messages completed by classify but not applied by the engine (at most 3),
-//   the WQE surely exists if RQ_PI - RQ_CI > 5m (a WQE takes at most five blocks); with m = 0
-//   the test is exact and failing it answers RNR NAK, else C1 waits for the engine.
+//   whose receive WQE exists (the WQE of MSN m is at the queue's stride: RQ index of RMSN +
+//   (m - RMSN) x stride) are placed out of order and marked in the SR bitmap; a Send end so
+//   placed takes a deferred-completion record of the pool (a credit here, a bit in the end
+//   bitmap of its queue's directory slot, omr_resp_srdc; the tail appends the record to the
+//   slot's list). A packet taken in order (a Read by its PSN count) advances EPSN over the
+//   marked run (omr_resp_srbm); the end bits it passes are counted (k) and go with the packet
+//   to the tail, which releases that many records in MSN order; RMSN and the RQ index move by
+//   k here, so the packet's ACK names the new RMSN.
+// RQ space: a reliable-connection queue's test is exact (message m's WQE exists when
+//   ((m - RMSN) + 1) x stride <= RQ_PI - index). A raw queue's WQEs take 1 to 5 blocks: with m
+//   frames taken by classify but not applied by the engine (at most 3), the WQE surely exists
+//   if RQ_PI - RQ_CI > 5m; with m = 0 the test is exact, else C1 waits for the engine.
 // Latency: R, C0, C1: three cycles from a context response to the engine's input FIFO when
 //   nothing waits. One packet per cycle, back to back on one queue (the deferred-completion
 //   record, like the forwarding state, is bypassed from C1 to a C0 packet of the same queue).
@@ -27,11 +30,12 @@
 `include "omr_defs.vh"
 
 module omr_resp_cls #(
-    parameter integer QID_W    = 15,
-    parameter integer RXH_W    = 8,
-    parameter integer CTX_TAGS = 16,
-    parameter integer FE_N     = 32,
-    parameter integer SRDC_N   = 8
+    parameter integer QID_W     = 15,
+    parameter integer RXH_W     = 8,
+    parameter integer CTX_TAGS  = 16,
+    parameter integer FE_N      = 32,
+    parameter integer SRDC_DIR  = 16,
+    parameter integer SRDC_POOL = 256
 ) (
     input  wire                        clk,              // clock
     input  wire                        rst,              // synchronous reset, active high
@@ -71,6 +75,7 @@ module omr_resp_cls #(
     input  wire [                 6:0] c0_ack_pend,      // ACK_PEND
     input  wire [                23:0] c0_rmsn,          // RMSN
     input  wire [                 1:0] c0_pinc,          // classify message count
+    input  wire [                15:0] c0_rqi,           // WQE index of message RMSN
     input  wire                        c0_fail,          // queue failed
     output wire [    $clog2(FE_N)-1:0] c1_idx,           // entry of C1
     input  wire [                15:0] c1_rqb,           // engine RQ consumer index
@@ -84,6 +89,7 @@ module omr_resp_cls #(
     output wire [                 6:0] cls_ack_pend,     // ACK_PEND
     output wire [                23:0] cls_rmsn,         // RMSN
     output wire [                 1:0] cls_pinc,         // classify message count
+    output wire [                15:0] cls_rqi,          // WQE index of message RMSN
     output wire [                15:0] cls_rqb,          // RQ_CI from the context
     // classified packet to the engine
     output wire                        m_pk_valid,       // packet offered
@@ -100,8 +106,13 @@ module omr_resp_cls #(
     output wire                        m_pk_imm_en,      // the opcode carries an immediate
     output wire                        m_pk_need_wqe,    // Write with immediate: WQE at end
     output wire                        m_pk_msg_end,     // completes a WQE-consuming message
-    output wire                        m_pk_dc,          // the completion is a deferred one
-    output wire                        m_pk_dc_send,     // deferred message is a Send
+    output wire [                15:0] m_pk_wqe_idx,     // receive WQE (reliable connection)
+    output wire [                 1:0] m_pk_stride,      // RQ_STRIDE of the queue
+    output wire [                15:0] m_pk_rqi_next,    // WQE index of RMSN after the packet
+    output wire                        m_pk_dc_new,      // Send end out of order: a record
+    output wire [                 7:0] m_pk_dc_rel,      // deferred completions it releases
+    output wire                        m_pk_dc_flush,    // RQ flush: take the slot's records
+    output wire [$clog2(SRDC_DIR)-1:0] m_pk_dc_slot,     // directory slot of the queue
     output wire [                63:0] m_pk_w12,         // header bytes 12..19
     output wire [                31:0] m_pk_rkey,        // key
     output wire [                31:0] m_pk_mlen,        // message length
@@ -145,7 +156,11 @@ module omr_resp_cls #(
     output wire                        ev_sr_drop,       // unmarked packet in the window dropped
     output wire                        ev_sr_dc,         // deferred completion carried
     output wire                        ev_sr_dc_full,    // message end dropped at the bound
-    output wire                        ev_stall          // C1 waits for the engine
+    output wire                        ev_stall,         // C1 waits for the engine
+    // deferred-completion pool
+    input  wire                        dc_ready,         // the pool's reset sweep is done
+    input  wire                        dc_ret,           // a record freed by the tail
+    input  wire                        dc_ret2           // a second one in the same cycle
 );
 
   localparam integer TAG_IW = $clog2(CTX_TAGS);
@@ -159,9 +174,9 @@ module omr_resp_cls #(
   localparam [1:0] A_FLUSH = 2'd3;
   localparam integer PD_W = 2 + QID_W + 8 + 2 + 24 + 64 + 96 + 26 + RXH_W + FE_W;
   localparam integer CXA_W = 144;
-  localparam integer CXB_W = 7 + 128 + 1 + 2 + 5 + 1 + 16 + 16 + 48 + 5 + 16 + 24 + 1 + 7 + 24 +
+  localparam integer CXB_W = 2 + 7 + 128 + 1 + 2 + 5 + 1 + 16 + 16 + 48 + 5 + 16 + 24 + 1 + 7 + 24 +
       16 + 8 + 8 + 1;
-  localparam integer ST_W = 128 + 2 + 24 + 1 + 7 + 24 + 2;
+  localparam integer ST_W = 16 + 128 + 2 + 24 + 1 + 7 + 24 + 2;
   localparam [23:0] SR_WIN = 24'd128;
   localparam [7:0] MAX_PEND = 8'd127;
 
@@ -216,6 +231,7 @@ module omr_resp_cls #(
     cl[`OMR_CX_VLAN_PCP+:3]
   };
   assign cxb_wdata = {
+    cl[`OMR_CX_RQ_STRIDE+:`OMR_CX_RQ_STRIDE_W],
     cl[`OMR_CX_RD_RESP_DEPTH+:`OMR_CX_RD_RESP_DEPTH_W],
     cl[`OMR_CX_MTU_CODE+:`OMR_CX_MTU_CODE_W],
     cl[`OMR_CX_SR_BITMAP+:128],
@@ -381,6 +397,7 @@ module omr_resp_cls #(
   // Context state: SR bitmap, OPSEQ, EPSN, NAK_SENT, ACK_PEND, RMSN from the line; no message
   // pending.
   assign c0_ctx_st = {
+    cxb_rdata[17+:16],
     cxb_rdata[199+:128],
     cxb_rdata[196+:2],
     cxb_rdata[65+:24],
@@ -389,62 +406,84 @@ module omr_resp_cls #(
     cxb_rdata[33+:24],
     2'd0
   };
-  assign c0_fe_st = {c0_srbm, c0_opseq, c0_epsn, c0_nak_sent, c0_ack_pend, c0_rmsn, c0_pinc};
+  assign c0_fe_st = {
+    c0_rqi, c0_srbm, c0_opseq, c0_epsn, c0_nak_sent, c0_ack_pend, c0_rmsn, c0_pinc
+  };
   // The packet in C1 of the same queue goes this cycle: its result is newer than the entry.
   assign c0_byp = c1_go && c1_we && (c1_idx == c0_fe);
 
-  // Deferred-completion record of the packet's queue: the C1 packet's result when it is of the
-  // same queue and goes this cycle (bypass), else the table.
-  localparam integer DC_IW = $clog2(SRDC_N);
-  localparam integer REC_W = 24 + 3 + 32 + 32;
-  wire             c0_rec_hit;
-  wire [DC_IW-1:0] c0_rec_idx;
-  wire [REC_W-1:0] c0_rec;
-  wire             dc_free_any;
-  wire [DC_IW-1:0] dc_free_idx;
-  wire             dc_we;
-  wire             dc_set;
-  wire [DC_IW-1:0] dc_widx;
-  wire [REC_W-1:0] dc_wrec;
-  wire             c1_rec_hit_new;
-  wire [DC_IW-1:0] c1_rec_idx_new;
-  wire [REC_W-1:0] c1_rec_new;
-  reg              c1_rec_hit_reg;
-  reg  [DC_IW-1:0] c1_rec_idx_reg;
-  reg  [REC_W-1:0] c1_rec_reg;
+  // Deferred-completion directory slot of the packet's queue: the C1 packet's result when it
+  // is of the same queue and goes this cycle (bypass), else the directory.
+  localparam integer DC_IW = $clog2(SRDC_DIR);
+  localparam integer CR_W = $clog2(SRDC_POOL + 1);
+  wire             c0_dir_hit;
+  wire [DC_IW-1:0] c0_dir_idx;
+  wire [    127:0] c0_ebm;
+  wire             dir_free_any;
+  wire [DC_IW-1:0] dir_free_idx;
+  wire             dir_we;
+  wire             dir_vld;
+  wire [DC_IW-1:0] dir_widx;
+  wire [    127:0] dir_webm;
+  wire             c1_dir_hit_new;
+  wire [DC_IW-1:0] c1_dir_idx_new;
+  wire [    127:0] c1_ebm_new;
+  reg              c1_dir_hit_reg;
+  reg  [DC_IW-1:0] c1_dir_idx_reg;
+  reg  [    127:0] c1_ebm_reg;
 
   omr_resp_srdc #(
-      .QID_W  (QID_W),
-      .ENTRIES(SRDC_N),
-      .REC_W  (REC_W)
+      .QID_W(QID_W),
+      .SLOTS(SRDC_DIR)
   ) u_srdc (
       .clk     (clk),
       .rst     (rst),
       .lk_qid  (pd_rdata[PD_W-2-QID_W+:QID_W]),
-      .lk_hit  (c0_rec_hit),
-      .lk_idx  (c0_rec_idx),
-      .lk_rec  (c0_rec),
-      .free_any(dc_free_any),
-      .free_idx(dc_free_idx),
-      .wr_en   (dc_we),
-      .wr_set  (dc_set),
-      .wr_idx  (dc_widx),
+      .lk_hit  (c0_dir_hit),
+      .lk_idx  (c0_dir_idx),
+      .lk_ebm  (c0_ebm),
+      .free_any(dir_free_any),
+      .free_idx(dir_free_idx),
+      .wr_en   (dir_we),
+      .wr_vld  (dir_vld),
+      .wr_idx  (dir_widx),
       .wr_qid  (c1_pd_reg[PD_W-2-QID_W+:QID_W]),
-      .wr_rec  (dc_wrec)
+      .wr_ebm  (dir_webm)
   );
 
   always @(posedge clk) begin
     if (rst) begin
-      c1_rec_hit_reg <= 1'b0;
+      c1_dir_hit_reg <= 1'b0;
     end else if (c0_adv) begin
-      c1_rec_hit_reg <= c0_byp ? c1_rec_hit_new : c0_rec_hit;
+      c1_dir_hit_reg <= c0_byp ? c1_dir_hit_new : c0_dir_hit;
     end
   end
 
   always @(posedge clk) begin
     if (c0_adv) begin
-      c1_rec_idx_reg <= c0_byp ? c1_rec_idx_new : c0_rec_idx;
-      c1_rec_reg     <= c0_byp ? c1_rec_new : c0_rec;
+      c1_dir_idx_reg <= c0_byp ? c1_dir_idx_new : c0_dir_idx;
+      c1_ebm_reg     <= c0_byp ? c1_ebm_new : c0_ebm;
+    end
+  end
+
+  // Pool credits: records not yet decided. One is taken per record decided in C1 and returned
+  // by the tail for each record it takes from a list or never appends.
+  reg  [CR_W-1:0] dc_cred_reg;
+  reg  [CR_W-1:0] dc_cred_next;
+  wire            dc_take;
+
+  always @* begin
+    dc_cred_next = dc_cred_reg + {{(CR_W - 1) {1'b0}}, dc_ret} + {{(CR_W - 1) {1'b0}}, dc_ret2};
+    if (dc_take) begin
+      dc_cred_next = dc_cred_next - {{(CR_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dc_cred_reg <= SRDC_POOL[CR_W-1:0];
+    end else begin
+      dc_cred_reg <= dc_cred_next;
     end
   end
 
@@ -548,6 +587,7 @@ module omr_resp_cls #(
   wire [15:0] cx_rq_ci = c1_cxb_reg[17+:16];
   wire [7:0] cx_state = c1_cxb_reg[9+:8];
   wire cx_rsp_err = c1_cxb_reg[0];
+  wire [1:0] cx_stride = c1_cxb_reg[334+:2];
 
   wire [127:0] st_bm = c1_st_reg[60+:128];
   wire [1:0] st_opseq = c1_st_reg[58+:2];
@@ -555,6 +595,7 @@ module omr_resp_cls #(
   wire st_nak = c1_st_reg[33];
   wire [6:0] st_apend = c1_st_reg[26+:7];
   wire [23:0] st_rmsn = c1_st_reg[2+:24];
+  wire [15:0] st_rqi = c1_st_reg[188+:16];
   wire [1:0] st_pinc = c1_st_reg[0+:2];
 
   // Opcode classes
@@ -603,14 +644,9 @@ module omr_resp_cls #(
 
   // Engine fields: the context's for the first packet of a new entry.
   wire [15:0] eng_rqb = c1_init_reg ? cx_rq_ci : c1_rqb;
-  // Out-of-order placement. A Write without immediate completes nothing and consumes no WQE.
-  // A Send FIRST or MIDDLE of the message with MSN = RMSN is placed at the receive WQE the
-  // engine holds next (every earlier message has passed it) and at the offset its header
-  // carries; it ends no message, so EPSN passing it retires no completion. The WQE must surely
-  // exist (rq_ok below). Message ends that consume a WQE (Send LAST or ONLY, Write with
-  // immediate LAST or ONLY), a Send of a later message and a Read are dropped.
-  wire [23:0] sd_msn = c1_pd_reg[P_W12+32+:24];
-  wire [31:0] sd_off = c1_pd_reg[P_W12+:32];
+  // Raw queues: WQEs of 1 to 5 blocks, consumed in order at the engine's RQ index. With m
+  // frames taken here and not yet applied by the engine, the next WQE surely exists when
+  // RQ_PI - RQ index > 5m.
   wire [1:0] eng_pdec = c1_init_reg ? 2'd0 : c1_pdec;
   wire [1:0] pend_n = st_pinc - eng_pdec;
   wire [15:0] rq_avail = cx_rq_pi - eng_rqb;
@@ -625,46 +661,76 @@ module omr_resp_cls #(
     endcase
   end
 
-  wire        rq_ok = (rq_avail > {12'd0, pend_blks});
-  wire        rq_empty = !rq_ok && (pend_n == 2'd0);
-  wire        sr_send = is_sd && !sd_end && (sd_msn == st_rmsn) && rq_ok;
-  // A message end out of order needs a record: its queue has none and an entry is free.
-  wire        sr_end = ((is_sd && sd_end && (sd_msn == st_rmsn)) || wr_imm_end) && rq_ok;
-  wire        sr_end_ok = sr_end && !c1_rec_hit_reg && dc_free_any;
-  wire        sr_place = (is_wr && !wr_imm_end) || sr_send || sr_end_ok;
+  wire raw_rq_ok = (rq_avail > {12'd0, pend_blks});
 
-  // Deferred-completion record: {PSN, Send, immediate present, solicited, immediate, bytes}.
-  wire [23:0] rec_psn = c1_rec_reg[67+:24];
-  wire        rec_send = c1_rec_reg[66];
-  wire        rec_imm_en = c1_rec_reg[65];
-  wire        rec_solic = c1_rec_reg[64];
-  wire [31:0] rec_imm = c1_rec_reg[32+:32];
-  wire [31:0] rec_bytes = c1_rec_reg[0+:32];
-  // Its place after the packet's own PSNs: src bit rec_rel - pre of omr_resp_srbm. A record
-  // lies 1..128 PSNs ahead of EPSN (it was placed inside the window, and EPSN never passes it
-  // without freeing it); a Read whose PSNs cover it (not a valid request sequence) frees it.
-  wire [23:0] rec_rel = rec_psn - st_epsn - 24'd1;
-  wire [ 7:0] pre_amt = is_rd ? c1_rd_pre_reg : 8'd0;
-  wire        rec_near = c1_rec_hit_reg && (rec_rel[23:7] == 17'd0);
-  wire        rec_inside = rec_near && ({1'b0, rec_rel[6:0]} < pre_amt);
-  wire [ 6:0] rec_lim = rec_rel[6:0] - pre_amt[6:0];
-  // The packet cannot complete the record: it ends a message itself (the record's would be a
-  // second completion), it is a Read, or no receive WQE is left for the record's message. The
-  // run then stops in front of the record: its PSN becomes EPSN and its resend is taken in
-  // order (an RNR NAK when the RQ is still empty).
-  wire        rec_cut = sd_end || wr_imm_end || is_rd || rq_empty;
+  // Reliable connections: WQEs at the queue's stride, so the WQE of MSN m is at the index of
+  // RMSN's WQE + (m - RMSN) x stride and exists when ((m - RMSN) + 1) x stride <= RQ_PI -
+  // index (exact: no wait for the engine). A Send out of order names m in its header (bytes
+  // 13..15); a packet taken in order and a Write with immediate take RMSN's WQE.
+  wire [23:0] sd_msn = c1_pd_reg[P_W12+32+:24];
+  wire [23:0] msn_rel = (is_sd && !expected) ? (sd_msn - st_rmsn) : 24'd0;
+  wire [16:0] wqe_need = {1'b0, msn_rel[15:0] + 16'd1} << cx_stride;
+  wire [15:0] rc_avail = cx_rq_pi - st_rqi;
+  wire rc_rq_ok = (msn_rel[23:13] == 11'd0) && (wqe_need <= {1'b0, rc_avail});
+  wire [15:0] wqe_idx = st_rqi + (msn_rel[15:0] << cx_stride);
+  wire rq_ok = (kind == K_RAW) ? raw_rq_ok : rc_rq_ok;
+  wire rq_empty = !rq_ok && ((kind != K_RAW) || (pend_n == 2'd0));
+
+  // Out-of-order placement. A Write without immediate completes nothing and consumes no WQE;
+  // a Send FIRST or MIDDLE whose WQE exists is placed there at the offset its header carries.
+  // A Send end is placed only with a deferred-completion record: a pool credit, a directory
+  // slot (its queue's or a free one), and no record of its queue at a later PSN (the new one
+  // goes to the tail of the queue's list, which stays in MSN order). A Write with immediate
+  // end (no MSN in its header) and a Read are dropped.
+  wire sr_send = is_sd && !sd_end && rq_ok;
+  wire sr_end = is_sd && sd_end && rq_ok;
+  wire dc_room = dc_ready && (dc_cred_reg != {CR_W{1'b0}}) && (c1_dir_hit_reg || dir_free_any);
+  wire dc_order = ((c1_ebm_reg >> bm_idx) == 128'd0);
+  wire sr_end_ok = sr_end && dc_room && dc_order;
+  wire sr_place = (is_wr && !wr_imm_end) || sr_send || sr_end_ok;
+
+  wire [7:0] pre_amt = is_rd ? c1_rd_pre_reg : 8'd0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Records are released by count, not by a place in the bitmap: the advance never stops in
+  // front of one, so the advance unit's record compare is not used.
+  wire unused_srbm;
+  assign unused_srbm = &{1'b0, bm_pass};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   omr_resp_srbm u_srbm (
       .bm    (st_bm),
       .pre   (pre_amt),
-      .lim_en(rec_near && !rec_inside),
-      .lim   (rec_lim),
-      .cut   (rec_cut),
+      .lim_en(1'b0),
+      .lim   (7'd0),
+      .cut   (1'b0),
       .run   (bm_run),
       .pass  (bm_pass),
       .adv   (bm_adv),
       .gap   (bm_gap)
   );
+
+  // End bitmap: shifted with the SR bitmap; the ends an advance passes (bits below pre + run)
+  // are released, k of them.
+  wire [127:0] ebm_src = c1_ebm_reg >> pre_amt;
+  wire [127:0] ebm_adv = {1'b0, ebm_src[127:1]} >> bm_run;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bit 0 of the shifted end bitmap is the packet's own last PSN, never a recorded end.
+  wire         unused_ebm;
+  assign unused_ebm = &{1'b0, ebm_src[0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [  8:0] pass_n = {1'b0, pre_amt} + {1'b0, bm_run};
+  wire    [127:0] pass_mask = (pass_n >= 9'd128) ? {128{1'b1}} : ~({128{1'b1}} << pass_n[6:0]);
+  wire    [127:0] ebm_pass = c1_ebm_reg & pass_mask;
+  reg     [  7:0] rel_n;
+  integer         pc;
+
+  always @* begin
+    rel_n = 8'd0;
+    for (pc = 0; pc < 128; pc = pc + 1) begin
+      rel_n = rel_n + {7'd0, ebm_pass[pc]};
+    end
+  end
 
   // Decision inputs
   wire q_ready = cx_enable && (cx_state == `OMR_QPS_READY);
@@ -677,15 +743,14 @@ module omr_resp_cls #(
   wire msg_end = (live && (kind == K_RAW)) || (pkt_exp && good_opc && (sd_end || wr_imm_end));
   wire accept = (live && (kind == K_RAW) && !rq_empty) ||
       (pkt_exp && good_opc && !(wqe_check && rq_empty));
-  // An accepted packet of a selective-repeat queue whose run passes a record it can complete.
-  wire dc_try = accept && (kind == K_PKT) && cx_sr && !is_rd && !sd_end && !wr_imm_end && bm_pass;
-  wire dc_done = dc_try && rq_ok;
+  // An accepted packet of a selective-repeat queue whose advance passes recorded ends
+  // releases them (a Read too).
+  wire dc_rel_en = accept && (kind == K_PKT) && cx_sr && (rel_n != 8'd0);
 
-  // Waits: the WQE test is undecided (of the packet's message or of a deferred completion),
-  // or a fourth unapplied message would be counted.
-  assign c1_stall = c1_valid_reg && ((wqe_check && !rq_ok && (pend_n != 2'd0)) ||
-                                     (dc_try && !rq_ok && (pend_n != 2'd0)) ||
-                                     ((msg_end && accept || dc_done) && (pend_n == 2'd3)));
+  // Waits: a raw queue's WQE test is undecided, or a fourth unapplied message would be
+  // counted.
+  assign c1_stall = c1_valid_reg && ((wqe_check && !rq_ok && !rq_empty) ||
+                                     (msg_end && accept && (pend_n == 2'd3)));
 
   // ACK coalescing
   wire [  7:0] apend_inc = {1'b0, st_apend} + 8'd1;
@@ -704,11 +769,13 @@ module omr_resp_cls #(
   reg          oos;
   reg  [  6:0] n_apend;
   reg  [ 23:0] n_rmsn;
+  reg  [ 15:0] n_rqi;
   reg  [  1:0] n_pinc;
   reg          wr;
   reg  [  1:0] rd;
   reg          rec_alloc;
-  reg          rec_free;
+  reg          ebm_shift;
+  reg          dir_flush;
 
   always @* begin
     act       = A_NONE;
@@ -724,16 +791,18 @@ module omr_resp_cls #(
     oos       = 1'b0;
     n_apend   = st_apend;
     n_rmsn    = st_rmsn;
+    n_rqi     = st_rqi;
     n_pinc    = st_pinc;
     wr        = 1'b0;
     rd        = 2'd0;
     rec_alloc = 1'b0;
-    rec_free  = 1'b0;
+    ebm_shift = 1'b0;
+    dir_flush = 1'b0;
     if (!cx_rsp_err && kind == K_FLUSH) begin
-      // The RQ flush completes every WQE of the queue: its record goes with them.
-      act      = A_FLUSH;
-      wr       = 1'b1;
-      rec_free = c1_rec_hit_reg;
+      // The RQ flush completes every WQE of the queue: its slot and records go with them.
+      act       = A_FLUSH;
+      wr        = 1'b1;
+      dir_flush = c1_dir_hit_reg;
     end else if (live && kind == K_RAW) begin
       if (!rq_empty) begin
         act    = A_SEND;
@@ -793,9 +862,11 @@ module omr_resp_cls #(
           // The bitmap moves by the Read's PSN count, then EPSN passes the run after its last
           // PSN. Marked PSNs passed are acknowledged now (the ACK names the newest in-order
           // PSN); marks left beyond a new gap give one NAK sequence naming the gap.
-          n_epsn   = st_epsn + c1_rd_npsn_reg + {16'd0, bm_run};
-          n_bm     = bm_adv;
-          rec_free = rec_inside || bm_pass;
+          n_epsn    = st_epsn + c1_rd_npsn_reg + {16'd0, bm_run};
+          n_bm      = bm_adv;
+          ebm_shift = 1'b1;
+          n_rmsn    = st_rmsn + {16'd0, rel_n};
+          n_rqi     = st_rqi + ({8'd0, rel_n} << cx_stride);
           if (bm_run != 8'd0) begin
             n_opseq = `OMR_OPSEQ_UNKNOWN;
           end
@@ -824,13 +895,13 @@ module omr_resp_cls #(
           // EPSN passes the run of PSNs received out of order; the ACK names the newest. With
           // received PSNs left beyond a new gap, a NAK sequence names the gap's first PSN (it
           // acknowledges every PSN before it), once.
-          n_epsn  = st_epsn + {16'd0, bm_run} + 24'd1;
-          n_bm    = bm_adv;
-          ack_psn = st_epsn + {16'd0, bm_run};
+          n_epsn    = st_epsn + {16'd0, bm_run} + 24'd1;
+          n_bm      = bm_adv;
+          ebm_shift = 1'b1;
+          ack_psn   = st_epsn + {16'd0, bm_run};
           if (bm_run != 8'd0) begin
             n_opseq = `OMR_OPSEQ_UNKNOWN;
           end
-          rec_free = bm_pass;
           if (bm_gap) begin
             ack_en   = 1'b1;
             ack_hold = 1'b0;
@@ -840,26 +911,30 @@ module omr_resp_cls #(
             n_apend  = 7'd0;
           end
         end
-        if (msg_end || dc_done) begin
-          n_rmsn = st_rmsn + 24'd1;
+        // RMSN and the RQ index: the packet's own message end, then the released ends.
+        n_rmsn = st_rmsn + {23'd0, msg_end} + (cx_sr ? {16'd0, rel_n} : 24'd0);
+        n_rqi  = st_rqi + (({8'd0, (cx_sr ? rel_n : 8'd0)} + {15'd0, msg_end}) << cx_stride);
+        if (msg_end) begin
           n_pinc = st_pinc + 2'd1;
         end
       end
     end
   end
 
-  assign c1_new_st = {n_bm, n_opseq, n_epsn, n_nak, n_apend, n_rmsn, n_pinc};
+  assign c1_new_st = {n_rqi, n_bm, n_opseq, n_epsn, n_nak, n_apend, n_rmsn, n_pinc};
 
-  // Record written when the packet leaves C1; the same result is bypassed to C0.
-  wire [31:0] sr_bytes = is_wr ? c1_pd_reg[P_MLEN+:32] :
-      (sd_off + {19'd0, c1_pd_reg[P_PAYLEN+:13]});
-  assign dc_wrec = {psn, is_sd, imm_en, c1_pd_reg[P_SOLIC], c1_pd_reg[P_IMM+:32], sr_bytes};
-  assign dc_we = c1_go && c1_we && (rec_alloc || rec_free);
-  assign dc_set = rec_alloc;
-  assign dc_widx = rec_alloc ? dc_free_idx : c1_rec_idx_reg;
-  assign c1_rec_hit_new = rec_alloc || (c1_rec_hit_reg && !rec_free);
-  assign c1_rec_idx_new = rec_alloc ? dc_free_idx : c1_rec_idx_reg;
-  assign c1_rec_new = rec_alloc ? dc_wrec : c1_rec_reg;
+  // Directory slot written when the packet leaves C1; the same result is bypassed to C0. A
+  // new end bit, or the end bitmap shifted by the advance; an empty bitmap frees the slot.
+  wire [127:0] ebm_next = rec_alloc ? (c1_ebm_reg | (128'd1 << bm_idx)) :
+      (ebm_shift ? ebm_adv : c1_ebm_reg);
+  assign dc_take = c1_go && c1_we && rec_alloc;
+  assign dir_we = c1_go && c1_we && (c1_dir_hit_reg || rec_alloc);
+  assign dir_vld = !dir_flush && (ebm_next != 128'd0);
+  assign dir_widx = c1_dir_hit_reg ? c1_dir_idx_reg : dir_free_idx;
+  assign dir_webm = ebm_next;
+  assign c1_dir_hit_new = dir_we ? dir_vld : c1_dir_hit_reg;
+  assign c1_dir_idx_new = dir_we ? dir_widx : c1_dir_idx_reg;
+  assign c1_ebm_new = dir_we ? (dir_vld ? ebm_next : 128'd0) : c1_ebm_reg;
   // A failed context read leaves the state unknown: it is neither written nor forwarded.
   assign c1_we = !cx_rsp_err;
   assign c1_go = c1_valid_reg && !c1_stall && m_pk_ready;
@@ -874,6 +949,7 @@ module omr_resp_cls #(
   assign cls_ack_pend = n_apend;
   assign cls_rmsn = n_rmsn;
   assign cls_pinc = n_pinc;
+  assign cls_rqi = n_rqi;
   assign cls_rqb = cx_rq_ci;
 
   // ------------------------------------------------------------------------------------------
@@ -888,17 +964,22 @@ module omr_resp_cls #(
   assign m_pk_fe = fe;
   assign m_pk_opc = opc;
   assign m_pk_psn = psn;
-  // A deferred completion's CQE fields are the record's; a Write carrying one reads the WQE.
-  assign m_pk_solic = dc_done ? rec_solic : c1_pd_reg[P_SOLIC];
-  assign m_pk_imm_en = dc_done ? rec_imm_en : imm_en;
-  assign m_pk_need_wqe = (wr_imm_end && !oos) || (dc_done && is_wr);
-  assign m_pk_msg_end = (msg_end && accept) || dc_done;
-  assign m_pk_dc = dc_done;
-  assign m_pk_dc_send = rec_send;
+  assign m_pk_solic = c1_pd_reg[P_SOLIC];
+  assign m_pk_imm_en = imm_en;
+  assign m_pk_need_wqe = wr_imm_end && !oos;
+  assign m_pk_msg_end = msg_end && accept;
+  // Receive WQE (reliable connection), stride, and the deferred completions of the packet.
+  assign m_pk_wqe_idx = wqe_idx;
+  assign m_pk_stride = cx_stride;
+  assign m_pk_rqi_next = n_rqi;
+  assign m_pk_dc_new = oos && rec_alloc;
+  assign m_pk_dc_rel = dc_rel_en ? rel_n : 8'd0;
+  assign m_pk_dc_flush = dir_flush;
+  assign m_pk_dc_slot = c1_dir_hit_reg ? c1_dir_idx_reg : dir_free_idx;
   assign m_pk_w12 = c1_pd_reg[P_W12+:64];
   assign m_pk_rkey = c1_pd_reg[P_RKEY+:32];
-  assign m_pk_mlen = dc_done ? rec_bytes : c1_pd_reg[P_MLEN+:32];
-  assign m_pk_imm = dc_done ? rec_imm : c1_pd_reg[P_IMM+:32];
+  assign m_pk_mlen = c1_pd_reg[P_MLEN+:32];
+  assign m_pk_imm = c1_pd_reg[P_IMM+:32];
   assign m_pk_paylen = c1_pd_reg[P_PAYLEN+:13];
   assign m_pk_payoff = c1_pd_reg[P_PAYOFF+:13];
   assign m_pk_handle = c1_pd_reg[P_HANDLE+:RXH_W];
@@ -938,7 +1019,7 @@ module omr_resp_cls #(
   assign ev_inv = c1_go && pkt_exp && !good_opc;
   assign ev_sr_send = c1_go && live && (kind == K_PKT) && sr_win && !bm_hit && is_sd && sr_place;
   assign ev_sr_drop = c1_go && live && (kind == K_PKT) && sr_win && !bm_hit && !sr_place;
-  assign ev_sr_dc = c1_go && dc_done;
+  assign ev_sr_dc = c1_go && dc_rel_en;
   assign ev_sr_dc_full = c1_go && live && (kind == K_PKT) && sr_win && !bm_hit && sr_end &&
       !sr_end_ok;
   assign ev_stall = c1_stall;

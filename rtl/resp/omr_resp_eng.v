@@ -2,19 +2,21 @@
 //   omr_resp_eng_req: request registers). Takes classified packets in order and emits, in the
 //   same order, rpl placement requests, ri request-info entries and tl tail entries.
 //   - Write: one rpl (rkey, remote write, VA = the packet's address, length = payload) in the
-//     cycle the packet is at the FIFO head. Write with immediate (last, only), or a Write that
-//     carries a deferred completion, first reads the receive WQE's control block and ends with
-//     a receive CQE.
-//   - Send, raw frame: reads the WQE at the speculative RQ index block by block and walks its
-//     SGEs from the start, one per three cycles; each SGE overlapping the packet's bytes
-//     [offset, offset + payload) gives one rpl (lkey, local write).
+//     cycle the packet is at the FIFO head. Write with immediate (last, only) first reads the
+//     receive WQE's control block and ends with a receive CQE.
+//   - Send, raw frame: reads the WQE block by block (a reliable connection's at the index
+//     classify gives, the queue's stride apart; a raw frame's at the speculative RQ index) and
+//     walks its SGEs from the start, one per three cycles; each SGE overlapping the packet's
+//     bytes [offset, offset + payload) gives one rpl (lkey, local write). A Send end placed
+//     out of order passes its CQE fields to the tail as a deferred-completion record.
 //   - Read accepted by classify (length above zero): two check-only rpl (rkey, remote read),
 //     its first and its last byte, so its refusal fails it in order among the queue's packets.
 //   - RQ flush: waits until every packet it passed on has retired (the committed RQ index is
 //     then final; packets behind the flush cannot pass it), walks the WQEs from the committed
-//     index to RQ_PI with one flush CQE each (the first with ERR_SYN), commits RQ_CI = RQ_PI.
-//   A message end (or deferred completion) advances the speculative RQ index and the count of
-//   messages applied, which releases classify's RQ test. Latency: a Write leaves in its first
+//     index to RQ_PI (by the stride, or a raw queue's WQE block counts) with one flush CQE
+//     each (the first with ERR_SYN), commits RQ_CI = RQ_PI.
+//   A message end advances the speculative RQ index and the count of messages applied, which
+//   releases classify's RQ test of a raw queue. Latency: a Write leaves in its first
 //   cycle at the FIFO head; a Send costs one descriptor round trip per WQE block read plus
 //   three cycles per SGE walked.
 // Handshakes: s_pk valid/ready; m_rpl and m_rreq from output registers; placement results are
@@ -24,138 +26,148 @@
 `include "omr_defs.vh"
 
 module omr_resp_eng #(
-    parameter integer QID_W  = 15,
-    parameter integer RXH_W  = 8,
-    parameter integer FE_N   = 32,
-    parameter integer RPLR_D = 8
+    parameter integer QID_W = 15,
+    parameter integer RXH_W = 8,
+    parameter integer FE_N = 32,
+    parameter integer RPLR_D = 8,
+    parameter integer SRDC_DIR = 16
 ) (
-    input  wire                    clk,             // clock
-    input  wire                    rst,             // synchronous reset, active high
+    input  wire                        clk,             // clock
+    input  wire                        rst,             // synchronous reset, active high
     // classified packets
-    input  wire                    s_pk_valid,      // packet offered
-    output wire                    s_pk_ready,      // packet taken
-    input  wire [             1:0] s_pk_act,        // action
-    input  wire                    s_pk_sr,         // selective-repeat queue
-    input  wire                    s_pk_rdchk,      // accepted Read: check its access
-    input  wire                    s_pk_oos,        // placed out of order
-    input  wire                    s_pk_raw,        // raw frame
-    input  wire [       QID_W-1:0] s_pk_qid,        // queue
-    input  wire [$clog2(FE_N)-1:0] s_pk_fe,         // forwarding entry
-    input  wire [             7:0] s_pk_opc,        // opcode
-    input  wire [            23:0] s_pk_psn,        // PSN
-    input  wire                    s_pk_solic,      // solicited
-    input  wire                    s_pk_imm_en,     // immediate present
-    input  wire                    s_pk_need_wqe,   // Write with immediate at its end
-    input  wire                    s_pk_msg_end,    // completes a WQE-consuming message
-    input  wire                    s_pk_dc,         // the completion is a deferred message's
-    input  wire                    s_pk_dc_send,    // that message is a Send
-    input  wire [            63:0] s_pk_w12,        // header bytes 12..19
-    input  wire [            31:0] s_pk_rkey,       // key
-    input  wire [            31:0] s_pk_mlen,       // message length
-    input  wire [            31:0] s_pk_imm,        // immediate
-    input  wire [ `OMR_FLEN_W-1:0] s_pk_paylen,     // payload bytes
-    input  wire [ `OMR_FLEN_W-1:0] s_pk_payoff,     // payload offset
-    input  wire [       RXH_W-1:0] s_pk_handle,     // frame
-    input  wire                    s_pk_has_frame,  // a frame to place or free
-    input  wire                    s_pk_ack_en,     // ACK or NAK
-    input  wire                    s_pk_ack_hold,   // accepted, ACK coalesced
-    input  wire [            23:0] s_pk_ack_psn,    // its PSN
-    input  wire [             7:0] s_pk_ack_syn,    // its syndrome
-    input  wire [            23:0] s_pk_ack_msn,    // responder MSN
-    input  wire                    s_pk_fail,       // refused by classify
-    input  wire [             7:0] s_pk_fail_syn,   // its NAK syndrome
-    input  wire [             7:0] s_pk_fail_code,  // its error code
-    input  wire                    s_pk_wr,         // responder state changed
-    input  wire [           143:0] s_pk_cxa,        // ACK addressing fields
-    input  wire [            15:0] s_pk_pd,         // protection domain
-    input  wire [            15:0] s_pk_rq_cqn,     // RQ completion queue
-    input  wire [            47:0] s_pk_rq_base,    // RQ ring base
-    input  wire [             4:0] s_pk_rq_log,     // RQ ring size log
-    input  wire [            15:0] s_pk_rq_pi,      // RQ producer index
-    input  wire [             7:0] s_pk_err_syn,    // context error syndrome
+    input  wire                        s_pk_valid,      // packet offered
+    output wire                        s_pk_ready,      // packet taken
+    input  wire [                 1:0] s_pk_act,        // action
+    input  wire                        s_pk_sr,         // selective-repeat queue
+    input  wire                        s_pk_rdchk,      // accepted Read: check its access
+    input  wire                        s_pk_oos,        // placed out of order
+    input  wire                        s_pk_raw,        // raw frame
+    input  wire [           QID_W-1:0] s_pk_qid,        // queue
+    input  wire [    $clog2(FE_N)-1:0] s_pk_fe,         // forwarding entry
+    input  wire [                 7:0] s_pk_opc,        // opcode
+    input  wire [                23:0] s_pk_psn,        // PSN
+    input  wire                        s_pk_solic,      // solicited
+    input  wire                        s_pk_imm_en,     // immediate present
+    input  wire                        s_pk_need_wqe,   // Write with immediate at its end
+    input  wire                        s_pk_msg_end,    // completes a WQE-consuming message
+    input  wire [                15:0] s_pk_wqe_idx,    // receive WQE (reliable connection)
+    input  wire [                 1:0] s_pk_stride,     // RQ_STRIDE of the queue
+    input  wire [                15:0] s_pk_rqi_next,   // RQ index to commit (reliable connection)
+    input  wire                        s_pk_dc_new,     // Send end out of order: record its CQE
+    input  wire [                 7:0] s_pk_dc_rel,     // deferred completions it releases
+    input  wire                        s_pk_dc_flush,   // RQ flush of a queue with records
+    input  wire [$clog2(SRDC_DIR)-1:0] s_pk_dc_slot,    // directory slot of the queue
+    input  wire [                63:0] s_pk_w12,        // header bytes 12..19
+    input  wire [                31:0] s_pk_rkey,       // key
+    input  wire [                31:0] s_pk_mlen,       // message length
+    input  wire [                31:0] s_pk_imm,        // immediate
+    input  wire [     `OMR_FLEN_W-1:0] s_pk_paylen,     // payload bytes
+    input  wire [     `OMR_FLEN_W-1:0] s_pk_payoff,     // payload offset
+    input  wire [           RXH_W-1:0] s_pk_handle,     // frame
+    input  wire                        s_pk_has_frame,  // a frame to place or free
+    input  wire                        s_pk_ack_en,     // ACK or NAK
+    input  wire                        s_pk_ack_hold,   // accepted, ACK coalesced
+    input  wire [                23:0] s_pk_ack_psn,    // its PSN
+    input  wire [                 7:0] s_pk_ack_syn,    // its syndrome
+    input  wire [                23:0] s_pk_ack_msn,    // responder MSN
+    input  wire                        s_pk_fail,       // refused by classify
+    input  wire [                 7:0] s_pk_fail_syn,   // its NAK syndrome
+    input  wire [                 7:0] s_pk_fail_code,  // its error code
+    input  wire                        s_pk_wr,         // responder state changed
+    input  wire [               143:0] s_pk_cxa,        // ACK addressing fields
+    input  wire [                15:0] s_pk_pd,         // protection domain
+    input  wire [                15:0] s_pk_rq_cqn,     // RQ completion queue
+    input  wire [                47:0] s_pk_rq_base,    // RQ ring base
+    input  wire [                 4:0] s_pk_rq_log,     // RQ ring size log
+    input  wire [                15:0] s_pk_rq_pi,      // RQ producer index
+    input  wire [                 7:0] s_pk_err_syn,    // context error syndrome
     // forwarding table, engine fields
-    output wire [$clog2(FE_N)-1:0] eng_idx,         // entry read and written
-    input  wire [            15:0] eng_rqb_rd,      // speculative RQ index
-    input  wire [             1:0] eng_pdec_rd,     // messages applied
-    input  wire [            15:0] eng_rqc_rd,      // committed RQ index
-    output wire                    eng_we,          // write the engine fields
-    output wire [            15:0] eng_rqb,         // new speculative RQ index
-    output wire [             1:0] eng_pdec,        // new messages-applied count
+    output wire [    $clog2(FE_N)-1:0] eng_idx,         // entry read and written
+    input  wire [                15:0] eng_rqb_rd,      // speculative RQ index
+    input  wire [                 1:0] eng_pdec_rd,     // messages applied
+    input  wire [                15:0] eng_rqc_rd,      // committed RQ index
+    output wire                        eng_we,          // write the engine fields
+    output wire [                15:0] eng_rqb,         // new speculative RQ index
+    output wire [                 1:0] eng_pdec,        // new messages-applied count
     // descriptor cache, RQ blocks
-    output wire                    m_rreq_valid,    // block request
-    input  wire                    m_rreq_ready,    // taken
-    output wire [       QID_W-1:0] m_rreq_qid,      // queue
-    output wire [            15:0] m_rreq_idx,      // RQ block index
-    output wire [            15:0] m_rreq_pi,       // RQ producer index (refill)
-    output wire [ `OMR_ADDR_W-1:0] m_rreq_base,     // ring base
-    output wire [             4:0] m_rreq_log,      // ring size log
-    output wire [  `OMR_TAG_W-1:0] m_rreq_tag,      // tag
-    input  wire                    s_rrsp_valid,    // block returned (no ready)
-    input  wire [  `OMR_TAG_W-1:0] s_rrsp_tag,      // its tag
-    input  wire [  `OMR_BLK_W-1:0] s_rrsp_data,     // the block
-    input  wire                    s_rrsp_err,      // refill error
+    output wire                        m_rreq_valid,    // block request
+    input  wire                        m_rreq_ready,    // taken
+    output wire [           QID_W-1:0] m_rreq_qid,      // queue
+    output wire [                15:0] m_rreq_idx,      // RQ block index
+    output wire [                15:0] m_rreq_pi,       // RQ producer index (refill)
+    output wire [     `OMR_ADDR_W-1:0] m_rreq_base,     // ring base
+    output wire [                 4:0] m_rreq_log,      // ring size log
+    output wire [      `OMR_TAG_W-1:0] m_rreq_tag,      // tag
+    input  wire                        s_rrsp_valid,    // block returned (no ready)
+    input  wire [      `OMR_TAG_W-1:0] s_rrsp_tag,      // its tag
+    input  wire [      `OMR_BLK_W-1:0] s_rrsp_data,     // the block
+    input  wire                        s_rrsp_err,      // refill error
     // key unit placement requests
-    output wire                    m_rpl_valid,     // request
-    input  wire                    m_rpl_ready,     // taken
-    output wire [       QID_W-1:0] m_rpl_qid,       // queue
-    output wire [   `OMR_PD_W-1:0] m_rpl_pd,        // protection domain
-    output wire [  `OMR_KEY_W-1:0] m_rpl_key,       // rkey or lkey
-    output wire [   `OMR_VA_W-1:0] m_rpl_va,        // virtual address
-    output wire [ `OMR_FLEN_W-1:0] m_rpl_len,       // bytes
-    output wire [             1:0] m_rpl_acc,       // OMR_ACC_*
-    output wire [  `OMR_TAG_W-1:0] m_rpl_tag,       // tag
+    output wire                        m_rpl_valid,     // request
+    input  wire                        m_rpl_ready,     // taken
+    output wire [           QID_W-1:0] m_rpl_qid,       // queue
+    output wire [       `OMR_PD_W-1:0] m_rpl_pd,        // protection domain
+    output wire [      `OMR_KEY_W-1:0] m_rpl_key,       // rkey or lkey
+    output wire [       `OMR_VA_W-1:0] m_rpl_va,        // virtual address
+    output wire [     `OMR_FLEN_W-1:0] m_rpl_len,       // bytes
+    output wire [                 1:0] m_rpl_acc,       // OMR_ACC_*
+    output wire [      `OMR_TAG_W-1:0] m_rpl_tag,       // tag
     // placement-result credits from the scatter stage (no ready)
-    input  wire                    crd_give,        // credits returned
-    input  wire [             1:0] crd_amt,         // amount
+    input  wire                        crd_give,        // credits returned
+    input  wire [                 1:0] crd_amt,         // amount
     // packets retired by the tail (no ready)
-    input  wire                    retire,          // a packet left the tail
+    input  wire                        retire,          // a packet left the tail
     // request info to the scatter stage (push into its FIFO while it has space)
-    output wire                    m_ri_push,       // entry written
-    input  wire                    m_ri_ready,      // FIFO has space (registered)
-    output wire                    m_ri_no_req,     // no placement request behind it
-    output wire                    m_ri_last,       // last entry of the packet
-    output wire                    m_ri_has_frame,  // the packet has a frame
-    output wire                    m_ri_need_seq,   // a CQE needs a scatter sequence number
-    output wire [       RXH_W-1:0] m_ri_handle,     // frame
-    output wire [ `OMR_FLEN_W-1:0] m_ri_off,        // frame offset of the request's bytes
-    output wire [$clog2(FE_N)-1:0] m_ri_fe,         // forwarding entry
-    output wire [       QID_W-1:0] m_ri_qid,        // queue
-    output wire                    m_ri_fail,       // the packet failed here
-    output wire                    m_ri_chk,        // check only: place nothing
-    output wire [             7:0] m_ri_fail_syn,   // NAK syndrome
-    output wire [             7:0] m_ri_fail_code,  // error code
+    output wire                        m_ri_push,       // entry written
+    input  wire                        m_ri_ready,      // FIFO has space (registered)
+    output wire                        m_ri_no_req,     // no placement request behind it
+    output wire                        m_ri_last,       // last entry of the packet
+    output wire                        m_ri_has_frame,  // the packet has a frame
+    output wire                        m_ri_need_seq,   // a CQE needs a scatter sequence number
+    output wire [           RXH_W-1:0] m_ri_handle,     // frame
+    output wire [     `OMR_FLEN_W-1:0] m_ri_off,        // frame offset of the request's bytes
+    output wire [    $clog2(FE_N)-1:0] m_ri_fe,         // forwarding entry
+    output wire [           QID_W-1:0] m_ri_qid,        // queue
+    output wire                        m_ri_fail,       // the packet failed here
+    output wire                        m_ri_chk,        // check only: place nothing
+    output wire [                 7:0] m_ri_fail_syn,   // NAK syndrome
+    output wire [                 7:0] m_ri_fail_code,  // error code
     // tail entries (push into the tail's FIFO while it has space)
-    output wire                    m_tl_push,       // entry written
-    input  wire                    m_tl_ready,      // FIFO has space (registered)
-    output wire [       QID_W-1:0] m_tl_qid,        // queue
-    output wire                    m_tl_sr,         // selective-repeat queue
-    output wire                    m_tl_oos,        // placed out of order
-    output wire [$clog2(FE_N)-1:0] m_tl_fe,         // forwarding entry
-    output wire                    m_tl_pkt_end,    // the packet retires with this entry
-    output wire [           143:0] m_tl_cxa,        // ACK addressing fields
-    output wire                    m_tl_ack_en,     // ACK or NAK
-    output wire                    m_tl_ack_hold,   // accepted, ACK coalesced
-    output wire [            23:0] m_tl_ack_psn,    // its PSN
-    output wire [             7:0] m_tl_ack_syn,    // its syndrome
-    output wire [            23:0] m_tl_ack_msn,    // responder MSN
-    output wire [            23:0] m_tl_psn,        // packet PSN (NAK of a failure)
-    output wire                    m_tl_wr,         // write the responder group
-    output wire                    m_tl_cqe_en,     // request a CQE
-    output wire                    m_tl_seq_en,     // the CQE waits for its scatter
-    output wire [            15:0] m_tl_cqn,        // CQE fields
-    output wire [            63:0] m_tl_wrid,       // work request id
-    output wire [            31:0] m_tl_bytes,      // byte count
-    output wire [            31:0] m_tl_imm,        // immediate
-    output wire [             7:0] m_tl_opc,        // CQE opcode
-    output wire [             7:0] m_tl_status,     // CQE status
-    output wire [             7:0] m_tl_flags,      // CQE flags
-    output wire [            15:0] m_tl_wqe_idx,    // RQ index of the WQE
-    output wire                    m_tl_rqc_we,     // commit the RQ consumer index
-    output wire [            15:0] m_tl_rq_next,    // committed value
+    output wire                        m_tl_push,       // entry written
+    input  wire                        m_tl_ready,      // FIFO has space (registered)
+    output wire [           QID_W-1:0] m_tl_qid,        // queue
+    output wire                        m_tl_sr,         // selective-repeat queue
+    output wire                        m_tl_oos,        // placed out of order
+    output wire [    $clog2(FE_N)-1:0] m_tl_fe,         // forwarding entry
+    output wire                        m_tl_pkt_end,    // the packet retires with this entry
+    output wire [               143:0] m_tl_cxa,        // ACK addressing fields
+    output wire                        m_tl_ack_en,     // ACK or NAK
+    output wire                        m_tl_ack_hold,   // accepted, ACK coalesced
+    output wire [                23:0] m_tl_ack_psn,    // its PSN
+    output wire [                 7:0] m_tl_ack_syn,    // its syndrome
+    output wire [                23:0] m_tl_ack_msn,    // responder MSN
+    output wire [                23:0] m_tl_psn,        // packet PSN (NAK of a failure)
+    output wire                        m_tl_wr,         // write the responder group
+    output wire                        m_tl_cqe_en,     // request a CQE
+    output wire                        m_tl_seq_en,     // the CQE waits for its scatter
+    output wire [                15:0] m_tl_cqn,        // CQE fields
+    output wire [                63:0] m_tl_wrid,       // work request id
+    output wire [                31:0] m_tl_bytes,      // byte count
+    output wire [                31:0] m_tl_imm,        // immediate
+    output wire [                 7:0] m_tl_opc,        // CQE opcode
+    output wire [                 7:0] m_tl_status,     // CQE status
+    output wire [                 7:0] m_tl_flags,      // CQE flags
+    output wire [                15:0] m_tl_wqe_idx,    // RQ index of the WQE
+    output wire                        m_tl_rqc_we,     // commit the RQ consumer index
+    output wire [                15:0] m_tl_rq_next,    // committed value
+    output wire                        m_tl_dc_new,     // append the CQE as a deferred record
+    output wire [                 7:0] m_tl_dc_rel,     // deferred completions to release
+    output wire                        m_tl_dc_flush,   // take every record of the slot
+    output wire [$clog2(SRDC_DIR)-1:0] m_tl_dc_slot,    // directory slot
     // events
-    output wire                    ev_wqe_blk,      // a WQE block was read
-    output wire                    ev_len_err,      // a Send overran its receive WQE
-    output wire                    ev_flush_cqe     // a flush CQE was requested
+    output wire                        ev_wqe_blk,      // a WQE block was read
+    output wire                        ev_len_err,      // a Send overran its receive WQE
+    output wire                        ev_flush_cqe     // a flush CQE was requested
 );
 
   localparam integer FE_W = $clog2(FE_N);
@@ -176,7 +188,8 @@ module omr_resp_eng #(
   localparam [3:0] E_FL_CQE = 4'd10;
   localparam [3:0] E_FL_END = 4'd11;
   localparam [3:0] E_RDC = 4'd12;
-  localparam integer PK_W = 1 + 2 + 2 + 2 + 1 + QID_W + FE_W + 8 + 24 + 4 + 64 + 96 + 26 + RXH_W + 1 +
+  localparam integer DIR_W = $clog2(SRDC_DIR);
+  localparam integer PK_W = DIR_W + 1 + 8 + 1 + 16 + 2 + 16 + 1 + 2 + 2 + 1 + QID_W + FE_W + 8 + 24 + 4 + 64 + 96 + 26 + RXH_W + 1 +
       1 + 1 + 24 + 8 + 24 + 1 + 16 + 1 + 144 + 16 + 16 + 48 + 5 + 16 + 8;
 
   generate
@@ -194,9 +207,14 @@ module omr_resp_eng #(
   wire            pk_pop;
 
   assign pk_s_data = {
+    s_pk_dc_slot,
+    s_pk_dc_flush,
+    s_pk_dc_rel,
+    s_pk_dc_new,
+    s_pk_rqi_next,
+    s_pk_stride,
+    s_pk_wqe_idx,
     s_pk_rdchk,
-    s_pk_dc_send,
-    s_pk_dc,
     s_pk_sr,
     s_pk_oos,
     s_pk_act,
@@ -289,9 +307,14 @@ module omr_resp_eng #(
   localparam integer Q_ACT = Q_RAW + 1;
   localparam integer Q_OOS = Q_ACT + 2;
   localparam integer Q_SR = Q_OOS + 1;
-  localparam integer Q_DC = Q_SR + 1;
-  localparam integer Q_DCS = Q_DC + 1;
-  localparam integer Q_RDCHK = Q_DCS + 1;
+  localparam integer Q_RDCHK = Q_SR + 1;
+  localparam integer Q_WQEIDX = Q_RDCHK + 1;
+  localparam integer Q_STRIDE = Q_WQEIDX + 16;
+  localparam integer Q_RQINX = Q_STRIDE + 2;
+  localparam integer Q_DCNEW = Q_RQINX + 16;
+  localparam integer Q_DCREL = Q_DCNEW + 1;
+  localparam integer Q_DCFL = Q_DCREL + 8;
+  localparam integer Q_DCSLOT = Q_DCFL + 1;
 
   wire [      1:0] h_act = pk[Q_ACT+:2];
   wire             h_raw = pk[Q_RAW];
@@ -302,11 +325,17 @@ module omr_resp_eng #(
   wire             h_imm_en = pk[Q_IMMEN];
   wire             h_need_wqe = pk[Q_NWQE];
   wire             h_msg_end = pk[Q_MEND];
-  // Deferred completion (selective repeat): the CQE is that of a message placed out of order
-  // and passed by EPSN with this packet; classify gives its immediate, flags and byte count
-  // (in the length field).
-  wire             h_dc = pk[Q_DC];
-  wire             h_dc_send = pk[Q_DCS];
+  // Receive WQE of a reliable connection (classify: the WQE of the packet's MSN at the
+  // queue's stride), the stride, and the RQ index to commit after the packet.
+  wire [     15:0] h_wqe_idx = pk[Q_WQEIDX+:16];
+  wire [      1:0] h_stride = pk[Q_STRIDE+:2];
+  wire [     15:0] h_rqi_next = pk[Q_RQINX+:16];
+  wire [      3:0] h_stride_blk = 4'd1 << h_stride;
+  // Deferred completions: this packet releases some (it needs a scatter sequence number for
+  // their CQEs), or it is a Send end placed out of order whose CQE becomes a record.
+  wire             h_dc_rel = (pk[Q_DCREL+:8] != 8'd0);
+  // The WQE a Send, raw frame or Write with immediate reads first.
+  wire [     15:0] h_rq_idx = h_raw ? eng_rqb_rd : h_wqe_idx;
   wire [     63:0] h_w12 = pk[Q_W12+:64];
   wire [     31:0] h_rkey = pk[Q_RKEY+:32];
   wire [     31:0] h_mlen = pk[Q_MLEN+:32];
@@ -392,6 +421,10 @@ module omr_resp_eng #(
   reg  [          15:0] blk_req_idx;
   reg                   blk_req;
 
+  // A reliable connection's receive WQE longer than its stride is a bad WQE; the flush steps
+  // by the stride (a raw queue by each WQE's block count).
+  wire                  stride_bad = !h_raw && ({1'b0, blk_cnt} > h_stride_blk);
+  wire [           3:0] fl_step = h_raw ? {1'b0, blk_cnt} : h_stride_blk;
   wire                  ri_ok = m_ri_ready;
   wire                  tl_ok = m_tl_ready;
   wire                  write_pl = (h_paylen != 13'd0);
@@ -422,11 +455,12 @@ module omr_resp_eng #(
             A_WRITE: begin
               if (h_need_wqe) begin
                 blk_req     = 1'b1;
-                blk_req_idx = eng_rqb_rd;
+                blk_req_idx = h_rq_idx;
                 st_next     = E_BLK;
               end else if (ri_ok && tl_ok && (!write_pl || (rpl_slot && crd_ok))) begin
                 ri_push        = 1'b1;
                 ri_no_req      = !write_pl;
+                ri_need_seq    = h_dc_rel;
                 tl_push        = 1'b1;
                 rpl_from_write = write_pl;
                 do_pop         = 1'b1;
@@ -434,7 +468,7 @@ module omr_resp_eng #(
             end
             A_SEND: begin
               blk_req     = 1'b1;
-              blk_req_idx = eng_rqb_rd;
+              blk_req_idx = h_rq_idx;
               st_next     = E_BLK;
             end
             A_FLUSH: begin
@@ -452,10 +486,13 @@ module omr_resp_eng #(
                   st_next       = E_RDC;
                 end
               end else if (ri_ok && tl_ok) begin
-                ri_push = 1'b1;
-                ri_fail = h_fail;
-                tl_push = 1'b1;
-                do_pop  = 1'b1;
+                // A Read of length zero that releases deferred completions still needs a
+                // scatter sequence number for their CQEs.
+                ri_push     = 1'b1;
+                ri_fail     = h_fail;
+                ri_need_seq = h_dc_rel && !h_fail;
+                tl_push     = 1'b1;
+                do_pop      = 1'b1;
               end
             end
           endcase
@@ -464,9 +501,9 @@ module omr_resp_eng #(
       E_BLK: begin
         if (blk_in) begin
           if (h_act == A_FLUSH) begin
-            st_next = (s_rrsp_err || ({13'd0, blk_cnt} > (h_rq_pi - fl_idx_reg))) ? E_FL_END :
+            st_next = (s_rrsp_err || ({12'd0, fl_step} > (h_rq_pi - fl_idx_reg))) ? E_FL_END :
                 E_FL_CQE;
-          end else if (s_rrsp_err || (cur_blk_reg == 3'd0 && blk_bad)) begin
+          end else if (s_rrsp_err || (cur_blk_reg == 3'd0 && (blk_bad || stride_bad))) begin
             st_next = E_FIN;
           end else if (h_act == A_WRITE) begin
             st_next = E_FIN;
@@ -511,7 +548,7 @@ module omr_resp_eng #(
             (!(h_act == A_WRITE && write_pl && !fail_reg) || (rpl_slot && crd_ok))) begin
           ri_push        = !lastri_reg;
           ri_no_req      = !(h_act == A_WRITE && write_pl && !fail_reg);
-          ri_need_seq    = h_msg_end && !fail_reg;
+          ri_need_seq    = (h_msg_end || h_dc_rel) && !fail_reg;
           ri_fail        = fail_reg;
           rpl_from_write = (h_act == A_WRITE) && write_pl && !fail_reg;
           tl_push        = 1'b1;
@@ -525,6 +562,7 @@ module omr_resp_eng #(
           ri_push       = 1'b1;
           ri_no_req     = 1'b0;
           ri_chk        = 1'b1;
+          ri_need_seq   = h_dc_rel;
           rpl_from_rdc1 = 1'b1;
           tl_push       = 1'b1;
           do_pop        = 1'b1;
@@ -612,7 +650,7 @@ module omr_resp_eng #(
   // A packet's first block request sets the WQE index; the flush sets its own.
   always @(posedge clk) begin
     if (st_reg == E_IDLE && pk_valid && (h_act == A_SEND || (h_act == A_WRITE && h_need_wqe))) begin
-      wqe_idx_reg <= eng_rqb_rd;
+      wqe_idx_reg <= h_rq_idx;
     end else if (st_reg == E_FL_NEXT && h_rq_pi != fl_idx_reg) begin
       wqe_idx_reg <= fl_idx_reg;
     end
@@ -664,7 +702,7 @@ module omr_resp_eng #(
         fail_reg  <= 1'b1;
         fsyn_reg  <= `OMR_SYN_NAK_OP;
         fcode_reg <= `OMR_ERR_AXI_DESC;
-      end else if (cur_blk_reg == 3'd0 && blk_bad) begin
+      end else if (cur_blk_reg == 3'd0 && (blk_bad || stride_bad)) begin
         fail_reg  <= 1'b1;
         fsyn_reg  <= `OMR_SYN_NAK_OP;
         fcode_reg <= `OMR_ERR_BAD_WQE;
@@ -688,7 +726,7 @@ module omr_resp_eng #(
       fl_idx_reg   <= eng_rqc_rd;
       fl_first_reg <= 1'b1;
     end else if (st_reg == E_FL_CQE && ri_ok && tl_ok) begin
-      fl_idx_reg   <= fl_idx_reg + {13'd0, blk_n_reg};
+      fl_idx_reg   <= fl_idx_reg + (h_raw ? {13'd0, blk_n_reg} : {12'd0, h_stride_blk});
       fl_first_reg <= 1'b0;
     end
   end
@@ -783,9 +821,6 @@ module omr_resp_eng #(
       cqe_opc = h_raw ? `OMR_CQE_OPC_RAW_RECV : `OMR_CQE_OPC_RECV;
     end else if (h_raw) begin
       cqe_opc = `OMR_CQE_OPC_RAW_RECV;
-    end else if (h_dc) begin
-      cqe_opc = !h_dc_send ? `OMR_CQE_OPC_WRITE_IMM_RECV :
-          (h_imm_en ? `OMR_CQE_OPC_RECV_IMM : `OMR_CQE_OPC_RECV);
     end else if (h_act == A_WRITE) begin
       cqe_opc = `OMR_CQE_OPC_WRITE_IMM_RECV;
     end else begin
@@ -796,7 +831,7 @@ module omr_resp_eng #(
   always @* begin
     if (tl_fl_cqe) begin
       cqe_bytes = 32'd0;
-    end else if (h_dc || h_act == A_WRITE) begin
+    end else if (h_act == A_WRITE) begin
       cqe_bytes = h_mlen;
     end else begin
       cqe_bytes = h_send_off + {19'd0, h_paylen};
@@ -832,9 +867,18 @@ module omr_resp_eng #(
   assign m_tl_status = tl_fl_cqe ? fl_status : `OMR_ERR_NONE;
   assign m_tl_flags = tl_fl_cqe ? 8'd0 : h_raw ? h_rkey[7:0] : {6'd0, h_solic, h_imm_en};
   assign m_tl_wqe_idx = wqe_idx_reg;
-  assign m_tl_rqc_we  = !tl_fl_cqe && ((h_act == A_FLUSH) || (h_msg_end && !fail_reg &&
-                                                                 (st_reg != E_IDLE)));
-  assign m_tl_rq_next = (h_act == A_FLUSH) ? h_rq_pi : (wqe_idx_reg + {13'd0, blk_n_reg});
+  // A packet taken in the fast path of a Write cannot fail here (fail_reg then still holds
+  // the previous packet's value); a release moves the committed index as a message end does.
+  wire eng_ok = (st_reg == E_IDLE) || !fail_reg;
+  assign m_tl_rqc_we  = !tl_fl_cqe && ((h_act == A_FLUSH) ||
+                                       (h_msg_end && !fail_reg && (st_reg != E_IDLE)) ||
+                                       (!h_raw && h_dc_rel && eng_ok));
+  assign m_tl_rq_next = (h_act == A_FLUSH) ? h_rq_pi :
+      (h_raw ? (wqe_idx_reg + {13'd0, blk_n_reg}) : h_rqi_next);
+  assign m_tl_dc_new = pk[Q_DCNEW] && !tl_fl_cqe;
+  assign m_tl_dc_rel = tl_fl_cqe ? 8'd0 : pk[Q_DCREL+:8];
+  assign m_tl_dc_flush = pk[Q_DCFL] && (h_act == A_FLUSH) && !tl_fl_cqe;
+  assign m_tl_dc_slot = pk[Q_DCSLOT+:DIR_W];
 
   assign ev_wqe_blk = (st_reg == E_BLK) && blk_in;
   assign ev_len_err = (st_reg == E_NEXT) && !cov_reg && k_last;

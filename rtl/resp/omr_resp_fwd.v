@@ -3,8 +3,8 @@
 //   state of that queue's responder group, so that a packet whose context read was issued
 //   before an earlier packet's context write landed uses the newer state, not the read data.
 // Fields per entry: qid and a count of packets in flight (admission/tail); classify state
-//   (EPSN, NAK_SENT, OPSEQ, SR bitmap, ACK_PEND, RMSN, messages completed by classify) with a
-//   state-valid bit; engine state (speculative RQ consumer index, messages applied); the
+//   (EPSN, NAK_SENT, OPSEQ, SR bitmap, ACK_PEND, RMSN, the WQE index of message RMSN, messages
+//   completed by classify) with a state-valid bit; engine state (speculative RQ consumer index, messages applied); the
 //   committed RQ consumer index written by the tail when a message completes without error
 //   (the value written to the context and the start of an RQ flush); the queue-failed bit set
 //   by the scatter stage. Each group has one writer.
@@ -38,6 +38,7 @@ module omr_resp_fwd #(
     output wire [               6:0] c0_ack_pend,   // packets since the last ACK
     output wire [              23:0] c0_rmsn,       // messages completed
     output wire [               1:0] c0_pinc,       // messages completed by classify (mod 4)
+    output wire [              15:0] c0_rqi,        // WQE index of message RMSN (classify)
     input  wire [  $clog2(FE_N)-1:0] c1_idx,        // entry of the packet in C1
     output wire [              15:0] c1_rqb,        // RQ consumer index (engine)
     output wire [               1:0] c1_pdec,       // messages applied by the engine (mod 4)
@@ -51,6 +52,7 @@ module omr_resp_fwd #(
     input  wire [               6:0] cls_ack_pend,  // new ACK_PEND
     input  wire [              23:0] cls_rmsn,      // new RMSN
     input  wire [               1:0] cls_pinc,      // new classify message count
+    input  wire [              15:0] cls_rqi,       // new WQE index of message RMSN
     input  wire [              15:0] cls_rqb,       // RQ consumer index from the context (init)
     // engine: read and write of the engine fields
     input  wire [  $clog2(FE_N)-1:0] eng_idx,       // entry of the packet in the engine
@@ -110,6 +112,7 @@ module omr_resp_fwd #(
   reg     [      6:0] apend_reg  [0:FE_N-1];
   reg     [     23:0] rmsn_reg   [0:FE_N-1];
   reg     [      1:0] pinc_reg   [0:FE_N-1];
+  reg     [     15:0] rqi_reg    [0:FE_N-1];
   reg     [     15:0] rqb_reg    [0:FE_N-1];
   reg     [      1:0] pdec_reg   [0:FE_N-1];
   reg     [     15:0] rqc_reg    [0:FE_N-1];
@@ -255,6 +258,7 @@ module omr_resp_fwd #(
         apend_reg[i9] <= cls_ack_pend;
         rmsn_reg[i9]  <= cls_rmsn;
         pinc_reg[i9]  <= cls_pinc;
+        rqi_reg[i9]   <= cls_rqi;
       end
       if (cls_we && cls_init && c1_idx == i9[IDX_W-1:0]) begin
         rqb_reg[i9]  <= cls_rqb;
@@ -281,6 +285,7 @@ module omr_resp_fwd #(
   assign c0_ack_pend = apend_reg[c0_idx];
   assign c0_rmsn     = rmsn_reg[c0_idx];
   assign c0_pinc     = pinc_reg[c0_idx];
+  assign c0_rqi      = rqi_reg[c0_idx];
   assign c1_rqb      = rqb_reg[c1_idx];
   assign c1_pdec     = pdec_reg[c1_idx];
   assign c0_fail     = fail_reg[c0_idx];

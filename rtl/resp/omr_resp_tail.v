@@ -11,6 +11,13 @@
 // Ordering: ACKs leave in packet order, so each cumulative ACK covers only packets whose fate
 //   is known; a CQE request follows every scatter of its message (DMA sequence order) and is
 //   written by the completion unit only after they retire.
+// Deferred completions (selective repeat): a Send end placed out of order appends its CQE to
+//   its directory slot's list in the pool (omr_dmq, records in MSN order) instead of
+//   requesting it; a packet that releases k of them has, after its own CQE, the first k
+//   records of the list taken one per cycle and their CQEs requested with the packet's SEQ,
+//   no other packet retiring meanwhile; an RQ flush takes the slot's whole list without CQEs.
+//   Every record taken, and every record decided in classify but never appended, returns a
+//   pool credit to classify.
 // Latency: one cycle from both heads present to the outputs' skid buffers.
 // Handshakes: s_tl and s_dn push into FIFOs here; m_ackhd, m_cqe, m_err valid/ready from
 //   registered buffers; the context write is pushed into admission's write queue while it
@@ -19,104 +26,116 @@
 
 module omr_resp_tail #(
     parameter integer QID_W = 15,
-    parameter integer FE_N  = 32,
-    parameter integer TL_D  = 16
+    parameter integer FE_N = 32,
+    parameter integer TL_D = 16,
+    parameter integer SRDC_DIR = 16,
+    parameter integer SRDC_POOL = 256
 ) (
-    input  wire                    clk,             // clock
-    input  wire                    rst,             // synchronous reset, active high
+    input  wire                        clk,             // clock
+    input  wire                        rst,             // synchronous reset, active high
     // tail entries from the engine
-    input  wire                    s_tl_push,       // entry written
-    output wire                    s_tl_ready,      // FIFO has space
-    input  wire [       QID_W-1:0] s_tl_qid,        // queue
-    input  wire                    s_tl_sr,         // selective-repeat queue
-    input  wire                    s_tl_oos,        // placed out of order
-    input  wire [$clog2(FE_N)-1:0] s_tl_fe,         // forwarding entry
-    input  wire                    s_tl_pkt_end,    // the packet retires with this entry
-    input  wire [           143:0] s_tl_cxa,        // ACK addressing fields
-    input  wire                    s_tl_ack_en,     // ACK or NAK
-    input  wire                    s_tl_ack_hold,   // accepted, ACK coalesced (not sent)
-    input  wire [            23:0] s_tl_ack_psn,    // its PSN
-    input  wire [             7:0] s_tl_ack_syn,    // its syndrome
-    input  wire [            23:0] s_tl_ack_msn,    // responder MSN
-    input  wire [            23:0] s_tl_psn,        // packet PSN
-    input  wire                    s_tl_wr,         // write the responder group
-    input  wire                    s_tl_cqe_en,     // request a CQE
-    input  wire                    s_tl_seq_en,     // the CQE waits for its scatter
-    input  wire [            15:0] s_tl_cqn,        // CQE: completion queue
-    input  wire [            63:0] s_tl_wrid,       // CQE: work request id
-    input  wire [            31:0] s_tl_bytes,      // CQE: byte count
-    input  wire [            31:0] s_tl_imm,        // CQE: immediate
-    input  wire [             7:0] s_tl_opc,        // CQE: opcode
-    input  wire [             7:0] s_tl_status,     // CQE: status
-    input  wire [             7:0] s_tl_flags,      // CQE: flags
-    input  wire [            15:0] s_tl_wqe_idx,    // CQE: RQ index
-    input  wire                    s_tl_rqc_we,     // commit the RQ consumer index
-    input  wire [            15:0] s_tl_rq_next,    // committed value
+    input  wire                        s_tl_push,       // entry written
+    output wire                        s_tl_ready,      // FIFO has space
+    input  wire [           QID_W-1:0] s_tl_qid,        // queue
+    input  wire                        s_tl_sr,         // selective-repeat queue
+    input  wire                        s_tl_oos,        // placed out of order
+    input  wire [    $clog2(FE_N)-1:0] s_tl_fe,         // forwarding entry
+    input  wire                        s_tl_pkt_end,    // the packet retires with this entry
+    input  wire [               143:0] s_tl_cxa,        // ACK addressing fields
+    input  wire                        s_tl_ack_en,     // ACK or NAK
+    input  wire                        s_tl_ack_hold,   // accepted, ACK coalesced (not sent)
+    input  wire [                23:0] s_tl_ack_psn,    // its PSN
+    input  wire [                 7:0] s_tl_ack_syn,    // its syndrome
+    input  wire [                23:0] s_tl_ack_msn,    // responder MSN
+    input  wire [                23:0] s_tl_psn,        // packet PSN
+    input  wire                        s_tl_wr,         // write the responder group
+    input  wire                        s_tl_cqe_en,     // request a CQE
+    input  wire                        s_tl_seq_en,     // the CQE waits for its scatter
+    input  wire [                15:0] s_tl_cqn,        // CQE: completion queue
+    input  wire [                63:0] s_tl_wrid,       // CQE: work request id
+    input  wire [                31:0] s_tl_bytes,      // CQE: byte count
+    input  wire [                31:0] s_tl_imm,        // CQE: immediate
+    input  wire [                 7:0] s_tl_opc,        // CQE: opcode
+    input  wire [                 7:0] s_tl_status,     // CQE: status
+    input  wire [                 7:0] s_tl_flags,      // CQE: flags
+    input  wire [                15:0] s_tl_wqe_idx,    // CQE: RQ index
+    input  wire                        s_tl_rqc_we,     // commit the RQ consumer index
+    input  wire [                15:0] s_tl_rq_next,    // committed value
+    input  wire                        s_tl_dc_new,     // append the CQE as a deferred record
+    input  wire [                 7:0] s_tl_dc_rel,     // deferred completions to release
+    input  wire                        s_tl_dc_flush,   // take every record of the slot
+    input  wire [$clog2(SRDC_DIR)-1:0] s_tl_dc_slot,    // directory slot
     // packet results from the scatter stage
-    input  wire                    s_dn_push,       // result written
-    output wire                    s_dn_ready,      // FIFO has space
-    input  wire [  `OMR_SEQ_W-1:0] s_dn_seq,        // last scatter sequence number
-    input  wire                    s_dn_fail,       // failed
-    input  wire [             7:0] s_dn_fail_syn,   // NAK syndrome
-    input  wire [             7:0] s_dn_fail_code,  // error code
-    input  wire                    s_dn_supp,       // suppressed
+    input  wire                        s_dn_push,       // result written
+    output wire                        s_dn_ready,      // FIFO has space
+    input  wire [      `OMR_SEQ_W-1:0] s_dn_seq,        // last scatter sequence number
+    input  wire                        s_dn_fail,       // failed
+    input  wire [                 7:0] s_dn_fail_syn,   // NAK syndrome
+    input  wire [                 7:0] s_dn_fail_code,  // error code
+    input  wire                        s_dn_supp,       // suppressed
     // scatter completion errors
-    input  wire                    s_cerr_valid,    // report
-    output wire                    s_cerr_ready,    // taken
-    input  wire [       QID_W-1:0] s_cerr_qid,      // queue
+    input  wire                        s_cerr_valid,    // report
+    output wire                        s_cerr_ready,    // taken
+    input  wire [           QID_W-1:0] s_cerr_qid,      // queue
     // forwarding table
-    output wire [$clog2(FE_N)-1:0] tl_idx,          // entry of the head
-    input  wire [            23:0] tl_epsn,         // EPSN
-    input  wire                    tl_nak_sent,     // NAK_SENT
-    input  wire [             1:0] tl_opseq,        // OPSEQ
-    input  wire [           127:0] tl_srbm,         // SR bitmap
-    input  wire [             6:0] tl_ack_pend,     // ACK_PEND
-    input  wire [            23:0] tl_rmsn,         // RMSN
-    input  wire [            15:0] tl_rqc_rd,       // committed RQ index
-    output wire                    tl_rqc_we,       // commit
-    output wire [            15:0] tl_rqc,          // new committed RQ index
-    output wire                    tl_dec,          // the packet retires
-    output wire                    tl_dec_ok,       // it was neither failed nor suppressed
+    output wire [    $clog2(FE_N)-1:0] tl_idx,          // entry of the head
+    input  wire [                23:0] tl_epsn,         // EPSN
+    input  wire                        tl_nak_sent,     // NAK_SENT
+    input  wire [                 1:0] tl_opseq,        // OPSEQ
+    input  wire [               127:0] tl_srbm,         // SR bitmap
+    input  wire [                 6:0] tl_ack_pend,     // ACK_PEND
+    input  wire [                23:0] tl_rmsn,         // RMSN
+    input  wire [                15:0] tl_rqc_rd,       // committed RQ index
+    output wire                        tl_rqc_we,       // commit
+    output wire [                15:0] tl_rqc,          // new committed RQ index
+    output wire                        tl_dec,          // the packet retires
+    output wire                        tl_dec_ok,       // it was neither failed nor suppressed
     // context write into admission's write queue
-    output wire                    m_wq_push,       // write queued
-    input  wire                    m_wq_ready,      // queue has space
-    output wire [       QID_W-1:0] m_wq_qid,        // queue
-    output wire [            23:0] m_wq_epsn,       // EPSN
-    output wire                    m_wq_nak_sent,   // NAK_SENT
-    output wire [             1:0] m_wq_opseq,      // OPSEQ
-    output wire [           127:0] m_wq_srbm,       // SR bitmap
-    output wire [             6:0] m_wq_ack_pend,   // ACK_PEND
-    output wire [            23:0] m_wq_rmsn,       // RMSN
-    output wire [            15:0] m_wq_rq_ci,      // RQ_CI
+    output wire                        m_wq_push,       // write queued
+    input  wire                        m_wq_ready,      // queue has space
+    output wire [           QID_W-1:0] m_wq_qid,        // queue
+    output wire [                23:0] m_wq_epsn,       // EPSN
+    output wire                        m_wq_nak_sent,   // NAK_SENT
+    output wire [                 1:0] m_wq_opseq,      // OPSEQ
+    output wire [               127:0] m_wq_srbm,       // SR bitmap
+    output wire [                 6:0] m_wq_ack_pend,   // ACK_PEND
+    output wire [                23:0] m_wq_rmsn,       // RMSN
+    output wire [                15:0] m_wq_rq_ci,      // RQ_CI
     // configuration
-    input  wire [            15:0] cfg_ack_timer,   // coalescing timer, core cycles (0: off)
+    input  wire [                15:0] cfg_ack_timer,   // coalescing timer, core cycles (0: off)
     // ACK header descriptors to the TX frame builder
-    output wire                    m_ackhd_valid,   // descriptor offered
-    input  wire                    m_ackhd_ready,   // taken
-    output wire [   `OMR_HD_W-1:0] m_ackhd_desc,    // header descriptor, no payload
+    output wire                        m_ackhd_valid,   // descriptor offered
+    input  wire                        m_ackhd_ready,   // taken
+    output wire [       `OMR_HD_W-1:0] m_ackhd_desc,    // header descriptor, no payload
     // refusal NAKs of the read-request table, onto the same output
-    input  wire                    s_rf_valid,      // descriptor offered
-    output wire                    s_rf_ready,      // taken
-    input  wire [   `OMR_HD_W-1:0] s_rf_desc,       // header descriptor, no payload
+    input  wire                        s_rf_valid,      // descriptor offered
+    output wire                        s_rf_ready,      // taken
+    input  wire [       `OMR_HD_W-1:0] s_rf_desc,       // header descriptor, no payload
     // receive CQE requests to the completion unit
-    output wire                    m_cqe_valid,     // request offered
-    input  wire                    m_cqe_ready,     // taken
-    output wire [  `OMR_CQR_W-1:0] m_cqe_desc,      // CQE request
+    output wire                        m_cqe_valid,     // request offered
+    input  wire                        m_cqe_ready,     // taken
+    output wire [      `OMR_CQR_W-1:0] m_cqe_desc,      // CQE request
     // error reports to the error controller
-    output wire                    m_err_valid,     // report offered
-    input  wire                    m_err_ready,     // taken
-    output wire [       QID_W-1:0] m_err_qid,       // queue
-    output wire [  `OMR_ERR_W-1:0] m_err_code,      // OMR_ERR_*
+    output wire                        m_err_valid,     // report offered
+    input  wire                        m_err_ready,     // taken
+    output wire [           QID_W-1:0] m_err_qid,       // queue
+    output wire [      `OMR_ERR_W-1:0] m_err_code,      // OMR_ERR_*
     // events
-    output wire                    ev_ack,          // ACK sent
-    output wire                    ev_nak,          // NAK or RNR NAK sent
-    output wire                    ev_cqe,          // receive CQE requested
-    output wire                    ev_err,          // error reported
-    output wire                    ev_supp          // packet suppressed
+    output wire                        ev_ack,          // ACK sent
+    output wire                        ev_nak,          // NAK or RNR NAK sent
+    output wire                        ev_cqe,          // receive CQE requested
+    output wire                        ev_err,          // error reported
+    output wire                        ev_supp,         // packet suppressed
+    // deferred-completion pool credits to classify
+    output wire                        dc_init_done,    // the pool's reset sweep is done
+    output wire                        dc_ret,          // a record taken from a list
+    output wire                        dc_ret2          // a decided record never appended
 );
 
   localparam integer FE_W = $clog2(FE_N);
-  localparam integer TL_W = 2 + QID_W + FE_W + 1 + 144 + 1 + 1 + 24 + 8 + 24 + 24 + 1 + 1 + 1 +
+  localparam integer DIR_W = $clog2(SRDC_DIR);
+  localparam integer REC_W = 16 + 64 + 32 + 32 + 8 + 8 + 16;
+  localparam integer TL_W = DIR_W + 1 + 8 + 1 + 2 + QID_W + FE_W + 1 + 144 + 1 + 1 + 24 + 8 + 24 + 24 + 1 + 1 + 1 +
       16 + 64 + 32 + 32 + 8 + 8 + 8 + 16 + 1 + 16;
   localparam integer DN_W = 16 + 1 + 8 + 8 + 1;
   localparam integer ER_W = QID_W + 8;
@@ -144,6 +163,10 @@ module omr_resp_tail #(
       .s_valid(s_tl_push),
       .s_ready(s_tl_ready),
       .s_data({
+        s_tl_dc_slot,
+        s_tl_dc_flush,
+        s_tl_dc_rel,
+        s_tl_dc_new,
         s_tl_sr,
         s_tl_oos,
         s_tl_qid,
@@ -219,6 +242,10 @@ module omr_resp_tail #(
 
   localparam integer T_OOS = T_QID + QID_W;
   localparam integer T_SR = T_OOS + 1;
+  localparam integer T_DCNEW = T_SR + 1;
+  localparam integer T_DCREL = T_DCNEW + 1;
+  localparam integer T_DCFL = T_DCREL + 8;
+  localparam integer T_DCSLOT = T_DCFL + 1;
 
   wire [QID_W-1:0] t_qid = tl[T_QID+:QID_W];
   wire             t_sr = tl[T_SR];
@@ -236,6 +263,10 @@ module omr_resp_tail #(
   wire             t_cqeen = tl[T_CQEEN];
   wire             t_seqen = tl[T_SEQEN];
   wire             t_rqcwe = tl[T_RQCWE];
+  wire             t_dcnew = tl[T_DCNEW];
+  wire [      7:0] t_dcrel = tl[T_DCREL+:8];
+  wire             t_dcfl = tl[T_DCFL];
+  wire [DIR_W-1:0] t_dcslot = tl[T_DCSLOT+:DIR_W];
   wire [     15:0] t_rqnext = tl[T_RQNEXT+:16];
 
   wire [     15:0] d_seq = dn[18+:16];
@@ -258,9 +289,16 @@ module omr_resp_tail #(
   wire             ack_s_ready;
   wire             cqe_s_ready;
   wire             er_s_ready;
+  wire             enq_ready;
+  // A Send end placed out of order appends its CQE to its slot's list (a credit was taken in
+  // classify, so the pool has a free slot); a packet that releases records starts the walker.
+  wire             need_enq = act && !d_fail && t_dcnew;
 
-  assign go = tl_v && dn_v && (!(need_ack || need_hold) || ack_s_ready) &&
-      (!need_cqe || cqe_s_ready) && (!need_err || er_s_ready) && (!need_wr || m_wq_ready);
+  wire             wk_busy;
+
+  assign go = tl_v && dn_v && !wk_busy && (!(need_ack || need_hold) || ack_s_ready) &&
+      (!need_cqe || cqe_s_ready) && (!need_err || er_s_ready) && (!need_wr || m_wq_ready) &&
+      (!need_enq || enq_ready);
 
   // ------------------------------------------------------------------------------------------
   // ACK header descriptor
@@ -350,14 +388,179 @@ module omr_resp_tail #(
     cqr[`OMR_CQR_SEQ_VALID]   = t_seqen;
   end
 
+  // ------------------------------------------------------------------------------------------
+  // Deferred completions: the pool of records (one list per directory slot, MSN order) and
+  // the release walker. The walker takes the first k records of a slot (or, for an RQ flush,
+  // all of them), a dequeue per cycle while its four-entry buffer has room for every
+  // response in flight (the dmq answers two cycles after a dequeue, without ready), and
+  // requests their CQEs in list order with the releasing packet's SEQ. The tail retires
+  // nothing while the walker runs, so its CQE requests follow the releasing packet's own and
+  // precede every later one.
+  // ------------------------------------------------------------------------------------------
+  wire [REC_W-1:0] enq_rec = {
+    tl[T_CQN+:16],
+    tl[T_WRID+:64],
+    tl[T_BYTES+:32],
+    tl[T_IMM+:32],
+    tl[T_OPC+:8],
+    tl[T_FLAGS+:8],
+    tl[T_WQEIDX+:16]
+  };
+  wire deq_valid;
+  wire deq_ready;
+  wire rsp_valid;
+  wire rsp_empty;
+  wire [REC_W-1:0] rsp_rec;
+  wire wb_s_valid;
+  wire wb_m_valid;
+  wire wb_m_ready;
+  wire [REC_W-1:0] wb_m_rec;
+  wire [2:0] wb_count;
+
+  reg wk_busy_reg;
+  reg wk_drain_reg;  // RQ flush: take every record, no CQE
+  reg wk_end_reg;  // drain: the list was found empty
+  reg [7:0] wk_left_reg;  // dequeues still to issue
+  reg [1:0] wk_out_reg;  // dequeues whose response is not yet in
+  reg [DIR_W-1:0] wk_slot_reg;
+  reg [QID_W-1:0] wk_qid_reg;
+  reg [15:0] wk_seq_reg;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Peek, the response's queue and the free count are not needed (credits are in classify);
+  // the walker's buffer cannot overflow (a dequeue is issued only with room for its response).
+  omr_dmq #(
+      .NUM_Q(SRDC_DIR),
+      .DEPTH(SRDC_POOL),
+      .WIDTH(REC_W)
+  ) u_pool (
+      .clk         (clk),
+      .rst         (rst),
+      .s_enq_valid (go && need_enq),
+      .s_enq_ready (enq_ready),
+      .s_enq_qid   (t_dcslot),
+      .s_enq_data  (enq_rec),
+      .s_deq_valid (deq_valid),
+      .s_deq_ready (deq_ready),
+      .s_deq_qid   (wk_slot_reg),
+      .m_deq_valid (rsp_valid),
+      .m_deq_empty (rsp_empty),
+      .m_deq_qid   (),
+      .m_deq_data  (rsp_rec),
+      .s_peek_valid(1'b0),
+      .s_peek_ready(),
+      .s_peek_qid  ({DIR_W{1'b0}}),
+      .m_peek_valid(),
+      .m_peek_empty(),
+      .m_peek_qid  (),
+      .m_peek_data (),
+      .free_count  (),
+      .init_done   (dc_init_done)
+  );
+
+  wire wk_start_rel = go && act && !d_fail && (t_dcrel != 8'd0);
+  wire wk_start_fl = go && t_dcfl;
+  wire wk_room = ({1'b0, wk_out_reg} + wb_count) < 3'd4;
+
+  assign deq_valid = wk_busy_reg && (wk_drain_reg ? (!wk_end_reg && wk_out_reg == 2'd0) :
+                                     ((wk_left_reg != 8'd0) && wk_room));
+  assign wk_busy = wk_busy_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wk_busy_reg <= 1'b0;
+    end else if (wk_start_rel || wk_start_fl) begin
+      wk_busy_reg <= 1'b1;
+    end else if (wk_busy_reg && wk_out_reg == 2'd0 && !wb_m_valid &&
+                 (wk_drain_reg ? wk_end_reg : (wk_left_reg == 8'd0))) begin
+      wk_busy_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wk_left_reg <= 8'd0;
+      wk_out_reg  <= 2'd0;
+      wk_end_reg  <= 1'b0;
+    end else if (wk_start_rel || wk_start_fl) begin
+      wk_left_reg <= wk_start_fl ? 8'd0 : t_dcrel;
+      wk_out_reg  <= 2'd0;
+      wk_end_reg  <= 1'b0;
+    end else begin
+      // A list shorter than the count (records of suppressed packets never appended) ends
+      // the release at its first empty response.
+      if (rsp_valid && rsp_empty) begin
+        wk_left_reg <= 8'd0;
+        wk_end_reg  <= 1'b1;
+      end else if (deq_valid && deq_ready && !wk_drain_reg) begin
+        wk_left_reg <= wk_left_reg - 8'd1;
+      end
+      if ((deq_valid && deq_ready) && !rsp_valid) begin
+        wk_out_reg <= wk_out_reg + 2'd1;
+      end else if (!(deq_valid && deq_ready) && rsp_valid) begin
+        wk_out_reg <= wk_out_reg - 2'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wk_start_rel || wk_start_fl) begin
+      wk_drain_reg <= wk_start_fl;
+      wk_slot_reg  <= t_dcslot;
+      wk_qid_reg   <= t_qid;
+      wk_seq_reg   <= d_seq;
+    end
+  end
+
+  assign wb_s_valid = rsp_valid && !rsp_empty && !wk_drain_reg;
+
+  omr_sync_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(4)
+  ) u_wk_buf (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(wb_s_valid),
+      .s_ready(),
+      .s_data (rsp_rec),
+      .m_valid(wb_m_valid),
+      .m_ready(wb_m_ready),
+      .m_data (wb_m_rec),
+      .count  (wb_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign dc_ret  = rsp_valid && !rsp_empty;
+  assign dc_ret2 = go && t_dcnew && !need_enq;
+
+  // CQE request of a released record
+  reg [`OMR_CQR_W-1:0] wk_cqr;
+  always @* begin
+    wk_cqr                       = {`OMR_CQR_W{1'b0}};
+    wk_cqr[`OMR_CQR_CQN+:16]     = wb_m_rec[REC_W-16+:16];
+    wk_cqr[`OMR_CQR_QID+:16]     = {{(`OMR_QIDF_W - QID_W) {1'b0}}, wk_qid_reg};
+    wk_cqr[`OMR_CQR_WRID+:64]    = wb_m_rec[REC_W-80+:64];
+    wk_cqr[`OMR_CQR_BYTES+:32]   = wb_m_rec[REC_W-112+:32];
+    wk_cqr[`OMR_CQR_IMM+:32]     = wb_m_rec[REC_W-144+:32];
+    wk_cqr[`OMR_CQR_OPC+:8]      = wb_m_rec[REC_W-152+:8];
+    wk_cqr[`OMR_CQR_STATUS+:8]   = `OMR_ERR_NONE;
+    wk_cqr[`OMR_CQR_FLAGS+:8]    = wb_m_rec[REC_W-160+:8];
+    wk_cqr[`OMR_CQR_WQE_IDX+:16] = wb_m_rec[0+:16];
+    wk_cqr[`OMR_CQR_SEQ+:16]     = wk_seq_reg;
+    wk_cqr[`OMR_CQR_SEQ_VALID]   = 1'b1;
+  end
+
+  // The walker's requests and the retiring packet's never meet: go is low while it runs.
+  assign wb_m_ready = wk_busy_reg && cqe_s_ready;
+
   omr_skid_buf #(
       .WIDTH(`OMR_CQR_W)
   ) u_cqe_out (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(go && need_cqe),
+      .s_valid((go && need_cqe) || (wk_busy_reg && wb_m_valid)),
       .s_ready(cqe_s_ready),
-      .s_data (cqr),
+      .s_data (wk_busy_reg ? wk_cqr : cqr),
       .m_valid(m_cqe_valid),
       .m_ready(m_cqe_ready),
       .m_data (m_cqe_desc)
@@ -444,7 +647,7 @@ module omr_resp_tail #(
   assign unused_tail_ev = &{1'b0, ackt_ev_timer};
   /* verilator lint_on UNUSEDSIGNAL */
   assign ev_nak         = go && need_ack && (d_fail || (t_asyn != `OMR_SYN_ACK));
-  assign ev_cqe         = go && need_cqe;
+  assign ev_cqe         = (go && need_cqe) || (wb_m_valid && wb_m_ready);
   assign ev_err         = go && need_err;
   assign ev_supp        = go && d_supp;
 
