@@ -3,13 +3,14 @@
 // until taken; a stalled packet is never offered; the forwarding-state bypass only joins
 // packets of one entry. Selective repeat, for each packet leaving C1 with its state written:
 // a Go-Back-N queue's bitmap never changes; a packet placed out of order is a Write without
-// immediate or a Send, inside the window whose bit was clear, sets exactly that bit and keeps
-// EPSN; EPSN advances only with the expected packet, by one plus the run of set bits after it,
-// the bitmap shifting by as much (computed here with a loop, apart from the RTL's encoder), or
-// for an accepted Read request by its PSN count (nonzero) and, on a selective-repeat queue,
-// the run after its last PSN; a message completes (WQE-consuming end) only in order; a
-// deferred-completion record is decided only for a Send end out of order, with a pool credit,
-// a directory slot (its queue's or a free one) and no recorded end of its queue at a later
+// immediate, a Write with immediate's end or a Send, inside the window whose bit was clear,
+// sets exactly that bit and keeps EPSN; EPSN advances only with the expected packet, by one
+// plus the run of set bits after it, the bitmap shifting by as much (computed here with a
+// loop, apart from the RTL's encoder), or for an accepted Read request by its PSN count
+// (nonzero) and, on a selective-repeat queue, the run after its last PSN; a message completes
+// (WQE-consuming end) only in order; a deferred-completion record is decided only for a
+// message end out of order (Send, or Write with immediate), with a pool credit, a directory
+// slot (its queue's or a free one) and no recorded end of its queue at a later
 // PSN; the count of deferred completions a packet releases equals the recorded ends that its
 // advance passes (counted here with a loop over the end bitmap), and RMSN moves by it plus the
 // packet's own message end; a NAK sequence for a packet out of order only with NAK_SENT clear
@@ -116,6 +117,9 @@ module omr_resp_cls_chk (
   assign sd_end_op = (m_pk_opc == `OMR_OPC_SEND_LAST) || (m_pk_opc == `OMR_OPC_SEND_LAST_IMM) ||
       (m_pk_opc == `OMR_OPC_SEND_ONLY) || (m_pk_opc == `OMR_OPC_SEND_ONLY_IMM);
 
+  logic wi_end_op;
+  assign wi_end_op = (m_pk_opc == `OMR_OPC_WRITE_LAST_IMM) || (m_pk_opc == `OMR_OPC_WRITE_ONLY_IMM);
+
   int unsigned n_sr_send;
   int unsigned n_sr_drop;
 
@@ -204,7 +208,8 @@ module omr_resp_cls_chk (
 
   a_dc_record :
   assert property (@(posedge clk) disable iff (rst) go_w && m_pk_dc_new |->
-      oos && m_pk_act == 2'd2 && sd_end_op && dc_ready && dc_cred_any &&
+      oos && ((m_pk_act == 2'd2 && sd_end_op) || (m_pk_act == 2'd1 && wi_end_op)) &&
+      dc_ready && dc_cred_any &&
       (dir_hit || dir_free_any) && !ends_from(
       ebm, int'(d) - 1
   ))

@@ -1,5 +1,6 @@
 // omr_resp_eng_chk: bound checker of omr_resp_eng (responder placement engine).
-// A block arrives only while one is awaited; request-info and tail entries are pushed only with
+// A block arrives only while one is awaited (a packet's WQE block, or the control block of a
+// released Write-with-immediate record); request-info and tail entries are pushed only with
 // room. The request registers and credits are checked by omr_resp_eng_req_chk.
 module omr_resp_eng_chk (
     input logic       clk,
@@ -13,9 +14,10 @@ module omr_resp_eng_chk (
 );
 
   localparam logic [3:0] E_BLK = 4'd1;
+  localparam logic [3:0] E_DCW = 4'd13;
 
   a_block_due :
-  assert property (@(posedge clk) disable iff (rst) s_rrsp_valid |-> st_reg == E_BLK)
+  assert property (@(posedge clk) disable iff (rst) s_rrsp_valid |-> st_reg == E_BLK || st_reg == E_DCW)
   else $error("omr_resp_eng_chk: RQ block returned while none is awaited");
 
   a_ri_room :

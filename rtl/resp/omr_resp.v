@@ -311,12 +311,17 @@ module omr_resp #(
   wire [              15:0] pk_rqi_next;
   wire                      pk_dc_new;
   wire [               7:0] pk_dc_rel;
+  wire                      pk_dc_wim;
+  wire [              15:0] pk_dc_wim_idx;
+  wire                      pk_rdq;
   wire                      pk_dc_flush;
   wire [         DC_IW-1:0] pk_dc_slot;
   wire [              15:0] c0_rqi;
   wire [              15:0] cls_rqi;
   wire                      tl_dc_new;
   wire [               7:0] tl_dc_rel;
+  wire [              63:0] tl_dc_wrid;
+  wire [              15:0] tl_dc_widx;
   wire                      tl_dc_flush;
   wire [         DC_IW-1:0] tl_dc_slot;
   wire                      dc_init_done;
@@ -635,6 +640,7 @@ module omr_resp #(
       .cls_rqb        (cls_rqb),
       .m_pk_valid     (pk_valid),
       .m_pk_ready     (pk_ready),
+      .m_pk_rdq       (pk_rdq),
       .m_pk_act       (pk_act),
       .m_pk_sr        (pk_sr),
       .m_pk_oos       (pk_oos),
@@ -652,6 +658,8 @@ module omr_resp #(
       .m_pk_rqi_next  (pk_rqi_next),
       .m_pk_dc_new    (pk_dc_new),
       .m_pk_dc_rel    (pk_dc_rel),
+      .m_pk_dc_wim    (pk_dc_wim),
+      .m_pk_dc_wim_idx(pk_dc_wim_idx),
       .m_pk_dc_flush  (pk_dc_flush),
       .m_pk_dc_slot   (pk_dc_slot),
       .m_pk_w12       (pk_w12),
@@ -730,6 +738,8 @@ module omr_resp #(
       .s_pk_rqi_next (pk_rqi_next),
       .s_pk_dc_new   (pk_dc_new),
       .s_pk_dc_rel   (pk_dc_rel),
+      .s_pk_dc_wim   (pk_dc_wim),
+      .s_pk_dc_widx  (pk_dc_wim_idx),
       .s_pk_dc_flush (pk_dc_flush),
       .s_pk_dc_slot  (pk_dc_slot),
       .s_pk_w12      (pk_w12),
@@ -830,6 +840,8 @@ module omr_resp #(
       .m_tl_rq_next  (tl_rq_next),
       .m_tl_dc_new   (tl_dc_new),
       .m_tl_dc_rel   (tl_dc_rel),
+      .m_tl_dc_wrid  (tl_dc_wrid),
+      .m_tl_dc_widx  (tl_dc_widx),
       .m_tl_dc_flush (tl_dc_flush),
       .m_tl_dc_slot  (tl_dc_slot),
       .ev_wqe_blk    (ev_wqe_blk),
@@ -941,6 +953,8 @@ module omr_resp #(
       .s_tl_rq_next  (tl_rq_next),
       .s_tl_dc_new   (tl_dc_new),
       .s_tl_dc_rel   (tl_dc_rel),
+      .s_tl_dc_wrid  (tl_dc_wrid),
+      .s_tl_dc_widx  (tl_dc_widx),
       .s_tl_dc_flush (tl_dc_flush),
       .s_tl_dc_slot  (tl_dc_slot),
       .s_dn_push     (dn_push),
@@ -1015,7 +1029,7 @@ module omr_resp #(
   wire             rqf_m_ready;
   wire [RQF_W-1:0] rqf_m_data;
 
-  assign pk_eng_valid = pk_valid && (!pk_is_rd || rqf_s_ready);
+  assign pk_eng_valid = pk_valid && (!pk_rdq || rqf_s_ready);
 
   // Read after Write: a Read is served only after every earlier packet of the unit is placed.
   // Packets retire at the tail in classify order, and a packet retires only once its last
@@ -1079,7 +1093,9 @@ module omr_resp #(
   // serial distance only the sign is used.
   wire unused_rd_ord = &{1'b0, ord_s_ready, ord_m_valid, rel_s_ready, rel_dist};
   /* verilator lint_on UNUSEDSIGNAL */
-  assign pk_ready = pk_eng_ready && (!pk_is_rd || rqf_s_ready);
+  // The ready waits for the Read FIFO's space on the opcode and kind alone (pk_rdq), not on
+  // classify's decision, so that classify's advance does not depend on its decision.
+  assign pk_ready = pk_eng_ready && (!pk_rdq || rqf_s_ready);
 
   /* verilator lint_off PINCONNECTEMPTY */
   omr_sync_fifo #(
@@ -1088,7 +1104,7 @@ module omr_resp #(
   ) u_rqf (
       .clk(clk),
       .rst(rst),
-      .s_valid(pk_valid && pk_eng_ready && pk_is_rd),
+      .s_valid(pk_valid && pk_ready && pk_is_rd),
       .s_ready(rqf_s_ready),
       .s_data({
         pk_act == PK_A_FLUSH,

@@ -1,32 +1,21 @@
-// omr_resp_cls: responder classify stage.
-// Function: context responses (in the context cache's order: per queue in request order,
-//   queues may overtake) are written by tag into two small RAMs of the fields the responder
-//   needs, and their tags queue in arrival order. R pops a tag and reads the descriptor and
-//   context RAMs; C0 holds the RAM outputs and selects the packet's classify state: the result
-//   of the packet in C1 when it is of the same queue (bypass), else the forwarding entry when
-//   valid, else the context read. C1 classifies the PSN against EPSN (24-bit serial: zero
-//   difference expected, negative duplicate, positive out of sequence), decides the action
-//   (no placement, Write, Send or raw receive, RQ flush), the ACK or NAK, writes the new state
-//   into the forwarding entry and hands the packet to the engine.
-// Selective repeat: with PSN - EPSN in 1..128, a Write without immediate and a Send segment
-//   whose receive WQE exists (the WQE of MSN m is at the queue's stride: RQ index of RMSN +
-//   (m - RMSN) x stride) are placed out of order and marked in the SR bitmap; a Send end so
-//   placed takes a deferred-completion record of the pool (a credit here, a bit in the end
-//   bitmap of its queue's directory slot, omr_resp_srdc; the tail appends the record to the
-//   slot's list). A packet taken in order (a Read by its PSN count) advances EPSN over the
-//   marked run (omr_resp_srbm); the end bits it passes are counted (k) and go with the packet
-//   to the tail, which releases that many records in MSN order; RMSN and the RQ index move by
-//   k here, so the packet's ACK names the new RMSN.
-// RQ space: a reliable-connection queue's test is exact (message m's WQE exists when
-//   ((m - RMSN) + 1) x stride <= RQ_PI - index). A raw queue's WQEs take 1 to 5 blocks: with m
-//   frames taken by classify but not applied by the engine (at most 3), the WQE surely exists
-//   if RQ_PI - RQ_CI > 5m; with m = 0 the test is exact, else C1 waits for the engine.
-// Latency: R, C0, C1: three cycles from a context response to the engine's input FIFO when
-//   nothing waits. One packet per cycle, back to back on one queue (the deferred-completion
-//   record, like the forwarding state, is bypassed from C1 to a C0 packet of the same queue).
-// Handshakes: context responses have no ready (one tag per outstanding READ, and the tag FIFO
-//   and RAMs hold CTX_TAGS); m_pk valid/ready to the engine; m_pk_valid does not depend on
-//   m_pk_ready and the C1 payload is stable while it waits.
+// omr_resp_cls: responder classify stage (pipeline, RAMs, directory; the C1 decision is
+//   omr_resp_cls_dec).
+// Function: context responses are written by tag into two small RAMs of the fields the
+//   responder needs, their tags queue in arrival order. R pops a tag and reads the descriptor
+//   and context RAMs; C0 selects the packet's classify state (the C1 packet's result when of
+//   the same queue, else the forwarding entry when valid, else the context read) and looks
+//   its queue up in the deferred-completion directory (omr_resp_srdc); C1 decides (PSN and
+//   opcode checks, RQ test, selective repeat's placement, records and releases), writes the
+//   new state into the forwarding entry and the directory, and hands the packet to the
+//   engine. Classify holds the record pool's credits (taken per record decided, returned by
+//   the tail).
+// Latency: R, C0, C1: three cycles from a context response to the engine's input FIFO; one
+//   packet per cycle, back to back on one queue. A raw frame stays two cycles in C1 (its
+//   wait is decided a cycle ahead), so that C1's advance never depends on the decision.
+// Handshakes: context responses have no ready (one tag per outstanding READ; the tag FIFO and
+//   RAMs hold CTX_TAGS); m_pk valid/ready to the engine, m_pk_valid independent of
+//   m_pk_ready and the payload stable while it waits; the tag pop, RAM reads and tag return
+//   depend on registers, the tag FIFO and m_pk_ready only.
 `include "omr_defs.vh"
 
 module omr_resp_cls #(
@@ -94,6 +83,7 @@ module omr_resp_cls #(
     // classified packet to the engine
     output wire                        m_pk_valid,       // packet offered
     input  wire                        m_pk_ready,       // packet taken
+    output wire                        m_pk_rdq,         // may go to the Read FIFO too
     output wire [                 1:0] m_pk_act,         // action
     output wire                        m_pk_sr,          // selective-repeat queue
     output wire                        m_pk_oos,         // placed out of order
@@ -111,6 +101,8 @@ module omr_resp_cls #(
     output wire [                15:0] m_pk_rqi_next,    // WQE index of RMSN after the packet
     output wire                        m_pk_dc_new,      // Send end out of order: a record
     output wire [                 7:0] m_pk_dc_rel,      // deferred completions it releases
+    output wire                        m_pk_dc_wim,      // one a Write with immediate's
+    output wire [                15:0] m_pk_dc_wim_idx,  // the WQE that one completes
     output wire                        m_pk_dc_flush,    // RQ flush: take the slot's records
     output wire [$clog2(SRDC_DIR)-1:0] m_pk_dc_slot,     // directory slot of the queue
     output wire [                63:0] m_pk_w12,         // header bytes 12..19
@@ -168,17 +160,11 @@ module omr_resp_cls #(
   localparam [1:0] K_PKT = 2'd0;
   localparam [1:0] K_RAW = 2'd1;
   localparam [1:0] K_FLUSH = 2'd2;
-  localparam [1:0] A_NONE = 2'd0;
-  localparam [1:0] A_WRITE = 2'd1;
-  localparam [1:0] A_SEND = 2'd2;
-  localparam [1:0] A_FLUSH = 2'd3;
   localparam integer PD_W = 2 + QID_W + 8 + 2 + 24 + 64 + 96 + 26 + RXH_W + FE_W;
   localparam integer CXA_W = 144;
   localparam integer CXB_W = 2 + 7 + 128 + 1 + 2 + 5 + 1 + 16 + 16 + 48 + 5 + 16 + 24 + 1 + 7 + 24 +
       16 + 8 + 8 + 1;
   localparam integer ST_W = 16 + 128 + 2 + 24 + 1 + 7 + 24 + 2;
-  localparam [23:0] SR_WIN = 24'd128;
-  localparam [7:0] MAX_PEND = 8'd127;
 
   generate
     if (CTX_TAGS < 2 || (CTX_TAGS & (CTX_TAGS - 1)) != 0) begin : g_bad_tags
@@ -425,6 +411,14 @@ module omr_resp_cls #(
   wire             dir_vld;
   wire [DC_IW-1:0] dir_widx;
   wire [    127:0] dir_webm;
+  wire             dir_wwim_v;
+  wire [      6:0] dir_wwim;
+  wire             c0_wim_v;
+  wire [      6:0] c0_wim;
+  wire             c1_wim_v_new;
+  wire [      6:0] c1_wim_new;
+  reg              c1_wim_v_reg;
+  reg  [      6:0] c1_wim_reg;
   wire             c1_dir_hit_new;
   wire [DC_IW-1:0] c1_dir_idx_new;
   wire [    127:0] c1_ebm_new;
@@ -442,20 +436,26 @@ module omr_resp_cls #(
       .lk_hit  (c0_dir_hit),
       .lk_idx  (c0_dir_idx),
       .lk_ebm  (c0_ebm),
+      .lk_wim_v(c0_wim_v),
+      .lk_wim  (c0_wim),
       .free_any(dir_free_any),
       .free_idx(dir_free_idx),
       .wr_en   (dir_we),
       .wr_vld  (dir_vld),
       .wr_idx  (dir_widx),
       .wr_qid  (c1_pd_reg[PD_W-2-QID_W+:QID_W]),
-      .wr_ebm  (dir_webm)
+      .wr_ebm  (dir_webm),
+      .wr_wim_v(dir_wwim_v),
+      .wr_wim  (dir_wwim)
   );
 
   always @(posedge clk) begin
     if (rst) begin
       c1_dir_hit_reg <= 1'b0;
+      c1_wim_v_reg   <= 1'b0;
     end else if (c0_adv) begin
       c1_dir_hit_reg <= c0_byp ? c1_dir_hit_new : c0_dir_hit;
+      c1_wim_v_reg   <= c0_byp ? c1_wim_v_new : c0_wim_v;
     end
   end
 
@@ -463,6 +463,7 @@ module omr_resp_cls #(
     if (c0_adv) begin
       c1_dir_idx_reg <= c0_byp ? c1_dir_idx_new : c0_dir_idx;
       c1_ebm_reg     <= c0_byp ? c1_ebm_new : c0_ebm;
+      c1_wim_reg     <= c0_byp ? c1_wim_new : c0_wim;
     end
   end
 
@@ -573,455 +574,295 @@ module omr_resp_cls #(
   localparam integer P_QID = P_OPC + 8;
   localparam integer P_KIND = P_QID + QID_W;
 
-  wire [1:0] kind = c1_pd_reg[P_KIND+:2];
-  wire [7:0] opc = c1_pd_reg[P_OPC+:8];
-  wire ackreq = c1_pd_reg[P_ACKREQ];
-  wire [23:0] psn = c1_pd_reg[P_PSN+:24];
+  wire [     1:0] kind = c1_pd_reg[P_KIND+:2];
+  wire [     7:0] opc = c1_pd_reg[P_OPC+:8];
+  wire [    23:0] psn = c1_pd_reg[P_PSN+:24];
   wire [FE_W-1:0] fe = c1_pd_reg[P_FE+:FE_W];
 
-  wire cx_enable = c1_cxb_reg[190];
-  wire [4:0] cx_rnr_timer = c1_cxb_reg[191+:5];
-  wire cx_sr = c1_cxb_reg[198];
-  wire [15:0] cx_rq_pi = c1_cxb_reg[89+:16];
-  wire [6:0] cx_rd = c1_cxb_reg[327+:7];
-  wire [15:0] cx_rq_ci = c1_cxb_reg[17+:16];
-  wire [7:0] cx_state = c1_cxb_reg[9+:8];
-  wire cx_rsp_err = c1_cxb_reg[0];
-  wire [1:0] cx_stride = c1_cxb_reg[334+:2];
+  wire            cx_sr = c1_cxb_reg[198];
+  wire [    15:0] cx_rq_pi = c1_cxb_reg[89+:16];
+  wire [     6:0] cx_rd = c1_cxb_reg[327+:7];
+  wire [    15:0] cx_rq_ci = c1_cxb_reg[17+:16];
+  wire            cx_rsp_err = c1_cxb_reg[0];
+  wire [     1:0] cx_stride = c1_cxb_reg[334+:2];
 
-  wire [127:0] st_bm = c1_st_reg[60+:128];
-  wire [1:0] st_opseq = c1_st_reg[58+:2];
-  wire [23:0] st_epsn = c1_st_reg[34+:24];
-  wire st_nak = c1_st_reg[33];
-  wire [6:0] st_apend = c1_st_reg[26+:7];
-  wire [23:0] st_rmsn = c1_st_reg[2+:24];
-  wire [15:0] st_rqi = c1_st_reg[188+:16];
-  wire [1:0] st_pinc = c1_st_reg[0+:2];
+  wire [   127:0] st_bm = c1_st_reg[60+:128];
+  wire [    23:0] st_epsn = c1_st_reg[34+:24];
+  wire            st_nak = c1_st_reg[33];
+  wire [    23:0] st_rmsn = c1_st_reg[2+:24];
 
-  // Opcode classes
-  wire is_wr = (opc <= `OMR_OPC_WRITE_ONLY_IMM);
-  wire is_sd = (opc >= `OMR_OPC_SEND_FIRST) && (opc <= `OMR_OPC_SEND_ONLY_IMM);
-  wire wr_imm_end = (opc == `OMR_OPC_WRITE_LAST_IMM) || (opc == `OMR_OPC_WRITE_ONLY_IMM);
-  wire sd_start = (opc == `OMR_OPC_SEND_FIRST) || (opc == `OMR_OPC_SEND_ONLY) ||
-      (opc == `OMR_OPC_SEND_ONLY_IMM);
-  wire sd_end = (opc == `OMR_OPC_SEND_LAST) || (opc == `OMR_OPC_SEND_LAST_IMM) ||
-      (opc == `OMR_OPC_SEND_ONLY) || (opc == `OMR_OPC_SEND_ONLY_IMM);
-  wire is_rd = (opc == `OMR_OPC_READ_REQ);
-  wire imm_en = wr_imm_end || (opc == `OMR_OPC_SEND_LAST_IMM) || (opc == `OMR_OPC_SEND_ONLY_IMM);
+  // Decision (omr_resp_cls_dec)
+  wire [     1:0] act;
+  wire            ack_en;
+  wire            ack_hold;
+  wire [    23:0] ack_psn;
+  wire [     7:0] ack_syn;
+  wire            fail;
+  wire            oos;
+  wire            wr;
+  wire [     1:0] rd;
+  wire            dir_flush;
+  wire [    23:0] n_epsn;
+  wire            n_nak;
+  wire [     1:0] n_opseq;
+  wire [   127:0] n_bm;
+  wire [     6:0] n_apend;
+  wire [    23:0] n_rmsn;
+  wire [    15:0] n_rqi;
+  wire [     1:0] n_pinc;
+  wire            rec_alloc;
+  wire [   127:0] ebm_next;
+  wire            wim_v_next;
+  wire [     6:0] wim_pos_next;
+  wire            expected;
+  wire            accept;
+  wire            msg_end;
+  wire            imm_en;
+  wire            need_wqe;
+  wire [    15:0] wqe_idx;
+  wire [     7:0] dc_rel;
+  wire            dc_wim;
+  wire [    15:0] dc_wim_idx;
+  wire            raw_wait;
+  wire            live;
+  wire            q_ready;
+  wire            is_pkt;
+  wire            pkt_exp;
+  wire            good_opc;
+  wire            wqe_check;
+  wire            rq_empty;
+  wire            dup_any;
+  wire            bm_gap;
+  wire            sr_new;
+  wire            sr_place;
+  wire            sr_send_pl;
+  wire            sr_end_any;
+  wire            sr_end_ok;
+  wire            dc_rel_en;
 
-  // Opcode sequence (Transport format, Opcode sequence): a FIRST or ONLY (a Read request
-  // counts as an ONLY) needs no message in progress; a MIDDLE or LAST needs one of its own
-  // family (Write or Send) in progress. OPSEQ is the family of the message in progress.
-  wire op_first = (opc == `OMR_OPC_WRITE_FIRST) || (opc == `OMR_OPC_SEND_FIRST);
-  wire op_cont = (opc == `OMR_OPC_WRITE_MIDDLE) || (opc == `OMR_OPC_WRITE_LAST) ||
-      (opc == `OMR_OPC_WRITE_LAST_IMM) || (opc == `OMR_OPC_SEND_MIDDLE) ||
-      (opc == `OMR_OPC_SEND_LAST) || (opc == `OMR_OPC_SEND_LAST_IMM);
-  wire op_mid = (opc == `OMR_OPC_WRITE_MIDDLE) || (opc == `OMR_OPC_SEND_MIDDLE);
-  wire [1:0] op_fam = is_wr ? `OMR_OPSEQ_WRITE : `OMR_OPSEQ_SEND;
-  // Under selective repeat the marked packets an advance passes are not classified in order:
-  // the advance leaves OPSEQ unknown, the next packet taken in order is not checked and sets
-  // OPSEQ from its own opcode (a MIDDLE: its family), and checks resume after it.
-  wire op_unk = (st_opseq == `OMR_OPSEQ_UNKNOWN);
-  wire seq_ok = op_unk || (op_cont ? (st_opseq == op_fam) : (st_opseq == `OMR_OPSEQ_NONE));
-  wire [1:0] seq_next = (op_first || op_mid) ? op_fam : `OMR_OPSEQ_NONE;
-
-  // PSN classification
-  wire [23:0] psn_diff = psn - st_epsn;
-  wire expected = (psn_diff == 24'd0);
-  wire dup = psn_diff[23];
-
-  // Selective repeat: d = PSN - EPSN in 1..128 is inside the window, bit d - 1 of the bitmap
-  // (EPSN + d received). When EPSN arrives, EPSN advances over it and the run of received
-  // PSNs after it: run = trailing ones of the bitmap (lowest zero isolated, then encoded),
-  // bitmap shifted right by run + 1.
-  wire sr_win = cx_sr && !expected && !dup && (psn_diff <= SR_WIN);
-  wire [6:0] bm_idx = psn_diff[6:0] - 7'd1;
-  wire bm_hit = st_bm[bm_idx];
-  wire [7:0] bm_run;
-  wire [127:0] bm_adv;
-  wire bm_gap;
-  wire bm_pass;
-
-  // Engine fields: the context's for the first packet of a new entry.
-  wire [15:0] eng_rqb = c1_init_reg ? cx_rq_ci : c1_rqb;
-  // Raw queues: WQEs of 1 to 5 blocks, consumed in order at the engine's RQ index. With m
-  // frames taken here and not yet applied by the engine, the next WQE surely exists when
-  // RQ_PI - RQ index > 5m.
-  wire [1:0] eng_pdec = c1_init_reg ? 2'd0 : c1_pdec;
-  wire [1:0] pend_n = st_pinc - eng_pdec;
-  wire [15:0] rq_avail = cx_rq_pi - eng_rqb;
-  reg [3:0] pend_blks;
-
-  always @* begin
-    case (pend_n)
-      2'd0: pend_blks = 4'd0;
-      2'd1: pend_blks = 4'd5;
-      2'd2: pend_blks = 4'd10;
-      default: pend_blks = 4'd15;
-    endcase
-  end
-
-  wire raw_rq_ok = (rq_avail > {12'd0, pend_blks});
-
-  // Reliable connections: WQEs at the queue's stride, so the WQE of MSN m is at the index of
-  // RMSN's WQE + (m - RMSN) x stride and exists when ((m - RMSN) + 1) x stride <= RQ_PI -
-  // index (exact: no wait for the engine). A Send out of order names m in its header (bytes
-  // 13..15); a packet taken in order and a Write with immediate take RMSN's WQE.
-  wire [23:0] sd_msn = c1_pd_reg[P_W12+32+:24];
-  wire [23:0] msn_rel = (is_sd && !expected) ? (sd_msn - st_rmsn) : 24'd0;
-  wire [16:0] wqe_need = {1'b0, msn_rel[15:0] + 16'd1} << cx_stride;
-  wire [15:0] rc_avail = cx_rq_pi - st_rqi;
-  wire rc_rq_ok = (msn_rel[23:13] == 11'd0) && (wqe_need <= {1'b0, rc_avail});
-  wire [15:0] wqe_idx = st_rqi + (msn_rel[15:0] << cx_stride);
-  wire rq_ok = (kind == K_RAW) ? raw_rq_ok : rc_rq_ok;
-  wire rq_empty = !rq_ok && ((kind != K_RAW) || (pend_n == 2'd0));
-
-  // Out-of-order placement. A Write without immediate completes nothing and consumes no WQE;
-  // a Send FIRST or MIDDLE whose WQE exists is placed there at the offset its header carries.
-  // A Send end is placed only with a deferred-completion record: a pool credit, a directory
-  // slot (its queue's or a free one), and no record of its queue at a later PSN (the new one
-  // goes to the tail of the queue's list, which stays in MSN order). A Write with immediate
-  // end (no MSN in its header) and a Read are dropped.
-  wire sr_send = is_sd && !sd_end && rq_ok;
-  wire sr_end = is_sd && sd_end && rq_ok;
-  wire dc_room = dc_ready && (dc_cred_reg != {CR_W{1'b0}}) && (c1_dir_hit_reg || dir_free_any);
-  wire dc_order = ((c1_ebm_reg >> bm_idx) == 128'd0);
-  wire sr_end_ok = sr_end && dc_room && dc_order;
-  wire sr_place = (is_wr && !wr_imm_end) || sr_send || sr_end_ok;
-
-  wire [7:0] pre_amt = is_rd ? c1_rd_pre_reg : 8'd0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Records are released by count, not by a place in the bitmap: the advance never stops in
-  // front of one, so the advance unit's record compare is not used.
-  wire unused_srbm;
-  assign unused_srbm = &{1'b0, bm_pass};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  omr_resp_srbm u_srbm (
-      .bm    (st_bm),
-      .pre   (pre_amt),
-      .lim_en(1'b0),
-      .lim   (7'd0),
-      .cut   (1'b0),
-      .run   (bm_run),
-      .pass  (bm_pass),
-      .adv   (bm_adv),
-      .gap   (bm_gap)
+  omr_resp_cls_dec u_dec (
+      .cfg_ack_every(cfg_ack_every),
+      .kind         (kind),
+      .opc          (opc),
+      .ackreq       (c1_pd_reg[P_ACKREQ]),
+      .psn          (psn),
+      .sd_msn       (c1_pd_reg[P_W12+32+:24]),
+      .cx_enable    (c1_cxb_reg[190]),
+      .cx_rnr_timer (c1_cxb_reg[191+:5]),
+      .cx_sr        (cx_sr),
+      .cx_rq_pi     (cx_rq_pi),
+      .cx_rq_ci     (cx_rq_ci),
+      .cx_state     (c1_cxb_reg[9+:8]),
+      .cx_rsp_err   (cx_rsp_err),
+      .cx_stride    (cx_stride),
+      .st_bm        (st_bm),
+      .st_opseq     (c1_st_reg[58+:2]),
+      .st_epsn      (st_epsn),
+      .st_nak       (st_nak),
+      .st_apend     (c1_st_reg[26+:7]),
+      .st_rmsn      (st_rmsn),
+      .st_rqi       (c1_st_reg[188+:16]),
+      .st_pinc      (c1_st_reg[0+:2]),
+      .st_init      (c1_init_reg),
+      .st_fail      (c1_fail_reg),
+      .eng_rqb_in   (c1_rqb),
+      .eng_pdec_in  (c1_pdec),
+      .rd_npsn      (c1_rd_npsn_reg),
+      .rd_pre       (c1_rd_pre_reg),
+      .rd_lbad      (c1_rd_lbad_reg),
+      .dir_hit      (c1_dir_hit_reg),
+      .dir_free_any (dir_free_any),
+      .ebm          (c1_ebm_reg),
+      .wim_v        (c1_wim_v_reg),
+      .wim_pos      (c1_wim_reg),
+      .dc_ready     (dc_ready),
+      .dc_cred_any  (dc_cred_reg != {CR_W{1'b0}}),
+      .act          (act),
+      .ack_en       (ack_en),
+      .ack_hold     (ack_hold),
+      .ack_psn      (ack_psn),
+      .ack_syn      (ack_syn),
+      .fail         (fail),
+      .oos          (oos),
+      .wr           (wr),
+      .rd           (rd),
+      .dir_flush    (dir_flush),
+      .n_epsn       (n_epsn),
+      .n_nak        (n_nak),
+      .n_opseq      (n_opseq),
+      .n_bm         (n_bm),
+      .n_apend      (n_apend),
+      .n_rmsn       (n_rmsn),
+      .n_rqi        (n_rqi),
+      .n_pinc       (n_pinc),
+      .rec_alloc    (rec_alloc),
+      .ebm_next     (ebm_next),
+      .wim_v_next   (wim_v_next),
+      .wim_pos_next (wim_pos_next),
+      .expected     (expected),
+      .accept       (accept),
+      .msg_end      (msg_end),
+      .imm_en       (imm_en),
+      .need_wqe     (need_wqe),
+      .wqe_idx      (wqe_idx),
+      .dc_rel       (dc_rel),
+      .dc_wim       (dc_wim),
+      .dc_wim_idx   (dc_wim_idx),
+      .raw_wait     (raw_wait),
+      .live         (live),
+      .q_ready      (q_ready),
+      .is_pkt       (is_pkt),
+      .pkt_exp      (pkt_exp),
+      .good_opc     (good_opc),
+      .wqe_check    (wqe_check),
+      .rq_empty     (rq_empty),
+      .dup_any      (dup_any),
+      .bm_gap       (bm_gap),
+      .sr_new       (sr_new),
+      .sr_place     (sr_place),
+      .sr_send_pl   (sr_send_pl),
+      .sr_end_any   (sr_end_any),
+      .sr_end_ok    (sr_end_ok),
+      .dc_rel_en    (dc_rel_en)
   );
 
-  // End bitmap: shifted with the SR bitmap; the ends an advance passes (bits below pre + run)
-  // are released, k of them.
-  wire [127:0] ebm_src = c1_ebm_reg >> pre_amt;
-  wire [127:0] ebm_adv = {1'b0, ebm_src[127:1]} >> bm_run;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Bit 0 of the shifted end bitmap is the packet's own last PSN, never a recorded end.
-  wire         unused_ebm;
-  assign unused_ebm = &{1'b0, ebm_src[0]};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire    [  8:0] pass_n = {1'b0, pre_amt} + {1'b0, bm_run};
-  wire    [127:0] pass_mask = (pass_n >= 9'd128) ? {128{1'b1}} : ~({128{1'b1}} << pass_n[6:0]);
-  wire    [127:0] ebm_pass = c1_ebm_reg & pass_mask;
-  reg     [  7:0] rel_n;
-  integer         pc;
+  // C1 waits only for a raw frame whose RQ test is undecided (or would count a fourth
+  // unapplied frame). The wait is decided one cycle ahead: a raw frame spends at least two
+  // cycles in C1, and its go is taken from raw_go_reg, set in a cycle in which raw_wait was
+  // low for the same frame. The test only gets looser while the frame waits (the engine
+  // applies frames, RQ_PI in C1 is fixed), so a frame that was ready stays ready. So C1's
+  // advance, and everything behind it (the tag-queue pop, the RAM reads, the tag return),
+  // depends on registers and the engine's FIFO ready only, not on the decision above.
+  reg raw_go_reg;
+  reg raw_go_next;
 
   always @* begin
-    rel_n = 8'd0;
-    for (pc = 0; pc < 128; pc = pc + 1) begin
-      rel_n = rel_n + {7'd0, ebm_pass[pc]};
+    raw_go_next = raw_go_reg;
+    if (c0_adv || c1_go) begin
+      raw_go_next = 1'b0;
+    end else if (c1_valid_reg && !raw_wait) begin
+      raw_go_next = 1'b1;
     end
   end
 
-  // Decision inputs
-  wire q_ready = cx_enable && (cx_state == `OMR_QPS_READY);
-  wire live = !cx_rsp_err && (kind != K_FLUSH) && !c1_fail_reg && q_ready;
-  wire pkt_exp = live && (kind == K_PKT) && expected;
-  wire valid_opc = is_wr || is_sd || (is_rd && !c1_rd_lbad_reg);
-  // An opcode the responder takes, in a valid position of its message
-  wire good_opc = valid_opc && seq_ok;
-  wire wqe_check = (live && (kind == K_RAW)) || (pkt_exp && good_opc && (sd_start || wr_imm_end));
-  wire msg_end = (live && (kind == K_RAW)) || (pkt_exp && good_opc && (sd_end || wr_imm_end));
-  wire accept = (live && (kind == K_RAW) && !rq_empty) ||
-      (pkt_exp && good_opc && !(wqe_check && rq_empty));
-  // An accepted packet of a selective-repeat queue whose advance passes recorded ends
-  // releases them (a Read too).
-  wire dc_rel_en = accept && (kind == K_PKT) && cx_sr && (rel_n != 8'd0);
-
-  // Waits: a raw queue's WQE test is undecided, or a fourth unapplied message would be
-  // counted.
-  assign c1_stall = c1_valid_reg && ((wqe_check && !rq_ok && !rq_empty) ||
-                                     (msg_end && accept && (pend_n == 2'd3)));
-
-  // ACK coalescing
-  wire [  7:0] apend_inc = {1'b0, st_apend} + 8'd1;
-  wire         ack_due = ackreq || ((cfg_ack_every != 8'd0) && (apend_inc >= cfg_ack_every));
-
-  reg  [  1:0] act;
-  reg          ack_en;
-  reg          ack_hold;
-  reg  [ 23:0] ack_psn;
-  reg  [  7:0] ack_syn;
-  reg          fail;
-  reg  [ 23:0] n_epsn;
-  reg          n_nak;
-  reg  [  1:0] n_opseq;
-  reg  [127:0] n_bm;
-  reg          oos;
-  reg  [  6:0] n_apend;
-  reg  [ 23:0] n_rmsn;
-  reg  [ 15:0] n_rqi;
-  reg  [  1:0] n_pinc;
-  reg          wr;
-  reg  [  1:0] rd;
-  reg          rec_alloc;
-  reg          ebm_shift;
-  reg          dir_flush;
-
-  always @* begin
-    act       = A_NONE;
-    ack_en    = 1'b0;
-    ack_hold  = 1'b0;
-    ack_psn   = psn;
-    ack_syn   = `OMR_SYN_ACK;
-    fail      = 1'b0;
-    n_epsn    = st_epsn;
-    n_nak     = st_nak;
-    n_opseq   = st_opseq;
-    n_bm      = st_bm;
-    oos       = 1'b0;
-    n_apend   = st_apend;
-    n_rmsn    = st_rmsn;
-    n_rqi     = st_rqi;
-    n_pinc    = st_pinc;
-    wr        = 1'b0;
-    rd        = 2'd0;
-    rec_alloc = 1'b0;
-    ebm_shift = 1'b0;
-    dir_flush = 1'b0;
-    if (!cx_rsp_err && kind == K_FLUSH) begin
-      // The RQ flush completes every WQE of the queue: its slot and records go with them.
-      act       = A_FLUSH;
-      wr        = 1'b1;
-      dir_flush = c1_dir_hit_reg;
-    end else if (live && kind == K_RAW) begin
-      if (!rq_empty) begin
-        act    = A_SEND;
-        n_pinc = st_pinc + 2'd1;
-        wr     = 1'b1;
-      end
-    end else if (live && kind == K_PKT) begin
-      if (dup && is_rd) begin
-        // Duplicate Read: the read-request table replays it or refuses it; no re-ACK.
-        rd = 2'd2;
-      end else if (dup) begin
-        ack_en  = 1'b1;
-        ack_psn = st_epsn - 24'd1;
-      end else if (sr_win && bm_hit) begin
-        // Selective repeat: already received out of order, a duplicate.
-        ack_en  = 1'b1;
-        ack_psn = st_epsn - 24'd1;
-      end else if (sr_win && sr_place) begin
-        // Selective repeat: placed out of order and marked; one NAK sequence per gap.
-        act          = is_wr ? A_WRITE : A_SEND;
-        oos          = 1'b1;
-        n_bm[bm_idx] = 1'b1;
-        wr           = 1'b1;
-        rec_alloc    = sr_end_ok;
-        if (!st_nak) begin
-          ack_en  = 1'b1;
-          ack_psn = st_epsn;
-          ack_syn = `OMR_SYN_NAK_SEQ;
-          n_nak   = 1'b1;
-        end
-      end else if (!expected) begin
-        // One NAK sequence per gap: NAK_SENT holds it off until the expected PSN arrives.
-        if (!st_nak) begin
-          ack_en  = 1'b1;
-          ack_psn = st_epsn;
-          ack_syn = `OMR_SYN_NAK_SEQ;
-          n_nak   = 1'b1;
-          wr      = 1'b1;
-        end
-      end else if (!good_opc) begin
-        // Unknown opcode or broken opcode sequence: NAK invalid, the queue to the error state.
-        fail = 1'b1;
-      end else if (wqe_check && rq_empty) begin
-        // RNR NAK with the queue's delay code; the packet is not consumed.
-        ack_en  = 1'b1;
-        ack_syn = `OMR_SYN_RNR | {3'd0, cx_rnr_timer};
-        n_nak   = 1'b1;
-        wr      = 1'b1;
-      end else if (is_rd) begin
-        // Read: to the read-request table; its responses acknowledge it, no ACK here.
-        n_epsn  = st_epsn + c1_rd_npsn_reg;
-        n_nak   = 1'b0;
-        n_opseq = `OMR_OPSEQ_NONE;
-        wr      = 1'b1;
-        rd      = 2'd1;
-        if (cx_sr) begin
-          // The bitmap moves by the Read's PSN count, then EPSN passes the run after its last
-          // PSN. Marked PSNs passed are acknowledged now (the ACK names the newest in-order
-          // PSN); marks left beyond a new gap give one NAK sequence naming the gap.
-          n_epsn    = st_epsn + c1_rd_npsn_reg + {16'd0, bm_run};
-          n_bm      = bm_adv;
-          ebm_shift = 1'b1;
-          n_rmsn    = st_rmsn + {16'd0, rel_n};
-          n_rqi     = st_rqi + ({8'd0, rel_n} << cx_stride);
-          if (bm_run != 8'd0) begin
-            n_opseq = `OMR_OPSEQ_UNKNOWN;
-          end
-          if (bm_gap) begin
-            ack_en  = 1'b1;
-            ack_psn = st_epsn + c1_rd_npsn_reg + {16'd0, bm_run};
-            ack_syn = `OMR_SYN_NAK_SEQ;
-            n_nak   = 1'b1;
-            n_apend = 7'd0;
-          end else if (bm_run != 8'd0) begin
-            ack_en  = 1'b1;
-            ack_psn = st_epsn + c1_rd_npsn_reg + {16'd0, bm_run} - 24'd1;
-            n_apend = 7'd0;
-          end
-        end
-      end else begin
-        act      = is_wr ? A_WRITE : A_SEND;
-        n_epsn   = st_epsn + 24'd1;
-        n_nak    = 1'b0;
-        n_opseq  = seq_next;
-        n_apend  = ack_due ? 7'd0 : ((apend_inc > MAX_PEND) ? 7'd127 : apend_inc[6:0]);
-        ack_en   = ack_due;
-        ack_hold = !ack_due;
-        wr       = 1'b1;
-        if (cx_sr) begin
-          // EPSN passes the run of PSNs received out of order; the ACK names the newest. With
-          // received PSNs left beyond a new gap, a NAK sequence names the gap's first PSN (it
-          // acknowledges every PSN before it), once.
-          n_epsn    = st_epsn + {16'd0, bm_run} + 24'd1;
-          n_bm      = bm_adv;
-          ebm_shift = 1'b1;
-          ack_psn   = st_epsn + {16'd0, bm_run};
-          if (bm_run != 8'd0) begin
-            n_opseq = `OMR_OPSEQ_UNKNOWN;
-          end
-          if (bm_gap) begin
-            ack_en   = 1'b1;
-            ack_hold = 1'b0;
-            ack_psn  = st_epsn + {16'd0, bm_run} + 24'd1;
-            ack_syn  = `OMR_SYN_NAK_SEQ;
-            n_nak    = 1'b1;
-            n_apend  = 7'd0;
-          end
-        end
-        // RMSN and the RQ index: the packet's own message end, then the released ends.
-        n_rmsn = st_rmsn + {23'd0, msg_end} + (cx_sr ? {16'd0, rel_n} : 24'd0);
-        n_rqi  = st_rqi + (({8'd0, (cx_sr ? rel_n : 8'd0)} + {15'd0, msg_end}) << cx_stride);
-        if (msg_end) begin
-          n_pinc = st_pinc + 2'd1;
-        end
-      end
+  always @(posedge clk) begin
+    if (rst) begin
+      raw_go_reg <= 1'b0;
+    end else begin
+      raw_go_reg <= raw_go_next;
     end
   end
 
-  assign c1_new_st = {n_rqi, n_bm, n_opseq, n_epsn, n_nak, n_apend, n_rmsn, n_pinc};
+  assign c1_stall        = c1_valid_reg && (kind == K_RAW) && !raw_go_reg;
+
+  assign c1_new_st       = {n_rqi, n_bm, n_opseq, n_epsn, n_nak, n_apend, n_rmsn, n_pinc};
 
   // Directory slot written when the packet leaves C1; the same result is bypassed to C0. A
   // new end bit, or the end bitmap shifted by the advance; an empty bitmap frees the slot.
-  wire [127:0] ebm_next = rec_alloc ? (c1_ebm_reg | (128'd1 << bm_idx)) :
-      (ebm_shift ? ebm_adv : c1_ebm_reg);
-  assign dc_take = c1_go && c1_we && rec_alloc;
-  assign dir_we = c1_go && c1_we && (c1_dir_hit_reg || rec_alloc);
-  assign dir_vld = !dir_flush && (ebm_next != 128'd0);
-  assign dir_widx = c1_dir_hit_reg ? c1_dir_idx_reg : dir_free_idx;
-  assign dir_webm = ebm_next;
-  assign c1_dir_hit_new = dir_we ? dir_vld : c1_dir_hit_reg;
-  assign c1_dir_idx_new = dir_we ? dir_widx : c1_dir_idx_reg;
-  assign c1_ebm_new = dir_we ? (dir_vld ? ebm_next : 128'd0) : c1_ebm_reg;
+  assign dc_take         = c1_go && c1_we && rec_alloc;
+  assign dir_we          = c1_go && c1_we && (c1_dir_hit_reg || rec_alloc);
+  assign dir_vld         = !dir_flush && (ebm_next != 128'd0);
+  assign dir_widx        = c1_dir_hit_reg ? c1_dir_idx_reg : dir_free_idx;
+  assign dir_webm        = ebm_next;
+  assign dir_wwim_v      = wim_v_next;
+  assign dir_wwim        = wim_pos_next;
+  assign c1_dir_hit_new  = dir_we ? dir_vld : c1_dir_hit_reg;
+  assign c1_dir_idx_new  = dir_we ? dir_widx : c1_dir_idx_reg;
+  assign c1_ebm_new      = dir_we ? (dir_vld ? ebm_next : 128'd0) : c1_ebm_reg;
+  assign c1_wim_v_new    = dir_we ? (dir_vld && wim_v_next) : c1_wim_v_reg;
+  assign c1_wim_new      = dir_we ? wim_pos_next : c1_wim_reg;
   // A failed context read leaves the state unknown: it is neither written nor forwarded.
-  assign c1_we = !cx_rsp_err;
-  assign c1_go = c1_valid_reg && !c1_stall && m_pk_ready;
-  assign c1_idx = fe;
+  assign c1_we           = !cx_rsp_err;
+  assign c1_go           = c1_valid_reg && !c1_stall && m_pk_ready;
+  assign c1_idx          = fe;
 
-  assign cls_we = c1_go && c1_we;
-  assign cls_init = c1_init_reg;
-  assign cls_epsn = n_epsn;
-  assign cls_nak_sent = n_nak;
-  assign cls_opseq = n_opseq;
-  assign cls_srbm = n_bm;
-  assign cls_ack_pend = n_apend;
-  assign cls_rmsn = n_rmsn;
-  assign cls_pinc = n_pinc;
-  assign cls_rqi = n_rqi;
-  assign cls_rqb = cx_rq_ci;
+  assign cls_we          = c1_go && c1_we;
+  assign cls_init        = c1_init_reg;
+  assign cls_epsn        = n_epsn;
+  assign cls_nak_sent    = n_nak;
+  assign cls_opseq       = n_opseq;
+  assign cls_srbm        = n_bm;
+  assign cls_ack_pend    = n_apend;
+  assign cls_rmsn        = n_rmsn;
+  assign cls_pinc        = n_pinc;
+  assign cls_rqi         = n_rqi;
+  assign cls_rqb         = cx_rq_ci;
 
   // ------------------------------------------------------------------------------------------
   // Outputs
   // ------------------------------------------------------------------------------------------
-  assign m_pk_valid = c1_valid_reg && !c1_stall;
-  assign m_pk_act = act;
-  assign m_pk_sr = cx_sr;
-  assign m_pk_oos = oos;
-  assign m_pk_raw = (kind == K_RAW);
-  assign m_pk_qid = c1_pd_reg[P_QID+:QID_W];
-  assign m_pk_fe = fe;
-  assign m_pk_opc = opc;
-  assign m_pk_psn = psn;
-  assign m_pk_solic = c1_pd_reg[P_SOLIC];
-  assign m_pk_imm_en = imm_en;
-  assign m_pk_need_wqe = wr_imm_end && !oos;
-  assign m_pk_msg_end = msg_end && accept;
+  assign m_pk_valid      = c1_valid_reg && !c1_stall;
+  // The packet may go to the read-request table's FIFO (a Read request or an RQ flush): from
+  // the opcode and kind alone, so that the ready returned for it does not wait for the
+  // decision.
+  assign m_pk_rdq        = (kind == K_FLUSH) || ((kind == K_PKT) && (opc == `OMR_OPC_READ_REQ));
+  assign m_pk_act        = act;
+  assign m_pk_sr         = cx_sr;
+  assign m_pk_oos        = oos;
+  assign m_pk_raw        = (kind == K_RAW);
+  assign m_pk_qid        = c1_pd_reg[P_QID+:QID_W];
+  assign m_pk_fe         = fe;
+  assign m_pk_opc        = opc;
+  assign m_pk_psn        = psn;
+  assign m_pk_solic      = c1_pd_reg[P_SOLIC];
+  assign m_pk_imm_en     = imm_en;
+  assign m_pk_need_wqe   = need_wqe;
+  assign m_pk_msg_end    = msg_end;
   // Receive WQE (reliable connection), stride, and the deferred completions of the packet.
-  assign m_pk_wqe_idx = wqe_idx;
-  assign m_pk_stride = cx_stride;
-  assign m_pk_rqi_next = n_rqi;
-  assign m_pk_dc_new = oos && rec_alloc;
-  assign m_pk_dc_rel = dc_rel_en ? rel_n : 8'd0;
-  assign m_pk_dc_flush = dir_flush;
-  assign m_pk_dc_slot = c1_dir_hit_reg ? c1_dir_idx_reg : dir_free_idx;
-  assign m_pk_w12 = c1_pd_reg[P_W12+:64];
-  assign m_pk_rkey = c1_pd_reg[P_RKEY+:32];
-  assign m_pk_mlen = c1_pd_reg[P_MLEN+:32];
-  assign m_pk_imm = c1_pd_reg[P_IMM+:32];
-  assign m_pk_paylen = c1_pd_reg[P_PAYLEN+:13];
-  assign m_pk_payoff = c1_pd_reg[P_PAYOFF+:13];
-  assign m_pk_handle = c1_pd_reg[P_HANDLE+:RXH_W];
-  assign m_pk_has_frame = (kind != K_FLUSH);
-  assign m_pk_ack_en = ack_en;
-  assign m_pk_ack_hold = ack_hold;
-  assign m_pk_ack_psn = ack_psn;
-  assign m_pk_ack_syn = ack_syn;
-  assign m_pk_ack_msn = n_rmsn;
-  assign m_pk_fail = fail;
-  assign m_pk_fail_syn = `OMR_SYN_NAK_INV;
-  assign m_pk_fail_code = `OMR_ERR_REM_INV;
-  assign m_pk_wr = wr;
-  assign m_pk_cxa = c1_cxa_reg;
-  assign m_pk_pd = c1_cxb_reg[174+:16];
-  assign m_pk_rq_cqn = c1_cxb_reg[158+:16];
-  assign m_pk_rq_base = c1_cxb_reg[110+:48];
-  assign m_pk_rq_log = c1_cxb_reg[105+:5];
-  assign m_pk_rq_pi = cx_rq_pi;
-  assign m_pk_err_syn = c1_cxb_reg[1+:8];
-  assign m_pk_rd = rd;
-  assign m_pk_rd_npsn = c1_rd_npsn_reg;
-  assign m_pk_rd_mtu = cx_rd[2:0];
-  assign m_pk_rd_depth = cx_rd[6:3];
+  assign m_pk_wqe_idx    = wqe_idx;
+  assign m_pk_stride     = cx_stride;
+  assign m_pk_rqi_next   = n_rqi;
+  assign m_pk_dc_new     = oos && rec_alloc;
+  assign m_pk_dc_rel     = dc_rel;
+  assign m_pk_dc_wim     = dc_wim;
+  assign m_pk_dc_wim_idx = dc_wim_idx;
+  assign m_pk_dc_flush   = dir_flush;
+  assign m_pk_dc_slot    = c1_dir_hit_reg ? c1_dir_idx_reg : dir_free_idx;
+  assign m_pk_w12        = c1_pd_reg[P_W12+:64];
+  assign m_pk_rkey       = c1_pd_reg[P_RKEY+:32];
+  assign m_pk_mlen       = c1_pd_reg[P_MLEN+:32];
+  assign m_pk_imm        = c1_pd_reg[P_IMM+:32];
+  assign m_pk_paylen     = c1_pd_reg[P_PAYLEN+:13];
+  assign m_pk_payoff     = c1_pd_reg[P_PAYOFF+:13];
+  assign m_pk_handle     = c1_pd_reg[P_HANDLE+:RXH_W];
+  assign m_pk_has_frame  = (kind != K_FLUSH);
+  assign m_pk_ack_en     = ack_en;
+  assign m_pk_ack_hold   = ack_hold;
+  assign m_pk_ack_psn    = ack_psn;
+  assign m_pk_ack_syn    = ack_syn;
+  assign m_pk_ack_msn    = n_rmsn;
+  assign m_pk_fail       = fail;
+  assign m_pk_fail_syn   = `OMR_SYN_NAK_INV;
+  assign m_pk_fail_code  = `OMR_ERR_REM_INV;
+  assign m_pk_wr         = wr;
+  assign m_pk_cxa        = c1_cxa_reg;
+  assign m_pk_pd         = c1_cxb_reg[174+:16];
+  assign m_pk_rq_cqn     = c1_cxb_reg[158+:16];
+  assign m_pk_rq_base    = c1_cxb_reg[110+:48];
+  assign m_pk_rq_log     = c1_cxb_reg[105+:5];
+  assign m_pk_rq_pi      = cx_rq_pi;
+  assign m_pk_err_syn    = c1_cxb_reg[1+:8];
+  assign m_pk_rd         = rd;
+  assign m_pk_rd_npsn    = c1_rd_npsn_reg;
+  assign m_pk_rd_mtu     = cx_rd[2:0];
+  assign m_pk_rd_depth   = cx_rd[6:3];
 
   // Events, one per packet leaving C1
-  assign ev_accept = c1_go && accept && (kind == K_PKT);
-  assign ev_dup = c1_go && live && (kind == K_PKT) && (dup || (sr_win && bm_hit));
-  assign ev_oos = c1_go && live && (kind == K_PKT) && !expected && !dup && !(sr_win && bm_hit);
-  assign ev_nak_seq = (c1_go && live && (kind == K_PKT) && !expected && !dup &&
-                       !(sr_win && bm_hit) && !st_nak) ||
-      (c1_go && accept && (kind == K_PKT) && cx_sr && bm_gap);
+  wire live_pkt = live && is_pkt;
+  assign ev_accept = c1_go && accept && is_pkt;
+  assign ev_dup = c1_go && live_pkt && dup_any;
+  assign ev_oos = c1_go && live_pkt && !expected && !dup_any;
+  assign ev_nak_seq = (c1_go && live_pkt && !expected && !dup_any && !st_nak) ||
+      (c1_go && accept && is_pkt && cx_sr && bm_gap);
   assign ev_rnr = c1_go && pkt_exp && good_opc && wqe_check && rq_empty;
   assign ev_drop = c1_go && !cx_rsp_err && (kind != K_FLUSH) && (c1_fail_reg || !q_ready);
   assign ev_ctx_err = c1_go && cx_rsp_err;
   assign ev_raw_drop = c1_go && live && (kind == K_RAW) && rq_empty;
   assign ev_inv = c1_go && pkt_exp && !good_opc;
-  assign ev_sr_send = c1_go && live && (kind == K_PKT) && sr_win && !bm_hit && is_sd && sr_place;
-  assign ev_sr_drop = c1_go && live && (kind == K_PKT) && sr_win && !bm_hit && !sr_place;
+  assign ev_sr_send = c1_go && live_pkt && sr_new && sr_send_pl;
+  assign ev_sr_drop = c1_go && live_pkt && sr_new && !sr_place;
   assign ev_sr_dc = c1_go && dc_rel_en;
-  assign ev_sr_dc_full = c1_go && live && (kind == K_PKT) && sr_win && !bm_hit && sr_end &&
-      !sr_end_ok;
+  assign ev_sr_dc_full = c1_go && live_pkt && sr_new && sr_end_any && !sr_end_ok;
   assign ev_stall = c1_stall;
 
 endmodule

@@ -55,6 +55,8 @@ module omr_resp_eng #(
     input  wire [                15:0] s_pk_rqi_next,   // RQ index to commit (reliable connection)
     input  wire                        s_pk_dc_new,     // Send end out of order: record its CQE
     input  wire [                 7:0] s_pk_dc_rel,     // deferred completions it releases
+    input  wire                        s_pk_dc_wim,     // one a Write with immediate's
+    input  wire [                15:0] s_pk_dc_widx,    // the WQE that one completes
     input  wire                        s_pk_dc_flush,   // RQ flush of a queue with records
     input  wire [$clog2(SRDC_DIR)-1:0] s_pk_dc_slot,    // directory slot of the queue
     input  wire [                63:0] s_pk_w12,        // header bytes 12..19
@@ -162,6 +164,8 @@ module omr_resp_eng #(
     output wire [                15:0] m_tl_rq_next,    // committed value
     output wire                        m_tl_dc_new,     // append the CQE as a deferred record
     output wire [                 7:0] m_tl_dc_rel,     // deferred completions to release
+    output wire [                63:0] m_tl_dc_wrid,    // wrid of the released Write with imm.
+    output wire [                15:0] m_tl_dc_widx,    // its WQE
     output wire                        m_tl_dc_flush,   // take every record of the slot
     output wire [$clog2(SRDC_DIR)-1:0] m_tl_dc_slot,    // directory slot
     // events
@@ -188,8 +192,9 @@ module omr_resp_eng #(
   localparam [3:0] E_FL_CQE = 4'd10;
   localparam [3:0] E_FL_END = 4'd11;
   localparam [3:0] E_RDC = 4'd12;
+  localparam [3:0] E_DCW = 4'd13;
   localparam integer DIR_W = $clog2(SRDC_DIR);
-  localparam integer PK_W = DIR_W + 1 + 8 + 1 + 16 + 2 + 16 + 1 + 2 + 2 + 1 + QID_W + FE_W + 8 + 24 + 4 + 64 + 96 + 26 + RXH_W + 1 +
+  localparam integer PK_W = 17 + DIR_W + 1 + 8 + 1 + 16 + 2 + 16 + 1 + 2 + 2 + 1 + QID_W + FE_W + 8 + 24 + 4 + 64 + 96 + 26 + RXH_W + 1 +
       1 + 1 + 24 + 8 + 24 + 1 + 16 + 1 + 144 + 16 + 16 + 48 + 5 + 16 + 8;
 
   generate
@@ -207,6 +212,8 @@ module omr_resp_eng #(
   wire            pk_pop;
 
   assign pk_s_data = {
+    s_pk_dc_wim,
+    s_pk_dc_widx,
     s_pk_dc_slot,
     s_pk_dc_flush,
     s_pk_dc_rel,
@@ -315,6 +322,8 @@ module omr_resp_eng #(
   localparam integer Q_DCREL = Q_DCNEW + 1;
   localparam integer Q_DCFL = Q_DCREL + 8;
   localparam integer Q_DCSLOT = Q_DCFL + 1;
+  localparam integer Q_DCWIDX = Q_DCSLOT + DIR_W;
+  localparam integer Q_DCWIM = Q_DCWIDX + 16;
 
   wire [      1:0] h_act = pk[Q_ACT+:2];
   wire             h_raw = pk[Q_RAW];
@@ -334,6 +343,12 @@ module omr_resp_eng #(
   // Deferred completions: this packet releases some (it needs a scatter sequence number for
   // their CQEs), or it is a Send end placed out of order whose CQE becomes a record.
   wire             h_dc_rel = (pk[Q_DCREL+:8] != 8'd0);
+  // Among the records it releases is a Write with immediate's, placed out of order without
+  // knowing its MSN: its WQE (known now) is read first for the record's wrid.
+  wire             h_dc_wim = pk[Q_DCWIM];
+  wire [     15:0] h_dc_widx = pk[Q_DCWIDX+:16];
+  reg              dcw_done_reg;
+  reg  [     63:0] dcw_wrid_reg;
   // The WQE a Send, raw frame or Write with immediate reads first.
   wire [     15:0] h_rq_idx = h_raw ? eng_rqb_rd : h_wqe_idx;
   wire [     63:0] h_w12 = pk[Q_W12+:64];
@@ -450,7 +465,11 @@ module omr_resp_eng #(
     blk_req_idx    = eng_rqb_rd;
     case (st_reg)
       E_IDLE: begin
-        if (pk_valid) begin
+        if (pk_valid && h_dc_wim && !dcw_done_reg && h_act != A_FLUSH) begin
+          blk_req     = 1'b1;
+          blk_req_idx = h_dc_widx;
+          st_next     = E_DCW;
+        end else if (pk_valid) begin
           case (h_act)
             A_WRITE: begin
               if (h_need_wqe) begin
@@ -555,6 +574,13 @@ module omr_resp_eng #(
           apply_rq       = h_msg_end;
           do_pop         = 1'b1;
           st_next        = E_IDLE;
+        end
+      end
+      E_DCW: begin
+        // The released Write with immediate's control block: its wrid, then the packet's own
+        // work from E_IDLE. A refill error fails the packet, which then releases nothing.
+        if (blk_in) begin
+          st_next = s_rrsp_err ? E_FIN : E_IDLE;
         end
       end
       E_RDC: begin
@@ -691,9 +717,29 @@ module omr_resp_eng #(
       .pc_prel   (prel_reg)
   );
 
+  always @(posedge clk) begin
+    if (rst) begin
+      dcw_done_reg <= 1'b0;
+    end else if (do_pop) begin
+      dcw_done_reg <= 1'b0;
+    end else if (st_reg == E_DCW && blk_in) begin
+      dcw_done_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (st_reg == E_DCW && blk_in) begin
+      dcw_wrid_reg <= s_rrsp_data[8*`OMR_WQE_WRID+:64];
+    end
+  end
+
   // Failure of the packet inside the engine
   always @(posedge clk) begin
-    if (st_reg == E_IDLE) begin
+    if (st_reg == E_DCW && blk_in && s_rrsp_err) begin
+      fail_reg  <= 1'b1;
+      fsyn_reg  <= `OMR_SYN_NAK_OP;
+      fcode_reg <= `OMR_ERR_AXI_DESC;
+    end else if (st_reg == E_IDLE) begin
       fail_reg  <= 1'b0;
       fsyn_reg  <= `OMR_SYN_NAK_OP;
       fcode_reg <= `OMR_ERR_NONE;
@@ -879,6 +925,8 @@ module omr_resp_eng #(
   assign m_tl_dc_rel = tl_fl_cqe ? 8'd0 : pk[Q_DCREL+:8];
   assign m_tl_dc_flush = pk[Q_DCFL] && (h_act == A_FLUSH) && !tl_fl_cqe;
   assign m_tl_dc_slot = pk[Q_DCSLOT+:DIR_W];
+  assign m_tl_dc_wrid = dcw_wrid_reg;
+  assign m_tl_dc_widx = h_dc_widx;
 
   assign ev_wqe_blk = (st_reg == E_BLK) && blk_in;
   assign ev_len_err = (st_reg == E_NEXT) && !cov_reg && k_last;

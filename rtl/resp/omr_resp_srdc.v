@@ -4,8 +4,9 @@
 //   set when EPSN + 1 + i is a Send end placed out of order whose record is in the list).
 //   Classify looks a queue up in C0 (SLOTS comparators on flops) and writes a slot in C1
 //   through one port: a new end bit, the bitmap shifted by an EPSN advance, or the slot freed
-//   (its bitmap empty, or the queue's RQ flush). A free slot is chosen by a priority encoder
-//   over the valid bits.
+//   (its bitmap empty, or the queue's RQ flush). Beside the bitmap a slot holds the end bit of
+//   its one Write-with-immediate record, when it has one. A free slot is chosen by a priority
+//   encoder over the valid bits.
 // Latency: lookup combinational; a write takes effect in the next cycle (classify bypasses
 //   its C1 write to a C0 packet of the same queue).
 // Handshakes: none; classify allocates only while free_any is set and only for a queue
@@ -21,6 +22,8 @@ module omr_resp_srdc #(
     output reg                      lk_hit,    // the queue holds a slot
     output reg  [$clog2(SLOTS)-1:0] lk_idx,    // the slot
     output reg  [            127:0] lk_ebm,    // its end bitmap
+    output reg                      lk_wim_v,  // it holds a Write-with-immediate record
+    output reg  [              6:0] lk_wim,    // that record's end bit
     // free slot
     output wire                     free_any,  // a slot is free
     output reg  [$clog2(SLOTS)-1:0] free_idx,  // the lowest free slot
@@ -29,7 +32,9 @@ module omr_resp_srdc #(
     input  wire                     wr_vld,    // 1: held (allocate or update), 0: free
     input  wire [$clog2(SLOTS)-1:0] wr_idx,    // slot
     input  wire [        QID_W-1:0] wr_qid,    // queue that holds it
-    input  wire [            127:0] wr_ebm     // its end bitmap
+    input  wire [            127:0] wr_ebm,    // its end bitmap
+    input  wire                     wr_wim_v,  // a Write-with-immediate record held
+    input  wire [              6:0] wr_wim     // its end bit
 );
 
   localparam integer IW = $clog2(SLOTS);
@@ -43,6 +48,8 @@ module omr_resp_srdc #(
   reg     [SLOTS-1:0] vld_reg;
   reg     [QID_W-1:0] qid_reg [SLOTS];
   reg     [    127:0] ebm_reg [SLOTS];
+  reg                 wimv_reg[SLOTS];
+  reg     [      6:0] wim_reg [SLOTS];
   integer             i;
   integer             j;
 
@@ -56,21 +63,27 @@ module omr_resp_srdc #(
 
   always @(posedge clk) begin
     if (wr_en && wr_vld) begin
-      qid_reg[wr_idx] <= wr_qid;
-      ebm_reg[wr_idx] <= wr_ebm;
+      qid_reg[wr_idx]  <= wr_qid;
+      ebm_reg[wr_idx]  <= wr_ebm;
+      wimv_reg[wr_idx] <= wr_wim_v;
+      wim_reg[wr_idx]  <= wr_wim;
     end
   end
 
   // One slot per queue, so at most one slot matches.
   always @* begin
-    lk_hit = 1'b0;
-    lk_idx = {IW{1'b0}};
-    lk_ebm = 128'd0;
+    lk_hit   = 1'b0;
+    lk_idx   = {IW{1'b0}};
+    lk_ebm   = 128'd0;
+    lk_wim_v = 1'b0;
+    lk_wim   = 7'd0;
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (vld_reg[i] && qid_reg[i] == lk_qid) begin
-        lk_hit = 1'b1;
-        lk_idx = i[IW-1:0];
-        lk_ebm = ebm_reg[i];
+        lk_hit   = 1'b1;
+        lk_idx   = i[IW-1:0];
+        lk_ebm   = ebm_reg[i];
+        lk_wim_v = wimv_reg[i];
+        lk_wim   = wim_reg[i];
       end
     end
   end

@@ -1,23 +1,18 @@
 // omr_resp_tail: responder tail. Retires packets in order.
-// Function: pairs each tail entry of the engine with its result from the scatter stage (both
-//   in packet order) and, in one cycle: sends the ACK or NAK header descriptor (every header
-//   field from the context: addresses, remote QPN, PSN, syndrome, responder MSN), requests the
-//   receive CQE (SEQ = the message's last scatter), reports a failure to the error controller,
-//   queues the masked write of the responder group, commits the RQ consumer index, and
-//   releases the packet's forwarding-table count. A failed packet answers the NAK of its
-//   failure (PSN = its own) and its context write rolls EPSN back to it with NAK_SENT set, so
-//   that nothing after it is accepted; a suppressed packet (its queue failed earlier) does
-//   nothing but retire.
-// Ordering: ACKs leave in packet order, so each cumulative ACK covers only packets whose fate
-//   is known; a CQE request follows every scatter of its message (DMA sequence order) and is
-//   written by the completion unit only after they retire.
-// Deferred completions (selective repeat): a Send end placed out of order appends its CQE to
-//   its directory slot's list in the pool (omr_dmq, records in MSN order) instead of
-//   requesting it; a packet that releases k of them has, after its own CQE, the first k
-//   records of the list taken one per cycle and their CQEs requested with the packet's SEQ,
-//   no other packet retiring meanwhile; an RQ flush takes the slot's whole list without CQEs.
-//   Every record taken, and every record decided in classify but never appended, returns a
-//   pool credit to classify.
+// Function: pairs each tail entry of the engine with its scatter result (both in packet
+//   order) and in one cycle sends the ACK or NAK header descriptor, requests the receive CQE
+//   (SEQ = the message's last scatter), reports a failure, queues the masked write of the
+//   responder group, commits the RQ consumer index and releases the forwarding count. A
+//   failed packet NAKs its own PSN and rolls EPSN back to it with NAK_SENT set; a suppressed
+//   packet (its queue failed earlier) only retires.
+// Deferred completions (selective repeat): a message end placed out of order appends its CQE
+//   to its directory slot's list in the pool (omr_dmq, MSN order); a packet releasing k of
+//   them has, after its own CQE, the first k records taken one per cycle and their CQEs
+//   requested with its SEQ (a Write with immediate's record with the wrid and WQE index the
+//   packet brought), nothing else retiring meanwhile; an RQ flush takes the whole list
+//   without CQEs. Each record taken, or decided and never appended, returns a pool credit.
+// Ordering: ACKs leave in packet order, each covering only packets whose fate is known; a
+//   CQE request follows every scatter of its message in DMA sequence order.
 // Latency: one cycle from both heads present to the outputs' skid buffers.
 // Handshakes: s_tl and s_dn push into FIFOs here; m_ackhd, m_cqe, m_err valid/ready from
 //   registered buffers; the context write is pushed into admission's write queue while it
@@ -63,6 +58,8 @@ module omr_resp_tail #(
     input  wire [                15:0] s_tl_rq_next,    // committed value
     input  wire                        s_tl_dc_new,     // append the CQE as a deferred record
     input  wire [                 7:0] s_tl_dc_rel,     // deferred completions to release
+    input  wire [                63:0] s_tl_dc_wrid,    // wrid of a released Write with imm.
+    input  wire [                15:0] s_tl_dc_widx,    // its WQE
     input  wire                        s_tl_dc_flush,   // take every record of the slot
     input  wire [$clog2(SRDC_DIR)-1:0] s_tl_dc_slot,    // directory slot
     // packet results from the scatter stage
@@ -135,7 +132,7 @@ module omr_resp_tail #(
   localparam integer FE_W = $clog2(FE_N);
   localparam integer DIR_W = $clog2(SRDC_DIR);
   localparam integer REC_W = 16 + 64 + 32 + 32 + 8 + 8 + 16;
-  localparam integer TL_W = DIR_W + 1 + 8 + 1 + 2 + QID_W + FE_W + 1 + 144 + 1 + 1 + 24 + 8 + 24 + 24 + 1 + 1 + 1 +
+  localparam integer TL_W = 80 + DIR_W + 1 + 8 + 1 + 2 + QID_W + FE_W + 1 + 144 + 1 + 1 + 24 + 8 + 24 + 24 + 1 + 1 + 1 +
       16 + 64 + 32 + 32 + 8 + 8 + 8 + 16 + 1 + 16;
   localparam integer DN_W = 16 + 1 + 8 + 8 + 1;
   localparam integer ER_W = QID_W + 8;
@@ -163,6 +160,8 @@ module omr_resp_tail #(
       .s_valid(s_tl_push),
       .s_ready(s_tl_ready),
       .s_data({
+        s_tl_dc_wrid,
+        s_tl_dc_widx,
         s_tl_dc_slot,
         s_tl_dc_flush,
         s_tl_dc_rel,
@@ -246,6 +245,8 @@ module omr_resp_tail #(
   localparam integer T_DCREL = T_DCNEW + 1;
   localparam integer T_DCFL = T_DCREL + 8;
   localparam integer T_DCSLOT = T_DCFL + 1;
+  localparam integer T_DCWIDX = T_DCSLOT + DIR_W;
+  localparam integer T_DCWRID = T_DCWIDX + 16;
 
   wire [QID_W-1:0] t_qid = tl[T_QID+:QID_W];
   wire             t_sr = tl[T_SR];
@@ -425,6 +426,8 @@ module omr_resp_tail #(
   reg [DIR_W-1:0] wk_slot_reg;
   reg [QID_W-1:0] wk_qid_reg;
   reg [15:0] wk_seq_reg;
+  reg [63:0] wk_wrid_reg;  // wrid and WQE of the release's Write-with-immediate record
+  reg [15:0] wk_widx_reg;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Peek, the response's queue and the free count are not needed (credits are in classify);
@@ -509,6 +512,8 @@ module omr_resp_tail #(
       wk_slot_reg  <= t_dcslot;
       wk_qid_reg   <= t_qid;
       wk_seq_reg   <= d_seq;
+      wk_wrid_reg  <= tl[T_DCWRID+:64];
+      wk_widx_reg  <= tl[T_DCWIDX+:16];
     end
   end
 
@@ -533,19 +538,23 @@ module omr_resp_tail #(
   assign dc_ret  = rsp_valid && !rsp_empty;
   assign dc_ret2 = go && t_dcnew && !need_enq;
 
-  // CQE request of a released record
-  reg [`OMR_CQR_W-1:0] wk_cqr;
+  // CQE request of a released record. A Write with immediate placed out of order could not
+  // name its WQE (its header has no MSN): its record has the opcode WRITE_IMM_RECV, and the
+  // releasing packet brought the wrid and index of its WQE (at most one such record per
+  // release: classify holds one per queue).
+  wire                  wk_wim = (wb_m_rec[REC_W-152+:8] == `OMR_CQE_OPC_WRITE_IMM_RECV);
+  reg  [`OMR_CQR_W-1:0] wk_cqr;
   always @* begin
     wk_cqr                       = {`OMR_CQR_W{1'b0}};
     wk_cqr[`OMR_CQR_CQN+:16]     = wb_m_rec[REC_W-16+:16];
     wk_cqr[`OMR_CQR_QID+:16]     = {{(`OMR_QIDF_W - QID_W) {1'b0}}, wk_qid_reg};
-    wk_cqr[`OMR_CQR_WRID+:64]    = wb_m_rec[REC_W-80+:64];
+    wk_cqr[`OMR_CQR_WRID+:64]    = wk_wim ? wk_wrid_reg : wb_m_rec[REC_W-80+:64];
     wk_cqr[`OMR_CQR_BYTES+:32]   = wb_m_rec[REC_W-112+:32];
     wk_cqr[`OMR_CQR_IMM+:32]     = wb_m_rec[REC_W-144+:32];
     wk_cqr[`OMR_CQR_OPC+:8]      = wb_m_rec[REC_W-152+:8];
     wk_cqr[`OMR_CQR_STATUS+:8]   = `OMR_ERR_NONE;
     wk_cqr[`OMR_CQR_FLAGS+:8]    = wb_m_rec[REC_W-160+:8];
-    wk_cqr[`OMR_CQR_WQE_IDX+:16] = wb_m_rec[0+:16];
+    wk_cqr[`OMR_CQR_WQE_IDX+:16] = wk_wim ? wk_widx_reg : wb_m_rec[0+:16];
     wk_cqr[`OMR_CQR_SEQ+:16]     = wk_seq_reg;
     wk_cqr[`OMR_CQR_SEQ_VALID]   = 1'b1;
   end
