@@ -231,34 +231,42 @@ module omr_resp_cls_dec (
   // End bitmap: shifted with the SR bitmap. The ends an advance passes are its bits below
   // pre + run: the bits inside a Read's own PSNs (below pre) and, above them, the bits under
   // the run's mask, so that the count does not wait for the run's encoder. k of them.
-  wire    [127:0] ebm_src = ebm >> pre_amt;
-  wire    [127:0] ebm_adv = {1'b0, ebm_src[127:1]} >> bm_run;
-  wire    [127:0] pre_mask = (pre_amt[7]) ? {128{1'b1}} : ~({128{1'b1}} << pre_amt[6:0]);
-  wire    [127:0] ebm_pass_run = ebm_src & bm_runm;
-  wire    [127:0] ebm_pass_pre = ebm & pre_mask;
-  wire    [  8:0] pass_n = {1'b0, pre_amt} + {1'b0, bm_run};
-  reg     [  7:0] rel_n;
-  integer         pc;
+  wire [127:0] ebm_src = ebm >> pre_amt;
+  wire [127:0] ebm_adv = {1'b0, ebm_src[127:1]} >> bm_run;
+  wire [127:0] pre_mask = (pre_amt[7]) ? {128{1'b1}} : ~({128{1'b1}} << pre_amt[6:0]);
+  wire [127:0] ebm_pass_run = ebm_src & bm_runm;
+  wire [127:0] ebm_pass_pre = ebm & pre_mask;
+  wire [  8:0] pass_n = {1'b0, pre_amt} + {1'b0, bm_run};
+  wire [  7:0] rel_run_n;
+  wire [  7:0] rel_pre_n;
+  wire [  7:0] rel_n = rel_run_n + rel_pre_n;
 
-  always @* begin
-    rel_n = 8'd0;
-    for (pc = 0; pc < 128; pc = pc + 1) begin
-      rel_n = rel_n + {7'd0, ebm_pass_run[pc]} + {7'd0, ebm_pass_pre[pc]};
-    end
-  end
+  omr_resp_popc #(
+      .W(128)
+  ) u_rel_run (
+      .v(ebm_pass_run),
+      .n(rel_run_n)
+  );
+
+  omr_resp_popc #(
+      .W(128)
+  ) u_rel_pre (
+      .v(ebm_pass_pre),
+      .n(rel_pre_n)
+  );
 
   // The Write-with-immediate record among the released ones: the ends recorded before it
-  // (its place in the list after the packet's own message end) give its WQE.
-  wire    [127:0] wim_below = ebm & ~({128{1'b1}} << wim_pos);
-  reg     [  7:0] wim_j;
-  integer         wj;
+  // (its place in the list after the packet's own message end) give its WQE. From registers
+  // only, beside the run.
+  wire [127:0] wim_below = ebm & ~({128{1'b1}} << wim_pos);
+  wire [  7:0] wim_j;
 
-  always @* begin
-    wim_j = 8'd0;
-    for (wj = 0; wj < 128; wj = wj + 1) begin
-      wim_j = wim_j + {7'd0, wim_below[wj]};
-    end
-  end
+  omr_resp_popc #(
+      .W(128)
+  ) u_wim_j (
+      .v(wim_below),
+      .n(wim_j)
+  );
 
   // Decision inputs
   assign q_ready = cx_enable && (cx_state == `OMR_QPS_READY);

@@ -3,6 +3,7 @@ rtl/resp/omr_resp_adm.v
 rtl/resp/omr_resp_rdn.v
 rtl/resp/omr_resp_srbm.v
 rtl/resp/omr_resp_srdc.v
+rtl/resp/omr_resp_popc.v
 rtl/resp/omr_resp_cls_dec.v
 rtl/resp/omr_resp_cls.v
 rtl/resp/omr_resp_eng_walk.v
