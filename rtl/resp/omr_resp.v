@@ -1093,8 +1093,8 @@ module omr_resp #(
   // serial distance only the sign is used.
   wire unused_rd_ord = &{1'b0, ord_s_ready, ord_m_valid, rel_s_ready, rel_dist};
   /* verilator lint_on UNUSEDSIGNAL */
-  // The ready waits for the Read FIFO's space on the opcode and kind alone (pk_rdq), not on
-  // classify's decision, so that classify's advance does not depend on its decision.
+  // The ready waits for the Read FIFO's space on classify's short-path copy of pk_is_rd
+  // (pk_rdq, the same value), so that classify's advance does not wait for its decision.
   assign pk_ready = pk_eng_ready && (!pk_rdq || rqf_s_ready);
 
   /* verilator lint_off PINCONNECTEMPTY */

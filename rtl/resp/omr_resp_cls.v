@@ -83,7 +83,7 @@ module omr_resp_cls #(
     // classified packet to the engine
     output wire                        m_pk_valid,       // packet offered
     input  wire                        m_pk_ready,       // packet taken
-    output wire                        m_pk_rdq,         // may go to the Read FIFO too
+    output wire                        m_pk_rdq,         // goes to the Read FIFO too
     output wire [                 1:0] m_pk_act,         // action
     output wire                        m_pk_sr,          // selective-repeat queue
     output wire                        m_pk_oos,         // placed out of order
@@ -157,7 +157,6 @@ module omr_resp_cls #(
 
   localparam integer TAG_IW = $clog2(CTX_TAGS);
   localparam integer FE_W = $clog2(FE_N);
-  localparam [1:0] K_PKT = 2'd0;
   localparam [1:0] K_RAW = 2'd1;
   localparam [1:0] K_FLUSH = 2'd2;
   localparam integer PD_W = 2 + QID_W + 8 + 2 + 24 + 64 + 96 + 26 + RXH_W + FE_W;
@@ -624,6 +623,7 @@ module omr_resp_cls #(
   wire            dc_wim;
   wire [    15:0] dc_wim_idx;
   wire            raw_wait;
+  wire            to_rdq;
   wire            live;
   wire            q_ready;
   wire            is_pkt;
@@ -709,6 +709,7 @@ module omr_resp_cls #(
       .dc_wim       (dc_wim),
       .dc_wim_idx   (dc_wim_idx),
       .raw_wait     (raw_wait),
+      .to_rdq       (to_rdq),
       .live         (live),
       .q_ready      (q_ready),
       .is_pkt       (is_pkt),
@@ -792,10 +793,10 @@ module omr_resp_cls #(
   // Outputs
   // ------------------------------------------------------------------------------------------
   assign m_pk_valid      = c1_valid_reg && !c1_stall;
-  // The packet may go to the read-request table's FIFO (a Read request or an RQ flush): from
-  // the opcode and kind alone, so that the ready returned for it does not wait for the
-  // decision.
-  assign m_pk_rdq        = (kind == K_FLUSH) || ((kind == K_PKT) && (opc == `OMR_OPC_READ_REQ));
+  // The packet goes to the read-request table's FIFO too (a Read request or an RQ flush),
+  // decided on a short path, so that the ready returned for it does not wait for the rest of
+  // the decision.
+  assign m_pk_rdq        = to_rdq;
   assign m_pk_act        = act;
   assign m_pk_sr         = cx_sr;
   assign m_pk_oos        = oos;

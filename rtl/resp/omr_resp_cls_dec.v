@@ -90,6 +90,7 @@ module omr_resp_cls_dec (
     output wire         dc_wim,         // the queue's Write-with-immediate record among them
     output wire [ 15:0] dc_wim_idx,     // the WQE it completes
     output wire         raw_wait,       // a raw frame's RQ test is undecided: C1 waits
+    output wire         to_rdq,         // goes to the read-request table's FIFO too
     // event conditions (the caller qualifies them with the stage's advance)
     output wire         live,           // the queue takes packets
     output wire         q_ready,        // STATE READY and ENABLE set
@@ -296,6 +297,13 @@ module omr_resp_cls_dec (
                                         (msg_end_c && accept && (pend_n == 2'd3)));
 
   assign need_wqe = wr_imm_end && !oos;
+
+  // The packets that also go to the read-request table's FIFO (rd above not zero, or an RQ
+  // flush), from the PSN compare, the opcode and registers only: the stage's advance waits
+  // for that FIFO's space on it, so it stays off the long paths of the decision. A Read taken
+  // at EPSN has no WQE test and never lies in the selective-repeat window.
+  assign to_rdq = (!cx_rsp_err && (kind == K_FLUSH)) ||
+      (live && is_pkt && is_rd && (dup || (expected && good_opc)));
 
   // ACK coalescing
   wire [7:0] apend_inc = {1'b0, st_apend} + 8'd1;
