@@ -71,9 +71,11 @@ Packets flow through six stages in one order from classification on::
    and PD, RQ CQN, RQ ring, RQ_PI, responder group, STATE, ERR_SYN, fill error); their tags
    queue in arrival order. R reads the descriptor and context RAMs, C0 selects the packet's
    state and looks its queue up in the deferred-completion directory, C1 classifies and writes
-   the new state into the forwarding entry. Selective repeat's bitmap advance is
-   ``omr_resp_srbm`` (C1) and its deferred-completion directory ``omr_resp_srdc`` (Selective
-   repeat); the records' pool (an ``omr_dmq``) is written and read by the tail.
+   the new state into the forwarding entry. The C1 decision (PSN and opcode checks, RQ test,
+   selective repeat's placement, records and releases) is ``omr_resp_cls_dec``; selective
+   repeat's bitmap advance is ``omr_resp_srbm`` (inside it) and its deferred-completion
+   directory ``omr_resp_srdc`` (Selective repeat); the records' pool (an ``omr_dmq``) is
+   written and read by the tail.
 
 ``omr_resp_eng`` (placement engine)
    Emits key-unit placement requests, request-info entries for the scatter stage and tail
@@ -192,9 +194,13 @@ Send LAST or ONLY           free, a pool record free, and every record of the qu
                             and a deferred-completion record written (Deferred completion);
                             otherwise dropped as out of sequence (event 14, and event 13 when
                             a directory slot, a record or the list order refused it)
-``d`` in 1..128, unmarked,  dropped as out of sequence (event 14): its header carries no MSN,
-Write with immediate LAST   so the WQE and the place in MSN order of its completion are not
-or ONLY                     known until the packets before it are taken
+``d`` in 1..128, unmarked,  its WQE surely present (``(d + 1) x stride <= RQ_PI - index``: its
+Write with immediate LAST   header carries no MSN, and at most ``d`` messages end before it),
+or ONLY                     a record as for a Send end, and no other Write-with-immediate
+                            record held by the queue's slot: placed out of order at its own
+                            address, marked, and a deferred-completion record written without
+                            the WQE's wrid and index (Deferred completion); otherwise dropped as
+                            out of sequence (event 14, and event 13 for the record's bound)
 ``d`` in 1..128, Read       as out of sequence under Go-Back-N: NAK sequence once per gap,
                             frame freed (event 14)
 ``d`` in 129..2^23 - 1      past the window: as out of sequence (dropped, counted in event 2,
@@ -206,10 +212,16 @@ the Read's ``n - 1`` (zero for other packets; computed in C0 as ``floor((length 
 clamped to 128, one decrement and a select), the lowest zero isolated (``~b & (b + 1)``),
 encoded to seven bits (the all-ones bitmap gives 128), and the shift by one then by ``run``,
 so no adder sits in front of the last shifter; beside it the end bitmap takes the same shifts
-and its bits below ``pre + run`` are counted (a 128-bit population count, then two adds into
-RMSN and the RQ index). This path (shifter, increment, encoder, mask, population count, add,
-then the C0 bypass mux) was not run through synthesis; it is the first candidate for a
-register stage if C1 misses 400 MHz.
+and its bits below ``pre + run`` are counted: those inside a Read's own PSNs (below ``pre``)
+and, above them, those under the run's mask (``src & ~(src + 1)``, taken before the encoder),
+a 128-bit population count, then two adds into RMSN and the RQ index. None of this decides
+C1's advance: C1 waits only for a raw frame, and that wait is decided a cycle ahead (Latency
+and throughput), and the engine's ready for a packet that may also go to the read-request
+table's FIFO is asked on its opcode and kind alone; so the tag-queue pop, the RAM reads and
+the tag return behind the advance depend on registers, the tag FIFO and the engine FIFO's
+ready only. The paths that remain through the decision end in C1's own state (the
+forwarding write, the directory write and the C0 bypass into C1's registers) and in the
+engine's input FIFO. The synthesis figure is under Timing, below.
 
 Receive WQE stride
    Receive WQEs of a reliable-connection queue sit at a fixed stride: the static context field
@@ -260,6 +272,19 @@ Deferred completion
    MSN order; a message end that arrives before a later one already recorded (the link
    reordered them) is dropped unmarked and resent on its gap's NAK.
 
+   A Write with immediate end out of order places its payload as a Write (at its own address,
+   under its rkey) but cannot name its WQE: its header has no MSN. Its record holds its byte
+   count (the header's length), immediate, flags and opcode WRITE_IMM_RECV, and its WQE is
+   found when the record is released: the queue's slot keeps the end bit of its one
+   Write-with-immediate record (so a second Write with immediate end out of order on a queue
+   is dropped at the bound, event 13); the releasing packet whose advance passes that bit
+   learns its place in the release, ``j`` = the end bits below it (a second population count,
+   from registers), so its WQE is at the RQ index of the new RMSN's first released message
+   plus ``j`` strides. The engine reads that WQE's control block before the releasing
+   packet's own work (one descriptor round trip more; a refill error fails the releasing
+   packet, which then releases nothing), and the tail takes the wrid and the index with the
+   packet and puts them into that record's CQE. Its WQE is present at release: it was surely
+   present when the record was decided, and RQ_PI only grows.
    Release. When a packet taken in order (a Read by its PSN count) moves EPSN over a run,
    classify counts the end bitmap's bits the advance passes, ``k`` (a population count of the
    bits below ``pre + run``), adds ``k`` (and one for the packet's own message end) to RMSN and
@@ -319,8 +344,8 @@ Opcode sequence on selective-repeat queues
 Hazards:
 
 * Completions stay in MSN order. Out of order, only packets that complete nothing are
-  placed with their completion: Writes without immediate and Send FIRST and MIDDLE; a Send end
-  out of order completes only through its record, when EPSN passes it, and the records of a
+  placed with their completion: Writes without immediate and Send FIRST and MIDDLE; a message
+  end out of order (Send, or Write with immediate) completes only through its record, when EPSN passes it, and the records of a
   queue are released from its list in MSN order after the releasing packet's own CQE (of an
   earlier MSN). Every receive CQE, Write-with-immediate CQE, RMSN step and RQ_CI commit
   therefore comes from a packet taken in order or from a release that such a packet carries.
@@ -351,8 +376,8 @@ Hazards:
   may follow each other in consecutive cycles.
 * Recovery without marks. A run that closes a gap and leaves the bitmap empty sends no NAK
   sequence; NAK_SENT is then clear and only a later out-of-sequence arrival sends one. When
-  every packet the requester sent after the gap was dropped unmarked (a Write with immediate
-  end, a Send end beyond the pool, or a loss) and nothing more arrives, no NAK names them. The
+  every packet the requester sent after the gap was dropped unmarked (a second Write with
+  immediate end of a queue, a message end beyond the pool, or a loss) and nothing more arrives, no NAK names them. The
   requester's timeout on a selective-repeat queue then rewinds Go-Back-N to the oldest
   unacknowledged PSN and resends everything (*Requester retransmission*, Selective repeat);
   the packets this responder has marked are taken as duplicates (re-ACK), the rest in order.
@@ -421,8 +446,8 @@ inside the unit takes its state from the forwarding entry instead of from its RE
   keeps a count of raw frames it took (mod 4) and the engine a count it applied; with ``m``
   pending, the WQE for a new frame surely exists when ``RQ_PI - RQ_index > 5m``. With ``m = 0``
   the test is exact (failing it drops the frame); with ``m > 0`` C1 waits until the engine
-  catches up. At most three messages are pending per queue on either kind (C1 waits before a
-  fourth).
+  catches up. At most three frames are pending per raw queue (C1 waits before a fourth); a
+  reliable-connection queue's counts are kept but never wait.
 * The context's RQ_CI and RMSN. The tail writes RMSN from the forwarding entry (the newest
   classified) and RQ_CI as committed at the tail, so while packets of the queue are inside the
   unit the pair in the context may disagree; it is read only by the first packet of a new
@@ -562,11 +587,29 @@ about 20 cycles on a context hit (9 to the engine, 2 to the key unit, the key un
 packet's last scatter to be issued, after the key unit's check, so that a cumulative ACK never
 covers a packet whose placement is refused. Meeting the budget needs the key check before or
 beside the context read; that is not built.
-Admission and classification take one packet per cycle, back to back on one queue. A Send
+Admission and classification take one packet per cycle, back to back on one queue; a raw
+frame stays two cycles in C1 (its RQ wait is decided from the previous cycle's state, so that
+C1's advance does not depend on the decision: a test that passed stays passed while the frame
+waits, since the engine only applies frames and RQ_PI in C1 is fixed). A Send
 walks one SGE per three cycles plus one descriptor round trip per WQE block, one packet at a
 time in the engine; packets behind it wait, those of other queues too (the receive-WQE
 prefetch and a walk of one SGE per cycle that other queues' packets pass are not built: Not
-built). A Write that carries a deferred completion costs one descriptor round trip more.
+built). A packet that releases a Write-with-immediate record costs one descriptor round trip
+more (the record's WQE control block, read before its own work).
+
+Timing
+------
+
+The boot-25g synthesis of the whole design at revision 633d848 (*Synthesis*, boot-25g) failed
+core_clk by -231.1 ps on one path class: classify's C1 register through the C1 decision (about
+1.7 ns) into the stage's advance, which returned the context tag and popped the tag queue
+through an unbuffered net of fanout 26. The advance now depends only on registers, the tag
+FIFO's count and the engine FIFO's ready, with the Read FIFO's space asked on a short path
+(``to_rdq``: the PSN compare, the opcode and registers), and a raw frame's wait decided a cycle
+ahead (Latency and throughput). The deferred-completion counts are balanced adder trees
+(``omr_resp_popc``).
+
+SYNTH_RESULT_PLACEHOLDER
 
 Read requests
 -------------
@@ -896,7 +939,8 @@ bit    event (``ev_pulse``, registered)
 12     scatter write error
 13     WQE block read
 14     flush CQE requested
-15     stall: classify waits for the engine, or admission waits for a tag or entry
+15     stall: classify waits (a raw frame's first cycle in C1, or its RQ test waiting for the
+       engine), or admission waits for a tag or entry
 =====  =============================================================================
 
 Read events, ``ev_pulse_rd`` (registered; the event bus's unit slot ``OMR_EVU_RESP_RD``, bit
@@ -917,12 +961,13 @@ bit    event
 9      access refusal not answered: the refusal queue was full
 12     selective repeat: a packet taken in order releases deferred completions (one pulse per
        releasing packet, whatever its ``k``; ``OMR_EV_RSR_DC``)
-13     selective repeat: a Send end out of order dropped at the bound of the deferred
-       completions (no directory slot, no pool credit, or a later record of its queue already
-       held; ``OMR_EV_RSR_DC_FULL``)
+13     selective repeat: a message end out of order, its WQE present, dropped at the bound of
+       the deferred completions (no directory slot, no pool credit, a later record of its
+       queue already held, or for a Write with immediate its queue's Write-with-immediate
+       record already held; ``OMR_EV_RSR_DC_FULL``)
 14     selective repeat: an unmarked packet inside the window not placed out of order (a Send
-       without its WQE present, a Write with immediate end, a Read, a Send end at the bound;
-       ``OMR_EV_RSR_OOO_DROP``)
+       or Write with immediate end without its WQE surely present, a Read, a message end at
+       the bound; ``OMR_EV_RSR_OOO_DROP``)
 15     selective repeat: a Send segment placed out of order (``OMR_EV_RSR_SEND_OOO``)
 =====  =============================================================================
 
@@ -942,10 +987,11 @@ errors unreported) and one checker per stage (``omr_resp_adm_chk``: READ only wi
 queue; ``_fwd_chk``: one-hot match, writes to valid entries; ``_cls_chk``: tag FIFO never
 full, held payload, the selective-repeat rules of Selective repeat (placement out of order only
 as the table allows, EPSN advance by the whole run, Read advance by its PSN count and run, a
-deferred-completion record decided only for a Send end out of order with a credit, a slot and
+deferred-completion record decided only for a message end out of order with a credit, a slot and
 no later record of its queue, the count of completions a packet releases equal to the recorded
 ends its advance passes, counted by the checker with a loop over the end bitmap, and RMSN
-moving by that count plus the packet's own end); ``_eng_chk``: blocks only while awaited, pushes only with room;
+moving by that count plus the packet's own end); ``_eng_chk``: blocks only while awaited (a packet's WQE block or a released Write with
+immediate's control block), pushes only with room;
 ``_eng_req_chk``: credits, one block outstanding; ``_scr_chk``: piece FIFO never full, one
 release per frame, scatter-error report FIFO never full at a push; ``_tail_chk``: paired
 retirement, suppressed packets silent, a record appended only while the pool takes it, no
@@ -992,9 +1038,11 @@ Not built
   one report per failing completion; the CQE of that message may already have been requested
   with success status, and the completion unit changes it (*Completion unit*, Scatter write
   errors). The ACK of that message was sent before the write response.
-* Selective repeat: a Write with immediate LAST or ONLY out of order is dropped and resent
-  (its MSN is not in its header); a Send end out of order beyond the directory's ``SRDC_DIR``
-  queues, the pool, or before a record its queue already holds is dropped and resent; the
+* Selective repeat: a second Write with immediate LAST or ONLY out of order on a queue that
+  holds one's record, or one whose WQE is not surely present by its PSN distance, is dropped
+  and resent (its MSN is not in its header); a message end out of order beyond the
+  directory's ``SRDC_DIR`` queues, the pool, or before a record its queue already holds is
+  dropped and resent; the
   opcode family of packets placed out of order is not kept, so they and the first packet taken
   in order after a run are not checked (Selective repeat).
 * The engine walks one Send at a time; a Send stalls the Writes behind it (the receive-WQE

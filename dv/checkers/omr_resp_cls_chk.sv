@@ -63,7 +63,8 @@ module omr_resp_cls_chk (
     input logic         m_pk_msg_end,
     input logic         m_pk_need_wqe,
     input logic         rd_new,
-    input logic [ 23:0] rd_npsn
+    input logic [ 23:0] rd_npsn,
+    input logic         rdq_same
 );
 
   // Run of set bits from bit 0 and the bitmap after EPSN passes the expected PSN and the run.
@@ -252,6 +253,12 @@ module omr_resp_cls_chk (
   assert property (@(posedge clk) disable iff (rst) c0_byp |-> c1_go)
   else $error("omr_resp_cls_chk: bypass from a packet that does not leave C1");
 
+  // The short-path copy of "goes to the read-request FIFO" (the engine's ready waits on it)
+  // equals the decision's.
+  a_rdq_same :
+  assert property (@(posedge clk) disable iff (rst) m_pk_valid |-> rdq_same)
+  else $error("omr_resp_cls_chk: m_pk_rdq differs from the decision (Read or RQ flush)");
+
   a_fail_no_place :
   assert property (@(posedge clk) disable iff (rst) m_pk_valid && m_pk_fail |-> m_pk_act == 2'd0)
   else $error("omr_resp_cls_chk: refused packet is placed");
@@ -302,5 +309,6 @@ bind omr_resp_cls omr_resp_cls_chk u_omr_resp_cls_chk (
     .m_pk_msg_end (m_pk_msg_end),
     .m_pk_need_wqe(m_pk_need_wqe),
     .rd_new       (rd == 2'd1),
-    .rd_npsn      (c1_rd_npsn_reg)
+    .rd_npsn      (c1_rd_npsn_reg),
+    .rdq_same     (m_pk_rdq == ((rd != 2'd0) || (act == 2'd3)))
 );

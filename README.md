@@ -9,7 +9,8 @@ This is a development snapshot: every unit is in RTL and connected in the final 
 RDMA Write, Write with immediate, Send and Send with immediate run between two linked instances
 under the reference model and the end-to-end scoreboard; RDMA Read runs end to end (up to 16 local
 SGEs, with the requester's outstanding-Read limit); selective repeat runs on both sides for
-Writes, and at the responder for Sends of the expected message; raw Ethernet queues with
+Writes, and at the responder for Sends of any message in the window and Writes with immediate;
+raw Ethernet queues with
 Toeplitz steering and checksum offload run. Several features
 are not built or partial and several targets are missed; the lists below say which.
 
@@ -114,9 +115,14 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   with the queue's RNR timer code, opcode-sequence checks (NAK invalid), ACK coalescing by count
   (`ACK_EVERY`) and by timer (`ACK_TIMER`), ack request forcing an ACK, no lost scatter-error
   report, an RQ flush never suppressed behind its queue's failed packets; selective repeat
-  (out-of-order placement of Writes and of Send segments of the expected message, deferred
-  completions of message ends placed out of order, SR bitmap shifted over Reads, EPSN advance
-  over the received run, opcode-sequence checks on in-order packets); RDMA Read:
+  (out-of-order placement inside the 128-PSN window of Writes, of Sends of any message into
+  the receive WQE of their MSN at the queue's fixed receive-WQE stride, the static context
+  field RQ_STRIDE that the driver and the firmware agent set, and of Write-with-immediate ends
+  (one record per queue, its WQE read when it is released); deferred completions of message
+  ends placed out of order in a shared pool, 256 records at enclosure-100g and 128 at
+  boot-25g, on per-queue lists in MSN order from a directory of 16 or 8 queues, released when
+  EPSN passes them; SR bitmap shifted over Reads, EPSN advance over the received run,
+  opcode-sequence checks on in-order packets); RDMA Read:
   the read-request table (256 entries, 16 at boot-25g, on per-queue lists in RAM, one
   operation per cycle, a duplicate walking only its own queue's list; per-queue depth in the
   context), the read-response generator (round robin over queues, one packet per cycle within
@@ -151,10 +157,7 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 
 ## Not built yet
 
-Receive WQEs at a fixed stride per queue and, with it, the responder's out-of-order placement of
-Sends of a later message than the expected one with deferred completions in a shared pool (such a
-Send is dropped and resent by the requester; the *Responder* chapter describes the
-one-record-per-queue design that is built); key and page walks that delay only their own QP on the
+Key and page walks that delay only their own QP on the
 gather streams (the key unit releases results in request order per client, and the TX frame builder
 pairs payload with headers by stream position, so a cold key's walk delays every QP's gathers on
 that client; the *Architecture* chapter's Ordering section gives the decision, per-QP release with
@@ -351,11 +354,12 @@ Weaknesses found by reasoning or probes
 - Descriptor cache: `QP_CMD` INVAL drops the queue's cells a few cycles after the command's
   write completes; a request of that queue inside that window would still find the old cells
   (found by reasoning; no test checks the bound).
-- Selective repeat at the responder: a Send segment out of order is placed only for the
-  expected message (MSN = RMSN: the WQE of a later message cannot be found without reading the
-  ones before it); deferred completions are 8 records for the unit, one per queue (a second
-  message end out of order is dropped and resent); the opcode sequence is not checked over a
-  run of marked packets nor on the first in-order packet after one.
+- Selective repeat at the responder: a second Write-with-immediate end out of order on a queue
+  that holds one's record, a message end beyond the pool or the directory, or before a later
+  record of its queue, is dropped and resent; the opcode sequence is not checked over a run of
+  marked packets nor on the first in-order packet after one; a queue re-created without an RQ
+  flush while it holds a directory slot keeps the slot's stale records (found by reasoning,
+  *Responder*, Selective repeat).
 - Read: the requester's fence waits for every earlier WQE, not only Reads, and counts a Read
   complete when its record retires (before its write completions); the outstanding-Read limit's
   wake-up can race the retirement's context write (a hang not excluded by design, *WQE parser and
