@@ -540,7 +540,11 @@ module omr_resp_cls #(
     endcase
   end
 
-  assign c0_rd_pre = (c0_rd_len == 32'd0) ? 8'd0 :
+  // Zero for every packet but a Read request, selected here on the opcode so that C1's bitmap
+  // shift, the run and the release count do not wait for an opcode decode.
+  localparam integer C0_OPC = FE_W + RXH_W + 13 + 13 + 32 + 32 + 32 + 64 + 24 + 1 + 1;
+  wire c0_is_rd = (pd_rdata[C0_OPC+:8] == `OMR_OPC_READ_REQ);
+  assign c0_rd_pre = (!c0_is_rd || c0_rd_len == 32'd0) ? 8'd0 :
       ((c0_rd_q[23:7] != 17'd0) ? 8'd128 : {1'b0, c0_rd_q[6:0]});
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -573,8 +577,14 @@ module omr_resp_cls #(
   localparam integer P_QID = P_OPC + 8;
   localparam integer P_KIND = P_QID + QID_W;
 
-  wire [     1:0] kind = c1_pd_reg[P_KIND+:2];
-  wire [     7:0] opc = c1_pd_reg[P_OPC+:8];
+  wire [1:0] kind = c1_pd_reg[P_KIND+:2];
+  wire [7:0] opc = c1_pd_reg[P_OPC+:8];
+
+  generate
+    if (C0_OPC != P_OPC) begin : g_bad_c0_opc
+      $error("omr_resp_cls: C0 reads the opcode where C1 does not");
+    end
+  endgenerate
   wire [    23:0] psn = c1_pd_reg[P_PSN+:24];
   wire [FE_W-1:0] fe = c1_pd_reg[P_FE+:FE_W];
 

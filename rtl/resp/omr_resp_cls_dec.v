@@ -44,7 +44,7 @@ module omr_resp_cls_dec (
     input  wire [  1:0] eng_pdec_in,    // engine message count
     // Read request, from C0
     input  wire [ 23:0] rd_npsn,        // PSNs the Read consumes
-    input  wire [  7:0] rd_pre,         // its PSN count minus one, clamped to 128
+    input  wire [  7:0] rd_pre,         // a Read's PSN count minus one, clamped to 128; else 0
     input  wire         rd_lbad,        // its length is invalid
     // deferred-completion directory slot of the queue and the pool
     input  wire         dir_hit,        // the queue holds a slot
@@ -215,7 +215,7 @@ module omr_resp_cls_dec (
   assign sr_place   = (is_wr && !wr_imm_end) || sr_send || sr_end_ok;
   assign sr_send_pl = is_sd && sr_place;
 
-  wire [  7:0] pre_amt = is_rd ? rd_pre : 8'd0;
+  wire [  7:0] pre_amt = rd_pre;
   wire [  7:0] bm_run;
   wire [127:0] bm_adv;
   wire [127:0] bm_runm;

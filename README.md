@@ -247,11 +247,20 @@ Failing tests
   architecture's figure is under 3%), 81.0% with four walks of 200 to 3,000 cycles (their
   payload-against-header frame checker finds no mismatch). Per-QP release with frame handles
   is not built on this tree.
-- `rc_sr_send_all_*`: selective repeat of Sends of a later message than the expected one is not
-  built (fixed receive-WQE stride and pooled deferred completions): a Send B received behind a
-  gap is dropped unmarked and sent again, which the test reports. `rc_sr_send_enc`, listed
-  before for the unmarked tail recovered one packet per timeout, passes with the Go-Back-N
-  timeout on selective-repeat queues.
+- `rc_sr_send_all_boot`: the responder's Send rate, not its selective-repeat placement: A sends
+  the test's one-packet Sends at about the 40 Gb/s link rate while B takes about 6.5 Sends per
+  microsecond (one Send at a time in the placement engine), so B's 8 KB RX buffer overflows
+  (25 frames dropped in a run to the end); a frame the link delivered and B's RX parser dropped
+  is resent after B's NAK, which the test counts as a resend of a packet B had.
+  `rc_sr_send_all_enc` and `rc_sr_send_all_wrap_enc`: see `dv/known_failing.txt` for what ran
+  on this revision. `rc_sr_send_enc`, listed before for the unmarked tail recovered one packet
+  per timeout, passes with the Go-Back-N timeout on selective-repeat queues.
+- `rc_read_mix_boot`: the loss-free check finds 1 retransmit timeout and 1 rewind of A's QP 40
+  (to B's QP 9); B acknowledged every PSN A had sent on it (0x50eb74 at 136.8 us, 0x50eb75, the
+  last sent, at 144.4 us, by the ACK timer) and A's timeout resent 0x50eb66 onwards at
+  184.1 us with nothing unacknowledged, so the timer is the requester's (the class of
+  `rc_read_mix_1qp_enc`), not a late response or ACK; the runs on revisions e59912c and
+  3e5a45d end at the same time with the same count.
 - `rc_perf_send_enc`, `rc_perf_send_rq_enc`: 64-byte Sends over 256 QPs overflow B's request
   dispatch (frames dropped as CLASS_FULL: the responder places one Send at a time), then the
   traffic stalls with CQEs outstanding (a Send delivered to B and not placed is not resent by A
@@ -333,8 +342,10 @@ Weaknesses found by reasoning or probes
 - Synthesis: `make synth-boot` of revision 633d848 (before this tree's merges) fails core_clk by
   -231.1 ps: the responder classify stage's C1 decision drives its advance, the context-tag
   return and the tag queue's pop through an unbuffered net of fanout 26 (*Synthesis*, boot-25g);
-  the fix (register the advance's decision or return the tag a stage later) is not made, and
-  none of the RTL merged after 633d848 (the ACK pipeline, the read table's lists, the
+  the advance no longer waits on the decision (*Responder*, Timing: a raw frame's wait decided
+  a cycle ahead, the Read FIFO's space asked on a short path); whether that meets core_clk is
+  not yet shown by a synthesis (the *Responder* chapter, Timing, says what ran), and none of the
+  RTL merged after 633d848 (the ACK pipeline, the read table's lists, the
   descriptor hint, the outstanding-Read limit) is synthesized or timed. The new paths most at
   risk: requester retransmission's take/finish select (about 1,200 register enables), the read
   table's D stage, the scheduler's PI RAM into the segmenter's dispatch registers.
@@ -399,8 +410,9 @@ Weaknesses found by reasoning or probes
   cache without the set (its scoreboard expects later fills of such a queue to succeed); only
   `rc_err_ctx_wb_*` run it.
 - Responder placement engine: it walks one Send at a time (one SGE per three cycles, one RQ
-  block read outstanding), so a Send stalls the packets of every queue behind it;
-  `omr_resp.v`, `omr_retx.v`, `omr_seg_ctl.v` and `omr_resp_cls.v` (1,027 lines) are past the
+  block read outstanding), so a Send stalls the packets of every queue behind it (at boot-25g
+  the Sends of `rc_sr_send_all_boot`, at the link rate, overflow B's RX buffer);
+  `omr_resp.v`, `omr_retx.v` and `omr_seg_ctl.v` are past the
   coding standard's size (mostly ports and wiring in the first two).
 - Responder ACK latency: about 20 core cycles from the RX descriptor to the ACK descriptor on a
   context hit, above its 12-cycle share, because the ACK waits for the key unit's check of the
