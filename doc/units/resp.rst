@@ -609,7 +609,19 @@ FIFO's count and the engine FIFO's ready, with the Read FIFO's space asked on a 
 ahead (Latency and throughput). The deferred-completion counts are balanced adder trees
 (``omr_resp_popc``).
 
-SYNTH_RESULT_PLACEHOLDER
+Measured by ``make synth-unit UNIT=omr_resp SYN_CONFIG=boot`` (the responder alone with the
+parameters of boot-25g; its timing step OpenSTA at the slow corner, ideal clocks, no wires) on
+revision 3e5a45d, which had the advance change, the adder trees and the Read FIFO's space asked
+on the opcode alone: 208,220 cells, 33,339 flops, 92 macros; setup WNS core_clk -241.9 ps
+(hold at the fast corner -1.9 ps). None of the 20 worst paths ends in the tag FIFO, the tag
+queue or a RAM read: each starts at an opcode bit of C1's register (``u_cls.c1_pd_reg``) and
+ends in the engine's input FIFO (``u_eng.u_pkq``, -241.9 ps) or in a forwarding entry's RQ
+index (``u_fwd.rqi_reg``, -235.7 ps): the opcode decode selects a Read's ``pre`` (about 1 ns
+of decode and shifter), then the run's increment, the population count, its adds and the RQ
+index add. Revision b17a019 selects ``pre`` on the opcode in C0 (a register in C1) and asks
+the Read FIFO's space on ``to_rdq`` (revision 673be4b); those two revisions were not through
+synthesis when this was written, so whether C1 meets 400 MHz at boot-25g is not shown.
+enclosure-100g was not synthesized.
 
 Read requests
 -------------

@@ -217,6 +217,7 @@ Each figure names the make target that measured it; targets are the requirements
 | selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 1.0000 (30.476 against 30.477 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (281 s in the runner on this tree) |
 | boot-25g synthesis: standard cells, flops, macros (revision 633d848) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,039,912 cells, 183,993 flops, 212 macros (missed) | `make synth-boot` |
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 633d848) | no negative slack | core_clk -231.1 ps (missed), mac_clk +1,808.3 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
+| boot-25g responder alone, worst setup slack, slow corner, ideal clocks, no wires (revision 3e5a45d) | no negative slack | core_clk -241.9 ps (missed): the classify stage's release count into the RQ index, no longer its advance (*Responder*, Timing); 208,220 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
 
 Not measured: the responder's 64-byte Send rate (`rc_perf_send_enc` stalls before a figure,
 below), enclosure-100g timing (below). The boot-25g figures are of revision 633d848, the tree
