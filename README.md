@@ -256,6 +256,11 @@ Failing tests
   `rc_sr_send_all_enc` and `rc_sr_send_all_wrap_enc`: see `dv/known_failing.txt` for what ran
   on this revision. `rc_sr_send_enc`, listed before for the unmarked tail recovered one packet
   per timeout, passes with the Go-Back-N timeout on selective-repeat queues.
+- `rc_read_gbn_boot`: in a run on revision 3e5a45d B refused a Read with NAK invalid while
+  repeating the earlier Reads' responses under the link's duplicates and reorders (A's CQE
+  REM_INV); 673be4b undoes that revision's change to the engine's ready for Read packets; not
+  re-run. `rc_read_big_boot`: stopped by the runner's 600 s limit on a loaded machine, not
+  decided, not re-run.
 - `rc_read_mix_boot`: the loss-free check finds 1 retransmit timeout and 1 rewind of A's QP 40
   (to B's QP 9); B acknowledged every PSN A had sent on it (0x50eb74 at 136.8 us, 0x50eb75, the
   last sent, at 144.4 us, by the ACK timer) and A's timeout resent 0x50eb66 onwards at
