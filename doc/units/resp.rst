@@ -619,9 +619,15 @@ ends in the engine's input FIFO (``u_eng.u_pkq``, -241.9 ps) or in a forwarding 
 index (``u_fwd.rqi_reg``, -235.7 ps): the opcode decode selects a Read's ``pre`` (about 1 ns
 of decode and shifter), then the run's increment, the population count, its adds and the RQ
 index add. Revision b17a019 selects ``pre`` on the opcode in C0 (a register in C1) and asks
-the Read FIFO's space on ``to_rdq`` (revision 673be4b); those two revisions were not through
-synthesis when this was written, so whether C1 meets 400 MHz at boot-25g is not shown.
-enclosure-100g was not synthesized.
+the Read FIFO's space on ``to_rdq`` (revision 673be4b); the same target on b17a019: 206,926
+cells, 33,339 flops, 92 macros, setup WNS core_clk -171.8 ps (hold -1.9 ps), C1 still missing
+400 MHz. Its 20 worst paths start at ``pre`` (``u_cls.c1_rd_pre_reg``) and run through the
+shift, the run's increment, the population count and its adds into the engine's input FIFO
+(-171.8 ps), a forwarding entry's RMSN and RQ index (-159.6, -157.3 ps) and the Read FIFO
+(``u_rqf``, -159.6 ps); none ends in the tag FIFO or the tag queue. Not built: a register
+stage for the release count (the count of a packet's release and the new RMSN and RQ index
+one cycle later, bypassed like the rest of the state), the next fix. enclosure-100g was not
+synthesized.
 
 Read requests
 -------------

@@ -218,6 +218,7 @@ Each figure names the make target that measured it; targets are the requirements
 | boot-25g synthesis: standard cells, flops, macros (revision 633d848) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,039,912 cells, 183,993 flops, 212 macros (missed) | `make synth-boot` |
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 633d848) | no negative slack | core_clk -231.1 ps (missed), mac_clk +1,808.3 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
 | boot-25g responder alone, worst setup slack, slow corner, ideal clocks, no wires (revision 3e5a45d) | no negative slack | core_clk -241.9 ps (missed): the classify stage's release count into the RQ index, no longer its advance (*Responder*, Timing); 208,220 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
+| the same on revision b17a019 (a Read's shift selected in C0) | no negative slack | core_clk -171.8 ps (missed): the release count from the shift amount into RMSN, the RQ index and the engine's FIFO (*Responder*, Timing); 206,926 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
 
 Not measured: the responder's 64-byte Send rate (`rc_perf_send_enc` stalls before a figure,
 below), enclosure-100g timing (below). The boot-25g figures are of revision 633d848, the tree
@@ -349,8 +350,9 @@ Weaknesses found by reasoning or probes
   -231.1 ps: the responder classify stage's C1 decision drives its advance, the context-tag
   return and the tag queue's pop through an unbuffered net of fanout 26 (*Synthesis*, boot-25g);
   the advance no longer waits on the decision (*Responder*, Timing: a raw frame's wait decided
-  a cycle ahead, the Read FIFO's space asked on a short path); whether that meets core_clk is
-  not yet shown by a synthesis (the *Responder* chapter, Timing, says what ran), and none of the
+  a cycle ahead, the Read FIFO's space asked on a short path); the responder alone still fails
+  core_clk by -171.8 ps at b17a019 (`make synth-unit UNIT=omr_resp SYN_CONFIG=boot`), now on
+  the release count into RMSN and the RQ index (*Responder*, Timing), and none of the
   RTL merged after 633d848 (the ACK pipeline, the read table's lists, the
   descriptor hint, the outstanding-Read limit) is synthesized or timed. The new paths most at
   risk: requester retransmission's take/finish select (about 1,200 register enables), the read
