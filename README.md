@@ -9,7 +9,8 @@ This is a development snapshot: every unit is in RTL and connected in the final 
 RDMA Write, Write with immediate, Send and Send with immediate run between two linked instances
 under the reference model and the end-to-end scoreboard; RDMA Read runs end to end (up to 16 local
 SGEs, with the requester's outstanding-Read limit); selective repeat runs on both sides for
-Writes, and at the responder for Sends of the expected message; raw Ethernet queues with
+Writes, and at the responder for Sends of any message in the window and Writes with immediate;
+raw Ethernet queues with
 Toeplitz steering and checksum offload run. Several features
 are not built or partial and several targets are missed; the lists below say which.
 
@@ -118,9 +119,14 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   with the queue's RNR timer code, opcode-sequence checks (NAK invalid), ACK coalescing by count
   (`ACK_EVERY`) and by timer (`ACK_TIMER`), ack request forcing an ACK, no lost scatter-error
   report, an RQ flush never suppressed behind its queue's failed packets; selective repeat
-  (out-of-order placement of Writes and of Send segments of the expected message, deferred
-  completions of message ends placed out of order, SR bitmap shifted over Reads, EPSN advance
-  over the received run, opcode-sequence checks on in-order packets); RDMA Read:
+  (out-of-order placement inside the 128-PSN window of Writes, of Sends of any message into
+  the receive WQE of their MSN at the queue's fixed receive-WQE stride, the static context
+  field RQ_STRIDE that the driver and the firmware agent set, and of Write-with-immediate ends
+  (one record per queue, its WQE read when it is released); deferred completions of message
+  ends placed out of order in a shared pool, 256 records at enclosure-100g and 128 at
+  boot-25g, on per-queue lists in MSN order from a directory of 16 or 8 queues, released when
+  EPSN passes them; SR bitmap shifted over Reads, EPSN advance over the received run,
+  opcode-sequence checks on in-order packets); RDMA Read:
   the read-request table (256 entries, 16 at boot-25g, on per-queue lists in RAM, one
   operation per cycle, a duplicate walking only its own queue's list; per-queue depth in the
   context), the read-response generator (round robin over queues, one packet per cycle within
@@ -167,6 +173,11 @@ Receive WQEs at a fixed stride per queue and, with it, the responder's out-of-or
 Sends of a later message than the expected one with deferred completions in a shared pool (such a
 Send is dropped and resent by the requester; the *Responder* chapter describes the
 one-record-per-queue design that is built); the rate limiter's wake-up by the timer wheel (a queue out of tokens
+Key and page walks that delay only their own QP on the
+gather streams (the key unit releases results in request order per client, and the TX frame builder
+pairs payload with headers by stream position, so a cold key's walk delays every QP's gathers on
+that client; the *Architecture* chapter's Ordering section gives the decision, per-QP release with
+TX buffer frame handles); the rate limiter's wake-up by the timer wheel (a queue out of tokens
 busy-retries); the responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue set-aside
 of a Send whose receive WQE is not yet in its cell (a Send stalls the packets behind it); the
 segmenter's first packet command taken straight from the context and WQE words (its line of the
@@ -223,6 +234,8 @@ Each figure names the make target that measured it; targets are the requirements
 | selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 1.0000 (30.476 against 30.477 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (281 s in the runner on this tree) |
 | boot-25g synthesis: standard cells, flops, macros (revision 633d848) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,039,912 cells, 183,993 flops, 212 macros (missed) | `make synth-boot` |
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 633d848) | no negative slack | core_clk -231.1 ps (missed), mac_clk +1,808.3 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
+| boot-25g responder alone, worst setup slack, slow corner, ideal clocks, no wires (revision 3e5a45d) | no negative slack | core_clk -241.9 ps (missed): the classify stage's release count into the RQ index, no longer its advance (*Responder*, Timing); 208,220 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
+| the same on revision b17a019 (a Read's shift selected in C0) | no negative slack | core_clk -171.8 ps (missed): the release count from the shift amount into RMSN, the RQ index and the engine's FIFO (*Responder*, Timing); 206,926 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
 
 Not measured: enclosure-100g timing (below). The boot-25g figures are of revision 633d848, the tree
 before this revision's merges; nothing merged after it is synthesized (the *Synthesis* chapter
@@ -275,6 +288,38 @@ Failing tests
   arm event (the suspected cause) can no longer happen. `rc_perf_send_rq_enc` (the same
   traffic in its first phase) was not run on this revision; before, it ran out of the
   runner's 600 s.
+- `rc_cold_key_*`, `ktu_nonblock_same_*`, `rc_cold_key_idle_enc`, `rc_cold_key_frames_enc`: the
+  key unit releases results in request order per client and the TX frame builder pairs payload
+  with headers by stream position, so a cold key's walk delays every QP's gathers on that client
+  (about 2,200 cycles at the top level); with 4 KB Writes on 64 hot QPs, MACs paced, the hot
+  QPs' TX idles 70.4% of the cycles with work pending during one 2,000-cycle walk (the
+  architecture's figure is under 3%), 81.0% with four walks of 200 to 3,000 cycles (their
+  payload-against-header frame checker finds no mismatch). Per-QP release with frame handles
+  is not built on this tree.
+- `rc_sr_send_all_boot`: the responder's Send rate, not its selective-repeat placement: A sends
+  the test's one-packet Sends at about the 40 Gb/s link rate while B takes about 6.5 Sends per
+  microsecond (one Send at a time in the placement engine), so B's 8 KB RX buffer overflows
+  (25 frames dropped in a run to the end); a frame the link delivered and B's RX parser dropped
+  is resent after B's NAK, which the test counts as a resend of a packet B had.
+  `rc_sr_send_all_enc` and `rc_sr_send_all_wrap_enc`: see `dv/known_failing.txt` for what ran
+  on this revision. `rc_sr_send_enc`, listed before for the unmarked tail recovered one packet
+  per timeout, passes with the Go-Back-N timeout on selective-repeat queues.
+- `rc_read_gbn_boot`: in a run on revision 3e5a45d B refused a Read with NAK invalid while
+  repeating the earlier Reads' responses under the link's duplicates and reorders (A's CQE
+  REM_INV); 673be4b undoes that revision's change to the engine's ready for Read packets; not
+  re-run. `rc_read_big_boot`: stopped by the runner's 600 s limit on a loaded machine, not
+  decided, not re-run.
+- `rc_read_mix_boot`: the loss-free check finds 1 retransmit timeout and 1 rewind of A's QP 40
+  (to B's QP 9); B acknowledged every PSN A had sent on it (0x50eb74 at 136.8 us, 0x50eb75, the
+  last sent, at 144.4 us, by the ACK timer) and A's timeout resent 0x50eb66 onwards at
+  184.1 us with nothing unacknowledged, so the timer is the requester's (the class of
+  `rc_read_mix_1qp_enc`), not a late response or ACK; the runs on revisions e59912c and
+  3e5a45d end at the same time with the same count.
+- `rc_perf_send_enc`, `rc_perf_send_rq_enc`: 64-byte Sends over 256 QPs overflow B's request
+  dispatch (frames dropped as CLASS_FULL: the responder places one Send at a time), then the
+  traffic stalls with CQEs outstanding (a Send delivered to B and not placed is not resent by A
+  within the test's window; not traced). No Send rate is measured; the second line also runs
+  out of the runner's 600 s.
 - `rc_read_nak_order_*` (both configurations): a NAK access of a Read refused at acceptance, or
   of a Write refused behind a Read whose responses are still being generated, leaves on the ACK
   class and reaches A before the earlier Read's responses, so A completes that Read with a
@@ -359,8 +404,11 @@ Weaknesses found by reasoning or probes
 - Synthesis: `make synth-boot` of revision 633d848 (before this tree's merges) fails core_clk by
   -231.1 ps: the responder classify stage's C1 decision drives its advance, the context-tag
   return and the tag queue's pop through an unbuffered net of fanout 26 (*Synthesis*, boot-25g);
-  the fix (register the advance's decision or return the tag a stage later) is not made, and
-  none of the RTL merged after 633d848 (the ACK pipeline, the read table's lists, the
+  the advance no longer waits on the decision (*Responder*, Timing: a raw frame's wait decided
+  a cycle ahead, the Read FIFO's space asked on a short path); the responder alone still fails
+  core_clk by -171.8 ps at b17a019 (`make synth-unit UNIT=omr_resp SYN_CONFIG=boot`), now on
+  the release count into RMSN and the RQ index (*Responder*, Timing), and none of the
+  RTL merged after 633d848 (the ACK pipeline, the read table's lists, the
   descriptor hint, the outstanding-Read limit) is synthesized or timed. The new paths most at
   risk: requester retransmission's take/finish select (about 1,200 register enables), the read
   table's D stage, the scheduler's PI RAM into the segmenter's dispatch registers.
@@ -380,11 +428,12 @@ Weaknesses found by reasoning or probes
 - Descriptor cache: `QP_CMD` INVAL drops the queue's cells a few cycles after the command's
   write completes; a request of that queue inside that window would still find the old cells
   (found by reasoning; no test checks the bound).
-- Selective repeat at the responder: a Send segment out of order is placed only for the
-  expected message (MSN = RMSN: the WQE of a later message cannot be found without reading the
-  ones before it); deferred completions are 8 records for the unit, one per queue (a second
-  message end out of order is dropped and resent); the opcode sequence is not checked over a
-  run of marked packets nor on the first in-order packet after one.
+- Selective repeat at the responder: a second Write-with-immediate end out of order on a queue
+  that holds one's record, a message end beyond the pool or the directory, or before a later
+  record of its queue, is dropped and resent; the opcode sequence is not checked over a run of
+  marked packets nor on the first in-order packet after one; a queue re-created without an RQ
+  flush while it holds a directory slot keeps the slot's stale records (found by reasoning,
+  *Responder*, Selective repeat).
 - Read: the requester's fence waits for every earlier WQE, not only Reads, and counts a Read
   complete when its record retires (before its write completions); the outstanding-Read limit's
   wake-up can race the retirement's context write (a hang not excluded by design, *WQE parser and
@@ -426,8 +475,9 @@ Weaknesses found by reasoning or probes
   cache without the set (its scoreboard expects later fills of such a queue to succeed); only
   `rc_err_ctx_wb_*` run it.
 - Responder placement engine: it walks one Send at a time (one SGE per three cycles, one RQ
-  block read outstanding), so a Send stalls the packets of every queue behind it;
-  `omr_resp.v`, `omr_retx.v`, `omr_seg_ctl.v` and `omr_resp_cls.v` (1,027 lines) are past the
+  block read outstanding), so a Send stalls the packets of every queue behind it (at boot-25g
+  the Sends of `rc_sr_send_all_boot`, at the link rate, overflow B's RX buffer);
+  `omr_resp.v`, `omr_retx.v` and `omr_seg_ctl.v` are past the
   coding standard's size (mostly ports and wiring in the first two).
 - Responder ACK latency: about 20 core cycles from the RX descriptor to the ACK descriptor on a
   context hit, above its 12-cycle share, because the ACK waits for the key unit's check of the
