@@ -90,7 +90,10 @@ Requester transmit
    order, builds the frame and sends it. After a burst, at the end of work, on a full window or
    an empty token bucket, the segmenter writes back its context group and reports the new
    consumer index; the scheduler alone compares it with its producer index, so a doorbell that
-   lands during service is never lost.
+   lands during service is never lost. A queue that stopped on an empty token bucket is parked
+   (in no class queue) and woken by the retransmission unit's timer wheel at the tick its bucket
+   holds the next packet's tokens, which the segmenter's report carries (*Doorbell scheduler*,
+   Rate-limiter wake-up).
 
 Responder receive
    The RX parser stores the frame, checks it and, after its verdict, dispatches a descriptor by

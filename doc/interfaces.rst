@@ -423,10 +423,17 @@ Register block (``omr_csr``)
 
 Scheduler (``omr_sched``)
    * ``dsp`` to the segmenter: ``qid, pi[16], burst[8], cls[2]``: one service of a queue.
-   * ``rpt`` from the segmenter: ``qid, ci[16], bytes[32], pkts[8], reason[3]``
+   * ``rpt`` from the segmenter: ``qid, ci[16], bytes[32], pkts[8], reason[3], wake[16]``
      (``OMR_RPT_*``: burst done, no work, window full, no tokens, error). The scheduler compares
      ``ci`` with its producer index: equal and reason "no work" makes the queue idle; otherwise
-     it re-queues it (window full and error park the queue until a kick).
+     it re-queues it (window full and error park the queue until a kick). With reason "no
+     tokens", ``wake`` is the timer tick (16-bit count of ``cfg_tick``) at which the queue's
+     bucket holds the tokens of the packet it stopped before; the scheduler parks the queue
+     until the timer wheel's wake-up for that tick. ``wake`` is not defined for other reasons.
+   * ``warm`` to requester retransmission's timer wheel: ``qid, dl[16]`` (valid/ready): link
+     the queue's wake-up entry for tick ``dl``; ``wake`` from the wheel: ``qid`` (valid/ready):
+     an entry's slot was reached; ``wheel_now[16]`` from the wheel: its tick count (the
+     scheduler decides whether the wake-up is due).
    * ``kick`` from requester retransmission and ``ekick`` from the error controller:
      ``qid``: make a parked or idle queue eligible again (window progress, rewind, flush).
    * Freeze and single-step through its registers. At most ``OMR_SCHED_AHEAD`` dispatches
@@ -528,7 +535,8 @@ Requester retransmission (``omr_retx``)
      ``err`` to the error controller; ``rtx``/``rtxr`` (key unit), ``sct`` scatter client,
      ``sgf``/``sgb`` (descriptor cache: a Read WQE's continuation blocks for placement),
      ``free`` to the RX parser; ``cfg_tick`` (timer tick pulse from the register block's
-     divider); register bus (timer debug).
+     divider); register bus (timer debug); the timer wheel's wake-up lists for the scheduler:
+     ``warm`` from it, ``wake`` and ``wheel_now[16]`` to it (Scheduler, above).
 
 Completion unit and error controller (``omr_cq``)
    * ``cqe`` from the segmenter, the responder and requester retransmission (three ports,

@@ -136,7 +136,8 @@ CQE queue
 ``omr_retx_wheel``
    The timer wheel (below): head RAM of ``TIMER_SLOTS`` words, next-pointer RAM of
    ``2 * NUM_QP`` words (two entries per queue: the retransmit timer and the RNR wait), both
-   behind ``omr_ram_1r1w``.
+   behind ``omr_ram_1r1w``; and the scheduler's wake-up lists (Wake-up lists, below): a second
+   head RAM of ``TIMER_SLOTS`` words and a next-pointer RAM of ``NUM_QP + NUM_RAW`` words.
 
 ACK and NAK processing
 ----------------------
@@ -403,6 +404,19 @@ Wheel (``omr_retx_wheel``)
    head is cleared) and walks it, one expiry per cycle; ticks that arrive during a walk are
    counted (up to 15) and taken one slot per walk. Nothing is unlinked on disarm or re-arm
    (lazy cancel): each expiry is checked against the context.
+Wake-up lists
+   The same wheel holds the rate limiter's wake-ups for the scheduler (*Doorbell scheduler*,
+   Rate-limiter wake-up) in lists of their own: per slot a second head (its own head RAM, so a
+   wake-up arm never waits for a retransmit arm), per queue index (``NUM_QP + NUM_RAW``, raw
+   queues included) one next pointer. An arm (``s_warm``: queue, tick) is linked by the slot
+   rule above; each tick's detach takes the slot's retransmit and wake-up lists together, and
+   the wake-up list is walked beside the retransmit one, one wake-up per cycle on ``m_wake``
+   (queue) while the scheduler takes them. The next detach waits until both walks have ended.
+   The wheel keeps no tick per wake-up entry: the scheduler checks each against its own copy
+   and arms it again when it fired early. Nothing here passes admission or reads a context;
+   the retransmit entries, their processing and the debug port are unchanged (the debug window
+   does not read the wake-up lists). The scheduler links an entry at most once
+   (its linked bit); the wheel's checker asserts it.
 Arm
    Every window record taken sends an arm event with its queue, unless the newest event still
    in the 16-entry arm-event queue is for the same queue (that event is processed after the

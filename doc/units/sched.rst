@@ -19,9 +19,12 @@ Parameters and ports
 ``OMR_SCHED_AHEAD`` (8) dispatches are outstanding.
 
 Channels: ``s_sqdb`` (queue, producer index), ``m_dsp`` (queue, producer index, burst, class),
-``s_rpt`` (queue, consumer index, bytes, packets, reason), ``s_kick`` (requester
-retransmission), ``s_ekick`` (error controller), the register bus of block 0x001000,
-``init_done`` (reset sweep finished) and ``ev_pulse[16]``. The report's packet count is not used.
+``s_rpt`` (queue, consumer index, bytes, packets, reason, wake tick), ``s_kick`` (requester
+retransmission), ``s_ekick`` (error controller), ``m_warm`` (wake-up arms to the timer wheel:
+queue, tick), ``s_wake`` (wake-ups from the wheel: queue), ``wheel_now`` (the wheel's tick
+count), the register bus of block 0x001000, ``init_done`` (reset sweep finished) and
+``ev_pulse[16]``. The report's packet count is used only to count dispatches that found no
+tokens (``NOTOK_COUNT``).
 
 Structure
 ---------
@@ -32,7 +35,8 @@ Doorbell FIFO
 
 Per-queue tables (``omr_sched_tab``)
    Two single-port RAMs of ``NUM_QP + NUM_RAW`` entries: the state RAM {active, parked, kick,
-   enable, class, error mark} (its active bits are the active-queue bitmap) and the
+   enable, class, error mark, parked on tokens, wake-up linked, wake tick[16]} (25 bits; its
+   active bits are the active-queue bitmap) and the
    producer-index RAM {producer index, burst} with byte lanes. A sweep clears both after reset (one entry per
    cycle: 16,448 cycles at enclosure-100g, 68 at boot-25g); nothing is scheduled before it ends.
 
@@ -45,8 +49,8 @@ Class queues and DRR (``omr_sched_drr``)
 Table operations
 ----------------
 
-One operation at a time from round-robin over doorbells, reports, kicks, error kicks and queue
-table commands. The tables run in two phases: in a phase-0 cycle the operation reads the state
+One operation at a time from round-robin over doorbells, reports, kicks, error kicks, queue
+table commands and wake-ups. The tables run in two phases: in a phase-0 cycle the operation reads the state
 (and writes or reads the producer-index RAM), in the following phase-1 cycle it decides and
 writes the state back. Phase-1 cycles give the producer-index RAM to the dispatch read. One
 operation therefore takes two cycles and the next one reads after the previous one's write: no
@@ -61,16 +65,28 @@ doorbell           producer index written; an enabled queue that is not active, 
                    is served again once per doorbell); an active queue (queued, in service or
                    parked on a full window) only gets the new index (coalesced)
 report             class charged with the bytes; one dispatch credit back; then: disabled
-                   queue: idle. Window full or error: parked (an error also sets the queue's
-                   error mark), unless a kick arrived during the service (then enqueued).
-                   Burst done, no work, no tokens: enqueued if the reported consumer index
-                   differs from the producer index or a kick arrived, else idle
-kick, error kick   an enabled idle or parked queue becomes active and is enqueued; an active
-                   queue (queued or in service) has its kick bit set
+                   queue: idle. No tokens: parked on tokens with the report's wake tick
+                   stored; a wake-up arm (queue, tick) is sent unless the queue's wake-up
+                   entry is still linked (below); a kick of the service is dropped. Window
+                   full or error: parked (an error also sets the queue's error mark), unless
+                   a kick arrived during the service (then enqueued). Burst done, no work:
+                   enqueued if the reported consumer index differs from the producer index or
+                   a kick arrived, else idle
+kick               an enabled idle queue, or one parked on a window or an error, becomes
+                   active and is enqueued; a queue parked on tokens stays parked (its bucket is
+                   still empty; its service at the wake-up reads the newer context); another
+                   active queue (queued or in service) has its kick bit set
+error kick         as a kick, and a queue parked on tokens is enqueued too (the flush needs no
+                   tokens); its wake-up entry stays linked and is ignored when it fires
 table write        enable, class and burst written; enabling a queue that is not active, or
-                   parked, makes it active and enqueues it (its service reports no work if
-                   there is none; firmware re-creating a QP that was parked)
+                   parked (on tokens too), makes it active and enqueues it (its service reports
+                   no work if there is none; firmware re-creating a QP that was parked)
 table read         producer index, burst, class and state into ``QT_RESULT``
+wake-up            the wake-up entry is no longer linked. A queue parked on tokens: disabled,
+                   idle; wake tick due (at or before ``wheel_now``), enqueued; not yet due
+                   (the wheel fires a tick more than ``TIMER_SLOTS - 1`` ahead early), the
+                   arm is sent again for the stored tick. Any other queue: nothing (the park
+                   was ended by an error kick or a table write)
 =================  =====================================================================
 
 A doorbell that lands while its queue is in service only updates the producer index; the
@@ -79,10 +95,48 @@ queue is enqueued only when it becomes active or when its service ends, and disp
 of its class queue or by the bypass below, so it is never dispatched twice at once. A kick during a
 service (window
 progress or a rewind while the segmenter still saw the old window) is remembered in the kick
-bit, so the window-full report of that service does not park the queue for good. No tokens
-re-queues the queue at the tail (busy retry: the next service refills the bucket from the
-elapsed ticks and reports no tokens again if it is still empty); it is not parked until the next
-tick.
+bit, so the window-full report of that service does not park the queue for good. A doorbell
+on a queue parked on tokens only writes the producer index (the queue is active): the work is
+recorded and served after the wake-up.
+
+Rate-limiter wake-up
+--------------------
+
+A service that stops on an empty token bucket (*WQE parser and segmenter*, Checks before every
+packet) reports no tokens with the tick at which the bucket holds the stopped packet's tokens.
+The scheduler parks the queue: it is in no class queue and is not dispatched until the wake-up,
+so a queue without tokens is never retried. The wake-up goes through the timer wheel of
+requester retransmission (*Requester retransmission*, Wheel), in lists of their own: one entry
+per queue (``NUM_QP + NUM_RAW`` entries), linked in the slot of its tick and walked when the
+wheel reaches that slot, like the retransmit entries. The wheel does not store ticks; the
+scheduler keeps the wake tick in the queue's state word and decides at each wake-up whether it
+is due, so a tick more than ``TIMER_SLOTS - 1`` ahead (at boot-25g, 64 slots, any wait past 63
+ticks) costs one early wake-up per ``TIMER_SLOTS - 1`` ticks and a new arm, not a dispatch.
+
+Linked bit
+   An entry may be in one list only. The linked bit is set when an arm is sent and cleared
+   when its wake-up is taken (the wheel has then unlinked the entry). A no-tokens report of a
+   queue whose entry is still linked (its earlier park was ended by an error kick or a table
+   write, and the old wake-up has not fired yet) stores the new tick and sends no arm: the old
+   entry's wake-up finds the new tick and wakes the queue or arms it again. Such a queue wakes
+   at the later of the two ticks (Limits).
+Arm queue
+   Arms leave through a 4-entry FIFO to the wheel. Each arm comes from the decision of a report
+   or a wake-up, and such an operation is taken only while the FIFO has room for one more arm
+   counting the one a decision of the previous cycle is pushing, so no arm is ever dropped
+   (checker ``omr_sched_chk``). The wheel takes arms while it walks a list, so the FIFO drains
+   while the scheduler holds back wake-ups: no loop of waits.
+Wake-up channel
+   The wheel's wake-ups pass a skid buffer into the table's round-robin (a register stage
+   between the wheel's list walk and the table arbiter). A wake-up waits there until the table
+   takes it; the wheel walks one entry per wake-up taken and detaches no further slot before
+   its walk ends, so none is lost. With many queues parked for one tick, their wake-ups take
+   one table operation each (two cycles, shared with doorbells and reports).
+Ticks
+   The segmenter's tick count and the wheel's count the same ``cfg_tick`` pulses from reset;
+   the wheel's count lags while it walks a list (pending ticks) and a slot is reached only when
+   the count reaches its tick, so a wake-up never comes before the segmenter's count has
+   reached the wake tick, and the next service's refill holds the packet's tokens.
 
 Deficit round-robin
 -------------------
@@ -143,10 +197,18 @@ offset  name         mode  reset    content
 0x044   QT_DATA      RW    0        [7:0] burst (0 counts as 1), [9:8] class, [16] enable
 0x048   QT_CMD       WO    —        [0] 1: write QT_DATA to the queue's entry, 0: read it
 0x04C   QT_RESULT    RO    —        [15:0] producer index, [23:16] burst, [25:24] class,
-                                    [26] enable, [27] active, [28] parked, [29] kick
+                                    [26] enable, [27] active, [28] parked, [29] kick,
+                                    [30] parked on tokens, [31] wake-up entry linked
 0x050   LAST_DSP     RO    0        [QID_W-1:0] queue and [QID_W+1:QID_W] class of the last
                                     dispatch, [31] a dispatch happened
 0x054   DSP_COUNT    RO    0        dispatches (wrapping)
+0x058   NOTOK_COUNT  RO    0        dispatches that found no tokens: reports with reason no
+                                    tokens and no packet sent (wrapping). With the wake-up a
+                                    queue is dispatched only when its bucket holds its next
+                                    packet's tokens; a count here is a retry (Limits)
+0x05C   WAKE_COUNT   RO    0        wake-ups that made a queue parked on tokens ready
+                                    (wrapping)
+0x060   TPARK_COUNT  RO    0        reports that parked a queue on tokens (wrapping)
 ======  ===========  ====  =======  =========================================================
 
 Registers answer the cycle after the access; a ``QT_CMD`` write answers when the command has
@@ -166,7 +228,9 @@ bit    event
 6..10  report: burst done, no work, window full, no tokens, error
 11     kick
 12     error kick
-13     queue parked
+13     queue parked (window full or error)
+14     dispatch that found no tokens (as ``NOTOK_COUNT``)
+15     wake-up made a queue parked on tokens ready
 =====  ==========================================================
 
 Checkers
@@ -174,7 +238,10 @@ Checkers
 
 ``dv/checkers/omr_sched_chk.sv`` (ports: channel rules, no queue dispatched while in service,
 reports only for queues in service, at most eight outstanding, register answers within 64
-cycles), ``omr_sched_tab_chk`` (phase discipline of the single-port tables, one-hot grant),
+cycles; wake-up channels: arm and wake-up rules, no queue armed twice before its wake-up, no
+wake-up of a queue not armed, no dispatch of a queue parked on tokens before its wake-up),
+``omr_sched_tab_chk`` (phase discipline of the single-port tables, one-hot grant, an arm pushed
+only into a FIFO with room),
 ``omr_sched_drr_chk`` (enqueues always accepted, dequeues only of classes with queues and a
 positive deficit, never an empty answer, dispatch FIFO room, credits, a bypass only where
 allowed and never beside a dequeue or a class-queue answer).
@@ -186,4 +253,19 @@ Not built and limits
   that service makes it idle.
 * Changing a queued queue's class takes effect at its next enqueue; its report charges the new
   class.
-* No tokens is a busy retry, not a park until the next timer tick.
+* A queue whose wake-up entry is still linked from a park that an error kick or a table write
+  ended (firmware re-creating the QP) wakes at the old entry's tick when that is later than the
+  new one: the entry cannot be moved in its singly linked list without a search. No test
+  provokes it.
+* A doorbell of an idle queue dispatches it whatever its bucket holds (the scheduler does not
+  see the bucket of a queue that is not parked); when the bucket is short the service parks
+  the queue with no packet sent, and ``NOTOK_COUNT`` counts it. A queue that always has work
+  is never idle between its wake-ups, so this happens only after the queue ran out of work.
+* A Go-Back-N rewind or a replay between the stop and the wake-up can make the queue's next
+  packet longer than the one the wake tick was computed for; that service finds no tokens again
+  and counts in ``NOTOK_COUNT`` (a retry, then a park with the new tick).
+* The wheel detaches its next slot only after both its retransmit and its wake-up walks ended,
+  so a long wake-up walk (many queues parked for one tick, one table operation each) delays the
+  retransmit timer's next slot too; past 15 ticks pending the wheel loses ticks (its chapter)
+  and wake-ups come late.
+* The wake-up lists are not readable through the debug window.

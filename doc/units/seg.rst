@@ -98,6 +98,11 @@ Structure
    The engine's SGE walker: the current SGE, a 2-entry prefetch queue filled from the SGE banks
    (read port B; the load's port A has banks 0 and 1 in its LD0 cycle) and the resume seek.
 
+``omr_seg_wake``
+   The report's wake tick (Token bucket wake tick, below): reports with reason TOKENS pass a
+   pipelined divider of seven stages and an add; other reports pass by in the cycle they are
+   offered.
+
 ``omr_seg_emit``
    The engine's output queues: header descriptors (2 entries), gather pieces (4), window
    records (2) and raw-frame CQE requests (4, each held until its frame's payload was read,
@@ -291,12 +296,47 @@ In this order, at each packet boundary:
   TOKENS. A packet takes its payload bytes (floored at zero). The level is refilled once per
   service: ``min(TOKEN_DEPTH, TOKENS + elapsed * TOKEN_RATE)`` with ``elapsed`` the 16-bit tick
   count since TOKEN_TICK (ticks counted from ``cfg_tick``; an idle time of 2^16 ticks or more
-  wraps). A depth below the MTU still lets a full bucket send one packet;
+  wraps). A depth below the MTU still lets a full bucket send one packet. The report of a
+  service stopped here carries the tick at which the bucket holds the stopped packet's tokens
+  (Token bucket wake tick, below);
 * resources: TX credits ``ceil((74 + 4 + 4 + payload) / 64)`` (the same formula for raw frames,
   with the frame length) and room in every FIFO the packet uses; otherwise the packet waits.
 
 A stop ends the service at a packet boundary; the offset of the message in progress stays in
 MSG_OFF and the next service resumes there.
+
+Token bucket wake tick
+----------------------
+
+A service that stops on the token check reports TOKENS with a wake tick, and the scheduler
+parks the queue until the timer wheel reaches that tick (*Doorbell scheduler*, Rate-limiter
+wake-up). At the stop the level ``T`` is below ``need = min(payload, TOKEN_DEPTH)`` of the
+packet it stopped before; the engine stores the deficit ``need - T`` (1 to 2^13 - 1: a payload
+is at most 4,178 bytes) with the slot, the slot keeps TOKEN_RATE ``R`` (16 bits, not zero) and
+the tick ``t0`` of its refill (the TOKEN_TICK it writes back), and the report carries
+``t0 + ceil((need - T) / R)``: the first tick at which ``T + (tick - t0) * R`` reaches ``need``,
+which is the level the next service's refill computes. The quotient has at most 13 bits (the
+deficit's), so the wait is below 2^13 ticks and the 16-bit serial comparisons hold.
+
+No divider: ``omr_seg_wake`` divides by restoring shift and subtract, two quotient bits per
+stage (a 17-bit compare and subtract each, within a 400 MHz stage), seven stages, then adds
+``t0``, the quotient and one when a remainder is left (the ceiling) in an eighth stage. The
+pipeline never stalls; a TOKENS report enters it only while the 4-entry result FIFO behind it
+has a place for it and for every report already in the pipeline, and its other fields wait in a
+4-entry FIFO beside the pipeline. Other reports pass by when no result waits (a result waiting
+goes first); reports of different queues may thus leave out of order, which nothing relies on:
+a queue has at most one report outstanding. Latency of a TOKENS report: 9 cycles more.
+
+The wake tick is exact, so the bucket's rate is kept without a rounding error: a queue that
+always has work sends ``R`` bytes per tick over the long run whenever no refill is clamped at
+the depth. A refill is clamped when the wake-up's service comes so late that ``T + elapsed * R``
+passes TOKEN_DEPTH; the excess is lost. The wake-up's service reads the context within a tick
+of the wake tick when the scheduler has a slot free (wheel walk, scheduler, segmenter: tens of
+cycles against a tick of ``TICK`` cycles), so a depth of at least the largest payload plus
+``2 * R`` bytes keeps every refill unclamped and the rate at its setting; with a depth of one
+payload the loss is up to ``R - 1`` bytes per packet, ``(R - 1) / payload`` of the rate (no
+rounding to a power of two is used: it would wait up to twice as long and lose up to half the
+rate at such a depth).
 
 WQE checks
 ----------
@@ -517,8 +557,10 @@ Not built and limits
   check the frame on the wire; the cycle of the hold itself is not measured.
 * A raw frame's header descriptor carries the WQE's checksum flags in its TOS field
   (``OMR_HD_RCS``, TX frame builder chapter, Raw frames).
-* Token refill wraps after 2^16 ticks of idleness (TOKEN_TICK is 16 bits); TOKENS busy-retries
-  through the scheduler.
+* Token refill wraps after 2^16 ticks of idleness (TOKEN_TICK is 16 bits).
+* The wake tick is computed for the packet the service stopped before; a rewind or a replay
+  before the wake-up can make the next packet longer, and that service stops again with no
+  packet sent (the scheduler counts it in ``NOTOK_COUNT``).
 * A resumed WQE is fetched again from its control block; for a WQE of three or more blocks the
   descriptor cache freed that block when the third was requested, so the restart is a refill
   from DRAM (a two-block WQE keeps it, *Descriptor cache* chapter).

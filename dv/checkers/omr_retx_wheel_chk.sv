@@ -4,10 +4,15 @@
 // fails) and every expiry is of a linked queue (which also catches a cycle in a list); each
 // expiry is delivered at the tick its arm asked for: the deadline when it is 1 to
 // TIMER_SLOTS - 1 ticks ahead, the next tick when it is due or past, TIMER_SLOTS - 1 ticks
-// on when it is farther.
+// on when it is farther. Wake-up lists (the scheduler's): the same rules on s_warm and
+// m_wake (an entry linked at most once, every wake-up of a linked entry, at the tick of its
+// slot), and no wake-up lost: when the tick count moves on, no entry is still linked for the
+// tick it leaves.
 module omr_retx_wheel_chk #(
     parameter int QP_W        = 14,
-    parameter int TIMER_SLOTS = 1024
+    parameter int TIMER_SLOTS = 1024,
+    parameter int WAKE_N      = 16448,
+    parameter int WQ_W        = 15
 ) (
     input logic                           clk,
     input logic                           rst,
@@ -24,7 +29,14 @@ module omr_retx_wheel_chk #(
     input logic                           s_dbg_valid,
     input logic                           s_dbg_ready,
     input logic                           s_dbg_entry,
-    input logic                           m_dbg_valid
+    input logic                           m_dbg_valid,
+    input logic                           s_warm_valid,
+    input logic                           s_warm_ready,
+    input logic [               WQ_W-1:0] s_warm_qid,
+    input logic [                   15:0] s_warm_dl,
+    input logic                           m_wake_valid,
+    input logic                           m_wake_ready,
+    input logic [               WQ_W-1:0] m_wake_qid
 );
 
   localparam int NQ = 1 << QP_W;
@@ -71,6 +83,84 @@ module omr_retx_wheel_chk #(
       end
     end
   end
+
+  // Wake-up entries.
+  logic        wlinked  [WAKE_N];
+  logic [15:0] wfire_at [WAKE_N];
+  logic [15:0] warm_d;
+  logic [15:0] wwant;
+  logic [15:0] now_prev;
+
+  assign warm_d = 16'(s_warm_dl - now_tick);
+
+  always_comb begin
+    if (warm_d == 16'd0 || warm_d[15]) begin
+      wwant = 16'(now_tick + 16'd1);
+    end else if (warm_d >= 16'(TIMER_SLOTS)) begin
+      wwant = 16'(now_tick + 16'(TIMER_SLOTS - 1));
+    end else begin
+      wwant = s_warm_dl;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < WAKE_N; i++) begin
+        wlinked[i] <= 1'b0;
+      end
+      now_prev <= 16'd0;
+    end else begin
+      now_prev <= now_tick;
+      // The count moved on from now_prev: every entry linked for that tick was delivered.
+      if (now_tick != now_prev) begin
+        for (int i = 0; i < WAKE_N; i++) begin
+          if (wlinked[i] && wfire_at[i] == now_prev &&
+              !(m_wake_valid && m_wake_ready && int'(m_wake_qid) == i)) begin
+            $error("omr_retx_wheel_chk: wake-up of queue %0d for tick %0d lost", i, now_prev);
+          end
+        end
+      end
+      if (m_wake_valid && m_wake_ready) begin
+        if (!wlinked[m_wake_qid]) begin
+          $error("omr_retx_wheel_chk: wake-up of queue %0d, which is not linked", m_wake_qid);
+        end
+        if (wfire_at[m_wake_qid] != now_tick) begin
+          $error("omr_retx_wheel_chk: queue %0d woken at tick %0d, linked for tick %0d",
+                 m_wake_qid, now_tick, wfire_at[m_wake_qid]);
+        end
+        wlinked[m_wake_qid] <= 1'b0;
+      end
+      if (s_warm_valid && s_warm_ready) begin
+        if (int'(s_warm_qid) >= WAKE_N) begin
+          $error("omr_retx_wheel_chk: wake-up arm of queue %0d, beyond %0d entries", s_warm_qid,
+                 WAKE_N);
+        end else if (wlinked[s_warm_qid] &&
+                     !(m_wake_valid && m_wake_ready && m_wake_qid == s_warm_qid)) begin
+          $error("omr_retx_wheel_chk: queue %0d wake-up armed while linked", s_warm_qid);
+        end
+        wlinked[s_warm_qid]  <= 1'b1;
+        wfire_at[s_warm_qid] <= wwant;
+      end
+    end
+  end
+
+  a_warm_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      s_warm_valid && !s_warm_ready |=> s_warm_valid && $stable(
+      {s_warm_qid, s_warm_dl}
+  ))
+  else $error("omr_retx_wheel_chk: wake-up arm dropped or changed before ready");
+
+  a_wake_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_wake_valid && !m_wake_ready |=> m_wake_valid && $stable(
+      m_wake_qid
+  ))
+  else $error("omr_retx_wheel_chk: wake-up dropped or changed before ready");
+
+  a_warm_init :
+  assert property (@(posedge clk) disable iff (rst) s_warm_ready |-> init_done)
+  else $error("omr_retx_wheel_chk: wake-up arm taken before the reset sweep ended");
 
   a_arm_hold :
   assert property (@(posedge clk) disable iff (rst)
@@ -129,22 +219,31 @@ endmodule
 
 bind omr_retx_wheel omr_retx_wheel_chk #(
     .QP_W       (QP_W),
-    .TIMER_SLOTS(TIMER_SLOTS)
+    .TIMER_SLOTS(TIMER_SLOTS),
+    .WAKE_N     (WAKE_N),
+    .WQ_W       (WQ_W)
 ) u_omr_retx_wheel_chk (
-    .clk        (clk),
-    .rst        (rst),
-    .s_arm_valid(s_arm_valid),
-    .s_arm_ready(s_arm_ready),
-    .s_arm_qid  (s_arm_qid),
-    .s_arm_dl   (s_arm_dl),
-    .m_exp_valid(m_exp_valid),
-    .m_exp_ready(m_exp_ready),
-    .m_exp_qid  (m_exp_qid),
-    .now_tick   (now_tick),
-    .init_done  (init_done),
-    .arm_slot   (arm_slot),
-    .s_dbg_valid(s_dbg_valid),
-    .s_dbg_ready(s_dbg_ready),
-    .s_dbg_entry(s_dbg_entry),
-    .m_dbg_valid(m_dbg_valid)
+    .clk         (clk),
+    .rst         (rst),
+    .s_arm_valid (s_arm_valid),
+    .s_arm_ready (s_arm_ready),
+    .s_arm_qid   (s_arm_qid),
+    .s_arm_dl    (s_arm_dl),
+    .m_exp_valid (m_exp_valid),
+    .m_exp_ready (m_exp_ready),
+    .m_exp_qid   (m_exp_qid),
+    .now_tick    (now_tick),
+    .init_done   (init_done),
+    .arm_slot    (arm_slot),
+    .s_dbg_valid (s_dbg_valid),
+    .s_dbg_ready (s_dbg_ready),
+    .s_dbg_entry (s_dbg_entry),
+    .m_dbg_valid (m_dbg_valid),
+    .s_warm_valid(s_warm_valid),
+    .s_warm_ready(s_warm_ready),
+    .s_warm_qid  (s_warm_qid),
+    .s_warm_dl   (s_warm_dl),
+    .m_wake_valid(m_wake_valid),
+    .m_wake_ready(m_wake_ready),
+    .m_wake_qid  (m_wake_qid)
 );

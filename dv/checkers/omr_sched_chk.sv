@@ -1,6 +1,12 @@
 // omr_sched_chk: bound checker of omr_sched (the doorbell scheduler's ports).
 // Channel rules, no queue dispatched while it is in service, reports only for queues in
 // service, at most OMR_SCHED_AHEAD services outstanding, register accesses answered.
+// Rate-limiter wake-up: channel rules on m_warm and s_wake, an arm pushed only into an arm
+// FIFO with room (none dropped), no queue armed while its wake-up entry is linked (armed and
+// its wake-up not yet taken), no wake-up of a queue that is not armed, and no dispatch of a
+// queue parked on tokens (a no-tokens report) before its wake-up, an error kick or a queue
+// table command (the model clears every queue's park on a table command: never a false
+// error).
 module omr_sched_chk #(
     parameter int QID_W = 15
 ) (
@@ -26,10 +32,92 @@ module omr_sched_chk #(
     input logic             s_ekick_ready,
     input logic [QID_W-1:0] s_ekick_qid,
     input logic             s_reg_valid,
-    input logic             m_reg_ack
+    input logic             s_reg_we,
+    input logic [     11:0] s_reg_addr,
+    input logic             m_reg_ack,
+    input logic [      2:0] s_rpt_reason,
+    input logic             m_warm_valid,
+    input logic             m_warm_ready,
+    input logic [QID_W-1:0] m_warm_qid,
+    input logic [     15:0] m_warm_dl,
+    input logic             s_wake_valid,
+    input logic             s_wake_ready,
+    input logic [QID_W-1:0] s_wake_qid,
+    input logic             arm_valid,
+    input logic             arm_ready
 );
 
   localparam int AHEAD = 8;
+  localparam logic [2:0] RPT_TOKENS = 3'd3;
+  localparam logic [11:0] R_QT_CMD = 12'h048;
+
+  logic [2**QID_W-1:0] armed;
+  logic [2**QID_W-1:0] tpark;
+  logic                warm_fire;
+  logic                wake_fire;
+
+  assign warm_fire = m_warm_valid && m_warm_ready;
+  assign wake_fire = s_wake_valid && s_wake_ready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < 2 ** QID_W; i++) begin
+        armed[i] <= 1'b0;
+        tpark[i] <= 1'b0;
+      end
+    end else begin
+      if (wake_fire) begin
+        if (!armed[s_wake_qid]) begin
+          $error("omr_sched_chk: wake-up of queue %0d, which is not armed", s_wake_qid);
+        end
+        armed[s_wake_qid] <= 1'b0;
+        tpark[s_wake_qid] <= 1'b0;
+      end
+      if (warm_fire) begin
+        if (armed[m_warm_qid] && !(wake_fire && s_wake_qid == m_warm_qid)) begin
+          $error("omr_sched_chk: queue %0d armed while its wake-up entry is linked", m_warm_qid);
+        end
+        armed[m_warm_qid] <= 1'b1;
+      end
+      if (s_reg_valid && s_reg_we && s_reg_addr == R_QT_CMD) begin
+        for (int i = 0; i < 2 ** QID_W; i++) begin
+          tpark[i] <= 1'b0;
+        end
+      end else begin
+        if (s_ekick_valid && s_ekick_ready) begin
+          tpark[s_ekick_qid] <= 1'b0;
+        end
+        if (s_rpt_valid && s_rpt_ready && s_rpt_reason == RPT_TOKENS) begin
+          tpark[s_rpt_qid] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The model clears the park at every wake-up, so after a wake-up that was not due (the
+  // queue stays parked and is armed again) the queue is no longer checked here.
+  a_tpark_dsp :
+  assert property (@(posedge clk) disable iff (rst) m_dsp_valid && m_dsp_ready |-> !(tpark[
+      m_dsp_qid] && armed[m_dsp_qid]))
+  else $error("omr_sched_chk: queue %0d dispatched while parked on tokens", m_dsp_qid);
+
+  a_arm_room :
+  assert property (@(posedge clk) disable iff (rst) arm_valid |-> arm_ready)
+  else $error("omr_sched_chk: wake-up arm pushed into a full arm FIFO (arm lost)");
+
+  a_warm_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_warm_valid && !m_warm_ready |=> m_warm_valid && $stable(
+      {m_warm_qid, m_warm_dl}
+  ))
+  else $error("omr_sched_chk: wake-up arm dropped or changed before ready");
+
+  a_wake_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      s_wake_valid && !s_wake_ready |=> s_wake_valid && $stable(
+      s_wake_qid
+  ))
+  else $error("omr_sched_chk: wake-up dropped or changed before ready (sender side)");
 
   logic [2**QID_W-1:0] in_svc;
   int                  n_svc;
@@ -130,5 +218,17 @@ bind omr_sched omr_sched_chk #(
     .s_ekick_ready(s_ekick_ready),
     .s_ekick_qid  (s_ekick_qid),
     .s_reg_valid  (s_reg_valid),
-    .m_reg_ack    (m_reg_ack)
+    .s_reg_we     (s_reg_we),
+    .s_reg_addr   (s_reg_addr[11:0]),
+    .m_reg_ack    (m_reg_ack),
+    .s_rpt_reason (s_rpt_reason),
+    .m_warm_valid (m_warm_valid),
+    .m_warm_ready (m_warm_ready),
+    .m_warm_qid   (m_warm_qid),
+    .m_warm_dl    (m_warm_dl),
+    .s_wake_valid (s_wake_valid),
+    .s_wake_ready (s_wake_ready),
+    .s_wake_qid   (s_wake_qid),
+    .arm_valid    (arm_valid),
+    .arm_ready    (arm_ready)
 );

@@ -1,7 +1,8 @@
 // omr_sched_tab_chk: bound checker of omr_sched_tab (the scheduler's table pipeline).
 // Operations read in phase 0 and write in phase 1 (the single-port RAMs never see two
 // accesses in a cycle), the dispatch read only in phase 1, one-hot source grants, no
-// operation before the reset sweep ends.
+// operation before the reset sweep ends; a no-tokens report or a wake-up (which may send a
+// wake-up arm) taken only while the arm FIFO has room.
 module omr_sched_tab_chk (
     input logic       clk,
     input logic       rst,
@@ -10,7 +11,9 @@ module omr_sched_tab_chk (
     input logic       p0_go,
     input logic       p1_v_reg,
     input logic       dr_en,
-    input logic [4:0] src_gnt
+    input logic [5:0] src_gnt,
+    input logic       arm_room,
+    input logic       rpt_arms
 );
 
   a_p0_phase :
@@ -29,6 +32,12 @@ module omr_sched_tab_chk (
   assert property (@(posedge clk) disable iff (rst) p0_go |-> $onehot(src_gnt))
   else $error("omr_sched_tab_chk: source grant not one-hot");
 
+  // Sources 1 (reports) and 5 (wake-ups) of the grant vector.
+  a_arm_room :
+  assert property (@(posedge clk) disable iff (rst)
+      p0_go && (src_gnt[5] || (src_gnt[1] && rpt_arms)) |-> arm_room)
+  else $error("omr_sched_tab_chk: an operation that may arm taken without arm FIFO room");
+
 endmodule
 
 bind omr_sched_tab omr_sched_tab_chk u_omr_sched_tab_chk (
@@ -39,5 +48,7 @@ bind omr_sched_tab omr_sched_tab_chk u_omr_sched_tab_chk (
     .p0_go    (p0_go),
     .p1_v_reg (p1_v_reg),
     .dr_en    (dr_en),
-    .src_gnt  (src_gnt)
+    .src_gnt  (src_gnt),
+    .arm_room (arm_room),
+    .rpt_arms (rpt_arms)
 );

@@ -57,6 +57,7 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_rd_req.svh"
   `include "e2e/omr_e2e_trace.svh"
   `include "e2e/omr_e2e_sched_step.svh"
+  `include "e2e/omr_e2e_rate_park.svh"
   // Selective repeat: requester replay and the goodput target
   `include "e2e/omr_e2e_sr_replay.svh"
   `include "e2e/omr_e2e_sr_goodput.svh"
@@ -268,6 +269,10 @@ package omr_e2e_pkg;
       "sched_step": begin
         t_sched_step = new(name, env);
         return t_sched_step;
+      end
+      "rate_park": begin
+        omr_e2e_rate_park t_rate_park = new(name, env);
+        return t_rate_park;
       end
       // Selective repeat: requester replay and the goodput target
       "sr_replay": begin

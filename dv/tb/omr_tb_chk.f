@@ -76,6 +76,10 @@ dv/checkers/omr_rxp_wr_chk.sv
 dv/checkers/omr_seg_chk.sv
 dv/checkers/omr_seg_ctl_chk.sv
 dv/checkers/omr_seg_eng_chk.sv
+dv/checkers/omr_seg_wake_chk.sv
+dv/checkers/omr_sched_chk.sv
+dv/checkers/omr_sched_drr_chk.sv
+dv/checkers/omr_sched_tab_chk.sv
 dv/checkers/omr_skid_buf_chk.sv
 dv/checkers/omr_sync_chk.sv
 dv/checkers/omr_sync_fifo_chk.sv

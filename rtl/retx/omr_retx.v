@@ -17,7 +17,8 @@
 //   when it needs no record past that one, and three cycles per further record retired.
 // Handshakes: valid/ready on every channel except the response channels (s_ctx_rsp, s_rtxr,
 //   s_sct_cpl), whose space is reserved; s_rwd_done is a pulse.
-// Not built here: rate-limiter wake-ups.
+// Rate-limiter wake-ups: the wheel's wake-up lists serve the scheduler directly (s_warm,
+//   m_wake, m_wheel_now); they pass neither admission nor processing.
 `include "omr_defs.vh"
 
 module omr_retx #(
@@ -153,6 +154,15 @@ module omr_retx #(
     output wire                       m_whl_dbg_valid,   // answer (pulse)
     output wire [               15:0] m_whl_dbg_ptr,     // [15] valid, [14:0] entry
     output wire [               15:0] m_whl_dbg_now,     // tick count
+    // rate-limiter wake-ups of the scheduler, through the timer wheel's wake-up lists
+    input  wire                       s_warm_valid,      // wake-up arm offered
+    output wire                       s_warm_ready,      // taken
+    input  wire [          QID_W-1:0] s_warm_qid,        // queue
+    input  wire [               15:0] s_warm_dl,         // wake tick
+    output wire                       m_wake_valid,      // wake-up offered
+    input  wire                       m_wake_ready,      // taken
+    output wire [          QID_W-1:0] m_wake_qid,        // queue
+    output wire [               15:0] m_wheel_now,       // wheel tick count
     output wire [      `OMR_EV_W-1:0] ev_pulse,          // events (doc: Requester retransmission)
     output wire [      `OMR_EV_W-1:0] ev_rd_pulse        // read-response events (same chapter)
 );
@@ -455,28 +465,39 @@ module omr_retx #(
 
   omr_retx_wheel #(
       .QP_W       (QP_W + 1),
-      .TIMER_SLOTS(TIMER_SLOTS)
+      .TIMER_SLOTS(TIMER_SLOTS),
+      .WAKE_N     (NUM_QP + NUM_RAW),
+      .WQ_W       (QID_W)
   ) u_wheel (
-      .clk        (clk),
-      .rst        (rst),
-      .cfg_tick   (cfg_tick),
-      .s_arm_valid(whl_arm_valid),
-      .s_arm_ready(whl_arm_ready),
-      .s_arm_qid  ({whl_arm_wait, whl_arm_qid}),
-      .s_arm_dl   (whl_arm_dl),
-      .m_exp_valid(exp_valid),
-      .m_exp_ready(exp_ready),
-      .m_exp_qid  (exp_ent),
-      .s_dbg_valid(whl_dbg_pend_reg),
-      .s_dbg_ready(whl_dbg_ready),
-      .s_dbg_entry(whl_dbg_ent_reg),
-      .s_dbg_index(whl_dbg_idx_reg),
-      .m_dbg_valid(m_whl_dbg_valid),
-      .m_dbg_ptr  (whl_dbg_ptr),
-      .m_dbg_now  (m_whl_dbg_now),
-      .now_tick   (now_tick),
-      .init_done  (whl_init)
+      .clk         (clk),
+      .rst         (rst),
+      .cfg_tick    (cfg_tick),
+      .s_arm_valid (whl_arm_valid),
+      .s_arm_ready (whl_arm_ready),
+      .s_arm_qid   ({whl_arm_wait, whl_arm_qid}),
+      .s_arm_dl    (whl_arm_dl),
+      .m_exp_valid (exp_valid),
+      .m_exp_ready (exp_ready),
+      .m_exp_qid   (exp_ent),
+      .s_warm_valid(s_warm_valid),
+      .s_warm_ready(s_warm_ready),
+      .s_warm_qid  (s_warm_qid),
+      .s_warm_dl   (s_warm_dl),
+      .m_wake_valid(m_wake_valid),
+      .m_wake_ready(m_wake_ready),
+      .m_wake_qid  (m_wake_qid),
+      .s_dbg_valid (whl_dbg_pend_reg),
+      .s_dbg_ready (whl_dbg_ready),
+      .s_dbg_entry (whl_dbg_ent_reg),
+      .s_dbg_index (whl_dbg_idx_reg),
+      .m_dbg_valid (m_whl_dbg_valid),
+      .m_dbg_ptr   (whl_dbg_ptr),
+      .m_dbg_now   (m_whl_dbg_now),
+      .now_tick    (now_tick),
+      .init_done   (whl_init)
   );
+
+  assign m_wheel_now = now_tick;
 
   // The choice between an expiry and an arm is held while admission refuses the offer, so the
   // offered event stays stable until it is taken (the wheel and the arm queue hold theirs).

@@ -13,38 +13,53 @@
 //   write; the next pointer of a queue is read when its expiry is taken, before the queue can
 //   be armed again. Ticks that arrive while a list is walked are counted (up to 15) and the
 //   wheel catches up at one slot per walk.
+// Wake-up lists: the scheduler's rate-limiter wake-ups (queue index of WQ_W bits, WAKE_N
+//   entries) in lists of their own (own head and next-pointer RAMs), detached with the same
+//   slot and walked beside the expiry walk on m_wake; the next detach waits for both walks.
 // Debug port: reads a slot's head (head RAM port: detach, then debug, then arm) or an entry's
 //   next pointer (next RAM port, in a cycle with no expiry taken; the offered entry is then
-//   kept in the walk register); answer two cycles after the request is taken.
+//   kept in the walk register); answer two cycles after the request is taken. The wake-up
+//   lists have no debug read.
 // Handshakes: s_arm valid/ready (ready low in a detach or debug slot read cycle and during
-//   the reset sweep); m_exp valid/ready; s_dbg valid/ready, m_dbg a pulse.
+//   the reset sweep); s_warm valid/ready (ready low in a detach cycle and during the sweep);
+//   m_exp and m_wake valid/ready; s_dbg valid/ready, m_dbg a pulse.
 module omr_retx_wheel #(
     parameter integer QP_W        = 14,
-    parameter integer TIMER_SLOTS = 1024
+    parameter integer TIMER_SLOTS = 1024,
+    parameter integer WAKE_N      = 16448,
+    parameter integer WQ_W        = 15
 ) (
-    input  wire            clk,          // clock
-    input  wire            rst,          // synchronous reset, active high
-    input  wire            cfg_tick,     // timer tick (pulse)
+    input  wire            clk,           // clock
+    input  wire            rst,           // synchronous reset, active high
+    input  wire            cfg_tick,      // timer tick (pulse)
     // arm requests
-    input  wire            s_arm_valid,  // arm offered
-    output wire            s_arm_ready,  // taken
-    input  wire [QP_W-1:0] s_arm_qid,    // queue
-    input  wire [    15:0] s_arm_dl,     // deadline tick
+    input  wire            s_arm_valid,   // arm offered
+    output wire            s_arm_ready,   // taken
+    input  wire [QP_W-1:0] s_arm_qid,     // queue
+    input  wire [    15:0] s_arm_dl,      // deadline tick
     // expiry events
-    output wire            m_exp_valid,  // expiry offered
-    input  wire            m_exp_ready,  // taken
-    output wire [QP_W-1:0] m_exp_qid,    // queue
+    output wire            m_exp_valid,   // expiry offered
+    input  wire            m_exp_ready,   // taken
+    output wire [QP_W-1:0] m_exp_qid,     // queue
+    // wake-up arms and wake-ups (scheduler)
+    input  wire            s_warm_valid,  // wake-up arm offered
+    output wire            s_warm_ready,  // taken
+    input  wire [WQ_W-1:0] s_warm_qid,    // queue index
+    input  wire [    15:0] s_warm_dl,     // wake tick
+    output wire            m_wake_valid,  // wake-up offered
+    input  wire            m_wake_ready,  // taken
+    output wire [WQ_W-1:0] m_wake_qid,    // queue index
     // debug reads
-    input  wire            s_dbg_valid,  // debug read offered
-    output wire            s_dbg_ready,  // taken
-    input  wire            s_dbg_entry,  // 1: an entry's next pointer, 0: a slot's head
-    input  wire [    15:0] s_dbg_index,  // entry or slot (low bits)
-    output wire            m_dbg_valid,  // answer (pulse)
-    output wire [  QP_W:0] m_dbg_ptr,    // valid bit above an entry
-    output wire [    15:0] m_dbg_now,    // tick count
+    input  wire            s_dbg_valid,   // debug read offered
+    output wire            s_dbg_ready,   // taken
+    input  wire            s_dbg_entry,   // 1: an entry's next pointer, 0: a slot's head
+    input  wire [    15:0] s_dbg_index,   // entry or slot (low bits)
+    output wire            m_dbg_valid,   // answer (pulse)
+    output wire [  QP_W:0] m_dbg_ptr,     // valid bit above an entry
+    output wire [    15:0] m_dbg_now,     // tick count
     // status
-    output wire [    15:0] now_tick,     // tick of the slot last detached
-    output wire            init_done     // head RAM sweep finished
+    output wire [    15:0] now_tick,      // tick of the slot last detached
+    output wire            init_done      // head RAM sweep finished
 );
 
   localparam integer SLOT_W = $clog2(TIMER_SLOTS);
@@ -58,6 +73,9 @@ module omr_retx_wheel #(
     end
     if (QP_W < 1 || QP_W > 15) begin : g_bad_qp_w
       $error("omr_retx_wheel: QP_W must be 1 to 15");
+    end
+    if (WQ_W < 1 || WQ_W > 15 || WAKE_N < 2 || WQ_W != $clog2(WAKE_N)) begin : g_bad_wake
+      $error("omr_retx_wheel: WAKE_N must be at least 2, WQ_W its $clog2 and at most 15");
     end
   endgenerate
 
@@ -100,24 +118,34 @@ module omr_retx_wheel #(
   wire              cur_v = walk_ram_reg ? nx_rdata[QP_W] : walk_v_reg;
   wire [  QP_W-1:0] cur_qp = walk_ram_reg ? nx_rdata[QP_W-1:0] : walk_qp_reg;
   wire              walk_busy = cur_v || (s1_v_reg && s1_det_reg);
-  wire              det_go = init_reg && (pend_reg != 4'd0) && !walk_busy;
+  wire              wwalk_busy;
+  wire              det_go = init_reg && (pend_reg != 4'd0) && !walk_busy && !wwalk_busy;
   // A debug slot read takes the head RAM port after a detach and before an arm.
   wire              dbg_hd_go = s_dbg_valid && !s_dbg_entry && init_reg && !det_go && !dbg_busy_reg;
   wire              arm_go = s_arm_valid && init_reg && !det_go && !dbg_hd_go;
   wire [      15:0] now_n = now_reg + 16'd1;
-  wire [      15:0] arm_d = s_arm_dl - now_reg;
-  reg  [SLOT_W-1:0] arm_slot;
+  wire [SLOT_W-1:0] arm_slot;
 
-  // Slot of an arm: never the slot of now_reg, whose list is already detached.
-  always @* begin
-    if (arm_d == 16'd0 || arm_d[15]) begin
-      arm_slot = now_n[SLOT_W-1:0];
-    end else if (arm_d >= SLOTS16) begin
-      arm_slot = now_reg[SLOT_W-1:0] - 1'b1;
-    end else begin
-      arm_slot = s_arm_dl[SLOT_W-1:0];
+  // Slot of a deadline: never the slot of now_reg, whose list is already detached. A due or
+  // past deadline goes to the next slot, one TIMER_SLOTS or more ahead to the slot before the
+  // current one (it fires early and the caller links it again).
+  function [SLOT_W-1:0] slot_of;
+    input [15:0] dl;
+    input [15:0] now;
+    reg [15:0] d;
+    begin
+      d = dl - now;
+      if (d == 16'd0 || d[15]) begin
+        slot_of = now[SLOT_W-1:0] + 1'b1;
+      end else if (d >= SLOTS16) begin
+        slot_of = now[SLOT_W-1:0] - 1'b1;
+      end else begin
+        slot_of = dl[SLOT_W-1:0];
+      end
     end
-  end
+  endfunction
+
+  assign arm_slot = slot_of(s_arm_dl, now_reg);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -255,6 +283,130 @@ module omr_retx_wheel #(
       exp_stuck_reg <= exp_offer && !m_exp_ready;
     end
   end
+
+  // ------------------------------------------------------------------------------------------
+  // Wake-up lists: a head RAM of their own (so a wake-up arm never waits for a retransmit arm
+  // or a debug read), a next-pointer RAM by queue index, and a walk beside the expiry walk.
+  // The detach of a tick takes both lists of the slot (det_go); an arm is linked by the same
+  // slot rule and the same one-back forwarding of the head write as a retransmit arm. The
+  // scheduler links an entry only while it is in no list, and arms it again only after it has
+  // taken the entry's wake-up, when the walk has already read the entry's next pointer.
+  // ------------------------------------------------------------------------------------------
+  wire              warm_go = s_warm_valid && init_reg && !det_go;
+  wire [SLOT_W-1:0] warm_slot = slot_of(s_warm_dl, now_reg);
+  reg               ws1_v_reg;
+  reg               ws1_det_reg;
+  reg  [SLOT_W-1:0] ws1_slot_reg;
+  reg  [  WQ_W-1:0] ws1_q_reg;
+  wire [    WQ_W:0] whd_rdata;
+  reg               wfw_v_reg;
+  reg  [SLOT_W-1:0] wfw_slot_reg;
+  reg  [    WQ_W:0] wfw_val_reg;
+  wire [    WQ_W:0] whd_old;
+  wire              whd_we;
+  wire [SLOT_W-1:0] whd_waddr;
+  wire [    WQ_W:0] whd_wdata;
+  reg               wwalk_v_reg;
+  reg  [  WQ_W-1:0] wwalk_q_reg;
+  reg               wwalk_ram_reg;
+  wire [    WQ_W:0] wnx_rdata;
+  wire              wcur_v;
+  wire [  WQ_W-1:0] wcur_q;
+  wire              wake_take;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ws1_v_reg <= 1'b0;
+    end else begin
+      ws1_v_reg <= det_go || warm_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (det_go || warm_go) begin
+      ws1_det_reg  <= det_go;
+      ws1_slot_reg <= det_go ? now_n[SLOT_W-1:0] : warm_slot;
+      ws1_q_reg    <= s_warm_qid;
+    end
+  end
+
+  assign whd_old   = (wfw_v_reg && wfw_slot_reg == ws1_slot_reg) ? wfw_val_reg : whd_rdata;
+  assign whd_we    = !init_reg || ws1_v_reg;
+  assign whd_waddr = init_reg ? ws1_slot_reg : init_cnt_reg;
+  assign whd_wdata = (init_reg && !ws1_det_reg) ? {1'b1, ws1_q_reg} : {(WQ_W + 1) {1'b0}};
+
+  omr_ram_1r1w #(
+      .WIDTH(WQ_W + 1),
+      .DEPTH(TIMER_SLOTS)
+  ) u_whead (
+      .clk    (clk),
+      .wr_en  (whd_we),
+      .wr_mask(1'b1),
+      .wr_addr(whd_waddr),
+      .wr_data(whd_wdata),
+      .rd_en  (det_go || warm_go),
+      .rd_addr(det_go ? now_n[SLOT_W-1:0] : warm_slot),
+      .rd_data(whd_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wfw_v_reg <= 1'b0;
+    end else begin
+      wfw_v_reg <= init_reg && ws1_v_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ws1_v_reg) begin
+      wfw_slot_reg <= ws1_slot_reg;
+      wfw_val_reg  <= whd_wdata;
+    end
+  end
+
+  assign wcur_v     = wwalk_ram_reg ? wnx_rdata[WQ_W] : wwalk_v_reg;
+  assign wcur_q     = wwalk_ram_reg ? wnx_rdata[WQ_W-1:0] : wwalk_q_reg;
+  assign wwalk_busy = wcur_v || (ws1_v_reg && ws1_det_reg);
+  assign wake_take  = wcur_v && m_wake_ready;
+
+  omr_ram_1r1w #(
+      .WIDTH(WQ_W + 1),
+      .DEPTH(WAKE_N)
+  ) u_wnext (
+      .clk    (clk),
+      .wr_en  (ws1_v_reg && !ws1_det_reg),
+      .wr_mask(1'b1),
+      .wr_addr(ws1_q_reg),
+      .wr_data(whd_old),
+      .rd_en  (wake_take),
+      .rd_addr(wcur_q),
+      .rd_data(wnx_rdata)
+  );
+
+  // The walk starts from the detached head (a register), then follows the next-pointer RAM
+  // output, which holds until the next read.
+  always @(posedge clk) begin
+    if (rst) begin
+      wwalk_v_reg   <= 1'b0;
+      wwalk_ram_reg <= 1'b0;
+    end else if (ws1_v_reg && ws1_det_reg) begin
+      wwalk_v_reg   <= whd_old[WQ_W];
+      wwalk_ram_reg <= 1'b0;
+    end else if (wake_take) begin
+      wwalk_v_reg   <= 1'b0;
+      wwalk_ram_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ws1_v_reg && ws1_det_reg) begin
+      wwalk_q_reg <= whd_old[WQ_W-1:0];
+    end
+  end
+
+  assign s_warm_ready = init_reg && !det_go;
+  assign m_wake_valid = wcur_v;
+  assign m_wake_qid   = wcur_q;
 
   // ------------------------------------------------------------------------------------------
   // Debug read answers: the RAM output the cycle after the read, with the head RAM's one-back

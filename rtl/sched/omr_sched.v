@@ -3,12 +3,15 @@
 //   producer index, burst) in single-port RAMs, operated on by doorbells, segmenter reports,
 //   kicks and queue table commands (omr_sched_tab); four class queues with deficit round-robin
 //   across classes and FIFO order inside each (omr_sched_drr); at most OMR_SCHED_AHEAD
-//   dispatches outstanding; freeze and single step; the scheduler block's registers
-//   (Doorbell scheduler chapter of the specification).
+//   dispatches outstanding; freeze and single step; rate-limiter wake-up (a queue whose
+//   service stopped on an empty token bucket is parked and woken through the timer wheel's
+//   wake-up lists: a 4-entry arm FIFO to the wheel, wake-ups through a skid buffer); the
+//   scheduler block's registers (Doorbell scheduler chapter of the specification).
 // Latency: a doorbell of an idle queue is at the dispatch output about 7 cycles after it leaves
 //   the doorbell FIFO when its class has the turn (table read and write, class queue,
 //   producer-index read).
-// Handshakes: valid/ready on s_sqdb, s_rpt, s_kick, s_ekick and m_dsp; the register bus
+// Handshakes: valid/ready on s_sqdb, s_rpt, s_kick, s_ekick, m_warm, s_wake and m_dsp; the
+//   register bus
 //   answers in the cycle after an access, a queue table command when it has completed (within
 //   16 cycles after the reset sweep).
 `include "omr_defs.vh"
@@ -42,6 +45,16 @@ module omr_sched #(
     input  wire [    `OMR_MLEN_W-1:0] s_rpt_bytes,    // frame bytes sent
     input  wire [                7:0] s_rpt_pkts,     // packets sent
     input  wire [     `OMR_RPT_W-1:0] s_rpt_reason,   // OMR_RPT_*
+    input  wire [               15:0] s_rpt_wake,     // wake tick (reason no tokens)
+    // rate-limiter wake-ups through the timer wheel (requester retransmission)
+    output wire                       m_warm_valid,   // wake-up arm offered
+    input  wire                       m_warm_ready,   // taken
+    output wire [          QID_W-1:0] m_warm_qid,     // queue
+    output wire [               15:0] m_warm_dl,      // wake tick
+    input  wire                       s_wake_valid,   // wake-up offered
+    output wire                       s_wake_ready,   // taken
+    input  wire [          QID_W-1:0] s_wake_qid,     // queue
+    input  wire [               15:0] wheel_now,      // the wheel's tick count
     // kicks
     input  wire                       s_kick_valid,   // kick from retransmission
     output wire                       s_kick_ready,   // taken
@@ -80,6 +93,11 @@ module omr_sched #(
   localparam [11:0] R_QT_RESULT = 12'h04C;
   localparam [11:0] R_LAST_DSP = 12'h050;
   localparam [11:0] R_DSP_COUNT = 12'h054;
+  localparam [11:0] R_NOTOK_COUNT = 12'h058;
+  localparam [11:0] R_WAKE_COUNT = 12'h05C;
+  localparam [11:0] R_TPARK_COUNT = 12'h060;
+  localparam ARM_DEPTH = 4;
+  localparam ARM_CW = $clog2(ARM_DEPTH + 1);
   localparam CTRL_FREEZE = 0;
   localparam CTRL_STEP = 1;
   localparam QT_EN_BIT = 16;
@@ -91,6 +109,8 @@ module omr_sched #(
   localparam EV_KICK = 11;
   localparam EV_EKICK = 12;
   localparam EV_PARK = 13;
+  localparam EV_NOTOK = 14;
+  localparam EV_WAKE = 15;
 
   generate
     if (QID_W != $clog2(NUM_QP + NUM_RAW)) begin : g_bad_qid_w
@@ -100,12 +120,6 @@ module omr_sched #(
       $error("omr_sched: NUM_QP and NUM_RAW must be at least 1");
     end
   endgenerate
-
-  // The packet count is informational: the deficit is charged in bytes.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok;
-  assign unused_ok = &{1'b0, s_rpt_pkts};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ------------------------------------------------------------------------------------------
   // Doorbell FIFO.
@@ -152,6 +166,9 @@ module omr_sched #(
   wire [        7:0] ahead;
   wire [  QID_W+1:0] last_dsp;
   wire [       31:0] dsp_count;
+  reg  [       31:0] notok_cnt_reg;
+  reg  [       31:0] wake_cnt_reg;
+  reg  [       31:0] tpark_cnt_reg;
 
   assign wr_acc    = s_reg_valid && s_reg_we;
   assign step      = wr_acc && (s_reg_addr == R_CTRL) && s_reg_wdata[CTRL_STEP];
@@ -215,6 +232,9 @@ module omr_sched #(
       R_QT_RESULT: rd_word = qt_result;
       R_LAST_DSP: rd_word = {(dsp_count != 32'd0), {(31 - QID_W - 2) {1'b0}}, last_dsp};
       R_DSP_COUNT: rd_word = dsp_count;
+      R_NOTOK_COUNT: rd_word = notok_cnt_reg;
+      R_WAKE_COUNT: rd_word = wake_cnt_reg;
+      R_TPARK_COUNT: rd_word = tpark_cnt_reg;
       default: begin
         if (s_reg_addr[11:4] == R_QUANTUM[11:4]) begin
           rd_word = {8'd0, quantum_reg[Q_W*s_reg_addr[3:2]+:Q_W]};
@@ -275,7 +295,61 @@ module omr_sched #(
   wire                   ev_kick;
   wire                   ev_ekick;
   wire                   ev_park;
+  wire                   ev_notok;
+  wire                   ev_wake;
+  wire                   ev_tpark;
   wire [            3:0] ev_dsp;
+  wire                   wk_valid;
+  wire                   wk_ready;
+  wire [      QID_W-1:0] wk_qid;
+  wire                   arm_valid;
+  wire [      QID_W-1:0] arm_qid;
+  wire [           15:0] arm_dl;
+  wire                   arm_room;
+  wire                   arm_ready;
+  wire [     ARM_CW-1:0] arm_count;
+
+  // Wake-ups from the wheel: a register stage between the wheel's list walk and the table's
+  // arbiter. The wheel walks one entry per wake-up taken, so nothing is lost while it waits.
+  omr_skid_buf #(
+      .WIDTH(QID_W)
+  ) u_wake_buf (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_wake_valid),
+      .s_ready(s_wake_ready),
+      .s_data (s_wake_qid),
+      .m_valid(wk_valid),
+      .m_ready(wk_ready),
+      .m_data (wk_qid)
+  );
+
+  // Wake-up arms to the wheel. An operation that may arm (a no-tokens report, a wake-up) is
+  // taken only while the FIFO has room for one arm more than it holds and the arm being
+  // pushed, so no arm is ever dropped (a lost arm would leave its queue parked for ever).
+  assign arm_room = ({1'b0, arm_count} + {{ARM_CW{1'b0}}, arm_valid}) < ARM_DEPTH[ARM_CW:0];
+
+  omr_sync_fifo #(
+      .WIDTH(QID_W + 16),
+      .DEPTH(ARM_DEPTH)
+  ) u_arm_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(arm_valid),
+      .s_ready(arm_ready),
+      .s_data ({arm_qid, arm_dl}),
+      .m_valid(m_warm_valid),
+      .m_ready(m_warm_ready),
+      .m_data ({m_warm_qid, m_warm_dl}),
+      .count  (arm_count)
+  );
+
+  // arm_ready is high whenever arm_valid is (room checked when the operation was taken):
+  // omr_sched_chk asserts it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_arm_ready;
+  assign unused_arm_ready = arm_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   omr_sched_tab #(
       .QID_W(QID_W),
@@ -295,6 +369,16 @@ module omr_sched #(
       .rpt_ci     (s_rpt_ci),
       .rpt_bytes  (s_rpt_bytes),
       .rpt_reason (s_rpt_reason),
+      .rpt_pkts   (s_rpt_pkts),
+      .rpt_wake   (s_rpt_wake),
+      .wake_valid (wk_valid),
+      .wake_ready (wk_ready),
+      .wake_qid   (wk_qid),
+      .wheel_now  (wheel_now),
+      .arm_room   (arm_room),
+      .arm_valid  (arm_valid),
+      .arm_qid    (arm_qid),
+      .arm_dl     (arm_dl),
       .kick_valid (s_kick_valid),
       .kick_ready (s_kick_ready),
       .kick_qid   (s_kick_qid),
@@ -330,8 +414,30 @@ module omr_sched #(
       .ev_rpt     (ev_rpt),
       .ev_kick    (ev_kick),
       .ev_ekick   (ev_ekick),
-      .ev_park    (ev_park)
+      .ev_park    (ev_park),
+      .ev_notok   (ev_notok),
+      .ev_wake    (ev_wake),
+      .ev_tpark   (ev_tpark)
   );
+
+  // Rate-limiter counters (registers NOTOK_COUNT, WAKE_COUNT, TPARK_COUNT).
+  always @(posedge clk) begin
+    if (rst) begin
+      notok_cnt_reg <= 32'd0;
+      wake_cnt_reg  <= 32'd0;
+      tpark_cnt_reg <= 32'd0;
+    end else begin
+      if (ev_notok) begin
+        notok_cnt_reg <= notok_cnt_reg + 32'd1;
+      end
+      if (ev_wake) begin
+        wake_cnt_reg <= wake_cnt_reg + 32'd1;
+      end
+      if (ev_tpark) begin
+        tpark_cnt_reg <= tpark_cnt_reg + 32'd1;
+      end
+    end
+  end
 
   omr_sched_drr #(
       .QID_W(QID_W),
@@ -385,6 +491,7 @@ module omr_sched #(
   assign ev_pulse[EV_KICK]   = ev_kick;
   assign ev_pulse[EV_EKICK]  = ev_ekick;
   assign ev_pulse[EV_PARK]   = ev_park;
-  assign ev_pulse[15:14]     = 2'd0;
+  assign ev_pulse[EV_NOTOK]  = ev_notok;
+  assign ev_pulse[EV_WAKE]   = ev_wake;
 
 endmodule

@@ -1,10 +1,13 @@
 // omr_sched_tab: per-queue tables of the scheduler and the operations on them.
-// Function: a state RAM (per queue: active, parked, kick, enable, class, parked by an error;
-//   the active bits are
-//   the active-queue bitmap) and a producer-index RAM (per queue: SQ producer index, burst),
+// Function: a state RAM (per queue: active, parked, kick, enable, class, parked by an error,
+//   parked on tokens, wake-up linked, wake tick; the active bits are the active-queue bitmap)
+//   and a producer-index RAM (per queue: SQ producer index, burst),
 //   both single-port, NUM_QP + NUM_RAW entries, cleared by a sweep after reset. One operation
-//   at a time from round-robin over doorbells, reports, kicks, error kicks and queue table
-//   commands: read in a phase-0 cycle, decide and write back in the next (phase-1) cycle. The
+//   at a time from round-robin over doorbells, reports, kicks, error kicks, queue table
+//   commands and wake-ups: read in a phase-0 cycle, decide and write back in the next (phase-1)
+//   cycle. A no-tokens report parks the queue and a wake-up not yet due links it again: both
+//   send a wake-up arm (arm_*, one cycle after the decision), and are taken only while the arm
+//   FIFO has room (arm_room). The
 //   decision may enqueue the queue in its class list (enq_*, one cycle later), charge its class
 //   (chg_*) and return a dispatch credit (rpt_done). A queue to enqueue whose class list is
 //   empty and may dispatch now (byp_ok) bypasses the list: it goes straight to the dispatch
@@ -36,6 +39,17 @@ module omr_sched_tab #(
     input  wire [ `OMR_IDX_W-1:0] rpt_ci,       // new consumer index
     input  wire [`OMR_MLEN_W-1:0] rpt_bytes,    // bytes sent
     input  wire [ `OMR_RPT_W-1:0] rpt_reason,   // reason
+    input  wire [            7:0] rpt_pkts,     // packets sent
+    input  wire [           15:0] rpt_wake,     // wake tick (reason no tokens)
+    // rate-limiter wake-ups from the timer wheel, and arms to it
+    input  wire                   wake_valid,   // wake-up valid
+    output wire                   wake_ready,   // taken
+    input  wire [      QID_W-1:0] wake_qid,     // queue
+    input  wire [           15:0] wheel_now,    // the wheel's tick count
+    input  wire                   arm_room,     // the arm FIFO takes one more arm
+    output reg                    arm_valid,    // arm (strobe, the FIFO has room)
+    output reg  [      QID_W-1:0] arm_qid,      // queue
+    output reg  [           15:0] arm_dl,       // wake tick
     // kicks from requester retransmission and the error controller
     input  wire                   kick_valid,   // kick valid
     output wire                   kick_ready,   // taken
@@ -77,24 +91,32 @@ module omr_sched_tab #(
     output reg  [            4:0] ev_rpt,       // report by reason (OMR_RPT_*)
     output reg                    ev_kick,      // kick taken
     output reg                    ev_ekick,     // error kick taken
-    output reg                    ev_park       // queue parked
+    output reg                    ev_park,      // queue parked (window or error)
+    output reg                    ev_notok,     // no-tokens report with no packet sent
+    output reg                    ev_wake,      // wake-up made a queue ready
+    output reg                    ev_tpark      // queue parked on tokens
 );
 
   localparam QA_W = $clog2(NQ);
-  localparam ST_W = 7;
+  localparam ST_W = 25;
   localparam S_ACT = 0;
   localparam S_PARK = 1;
   localparam S_KICK = 2;
   localparam S_EN = 3;
   localparam S_CLS = 4;
   localparam S_PERR = 6;
+  localparam S_TOK = 7;  // parked on tokens, waiting for its wake-up
+  localparam S_WQ = 8;  // wake-up entry linked in the wheel
+  localparam S_TICK = 9;  // wake tick (16 bits)
+  localparam TICK_W = 16;
   localparam PI_W = 24;
-  localparam NSRC = 5;
+  localparam NSRC = 6;
   localparam SRC_DB = 0;
   localparam SRC_RPT = 1;
   localparam SRC_KICK = 2;
   localparam SRC_EKICK = 3;
   localparam SRC_QT = 4;
+  localparam SRC_WAKE = 5;
 
   generate
     if (NQ < 2 || QA_W > QID_W) begin : g_bad_nq
@@ -141,8 +163,19 @@ module omr_sched_tab #(
   wire             p0_go;
   reg  [QID_W-1:0] p0_qid;
 
-  assign src_req = {qt_valid, ekick_valid, kick_valid, rpt_valid, db_valid};
-  assign p0_go   = !init_reg && !phase_reg && (src_req != {NSRC{1'b0}});
+  wire             rpt_arms;
+
+  // A no-tokens report and a wake-up may send an arm: taken only while the arm FIFO has room.
+  assign rpt_arms = (rpt_reason == `OMR_RPT_TOKENS);
+  assign src_req = {
+    wake_valid && arm_room,
+    qt_valid,
+    ekick_valid,
+    kick_valid,
+    rpt_valid && (!rpt_arms || arm_room),
+    db_valid
+  };
+  assign p0_go = !init_reg && !phase_reg && (src_req != {NSRC{1'b0}});
 
   omr_rr_arb #(
       .N(NSRC)
@@ -160,6 +193,7 @@ module omr_sched_tab #(
   assign kick_ready  = p0_go && src_gnt[SRC_KICK];
   assign ekick_ready = p0_go && src_gnt[SRC_EKICK];
   assign qt_ready    = p0_go && src_gnt[SRC_QT];
+  assign wake_ready  = p0_go && src_gnt[SRC_WAKE];
 
   always @* begin
     case (src_idx)
@@ -167,6 +201,7 @@ module omr_sched_tab #(
       SRC_RPT[2:0]:   p0_qid = rpt_qid;
       SRC_KICK[2:0]:  p0_qid = kick_qid;
       SRC_EKICK[2:0]: p0_qid = ekick_qid;
+      SRC_WAKE[2:0]:  p0_qid = wake_qid;
       default:        p0_qid = qt_qid;
     endcase
   end
@@ -178,6 +213,8 @@ module omr_sched_tab #(
   reg [ `OMR_IDX_W-1:0] p1_ci;
   reg [`OMR_MLEN_W-1:0] p1_bytes;
   reg [ `OMR_RPT_W-1:0] p1_reason;
+  reg [            7:0] p1_pkts;
+  reg [     TICK_W-1:0] p1_wake;
   reg                   p1_qt_we;
   reg                   p1_qt_en;
   reg [            1:0] p1_qt_cls;
@@ -197,6 +234,8 @@ module omr_sched_tab #(
       p1_ci     <= rpt_ci;
       p1_bytes  <= rpt_bytes;
       p1_reason <= rpt_reason;
+      p1_pkts   <= rpt_pkts;
+      p1_wake   <= rpt_wake;
       p1_qt_we  <= qt_we;
       p1_qt_en  <= qt_en;
       p1_qt_cls <= qt_cls;
@@ -259,45 +298,67 @@ module omr_sched_tab #(
   // ------------------------------------------------------------------------------------------
   // P1 (phase 1): decision and write-back.
   // ------------------------------------------------------------------------------------------
-  wire       s_act;
-  wire       s_park;
-  wire       s_kick;
-  wire       s_perr;
-  wire       s_en;
-  wire [1:0] s_cls;
-  wire       is_db;
-  wire       is_rpt;
-  wire       is_kick;
-  wire       is_qt;
-  wire       work;
-  wire       hold;
-  reg        enq;
+  wire              s_act;
+  wire              s_park;
+  wire              s_kick;
+  wire              s_perr;
+  wire              s_tok;
+  wire              s_wq;
+  wire              s_en;
+  wire [       1:0] s_cls;
+  wire [TICK_W-1:0] s_tick;
+  wire              is_db;
+  wire              is_rpt;
+  wire              is_kick;
+  wire              is_ekick;
+  wire              is_qt;
+  wire              is_wake;
+  wire              work;
+  wire              hold;
+  wire              no_tok;
+  wire [TICK_W-1:0] wait_d;
+  wire              due;
+  reg               enq;
+  reg               arm;
 
-  assign s_act   = st_rd[S_ACT];
-  assign s_park  = st_rd[S_PARK];
-  assign s_kick  = st_rd[S_KICK];
-  assign s_perr  = st_rd[S_PERR];
-  assign s_en    = st_rd[S_EN];
-  assign s_cls   = st_rd[S_CLS+:2];
-  assign is_db   = p1_v_reg && (p1_src == SRC_DB[2:0]);
-  assign is_rpt  = p1_v_reg && (p1_src == SRC_RPT[2:0]);
-  assign is_kick = p1_v_reg && (p1_src == SRC_KICK[2:0] || p1_src == SRC_EKICK[2:0]);
-  assign is_qt   = p1_v_reg && (p1_src == SRC_QT[2:0]);
+  assign s_act    = st_rd[S_ACT];
+  assign s_park   = st_rd[S_PARK];
+  assign s_kick   = st_rd[S_KICK];
+  assign s_perr   = st_rd[S_PERR];
+  assign s_tok    = st_rd[S_TOK];
+  assign s_wq     = st_rd[S_WQ];
+  assign s_en     = st_rd[S_EN];
+  assign s_cls    = st_rd[S_CLS+:2];
+  assign s_tick   = st_rd[S_TICK+:TICK_W];
+  assign is_db    = p1_v_reg && (p1_src == SRC_DB[2:0]);
+  assign is_rpt   = p1_v_reg && (p1_src == SRC_RPT[2:0]);
+  assign is_kick  = p1_v_reg && (p1_src == SRC_KICK[2:0]);
+  assign is_ekick = p1_v_reg && (p1_src == SRC_EKICK[2:0]);
+  assign is_qt    = p1_v_reg && (p1_src == SRC_QT[2:0]);
+  assign is_wake  = p1_v_reg && (p1_src == SRC_WAKE[2:0]);
   // The scheduler owns the producer index: work remains when the reported consumer index
   // differs from it, whatever the reason (a doorbell during the service is never lost).
-  assign work    = (p1_ci != pi_rd[15:0]);
+  assign work     = (p1_ci != pi_rd[15:0]);
   // Window full and error park the queue until a kick (one that came during the service
   // counts).
-  assign hold    = (p1_reason == `OMR_RPT_WINDOW) || (p1_reason == `OMR_RPT_ERROR);
+  assign hold     = (p1_reason == `OMR_RPT_WINDOW) || (p1_reason == `OMR_RPT_ERROR);
+  assign no_tok   = (p1_reason == `OMR_RPT_TOKENS);
+  // A wake-up is due when the wheel's tick count has reached the stored wake tick (16-bit
+  // serial compare: a wait is below 2^13 ticks). The wheel fires a tick more than
+  // TIMER_SLOTS - 1 ahead early; that wake-up is not due and the queue is linked again.
+  assign wait_d   = s_tick - wheel_now;
+  assign due      = (wait_d == {TICK_W{1'b0}}) || wait_d[TICK_W-1];
 
   always @* begin
     st_wr = st_rd;
     enq   = 1'b0;
+    arm   = 1'b0;
     if (is_db) begin
       // A queue parked by an error report is served again by its next doorbell: a flush
       // walk that ended at a control block with an AXI error reads it again, and the WQEs
       // posted since are flushed. One service per doorbell, so a persistent error does not
-      // make the queue spin. A queue parked on a full window waits for its kick.
+      // make the queue spin. A queue parked on a full window waits for its kick; one parked
+      // on tokens for its wake-up (the doorbell's producer index is recorded either way).
       if (s_en && (!s_act || (s_park && s_perr))) begin
         st_wr[S_ACT]  = 1'b1;
         st_wr[S_PARK] = 1'b0;
@@ -309,6 +370,15 @@ module omr_sched_tab #(
       if (!s_en) begin
         st_wr[S_ACT]  = 1'b0;
         st_wr[S_PARK] = 1'b0;
+      end else if (no_tok) begin
+        // Parked until the bucket holds the stopped packet's tokens. An entry still linked
+        // from an earlier park (ended by an error kick or a table write) is not linked again:
+        // its wake-up finds the new tick and wakes the queue or links it for that tick.
+        st_wr[S_PARK]         = 1'b1;
+        st_wr[S_TOK]          = 1'b1;
+        st_wr[S_TICK+:TICK_W] = p1_wake;
+        st_wr[S_WQ]           = 1'b1;
+        arm                   = !s_wq;
       end else if (hold && !s_kick) begin
         st_wr[S_PARK] = 1'b1;
         st_wr[S_PERR] = (p1_reason == `OMR_RPT_ERROR);
@@ -320,12 +390,15 @@ module omr_sched_tab #(
         st_wr[S_PARK] = 1'b0;
       end
     end
-    if (is_kick) begin
-      if (s_en && (!s_act || s_park)) begin
+    if (is_kick || is_ekick) begin
+      // A kick leaves a queue parked on tokens parked (its bucket is still empty; the service
+      // at its wake-up reads the newer context); an error kick serves it (the flush needs no
+      // tokens) and its linked entry is ignored when it fires.
+      if (s_en && (!s_act || (s_park && (!s_tok || is_ekick)))) begin
         st_wr[S_ACT]  = 1'b1;
         st_wr[S_PARK] = 1'b0;
         enq           = 1'b1;
-      end else if (s_act) begin
+      end else if (s_act && !(s_park && s_tok)) begin
         st_wr[S_KICK] = 1'b1;
       end
     end
@@ -340,9 +413,44 @@ module omr_sched_tab #(
         enq           = 1'b1;
       end
     end
-    // The error mark lives only while the queue is parked.
+    if (is_wake) begin
+      // The wheel has unlinked the entry. A queue still parked on tokens wakes when the tick
+      // is due (or goes idle if disabled meanwhile) and is linked again when it is not.
+      st_wr[S_WQ] = 1'b0;
+      if (s_park && s_tok) begin
+        if (!s_en) begin
+          st_wr[S_ACT]  = 1'b0;
+          st_wr[S_PARK] = 1'b0;
+        end else if (due) begin
+          st_wr[S_PARK] = 1'b0;
+          enq           = 1'b1;
+        end else begin
+          st_wr[S_WQ] = 1'b1;
+          arm         = 1'b1;
+        end
+      end
+    end
+    // The error mark and the token park live only while the queue is parked.
     if (!st_wr[S_PARK]) begin
       st_wr[S_PERR] = 1'b0;
+      st_wr[S_TOK]  = 1'b0;
+    end
+  end
+
+  // Wake-up arms, one cycle after the decision; the FIFO had room when the operation was
+  // taken (arm_room counts this arm as well).
+  always @(posedge clk) begin
+    if (rst) begin
+      arm_valid <= 1'b0;
+    end else begin
+      arm_valid <= arm;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arm) begin
+      arm_qid <= p1_qid;
+      arm_dl  <= st_wr[S_TICK+:TICK_W];
     end
   end
 
@@ -384,7 +492,7 @@ module omr_sched_tab #(
 
   always @(posedge clk) begin
     if (is_qt) begin
-      qt_result <= {2'b00, s_kick, s_park, s_act, s_en, s_cls, pi_rd[23:16], pi_rd[15:0]};
+      qt_result <= {s_wq, s_tok, s_kick, s_park, s_act, s_en, s_cls, pi_rd[23:16], pi_rd[15:0]};
     end
   end
 
@@ -397,13 +505,20 @@ module omr_sched_tab #(
       ev_kick  <= 1'b0;
       ev_ekick <= 1'b0;
       ev_park  <= 1'b0;
+      ev_notok <= 1'b0;
+      ev_wake  <= 1'b0;
+      ev_tpark <= 1'b0;
     end else begin
       ev_db    <= is_db;
       ev_coal  <= is_db && s_act;
       ev_rpt   <= is_rpt ? (5'd1 << p1_reason) : 5'd0;
       ev_kick  <= p1_v_reg && (p1_src == SRC_KICK[2:0]);
       ev_ekick <= p1_v_reg && (p1_src == SRC_EKICK[2:0]);
-      ev_park  <= is_rpt && s_en && hold && !s_kick;
+      ev_park  <= is_rpt && s_en && !no_tok && hold && !s_kick;
+      // A dispatch that found no tokens: its service sent nothing (a retry).
+      ev_notok <= is_rpt && no_tok && (p1_pkts == 8'd0);
+      ev_wake  <= is_wake && s_park && s_tok && s_en && due;
+      ev_tpark <= is_rpt && s_en && no_tok;
     end
   end
 

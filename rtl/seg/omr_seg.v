@@ -35,6 +35,7 @@ module omr_seg #(
     output wire [       `OMR_MLEN_W-1:0] m_rpt_bytes,       // frame bytes sent
     output wire [                   7:0] m_rpt_pkts,        // packets sent
     output wire [        `OMR_RPT_W-1:0] m_rpt_reason,      // OMR_RPT_*
+    output wire [                  15:0] m_rpt_wake,        // wake tick (reason TOKENS)
     // context cache client
     output wire                          m_ctx_req_valid,   // request valid
     input  wire                          m_ctx_req_ready,   // request taken
@@ -218,6 +219,7 @@ module omr_seg #(
   wire [               SLOT_W-1:0] l_slot;
   wire [`OMR_CX_TOKEN_DEPTH_W-1:0] l_tokens;
   wire [                     15:0] l_tick;
+  wire [                     15:0] l_rate;
   wire [                      8:0] l_win_left;
   wire [                      4:0] l_rd_room;
 
@@ -268,6 +270,7 @@ module omr_seg #(
       .l_slot     (l_slot),
       .l_tokens   (l_tokens),
       .l_tick     (l_tick),
+      .l_rate     (l_rate),
       .l_win_left (l_win_left),
       .l_rd_room  (l_rd_room)
   );
@@ -320,6 +323,17 @@ module omr_seg #(
   wire [          `OMR_MLEN_W-1:0] st_msg_off;
   wire [           `OMR_MSN_W-1:0] st_msn;
   wire [`OMR_CX_TOKEN_DEPTH_W-1:0] st_tokens;
+  wire [          `OMR_FLEN_W-1:0] st_tok_def;
+  wire                             cr_valid;
+  wire                             cr_ready;
+  wire [                QID_W-1:0] cr_qid;
+  wire [           `OMR_IDX_W-1:0] cr_ci;
+  wire [          `OMR_MLEN_W-1:0] cr_bytes;
+  wire [                      7:0] cr_pkts;
+  wire [           `OMR_RPT_W-1:0] cr_reason;
+  wire [          `OMR_FLEN_W-1:0] cr_tok_def;
+  wire [                     15:0] cr_rate;
+  wire [                     15:0] cr_tick;
   wire [                      8:0] st_win_left;
   wire [                      8:0] st_burst_left;
   wire [                      7:0] st_pkts;
@@ -403,6 +417,7 @@ module omr_seg #(
       .l_slot         (l_slot),
       .l_tokens       (l_tokens),
       .l_tick         (l_tick),
+      .l_rate         (l_rate),
       .l_win_left     (l_win_left),
       .l_rd_room      (l_rd_room),
       .m_dreq_valid   (m_dreq_valid),
@@ -464,6 +479,7 @@ module omr_seg #(
       .st_msg_off     (st_msg_off),
       .st_msn         (st_msn),
       .st_tokens      (st_tokens),
+      .st_tok_def     (st_tok_def),
       .st_win_left    (st_win_left),
       .st_burst_left  (st_burst_left),
       .st_pkts        (st_pkts),
@@ -483,13 +499,16 @@ module omr_seg #(
       .s_rwd_nblk     (s_rwd_nblk),
       .wrec_held      (m_wrec_valid && !m_wrec_ready),
       .rwd_done       (s_rwd_done),
-      .m_rpt_valid    (m_rpt_valid),
-      .m_rpt_ready    (m_rpt_ready),
-      .m_rpt_qid      (m_rpt_qid),
-      .m_rpt_ci       (m_rpt_ci),
-      .m_rpt_bytes    (m_rpt_bytes),
-      .m_rpt_pkts     (m_rpt_pkts),
-      .m_rpt_reason   (m_rpt_reason),
+      .m_rpt_valid    (cr_valid),
+      .m_rpt_ready    (cr_ready),
+      .m_rpt_qid      (cr_qid),
+      .m_rpt_ci       (cr_ci),
+      .m_rpt_bytes    (cr_bytes),
+      .m_rpt_pkts     (cr_pkts),
+      .m_rpt_reason   (cr_reason),
+      .m_rpt_tok_def  (cr_tok_def),
+      .m_rpt_rate     (cr_rate),
+      .m_rpt_tick     (cr_tick),
       .m_err_valid    (m_err_valid),
       .m_err_ready    (m_err_ready),
       .m_err_qid      (m_err_qid),
@@ -692,6 +711,33 @@ module omr_seg #(
       .nx_depth     (nx_depth)
   );
 
+  // Reports: a no-tokens report gets its wake tick (pipelined shift-and-subtract divide);
+  // the others pass by.
+  omr_seg_wake #(
+      .QID_W(QID_W)
+  ) u_wake (
+      .clk          (clk),
+      .rst          (rst),
+      .s_rpt_valid  (cr_valid),
+      .s_rpt_ready  (cr_ready),
+      .s_rpt_qid    (cr_qid),
+      .s_rpt_ci     (cr_ci),
+      .s_rpt_bytes  (cr_bytes),
+      .s_rpt_pkts   (cr_pkts),
+      .s_rpt_reason (cr_reason),
+      .s_rpt_tok_def(cr_tok_def),
+      .s_rpt_rate   (cr_rate),
+      .s_rpt_tick   (cr_tick),
+      .m_rpt_valid  (m_rpt_valid),
+      .m_rpt_ready  (m_rpt_ready),
+      .m_rpt_qid    (m_rpt_qid),
+      .m_rpt_ci     (m_rpt_ci),
+      .m_rpt_bytes  (m_rpt_bytes),
+      .m_rpt_pkts   (m_rpt_pkts),
+      .m_rpt_reason (m_rpt_reason),
+      .m_rpt_wake   (m_rpt_wake)
+  );
+
   omr_seg_eng #(
       .NSLOT  (NSLOT),
       .QID_W  (QID_W),
@@ -763,6 +809,7 @@ module omr_seg #(
       .st_msg_off      (st_msg_off),
       .st_msn          (st_msn),
       .st_tokens       (st_tokens),
+      .st_tok_def      (st_tok_def),
       .st_win_left     (st_win_left),
       .st_burst_left   (st_burst_left),
       .st_pkts         (st_pkts),

@@ -65,6 +65,7 @@ module omr_seg_ctl #(
     input  wire [        $clog2(NSLOT)-1:0] l_slot,           // their slot
     input  wire [`OMR_CX_TOKEN_DEPTH_W-1:0] l_tokens,         // refilled tokens
     input  wire [                     15:0] l_tick,           // tick of the refill
+    input  wire [                     15:0] l_rate,           // TOKEN_RATE
     input  wire [                      8:0] l_win_left,       // window room
     input  wire [                      4:0] l_rd_room,        // Reads that may still be sent
     // descriptor requests
@@ -130,6 +131,7 @@ module omr_seg_ctl #(
     input  wire [          `OMR_MLEN_W-1:0] st_msg_off,
     input  wire [           `OMR_MSN_W-1:0] st_msn,
     input  wire [`OMR_CX_TOKEN_DEPTH_W-1:0] st_tokens,
+    input  wire [          `OMR_FLEN_W-1:0] st_tok_def,       // tokens short (TOKENS stop)
     input  wire [                      8:0] st_win_left,
     input  wire [                      8:0] st_burst_left,
     input  wire [                      7:0] st_pkts,
@@ -158,6 +160,9 @@ module omr_seg_ctl #(
     output reg  [          `OMR_MLEN_W-1:0] m_rpt_bytes,      // frame bytes sent
     output reg  [                      7:0] m_rpt_pkts,       // packets sent
     output reg  [           `OMR_RPT_W-1:0] m_rpt_reason,     // reason
+    output reg  [          `OMR_FLEN_W-1:0] m_rpt_tok_def,    // tokens short (reason TOKENS)
+    output reg  [                     15:0] m_rpt_rate,       // TOKEN_RATE
+    output reg  [                     15:0] m_rpt_tick,       // tick of the refill
     // malformed WQE errors to the error controller
     output reg                              m_err_valid,      // error valid
     input  wire                             m_err_ready,      // taken
@@ -275,6 +280,8 @@ module omr_seg_ctl #(
   wire [           `OMR_MSN_W-1:0] sl_msn       [0:NSLOT-1];
   wire [`OMR_CX_TOKEN_DEPTH_W-1:0] sl_tokens    [0:NSLOT-1];
   wire [                     15:0] sl_tick      [0:NSLOT-1];
+  wire [                     15:0] sl_rate      [0:NSLOT-1];
+  wire [          `OMR_FLEN_W-1:0] sl_tok_def   [0:NSLOT-1];
   wire [                      8:0] sl_win_left  [0:NSLOT-1];
   wire [                      8:0] sl_burst_left[0:NSLOT-1];
   wire [                      2:0] sl_nblk      [0:NSLOT-1];
@@ -341,6 +348,7 @@ module omr_seg_ctl #(
           .l_hit       (l_valid && l_slot == IDX),
           .l_tokens    (l_tokens),
           .l_tick      (l_tick),
+          .l_rate      (l_rate),
           .l_win_left  (l_win_left),
           .l_rd_room   (l_rd_room),
           .dq_req      (dq_req[gs]),
@@ -370,6 +378,7 @@ module omr_seg_ctl #(
           .s_msg_off   (st_msg_off),
           .s_msn       (st_msn),
           .s_tokens    (st_tokens),
+          .s_tok_def   (st_tok_def),
           .s_win_left  (st_win_left),
           .s_burst_left(st_burst_left),
           .s_pkts      (st_pkts),
@@ -402,6 +411,8 @@ module omr_seg_ctl #(
           .msn         (sl_msn[gs]),
           .tokens      (sl_tokens[gs]),
           .tick        (sl_tick[gs]),
+          .rate        (sl_rate[gs]),
+          .tok_def     (sl_tok_def[gs]),
           .win_left    (sl_win_left[gs]),
           .burst_left  (sl_burst_left[gs]),
           .nblk        (sl_nblk[gs]),
@@ -914,11 +925,14 @@ module omr_seg_ctl #(
 
   always @(posedge clk) begin
     if (rpt_take) begin
-      m_rpt_qid    <= sl_qid[rpt_gidx];
-      m_rpt_ci     <= sl_rpt_ci[rpt_gidx];
-      m_rpt_bytes  <= sl_bytes[rpt_gidx];
-      m_rpt_pkts   <= sl_pkts[rpt_gidx];
-      m_rpt_reason <= sl_reason[rpt_gidx];
+      m_rpt_qid     <= sl_qid[rpt_gidx];
+      m_rpt_ci      <= sl_rpt_ci[rpt_gidx];
+      m_rpt_bytes   <= sl_bytes[rpt_gidx];
+      m_rpt_pkts    <= sl_pkts[rpt_gidx];
+      m_rpt_reason  <= sl_reason[rpt_gidx];
+      m_rpt_tok_def <= sl_tok_def[rpt_gidx];
+      m_rpt_rate    <= sl_rate[rpt_gidx];
+      m_rpt_tick    <= sl_tick[rpt_gidx];
     end
   end
 

@@ -87,6 +87,7 @@ module omr_seg_eng #(
     output reg  [          `OMR_MLEN_W-1:0] st_msg_off,        // message bytes sent
     output reg  [           `OMR_MSN_W-1:0] st_msn,            // next MSN
     output reg  [`OMR_CX_TOKEN_DEPTH_W-1:0] st_tokens,         // token level
+    output reg  [          `OMR_FLEN_W-1:0] st_tok_def,        // tokens short (stop TOKENS)
     output reg  [                      8:0] st_win_left,       // window room
     output reg  [                      8:0] st_burst_left,     // burst left
     output reg  [                      7:0] st_pkts,           // packets of the service
@@ -299,6 +300,12 @@ module omr_seg_eng #(
   assign stop_tok   = ac_tok_lim && (tok_reg < {{(TOK_W - PAY_W) {1'b0}}, pay_reg}) &&
       (tok_reg < ac_depth);
   assign stop_go = bnd && (stop_burst || stop_win || stop_tok);
+  // Tokens the stopped packet needs (its payload, or the depth when that is smaller: a full
+  // bucket sends one packet). On a stop by tokens the level is below it, so the deficit is 1
+  // to 2^PAY_W - 1; the report's wake tick is computed from it (omr_seg_wake).
+  wire [PAY_W-1:0] tok_need;
+  assign tok_need = (ac_depth < {{(TOK_W - PAY_W) {1'b0}}, pay_reg}) ? ac_depth[PAY_W-1:0] :
+      pay_reg;
   assign blk_need = lastp_reg ? ac_blk_last : ac_blk_mtu;
   // A message whose first packet is a retransmission has its window record already.
   assign need_wrec = firstp_reg && !ac_raw && (rpl_reg == {`OMR_PSN_W{1'b0}});
@@ -591,6 +598,7 @@ module omr_seg_eng #(
       st_msg_off    <= msg_done ? {`OMR_MLEN_W{1'b0}} : off_next;
       st_msn        <= (msg_done && ac_rwqe) ? msn_reg + 1'b1 : msn_reg;
       st_tokens     <= tok_next;
+      st_tok_def    <= tok_need - tok_reg[PAY_W-1:0];
       st_win_left   <= win_next;
       st_burst_left <= burst_next;
       st_pkts       <= pkts_next;

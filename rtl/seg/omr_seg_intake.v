@@ -64,6 +64,7 @@ module omr_seg_intake #(
     output reg  [        $clog2(NSLOT)-1:0] l_slot,       // their slot
     output reg  [`OMR_CX_TOKEN_DEPTH_W-1:0] l_tokens,     // refilled token level
     output reg  [                     15:0] l_tick,       // tick the refill used
+    output reg  [                     15:0] l_rate,       // TOKEN_RATE (the wake tick)
     output reg  [                      8:0] l_win_left,   // packets the window still allows
     output reg  [                      4:0] l_rd_room     // Reads that may still be sent
 );
@@ -239,6 +240,7 @@ module omr_seg_intake #(
   reg                  s3_valid;
   reg  [   SLOT_W-1:0] s3_slot;
   reg                  s3_tok_lim;
+  reg  [   RATE_W-1:0] s3_rate;
   reg  [    TOK_W-1:0] s3_tokens;
   reg  [    TOK_W-1:0] s3_depth;
   reg  [   TICK_W-1:0] s3_now;
@@ -279,6 +281,7 @@ module omr_seg_intake #(
     if (s2_valid) begin
       s3_slot    <= s2_slot;
       s3_tok_lim <= s2_tok_lim;
+      s3_rate    <= s2_rate;
       s3_tokens  <= s2_tokens;
       s3_depth   <= s2_depth;
       s3_now     <= s2_now;
@@ -320,6 +323,7 @@ module omr_seg_intake #(
       l_slot     <= s3_slot;
       l_tokens   <= level;
       l_tick     <= s3_now;
+      l_rate     <= s3_rate;
       l_win_left <= s3_room;
       l_rd_room  <= (s3_rd_out >= s3_rd_lim) ? {RD_ROOM_W{1'b0}} : (s3_rd_lim - s3_rd_out);
     end

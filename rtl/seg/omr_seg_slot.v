@@ -67,6 +67,7 @@ module omr_seg_slot #(
     input  wire                             l_hit,         // late fields for this slot
     input  wire [`OMR_CX_TOKEN_DEPTH_W-1:0] l_tokens,      // refilled tokens
     input  wire [                     15:0] l_tick,        // tick of the refill
+    input  wire [                     15:0] l_rate,        // TOKEN_RATE
     input  wire [                      8:0] l_win_left,    // window room
     input  wire [                      4:0] l_rd_room,     // Reads that may still be sent
     // descriptor requests
@@ -101,6 +102,7 @@ module omr_seg_slot #(
     input  wire [          `OMR_MLEN_W-1:0] s_msg_off,
     input  wire [           `OMR_MSN_W-1:0] s_msn,
     input  wire [`OMR_CX_TOKEN_DEPTH_W-1:0] s_tokens,
+    input  wire [          `OMR_FLEN_W-1:0] s_tok_def,     // tokens short at a TOKENS stop
     input  wire [                      8:0] s_win_left,
     input  wire [                      8:0] s_burst_left,
     input  wire [                      7:0] s_pkts,
@@ -138,6 +140,8 @@ module omr_seg_slot #(
     output reg  [           `OMR_MSN_W-1:0] msn,           // next MSN
     output reg  [`OMR_CX_TOKEN_DEPTH_W-1:0] tokens,        // token level
     output reg  [                     15:0] tick,          // tick of the last refill
+    output reg  [                     15:0] rate,          // TOKEN_RATE (wake tick)
+    output reg  [          `OMR_FLEN_W-1:0] tok_def,       // tokens short (wake tick)
     output reg  [                      8:0] win_left,      // window room
     output reg  [                      8:0] burst_left,    // burst left
     output reg  [                      2:0] nblk,          // blocks of the current WQE
@@ -682,6 +686,19 @@ module omr_seg_slot #(
     end else if (s_hit) begin
       tokens   <= s_tokens;
       win_left <= s_win_left;
+    end
+  end
+
+  // The report's wake tick: the refill's rate and, at a stop by tokens, the tokens short.
+  always @(posedge clk) begin
+    if (l_hit) begin
+      rate <= l_rate;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_hit) begin
+      tok_def <= s_tok_def;
     end
   end
 

@@ -7,4 +7,5 @@ rtl/seg/omr_seg_load.v
 rtl/seg/omr_seg_eng.v
 rtl/seg/omr_seg_slot.v
 rtl/seg/omr_seg_ctl.v
+rtl/seg/omr_seg_wake.v
 rtl/seg/omr_seg.v

@@ -361,6 +361,16 @@ module omr_top #(
   wire [       `OMR_MLEN_W-1:0] rpt_bytes;
   wire [                   7:0] rpt_pkts;
   wire [        `OMR_RPT_W-1:0] rpt_reason;
+  wire [                  15:0] rpt_wake;
+  // Rate-limiter wake-ups: scheduler arms and wake-ups through the timer wheel of retx.
+  wire                          warm_valid;
+  wire                          warm_ready;
+  wire [             QID_W-1:0] warm_qid;
+  wire [                  15:0] warm_dl;
+  wire                          wake_valid;
+  wire                          wake_ready;
+  wire [             QID_W-1:0] wake_qid;
+  wire [                  15:0] wheel_now;
   wire                          kick_valid;
   wire                          kick_ready;
   wire [             QID_W-1:0] kick_qid;
@@ -773,6 +783,15 @@ module omr_top #(
       .s_rpt_bytes  (rpt_bytes),
       .s_rpt_pkts   (rpt_pkts),
       .s_rpt_reason (rpt_reason),
+      .s_rpt_wake   (rpt_wake),
+      .m_warm_valid (warm_valid),
+      .m_warm_ready (warm_ready),
+      .m_warm_qid   (warm_qid),
+      .m_warm_dl    (warm_dl),
+      .s_wake_valid (wake_valid),
+      .s_wake_ready (wake_ready),
+      .s_wake_qid   (wake_qid),
+      .wheel_now    (wheel_now),
       .s_kick_valid (kick_valid),
       .s_kick_ready (kick_ready),
       .s_kick_qid   (kick_qid),
@@ -1016,6 +1035,7 @@ module omr_top #(
       .m_rpt_bytes     (rpt_bytes),
       .m_rpt_pkts      (rpt_pkts),
       .m_rpt_reason    (rpt_reason),
+      .m_rpt_wake      (rpt_wake),
       .m_ctx_req_valid (ctx_seg_req_valid),
       .m_ctx_req_ready (ctx_seg_req_ready),
       .m_ctx_req_qid   (ctx_seg_req_qid),
@@ -1868,6 +1888,14 @@ module omr_top #(
       .m_whl_dbg_valid (dbw_whl_ans),
       .m_whl_dbg_ptr   (dbw_whl_ptr),
       .m_whl_dbg_now   (dbw_whl_now),
+      .s_warm_valid    (warm_valid),
+      .s_warm_ready    (warm_ready),
+      .s_warm_qid      (warm_qid),
+      .s_warm_dl       (warm_dl),
+      .m_wake_valid    (wake_valid),
+      .m_wake_ready    (wake_ready),
+      .m_wake_qid      (wake_qid),
+      .m_wheel_now     (wheel_now),
       .ev_rd_pulse     (ev_retx_rd)
   );
 

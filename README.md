@@ -68,7 +68,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   RX frames arriving while it is clear are dropped and counted (reason DISABLED).
 - Scheduler: 64-deep doorbell FIFO, active-queue bitmap, per-queue tables in RAM, deficit
   round-robin over four classes with an idle-class bypass, burst re-queue, parking on window
-  full, freeze and single step.
+  full, parking on an empty token bucket with the wake-up at the tick the bucket holds the next
+  packet's tokens (through the timer wheel's wake-up lists; the segmenter's report carries that
+  tick, computed by a pipelined shift-and-subtract divide), freeze and single step.
 - Descriptor cache: SQ and RQ cell arrays with owner tags and generations, one operation per
   cycle on a two-port record array, threshold refill split at ring wrap and 4 KB, stale-refill
   drop, WQE push install, replay restart, debug reads, hint requests (the block at a cell's
@@ -158,8 +160,7 @@ one-record-per-queue design that is built); key and page walks that delay only t
 gather streams (the key unit releases results in request order per client, and the TX frame builder
 pairs payload with headers by stream position, so a cold key's walk delays every QP's gathers on
 that client; the *Architecture* chapter's Ordering section gives the decision, per-QP release with
-TX buffer frame handles); the rate limiter's wake-up by the timer wheel (a queue out of tokens
-busy-retries); the responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue set-aside
+TX buffer frame handles); the responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue set-aside
 of a Send whose receive WQE is not yet in its cell (a Send stalls the packets behind it); the
 segmenter's first packet command taken straight from the context and WQE words (its line of the
 doorbell-to-first-beat budget); the tail NAK's place in its queue's read-response order
