@@ -718,7 +718,9 @@ scatters, the report FIFO never full at a failure, one ``free`` per job in job o
 end on the completion of the scatter that carried it, zero-length scatters without address),
 ``omr_retx_wheel_chk`` (arm and expiry channel rules, nothing before the reset sweep, an
 entry linked at most once and every expiry of a linked entry, each expiry at the tick its arm asked
-for by the slot rule above, computed in the checker). The write-group check of
+for by the slot rule above, computed in the checker; the same rules for the wake-up lists,
+and no wake-up lost: when the tick count moves on, no wake-up entry is still linked for the
+tick it leaves). The write-group check of
 ``omr_retx_chk`` covers bytes 84..99.
 
 Measured

@@ -160,10 +160,10 @@ class omr_e2e_rate_park extends omr_e2e_base;
     end
     foreach (conns[c]) begin
       int unsigned     gap_t = len / rates[c];
-      longint unsigned lo = longint'(gap_t - 1) * longint'(tick);
-      longint unsigned hi = longint'(gap_t + 1) * longint'(tick) + longint'(slack);
+      longint unsigned lo = (longint'(gap_t) - 64'd1) * longint'(tick);
+      longint unsigned hi = (longint'(gap_t) + 64'd1) * longint'(tick) + longint'(slack);
       int unsigned     bad = 0;
-      lo = (lo > longint'(slack)) ? lo - longint'(slack) : 0;
+      lo = (lo > longint'(slack)) ? lo - longint'(slack) : 64'd0;
       if (!check(
               t_q[c].size() == n_msgs[c],
               $sformatf(

@@ -435,6 +435,19 @@ Weaknesses found by reasoning or probes
   scatter error the context's ERR_SYN reads the flush status. A deadlock of four held failing
   scatters against an error controller waiting on the responder is not excluded by design.
 - DRR shares are exact only when the quantum is large against a burst.
+- Rate limiter (found by reasoning; no test provokes them): a queue whose park on tokens an error
+  kick or a queue table write ended, and that parks again before its old wake-up entry fired,
+  wakes at the later of the two ticks (the entry cannot move in its singly linked list); a
+  rewind or a replay between a stop and its wake-up can lengthen the next packet, so that
+  service finds no tokens again (counted in `NOTOK_COUNT`); a doorbell of an idle queue
+  dispatches it whatever its bucket holds (also counted); the wheel's next slot waits for both
+  its retransmit and its wake-up walks, so a long wake-up walk (one scheduler operation per
+  queue parked for that tick) delays the retransmit timer too; the wake-up lists add a head RAM
+  of 1,024 x 16 bits and a next-pointer RAM of 16,448 x 16 bits (two-port) at enclosure-100g
+  and widen the scheduler's state RAM from 7 to 25 bits, not synthesized; the debug window does
+  not read the wake-up lists; a refill clamped at TOKEN_DEPTH (a depth below the largest
+  payload plus twice the rate, *WQE parser and segmenter*, Token bucket wake tick) loses up to
+  the rate's bytes per packet.
 - The loss-free check allows one NAK sequence per RNR NAK and one rewind per RNR NAK or NAK
   sequence (a selective-repeat queue's refused Send draws the new gap's NAK); a run in which
   either RX parser dropped a frame is not checked, so the `rc_*` random tests that run their
