@@ -38,6 +38,9 @@ DRR, burst re-queue, freeze and step   top: class mix                         ea
 Descriptor cells, refill, push         top: write with and without push       hit, miss, stale refill, push drop
 Segmentation, SGE walk, MTU            top: write and send, sizes and SGEs    opcode x MTU x SGE count
 Token bucket                           top: rate-limited QP                   out-of-tokens report
+Rate-limiter park and wake-up          top: rc_rate_park (five QPs, 128 to 2  gaps at wake ticks, no retry,
+                                       bytes per tick; an early fire at       every park woken, doorbell on
+                                       boot-25g)                              a parked queue
 Context cache                          unit: ctx (random and directed)        hit, miss, merge, evict, write-back
 Key and page checks, 4 KB split        top: unaligned, paged regions          violation kinds, split
 DMA ordering, ROB, realignment         unit: dma                              ROB full, error responses

@@ -325,7 +325,7 @@ pipeline never stalls; a TOKENS report enters it only while the 4-entry result F
 has a place for it and for every report already in the pipeline, and its other fields wait in a
 4-entry FIFO beside the pipeline. Other reports pass by when no result waits (a result waiting
 goes first); reports of different queues may thus leave out of order, which nothing relies on:
-a queue has at most one report outstanding. Latency of a TOKENS report: 9 cycles more.
+a queue has at most one report outstanding. Latency of a TOKENS report: 8 cycles more.
 
 The wake tick is exact, so the bucket's rate is kept without a rounding error: a queue that
 always has work sends ``R`` bytes per tick over the long run whenever no refill is clamped at

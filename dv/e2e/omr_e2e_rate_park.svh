@@ -181,7 +181,10 @@ class omr_e2e_rate_park extends omr_e2e_base;
         if (g < lo || g > hi) begin
           bad++;
           error($sformatf(
-                "QP %0d (rate %0d): frame %0d left %0d cycles after frame %0d, expected %0d to %0d (%0d ticks of %0d)",
+                {
+                  "QP %0d (rate %0d): frame %0d left %0d cycles after frame %0d, ",
+                  "expected %0d to %0d (%0d ticks of %0d)"
+                },
                 conns[c].qp[0].qid,
                 rates[c],
                 k,

@@ -4,9 +4,9 @@
 //   tokens short, 1 to 2^FLEN_W - 1; rate: TOKEN_RATE, not zero), computed without a divide
 //   by restoring shift-and-subtract, two quotient bits per stage (a 17-bit compare and subtract
 //   each), then one add with the remainder's carry (the ceiling). Other reports pass by.
-// Latency: a TOKENS report leaves 9 cycles after it is taken (7 divide stages, the add into the
-//   result FIFO, its output register); another report in the cycle it is offered when no
-//   result waits (a waiting result goes first).
+// Latency: a TOKENS report is offered 8 cycles after it is taken (7 divide stages, the add
+//   into the result FIFO, its output register); another report in the cycle it is offered
+//   when no result waits (a waiting result goes first).
 // Handshakes: valid/ready on s_rpt and m_rpt. The divide pipeline never stalls: a TOKENS
 //   report is taken only while the 4-entry FIFO of waiting report fields has room, and every
 //   report in the pipeline or the result FIFO holds an entry there, so the result FIFO never
