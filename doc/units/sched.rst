@@ -233,6 +233,30 @@ bit    event
 15     wake-up made a queue parked on tokens ready
 =====  ==========================================================
 
+Rate-limiter wake-up, measured
+------------------------------
+
+``make test TESTS='rc_rate_park_boot'`` (five QPs on A at 128, 64, 32, 16 and 2 bytes per
+tick, TOKEN_DEPTH two packets, 256-byte single-packet Writes, TICK 128 core cycles; the
+2-byte QP waits 128 ticks, past the 64-slot wheel, so its wake-ups fire early and are linked
+again): ``NOTOK_COUNT`` 0, ``TPARK_COUNT`` 18, ``WAKE_COUNT`` 18; every gap of a QP's data
+frames after its first two within a tick of P / R ticks (the test's window of one tick and
+300 cycles either side); mean gaps from the second frame on of 217.5, 460.0, 958.5, 1,965.0
+and 16,199.5 core cycles against 256, 512, 1,024, 2,048 and 16,384: the first wait counts
+from the first service's refill tick, while that service's two frames left later (its WQEs
+came from memory, and late in its tick), so the mean over four waits or fewer is short by
+that offset. In the dump of A's frames of that run (read by a script outside the project)
+the 128-byte QP has one gap of one tick (126 cycles) after one of about three ticks counted
+from its refill tick: consistent with a service whose refill came a tick after its wake tick
+and a next wake tick a tick earlier, as the bucket arithmetic gives (not traced to signals).
+``make test TESTS='rc_rate_park_enc'`` (the same traffic at enclosure-100g, 1,024 slots: no
+early fire): ``NOTOK_COUNT`` 0, ``TPARK_COUNT`` 18, ``WAKE_COUNT`` 18, every gap in the window;
+mean gaps from the second frame on of 231.5, 483.0, 990.8, 2,011.8 and 16,301.5 cycles against
+256, 512, 1,024, 2,048 and 16,384 (the same first-wait offset); in the frame dump the gaps
+after the first wait are 256, 257, 255; 514, 504, 514; 1,018, 1,014, 1,024; 2,038, 2,042,
+2,058 and 16,383 cycles. The figure of 64 QPs at eight rates (each within 2% of its setting,
+the architecture's) is not measured by these tests.
+
 Checkers
 --------
 

@@ -338,6 +338,11 @@ payload the loss is up to ``R - 1`` bytes per packet, ``(R - 1) / payload`` of t
 rounding to a power of two is used: it would wait up to twice as long and lose up to half the
 rate at such a depth).
 
+Run: ``rc_rate_park_enc`` and ``rc_rate_park_boot`` pass (18 no-tokens reports each, every one
+checked by ``omr_seg_wake_chk`` against the language's division; the figures are in the
+*Doorbell scheduler* chapter, Rate-limiter wake-up, measured). The divider was also run outside
+the project on 7,573 random reports against the same reference, with no difference.
+
 WQE checks
 ----------
 
