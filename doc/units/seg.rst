@@ -340,8 +340,7 @@ rate at such a depth).
 
 Run: ``rc_rate_park_enc`` and ``rc_rate_park_boot`` pass (18 no-tokens reports each, every one
 checked by ``omr_seg_wake_chk`` against the language's division; the figures are in the
-*Doorbell scheduler* chapter, Rate-limiter wake-up, measured). The divider was also run outside
-the project on 7,573 random reports against the same reference, with no difference.
+*Doorbell scheduler* chapter, Rate-limiter wake-up, measured).
 
 WQE checks
 ----------
