@@ -450,6 +450,10 @@ Weaknesses found by reasoning or probes
   not read the wake-up lists; a refill clamped at TOKEN_DEPTH (a depth below the largest
   payload plus twice the rate, *WQE parser and segmenter*, Token bucket wake tick) loses up to
   the rate's bytes per packet.
+- `rc_rate_park_enc` took 151 s and `rc_rate_park_boot` 99 s in the runner on a loaded machine
+  (three tests in parallel beside other runs); their idle-machine times, against the 120 s
+  allowed a new test, are not measured. Most of the time is the 2-byte QP's two waits of 128
+  ticks; a shorter wait past the 64-slot wheel (+slow_rate=4) was not run.
 - The loss-free check allows one NAK sequence per RNR NAK and one rewind per RNR NAK or NAK
   sequence (a selective-repeat queue's refused Send draws the new gap's NAK); a run in which
   either RX parser dropped a frame is not checked, so the `rc_*` random tests that run their
