@@ -69,7 +69,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   RX frames arriving while it is clear are dropped and counted (reason DISABLED).
 - Scheduler: 64-deep doorbell FIFO, active-queue bitmap, per-queue tables in RAM, deficit
   round-robin over four classes with an idle-class bypass, burst re-queue, parking on window
-  full, freeze and single step.
+  full, parking on an empty token bucket with the wake-up at the tick the bucket holds the next
+  packet's tokens (through the timer wheel's wake-up lists; the segmenter's report carries that
+  tick, computed by a pipelined shift-and-subtract divide), freeze and single step.
 - Descriptor cache: SQ and RQ cell arrays with owner tags and generations, one operation per
   cycle on a two-port record array, threshold refill split at ring wrap and 4 KB, stale-refill
   drop, WQE push install, replay restart, debug reads, hint requests (the block at a cell's
@@ -177,8 +179,7 @@ Key and page walks that delay only their own QP on the
 gather streams (the key unit releases results in request order per client, and the TX frame builder
 pairs payload with headers by stream position, so a cold key's walk delays every QP's gathers on
 that client; the *Architecture* chapter's Ordering section gives the decision, per-QP release with
-TX buffer frame handles); the rate limiter's wake-up by the timer wheel (a queue out of tokens
-busy-retries); the responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue set-aside
+TX buffer frame handles); the responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue set-aside
 of a Send whose receive WQE is not yet in its cell (a Send stalls the packets behind it); the
 segmenter's first packet command taken straight from the context and WQE words (its line of the
 doorbell-to-first-beat budget); the enclosure-100g timing unit by unit and the area work for a
@@ -232,6 +233,8 @@ Each figure names the make target that measured it; targets are the requirements
 | a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 0.000% (met, per-QP release with frame handles) | `make test TESTS='rc_cold_key_idle_enc'` |
 | four key walks of 200 to 3,000 cycles while 32 QPs send 4 KB Writes: those QPs' TX idle over the walks; every frame's payload against its header | under 3% (the test's, after the architecture's figure); no mismatch | 26.716% (missed: the walking frames hold TX buffer credits); 132 frames, no mismatch | `make test TESTS='rc_cold_key_frames_enc'` |
 | selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 1.0000 (30.476 against 30.477 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (281 s in the runner on this tree) |
+| rate limiter, five QPs at 128 to 2 bytes per tick: dispatches that found no tokens (`NOTOK_COUNT`); parks woken | no busy retry (the architecture's) | 0; 18 parks, 18 wake-ups (both configurations) | `make test TESTS='rc_rate_park_*'` |
+| 64 QPs at eight rates, each QP's rate against its setting over the steady state | within 2% (the architecture's) | not measured on this tree | — |
 | boot-25g synthesis: standard cells, flops, macros (revision 633d848) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,039,912 cells, 183,993 flops, 212 macros (missed) | `make synth-boot` |
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 633d848) | no negative slack | core_clk -231.1 ps (missed), mac_clk +1,808.3 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
 | boot-25g responder alone, worst setup slack, slow corner, ideal clocks, no wires (revision 3e5a45d) | no negative slack | core_clk -241.9 ps (missed): the classify stage's release count into the RQ index, no longer its advance (*Responder*, Timing); 208,220 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
@@ -525,6 +528,23 @@ Weaknesses found by reasoning or probes
   scatter error the context's ERR_SYN reads the flush status. A deadlock of four held failing
   scatters against an error controller waiting on the responder is not excluded by design.
 - DRR shares are exact only when the quantum is large against a burst.
+- Rate limiter (found by reasoning; no test provokes them): a queue whose park on tokens an error
+  kick or a queue table write ended, and that parks again before its old wake-up entry fired,
+  wakes at the later of the two ticks (the entry cannot move in its singly linked list); a
+  rewind or a replay between a stop and its wake-up can lengthen the next packet, so that
+  service finds no tokens again (counted in `NOTOK_COUNT`); a doorbell of an idle queue
+  dispatches it whatever its bucket holds (also counted); the wheel's next slot waits for both
+  its retransmit and its wake-up walks, so a long wake-up walk (one scheduler operation per
+  queue parked for that tick) delays the retransmit timer too; the wake-up lists add a head RAM
+  of 1,024 x 16 bits and a next-pointer RAM of 16,448 x 16 bits (two-port) at enclosure-100g
+  and widen the scheduler's state RAM from 7 to 25 bits, not synthesized; the debug window does
+  not read the wake-up lists; a refill clamped at TOKEN_DEPTH (a depth below the largest
+  payload plus twice the rate, *WQE parser and segmenter*, Token bucket wake tick) loses up to
+  the rate's bytes per packet.
+- `rc_rate_park_enc` took 151 s and `rc_rate_park_boot` 99 s in the runner on a loaded machine
+  (three tests in parallel beside other runs); their idle-machine times, against the 120 s
+  allowed a new test, are not measured. Most of the time is the 2-byte QP's two waits of 128
+  ticks; a shorter wait past the 64-slot wheel (+slow_rate=4) was not run.
 - The loss-free check allows one NAK sequence per RNR NAK and one rewind per RNR NAK or NAK
   sequence (a selective-repeat queue's refused Send draws the new gap's NAK); a run in which
   either RX parser dropped a frame is not checked, so the `rc_*` random tests that run their
