@@ -3,11 +3,13 @@
 // each read and in every cycle it is held, against a shadow copy of the lanes written so far,
 // with the old word returned when the read and the write of one address fall in the same
 // cycle. Covers that same-cycle case. The RAM has no reset; the shadow starts empty at time
-// zero.
+// zero. With HOLD = 0 rd_data is compared only in the cycle after a read (it is undefined in
+// the others).
 module omr_ram_1r1w_chk #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 64,
-    parameter int LANES = 1
+    parameter int LANES = 1,
+    parameter int HOLD  = 1
 ) (
     input logic                     clk,
     input logic                     wr_en,
@@ -70,9 +72,12 @@ module omr_ram_1r1w_chk #(
   cover property (@(posedge clk) disable iff (armed != 2'd3)
       rd_en && wr_en && wr_mask != '0 && rd_addr == wr_addr);
 
+  bit fresh = 1'b0;
+  always @(posedge clk) fresh <= rd_en;
+
   a_rd_data :
   assert property (@(posedge clk) disable iff (armed != 2'd3)
-      ((rd_data ^ exp_rdata) & known_bits) == '0)
+      (HOLD != 0 || fresh) |-> ((rd_data ^ exp_rdata) & known_bits) == '0)
   else $error("omr_ram_1r1w_chk: read data differs from the last written data");
 
 endmodule
@@ -80,7 +85,8 @@ endmodule
 bind omr_ram_1r1w omr_ram_1r1w_chk #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH),
-    .LANES(LANES)
+    .LANES(LANES),
+    .HOLD (HOLD)
 ) u_omr_ram_1r1w_chk (
     .clk    (clk),
     .wr_en  (wr_en),

@@ -1,11 +1,13 @@
 // omr_ram_1rw_chk: bound checker of omr_ram_1rw.
 // Checks that every access addresses a word below DEPTH, and compares each read against a
 // shadow copy of the lanes written so far (lanes never written are not compared). The RAM has
-// no reset; the shadow starts empty at time zero.
+// no reset; the shadow starts empty at time zero. With HOLD = 0 rdata is compared only in the
+// cycle after a read (it is undefined in the others).
 module omr_ram_1rw_chk #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 256,
-    parameter int LANES = 1
+    parameter int LANES = 1,
+    parameter int HOLD  = 1
 ) (
     input logic                     clk,
     input logic                     en,
@@ -54,10 +56,14 @@ module omr_ram_1rw_chk #(
   assert property (@(posedge clk) disable iff (armed != 2'd3) en |-> 32'(addr) < DEPTH)
   else $error("omr_ram_1rw_chk: address %0d beyond DEPTH %0d", addr, DEPTH);
 
-  // rdata holds between reads, so the last read's expected word stays valid until the next.
+  bit fresh = 1'b0;
+  always @(posedge clk) fresh <= en && !we;
+
+  // rdata holds between reads (HOLD = 1), so the last read's expected word stays valid until the
+  // next.
   a_rdata :
   assert property (@(posedge clk) disable iff (armed != 2'd3)
-      ((rdata ^ exp_rdata) & known_bits) == '0)
+      (HOLD != 0 || fresh) |-> ((rdata ^ exp_rdata) & known_bits) == '0)
   else $error("omr_ram_1rw_chk: read data differs from the last written data");
 
 endmodule
@@ -65,7 +71,8 @@ endmodule
 bind omr_ram_1rw omr_ram_1rw_chk #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH),
-    .LANES(LANES)
+    .LANES(LANES),
+    .HOLD (HOLD)
 ) u_omr_ram_1rw_chk (
     .clk  (clk),
     .en   (en),

@@ -1,9 +1,11 @@
 // omr_ram_1r1w: synchronous one-read one-write RAM wrapper.
 // Function: DEPTH words of WIDTH bits in LANES write lanes. Per cycle one write (wr_en, lanes
 //   selected by wr_mask) and one read (rd_en) at independent addresses.
-// Latency: rd_data carries the word one cycle after rd_en and holds until the next read. A read
-//   of the address written in the same cycle returns the old data; a read in the cycle after the
-//   write returns the new data. Content after reset is undefined.
+// Latency: rd_data carries the word one cycle after rd_en and, with HOLD = 1, holds until the
+//   next read; with HOLD = 0 it is defined only in the cycle after rd_en (the macro tiling then
+//   has no hold register, and the flop model drives X in the other cycles). A read of the
+//   address written in the same cycle returns the old data; a read in the cycle after the write
+//   returns the new data. Content after reset is undefined.
 // Handshakes: none; every access is accepted.
 // Implementation: a behavioural register array by default. With OMR_ASAP7 defined, arrays above
 //   FLOP_MAX_BITS bits are tiled from the ASAP7 register-file macros by omr_rf_asap7, in rows
@@ -13,7 +15,8 @@ module omr_ram_1r1w #(
     parameter WIDTH         = 32,
     parameter DEPTH         = 64,
     parameter LANES         = 1,
-    parameter FLOP_MAX_BITS = 1024
+    parameter FLOP_MAX_BITS = 1024,
+    parameter HOLD          = 1
 ) (
     input  wire                     clk,      // clock
     input  wire                     wr_en,    // write enable
@@ -39,6 +42,9 @@ module omr_ram_1r1w #(
     end
     if (FLOP_MAX_BITS < 0) begin : g_bad_flop_max
       $error("omr_ram_1r1w: FLOP_MAX_BITS must not be negative");
+    end
+    if (HOLD != 0 && HOLD != 1) begin : g_bad_hold
+      $error("omr_ram_1r1w: HOLD must be 0 or 1");
     end
   endgenerate
 
@@ -66,14 +72,24 @@ module omr_ram_1r1w #(
           rd_data_reg <= mem_reg[rd_addr];
         end
       end
-      assign rd_data = rd_data_reg;
+      if (HOLD != 0) begin : g_hold
+        assign rd_data = rd_data_reg;
+      end else begin : g_no_hold
+        // Only the cycle after a read is defined; X elsewhere shows a caller that relies on it.
+        reg rd_fresh_reg;
+        always @(posedge clk) begin
+          rd_fresh_reg <= rd_en;
+        end
+        assign rd_data = rd_fresh_reg ? rd_data_reg : {WIDTH{1'bx}};
+      end
     end
 `ifdef OMR_ASAP7
     if (USE_MACRO != 0) begin : g_macro
       omr_rf_asap7 #(
           .WIDTH(WIDTH),
           .DEPTH(DEPTH),
-          .LANES(LANES)
+          .LANES(LANES),
+          .HOLD (HOLD)
       ) u_asap7 (
           .wr_clk (clk),
           .rd_clk (clk),

@@ -1,8 +1,10 @@
 // omr_ram_1rw: synchronous single-port RAM wrapper.
 // Function: DEPTH words of WIDTH bits in LANES write lanes of WIDTH/LANES bits. One access per
 //   cycle: en && we writes the lanes selected by wmask at addr; en && !we reads addr.
-// Latency: a read returns the word on rdata in the next cycle. rdata holds its value until the
-//   next read; a write never changes rdata. Read and write of one address cannot collide (one
+// Latency: a read returns the word on rdata in the next cycle. With HOLD = 1 rdata holds its
+//   value until the next read and a write never changes it; with HOLD = 0 rdata is defined only
+//   in the cycle after the read (the macro tiling then has no hold register, and the flop model
+//   drives X in the other cycles). Read and write of one address cannot collide (one
 //   port). The content after reset is undefined: no caller may rely on it.
 // Handshakes: none; every access is accepted.
 // Implementation: a behavioural register array by default. With OMR_ASAP7 defined, arrays above
@@ -12,7 +14,8 @@ module omr_ram_1rw #(
     parameter WIDTH         = 32,
     parameter DEPTH         = 256,
     parameter LANES         = 1,
-    parameter FLOP_MAX_BITS = 1024
+    parameter FLOP_MAX_BITS = 1024,
+    parameter HOLD          = 1
 ) (
     input  wire                     clk,    // clock
     input  wire                     en,     // access enable
@@ -37,6 +40,9 @@ module omr_ram_1rw #(
     end
     if (FLOP_MAX_BITS < 0) begin : g_bad_flop_max
       $error("omr_ram_1rw: FLOP_MAX_BITS must not be negative");
+    end
+    if (HOLD != 0 && HOLD != 1) begin : g_bad_hold
+      $error("omr_ram_1rw: HOLD must be 0 or 1");
     end
   endgenerate
 
@@ -63,14 +69,24 @@ module omr_ram_1rw #(
           rdata_reg <= mem_reg[addr];
         end
       end
-      assign rdata = rdata_reg;
+      if (HOLD != 0) begin : g_hold
+        assign rdata = rdata_reg;
+      end else begin : g_no_hold
+        // Only the cycle after a read is defined; X elsewhere shows a caller that relies on it.
+        reg rd_fresh_reg;
+        always @(posedge clk) begin
+          rd_fresh_reg <= en && !we;
+        end
+        assign rdata = rd_fresh_reg ? rdata_reg : {WIDTH{1'bx}};
+      end
     end
 `ifdef OMR_ASAP7
     if (USE_MACRO != 0) begin : g_macro
       omr_ram_asap7 #(
           .WIDTH(WIDTH),
           .DEPTH(DEPTH),
-          .LANES(LANES)
+          .LANES(LANES),
+          .HOLD (HOLD)
       ) u_asap7 (
           .clk  (clk),
           .en   (en),

@@ -5,13 +5,15 @@
 //   columns, because the macros have no write mask; deep arrays stack rows of macros selected
 //   by the high address bits. The chosen shape is the localparam MACRO.
 // Latency: one cycle, as omr_ram_1rw. The macros do not hold their output across cycles without
-//   a read, so a hold register keeps rdata stable from the cycle after a read to the next read.
+//   a read, so with HOLD = 1 a hold register keeps rdata stable from the cycle after a read to
+//   the next read; with HOLD = 0 rdata is the macros' output, defined only in that cycle.
 // Handshakes: none.
 `ifdef OMR_ASAP7
 module omr_ram_asap7 #(
     parameter WIDTH = 64,
     parameter DEPTH = 256,
-    parameter LANES = 1
+    parameter LANES = 1,
+    parameter HOLD  = 1
 ) (
     input  wire                     clk,    // clock
     input  wire                     en,     // access enable
@@ -146,8 +148,6 @@ module omr_ram_asap7 #(
 
   // The row read in the previous cycle, and whether the previous cycle was a read.
   reg  [ROW_W-1:0] rd_row_reg;
-  reg              rd_fresh_reg;
-  reg  [WIDTH-1:0] hold_reg;
   wire [WIDTH-1:0] macro_rdata;
 
   always @(posedge clk) begin
@@ -156,18 +156,24 @@ module omr_ram_asap7 #(
     end
   end
 
-  // rd_fresh_reg is a datapath qualifier: before the first read rdata is undefined anyway.
-  always @(posedge clk) begin
-    rd_fresh_reg <= en && !we;
-  end
-
-  always @(posedge clk) begin
-    if (rd_fresh_reg) begin
-      hold_reg <= macro_rdata;
+  generate
+    if (HOLD != 0) begin : g_hold
+      reg             rd_fresh_reg;
+      reg [WIDTH-1:0] hold_reg;
+      // rd_fresh_reg is a datapath qualifier: before the first read rdata is undefined anyway.
+      always @(posedge clk) begin
+        rd_fresh_reg <= en && !we;
+      end
+      always @(posedge clk) begin
+        if (rd_fresh_reg) begin
+          hold_reg <= macro_rdata;
+        end
+      end
+      assign rdata = rd_fresh_reg ? macro_rdata : hold_reg;
+    end else begin : g_no_hold
+      assign rdata = macro_rdata;
     end
-  end
-
-  assign rdata = rd_fresh_reg ? macro_rdata : hold_reg;
+  endgenerate
 
   genvar lane;
   genvar col;

@@ -7,16 +7,18 @@
 //   deep arrays stack rows of the macro depth (at most 128 words), the row chosen by the high
 //   address bits. The macros have a per-bit write mask, so lanes need no columns of their own:
 //   the lane mask is expanded to bits. Only the addressed row is read or written.
-// Latency: one rd_clk cycle. A hold register on rd_clk keeps rd_data stable from the cycle after
-//   a read to the next read, as the macros do not promise to hold their output. With one clock,
-//   a read of the word written in the same cycle returns the old word (the behaviour the
+// Latency: one rd_clk cycle. With HOLD = 1 a hold register on rd_clk keeps rd_data stable from
+//   the cycle after a read to the next read, as the macros do not promise to hold their output;
+//   with HOLD = 0 rd_data is the macros' output, defined only in the cycle after a read. With
+//   one clock, a read of the word written in the same cycle returns the old word (the behaviour the
 //   simulation models in dv/models/asap7 give the macros; the platform has no model of its own).
 // Handshakes: none.
 `ifdef OMR_ASAP7
 module omr_rf_asap7 #(
     parameter WIDTH = 64,
     parameter DEPTH = 128,
-    parameter LANES = 1
+    parameter LANES = 1,
+    parameter HOLD  = 1
 ) (
     input  wire                     wr_clk,   // write clock
     input  wire                     rd_clk,   // read clock
@@ -150,8 +152,6 @@ module omr_rf_asap7 #(
   endgenerate
 
   reg  [ROW_W-1:0] rd_row_reg;
-  reg              rd_fresh_reg;
-  reg  [WIDTH-1:0] hold_reg;
   wire [WIDTH-1:0] macro_rdata;
 
   always @(posedge rd_clk) begin
@@ -160,19 +160,26 @@ module omr_rf_asap7 #(
     end
   end
 
-  // rd_fresh_reg qualifies data only: before the first read rd_data is undefined anyway.
-  always @(posedge rd_clk) begin
-    rd_fresh_reg <= rd_en;
-  end
-
-  always @(posedge rd_clk) begin
-    if (rd_fresh_reg) begin
-      hold_reg <= macro_rdata;
-    end
-  end
-
   assign macro_rdata = pad_rdata[WIDTH-1:0];
-  assign rd_data     = rd_fresh_reg ? macro_rdata : hold_reg;
+
+  generate
+    if (HOLD != 0) begin : g_hold
+      reg             rd_fresh_reg;
+      reg [WIDTH-1:0] hold_reg;
+      // rd_fresh_reg qualifies data only: before the first read rd_data is undefined anyway.
+      always @(posedge rd_clk) begin
+        rd_fresh_reg <= rd_en;
+      end
+      always @(posedge rd_clk) begin
+        if (rd_fresh_reg) begin
+          hold_reg <= macro_rdata;
+        end
+      end
+      assign rd_data = rd_fresh_reg ? macro_rdata : hold_reg;
+    end else begin : g_no_hold
+      assign rd_data = macro_rdata;
+    end
+  endgenerate
 
   genvar col;
   genvar row;

@@ -9,6 +9,11 @@
 // array with a known-bit mask: every read word and every held word is compared, bit by bit
 // where written. The test fails if fewer than 1000 compared reads were made, or if a read
 // of a written word in the cycle of its write or of an address in each macro row is missing.
+// -DTB_HOLD=0 builds the wrapper without its hold guarantee (HOLD = 0): read data is compared
+// only in the cycle after its read, and the held-word compares are not made.
+`ifndef TB_HOLD
+`define TB_HOLD 1
+`endif
 `ifndef TB_WIDTH
 `define TB_WIDTH 64
 `endif
@@ -22,6 +27,7 @@ module omr_ram_1r1w_tb;
   localparam int WIDTH = `TB_WIDTH;
   localparam int DEPTH = `TB_DEPTH;
   localparam int LANES = `TB_LANES;
+  localparam int HOLD = `TB_HOLD;
   localparam int LANE_W = WIDTH / LANES;
   localparam int AW = $clog2(DEPTH);
   localparam int CYCLES = 20000 + 40 * DEPTH;
@@ -41,7 +47,8 @@ module omr_ram_1r1w_tb;
   omr_ram_1r1w #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH),
-      .LANES(LANES)
+      .LANES(LANES),
+      .HOLD (HOLD)
   ) u_dut (
       .clk    (clk),
       .wr_en  (wr_en),
@@ -64,6 +71,7 @@ module omr_ram_1r1w_tb;
   int unsigned             reads = 0;
   int unsigned             collisions = 0;
   int unsigned             held = 0;
+  bit                      rd_last = 1'b0;
   bit                      row_read       [ROWS_CHECKED];
   int unsigned             phase_left = 0;
   int unsigned             pct_wr = 50;
@@ -112,7 +120,7 @@ module omr_ram_1r1w_tb;
   always @(posedge clk) begin
     cycle++;
     if (cycle > 2) begin
-      if (exp_valid) begin
+      if (exp_valid && (HOLD != 0 || rd_last)) begin
         if (((rd_data ^ exp_data) & exp_known) !== '0) begin
           tb_fail($sformatf(
                   "cycle %0d: read data %h, expected %h under known bits %h",
@@ -134,6 +142,7 @@ module omr_ram_1r1w_tb;
         end
         if (wr_en && wr_addr == rd_addr && wr_mask != '0 && exp_known != '0) collisions++;
       end
+      rd_last = rd_en;
       if (wr_en) begin
         for (int l = 0; l < LANES; l++) begin
           if (wr_mask[l]) begin
@@ -146,7 +155,7 @@ module omr_ram_1r1w_tb;
     if (cycle == CYCLES) begin
       if (reads < 1000) tb_fail($sformatf("only %0d compared reads", reads));
       if (collisions == 0) tb_fail("no read of a word in the cycle of its write");
-      if (held == 0) tb_fail("no held read data compared");
+      if (held == 0 && HOLD != 0) tb_fail("no held read data compared");
       foreach (row_read[r]) if (!row_read[r]) tb_fail($sformatf("no read in macro row %0d", r));
 `ifdef OMR_ASAP7
       $display("RESULT width=%0d depth=%0d lanes=%0d macro_shape=%0d rows=%0d cols=%0d", WIDTH,
