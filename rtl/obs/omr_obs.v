@@ -1,14 +1,15 @@
 // omr_obs: observability unit. 64 event counters of 48 bits, each selecting one bit of the
-//   256-bit event bus; one register write copies all 64 into snapshot registers and clears them
-//   in the same cycle; the trace buffer (omr_obs_trace, its sources from omr_obs_tap); and the
-//   debug window's context path, which reads a context line by queue or by set and way through
-//   the context cache's debug client port.
-// Timing: the event bus is registered, each counter's 256-to-1 select is registered, and the
-//   48-bit increment is the last stage, so an event is counted three cycles after its pulse. A
-//   snapshot takes the counters' values including every event counted up to its cycle; the
-//   events still in the two pipeline stages are counted after the clear.
-// Register bus: every access answers on the next cycle. The debug window (omr_obs_dbg) starts
-//   a read on a write of DBG_CMD; DBG_STATUS[0] is high until the answer is in DBG_DATA.
+//   256-bit event bus; one register write copies all 64 into their snapshots and clears them
+//   in the same cycle (omr_obs_cnt, counts and snapshots in RAM); the trace buffer
+//   (omr_obs_trace, its sources from omr_obs_tap); and the debug window (omr_obs_dbg).
+// Timing: the event bus is registered; an event is in every snapshot taken from the second
+//   cycle after its pulse on; a snapshot one cycle after the pulse or earlier counts it after
+//   its clear.
+// Register bus: an access answers on the next cycle, but for a snapshot read (three cycles or
+//   more) and a SNAPSHOT write (two or more), which wait while the counters' snapshot sweep of
+//   an earlier SNAPSHOT runs (at most 34 cycles), and a select write, which waits for its
+//   counter's next visit (at most 34 cycles). The debug window (omr_obs_dbg) starts a read
+//   on a write of DBG_CMD; DBG_STATUS[0] is high until the answer is in DBG_DATA.
 // The trace page (0x600..0x6FF) is answered by omr_obs_trace in the same cycle structure.
 `include "omr_defs.vh"
 
@@ -118,42 +119,80 @@ module omr_obs #(
   // Counters
   // -------------------------------------------------------------------------------------------
   reg [`OMR_EVBUS_W-1:0] ev_bus_reg;
-  reg [SEL_W-1:0] sel_reg[0:NCNT-1];
-  reg [NCNT-1:0] hit_reg;
-  reg [CNT_W-1:0] cnt_reg[0:NCNT-1];
-  reg [CNT_W-1:0] snap_reg[0:NCNT-1];
 
   wire reg_wr = s_reg_valid && s_reg_we;
-  wire sel_wr = reg_wr && (s_reg_addr[11:8] == R_SEL_PAGE);
+  wire sel_page = (s_reg_addr[11:8] == R_SEL_PAGE);
+  wire sel_wr = reg_wr && sel_page;
   wire [5:0] sel_idx = s_reg_addr[7:2];
-  wire snapshot = reg_wr && (s_reg_addr == R_SNAPSHOT) && s_reg_wdata[0];
+  wire snap_page = (s_reg_addr[11:8] == R_SNAP_PAGE0) || (s_reg_addr[11:8] == R_SNAP_PAGE1);
+  // Accesses that wait for the counters: a snapshot read, a SNAPSHOT write of 1, a select write.
+  wire snap_rd_req = s_reg_valid && !s_reg_we && snap_page;
+  wire snap_wr_req = reg_wr && (s_reg_addr == R_SNAPSHOT) && s_reg_wdata[0];
+  wire cnt_busy;
+  wire snapshot;
+  wire snap_rd;
+  wire sel_done;
+  wire [SEL_W-1:0] sel_rdata;
+  wire [CNT_W-1:0] snap_val;
 
   always @(posedge clk) begin
     if (rst) ev_bus_reg <= {`OMR_EVBUS_W{1'b0}};
     else ev_bus_reg <= ev_bus;
   end
 
-  genvar i;
-  generate
-    for (i = 0; i < NCNT; i = i + 1) begin : g_cnt
-      always @(posedge clk) begin
-        if (rst) begin
-          sel_reg[i] <= {SEL_W{1'b0}};
-          hit_reg[i] <= 1'b0;
-          cnt_reg[i] <= {CNT_W{1'b0}};
-        end else begin
-          if (sel_wr && sel_idx == i) sel_reg[i] <= s_reg_wdata[SEL_W-1:0];
-          hit_reg[i] <= ev_bus_reg[sel_reg[i]];
-          if (snapshot) cnt_reg[i] <= {CNT_W{1'b0}};
-          else if (hit_reg[i]) cnt_reg[i] <= cnt_reg[i] + 1'b1;
-        end
-      end
-      // The snapshot copies the value before this cycle's clear.
-      always @(posedge clk) begin
-        if (snapshot) snap_reg[i] <= cnt_reg[i];
-      end
+  // A waiting access is taken once the counters are idle; a read's word is on snap_val in the
+  // next cycle and answered in the one after.
+  reg        wait_reg;
+  reg        wait_wr_reg;
+  reg  [5:0] wait_idx_reg;
+  reg        wait_hi_reg;
+  reg        snap_rd_reg;
+  wire       wait_go = wait_reg && !cnt_busy;
+
+  omr_obs_cnt #(
+      .NCNT (NCNT),
+      .CNT_W(CNT_W),
+      .NEV  (`OMR_EVBUS_W),
+      .BANKS(2)
+  ) u_cnt (
+      .clk       (clk),
+      .rst       (rst),
+      .ev        (ev_bus_reg),
+      .sel_wr    (sel_wr),
+      .sel_idx   (sel_idx),
+      .sel_wdata (s_reg_wdata[SEL_W-1:0]),
+      .sel_done  (sel_done),
+      .sel_rd_idx(sel_idx),
+      .sel_rdata (sel_rdata),
+      .snapshot  (snapshot),
+      .busy      (cnt_busy),
+      .rd_en     (snap_rd),
+      .rd_idx    (wait_idx_reg),
+      .rd_data   (snap_val)
+  );
+
+
+  assign snapshot = wait_go && wait_wr_reg;
+  assign snap_rd  = wait_go && !wait_wr_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wait_reg    <= 1'b0;
+      snap_rd_reg <= 1'b0;
+    end else begin
+      if (snap_rd_req || snap_wr_req) wait_reg <= 1'b1;
+      else if (wait_go) wait_reg <= 1'b0;
+      snap_rd_reg <= snap_rd;
     end
-  endgenerate
+  end
+
+  always @(posedge clk) begin
+    if (snap_rd_req || snap_wr_req) begin
+      wait_wr_reg  <= snap_wr_req;
+      wait_idx_reg <= s_reg_addr[8:3];
+      wait_hi_reg  <= s_reg_addr[2];
+    end
+  end
 
   // -------------------------------------------------------------------------------------------
   // Debug window
@@ -287,23 +326,20 @@ module omr_obs #(
   // -------------------------------------------------------------------------------------------
   // Register reads
   // -------------------------------------------------------------------------------------------
-  reg         ack_reg;
-  reg         err_reg;
-  reg  [31:0] rdata_reg;
-  reg  [31:0] rdata_next;
-  reg         err_next;
-
-  wire [ 5:0] snap_idx = s_reg_addr[8:3];
-  wire [47:0] snap_val = snap_reg[snap_idx];
+  reg        ack_reg;
+  reg        err_reg;
+  reg [31:0] rdata_reg;
+  reg [31:0] rdata_next;
+  reg        err_next;
 
   always @* begin
     rdata_next = 32'd0;
     err_next   = 1'b0;
     if (s_reg_addr[11:8] == R_SEL_PAGE) begin
-      rdata_next = {{(32 - SEL_W) {1'b0}}, sel_reg[sel_idx]};
-    end else if (s_reg_addr[11:8] == R_SNAP_PAGE0 || s_reg_addr[11:8] == R_SNAP_PAGE1) begin
-      rdata_next = s_reg_addr[2] ? {16'd0, snap_val[47:32]} : snap_val[31:0];
-      err_next   = s_reg_we;
+      rdata_next = {{(32 - SEL_W) {1'b0}}, sel_rdata};
+    end else if (snap_page) begin
+      // A read is answered from the counters (below); a write is refused.
+      err_next = s_reg_we;
     end else if (trc_sel) begin
       rdata_next = trc_rdata;
       err_next   = trc_err;
@@ -326,18 +362,29 @@ module omr_obs #(
     end
   end
 
+  // Accesses that wait for the counters are answered by snapshot (its write) and by the read's
+  // word (snap_rd_reg); every other access in the next cycle. The register block issues one
+  // access at a time and waits for its answer, so the two never meet.
+  wire direct = s_reg_valid && !snap_rd_req && !snap_wr_req && !sel_wr;
+
   always @(posedge clk) begin
     if (rst) begin
       ack_reg <= 1'b0;
       err_reg <= 1'b0;
     end else begin
-      ack_reg <= s_reg_valid;
-      err_reg <= s_reg_valid && err_next;
+      ack_reg <= direct || snapshot || snap_rd_reg || sel_done;
+      err_reg <= direct && err_next;
     end
   end
 
   always @(posedge clk) begin
-    if (s_reg_valid) rdata_reg <= s_reg_we ? 32'd0 : rdata_next;
+    if (direct) begin
+      rdata_reg <= s_reg_we ? 32'd0 : rdata_next;
+    end else if (snapshot || sel_done) begin
+      rdata_reg <= 32'd0;
+    end else if (snap_rd_reg) begin
+      rdata_reg <= wait_hi_reg ? {16'd0, snap_val[47:32]} : snap_val[31:0];
+    end
   end
 
   assign m_reg_ack   = ack_reg;
