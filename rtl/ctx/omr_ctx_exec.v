@@ -12,9 +12,11 @@
 // Handshakes: hit FIFO push has no ready (the arbitration stage reserved the entry); drain FIFO
 //   m_valid/m_ready; the write-back and miss FIFO pushes are reserved at E1 from their counts.
 // Hazards: an E1 read of the line E2 writes in the same cycle returns the old word; the read is
-//   flagged and E2 takes the written line from the forwarding register. Write port: an E2 write
-//   wins; a fin write waits at most one cycle, as E1 holds back writes to its bank meanwhile,
-//   and E1 holds back reads of the fin line until the fin write is done.
+//   flagged and E2 takes the written line from the forwarding register. Bank and ROB read data
+//   hold only in the cycle after the read (no hold register), which is E2: E2 never stalls,
+//   and only an operation that read in E1 uses the data in E2. Write port: an E2 write wins; a
+//   fin write waits at most one cycle, as E1 holds back writes to its bank meanwhile, and E1
+//   holds back reads of the fin line until the fin write is done.
 `include "omr_defs.vh"
 
 module omr_ctx_exec #(
@@ -331,7 +333,8 @@ module omr_ctx_exec #(
       omr_ram_1r1w #(
           .WIDTH(LINE_W),
           .DEPTH(1 << SET_W),
-          .LANES(1)
+          .LANES(1),
+          .HOLD (0)
       ) u_data_ram (
           .clk    (clk),
           .wr_en  (wr_b || fin_b),

@@ -4,7 +4,8 @@
 //   an entry when it is accepted and keeps it until its response; WRITE and INSTALL store their
 //   payload in it, so the lookup, the logical queues and the park queues carry only the index.
 // Latency: alloc_idx is valid in the cycle of alloc_en (free list head); a read in cycle t
-//   returns its payload in t+1; a freed entry can be allocated again two cycles later.
+//   returns its payload in t+1 only (the RAMs keep no hold register: E2 takes the payload in
+//   that cycle); a freed entry can be allocated again two cycles later.
 // Handshakes: alloc_ok is high when both banks have a free entry; the caller allocates only
 //   then. One allocation, one read and one free per cycle.
 // Hazards: a payload write and a payload read in one cycle always use different banks: the
@@ -93,7 +94,8 @@ module omr_ctx_rob #(
       omr_ram_1rw #(
           .WIDTH(PAY_W),
           .DEPTH(BK_DEPTH),
-          .LANES(1)
+          .LANES(1),
+          .HOLD (0)
       ) u_pay_ram (
           .clk  (clk),
           .en   (wr_g || rd_g),

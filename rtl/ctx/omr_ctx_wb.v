@@ -2,11 +2,12 @@
 // Function: a table of DEPTH write-backs without write response (qid, and the WAIT line that
 //   waits for it), allocated in the lookup stage when a dirty line is replaced or flushed and
 //   freed by the write completion; a qid compare over the table tells the lookup stage that a
-//   qid must not be filled yet. The evicted lines wait in a WBQ_D-entry buffer and leave as
-//   one 128-byte DMA write each: the request, then ceil(128/(DATA_W/8)) data beats.
+//   qid must not be filled yet. The evicted lines wait in a WBQ_D-entry buffer (a two-port RAM)
+//   and leave as one 128-byte DMA write each: the request, then ceil(128/(DATA_W/8)) data beats.
 // Latency: a table entry is visible to the next lookup; a pushed line is offered on
-//   m_dma_wr_* in the next cycle; a completion frees its entry and clears the waiting line's
-//   wait bit in the same cycle, and the compare excludes the entry completing in that cycle.
+//   m_dma_wr_* two cycles after its push; a completion frees its entry and clears the waiting
+//   line's wait bit in the same cycle, and the compare excludes the entry completing in that
+//   cycle.
 // Handshakes: m_dma_wr and m_dma_wrd valid/ready, data only after its request; s_dma_wrc has
 //   no ready. Table entries are reserved by the arbitration stage; buffer entries by E1.
 // Ordering: table allocation order = hit FIFO order = write request order = completion order
@@ -199,19 +200,66 @@ module omr_ctx_wb #(
   wire            wrd_go;
   wire            last_beat;
 
-  omr_sync_fifo #(
+  // The buffer is a ring in a two-port RAM, read in every cycle at the head the next cycle
+  // will have, so the head line is on the RAM's output in every cycle (no hold register is
+  // needed). A line written in a cycle is not on the output in the next (the read of that
+  // cycle returned the old word), so the head is offered one cycle later than its write.
+  localparam QP_W = (WBQ_D > 1) ? $clog2(WBQ_D) : 1;
+  localparam QC_W = $clog2(WBQ_D + 1);
+  reg  [QP_W-1:0] lq_wr_reg;
+  reg  [QP_W-1:0] lq_rd_reg;
+  reg  [QC_W-1:0] lq_cnt_reg;
+  reg             lq_wrote_reg;  // a line was written in the previous cycle
+  reg  [QP_W-1:0] lq_wslot_reg;  // at this slot
+  wire [QP_W-1:0] lq_rd_next;
+  wire            lq_pop;
+
+  function automatic [QP_W-1:0] lq_inc;
+    input [QP_W-1:0] p;
+    begin
+      lq_inc = (p == WBQ_D[QP_W-1:0] - 1'b1) ? {QP_W{1'b0}} : p + 1'b1;
+    end
+  endfunction
+
+  assign lq_pop     = q_m_valid && q_m_ready;
+  assign lq_rd_next = lq_pop ? lq_inc(lq_rd_reg) : lq_rd_reg;
+  assign q_s_ready  = (lq_cnt_reg != WBQ_D[QC_W-1:0]);
+  assign q_m_valid  = (lq_cnt_reg != {QC_W{1'b0}}) && !(lq_wrote_reg && lq_wslot_reg == lq_rd_reg);
+  assign q_count    = lq_cnt_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lq_wr_reg    <= {QP_W{1'b0}};
+      lq_rd_reg    <= {QP_W{1'b0}};
+      lq_cnt_reg   <= {QC_W{1'b0}};
+      lq_wrote_reg <= 1'b0;
+    end else begin
+      if (q_push) lq_wr_reg <= lq_inc(lq_wr_reg);
+      lq_rd_reg <= lq_rd_next;
+      if (q_push && !lq_pop) lq_cnt_reg <= lq_cnt_reg + 1'b1;
+      else if (lq_pop && !q_push) lq_cnt_reg <= lq_cnt_reg - 1'b1;
+      lq_wrote_reg <= q_push;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (q_push) lq_wslot_reg <= lq_wr_reg;
+  end
+
+  omr_ram_1r1w #(
       .WIDTH(Q_W),
-      .DEPTH(WBQ_D)
-  ) u_line_fifo (
+      .DEPTH(WBQ_D),
+      .LANES(1),
+      .HOLD (0)
+  ) u_line_ram (
       .clk    (clk),
-      .rst    (rst),
-      .s_valid(q_push),
-      .s_ready(q_s_ready),
-      .s_data ({q_line, q_addr}),
-      .m_valid(q_m_valid),
-      .m_ready(q_m_ready),
-      .m_data (q_m_data),
-      .count  (q_count)
+      .wr_en  (q_push),
+      .wr_mask(1'b1),
+      .wr_addr(lq_wr_reg),
+      .wr_data({q_line, q_addr}),
+      .rd_en  (1'b1),
+      .rd_addr(lq_rd_next),
+      .rd_data(q_m_data)
   );
 
   assign wr_go     = m_dma_wr_valid && m_dma_wr_ready;
