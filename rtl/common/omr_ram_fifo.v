@@ -10,9 +10,12 @@
 //   the next cycle, counting the read in flight and this cycle's pop, so the output FIFO never
 //   refuses a word. This makes the RAM read enable depend on m_ready in the same cycle.
 // Reset: rst empties the FIFO; RAM contents are not reset and never read before written.
+// RAM_HOLD: the RAM's HOLD parameter. The RAM's data is taken only in the cycle after its read,
+//   so 0 (no hold register in the macro tiling) is always safe; 1, the default, keeps it.
 module omr_ram_fifo #(
-    parameter WIDTH = 32,
-    parameter DEPTH = 64
+    parameter WIDTH    = 32,
+    parameter DEPTH    = 64,
+    parameter RAM_HOLD = 1
 ) (
     input  wire                       clk,      // clock
     input  wire                       rst,      // synchronous reset, active high
@@ -136,7 +139,8 @@ module omr_ram_fifo #(
   omr_ram_1r1w #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH),
-      .LANES(1)
+      .LANES(1),
+      .HOLD (RAM_HOLD)
   ) u_ram (
       .clk    (clk),
       .wr_en  (ram_write),

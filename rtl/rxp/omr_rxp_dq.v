@@ -185,7 +185,8 @@ module omr_rxp_dq #(
 
   omr_ram_fifo #(
       .WIDTH(`OMR_RPD_W),
-      .DEPTH(REQ_Q)
+      .DEPTH(REQ_Q),
+      .RAM_HOLD(0)
   ) u_reqq (
       .clk    (clk),
       .rst    (rst),
@@ -200,7 +201,8 @@ module omr_rxp_dq #(
 
   omr_ram_fifo #(
       .WIDTH(`OMR_RPD_W),
-      .DEPTH(ACK_Q)
+      .DEPTH(ACK_Q),
+      .RAM_HOLD(0)
   ) u_ackq (
       .clk    (clk),
       .rst    (rst),
@@ -215,7 +217,8 @@ module omr_rxp_dq #(
 
   omr_ram_fifo #(
       .WIDTH(`OMR_RPD_W),
-      .DEPTH(RAW_Q)
+      .DEPTH(RAW_Q),
+      .RAM_HOLD(0)
   ) u_rawq (
       .clk    (clk),
       .rst    (rst),

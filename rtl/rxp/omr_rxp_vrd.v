@@ -135,7 +135,8 @@ module omr_rxp_vrd #(
 
   omr_ram_fifo #(
       .WIDTH(TH_W),
-      .DEPTH(INFO_DEPTH)
+      .DEPTH(INFO_DEPTH),
+      .RAM_HOLD(0)
   ) u_thq (
       .clk    (clk),
       .rst    (rst),
@@ -150,7 +151,8 @@ module omr_rxp_vrd #(
 
   omr_ram_fifo #(
       .WIDTH(REST_W),
-      .DEPTH(INFO_DEPTH)
+      .DEPTH(INFO_DEPTH),
+      .RAM_HOLD(0)
   ) u_rsq (
       .clk    (clk),
       .rst    (rst),
