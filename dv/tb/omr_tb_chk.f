@@ -41,6 +41,7 @@ dv/checkers/omr_key_fifo_chk.sv
 dv/checkers/omr_ktu_chk.sv
 dv/checkers/omr_obs_dbg_chk.sv
 dv/checkers/omr_obs_trace_chk.sv
+dv/checkers/omr_obs_cnt_chk.sv
 dv/checkers/omr_ram_1r1w_chk.sv
 dv/checkers/omr_ram_1rw_chk.sv
 dv/checkers/omr_ram_fifo_chk.sv
