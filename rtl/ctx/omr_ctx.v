@@ -8,7 +8,7 @@
 // Latency: a hit is answered 4 cycles after its request is accepted (response valid in cycle
 //   t+4 for acceptance in cycle t) when the execute stage is free.
 // Handshakes: s_*_req valid/ready (ready may depend on valid); m_*_rsp without ready, the
-//   client having reserved space; DMA read and write clients valid/ready, write completion
+//   client having reserved space, with the line on the shared m_rsp_data; DMA read and write clients valid/ready, write completion
 //   without ready; m_err_* one-cycle reports without ready; ev_pulse one-cycle events.
 // Events (ev_pulse bits): 0 hit, 1 miss, 2 merge, 3 evict, 4 write-back, 5 set-conflict wait,
 //   6 fill error, 7 write-back error, 8 debug read, 9 park, 10 write-back wait, 11 fill of a
@@ -28,6 +28,8 @@ module omr_ctx #(
 ) (
     input  wire                       clk,               // core clock
     input  wire                       rst,               // synchronous reset, active high
+    // response line, shared by the six clients' responses (valid with m_*_rsp_valid)
+    output wire [`OMR_CTX_LINE_W-1:0] m_rsp_data,        // line
     // client seg (segmenter)
     input  wire                       s_seg_req_valid,   // request valid
     output wire                       s_seg_req_ready,   // request accepted
@@ -38,7 +40,6 @@ module omr_ctx #(
     input  wire [`OMR_CTX_MASK_W-1:0] s_seg_req_wmask,   // byte mask (WRITE)
     output wire                       m_seg_rsp_valid,   // response (no ready)
     output wire [     `OMR_TAG_W-1:0] m_seg_rsp_tag,     // tag of the request
-    output wire [`OMR_CTX_LINE_W-1:0] m_seg_rsp_data,    // line
     output wire                       m_seg_rsp_err,     // fill error
     output wire [`OMR_CTX_INFO_W-1:0] m_seg_rsp_info,    // DBG_WAY information
     // client resp (responder)
@@ -51,7 +52,6 @@ module omr_ctx #(
     input  wire [`OMR_CTX_MASK_W-1:0] s_resp_req_wmask,  // byte mask (WRITE)
     output wire                       m_resp_rsp_valid,  // response (no ready)
     output wire [     `OMR_TAG_W-1:0] m_resp_rsp_tag,    // tag of the request
-    output wire [`OMR_CTX_LINE_W-1:0] m_resp_rsp_data,   // line
     output wire                       m_resp_rsp_err,    // fill error
     output wire [`OMR_CTX_INFO_W-1:0] m_resp_rsp_info,   // DBG_WAY information
     // client retx (requester RX)
@@ -64,7 +64,6 @@ module omr_ctx #(
     input  wire [`OMR_CTX_MASK_W-1:0] s_retx_req_wmask,  // byte mask (WRITE)
     output wire                       m_retx_rsp_valid,  // response (no ready)
     output wire [     `OMR_TAG_W-1:0] m_retx_rsp_tag,    // tag of the request
-    output wire [`OMR_CTX_LINE_W-1:0] m_retx_rsp_data,   // line
     output wire                       m_retx_rsp_err,    // fill error
     output wire [`OMR_CTX_INFO_W-1:0] m_retx_rsp_info,   // DBG_WAY information
     // client cq (completion and error controller)
@@ -77,7 +76,6 @@ module omr_ctx #(
     input  wire [`OMR_CTX_MASK_W-1:0] s_cq_req_wmask,    // byte mask (WRITE)
     output wire                       m_cq_rsp_valid,    // response (no ready)
     output wire [     `OMR_TAG_W-1:0] m_cq_rsp_tag,      // tag of the request
-    output wire [`OMR_CTX_LINE_W-1:0] m_cq_rsp_data,     // line
     output wire                       m_cq_rsp_err,      // fill error
     output wire [`OMR_CTX_INFO_W-1:0] m_cq_rsp_info,     // DBG_WAY information
     // client csr (firmware commands)
@@ -90,7 +88,6 @@ module omr_ctx #(
     input  wire [`OMR_CTX_MASK_W-1:0] s_csr_req_wmask,   // byte mask (WRITE)
     output wire                       m_csr_rsp_valid,   // response (no ready)
     output wire [     `OMR_TAG_W-1:0] m_csr_rsp_tag,     // tag of the request
-    output wire [`OMR_CTX_LINE_W-1:0] m_csr_rsp_data,    // line
     output wire                       m_csr_rsp_err,     // fill error
     output wire [`OMR_CTX_INFO_W-1:0] m_csr_rsp_info,    // DBG_WAY information
     // client dbg (debug window)
@@ -103,7 +100,6 @@ module omr_ctx #(
     input  wire [`OMR_CTX_MASK_W-1:0] s_dbg_req_wmask,   // byte mask (WRITE)
     output wire                       m_dbg_rsp_valid,   // response (no ready)
     output wire [     `OMR_TAG_W-1:0] m_dbg_rsp_tag,     // tag of the request
-    output wire [`OMR_CTX_LINE_W-1:0] m_dbg_rsp_data,    // line
     output wire                       m_dbg_rsp_err,     // fill error
     output wire [`OMR_CTX_INFO_W-1:0] m_dbg_rsp_info,    // DBG_WAY information
     // DMA read client (context)
@@ -262,34 +258,30 @@ module omr_ctx #(
   assign s_cq_req_ready = cl_ready[CL_CQ];
   assign s_csr_req_ready = cl_ready[CL_CSR];
   assign s_dbg_req_ready = cl_ready[CL_DBG];
+  // One response register drives every client: a client takes the line when its valid is high.
+  assign m_rsp_data = rsp_data;
   assign m_seg_rsp_valid = rsp_valid && (rsp_client == CL_SEG);
   assign m_seg_rsp_tag = rsp_tag;
-  assign m_seg_rsp_data = rsp_data;
   assign m_seg_rsp_err = rsp_err;
   assign m_seg_rsp_info = rsp_info;
   assign m_resp_rsp_valid = rsp_valid && (rsp_client == CL_RESP);
   assign m_resp_rsp_tag = rsp_tag;
-  assign m_resp_rsp_data = rsp_data;
   assign m_resp_rsp_err = rsp_err;
   assign m_resp_rsp_info = rsp_info;
   assign m_retx_rsp_valid = rsp_valid && (rsp_client == CL_RETX);
   assign m_retx_rsp_tag = rsp_tag;
-  assign m_retx_rsp_data = rsp_data;
   assign m_retx_rsp_err = rsp_err;
   assign m_retx_rsp_info = rsp_info;
   assign m_cq_rsp_valid = rsp_valid && (rsp_client == CL_CQ);
   assign m_cq_rsp_tag = rsp_tag;
-  assign m_cq_rsp_data = rsp_data;
   assign m_cq_rsp_err = rsp_err;
   assign m_cq_rsp_info = rsp_info;
   assign m_csr_rsp_valid = rsp_valid && (rsp_client == CL_CSR);
   assign m_csr_rsp_tag = rsp_tag;
-  assign m_csr_rsp_data = rsp_data;
   assign m_csr_rsp_err = rsp_err;
   assign m_csr_rsp_info = rsp_info;
   assign m_dbg_rsp_valid = rsp_valid && (rsp_client == CL_DBG);
   assign m_dbg_rsp_tag = rsp_tag;
-  assign m_dbg_rsp_data = rsp_data;
   assign m_dbg_rsp_err = rsp_err;
   assign m_dbg_rsp_info = rsp_info;
 

@@ -1097,6 +1097,16 @@ module omr_top #(
   // -------------------------------------------------------------------------------------------
   // Context cache
   // -------------------------------------------------------------------------------------------
+  // The context cache's one response line, taken by each client with its own valid.
+  wire [`OMR_CTX_LINE_W-1:0] ctx_rsp_data;
+
+  assign ctx_seg_rsp_data  = ctx_rsp_data;
+  assign ctx_resp_rsp_data = ctx_rsp_data;
+  assign ctx_retx_rsp_data = ctx_rsp_data;
+  assign ctx_cq_rsp_data   = ctx_rsp_data;
+  assign ctx_csr_rsp_data  = ctx_rsp_data;
+  assign ctx_dbg_rsp_data  = ctx_rsp_data;
+
   omr_ctx #(
       .QID_W      (QID_W),
       .CTX_ENTRIES(CTX_ENTRIES),
@@ -1107,6 +1117,7 @@ module omr_top #(
   ) u_ctx (
       .clk             (clk),
       .rst             (rst),
+      .m_rsp_data      (ctx_rsp_data),
       .s_seg_req_valid (ctx_seg_req_valid),
       .s_seg_req_ready (ctx_seg_req_ready),
       .s_seg_req_qid   (ctx_seg_req_qid),
@@ -1116,7 +1127,6 @@ module omr_top #(
       .s_seg_req_wmask (ctx_seg_req_wmask),
       .m_seg_rsp_valid (ctx_seg_rsp_valid),
       .m_seg_rsp_tag   (ctx_seg_rsp_tag),
-      .m_seg_rsp_data  (ctx_seg_rsp_data),
       .m_seg_rsp_err   (ctx_seg_rsp_err),
       .m_seg_rsp_info  (ctx_seg_rsp_info),
       .s_resp_req_valid(ctx_resp_req_valid),
@@ -1128,7 +1138,6 @@ module omr_top #(
       .s_resp_req_wmask(ctx_resp_req_wmask),
       .m_resp_rsp_valid(ctx_resp_rsp_valid),
       .m_resp_rsp_tag  (ctx_resp_rsp_tag),
-      .m_resp_rsp_data (ctx_resp_rsp_data),
       .m_resp_rsp_err  (ctx_resp_rsp_err),
       .m_resp_rsp_info (ctx_resp_rsp_info),
       .s_retx_req_valid(ctx_retx_req_valid),
@@ -1140,7 +1149,6 @@ module omr_top #(
       .s_retx_req_wmask(ctx_retx_req_wmask),
       .m_retx_rsp_valid(ctx_retx_rsp_valid),
       .m_retx_rsp_tag  (ctx_retx_rsp_tag),
-      .m_retx_rsp_data (ctx_retx_rsp_data),
       .m_retx_rsp_err  (ctx_retx_rsp_err),
       .m_retx_rsp_info (ctx_retx_rsp_info),
       .s_cq_req_valid  (ctx_cq_req_valid),
@@ -1152,7 +1160,6 @@ module omr_top #(
       .s_cq_req_wmask  (ctx_cq_req_wmask),
       .m_cq_rsp_valid  (ctx_cq_rsp_valid),
       .m_cq_rsp_tag    (ctx_cq_rsp_tag),
-      .m_cq_rsp_data   (ctx_cq_rsp_data),
       .m_cq_rsp_err    (ctx_cq_rsp_err),
       .m_cq_rsp_info   (ctx_cq_rsp_info),
       .s_csr_req_valid (ctx_csr_req_valid),
@@ -1164,7 +1171,6 @@ module omr_top #(
       .s_csr_req_wmask (ctx_csr_req_wmask),
       .m_csr_rsp_valid (ctx_csr_rsp_valid),
       .m_csr_rsp_tag   (ctx_csr_rsp_tag),
-      .m_csr_rsp_data  (ctx_csr_rsp_data),
       .m_csr_rsp_err   (ctx_csr_rsp_err),
       .m_csr_rsp_info  (ctx_csr_rsp_info),
       .s_dbg_req_valid (ctx_dbg_req_valid),
@@ -1176,7 +1182,6 @@ module omr_top #(
       .s_dbg_req_wmask (ctx_dbg_req_wmask),
       .m_dbg_rsp_valid (ctx_dbg_rsp_valid),
       .m_dbg_rsp_tag   (ctx_dbg_rsp_tag),
-      .m_dbg_rsp_data  (ctx_dbg_rsp_data),
       .m_dbg_rsp_err   (ctx_dbg_rsp_err),
       .m_dbg_rsp_info  (ctx_dbg_rsp_info),
       .m_dma_rd_valid  (dctx_rd_valid),

@@ -41,6 +41,15 @@ module omr_ctx_tb;
       .rst(misc_if.rst)
   );
 
+  // The unit's one response line goes to every client interface.
+  logic [`OMR_CTX_LINE_W-1:0] rsp_data;
+  assign seg_if.rsp_data  = rsp_data;
+  assign resp_if.rsp_data = rsp_data;
+  assign retx_if.rsp_data = rsp_data;
+  assign cq_if.rsp_data   = rsp_data;
+  assign csr_if.rsp_data  = rsp_data;
+  assign dbg_if.rsp_data  = rsp_data;
+
   omr_ctx #(
       .QID_W      (QID_W),
       .CTX_ENTRIES(CTX_ENTRIES),
@@ -50,6 +59,7 @@ module omr_ctx_tb;
   ) u_dut (
       .clk             (clk),
       .rst             (misc_if.rst),
+      .m_rsp_data      (rsp_data),
       .s_seg_req_valid (seg_if.req_valid),
       .s_seg_req_ready (seg_if.req_ready),
       .s_seg_req_qid   (seg_if.req_qid),
@@ -59,7 +69,6 @@ module omr_ctx_tb;
       .s_seg_req_wmask (seg_if.req_wmask),
       .m_seg_rsp_valid (seg_if.rsp_valid),
       .m_seg_rsp_tag   (seg_if.rsp_tag),
-      .m_seg_rsp_data  (seg_if.rsp_data),
       .m_seg_rsp_err   (seg_if.rsp_err),
       .m_seg_rsp_info  (seg_if.rsp_info),
       .s_resp_req_valid(resp_if.req_valid),
@@ -71,7 +80,6 @@ module omr_ctx_tb;
       .s_resp_req_wmask(resp_if.req_wmask),
       .m_resp_rsp_valid(resp_if.rsp_valid),
       .m_resp_rsp_tag  (resp_if.rsp_tag),
-      .m_resp_rsp_data (resp_if.rsp_data),
       .m_resp_rsp_err  (resp_if.rsp_err),
       .m_resp_rsp_info (resp_if.rsp_info),
       .s_retx_req_valid(retx_if.req_valid),
@@ -83,7 +91,6 @@ module omr_ctx_tb;
       .s_retx_req_wmask(retx_if.req_wmask),
       .m_retx_rsp_valid(retx_if.rsp_valid),
       .m_retx_rsp_tag  (retx_if.rsp_tag),
-      .m_retx_rsp_data (retx_if.rsp_data),
       .m_retx_rsp_err  (retx_if.rsp_err),
       .m_retx_rsp_info (retx_if.rsp_info),
       .s_cq_req_valid  (cq_if.req_valid),
@@ -95,7 +102,6 @@ module omr_ctx_tb;
       .s_cq_req_wmask  (cq_if.req_wmask),
       .m_cq_rsp_valid  (cq_if.rsp_valid),
       .m_cq_rsp_tag    (cq_if.rsp_tag),
-      .m_cq_rsp_data   (cq_if.rsp_data),
       .m_cq_rsp_err    (cq_if.rsp_err),
       .m_cq_rsp_info   (cq_if.rsp_info),
       .s_csr_req_valid (csr_if.req_valid),
@@ -107,7 +113,6 @@ module omr_ctx_tb;
       .s_csr_req_wmask (csr_if.req_wmask),
       .m_csr_rsp_valid (csr_if.rsp_valid),
       .m_csr_rsp_tag   (csr_if.rsp_tag),
-      .m_csr_rsp_data  (csr_if.rsp_data),
       .m_csr_rsp_err   (csr_if.rsp_err),
       .m_csr_rsp_info  (csr_if.rsp_info),
       .s_dbg_req_valid (dbg_if.req_valid),
@@ -119,7 +124,6 @@ module omr_ctx_tb;
       .s_dbg_req_wmask (dbg_if.req_wmask),
       .m_dbg_rsp_valid (dbg_if.rsp_valid),
       .m_dbg_rsp_tag   (dbg_if.rsp_tag),
-      .m_dbg_rsp_data  (dbg_if.rsp_data),
       .m_dbg_rsp_err   (dbg_if.rsp_err),
       .m_dbg_rsp_info  (dbg_if.rsp_info),
       .m_dma_rd_valid  (dma_if.rd_valid),
