@@ -67,7 +67,9 @@ fill FIFO                  ``omr_ram_fifo`` above 16 sets,     128 x 17 b  8 x 8
                            else ``omr_sync_fifo``
 fill assembly, drain line  flops                               2 x 1024 b  2 x 1024 b
 write-back table           flops, FIFO with qid compare        32          8
-evicted line buffer        ``omr_sync_fifo`` (address, line)   2 x 1072 b  2 x 1072 b
+evicted line buffer        ``omr_ram_1r1w`` ring (address,     2 x 1072 b  2 x 1072 b
+                           line), read at its next head in
+                           every cycle
 parked requests            ``omr_dmq``, one queue per set      128 q, 256  8 q, 16
                            (qid tag, op, client, tag, ROB      slots x     slots x
                            index)                              30 b        22 b
@@ -83,7 +85,14 @@ With ``OMR_ASAP7`` each data array bank is 16 ``fakeregfile_128x64`` macros at e
 (one row of 128 sets, 16 columns of 64 bits: 64 macros for the four ways) and 16
 ``fakeregfile_64x64`` at boot-25g (8 of 64 words used); the park records at enclosure-100g are
 two ``fakeregfile_128x64`` columns; the smaller arrays stay flops (*Common cells* chapter,
-two-port RAM wrapper).
+two-port RAM wrapper). The data array banks and the ROB banks are built without the wrappers'
+hold register (``HOLD = 0``): their read data is defined only in the cycle after the read, which
+is E2, and E2 never stalls; only an operation that read a line or a payload in E1 uses it. The
+evicted line buffer is a ring of ``WBQ_D`` (2) lines in a two-port RAM (``fakeregfile`` macros
+with ``OMR_ASAP7``), read in every cycle at the head the next cycle will have, so the head line
+is on the RAM's output without a register; a line pushed in one cycle is offered on the DMA
+write channel two cycles later (one more than the flop FIFO it replaces), which delays only the
+write-back, never a response.
 
 The logical queues are named by cache line, not by qid: every qid with waiting requests owns a
 line in WAIT or FILL state (below), and a line's queue is empty whenever the line is VALID or

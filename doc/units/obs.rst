@@ -14,7 +14,12 @@ Structure
 ---------
 
 ``omr_obs``
-   Counters, snapshot, register decode and the unit's own events.
+   Register decode, the event bus register, the accesses that wait for the counters, and the
+   unit's own events.
+
+``omr_obs_cnt``
+   The 64 counters, their selects and their snapshots, with the counts and the snapshots in
+   RAM (below).
 
 ``omr_obs_dbg``
    The debug window: target decode, range check, the request to one unit's debug port, the
@@ -33,11 +38,34 @@ Structure
 Counters
 --------
 
-Counter ``i`` counts the event bus bit its select register names (``16 * unit + bit``). The
-event bus is registered, each counter's 256-to-1 select is registered, and the 48-bit increment
-is the last stage, so an event is counted three cycles after its pulse. A write of 1 to
-SNAPSHOT copies all 64 counters into the snapshot registers and clears them in the same cycle;
-events still in the two pipeline stages are counted after the clear.
+Counter ``i`` counts the event bus bit its select register names (``16 * unit + bit``). A
+write of 1 to SNAPSHOT copies all 64 counters into their snapshots and clears them at once: a
+snapshot holds every event whose pulse came two or more cycles before the SNAPSHOT write took
+effect, and the count after the clear holds every later one, so no event is lost or counted
+twice.
+
+Structure (``omr_obs_cnt``). The event bus is registered. Each of its 256 bits has a
+free-running 6-bit event count in flops. The 48-bit counts and the snapshots are in RAM: two
+banks (counter ``i`` in bank ``i mod 2``, word ``i / 2``), each a two-port count RAM (word: the
+count and the 6-bit event count the counter saw at its last visit) and a single-port snapshot
+RAM. A sweep reads one count word of each bank per cycle and writes it back in the next cycle
+with the events of its selected bit since the last visit added (the event count now minus the
+one seen, modulo 64), so every counter is visited every 32 cycles and at most 32 events fall
+between two visits. SNAPSHOT copies all 256 event counts in its cycle; the next 32 visits write
+each counter's total at the snapshot (count plus the events between its last visit and the
+copy) to its snapshot word and restart its count from the events since the copy. The first
+sweep after reset writes zero snapshots. The 64 selects of 256 bits, the 48-bit incrementers
+and the 6,144 count and snapshot flops of a design with the counters in flops become two
+selects per bank per cycle (the event count now and at the snapshot), the 256 event counts and
+their copy.
+
+Register timing. A read of SNAP0..63 or a write of 1 to SNAPSHOT that arrives while the sweep
+of an earlier SNAPSHOT still writes snapshots (32 cycles after it) waits for its end; a read
+is answered three cycles after it is taken (the snapshot RAM's read and the answer register),
+a SNAPSHOT write two. A write of SEL0..63 waits for its counter's next visit (at most 32
+cycles): the old event is counted up to that visit, the new one from it; the write is answered
+after it took effect. Each wait is at most 34 cycles, below the register block's 64-cycle
+time-out; other registers answer in the next cycle.
 
 Trace buffer
 ------------
@@ -276,11 +304,28 @@ request is held until taken; an answer only from the unit asked and only while i
 in flight; busy ends with the answer; the wait of targets 2 to 7 within the bounds of the
 Debug window table; a range refusal issues no request.
 
+``dv/checkers/omr_obs_cnt_chk.sv``: a snapshot and a snapshot read are issued only while no
+sweep writes snapshots, never in one cycle; a snapshot sweep lasts its 32 visits; a select write
+is issued only while none waits and takes effect within 33 cycles.
+
 ``dv/checkers/omr_obs_trace_chk.sv``: the RAM port never serves a readout and a write in one
 cycle; records are written only while recording; the written-row and valid-row counts stay
 within ``TRACE_DEPTH``; the post-trigger count is positive and below the depth until done; a
 done recording is stopped; a record is counted lost only with its hold register full and not
 being emptied; the arbiter's grant is one-hot and only to a full hold register.
+
+Unit test
+---------
+
+``dv/unit/obs/omr_obs_cnt_tb.sv`` (``make test TESTS='obs_cnt_*'``, two seeds of 60,000
+cycles) runs ``omr_obs_cnt`` alone against a model of the counters written from the Counters
+section: random events on the 256 bits in phases from none to all in every cycle, select writes
+of random counters as soon as the last one is done, snapshots as soon as the sweep allows (right
+after a sweep included), reads of snapshot words between them and resets under traffic. Each
+snapshot word read and each select read is compared with the model, and the waits are checked
+against their bounds; the test fails if it made fewer than 100 snapshots, 5,000 reads (1,000 of
+them nonzero) or 300 select writes. The unit's register timing around it (``omr_obs``) is run
+only by the top-level tests that use the counters (``rc_err_counters_*``, ``rc_raw_*``).
 
 Not built and limits
 --------------------

@@ -74,7 +74,8 @@ Parser (``omr_rxp_parse``)
 
 Verdict (``omr_rxp_vrd``)
    The slots are two ``omr_ram_fifo`` of 16 entries (transport header, 4 Kbit; the rest,
-   3.7 Kbit). V0 pops a frame with its CRC and checksum results and reads the accept table; V1
+   3.7 Kbit), built with ``RAM_HOLD = 0`` like the class queues below (the FIFO takes its RAM's
+   data only in the cycle after the read, so the macro tiling needs no hold register). V0 pops a frame with its CRC and checksum results and reads the accept table; V1
    checks the UDP checksum (datagram sum plus pseudo-header folds to 0xFFFF), the CRC residue,
    the accept bit and the global enable, takes the frame's class credits and pushes the
    descriptor into its class queue; V2 reports the drop or pass (to the release queue, the
@@ -299,7 +300,8 @@ TESTS='rc_raw_burst_*'`` passes at enclosure-100g (all 201 frames delivered); at
 responder took the 177 delivered frames at about one per 60 core cycles), which the buffer's
 size, not this queue, decides. The descriptor credits are
 ``max(8, clog2(deepest queue + 1))`` bits wide. The queue is an ``omr_ram_fifo`` of 420-bit
-descriptors: 107,520 bits at enclosure-100g, 13,440 at boot-25g.
+descriptors: 107,520 bits at enclosure-100g, 13,440 at boot-25g; each of the three queues has
+``RAM_HOLD = 0`` (no 420-bit hold register behind its macros).
 
 * Descriptor credit: taken in V1 for a frame that passes every check, in the cycle it is
   pushed, and returned when the consumer takes the descriptor from the queue. The queue never
