@@ -249,7 +249,9 @@ Client request ports
    state. Every operation returns exactly one response.
 
 Client response ports (no ready)
-   ``m_c_rsp_valid``, ``m_c_rsp_tag[8]``, ``m_c_rsp_data[1024]``, ``m_c_rsp_err`` (the fill
+   ``m_c_rsp_valid``, ``m_c_rsp_tag[8]``, the line on ``m_rsp_data[1024]`` (one output for
+   the six clients: the unit has one response register, and a client takes the line in the
+   cycle its own ``m_c_rsp_valid`` is high), ``m_c_rsp_err`` (the fill
    returned SLVERR or DECERR: the data is not valid and the line was left invalid),
    ``m_c_rsp_info[16]`` (DBG_WAY only: [15] valid, [14] dirty, [13] fill pending, [12:0] the
    owner's tag; the owner qid is ``tag * (CTX_ENTRIES / CTX_WAYS) + set``). A client issues only while it
