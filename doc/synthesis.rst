@@ -340,6 +340,87 @@ and ``u_sched`` (20,536) are under 40,000 cells on their own; the other eleven u
 to 166,000 cells, beyond what this flow routes on the shared machines (about 30,000 cells an
 hour, 18 GB for 60,000). Their size has to come down first (below).
 
+Area at boot-25g, unit by unit
+------------------------------
+
+The architecture's area rule (Timing, Area): at boot-25g every unit stays under 60,000 standard
+cells after synthesis and the whole under 500,000, so that ``make pnr`` can lay the
+configuration out unit by unit on these machines; a unit that cannot is laid out as two or
+three sub-blocks. The runs below are ``make synth-unit UNIT=<unit> SYN_CONFIG=boot`` (the unit
+alone with the parameters ``omr_top`` gives it at boot-25g, in ``build/syn/boot-<unit>``, with
+its timing and report steps), one at a time on this machine shared with other jobs (load about
+16 on 8 cores). Figures from ``timing/summary.txt``: standard cells (macros not counted),
+flops, macros, and the worst core_clk setup slack at WC with ideal clocks and no wires.
+
+Before the runs, the flow's parameters of ``omr_obs`` (only ``QID_W`` was passed: the trace
+depth, the debug window's sizes and the timer slots took their enclosure-100g defaults) and of
+``omr_ctx`` (the broken-queue set size ``BRK_N``, 8 in ``omr_top``) were completed in
+``syn/config_enclosure.mk``; ``syn/config_boot.mk`` gained the trace depth (256). The "before"
+runs are of revision c6b1b99, which has main's RTL (0ed4a2e) and that flow fix; the ``omr_rxp``
+"before" run also had the RAM wrappers' new ``HOLD`` parameter at its default, which leaves
+their netlists unchanged.
+
+==========  ======================================  ======================================
+unit        before (c6b1b99): cells, flops,         after: cells, flops, macros,
+            macros, core_clk WNS                    core_clk WNS (revision)
+==========  ======================================  ======================================
+u_obs       84,410, 10,592, 1, +1,325.5 ps          52,880, 7,535, 5, +1,406.2 ps (ebbc158)
+u_ctx       83,129, 13,992, 42, +929.4 ps           57,873, 7,495, 59, +750.7 ps
+                                                    (c7d933e)
+u_rxp       78,714, 14,500, 37, +1,137.5 ps         73,039, 12,745, 37, +1,093.0 ps
+                                                    (b76d6c5); mac_clk +1,788.8 ps (before
+                                                    +1,941.6), crossings +2,198.4 ps
+                                                    (before +2,200.1)
+==========  ======================================  ======================================
+
+The "before" figures match the per-unit rows of the 633d848 run of ``make synth-boot`` above
+(``u_obs`` 84,479, ``u_ctx`` 82,735, ``u_rxp`` 78,717 cells there, with the same flops). No run
+has new negative slack; hold slack before clock tree synthesis is listed in each summary and
+not checked.
+
+What moved, by unit:
+
+``u_obs`` (*Observability* chapter, Counters)
+   The 64 counters were 64 registered 256-to-1 selects of the event bus, 64 48-bit counters
+   and 64 48-bit snapshot registers in flops (6,144 flops; the selects alone were most of the
+   unit's logic). They are now ``omr_obs_cnt``: a 6-bit count per event bit, the counts and
+   snapshots in two banks of RAM (two ``fakeregfile_64x64`` for the counts, two
+   ``fakeram7_128x64`` for the snapshots) swept once every 32 cycles, and two selects per bank
+   per cycle. Snapshot reads, SNAPSHOT and select writes wait for the sweep (at most 34
+   cycles). The trace buffer and the debug window are unchanged.
+
+``u_ctx`` (*Context cache* chapter, Structures and sizes)
+   The data array and ROB banks lost the RAM wrappers' hold registers (``HOLD = 0``: 4,352
+   flops and their selects; E2 takes the data in the cycle after the read and never stalls);
+   the write-back line buffer (two 1,072-bit lines) moved from a flop FIFO into a two-port RAM
+   read at its next head in every cycle (17 ``fakeregfile_64x64``); the six clients' copies of
+   the 1,024-bit response line became one output (``m_rsp_data``), which removes 5,120 output
+   buffers. The run of b76d6c5, before the response line change, had 61,879
+   cells (7,494 flops, 59 macros, +986.3 ps): the one response line removed the other 4,006. The worst path
+   (+750.7 ps) runs from E2's drain flag through E1's selection to the ROB macros' enables.
+
+``u_rxp`` (*RX parser* chapter, Verdict and Dispatch queues)
+   The slot queues and the three class queues (``omr_ram_fifo``) take ``RAM_HOLD = 0``: their
+   RAMs' 1,750 bits of hold registers are gone. That leaves 73,039 cells, over the rule, so the
+   unit is laid out as three sub-blocks (*RX parser and steering* chapter, Layout):
+
+   ==============================================  ====================================
+   sub-block                                       cells, flops, macros, core_clk WNS
+   ==============================================  ====================================
+   ``u_vrd`` (``omr_rxp_vrd``: slot queues,        22,063, 4,661, 29, +1,176.1 ps
+   verdict, accept table, dispatch queues)
+   ``u_parse`` (``omr_rxp_parse``)                 17,927, 2,249, 0, +1,411.0 ps
+   the rest of ``omr_rxp`` (RX FIFO, writer,       about 33,000 by difference (73,039
+   feeds, free lists, RX buffer, read port,        less the two above); not synthesized
+   release, registers)                             alone
+   ==============================================  ====================================
+
+   The two sub-block figures are ``make synth-unit UNIT=omr_rxp_vrd SYN_CONFIG=boot`` and
+   ``UNIT=omr_rxp_parse`` of revision c7d933e (``syn/config_boot.mk`` gives them the parameters
+   ``omr_rxp`` gives them at boot-25g). Synthesized apart, the sub-blocks are not optimized
+   across their boundaries, as in a layout by sub-blocks, so their sum can differ from the
+   unit's run.
+
 Recommendations
 ---------------
 
@@ -396,9 +477,12 @@ What was not run
   slack of it is claimed. No enclosure-100g timing exists (see its section above), so its
   failing paths, if any, are not known.
 - No layout (``make pnr``); see *Layout size*.
-- Unit by unit, only ``make synth-unit UNIT=omr_csr SYN_CONFIG=boot`` was run, to try the
-  target: 15,952 standard cells, 3,344 flops, setup WNS +1,515.5 ps at WC, hold WNS +48.8 ps
-  at BC. No other unit was synthesized alone.
+- Unit by unit, ``make synth-unit UNIT=omr_csr SYN_CONFIG=boot`` was run to try the target
+  (15,952 standard cells, 3,344 flops, setup WNS +1,515.5 ps at WC, hold WNS +48.8 ps at BC),
+  and ``omr_obs``, ``omr_ctx``, ``omr_rxp`` and the RX parser's sub-blocks for the area rule
+  (*Area at boot-25g, unit by unit*). No other unit was synthesized alone, and no ``make
+  synth-boot`` of the tree with those units' changes was run (the whole's cell count and the
+  responder's failing path of 633d848 are not re-measured).
 - No timing with wires or propagated clocks, and no buffering after synthesis: the figures
   are of the synthesized netlist with ideal clocks.
 - No gate-level simulation of the synthesized netlist.

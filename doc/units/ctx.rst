@@ -510,6 +510,19 @@ Top-level figures
   (event 10, both instances) in 12 rounds, with every packet's PSN and payload checked by the
   scoreboard and the victim's NPSN read back at the end.
 
+Area at boot-25g
+----------------
+
+``make synth-unit UNIT=omr_ctx SYN_CONFIG=boot`` (the unit alone with the parameters
+``omr_top`` gives it): 83,129 standard cells, 13,992 flops, 42 macros on main's RTL (revision
+c6b1b99), 57,873 cells, 7,495 flops, 59 macros at revision c7d933e, under the architecture's
+60,000 per unit (Timing, Area). Worst core_clk setup slack at the slow corner with ideal clocks:
++929.4 ps before, +750.7 ps after (E2's drain flag through E1's selection to the ROB macros'
+enables). What moved: the hold registers of the data array and ROB banks (Structures and
+sizes), the evicted line buffer into RAM, and the six copies of the 1,024-bit response line at
+the unit's outputs, now one (``m_rsp_data``, *Unit interfaces* chapter). The *Synthesis*
+chapter (Area at boot-25g) has the runs.
+
 Limits of this design
 ---------------------
 

@@ -314,6 +314,15 @@ within ``TRACE_DEPTH``; the post-trigger count is positive and below the depth u
 done recording is stopped; a record is counted lost only with its hold register full and not
 being emptied; the arbiter's grant is one-hot and only to a full hold register.
 
+Area at boot-25g
+----------------
+
+``make synth-unit UNIT=omr_obs SYN_CONFIG=boot``: 84,410 standard cells, 10,592 flops, 1 macro
+on main's RTL (revision c6b1b99); 52,880 cells, 7,535 flops, 5 macros with the counters in RAM
+(revision ebbc158), under the architecture's 60,000 per unit (Timing, Area). Worst core_clk
+setup slack at the slow corner with ideal clocks: +1,325.5 ps before, +1,406.2 ps after. The
+*Synthesis* chapter (Area at boot-25g) has the runs.
+
 Unit test
 ---------
 

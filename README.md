@@ -142,7 +142,8 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   error marking its message's CQE, overflow (the CQ's QPs move to ERROR on their next CQE),
   moderation by count and timer on eight vectors, async event ring, the QP error controller
   with SQ and RQ flush, error counters per source.
-- Observability: 64 counters of 48 bits with snapshot-and-clear; the trace buffer (4,096 x 128
+- Observability: 64 counters of 48 bits with snapshot-and-clear (counts and snapshots in RAM,
+  swept every 32 cycles); the trace buffer (4,096 x 128
   bits, 256 at boot-25g) of TX and RX headers, scheduler dispatches and context misses, with
   source, QPN and opcode filters, an event or register trigger with pre- and post-trigger depth
   and readout under traffic; the debug window, which reads context lines and ways, descriptor
@@ -214,6 +215,9 @@ Each figure names the make target that measured it; targets are the requirements
 | selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 1.0000 (30.476 against 30.477 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (281 s in the runner on this tree) |
 | boot-25g synthesis: standard cells, flops, macros (revision 633d848) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,039,912 cells, 183,993 flops, 212 macros (missed) | `make synth-boot` |
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 633d848) | no negative slack | core_clk -231.1 ps (missed), mac_clk +1,808.3 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
+| boot-25g, `u_obs` alone: standard cells (flops, macros; core_clk setup slack) | under 60,000 cells (the architecture's area rule) | 52,880 (7,535, 5; +1,406.2 ps) at ebbc158, met; 84,410 on main's RTL | `make synth-unit UNIT=omr_obs SYN_CONFIG=boot` |
+| boot-25g, `u_ctx` alone | under 60,000 cells | 57,873 (7,495, 59; +750.7 ps) at c7d933e, met; 83,129 on main's RTL | `make synth-unit UNIT=omr_ctx SYN_CONFIG=boot` |
+| boot-25g, `u_rxp` alone | under 60,000 cells, or laid out as two or three sub-blocks | 73,039 (12,745, 37; +1,093.0 ps) at b76d6c5, missed; 78,714 on main's RTL; sub-blocks `u_vrd` 22,063 and `u_parse` 17,927 (c7d933e), the rest about 33,000 by difference | `make synth-unit UNIT=omr_rxp SYN_CONFIG=boot`, `UNIT=omr_rxp_vrd`, `UNIT=omr_rxp_parse` |
 
 Not measured: the responder's 64-byte Send rate (`rc_perf_send_enc` stalls before a figure,
 below), enclosure-100g timing (below). The boot-25g figures are of revision 633d848, the tree
@@ -319,7 +323,9 @@ Targets missed or not measured
 - boot-25g synthesis of revision 633d848 fails core_clk by -231.1 ps (the responder's classify
   stage, Weaknesses below); boot-25g has 1,039,912 cells against the architecture's 500,000
   and every unit but `u_csr` and `u_sched` is over 40,000, so `make pnr` must run unit by unit
-  after the units shrink; no layout has been run. enclosure-100g has no timing figure
+  after the units shrink; no layout has been run. Of the units moved to macros since,
+  `u_rxp` is still over 60,000 alone (73,039 cells; split into three sub-blocks for the layout,
+  *Synthesis* chapter, Area at boot-25g). enclosure-100g has no timing figure
   (`make synth` and OpenSTA ran out of the machine's memory in earlier runs; the unit-by-unit
   timing is not built).
 - `make ci` takes over 35 minutes on this machine (above), over the ten-minute aim; the longest
@@ -336,7 +342,13 @@ Weaknesses found by reasoning or probes
   risk: requester retransmission's take/finish select (about 1,200 register enables), the read
   table's D stage, the scheduler's PI RAM into the segmenter's dispatch registers.
 - Area: boot-25g is 1,039,912 cells at 633d848, against the architecture's 500,000 and 60,000
-  per unit; no unit was moved to macros.
+  per unit. `u_obs` (counters in RAM) and `u_ctx` (hold-free RAM banks, write-back buffer in RAM,
+  one response line) are now under 60,000 alone; `u_rxp` is 73,039 and is to be laid out as
+  three sub-blocks (*RX parser and steering* chapter, Layout), which `make pnr` does not do yet;
+  no `make synth-boot` of this tree was run, so the whole's count is not re-measured.
+- Observability counters: a snapshot read, a SNAPSHOT write and a counter select write now wait
+  up to 34 cycles for the counters' sweep (the register block's time-out is 64); a select write
+  takes effect at the counter's next visit, within 32 cycles, before it is answered.
 - Requester retransmission: the context port (a READ and a WRITE per event) and the
   multi-queue (a peek and a dequeue per ACK) hold the sustained rate near one ACK per two
   cycles; after an ACK that ends on a record's last PSN the timer stays armed, and an arm event
