@@ -74,7 +74,8 @@ Parser (``omr_rxp_parse``)
 
 Verdict (``omr_rxp_vrd``)
    The slots are two ``omr_ram_fifo`` of 16 entries (transport header, 4 Kbit; the rest,
-   3.7 Kbit). V0 pops a frame with its CRC and checksum results and reads the accept table; V1
+   3.7 Kbit), built with ``RAM_HOLD = 0`` like the class queues below (the FIFO takes its RAM's
+   data only in the cycle after the read, so the macro tiling needs no hold register). V0 pops a frame with its CRC and checksum results and reads the accept table; V1
    checks the UDP checksum (datagram sum plus pseudo-header folds to 0xFFFF), the CRC residue,
    the accept bit and the global enable, takes the frame's class credits and pushes the
    descriptor into its class queue; V2 reports the drop or pass (to the release queue, the
@@ -299,7 +300,8 @@ TESTS='rc_raw_burst_*'`` passes at enclosure-100g (all 201 frames delivered); at
 responder took the 177 delivered frames at about one per 60 core cycles), which the buffer's
 size, not this queue, decides. The descriptor credits are
 ``max(8, clog2(deepest queue + 1))`` bits wide. The queue is an ``omr_ram_fifo`` of 420-bit
-descriptors: 107,520 bits at enclosure-100g, 13,440 at boot-25g.
+descriptors: 107,520 bits at enclosure-100g, 13,440 at boot-25g; each of the three queues has
+``RAM_HOLD = 0`` (no 420-bit hold register behind its macros).
 
 * Descriptor credit: taken in V1 for a frame that passes every check, in the cycle it is
   pushed, and returned when the consumer takes the descriptor from the queue. The queue never
@@ -420,6 +422,34 @@ last beat leaves the RX FIFO: checksum delay (2), checksum latency (4), result q
 and V1 (2), class queue output register (1); the CRC result is ready a cycle earlier. V2 only
 reports the outcome, one cycle after the push. The measured split is in the *Test plan*
 chapter's latency figures (see the README's measured results for the make target).
+
+Layout
+------
+
+At boot-25g the unit alone is 73,039 standard cells after synthesis (12,745 flops, 37 macros;
+``make synth-unit UNIT=omr_rxp SYN_CONFIG=boot`` of revision b76d6c5; *Synthesis* chapter, Area
+at boot-25g), over the architecture's 60,000 per unit (Timing, Area), so the layout takes it
+as three sub-blocks: the verdict ``u_vrd`` (``omr_rxp_vrd``: slot queues, accept table, checks,
+dispatch queues; 22,063 cells, 29 macros), the parser ``u_parse`` (``omr_rxp_parse``; 17,927
+cells) and the rest of ``omr_rxp`` (RX FIFO, writer, feeds, free lists, RX buffer, read port,
+release, register block; about 33,000 cells by difference, not synthesized alone). The two
+sub-block figures are ``make synth-unit UNIT=omr_rxp_vrd SYN_CONFIG=boot`` and
+``UNIT=omr_rxp_parse`` of revision c7d933e. The cut follows the pipeline: the writer's frame
+end (``m_fe_*``, with the 640-bit header) into the parser, the parser's info and drops into the
+verdict, and the feeds' CRC and checksum results into the verdict. Not every crossing signal is
+a register output (the writer's frame-end header is combinational from the last beat, which
+the parser registers in P0); the timing of the cut with the port delays of a sub-block layout
+has not been checked.
+
+Why the unit does not get under the figure. Its queues and tables above 512 bits are already in
+macros (the RX FIFO, the buffer, the link, handle and log tables, the slot and dispatch queues);
+the slot and dispatch queues lost their hold registers (``RAM_HOLD = 0``), which took 5,675
+cells off the 78,714 of main's RTL. What remains is mostly logic the specification asks for at
+one frame per cycle: the checks of the first 80 header bytes, the CRC-32 and UDP checksum
+over every beat, the Toeplitz hash, the checks of the verdict, and the registered heads of the
+five RAM FIFOs (two entries of 256, 234 or 420 bits each), which the consumers and the one-cycle
+bypass latency need. The flops were not broken down by register in these runs. The layout of
+the unit as sub-blocks (``make pnr``) has not been run.
 
 Checkers
 --------
