@@ -295,13 +295,14 @@ def main():
     # Verilator splits a build's C++ into as many compile units as it gets make jobs, so a large
     # build given one job compiles as one huge unit. The large builds (at least half the size of
     # the largest: the top-level bench, one per configuration) start first, all at once, and
-    # share the jobs but two, which build and run the unit benches beside them; a small build
-    # gets one job. Each build or test holds as many of the -j slots as it runs processes.
+    # share the jobs but two (at least two jobs each), which build and run the unit benches
+    # beside them; a small build gets one job. Each build or test holds as many of the -j slots
+    # as it runs processes.
     sizes = {key: flist_size(key[1]) for key in builds}
     big = max(sizes.values(), default=0)
     n_big = sum(1 for key in builds if sizes[key] * 2 >= big)
     rest = len(builds) > n_big or any(t.top == "pytest" for t in tests)
-    big_jobs = max(1, (jobs - (2 if rest and jobs > 2 else 0)) // max(1, n_big))
+    big_jobs = max(2, (jobs - (2 if rest and jobs > 2 else 0)) // max(1, n_big))
 
     def build_jobs(key):
         return big_jobs if sizes[key] * 2 >= big else 1
@@ -348,7 +349,9 @@ def main():
             while ready:
                 _, kind, what, binary = ready[0]
                 need = build_jobs(what) if kind == "build" else 1
-                if need > free and pending:
+                # The large builds start at once, even beyond the free slots (few jobs).
+                large = kind == "build" and sizes[what] * 2 >= big
+                if need > free and pending and not large:
                     break
                 heapq.heappop(ready)
                 free -= need
