@@ -581,9 +581,13 @@ Error tests (``omr_e2e_err_*``)
    until the Reads posted equal ``+entries`` (the configuration's read table, 256 or 16: 16
    connections or one), then one more connection posts one Read; each connection posts only
    after every READ_REQ of the one before reached B's RX port and ``+gap`` (400) cycles
-   passed. B's memory delays the Reads' data reads by ``+hold`` cycles (long enough for every
-   request to arrive, checked), so the last Read finds the table full and is its QP's only
-   WQE.
+   passed. B's memory holds the Reads' data reads (an extra latency of ``+hold`` cycles, long
+   enough for every request to arrive, checked) until the last READ_REQ has reached B, then
+   releases every held read at once (later reads take the plain latency), so the last Read
+   finds the table full and is its QP's only WQE. The hold is one event for all Reads, not a
+   latency per read: with at most 64 reads outstanding on AXI (8 at boot-25g), a latency per
+   read would return the 256 Reads' data in rounds of one hold each, and every replay of a
+   Read resent by A's retransmit timer during the hold would be held again.
 ``rd_resp`` (``omr_e2e_rd_resp``)
    The responder side of Read, checked at B's MAC TX port from the *Transport format* chapter
    and B's memory and by the model (every frame, A's CQEs and memory, both QPs' events).

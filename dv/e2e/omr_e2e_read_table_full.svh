@@ -2,15 +2,21 @@
 // (Architecture, Configurations: read table, RDREQ_ENTRIES). Connections with the default
 // RD_RESP_DEPTH (16) each post 16 Reads of +len (64) bytes until the Reads posted equal the
 // table's entries (+entries, the configuration's: 16 connections at enclosure-100g, one at
-// boot-25g), then one more connection posts one Read. B's memory delays the Reads' data reads
-// by +hold cycles (long enough for every request to arrive first, checked), so no Read leaves
-// the table. A connection posts only after every READ_REQ of the one before reached B's RX
-// port and +gap (400) core_clk cycles passed, so the Read that finds the table full is the
-// last one, and it is its QP's only WQE (Responder, Read requests, Window: a queue with no
-// entry and the table full is refused; entries are never returned to other queues). The
-// reference model (hold_reads) predicts: that Read is refused with NAK invalid, both of its
-// QPs to ERROR with OMR_ERR_REM_INV (events on both sides), its CQE with that status and
-// nothing placed; every other Read completes with its data once the delay ends.
+// boot-25g), then one more connection posts one Read. B's memory holds the Reads' data reads
+// (an extra latency of +hold cycles, long enough for every request to arrive first, checked)
+// until the last request has reached B, and then releases them all: the held reads may return
+// from the release on, and later ones take the plain latency. The hold is one event for every
+// Read, not a latency per read: at most 64 (8) reads are outstanding on AXI, so a latency per
+// read would hold the Reads in rounds of 64 and add one hold per round and per replay. So no
+// Read leaves the table before the last one arrives. A connection posts only after every
+// READ_REQ of the one before reached B's RX port and +gap (400) core_clk cycles passed, so the
+// Read that finds the table full is the last one, and it is its QP's only WQE (Responder, Read
+// requests, Window: a queue with no entry and the table full is refused; entries are never
+// returned to other queues). The reference model (hold_reads) predicts: that Read is refused
+// with NAK invalid, both of its QPs to ERROR with OMR_ERR_REM_INV (events on both sides), its
+// CQE with that status and nothing placed; every other Read completes with its data once the
+// hold ends. The cycle watchdog (+max_cycles) ends a run that does not finish, naming the
+// oldest outstanding CQE.
 class omr_e2e_read_table_full extends omr_e2e_read_base;
   int unsigned entries;
   int unsigned len;
@@ -39,6 +45,10 @@ class omr_e2e_read_table_full extends omr_e2e_read_base;
     longint unsigned         t_last = 0;
     int unsigned             n_full;
     int unsigned             n_posted = 0;
+    omr_channel #(omr_axi_burst) b_rd = env.node[1].mem.rd_pub.subscribe({name, ".b_rd"});
+    omr_axi_burst            rb;
+    omr_axi_lat_range        held;
+    int unsigned             n_released = 0;
     setup_eq();
     for (int i = 0; i < 2; i++) begin
       make_cq(i, 0, 12, 1'b1, cq);
@@ -50,7 +60,7 @@ class omr_e2e_read_table_full extends omr_e2e_read_base;
     for (int i = 0; i < 2; i++) make_regions(i, 1, 65536, 1, (entries + 1) * (len + 256) + 65536);
     make_read_regions(1, 1, (entries + 1) * len + 8192);
     mr = rsrc[1][0];
-    void'(env.node[1].mem.add_lat_range(mr.pa, mr.pa + mr.len, hold, 0));
+    held = env.node[1].mem.add_lat_range(mr.pa, mr.pa + mr.len, hold, 0);
     env.wd.set_note("enabling");
     env.enable();
     model.hold_reads(1, entries);
@@ -109,10 +119,25 @@ class omr_e2e_read_table_full extends omr_e2e_read_base;
             t_last,
             hold)
     ));
+    // The release: reads issued from now on take the plain latency, and every held read may
+    // return from this cycle on (its R beats then follow the memory model's usual order).
+    held.extra_rd = 0;
+    while (b_rd.try_get(
+        rb
+    )) begin
+      if (held.overlaps(rb.addr, rb.total_bytes()) && rb.ready_cycle > env.core.cycle) begin
+        rb.ready_cycle = env.core.cycle;
+        n_released++;
+      end
+    end
+    info($sformatf("hold released at cycle %0d: %0d held data reads", env.core.cycle, n_released));
     drain_traffic("read table full");
     void'(check(
-        env.node[1].mem.lat_ranges[0].hits != 0,
-        "the Reads' data reads were delayed (the table was held)"
+        held.hits != 0 && n_released != 0,
+        $sformatf(
+            "the Reads' data reads were held (%0d delayed, %0d held at the release)",
+            held.hits,
+            n_released)
     ));
     finish_e2e();
   endtask
