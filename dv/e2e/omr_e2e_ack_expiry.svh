@@ -16,6 +16,9 @@
 // bound checker's a_tmo_no_deq (an expiry never retires a record) holds throughout; the
 // chapter's outcome: either nothing was resent, or the resent packet was answered by B as a
 // duplicate (an ACK of the same PSN), which the scoreboard's frame checks accept.
+// Each Write's drain keeps no quiet period of its own: the wait of two timeouts after it (so
+// that the Write's retransmit entry has fired before the next Write) is the quiet period, and
+// the last Write's is the end of traffic.
 // Plusargs: +writes=N [19]; +timeout=N [8].
 class omr_e2e_ack_expiry extends omr_e2e_base;
   int unsigned n_writes;
@@ -66,6 +69,7 @@ class omr_e2e_ack_expiry extends omr_e2e_base;
     for (int i = 0; i < 2; i++) make_regions(i, 1, 65536, 1, 1 << 20);
     env.wd.set_note("enabling");
     env.enable();
+    settle_cycles = 0;
     for (int k = 0; k < int'(n_writes); k++) begin
       env.wd.set_note($sformatf("ACK at expiry: Write %0d", k));
       g  = env.link.add_gate(1, int'(qa), omr_link_model::DROP_ACK, -1, 0, 1);

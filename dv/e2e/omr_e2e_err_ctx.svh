@@ -13,14 +13,39 @@
 // the fault (fill: the Write never sent and never completed: no flush is possible with the
 // context unknown); then every message on the re-created QPs as on a new connection; every
 // background CQE and byte as without the fault; every QP READY at the end.
+// +tick=N [400] sets TICK, the core_clk cycles per timer tick, on both instances. The
+// re-creation after a write-back error waits TIMER_SLOTS + 16 ticks (Integration guide, Context
+// errors), 416,000 cycles at enclosure-100g with the default TICK; a shorter tick shortens that
+// wait, and every requester's TIMEOUT is then raised to keep the retransmit timeout of 64 ticks
+// of 400 cycles (25,600 core_clk cycles, so a loss-free run still has no timeout).
 class omr_e2e_err_ctx extends omr_e2e_err_base;
-  string mode;
+  localparam int unsigned TIMEOUT_CYCLES = 64 * 400;
+  string       mode;
+  int unsigned tick;
 
   function new(string name, omr_env env);
     super.new(name, env);
     mode = plusarg_str("mode", "fill");
     if (mode != "fill" && mode != "wb") error({"+mode: unknown ", mode});
+    tick = plusarg_int("tick", 400);
+    if (tick == 0) error("+tick: 0 stops the timer tick");
   endfunction
+
+  virtual function void configure();
+    super.configure();
+    for (int i = 0; i < 2; i++) env.node[i].fw.tick = 32'(tick);
+  endfunction
+
+  // With +tick below 400: both QPs' TIMEOUT raised to TIMEOUT_CYCLES and the QPs created again
+  // with it, before any WQE is posted on them (at the start, and after the re-creation, which
+  // makes QPs of the default TIMEOUT).
+  protected task keep_timeout(omr_e2e_conn c);
+    if (tick >= 400) return;
+    for (int s = 0; s < 2; s++) begin
+      c.qp[s].timeout = 16'((TIMEOUT_CYCLES + tick - 1) / tick);
+      env.node[s].fw.create_qp(c.qp[s]);
+    end
+  endtask
 
   protected task traffic_after(omr_e2e_conn v);
     omr_wqe      w;
@@ -70,6 +95,7 @@ class omr_e2e_err_ctx extends omr_e2e_err_base;
     ));
     env.wait_core(1000);
     reset_conn(v, (mode == "wb") ? 0 : -1);
+    keep_timeout(v);
     traffic_after(v);
   endtask
 
@@ -78,6 +104,7 @@ class omr_e2e_err_ctx extends omr_e2e_err_base;
     setup_bg();
     connect(1, -1, 1'b0, 0, 1);
     connect_bg();
+    foreach (conns[i]) keep_timeout(conns[i]);
     env.wd.set_note("enabling");
     env.enable();
     fork
