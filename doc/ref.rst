@@ -502,7 +502,11 @@ Error tests (``omr_e2e_err_*``)
    the STATE and ERR_SYN of every QP against the model. ``err_reuse`` and ``err_ctx`` reset and
    re-create the failed connection's QPs (``omr_e2e_err_base::reset_conn``: acceptance off,
    requester drain, a wait for TMR_QUEUED to clear, scheduler entry disabled, SQ doorbell 0, the
-   creation sequence) and run traffic on them.
+   creation sequence) and run traffic on them. After a write-back error the wait is
+   ``TIMER_SLOTS + 16`` ticks instead (*Integration guide*); ``err_ctx`` takes ``+tick=N``
+   (TICK on both instances, default 400; ``rc_err_ctx_wb_enc`` runs with a shorter tick to
+   shorten that wait) and then raises every requester's TIMEOUT so that the retransmit timeout
+   stays 25,600 core_clk cycles.
 ``err_cq_ovf`` (``omr_e2e_err_cq_ovf``)
    Three connections completing their SQ WQEs on A into one unpolled 8-entry CQ, serialized
    (4 and 4 CQEs, the overflowing one, then one more CQE on each of the other two), each with
@@ -636,8 +640,9 @@ Sends and Writes with immediate, unaligned; 3% duplicated, 3% reordered, 0.5% dr
 and Writes with immediate from first PSNs just below 2^24, 6% reordered: the requirements'
 PSN wrap inside a selective-repeat window, for Sends), ``rc_sr_rnr`` (the ``rnr`` test on
 selective-repeat queues), all checked by the receive-CQE monitor above, and
-``rc_sr_goodput_enc`` (8 connections; a loss-free phase of 128 Writes, then 1,128 Writes
-with exactly one drop in the block of 1,000 data frames after the first 64). Selective-repeat variants of the Read tests are not written. Link drops are
+``rc_sr_goodput_enc`` (8 connections, ``+margin=32 +free_frames=64``; a loss-free phase of 64
+Writes, then 1,064 Writes with exactly one drop in the block of 1,000 data frames after the
+first 32). Selective-repeat variants of the Read tests are not written. Link drops are
 used by ``e2e_write_drop_*``, recovered by the retransmit timer (*Requester retransmission*,
 Retransmit timer); link corruption is not used yet. ``rc_big`` sets ``ACK_EVERY`` 32, so that
 its messages, longer than the window (128 packets), also get ACKs before the packet that fills

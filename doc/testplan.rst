@@ -266,7 +266,16 @@ Each figure is measured in cycles by a testbench monitor and printed in a parsea
   loss-free run: ``rc_sr_goodput_enc`` (a loss-free phase and a selective-repeat phase in one
   simulation, both MACs paced; exactly one of A's data frames in a block of 1,000 dropped by
   the link model's periodic drop, the window holding the drop and its recovery, so the figure
-  averages over one drop; ``+gbn=1`` adds a Go-Back-N phase with no verdict).
+  averages over one drop; ``+gbn=1`` adds a Go-Back-N phase with no verdict). Window lengths:
+  the lossy phase is the 1,000-frame block the one drop needs plus a margin of 32 Writes
+  before it and after it (a drop near the block's end and its recovery, the NAK of its gap
+  within about 8 frames, stay inside the window, which leaves out 16 Writes at either end);
+  the loss-free phase is 64 Writes (a window of 32), the paced port rate being the same from
+  frame to frame (30.472 bytes per cycle against 30.477 over 128 Writes). The 1,000-frame
+  block alone is about 131,000 core_clk cycles at 100 Gb/s, so the test takes over four minutes
+  of CPU time on the enclosure-100g bench (``make test TESTS='rc_sr_goodput_enc'``: 444 us
+  simulated, 323 s of CPU, 652 s of wall-clock on a loaded machine), over the three-minute
+  aim.
 * 64-byte Sends over 256 QPs: the responder takes at least one Send per 5 core_clk cycles:
   ``rc_perf_send_enc``; with one QP's RQ refills at 2,000-cycle memory the other QPs' rate
   within 10%: ``rc_perf_send_rq_enc``.

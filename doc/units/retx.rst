@@ -379,9 +379,9 @@ Run and not run
    replay recovered by the retransmit timer (a lost packet and its NAK, a lost ACK) sends
    again every packet from UNA_PSN on, as the timeout rule says. The goodput target is checked
    by ``rc_sr_goodput_enc``: one drop in a block of 1,000 of A's data frames, goodput ratio
-   1.0000 against the loss-free run (measured by running the line's command directly, about
-   7.5 minutes on this machine; ``make test TESTS='rc_sr_goodput_enc'`` may stop it at the
-   runner's 600 s).
+   1.0002 against the loss-free run (``make test TESTS='rc_sr_goodput_enc'`` with the runner's
+   limit raised to 900 s: 652 s of wall-clock, 323 s of CPU, on a loaded machine; at the
+   runner's 600 s a loaded machine can stop it).
 
 Retransmit timer
 ----------------
@@ -753,11 +753,11 @@ PSN, and a lost middle packet with its NAK sequence are each resent by the timer
 repeat about 25,600 cycles after the Write's first packet at enclosure-100g (printed as
 ``MEASURE timeout_resend_<mode>_<config>``), with RETX_COUNT 1; a dead link for one QP among
 17 (RETRY_LIM 3) sends the first packet four times and moves the QP to ERROR with
-``OMR_ERR_RETRY``, the other QPs completing. ``make test TESTS='rc_ack_at_expiry_*'``: of 19
-one-packet Writes whose ACK is released for the cycle of the expiry, 3 (enclosure-100g) and 2
-(boot-25g) cycles had the ACK descriptor and the expiry offered together (``MEASURE
-ack_at_expiry_hits_<config>``); every Write completed once, those resent were answered as
-duplicates.
+``OMR_ERR_RETRY``, the other QPs completing. ``make test TESTS='rc_ack_at_expiry_*'`` (TIMEOUT
+4 ticks): of 19 one-packet Writes whose ACK is released for the cycle of the expiry, 2
+(enclosure-100g) and 2 (boot-25g) cycles had the ACK descriptor and the expiry offered together
+(``MEASURE ack_at_expiry_hits_<config>``; 3 and 2 with TIMEOUT 8 ticks before); every Write
+completed once, those resent were answered as duplicates.
 
 ``make test TESTS='e2e_write_drop_*'`` (three multi-packet Writes, the link dropping 20% of
 frames, data and ACKs): ``e2e_write_drop_enc`` and ``e2e_write_drop_boot`` pass; both had

@@ -181,13 +181,21 @@ gate's, no combinational loop, no undriven or multiply driven net) and `make tes
 `dv/tests.txt` and `dv/**/tests.txt` through `dv/run_tests.py`). `.ci/run` installs what these use
 and prints the summary line. `make test TESTS='ctx_*'` runs a subset. Every top-level test runs on
 one bench top, `omr_tb_top` (one compile per configuration), against the reference model and the
-end-to-end scoreboard, and every one ends with the loss-free check of A's retransmissions. `.ci/run`
-on a clean clone of the previous revision took 2,010 s (`make test` 1,927 s); this revision adds
-about 110 tests and was tested in two runs of `dv/run_tests.py` on a machine shared with other
-builds (the first stopped after 267 tests in 33 minutes beside a second run, the second took about
-40 minutes for 171), so its idle-machine time is not measured; it is far over the ten-minute aim,
-the longest tests being `rc_ctx_1024_enc`, `rc_err_ctx_wb_enc`, `rc_sr_goodput_enc`,
-`rc_ack_at_expiry_enc` and `rc_read_table_full_enc` (the last four at the runner's 600 s limit).
+end-to-end scoreboard, and every one ends with the loss-free check of A's retransmissions.
+`dv/run_tests.py` starts the two bench builds first and together, builds and runs the unit benches
+beside them, and starts each build's tests longest first by `dv/test_durations.txt` (a table it
+generates; *Verification environment*, Running). `.ci/run` on a clean clone of an earlier revision
+took 2,010 s (`make test` 1,927 s); neither has been run on this revision (the whole suite was not
+run), so their time is not measured; the last runs' per-test times add up to about 19,000 s, far
+over the ten-minute aim. What takes the time, measured on a machine loaded to about 16 on 8 cores:
+the enclosure-100g bench simulates about 550 to 700 core_clk cycles per CPU second, and each of its
+tests spends its first 16,500 cycles (41.3 us simulated, about 25 s of CPU) before STATUS[0] is set
+by the units' reset sweep (`rc_write_enc`: 79 us in 49 s of CPU); `make lint` took 77 s and `make
+elab` 92 s, run before `make test` by `make ci`; a bench build whose test classes changed took 917 s
+(enclosure-100g) and 581 s (boot-25g) with the RTL from the compiler cache. The longest tests are
+`rc_ctx_1024_enc` (1,024 QPs created on both sides and 1,152 4 KB frames at the paced port rate; not
+changed), `rc_sr_goodput_enc` (the 1,000-frame block of its one drop, 652 s on the loaded machine:
+over the runner's limit, listed), `rc_read_big_*`, `rc_trace_wrap_*` and `rc_perf_idle_enc`.
 
 Synthesis runs outside `make ci`: `make synth` (enclosure-100g), `make synth-boot` (boot-25g),
 `make synth-unit UNIT=omr_csr SYN_CONFIG=boot`, then `make synth-timing SYN_CONFIG=...`
@@ -211,7 +219,7 @@ Each figure names the make target that measured it; targets are the requirements
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 5.501 (missed; no RX drop) | `make test TESTS='rc_perf_rate_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
 | a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 70.451% (missed) | `make test TESTS='rc_cold_key_idle_enc'` |
-| selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 1.0000 (30.476 against 30.477 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (281 s in the runner on this tree) |
+| selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 1.0002 (30.476 against 30.472 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (652 s of wall-clock, 323 s of CPU, on a loaded machine) |
 | boot-25g synthesis: standard cells, flops, macros (revision 633d848) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,039,912 cells, 183,993 flops, 212 macros (missed) | `make synth-boot` |
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 633d848) | no negative slack | core_clk -231.1 ps (missed), mac_clk +1,808.3 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
 
@@ -259,15 +267,6 @@ Failing tests
   class and reaches A before the earlier Read's responses, so A completes that Read with a
   remote access error where the Responder chapter's ordering rule has it complete with its
   data. Found by reasoning, driven by these tests; the RTL is not fixed.
-- `rc_read_table_full_enc`: the run needs far more simulated time than the runner's 600 s
-  allow, and its cycle limits lie beyond what the enclosure-100g bench simulates in 600 s, so
-  no cycle watchdog fires. By reasoning, each of B's data reads is held 81,200 cycles from its
-  own issue with at most 64 reads outstanding, so the 256 Reads' data come in at least four
-  rounds of the hold: the test's premise of one hold contradicts the 64 outstanding reads.
-  `rc_read_table_full_boot` passes.
-- `rc_err_ctx_wb_enc`: the fault it showed (a queue created again hit on its older
-  incarnation's descriptor cells and sent their WQEs) is fixed (`QP_CMD` INVAL drops the
-  queue's cells); the test passes (below).
 - `rc_recreate_refill_boot`: a segmenter service started before the context write-back error
   waits for a delayed descriptor refill; when the refill lands after the QP's re-creation the
   service sends the old ring's WQEs with the old PSNs on the new QP (frame checker: a PSN of no
@@ -289,9 +288,11 @@ Failing tests
   traced: the retransmit timer of a queue whose Read responses are still arriving, or the
   early timeout of an arm event whose prefetched window head went stale (*Requester
   retransmission*, Limits), is suspected.
-- `rc_sr_goodput_enc`, `rc_ack_at_expiry_enc`, `rc_err_ctx_wb_enc`: pass (goodput ratio 1.0000
-  against at least 0.90 in 281 s; the ACK and the expiry together; 295 of 295 CQEs in 475 s)
-  but near or, on a loaded machine, past the runner's 600 s per-test limit, so they stay listed.
+- `rc_sr_goodput_enc`: passes (goodput ratio 1.0002 against at least 0.90) but took 652 s of
+  wall-clock (323 s of CPU) on a loaded machine, past the runner's 600 s per-test limit, so it
+  stays listed; the three-minute aim is not met (the 1,000-frame block at 100 Gb/s is about
+  131,000 core_clk cycles, and the enclosure-100g bench simulates about 550 cycles per CPU
+  second).
 - `rc_irq_boot`: the test's monitor, not the design: it records the interrupt levels from time
   0, so the random levels before reset read as rises and falls without a fire, and on two
   vectors no CQE counts as surely counted for the lazy-disarm rule; its count, timer and
@@ -322,9 +323,14 @@ Targets missed or not measured
   after the units shrink; no layout has been run. enclosure-100g has no timing figure
   (`make synth` and OpenSTA ran out of the machine's memory in earlier runs; the unit-by-unit
   timing is not built).
-- `make ci` takes over 35 minutes on this machine (above), over the ten-minute aim; the longest
-  tests are `rc_ctx_1024_enc`, `rc_err_ctx_wb_enc`, `rc_sr_goodput_enc`, `rc_ack_at_expiry_enc`
-  and `rc_read_table_full_enc` (the last four at the runner's 600 s limit).
+- `make ci` is far over the ten-minute aim (the last runs' per-test times add up to about
+  19,000 s; not measured on this revision; what takes the time: Build and test above); over
+  120 s of CPU on the loaded machine, among the tests measured here: `rc_sr_goodput_enc` (323
+  s), `rc_err_ctx_wb_enc`, `rc_perf_idle_enc`, `rc_ack_at_expiry_enc`; not measured here and
+  over 120 s in the last runs: `rc_ctx_1024_enc`, `rc_read_big_*`, `rc_trace_wrap_*`,
+  `rc_read_boot`, `rc_read_mix_*`, `rc_perf_rate_enc`, `rc_read_sge2_boot`, `rc_mix_64qp_*`,
+  `e2e_write_drop_enc`, `rc_retry_exhaust_enc`, `rc_big_enc`, `rc_dbg_desc_win_enc` and the
+  boot-25g DMA unit tests.
 
 Weaknesses found by reasoning or probes
 - Synthesis: `make synth-boot` of revision 633d848 (before this tree's merges) fails core_clk by
