@@ -666,7 +666,7 @@ figure                                   definition
                                          the last beats of A's data frames at the 10th and
                                          90th percentile, per frame. Target: at most 5 cycles
                                          per frame (at least 0.2 frames per cycle).
-``tx_idle_pct_4k_<cfg>``                 ``rc_perf_idle_enc``: 64 connections x 16 Writes of
+``tx_idle_pct_4k_<cfg>``                 ``rc_perf_idle_enc``: 64 connections x 8 Writes of
                                          4 KB (MTU 4096), both MACs paced at 100 Gb/s; over
                                          the window from 10% to 90% of A's data frames, the
                                          mac_clk cycles with tready high, work pending and

@@ -253,7 +253,11 @@ Each figure is measured in cycles by a testbench monitor and printed in a parsea
 * 64-byte Writes over 256 QPs, MAC always ready: target at least one frame per 5 core_clk
   cycles: ``rc_perf_rate_enc``.
 * 4 KB Writes over 64 QPs, MAC paced at 100 Gb/s: TX idle under 3% of the cycles with tready
-  high and work pending: ``rc_perf_idle_enc``.
+  high and work pending: ``rc_perf_idle_enc``. Window: 8 Writes per QP (512 frames), the
+  figure taken from 10% to 90% of A's data frames (410 frames, about 54,000 core_clk cycles;
+  every WQE is in DRAM before the doorbells): 3% of the window is about 1,600 cycles, twelve
+  frame times, so a stall of the size the target bounds shows in it (0.000% over 512 frames,
+  as over 1,024 frames before).
 * 1,024 QPs over 512 context entries, 200-cycle memory latency: 4 KB Write throughput within
   10% of the all-hit run: ``rc_ctx_1024_enc``. The all-hit case, as the requirements word it
   (the same test with all contexts hitting, same latency, same MAC), is taken in the same

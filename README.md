@@ -329,8 +329,8 @@ Targets missed or not measured
   s), `rc_err_ctx_wb_enc`, `rc_perf_idle_enc`, `rc_ack_at_expiry_enc`; not measured here and
   over 120 s in the last runs: `rc_ctx_1024_enc`, `rc_read_big_*`, `rc_trace_wrap_*`,
   `rc_read_boot`, `rc_read_mix_*`, `rc_perf_rate_enc`, `rc_read_sge2_boot`, `rc_mix_64qp_*`,
-  `e2e_write_drop_enc`, `rc_retry_exhaust_enc`, `rc_big_enc`, `rc_dbg_desc_win_enc` and the
-  boot-25g DMA unit tests.
+  `e2e_write_drop_enc`, `rc_retry_exhaust_enc`, `rc_big_enc`, `rc_dbg_desc_win_enc` (the
+  boot-25g DMA unit tests listed over 120 s in the last runs took 36 to 47 s of CPU here).
 
 Weaknesses found by reasoning or probes
 - Synthesis: `make synth-boot` of revision 633d848 (before this tree's merges) fails core_clk by
