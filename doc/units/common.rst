@@ -312,20 +312,24 @@ Structure
    stores whatever ``s_data`` holds; a read-side abort beat loads no data.
 
 Depth and storage
-   The frame is complete in the TX packet buffer before it is eligible, and the core side writes
-   a beat per ``core_clk`` cycle (400 MHz) while the MAC reads one per ``mac_clk`` cycle (312.5
-   MHz), so a cut-through FIFO a few synchronizer latencies deep would not underrun while the
-   TX frame builder delivers a frame's beats without bubbles. That condition depends on the
-   frame builder's packet-buffer reads and header insertion, which this cell cannot check, and
-   a missed beat inside a frame is an underrun that the MAC client interface forbids. The TX
-   FIFO therefore stays store and forward (``COMMIT = 1``) at its depth, one largest frame and
-   half of the next (128 entries at both configurations), and its storage moves to macros: 128
-   x 576 bits are 9 ``fakeregfile_128x64`` at enclosure-100g (by the shape choice; that
-   configuration's synthesis did not finish) and 128 x 144 bits 3 at boot-25g (counted by
-   ``make synth-boot``), instead of 73,728 and 18,432 data flops. The RX FIFO keeps 16 entries (the core side reads
-   every cycle and is faster than the MAC); its 16 x 577 and 16 x 145 data bits are above the
-   threshold and map to ``fakeregfile_32x46`` columns. Per FIFO there remain the flags (2 x
-   ``DEPTH``), the pointers and synchronizers, and the tiling's hold register (``WIDTH``).
+   Both FIFOs of the block run with ``COMMIT = 0``. The TX FIFO is cut-through: the TX frame
+   builder offers a frame to egress only when its whole payload is in the TX packet buffer and
+   writes its beats on consecutive ``core_clk`` cycles (400 MHz) while ``s_ready`` is high; the
+   MAC reads one beat per ``mac_clk`` cycle (312.5 MHz), so with the fixed synchronizer latency
+   of the Gray pointer beat k is visible on ``mac_clk`` no later than the cycle in which the
+   reader, having taken beat 0, wants it (the argument is the TX frame builder chapter's, where
+   the egress guarantees it; this cell cannot check it, and the bound checkers of the TX path
+   assert that a frame's beats leave without a bubble). The TX FIFO keeps 128 entries at both
+   configurations, room for one largest frame and half of the next, so that the writer pauses
+   only when the FIFO is nearly full; its storage is in macros: 128 x 576 bits are 9
+   ``fakeregfile_128x64`` at enclosure-100g (by the shape choice; that configuration's
+   synthesis did not finish) and 128 x 144 bits 3 at boot-25g (counted by ``make
+   synth-boot``), instead of 73,728 and 18,432 data flops. The RX FIFO keeps 16 entries (the
+   core side reads every cycle and is faster than the MAC); its 16 x 577 and 16 x 145 data bits
+   are above the threshold and map to ``fakeregfile_32x46`` columns. Per FIFO there remain the
+   flags (2 x ``DEPTH``), the pointers and synchronizers, and the tiling's hold register
+   (``WIDTH``). ``COMMIT = 1`` (store and forward, below) stays a mode of the cell for a writer
+   that cannot keep a frame's beats back to back; the block does not use it.
 
 Modes
    ``COMMIT = 1`` (TX toward the MAC): the write side counts committed frames, and the Gray

@@ -30,65 +30,38 @@ class omr_e2e_lossfree_chk extends omr_component;
   virtual task run();
   endtask
 
+  // Appends " <n> <what>;" to r when n is not zero.
+  function void add_reason(ref string r, input int unsigned n, input string what);
+    if (n != 0) r = {r, $sformatf(" %0d %s;", n, what)};
+  endfunction
+
   // Why the run is not loss-free ("" when it is).
   function string lossy_reasons();
     string       r = "";
+    string       lbl;
     int unsigned n_gated = 0;
     foreach (env.link.rules[i]) if (env.link.rules[i].gate) n_gated += env.link.rules[i].dropped;
     for (int d = 0; d < 2; d++) begin
-      if (env.link.n_dropped[d] != 0)
-        r = {r, $sformatf(" %0d frames from %0d dropped;", env.link.n_dropped[d], d)};
-      if (env.link.n_dup[d] != 0)
-        r = {r, $sformatf(" %0d frames from %0d duplicated;", env.link.n_dup[d], d)};
-      if (env.link.n_reordered[d] != 0)
-        r = {r, $sformatf(" %0d frames from %0d reordered;", env.link.n_reordered[d], d)};
-      if (env.link.n_corrupted[d] != 0)
-        r = {r, $sformatf(" %0d frames from %0d corrupted;", env.link.n_corrupted[d], d)};
-      if (env.link.n_off[d] != 0)
-        r = {r, $sformatf(" %0d frames from %0d not delivered (off);", env.link.n_off[d], d)};
-      if (env.link.n_aborted[d] != 0)
-        r = {r, $sformatf(" %0d frames from %0d aborted;", env.link.n_aborted[d], d)};
-      if (env.node[d].mem.n_rd_err + env.node[d].mem.n_wr_err != 0)
-        r = {
-          r,
-          $sformatf(
-              " %s memory answered %0d bursts with an error;",
-              env.node[d].label,
-              env.node[d].mem.n_rd_err + env.node[d].mem.n_wr_err
-          )
-        };
-      if (env.node[d].mac.n_rx_injected != 0)
-        r = {
-          r,
-          $sformatf(
-              " %0d frames injected into %s's RX port;",
-              env.node[d].mac.n_rx_injected,
-              env.node[d].label
-          )
-        };
-      if (omr_retx_probe_data::rx_drops[d] != 0)
-        r = {
-          r,
-          $sformatf(
-              " %s's RX parser dropped %0d frames;",
-              env.node[d].label,
-              omr_retx_probe_data::rx_drops[d]
-          )
-        };
-      if (omr_retx_probe_data::qp_errors[d] != 0)
-        r = {
-          r,
-          $sformatf(
-              " %0d queues of %s moved to ERROR or broken;",
-              omr_retx_probe_data::qp_errors[d],
-              env.node[d].label
-          )
-        };
+      lbl = env.node[d].label;
+      add_reason(r, env.link.n_dropped[d], $sformatf("frames from %0d dropped", d));
+      add_reason(r, env.link.n_dup[d], $sformatf("frames from %0d duplicated", d));
+      add_reason(r, env.link.n_reordered[d], $sformatf("frames from %0d reordered", d));
+      add_reason(r, env.link.n_corrupted[d], $sformatf("frames from %0d corrupted", d));
+      add_reason(r, env.link.n_off[d], $sformatf("frames from %0d not delivered (off)", d));
+      add_reason(r, env.link.n_aborted[d], $sformatf("frames from %0d aborted", d));
+      add_reason(r, env.node[d].mem.n_rd_err + env.node[d].mem.n_wr_err, $sformatf(
+                 "bursts answered with an error by %s memory", lbl));
+      add_reason(r, env.node[d].mac.n_rx_injected, $sformatf(
+                 "frames injected into %s's RX port", lbl));
+      add_reason(r, omr_retx_probe_data::rx_drops[d], $sformatf(
+                 "frames dropped by %s's RX parser", lbl));
+      add_reason(r, omr_retx_probe_data::qp_errors[d], $sformatf(
+                 "queues of %s moved to ERROR or broken", lbl));
       if (omr_retx_probe_data::core_rst_releases[d] > 1 ||
           omr_retx_probe_data::mac_rst_releases[d] > 1)
-        r = {r, $sformatf(" %s reset under traffic;", env.node[d].label)};
+        r = {r, $sformatf(" %s reset under traffic;", lbl)};
     end
-    if (n_gated != 0) r = {r, $sformatf(" %0d frames held by link gates;", n_gated)};
+    add_reason(r, n_gated, "frames held by link gates");
     return r;
   endfunction
 

@@ -1,14 +1,18 @@
 // omr_tb_dut: one instance of the configuration wrapper under test (omr_boot_25g with
 // -DCFG_BOOT, omr_enclosure_100g otherwise), its ports connected by name to the environment's
-// interfaces. The protocol checkers are bound to the wrapper modules (dv/checkers).
-module omr_tb_dut (
-    input logic       core_clk,
-    input logic       mac_clk,
-          omr_rst_if  rst,
-          omr_axi4_if axi,
-          omr_axil_if axil,
-          omr_axis_if tx,
-          omr_axis_if rx
+// interfaces, and this instance's latency and rate probes (NODE 0 is instance A, 1 is B). The
+// protocol checkers are bound to the wrapper modules (dv/checkers).
+module omr_tb_dut #(
+    parameter int NODE = 0
+) (
+    input logic            core_clk,
+    input longint unsigned cycle,
+    input logic            mac_clk,
+          omr_rst_if       rst,
+          omr_axi4_if      axi,
+          omr_axil_if      axil,
+          omr_axis_if      tx,
+          omr_axis_if      rx
 );
 `ifdef CFG_BOOT
   `define OMR_TB_WRAPPER omr_boot_25g
@@ -84,6 +88,67 @@ module omr_tb_dut (
       .s_axis_rx_tuser (rx.tuser),
       .s_axis_rx_tvalid(rx.tvalid),
       .irq             (axil.irq)
+  );
+
+  // Unit-boundary handshakes of this instance, for the latency tests (omr_unit_stamps).
+  omr_tb_lat_probe #(
+      .NODE(NODE)
+  ) u_lat (
+      .clk(core_clk),
+      .cycle(cycle),
+      .ev({
+        u_dut.u_top.ackhd_valid && u_dut.u_top.ackhd_ready,
+        u_dut.u_top.ctx_resp_rsp_valid,
+        u_dut.u_top.rxreq_valid && u_dut.u_top.rxreq_ready,
+        u_dut.u_top.greq_data_valid && u_dut.u_top.greq_data_ready && u_dut.u_top.greq_dlast,
+        u_dut.u_top.greq_data_valid && u_dut.u_top.greq_data_ready,
+        u_dut.u_top.m_axi_rvalid && u_dut.u_top.m_axi_rready,
+        u_dut.u_top.m_axi_arvalid && u_dut.u_top.m_axi_arready,
+        u_dut.u_top.greq_valid && u_dut.u_top.greq_ready,
+        u_dut.u_top.gat_valid && u_dut.u_top.gat_ready,
+        u_dut.u_top.drsp_valid,
+        u_dut.u_top.ctx_seg_rsp_valid,
+        u_dut.u_top.dsp_valid && u_dut.u_top.dsp_ready,
+        u_dut.u_top.sqdb_valid && u_dut.u_top.sqdb_ready
+      })
+  );
+  // Busy and stalled cycles of this instance's unit-boundary channels, for the rate test's
+  // per-unit report (omr_unit_rate).
+  omr_tb_rate_probe #(
+      .NODE(NODE)
+  ) u_rate (
+      .clk(core_clk),
+      .cycle(cycle),
+      .v({
+        u_dut.u_top.ev_rxp[9],
+        u_dut.u_top.ev_rxp[4],
+        u_dut.u_top.ctx_resp_req_valid,
+        u_dut.u_top.ctx_retx_req_valid,
+        u_dut.u_top.ctx_seg_req_valid,
+        u_dut.u_top.ackhd_valid,
+        u_dut.u_top.rxreq_valid,
+        u_dut.u_top.rxack_valid,
+        u_dut.u_top.wrec_valid,
+        u_dut.u_top.greq_data_valid,
+        u_dut.u_top.greq_valid,
+        u_dut.u_top.gat_valid,
+        u_dut.u_top.dsp_valid
+      }),
+      .r({
+        1'b1,
+        1'b1,
+        u_dut.u_top.ctx_resp_req_ready,
+        u_dut.u_top.ctx_retx_req_ready,
+        u_dut.u_top.ctx_seg_req_ready,
+        u_dut.u_top.ackhd_ready,
+        u_dut.u_top.rxreq_ready,
+        u_dut.u_top.rxack_ready,
+        u_dut.u_top.wrec_ready,
+        u_dut.u_top.greq_data_ready,
+        u_dut.u_top.greq_ready,
+        u_dut.u_top.gat_ready,
+        u_dut.u_top.dsp_ready
+      })
   );
 endmodule
 `undef OMR_TB_WRAPPER

@@ -1,5 +1,5 @@
 // omr_tb_lat_probe: records the unit-boundary handshakes of one instance's omr_top (ev, one
-// bit per omr_unit_stamps event, connected by hierarchical reference in omr_tb_top) with the
+// bit per omr_unit_stamps event, connected by hierarchical reference in omr_tb_dut) with the
 // core_clk cycle count, for the latency tests' per-unit split. It reads only; no RTL change.
 module omr_tb_lat_probe #(
     parameter int NODE = 0,

@@ -1,6 +1,6 @@
 // omr_tb_rate_probe: counts the busy and stalled cycles of one instance's unit-boundary
 // channels (valid and ready, one bit per omr_unit_rate channel, connected by hierarchical
-// reference in omr_tb_top) with the core_clk cycle count, for the rate test's per-unit report.
+// reference in omr_tb_dut) with the core_clk cycle count, for the rate test's per-unit report.
 // It reads only; no RTL change.
 module omr_tb_rate_probe #(
     parameter int NODE = 0,

@@ -87,7 +87,10 @@ module omr_tb_top;
     rst_b.mac_rst  = 1'b1;
   end
 
-  omr_tb_dut u_a (
+  omr_tb_dut #(
+      .NODE(0)
+  ) u_a (
+      .cycle   (core_if.cycle),
       .core_clk(core_clk),
       .mac_clk (mac_clk),
       .rst     (rst_a),
@@ -96,7 +99,10 @@ module omr_tb_top;
       .tx      (tx_a),
       .rx      (rx_a)
   );
-  omr_tb_dut u_b (
+  omr_tb_dut #(
+      .NODE(1)
+  ) u_b (
+      .cycle   (core_if.cycle),
       .core_clk(core_clk),
       .mac_clk (mac_clk),
       .rst     (rst_b),
@@ -104,127 +110,6 @@ module omr_tb_top;
       .axil    (axil_b),
       .tx      (tx_b),
       .rx      (rx_b)
-  );
-
-  // Unit-boundary handshakes of each instance, for the latency tests (omr_unit_stamps).
-  omr_tb_lat_probe #(
-      .NODE(0)
-  ) u_lat_a (
-      .clk(core_clk),
-      .cycle(core_if.cycle),
-      .ev({
-        u_a.u_dut.u_top.ackhd_valid && u_a.u_dut.u_top.ackhd_ready,
-        u_a.u_dut.u_top.ctx_resp_rsp_valid,
-        u_a.u_dut.u_top.rxreq_valid && u_a.u_dut.u_top.rxreq_ready,
-        u_a.u_dut.u_top.greq_data_valid && u_a.u_dut.u_top.greq_data_ready &&
-            u_a.u_dut.u_top.greq_dlast,
-        u_a.u_dut.u_top.greq_data_valid && u_a.u_dut.u_top.greq_data_ready,
-        u_a.u_dut.u_top.m_axi_rvalid && u_a.u_dut.u_top.m_axi_rready,
-        u_a.u_dut.u_top.m_axi_arvalid && u_a.u_dut.u_top.m_axi_arready,
-        u_a.u_dut.u_top.greq_valid && u_a.u_dut.u_top.greq_ready,
-        u_a.u_dut.u_top.gat_valid && u_a.u_dut.u_top.gat_ready,
-        u_a.u_dut.u_top.drsp_valid,
-        u_a.u_dut.u_top.ctx_seg_rsp_valid,
-        u_a.u_dut.u_top.dsp_valid && u_a.u_dut.u_top.dsp_ready,
-        u_a.u_dut.u_top.sqdb_valid && u_a.u_dut.u_top.sqdb_ready
-      })
-  );
-  omr_tb_lat_probe #(
-      .NODE(1)
-  ) u_lat_b (
-      .clk(core_clk),
-      .cycle(core_if.cycle),
-      .ev({
-        u_b.u_dut.u_top.ackhd_valid && u_b.u_dut.u_top.ackhd_ready,
-        u_b.u_dut.u_top.ctx_resp_rsp_valid,
-        u_b.u_dut.u_top.rxreq_valid && u_b.u_dut.u_top.rxreq_ready,
-        u_b.u_dut.u_top.greq_data_valid && u_b.u_dut.u_top.greq_data_ready &&
-            u_b.u_dut.u_top.greq_dlast,
-        u_b.u_dut.u_top.greq_data_valid && u_b.u_dut.u_top.greq_data_ready,
-        u_b.u_dut.u_top.m_axi_rvalid && u_b.u_dut.u_top.m_axi_rready,
-        u_b.u_dut.u_top.m_axi_arvalid && u_b.u_dut.u_top.m_axi_arready,
-        u_b.u_dut.u_top.greq_valid && u_b.u_dut.u_top.greq_ready,
-        u_b.u_dut.u_top.gat_valid && u_b.u_dut.u_top.gat_ready,
-        u_b.u_dut.u_top.drsp_valid,
-        u_b.u_dut.u_top.ctx_seg_rsp_valid,
-        u_b.u_dut.u_top.dsp_valid && u_b.u_dut.u_top.dsp_ready,
-        u_b.u_dut.u_top.sqdb_valid && u_b.u_dut.u_top.sqdb_ready
-      })
-  );
-
-  // Busy and stalled cycles of each instance's unit-boundary channels, for the rate test's
-  // per-unit report (omr_unit_rate).
-  omr_tb_rate_probe #(
-      .NODE(0)
-  ) u_rate_a (
-      .clk(core_clk),
-      .cycle(core_if.cycle),
-      .v({
-        u_a.u_dut.u_top.ev_rxp[9],
-        u_a.u_dut.u_top.ev_rxp[4],
-        u_a.u_dut.u_top.ctx_resp_req_valid,
-        u_a.u_dut.u_top.ctx_retx_req_valid,
-        u_a.u_dut.u_top.ctx_seg_req_valid,
-        u_a.u_dut.u_top.ackhd_valid,
-        u_a.u_dut.u_top.rxreq_valid,
-        u_a.u_dut.u_top.rxack_valid,
-        u_a.u_dut.u_top.wrec_valid,
-        u_a.u_dut.u_top.greq_data_valid,
-        u_a.u_dut.u_top.greq_valid,
-        u_a.u_dut.u_top.gat_valid,
-        u_a.u_dut.u_top.dsp_valid
-      }),
-      .r({
-        1'b1,
-        1'b1,
-        u_a.u_dut.u_top.ctx_resp_req_ready,
-        u_a.u_dut.u_top.ctx_retx_req_ready,
-        u_a.u_dut.u_top.ctx_seg_req_ready,
-        u_a.u_dut.u_top.ackhd_ready,
-        u_a.u_dut.u_top.rxreq_ready,
-        u_a.u_dut.u_top.rxack_ready,
-        u_a.u_dut.u_top.wrec_ready,
-        u_a.u_dut.u_top.greq_data_ready,
-        u_a.u_dut.u_top.greq_ready,
-        u_a.u_dut.u_top.gat_ready,
-        u_a.u_dut.u_top.dsp_ready
-      })
-  );
-  omr_tb_rate_probe #(
-      .NODE(1)
-  ) u_rate_b (
-      .clk(core_clk),
-      .cycle(core_if.cycle),
-      .v({
-        u_b.u_dut.u_top.ev_rxp[9],
-        u_b.u_dut.u_top.ev_rxp[4],
-        u_b.u_dut.u_top.ctx_resp_req_valid,
-        u_b.u_dut.u_top.ctx_retx_req_valid,
-        u_b.u_dut.u_top.ctx_seg_req_valid,
-        u_b.u_dut.u_top.ackhd_valid,
-        u_b.u_dut.u_top.rxreq_valid,
-        u_b.u_dut.u_top.rxack_valid,
-        u_b.u_dut.u_top.wrec_valid,
-        u_b.u_dut.u_top.greq_data_valid,
-        u_b.u_dut.u_top.greq_valid,
-        u_b.u_dut.u_top.gat_valid,
-        u_b.u_dut.u_top.dsp_valid
-      }),
-      .r({
-        1'b1,
-        1'b1,
-        u_b.u_dut.u_top.ctx_resp_req_ready,
-        u_b.u_dut.u_top.ctx_retx_req_ready,
-        u_b.u_dut.u_top.ctx_seg_req_ready,
-        u_b.u_dut.u_top.ackhd_ready,
-        u_b.u_dut.u_top.rxreq_ready,
-        u_b.u_dut.u_top.rxack_ready,
-        u_b.u_dut.u_top.wrec_ready,
-        u_b.u_dut.u_top.greq_data_ready,
-        u_b.u_dut.u_top.greq_ready,
-        u_b.u_dut.u_top.gat_ready,
-        u_b.u_dut.u_top.dsp_ready
-      })
   );
 
   // Instance A's requester retransmission: timer-wheel links and expiries and ACK descriptors,
