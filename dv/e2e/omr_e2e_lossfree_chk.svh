@@ -31,7 +31,7 @@ class omr_e2e_lossfree_chk extends omr_component;
   endtask
 
   // Appends " <n> <what>;" to r when n is not zero.
-  function void add_reason(ref string r, input int unsigned n, input string what);
+  function void add_reason(ref string r, input longint unsigned n, input string what);
     if (n != 0) r = {r, $sformatf(" %0d %s;", n, what)};
   endfunction
 
