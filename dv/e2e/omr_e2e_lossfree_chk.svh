@@ -53,15 +53,15 @@ class omr_e2e_lossfree_chk extends omr_component;
                  "bursts answered with an error by %s memory", lbl));
       add_reason(r, env.node[d].mac.n_rx_injected, $sformatf(
                  "frames injected into %s's RX port", lbl));
-      add_reason(r, omr_retx_probe_data::rx_drops[d], $sformatf(
+      add_reason(r, 64'(omr_retx_probe_data::rx_drops[d]), $sformatf(
                  "frames dropped by %s's RX parser", lbl));
-      add_reason(r, omr_retx_probe_data::qp_errors[d], $sformatf(
+      add_reason(r, 64'(omr_retx_probe_data::qp_errors[d]), $sformatf(
                  "queues of %s moved to ERROR or broken", lbl));
       if (omr_retx_probe_data::core_rst_releases[d] > 1 ||
           omr_retx_probe_data::mac_rst_releases[d] > 1)
         r = {r, $sformatf(" %s reset under traffic;", lbl)};
     end
-    add_reason(r, n_gated, "frames held by link gates");
+    add_reason(r, 64'(n_gated), "frames held by link gates");
     return r;
   endfunction
 
