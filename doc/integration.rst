@@ -121,7 +121,9 @@ would say so (TMR_QUEUED), cannot be read. The sequence:
 4. The creation sequence: the new context in DRAM, ``QP_CMD`` INVAL (which also removes the
    queue from the broken-queue set and marks the queue's SQ and RQ descriptor cells invalid,
    so the new queue, whose rings start again at index 0, never runs on WQE blocks of the
-   older one), the scheduler queue entry, ``QP_CMD`` ACCEPT with data 1.
+   older one, and ends any segmenter service of the older queue still waiting for WQE blocks:
+   it sends nothing, writes no context and reports an error to the scheduler, *WQE parser and
+   segmenter*, Stops), the scheduler queue entry, ``QP_CMD`` ACCEPT with data 1.
 
 After ``OMR_ERR_CTX_FILL`` the context in DRAM is intact and later fills read it: firmware
 drops RX (step 1) and the requester's records (step 2), reads the context until TMR_QUEUED is

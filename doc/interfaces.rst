@@ -474,6 +474,11 @@ Segmenter (``omr_seg``)
      queue's next service. ``rwd_done`` (pulse) tells the sender the rewind was written.
    * ``cqe`` to the completion unit (flush CQEs when the context state is ERROR); ``err`` to
      the error controller (bad WQE).
+   * ``inv`` in (``s_inv_valid``, ``s_inv_qid``; no ready): the register block's INVAL
+     hand-over of a queue to the descriptor cache, taken in that cycle; ``estop`` in
+     (``s_estop_valid``, ``s_estop_qid``; no ready): the error controller's kick of a queue it
+     moved to ERROR, taken by the scheduler in that cycle. Both stop the queue's services
+     (*WQE parser and segmenter*, Stops).
 
 Key and translation unit (``omr_ktu``)
    * ``gat`` in (local read rights) and ``greq`` out to the DMA gather request stream:

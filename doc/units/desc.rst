@@ -184,7 +184,22 @@ for the older queue lands as stale and is dropped, and a push finds the cell idl
 by another queue is not touched. Each array takes the operation within a few cycles of the
 command, long before the queue's first doorbell after ``ACCEPT`` can reach it. Requests of the
 older queue still pending when the cell is invalidated are answered from their own refills, as
-for a claimed cell; the re-creation sequence of the *Integration guide* leaves none.
+for a claimed cell, and those blocks are not installed (the record is invalid, or claimed since
+with a new generation). The re-creation sequence of the *Integration guide* can leave one: a
+segmenter service dispatched before the queue broke and waiting for a refill that the memory
+holds past the re-creation (``rc_recreate_refill_boot``). The segmenter ends such a service at
+the INVAL (it takes the same hand-over as a strobe) and drains its answer without using it
+(*WQE parser and segmenter*, Stops); before that, the answer resumed the service, which sent
+the older ring's WQE on the new queue.
+
+Limit, found by reasoning (no test provokes it): the generation is 4 bits. A refill of the
+older queue that stays in flight while its cell is claimed 16 times (by the new queue's
+restarts and by other queues of the cell) matches the record's generation again; it is then
+installed if its index is the window end, and answers a pending request of the new queue with
+the same index and generation, with the older ring's block. The refill engine's in-order
+descriptor stream keeps every refill issued after the held one behind it, so only pushes and
+claims move the cell meanwhile. A per-entry cancel mark set by the INVAL in the pending table
+and in the refill engine's tracked reads would close it; it is not built.
 
 ``rc_err_ctx_wb_enc`` runs the case. Before the invalidation was built, A QP 3, created again
 after its context write-back error, sent its first two messages with the WQEs its earlier

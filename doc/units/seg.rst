@@ -36,7 +36,11 @@ Channels: ``s_dsp``, ``m_rpt``, ``m_ctx_req`` / ``s_ctx_rsp``, ``m_dreq`` / ``s_
 has read the whole payload of the oldest request frame not yet reported), ``m_wrec`` (with
 ``m_wrec_msn[24]``: the message's
 MSN), ``s_rwd`` (with ``s_rwd_msn[24]``) and the pulse ``s_rwd_done``, ``m_cqe_data[OMR_CQR_W]``,
-``m_err``, ``cfg_tick`` (the timer tick pulse of the register block), ``ev_pulse[16]``. The
+``m_err``, ``cfg_tick`` (the timer tick pulse of the register block), ``ev_pulse[16]``, and two
+strobes without ready that stop services (Stops, below): ``s_inv`` (``s_inv_valid``,
+``s_inv_qid``: the register block's INVAL hand-over of a queue to the descriptor cache was
+taken) and ``s_estop`` (``s_estop_valid``, ``s_estop_qid``: the error controller's kick of a
+queue it moved to ERROR was taken by the scheduler). The
 rewind channel also carries ``s_rwd_one`` (resend the one packet named: a selective-repeat
 replay) and ``s_rwd_nblk`` (SQ blocks of that packet's WQE). The
 segmenter has no register block (the *Register map* chapter gives it none). ``s_dsp_cls`` and
@@ -326,6 +330,47 @@ SQ_FLUSHED = 1) and the report says error (the scheduler parks the queue until i
 doorbell, *Doorbell scheduler*). WQEs posted later are flushed by the next service the same
 way.
 
+Stops: re-creation and error
+----------------------------
+
+A service never sends a packet for an earlier incarnation of its queue, and a service of a
+queue that went to ERROR ends at once instead of finishing its burst. Two strobes stop the
+slots whose queue they name:
+
+* ``s_inv``: firmware's INVAL of the queue (*Integration guide*, Re-creating a broken QP, and the
+  creation sequence). The context that the slot read, its WQE blocks and every block still due
+  belong to the older queue. The slot is *killed*: it requests no further block, sends nothing
+  to the engine, writes nothing back (the context in the cache is the new queue's) and reports
+  ERROR to the scheduler, which parks the queue until firmware's scheduler-entry write or its
+  next doorbell serves it again (*Doorbell scheduler*); a replay slot ends without a report as
+  usual.
+* ``s_estop``: the error controller's kick after it wrote STATE = ERROR (*Completion unit*,
+  Error controller). A slot serving WQEs ends before its next WQE reaches the engine: it writes
+  back its position and reports ERROR; the kick, which the scheduler took during the service,
+  then re-queues the queue and the next service flushes it from CPL_IDX (Flush). A flush walk in
+  progress is not stopped by a kick.
+
+In both cases a message already in the engine (or in the load pipeline) is stopped by the
+engine at its next packet boundary with reason ERROR: the packet in progress, whose header
+descriptor has left, is finished so that headers and gather pieces stay paired, and no later
+packet starts. The stop is taken in every state: a slot waiting for its context READ waits for
+the response and then ends; a slot waiting for WQE blocks ends at once. A slot counts its
+descriptor responses still due (the hint and every block request granted, less the responses
+with its tag); when it has reported (or, as a replay, ended) with responses due, it is not
+freed but *drains* them (state ``S_DRN``: busy, matched by no rewind), and frees itself four
+cycles after the last one, when the WQE store's parse and check of it have passed (two and
+three cycles after the response). So a block that arrives late, such as one of a refill held
+past the queue's re-creation, reaches no later service of the slot, and the report does not
+wait for it: the scheduler may dispatch the new queue to another slot meanwhile. The stop
+strobes are compared with every slot's queue in the control block (eight comparators each).
+
+Before this was built, ``rc_recreate_refill_boot`` showed the failure: A's service of QP 3,
+dispatched before the context write-back error and waiting for the delayed refill of the older
+ring's SQ blocks 2 to 5, resumed when that refill returned after the QP's re-creation and sent
+the older ring's WQE at SQ index 2 on the new QP with the older PSNs (frame checker at
+79,856 ns), then wrote CQEs of the older WQEs; the new queue's doorbells had been coalesced into
+the service that never ended.
+
 Rewinds and retransmissions
 ---------------------------
 
@@ -394,7 +439,9 @@ Ordering and hazards
 --------------------
 
 * One queue is in at most one service slot (the scheduler never dispatches a queue twice at
-  once), so service slots never share state. A replay slot of the queue may run beside it: it
+  once), so service slots never share state; a stopped slot that drains its responses after its
+  report (Stops) may sit beside the queue's next service, but it holds no state that is used,
+  sends nothing and takes no rewind. A replay slot of the queue may run beside it: it
   reads the context but writes nothing, and its one packet is a retransmission, so the order
   of the queue's new packets is not affected (a replayed packet leaves out of PSN order, as a
   retransmission may). Its context operations go through one request register in order:
@@ -496,6 +543,15 @@ next-message register not overwritten).
 Not built and limits
 --------------------
 
+* Stops (Stops: re-creation and error): a write-back already loaded into the context request
+  register when the INVAL's strobe arrives is sent; the INVAL reached the context cache before
+  the strobe (the register block hands the queue to the descriptor cache after the context
+  cache answered), so that write would land in the new queue's context. The firmware
+  sequence of the *Integration guide* (the queue broken, then ``TIMER_SLOTS + 16`` ticks before
+  the INVAL) leaves no service of the queue that far along at the INVAL; the order is not
+  enforced by the design. A Read WQE held in the load pipeline when a stop arrives is
+  stopped by the engine before its packet, like any message.
+
 * The fence is conservative: a fenced WQE waits for every earlier WQE of its queue, not only
   for the earlier Reads (below, Fence), and a Read counts as completed when requester
   retransmission has retired its record (its last response handed to placement), before its
@@ -510,8 +566,16 @@ Not built and limits
   is disarmed with an empty window and a doorbell does not wake a queue parked on WINDOW, so
   the queue would hang. The retirement's write leaves requester retransmission in the cycle of
   its kick, and the kick passes the scheduler (at least four cycles) before the READ is sent,
-  so the write is expected to arrive first, but that order is not enforced; the race was not
-  seen in the tests run and no test provokes it.
+  so the write is expected to arrive first, but that order is not enforced. By reading the
+  *Context cache* chapter (nothing was simulated for it): the cache grants its six clients
+  round-robin and refuses them while it cannot take a request (at boot-25g with many queues
+  some client is refused on every cycle), so a retirement write that waits at requester
+  retransmission's port for longer than the kick's path is taken after the segmenter's READ:
+  the hang is possible, under context-cache backpressure. The fix is in
+  requester retransmission (kick only once the context cache has taken the retirement's write,
+  so that the READ of the service it starts is ordered after it); it is not built here, and no
+  test provokes the race (a directed test would hold requester retransmission's context port,
+  for instance with context misses of other queues, while a Read's last response retires).
 * The raw-frame CQE hold (``s_reqin_done``) is exercised by ``rc_raw_tx_enc`` and
   ``rc_raw_tx_boot``, which overwrite a frame's source buffer as soon as its CQE is polled and
   check the frame on the wire; the cycle of the hold itself is not measured.

@@ -108,6 +108,11 @@ module omr_seg #(
     input  wire                          s_rwd_one,         // resend that one packet only
     input  wire [                   2:0] s_rwd_nblk,        // SQ blocks of its WQE
     output wire                          s_rwd_done,        // pulse: a rewind was written
+    // queue stops (one-cycle strobes): INVAL of a queue created again, error kick of a queue
+    input  wire                          s_inv_valid,       // INVAL taken for the queue
+    input  wire [             QID_W-1:0] s_inv_qid,         // its queue
+    input  wire                          s_estop_valid,     // error kick taken for the queue
+    input  wire [             QID_W-1:0] s_estop_qid,       // its queue
     // CQE requests to the completion unit
     output wire                          m_cqe_valid,       // request valid
     input  wire                          m_cqe_ready,       // taken
@@ -182,6 +187,7 @@ module omr_seg #(
   // ------------------------------------------------------------------------------------------
   // Context intake.
   // ------------------------------------------------------------------------------------------
+  wire [                NSLOT-1:0] slot_stop;
   wire                             e_valid;
   wire [               SLOT_W-1:0] e_slot;
   wire                             e_err;
@@ -483,6 +489,11 @@ module omr_seg #(
       .s_rwd_nblk     (s_rwd_nblk),
       .wrec_held      (m_wrec_valid && !m_wrec_ready),
       .rwd_done       (s_rwd_done),
+      .s_inv_valid    (s_inv_valid),
+      .s_inv_qid      (s_inv_qid),
+      .s_estop_valid  (s_estop_valid),
+      .s_estop_qid    (s_estop_qid),
+      .slot_stop      (slot_stop),
       .m_rpt_valid    (m_rpt_valid),
       .m_rpt_ready    (m_rpt_ready),
       .m_rpt_qid      (m_rpt_qid),
@@ -701,6 +712,7 @@ module omr_seg #(
       .clk             (clk),
       .rst             (rst),
       .swap            (swap),
+      .slot_stop       (slot_stop),
       .sa_busy         (sa_en),
       .nx_v_reg        (nx_v),
       .nx_slot         (nx_slot),

@@ -11,6 +11,7 @@
 // Handshakes: valid/ready on s_dsp, m_ctx_req, m_dreq, m_rpt, m_err, m_fcqe, s_rwd.
 //   Descriptor requests are limited to DREQ_MAX in flight (the descriptor cache's pending
 //   entries), flush requests to the free flush-CQE FIFO space (reserved at issue).
+// Stops: an INVAL or an error kick of a queue stops its slots (omr_seg_slot, Stops).
 // Ordering: a rewind is matched against the slots and, for an idle queue, loaded into the
 //   context request register in the same cycle, with slot requests held off in that cycle;
 //   so a rewind is either applied by its service's write-back or ordered before the READ of
@@ -150,6 +151,12 @@ module omr_seg_ctl #(
     input  wire [                      2:0] s_rwd_nblk,       // SQ blocks of its WQE
     input  wire                             wrec_held,        // window-record output held
     output wire                             rwd_done,         // a rewind was written
+    // queue stops: INVAL (created again) and error kicks, each a one-cycle strobe
+    input  wire                             s_inv_valid,      // INVAL of a queue
+    input  wire [                QID_W-1:0] s_inv_qid,        // its queue
+    input  wire                             s_estop_valid,    // error kick of a queue
+    input  wire [                QID_W-1:0] s_estop_qid,      // its queue
+    output wire [                NSLOT-1:0] slot_stop,        // engine: stop the slot's message
     // reports to the scheduler
     output reg                              m_rpt_valid,      // report valid
     input  wire                             m_rpt_ready,      // taken
@@ -308,6 +315,10 @@ module omr_seg_ctl #(
           .a_rp        (rp_alloc),
           .a_fast      (fast_ctx),
           .a_hint      (fast_dq),
+          .kill        (s_inv_valid && busy[gs] && sl_qid[gs] == s_inv_qid),
+          .estop       (s_estop_valid && busy[gs] && sl_qid[gs] == s_estop_qid),
+          .rsp_hit     (drsp_seen && drsp_slot == IDX),
+          .stop        (slot_stop[gs]),
           .busy        (busy[gs]),
           .rw_match_ok (rw_match_ok[gs]),
           .rw_pend     (rw_pend[gs]),

@@ -23,6 +23,7 @@ module omr_seg_eng #(
     input  wire                             rst,               // synchronous reset
     // next message from the load pipeline
     output wire                             swap,              // take the next message
+    input  wire [                NSLOT-1:0] slot_stop,         // stop the slot's message
     input  wire                             sa_busy,           // the load reads banks 0, 1
     input  wire                             nx_v_reg,          // next message valid
     input  wire [        $clog2(NSLOT)-1:0] nx_slot,           // its slot
@@ -281,6 +282,7 @@ module omr_seg_eng #(
   wire              stop_win;
   wire              stop_tok;
   wire              stop_go;
+  wire              stop_kill;
   wire [BLKC_W-1:0] blk_need;
   wire              need_wrec;
   wire              need_rcqe;
@@ -298,14 +300,21 @@ module omr_seg_eng #(
   assign stop_win = !ac_raw && (win_reg == 9'd0);
   assign stop_tok   = ac_tok_lim && (tok_reg < {{(TOK_W - PAY_W) {1'b0}}, pay_reg}) &&
       (tok_reg < ac_depth);
-  assign stop_go = bnd && (stop_burst || stop_win || stop_tok);
+  wire [`OMR_RPT_W-1:0] stop_why;
+
+  // The slot's queue was created again or went to ERROR: no packet starts (the one in
+  // progress, whose header has left, ends first; header and pieces stay paired).
+  assign stop_kill = slot_stop[ac_slot];
+  assign stop_go = bnd && (stop_burst || stop_win || stop_tok || stop_kill);
+  assign stop_why = stop_kill ? `OMR_RPT_ERROR : stop_burst ? `OMR_RPT_BURST :
+      stop_win ? `OMR_RPT_WINDOW : `OMR_RPT_TOKENS;
   assign blk_need = lastp_reg ? ac_blk_last : ac_blk_mtu;
   // A message whose first packet is a retransmission has its window record already.
   assign need_wrec = firstp_reg && !ac_raw && (rpl_reg == {`OMR_PSN_W{1'b0}});
   assign need_rcqe = ac_raw && ac_flags[`OMR_WQF_SIGNALED];
   assign res_ok     = (cr_avail >= {{(CR_W - BLKC_W) {1'b0}}, blk_need}) && hd_ready &&
       gat_ready && (!need_wrec || wrec_ready) && (!need_rcqe || rcqe_ready);
-  assign hdr_go = bnd && !stop_burst && !stop_win && !stop_tok && res_ok;
+  assign hdr_go = bnd && !stop_burst && !stop_win && !stop_tok && !stop_kill && res_ok;
   assign ar_inc = {1'b0, ar_reg} + 9'd1;
   // Window room after this packet. The packet that leaves no room requests an ACK: the
   // responder ACKs on request (or by its own count), so a full window is always answered;
@@ -583,7 +592,7 @@ module omr_seg_eng #(
     if (fin) begin
       st_slot       <= ac_slot;
       st_done       <= msg_done;
-      st_reason     <= stop_burst ? `OMR_RPT_BURST : stop_win ? `OMR_RPT_WINDOW : `OMR_RPT_TOKENS;
+      st_reason     <= stop_why;
       st_npsn       <= npsn_next;
       st_hwm        <= (rpl_next != {`OMR_PSN_W{1'b0}}) ? hwm_reg : npsn_next;
       st_ar_cnt     <= ar_next;
@@ -736,9 +745,9 @@ module omr_seg_eng #(
 
   assign ev_pkt        = hdr_go;
   assign ev_msg        = msg_done;
-  assign ev_stop_burst = stop_go && stop_burst;
-  assign ev_stop_win   = stop_go && !stop_burst && stop_win;
-  assign ev_stop_tok   = stop_go && !stop_burst && !stop_win;
+  assign ev_stop_burst = stop_go && !stop_kill && stop_burst;
+  assign ev_stop_win   = stop_go && !stop_kill && !stop_burst && stop_win;
+  assign ev_stop_tok   = stop_go && !stop_kill && !stop_burst && !stop_win && stop_tok;
 
   // The fence flag is not needed: a Read is sent in SQ order like every request.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -17,6 +17,11 @@
 //   queue in order), the write-back request only after every block response and store of the
 //   service, and the report only after the write-back was accepted, so the queue's next
 //   service reads the written state.
+// Stops: an INVAL of the queue (kill: the queue is created again) or an error kick (estop: the
+//   queue went to ERROR) ends the service before any further WQE reaches the engine (the
+//   engine stops the slot's message at its next packet boundary); a killed service neither
+//   requests blocks nor writes back. A slot that reports with descriptor responses still due
+//   drains them (S_DRN) before it is freed, so none reaches a later service of the slot.
 `include "omr_defs.vh"
 module omr_seg_slot #(
     parameter QID_W = 15
@@ -31,6 +36,11 @@ module omr_seg_slot #(
     input  wire                             a_rp,          // allocation is a one-packet replay
     input  wire                             a_fast,        // its READ was loaded at dispatch
     input  wire                             a_hint,        // a hint block request was sent
+    // stops
+    input  wire                             kill,          // INVAL of the queue (pulse)
+    input  wire                             estop,         // error kick of the queue (pulse)
+    input  wire                             rsp_hit,       // a descriptor response (any kind)
+    output wire                             stop,          // engine: stop at the next packet
     output wire                             busy,          // slot in use
     output wire                             rw_match_ok,   // a rewind for qid may attach
     output wire                             rw_pend,       // a rewind is attached
@@ -156,23 +166,28 @@ module omr_seg_slot #(
     output reg  [           `OMR_MSN_W-1:0] rwd_msn        // its MSN
 );
 
-  localparam ST_W = 4;
-  localparam S_FREE = 4'd0;
-  localparam S_RD = 4'd1;
-  localparam S_RDW = 4'd2;
-  localparam S_NEXT = 4'd3;
-  localparam S_F0 = 4'd4;
-  localparam S_W0 = 4'd5;
-  localparam S_FN = 4'd6;
-  localparam S_WN = 4'd7;
-  localparam S_ENG = 4'd8;
-  localparam S_ERR = 4'd9;
-  localparam S_FLQ = 4'd10;
-  localparam S_FLW = 4'd11;
-  localparam S_WB = 4'd12;
-  localparam S_RPT = 4'd13;
-  localparam S_RPE = 4'd14;
-  localparam S_HW = 4'd15;
+  localparam ST_W = 5;
+  localparam S_FREE = 5'd0;
+  localparam S_RD = 5'd1;
+  localparam S_RDW = 5'd2;
+  localparam S_NEXT = 5'd3;
+  localparam S_F0 = 5'd4;
+  localparam S_W0 = 5'd5;
+  localparam S_FN = 5'd6;
+  localparam S_WN = 5'd7;
+  localparam S_ENG = 5'd8;
+  localparam S_ERR = 5'd9;
+  localparam S_FLQ = 5'd10;
+  localparam S_FLW = 5'd11;
+  localparam S_WB = 5'd12;
+  localparam S_RPT = 5'd13;
+  localparam S_RPE = 5'd14;
+  localparam S_HW = 5'd15;
+  localparam S_DRN = 5'd16;
+  // Descriptor responses still due (hint and blocks: at most six), and the cycles after the
+  // last one in which its parse and check may still reach the slot (the WQE store's A1 to A3).
+  localparam OUT_W = 3;
+  localparam SETTLE = 3'd4;
 
   generate
     if (QID_W < 2 || QID_W > `OMR_QIDF_W) begin : g_bad_qid_w
@@ -222,6 +237,29 @@ module omr_seg_slot #(
   wire                  rdw_go;
   wire                  hint_take;
   reg                   late_soon_reg;
+  // Stops (see the header): registered at their pulse, cleared at the next allocation.
+  reg                   kill_reg;
+  reg                   estop_reg;
+  wire                  kill_now;
+  wire                  stp;
+  wire                  stp_serve;
+  reg  [     OUT_W-1:0] out_reg;
+  reg  [           2:0] settle_reg;
+  wire                  drn_need;
+  wire [      ST_W-1:0] st_end;
+
+  assign kill_now = kill_reg || kill;
+  assign stp = kill_reg || estop_reg;
+  // A stop ends a service that serves WQEs; a flush walk only ends early on a kill (the error
+  // kick of a queue being flushed changes nothing).
+  assign stp_serve = stp && (st_reg == S_NEXT || st_reg == S_HW || st_reg == S_F0 ||
+      st_reg == S_W0 || st_reg == S_FN || st_reg == S_WN || st_reg == S_ERR) ||
+      kill_reg && (st_reg == S_FLQ || st_reg == S_FLW);
+  assign stop = stp;
+  // Responses still due, or a parse of one still in the WQE store, after the report: drain.
+  // (a service that was not stopped has every response and result in before its report).
+  assign drn_need = (out_reg != {OUT_W{1'b0}}) || (stp && settle_reg != 3'd0);
+  assign st_end = drn_need ? S_DRN : S_FREE;
 
   assign busy = (st_reg != S_FREE);
   // The hint is still in flight: its answer, or the parse of the block it brought (and, for a
@@ -252,17 +290,17 @@ module omr_seg_slot #(
   // the hint is resolved by then, else once it is (S_HW).
   assign hint_take = (rdw_go && hint_use_e) || ((st_reg == S_HW) && hint_use);
   // A Go-Back-N rewind attaches to the queue's service slot only, never to a replay slot.
-  assign rw_match_ok = (st_reg != S_FREE) && (st_reg != S_RPT) && !rp_reg;
+  assign rw_match_ok = (st_reg != S_FREE) && (st_reg != S_RPT) && (st_reg != S_DRN) && !rp_reg;
   // A selective-repeat rewind of the PSN a replay slot still holds is merged into it (the
   // slot is freed in the cycle after the engine's store of its packet).
-  assign rp_match_ok = (st_reg != S_FREE) && (st_reg != S_RPE) && rp_reg;
+  assign rp_match_ok = (st_reg != S_FREE) && (st_reg != S_RPE) && (st_reg != S_DRN) && rp_reg;
   // The late intake fields are in (nothing lands after the slot is freed).
   assign rp_end = (st_reg == S_RPE) && late_reg;
   assign rw_pend = rwd_v;
-  assign ctx_req = (st_reg == S_RD) || ((st_reg == S_WB) && late_reg && !wb_skip_reg);
+  assign ctx_req = (st_reg == S_RD) || ((st_reg == S_WB) && late_reg && !wb_skip_reg && !kill);
   assign ctx_wr = (st_reg == S_WB);
-  assign dq_req = (st_reg == S_F0) || (st_reg == S_FN) || ((st_reg == S_FLQ) && !fl_end &&
-      !hint_busy);
+  assign dq_req = ((((st_reg == S_F0) || (st_reg == S_FN)) && !stp) || ((st_reg == S_FLQ) &&
+      !fl_end && !hint_busy)) && !kill_now;
   assign dq_flush = (st_reg == S_FLQ);
   // A flush walk reads control blocks only (block number 0).
   assign dq_blk = (st_reg == S_FLQ) ? 3'd0 : blk_reg;
@@ -272,8 +310,8 @@ module omr_seg_slot #(
   // two cycles after the push; they land two cycles after the early ones, so they may land in
   // the push cycle or in the next one (the context response was one cycle before).
   assign rdy_req = (st_reg == S_WN) && (late_reg || l_hit || late_soon_reg) &&
-      (wqe_ok_reg || (dn_hit && !dn_bad && !dn_err));
-  assign err_req = (st_reg == S_ERR);
+      (wqe_ok_reg || (dn_hit && !dn_bad && !dn_err)) && !stp;
+  assign err_req = (st_reg == S_ERR) && !stp;
   // The report waits for the late intake fields, so that none lands after the slot is freed.
   assign rpt_req = (st_reg == S_RPT) && late_reg && !hint_busy;
   assign rpt_ci = rwd_v ? rwd_idx : sq_ci;
@@ -302,7 +340,11 @@ module omr_seg_slot #(
         end
       end
       S_RDW: begin
-        if (e_hit && rp_reg) begin
+        if (e_hit && kill_now) begin
+          // The queue was created again while the READ was out: nothing of it is served.
+          st_next     = rp_reg ? S_RPE : S_WB;
+          reason_next = `OMR_RPT_ERROR;
+        end else if (e_hit && rp_reg) begin
           // A replay needs a READY, enabled queue; it never flushes (the queue's own service
           // does) and never reports.
           st_next = (e_err || e_state != `OMR_QPS_READY || !e_enable) ? S_RPE : S_F0;
@@ -382,7 +424,11 @@ module omr_seg_slot #(
         end
       end
       S_ENG: begin
-        if (s_hit && rp_reg) begin
+        if (s_hit && kill_reg) begin
+          // The engine stopped the killed slot's message (stop): no write-back.
+          st_next     = rp_reg ? S_RPE : S_WB;
+          reason_next = `OMR_RPT_ERROR;
+        end else if (s_hit && rp_reg) begin
           st_next = S_RPE;
         end else if (s_hit) begin
           st_next     = s_done ? S_NEXT : S_WB;
@@ -391,6 +437,11 @@ module omr_seg_slot #(
       end
       S_RPE: begin
         if (late_reg) begin
+          st_next = st_end;
+        end
+      end
+      S_DRN: begin
+        if (!drn_need) begin
           st_next = S_FREE;
         end
       end
@@ -427,10 +478,17 @@ module omr_seg_slot #(
       end
       default: begin
         if (rpt_grant) begin
-          st_next = S_FREE;
+          st_next = st_end;
         end
       end
     endcase
+    // A stopped service ends before its next WQE reaches the engine: with the write-back of
+    // its position after an error kick, without one after an INVAL (the context is the new
+    // queue's). Responses still due are drained after the report.
+    if (stp_serve) begin
+      st_next     = rp_reg ? S_RPE : S_WB;
+      reason_next = `OMR_RPT_ERROR;
+    end
   end
 
   always @(posedge clk) begin
@@ -485,6 +543,45 @@ module omr_seg_slot #(
     end
     if (fc_push) begin
       ffirst_next = 1'b0;
+    end
+    if (kill_now) begin
+      wb_skip_next = 1'b1;
+    end
+  end
+
+  // Stops: set by their pulse while the slot is in use, cleared by the next allocation.
+  always @(posedge clk) begin
+    if (rst) begin
+      kill_reg  <= 1'b0;
+      estop_reg <= 1'b0;
+    end else if (alloc) begin
+      kill_reg  <= 1'b0;
+      estop_reg <= 1'b0;
+    end else if (st_reg != S_FREE) begin
+      kill_reg  <= kill_reg || kill;
+      estop_reg <= estop_reg || estop;
+    end
+  end
+
+  // Descriptor responses due: the hint sent with the dispatch and every block request granted,
+  // less the responses for this slot; the settle count covers the WQE store's pipeline after
+  // the last response (its parse two cycles, its check three cycles later).
+  always @(posedge clk) begin
+    if (rst) begin
+      out_reg <= {OUT_W{1'b0}};
+    end else begin
+      out_reg <= out_reg + {{(OUT_W - 1) {1'b0}}, (alloc && a_hint) || dq_grant} -
+          {{(OUT_W - 1) {1'b0}}, rsp_hit};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      settle_reg <= 3'd0;
+    end else if (rsp_hit) begin
+      settle_reg <= SETTLE;
+    end else if (settle_reg != 3'd0) begin
+      settle_reg <= settle_reg - 3'd1;
     end
   end
 
