@@ -685,7 +685,11 @@ Test lines (``dv/e2e/tests.txt``)
    connections; vectors 0 to 3 not re-armed while their connections carry traffic (the lazy
    disarm), then armed again; vectors 4 to 7 masked under traffic (each fires, its
    ``IRQ_STATUS`` bit read back set, its output low), then unmasked; a descriptor fetch error
-   whose QP error event fires vector 7. ``omr_e2e_irq_mon`` records every CQE and event entry
+   whose QP error event fires vector 7. Between the second and third phases, on vectors 0 and 3
+   (which fire on every counted CQE), with the vector's other CQs idle: one message on an armed
+   CQ that the handler does not re-arm (exactly one fire expected) and one more message on it
+   (no fire expected: its CQ is disarmed). ``omr_e2e_irq_mon`` records, from the end of A's
+   first core reset (before it the level outputs are not driven from reset), every CQE and event entry
    write completion (write response), every vector fire (``vec_fire`` of the completion unit,
    sampled by ``omr_tb_top`` by hierarchical reference into ``omr_e2e_irq_probe``), the levels,
    the handler's arms and clears and the mask writes, and judges the record at the end (its
@@ -696,7 +700,9 @@ Test lines (``dv/e2e/tests.txt``)
    its first CQE; a fire of the event ring's vector within 64 cycles of each event entry
    write; the level outputs against fires, clears and the mask (8 cycles). Events closer than
    32 cycles (an arm and a CQE, a CQE and a fire) are taken both ways, so those checks are
-   one-sided. Beside it: every vector fired in the first phase; CQEs of surely disarmed CQs
+   one-sided; on a vector that fires on every counted CQE, a CQE is surely counted when it is
+   the only CQE completion of the vector's CQs near the one fire that follows it within 32
+   cycles (that fire needs a counted CQE, and only this one can be it). Beside it: every vector fired in the first phase; CQEs of surely disarmed CQs
    came on vectors 0 to 3. B's interrupts are not checked (its vectors stay masked). Line
    ``rc_irq_boot`` (known to fail through two weaknesses of the monitor, see the known-failing
    list); the enclosure-100g line is not in ``dv/e2e/tests.txt``: it has not been run.

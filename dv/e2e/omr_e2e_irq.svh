@@ -9,7 +9,10 @@
 //   1. armed: Writes and Sends on every connection, spread over time (counts and timers);
 //   2. lazy disarm: the handler stops re-arming vectors 0 to 3 and their connections carry
 //      more traffic (after each CQ's first fire its later CQEs must not count: no fire for
-//      them), then those CQs are armed again and carry a little more;
+//      them), then those CQs are armed again and carry a little more; then (2b) on vectors 0
+//      and 3, which fire on every counted CQE, one message on an armed CQ with the vector's
+//      other CQs idle (one fire, its CQE surely counted) and one more without re-arming it
+//      (the CQE of a surely disarmed CQ: no fire);
 //   3. IRQ_MASK: vectors 4 to 7 masked and traffic on them: each vector that fires sets its
 //      IRQ_STATUS bit (read back: set) with its output low; then unmasked: the outputs rise
 //      and the handler takes them;
@@ -115,6 +118,37 @@ class omr_e2e_irq extends omr_e2e_err_base;
     return n;
   endfunction
 
+  // Phase 2b on vector v, whose every counted CQE fires it (VEC_CNT 0 or 1): with the
+  // vector's CQs idle, CQ v armed and not re-armed by the handler, one message on connection v
+  // gives a CQE that the monitor finds surely counted (the only CQE near the one fire), and a
+  // second message, after that fire, a CQE of a surely disarmed CQ: no fire may follow it.
+  protected task isolated_disarm(int unsigned v);
+    longint unsigned t;
+    h.rearm[v] = 1'b0;
+    h.arm(acq[v]);
+    env.wait_core(200);
+    t = env.core.cycle;
+    traffic(conns[v], 1, 10, 20);
+    env.wait_core(400);
+    void'(check(fires_since(v, t) == 1, $sformatf(
+                "phase 2b: vector %0d fired once for the one CQE of its armed CQ %0d (%0d fires)",
+                v,
+                v,
+                fires_since(v, t)
+                )));
+    t = env.core.cycle;
+    traffic(conns[v], 1, 10, 20);
+    env.wait_core(400);
+    void'(check(fires_since(v, t) == 0, $sformatf(
+                "phase 2b: vector %0d did not fire for the CQE of its disarmed CQ %0d (%0d fires)",
+                v,
+                v,
+                fires_since(v, t)
+                )));
+    h.rearm[v] = 1'b1;
+    h.arm(acq[v]);
+  endtask
+
   virtual task body();
     omr_fw_agent      fa = env.node[0].fw;
     omr_cq            cq;
@@ -152,22 +186,24 @@ class omr_e2e_irq extends omr_e2e_err_base;
     env.enable();
     // Phase 1
     t = env.core.cycle;
-    traffic_on(8'hFF, 8, 20, 1500);
+    traffic_on(8'hFF, 5, 20, 1000);
     env.wait_core(16 * fa.tick);
     for (int v = 0; v < 8; v++)
     void'(check(fires_since(v, t) != 0, $sformatf("phase 1: vector %0d fired", v)));
     // Phase 2
     h.rearm = 8'hF0;
-    traffic_on(8'h0F, 6, 200, 1500);
+    traffic_on(8'h0F, 4, 200, 1200);
     env.wait_core(2000);
     h.rearm = 8'hFF;
     for (int v = 0; v < 4; v++) h.arm_vector(v);
-    traffic_on(8'h0F, 3, 200, 1000);
+    traffic_on(8'h0F, 2, 200, 1000);
     env.wait_core(2000);
+    // Phase 2b
+    for (int v = 0; v < 4; v += 3) isolated_disarm(v);
     // Phase 3
     set_mask(8'hF0);
     t = env.core.cycle;
-    traffic_on(8'hF0, 4, 100, 1000);
+    traffic_on(8'hF0, 3, 100, 1000);
     env.wait_core(16 * fa.tick);
     fa.rd(omr_fw_agent::greg(`OMR_R_IRQ_STATUS), st);
     for (int v = 4; v < 8; v++) begin

@@ -11,6 +11,10 @@
 // "possibly counted" unless its CQ is surely disarmed (never armed, or it surely counted
 // before a fire and no arm followed) and "surely counted" when its CQ was armed S cycles
 // before, it cannot have been disarmed since, and no fire of its vector is within S cycles.
+// On a vector that fires on every counted CQE (VEC_CNT 0 or 1, no timer) a CQE is also surely
+// counted when it is the only CQE completion of the vector's CQs from S cycles before it to S
+// after the one fire that follows it within S: that fire needs a counted CQE and can only have
+// this one (K1). The record starts at the end of A's first core reset.
 // Checks:
 //   K1  never before its CQE, never for a disarmed CQ: every fire of vector v has, since the
 //       vector's previous fire (less S), at least max(VEC_CNT, 1) possibly counted CQE
@@ -50,9 +54,11 @@ class omr_e2e_irq_mon extends omr_component;
   longint unsigned           mask_t        [$];
   bit              [    7:0] mask_v        [$];
   longint unsigned           t_end;
+  longint unsigned           t_start;
   // Judgement per CQE (same order as cqe_done)
   bit                        c_poss        [int unsigned][$];
   bit                        c_sure        [int unsigned][$];
+  longint unsigned           c_att         [int unsigned][$];  // fire it surely caused, or 0
   int unsigned               n_fires       [8];
   int unsigned               n_disarmed    [8];
   int unsigned               n_counted     [8];
@@ -95,6 +101,11 @@ class omr_e2e_irq_mon extends omr_component;
     bit        [7:0] now;
     longint unsigned off;
     longint unsigned t;
+    // The record starts at the end of A's first core reset: before it the level outputs are
+    // not yet driven from reset (random at time 0) and nothing can complete or fire. The
+    // outputs are registered levels cleared by the reset, so the record starts from all low.
+    do @(posedge env.core.clk); while (env.node[0].rst_vif.core_rst !== 1'b0);
+    t_start = env.core.cycle;
     forever begin
       @(posedge env.core.clk);
       t   = env.core.cycle;
@@ -186,6 +197,41 @@ class omr_e2e_irq_mon extends omr_component;
   // ---------------------------------------------------------------------------------------
   // Judgement
   // ---------------------------------------------------------------------------------------
+  // Completions of CQEs of vector v's CQs in [lo, hi], every CQ, counted or not.
+  protected function int unsigned done_in(int unsigned v, longint unsigned lo,
+                                          longint unsigned hi);
+    int unsigned n = 0;
+    foreach (cqs[k]) begin
+      if (cqs[k].vec != v) continue;
+      foreach (cqe_done[cqs[k].cqn][i])
+      if (cqe_done[cqs[k].cqn][i] >= lo && cqe_done[cqs[k].cqn][i] <= hi) n++;
+    end
+    return n;
+  endfunction
+
+  // Fires of vector v in [lo, hi].
+  protected function int unsigned fires_in(int unsigned v, longint unsigned lo,
+                                           longint unsigned hi);
+    int unsigned n = 0;
+    foreach (fires[v][i]) if (fires[v][i] >= lo && fires[v][i] <= hi) n++;
+    return n;
+  endfunction
+
+  // The fire a CQE completed at t surely caused, or 0. On a vector that fires on every counted
+  // CQE (VEC_CNT 0 or 1, no timer) a counted CQE is followed by its fire within S, so it is
+  // never "surely counted" by the rule above; it is when it is the only CQE completion of the
+  // vector's CQs within S before to S after the one fire that follows it within S (and no other
+  // fire is in that span): a fire needs a counted CQE (K1 judges that), and this is the only one
+  // it can be.
+  protected function longint unsigned caused_fire(int unsigned v, longint unsigned t);
+    longint unsigned f = 0;
+    if (vec_cnt[v] > 1 || vec_tmr[v] != 0 || int'(v) == eq_vec) return 0;
+    foreach (fires[v][i]) if (fires[v][i] >= t && fires[v][i] <= t + S) f = fires[v][i];
+    if (f == 0 || fires_in(v, sub0(t, S), f + S) != 1 || done_in(v, sub0(t, S), f + S) != 1)
+      return 0;
+    return f;
+  endfunction
+
   // Possibly and surely counted, per CQE of each CQ, in completion order.
   protected function void classify();
     foreach (cqs[k]) begin
@@ -197,6 +243,7 @@ class omr_e2e_irq_mon extends omr_component;
       cqe_done[c] = ts;
       c_poss[c]   = {};
       c_sure[c]   = {};
+      c_att[c]    = {};
       foreach (ts[i]) begin
         longint unsigned t = ts[i];
         longint unsigned arm_hi = h.last_arm(c, t + S);
@@ -206,14 +253,17 @@ class omr_e2e_irq_mon extends omr_component;
         for (int j = 0; j < i; j++) begin
           // Surely counted after the last arm, then a fire: surely disarmed now.
           if (c_sure[c][j] && ts[j] >= arm_hi + S && fire_in(v, ts[j] + S, sub0(t, S))) dis = 1;
+          // Surely counted by the fire it caused, no arm since, that fire S before: disarmed.
+          if (c_att[c][j] != 0 && ts[j] >= arm_hi + S && c_att[c][j] + S <= t) dis = 1;
           // Possibly counted after the last sure arm, then possibly a fire: maybe disarmed.
           if (c_poss[c][j] && ts[j] + S >= arm_lo && fire_in(v, sub0(ts[j], S), t + S))
             may_dis = 1;
         end
         c_poss[c].push_back(!dis);
+        c_att[c].push_back(dis ? 0 : caused_fire(v, t));
         c_sure[c].push_back(!may_dis && !fire_in(v, sub0(t, S), t + S));
         if (dis) n_disarmed[v]++;
-        if (!may_dis) n_counted[v]++;
+        if (!may_dis || c_att[c][i] != 0) n_counted[v]++;
       end
     end
   endfunction
@@ -365,6 +415,7 @@ class omr_e2e_irq_mon extends omr_component;
       void'(check(n_disarmed[v] != 0, $sformatf(
                   "vector %0d: CQEs of surely disarmed CQs came (the lazy disarm was exercised)", v
                   )));
+    info($sformatf("record from cycle %0d (end of reset) to %0d", t_start, t_end));
     for (int v = 0; v < 8; v++)
     info($sformatf(
          "vector %0d (VEC_CNT %0d, VEC_TMR %0d): %0d fires, %0d taken, CQEs surely counted %0d, of disarmed CQs %0d",
