@@ -350,6 +350,28 @@ context client DECERR    fill: rc_esrc_ctx_fill_decerr_boot (all); write-back: n
 gather DECERR            rc_esrc_gather_decerr_boot (all)
 =======================  ===========================================================================
 
+Reports per failure. One failure may reach the error controller as several reports, and the
+chapters of the reporting units fix how many: the key unit reports every failed gather request
+(one per gather piece, one SGE's part of one packet: a local key violation on a 2-packet
+Write's one SGE gives two reports when both pieces fail, one when only the second crosses the
+region's end), the TX frame builder every marked packet it drops, and a service that reads the
+context of a broken queue one more; packets the segmenter emitted before the queue's error
+kick stopped it (*WQE parser and segmenter*, Stops) add theirs. The error controller takes
+every report. The first one taken decides: the queue moves to ERROR with that report's code,
+which is ERR_SYN, the status of the first error CQE (the flush walk's first CQE) and the
+async event's syndrome; every later report of the queue finds it in ERROR or FLUSHED and is
+dropped (event 9), so it changes nothing. For a local key violation the key unit's report is
+offered before the TX frame builder's for the same packet (the builder drops the packet that
+the key unit's result marked), so it is normally the first; limit, found by reading: when the
+error controller is busy with another queue's report while both wait, its round-robin may take
+the TX frame builder's first, and the queue's syndrome is then ``OMR_ERR_AXI_GATHER`` (the
+builder's code), not ``OMR_ERR_LOC_PROT`` (not seen in the tests run). Counter rule: each report taken counts once in its
+source's error event (bits 0 to 6) and ends in exactly one of event 7 (moved to ERROR), event 8
+(reported broken) and event 9 (dropped): over a run, the source events add up to those
+three. A WQE gives at least one report of its failure's source; the number beyond it depends
+on the timing (how many packets were emitted before the stop) and is not part of the promise.
+``omr_e2e_err_source`` checks the rule on both instances for every source it runs.
+
 No report is lost on the way. Every source holds its report until the error controller takes
 it (valid/ready), except two without a ready: the context cache's one-cycle reports go through
 a 16-entry FIFO at the top level, sized for one report per outstanding fill and write-back

@@ -21,8 +21,10 @@
 // the victim in order (two good, then the source's syndrome, then OMR_ERR_FLUSH for every WQE
 // behind; none for ctx_fill_decerr); one event on A (QP error with the syndrome, or QP broken)
 // and, where B's QP fails too, one on B; the observability counters on the completion unit's
-// error events (the error controller's report of the source's unit, queues moved to ERROR or
-// reported broken: Completion unit, Events) on both instances; STATE and ERR_SYN of every QP
+// error events (the error controller's reports of the source's unit, at least one for a local
+// key violation, which may report once per failed piece and packet; queues moved to ERROR or
+// reported broken; every report taken ends as one of those or as a dropped report for a queue
+// already in error: Completion unit, Events, Error controller) on both instances; STATE and ERR_SYN of every QP
 // (the broken one left out); WQE order per QP on the shared CQs.
 class omr_e2e_err_source extends omr_e2e_rq_flush;
   string       source;
@@ -197,24 +199,33 @@ class omr_e2e_err_source extends omr_e2e_rq_flush;
   endtask
 
   // Counters 0 .. 6: the error controller's reports per source; 7: queues moved to ERROR;
-  // 8: queues reported broken.
+  // 8: queues reported broken; 9: reports for a queue already in error, dropped. Every report
+  // the error controller takes ends in exactly one of 7, 8 and 9 (Completion unit, Error
+  // controller), so the reports of all sources add up to their sum. A failed WQE may give more
+  // than one report (Completion unit, Error sources: reports per failure): a local key violation
+  // one per failed gather piece and one of the TX frame builder per marked packet dropped, the
+  // broken queue's service one for its failed context read; the first moves the queue to ERROR
+  // with its syndrome, the rest are dropped.
   task check_source_counters();
-    longint unsigned c[9];
+    longint unsigned c[10];
     longint unsigned e;
+    longint unsigned sum;
     for (int s = 0; s < 2; s++) begin
       int src = (s == 0) ? src_a : src_b;
       env.node[s].fw.ctr_snapshot();
-      for (int i = 0; i < 9; i++) env.node[s].fw.ctr_read(i, c[i]);
+      for (int i = 0; i < 10; i++) env.node[s].fw.ctr_read(i, c[i]);
+      sum = 0;
       for (int i = 0; i < 7; i++) begin
+        sum += c[i];
         e = (i == src) ? 1 : 0;
-        // The TX frame builder may report a frame the key unit marked too (its report is then
-        // dropped: the queue is in error); the segmenter may report the failed context read
-        // of a broken queue (Completion unit, Error sources). The chapters leave both open.
+        if (source.substr(0, 3) == "lkey" && i == src) begin
+          void'(check(c[i] >= 1, $sformatf(
+                      "%s: error controller reports of source %0d: %0d, expected at least 1",
+                      env.node[s].label, i, c[i])));
+          continue;
+        end
         if ((source.substr(0, 3) == "lkey" && i == `OMR_ESRC_TXB) ||
             (broken && i == `OMR_ESRC_SEG)) begin
-          void'(check(c[i] <= 1, $sformatf(
-                      "%s: error controller reports of source %0d: %0d, expected 0 or 1",
-                      env.node[s].label, i, c[i])));
           continue;
         end
         void'(check(c[i] == e, $sformatf(
@@ -227,6 +238,9 @@ class omr_e2e_err_source extends omr_e2e_rq_flush;
       e = (s == 0 && broken) ? 1 : 0;
       void'(check(c[8] == e, $sformatf(
                   "%s: queues reported broken %0d, expected %0d", env.node[s].label, c[8], e)));
+      void'(check(sum == c[7] + c[8] + c[9], $sformatf(
+                  "%s: %0d reports taken, %0d moved to ERROR + %0d broken + %0d dropped",
+                  env.node[s].label, sum, c[7], c[8], c[9])));
     end
   endtask
 
@@ -246,6 +260,7 @@ class omr_e2e_err_source extends omr_e2e_rq_flush;
       for (int i = 0; i < 7; i++) env.node[s].fw.ctr_select(i, 16 * `OMR_EVU_CQ_ERR + i);
       env.node[s].fw.ctr_select(7, 16 * `OMR_EVU_CQ + 7);
       env.node[s].fw.ctr_select(8, 16 * `OMR_EVU_CQ + 8);
+      env.node[s].fw.ctr_select(9, 16 * `OMR_EVU_CQ + 9);
       env.node[s].fw.ctr_snapshot();
     end
     cqe_ch = sb.cqe_pub.subscribe("err_source.cqe");

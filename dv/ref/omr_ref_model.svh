@@ -533,56 +533,67 @@ class omr_ref_model extends omr_component;
     if (q.peer != null) rnr_resolve(q.peer);
   endfunction
 
-  // Gathers m's payload at post time through the local keys. An SGE that fails its key check
-  // (key and translation unit, Checks and syndromes: the piece comes back with err and the DMA
-  // engine contributes zeros) contributes zeros, and m.lkey_fail_off is its message offset;
-  // returns 0 then.
+  // Gathers m's payload at post time through the local keys. The key check is made per gather
+  // piece, one SGE's part of one packet (WQE parser and segmenter, Packets: gather pieces; key
+  // and translation unit, Checks and syndromes: each request is checked against
+  // [base, base + length)): a piece that fails comes back with err and the DMA engine
+  // contributes zeros for it, and m.lkey_fail_off is the message offset of the first failing
+  // piece; pieces that pass carry their bytes (an SGE that starts inside its region and runs past
+  // its end fails from the piece that crosses the end; no byte outside the region is read).
+  // Returns 0 when a piece failed.
   protected function bit gather(omr_ref_msg m);
-    int unsigned     moff = 0;
-    bit              good = 1'b1;
-    omr_mr           mr;
-    bit              ok;
-    longint unsigned pa;
-    int unsigned     run;
-    longint unsigned run_pa;
+    int unsigned moff = 0;
+    bit          good = 1'b1;
+    omr_mr       mr;
+    bit          ok;
+    int unsigned pmtu = (m.mtu == 0) ? 1 : int'(m.mtu);
+    int unsigned po;
+    int unsigned pn;
     foreach (m.wqe.sge_addr[s]) begin
-      mr = key_check(
-          m.node,
-          m.wqe.sge_key[s],
-          m.qp.pd,
-          `OMR_KR_LOCAL_READ,
-          m.wqe.sge_addr[s],
-          m.wqe.sge_len[s],
-          ok
-      );
-      if (!ok) begin
-        if (good) m.lkey_fail_off = int'(moff);
-        good = 1'b0;
-        repeat (m.wqe.sge_len[s]) m.data.push_back(8'h00);
-        moff += m.wqe.sge_len[s];
-        continue;
+      po = 0;
+      while (po < m.wqe.sge_len[s]) begin
+        // The piece from SGE offset po to the SGE's end or the packet's end.
+        pn = pmtu - ((moff + po) % pmtu);
+        if (pn > m.wqe.sge_len[s] - po) pn = m.wqe.sge_len[s] - po;
+        mr = key_check(m.node, m.wqe.sge_key[s], m.qp.pd, `OMR_KR_LOCAL_READ,
+                       m.wqe.sge_addr[s] + 64'(po), pn, ok);
+        if (!ok) begin
+          if (good) m.lkey_fail_off = int'(moff + po);
+          good = 1'b0;
+          repeat (pn) m.data.push_back(8'h00);
+        end else begin
+          gather_range(m, mr, m.wqe.sge_addr[s] + 64'(po), pn);
+        end
+        po += pn;
       end
       moff += m.wqe.sge_len[s];
-      run = 0;
-      for (int unsigned i = 0; i <= m.wqe.sge_len[s]; i++) begin
-        if (i < m.wqe.sge_len[s]) begin
-          pa = mr.va2pa(m.wqe.sge_addr[s] + 64'(i));
-          m.data.push_back(env.node[m.node].mem.read8(pa));
-        end
-        if (i == m.wqe.sge_len[s] || (run != 0 && pa != run_pa + 64'(run))) begin
-          if (run != 0) begin
-            m.src_pa.push_back(run_pa);
-            m.src_n.push_back(run);
-          end
-          run = 0;
-        end
-        if (i < m.wqe.sge_len[s]) begin
-          if (run == 0) run_pa = pa;
-          run++;
-        end
-      end
     end
     return good;
+  endfunction
+
+  // Appends n bytes of region mr from virtual address va to m's payload, recording the
+  // physical runs read.
+  protected function void gather_range(omr_ref_msg m, omr_mr mr, bit [63:0] va, int unsigned n);
+    longint unsigned pa;
+    int unsigned     run = 0;
+    longint unsigned run_pa;
+    for (int unsigned i = 0; i <= n; i++) begin
+      if (i < n) begin
+        pa = mr.va2pa(va + 64'(i));
+        m.data.push_back(env.node[m.node].mem.read8(pa));
+      end
+      if (i == n || (run != 0 && pa != run_pa + 64'(run))) begin
+        if (run != 0) begin
+          m.src_pa.push_back(run_pa);
+          m.src_n.push_back(run);
+        end
+        run = 0;
+      end
+      if (i < n) begin
+        if (run == 0) run_pa = pa;
+        run++;
+      end
+    end
   endfunction
 
   // The first packet whose gather touches an error range of the requester, or -1. A range is
@@ -758,7 +769,7 @@ class omr_ref_model extends omr_component;
     bit [7:0] req_syn;
     if (m.consumes) m.rwqe = q.peer.rq[0];
     f  = gather_fail_pkt(m);
-    // A local key violation fails the packet holding the failing SGE's first byte, like a
+    // A local key violation fails the packet holding the first failing piece (gather), like a
     // gather error (Errors: the TX frame builder drops the marked packet), with
     // OMR_ERR_LOC_PROT; an earlier gather error range wins.
     lf = (m.lkey_fail_off < 0) ? -1 : ((m.len == 0) ? 0 : m.lkey_fail_off / int'(m.mtu));
