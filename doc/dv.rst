@@ -685,10 +685,10 @@ Test lines (``dv/e2e/tests.txt``)
    connections; vectors 0 to 3 not re-armed while their connections carry traffic (the lazy
    disarm), then armed again; vectors 4 to 7 masked under traffic (each fires, its
    ``IRQ_STATUS`` bit read back set, its output low), then unmasked; a descriptor fetch error
-   whose QP error event fires vector 7. Between the second and third phases, on vectors 0 and 3
-   (which fire on every counted CQE), with the vector's other CQs idle: one message on an armed
-   CQ that the handler does not re-arm (exactly one fire expected) and one more message on it
-   (no fire expected: its CQ is disarmed). ``omr_e2e_irq_mon`` records, from the end of A's
+   whose QP error event fires vector 7. Between the second and third phases, on each of vectors
+   0 to 3 (count mode), with the vector's other CQs idle: ``VEC_CNT`` (at least one) messages,
+   one at a time, on an armed CQ that the handler does not re-arm (exactly one fire expected)
+   and one more message on it (no fire expected: its CQ is disarmed). ``omr_e2e_irq_mon`` records, from the end of A's
    first core reset (before it the level outputs are not driven from reset), every CQE and event entry
    write completion (write response), every vector fire (``vec_fire`` of the completion unit,
    sampled by ``omr_tb_top`` by hierarchical reference into ``omr_e2e_irq_probe``), the levels,

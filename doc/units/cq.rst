@@ -273,8 +273,8 @@ context write-back   wired, decided: the QP is marked broken with an async      
                      kept dirty for a retry: it has left the cache (the          refill_boot (no
                      write-back buffer does not hold the data until the          counter check;
                      response), and DRAM keeps the context's older value.        rc_err_ctx_wb_enc
-                     The QP is not moved to ERROR: a flush from the older        and the latter
-                     CPL_IDX would repeat CQEs already written. Firmware         known to fail);
+                     The QP is not moved to ERROR: a flush from the older        listed for the
+                     CPL_IDX would repeat CQEs already written. Firmware         runner's limit);
                      must reset and re-create the QP; until its INVAL the        DECERR: none
                      context cache answers every fill of the queue with
                      a fill error (no report: the queue is in the
@@ -326,17 +326,26 @@ CQ overflow          wired: the CQ's error lane is set and                      
 
 The other error sources of the *Architecture* (Errors) and the tests that run them, with the
 same marking. ``rc_esrc_*_boot`` (``omr_e2e_err_source``, one source with every check) ran at
-boot-25g only; an enclosure-100g line has not been run.
+boot-25g only; an enclosure-100g line has not been run. A local key violation is checked per
+gather piece, one SGE's part of one packet (*Key and translation unit*, Checks and syndromes;
+*WQE parser and segmenter*, Packets): an SGE that starts inside its region and runs past its end
+sends the packets whose pieces lie inside the region and fails the packet whose piece crosses
+the end (``rc_esrc_lkey_bounds_boot``: packet 0 of 2 sent and placed, packet 1 failed); no
+byte outside the region is read or sent. Sources with no top-level test of their own: an lkey
+or rkey index beyond ``KEY_COUNT``, a context write-back DECERR, a responder scatter DECERR,
+the requester RX scatter (not wired), a key walk error on a gather client.
 
 =======================  ===========================================================================
 source                   tests
 =======================  ===========================================================================
-local key (A's SGE       local read: rc_err_counters_* (all), e2e_write_viol_*; bounds, tag, rights:
-lkey)                    rc_esrc_lkey_*_boot (known to fail); PD, an lkey beyond KEY_COUNT: none
-remote key (B's rkey,    remote write: rc_err_counters_* (all); bounds, PD, rights:
-NAK access)              rc_esrc_rkey_*_boot (all); bounds, tag, PD, rights: rc_key_*_* (no STATE or
-                         counter check); an rkey beyond KEY_COUNT: none
-receive SGE lkey (B,     rc_esrc_recv_lkey_boot (known to fail)
+local key (A's SGE       local read: rc_err_counters_* (all), e2e_write_viol_*; bounds, tag, rights,
+lkey)                    PD: rc_esrc_lkey_bounds_boot, _tag_boot, _rights_boot, _pd_boot (all);
+                         an lkey beyond KEY_COUNT: none
+remote key (B's rkey,    remote write: rc_err_counters_* (all); bounds, PD, rights, tag:
+NAK access)              rc_esrc_rkey_bounds_boot, _pd_boot, _rights_boot, _tag_boot (all); bounds,
+                         tag, PD, rights: rc_key_*_* (no STATE or counter check); an rkey beyond
+                         KEY_COUNT: none
+receive SGE lkey (B,     rc_esrc_recv_lkey_boot (all)
 NAK operational)
 length error (B, NAK     rc_err_counters_* (all); rc_rq_flush_boot (all: the RQ flush of several
 invalid)                 receive WQEs)

@@ -9,9 +9,9 @@
 //   1. armed: Writes and Sends on every connection, spread over time (counts and timers);
 //   2. lazy disarm: the handler stops re-arming vectors 0 to 3 and their connections carry
 //      more traffic (after each CQ's first fire its later CQEs must not count: no fire for
-//      them), then those CQs are armed again and carry a little more; then (2b) on vectors 0
-//      and 3, which fire on every counted CQE, one message on an armed CQ with the vector's
-//      other CQs idle (one fire, its CQE surely counted) and one more without re-arming it
+//      them), then those CQs are armed again and carry a little more; then (2b) on each of
+//      vectors 0 to 3, with the vector's other CQs idle, VEC_CNT (at least one) messages on an
+//      armed CQ that the handler does not re-arm (one fire; a CQE surely counted) and one more
 //      (the CQE of a surely disarmed CQ: no fire);
 //   3. IRQ_MASK: vectors 4 to 7 masked and traffic on them: each vector that fires sets its
 //      IRQ_STATUS bit (read back: set) with its output low; then unmasked: the outputs rise
@@ -118,21 +118,29 @@ class omr_e2e_irq extends omr_e2e_err_base;
     return n;
   endfunction
 
-  // Phase 2b on vector v, whose every counted CQE fires it (VEC_CNT 0 or 1): with the
-  // vector's CQs idle, CQ v armed and not re-armed by the handler, one message on connection v
-  // gives a CQE that the monitor finds surely counted (the only CQE near the one fire), and a
-  // second message, after that fire, a CQE of a surely disarmed CQ: no fire may follow it.
+  // Phase 2b on vector v (count mode, no timer): with the vector's CQs idle, CQ v armed and
+  // not re-armed by the handler, max(VEC_CNT, 1) messages on connection v, one at a time, give
+  // CQEs of which at least the first is surely counted (its CQ armed, no fire near it, or the
+  // only CQE near the one fire on a vector that fires on every CQE), and exactly one fire (the
+  // count reached; an earlier CQE of the vector's other CQ left in the count makes it come one
+  // CQE sooner, after which CQ v is disarmed and counts no more); one more message then gives
+  // the CQE of a surely disarmed CQ: no fire may follow it.
   protected task isolated_disarm(int unsigned v);
     longint unsigned t;
+    int unsigned     need = (vcnt(v) == 0) ? 1 : vcnt(v);
     h.rearm[v] = 1'b0;
     h.arm(acq[v]);
     env.wait_core(200);
     t = env.core.cycle;
-    traffic(conns[v], 1, 10, 20);
-    env.wait_core(400);
+    for (int unsigned k = 0; k < need; k++) begin
+      traffic(conns[v], 1, 10, 20);
+      env.wait_core(100);
+    end
+    env.wait_core(300);
     void'(check(fires_since(v, t) == 1, $sformatf(
-                "phase 2b: vector %0d fired once for the one CQE of its armed CQ %0d (%0d fires)",
+                "phase 2b: vector %0d fired once for %0d CQEs of its armed CQ %0d (%0d fires)",
                 v,
+                need,
                 v,
                 fires_since(v, t)
                 )));
@@ -199,7 +207,7 @@ class omr_e2e_irq extends omr_e2e_err_base;
     traffic_on(8'h0F, 2, 200, 1000);
     env.wait_core(2000);
     // Phase 2b
-    for (int v = 0; v < 4; v += 3) isolated_disarm(v);
+    for (int v = 0; v < 4; v++) isolated_disarm(v);
     // Phase 3
     set_mask(8'hF0);
     t = env.core.cycle;
