@@ -179,8 +179,8 @@ Responder rate for 64-byte Sends       top: rc_perf_send (256 QPs),           on
 QP re-created after a write-back       top: rc_recreate_refill (old cell      no frame with another WQE's fields,
 error while its old cell holds WQEs    holds two pushed WQEs, the refill of   old WQEs never sent or placed, new
 and a refill is in flight              the rest delayed past the re-          WQEs complete, others keep running
-                                       creation; 6 QPs beside; boot-25g
-                                       only, known to fail)
+                                       creation; 6 QPs beside at boot-25g,
+                                       16 at enclosure-100g)
 RQ flush with several receive WQEs,    top: rc_rq_flush (a Send longer than   LOC_LEN CQE, one flush CQE per
 Sends and Writes with immediate        its receive WQE after three good       posted receive WQE, REM_INV and
                                        messages, three behind it; 16 QPs on   flush at A, events, error counters,
@@ -194,7 +194,7 @@ One error source, every check          top: rc_esrc_* (lkey and rkey          ST
                                        bounds, PD, tag, rights; receive SGE   CQEs, events, error counters per
                                        lkey; RNR exhaustion; gather DECERR;   source, others on the same CQs
                                        context fill DECERR; 8 QPs beside;
-                                       boot-25g only; four known to fail)
+                                       boot-25g only)
 No retransmission in loss-free runs    every top-level test                   A's NAK sequences, timeouts and
                                        (omr_e2e_lossfree_chk, counts from     rewinds beyond RNR waits: none when
                                        the end of reset)                      nothing was lost or failed

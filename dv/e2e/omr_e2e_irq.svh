@@ -122,13 +122,31 @@ class omr_e2e_irq extends omr_e2e_err_base;
   // not re-armed by the handler, max(VEC_CNT, 1) messages on connection v, one at a time, give
   // CQEs of which at least the first is surely counted (its CQ armed, no fire near it, or the
   // only CQE near the one fire on a vector that fires on every CQE), and exactly one fire (the
-  // count reached; an earlier CQE of the vector's other CQ left in the count makes it come one
-  // CQE sooner, after which CQ v is disarmed and counts no more); one more message then gives
-  // the CQE of a surely disarmed CQ: no fire may follow it.
+  // count reached, from zero: a VEC_CNT above one is first brought to a fire by messages on
+  // the vector's other CQ); one more message then gives the CQE of a surely disarmed CQ: no
+  // fire may follow it.
   protected task isolated_disarm(int unsigned v);
     longint unsigned t;
     int unsigned     need = (vcnt(v) == 0) ? 1 : vcnt(v);
     h.rearm[v] = 1'b0;
+    // With VEC_CNT above one the vector's count may hold CQEs of earlier traffic: messages on the
+    // vector's other CQ (armed), one at a time, until it fires, leave it at zero.
+    if (need > 1) begin
+      h.arm(acq[v+8]);
+      env.wait_core(200);
+      t = env.core.cycle;
+      for (int unsigned k = 0; k < need && fires_since(v, t) == 0; k++) begin
+        traffic(conns[v+8], 1, 10, 20);
+        env.wait_core(300);
+      end
+      void'(check(fires_since(v, t) == 1, $sformatf(
+                  "phase 2b: vector %0d fired once for at most %0d CQEs of CQ %0d (%0d fires)",
+                  v,
+                  need,
+                  v + 8,
+                  fires_since(v, t)
+                  )));
+    end
     h.arm(acq[v]);
     env.wait_core(200);
     t = env.core.cycle;
@@ -154,7 +172,7 @@ class omr_e2e_irq extends omr_e2e_err_base;
                 fires_since(v, t)
                 )));
     h.rearm[v] = 1'b1;
-    h.arm(acq[v]);
+    h.arm_vector(v);
   endtask
 
   virtual task body();

@@ -268,11 +268,14 @@ Failing tests
 - `rc_err_ctx_wb_enc`: the fault it showed (a queue created again hit on its older
   incarnation's descriptor cells and sent their WQEs) is fixed (`QP_CMD` INVAL drops the
   queue's cells); the test passes (below).
-- `rc_recreate_refill_boot`: a segmenter service started before the context write-back error
-  waits for a delayed descriptor refill; when the refill lands after the QP's re-creation the
-  service sends the old ring's WQEs with the old PSNs on the new QP (frame checker: a PSN of no
-  posted message), and A writes CQEs of old WQEs where the new QP's are expected. Wrong data on
-  the wire; not fixed.
+- `rc_recreate_refill_boot` passes: a segmenter service started before the context write-back
+  error and waiting for a delayed descriptor refill sent the old ring's WQEs with the old PSNs
+  on the re-created QP once the refill landed; the segmenter now ends a queue's services at its
+  INVAL and at its error kick (*WQE parser and segmenter*, Stops). Left, by reasoning: a
+  write-back already in the segmenter's context request register at the INVAL would land in the
+  new context (the firmware sequence leaves none; not enforced); the descriptor cache's 4-bit
+  generation lets a refill held across 16 claims of its cell install into, or answer, the new
+  queue (*Descriptor cache*, Invalidation).
 - `rc_raw_burst_boot`: the raw dispatch queue now holds as many frames as the raw class's
   blocks (`rc_raw_burst_enc` passes), but the 8 KB RX buffer's 30 raw blocks overflow at
   boot-25g: 24 of 201 frames dropped as CLASS_FULL, the responder taking raw frames at about
@@ -296,10 +299,12 @@ Failing tests
   0, so the random levels before reset read as rises and falls without a fire, and on two
   vectors no CQE counts as surely counted for the lazy-disarm rule; its count, timer and
   event-ring rules found no error.
-- `rc_esrc_lkey_bounds_boot`: the reference model fails the first packet of an SGE that starts
-  inside its region and runs past its end, the design the second; the specification does not
-  settle which. `rc_esrc_lkey_tag_boot`, `rc_esrc_lkey_rights_boot`: the test expects one
-  key-unit report for a 2-packet Write, the design sends one per packet.
+- `rc_esrc_lkey_bounds_boot`, `_tag_boot`, `_rights_boot` pass: the key check is per gather
+  piece (*Key and translation unit*, Checks and syndromes), which the reference model now
+  follows, and one failure may give several reports, the first deciding (*Completion unit*,
+  Error sources). By reading: when the error controller is busy while both wait, it may take
+  the TX frame builder's report of a key-marked packet before the key unit's, and the QP's
+  syndrome is then `OMR_ERR_AXI_GATHER`, not `OMR_ERR_LOC_PROT` (not seen in the runs).
 
 Targets missed or not measured
 - Doorbell to first TX beat is missed after four attempts (the scheduler's idle-class bypass,
@@ -358,8 +363,9 @@ Weaknesses found by reasoning or probes
   run of marked packets nor on the first in-order packet after one.
 - Read: the requester's fence waits for every earlier WQE, not only Reads, and counts a Read
   complete when its record retires (before its write completions); the outstanding-Read limit's
-  wake-up can race the retirement's context write (a hang not excluded by design, *WQE parser and
-  segmenter*, Not built and limits); an ACK covering Writes past an unfinished Read retires nothing
+  wake-up can race the retirement's context write (a hang possible by reading under context-cache
+  backpressure, not fixed: the fix is requester retransmission's kick after the write is taken,
+  *WQE parser and segmenter*, Not built and limits); an ACK covering Writes past an unfinished Read retires nothing
   past the Read; the requester's failed-queue list holds four queues; a refusal that finds the
   responder's 4-entry refusal queue full is dropped (counted); read-response jobs queued for a queue
   still run after it enters the error state; after a key refusal the Read's remaining packets are
