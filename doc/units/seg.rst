@@ -369,7 +369,12 @@ dispatched before the context write-back error and waiting for the delayed refil
 ring's SQ blocks 2 to 5, resumed when that refill returned after the QP's re-creation and sent
 the older ring's WQE at SQ index 2 on the new QP with the older PSNs (frame checker at
 79,856 ns), then wrote CQEs of the older WQEs; the new queue's doorbells had been coalesced into
-the service that never ended.
+the service that never ended. With the stops, ``make test TESTS='rc_recreate_refill_boot'``
+passes (2,064 checks; 101 s of wall-clock on a loaded machine, against 392 s for the failing
+run, which waited out its stall limit), and the boot-25g error, flush, reset, re-creation,
+descriptor-debug, Read Go-Back-N, Write, Send and ``e2e_*`` tests that passed before pass with
+it (44 tests run). No test provokes an error kick during a service's WQE fetch or in the
+middle of a message on purpose; the error tests run the stop as it falls.
 
 Rewinds and retransmissions
 ---------------------------

@@ -8,10 +8,9 @@
 //   block request (the descriptor cell's next-WQE block) into the two request registers in the
 //   cycle it is taken, when no slot asks for them and no rewind uses the context port, so both
 //   are presented the cycle after the dispatch and the two reads overlap.
-// Handshakes: valid/ready on s_dsp, m_ctx_req, m_dreq, m_rpt, m_err, m_fcqe, s_rwd.
-//   Descriptor requests are limited to DREQ_MAX in flight (the descriptor cache's pending
-//   entries), flush requests to the free flush-CQE FIFO space (reserved at issue).
-// Stops: an INVAL or an error kick of a queue stops its slots (omr_seg_slot, Stops).
+// Handshakes: valid/ready on s_dsp, m_ctx_req, m_dreq, m_rpt, m_err, m_fcqe, s_rwd; strobes
+//   s_inv and s_estop stop the named queue's slots. Descriptor requests are limited to DREQ_MAX
+//   in flight, flush requests to the free flush-CQE FIFO space (reserved at issue).
 // Ordering: a rewind is matched against the slots and, for an idle queue, loaded into the
 //   context request register in the same cycle, with slot requests held off in that cycle;
 //   so a rewind is either applied by its service's write-back or ordered before the READ of

@@ -1,27 +1,21 @@
 // omr_seg_slot: one service slot of the segmenter (one dispatched queue).
 // Function: holds a service from dispatch to report: context READ, WQE block requests, the
 //   hand-over to the packet engine and its store-backs, the next WQE of the burst, the flush
-//   walk of a queue in the ERROR state (one CQE per WQE), a pending rewind, the masked context
-//   write-back of the requester TX group and the report to the scheduler. A replay slot
-//   (allocated by a selective-repeat rewind, not by a dispatch) sends the one packet of its
-//   PSN from its own position and ends without write-back or report.
+//   walk of a queue in ERROR (one CQE per WQE), a pending rewind, the masked write-back of the
+//   requester TX group and the report. A replay slot (a selective-repeat rewind's) sends the
+//   one packet of its PSN from its own position and ends without write-back or report.
 // Latency: one state step per cycle; every request is a level held until its grant.
 // Handshakes: *_req levels towards the control block's arbiters, *_grant one-cycle grants back;
 //   the *_hit strobes are the intake, WQE store and engine results for this slot.
-// Hint: a dispatch may come with its READ already loaded (a_fast) and a hint block request sent
-//   (a_hint): the descriptor cache answers the cell's next-WQE block with its index, or a miss.
-//   The hinted block is used as the WQE's control block when its index is the context's SQ_CI
-//   (a mismatch, a miss or an error: the block is requested again as usual); the slot issues no
-//   other block request and is not freed until the hint and the hinted block's parse are in.
-// Ordering: one READ, then block requests in index order (the descriptor cache answers one
-//   queue in order), the write-back request only after every block response and store of the
-//   service, and the report only after the write-back was accepted, so the queue's next
-//   service reads the written state.
-// Stops: an INVAL of the queue (kill: the queue is created again) or an error kick (estop: the
-//   queue went to ERROR) ends the service before any further WQE reaches the engine (the
-//   engine stops the slot's message at its next packet boundary); a killed service neither
-//   requests blocks nor writes back. A slot that reports with descriptor responses still due
-//   drains them (S_DRN) before it is freed, so none reaches a later service of the slot.
+// Hint: a dispatch may come with its READ loaded (a_fast) and a hint request sent (a_hint);
+//   the hinted block is the WQE's control block when its index is the context's SQ_CI (else it
+//   is requested again); no other block request and no free before the hint's parse is in.
+// Ordering: one READ, then block requests in index order, the write-back only after every
+//   block response and store of the service, the report only after the write-back was taken.
+// Stops: an INVAL of the queue (kill) or its error kick (estop) ends the service before any
+//   further WQE reaches the engine, which stops the slot's message at its next packet
+//   boundary; a killed service neither requests blocks nor writes back. A slot that reports
+//   with descriptor responses still due drains them (S_DRN) before it is freed.
 `include "omr_defs.vh"
 module omr_seg_slot #(
     parameter QID_W = 15
