@@ -658,9 +658,10 @@ Test lines (``dv/e2e/tests.txt``)
    short). While the refill is held the
    descriptor client's in-order stream holds every other queue's refills too (*DMA engine*:
    per-client order), so the background connections pause for about ``+refill_delay`` cycles;
-   the line raises ``+stall_cycles`` to 80,000. Line ``rc_recreate_refill_boot`` (boot-25g,
-   ``+tick=100``; known to fail, see the known-failing list); the enclosure-100g line
-   (``+tick=20 +qp_timeout=1000``) is not in ``dv/e2e/tests.txt``: it has not been run.
+   the line raises ``+stall_cycles`` to 80,000. Lines ``rc_recreate_refill_boot`` (boot-25g,
+   ``+tick=100``; passes, 101 s of wall-clock on a loaded machine) and
+   ``rc_recreate_refill_enc`` (``+tick=20 +qp_timeout=1000``, 16 connections beside; not run
+   yet, in the known-failing list until it is).
 ``omr_e2e_rq_flush`` (``+test=rq_flush``)
    The responder's RQ flush with several receive WQEs posted (*Responder*, RQ flush;
    *Completion unit*, Error controller; the file's header gives the steps): B posts
@@ -704,8 +705,8 @@ Test lines (``dv/e2e/tests.txt``)
    the only CQE completion of the vector's CQs near the one fire that follows it within 32
    cycles (that fire needs a counted CQE, and only this one can be it). Beside it: every vector fired in the first phase; CQEs of surely disarmed CQs
    came on vectors 0 to 3. B's interrupts are not checked (its vectors stay masked). Line
-   ``rc_irq_boot`` (known to fail through two weaknesses of the monitor, see the known-failing
-   list); the enclosure-100g line is not in ``dv/e2e/tests.txt``: it has not been run.
+   ``rc_irq_boot`` and ``rc_irq_enc`` (both in the known-failing list: see there for what was
+   run).
 ``omr_e2e_err_source`` (``+test=err_source``, ``+source=NAME``)
    One error source at a time with every check the *Completion unit* chapter's promise asks
    for (Error sources; the file's header gives the sources and steps): on connection 0, two
