@@ -9,7 +9,8 @@
 // Latency: dispatch to context request 2 cycles; context response to block request 3 cycles;
 //   block response to the first header descriptor about 9 cycles (store, check, engine load).
 // Handshakes: valid/ready on every channel except s_ctx_rsp, s_drsp and s_reqcr (no ready:
-//   the segmenter reserved the space, one READ per slot and DREQ_MAX block requests).
+//   the segmenter reserved the space, one READ per slot and DREQ_MAX block requests) and the
+//   stop strobes s_inv and s_estop (a queue's INVAL and error kick, taken elsewhere that cycle).
 `include "omr_defs.vh"
 module omr_seg #(
     parameter QID_W           = 15,
