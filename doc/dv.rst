@@ -705,8 +705,8 @@ Test lines (``dv/e2e/tests.txt``)
    the only CQE completion of the vector's CQs near the one fire that follows it within 32
    cycles (that fire needs a counted CQE, and only this one can be it). Beside it: every vector fired in the first phase; CQEs of surely disarmed CQs
    came on vectors 0 to 3. B's interrupts are not checked (its vectors stay masked). Line
-   ``rc_irq_boot`` and ``rc_irq_enc`` (both in the known-failing list: see there for what was
-   run).
+   ``rc_irq_boot`` (passes, 58 s of wall-clock, 4,339 checks) and ``rc_irq_enc`` (not run yet,
+   in the known-failing list until it is).
 ``omr_e2e_err_source`` (``+test=err_source``, ``+source=NAME``)
    One error source at a time with every check the *Completion unit* chapter's promise asks
    for (Error sources; the file's header gives the sources and steps): on connection 0, two

@@ -295,13 +295,12 @@ Failing tests
 - `rc_sr_goodput_enc`, `rc_ack_at_expiry_enc`, `rc_err_ctx_wb_enc`: pass (goodput ratio 1.0000
   against at least 0.90 in 281 s; the ACK and the expiry together; 295 of 295 CQEs in 475 s)
   but near or, on a loaded machine, past the runner's 600 s per-test limit, so they stay listed.
-- `rc_irq_boot`: the monitor now starts at the end of reset and proves CQEs counted on vectors
-  that fire on every CQE; the last run failed only on the test's own lazy-disarm check of
-  vector 1 (no CQE proven counted, then disarmed), with no K1 to K5 error. The revised test
-  (each count-mode vector's count cleared before an isolated armed-then-disarmed case) and the
-  new `rc_irq_enc` and `rc_recreate_refill_enc` lines were not run (no top-level slot free).
-  The firmware agent's interrupt service follows the Register map, as `sw/` has no interrupt
-  routine to mirror.
+- `rc_irq_boot` passes (58 s): the monitor starts at the end of reset and proves CQEs counted on
+  vectors that fire on every CQE, and the test clears each count-mode vector's count before an
+  isolated armed-then-disarmed case. The new `rc_irq_enc` and `rc_recreate_refill_enc` lines
+  were not run (no top-level slot free in time); they stand in the known-failing list until they
+  are. The firmware agent's interrupt service follows the Register map, as `sw/` has no
+  interrupt routine to mirror.
 - `rc_esrc_lkey_bounds_boot`, `_tag_boot`, `_rights_boot` pass: the key check is per gather
   piece (*Key and translation unit*, Checks and syndromes), which the reference model now
   follows, and one failure may give several reports, the first deciding (*Completion unit*,
