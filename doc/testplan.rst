@@ -189,7 +189,7 @@ Interrupts: moderation on eight        top: rc_irq (16 CQs over the 8         co
 vectors, arm and lazy disarm,          vectors, handler in the firmware       masked fire, unmask, event vector;
 IRQ_MASK, IRQ_STATUS, event ring       agent, omr_e2e_irq_mon's rules K1 to   never before the CQE's write
 vector                                 K5 on fires and levels; boot-25g       response, never for a disarmed CQ
-                                       only, known to fail: monitor)
+                                       passes; enclosure-100g not run)
 One error source, every check          top: rc_esrc_* (lkey and rkey          STATE and ERR_SYN, error CQE, flush
                                        bounds, PD, tag, rights; receive SGE   CQEs, events, error counters per
                                        lkey; RNR exhaustion; gather DECERR;   source, others on the same CQs
