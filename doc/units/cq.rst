@@ -273,8 +273,8 @@ context write-back   wired, decided: the QP is marked broken with an async      
                      kept dirty for a retry: it has left the cache (the          refill_boot (no
                      write-back buffer does not hold the data until the          counter check;
                      response), and DRAM keeps the context's older value.        rc_err_ctx_wb_enc
-                     The QP is not moved to ERROR: a flush from the older        and the latter
-                     CPL_IDX would repeat CQEs already written. Firmware         known to fail);
+                     The QP is not moved to ERROR: a flush from the older        listed for the
+                     CPL_IDX would repeat CQEs already written. Firmware         runner's limit);
                      must reset and re-create the QP; until its INVAL the        DECERR: none
                      context cache answers every fill of the queue with
                      a fill error (no report: the queue is in the
@@ -326,17 +326,26 @@ CQ overflow          wired: the CQ's error lane is set and                      
 
 The other error sources of the *Architecture* (Errors) and the tests that run them, with the
 same marking. ``rc_esrc_*_boot`` (``omr_e2e_err_source``, one source with every check) ran at
-boot-25g only; an enclosure-100g line has not been run.
+boot-25g only; an enclosure-100g line has not been run. A local key violation is checked per
+gather piece, one SGE's part of one packet (*Key and translation unit*, Checks and syndromes;
+*WQE parser and segmenter*, Packets): an SGE that starts inside its region and runs past its end
+sends the packets whose pieces lie inside the region and fails the packet whose piece crosses
+the end (``rc_esrc_lkey_bounds_boot``: packet 0 of 2 sent and placed, packet 1 failed); no
+byte outside the region is read or sent. Sources with no top-level test of their own: an lkey
+or rkey index beyond ``KEY_COUNT``, a context write-back DECERR, a responder scatter DECERR,
+the requester RX scatter (not wired), a key walk error on a gather client.
 
 =======================  ===========================================================================
 source                   tests
 =======================  ===========================================================================
-local key (A's SGE       local read: rc_err_counters_* (all), e2e_write_viol_*; bounds, tag, rights:
-lkey)                    rc_esrc_lkey_*_boot (known to fail); PD, an lkey beyond KEY_COUNT: none
-remote key (B's rkey,    remote write: rc_err_counters_* (all); bounds, PD, rights:
-NAK access)              rc_esrc_rkey_*_boot (all); bounds, tag, PD, rights: rc_key_*_* (no STATE or
-                         counter check); an rkey beyond KEY_COUNT: none
-receive SGE lkey (B,     rc_esrc_recv_lkey_boot (known to fail)
+local key (A's SGE       local read: rc_err_counters_* (all), e2e_write_viol_*; bounds, tag, rights,
+lkey)                    PD: rc_esrc_lkey_bounds_boot, _tag_boot, _rights_boot, _pd_boot (all);
+                         an lkey beyond KEY_COUNT: none
+remote key (B's rkey,    remote write: rc_err_counters_* (all); bounds, PD, rights, tag:
+NAK access)              rc_esrc_rkey_bounds_boot, _pd_boot, _rights_boot, _tag_boot (all); bounds,
+                         tag, PD, rights: rc_key_*_* (no STATE or counter check); an rkey beyond
+                         KEY_COUNT: none
+receive SGE lkey (B,     rc_esrc_recv_lkey_boot (all)
 NAK operational)
 length error (B, NAK     rc_err_counters_* (all); rc_rq_flush_boot (all: the RQ flush of several
 invalid)                 receive WQEs)
@@ -349,6 +358,28 @@ RNR retry exhaustion     rc_esrc_rnr_exhaust_boot (all), rc_rnr_exhaust_*
 context client DECERR    fill: rc_esrc_ctx_fill_decerr_boot (all); write-back: none
 gather DECERR            rc_esrc_gather_decerr_boot (all)
 =======================  ===========================================================================
+
+Reports per failure. One failure may reach the error controller as several reports, and the
+chapters of the reporting units fix how many: the key unit reports every failed gather request
+(one per gather piece, one SGE's part of one packet: a local key violation on a 2-packet
+Write's one SGE gives two reports when both pieces fail, one when only the second crosses the
+region's end), the TX frame builder every marked packet it drops, and a service that reads the
+context of a broken queue one more; packets the segmenter emitted before the queue's error
+kick stopped it (*WQE parser and segmenter*, Stops) add theirs. The error controller takes
+every report. The first one taken decides: the queue moves to ERROR with that report's code,
+which is ERR_SYN, the status of the first error CQE (the flush walk's first CQE) and the
+async event's syndrome; every later report of the queue finds it in ERROR or FLUSHED and is
+dropped (event 9), so it changes nothing. For a local key violation the key unit's report is
+offered before the TX frame builder's for the same packet (the builder drops the packet that
+the key unit's result marked), so it is normally the first; limit, found by reading: when the
+error controller is busy with another queue's report while both wait, its round-robin may take
+the TX frame builder's first, and the queue's syndrome is then ``OMR_ERR_AXI_GATHER`` (the
+builder's code), not ``OMR_ERR_LOC_PROT`` (not seen in the tests run). Counter rule: each report taken counts once in its
+source's error event (bits 0 to 6) and ends in exactly one of event 7 (moved to ERROR), event 8
+(reported broken) and event 9 (dropped): over a run, the source events add up to those
+three. A WQE gives at least one report of its failure's source; the number beyond it depends
+on the timing (how many packets were emitted before the stop) and is not part of the promise.
+``omr_e2e_err_source`` checks the rule on both instances for every source it runs.
 
 No report is lost on the way. Every source holds its report until the error controller takes
 it (valid/ready), except two without a ready: the context cache's one-cycle reports go through

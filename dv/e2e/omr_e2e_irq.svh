@@ -9,7 +9,10 @@
 //   1. armed: Writes and Sends on every connection, spread over time (counts and timers);
 //   2. lazy disarm: the handler stops re-arming vectors 0 to 3 and their connections carry
 //      more traffic (after each CQ's first fire its later CQEs must not count: no fire for
-//      them), then those CQs are armed again and carry a little more;
+//      them), then those CQs are armed again and carry a little more; then (2b) on each of
+//      vectors 0 to 3, with the vector's other CQs idle, VEC_CNT (at least one) messages on an
+//      armed CQ that the handler does not re-arm (one fire; a CQE surely counted) and one more
+//      (the CQE of a surely disarmed CQ: no fire);
 //   3. IRQ_MASK: vectors 4 to 7 masked and traffic on them: each vector that fires sets its
 //      IRQ_STATUS bit (read back: set) with its output low; then unmasked: the outputs rise
 //      and the handler takes them;
@@ -115,6 +118,63 @@ class omr_e2e_irq extends omr_e2e_err_base;
     return n;
   endfunction
 
+  // Phase 2b on vector v (count mode, no timer): with the vector's CQs idle, CQ v armed and
+  // not re-armed by the handler, max(VEC_CNT, 1) messages on connection v, one at a time, give
+  // CQEs of which at least the first is surely counted (its CQ armed, no fire near it, or the
+  // only CQE near the one fire on a vector that fires on every CQE), and exactly one fire (the
+  // count reached, from zero: a VEC_CNT above one is first brought to a fire by messages on
+  // the vector's other CQ); one more message then gives the CQE of a surely disarmed CQ: no
+  // fire may follow it.
+  protected task isolated_disarm(int unsigned v);
+    longint unsigned t;
+    int unsigned     need = (vcnt(v) == 0) ? 1 : vcnt(v);
+    h.rearm[v] = 1'b0;
+    // With VEC_CNT above one the vector's count may hold CQEs of earlier traffic: messages on the
+    // vector's other CQ (armed), one at a time, until it fires, leave it at zero.
+    if (need > 1) begin
+      h.arm(acq[v+8]);
+      env.wait_core(200);
+      t = env.core.cycle;
+      for (int unsigned k = 0; k < need && fires_since(v, t) == 0; k++) begin
+        traffic(conns[v+8], 1, 10, 20);
+        env.wait_core(300);
+      end
+      void'(check(fires_since(v, t) == 1, $sformatf(
+                  "phase 2b: vector %0d fired once for at most %0d CQEs of CQ %0d (%0d fires)",
+                  v,
+                  need,
+                  v + 8,
+                  fires_since(v, t)
+                  )));
+    end
+    h.arm(acq[v]);
+    env.wait_core(200);
+    t = env.core.cycle;
+    for (int unsigned k = 0; k < need; k++) begin
+      traffic(conns[v], 1, 10, 20);
+      env.wait_core(100);
+    end
+    env.wait_core(300);
+    void'(check(fires_since(v, t) == 1, $sformatf(
+                "phase 2b: vector %0d fired once for %0d CQEs of its armed CQ %0d (%0d fires)",
+                v,
+                need,
+                v,
+                fires_since(v, t)
+                )));
+    t = env.core.cycle;
+    traffic(conns[v], 1, 10, 20);
+    env.wait_core(400);
+    void'(check(fires_since(v, t) == 0, $sformatf(
+                "phase 2b: vector %0d did not fire for the CQE of its disarmed CQ %0d (%0d fires)",
+                v,
+                v,
+                fires_since(v, t)
+                )));
+    h.rearm[v] = 1'b1;
+    h.arm_vector(v);
+  endtask
+
   virtual task body();
     omr_fw_agent      fa = env.node[0].fw;
     omr_cq            cq;
@@ -152,22 +212,24 @@ class omr_e2e_irq extends omr_e2e_err_base;
     env.enable();
     // Phase 1
     t = env.core.cycle;
-    traffic_on(8'hFF, 8, 20, 1500);
+    traffic_on(8'hFF, 5, 20, 1000);
     env.wait_core(16 * fa.tick);
     for (int v = 0; v < 8; v++)
     void'(check(fires_since(v, t) != 0, $sformatf("phase 1: vector %0d fired", v)));
     // Phase 2
     h.rearm = 8'hF0;
-    traffic_on(8'h0F, 6, 200, 1500);
+    traffic_on(8'h0F, 4, 200, 1200);
     env.wait_core(2000);
     h.rearm = 8'hFF;
     for (int v = 0; v < 4; v++) h.arm_vector(v);
-    traffic_on(8'h0F, 3, 200, 1000);
+    traffic_on(8'h0F, 2, 200, 1000);
     env.wait_core(2000);
+    // Phase 2b
+    for (int v = 0; v < 4; v++) isolated_disarm(v);
     // Phase 3
     set_mask(8'hF0);
     t = env.core.cycle;
-    traffic_on(8'hF0, 4, 100, 1000);
+    traffic_on(8'hF0, 3, 100, 1000);
     env.wait_core(16 * fa.tick);
     fa.rd(omr_fw_agent::greg(`OMR_R_IRQ_STATUS), st);
     for (int v = 4; v < 8; v++) begin

@@ -9,7 +9,8 @@
 // Latency: dispatch to context request 2 cycles; context response to block request 3 cycles;
 //   block response to the first header descriptor about 9 cycles (store, check, engine load).
 // Handshakes: valid/ready on every channel except s_ctx_rsp, s_drsp and s_reqcr (no ready:
-//   the segmenter reserved the space, one READ per slot and DREQ_MAX block requests).
+//   the segmenter reserved the space, one READ per slot and DREQ_MAX block requests) and the
+//   stop strobes s_inv and s_estop (a queue's INVAL and error kick, taken elsewhere that cycle).
 `include "omr_defs.vh"
 module omr_seg #(
     parameter QID_W           = 15,
@@ -115,6 +116,11 @@ module omr_seg #(
     input  wire                          s_rwd_one,         // resend that one packet only
     input  wire [                   2:0] s_rwd_nblk,        // SQ blocks of its WQE
     output wire                          s_rwd_done,        // pulse: a rewind was written
+    // queue stops (one-cycle strobes): INVAL of a queue created again, error kick of a queue
+    input  wire                          s_inv_valid,       // INVAL taken for the queue
+    input  wire [             QID_W-1:0] s_inv_qid,         // its queue
+    input  wire                          s_estop_valid,     // error kick taken for the queue
+    input  wire [             QID_W-1:0] s_estop_qid,       // its queue
     // CQE requests to the completion unit
     output wire                          m_cqe_valid,       // request valid
     input  wire                          m_cqe_ready,       // taken
@@ -189,6 +195,7 @@ module omr_seg #(
   // ------------------------------------------------------------------------------------------
   // Context intake.
   // ------------------------------------------------------------------------------------------
+  wire [                NSLOT-1:0] slot_stop;
   wire                             e_valid;
   wire [               SLOT_W-1:0] e_slot;
   wire                             e_err;
@@ -505,6 +512,11 @@ module omr_seg #(
       .s_rwd_nblk     (s_rwd_nblk),
       .wrec_held      (m_wrec_valid && !m_wrec_ready),
       .rwd_done       (s_rwd_done),
+      .s_inv_valid    (s_inv_valid),
+      .s_inv_qid      (s_inv_qid),
+      .s_estop_valid  (s_estop_valid),
+      .s_estop_qid    (s_estop_qid),
+      .slot_stop      (slot_stop),
       .m_rpt_valid    (cr_valid),
       .m_rpt_ready    (cr_ready),
       .m_rpt_qid      (cr_qid),
@@ -753,6 +765,7 @@ module omr_seg #(
       .clk             (clk),
       .rst             (rst),
       .swap            (swap),
+      .slot_stop       (slot_stop),
       .sa_busy         (sa_en),
       .nx_v_reg        (nx_v),
       .nx_slot         (nx_slot),

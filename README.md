@@ -364,11 +364,14 @@ Failing tests
 - `rc_err_ctx_wb_enc`: the fault it showed (a queue created again hit on its older
   incarnation's descriptor cells and sent their WQEs) is fixed (`QP_CMD` INVAL drops the
   queue's cells); the test passes (below).
-- `rc_recreate_refill_boot`: a segmenter service started before the context write-back error
-  waits for a delayed descriptor refill; when the refill lands after the QP's re-creation the
-  service sends the old ring's WQEs with the old PSNs on the new QP (frame checker: a PSN of no
-  posted message), and A writes CQEs of old WQEs where the new QP's are expected. Wrong data on
-  the wire; not fixed.
+- `rc_recreate_refill_boot` passes: a segmenter service started before the context write-back
+  error and waiting for a delayed descriptor refill sent the old ring's WQEs with the old PSNs
+  on the re-created QP once the refill landed; the segmenter now ends a queue's services at its
+  INVAL and at its error kick (*WQE parser and segmenter*, Stops). Left, by reasoning: a
+  write-back already in the segmenter's context request register at the INVAL would land in the
+  new context (the firmware sequence leaves none; not enforced); the descriptor cache's 4-bit
+  generation lets a refill held across 16 claims of its cell install into, or answer, the new
+  queue (*Descriptor cache*, Invalidation).
 - `rc_raw_burst_boot`: the raw dispatch queue now holds as many frames as the raw class's
   blocks (`rc_raw_burst_enc` passes), but the 8 KB RX buffer's 30 raw blocks overflow at
   boot-25g: 24 of 201 frames dropped as CLASS_FULL, the responder taking raw frames at about
@@ -401,6 +404,21 @@ Failing tests
   inside its region and runs past its end, the design the second; the specification does not
   settle which. `rc_esrc_lkey_tag_boot`, `rc_esrc_lkey_rights_boot`: the test expects one
   key-unit report for a 2-packet Write, the design sends one per packet.
+- `rc_sr_goodput_enc`, `rc_ack_at_expiry_enc`, `rc_err_ctx_wb_enc`: pass (goodput ratio 1.0000
+  against at least 0.90 in 281 s; the ACK and the expiry together; 295 of 295 CQEs in 475 s)
+  but near or, on a loaded machine, past the runner's 600 s per-test limit, so they stay listed.
+- `rc_irq_boot` passes (58 s): the monitor starts at the end of reset and proves CQEs counted on
+  vectors that fire on every CQE, and the test clears each count-mode vector's count before an
+  isolated armed-then-disarmed case. The new `rc_irq_enc` and `rc_recreate_refill_enc` lines
+  were not run (no top-level slot free in time); they stand in the known-failing list until they
+  are. The firmware agent's interrupt service follows the Register map, as `sw/` has no
+  interrupt routine to mirror.
+- `rc_esrc_lkey_bounds_boot`, `_tag_boot`, `_rights_boot` pass: the key check is per gather
+  piece (*Key and translation unit*, Checks and syndromes), which the reference model now
+  follows, and one failure may give several reports, the first deciding (*Completion unit*,
+  Error sources). By reading: when the error controller is busy while both wait, it may take
+  the TX frame builder's report of a key-marked packet before the key unit's, and the QP's
+  syndrome is then `OMR_ERR_AXI_GATHER`, not `OMR_ERR_LOC_PROT` (not seen in the runs).
 
 Targets missed or not measured
 - Doorbell to first TX beat is missed after four attempts (the scheduler's idle-class bypass,
@@ -487,6 +505,10 @@ Weaknesses found by reasoning or probes
   past the Read until the Read retires, and is forgotten when a rewind into the Read takes its
   context field (the records then wait for a later ACK or the timer, as before); the
   requester's failed-queue list holds four queues; a refusal that finds the
+  wake-up can race the retirement's context write (a hang possible by reading under context-cache
+  backpressure, not fixed: the fix is requester retransmission's kick after the write is taken,
+  *WQE parser and segmenter*, Not built and limits); an ACK covering Writes past an unfinished Read retires nothing
+  past the Read; the requester's failed-queue list holds four queues; a refusal that finds the
   responder's 4-entry refusal queue full is dropped (counted); read-response jobs queued for a queue
   still run after it enters the error state; after a key refusal the Read's remaining packets are
   still issued and each is NAKed; read-request table entries stay with their queue (firmware keeps
