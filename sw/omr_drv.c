@@ -102,11 +102,15 @@ int omr_qp_create(struct omr_dev *dev, struct omr_qp *qp, const struct omr_qp_at
   uint8_t *line = dev->phys_to_virt(dev->ctx_base + (uint64_t)a->qid * OMR_CTX_BYTES);
   unsigned stride_code = rq_stride_code(a->rq_max_sge);
   if (a->rq_max_sge > OMR_WQE_MAX_SGE) return -1;
+  if (a->rd_resp_depth > 16u || a->rd_req_depth > 16u) return -1;
   memset(line, 0, OMR_CTX_BYTES);
   put_bits(line, OMR_CX_ENABLE, 1, 1);
   put_bits(line, OMR_CX_SR_MODE, 1, a->sr_mode);
   put_bits(line, OMR_CX_MTU_CODE, 3, a->mtu_code);
   put_bits(line, OMR_CX_RQPN, 24, a->remote_qpn);
+  /* A depth of 16 is written as 0 (the field's 4 bits; 0 means 16). */
+  put_bits(line, OMR_CX_RD_REQ_DEPTH, 4, a->rd_req_depth & 0xFu);
+  put_bits(line, OMR_CX_RD_RESP_DEPTH, 4, a->rd_resp_depth & 0xFu);
   put_bits(line, OMR_CX_PD, 16, a->pd);
   put_bits(line, OMR_CX_SQ_CQN, 16, a->sq_cqn);
   put_bits(line, OMR_CX_RQ_CQN, 16, a->rq_cqn);

@@ -44,6 +44,8 @@ struct omr_qp_attr {
   uint64_t rq_base;
   uint8_t rq_log;     /* ring of 2^rq_log blocks: 2^rq_log / stride receive WQEs */
   uint8_t rq_max_sge; /* largest SGE count posted to the RQ: sets RQ_STRIDE */
+  uint8_t rd_resp_depth; /* Reads of the peer kept by this responder at once, 1..16; 0: 16 */
+  uint8_t rd_req_depth;  /* Reads sent unanswered at once: the peer's rd_resp_depth; 0: 16 */
   uint32_t start_psn;
 };
 

@@ -76,6 +76,8 @@
 #define OMR_CX_RETRY_LIM 24
 #define OMR_CX_RNR_LIM 28
 #define OMR_CX_RQPN 32
+#define OMR_CX_RD_REQ_DEPTH 56  /* 4 bits: Reads sent unanswered at once; 0: 16 */
+#define OMR_CX_RD_RESP_DEPTH 60 /* 4 bits: Reads kept by the responder at once; 0: 16 */
 #define OMR_CX_PD 64
 #define OMR_CX_SQ_CQN 80
 #define OMR_CX_RQ_CQN 96

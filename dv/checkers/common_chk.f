@@ -1,3 +1,4 @@
+dv/checkers/omr_stream_chk.sv
 dv/checkers/omr_ram_1rw_chk.sv
 dv/checkers/omr_ram_1r1w_chk.sv
 dv/checkers/omr_ram_2clk_chk.sv

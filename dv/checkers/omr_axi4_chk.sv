@@ -129,31 +129,56 @@ module omr_axi4_chk #(
   // ------------------------------------------------------------------------------------------
   // Handshakes
   // ------------------------------------------------------------------------------------------
-  a_aw_hold :
-  assert property (@(posedge clk) disable iff (rst) awvalid && !awready |=> awvalid && $stable(
-      {awid, awaddr, awlen, awsize, awburst}
-  ))
-  else $error("omr_axi4_chk: AW valid dropped or payload changed before awready");
-  a_w_hold :
-  assert property (@(posedge clk) disable iff (rst) wvalid && !wready |=> wvalid && $stable(
-      {wdata, wstrb, wlast}
-  ))
-  else $error("omr_axi4_chk: W valid dropped or payload changed before wready");
-  a_ar_hold :
-  assert property (@(posedge clk) disable iff (rst) arvalid && !arready |=> arvalid && $stable(
-      {arid, araddr, arlen, arsize, arburst}
-  ))
-  else $error("omr_axi4_chk: AR valid dropped or payload changed before arready");
-  a_r_hold :
-  assert property (@(posedge clk) disable iff (rst) rvalid && !rready |=> rvalid && $stable(
-      {rid, rresp, rlast}
-  ))
-  else $error("omr_axi4_chk: R (memory model) valid dropped or payload changed before rready");
-  a_b_hold :
-  assert property (@(posedge clk) disable iff (rst) bvalid && !bready |=> bvalid && $stable(
-      {bid, bresp}
-  ))
-  else $error("omr_axi4_chk: B (memory model) valid dropped or payload changed before bready");
+  omr_stream_chk #(
+      .W  ($bits({awid, awaddr, awlen, awsize, awburst})),
+      .MSG("omr_axi4_chk: AW valid dropped or payload changed before awready")
+  ) a_aw_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(awvalid),
+      .ready(awready),
+      .data ({awid, awaddr, awlen, awsize, awburst})
+  );
+  omr_stream_chk #(
+      .W  ($bits({wdata, wstrb, wlast})),
+      .MSG("omr_axi4_chk: W valid dropped or payload changed before wready")
+  ) a_w_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(wvalid),
+      .ready(wready),
+      .data ({wdata, wstrb, wlast})
+  );
+  omr_stream_chk #(
+      .W  ($bits({arid, araddr, arlen, arsize, arburst})),
+      .MSG("omr_axi4_chk: AR valid dropped or payload changed before arready")
+  ) a_ar_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(arvalid),
+      .ready(arready),
+      .data ({arid, araddr, arlen, arsize, arburst})
+  );
+  omr_stream_chk #(
+      .W  ($bits({rid, rresp, rlast})),
+      .MSG("omr_axi4_chk: R (memory model) valid dropped or payload changed before rready")
+  ) a_r_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(rvalid),
+      .ready(rready),
+      .data ({rid, rresp, rlast})
+  );
+  omr_stream_chk #(
+      .W  ($bits({bid, bresp})),
+      .MSG("omr_axi4_chk: B (memory model) valid dropped or payload changed before bready")
+  ) a_b_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(bvalid),
+      .ready(bready),
+      .data ({bid, bresp})
+  );
   a_known :
   assert property (@(posedge clk) disable iff (rst) !$isunknown(
       {awvalid, wvalid, arvalid, bready, rready}

@@ -58,29 +58,56 @@ module omr_axil_chk (
     return (a < b) ? a : b;
   endfunction
 
-  a_aw_hold :
-  assert property (@(posedge clk) disable iff (rst) awvalid && !awready |=> awvalid && $stable(
-      awaddr
-  ))
-  else $error("omr_axil_chk: AW valid dropped or address changed before awready");
-  a_w_hold :
-  assert property (@(posedge clk) disable iff (rst) wvalid && !wready |=> wvalid && $stable(
-      {wdata, wstrb}
-  ))
-  else $error("omr_axil_chk: W valid dropped or data changed before wready");
-  a_ar_hold :
-  assert property (@(posedge clk) disable iff (rst) arvalid && !arready |=> arvalid && $stable(
-      araddr
-  ))
-  else $error("omr_axil_chk: AR valid dropped or address changed before arready");
-  a_b_hold :
-  assert property (@(posedge clk) disable iff (rst) bvalid && !bready |=> bvalid && $stable(bresp))
-  else $error("omr_axil_chk: B valid dropped or response changed before bready");
-  a_r_hold :
-  assert property (@(posedge clk) disable iff (rst) rvalid && !rready |=> rvalid && $stable(
-      {rdata, rresp}
-  ))
-  else $error("omr_axil_chk: R valid dropped or data changed before rready");
+  omr_stream_chk #(
+      .W  ($bits(awaddr)),
+      .MSG("omr_axil_chk: AW valid dropped or address changed before awready")
+  ) a_aw_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(awvalid),
+      .ready(awready),
+      .data (awaddr)
+  );
+  omr_stream_chk #(
+      .W  ($bits({wdata, wstrb})),
+      .MSG("omr_axil_chk: W valid dropped or data changed before wready")
+  ) a_w_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(wvalid),
+      .ready(wready),
+      .data ({wdata, wstrb})
+  );
+  omr_stream_chk #(
+      .W  ($bits(araddr)),
+      .MSG("omr_axil_chk: AR valid dropped or address changed before arready")
+  ) a_ar_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(arvalid),
+      .ready(arready),
+      .data (araddr)
+  );
+  omr_stream_chk #(
+      .W  ($bits(bresp)),
+      .MSG("omr_axil_chk: B valid dropped or response changed before bready")
+  ) a_b_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(bvalid),
+      .ready(bready),
+      .data (bresp)
+  );
+  omr_stream_chk #(
+      .W  ($bits({rdata, rresp})),
+      .MSG("omr_axil_chk: R valid dropped or data changed before rready")
+  ) a_r_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(rvalid),
+      .ready(rready),
+      .data ({rdata, rresp})
+  );
   a_b_accepted :
   assert property (@(posedge clk) disable iff (rst) bvalid |-> min2(aw_cnt, w_cnt) > b_cnt)
   else $error("omr_axil_chk: write response without an accepted, unanswered write");

@@ -58,11 +58,16 @@ module omr_axis_chk #(
   else $error("omr_axis_chk: last-beat tkeep 0x%0h not contiguous from bit 0", tkeep);
 
   if (IS_TX) begin : g_tx
-    a_hold :
-    assert property (@(posedge clk) disable iff (rst) tvalid && !tready |=> tvalid && $stable(
-        {tdata, tkeep, tlast, tuser}
-    ))
-    else $error("omr_axis_chk: TX valid dropped or beat changed before tready");
+    omr_stream_chk #(
+        .W  ($bits({tdata, tkeep, tlast, tuser})),
+        .MSG("omr_axis_chk: TX valid dropped or beat changed before tready")
+    ) a_hold (
+        .clk  (clk),
+        .rst  (rst),
+        .valid(tvalid),
+        .ready(tready),
+        .data ({tdata, tkeep, tlast, tuser})
+    );
     a_no_bubble :
     assert property (@(posedge clk) disable iff (rst)
         in_frame && !cut_frame && !core_rst && tready |-> tvalid)

@@ -104,21 +104,30 @@ module omr_cq_chk #(
   genvar g;
   generate
     for (g = 0; g < 3; g++) begin : g_cqe
-      a_cqe_hold :
-      assert property (@(posedge clk) disable iff (rst)
-          cqe_valid[g] && !cqe_ready[g] |=> cqe_valid[g] &&
-          $stable(
-          cqe_desc[g*`OMR_CQR_W+:`OMR_CQR_W]
-      ))
-      else $error("omr_cq_chk: CQE request port %0d dropped or changed before ready", g);
+      omr_stream_chk #(
+          .W  ($bits(cqe_desc[g*`OMR_CQR_W+:`OMR_CQR_W])),
+          .MSG("omr_cq_chk: CQE request port %0d dropped or changed before ready"),
+          .IDX(g)
+      ) a_cqe_hold (
+          .clk  (clk),
+          .rst  (rst),
+          .valid(cqe_valid[g]),
+          .ready(cqe_ready[g]),
+          .data (cqe_desc[g*`OMR_CQR_W+:`OMR_CQR_W])
+      );
     end
     for (g = 0; g < 7; g++) begin : g_err
-      a_err_hold :
-      assert property (@(posedge clk) disable iff (rst)
-          s_err_valid[g] && !s_err_ready[g] |=> s_err_valid[g] && $stable(
-          s_err_qid[16*g+:16]
-      ))
-      else $error("omr_cq_chk: error report of source %0d dropped or changed before ready", g);
+      omr_stream_chk #(
+          .W  ($bits(s_err_qid[16*g+:16])),
+          .MSG("omr_cq_chk: error report of source %0d dropped or changed before ready"),
+          .IDX(g)
+      ) a_err_hold (
+          .clk  (clk),
+          .rst  (rst),
+          .valid(s_err_valid[g]),
+          .ready(s_err_ready[g]),
+          .data (s_err_qid[16*g+:16])
+      );
     end
   endgenerate
 
@@ -137,11 +146,16 @@ module omr_cq_chk #(
   assert property (@(posedge clk) disable iff (rst) fail_valid == m_scat_err_ack)
   else $error("omr_cq_chk: scatter error acknowledged without its failure table entry");
 
-  a_se_hold :
-  assert property (@(posedge clk) disable iff (rst) se_valid && !se_ready |=> se_valid && $stable(
-      se_qid
-  ))
-  else $error("omr_cq_chk: queued scatter error report dropped or changed before taken");
+  omr_stream_chk #(
+      .W  ($bits(se_qid)),
+      .MSG("omr_cq_chk: queued scatter error report dropped or changed before taken")
+  ) a_se_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(se_valid),
+      .ready(se_ready),
+      .data (se_qid)
+  );
 
   a_scat_ack :
   assert property (@(posedge clk) disable iff (rst)
@@ -152,26 +166,32 @@ module omr_cq_chk #(
   assert property (@(posedge clk) disable iff (rst) (s_err_ready & ~s_err_valid) == 7'd0)
   else $error("omr_cq_chk: error source taken without a report");
 
-  a_wr_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_dma_wr_valid && !m_dma_wr_ready |=> m_dma_wr_valid &&
-      $stable(
-      {m_dma_wr_addr, m_dma_wr_len, m_dma_wr_tag}
-  ))
-  else $error("omr_cq_chk: DMA write request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_dma_wr_addr, m_dma_wr_len, m_dma_wr_tag})),
+      .MSG("omr_cq_chk: DMA write request dropped or changed before ready")
+  ) a_wr_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_dma_wr_valid),
+      .ready(m_dma_wr_ready),
+      .data ({m_dma_wr_addr, m_dma_wr_len, m_dma_wr_tag})
+  );
 
   a_wr_len :
   assert property (@(posedge clk) disable iff (rst)
       m_dma_wr_valid |-> m_dma_wr_len == 13'd32 || m_dma_wr_len == 13'd16)
   else $error("omr_cq_chk: DMA write of %0d bytes", m_dma_wr_len);
 
-  a_wrd_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_dma_wrd_valid && !m_dma_wrd_ready |=> m_dma_wrd_valid &&
-      $stable(
-      {m_dma_wrd_data, m_dma_wrd_last}
-  ))
-  else $error("omr_cq_chk: DMA write data dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_dma_wrd_data, m_dma_wrd_last})),
+      .MSG("omr_cq_chk: DMA write data dropped or changed before ready")
+  ) a_wrd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_dma_wrd_valid),
+      .ready(m_dma_wrd_ready),
+      .data ({m_dma_wrd_data, m_dma_wrd_last})
+  );
 
   a_wrd_last :
   assert property (@(posedge clk) disable iff (rst)
@@ -190,20 +210,27 @@ module omr_cq_chk #(
       s_dma_wrc_valid |-> tag_q.size() > 0 && s_dma_wrc_tag == tag_q[0])
   else $error("omr_cq_chk: DMA write completion out of order or without a request");
 
-  a_db_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_cqdb_valid && !s_cqdb_ready |=> s_cqdb_valid && $stable(
-      s_cqdb_cqn
-  ))
-  else $error("omr_cq_chk: doorbell dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(s_cqdb_cqn)),
+      .MSG("omr_cq_chk: doorbell dropped or changed before ready")
+  ) a_db_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_cqdb_valid),
+      .ready(s_cqdb_ready),
+      .data (s_cqdb_cqn)
+  );
 
-  a_ctx_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_ctx_req_valid && !m_ctx_req_ready |=> m_ctx_req_valid &&
-      $stable(
-      {m_ctx_req_qid, m_ctx_req_op, m_ctx_req_wmask}
-  ))
-  else $error("omr_cq_chk: context request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_ctx_req_qid, m_ctx_req_op, m_ctx_req_wmask})),
+      .MSG("omr_cq_chk: context request dropped or changed before ready")
+  ) a_ctx_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_ctx_req_valid),
+      .ready(m_ctx_req_ready),
+      .data ({m_ctx_req_qid, m_ctx_req_op, m_ctx_req_wmask})
+  );
 
   a_ctx_group :
   assert property (@(posedge clk) disable iff (rst)
@@ -215,19 +242,27 @@ module omr_cq_chk #(
   assert property (@(posedge clk) disable iff (rst) ctx_out <= 1 && ctx_out >= 0)
   else $error("omr_cq_chk: more than one context request outstanding, or a stray response");
 
-  a_kick_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_ekick_valid && !m_ekick_ready |=> m_ekick_valid && $stable(
-      m_ekick_qid
-  ))
-  else $error("omr_cq_chk: scheduler kick dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_ekick_qid)),
+      .MSG("omr_cq_chk: scheduler kick dropped or changed before ready")
+  ) a_kick_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_ekick_valid),
+      .ready(m_ekick_ready),
+      .data (m_ekick_qid)
+  );
 
-  a_flush_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_rqflush_valid && !m_rqflush_ready |=> m_rqflush_valid && $stable(
-      m_rqflush_qid
-  ))
-  else $error("omr_cq_chk: RQ flush request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_rqflush_qid)),
+      .MSG("omr_cq_chk: RQ flush request dropped or changed before ready")
+  ) a_flush_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rqflush_valid),
+      .ready(m_rqflush_ready),
+      .data (m_rqflush_qid)
+  );
 
   a_reg_answer :
   assert property (@(posedge clk) disable iff (rst) reg_wait < 64)

@@ -24,12 +24,16 @@ module omr_cq_eq_chk (
   assert property (@(posedge clk) disable iff (rst) drop |=> eq_ovf)
   else $error("omr_cq_eq_chk: dropped event without the overflow status");
 
-  a_ew_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_ew_valid && !m_ew_ready |=> m_ew_valid && $stable(
-      m_ew_addr
-  ))
-  else $error("omr_cq_eq_chk: entry write dropped or changed before taken");
+  omr_stream_chk #(
+      .W  ($bits(m_ew_addr)),
+      .MSG("omr_cq_eq_chk: entry write dropped or changed before taken")
+  ) a_ew_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_ew_valid),
+      .ready(m_ew_ready),
+      .data (m_ew_addr)
+  );
 
   a_src_onehot :
   assert property (@(posedge clk) disable iff (rst) $onehot0({s_qe_ready, s_ov_ready, s_ce_ready}))

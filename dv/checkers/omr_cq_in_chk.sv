@@ -86,12 +86,16 @@ module omr_cq_in_chk (
       fifo_m_ready && head[`OMR_CQR_SEQ_VALID] |-> seq_dist != 16'd0 && !seq_dist[15])
   else $error("omr_cq_in_chk: CQE request released before its scatter retired");
 
-  a_out_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_req_valid && !m_req_ready |=> m_req_valid && $stable(
-      m_req_desc
-  ))
-  else $error("omr_cq_in_chk: held request dropped or changed before taken");
+  omr_stream_chk #(
+      .W  ($bits(m_req_desc)),
+      .MSG("omr_cq_in_chk: held request dropped or changed before taken")
+  ) a_out_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_req_valid),
+      .ready(m_req_ready),
+      .data (m_req_desc)
+  );
 
   a_fail_status :
   assert property (@(posedge clk) disable iff (rst)

@@ -20,12 +20,16 @@ module omr_cq_ovq_chk #(
     input logic [QID_W-1:0] m_err_qid
 );
 
-  a_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_err_valid && !m_err_ready |=> m_err_valid && $stable(
-      m_err_qid
-  ))
-  else $error("omr_cq_ovq_chk: report withdrawn or changed before it was taken");
+  omr_stream_chk #(
+      .W  ($bits(m_err_qid)),
+      .MSG("omr_cq_ovq_chk: report withdrawn or changed before it was taken")
+  ) a_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_err_valid),
+      .ready(m_err_ready),
+      .data (m_err_qid)
+  );
 
   a_one_fate :
   assert property (@(posedge clk) disable iff (rst) !(ev_merged && ev_lost))

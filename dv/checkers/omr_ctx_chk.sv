@@ -95,16 +95,16 @@ module omr_ctx_chk #(
     end
   endgenerate
 
-  a_rd_hold :
-  assert property (@(posedge clk) disable iff (rst) m_dma_rd_valid && !m_dma_rd_ready |=>
-      m_dma_rd_valid && $stable(
-      m_dma_rd_addr
-  ) && $stable(
-      m_dma_rd_len
-  ) && $stable(
-      m_dma_rd_tag
-  ))
-  else $error("omr_ctx_chk: DMA read request withdrawn or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_dma_rd_addr, m_dma_rd_len, m_dma_rd_tag})),
+      .MSG("omr_ctx_chk: DMA read request withdrawn or changed before ready")
+  ) a_rd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_dma_rd_valid),
+      .ready(m_dma_rd_ready),
+      .data ({m_dma_rd_addr, m_dma_rd_len, m_dma_rd_tag})
+  );
 
   a_rd_len :
   assert property (@(posedge clk) disable iff (rst) m_dma_rd_valid |-> m_dma_rd_len == 13'd128)
@@ -124,29 +124,31 @@ module omr_ctx_chk #(
   assert property (@(posedge clk) disable iff (rst) m_dma_wr_valid |-> wr_off[6:0] == 7'd0)
   else $error("omr_ctx_chk: DMA write address is not cfg_ctx_base plus a whole line");
 
-  a_wr_hold :
-  assert property (@(posedge clk) disable iff (rst) m_dma_wr_valid && !m_dma_wr_ready |=>
-      m_dma_wr_valid && $stable(
-      m_dma_wr_addr
-  ) && $stable(
-      m_dma_wr_len
-  ) && $stable(
-      m_dma_wr_tag
-  ))
-  else $error("omr_ctx_chk: DMA write request withdrawn or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_dma_wr_addr, m_dma_wr_len, m_dma_wr_tag})),
+      .MSG("omr_ctx_chk: DMA write request withdrawn or changed before ready")
+  ) a_wr_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_dma_wr_valid),
+      .ready(m_dma_wr_ready),
+      .data ({m_dma_wr_addr, m_dma_wr_len, m_dma_wr_tag})
+  );
 
   a_wr_len :
   assert property (@(posedge clk) disable iff (rst) m_dma_wr_valid |-> m_dma_wr_len == 13'd128)
   else $error("omr_ctx_chk: DMA write length %0d", m_dma_wr_len);
 
-  a_wrd_hold :
-  assert property (@(posedge clk) disable iff (rst) m_dma_wrd_valid && !m_dma_wrd_ready |=>
-      m_dma_wrd_valid && $stable(
-      m_dma_wrd_data
-  ) && $stable(
-      m_dma_wrd_last
-  ))
-  else $error("omr_ctx_chk: DMA write data withdrawn or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_dma_wrd_data, m_dma_wrd_last})),
+      .MSG("omr_ctx_chk: DMA write data withdrawn or changed before ready")
+  ) a_wrd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_dma_wrd_valid),
+      .ready(m_dma_wrd_ready),
+      .data ({m_dma_wrd_data, m_dma_wrd_last})
+  );
 
   a_wrd_after_req :
   assert property (@(posedge clk) disable iff (rst) m_dma_wrd_valid |-> wr_req_cnt > 0)

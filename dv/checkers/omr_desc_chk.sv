@@ -45,40 +45,60 @@ module omr_desc_chk #(
     end
   end
 
-  a_dreq_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_dreq_valid && !s_dreq_ready |=> s_dreq_valid && $stable(
-      {s_dreq_qid, s_dreq_idx, s_dreq_tag}
-  ))
-  else $error("omr_desc_chk: SQ request dropped or changed before ready (requester side)");
+  omr_stream_chk #(
+      .W  ($bits({s_dreq_qid, s_dreq_idx, s_dreq_tag})),
+      .MSG("omr_desc_chk: SQ request dropped or changed before ready (requester side)")
+  ) a_dreq_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_dreq_valid),
+      .ready(s_dreq_ready),
+      .data ({s_dreq_qid, s_dreq_idx, s_dreq_tag})
+  );
 
-  a_rreq_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_rreq_valid && !s_rreq_ready |=> s_rreq_valid && $stable(
-      {s_rreq_qid, s_rreq_idx}
-  ))
-  else $error("omr_desc_chk: RQ request dropped or changed before ready (requester side)");
+  omr_stream_chk #(
+      .W  ($bits({s_rreq_qid, s_rreq_idx})),
+      .MSG("omr_desc_chk: RQ request dropped or changed before ready (requester side)")
+  ) a_rreq_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_rreq_valid),
+      .ready(s_rreq_ready),
+      .data ({s_rreq_qid, s_rreq_idx})
+  );
 
-  a_push_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_push_valid && !s_push_ready |=> s_push_valid && $stable(
-      {s_push_qid, s_push_idx}
-  ))
-  else $error("omr_desc_chk: push dropped or changed before ready (register block side)");
+  omr_stream_chk #(
+      .W  ($bits({s_push_qid, s_push_idx})),
+      .MSG("omr_desc_chk: push dropped or changed before ready (register block side)")
+  ) a_push_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_push_valid),
+      .ready(s_push_ready),
+      .data ({s_push_qid, s_push_idx})
+  );
 
-  a_dma_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_dma_rd_valid && !m_dma_rd_ready |=> m_dma_rd_valid && $stable(
-      {m_dma_rd_addr, m_dma_rd_len}
-  ))
-  else $error("omr_desc_chk: DMA read dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_dma_rd_addr, m_dma_rd_len})),
+      .MSG("omr_desc_chk: DMA read dropped or changed before ready")
+  ) a_dma_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_dma_rd_valid),
+      .ready(m_dma_rd_ready),
+      .data ({m_dma_rd_addr, m_dma_rd_len})
+  );
 
-  a_err_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_err_valid && !m_err_ready |=> m_err_valid && $stable(
-      m_err_qid
-  ))
-  else $error("omr_desc_chk: error report dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_err_qid)),
+      .MSG("omr_desc_chk: error report dropped or changed before ready")
+  ) a_err_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_err_valid),
+      .ready(m_err_ready),
+      .data (m_err_qid)
+  );
 
   a_rsp_count :
   assert property (@(posedge clk) disable iff (rst) n_sq >= 0 && n_rq >= 0)

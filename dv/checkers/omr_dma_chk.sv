@@ -213,11 +213,16 @@ module omr_dma_chk #(
   // ------------------------------------------------------------------------------------------
   // AXI read address and data
   // ------------------------------------------------------------------------------------------
-  a_ar_hold :
-  assert property (@(posedge clk) disable iff (rst) arvalid && !arready |=> arvalid && $stable(
-      {arid, araddr, arlen, arsize, arburst}
-  ))
-  else $error("omr_dma_chk: AR changed or dropped before arready");
+  omr_stream_chk #(
+      .W  ($bits({arid, araddr, arlen, arsize, arburst})),
+      .MSG("omr_dma_chk: AR changed or dropped before arready")
+  ) a_ar_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(arvalid),
+      .ready(arready),
+      .data ({arid, araddr, arlen, arsize, arburst})
+  );
 
   a_ar_burst :
   assert property (@(posedge clk) disable iff (rst) arvalid |-> arburst == 2'b01 &&
@@ -243,11 +248,16 @@ module omr_dma_chk #(
   // ------------------------------------------------------------------------------------------
   // AXI write address, data, response
   // ------------------------------------------------------------------------------------------
-  a_aw_hold :
-  assert property (@(posedge clk) disable iff (rst) awvalid && !awready |=> awvalid && $stable(
-      {awid, awaddr, awlen, awsize, awburst}
-  ))
-  else $error("omr_dma_chk: AW changed or dropped before awready");
+  omr_stream_chk #(
+      .W  ($bits({awid, awaddr, awlen, awsize, awburst})),
+      .MSG("omr_dma_chk: AW changed or dropped before awready")
+  ) a_aw_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(awvalid),
+      .ready(awready),
+      .data ({awid, awaddr, awlen, awsize, awburst})
+  );
 
   a_aw_burst :
   assert property (@(posedge clk) disable iff (rst) awvalid |-> awburst == 2'b01 &&
@@ -264,11 +274,16 @@ module omr_dma_chk #(
       int'(wr_outstanding) == wr_cnt + int'(b_q))
   else $error("omr_dma_chk: %0d writes outstanding, gauge %0d", wr_cnt, wr_outstanding);
 
-  a_w_hold :
-  assert property (@(posedge clk) disable iff (rst) wvalid && !wready |=> wvalid && $stable(
-      {wdata, wstrb, wlast}
-  ))
-  else $error("omr_dma_chk: W changed or dropped before wready");
+  omr_stream_chk #(
+      .W  ($bits({wdata, wstrb, wlast})),
+      .MSG("omr_dma_chk: W changed or dropped before wready")
+  ) a_w_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(wvalid),
+      .ready(wready),
+      .data ({wdata, wstrb, wlast})
+  );
 
   // The engine presents a W burst's first beat (and so every beat) only once the burst's AW
   // has been presented, in this cycle at the latest (DMA chapter); the handshakes may come
@@ -306,14 +321,17 @@ module omr_dma_chk #(
   genvar c;
   generate
     for (c = 0; c < 5; c++) begin : g_rq
-      a_rq_hold :
-      assert property (@(posedge clk) disable iff (rst) rq_valid[c] && !rq_ready[c] |=>
-          rq_valid[c] && $stable(
-          rq_addr[48*c+:48]
-      ) && $stable(
-          rq_len[13*c+:13]
-      ))
-      else $error("omr_dma_chk: read request %0d dropped or changed before ready", c);
+      omr_stream_chk #(
+          .W  ($bits({rq_addr[48*c+:48], rq_len[13*c+:13]})),
+          .MSG("omr_dma_chk: read request %0d dropped or changed before ready"),
+          .IDX(c)
+      ) a_rq_hold (
+          .clk  (clk),
+          .rst  (rst),
+          .valid(rq_valid[c]),
+          .ready(rq_ready[c]),
+          .data ({rq_addr[48*c+:48], rq_len[13*c+:13]})
+      );
 
       a_rq_len :
       assert property (@(posedge clk) disable iff (rst) rq_valid[c] |-> rq_len[13*c+:13] <= 4096
@@ -332,16 +350,19 @@ module omr_dma_chk #(
           rq_len[13*(3+c)+:13] == 0 |-> g_first[c] && g_last[c])
       else $error("omr_dma_chk: zero-length gather fragment inside a packet");
 
-      a_go_hold :
-      assert property (@(posedge clk) disable iff (rst) go_valid[c] && !go_ready[c] |=>
-          go_valid[c] && $stable(
-          go_data[DATA_W*c+:DATA_W]
-      ) && $stable(
-          go_keep[KEEP_W*c+:KEEP_W]
-      ) && $stable(
-          {go_last[c], go_err[c]}
-      ))
-      else $error("omr_dma_chk: gather payload %0d dropped or changed before ready", c);
+      omr_stream_chk #(
+          .W($bits(
+              {go_data[DATA_W*c+:DATA_W], go_keep[KEEP_W*c+:KEEP_W], {go_last[c], go_err[c]}}
+          )),
+          .MSG("omr_dma_chk: gather payload %0d dropped or changed before ready"),
+          .IDX(c)
+      ) a_go_hold (
+          .clk  (clk),
+          .rst  (rst),
+          .valid(go_valid[c]),
+          .ready(go_ready[c]),
+          .data ({go_data[DATA_W*c+:DATA_W], go_keep[KEEP_W*c+:KEEP_W], {go_last[c], go_err[c]}})
+      );
 
       a_go_keep :
       assert property (@(posedge clk) disable iff (rst) go_valid[c] |->
@@ -355,14 +376,17 @@ module omr_dma_chk #(
       else $error("omr_dma_chk: gather err before the packet's last beat");
     end
     for (c = 0; c < 3; c++) begin : g_rr
-      a_rr_hold :
-      assert property (@(posedge clk) disable iff (rst) rr_valid[c] && !rr_ready[c] |=>
-          rr_valid[c] && $stable(
-          rr_payload[(DATA_W+9)*c+:DATA_W+9]
-      ) && $stable(
-          rr_last[c]
-      ))
-      else $error("omr_dma_chk: read response %0d dropped or changed before ready", c);
+      omr_stream_chk #(
+          .W  ($bits({rr_payload[(DATA_W+9)*c+:DATA_W+9], rr_last[c]})),
+          .MSG("omr_dma_chk: read response %0d dropped or changed before ready"),
+          .IDX(c)
+      ) a_rr_hold (
+          .clk  (clk),
+          .rst  (rst),
+          .valid(rr_valid[c]),
+          .ready(rr_ready[c]),
+          .data ({rr_payload[(DATA_W+9)*c+:DATA_W+9], rr_last[c]})
+      );
     end
     for (c = 0; c < 2; c++) begin : g_wr
       a_wr_len :
@@ -420,12 +444,16 @@ module omr_dma_chk #(
   assert property (@(posedge clk) disable iff (rst) $onehot0(cpl_valid))
   else $error("omr_dma_chk: two write completions in one cycle");
 
-  a_rxb_hold :
-  assert property (@(posedge clk) disable iff (rst) rxb_rd_valid && !rxb_rd_ready |=>
-      rxb_rd_valid && $stable(
-      rxb_rd_payload
-  ))
-  else $error("omr_dma_chk: RX buffer read dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(rxb_rd_payload)),
+      .MSG("omr_dma_chk: RX buffer read dropped or changed before ready")
+  ) a_rxb_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(rxb_rd_valid),
+      .ready(rxb_rd_ready),
+      .data (rxb_rd_payload)
+  );
 
   a_rxb_align :
   assert property (@(posedge clk) disable iff (rst) rxb_rd_valid |-> rxb_rd_off[LANE_W-1:0] == '0)

@@ -101,11 +101,16 @@ module omr_dma_rd_issue_chk #(
       tok_v && tok_s == 3'd4)
   else $error("omr_dma_rd_issue_chk: request stream kept the wait token from the response");
 
-  a_ar_hold :
-  assert property (@(posedge clk) disable iff (rst) arvalid && !arready |=> arvalid && $stable(
-      ar_payload
-  ))
-  else $error("omr_dma_rd_issue_chk: AR dropped or changed before arready");
+  omr_stream_chk #(
+      .W  ($bits(ar_payload)),
+      .MSG("omr_dma_rd_issue_chk: AR dropped or changed before arready")
+  ) a_ar_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(arvalid),
+      .ready(arready),
+      .data (ar_payload)
+  );
 
 endmodule
 

@@ -60,11 +60,16 @@ module omr_dma_rd_rob_chk #(
   assert property (@(posedge clk) disable iff (rst) rd_go |-> vbits[rd_idx])
   else $error("omr_dma_rd_rob_chk: ROB beat %0d read while not valid", rd_idx);
 
-  a_rd_hold :
-  assert property (@(posedge clk) disable iff (rst) rd_valid && !rd_go |=> rd_valid && $stable(
-      rd_idx
-  ))
-  else $error("omr_dma_rd_rob_chk: ROB read request dropped or changed before rd_go");
+  omr_stream_chk #(
+      .W  ($bits(rd_idx)),
+      .MSG("omr_dma_rd_rob_chk: ROB read request dropped or changed before rd_go")
+  ) a_rd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(rd_valid),
+      .ready(rd_go),
+      .data (rd_idx)
+  );
 
   a_r_live :
   assert property (@(posedge clk) disable iff (rst) r0_valid |-> id_live[r0_id])

@@ -35,9 +35,16 @@ module omr_dma_scat_chk #(
   assert property (@(posedge clk) disable iff (rst) $onehot0(acc_grant) && ((|acc_grant) -> space))
   else $error("omr_dma_scat_chk: acceptance not one-hot or without queue space");
 
-  a_rx_hold :
-  assert property (@(posedge clk) disable iff (rst) rxv && !rx_ready |=> rxv && $stable(rx_payload))
-  else $error("omr_dma_scat_chk: RX buffer read dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(rx_payload)),
+      .MSG("omr_dma_scat_chk: RX buffer read dropped or changed before ready")
+  ) a_rx_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(rxv),
+      .ready(rx_ready),
+      .data (rx_payload)
+  );
 
   a_data_req :
   assert property (@(posedge clk) disable iff (rst) rx_data_valid |-> outst != 0)

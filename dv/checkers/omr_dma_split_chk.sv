@@ -62,11 +62,16 @@ module omr_dma_split_chk #(
     end
   end
 
-  a_s_hold :
-  assert property (@(posedge clk) disable iff (rst) s_valid && !s_ready |=> s_valid && $stable(
-      {s_addr, s_len, s_side}
-  ))
-  else $error("omr_dma_split_chk: request dropped or changed before s_ready");
+  omr_stream_chk #(
+      .W  ($bits({s_addr, s_len, s_side})),
+      .MSG("omr_dma_split_chk: request dropped or changed before s_ready")
+  ) a_s_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_valid),
+      .ready(s_ready),
+      .data ({s_addr, s_len, s_side})
+  );
 
   a_window :
   assert property (@(posedge clk) disable iff (rst) m_valid |-> m_bytes <= 1024 &&

@@ -110,11 +110,16 @@ module omr_dma_wr_ctl_chk #(
   assert property (@(posedge clk) disable iff (rst) rsv_pend <= 2 && (bb_valid -> rsv_pend >= 1))
   else $error("omr_dma_wr_ctl_chk: burst queue push without a reservation, or too many pending");
 
-  a_aw_hold :
-  assert property (@(posedge clk) disable iff (rst) awvalid && !awready |=> awvalid && $stable(
-      aw_payload
-  ))
-  else $error("omr_dma_wr_ctl_chk: AW dropped or changed before awready");
+  omr_stream_chk #(
+      .W  ($bits(aw_payload)),
+      .MSG("omr_dma_wr_ctl_chk: AW dropped or changed before awready")
+  ) a_aw_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(awvalid),
+      .ready(awready),
+      .data (aw_payload)
+  );
 
   a_wid_alloc :
   assert property (@(posedge clk) disable iff (rst) bh_take && bh_nonzero |-> !wid_live[wid_idx])

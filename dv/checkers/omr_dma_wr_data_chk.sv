@@ -48,11 +48,16 @@ module omr_dma_wr_data_chk #(
   assert property (@(posedge clk) disable iff (rst) mg_valid |-> wf_ready)
   else $error("omr_dma_wr_data_chk: W FIFO overflow");
 
-  a_w_hold :
-  assert property (@(posedge clk) disable iff (rst) wvalid && !wready |=> wvalid && $stable(
-      {wdata, wstrb, wlast}
-  ))
-  else $error("omr_dma_wr_data_chk: W dropped or changed before wready");
+  omr_stream_chk #(
+      .W  ($bits({wdata, wstrb, wlast})),
+      .MSG("omr_dma_wr_data_chk: W dropped or changed before wready")
+  ) a_w_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(wvalid),
+      .ready(wready),
+      .data ({wdata, wstrb, wlast})
+  );
 
   a_bq :
   assert property (@(posedge clk) disable iff (rst) bb_valid |-> bq_space)

@@ -62,11 +62,16 @@ module omr_key_fifo_chk #(
   assert property (@(posedge clk) disable iff (rst) m_valid |-> m_key == model_q[0])
   else $error("omr_key_fifo_chk: m_key %0h is not the oldest key held", m_key);
 
-  a_m_hold :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
-      m_key
-  ))
-  else $error("omr_key_fifo_chk: m_valid dropped or m_key changed before m_ready");
+  omr_stream_chk #(
+      .W  ($bits(m_key)),
+      .MSG("omr_key_fifo_chk: m_valid dropped or m_key changed before m_ready")
+  ) a_m_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_valid),
+      .ready(m_ready),
+      .data (m_key)
+  );
 
 endmodule
 

@@ -65,39 +65,40 @@ module omr_ktu_chk #(
 
   // Handshakes of the streams with ready
   for (genvar c = 0; c < 2; c++) begin : g_hold
-    a_out_hold :
-    assert property (@(posedge clk) disable iff (rst)
-        out_valid[c] && !out_ready[c] |=> out_valid[c] && $stable(
-        out_addr[c*48+:48]
-    ) && $stable(
-        out_len[c*13+:13]
-    ) && $stable(
-        out_first[c]
-    ) && $stable(
-        out_last[c]
-    ) && $stable(
-        out_err[c]
-    ))
-    else $error("omr_ktu_chk: result stream %0d changed before it was taken", c);
+    omr_stream_chk #(
+        .W  ($bits({out_addr[c*48+:48], out_len[c*13+:13], out_first[c], out_last[c], out_err[c]})),
+        .MSG("omr_ktu_chk: result stream %0d changed before it was taken"),
+        .IDX(c)
+    ) a_out_hold (
+        .clk  (clk),
+        .rst  (rst),
+        .valid(out_valid[c]),
+        .ready(out_ready[c]),
+        .data ({out_addr[c*48+:48], out_len[c*13+:13], out_first[c], out_last[c], out_err[c]})
+    );
   end
 
-  a_err_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_err_valid && !m_err_ready |=> m_err_valid && $stable(
-      m_err_code
-  ) && $stable(
-      m_err_qid
-  ))
-  else $error("omr_ktu_chk: error report changed before it was taken");
+  omr_stream_chk #(
+      .W  ($bits({m_err_code, m_err_qid})),
+      .MSG("omr_ktu_chk: error report changed before it was taken")
+  ) a_err_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_err_valid),
+      .ready(m_err_ready),
+      .data ({m_err_code, m_err_qid})
+  );
 
-  a_dma_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_dma_rd_valid && !m_dma_rd_ready |=> m_dma_rd_valid && $stable(
-      m_dma_rd_addr
-  ) && $stable(
-      m_dma_rd_len
-  ))
-  else $error("omr_ktu_chk: walk read changed before it was taken");
+  omr_stream_chk #(
+      .W  ($bits({m_dma_rd_addr, m_dma_rd_len})),
+      .MSG("omr_ktu_chk: walk read changed before it was taken")
+  ) a_dma_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_dma_rd_valid),
+      .ready(m_dma_rd_ready),
+      .data ({m_dma_rd_addr, m_dma_rd_len})
+  );
 
   a_dma_len :
   assert property (@(posedge clk) disable iff (rst)

@@ -59,14 +59,16 @@ module omr_obs_dbg_chk #(
       (m_desc_req || m_ktu_req || m_whl_req || m_ctx_req_valid) |-> busy_reg && !bad_reg)
   else $error("omr_obs_dbg_chk: a request while idle or after a range refusal");
 
-  a_ctx_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_ctx_req_valid && !m_ctx_req_ready |=> m_ctx_req_valid && $stable(
-      m_ctx_req_qid
-  ) && $stable(
-      m_ctx_req_op
-  ))
-  else $error("omr_obs_dbg_chk: context request withdrawn or changed before it was taken");
+  omr_stream_chk #(
+      .W  ($bits({m_ctx_req_qid, m_ctx_req_op})),
+      .MSG("omr_obs_dbg_chk: context request withdrawn or changed before it was taken")
+  ) a_ctx_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_ctx_req_valid),
+      .ready(m_ctx_req_ready),
+      .data ({m_ctx_req_qid, m_ctx_req_op})
+  );
 
   a_desc_ans :
   assert property (@(posedge clk) disable iff (rst)

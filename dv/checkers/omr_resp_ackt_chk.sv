@@ -28,11 +28,16 @@ module omr_resp_ackt_chk #(
   assert property (@(posedge clk) disable iff (rst) s_valid |-> s_ready)
   else $error("omr_resp_ackt_chk: descriptor offered while not ready");
 
-  a_out_hold :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
-      m_desc
-  ))
-  else $error("omr_resp_ackt_chk: output dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_desc)),
+      .MSG("omr_resp_ackt_chk: output dropped or changed before ready")
+  ) a_out_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_valid),
+      .ready(m_ready),
+      .data (m_desc)
+  );
 
   // One entry per queue.
   always_ff @(posedge clk) begin

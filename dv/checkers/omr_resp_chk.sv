@@ -116,35 +116,50 @@ module omr_resp_chk #(
   end
 
   // Inbound channels
-  a_req_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_req_valid && !s_req_ready |=> s_req_valid && $stable(
-      s_req_desc
-  ))
-  else $error("omr_resp_chk: s_req dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(s_req_desc)),
+      .MSG("omr_resp_chk: s_req dropped or changed before ready")
+  ) a_req_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_req_valid),
+      .ready(s_req_ready),
+      .data (s_req_desc)
+  );
 
-  a_raw_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_raw_valid && !s_raw_ready |=> s_raw_valid && $stable(
-      s_raw_desc
-  ))
-  else $error("omr_resp_chk: s_raw dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(s_raw_desc)),
+      .MSG("omr_resp_chk: s_raw dropped or changed before ready")
+  ) a_raw_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_raw_valid),
+      .ready(s_raw_ready),
+      .data (s_raw_desc)
+  );
 
-  a_rqflush_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_rqflush_valid && !s_rqflush_ready |=> s_rqflush_valid && $stable(
-      s_rqflush_qid
-  ))
-  else $error("omr_resp_chk: s_rqflush dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(s_rqflush_qid)),
+      .MSG("omr_resp_chk: s_rqflush dropped or changed before ready")
+  ) a_rqflush_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_rqflush_valid),
+      .ready(s_rqflush_ready),
+      .data (s_rqflush_qid)
+  );
 
   // Outbound channels
-  a_ctx_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_ctx_req_valid && !m_ctx_req_ready |=> m_ctx_req_valid &&
-      $stable(
-      {m_ctx_req_qid, m_ctx_req_op, m_ctx_req_tag, m_ctx_req_wmask}
-  ))
-  else $error("omr_resp_chk: context request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_ctx_req_qid, m_ctx_req_op, m_ctx_req_tag, m_ctx_req_wmask})),
+      .MSG("omr_resp_chk: context request dropped or changed before ready")
+  ) a_ctx_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_ctx_req_valid),
+      .ready(m_ctx_req_ready),
+      .data ({m_ctx_req_qid, m_ctx_req_op, m_ctx_req_tag, m_ctx_req_wmask})
+  );
 
   a_ctx_op :
   assert property (@(posedge clk) disable iff (rst) m_ctx_req_valid |->
@@ -153,52 +168,70 @@ module omr_resp_chk #(
        m_ctx_req_wmask[99:0] == '0 && m_ctx_req_wmask[125:124] == '0))
   else $error("omr_resp_chk: context request outside READ or a responder-group WRITE");
 
-  a_rreq_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_rreq_valid && !m_rreq_ready |=> m_rreq_valid && $stable(
-      {m_rreq_qid, m_rreq_idx}
-  ))
-  else $error("omr_resp_chk: RQ block request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_rreq_qid, m_rreq_idx})),
+      .MSG("omr_resp_chk: RQ block request dropped or changed before ready")
+  ) a_rreq_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rreq_valid),
+      .ready(m_rreq_ready),
+      .data ({m_rreq_qid, m_rreq_idx})
+  );
 
-  a_rpl_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_rpl_valid && !m_rpl_ready |=> m_rpl_valid &&
-      $stable(
-      {m_rpl_qid, m_rpl_va, m_rpl_key, m_rpl_len, m_rpl_acc}
-  ))
-  else $error("omr_resp_chk: placement request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_rpl_qid, m_rpl_va, m_rpl_key, m_rpl_len, m_rpl_acc})),
+      .MSG("omr_resp_chk: placement request dropped or changed before ready")
+  ) a_rpl_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rpl_valid),
+      .ready(m_rpl_ready),
+      .data ({m_rpl_qid, m_rpl_va, m_rpl_key, m_rpl_len, m_rpl_acc})
+  );
 
   a_rpl_len :
   assert property (@(posedge clk) disable iff (rst)
       m_rpl_valid |-> m_rpl_len != 0 && m_rpl_len <= 13'd4096)
   else $error("omr_resp_chk: placement request of %0d bytes", m_rpl_len);
 
-  a_scr_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_scr_valid && !m_scr_ready |=> m_scr_valid &&
-      $stable(
-      {m_scr_addr, m_scr_len, m_scr_handle, m_scr_off, m_scr_free}
-  ))
-  else $error("omr_resp_chk: scatter request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_scr_addr, m_scr_len, m_scr_handle, m_scr_off, m_scr_free})),
+      .MSG("omr_resp_chk: scatter request dropped or changed before ready")
+  ) a_scr_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_scr_valid),
+      .ready(m_scr_ready),
+      .data ({m_scr_addr, m_scr_len, m_scr_handle, m_scr_off, m_scr_free})
+  );
 
   a_scr_zero_free :
   assert property (@(posedge clk) disable iff (rst)
       m_scr_valid && m_scr_len == 0 |-> m_scr_addr == '0)
   else $error("omr_resp_chk: zero-length scatter with an address");
 
-  a_free_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_free_valid && !m_free_ready |=> m_free_valid && $stable(
-      m_free_handle
-  ))
-  else $error("omr_resp_chk: frame release dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_free_handle)),
+      .MSG("omr_resp_chk: frame release dropped or changed before ready")
+  ) a_free_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_free_valid),
+      .ready(m_free_ready),
+      .data (m_free_handle)
+  );
 
-  a_ack_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_ackhd_valid && !m_ackhd_ready |=> m_ackhd_valid && $stable(
-      m_ackhd_desc
-  ))
-  else $error("omr_resp_chk: ACK descriptor dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_ackhd_desc)),
+      .MSG("omr_resp_chk: ACK descriptor dropped or changed before ready")
+  ) a_ack_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_ackhd_valid),
+      .ready(m_ackhd_ready),
+      .data (m_ackhd_desc)
+  );
 
   a_ack_form :
   assert property (@(posedge clk) disable iff (rst) m_ackhd_valid |->
@@ -206,12 +239,16 @@ module omr_resp_chk #(
       m_ackhd_desc[`OMR_HD_PAYLEN+:13] == 0 && !m_ackhd_desc[`OMR_HD_RAW])
   else $error("omr_resp_chk: ACK descriptor is not a header-only ACK");
 
-  a_cqe_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_cqe_valid && !m_cqe_ready |=> m_cqe_valid && $stable(
-      m_cqe_desc
-  ))
-  else $error("omr_resp_chk: CQE request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_cqe_desc)),
+      .MSG("omr_resp_chk: CQE request dropped or changed before ready")
+  ) a_cqe_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_cqe_valid),
+      .ready(m_cqe_ready),
+      .data (m_cqe_desc)
+  );
 
   // A receive CQE waits for a scatter that was issued: its SEQ is before the next number.
   a_cqe_seq :
@@ -220,12 +257,16 @@ module omr_resp_chk #(
       !cqe_dist[15])
   else $error("omr_resp_chk: CQE request with a scatter number not yet issued");
 
-  a_err_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_err_valid && !m_err_ready |=> m_err_valid && $stable(
-      {m_err_qid, m_err_code}
-  ))
-  else $error("omr_resp_chk: error report dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_err_qid, m_err_code})),
+      .MSG("omr_resp_chk: error report dropped or changed before ready")
+  ) a_err_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_err_valid),
+      .ready(m_err_ready),
+      .data ({m_err_qid, m_err_code})
+  );
 
   a_err_code :
   assert property (@(posedge clk) disable iff (rst) m_err_valid |-> m_err_code != `OMR_ERR_NONE)
@@ -272,14 +313,16 @@ module omr_resp_chk #(
   assert property (@(posedge clk) disable iff (rst) cerr_held >= 0)
   else $error("omr_resp_chk: scatter error reported without a failing completion");
 
-  a_rrd_hold :
-  assert property (@(posedge clk) disable iff (rst) m_rrd_valid && !m_rrd_ready |=>
-      m_rrd_valid && $stable(
-      m_rrd_va
-  ) && $stable(
-      m_rrd_len
-  ))
-  else $error("omr_resp_chk: rrd request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_rrd_va, m_rrd_len})),
+      .MSG("omr_resp_chk: rrd request dropped or changed before ready")
+  ) a_rrd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rrd_valid),
+      .ready(m_rrd_ready),
+      .data ({m_rrd_va, m_rrd_len})
+  );
 
   // Read-after-Write release: one order bit per packet from classify to the tail.
   a_rd_ord_room :
@@ -294,12 +337,16 @@ module omr_resp_chk #(
   assert property (@(posedge clk) disable iff (rst) rel_push |-> rel_s_ready)
   else $error("omr_resp_chk: Read release FIFO full");
 
-  a_rsphd_hold :
-  assert property (@(posedge clk) disable iff (rst) m_rsphd_valid && !m_rsphd_ready |=>
-      m_rsphd_valid && $stable(
-      m_rsphd_desc
-  ))
-  else $error("omr_resp_chk: rsphd descriptor dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_rsphd_desc)),
+      .MSG("omr_resp_chk: rsphd descriptor dropped or changed before ready")
+  ) a_rsphd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rsphd_valid),
+      .ready(m_rsphd_ready),
+      .data (m_rsphd_desc)
+  );
 
 endmodule
 

@@ -237,13 +237,16 @@ module omr_resp_cls_chk (
   assert property (@(posedge clk) disable iff (rst) rsp_rd |-> tq_s_ready)
   else $error("omr_resp_cls_chk: context response tag lost (tag FIFO full)");
 
-  a_pk_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_pk_valid && !m_pk_ready |=> m_pk_valid &&
-      $stable(
-      {m_pk_act, m_pk_psn, m_pk_ack_en, m_pk_ack_psn, m_pk_ack_syn, m_pk_fail}
-  ))
-  else $error("omr_resp_cls_chk: classified packet withdrawn or changed before taken");
+  omr_stream_chk #(
+      .W  ($bits({m_pk_act, m_pk_psn, m_pk_ack_en, m_pk_ack_psn, m_pk_ack_syn, m_pk_fail})),
+      .MSG("omr_resp_cls_chk: classified packet withdrawn or changed before taken")
+  ) a_pk_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_pk_valid),
+      .ready(m_pk_ready),
+      .data ({m_pk_act, m_pk_psn, m_pk_ack_en, m_pk_ack_psn, m_pk_ack_syn, m_pk_fail})
+  );
 
   a_stall :
   assert property (@(posedge clk) disable iff (rst) m_pk_valid |-> c1_valid_reg && !c1_stall)

@@ -47,19 +47,27 @@ module omr_resp_nakq_chk #(
     return st_flat[3*k+:3];
   endfunction
 
-  a_hd_hold :
-  assert property (@(posedge clk) disable iff (rst) m_hd_valid && !m_hd_ready |=>
-      m_hd_valid && $stable(
-      m_hd_desc
-  ))
-  else $error("omr_resp_nakq_chk: ACK-class descriptor withdrawn or changed before taken");
+  omr_stream_chk #(
+      .W  ($bits(m_hd_desc)),
+      .MSG("omr_resp_nakq_chk: ACK-class descriptor withdrawn or changed before taken")
+  ) a_hd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_hd_valid),
+      .ready(m_hd_ready),
+      .data (m_hd_desc)
+  );
 
-  a_op_hold :
-  assert property (@(posedge clk) disable iff (rst) m_op_valid && !m_op_ready |=>
-      m_op_valid && $stable(
-      m_op_slot
-  ))
-  else $error("omr_resp_nakq_chk: NAK offer to the table withdrawn or changed before taken");
+  omr_stream_chk #(
+      .W  ($bits(m_op_slot)),
+      .MSG("omr_resp_nakq_chk: NAK offer to the table withdrawn or changed before taken")
+  ) a_op_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_op_valid),
+      .ready(m_op_ready),
+      .data (m_op_slot)
+  );
 
   a_op_slot :
   assert property (@(posedge clk) disable iff (rst) m_op_valid |-> st(m_op_slot) == S_TBL)

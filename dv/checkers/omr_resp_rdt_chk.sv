@@ -338,12 +338,16 @@ module omr_resp_rdt_chk #(
   assert property (@(posedge clk) disable iff (rst) m_job_valid |-> !ring_tj)
   else $error("omr_resp_rdt_chk: a tail NAK's job offered to the generator");
 
-  a_nak_hold :
-  assert property (@(posedge clk) disable iff (rst) m_nak_valid && !m_nak_ready |=>
-      m_nak_valid && $stable(
-      {m_nak_psn, m_nak_qid, m_nak_hd}
-  ))
-  else $error("omr_resp_rdt_chk: refusal withdrawn or changed before taken");
+  omr_stream_chk #(
+      .W  ($bits({m_nak_psn, m_nak_qid, m_nak_hd})),
+      .MSG("omr_resp_rdt_chk: refusal withdrawn or changed before taken")
+  ) a_nak_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_nak_valid),
+      .ready(m_nak_ready),
+      .data ({m_nak_psn, m_nak_qid, m_nak_hd})
+  );
 
 endmodule
 

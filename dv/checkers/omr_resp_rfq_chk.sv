@@ -29,19 +29,27 @@ module omr_resp_rfq_chk #(
       err_ready && (hd_ready || !s_nak))
   else $error("omr_resp_rfq_chk: refusal taken without room in both outputs");
 
-  a_hd_hold :
-  assert property (@(posedge clk) disable iff (rst) m_hd_valid && !m_hd_ready |=>
-      m_hd_valid && $stable(
-      m_hd_desc
-  ))
-  else $error("omr_resp_rfq_chk: NAK descriptor changed before taken");
+  omr_stream_chk #(
+      .W  ($bits(m_hd_desc)),
+      .MSG("omr_resp_rfq_chk: NAK descriptor changed before taken")
+  ) a_hd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_hd_valid),
+      .ready(m_hd_ready),
+      .data (m_hd_desc)
+  );
 
-  a_err_hold :
-  assert property (@(posedge clk) disable iff (rst) m_err_valid && !m_err_ready |=>
-      m_err_valid && $stable(
-      m_err_qid
-  ))
-  else $error("omr_resp_rfq_chk: error report changed before taken");
+  omr_stream_chk #(
+      .W  ($bits(m_err_qid)),
+      .MSG("omr_resp_rfq_chk: error report changed before taken")
+  ) a_err_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_err_valid),
+      .ready(m_err_ready),
+      .data (m_err_qid)
+  );
 
   a_hd_kind :
   assert property (@(posedge clk) disable iff (rst)

@@ -98,33 +98,49 @@ module omr_resp_rrg_chk #(
       (hd_syn == `OMR_SYN_NAK_ACC || hd_syn == `OMR_SYN_NAK_INV)))
   else $error("omr_resp_rrg_chk: response-class descriptor neither a read response nor a NAK");
 
-  a_rrd_hold :
-  assert property (@(posedge clk) disable iff (rst) m_rrd_valid && !m_rrd_ready |=>
-      m_rrd_valid && $stable(
-      {m_rrd_va, m_rrd_len}
-  ))
-  else $error("omr_resp_rrg_chk: rrd request changed before taken");
+  omr_stream_chk #(
+      .W  ($bits({m_rrd_va, m_rrd_len})),
+      .MSG("omr_resp_rrg_chk: rrd request changed before taken")
+  ) a_rrd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rrd_valid),
+      .ready(m_rrd_ready),
+      .data ({m_rrd_va, m_rrd_len})
+  );
 
-  a_hd_hold :
-  assert property (@(posedge clk) disable iff (rst) m_rsphd_valid && !m_rsphd_ready |=>
-      m_rsphd_valid && $stable(
-      m_rsphd_desc
-  ))
-  else $error("omr_resp_rrg_chk: rsphd descriptor changed before taken");
+  omr_stream_chk #(
+      .W  ($bits(m_rsphd_desc)),
+      .MSG("omr_resp_rrg_chk: rsphd descriptor changed before taken")
+  ) a_hd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rsphd_valid),
+      .ready(m_rsphd_ready),
+      .data (m_rsphd_desc)
+  );
 
-  a_dn_hold :
-  assert property (@(posedge clk) disable iff (rst) m_dn_valid && !m_dn_ready |=>
-      m_dn_valid && $stable(
-      m_dn_idx
-  ))
-  else $error("omr_resp_rrg_chk: done report changed before taken");
+  omr_stream_chk #(
+      .W  ($bits(m_dn_idx)),
+      .MSG("omr_resp_rrg_chk: done report changed before taken")
+  ) a_dn_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_dn_valid),
+      .ready(m_dn_ready),
+      .data (m_dn_idx)
+  );
 
-  a_rot_hold :
-  assert property (@(posedge clk) disable iff (rst) m_rot_valid && !m_rot_ready |=>
-      m_rot_valid && $stable(
-      m_rot_off
-  ))
-  else $error("omr_resp_rrg_chk: put-back job changed before taken");
+  omr_stream_chk #(
+      .W  ($bits(m_rot_off)),
+      .MSG("omr_resp_rrg_chk: put-back job changed before taken")
+  ) a_rot_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rot_valid),
+      .ready(m_rot_ready),
+      .data (m_rot_off)
+  );
 
 endmodule
 

@@ -46,12 +46,16 @@ module omr_retx_adm_chk #(
   assert property (@(posedge clk) disable iff (rst) s_wq_push |-> s_wq_ready)
   else $error("omr_retx_adm_chk: context write pushed without room");
 
-  a_ak_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_ak_valid && !m_ak_ready |=> m_ak_valid && $stable(
-      m_ak_psn
-  ))
-  else $error("omr_retx_adm_chk: ACK to processing dropped or changed before taken");
+  omr_stream_chk #(
+      .W  ($bits(m_ak_psn)),
+      .MSG("omr_retx_adm_chk: ACK to processing dropped or changed before taken")
+  ) a_ak_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_ak_valid),
+      .ready(m_ak_ready),
+      .data (m_ak_psn)
+  );
 
 
   a_pf_rsp :

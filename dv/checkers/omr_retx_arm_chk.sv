@@ -33,15 +33,16 @@ module omr_retx_arm_chk #(
   assert property (@(posedge clk) disable iff (rst) w_emit |-> dq_s_ready)
   else $error("omr_retx_arm_chk: a pending-set drain found its output FIFO full");
 
-  a_m_hold :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
-      m_qid
-  ) && $stable(
-      m_psn
-  ) && $stable(
-      m_nopsn
-  ))
-  else $error("omr_retx_arm_chk: an arm event offered was withdrawn or changed");
+  omr_stream_chk #(
+      .W  ($bits({m_qid, m_psn, m_nopsn})),
+      .MSG("omr_retx_arm_chk: an arm event offered was withdrawn or changed")
+  ) a_m_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_valid),
+      .ready(m_ready),
+      .data ({m_qid, m_psn, m_nopsn})
+  );
 
   // owed[q]: a record of q was taken and no event of q has left since; pend[q]: q's bit was
   // set in the pending set and not yet drained.

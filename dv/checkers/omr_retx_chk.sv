@@ -70,33 +70,43 @@ module omr_retx_chk #(
     input logic                  m_reg_ack
 );
 
-  a_ack_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_ack_valid && !s_ack_ready |=> s_ack_valid && $stable(
-      s_ack_desc
-  ))
-  else $error("omr_retx_chk: s_ack dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(s_ack_desc)),
+      .MSG("omr_retx_chk: s_ack dropped or changed before ready")
+  ) a_ack_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_ack_valid),
+      .ready(s_ack_ready),
+      .data (s_ack_desc)
+  );
 
-  a_wrec_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_wrec_valid && !s_wrec_ready |=> s_wrec_valid &&
-      $stable(
-      {s_wrec_qid, s_wrec_first_psn, s_wrec_last_psn}
-  ))
-  else $error("omr_retx_chk: window record dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({s_wrec_qid, s_wrec_first_psn, s_wrec_last_psn})),
+      .MSG("omr_retx_chk: window record dropped or changed before ready")
+  ) a_wrec_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_wrec_valid),
+      .ready(s_wrec_ready),
+      .data ({s_wrec_qid, s_wrec_first_psn, s_wrec_last_psn})
+  );
 
   a_wrec_order :
   assert property (@(posedge clk) disable iff (rst)
       s_wrec_valid |-> 24'(s_wrec_last_psn - s_wrec_first_psn) < 24'h800000)
   else $error("omr_retx_chk: window record with its last PSN before its first");
 
-  a_ctx_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_ctx_req_valid && !m_ctx_req_ready |=> m_ctx_req_valid &&
-      $stable(
-      {m_ctx_req_qid, m_ctx_req_op, m_ctx_req_tag, m_ctx_req_wmask}
-  ))
-  else $error("omr_retx_chk: context request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_ctx_req_qid, m_ctx_req_op, m_ctx_req_tag, m_ctx_req_wmask})),
+      .MSG("omr_retx_chk: context request dropped or changed before ready")
+  ) a_ctx_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_ctx_req_valid),
+      .ready(m_ctx_req_ready),
+      .data ({m_ctx_req_qid, m_ctx_req_op, m_ctx_req_tag, m_ctx_req_wmask})
+  );
 
   a_ctx_group :
   assert property (@(posedge clk) disable iff (rst)
@@ -104,68 +114,95 @@ module omr_retx_chk #(
       m_ctx_req_wmask == (128'hFFFF << `OMR_CX_REQRX_LO))
   else $error("omr_retx_chk: context write outside the requester RX group");
 
-  a_rwd_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_rwd_valid && !m_rwd_ready |=> m_rwd_valid &&
-      $stable(
-      {m_rwd_qid, m_rwd_psn, m_rwd_sq_idx, m_rwd_msg_off}
-  ))
-  else $error("omr_retx_chk: rewind dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_rwd_qid, m_rwd_psn, m_rwd_sq_idx, m_rwd_msg_off})),
+      .MSG("omr_retx_chk: rewind dropped or changed before ready")
+  ) a_rwd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rwd_valid),
+      .ready(m_rwd_ready),
+      .data ({m_rwd_qid, m_rwd_psn, m_rwd_sq_idx, m_rwd_msg_off})
+  );
 
   a_rwd_off :
   assert property (@(posedge clk) disable iff (rst) m_rwd_valid |-> m_rwd_msg_off[7:0] == 8'd0)
   else $error("omr_retx_chk: rewind offset not a multiple of the MTU");
 
-  a_kick_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_kick_valid && !m_kick_ready |=> m_kick_valid && $stable(
-      m_kick_qid
-  ))
-  else $error("omr_retx_chk: kick dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_kick_qid)),
+      .MSG("omr_retx_chk: kick dropped or changed before ready")
+  ) a_kick_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_kick_valid),
+      .ready(m_kick_ready),
+      .data (m_kick_qid)
+  );
 
-  a_cqe_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_cqe_valid && !m_cqe_ready |=> m_cqe_valid && $stable(
-      m_cqe_desc
-  ))
-  else $error("omr_retx_chk: CQE request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_cqe_desc)),
+      .MSG("omr_retx_chk: CQE request dropped or changed before ready")
+  ) a_cqe_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_cqe_valid),
+      .ready(m_cqe_ready),
+      .data (m_cqe_desc)
+  );
 
   a_cqe_noseq :
   assert property (@(posedge clk) disable iff (rst) m_cqe_valid |-> !m_cqe_desc[`OMR_CQR_SEQ_VALID])
   else $error("omr_retx_chk: requester CQE waits for a scatter (a Read's CQE waits in the unit)");
 
-  a_err_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_err_valid && !m_err_ready |=> m_err_valid && $stable(
-      {m_err_qid, m_err_code}
-  ))
-  else $error("omr_retx_chk: error report dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_err_qid, m_err_code})),
+      .MSG("omr_retx_chk: error report dropped or changed before ready")
+  ) a_err_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_err_valid),
+      .ready(m_err_ready),
+      .data ({m_err_qid, m_err_code})
+  );
 
-  a_free_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_free_valid && !m_free_ready |=> m_free_valid && $stable(
-      m_free_handle
-  ))
-  else $error("omr_retx_chk: frame release dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_free_handle)),
+      .MSG("omr_retx_chk: frame release dropped or changed before ready")
+  ) a_free_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_free_valid),
+      .ready(m_free_ready),
+      .data (m_free_handle)
+  );
 
-  a_rtx_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_rtx_valid && !m_rtx_ready |=> m_rtx_valid && $stable(
-      {m_rtx_qid, m_rtx_va, m_rtx_len, m_rtx_acc}
-  ))
-  else $error("omr_retx_chk: key request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_rtx_qid, m_rtx_va, m_rtx_len, m_rtx_acc})),
+      .MSG("omr_retx_chk: key request dropped or changed before ready")
+  ) a_rtx_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rtx_valid),
+      .ready(m_rtx_ready),
+      .data ({m_rtx_qid, m_rtx_va, m_rtx_len, m_rtx_acc})
+  );
 
   a_rtx_acc :
   assert property (@(posedge clk) disable iff (rst)
       m_rtx_valid |-> m_rtx_acc == `OMR_ACC_LOCAL_WRITE && m_rtx_len != 13'd0)
   else $error("omr_retx_chk: key request without local write rights or of zero length");
 
-  a_sct_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_sct_valid && !m_sct_ready |=> m_sct_valid && $stable(
-      {m_sct_addr, m_sct_len, m_sct_handle, m_sct_off, m_sct_free}
-  ))
-  else $error("omr_retx_chk: scatter dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_sct_addr, m_sct_len, m_sct_handle, m_sct_off, m_sct_free})),
+      .MSG("omr_retx_chk: scatter dropped or changed before ready")
+  ) a_sct_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_sct_valid),
+      .ready(m_sct_ready),
+      .data ({m_sct_addr, m_sct_len, m_sct_handle, m_sct_off, m_sct_free})
+  );
 
   // Key pieces: never more requests answered than made.
   int rtx_open;

@@ -43,33 +43,49 @@ module omr_retx_rdp_chk #(
     input logic             end_done
 );
 
-  a_job_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_job_valid && !s_job_ready |=> s_job_valid && $stable(
-      {s_job_qid, s_job_handle, s_job_plen, s_job_end}
-  ))
-  else $error("omr_retx_rdp_chk: job dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({s_job_qid, s_job_handle, s_job_plen, s_job_end})),
+      .MSG("omr_retx_rdp_chk: job dropped or changed before ready")
+  ) a_job_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_job_valid),
+      .ready(s_job_ready),
+      .data ({s_job_qid, s_job_handle, s_job_plen, s_job_end})
+  );
 
-  a_rtx_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_rtx_valid && !m_rtx_ready |=> m_rtx_valid && $stable(
-      {m_rtx_va, m_rtx_len}
-  ))
-  else $error("omr_retx_rdp_chk: key request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_rtx_va, m_rtx_len})),
+      .MSG("omr_retx_rdp_chk: key request dropped or changed before ready")
+  ) a_rtx_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rtx_valid),
+      .ready(m_rtx_ready),
+      .data ({m_rtx_va, m_rtx_len})
+  );
 
-  a_sct_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_sct_valid && !m_sct_ready |=> m_sct_valid && $stable(
-      {m_sct_addr, m_sct_len, m_sct_handle, m_sct_free}
-  ))
-  else $error("omr_retx_rdp_chk: scatter dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_sct_addr, m_sct_len, m_sct_handle, m_sct_free})),
+      .MSG("omr_retx_rdp_chk: scatter dropped or changed before ready")
+  ) a_sct_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_sct_valid),
+      .ready(m_sct_ready),
+      .data ({m_sct_addr, m_sct_len, m_sct_handle, m_sct_free})
+  );
 
-  a_err_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_err_valid && !m_err_ready |=> m_err_valid && $stable(
-      {m_err_qid, m_err_code}
-  ))
-  else $error("omr_retx_rdp_chk: error report dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_err_qid, m_err_code})),
+      .MSG("omr_retx_rdp_chk: error report dropped or changed before ready")
+  ) a_err_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_err_valid),
+      .ready(m_err_ready),
+      .data ({m_err_qid, m_err_code})
+  );
 
   // Piece credits
   a_credit :

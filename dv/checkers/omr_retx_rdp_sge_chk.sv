@@ -43,20 +43,51 @@ module omr_retx_rdp_sge_chk #(
     input logic [       4:0] g_reg
 );
 
-  a_pt_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_pt_valid && !m_pt_ready |=> m_pt_valid && $stable(
-      {m_pt_dir, m_pt_code, m_pt_qid, m_pt_va, m_pt_key, m_pt_len, m_pt_handle, m_pt_poff,
-       m_pt_lastpart, m_pt_end}
-  ))
-  else $error("omr_retx_rdp_sge_chk: part dropped or changed before ready");
+  omr_stream_chk #(
+      .W($bits(
+          {
+            m_pt_dir,
+            m_pt_code,
+            m_pt_qid,
+            m_pt_va,
+            m_pt_key,
+            m_pt_len,
+            m_pt_handle,
+            m_pt_poff,
+            m_pt_lastpart,
+            m_pt_end
+          }
+      )),
+      .MSG("omr_retx_rdp_sge_chk: part dropped or changed before ready")
+  ) a_pt_hold (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_pt_valid),
+      .ready(m_pt_ready),
+      .data({
+        m_pt_dir,
+        m_pt_code,
+        m_pt_qid,
+        m_pt_va,
+        m_pt_key,
+        m_pt_len,
+        m_pt_handle,
+        m_pt_poff,
+        m_pt_lastpart,
+        m_pt_end
+      })
+  );
 
-  a_sgf_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_sgf_valid && !m_sgf_ready |=> m_sgf_valid && $stable(
-      {m_sgf_qid, m_sgf_idx, m_sgf_n}
-  ))
-  else $error("omr_retx_rdp_sge_chk: fetch command dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_sgf_qid, m_sgf_idx, m_sgf_n})),
+      .MSG("omr_retx_rdp_sge_chk: fetch command dropped or changed before ready")
+  ) a_sgf_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_sgf_valid),
+      .ready(m_sgf_ready),
+      .data ({m_sgf_qid, m_sgf_idx, m_sgf_n})
+  );
 
   a_sgf_n :
   assert property (@(posedge clk) disable iff (rst)

@@ -144,37 +144,53 @@ module omr_retx_wheel_chk #(
     end
   end
 
-  a_warm_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_warm_valid && !s_warm_ready |=> s_warm_valid && $stable(
-      {s_warm_qid, s_warm_dl}
-  ))
-  else $error("omr_retx_wheel_chk: wake-up arm dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({s_warm_qid, s_warm_dl})),
+      .MSG("omr_retx_wheel_chk: wake-up arm dropped or changed before ready")
+  ) a_warm_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_warm_valid),
+      .ready(s_warm_ready),
+      .data ({s_warm_qid, s_warm_dl})
+  );
 
-  a_wake_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_wake_valid && !m_wake_ready |=> m_wake_valid && $stable(
-      m_wake_qid
-  ))
-  else $error("omr_retx_wheel_chk: wake-up dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_wake_qid)),
+      .MSG("omr_retx_wheel_chk: wake-up dropped or changed before ready")
+  ) a_wake_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_wake_valid),
+      .ready(m_wake_ready),
+      .data (m_wake_qid)
+  );
 
   a_warm_init :
   assert property (@(posedge clk) disable iff (rst) s_warm_ready |-> init_done)
   else $error("omr_retx_wheel_chk: wake-up arm taken before the reset sweep ended");
 
-  a_arm_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_arm_valid && !s_arm_ready |=> s_arm_valid && $stable(
-      {s_arm_qid, s_arm_dl}
-  ))
-  else $error("omr_retx_wheel_chk: arm dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({s_arm_qid, s_arm_dl})),
+      .MSG("omr_retx_wheel_chk: arm dropped or changed before ready")
+  ) a_arm_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_arm_valid),
+      .ready(s_arm_ready),
+      .data ({s_arm_qid, s_arm_dl})
+  );
 
-  a_exp_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_exp_valid && !m_exp_ready |=> m_exp_valid && $stable(
-      m_exp_qid
-  ))
-  else $error("omr_retx_wheel_chk: expiry dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_exp_qid)),
+      .MSG("omr_retx_wheel_chk: expiry dropped or changed before ready")
+  ) a_exp_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_exp_valid),
+      .ready(m_exp_ready),
+      .data (m_exp_qid)
+  );
 
   a_arm_init :
   assert property (@(posedge clk) disable iff (rst) s_arm_ready |-> init_done)

@@ -70,33 +70,49 @@ module omr_rxp_chk #(
       !(raw_chk[`OMR_RCHK_FRAG] && (raw_chk[`OMR_RCHK_UDP] || raw_chk[`OMR_RCHK_TCP])))
   else $error("omr_rxp_chk: raw descriptor with inconsistent check bits 0x%02h", raw_chk);
 
-  a_req_hold :
-  assert property (@(posedge clk) disable iff (rst) m_req_valid && !m_req_ready |=>
-      m_req_valid && $stable(
-      m_req_desc
-  ))
-  else $error("omr_rxp_chk: m_req valid dropped or descriptor changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_req_desc)),
+      .MSG("omr_rxp_chk: m_req valid dropped or descriptor changed before ready")
+  ) a_req_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_req_valid),
+      .ready(m_req_ready),
+      .data (m_req_desc)
+  );
 
-  a_ack_hold :
-  assert property (@(posedge clk) disable iff (rst) m_ack_valid && !m_ack_ready |=>
-      m_ack_valid && $stable(
-      m_ack_desc
-  ))
-  else $error("omr_rxp_chk: m_ack valid dropped or descriptor changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_ack_desc)),
+      .MSG("omr_rxp_chk: m_ack valid dropped or descriptor changed before ready")
+  ) a_ack_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_ack_valid),
+      .ready(m_ack_ready),
+      .data (m_ack_desc)
+  );
 
-  a_raw_hold :
-  assert property (@(posedge clk) disable iff (rst) m_raw_valid && !m_raw_ready |=>
-      m_raw_valid && $stable(
-      m_raw_desc
-  ))
-  else $error("omr_rxp_chk: m_raw valid dropped or descriptor changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_raw_desc)),
+      .MSG("omr_rxp_chk: m_raw valid dropped or descriptor changed before ready")
+  ) a_raw_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_raw_valid),
+      .ready(m_raw_ready),
+      .data (m_raw_desc)
+  );
 
-  a_rd_hold :
-  assert property (@(posedge clk) disable iff (rst) s_rxb_rd_valid && !s_rxb_rd_ready |=>
-      s_rxb_rd_valid && $stable(
-      {s_rxb_rd_handle, s_rxb_rd_off}
-  ))
-  else $error("omr_rxp_chk: read request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({s_rxb_rd_handle, s_rxb_rd_off})),
+      .MSG("omr_rxp_chk: read request dropped or changed before ready")
+  ) a_rd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_rxb_rd_valid),
+      .ready(s_rxb_rd_ready),
+      .data ({s_rxb_rd_handle, s_rxb_rd_off})
+  );
 
   a_rd_aligned :
   assert property (@(posedge clk) disable iff (rst) s_rxb_rd_valid |-> s_rxb_rd_off[$clog2(

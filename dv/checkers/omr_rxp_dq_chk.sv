@@ -75,26 +75,38 @@ module omr_rxp_dq_chk #(
       (32'(RAW_Q) - 32'(d_avail[2*DCR_W+:DCR_W])) == 32'(raw_count))
   else $error("omr_rxp_dq_chk: raw credits do not match the queue");
 
-  a_req_hold :
-  assert property (@(posedge clk) disable iff (rst) m_req_valid && !m_req_ready |=>
-      m_req_valid && $stable(
-      m_req_desc
-  ))
-  else $error("omr_rxp_dq_chk: request descriptor dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_req_desc)),
+      .MSG("omr_rxp_dq_chk: request descriptor dropped or changed before ready")
+  ) a_req_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_req_valid),
+      .ready(m_req_ready),
+      .data (m_req_desc)
+  );
 
-  a_ack_hold :
-  assert property (@(posedge clk) disable iff (rst) m_ack_valid && !m_ack_ready |=>
-      m_ack_valid && $stable(
-      m_ack_desc
-  ))
-  else $error("omr_rxp_dq_chk: ACK descriptor dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_ack_desc)),
+      .MSG("omr_rxp_dq_chk: ACK descriptor dropped or changed before ready")
+  ) a_ack_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_ack_valid),
+      .ready(m_ack_ready),
+      .data (m_ack_desc)
+  );
 
-  a_raw_hold :
-  assert property (@(posedge clk) disable iff (rst) m_raw_valid && !m_raw_ready |=>
-      m_raw_valid && $stable(
-      m_raw_desc
-  ))
-  else $error("omr_rxp_dq_chk: raw descriptor dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_raw_desc)),
+      .MSG("omr_rxp_dq_chk: raw descriptor dropped or changed before ready")
+  ) a_raw_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_raw_valid),
+      .ready(m_raw_ready),
+      .data (m_raw_desc)
+  );
 
   a_rec_blks :
   assert property (@(posedge clk) disable iff (rst) s_rec_valid && s_rec_acct |->

@@ -105,19 +105,27 @@ module omr_sched_chk #(
   assert property (@(posedge clk) disable iff (rst) arm_valid |-> arm_ready)
   else $error("omr_sched_chk: wake-up arm pushed into a full arm FIFO (arm lost)");
 
-  a_warm_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_warm_valid && !m_warm_ready |=> m_warm_valid && $stable(
-      {m_warm_qid, m_warm_dl}
-  ))
-  else $error("omr_sched_chk: wake-up arm dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_warm_qid, m_warm_dl})),
+      .MSG("omr_sched_chk: wake-up arm dropped or changed before ready")
+  ) a_warm_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_warm_valid),
+      .ready(m_warm_ready),
+      .data ({m_warm_qid, m_warm_dl})
+  );
 
-  a_wake_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_wake_valid && !s_wake_ready |=> s_wake_valid && $stable(
-      s_wake_qid
-  ))
-  else $error("omr_sched_chk: wake-up dropped or changed before ready (sender side)");
+  omr_stream_chk #(
+      .W  ($bits(s_wake_qid)),
+      .MSG("omr_sched_chk: wake-up dropped or changed before ready (sender side)")
+  ) a_wake_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_wake_valid),
+      .ready(s_wake_ready),
+      .data (s_wake_qid)
+  );
 
   logic [2**QID_W-1:0] in_svc;
   int                  n_svc;
@@ -147,33 +155,49 @@ module omr_sched_chk #(
     end
   end
 
-  a_dsp_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_dsp_valid && !m_dsp_ready |=> m_dsp_valid && $stable(
-      {m_dsp_qid, m_dsp_pi, m_dsp_burst, m_dsp_cls}
-  ))
-  else $error("omr_sched_chk: dispatch dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_dsp_qid, m_dsp_pi, m_dsp_burst, m_dsp_cls})),
+      .MSG("omr_sched_chk: dispatch dropped or changed before ready")
+  ) a_dsp_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_dsp_valid),
+      .ready(m_dsp_ready),
+      .data ({m_dsp_qid, m_dsp_pi, m_dsp_burst, m_dsp_cls})
+  );
 
-  a_db_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_sqdb_valid && !s_sqdb_ready |=> s_sqdb_valid && $stable(
-      {s_sqdb_qid, s_sqdb_pi}
-  ))
-  else $error("omr_sched_chk: doorbell dropped or changed before ready (register block side)");
+  omr_stream_chk #(
+      .W  ($bits({s_sqdb_qid, s_sqdb_pi})),
+      .MSG("omr_sched_chk: doorbell dropped or changed before ready (register block side)")
+  ) a_db_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_sqdb_valid),
+      .ready(s_sqdb_ready),
+      .data ({s_sqdb_qid, s_sqdb_pi})
+  );
 
-  a_kick_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_kick_valid && !s_kick_ready |=> s_kick_valid && $stable(
-      s_kick_qid
-  ))
-  else $error("omr_sched_chk: kick dropped or changed before ready (sender side)");
+  omr_stream_chk #(
+      .W  ($bits(s_kick_qid)),
+      .MSG("omr_sched_chk: kick dropped or changed before ready (sender side)")
+  ) a_kick_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_kick_valid),
+      .ready(s_kick_ready),
+      .data (s_kick_qid)
+  );
 
-  a_ekick_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_ekick_valid && !s_ekick_ready |=> s_ekick_valid && $stable(
-      s_ekick_qid
-  ))
-  else $error("omr_sched_chk: error kick dropped or changed before ready (sender side)");
+  omr_stream_chk #(
+      .W  ($bits(s_ekick_qid)),
+      .MSG("omr_sched_chk: error kick dropped or changed before ready (sender side)")
+  ) a_ekick_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_ekick_valid),
+      .ready(s_ekick_ready),
+      .data (s_ekick_qid)
+  );
 
   a_dsp_twice :
   assert property (@(posedge clk) disable iff (rst) dsp_fire |-> !in_svc[m_dsp_qid])

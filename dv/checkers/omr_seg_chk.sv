@@ -96,76 +96,116 @@ module omr_seg_chk #(
   end
 
   // Channel rules on the outputs.
-  a_rpt_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_rpt_valid && !m_rpt_ready |=> m_rpt_valid && $stable(
-      {m_rpt_qid, m_rpt_ci, m_rpt_reason}
-  ))
-  else $error("omr_seg_chk: report dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_rpt_qid, m_rpt_ci, m_rpt_reason})),
+      .MSG("omr_seg_chk: report dropped or changed before ready")
+  ) a_rpt_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rpt_valid),
+      .ready(m_rpt_ready),
+      .data ({m_rpt_qid, m_rpt_ci, m_rpt_reason})
+  );
 
-  a_ctx_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_ctx_req_valid && !m_ctx_req_ready |=> m_ctx_req_valid && $stable(
-      {m_ctx_req_qid, m_ctx_req_op, m_ctx_req_tag, m_ctx_req_wdata, m_ctx_req_wmask}
-  ))
-  else $error("omr_seg_chk: context request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_ctx_req_qid, m_ctx_req_op, m_ctx_req_tag, m_ctx_req_wdata, m_ctx_req_wmask})),
+      .MSG("omr_seg_chk: context request dropped or changed before ready")
+  ) a_ctx_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_ctx_req_valid),
+      .ready(m_ctx_req_ready),
+      .data ({m_ctx_req_qid, m_ctx_req_op, m_ctx_req_tag, m_ctx_req_wdata, m_ctx_req_wmask})
+  );
 
-  a_dreq_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_dreq_valid && !m_dreq_ready |=> m_dreq_valid && $stable(
-      {m_dreq_qid, m_dreq_idx, m_dreq_tag}
-  ))
-  else $error("omr_seg_chk: descriptor request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_dreq_qid, m_dreq_idx, m_dreq_tag})),
+      .MSG("omr_seg_chk: descriptor request dropped or changed before ready")
+  ) a_dreq_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_dreq_valid),
+      .ready(m_dreq_ready),
+      .data ({m_dreq_qid, m_dreq_idx, m_dreq_tag})
+  );
 
-  a_gat_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_gat_valid && !m_gat_ready |=> m_gat_valid && $stable(
-      {m_gat_qid, m_gat_va, m_gat_len, m_gat_first, m_gat_last}
-  ))
-  else $error("omr_seg_chk: gather piece dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_gat_qid, m_gat_va, m_gat_len, m_gat_first, m_gat_last})),
+      .MSG("omr_seg_chk: gather piece dropped or changed before ready")
+  ) a_gat_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_gat_valid),
+      .ready(m_gat_ready),
+      .data ({m_gat_qid, m_gat_va, m_gat_len, m_gat_first, m_gat_last})
+  );
 
-  a_hd_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_reqhd_valid && !m_reqhd_ready |=> m_reqhd_valid && $stable(
-      m_reqhd_data
-  ))
-  else $error("omr_seg_chk: header descriptor dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_reqhd_data)),
+      .MSG("omr_seg_chk: header descriptor dropped or changed before ready")
+  ) a_hd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_reqhd_valid),
+      .ready(m_reqhd_ready),
+      .data (m_reqhd_data)
+  );
 
-  a_wrec_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_wrec_valid && !m_wrec_ready |=> m_wrec_valid && $stable(
-      {m_wrec_qid, m_wrec_first_psn, m_wrec_last_psn}
-  ))
-  else $error("omr_seg_chk: window record dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_wrec_qid, m_wrec_first_psn, m_wrec_last_psn})),
+      .MSG("omr_seg_chk: window record dropped or changed before ready")
+  ) a_wrec_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_wrec_valid),
+      .ready(m_wrec_ready),
+      .data ({m_wrec_qid, m_wrec_first_psn, m_wrec_last_psn})
+  );
 
-  a_cqe_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_cqe_valid && !m_cqe_ready |=> m_cqe_valid && $stable(
-      m_cqe_data
-  ))
-  else $error("omr_seg_chk: CQE request dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_cqe_data)),
+      .MSG("omr_seg_chk: CQE request dropped or changed before ready")
+  ) a_cqe_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_cqe_valid),
+      .ready(m_cqe_ready),
+      .data (m_cqe_data)
+  );
 
-  a_err_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_err_valid && !m_err_ready |=> m_err_valid && $stable(
-      m_err_qid
-  ))
-  else $error("omr_seg_chk: error report dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(m_err_qid)),
+      .MSG("omr_seg_chk: error report dropped or changed before ready")
+  ) a_err_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_err_valid),
+      .ready(m_err_ready),
+      .data (m_err_qid)
+  );
 
   // Channel rules the senders of the inputs keep.
-  a_dsp_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_dsp_valid && !s_dsp_ready |=> s_dsp_valid && $stable(
-      {s_dsp_qid, s_dsp_pi}
-  ))
-  else $error("omr_seg_chk: dispatch dropped or changed before ready (scheduler side)");
+  omr_stream_chk #(
+      .W  ($bits({s_dsp_qid, s_dsp_pi})),
+      .MSG("omr_seg_chk: dispatch dropped or changed before ready (scheduler side)")
+  ) a_dsp_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_dsp_valid),
+      .ready(s_dsp_ready),
+      .data ({s_dsp_qid, s_dsp_pi})
+  );
 
-  a_rwd_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_rwd_valid && !s_rwd_ready |=> s_rwd_valid && $stable(
-      s_rwd_qid
-  ))
-  else $error("omr_seg_chk: rewind dropped or changed before ready (sender side)");
+  omr_stream_chk #(
+      .W  ($bits(s_rwd_qid)),
+      .MSG("omr_seg_chk: rewind dropped or changed before ready (sender side)")
+  ) a_rwd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_rwd_valid),
+      .ready(s_rwd_ready),
+      .data (s_rwd_qid)
+  );
 
   // Services: one per queue at a time, at most one per slot, a report only for a service.
   a_dsp_twice :

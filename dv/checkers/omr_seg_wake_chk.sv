@@ -73,19 +73,27 @@ module omr_seg_wake_chk #(
     end
   end
 
-  a_in_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_rpt_valid && !s_rpt_ready |=> s_rpt_valid && $stable(
-      {s_rpt_qid, s_rpt_ci, s_rpt_reason, s_rpt_tok_def, s_rpt_rate, s_rpt_tick}
-  ))
-  else $error("omr_seg_wake_chk: report dropped or changed before ready (sender side)");
+  omr_stream_chk #(
+      .W  ($bits({s_rpt_qid, s_rpt_ci, s_rpt_reason, s_rpt_tok_def, s_rpt_rate, s_rpt_tick})),
+      .MSG("omr_seg_wake_chk: report dropped or changed before ready (sender side)")
+  ) a_in_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_rpt_valid),
+      .ready(s_rpt_ready),
+      .data ({s_rpt_qid, s_rpt_ci, s_rpt_reason, s_rpt_tok_def, s_rpt_rate, s_rpt_tick})
+  );
 
-  a_out_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_rpt_valid && !m_rpt_ready |=> m_rpt_valid && $stable(
-      {m_rpt_qid, m_rpt_ci, m_rpt_reason, m_rpt_wake}
-  ))
-  else $error("omr_seg_wake_chk: report dropped or changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_rpt_qid, m_rpt_ci, m_rpt_reason, m_rpt_wake})),
+      .MSG("omr_seg_wake_chk: report dropped or changed before ready")
+  ) a_out_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rpt_valid),
+      .ready(m_rpt_ready),
+      .data ({m_rpt_qid, m_rpt_ci, m_rpt_reason, m_rpt_wake})
+  );
 
   // A report that passes by leaves in the cycle it is taken, with its fields.
   a_pass :

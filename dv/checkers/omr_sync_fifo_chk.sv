@@ -41,17 +41,27 @@ module omr_sync_fifo_chk #(
     end
   end
 
-  a_s_hold :
-  assert property (@(posedge clk) disable iff (rst) s_valid && !s_ready |=> s_valid && $stable(
-      s_data
-  ))
-  else $error("omr_sync_fifo_chk: s_valid dropped or s_data changed before s_ready");
+  omr_stream_chk #(
+      .W  ($bits(s_data)),
+      .MSG("omr_sync_fifo_chk: s_valid dropped or s_data changed before s_ready")
+  ) a_s_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_valid),
+      .ready(s_ready),
+      .data (s_data)
+  );
 
-  a_m_hold :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
-      m_data
-  ))
-  else $error("omr_sync_fifo_chk: m_valid dropped or m_data changed before m_ready");
+  omr_stream_chk #(
+      .W  ($bits(m_data)),
+      .MSG("omr_sync_fifo_chk: m_valid dropped or m_data changed before m_ready")
+  ) a_m_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_valid),
+      .ready(m_ready),
+      .data (m_data)
+  );
 
   a_count_max :
   assert property (@(posedge clk) disable iff (rst) 32'(count) <= DEPTH)

@@ -54,11 +54,16 @@ module omr_txb_beat_chk #(
       (is_last ? (keep != '0 && (keep & (keep + 1'b1)) == '0) : keep == '1))
   else $error("omr_txb_beat_chk: beat keep not full, or last-beat keep not contiguous");
 
-  a_m_hold :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
-      {m_data, m_keep, m_last}
-  ))
-  else $error("omr_txb_beat_chk: output beat dropped or changed before it was taken");
+  omr_stream_chk #(
+      .W  ($bits({m_data, m_keep, m_last})),
+      .MSG("omr_txb_beat_chk: output beat dropped or changed before it was taken")
+  ) a_m_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_valid),
+      .ready(m_ready),
+      .data ({m_data, m_keep, m_last})
+  );
 
 endmodule
 

@@ -89,47 +89,71 @@ module omr_txb_chk #(
   // ------------------------------------------------------------------------------------------
   // Channel hold rules.
   // ------------------------------------------------------------------------------------------
-  a_reqhd_hold :
-  assert property (@(posedge clk) disable iff (rst) s_reqhd_valid && !s_reqhd_ready |=>
-      s_reqhd_valid && $stable(
-      s_reqhd_desc
-  ))
-  else $error("omr_txb_chk: reqhd valid dropped or descriptor changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(s_reqhd_desc)),
+      .MSG("omr_txb_chk: reqhd valid dropped or descriptor changed before ready")
+  ) a_reqhd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_reqhd_valid),
+      .ready(s_reqhd_ready),
+      .data (s_reqhd_desc)
+  );
 
-  a_rsphd_hold :
-  assert property (@(posedge clk) disable iff (rst) s_rsphd_valid && !s_rsphd_ready |=>
-      s_rsphd_valid && $stable(
-      s_rsphd_desc
-  ))
-  else $error("omr_txb_chk: rsphd valid dropped or descriptor changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(s_rsphd_desc)),
+      .MSG("omr_txb_chk: rsphd valid dropped or descriptor changed before ready")
+  ) a_rsphd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_rsphd_valid),
+      .ready(s_rsphd_ready),
+      .data (s_rsphd_desc)
+  );
 
-  a_ackhd_hold :
-  assert property (@(posedge clk) disable iff (rst) s_ackhd_valid && !s_ackhd_ready |=>
-      s_ackhd_valid && $stable(
-      s_ackhd_desc
-  ))
-  else $error("omr_txb_chk: ackhd valid dropped or descriptor changed before ready");
+  omr_stream_chk #(
+      .W  ($bits(s_ackhd_desc)),
+      .MSG("omr_txb_chk: ackhd valid dropped or descriptor changed before ready")
+  ) a_ackhd_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_ackhd_valid),
+      .ready(s_ackhd_ready),
+      .data (s_ackhd_desc)
+  );
 
-  a_greq_hold :
-  assert property (@(posedge clk) disable iff (rst) s_greq_data_valid && !s_greq_data_ready |=>
-      s_greq_data_valid && $stable(
-      {s_greq_data_data, s_greq_data_keep, s_greq_data_last, s_greq_data_err}
-  ))
-  else $error("omr_txb_chk: greq_data valid dropped or beat changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({s_greq_data_data, s_greq_data_keep, s_greq_data_last, s_greq_data_err})),
+      .MSG("omr_txb_chk: greq_data valid dropped or beat changed before ready")
+  ) a_greq_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_greq_data_valid),
+      .ready(s_greq_data_ready),
+      .data ({s_greq_data_data, s_greq_data_keep, s_greq_data_last, s_greq_data_err})
+  );
 
-  a_grsp_hold :
-  assert property (@(posedge clk) disable iff (rst) s_grsp_data_valid && !s_grsp_data_ready |=>
-      s_grsp_data_valid && $stable(
-      {s_grsp_data_data, s_grsp_data_keep, s_grsp_data_last, s_grsp_data_err}
-  ))
-  else $error("omr_txb_chk: grsp_data valid dropped or beat changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({s_grsp_data_data, s_grsp_data_keep, s_grsp_data_last, s_grsp_data_err})),
+      .MSG("omr_txb_chk: grsp_data valid dropped or beat changed before ready")
+  ) a_grsp_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_grsp_data_valid),
+      .ready(s_grsp_data_ready),
+      .data ({s_grsp_data_data, s_grsp_data_keep, s_grsp_data_last, s_grsp_data_err})
+  );
 
-  a_err_hold :
-  assert property (@(posedge clk) disable iff (rst) m_err_valid && !m_err_ready |=>
-      m_err_valid && $stable(
-      {m_err_qid, m_err_code}
-  ))
-  else $error("omr_txb_chk: m_err valid dropped or report changed before ready");
+  omr_stream_chk #(
+      .W  ($bits({m_err_qid, m_err_code})),
+      .MSG("omr_txb_chk: m_err valid dropped or report changed before ready")
+  ) a_err_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_err_valid),
+      .ready(m_err_ready),
+      .data ({m_err_qid, m_err_code})
+  );
 
   a_err_code :
   assert property (@(posedge clk) disable iff (rst) m_err_valid |-> m_err_code ==
@@ -311,12 +335,16 @@ module omr_txb_chk #(
     end
   end
 
-  a_tx_hold :
-  assert property (@(posedge mac_clk) disable iff (mac_rst)
-      m_axis_tx_tvalid && !m_axis_tx_tready |=> m_axis_tx_tvalid && $stable(
-      {m_axis_tx_tdata, m_axis_tx_tkeep, m_axis_tx_tlast, m_axis_tx_tuser}
-  ))
-  else $error("omr_txb_chk: tvalid dropped or beat changed before tready");
+  omr_stream_chk #(
+      .W  ($bits({m_axis_tx_tdata, m_axis_tx_tkeep, m_axis_tx_tlast, m_axis_tx_tuser})),
+      .MSG("omr_txb_chk: tvalid dropped or beat changed before tready")
+  ) a_tx_hold (
+      .clk  (mac_clk),
+      .rst  (mac_rst),
+      .valid(m_axis_tx_tvalid),
+      .ready(m_axis_tx_tready),
+      .data ({m_axis_tx_tdata, m_axis_tx_tkeep, m_axis_tx_tlast, m_axis_tx_tuser})
+  );
 
   a_tx_no_underrun :
   assert property (@(posedge mac_clk) disable iff (mac_rst)

@@ -75,12 +75,16 @@ module omr_txb_egr_chk #(
   assert property (@(posedge clk) disable iff (rst) !(m_reqcr_valid && m_rspcr_valid))
   else $error("omr_txb_egr_chk: two credit returns in one cycle");
 
-  a_tx_hold :
-  assert property (@(posedge clk) disable iff (rst) m_tx_valid && !m_tx_ready |=>
-      m_tx_valid && $stable(
-      {m_tx_data, m_tx_keep, m_tx_last}
-  ))
-  else $error("omr_txb_egr_chk: beat dropped or changed before the TX FIFO took it");
+  omr_stream_chk #(
+      .W  ($bits({m_tx_data, m_tx_keep, m_tx_last})),
+      .MSG("omr_txb_egr_chk: beat dropped or changed before the TX FIFO took it")
+  ) a_tx_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_tx_valid),
+      .ready(m_tx_ready),
+      .data ({m_tx_data, m_tx_keep, m_tx_last})
+  );
 
 endmodule
 

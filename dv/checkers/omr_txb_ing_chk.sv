@@ -110,26 +110,38 @@ module omr_txb_ing_chk #(
       32'(m_wr_addr) >= ROW_BASE && 32'(m_wr_addr) < ROW_BASE + ROW_NUM && m_wr_mask[0])
   else $error("omr_txb_ing_chk: row write outside the class ring or without its low half");
 
-  a_wr_hold :
-  assert property (@(posedge clk) disable iff (rst) m_wr_valid && !m_wr_ready |=>
-      m_wr_valid && $stable(
-      {m_wr_addr, m_wr_mask}
-  ))
-  else $error("omr_txb_ing_chk: row write request dropped or changed before its grant");
+  omr_stream_chk #(
+      .W  ($bits({m_wr_addr, m_wr_mask})),
+      .MSG("omr_txb_ing_chk: row write request dropped or changed before its grant")
+  ) a_wr_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_wr_valid),
+      .ready(m_wr_ready),
+      .data ({m_wr_addr, m_wr_mask})
+  );
 
-  a_frm_hold :
-  assert property (@(posedge clk) disable iff (rst) m_frm_valid && !m_frm_ready |=>
-      m_frm_valid && $stable(
-      {m_frm_desc, m_frm_row, m_frm_err, m_frm_ip_csum}
-  ))
-  else $error("omr_txb_ing_chk: finished frame dropped or changed before it was taken");
+  omr_stream_chk #(
+      .W  ($bits({m_frm_desc, m_frm_row, m_frm_err, m_frm_ip_csum})),
+      .MSG("omr_txb_ing_chk: finished frame dropped or changed before it was taken")
+  ) a_frm_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_frm_valid),
+      .ready(m_frm_ready),
+      .data ({m_frm_desc, m_frm_row, m_frm_err, m_frm_ip_csum})
+  );
 
-  a_sum_hold :
-  assert property (@(posedge clk) disable iff (rst) m_sum_valid && !m_sum_ready |=>
-      m_sum_valid && $stable(
-      {m_sum_udp_csum, m_sum_crc, m_sum_raw_ip, m_sum_raw_patch}
-  ))
-  else $error("omr_txb_ing_chk: a frame's sums dropped or changed before they were taken");
+  omr_stream_chk #(
+      .W  ($bits({m_sum_udp_csum, m_sum_crc, m_sum_raw_ip, m_sum_raw_patch})),
+      .MSG("omr_txb_ing_chk: a frame's sums dropped or changed before they were taken")
+  ) a_sum_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_sum_valid),
+      .ready(m_sum_ready),
+      .data ({m_sum_udp_csum, m_sum_crc, m_sum_raw_ip, m_sum_raw_patch})
+  );
 
   a_frm_row_range :
   assert property (@(posedge clk) disable iff (rst) m_frm_valid && PAYLOAD == 1 &&

@@ -89,13 +89,16 @@ module omr_txb_pair_chk #(
   ))
   else $error("omr_txb_pair_chk: announced payload beat not at the head in the next cycle");
 
-  a_hold :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
-      m_hdl
-  ) && $stable(
-      m_desc
-  ))
-  else $error("omr_txb_pair_chk: offered frame changed or withdrawn before it started");
+  omr_stream_chk #(
+      .W  ($bits({m_hdl, m_desc})),
+      .MSG("omr_txb_pair_chk: offered frame changed or withdrawn before it started")
+  ) a_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_valid),
+      .ready(m_ready),
+      .data ({m_hdl, m_desc})
+  );
 
 endmodule
 

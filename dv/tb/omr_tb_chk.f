@@ -1,6 +1,7 @@
 // Bound checkers compiled into the top-level testbench: the three port checkers of the
 // configuration wrappers and every unit and common-cell checker in dv/checkers that binds to
 // an RTL module. A new bound checker gets a line here.
+dv/checkers/omr_stream_chk.sv
 dv/checkers/omr_async_fifo_chk.sv
 dv/checkers/omr_axi4_chk.sv
 dv/checkers/omr_axil_chk.sv

@@ -1,6 +1,7 @@
 // Bound checkers of the common cells, compiled into every common-cell unit test.
 // Left out: dv/checkers/omr_credit_cnt_chk.sv, which does not compile without a Verilator
 // warning (WIDTHEXPAND on its INIT comparison), and warnings stop the build.
+dv/checkers/omr_stream_chk.sv
 dv/checkers/omr_ram_1rw_chk.sv
 dv/checkers/omr_ram_1r1w_chk.sv
 dv/checkers/omr_ram_2clk_chk.sv

@@ -6,5 +6,6 @@ dv/models/asap7/omr_rf_macro_model.v
 dv/models/asap7/fakeregfile_32x46.v
 dv/models/asap7/fakeregfile_64x64.v
 dv/models/asap7/fakeregfile_128x64.v
+dv/checkers/omr_stream_chk.sv
 dv/checkers/omr_ram_1r1w_chk.sv
 dv/unit/ram/omr_ram_1r1w_tb.sv

@@ -4,6 +4,7 @@
 dv/unit/txb/omr_txb_tb.vlt
 -f rtl/common/common.f
 -f rtl/txb/txb.f
+dv/checkers/omr_stream_chk.sv
 dv/checkers/omr_ram_1rw_chk.sv
 dv/checkers/omr_ram_1r1w_chk.sv
 dv/checkers/omr_sync_fifo_chk.sv
