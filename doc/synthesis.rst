@@ -187,6 +187,41 @@ core_clk paths (+413.8 ps) end in the responder classify stage's tag FIFO (``u_r
 78,421, ``u_retx`` 78,060, ``u_ktu`` 64,812, ``u_desc`` 43,708, ``u_cq`` 43,350, ``u_sched``
 20,536, ``u_csr`` 16,185.
 
+A sixth run, of revision 0ed4a2e (the tree with the ACK processing pipeline, the
+outstanding-Read limit, the descriptor hint read, the read-request table on per-queue lists
+and the INVAL of descriptor cells; ``make synth-boot``, synthesis 81 minutes with 2 jobs on a
+machine shared with simulations, peak 2.3 GB, timing 5 minutes), failed its report step on
+negative setup slack, on the same path as the fifth run's:
+
+==========  ================  =======  ======
+unit        standard cells    flops    macros
+==========  ================  =======  ======
+u_resp      181,563           30,483   48
+u_txb       149,184           29,725   7
+u_dma       100,227           18,499   4
+u_retx      90,808            16,593   26
+u_seg       89,604            15,212   17
+u_obs       84,538            10,592   1
+u_ctx       84,317            13,993   42
+u_rxp       78,949            14,500   37
+u_ktu       65,259            12,479   13
+u_desc      45,242            8,359    4
+u_cq        42,931            8,145    21
+u_sched     20,679            3,082    4
+u_csr       15,954            3,361    0
+top glue    3,998             1,116    0
+total       1,053,253         186,139  224
+==========  ================  =======  ======
+
+Setup WNS at WC: core_clk -224.8 ps, mac_clk +1,836.4 ps, crossings +2,081.7 ps; hold WNS at
+BC (ideal clocks): core_clk -2.0 ps. The 20 worst core_clk paths start at the responder
+classify stage's C1 register (``u_resp/u_cls.c1_pd_reg``) and end in the admission stage's
+free-tag FIFO (``u_resp/u_adm.u_tags``), as in the fifth run. The RTL merged after 0ed4a2e
+moves the C1 decision off that path (*Responder*, Timing: ``make synth-unit UNIT=omr_resp
+SYN_CONFIG=boot`` gives -171.8 ps on another path, the release count) and moves the flops of
+``u_obs``, ``u_ctx`` and ``u_rxp`` (the per-unit section below); the whole block was not
+synthesized again.
+
 A fifth run, of revision 633d848 (the tree with requester selective repeat, 16-SGE Read
 placement, the responder's deferred completions, the broken-queue set, the debug-window paths
 and the egress change; ``make synth-boot``, synthesis 86 minutes with 2 jobs, peak 2.3 GB,
@@ -219,8 +254,9 @@ admission stage's free-tag FIFO (``u_resp/u_adm.u_tags``) or the classify tag qu
 ``m_valid`` (``u_resp/u_cls.u_tagq``): the C1 decision (about 1.7 ns of logic) drives the
 stage's advance, which returns the context tag and pops the tag queue, through one net of
 fanout 26 that synthesis leaves unbuffered (573 ps). The fix belongs in the classify stage
-(register the advance's decision, or return the tag from the next stage); it is not made.
-None of the RTL merged after 633d848 is synthesized.
+(register the advance's decision, or return the tag from the next stage); it was not made in
+633d848 nor in 0ed4a2e; the RTL after 0ed4a2e makes it (the sixth run above, and the
+*Responder* chapter's Timing).
 
 The worst core_clk paths of the first two runs end in the descriptor cache's record array
 (``u_desc/u_sq`` and ``u_rq.u_rec_ram``, the read-modify-write in one cycle, below); the
