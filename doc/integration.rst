@@ -58,9 +58,14 @@ Frames cut by a reset
      without a count, on both paths (*Common cells*, omr_async_fifo).
 
 The two clocks are asynchronous to each other; every crossing is inside ``omr_async_fifo`` and
-``omr_sync``, which the constraint file declares as asynchronous clock groups. After
-``core_rst`` some units clear their RAM-held state with a reset sweep; ``STATUS[0]`` reads 1 when
-every sweep is done, and firmware waits for it before it creates queues.
+``omr_sync``. The constraint file declares no clock group: it bounds every path between
+``core_clk`` and ``mac_clk`` by a maximum delay of one period of the faster clock (2,500 ps,
+clock latency ignored) with a zero minimum, so that the bits of a Gray pointer arrive within one
+sampling period of each other. An SoC's constraints must keep these bounds and must not declare
+the two clocks as asynchronous clock groups, which would drop them (*Synthesis*, Constraints;
+*Common cells*, omr_async_fifo). After ``core_rst`` some units clear their RAM-held state with
+a reset sweep; ``STATUS[0]`` reads 1 when every sweep is done, and firmware waits for it before
+it creates queues.
 
 Port timing
 -----------

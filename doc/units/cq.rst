@@ -284,14 +284,14 @@ context write-back   wired, decided: the QP is marked broken with an async      
 key walk (ktu        wired: ``OMR_ERR_KEY_WALK`` for a gather client goes        none (the model
 client)              through the key unit's report; for a placement client       predicts no
                      the responder acts on it (NAK, its own report).             OMR_ERR_KEY_WALK)
-gather (request and  wired: the TX frame builder drops the frame with the        SLVERR:
-response streams)    error and reports ``OMR_ERR_AXI_GATHER``; QP to ERROR;      rc_err_counters_*
-                     the failing WQE completes with that status, the later       (all),
-                     ones with ``OMR_ERR_FLUSH``. Packets of the message         rc_gather_err_*,
-                     already sent are never acknowledged as its completion:      rc_err_gather_
-                     its last packet is not sent, and ACKs of a queue not        mid_*; DECERR:
-                     READY retire nothing.                                       rc_gerr_sge_
-                                                                                 send_* (no state
+gather (request and  wired: the TX frame builder drops the frame with the error  SLVERR:
+response streams)    and reports ``OMR_ERR_AXI_GATHER``; QP to ERROR; the        rc_err_counters_*
+                     failing WQE completes with that status, the later ones      (all),
+                     with ``OMR_ERR_FLUSH``. The failing packet is not sent;     rc_gather_err_*,
+                     later packets of the message, its last one too, may be.     rc_err_gather_
+                     The peer cannot acknowledge past the missing packet, and    mid_*; DECERR:
+                     an ACK of a queue not READY drops the queue's records       rc_gerr_sge_
+                     without CQEs.                                               send_* (no state
                                                                                  or counter
                                                                                  check)
 scatter, responder   wired: see Scatter write errors (QP to ERROR, the           SLVERR:
@@ -329,9 +329,12 @@ same marking. ``rc_esrc_*_boot`` (``omr_e2e_err_source``, one source with every 
 boot-25g only; an enclosure-100g line has not been run. A local key violation is checked per
 gather piece, one SGE's part of one packet (*Key and translation unit*, Checks and syndromes;
 *WQE parser and segmenter*, Packets): an SGE that starts inside its region and runs past its end
-sends the packets whose pieces lie inside the region and fails the packet whose piece crosses
-the end (``rc_esrc_lkey_bounds_boot``: packet 0 of 2 sent and placed, packet 1 failed); no
-byte outside the region is read or sent. Sources with no top-level test of their own: an lkey
+sends a prefix of the packets whose pieces lie inside the region and fails the packet whose
+piece crosses the end; the error controller's stop ends the message at a packet boundary
+(*WQE parser and segmenter*, Stops), and the key unit reports the crossing piece only after
+the queue's earlier pieces, so only an earlier report of the queue cuts the prefix short
+(``rc_esrc_lkey_bounds_boot``: packet 0 of 2 sent and placed, packet 1 failed); no byte outside
+the region is read or sent. Sources with no top-level test of their own: an lkey
 or rkey index beyond ``KEY_COUNT``, a context write-back DECERR, a responder scatter DECERR,
 the requester RX scatter (not wired), a key walk error on a gather client.
 

@@ -443,7 +443,7 @@ taken.
 
 One-packet replays
    A rewind with ``s_rwd_one`` set (requester retransmission asks for it on a selective-repeat
-   queue: a NAK sequence, a timeout, an implied NAK) resends the packet of its PSN only and
+   queue: a NAK sequence, an implied NAK) resends the packet of its PSN only and
    leaves the queue's send position (NPSN, SQ_CI, MSG_OFF, SEND_MSN, HWM, tokens in the
    context or in the queue's service slot) untouched, so that the queue goes on with new
    packets where it was. It is a service of its own, a *replay slot*: a slot allocated by the
