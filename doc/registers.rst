@@ -70,12 +70,17 @@ offset  name             mode  reset      content
 0x020   CTRL             RW    0          [0] enable (below)
 0x024   STATUS           RO    —          [0] every unit finished its reset sweep
 0x030   MAC_LO           RW    0          local MAC bits [31:0]
-0x034   MAC_HI           RW    0          local MAC bits [47:32]
-0x038   IP               RW    0          local IPv4 address
-0x040   UDP_PORT         RW    0x4F52     UDP destination port of the transport
-0x044   TTL              RW    64         IPv4 TTL of sent frames
-0x048   TICK             RW    400        core_clk cycles per timer tick (0 stops the tick)
-0x04C   ACK_EVERY        RW    0          responder ACKs every N packets (0: on ack request only)
+0x034   MAC_HI           RW    0          [15:0] local MAC bits [47:32]; bits [47:40] of the
+                                          MAC are the first byte sent
+0x038   IP               RW    0          local IPv4 address; bits [31:24] are the first byte
+                                          sent
+0x040   UDP_PORT         RW    0x4F52     [15:0] UDP destination port of the transport
+0x044   TTL              RW    64         [7:0] IPv4 TTL of sent frames
+0x048   TICK             RW    400        [23:0] core_clk cycles per timer tick (0 stops the
+                                          tick)
+0x04C   ACK_EVERY        RW    0          [7:0] responder ACKs every N packets (0: on ack
+                                          request only); ACK_PEND saturates at 127, so a
+                                          value above 128 never triggers an ACK by count
 0x050   ACK_TIMER        RW    1024       [15:0] core_clk cycles a coalesced ACK may wait
                                           (0: no timer; below)
 0x060   CTX_BASE_LO      RW    0          QP context table base [31:0] (128-byte aligned)
@@ -152,4 +157,25 @@ Each unit's microarchitecture chapter tables its own block's registers (offsets 
 block). The descriptor cache's and the key unit's own debug registers and the debug window
 read through the same debug operation of the unit; a read of each at once is served in turn,
 and each lands in its own result registers. The observability block's counter select values are the event numbers
-``16 * unit + bit``, with units numbered as ``OMR_EVU_*`` and bits as each unit's chapter lists.
+``16 * unit + bit``, with units numbered as ``OMR_EVU_*`` and bits as each unit's chapter lists:
+
+====  ========================  ================================================
+unit  name                      events
+====  ========================  ================================================
+0     ``OMR_EVU_CSR``           register block
+1     ``OMR_EVU_SCHED``         doorbell scheduler
+2     ``OMR_EVU_DESC``          descriptor cache
+3     ``OMR_EVU_SEG``           WQE parser and segmenter
+4     ``OMR_EVU_CTX``           context cache
+5     ``OMR_EVU_KTU``           key and translation unit
+6     ``OMR_EVU_DMA``           DMA engine
+7     ``OMR_EVU_TXB``           TX frame builder
+8     ``OMR_EVU_RXP``           RX parser and steering
+9     ``OMR_EVU_RESP``          responder
+10    ``OMR_EVU_RETX``          requester retransmission
+11    ``OMR_EVU_CQ``            completion unit
+12    ``OMR_EVU_OBS``           observability
+13    ``OMR_EVU_RESP_RD``       responder, second word (Read and selective repeat)
+14    ``OMR_EVU_RETX_RD``       requester retransmission, second word (read responses)
+15    ``OMR_EVU_CQ_ERR``        completion unit, error events
+====  ========================  ================================================

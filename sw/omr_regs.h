@@ -1,6 +1,7 @@
 /* Omaha-RNIC register map and DRAM structure layouts for software.
- * The names and values are those of the specification's Register map and DRAM structures
- * chapters (the RTL's shared definitions header carries the same values).
+ * The names and values are those of the specification's Register map, DRAM structures and
+ * Completion unit (Error codes) chapters (the RTL's shared definitions header carries the same
+ * values).
  */
 #ifndef OMR_REGS_H
 #define OMR_REGS_H
@@ -112,6 +113,26 @@
 #define OMR_QPS_READY 1u
 #define OMR_QPS_ERROR 2u
 
+/* Error codes: CQE status, ERR_SYN, async event syndrome */
+#define OMR_ERR_NONE 0x00u
+#define OMR_ERR_LOC_LEN 0x01u
+#define OMR_ERR_LOC_PROT 0x02u
+#define OMR_ERR_REM_ACC 0x03u
+#define OMR_ERR_REM_INV 0x04u
+#define OMR_ERR_REM_OP 0x05u
+#define OMR_ERR_RETRY 0x06u
+#define OMR_ERR_RNR_RETRY 0x07u
+#define OMR_ERR_FLUSH 0x08u
+#define OMR_ERR_AXI_GATHER 0x09u
+#define OMR_ERR_AXI_SCATTER 0x0Au
+#define OMR_ERR_AXI_DESC 0x0Bu
+#define OMR_ERR_CTX_FILL 0x0Cu
+#define OMR_ERR_CTX_WB 0x0Du
+#define OMR_ERR_KEY_WALK 0x0Eu
+#define OMR_ERR_CQ_OVERFLOW 0x0Fu
+#define OMR_ERR_CQ_WRITE 0x10u
+#define OMR_ERR_BAD_WQE 0x11u
+
 /* WQE */
 #define OMR_BLK_BYTES 64u
 #define OMR_WOP_WRITE 0u
@@ -171,6 +192,24 @@ struct omr_cqe {
 #define OMR_RXP_STEER_H4 0x45Cu
 #define OMR_RXP_RAW_BAD 0x460u
 #define OMR_RXP_INDIR(i) (0x800u + 4u * (i)) /* indirection entry i, 0..127 */
+
+/* Event units: counter select value 16 * OMR_EVU_* + bit of the unit's event table */
+#define OMR_EVU_CSR 0u
+#define OMR_EVU_SCHED 1u
+#define OMR_EVU_DESC 2u
+#define OMR_EVU_SEG 3u
+#define OMR_EVU_CTX 4u
+#define OMR_EVU_KTU 5u
+#define OMR_EVU_DMA 6u
+#define OMR_EVU_TXB 7u
+#define OMR_EVU_RXP 8u
+#define OMR_EVU_RESP 9u
+#define OMR_EVU_RETX 10u
+#define OMR_EVU_CQ 11u
+#define OMR_EVU_OBS 12u
+#define OMR_EVU_RESP_RD 13u /* responder: Read and selective-repeat events */
+#define OMR_EVU_RETX_RD 14u /* requester retransmission: read-response events */
+#define OMR_EVU_CQ_ERR 15u  /* completion unit: error events */
 
 /* Observability block (offsets in OMR_RB_OBS): counters, debug window, trace buffer */
 #define OMR_OBS_SEL(i) (0x000u + 4u * (i))      /* event counted by counter i, 0..63 */

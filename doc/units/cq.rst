@@ -227,6 +227,47 @@ failed no SQ WQE) for that WQE and flush-error CQEs for every later WQE up to th
 of its dispatch; the SQ_FLUSHED marker makes every later service of the queue flush the WQEs
 posted afterwards, whose doorbells the scheduler still accepts.
 
+Error codes
+-----------
+
+``OMR_ERR_*``, in ``sw/omr_regs.h`` with the same values: the CQE status, ERR_SYN, the async
+event's syndrome and the code of every error report.
+
+=====  ========================  ==================================================================
+value  name                      meaning (reporting unit)
+=====  ========================  ==================================================================
+0x00   ``OMR_ERR_NONE``          success
+0x01   ``OMR_ERR_LOC_LEN``       local length: a received message longer than its receive WQE's
+                                 SGEs (responder, NAK invalid); a read response past the Read WQE's
+                                 SGEs (requester retransmission)
+0x02   ``OMR_ERR_LOC_PROT``      local key violation: an lkey refused on gather (key unit), on a
+                                 receive WQE's SGE (responder, NAK operational) or on a read
+                                 response's placement (requester retransmission)
+0x03   ``OMR_ERR_REM_ACC``       remote access: an rkey refused (key unit, responder, NAK access)
+                                 or a NAK access received (requester retransmission)
+0x04   ``OMR_ERR_REM_INV``       invalid request: an opcode invalid or out of sequence, a Read
+                                 refused by the read-request table (responder, NAK invalid), or a
+                                 NAK invalid received (requester retransmission)
+0x05   ``OMR_ERR_REM_OP``        a NAK operational received (requester retransmission)
+0x06   ``OMR_ERR_RETRY``         retransmit timeouts past RETRY_LIM (requester retransmission)
+0x07   ``OMR_ERR_RNR_RETRY``     RNR NAKs past RNR_LIM (requester retransmission)
+0x08   ``OMR_ERR_FLUSH``         a flushed WQE's CQE; ERR_SYN after a responder scatter error
+0x09   ``OMR_ERR_AXI_GATHER``    SLVERR or DECERR on a gather read (TX frame builder)
+0x0A   ``OMR_ERR_AXI_SCATTER``   SLVERR or DECERR on a scatter write (responder, requester
+                                 retransmission)
+0x0B   ``OMR_ERR_AXI_DESC``      SLVERR or DECERR on a WQE block read (descriptor cache; responder,
+                                 NAK operational; requester retransmission)
+0x0C   ``OMR_ERR_CTX_FILL``      context fill error (context cache): the queue is reported broken
+0x0D   ``OMR_ERR_CTX_WB``        context write-back error (context cache): the queue is reported
+                                 broken
+0x0E   ``OMR_ERR_KEY_WALK``      SLVERR or DECERR on a key entry or page-list read (key unit;
+                                 responder, NAK operational; requester retransmission)
+0x0F   ``OMR_ERR_CQ_OVERFLOW``   CQ overflow: the CQ's event and the syndrome of its QPs
+0x10   ``OMR_ERR_CQ_WRITE``      failed CQE write: the CQ's event
+0x11   ``OMR_ERR_BAD_WQE``       malformed WQE (segmenter, WQE checks; responder, NAK operational:
+                                 a receive WQE of more than 16 SGEs or more blocks than the stride)
+=====  ========================  ==================================================================
+
 Error sources
 -------------
 

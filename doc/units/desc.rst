@@ -214,8 +214,10 @@ Registers (block 0x002000)
 ======  ============  ====  =========  ===================================================
 offset  name          mode  reset      content
 ======  ============  ====  =========  ===================================================
-0x000   SQ_THRESH     RW    SLOTS / 2  refill below this many blocks ahead (capped at SLOTS)
-0x004   RQ_THRESH     RW    SLOTS / 2  the same for the RQ array
+0x000   SQ_THRESH     RW    SLOTS / 2  [n-1:0], n = ceil(log2(SLOTS + 1)) of the SQ array
+                                       ([3:0] for 8 slots, [2:0] for 4): refill below this
+                                       many blocks ahead; a write above SLOTS sets SLOTS
+0x004   RQ_THRESH     RW    SLOTS / 2  the same for the RQ array, with its SLOTS
 0x008   STATUS        RO    —          [0] reset sweep done, [12:8] SQ pending requests,
                                        [20:16] RQ pending requests, [27:24] reads in flight
 0x010   DBG_CMD       WO    —          [15:0] cell, [23:16] slot, [31] array (1: RQ): read the
