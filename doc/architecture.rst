@@ -16,6 +16,8 @@ Every size is a parameter of ``omr_top`` checked at elaboration; two thin wrappe
 parameter                              enclosure-100g    boot-25g
 =====================================  ================  ==============
 data path (AXI4, AXI4-Stream, inside)  512 bits          128 bits
+port rate specified                    100 Gb/s          25 Gb/s
+MAC interface peak (312.5 MHz)         160 Gb/s          40 Gb/s
 reliable QPs / raw queues              16,384 / 64       64 / 4
 completion queues                      1,024             16
 context cache                          512 x 4-way, ROB  16 x 2-way,
@@ -30,6 +32,9 @@ largest MTU                            4096              1024
 timer wheel slots / read table         1,024 / 256       64 / 16
 trace buffer                           4,096 x 128       256 x 128
 =====================================  ================  ==============
+
+Each configuration is specified for its port rate; its MAC interface (the data path width at
+``mac_clk``) carries up to the peak rate, above it.
 
 The boot-25g sizes that the requirements leave open (CQs, RQ cells, page cache, walks, writes
 outstanding, timer slots, read table) are this specification's choice: the smallest that keeps

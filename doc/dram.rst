@@ -60,7 +60,10 @@ RMAC                   160     48     remote MAC (bits [47:40] are the first byt
 VLAN_VID               208     12     VLAN ID
 VLAN_PCP               220     3      VLAN priority
 TIMEOUT                224     16     retransmit timeout in timer ticks (0: no retransmit
-                                      timer; below 2^15)
+                                      timer; below 2^15), counted from a window record's arm
+                                      or a later ACK, NAK or expiry, so it covers the block's
+                                      own time to the wire and the round trip (*Requester
+                                      retransmission*, Retransmit timer)
 TOKEN_RATE             240     16     token bucket refill in bytes per timer tick (0: no limit)
 TOKEN_DEPTH            256     24     token bucket depth in bytes
 WINDOW                 280     8      unacknowledged packets allowed (0: 128)
@@ -146,7 +149,9 @@ offset  bytes  field
                RAW only: bit 3 IPv4 header checksum, bit 4 UDP checksum, bit 5 TCP checksum
                to be written by the TX frame builder (``OMR_WQF_IP_CSUM``, ``_UDP_CSUM``,
                ``_TCP_CSUM``; which frames qualify: the TX frame builder chapter, Raw frames)
-2       1      number of SGEs, 0 to 16
+2       1      number of SGEs, 0 to 16; a WQE with more fails with ``OMR_ERR_BAD_WQE``, and
+               its flush takes it as one block, so the CQEs written for the blocks after
+               it are not defined: firmware must not post one
 3       1      reserved
 4       4      total length in bytes (the sum of the SGE lengths; at most 2^31)
 8       8      remote address (Write, Read)
@@ -186,7 +191,8 @@ offset  bytes  field
 ======  =====  ===================================================================
 0       8      work request identifier
 8       4      byte count (receive: bytes placed; requester: message length)
-12      4      immediate data (flags bit 0)
+12      4      immediate data (flags bit 0); zero in every SQ CQE, a Write or Send with
+               immediate included
 16      4      QPN in bits [23:0]
 20      1      opcode: 0 send, 1 write, 2 read, 3 receive, 4 receive with immediate,
                5 write-with-immediate receive, 6 raw send, 7 raw receive
@@ -197,9 +203,12 @@ offset  bytes  field
 28      1      raw receive: check bits (``OMR_CQE_RAW_CHK``, bits ``OMR_RCHK_*`` as the RX
                parser chapter's Checks of raw frames); other opcodes: reserved
 29      1      reserved
-30      1      flags: bit 0 immediate present, bit 1 solicited (zero in a raw receive CQE)
+30      1      flags: bit 0 immediate present, bit 1 solicited (zero in a raw receive CQE
+               and in every SQ CQE)
 31      1      bit 7 phase; bits [6:0] reserved
 ======  =====  ===================================================================
+
+Reserved bytes and bits are written as zero.
 
 Key table and page lists
 ------------------------
@@ -231,4 +240,5 @@ Async event ring
 ``2^LOG`` entries of 16 bytes at the event ring base (completion unit registers), written with a
 phase bit like a CQ: byte 0 type (1 QP error, 2 QP broken, 3 CQ error, 4 event ring overflow),
 byte 1 syndrome, bytes 4..7 the QPN or CQN, byte 15 bit 7 phase. An event that finds the ring
-full is dropped and counted, and the next event written is an overflow event.
+full is dropped and counted; one overflow entry (syndrome and ID zero) is written as soon as a
+CI write makes room, and later events follow it in the next slots.

@@ -179,8 +179,9 @@ Entries of 16 bytes (*DRAM structures*, Async event ring) at ``EQ_BASE + (PI mod
 Sources, in priority order: the error controller (QP error, QP broken), CQ overflow
 (``OMR_AEV_CQ_ERROR`` with ``OMR_ERR_CQ_OVERFLOW``), failed CQE writes (``OMR_AEV_CQ_ERROR`` with
 ``OMR_ERR_CQ_WRITE``). The ring has room while it is enabled and ``PI - CI < 2^log``. An event
-that finds no room is dropped and sets the sticky overflow status, and the next entry written is
-an ``OMR_AEV_EQ_OVERFLOW`` entry. A failed event entry write sets the sticky write-error status
+that finds no room is dropped and sets the sticky overflow status; one ``OMR_AEV_EQ_OVERFLOW``
+entry (syndrome and ID zero) is written as soon as a CI write makes room, and later events
+follow it in the next slots. A failed event entry write sets the sticky write-error status
 (it cannot be reported through the ring).
 
 Error controller

@@ -701,7 +701,14 @@ Access check
    invalidated or changed by firmware between acceptance and service). A refused packet reaches
    the DMA gather response stream as an error fragment; the TX frame builder drops its frame
    and reports ``OMR_ERR_AXI_GATHER``, and the key unit reports ``OMR_ERR_REM_ACC`` for the
-   queue, so the queue goes to the error state through the error controller. The key unit's
+   queue, so the queue goes to the error state through the error controller. Of these two
+   reports the first that the error controller takes sets ERR_SYN, the ``OMR_AEV_QP_ERROR``
+   event's syndrome and the status of the RQ flush's first CQE (*Completion unit*, Error
+   sources): the key unit's is offered first (when it releases the piece, before the gather),
+   so the code is ``OMR_ERR_REM_ACC`` unless the controller takes the TX frame builder's first
+   (the key unit's report waiting behind other queues' reports in its error queue, or the
+   controller's round robin reaching the builder's source first), and then
+   ``OMR_ERR_AXI_GATHER``. The key unit's
    results go to the DMA engine, not back to the responder, so the generator watches that
    stream's transfers (``s_gmon``: valid and ready, last, err, connected at the top level): it
    keeps the entry and PSN of every packet it issues in a 16-entry FIFO (a packet waits at most
@@ -712,7 +719,9 @@ Access check
    class. Refusals wait in a four-entry queue; one that finds it full is not answered (event 9)
    and the requester learns of the error by its retry limit. Later packets of the same Read are
    still issued (each checked on its own, and each refused one NAKed), until the queue's error
-   state stops new Reads.
+   state stops new Reads. A Read with refused packets thus gets one NAK access for each
+   refused packet that finds room in the refusal queue, naming that packet's PSN: from none
+   (every refusal of the Read found the queue full) to one per refused packet.
 
 Table
    ``RDREQ_ENTRIES`` entries (256 at enclosure-100g, 16 at boot-25g), held as one list per

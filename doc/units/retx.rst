@@ -414,6 +414,14 @@ The context holds the timer: TMR_ARMED, TMR_DEADLINE (a tick of the wheel's 16-b
 count), TMR_QUEUED (the queue is linked in the wheel), TIMEOUT and RETRY_LIM, RETRY_CNT. Only
 the processing stage changes them, in per-queue order with the ACKs.
 
+The deadline is now + TIMEOUT at the event that set it: the arm of a message's window record,
+which the segmenter sends with the message's first packet command before its payload is read
+(Arm), or the ACK that last advanced UNA_PSN, a rewinding NAK or an expiry (ACK and NAK;
+Expiry). TIMEOUT must therefore cover the block's own time to the wire (descriptor, key and
+gather reads, the TX buffer) as well as the round trip. A rewind for a queue in a segmenter
+service is applied at the service's end (*WQE parser and segmenter*, Rewinds and
+retransmissions), so it may resend packets acknowledged meanwhile.
+
 Wheel (``omr_retx_wheel``)
    Each slot heads a singly linked list of entries ``{kind, queue}`` (the retransmit entry
    here; the RNR wait entry under RNR wait); the next pointer is stored by entry, so an entry
@@ -688,7 +696,8 @@ Events
 =====  ===============================================================
 bit    event (``ev_pulse``, registered)
 =====  ===============================================================
-0      ACK processed
+0      ACK processed: an ACK frame or a read response (processed as an ACK of
+       ``p - 1``)
 1      NAK sequence processed
 2      RNR NAK processed
 3      fatal NAK (access, invalid, operational) processed

@@ -199,7 +199,11 @@ message that consumes a receive WQE when the WQE asks for it. The retransmission
 a packet whose PSN was sent before (below).
 
 A Read WQE sends one READ_REQ packet without payload (remote address, rkey, length = bytes to
-read) and advances NPSN by ``max(1, ceil(L / M))``, the PSNs of its responses. A Read resumed at
+read) and advances NPSN by ``max(1, ceil(L / M))``, the PSNs of its responses. The READ_REQ
+carries the ack-request flag (it is its message's last packet); the responder never ACKs a
+Read, whose responses acknowledge it (an ACK or NAK sequence that a Read's EPSN advance over
+marked PSNs sends on a selective-repeat queue is for those packets, *Responder*, Selective
+repeat). A Read resumed at
 an offset ``o`` (a rewind inside it: an implied NAK, a NAK sequence for a later PSN or a
 timeout of requester retransmission, always a multiple of the MTU) sends a READ_REQ for the
 rest: remote address + ``o``, length ``L - o``, and advances NPSN by
@@ -380,7 +384,8 @@ report says no work (the scheduler idles the queue, or serves it again if a door
 meanwhile). A control block with an AXI error ends the walk there (SQ_CI = that WQE,
 SQ_FLUSHED = 1) and the report says error (the scheduler parks the queue until its next
 doorbell, *Doorbell scheduler*). WQEs posted later are flushed by the next service the same
-way.
+way. A control block with more than 16 SGEs (a bad WQE, WQE checks) counts as one block, so
+the CQEs the walk writes for the blocks after it are not defined; firmware must not post one.
 
 Stops: re-creation and error
 ----------------------------

@@ -244,10 +244,17 @@ pipeline (at most the CRC cell's latency plus two cycles, with no stall in betwe
 checksum cell's latency for a raw frame that asks for offload), and the beat generator waits
 for them at its first beat. Hazard: a frame of a higher class that becomes eligible during that
 wait waits for the granted frame (the wait plus its beats) and for any job queued ahead of it;
-the wait is a fixed pipeline latency, never payload arrival, so an ACK never waits behind
-request data. Requests can wait behind a steady stream of ACKs and responses; that is the
+the wait is a fixed pipeline latency, never payload arrival, so an ACK never waits for request
+data to arrive. Requests can wait behind a steady stream of ACKs and responses; that is the
 ordering the architecture asks for. Beat jobs are queued ahead, so the next frame's first beat
 follows the previous frame's last beat.
+
+Bound on the request data ahead of an ACK or read response that becomes eligible: the frame in
+S1 (granted at egress), the two beat jobs queued ahead of it, the rest of the frame the beat
+generator is sending, the output skid buffer (two beats) and the TX FIFO's content (128
+entries). At enclosure-100g with 4 KB frames (66 beats each) that is at most
+``4 x 66 + 2 + 128 = 394`` beats, about 25 KB, 2 us at 100 Gb/s (about 800 core_clk cycles);
+the figure is computed from these depths, not measured.
 
 Gather errors
 -------------

@@ -53,6 +53,7 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 | parameter | enclosure-100g (`omr_enclosure_100g`) | boot-25g (`omr_boot_25g`) |
 |---|---|---|
 | data path | 512 bits | 128 bits |
+| port rate (MAC interface peak at 312.5 MHz) | 100 Gb/s (160 Gb/s) | 25 Gb/s (40 Gb/s) |
 | QPs / raw queues / CQs | 16,384 / 64 / 1,024 | 64 / 4 / 16 |
 | context cache | 512 entries, 4-way, ROB 256 | 16 entries, 2-way, ROB 16 |
 | descriptor cells (SQ / RQ) | 256 x 8 / 256 x 4 | 8 x 4 / 8 x 4 |
