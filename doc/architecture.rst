@@ -58,29 +58,29 @@ set; one cut short from the MAC is dropped as truncated).
 Units
 -----
 
-=======================  ======  =============================================================
-unit                     folder  function
-=======================  ======  =============================================================
-register block           csr     AXI4-Lite decode, global registers, doorbells, push windows,
-                                 QP commands, register buses to the unit blocks, interrupts
-doorbell scheduler       sched   doorbell FIFO, active-queue bitmap, DRR over four classes,
-                                 burst re-queue, freeze and single step
-descriptor cache         desc    SQ and RQ cells of 64-byte blocks, threshold refill, owner tag
-                                 and generation, WQE push install
-WQE parser, segmenter    seg     SGE walk, per-packet commands, token bucket, window check
-context cache            ctx     non-blocking QP context cache
-key and translation      ktu     key and page caches, walks, checks, 4 KB split
-DMA engine               dma     five weighted clients, AXI4 manager, read ROB, realignment
-TX frame builder         txb     packet buffer, headers, checksums, CRC, class arbitration
-RX parser and steering   rxp     store-and-forward buffer, parse, checks, dispatch, drops
-responder                resp    PSN check, placement, receive WQEs, ACK generation
-requester retransmission retx    ACK/NAK processing, unacknowledged windows, rewind
-completion unit          cq      CQ contexts, CQE ordering and writes, moderation, events,
-                                 the error controller
-observability            obs     event counters with snapshot, debug window
-common cells             common  FIFOs, asynchronous FIFO, RAM wrappers, arbiters, dynamic
-                                 multi-queue, free list, CRC, checksum
-=======================  ======  =============================================================
+========================  ======  =============================================================
+unit                      folder  function
+========================  ======  =============================================================
+register block            csr     AXI4-Lite decode, global registers, doorbells, push windows,
+                                  QP commands, register buses to the unit blocks, interrupts
+doorbell scheduler        sched   doorbell FIFO, active-queue bitmap, DRR over four classes,
+                                  burst re-queue, freeze and single step
+descriptor cache          desc    SQ and RQ cells of 64-byte blocks, threshold refill, owner tag
+                                  and generation, WQE push install
+WQE parser, segmenter     seg     SGE walk, per-packet commands, token bucket, window check
+context cache             ctx     non-blocking QP context cache
+key and translation       ktu     key and page caches, walks, checks, 4 KB split
+DMA engine                dma     five weighted clients, AXI4 manager, read ROB, realignment
+TX frame builder          txb     packet buffer, headers, checksums, CRC, class arbitration
+RX parser and steering    rxp     store-and-forward buffer, parse, checks, dispatch, drops
+responder                 resp    PSN check, placement, receive WQEs, ACK generation
+requester retransmission  retx    ACK/NAK processing, unacknowledged windows, rewind
+completion unit           cq      CQ contexts, CQE ordering and writes, moderation, events,
+                                  the error controller
+observability             obs     event counters with snapshot, debug window
+common cells              common  FIFOs, asynchronous FIFO, RAM wrappers, arbiters, dynamic
+                                  multi-queue, free list, CRC, checksum
+========================  ======  =============================================================
 
 Paths
 -----

@@ -56,9 +56,9 @@ write whose 16 words were not all written for the same queue answers SLVERR and 
 Global registers
 ----------------
 
-======  ===============  ====  =========  =======================================================
+======  ===============  ====  ========== =======================================================
 offset  name             mode  reset      content
-======  ===============  ====  =========  =======================================================
+======  ===============  ====  ========== =======================================================
 0x000   ID               RO    0x4F4D5231 "OMR1"
 0x004   VERSION          RO    0x00010000 major.minor
 0x008   CFG0             RO    config     [7:0] data path bytes, [15:8] log2 NUM_QP,
@@ -103,7 +103,7 @@ offset  name             mode  reset      content
                                           broken-queue set full (sticky); [13:8] queues in
                                           the broken-queue set
 0x180   QP_LINE[0..31]   RO    —          the line returned by the last READ, word 0 first
-======  ===============  ====  =========  =======================================================
+======  ===============  ====  ========== =======================================================
 
 Global enable (``CTRL[0]``). Reset clears it; firmware sets it as the last step of bring-up
 (*Integration guide*, Bring-up sequence). While it is clear:

@@ -327,7 +327,7 @@ slack      startpoint                                             endpoint
 896        ``u_desc/u_rq.p1_idx[2]``                              ``u_desc/u_rq.u_rec_ram``
                                                                   flop array, bit 50 of every
                                                                   word (8 paths)
-898 - 899  ``u_desc/u_sq.u_rec_ram.rdata[18]``                   ``u_desc/u_sq.u_rec_ram`` flop
+898 - 899  ``u_desc/u_sq.u_rec_ram.rdata[18]``                    ``u_desc/u_sq.u_rec_ram`` flop
                                                                   array (10 paths)
 =========  =====================================================  =============================
 

@@ -64,9 +64,10 @@ Raw RX steering, raw checks            top: rc_raw_rx (scapy frames, hash     ev
                                        models); rc_raw_rx_cases (published
                                        Toeplitz vectors)
 Indirection table under traffic        top: rc_raw_indir                      rewrite while unchanged entries flow
-Raw TX checksum offload, raw send CQE   top: rc_raw_tx (scapy frames on        each checksum asked, tag, padding,
+Raw TX checksum offload, raw send CQE  top: rc_raw_tx (scapy frames on        each checksum asked, tag, padding,
                                        several raw SQs; model and scapy       requests that do not apply, SGEs
-                                       check the frames, scoreboard the CQEs)
+                                       check the frames, scoreboard the
+                                       CQEs)
 Error sources beside 16 running QPs    top: rc_err_desc, rc_err_cqe_wr,       QP to ERROR or broken per source,
                                        rc_err_ctx_fill, rc_err_ctx_wb,        flush CQEs, async events, others'
                                        rc_err_cq_ovf, rc_err_gather_mid,      CQEs in order, final QP states
@@ -103,9 +104,10 @@ RDMA Read: request, responses,         top: rc_read (1 B to 64 KB, 1 to 16    RE
 placement, READ CQE                    local SGEs), rc_read_big (MBs),        last, only x MTU x SGE count; READ
                                        rc_read_mix, rc_read_mix_1qp (with     CQE x status
                                        Writes and Sends)
-Read under loss: implied NAK, Go-Back- top: rc_read_gbn (duplicate, reorder),  READ_REQ seen again before, during,
-N, duplicate Read replay               rc_read_gbn_drop (drops, retransmit    after its responses; ACK and NAK
-                                       timer), rc_read_dup_inflight           kinds for a Read's PSN
+Read under loss: implied NAK,          top: rc_read_gbn (duplicate,           READ_REQ seen again before, during,
+Go-Back-N, duplicate Read replay       reorder), rc_read_gbn_drop (drops,     after its responses; ACK and NAK
+                                       retransmit timer),                     kinds for a Read's PSN
+                                       rc_read_dup_inflight
 Read errors at the responder           top: rc_read_key_bounds, _tag, _pd,    NAK access, NAK invalid for a Read
                                        _rights (rkey refused),
                                        rc_read_table_full (no table entry)

@@ -280,91 +280,91 @@ async event, the error controller's count of the source's reports (observability
 the error events below) and other QPs' CQEs bound for the same CQ, in order; the others check
 what their note says is missing. A source with "none" has no such top-level test.
 
-===================  ==========================================================  ================
-source               result                                                      tests
-===================  ==========================================================  ================
-descriptor fetch     wired: the descriptor cache reports                         SLVERR:
-(desc client)        ``OMR_ERR_AXI_DESC`` for the queue once per failing         rc_err_counters_*
-                     refill; QP to ERROR, SQ flush from CPL_IDX. The failing     (all),
-                     WQE is the one at CPL_IDX (the error reached the            rc_err_desc_enc,
-                     service waiting for its blocks); the flush walk reads       rc_err_two_qps_*,
-                     its control block again and, if that read succeeds (a       rc_err_flush_*;
-                     transient error), gives it the CQE with                     DECERR:
-                     ``OMR_ERR_AXI_DESC`` and flush-error CQEs to the rest.      rc_err_desc_boot
-                     If the block fails again the walk ends there (SQ_CI =       (no counter
-                     that WQE; WQEs are addressed by block index and the         check)
-                     next one cannot be found without the failing block's
-                     count), reports an error and the scheduler parks the
-                     queue with its error mark: the next doorbell serves it
-                     again (one walk per doorbell, so a persistent error
-                     does not make the queue spin), and the walk reads the
-                     block again. A report for a queue already in ERROR is
+===================  ===================================================  =======================
+source               result                                               tests
+===================  ===================================================  =======================
+descriptor fetch     wired: the descriptor cache reports                  SLVERR:
+(desc client)        ``OMR_ERR_AXI_DESC`` for the queue once per failing  rc_err_counters_*
+                     refill; QP to ERROR, SQ flush from CPL_IDX. The      (all), rc_err_desc_enc,
+                     failing WQE is the one at CPL_IDX (the error         rc_err_two_qps_*,
+                     reached the service waiting for its blocks); the     rc_err_flush_*; DECERR:
+                     flush walk reads its control block again and, if     rc_err_desc_boot (no
+                     that read succeeds (a transient error), gives it     counter check)
+                     the CQE with ``OMR_ERR_AXI_DESC`` and flush-error
+                     CQEs to the rest. If the block fails again the walk
+                     ends there (SQ_CI = that WQE; WQEs are addressed by
+                     block index and the next one cannot be found
+                     without the failing block's count), reports an
+                     error and the scheduler parks the queue with its
+                     error mark: the next doorbell serves it again (one
+                     walk per doorbell, so a persistent error does not
+                     make the queue spin), and the walk reads the block
+                     again. A report for a queue already in ERROR is
                      dropped (event 9).
-context fill         wired: the context cache reports ``OMR_ERR_CTX_FILL``;      SLVERR:
-(ctx client)         the error controller posts ``OMR_AEV_QP_BROKEN`` naming     rc_err_counters_*
-                     the queue and writes nothing (the context is unknown);      (all),
-                     no flush and no CQE for the WQE being served. Every         rc_err_ctx_fill_*,
-                     unit's context read of the queue gets ``rsp_err`` and       rc_err_reuse_*;
-                     ends its work on it; the segmenter reports an error         DECERR: none
-                     and the scheduler parks the queue (its next doorbell
-                     serves it again, reading the context again). Firmware
+context fill         wired: the context cache reports                     SLVERR:
+(ctx client)         ``OMR_ERR_CTX_FILL``; the error controller posts     rc_err_counters_*
+                     ``OMR_AEV_QP_BROKEN`` naming the queue and writes    (all),
+                     nothing (the context is unknown); no flush and no    rc_err_ctx_fill_*,
+                     CQE for the WQE being served. Every unit's context   rc_err_reuse_*; DECERR:
+                     read of the queue gets ``rsp_err`` and ends its      none
+                     work on it; the segmenter reports an error and the
+                     scheduler parks the queue (its next doorbell serves
+                     it again, reading the context again). Firmware
                      resets and re-creates the QP (rc_err_reuse_*).
-context write-back   wired, decided: the QP is marked broken with an async       SLVERR:
-(ctx client)         event (``OMR_ERR_CTX_WB`` for the queue of the              rc_err_ctx_wb_*,
-                     write-back, ``OMR_AEV_QP_BROKEN``), the line is not         rc_recreate_
-                     kept dirty for a retry: it has left the cache (the          refill_boot (no
-                     write-back buffer does not hold the data until the          counter check;
-                     response), and DRAM keeps the context's older value.        rc_err_ctx_wb_enc
-                     The QP is not moved to ERROR: a flush from the older        listed for the
-                     CPL_IDX would repeat CQEs already written. Firmware         runner's limit);
-                     must reset and re-create the QP; until its INVAL the        DECERR: none
-                     context cache answers every fill of the queue with
-                     a fill error (no report: the queue is in the
-                     broken-queue set, *Context cache*, Errors), so no
-                     unit runs on the older context; firmware follows
-                     the *Integration guide*, Re-creating a broken QP.
-key walk (ktu        wired: ``OMR_ERR_KEY_WALK`` for a gather client goes        none (the model
-client)              through the key unit's report; for a placement client       predicts no
-                     the responder acts on it (NAK, its own report).             OMR_ERR_KEY_WALK)
-gather (request and  wired: the TX frame builder drops the frame with the error  SLVERR:
-response streams)    and reports ``OMR_ERR_AXI_GATHER``; QP to ERROR; the        rc_err_counters_*
-                     failing WQE completes with that status, the later ones      (all),
-                     with ``OMR_ERR_FLUSH``. The failing packet is not sent;     rc_gather_err_*,
-                     later packets of the message, its last one too, may be.     rc_err_gather_
-                     The peer cannot acknowledge past the missing packet, and    mid_*; DECERR:
-                     an ACK of a queue not READY drops the queue's records       rc_gerr_sge_
-                     without CQEs.                                               send_* (no state
-                                                                                 or counter
-                                                                                 check)
-scatter, responder   wired: see Scatter write errors (QP to ERROR, the           SLVERR:
-                     message's CQE with ``OMR_ERR_AXI_SCATTER``, flush-error     rc_late_scat_
-                     CQEs for the later RQ WQEs).                                err_* (no state
-                                                                                 or counter
-                                                                                 check); DECERR:
-                                                                                 none (the DMA
-                                                                                 unit bench holds
-                                                                                 both)
-scatter, requester   not wired: the client has no user (read-response            none
+context write-back   wired, decided: the QP is marked broken with an      SLVERR:
+(ctx client)         async event (``OMR_ERR_CTX_WB`` for the queue of     rc_err_ctx_wb_*,
+                     the write-back, ``OMR_AEV_QP_BROKEN``), the line is  rc_recreate_refill_boot
+                     not kept dirty for a retry: it has left the cache    (no counter check;
+                     (the write-back buffer does not hold the data until  rc_err_ctx_wb_enc
+                     the response), and DRAM keeps the context's older    listed for the runner's
+                     value. The QP is not moved to ERROR: a flush from    limit); DECERR: none
+                     the older CPL_IDX would repeat CQEs already
+                     written. Firmware must reset and re-create the QP;
+                     until its INVAL the context cache answers every
+                     fill of the queue with a fill error (no report: the
+                     queue is in the broken-queue set, *Context cache*,
+                     Errors), so no unit runs on the older context;
+                     firmware follows the *Integration guide*,
+                     Re-creating a broken QP.
+key walk (ktu        wired: ``OMR_ERR_KEY_WALK`` for a gather client      none (the model
+client)              goes through the key unit's report; for a placement  predicts no
+                     client the responder acts on it (NAK, its own        OMR_ERR_KEY_WALK)
+                     report).
+gather (request and  wired: the TX frame builder drops the frame with     SLVERR:
+response streams)    the error and reports ``OMR_ERR_AXI_GATHER``; QP to  rc_err_counters_*
+                     ERROR; the failing WQE completes with that status,   (all), rc_gather_err_*,
+                     the later ones with ``OMR_ERR_FLUSH``. The failing   rc_err_gather_mid_*;
+                     packet is not sent; later packets of the message,    DECERR:
+                     its last one too, may be. The peer cannot            rc_gerr_sge_send_* (no
+                     acknowledge past the missing packet, and an ACK of   state or counter check)
+                     a queue not READY drops the queue's records without
+                     CQEs.
+scatter, responder   wired: see Scatter write errors (QP to ERROR, the    SLVERR:
+                     message's CQE with ``OMR_ERR_AXI_SCATTER``,          rc_late_scat_err_* (no
+                     flush-error CQEs for the later RQ WQEs).             state or counter
+                                                                          check); DECERR: none
+                                                                          (the DMA unit bench
+                                                                          holds both)
+scatter, requester   not wired: the client has no user (read-response     none
 RX                   placement is not built); its errors are not held.
-CQE write            wired: the CQ's error lane is set (later CQEs of the        SLVERR:
-(completion client)  CQ are dropped, event 10) and ``OMR_AEV_CQ_ERROR``          rc_err_counters_*
-                     with ``OMR_ERR_CQ_WRITE`` and the CQ number is posted.      (all),
-                                                                                 rc_err_cqe_wr_enc;
-                                                                                 DECERR:
-                                                                                 rc_err_cqe_wr_boot
-                                                                                 (no counter
-                                                                                 check)
-event entry write    wired as far as it can be: the sticky EQ_STATUS bit 1       rc_err_evq_wr_*
-                     (an event cannot be reported through the ring that          (SLVERR, DECERR;
-                     failed: the entry is lost, the ring's PI has moved          error event 11
-                     past it) and the error event bit 11; the event ring's       counted)
-                     vector does not fire for it.
-CQ overflow          wired: the CQ's error lane is set and                       rc_cq_overflow_*,
-                     ``OMR_AEV_CQ_ERROR`` with ``OMR_ERR_CQ_OVERFLOW`` is        rc_err_cq_ovf_*
-                     posted; every QP bound to the CQ goes to ERROR with         (no counter
-                     ``OMR_ERR_CQ_OVERFLOW`` on its next successful CQE for      check)
-                     it, SQ and RQ flushed (Error controller).
-===================  ==========================================================  ================
+CQE write            wired: the CQ's error lane is set (later CQEs of     SLVERR:
+(completion client)  the CQ are dropped, event 10) and                    rc_err_counters_*
+                     ``OMR_AEV_CQ_ERROR`` with ``OMR_ERR_CQ_WRITE`` and   (all),
+                     the CQ number is posted.                             rc_err_cqe_wr_enc;
+                                                                          DECERR:
+                                                                          rc_err_cqe_wr_boot (no
+                                                                          counter check)
+event entry write    wired as far as it can be: the sticky EQ_STATUS bit  rc_err_evq_wr_*
+                     1 (an event cannot be reported through the ring      (SLVERR, DECERR; error
+                     that failed: the entry is lost, the ring's PI has    event 11 counted)
+                     moved past it) and the error event bit 11; the
+                     event ring's vector does not fire for it.
+CQ overflow          wired: the CQ's error lane is set and                rc_cq_overflow_*,
+                     ``OMR_AEV_CQ_ERROR`` with ``OMR_ERR_CQ_OVERFLOW``    rc_err_cq_ovf_* (no
+                     is posted; every QP bound to the CQ goes to ERROR    counter check)
+                     with ``OMR_ERR_CQ_OVERFLOW`` on its next successful
+                     CQE for it, SQ and RQ flushed (Error controller).
+===================  ===================================================  =======================
 
 The other error sources of the *Architecture* (Errors) and the tests that run them, with the
 same marking. ``rc_esrc_*_boot`` (``omr_e2e_err_source``, one source with every check) ran at

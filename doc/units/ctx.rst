@@ -456,9 +456,9 @@ other sets, alone / while a quarter
 of the sets hold parked misses
 (required: within 0.02 of alone)
 lookups per cycle, 1,024 (enclosure)  0.2757 / 0.0001   0.0442 / 1.0000   ``ctx_q1024_*``
-or 32 (boot) queues over the entries,
-200-cycle memory / fraction of cycles
-some client is refused
+or 32 (boot) queues over the
+entries, 200-cycle memory / fraction
+of cycles some client is refused
 ====================================  ================  ================  ======================
 
 Per-cycle argument: A accepts one request per cycle while the registered resource conditions

@@ -70,9 +70,10 @@ configuration database), one class per file, collected by the package ``omr_ctx_
    SplitMix64 generator; every component has its own stream derived from ``+seed``.
    ``randomize()`` is not used (slow on Verilator), and neither is ``$urandom``, so that one
    component's draws do not move another's.
-``ctx_cover``, ``ctx_lat_stat``, ``ctx_op``, ``ctx_fill_rec``, ``ctx_err_exp``,
-``ctx_rd_req``, ``ctx_wr_req``
-   Cover counters, latency statistics, transaction records.
+``ctx_cover``, ``ctx_lat_stat``
+   Cover counters, latency statistics.
+``ctx_op``, ``ctx_fill_rec``, ``ctx_err_exp``, ``ctx_rd_req``, ``ctx_wr_req``
+   Transaction records.
 ``ctx_test`` and ``ctx_test_<name>``
    The tests, one per file.
 
@@ -241,8 +242,8 @@ its cover point (below) to be reached: a test whose scenario did not happen fail
    Reset of 1 to 20 cycles five times under traffic; then 300 quiet cycles with no response and
    no DMA request, a DBG_WAY sweep that must find no valid way, and a READ of every qid touched,
    which must return DRAM's contents. Requires ``reset_with_traffic_outstanding``.
-``all_hit`` (lines ``ctx_all_hit`` with 40% WRITE, ``ctx_all_hit_rd`` with READ only,
-``+wr_pct``)
+``all_hit``
+   Lines ``ctx_all_hit`` with 40% WRITE, ``ctx_all_hit_rd`` with READ only (``+wr_pct``).
    Measures lookups per cycle at all hits (below); no fill allowed.
 ``miss_lat``
    Measures miss-to-response latency (below); a miss answered sooner than the memory latency

@@ -93,7 +93,8 @@ source  channel                         QPN         opcode       PSN     informa
 3       RX request (to the responder)   local QID   header's     header  as source 0
 4       RX ACK or read response (to     local QID   header's     header  as source 0
         requester retransmission)
-5       RX raw frame (to the responder) raw queue   0            0       [12:0] frame length
+5       RX raw frame (to the            raw queue   0            0       [12:0] frame length
+        responder)
 6       scheduler dispatch              queue       class        0       [31:24] burst,
                                                                          [15:0] SQ producer index
 7       context cache fill (a miss)     queue       0            0       0
@@ -253,42 +254,42 @@ Registers
 Offsets in block 6. Reads of a reserved offset and writes of a read-only register answer an
 error (``SLVERR``).
 
-=============  ===========  ====  =============================================================
-offset         name         type  content
-=============  ===========  ====  =============================================================
-0x000..0x0FC   SEL0..63     RW    [7:0] event number counted by counter ``i`` (reset 0)
-0x100          SNAPSHOT     W     bit 0: copy all counters to the snapshots and clear them
-0x200..0x3FC   SNAP0..63    RO    counter ``i``'s snapshot: low word at ``0x200 + 8i``, bits
-                                  [47:32] at ``0x204 + 8i``
-0x500          DBG_TARGET   RW    [2:0] target (Debug window, above; reset 0)
-0x504          DBG_INDEX    RW    [23:0] index in the target (reset 0)
-0x508          DBG_CMD      W     bit 0: start a read (ignored while one is running)
-0x50C          DBG_STATUS   RO    bit 0 busy, bit 1 the read failed (the context cache
-                                  answered an error, or bit 2), bit 2 the index was outside
-                                  the target; bits 1 and 2 describe the last read
-0x510          DBG_INFO     RO    the answer's information word (Debug window, above)
-0x580..0x5FC   DBG_DATA     RO    the 32 words of the answer (Debug window, above)
-0x600          TRC_CTRL     RW    bit 0 RUN (write 1: arm, write 0: stop; reads 1 while armed
-                                  or recording), bit 1 FORCE (write 1: trigger now, RUN kept;
-                                  reads 0)
-0x604          TRC_SRC      RW    [7:0] source enables (reset 0)
-0x608          TRC_QPN      RW    [23:0] QPN value
-0x60C          TRC_QMASK    RW    [23:0] QPN mask (1: bit compared)
-0x610          TRC_OPC      RW    [7:0] opcode value, [15:8] opcode mask
-0x614          TRC_TRIG     RW    [7:0] event number, bit 8 trigger on that event
-0x618          TRC_PRE      RW    pre-trigger rows wanted (below ``TRACE_DEPTH``)
-0x61C          TRC_POST     RW    post-trigger rows (below ``TRACE_DEPTH``)
-0x620          TRC_STATUS   RO    bit 0 recording, 1 triggered, 2 done, 3 arm pending, 4 read
-                                  busy; [31:16] write row
-0x624          TRC_START    RO    first valid row
-0x628          TRC_COUNT    RO    valid rows
-0x62C          TRC_TRG_ROW  RO    trigger row
-0x630          TRC_TRG_TIME RO    cycle count of the trigger
-0x634          TRC_LOST     RO    records lost since arming (saturating)
-0x638          TRC_RD_ROW   RW    write: read that row
-0x63C          TRC_DEPTH    RO    ``TRACE_DEPTH``
-0x640..0x64C   TRC_RD_DATA  RO    the row read, bits [31:0] at 0x640
-=============  ===========  ====  =============================================================
+=============  ============  ====  =============================================================
+offset         name          type  content
+=============  ============  ====  =============================================================
+0x000..0x0FC   SEL0..63      RW    [7:0] event number counted by counter ``i`` (reset 0)
+0x100          SNAPSHOT      W     bit 0: copy all counters to the snapshots and clear them
+0x200..0x3FC   SNAP0..63     RO    counter ``i``'s snapshot: low word at ``0x200 + 8i``, bits
+                                   [47:32] at ``0x204 + 8i``
+0x500          DBG_TARGET    RW    [2:0] target (Debug window, above; reset 0)
+0x504          DBG_INDEX     RW    [23:0] index in the target (reset 0)
+0x508          DBG_CMD       W     bit 0: start a read (ignored while one is running)
+0x50C          DBG_STATUS    RO    bit 0 busy, bit 1 the read failed (the context cache
+                                   answered an error, or bit 2), bit 2 the index was outside
+                                   the target; bits 1 and 2 describe the last read
+0x510          DBG_INFO      RO    the answer's information word (Debug window, above)
+0x580..0x5FC   DBG_DATA      RO    the 32 words of the answer (Debug window, above)
+0x600          TRC_CTRL      RW    bit 0 RUN (write 1: arm, write 0: stop; reads 1 while armed
+                                   or recording), bit 1 FORCE (write 1: trigger now, RUN kept;
+                                   reads 0)
+0x604          TRC_SRC       RW    [7:0] source enables (reset 0)
+0x608          TRC_QPN       RW    [23:0] QPN value
+0x60C          TRC_QMASK     RW    [23:0] QPN mask (1: bit compared)
+0x610          TRC_OPC       RW    [7:0] opcode value, [15:8] opcode mask
+0x614          TRC_TRIG      RW    [7:0] event number, bit 8 trigger on that event
+0x618          TRC_PRE       RW    pre-trigger rows wanted (below ``TRACE_DEPTH``)
+0x61C          TRC_POST      RW    post-trigger rows (below ``TRACE_DEPTH``)
+0x620          TRC_STATUS    RO    bit 0 recording, 1 triggered, 2 done, 3 arm pending, 4 read
+                                   busy; [31:16] write row
+0x624          TRC_START     RO    first valid row
+0x628          TRC_COUNT     RO    valid rows
+0x62C          TRC_TRG_ROW   RO    trigger row
+0x630          TRC_TRG_TIME  RO    cycle count of the trigger
+0x634          TRC_LOST      RO    records lost since arming (saturating)
+0x638          TRC_RD_ROW    RW    write: read that row
+0x63C          TRC_DEPTH     RO    ``TRACE_DEPTH``
+0x640..0x64C   TRC_RD_DATA   RO    the row read, bits [31:0] at 0x640
+=============  ============  ====  =============================================================
 
 Events
 ------

@@ -275,13 +275,13 @@ Dispatch queues and RX buffer accounting
 Three dispatch classes, each with its own queue (an ``omr_ram_fifo`` of RX packet descriptors,
 420 bits wide) and two credits (``omr_credit_cnt``):
 
-=====  ===========================  ===========  ==========  =========================
-class  frames                       port         queue       block credit
-=====  ===========================  ===========  ==========  =========================
-0      requests (Write, Send, Read)  ``m_req``   32          ``CLS_BLKS``
-1      ACKs and read responses      ``m_ack``    16          ``CLS_BLKS``
-2      raw frames                   ``m_raw``    ``NBLK``    ``CLS_BLKS``
-=====  ===========================  ===========  ==========  =========================
+=====  ============================  ===========  ==========  =========================
+class  frames                        port         queue       block credit
+=====  ============================  ===========  ==========  =========================
+0      requests (Write, Send, Read)  ``m_req``    32          ``CLS_BLKS``
+1      ACKs and read responses       ``m_ack``    16          ``CLS_BLKS``
+2      raw frames                    ``m_raw``    ``NBLK``    ``CLS_BLKS``
+=====  ============================  ===========  ==========  =========================
 
 ``CLS_BLKS = NBLK - 2``: 254 of 256 blocks at enclosure-100g, 30 of 32 at boot-25g. The
 request and ACK queues have the same depths in both configurations; the raw queue holds
@@ -352,36 +352,36 @@ Offsets in the RX parser's 4 KB block (``OMR_RB_RXP``). Undefined offsets answer
 and read as zero; writes to read-only registers are ignored. Every access is answered two
 cycles after it arrives.
 
-===========  =========  ====  ================================================================
-offset       name       type  content
-===========  =========  ====  ================================================================
-0x000        CTRL       RW    bit 0 RAW0_EN: dispatch raw frames to raw queue 0 (reset 0)
-0x004        STATUS     RO    bit 0 accept table cleared; bit 1 free list initialised;
-                              bits [31:16] free blocks
-0x008        CLEAR      WO    bit 0: clear every counter and the drop log
-0x010        PASS_REQ   RO    frames dispatched on ``m_req``
-0x014        PASS_ACK   RO    frames dispatched on ``m_ack``
-0x018        PASS_RAW   RO    frames dispatched on ``m_raw``
-0x01C        LOG_COUNT  RO    drop log entries written; the latest is entry
-                              ``(LOG_COUNT - 1) mod 16``
-0x040 + 4r   DROP_r     RO    frames dropped for reason ``r`` (1 to 13); 0x040 reads zero
-0x100 + 16i  LOG_i      RO    drop log entry ``i`` (0 to 15), four words:
-                              +0 bit 31 valid, bits [15:8] opcode, bits [3:0] reason;
-                              +4 destination QPN; +8 source IPv4 address; +12 frame length
-                              (saturated at 8191); opcode and QPN are zero for raw frames
-0x400..0x424 KEY_k      RW    Toeplitz key word k (0 to 9): key bytes 4k to 4k + 3, byte 4k in
-                              bits [31:24] (reset 0)
-0x440        HASH_CTRL  RW    bit 0 EN: steering on; bit 1 CSUM_PASS: raw frames with a wrong
-                              checksum are delivered with their check bits; bits [21:16] DEFQ:
-                              raw queue of non-IPv4 frames, ``clog2(NUM_RAW)`` bits (reset 0)
-0x450        STEER_Q0   RO    raw frames dispatched to raw queue 0 with steering off
-0x454        STEER_DEF  RO    raw frames dispatched to the default queue (not IPv4)
-0x458        STEER_H2   RO    raw frames steered by the 2-tuple hash
-0x45C        STEER_H4   RO    raw frames steered by the 4-tuple hash
-0x460        RAW_BAD    RO    raw frames dispatched with a wrong checksum (CSUM_PASS)
-0x800 + 4i   INDIR_i    RW    indirection entry i (0 to 127): raw queue in bits
-                              [``clog2(NUM_RAW)`` - 1 : 0] (reset 0)
-===========  =========  ====  ================================================================
+============  =========  ====  ================================================================
+offset        name       type  content
+============  =========  ====  ================================================================
+0x000         CTRL       RW    bit 0 RAW0_EN: dispatch raw frames to raw queue 0 (reset 0)
+0x004         STATUS     RO    bit 0 accept table cleared; bit 1 free list initialised;
+                               bits [31:16] free blocks
+0x008         CLEAR      WO    bit 0: clear every counter and the drop log
+0x010         PASS_REQ   RO    frames dispatched on ``m_req``
+0x014         PASS_ACK   RO    frames dispatched on ``m_ack``
+0x018         PASS_RAW   RO    frames dispatched on ``m_raw``
+0x01C         LOG_COUNT  RO    drop log entries written; the latest is entry
+                               ``(LOG_COUNT - 1) mod 16``
+0x040 + 4r    DROP_r     RO    frames dropped for reason ``r`` (1 to 13); 0x040 reads zero
+0x100 + 16i   LOG_i      RO    drop log entry ``i`` (0 to 15), four words:
+                               +0 bit 31 valid, bits [15:8] opcode, bits [3:0] reason;
+                               +4 destination QPN; +8 source IPv4 address; +12 frame length
+                               (saturated at 8191); opcode and QPN are zero for raw frames
+0x400..0x424  KEY_k      RW    Toeplitz key word k (0 to 9): key bytes 4k to 4k + 3, byte 4k in
+                               bits [31:24] (reset 0)
+0x440         HASH_CTRL  RW    bit 0 EN: steering on; bit 1 CSUM_PASS: raw frames with a wrong
+                               checksum are delivered with their check bits; bits [21:16] DEFQ:
+                               raw queue of non-IPv4 frames, ``clog2(NUM_RAW)`` bits (reset 0)
+0x450         STEER_Q0   RO    raw frames dispatched to raw queue 0 with steering off
+0x454         STEER_DEF  RO    raw frames dispatched to the default queue (not IPv4)
+0x458         STEER_H2   RO    raw frames steered by the 2-tuple hash
+0x45C         STEER_H4   RO    raw frames steered by the 4-tuple hash
+0x460         RAW_BAD    RO    raw frames dispatched with a wrong checksum (CSUM_PASS)
+0x800 + 4i    INDIR_i    RW    indirection entry i (0 to 127): raw queue in bits
+                               [``clog2(NUM_RAW)`` - 1 : 0] (reset 0)
+============  =========  ====  ================================================================
 
 Counters are 32 bits and wrap. RAZ: reads as zero, writes are ignored, no error.
 
