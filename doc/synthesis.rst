@@ -264,7 +264,7 @@ lower slack of the second run is in ``u_rq`` (684.7 ps from ``fwd_v_reg``). The 
 unit grew by the trace buffer's taps, hold registers and FIFO (its RAM is one macro). The
 earlier run, of an older revision, follows.
 
-``make synth-boot`` on the RTL of revision 4e5fb43 with the flow settings of the next revision
+``make synth-boot`` on the RTL of revision 4e5fb43 with the flow settings of its successor
 (recorded in ``SOURCE``), timed by ``make synth-timing SYN_CONFIG=boot`` with the SDC as
 committed. Synthesis took 27 minutes with 2 jobs on the shared machine, most of it in ABC.
 
@@ -309,13 +309,13 @@ total       1,009,279       182,184  86      193,658
 ==========  ==============  =======  ======  ================================
 
 The earlier run synthesized revision 397fa82 with uncommitted RTL of its time, flattened;
-units have changed since, so only the rows of ``u_txb``, ``u_rxp``, ``u_ktu``, ``u_sched`` and
-``u_cq`` differ mainly by this revision's changes. The TX FIFO (``u_txb.u_txf``) went from
-18,688 flops to about 520 (256 flag flops, the tiling's 144-bit hold register, pointers and
-synchronizers; counted by the register names in the netlist); the RX FIFO (``u_rxp.u_rxf``)
-from 2,352 to about 270. The lower single-port
-threshold moved the key and page RAMs of ``u_ktu``, the scheduler tables and the CQ table to
-macros. ``u_rxp`` grew by its own changes since the earlier run.
+units differ between the two runs' RTL, and only the rows of ``u_txb``, ``u_rxp``, ``u_ktu``,
+``u_sched`` and ``u_cq`` differ mainly by the changes of 4e5fb43. The TX FIFO (``u_txb.u_txf``)
+went from 18,688 flops to about 520 (256 flag flops, the tiling's 144-bit hold register, pointers
+and synchronizers; counted by the register names in the netlist); the RX FIFO (``u_rxp.u_rxf``) from
+2,352 to about 270. The lower single-port threshold moved the key and page RAMs of ``u_ktu``, the
+scheduler tables and the CQ table to macros. ``u_rxp`` also differs by its own changes between the
+two runs' RTL.
 
 The 20 worst setup paths at WC (``timing/setup_top20.txt``) are three classes, all met:
 
@@ -338,9 +338,9 @@ flag flops through the read side's frame count).
 enclosure-100g
 ~~~~~~~~~~~~~~
 
-A synthesis of the revision before this one's RTL changes (6c0d7e2, with the flow settings of
-the earlier chapter: the FIFOs' entries in flops, the flop-array limit raised to 73,984 bits,
-the design flattened) finished its synthesis step; from its ``synth_stat.txt``:
+A synthesis of revision 6c0d7e2 (with older flow settings: the FIFOs' entries in flops, the
+flop-array limit raised to 73,984 bits, the design flattened) finished its synthesis step; from its
+``synth_stat.txt``:
 
 =============================  ============================================================
 figure                         value
@@ -363,8 +363,8 @@ macros                         fakeregfile_128x64 1,095, fakeram_512x8 164, fake
 Its timing was not measured: the run's own timing step, then ``syn/timing.tcl`` through the
 flow and OpenSTA alone on its netlist were each stopped for lack of memory on the shared
 machine (the first two by a memory guard at under 700 MB free, the last by the kernel's
-out-of-memory killer), so no enclosure-100g slack is claimed. The synthesis of this revision
-(``make synth``): see *What was not run*.
+out-of-memory killer), so no enclosure-100g slack is claimed. No enclosure-100g synthesis of a
+later revision has finished (*What was not run*).
 
 Layout size
 -----------
@@ -388,13 +388,12 @@ its timing and report steps), one at a time on this machine shared with other jo
 16 on 8 cores). Figures from ``timing/summary.txt``: standard cells (macros not counted),
 flops, macros, and the worst core_clk setup slack at WC with ideal clocks and no wires.
 
-Before the runs, the flow's parameters of ``omr_obs`` (only ``QID_W`` was passed: the trace
-depth, the debug window's sizes and the timer slots took their enclosure-100g defaults) and of
-``omr_ctx`` (the broken-queue set size ``BRK_N``, 8 in ``omr_top``) were completed in
-``syn/config_enclosure.mk``; ``syn/config_boot.mk`` gained the trace depth (256). The "before"
-runs are of revision c6b1b99, which has main's RTL (0ed4a2e) and that flow fix; the ``omr_rxp``
-"before" run also had the RAM wrappers' new ``HOLD`` parameter at its default, which leaves
-their netlists unchanged.
+The flow passes ``omr_obs`` its trace depth, debug window sizes and timer slots besides
+``QID_W``, and ``omr_ctx`` the broken-queue set size ``BRK_N`` (8, as in ``omr_top``), in
+``syn/config_enclosure.mk``; ``syn/config_boot.mk`` sets the trace depth (256). The "before"
+runs are of revision c6b1b99, which has the RTL of 0ed4a2e and these flow parameters; the
+``omr_rxp`` "before" run also had the RAM wrappers' ``HOLD`` parameter at its default, which
+leaves their netlists unchanged.
 
 ==========  ======================================  ======================================
 unit        before (c6b1b99): cells, flops,         after: cells, flops, macros,
@@ -419,7 +418,7 @@ What moved, by unit:
 ``u_obs`` (*Observability* chapter, Counters)
    The 64 counters were 64 registered 256-to-1 selects of the event bus, 64 48-bit counters
    and 64 48-bit snapshot registers in flops (6,144 flops; the selects alone were most of the
-   unit's logic). They are now ``omr_obs_cnt``: a 6-bit count per event bit, the counts and
+   unit's logic). After, they are ``omr_obs_cnt``: a 6-bit count per event bit, the counts and
    snapshots in two banks of RAM (two ``fakeregfile_64x64`` for the counts, two
    ``fakeram7_128x64`` for the snapshots) swept once every 32 cycles, and two selects per bank
    per cycle. Snapshot reads, SNAPSHOT and select writes wait for the sweep (at most 34
@@ -464,15 +463,15 @@ By unit, for the RTL owners. boot-25g meets both clocks at synthesis with 870 ps
 before wires, so the items are about size first.
 
 Two-port wrapper threshold (``rtl/common/omr_ram_1r1w.v``, ``FLOP_MAX_BITS``)
-   Done in revision c854aa5 (1,024 bits; the run of d028202 above). At 4,096 bits it kept 44,664 flops of boot-25g in sixteen flop arrays of 1.3 to 4 Kbit,
-   each with its read multiplexer: the four SGE banks of ``u_seg.u_wqe`` (4,096 each),
-   ``u_seg.u_wqe.u_hdr_ram`` (1,912), ``u_seg.u_load.u_stat_ram`` (1,696),
-   ``u_rxp.u_vrd.u_thq`` (4,096) and ``u_rsq`` (3,360), ``u_rxp.u_regs.u_log`` (1,296),
-   ``u_resp.u_cls.u_pd_ram`` (3,824), ``u_cxb_ram`` (3,056), ``u_cxa_ram`` (2,304),
-   ``u_resp.u_scr.u_tag_qid`` (1,792), ``u_cq.u_in.u_fifo`` (3,472), ``u_sched.u_db_fifo``
-   (1,472). A threshold of 1,024 bits, as the single-port wrapper now has, maps them to
-   ``fakeregfile`` macros (``fakeregfile_32x46`` holds 1,472 bits in 82 um2; the same bits in
-   flops take about 540 um2).
+   1,024 bits (the run of d028202 above has it). At 4,096 bits it kept 44,664 flops of
+   boot-25g in sixteen flop arrays of 1.3 to 4 Kbit, each with its read multiplexer: the four SGE
+   banks of ``u_seg.u_wqe`` (4,096 each), ``u_seg.u_wqe.u_hdr_ram`` (1,912),
+   ``u_seg.u_load.u_stat_ram`` (1,696), ``u_rxp.u_vrd.u_thq`` (4,096) and ``u_rsq`` (3,360),
+   ``u_rxp.u_regs.u_log`` (1,296), ``u_resp.u_cls.u_pd_ram`` (3,824), ``u_cxb_ram`` (3,056),
+   ``u_cxa_ram`` (2,304), ``u_resp.u_scr.u_tag_qid`` (1,792), ``u_cq.u_in.u_fifo`` (3,472),
+   ``u_sched.u_db_fifo`` (1,472). A threshold of 1,024 bits, the single-port wrapper's too, maps
+   them to ``fakeregfile`` macros (``fakeregfile_32x46`` holds 1,472 bits in 82 um2; the same bits
+   in flops take about 540 um2).
 
 Flop-ring FIFOs over 1 Kbit (``omr_sync_fifo``)
    ``u_txb.u_ing_req.u_pendq`` and ``u_ing_rsp.u_pendq`` (2,954 flops each),
@@ -507,11 +506,11 @@ Slew
 What was not run
 ----------------
 
-- enclosure-100g with this revision's RTL: ``make synth`` ran for 68 minutes and was stopped
-  during the ABC mapping of the last of its fourteen modules (``u_txb``), after the shared
-  machine had stayed at 25 to 200 MB of free memory for a quarter of an hour; no cell count or
-  slack of it is claimed. No enclosure-100g timing exists (see its section above), so its
-  failing paths, if any, are not known.
+- enclosure-100g after 6c0d7e2: one ``make synth`` (its revision not recorded here) ran for 68
+  minutes and was stopped during the ABC mapping of the last of its fourteen modules
+  (``u_txb``), after the shared machine had stayed at 25 to 200 MB of free memory for a
+  quarter of an hour; no cell count or slack of it is claimed. No enclosure-100g timing exists (see
+  its section above), so its failing paths, if any, are not known.
 - No layout (``make pnr``); see *Layout size*.
 - Unit by unit, ``make synth-unit UNIT=omr_csr SYN_CONFIG=boot`` was run to try the target
   (15,952 standard cells, 3,344 flops, setup WNS +1,515.5 ps at WC, hold WNS +48.8 ps at BC),

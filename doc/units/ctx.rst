@@ -518,9 +518,9 @@ Area at boot-25g
 c6b1b99), 57,873 cells, 7,495 flops, 59 macros at revision c7d933e, under the architecture's
 60,000 per unit (Timing, Area). Worst core_clk setup slack at the slow corner with ideal clocks:
 +929.4 ps before, +750.7 ps after (E2's drain flag through E1's selection to the ROB macros'
-enables). What moved: the hold registers of the data array and ROB banks (Structures and
-sizes), the evicted line buffer into RAM, and the six copies of the 1,024-bit response line at
-the unit's outputs, now one (``m_rsp_data``, *Unit interfaces* chapter). The *Synthesis*
+enables). What differs: the hold registers of the data array and ROB banks (Structures and
+sizes), the evicted line buffer in RAM, and one 1,024-bit response line at the unit's outputs
+(``m_rsp_data``, *Unit interfaces* chapter) in place of six copies. The *Synthesis*
 chapter (Area at boot-25g) has the runs.
 
 Limits of this design

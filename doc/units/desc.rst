@@ -189,8 +189,8 @@ with a new generation). The re-creation sequence of the *Integration guide* can 
 segmenter service dispatched before the queue broke and waiting for a refill that the memory
 holds past the re-creation (``rc_recreate_refill_boot``). The segmenter ends such a service at
 the INVAL (it takes the same hand-over as a strobe) and drains its answer without using it
-(*WQE parser and segmenter*, Stops); before that, the answer resumed the service, which sent
-the older ring's WQE on the new queue.
+(*WQE parser and segmenter*, Stops): resumed by it, the service would send the older ring's WQE
+on the new queue.
 
 Limit, found by reasoning (no test provokes it): the generation is 4 bits. A refill of the
 older queue that stays in flight while its cell is claimed 16 times (by the new queue's
@@ -201,11 +201,11 @@ descriptor stream keeps every refill issued after the held one behind it, so onl
 claims move the cell meanwhile. A per-entry cancel mark set by the INVAL in the pending table
 and in the refill engine's tracked reads would close it; it is not built.
 
-``rc_err_ctx_wb_enc`` runs the case. Before the invalidation was built, A QP 3, created again
+``rc_err_ctx_wb_enc`` runs the case: on RTL without the invalidation, A QP 3, created again
 after its context write-back error, sent its first two messages with the WQEs its earlier
 incarnation had at SQ indices 0 and 1 (their work request ids and lengths on the CQEs) and the
-next ones with blocks that were no WQE of its new ring. ``rc_err_ctx_wb_boot`` passed before
-the change too; with 8 cells shared by the queues of its 17 connections, the cell was probably
+next ones with blocks that were no WQE of its new ring. ``rc_err_ctx_wb_boot`` passed on that
+RTL too: with 8 cells shared by the queues of its 17 connections, the cell was probably
 claimed by another queue in the meantime (not traced).
 
 Registers (block 0x002000)

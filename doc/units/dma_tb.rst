@@ -311,34 +311,29 @@ Where the specification leaves a point open, the bench takes the reading below.
   memory side.
 * Frames are scattered through one port each, with ``free`` on the last scatter of the frame.
 
-Tests that found defects
-------------------------
-
-These tests failed on the first RTL and checkers and pass since the fixes; they stay in the
-suite.
+Tests of single rules
+---------------------
 
 ``dma_gat_prio_enc``, ``dma_gat_prio_boot``
-   Request-stream AR bursts were issued while the response stream waited (230 times in
-   ``dma_gat_prio_enc``, first at cycle 229). The engine now grants the request stream only
-   while no response burst waits.
+   No request-stream AR burst is issued while the response stream waits: the engine grants the
+   request stream only while no response burst waits.
 ``dma_ev_b_err_enc``, ``dma_ev_b_err_boot``
-   ``ev_pulse[3]`` pulsed two cycles after the B handshake with SLVERR/DECERR; it now pulses one
-   cycle after.
-``dma_w_early_enc``
-   With W taken before AW, the bound checker ``omr_dma_chk`` (``a_w_after_aw``) fired at cycle
-   1055: the engine presented W beats of a burst whose AW waited behind another AW. The engine
-   now presents W only after its AW, and the checker matches W bursts to AWs in presentation
-   order whichever handshake comes first.
+   ``ev_pulse[3]`` pulses one cycle after a B handshake with SLVERR/DECERR (``+ev_b_strict=1``).
+``dma_w_early_enc``, ``dma_w_early_boot``
+   W taken before AW (``+w_early=1``): the engine presents W beats of a burst only after its
+   AW, also when that AW waits behind another AW, and the bound checker ``omr_dma_chk``
+   (``a_w_after_aw``) matches W bursts to AWs in presentation order whichever handshake comes
+   first.
 ``dma_addr_bit31_enc``, ``dma_addr_bit31_boot``
-   The bound checker ``omr_dma_split_chk`` (``a_beats``) converted the 48-bit address to a signed
-   32-bit ``int``; it now takes the lane offset from the low address bits.
+   Addresses with bit 31 set (``+addr_bit31=1``): the bound checker ``omr_dma_split_chk``
+   (``a_beats``) takes the lane offset from the low address bits.
 
 Known limits
 ------------
 
 * By default no read or write address has bit 31 set and the memory model does not take W
-  beats before their AW, because of the two bound-checker faults above; the ``addr_bit31``
-  and ``w_early`` tests cover those cases.
+  beats before their AW; the ``addr_bit31`` and ``w_early`` tests (Tests of single rules)
+  run those cases.
 * ``dv/unit/dma/omr_dma_tb.vlt`` waives Verilator's WIDTHEXPAND in
   ``dv/checkers/omr_dma_chk.sv``, which otherwise stops the build.
 

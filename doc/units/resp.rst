@@ -613,7 +613,7 @@ Timing
 The boot-25g synthesis of the whole design at revision 633d848 (*Synthesis*, boot-25g) failed
 core_clk by -231.1 ps on one path class: classify's C1 register through the C1 decision (about
 1.7 ns) into the stage's advance, which returned the context tag and popped the tag queue
-through an unbuffered net of fanout 26. The advance now depends only on registers, the tag
+through an unbuffered net of fanout 26. The advance depends only on registers, the tag
 FIFO's count and the engine FIFO's ready, with the Read FIFO's space asked on a short path
 (``to_rdq``: the PSN compare, the opcode and registers), and a raw frame's wait decided a cycle
 ahead (Latency and throughput). The deferred-completion counts are balanced adder trees
@@ -628,8 +628,8 @@ queue or a RAM read: each starts at an opcode bit of C1's register (``u_cls.c1_p
 ends in the engine's input FIFO (``u_eng.u_pkq``, -241.9 ps) or in a forwarding entry's RQ
 index (``u_fwd.rqi_reg``, -235.7 ps): the opcode decode selects a Read's ``pre`` (about 1 ns
 of decode and shifter), then the run's increment, the population count, its adds and the RQ
-index add. Revision b17a019 selects ``pre`` on the opcode in C0 (a register in C1) and asks
-the Read FIFO's space on ``to_rdq`` (revision 673be4b); the same target on b17a019: 206,926
+index add. ``pre`` is selected on the opcode in C0 (``c1_rd_pre_reg`` in C1) and the Read
+FIFO's space asked on ``to_rdq``; the same target on b17a019, which has both: 206,926
 cells, 33,339 flops, 92 macros, setup WNS core_clk -171.8 ps (hold -1.9 ps), C1 still missing
 400 MHz. Its 20 worst paths start at ``pre`` (``u_cls.c1_rd_pre_reg``) and run through the
 shift, the run's increment, the population count and its adds into the engine's input FIFO
@@ -692,10 +692,10 @@ Access check
    dropped as out of sequence. A Read of length zero reads nothing and is not checked.
 
    Reason: the architecture has the responder done with a Read once the table records it, and
-   the check was first made only per response packet, when the generator served the Read; by
-   then Writes posted behind the Read on the same queue could already be placed, although the
-   requester completes them as flushed once it sees the Read refused. In-order processing of
-   a queue's requests needs the refusal before any later packet of the queue is placed.
+   the requester completes the Writes posted behind a refused Read on the same queue as
+   flushed, so none of them may be placed: in-order processing of a queue's requests needs
+   the refusal before any later packet of the queue is placed. A check made only per response
+   packet, when the generator serves the Read, could come after such Writes were placed.
 
    The generator still checks each response packet through ``m_rrd`` (the key can be
    invalidated or changed by firmware between acceptance and service). A refused packet reaches
@@ -775,8 +775,7 @@ Table
    lies after every entry the queue holds unless the PSN space wrapped within the queue's last
    16 Reads. The requester never has more than half the PSN space outstanding, so a duplicate
    names a PSN of its newest Read holding that PSN, and the walk takes the newest match; an
-   older entry holding the same PSN after a wrap is never replayed. (The table before this one
-   compared a new Read with every entry and refilled such an entry in place.)
+   older entry holding the same PSN after a wrap is never replayed.
 
    A refused Read is answered with NAK invalid (PSN = the Read's PSN, MSN = RMSN) and error
    ``OMR_ERR_REM_INV``, so the queue goes to the error state (*Transport format*, NAK invalid;
@@ -806,9 +805,9 @@ Table
    Reason: per-queue order of the responder's answers. A NAK of PSN n tells the requester
    that every PSN before n is done (*Transport format*, ACK/NAK syndrome: a NAK names the
    first PSN that failed); sent on the ACK class, which the TX frame
-   builder serves first, a refusal NAK overtook read responses of earlier Reads of its queue
-   still being generated or waiting for their payload, and the requester completed those
-   Reads in error without their data. On the response class the TX frame builder keeps the
+   builder serves first, a refusal NAK would overtake read responses of earlier Reads of its
+   queue still being generated or waiting for their payload, and the requester would complete
+   those Reads in error without their data. On the response class the TX frame builder keeps the
    generator's order, and the generator reaches the deferred job only after every earlier
    job of the queue has issued its last descriptor, so the NAK leaves after every earlier read
    response of its queue. RX still never waits on TX (the architecture's rule): D waits only
@@ -816,10 +815,9 @@ Table
    depends only on the MAC) when the queue holds no entry), for a dmq slot or a run FIFO place,
    which exist by the bounds below (asserted), and, for a job of an idle queue, for a cycle in
    which no dequeued job enters the run FIFO (a dequeued job arrives two cycles after its done
-   report and has no ready); the generator, not the table, waits for the credits. Formerly a
-   refusal on the read-response class waited in the table for two credits, so
-   the table, the request FIFO and then classify waited on TX; formerly again the ACK-class
-   NAK overtook responses.
+   report and has no ready); the generator, not the table, waits for the credits (a refusal
+   waiting in the table for two credits would make the table, the request FIFO and then
+   classify wait on TX).
 
    Bound: a deferred NAK waits for the queue's earlier jobs (at most two per entry of the
    queue, each at most one Read's responses) and the round-robin turns of other queues' jobs;

@@ -455,8 +455,8 @@ Arm
    packets must never be without an armed timer (a queue whose packets are all lost would
    otherwise hang). The unit never holds a record back either: the segmenter may wait for its
    rewind to be taken, a rewind waits for the processing stage, and arm events reach that
-   stage only through admission, so a wait on the record would close a loop (it did, in
-   ``rc_gbn_boot``, before this rule). So ``omr_retx_arm`` keeps, beside the FIFO, a pending
+   stage only through admission, so a wait on the record would close a loop. So
+   ``omr_retx_arm`` keeps, beside the FIFO, a pending
    set of one bit per queue: a record whose event finds the FIFO full sets its queue's bit
    (setting a set bit changes nothing), and the set cannot overflow. The set is ``NUM_QP``
    bits in a two-port RAM of 64-bit words (32-bit at boot-25g: 2 words) with a summary bit
@@ -625,9 +625,8 @@ Ordering and hazards
   after every CQE request pushed before it has left the CQE queue (each report carries the
   count of CQE requests pushed up to it): the report starts the segmenter's SQ flush, whose
   CQEs reach the completion unit on another port, and a Read's CQE held for its write
-  completions must not be overtaken by them (seen in ``rc_read_mix_1qp_enc`` before this
-  rule). A flush started by another unit's report (the key unit's, the TX frame builder's)
-  can still overtake a Read CQE held here; no test provokes it.
+  completions must not be overtaken by them. A flush started by another unit's report (the key
+  unit's, the TX frame builder's) can still overtake a Read CQE held here; no test provokes it.
 * A placed response's frame is owned by the placement from its job on (the walk does not free
   it); every other read response's frame is freed by the walk.
 * An ACK that covers PSNs past an unfinished Read (the TX frame builder sends ACKs ahead of
@@ -635,8 +634,8 @@ Ordering and hazards
   Read's responses) retires nothing past the Read, but its PSN is kept in RD_NAK_PSN (ACK
   past an unfinished Read, under Read responses); the response that retires the Read walks
   on to that PSN and retires the records the ACK covered, with their CQEs after the Read's.
-  Before this, those records waited for a later ACK or for the retransmit timer (a timeout
-  with nothing lost, the last message of ``rc_read_mix_1qp_enc`` among them).
+  Otherwise those records would wait for a later ACK or for the retransmit timer (a timeout
+  with nothing lost).
 
 Latency and throughput
 ----------------------
@@ -796,47 +795,39 @@ Measured
 test line's command through ``dv/run_tests.py``, with ``+retx_trace=1``), with the arm unit:
 B's RX parser drops 923 frames (the responder takes Sends more slowly than A sends them), A
 resends 1,838 packets (95 retransmit timeouts, 223 NAKs from B) and every one of the 2,304
-CQEs, the memory areas and the frames check; the run ends. The stall listed for it before
-(1,952 CQEs outstanding) was not reproduced: no arm event of the run found the FIFO full (the
-trace shows none from the pending set), so the arm unit changed nothing there, and the RTL
-before it was not run on this test here; the pending set is exercised by no test of the
-project (a scratch bench outside it filled the FIFO with the checker bound, both
+CQEs, the memory areas and the frames check; the run ends. No arm event of the run found the
+FIFO full (the trace shows none from the pending set); the pending set is exercised by no test
+of the project (a scratch bench outside it filled the FIFO with the checker bound, both
 configurations' sizes). B took a request descriptor every 11.461 core cycles (``MEASURE
 send64_core_cycles_per_send_enclosure_100g``), against the architecture's one Send per 5
 cycles at most: missed by 6.461 cycles, the responder's rate (*Responder*); the test fails on
-that figure only. The same figures came from the arm unit alone and with the ACK-past-Read
-and NPSN changes.
+that figure only.
 
 The loss-free check (every top-level test: no NAK sequence, retransmit timeout or rewind at A
 in a run where nothing was lost) traced with ``+retx_trace=1`` (the bench's event trace of
 this unit) through ``dv/run_tests.py`` with the tests' own lines:
 
-* ``rc_mix_64qp_boot`` had 20 timeouts and 20 rewinds with nothing lost. Each was a due
-  expiry of a queue whose message was longer than its burst of 16 packets: the burst's
-  packets were all acknowledged (queue 8: PSNs 0xe11e63 .. 0xe11e72 acknowledged at cycle
-  17,071) and the rest of the message (0xe11e73 .. 0xe11e76) waited for the queue's next
-  service while the scheduler served the other 63 queues, past the 64-tick TIMEOUT (the
-  next ACK at cycle 46,474, about 29,400 cycles later against 25,600). TIMEOUT = 64 ticks of
-  400 cycles is legal (*DRAM structures*, QP context line; *Register map*, TICK); the timeouts were
-  not: nothing was in flight. With the NPSN test of the expiry the same run shows 20 due
-  expiries re-armed without a rewind (``RE-ARMED`` in the trace), 0 timeouts, 0 rewinds,
-  and passes.
-* ``rc_read_mix_1qp_enc`` had 1 timeout and 1 rewind: the responder's ACKs of PSNs 0x72808b
-  and 0x72808c reached A at cycles 20,534 and 20,538, before the last responses of the Read
-  ending at 0x72807b; they retired nothing past the Read, the Read's last response retired
-  only the Read, and the records up to 0x72808c timed out at tick 115. The ACK past an
-  unfinished Read is now kept (Read responses): the Read's last response at cycle 20,597
-  retires the records up to 0x72808c and sets UNA_PSN to 0x72808d; the run passes with 0
-  timeouts and 0 rewinds (revision with the finish stage's retired-Read flag; a run before
-  that flag had passed too, with UNA_PSN 0x72807c written at that response until the next
-  ACK set it right).
+* ``rc_mix_64qp_boot`` shows 20 due expiries, each of a queue whose message was longer than
+  its burst of 16 packets: the burst's packets were all acknowledged (queue 8: PSNs 0xe11e63
+  .. 0xe11e72 acknowledged at cycle 17,071) and the rest of the message (0xe11e73 ..
+  0xe11e76) waited for the queue's next service while the scheduler served the other 63
+  queues, past the 64-tick TIMEOUT (the next ACK at cycle 46,474, about 29,400 cycles later
+  against 25,600). TIMEOUT = 64 ticks of 400 cycles is legal (*DRAM structures*, QP context
+  line; *Register map*, TICK); a timeout would not be, since nothing was in flight. The
+  expiry's NPSN test re-arms the 20 without a rewind (``RE-ARMED`` in the trace). The run has
+  one retransmit timeout and one rewind with nothing lost besides, not traced (known-issues
+  list); every CQE, byte and frame check passes.
+* ``rc_read_mix_1qp_enc``: the responder's ACKs of PSNs 0x72808b and 0x72808c reach A at
+  cycles 20,534 and 20,538, before the last responses of the Read ending at 0x72807b; they
+  retire nothing past the Read, and their PSN is kept (ACK past an unfinished Read, under Read
+  responses): the Read's last response at cycle 20,597 retires the records up to 0x72808c and
+  sets UNA_PSN to 0x72808d; the run passes with 0 timeouts and 0 rewinds.
 * ``rc_read_mix_boot`` and ``rc_read_mix_1qp_boot`` pass with 0 timeouts and 0 rewinds.
 
 ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs, 16 per QP, MAC always
 ready, one ACK per frame), on the pipelined processing: 5.546 core cycles per frame
 (``MEASURE write64_core_cycles_per_frame_enclosure_100g``; the target is at most 5, so it is
-missed), with no frame dropped by either RX parser (before this pipeline A's parser dropped ACK
-frames as CLASS_FULL at 5.544 cycles per frame, so the drops were not what held the rate). The
+missed), with no frame dropped by either RX parser. The
 test's per-unit report over its window of 18,180 cycles: rxp -> retx ACK descriptors 3,278
 taken, 4,216 cycles stalled (this unit's admission waits for the context port, next); retx ->
 ctx requests 13,115 cycles busy, 321 stalled, four requests per frame (a READ and a WRITE for
@@ -851,10 +842,11 @@ The retransmission, Read, RNR and selective-repeat tests of both configurations 
 with ``TESTS`` set to ``rc_drop_*``, ``rc_retry_exhaust_*``, ``rc_gbn_*``, ``rc_psn_wrap_*``,
 ``rc_ack_count_*``, ``rc_ack_at_expiry_*``, ``rc_sr_*`` but the goodput, Send and RNR ones,
 ``rc_rnr_*``, ``rd_req_*``, ``rc_read_enc``, ``rc_read_boot``, ``rc_read_mix_1qp_*``,
-``rc_read_gbn_drop_*``, ``rc_read_fence_*``, ``rc_lat_ack_*``) ran on the pipeline before the peek port held an offered
-peek: 48 of 57 passed; ``rc_read_enc``, ``rc_read_gbn_drop_enc`` and ``rc_read_gbn_drop_boot``
-stopped on the multi-queue checker's ``a_peek_hold`` (the peek request changed before it was
-taken; fixed since, see the known-issues list for the rerun), ``rc_ack_at_expiry_enc`` ran
+``rc_read_gbn_drop_*``, ``rc_read_fence_*``, ``rc_lat_ack_*``) ran on RTL whose peek port did
+not hold an offered peek: 48 of 57 passed; ``rc_read_enc``, ``rc_read_gbn_drop_enc`` and
+``rc_read_gbn_drop_boot`` stopped on the multi-queue checker's ``a_peek_hold`` (an offered
+peek request changed before it was taken; none of the three is in the known-failing list),
+``rc_ack_at_expiry_enc`` ran
 into the runner's 600 s limit (``rc_ack_at_expiry_boot`` passed, 2 cycles with the ACK and
 the expiry together), and the four ``rc_sr_replay_nak_*`` and ``rc_sr_replay_ack_*`` tests
 failed on their one-packet-timeout expectation only (Selective repeat, Run and not run).
@@ -895,18 +887,13 @@ Read's CQE, the SGE split of a response, a fenced Write held until the Read comp
 A's memory; ``rd_req_keyerr_enc`` and ``rd_req_keyerr_boot`` a key refusal in the second SGE
 (error CQE through the SQ flush, nothing written). ``rd_resp_enc`` and ``rd_resp_boot`` (the
 responder's Read test) run Reads end to end, B's responses placed by this unit and checked by
-the reference model; they passed with the two-SGE placement that the SGE walk replaced. The
-Read traffic, duplicate-Read, Read key and Read fence tests (``rc_read_*``), which post Reads
-of up to 16 SGEs, failed on that limit (known-failing list). With the SGE walk none of the
-Read tests has yet been run to its end: the bench builds of this revision had not finished
-when this was written, so these results are not yet measured for it. The NAK
-sequence past an unfinished Read occurs in ``rc_read_gbn_boot`` and ``rc_read_gbn_drop_boot``
-(``make test TESTS='rc_read_gbn*'``); in ``rc_read_gbn_boot`` B NAKs the Write after a
-one-byte Read whose request arrived late, and A resends the Read request at the Read's PSN,
-then the Write. Both tests sent a Read request at the Write's PSN before this rewind; the drop
-case now passes, the other stops in the bench's posting (known-failing list). No directed
-test injects such a NAK. No test runs a write error in placement; the read-response latency
-and throughput are not measured.
+the reference model. The Read traffic, duplicate-Read, Read key and Read fence tests
+(``rc_read_*``) post Reads of up to 16 SGEs. The NAK sequence past an unfinished Read occurs
+in ``rc_read_gbn_boot`` and ``rc_read_gbn_drop_boot`` (``make test TESTS='rc_read_gbn*'``); in
+``rc_read_gbn_boot`` B NAKs the Write after a one-byte Read whose request arrived late, and A
+resends the Read request at the Read's PSN, then the Write. None of these tests is in the
+known-failing list (``dv/known_failing.txt``). No directed test injects such a NAK. No test runs a
+write error in placement; the read-response latency and throughput are not measured.
 
 Limits
 ------

@@ -191,11 +191,11 @@ it; without this a message longer than the window on a queue with ``ACK_EVERY`` 
 window with no ACK requested and, without a retransmit timer, stop. A service that finds the
 window full at its context read sends nothing: the packet that filled it (in an earlier
 service, whose room was never larger than the new one) requested the ACK. An earlier mark (the
-packet that brings the room down to a quarter of the window) was built and run: it keeps the
-window open under load, but the reference model checks for queues with ``ACK_EVERY`` 0 that only
-a message's last packet asks for an ACK, and ``rc_mtu_sweep_enc`` failed on it; the mark waits
-until the model follows this chapter. The solicited flag is set on the last packet of a
-message that consumes a receive WQE when the WQE asks for it. The retransmission flag is set on
+packet that brings the room down to a quarter of the window) would keep the window open under
+load; it is not built, because the reference model checks for queues with ``ACK_EVERY`` 0 that
+only a message's last packet asks for an ACK (``rc_mtu_sweep_enc`` failed on a build with it).
+The solicited flag is set on the last packet of a message that consumes a receive WQE when the
+WQE asks for it. The retransmission flag is set on
 a packet whose PSN was sent before (below).
 
 A Read WQE sends one READ_REQ packet without payload (remote address, rkey, length = bytes to
@@ -421,17 +421,12 @@ past the queue's re-creation, reaches no later service of the slot, and the repo
 wait for it: the scheduler may dispatch the new queue to another slot meanwhile. The stop
 strobes are compared with every slot's queue in the control block (eight comparators each).
 
-Before this was built, ``rc_recreate_refill_boot`` showed the failure: A's service of QP 3,
-dispatched before the context write-back error and waiting for the delayed refill of the older
-ring's SQ blocks 2 to 5, resumed when that refill returned after the QP's re-creation and sent
-the older ring's WQE at SQ index 2 on the new QP with the older PSNs (frame checker at
-79,856 ns), then wrote CQEs of the older WQEs; the new queue's doorbells had been coalesced into
-the service that never ended. With the stops, ``make test TESTS='rc_recreate_refill_boot'``
-passes (2,064 checks; 101 s of wall-clock on a loaded machine, against 392 s for the failing
-run, which waited out its stall limit), and the boot-25g error, flush, reset, re-creation,
-descriptor-debug, Read Go-Back-N, Write, Send and ``e2e_*`` tests that passed before pass with
-it (44 tests run). No test provokes an error kick during a service's WQE fetch or in the
-middle of a message on purpose; the error tests run the stop as it falls.
+``rc_recreate_refill_boot`` and ``rc_recreate_refill_enc`` run the INVAL stop: a service of
+the older queue, dispatched before its context write-back error, waits for a refill of the
+older ring's SQ blocks that the memory holds past the re-creation (*Verification environment*,
+Directed tests, ``omr_e2e_recreate_refill``). No test provokes an error kick during a
+service's WQE fetch or in the middle of a message on purpose; the error tests run the stop as
+it falls.
 
 Rewinds and retransmissions
 ---------------------------

@@ -347,10 +347,10 @@ with the MAC always ready. The argument for the design:
 
 Measured: ``make test TESTS='rc_perf_idle_enc'`` prints 0.000% of the cycles with tready high and
 work pending idle for 4 KB Writes on 64 QPs with the MAC paced (target under 3%, met).
-``make test TESTS='rc_perf_rate_enc'`` printed 5.103 core cycles per 64-byte Write frame
-(target at most 5) when this was written; with the cut-through TX FIFO the same test prints
-5.547 (5.521 with store and forward on the same tree; the known-issues list gives the ACK
-path as the limit). In its TX dump most frames follow each other at three mac_clk cycles (the
+``make test TESTS='rc_perf_rate_enc'`` prints 5.547 core cycles per 64-byte Write frame (target
+at most 5; 5.521 with a store-and-forward TX FIFO on the same tree; the known-issues list gives
+the ACK path as the limit). A run on RTL with the store-and-forward TX FIFO printed 5.103; in
+its TX dump most frames follow each other at three mac_clk cycles (the
 MAC-side limit above) and the rest after gaps of one to four mac_clk cycles, so the builder is
 not what limits that rate: its frames arrive at about one per 5.1 cycles (*WQE parser and
 segmenter* chapter).
@@ -362,35 +362,36 @@ TX FIFO at 79, first MAC beat at 89. The builder's part, 27 cycles from the firs
 the first MAC beat, exceeds the architecture decisions' budget of 10 (frame complete to egress
 4, TX asynchronous FIFO 6): the frame is presented only after its CRC (the CRC cell's latency)
 and the queues behind it (about five cycles), egress adds four, and the TX FIFO stored the whole
-frame (five beats) before the MAC side saw it. That run was taken with the store-and-forward
-TX FIFO and was not repeated. With the cut-through TX FIFO, ``make test
+frame (five beats) before the MAC side saw it; that run was made on RTL with the
+store-and-forward TX FIFO. On RTL with the cut-through TX FIFO, ``make test
 TESTS='rc_lat_db_enc'`` (64-byte pushed Writes, split at the unit boundaries of ``omr_top``)
-prints 21 cycles from the last gather beat into the builder to the first MAC beat (22 with
+printed 21 cycles from the last gather beat into the builder to the first MAC beat (22 with
 store and forward; budget 10), and ``rc_lat_ack_enc`` 24 cycles from the ACK descriptor to
-the ACK's first MAC beat (25 before; budget 14): a frame of three beats gains little, as store
-and forward cost only its own length; the CRC, checksum and queue latency before egress is
-not shortened. At boot-25g (128-bit beats, so the frames are four times longer in beats),
-``rc_lat_db_boot`` prints 93 cycles doorbell to first TX beat (100 on the tree before the
-change, run with the same test) and ``rc_lat_ack_boot`` 60 cycles last RX beat to ACK (64
-before); these are printed beside the enclosure-100g figures, with no verdict.
+the ACK's first MAC beat (25 with store and forward; budget 14): a frame of three beats gains
+little, as store and forward cost only its own length; the CRC, checksum and queue latency
+before egress is not shortened. At boot-25g (128-bit beats, so the frames are four times
+longer in beats), ``rc_lat_db_boot`` printed 93 cycles doorbell to first TX beat (100 with
+store and forward, the same test) and ``rc_lat_ack_boot`` 60 cycles last RX beat to ACK (64
+with store and forward); these are printed beside the enclosure-100g figures, with no
+verdict.
 
-With pairing by frame handle, the bypass register and the early start on the DMA's
-announcement, ``make test TESTS='rc_lat_db_enc'`` prints a worst sample of 71 cycles doorbell to
-first TX beat (samples 70 and 71; ``MEASURE lat_doorbell_to_tx_max_enclosure_100g``), split as
-on the tree that paired by order: read data through the ROB into the TX buffer 8 (budget 4),
-frame to egress and TX asynchronous FIFO 13 (budget 10). Without the bypass and the early start
-the same test printed 74 (that step 9), and before the bypass 73 on an earlier run. The budget
-lines of this unit are not reached: the ROB-to-buffer step is the DMA engine's read path and the
-builder's first-beat cycle, the egress step the CRC cell, the finisher and egress set-up (by the
-path count below, not traced in this run).
+On RTL with pairing by frame handle, the bypass register and the early start on the DMA's
+announcement, ``make test TESTS='rc_lat_db_enc'`` printed a worst sample of 71 cycles doorbell
+to first TX beat (samples 70 and 71; ``MEASURE lat_doorbell_to_tx_max_enclosure_100g``), split
+as with pairing by order: read data through the ROB into the TX buffer 8 (budget 4), frame to
+egress and TX asynchronous FIFO 13 (budget 10); without the bypass and the early start, 74
+(that step 9). The budget lines of this unit are not reached: the ROB-to-buffer step is the
+DMA engine's read path and the builder's first-beat cycle, the egress step the CRC cell, the
+finisher and egress set-up (by the path count below, not traced in this run).
 
-Those figures were taken before the egress set-up was overlapped with the sums (Structure,
-Arbitration and ordering). The path of a 64-byte Write at 512 bits after that change, counted
-from the RTL in cycles after the last payload beat is taken (cycle 0), not measured: CRC half
-beat 1, CRC result 5, finisher 5 to 7, sums on ``m_sum`` in 7; row write 1, frame offered 2,
-S1 3, job queues 4, row read 5, row in the row FIFO 7; first beat generated in 7 and written to
-the TX FIFO in 8, against 16 by the same count before (the frame offered in 10 after the CRC
-queue, three finisher stages and the result queue, then six cycles of egress). The remaining
+These figures are of RTL without the overlap of the egress set-up with the sums (Structure,
+Arbitration and ordering); no latency run with it is recorded here. The path of a 64-byte
+Write at 512 bits with it, counted from the RTL in cycles after the last payload beat is taken
+(cycle 0), not measured: CRC half beat 1, CRC result 5, finisher 5 to 7, sums on ``m_sum`` in
+7; row write 1, frame offered 2, S1 3, job queues 4, row read 5, row in the row FIFO 7; first
+beat generated in 7 and written to the TX FIFO in 8, against 16 by the same count without the
+overlap (the frame offered in 10 after the CRC queue, three finisher stages and the result
+queue, then six cycles of egress). The remaining
 cycles before the first beat are the CRC cell's four and the finisher's two; the TX
 asynchronous FIFO adds its own latency after the write.
 
