@@ -345,8 +345,14 @@ scatter, responder   wired: see Scatter write errors (QP to ERROR, the    SLVERR
                                                                           check); DECERR: none
                                                                           (the DMA unit bench
                                                                           holds both)
-scatter, requester   not wired: the client has no user (read-response     none
-RX                   placement is not built); its errors are not held.
+scatter, requester   wired: requester retransmission's placement          SLVERR, DECERR: no
+RX                   (``omr_retx_rdp``) reports ``OMR_ERR_AXI_SCATTER``   test; lkey refusal:
+                     for a write error and ``OMR_ERR_LOC_PROT`` or        rd_req_keyerr_*
+                     ``OMR_ERR_KEY_WALK`` for a refusal or walk error of  (below); key walk: no
+                     its lkey request, once per queue (its failed-queue   test
+                     list); QP to ERROR, the Read completes with that
+                     code, the later WQEs with ``OMR_ERR_FLUSH``
+                     (*Requester retransmission*, Read responses).
 CQE write            wired: the CQ's error lane is set (later CQEs of     SLVERR:
 (completion client)  the CQ are dropped, event 10) and                    rc_err_counters_*
                      ``OMR_AEV_CQ_ERROR`` with ``OMR_ERR_CQ_WRITE`` and   (all),
@@ -378,7 +384,8 @@ the queue's earlier pieces, so only an earlier report of the queue cuts the pref
 (``rc_esrc_lkey_bounds_boot``: packet 0 of 2 sent and placed, packet 1 failed); no byte outside
 the region is read or sent. Sources with no top-level test of their own: an lkey
 or rkey index beyond ``KEY_COUNT``, a context write-back DECERR, a responder scatter DECERR,
-the requester RX scatter (not wired), a key walk error on a gather client.
+a read-response placement's scatter SLVERR or DECERR or key walk error, a key walk error on a
+gather client.
 
 =======================  ===========================================================================
 source                   tests

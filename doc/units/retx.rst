@@ -734,8 +734,9 @@ bit    event
 10     NAK remote operational processed (also in event 3)
 11     RNR retry: rewind at the end of an RNR wait (also in event 6)
 12     one-packet rewind (selective repeat) issued (also in event 6)
-13     Go-Back-N rewind of an SR_MODE queue issued (a NAK past an
-       unfinished Read, the end of an RNR wait; also in event 6)
+13     Go-Back-N rewind of an SR_MODE queue issued (a retransmit
+       timeout, a NAK past an unfinished Read, the end of an RNR wait;
+       also in event 6)
 =====  ===============================================================
 
 The unit's first bus (unit 10) has all 16 bits in use; the observability block's event

@@ -286,7 +286,8 @@ Failing tests
   builder egress and TX FIFO 13 (10). Missed after four attempts.
 - `rc_cold_key_boot`: no hot Write waits for the cold key's walk, but 16 of the 32 hot Writes
   rung during the walk exceed the test's bound of half the walk: the 32 hot frames go back to
-  back at about 37 Gb/s against the boot-25g port's 40, so the later ones wait for the wire
+  back at about 37 Gb/s against the 40 Gb/s of the boot-25g MAC interface (the port rate is
+  25 Gb/s), so the later ones wait for the wire
   (`rc_cold_key_enc` passes). The test is left as written.
 - `rc_cold_key_frames_enc`: four walks of up to 3,000 cycles: the 32 hot QPs' TX idles 26.7%
   against under 3% (the walking frames hold TX buffer credits); no payload paired with another
