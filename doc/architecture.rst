@@ -16,6 +16,8 @@ Every size is a parameter of ``omr_top`` checked at elaboration; two thin wrappe
 parameter                              enclosure-100g    boot-25g
 =====================================  ================  ==============
 data path (AXI4, AXI4-Stream, inside)  512 bits          128 bits
+port rate specified                    100 Gb/s          25 Gb/s
+MAC interface peak (312.5 MHz)         160 Gb/s          40 Gb/s
 reliable QPs / raw queues              16,384 / 64       64 / 4
 completion queues                      1,024             16
 context cache                          512 x 4-way, ROB  16 x 2-way,
@@ -30,6 +32,9 @@ largest MTU                            4096              1024
 timer wheel slots / read table         1,024 / 256       64 / 16
 trace buffer                           4,096 x 128       256 x 128
 =====================================  ================  ==============
+
+Each configuration is specified for its port rate; its MAC interface (the data path width at
+``mac_clk``) carries up to the peak rate, above it.
 
 The boot-25g sizes that the requirements leave open (CQs, RQ cells, page cache, walks, writes
 outstanding, timer slots, read table) are this specification's choice: the smallest that keeps
@@ -53,29 +58,29 @@ set; one cut short from the MAC is dropped as truncated).
 Units
 -----
 
-=======================  ======  =============================================================
-unit                     folder  function
-=======================  ======  =============================================================
-register block           csr     AXI4-Lite decode, global registers, doorbells, push windows,
-                                 QP commands, register buses to the unit blocks, interrupts
-doorbell scheduler       sched   doorbell FIFO, active-queue bitmap, DRR over four classes,
-                                 burst re-queue, freeze and single step
-descriptor cache         desc    SQ and RQ cells of 64-byte blocks, threshold refill, owner tag
-                                 and generation, WQE push install
-WQE parser, segmenter    seg     SGE walk, per-packet commands, token bucket, window check
-context cache            ctx     non-blocking QP context cache
-key and translation      ktu     key and page caches, walks, checks, 4 KB split
-DMA engine               dma     five weighted clients, AXI4 manager, read ROB, realignment
-TX frame builder         txb     packet buffer, headers, checksums, CRC, class arbitration
-RX parser and steering   rxp     store-and-forward buffer, parse, checks, dispatch, drops
-responder                resp    PSN check, placement, receive WQEs, ACK generation
-requester retransmission retx    ACK/NAK processing, unacknowledged windows, rewind
-completion unit          cq      CQ contexts, CQE ordering and writes, moderation, events,
-                                 the error controller
-observability            obs     event counters with snapshot, debug window
-common cells             common  FIFOs, asynchronous FIFO, RAM wrappers, arbiters, dynamic
-                                 multi-queue, free list, CRC, checksum
-=======================  ======  =============================================================
+========================  ======  =============================================================
+unit                      folder  function
+========================  ======  =============================================================
+register block            csr     AXI4-Lite decode, global registers, doorbells, push windows,
+                                  QP commands, register buses to the unit blocks, interrupts
+doorbell scheduler        sched   doorbell FIFO, active-queue bitmap, DRR over four classes,
+                                  burst re-queue, freeze and single step
+descriptor cache          desc    SQ and RQ cells of 64-byte blocks, threshold refill, owner tag
+                                  and generation, WQE push install
+WQE parser, segmenter     seg     SGE walk, per-packet commands, token bucket, window check
+context cache             ctx     non-blocking QP context cache
+key and translation       ktu     key and page caches, walks, checks, 4 KB split
+DMA engine                dma     five weighted clients, AXI4 manager, read ROB, realignment
+TX frame builder          txb     packet buffer, headers, checksums, CRC, class arbitration
+RX parser and steering    rxp     store-and-forward buffer, parse, checks, dispatch, drops
+responder                 resp    PSN check, placement, receive WQEs, ACK generation
+requester retransmission  retx    ACK/NAK processing, unacknowledged windows, rewind
+completion unit           cq      CQ contexts, CQE ordering and writes, moderation, events,
+                                  the error controller
+observability             obs     event counters with snapshot, debug window
+common cells              common  FIFOs, asynchronous FIFO, RAM wrappers, arbiters, dynamic
+                                  multi-queue, free list, CRC, checksum
+========================  ======  =============================================================
 
 Paths
 -----

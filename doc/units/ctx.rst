@@ -456,9 +456,9 @@ other sets, alone / while a quarter
 of the sets hold parked misses
 (required: within 0.02 of alone)
 lookups per cycle, 1,024 (enclosure)  0.2757 / 0.0001   0.0442 / 1.0000   ``ctx_q1024_*``
-or 32 (boot) queues over the entries,
-200-cycle memory / fraction of cycles
-some client is refused
+or 32 (boot) queues over the
+entries, 200-cycle memory / fraction
+of cycles some client is refused
 ====================================  ================  ================  ======================
 
 Per-cycle argument: A accepts one request per cycle while the registered resource conditions
@@ -518,9 +518,9 @@ Area at boot-25g
 c6b1b99), 57,873 cells, 7,495 flops, 59 macros at revision c7d933e, under the architecture's
 60,000 per unit (Timing, Area). Worst core_clk setup slack at the slow corner with ideal clocks:
 +929.4 ps before, +750.7 ps after (E2's drain flag through E1's selection to the ROB macros'
-enables). What moved: the hold registers of the data array and ROB banks (Structures and
-sizes), the evicted line buffer into RAM, and the six copies of the 1,024-bit response line at
-the unit's outputs, now one (``m_rsp_data``, *Unit interfaces* chapter). The *Synthesis*
+enables). What differs: the hold registers of the data array and ROB banks (Structures and
+sizes), the evicted line buffer in RAM, and one 1,024-bit response line at the unit's outputs
+(``m_rsp_data``, *Unit interfaces* chapter) in place of six copies. The *Synthesis*
 chapter (Area at boot-25g) has the runs.
 
 Limits of this design

@@ -613,7 +613,7 @@ Timing
 The boot-25g synthesis of the whole design at revision 633d848 (*Synthesis*, boot-25g) failed
 core_clk by -231.1 ps on one path class: classify's C1 register through the C1 decision (about
 1.7 ns) into the stage's advance, which returned the context tag and popped the tag queue
-through an unbuffered net of fanout 26. The advance now depends only on registers, the tag
+through an unbuffered net of fanout 26. The advance depends only on registers, the tag
 FIFO's count and the engine FIFO's ready, with the Read FIFO's space asked on a short path
 (``to_rdq``: the PSN compare, the opcode and registers), and a raw frame's wait decided a cycle
 ahead (Latency and throughput). The deferred-completion counts are balanced adder trees
@@ -628,8 +628,8 @@ queue or a RAM read: each starts at an opcode bit of C1's register (``u_cls.c1_p
 ends in the engine's input FIFO (``u_eng.u_pkq``, -241.9 ps) or in a forwarding entry's RQ
 index (``u_fwd.rqi_reg``, -235.7 ps): the opcode decode selects a Read's ``pre`` (about 1 ns
 of decode and shifter), then the run's increment, the population count, its adds and the RQ
-index add. Revision b17a019 selects ``pre`` on the opcode in C0 (a register in C1) and asks
-the Read FIFO's space on ``to_rdq`` (revision 673be4b); the same target on b17a019: 206,926
+index add. ``pre`` is selected on the opcode in C0 (``c1_rd_pre_reg`` in C1) and the Read
+FIFO's space asked on ``to_rdq``; the same target on b17a019, which has both: 206,926
 cells, 33,339 flops, 92 macros, setup WNS core_clk -171.8 ps (hold -1.9 ps), C1 still missing
 400 MHz. Its 20 worst paths start at ``pre`` (``u_cls.c1_rd_pre_reg``) and run through the
 shift, the run's increment, the population count and its adds into the engine's input FIFO
@@ -692,16 +692,23 @@ Access check
    dropped as out of sequence. A Read of length zero reads nothing and is not checked.
 
    Reason: the architecture has the responder done with a Read once the table records it, and
-   the check was first made only per response packet, when the generator served the Read; by
-   then Writes posted behind the Read on the same queue could already be placed, although the
-   requester completes them as flushed once it sees the Read refused. In-order processing of
-   a queue's requests needs the refusal before any later packet of the queue is placed.
+   the requester completes the Writes posted behind a refused Read on the same queue as
+   flushed, so none of them may be placed: in-order processing of a queue's requests needs
+   the refusal before any later packet of the queue is placed. A check made only per response
+   packet, when the generator serves the Read, could come after such Writes were placed.
 
    The generator still checks each response packet through ``m_rrd`` (the key can be
    invalidated or changed by firmware between acceptance and service). A refused packet reaches
    the DMA gather response stream as an error fragment; the TX frame builder drops its frame
    and reports ``OMR_ERR_AXI_GATHER``, and the key unit reports ``OMR_ERR_REM_ACC`` for the
-   queue, so the queue goes to the error state through the error controller. The key unit's
+   queue, so the queue goes to the error state through the error controller. Of these two
+   reports the first that the error controller takes sets ERR_SYN, the ``OMR_AEV_QP_ERROR``
+   event's syndrome and the status of the RQ flush's first CQE (*Completion unit*, Error
+   sources): the key unit's is offered first (when it releases the piece, before the gather),
+   so the code is ``OMR_ERR_REM_ACC`` unless the controller takes the TX frame builder's first
+   (the key unit's report waiting behind other queues' reports in its error queue, or the
+   controller's round robin reaching the builder's source first), and then
+   ``OMR_ERR_AXI_GATHER``. The key unit's
    results go to the DMA engine, not back to the responder, so the generator watches that
    stream's transfers (``s_gmon``: valid and ready, last, err, connected at the top level): it
    keeps the entry and PSN of every packet it issues in a 16-entry FIFO (a packet waits at most
@@ -712,7 +719,9 @@ Access check
    class. Refusals wait in a four-entry queue; one that finds it full is not answered (event 9)
    and the requester learns of the error by its retry limit. Later packets of the same Read are
    still issued (each checked on its own, and each refused one NAKed), until the queue's error
-   state stops new Reads.
+   state stops new Reads. A Read with refused packets thus gets one NAK access for each
+   refused packet that finds room in the refusal queue, naming that packet's PSN: from none
+   (every refusal of the Read found the queue full) to one per refused packet.
 
 Table
    ``RDREQ_ENTRIES`` entries (256 at enclosure-100g, 16 at boot-25g), held as one list per
@@ -766,8 +775,7 @@ Table
    lies after every entry the queue holds unless the PSN space wrapped within the queue's last
    16 Reads. The requester never has more than half the PSN space outstanding, so a duplicate
    names a PSN of its newest Read holding that PSN, and the walk takes the newest match; an
-   older entry holding the same PSN after a wrap is never replayed. (The table before this one
-   compared a new Read with every entry and refilled such an entry in place.)
+   older entry holding the same PSN after a wrap is never replayed.
 
    A refused Read is answered with NAK invalid (PSN = the Read's PSN, MSN = RMSN) and error
    ``OMR_ERR_REM_INV``, so the queue goes to the error state (*Transport format*, NAK invalid;
@@ -797,9 +805,9 @@ Table
    Reason: per-queue order of the responder's answers. A NAK of PSN n tells the requester
    that every PSN before n is done (*Transport format*, ACK/NAK syndrome: a NAK names the
    first PSN that failed); sent on the ACK class, which the TX frame
-   builder serves first, a refusal NAK overtook read responses of earlier Reads of its queue
-   still being generated or waiting for their payload, and the requester completed those
-   Reads in error without their data. On the response class the TX frame builder keeps the
+   builder serves first, a refusal NAK would overtake read responses of earlier Reads of its
+   queue still being generated or waiting for their payload, and the requester would complete
+   those Reads in error without their data. On the response class the TX frame builder keeps the
    generator's order, and the generator reaches the deferred job only after every earlier
    job of the queue has issued its last descriptor, so the NAK leaves after every earlier read
    response of its queue. RX still never waits on TX (the architecture's rule): D waits only
@@ -807,10 +815,9 @@ Table
    depends only on the MAC) when the queue holds no entry), for a dmq slot or a run FIFO place,
    which exist by the bounds below (asserted), and, for a job of an idle queue, for a cycle in
    which no dequeued job enters the run FIFO (a dequeued job arrives two cycles after its done
-   report and has no ready); the generator, not the table, waits for the credits. Formerly a
-   refusal on the read-response class waited in the table for two credits, so
-   the table, the request FIFO and then classify waited on TX; formerly again the ACK-class
-   NAK overtook responses.
+   report and has no ready); the generator, not the table, waits for the credits (a refusal
+   waiting in the table for two credits would make the table, the request FIFO and then
+   classify wait on TX).
 
    Bound: a deferred NAK waits for the queue's earlier jobs (at most two per entry of the
    queue, each at most one Read's responses) and the round-robin turns of other queues' jobs;
