@@ -66,8 +66,20 @@ Port timing
 -----------
 
 All ports are registered at the block boundary on the output side except the combinational
-``ready`` signals of valid/ready channels, which follow AXI rules. The SDC in ``syn/`` puts input
-and output delays on every port. ``irq`` is a registered level.
+``ready`` signals of valid/ready channels, which follow AXI rules. ``irq`` is a registered level.
+
+The SDC in ``syn/`` times every port against flops of the SoC on the same clock (``mac_clk``
+for the MAC client ports and ``mac_rst``, ``core_clk`` for the others):
+
+* Maximum (setup): an input arrives at most a fifth of the period after the clock edge
+  (500 ps on ``core_clk``, 640 ps on ``mac_clk``), and an output has a fifth of the period
+  left after the port for the SoC's wire and setup time.
+* Minimum (hold): zero on both sides. The block's hold timing takes an input to change as
+  early as the clock edge itself, so the SoC owes no minimum delay on any input. An output
+  changes no earlier than the clock edge at the port, later by only the block's own
+  clock-to-output delay: the block gives no further hold margin, so an SoC flop whose hold
+  time (with the clock skew between its clock and the block's) exceeds its wire delay from
+  the port needs hold padding on the SoC side.
 
 AXI4 manager: INCR bursts of at most 1 KB that never cross 4 KB, always the full bus width,
 ``AXI_RD_OUT`` reads and ``AXI_WR_OUT`` writes outstanding with distinct IDs, read data accepted

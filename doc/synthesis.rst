@@ -85,10 +85,21 @@ Constraints
 
 ``syn/omr.sdc``: ``core_clk`` 2,500 ps and ``mac_clk`` 3,200 ps, on the ports ``core_clk`` and
 ``mac_clk`` of a configuration or ``clk`` and ``mac_clk`` of a unit alone (only the TX frame
-builder and the RX parser have ``mac_clk``). Every port has an input or output delay of a
-fifth of its clock's period (500 ps, 640 ps): the MAC client ports (``s_axis_rx_*``,
-``m_axis_tx_*``) and ``mac_rst`` on ``mac_clk``, every other port on ``core_clk``;
-``check_setup`` reports no unconstrained endpoint.
+builder and the RX parser have ``mac_clk``). Every port has an input or output delay with a
+maximum of a fifth of its clock's period (500 ps, 640 ps) and a minimum of zero (*Integration
+guide*, Port timing): the MAC client ports (``s_axis_rx_*``, ``m_axis_tx_*``) and ``mac_rst``
+on ``mac_clk``, every other port on ``core_clk``; ``check_setup`` reports no unconstrained
+endpoint.
+
+The hold check at the ports covers every path from an input to its first register with the
+input changing at the clock edge: the path inside the block must itself cover the capturing
+register's hold time and clock latency, so the hold report and the flow's hold repair see the
+boundary paths (``s_axil_*``, the AXI4 read and write-response inputs, ``m_axis_tx_tready``,
+the resets and the RX stream). On the output side it covers only that no output changes before
+the clock edge at the port; an SoC flop's own hold time is the SoC's to meet. The synthesis
+and layout results in this chapter were run with the earlier constraints, in which the port
+delays were also the minimum, so their hold figures do not include the port paths; no run has
+been made with the minimum of zero.
 
 The clocks are asynchronous, and every crossing is inside the two asynchronous FIFOs (the
 Gray pointers, the flush handshake levels and the read of an entry's flags into the read side).

@@ -24,9 +24,12 @@ if {$has_mac} {
   set_min_delay 0 -ignore_clock_latency -from [get_clocks mac_clk] -to [get_clocks core_clk]
 }
 
-# Port delays: a fifth of the period on each side of every port, so a boundary path has at
-# least three fifths of a cycle inside the block. The MAC client ports and mac_rst are on
-# mac_clk, every other port on core_clk.
+# Port delays against SoC flops on the same clocks. Maximum: a fifth of the period on each side
+# of every port, so a boundary path has at least three fifths of a cycle inside the block.
+# Minimum: zero. An input may change at the clock edge (the SoC flop's clock-to-Q and wire
+# counted as nothing), so the hold check from each input to its first register stands on the
+# block's own path; an output must not change before the clock edge at the port. The MAC
+# client ports and mac_rst are on mac_clk, every other port on core_clk.
 set core_io [expr {$core_period / 5}]
 set mac_io [expr {$mac_period / 5}]
 set mac_pat {^(mac_rst|s_axis_rx_.*|m_axis_tx_.*)$}
@@ -40,7 +43,16 @@ foreach p [all_inputs -no_clocks] {
 foreach p [all_outputs] {
   if {[regexp $mac_pat [get_name $p]]} { lappend mac_out $p } else { lappend core_out $p }
 }
-set_input_delay $core_io -clock core_clk $core_in
-set_output_delay $core_io -clock core_clk $core_out
-if {[llength $mac_in]} { set_input_delay $mac_io -clock mac_clk $mac_in }
-if {[llength $mac_out]} { set_output_delay $mac_io -clock mac_clk $mac_out }
+set io_min 0
+set_input_delay -max $core_io -clock core_clk $core_in
+set_input_delay -min $io_min -clock core_clk $core_in
+set_output_delay -max $core_io -clock core_clk $core_out
+set_output_delay -min $io_min -clock core_clk $core_out
+if {[llength $mac_in]} {
+  set_input_delay -max $mac_io -clock mac_clk $mac_in
+  set_input_delay -min $io_min -clock mac_clk $mac_in
+}
+if {[llength $mac_out]} {
+  set_output_delay -max $mac_io -clock mac_clk $mac_out
+  set_output_delay -min $io_min -clock mac_clk $mac_out
+}
