@@ -399,7 +399,9 @@ Register bus
 
 The register block decodes the AXI4-Lite space and forwards every access inside a unit's
 4 KB block (see *Register map*) on that unit's register bus: ``m_reg_valid`` (pulse), ``m_reg_we``,
-``m_reg_addr[12]`` (byte offset in the block, word aligned), ``m_reg_wdata[32]``, answered by
+``m_reg_addr[12]`` (byte offset in the block, word aligned), ``m_reg_wdata[32]``,
+``m_reg_wstrb[4]`` (the AXI4-Lite write strobes; the unit merges them as the *Register map*'s
+access rules say, with the shared definitions' ``OMR_WMERGE``), answered by
 ``s_reg_ack`` (pulse, within 64 cycles), ``s_reg_rdata[32]``, ``s_reg_err`` (undefined address).
 One access at a time. In the unit the port is ``s_reg_*``/``m_reg_*`` mirrored. A unit that does
 not answer in 64 cycles gets SLVERR on the AXI4-Lite side.

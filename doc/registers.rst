@@ -5,10 +5,36 @@ The AXI4-Lite subordinate port decodes a 24-bit byte address space of 32-bit reg
 shared definitions header names every address (``OMR_RB_*`` regions, ``OMR_R_*`` offsets) and
 ``sw/omr_regs.h`` gives the same names to software.
 
-Access rules: an undefined address answers SLVERR and reads as zero; write-only locations
-(doorbells, push windows, ``QP_CMD``) read as zero; writes to read-only registers are ignored.
-Byte strobes apply to register writes; doorbells and push-window words take the whole word.
-An access to a unit block that the unit does not answer within 64 cycles answers SLVERR.
+Access rules:
+
+* An undefined address answers SLVERR and reads as zero, a read as well as a write. In the
+  doorbell and push-window regions (below) the locations of queues and CQs that do not exist
+  are undefined: the SQ and RQ doorbells and the push window of a queue at or above
+  ``NUM_QP + NUM_RAW``, the CQ doorbells (both words) of a CQ at or above ``NUM_CQ``, and the
+  push-window words at offsets 68 to 124 of any queue. The defined locations of those regions
+  and ``QP_CMD`` are write-only: a read answers OKAY and reads as zero.
+* Writes to read-only registers are ignored.
+* An access to a unit block that the unit does not answer within 64 cycles answers SLVERR.
+
+Byte strobes (``WSTRB``) apply in the global block and in every unit block alike (the register
+block passes them to the units on their register buses), by kind of location:
+
+* Register: a write changes only the bytes whose strobe is set; the other bytes keep their
+  value (a field that spans bytes takes its strobed bytes only).
+* Command: a write that starts an action acts only when its strobes cover byte 0, which holds
+  the command code or start bit of every command; a write without byte 0 does nothing and
+  answers OKAY. The operands in the other bytes of the command word are merged as for a
+  register (a write-only command register reads as zero, so an operand byte without its strobe
+  is zero). The commands: ``QP_CMD``; in the unit blocks the scheduler's ``QT_CMD`` and the
+  STEP bit of its ``CTRL``, the descriptor cache's ``DBG_CMD``, the key unit's ``CMD``, the
+  completion unit's ``CQ_CMD``, the RX parser's ``CLEAR``, the observability block's
+  ``SNAPSHOT``, ``DBG_CMD``, ``TRC_CTRL`` and ``TRC_RD_ROW``, and the retransmission block's
+  ``DRAIN``.
+* Write-1-to-clear bits (``IRQ_STATUS``, the completion unit's ``EQ_STATUS``) clear only in the
+  bytes whose strobe is set.
+* Doorbells take the whole word whatever the strobes. A push-window data word writes its
+  strobed bytes into the staging block and counts as written; the push index word takes the
+  whole word.
 
 Regions
 -------

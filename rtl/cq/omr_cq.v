@@ -86,6 +86,7 @@ module omr_cq #(
     input  wire                       s_reg_we,          // write
     input  wire [`OMR_RB_BLOCK_W-1:0] s_reg_addr,        // byte offset
     input  wire [               31:0] s_reg_wdata,       // write data
+    input  wire [                3:0] s_reg_wstrb,       // write byte strobes
     output wire                       m_reg_ack,         // answered (pulse)
     output wire [               31:0] m_reg_rdata,       // read data
     output wire                       m_reg_err,         // undefined address
@@ -503,6 +504,7 @@ module omr_cq #(
       .s_reg_we   (s_reg_we),
       .s_reg_addr (s_reg_addr),
       .s_reg_wdata(s_reg_wdata),
+      .s_reg_wstrb(s_reg_wstrb),
       .m_reg_ack  (m_reg_ack),
       .m_reg_rdata(m_reg_rdata),
       .m_reg_err  (m_reg_err),

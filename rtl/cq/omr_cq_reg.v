@@ -17,6 +17,7 @@ module omr_cq_reg (
     input  wire                       s_reg_we,     // write
     input  wire [`OMR_RB_BLOCK_W-1:0] s_reg_addr,   // byte offset in the block
     input  wire [               31:0] s_reg_wdata,  // write data
+    input  wire [                3:0] s_reg_wstrb,  // write byte strobes
     output wire                       m_reg_ack,    // answered (pulse)
     output wire [               31:0] m_reg_rdata,  // read data
     output wire                       m_reg_err,    // undefined address
@@ -104,7 +105,12 @@ module omr_cq_reg (
       (a == R_CQ_BASE_HI) || (a == R_CQ_CFG) || (a == R_CQ_PI) || (a == R_CQ_CI) || is_vec ||
       (a == R_EQ_BASE_LO) || (a == R_EQ_BASE_HI) || (a == R_EQ_CFG) || (a == R_EQ_PI) ||
       (a == R_EQ_CI) || (a == R_EQ_STATUS) || (a == R_STATUS);
-  wire cmd_wr = wr && (a == R_CQ_CMD) && (s_reg_wdata[1:0] != 2'd0);
+  // A write merges its strobed bytes into the addressed register's value as it reads back;
+  // CQ_CMD reads as zero, so a command needs byte 0 strobed. EQ_STATUS bits are write-1-to-clear
+  // and clear only in strobed bytes.
+  wire [31:0] wr_word;
+  wire [1:0] w1c_word = s_reg_wdata[1:0] & {2{s_reg_wstrb[0]}};
+  wire cmd_wr = wr && (a == R_CQ_CMD) && (wr_word[1:0] != 2'd0);
 
   // ------------------------------------------------------------------------------------------
   // Writes
@@ -131,30 +137,30 @@ module omr_cq_reg (
       end
     end else if (wr) begin
       case (a)
-        R_CQ_NUM:     cq_num_reg <= s_reg_wdata[15:0];
-        R_CQ_BASE_LO: cq_base_reg[31:0] <= s_reg_wdata;
-        R_CQ_BASE_HI: cq_base_reg[47:32] <= s_reg_wdata[15:0];
+        R_CQ_NUM:     cq_num_reg <= wr_word[15:0];
+        R_CQ_BASE_LO: cq_base_reg[31:0] <= wr_word;
+        R_CQ_BASE_HI: cq_base_reg[47:32] <= wr_word[15:0];
         R_CQ_CFG: begin
-          cq_log_reg <= s_reg_wdata[4:0];
-          cq_vec_reg <= s_reg_wdata[10:8];
-          cq_en_reg  <= s_reg_wdata[16];
+          cq_log_reg <= wr_word[4:0];
+          cq_vec_reg <= wr_word[10:8];
+          cq_en_reg  <= wr_word[16];
         end
-        R_CQ_PI:      cq_pi_reg <= s_reg_wdata[15:0];
-        R_CQ_CI:      cq_ci_reg <= s_reg_wdata[15:0];
-        R_EQ_BASE_LO: eq_base_reg[31:0] <= s_reg_wdata;
-        R_EQ_BASE_HI: eq_base_reg[47:32] <= s_reg_wdata[15:0];
+        R_CQ_PI:      cq_pi_reg <= wr_word[15:0];
+        R_CQ_CI:      cq_ci_reg <= wr_word[15:0];
+        R_EQ_BASE_LO: eq_base_reg[31:0] <= wr_word;
+        R_EQ_BASE_HI: eq_base_reg[47:32] <= wr_word[15:0];
         R_EQ_CFG: begin
-          eq_log_reg <= s_reg_wdata[4:0];
-          eq_vec_reg <= s_reg_wdata[10:8];
-          eq_en_reg  <= s_reg_wdata[16];
+          eq_log_reg <= wr_word[4:0];
+          eq_vec_reg <= wr_word[10:8];
+          eq_en_reg  <= wr_word[16];
         end
-        R_EQ_CI:      eq_ci_reg <= s_reg_wdata[15:0];
+        R_EQ_CI:      eq_ci_reg <= wr_word[15:0];
         default: begin
           if (is_vec) begin
             if (vtmr) begin
-              vtmr_reg[vsel] <= s_reg_wdata[15:0];
+              vtmr_reg[vsel] <= wr_word[15:0];
             end else begin
-              vcnt_reg[vsel] <= s_reg_wdata[15:0];
+              vcnt_reg[vsel] <= wr_word[15:0];
             end
           end
         end
@@ -177,7 +183,7 @@ module omr_cq_reg (
       eq_werr_reg <= 1'b0;
     end else if (eq_werr) begin
       eq_werr_reg <= 1'b1;
-    end else if (wr && a == R_EQ_STATUS && s_reg_wdata[1]) begin
+    end else if (wr && a == R_EQ_STATUS && w1c_word[1]) begin
       eq_werr_reg <= 1'b0;
     end
   end
@@ -191,7 +197,7 @@ module omr_cq_reg (
       cmd_op_reg <= 2'd0;
     end else if (cmd_wr) begin
       cmd_v_reg  <= 1'b1;
-      cmd_op_reg <= s_reg_wdata[1:0];
+      cmd_op_reg <= wr_word[1:0];
     end else if (cmd_done) begin
       cmd_v_reg <= 1'b0;
     end
@@ -245,6 +251,8 @@ module omr_cq_reg (
     endcase
   end
 
+  assign wr_word = `OMR_WMERGE(rd, s_reg_wdata, s_reg_wstrb);
+
   // A CQ_CMD write is answered when the table has done it; everything else next cycle.
   always @(posedge clk) begin
     if (rst) begin
@@ -285,7 +293,7 @@ module omr_cq_reg (
   assign eq_en        = eq_en_reg;
   assign eq_ci        = eq_ci_reg;
   assign eq_pi_we     = wr && (a == R_EQ_PI);
-  assign eq_pi_wdata  = s_reg_wdata[15:0];
-  assign eq_ovf_clr   = wr && (a == R_EQ_STATUS) && s_reg_wdata[0];
+  assign eq_pi_wdata  = wr_word[15:0];
+  assign eq_ovf_clr   = wr && (a == R_EQ_STATUS) && w1c_word[0];
 
 endmodule

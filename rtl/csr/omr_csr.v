@@ -7,8 +7,11 @@
 //   the context cache's response, so firmware sees the command done when its write completes;
 //   an INVAL then also waits for the descriptor cache to take the queue's cell invalidation.
 //   A unit block access waits for s_reg_ack, at most REG_TIMEOUT cycles, then answers SLVERR.
-// Undefined addresses answer SLVERR and read as zero; write-only locations read as zero; writes to
-//   read-only registers are ignored.
+// Undefined addresses (doorbells and push windows of queues and CQs that do not exist included)
+//   answer SLVERR and read as zero; write-only locations read as zero; writes to read-only
+//   registers are ignored. Register writes merge the bytes whose strobe is set (the unit blocks
+//   get the strobes on m_reg_wstrb); QP_CMD acts only when byte 0 is strobed; doorbells take
+//   the whole word.
 `include "omr_defs.vh"
 
 module omr_csr #(
@@ -98,6 +101,7 @@ module omr_csr #(
     output wire                        m_reg_we,
     output wire [ `OMR_RB_BLOCK_W-1:0] m_reg_addr,
     output wire [                31:0] m_reg_wdata,
+    output wire [                 3:0] m_reg_wstrb,
     input  wire [            NREG-1:0] s_reg_ack,
     input  wire [         NREG*32-1:0] s_reg_rdata,
     input  wire [            NREG-1:0] s_reg_err,
@@ -219,37 +223,24 @@ module omr_csr #(
   // -------------------------------------------------------------------------------------------
   // Address decode
   // -------------------------------------------------------------------------------------------
-  wire        in_blocks = (req_addr[23:15] == 9'd0);
-  wire [ 2:0] blk = req_addr[14:12];
-  wire [11:0] blk_off = {req_addr[11:2], 2'b00};
-  wire        in_sqdb = (req_addr[23:17] == 7'd8);
-  wire        in_rqdb = (req_addr[23:17] == 7'd9);
-  wire        in_cqdb = (req_addr[23:15] == 9'd40);
-  wire        in_push = (req_addr[23:22] == 2'b01);
-  wire [14:0] db_qid = req_addr[16:2];
-  wire [11:0] db_cqn = req_addr[14:3];
-  wire        db_cq_arm = req_addr[2];
-  wire [14:0] push_qid_a = req_addr[21:7];
-  wire [ 6:0] push_off = req_addr[6:0];
-  wire        db_qid_ok = ({17'd0, db_qid} < NUM_Q);
-  wire        db_cqn_ok = ({20'd0, db_cqn} < NUM_CQ);
-  wire        push_qid_ok = ({17'd0, push_qid_a} < NUM_Q);
-  wire        push_is_idx = (push_off == `OMR_PUSH_IDX_OFF);
-  wire        push_is_data = !push_off[6];
-  wire [ 3:0] push_word = push_off[5:2];
-
-  // Byte-strobe merge of a 32-bit register write
-  function [31:0] wmerge;
-    input [31:0] old;
-    input [31:0] data;
-    input [3:0] strb;
-    integer b;
-    begin
-      for (b = 0; b < 4; b = b + 1) begin
-        wmerge[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
-      end
-    end
-  endfunction
+  wire            in_blocks = (req_addr[23:15] == 9'd0);
+  wire [     2:0] blk = req_addr[14:12];
+  wire [    11:0] blk_off = {req_addr[11:2], 2'b00};
+  wire            in_sqdb = (req_addr[23:17] == 7'd8);
+  wire            in_rqdb = (req_addr[23:17] == 7'd9);
+  wire            in_cqdb = (req_addr[23:15] == 9'd40);
+  wire            in_push = (req_addr[23:22] == 2'b01);
+  wire [    14:0] db_qid = req_addr[16:2];
+  wire [    11:0] db_cqn = req_addr[14:3];
+  wire            db_cq_arm = req_addr[2];
+  wire [    14:0] push_qid_a = req_addr[21:7];
+  wire [     6:0] push_off = req_addr[6:0];
+  wire            db_qid_ok = ({17'd0, db_qid} < NUM_Q);
+  wire            db_cqn_ok = ({20'd0, db_cqn} < NUM_CQ);
+  wire            push_qid_ok = ({17'd0, push_qid_a} < NUM_Q);
+  wire            push_is_idx = (push_off == `OMR_PUSH_IDX_OFF);
+  wire            push_is_data = !push_off[6];
+  wire [     3:0] push_word = push_off[5:2];
 
   // Access engine state, used by the register writes below
   reg  [     2:0] state_reg;
@@ -339,7 +330,7 @@ module omr_csr #(
 
   // Writes to the global block (other than QP_CMD, which the access engine handles). The
   // addressed register's current value, as read back, is merged with the written bytes.
-  wire [31:0] wr_merged = wmerge(global_rdata, req_wdata, req_wstrb);
+  wire [31:0] wr_merged = `OMR_WMERGE(global_rdata, req_wdata, req_wstrb);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -513,6 +504,9 @@ module omr_csr #(
               resp_next  = global_hit ? RESP_OKAY : RESP_SLVERR;
             end else if (!global_hit) begin
               resp_next = RESP_SLVERR;
+            end else if (blk_off == `OMR_R_QP_CMD && !req_wstrb[0]) begin
+              // A command acts only when its command byte (byte 0) is strobed.
+              resp_next = RESP_OKAY;
             end else if (blk_off == `OMR_R_QP_CMD) begin
               op_qid_next = qp_qid_reg;
               if ({17'd0, qp_qid_reg} >= NUM_Q) begin
@@ -601,8 +595,9 @@ module omr_csr #(
             end else begin
               resp_next = RESP_SLVERR;
             end
-          end else if ((in_sqdb || in_rqdb || in_cqdb || in_push) && !req_we) begin
-            // Write-only regions read as zero.
+          end else if (((in_sqdb || in_rqdb) && db_qid_ok || in_cqdb && db_cqn_ok ||
+                        in_push && push_qid_ok && (push_is_data || push_is_idx)) && !req_we) begin
+            // A write-only location reads as zero; the same ranges as its write.
             resp_next = RESP_OKAY;
           end else begin
             resp_next = RESP_SLVERR;
@@ -713,9 +708,8 @@ module omr_csr #(
     if (accept_valid_next) accept_en_reg <= qp_data_reg[0];
     if (push_data_wr) begin
       push_qid_reg <= push_qid_a;
-      push_data_reg[32*push_word+:32] <= wmerge(
-          push_data_reg[32*push_word+:32], req_wdata, req_wstrb
-      );
+      push_data_reg[32*push_word+:32] <= `OMR_WMERGE(push_data_reg[32*push_word+:32], req_wdata,
+                                                     req_wstrb);
     end
   end
 
@@ -760,6 +754,7 @@ module omr_csr #(
   assign m_reg_we         = req_we;
   assign m_reg_addr       = blk_off;
   assign m_reg_wdata      = req_wdata;
+  assign m_reg_wstrb      = req_wstrb;
   assign cfg_enable       = enable_reg;
   assign cfg_local_mac    = mac_reg;
   assign cfg_local_ip     = ip_reg;

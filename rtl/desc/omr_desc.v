@@ -100,6 +100,7 @@ module omr_desc #(
     input  wire                          s_reg_we,        // write
     input  wire [   `OMR_RB_BLOCK_W-1:0] s_reg_addr,      // byte offset in the block
     input  wire [                  31:0] s_reg_wdata,     // write data
+    input  wire [                   3:0] s_reg_wstrb,     // write byte strobes
     output reg                           m_reg_ack,       // answer (pulse)
     output reg  [                  31:0] m_reg_rdata,     // read data
     output reg                           m_reg_err,       // undefined address
@@ -199,6 +200,7 @@ module omr_desc #(
   reg  [             31:0] rd_word;
   reg                      rd_ok;
   wire                     wr_acc;
+  wire [             31:0] wr_word;
   wire                     sq_init_done;
   wire                     rq_init_done;
   wire [         PC_W-1:0] sq_pend;
@@ -206,6 +208,9 @@ module omr_desc #(
   wire [$clog2(TRK+1)-1:0] fly;
 
   assign wr_acc    = s_reg_valid && s_reg_we;
+  // A write merges its strobed bytes into the addressed register's value as it reads back
+  // (DBG_CMD reads as zero).
+  assign wr_word   = `OMR_WMERGE(rd_word, s_reg_wdata, s_reg_wstrb);
   assign init_done = sq_init_done && rq_init_done;
 
   always @(posedge clk) begin
@@ -214,11 +219,10 @@ module omr_desc #(
       rq_thresh_reg <= RQ_SLOTS[RQ_NW-1:0] >> 1;
     end else if (wr_acc) begin
       if (s_reg_addr == R_SQ_THRESH) begin
-        sq_thresh_reg <= (s_reg_wdata > DESC_SLOTS) ? DESC_SLOTS[SQ_NW-1:0] :
-            s_reg_wdata[SQ_NW-1:0];
+        sq_thresh_reg <= (wr_word > DESC_SLOTS) ? DESC_SLOTS[SQ_NW-1:0] : wr_word[SQ_NW-1:0];
       end
       if (s_reg_addr == R_RQ_THRESH) begin
-        rq_thresh_reg <= (s_reg_wdata > RQ_SLOTS) ? RQ_SLOTS[RQ_NW-1:0] : s_reg_wdata[RQ_NW-1:0];
+        rq_thresh_reg <= (wr_word > RQ_SLOTS) ? RQ_SLOTS[RQ_NW-1:0] : wr_word[RQ_NW-1:0];
       end
     end
   end
@@ -239,7 +243,8 @@ module omr_desc #(
   wire [`OMR_BLK_W-1:0] rq_dbg_data;
   wire                  dbg_cmd;
 
-  assign dbg_cmd = wr_acc && (s_reg_addr == R_DBG_CMD);
+  // The command starts only when byte 0 is strobed.
+  assign dbg_cmd = wr_acc && (s_reg_addr == R_DBG_CMD) && s_reg_wstrb[0];
 
   // One debug read in the arrays at a time: the register's and the window's in turn.
   wire        dbg_sel_win = win_pend_reg && (!dbg_pend_reg || !last_win_reg);
@@ -302,9 +307,9 @@ module omr_desc #(
 
   always @(posedge clk) begin
     if (dbg_cmd) begin
-      dbg_arr_reg  <= s_reg_wdata[DBG_ARR_BIT];
-      dbg_cell_reg <= s_reg_wdata[15:0];
-      dbg_slot_reg <= s_reg_wdata[23:16];
+      dbg_arr_reg  <= wr_word[DBG_ARR_BIT];
+      dbg_cell_reg <= wr_word[15:0];
+      dbg_slot_reg <= wr_word[23:16];
     end
   end
 

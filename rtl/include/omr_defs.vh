@@ -452,6 +452,12 @@
 `define OMR_RB_PUSH 24'h400000
 `define OMR_PUSH_STRIDE 128
 `define OMR_PUSH_IDX_OFF 64
+// Byte-strobe merge of a 32-bit register write (the register buses carry the AXI4-Lite WSTRB):
+// the bytes of DATA whose strobe bit is set, the bytes of OLD elsewhere. OLD is the register's
+// value as it reads back; a command or write-1-to-clear register merges with zero.
+`define OMR_WSTRB_MASK(strb) {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}}
+`define OMR_WMERGE(old, data, strb) \
+  (((data) & `OMR_WSTRB_MASK(strb)) | ((old) & ~`OMR_WSTRB_MASK(strb)))
 // Global block registers (byte offsets)
 `define OMR_R_ID 12'h000
 `define OMR_R_VERSION 12'h004

@@ -125,6 +125,7 @@ module omr_ktu #(
     input  wire                       s_reg_we,
     input  wire [`OMR_RB_BLOCK_W-1:0] s_reg_addr,
     input  wire [               31:0] s_reg_wdata,
+    input  wire [                3:0] s_reg_wstrb,
     output wire                       m_reg_ack,
     output wire [               31:0] m_reg_rdata,
     output wire                       m_reg_err,
@@ -397,13 +398,16 @@ module omr_ktu #(
   reg  [       KE_W-1:0] dbg_data_reg;
 
   wire                   reg_wr = s_reg_valid && s_reg_we;
-  wire                   cmd_wr = reg_wr && (s_reg_addr == R_CMD);
+  // A command acts only when its command byte (byte 0) is strobed.
+  wire                   cmd_wr = reg_wr && (s_reg_addr == R_CMD) && s_reg_wstrb[0];
   wire [            2:0] cmd_op = s_reg_wdata[2:0];
   wire                   inval_key = cmd_wr && (cmd_op == CMD_INVAL_KEY);
   wire                   inval_all = cmd_wr && (cmd_op == CMD_INVAL_ALL);
   wire                   inval_pages = cmd_wr && (cmd_op == CMD_INVAL_PAGES);
   wire                   reg_dbg = cmd_wr && (cmd_op == CMD_DBG_READ || cmd_op == CMD_DBG_PAGE);
   wire                   dbg_pend;
+  // ARG takes the strobed bytes of a write; the others keep their value.
+  wire [           31:0] arg_merged = `OMR_WMERGE({8'd0, arg_reg}, s_reg_wdata, s_reg_wstrb);
   // The register's debug command and the debug window's read wait here and go to the lookup
   // pipeline one at a time, in turn when both wait (the window's answer on m_win_*).
   reg                    rq_pend_reg;
@@ -592,7 +596,7 @@ module omr_ktu #(
       reg_err_reg   <= 1'b0;
       reg_rdata_reg <= 32'd0;
     end else begin
-      if (reg_wr && s_reg_addr == R_ARG) arg_reg <= s_reg_wdata[23:0];
+      if (reg_wr && s_reg_addr == R_ARG) arg_reg <= arg_merged[23:0];
       // Valid describes the latest debug read: cleared by a new one, set when its data is in.
       if (reg_dbg) dbg_valid_reg <= 1'b0;
       else if (dbg_done && !own_win_reg) dbg_valid_reg <= 1'b1;
@@ -727,10 +731,10 @@ module omr_ktu #(
   // the tags of the gather streams, the syndromes of the gather streams (reported on m_err),
   // the miss queue's ready (never low: one entry per request entry, checked by the bound
   // checker), the walk count (checked by the bound checker), the error queue count, byte 3 of
-  // register writes.
+  // a merged ARG write.
   wire unused_ktu = ^{out_first[3:2], out_tag[`OMR_TAG_W+`OMR_TXH_W+:`OMR_TAG_W-`OMR_TXH_W],
       out_tag[`OMR_TXH_W+:`OMR_TAG_W-`OMR_TXH_W], out_syn[2*`OMR_ERR_W-1:0], miss_ready, walks,
-      err_count, s_reg_wdata[31:24], rep_req[3:2], head_slot, rel_slot};
+      err_count, arg_merged[31:24], rep_req[3:2], head_slot, rel_slot};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

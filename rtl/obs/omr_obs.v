@@ -34,6 +34,7 @@ module omr_obs #(
     input  wire                       s_reg_we,
     input  wire [`OMR_RB_BLOCK_W-1:0] s_reg_addr,
     input  wire [               31:0] s_reg_wdata,
+    input  wire [                3:0] s_reg_wstrb,
     output wire                       m_reg_ack,
     output wire [               31:0] m_reg_rdata,
     output wire                       m_reg_err,
@@ -121,13 +122,17 @@ module omr_obs #(
   reg [`OMR_EVBUS_W-1:0] ev_bus_reg;
 
   wire reg_wr = s_reg_valid && s_reg_we;
+  // A write merges its strobed bytes into the addressed register's value as it reads back;
+  // SNAPSHOT and DBG_CMD read as zero, so they act only when byte 0 is strobed. The trace page
+  // merges its own writes.
+  wire [31:0] wr_word;
   wire sel_page = (s_reg_addr[11:8] == R_SEL_PAGE);
   wire sel_wr = reg_wr && sel_page;
   wire [5:0] sel_idx = s_reg_addr[7:2];
   wire snap_page = (s_reg_addr[11:8] == R_SNAP_PAGE0) || (s_reg_addr[11:8] == R_SNAP_PAGE1);
   // Accesses that wait for the counters: a snapshot read, a SNAPSHOT write of 1, a select write.
   wire snap_rd_req = s_reg_valid && !s_reg_we && snap_page;
-  wire snap_wr_req = reg_wr && (s_reg_addr == R_SNAPSHOT) && s_reg_wdata[0];
+  wire snap_wr_req = reg_wr && (s_reg_addr == R_SNAPSHOT) && wr_word[0];
   wire cnt_busy;
   wire snapshot;
   wire snap_rd;
@@ -160,7 +165,7 @@ module omr_obs #(
       .ev        (ev_bus_reg),
       .sel_wr    (sel_wr),
       .sel_idx   (sel_idx),
-      .sel_wdata (s_reg_wdata[SEL_W-1:0]),
+      .sel_wdata (wr_word[SEL_W-1:0]),
       .sel_done  (sel_done),
       .sel_rd_idx(sel_idx),
       .sel_rdata (sel_rdata),
@@ -204,15 +209,15 @@ module omr_obs #(
   wire dbg_range;
   wire [31:0] dbg_info;
   wire [`OMR_CTX_LINE_W-1:0] dbg_data;
-  wire dbg_start = reg_wr && (s_reg_addr == R_DBG_CMD) && s_reg_wdata[0] && !dbg_busy;
+  wire dbg_start = reg_wr && (s_reg_addr == R_DBG_CMD) && wr_word[0] && !dbg_busy;
 
   always @(posedge clk) begin
     if (rst) begin
       dbg_target_reg <= 3'd0;
       dbg_index_reg  <= 24'd0;
     end else begin
-      if (reg_wr && s_reg_addr == R_DBG_TARGET) dbg_target_reg <= s_reg_wdata[2:0];
-      if (reg_wr && s_reg_addr == R_DBG_INDEX) dbg_index_reg <= s_reg_wdata[23:0];
+      if (reg_wr && s_reg_addr == R_DBG_TARGET) dbg_target_reg <= wr_word[2:0];
+      if (reg_wr && s_reg_addr == R_DBG_INDEX) dbg_index_reg <= wr_word[23:0];
     end
   end
 
@@ -317,6 +322,7 @@ module omr_obs #(
       .s_reg_we   (s_reg_we),
       .s_reg_addr (s_reg_addr[7:0]),
       .s_reg_wdata(s_reg_wdata),
+      .s_reg_wstrb(s_reg_wstrb),
       .reg_rdata  (trc_rdata),
       .reg_err    (trc_err),
       .ev_trigger (trc_ev_trigger),
@@ -361,6 +367,8 @@ module omr_obs #(
       endcase
     end
   end
+
+  assign wr_word = `OMR_WMERGE(rdata_next, s_reg_wdata, s_reg_wstrb);
 
   // Accesses that wait for the counters are answered by snapshot (its write) and by the read's
   // word (snap_rd_reg); every other access in the next cycle. The register block issues one
@@ -408,7 +416,7 @@ module omr_obs #(
   // The response tag is constant (one debug read at a time); register write data above the
   // fields is ignored.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_obs = ^{s_ctx_rsp_tag, s_reg_wdata, s_reg_addr[1:0]};
+  wire unused_obs = ^{s_ctx_rsp_tag, wr_word[31:24], s_reg_addr[1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

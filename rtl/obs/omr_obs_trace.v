@@ -35,6 +35,7 @@ module omr_obs_trace #(
     input  wire                    s_reg_we,
     input  wire [             7:0] s_reg_addr,
     input  wire [            31:0] s_reg_wdata,
+    input  wire [             3:0] s_reg_wstrb,
     output wire [            31:0] reg_rdata,
     output wire                    reg_err,
     // Events
@@ -86,6 +87,10 @@ module omr_obs_trace #(
   endgenerate
 
   wire             reg_wr = s_reg_valid && s_reg_we;
+  // A write merges its strobed bytes into the addressed register's value as it reads back.
+  // CTRL and RD_ROW start actions: they act only when byte 0 is strobed (CTRL's RUN and FORCE
+  // are both in it).
+  wire [     31:0] wr_word;
 
   // -------------------------------------------------------------------------------------------
   // Configuration registers
@@ -115,20 +120,20 @@ module omr_obs_trace #(
       rd_row_reg    <= {ROW_W{1'b0}};
     end else if (reg_wr) begin
       case (s_reg_addr)
-        R_SRC: src_en_reg <= s_reg_wdata[NSRC-1:0];
-        R_QPN: qpn_val_reg <= s_reg_wdata[23:0];
-        R_QMASK: qpn_mask_reg <= s_reg_wdata[23:0];
+        R_SRC: src_en_reg <= wr_word[NSRC-1:0];
+        R_QPN: qpn_val_reg <= wr_word[23:0];
+        R_QMASK: qpn_mask_reg <= wr_word[23:0];
         R_OPC: begin
-          opc_val_reg  <= s_reg_wdata[7:0];
-          opc_mask_reg <= s_reg_wdata[15:8];
+          opc_val_reg  <= wr_word[7:0];
+          opc_mask_reg <= wr_word[15:8];
         end
         R_TRIG: begin
-          trg_sel_reg   <= s_reg_wdata[7:0];
-          trg_ev_en_reg <= s_reg_wdata[8];
+          trg_sel_reg   <= wr_word[7:0];
+          trg_ev_en_reg <= wr_word[8];
         end
-        R_PRE: pre_reg <= s_reg_wdata[ROW_W-1:0];
-        R_POST: post_reg <= s_reg_wdata[ROW_W-1:0];
-        R_RD_ROW: rd_row_reg <= s_reg_wdata[ROW_W-1:0];
+        R_PRE: pre_reg <= wr_word[ROW_W-1:0];
+        R_POST: post_reg <= wr_word[ROW_W-1:0];
+        R_RD_ROW: rd_row_reg <= wr_word[ROW_W-1:0];
         default: ;
       endcase
     end
@@ -156,7 +161,7 @@ module omr_obs_trace #(
 
   wire pipe_empty;
   wire ram_wr;  // a FIFO record is written to the RAM this cycle
-  wire ctrl_wr = reg_wr && (s_reg_addr == R_CTRL);
+  wire ctrl_wr = reg_wr && (s_reg_addr == R_CTRL) && s_reg_wstrb[0];
   // A write with FORCE set triggers and leaves RUN as it is; any other write sets RUN.
   wire force_wr = ctrl_wr && s_reg_wdata[C_FORCE];
   wire run_wr1 = ctrl_wr && !s_reg_wdata[C_FORCE] && s_reg_wdata[C_RUN];
@@ -403,7 +408,7 @@ module omr_obs_trace #(
       rd_pend_reg <= 1'b0;
       rd_cap_reg  <= 1'b0;
     end else begin
-      rd_pend_reg <= reg_wr && (s_reg_addr == R_RD_ROW);
+      rd_pend_reg <= reg_wr && (s_reg_addr == R_RD_ROW) && s_reg_wstrb[0];
       rd_cap_reg  <= rd_pend_reg;
     end
   end
@@ -495,6 +500,7 @@ module omr_obs_trace #(
     end
   end
 
+  assign wr_word    = `OMR_WMERGE(rdata_next, s_reg_wdata, s_reg_wstrb);
   assign reg_rdata  = rdata_next;
   assign reg_err    = err_next;
 
@@ -503,7 +509,7 @@ module omr_obs_trace #(
 
   // The FIFO's fill level is not needed: the writer takes the head whenever it can.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_trace = ^{fifo_count, s_reg_wdata};
+  wire unused_trace = ^{fifo_count, wr_word[31:24]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -141,6 +141,7 @@ module omr_retx #(
     input  wire                       s_reg_we,          // write
     input  wire [`OMR_RB_BLOCK_W-1:0] s_reg_addr,        // byte offset
     input  wire [               31:0] s_reg_wdata,       // write data
+    input  wire [                3:0] s_reg_wstrb,       // write byte strobes
     output wire                       m_reg_ack,         // answered (pulse)
     output wire [               31:0] m_reg_rdata,       // read data
     output wire                       m_reg_err,         // undefined address
@@ -1184,6 +1185,13 @@ module omr_retx #(
   reg [31:0] rdata_reg;
   wire r_known = (s_reg_addr == R_DRAIN) || (s_reg_addr == R_WIN_FREE) || (s_reg_addr == R_STATUS);
   reg [31:0] r_data;
+  // DRAIN is a command: it acts only when byte 0 is strobed, on the queue number merged from
+  // the strobed bytes and the value it reads back.
+  wire drain_wr = s_reg_valid && s_reg_we && (s_reg_addr == R_DRAIN) && s_reg_wstrb[0];
+  wire [31:0] drain_word = `OMR_WMERGE(r_data, s_reg_wdata, s_reg_wstrb);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_drain = ^drain_word[31:QID_W];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
     case (s_reg_addr)
@@ -1203,9 +1211,9 @@ module omr_retx #(
     end else begin
       ack_reg  <= s_reg_valid;
       rerr_reg <= s_reg_valid && !r_known;
-      if (s_reg_valid && s_reg_we && s_reg_addr == R_DRAIN && !drain_v_reg) begin
+      if (drain_wr && !drain_v_reg) begin
         drain_v_reg <= 1'b1;
-        drain_q_reg <= s_reg_wdata[QID_W-1:0];
+        drain_q_reg <= drain_word[QID_W-1:0];
       end else if (drain_done) begin
         drain_v_reg <= 1'b0;
       end

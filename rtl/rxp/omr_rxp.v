@@ -58,6 +58,7 @@ module omr_rxp #(
     input  wire                               s_reg_we,            // write
     input  wire [                       11:0] s_reg_addr,          // byte offset
     input  wire [                       31:0] s_reg_wdata,         // write data
+    input  wire [                        3:0] s_reg_wstrb,         // write byte strobes
     output wire                               m_reg_ack,           // answer (pulse)
     output wire [                       31:0] m_reg_rdata,         // read data
     output wire                               m_reg_err,           // undefined address
@@ -498,6 +499,7 @@ module omr_rxp #(
       .s_reg_we     (s_reg_we),
       .s_reg_addr   (s_reg_addr),
       .s_reg_wdata  (s_reg_wdata),
+      .s_reg_wstrb  (s_reg_wstrb),
       .m_reg_ack    (m_reg_ack),
       .m_reg_rdata  (m_reg_rdata),
       .m_reg_err    (m_reg_err),

@@ -23,6 +23,7 @@ module omr_rxp_regs #(
     input  wire                   s_reg_we,       // write
     input  wire [           11:0] s_reg_addr,     // byte offset, word aligned
     input  wire [           31:0] s_reg_wdata,    // write data
+    input  wire [            3:0] s_reg_wstrb,    // write byte strobes
     output wire                   m_reg_ack,      // answer (pulse)
     output wire [           31:0] m_reg_rdata,    // read data
     output wire                   m_reg_err,      // undefined address
@@ -84,18 +85,21 @@ module omr_rxp_regs #(
   // ------------------------------------------------------------------------------------------
   // Control.
   // ------------------------------------------------------------------------------------------
-  reg  raw_en_reg;
-  wire wr_ctrl;
-  wire wr_clear;
+  reg         raw_en_reg;
+  wire        wr_ctrl;
+  wire        wr_clear;
+  // A write merges its strobed bytes into the addressed register's value as it reads back
+  // (CLEAR reads as zero, so it clears only when byte 0 is strobed).
+  wire [31:0] wr_word;
 
   assign wr_ctrl  = s_reg_valid && s_reg_we && (s_reg_addr == A_CTRL);
-  assign wr_clear = s_reg_valid && s_reg_we && (s_reg_addr == A_CLEAR) && s_reg_wdata[0];
+  assign wr_clear = s_reg_valid && s_reg_we && (s_reg_addr == A_CLEAR) && wr_word[0];
 
   always @(posedge clk) begin
     if (rst) begin
       raw_en_reg <= 1'b0;
     end else if (wr_ctrl) begin
-      raw_en_reg <= s_reg_wdata[0];
+      raw_en_reg <= wr_word[0];
     end
   end
 
@@ -126,9 +130,9 @@ module omr_rxp_regs #(
       csum_pass_reg <= 1'b0;
       defq_reg      <= {RAWQ_W{1'b0}};
     end else if (wr_hctrl) begin
-      hash_en_reg   <= s_reg_wdata[HC_EN];
-      csum_pass_reg <= s_reg_wdata[HC_CSUM_PASS];
-      defq_reg      <= s_reg_wdata[HC_DEFQ+:RAWQ_W];
+      hash_en_reg   <= wr_word[HC_EN];
+      csum_pass_reg <= wr_word[HC_CSUM_PASS];
+      defq_reg      <= wr_word[HC_DEFQ+:RAWQ_W];
     end
   end
 
@@ -141,7 +145,7 @@ module omr_rxp_regs #(
           key_reg[q] <= 32'd0;
         end else if (s_reg_valid && s_reg_we && (s_reg_addr[11:6] == A_KEY[11:6]) &&
                      (key_idx == q)) begin
-          key_reg[q] <= s_reg_wdata;
+          key_reg[q] <= wr_word;
         end
       end
       assign cfg_key[320-32*q-1-:32] = key_reg[q];
@@ -151,7 +155,7 @@ module omr_rxp_regs #(
         if (rst) begin
           indir_reg[q] <= {RAWQ_W{1'b0}};
         end else if (wr_indir && (s_reg_addr[8:2] == q)) begin
-          indir_reg[q] <= s_reg_wdata[RAWQ_W-1:0];
+          indir_reg[q] <= wr_word[RAWQ_W-1:0];
         end
       end
       assign cfg_indir[RAWQ_W*q+:RAWQ_W] = indir_reg[q];
@@ -401,6 +405,8 @@ module omr_rxp_regs #(
       a_err = 1'b1;
     end
   end
+
+  assign wr_word = `OMR_WMERGE(a_data, s_reg_wdata, s_reg_wstrb);
 
   always @(posedge clk) begin
     if (rst) begin

@@ -67,6 +67,7 @@ module omr_sched #(
     input  wire                       s_reg_we,       // write
     input  wire [`OMR_RB_BLOCK_W-1:0] s_reg_addr,     // byte offset in the block
     input  wire [               31:0] s_reg_wdata,    // write data
+    input  wire [                3:0] s_reg_wstrb,    // write byte strobes
     output reg                        m_reg_ack,      // answer (pulse)
     output reg  [               31:0] m_reg_rdata,    // read data
     output reg                        m_reg_err,      // undefined address
@@ -154,6 +155,7 @@ module omr_sched #(
   reg                qt_pend_reg;
   reg                qt_we_reg;
   wire               wr_acc;
+  wire [       31:0] wr_word;
   wire               step;
   wire               qt_cmd;
   wire               qt_ready;
@@ -171,8 +173,10 @@ module omr_sched #(
   reg  [       31:0] tpark_cnt_reg;
 
   assign wr_acc    = s_reg_valid && s_reg_we;
-  assign step      = wr_acc && (s_reg_addr == R_CTRL) && s_reg_wdata[CTRL_STEP];
-  assign qt_cmd    = wr_acc && (s_reg_addr == R_QT_CMD) && init_done;
+  // STEP reads as zero, so a write without byte 0 does not step; QT_CMD acts only when its
+  // command byte is strobed.
+  assign step      = wr_acc && (s_reg_addr == R_CTRL) && wr_word[CTRL_STEP];
+  assign qt_cmd    = wr_acc && (s_reg_addr == R_QT_CMD) && s_reg_wstrb[0] && init_done;
   assign init_done = tab_init && drr_init;
 
   always @(posedge clk) begin
@@ -183,16 +187,16 @@ module omr_sched #(
       qt_data_reg <= 32'd0;
     end else if (wr_acc) begin
       if (s_reg_addr == R_CTRL) begin
-        freeze_reg <= s_reg_wdata[CTRL_FREEZE];
+        freeze_reg <= wr_word[CTRL_FREEZE];
       end
       if (s_reg_addr[11:4] == R_QUANTUM[11:4]) begin
-        quantum_reg[Q_W*s_reg_addr[3:2]+:Q_W] <= s_reg_wdata[Q_W-1:0];
+        quantum_reg[Q_W*s_reg_addr[3:2]+:Q_W] <= wr_word[Q_W-1:0];
       end
       if (s_reg_addr == R_QT_QID) begin
-        qt_qid_reg <= s_reg_wdata[QID_W-1:0];
+        qt_qid_reg <= wr_word[QID_W-1:0];
       end
       if (s_reg_addr == R_QT_DATA) begin
-        qt_data_reg <= s_reg_wdata;
+        qt_data_reg <= wr_word;
       end
     end
   end
@@ -250,6 +254,9 @@ module omr_sched #(
     endcase
   end
 
+  // A write merges its strobed bytes into the addressed register's value as it reads back.
+  assign wr_word = `OMR_WMERGE(rd_word, s_reg_wdata, s_reg_wstrb);
+
   // Answers: the next cycle, or when a queue table command completes. A command written
   // before the reset sweep finished is refused with an error at once.
   always @(posedge clk) begin
@@ -263,7 +270,7 @@ module omr_sched #(
   always @(posedge clk) begin
     if (s_reg_valid && !qt_cmd) begin
       m_reg_rdata <= s_reg_we ? 32'd0 : rd_word;
-      m_reg_err   <= !rd_ok || (s_reg_we && s_reg_addr == R_QT_CMD && !init_done);
+      m_reg_err   <= !rd_ok || (s_reg_we && s_reg_addr == R_QT_CMD && s_reg_wstrb[0] && !init_done);
     end else if (qt_done) begin
       m_reg_rdata <= 32'd0;
       m_reg_err   <= 1'b0;

@@ -333,6 +333,7 @@ module omr_top #(
   wire                          reg_we;
   wire [   `OMR_RB_BLOCK_W-1:0] reg_addr;
   wire [                  31:0] reg_wdata;
+  wire [                   3:0] reg_wstrb;
   wire [              NREG-1:0] reg_ack;
   wire [           NREG*32-1:0] reg_rdata;
   wire [              NREG-1:0] reg_err;
@@ -759,6 +760,7 @@ module omr_top #(
       .m_reg_we(reg_we),
       .m_reg_addr(reg_addr),
       .m_reg_wdata(reg_wdata),
+      .m_reg_wstrb(reg_wstrb),
       .s_reg_ack(reg_ack),
       .s_reg_rdata(reg_rdata),
       .s_reg_err(reg_err),
@@ -828,6 +830,7 @@ module omr_top #(
       .s_reg_we     (reg_we),
       .s_reg_addr   (reg_addr),
       .s_reg_wdata  (reg_wdata),
+      .s_reg_wstrb  (reg_wstrb),
       .m_reg_ack    (reg_ack[RB_SCHED]),
       .m_reg_rdata  (reg_rdata[32*RB_SCHED+:32]),
       .m_reg_err    (reg_err[RB_SCHED]),
@@ -1020,6 +1023,7 @@ module omr_top #(
       .s_reg_we      (reg_we),
       .s_reg_addr    (reg_addr),
       .s_reg_wdata   (reg_wdata),
+      .s_reg_wstrb   (reg_wstrb),
       .m_reg_ack     (reg_ack[RB_DESC]),
       .m_reg_rdata   (reg_rdata[32*RB_DESC+:32]),
       .m_reg_err     (reg_err[RB_DESC]),
@@ -1396,6 +1400,7 @@ module omr_top #(
       .s_reg_we      (reg_we),
       .s_reg_addr    (reg_addr),
       .s_reg_wdata   (reg_wdata),
+      .s_reg_wstrb   (reg_wstrb),
       .m_reg_ack     (reg_ack[RB_KTU]),
       .m_reg_rdata   (reg_rdata[32*RB_KTU+:32]),
       .m_reg_err     (reg_err[RB_KTU]),
@@ -1707,6 +1712,7 @@ module omr_top #(
       .s_reg_we          (reg_we),
       .s_reg_addr        (reg_addr),
       .s_reg_wdata       (reg_wdata),
+      .s_reg_wstrb       (reg_wstrb),
       .m_reg_ack         (reg_ack[RB_RXP]),
       .m_reg_rdata       (reg_rdata[32*RB_RXP+:32]),
       .m_reg_err         (reg_err[RB_RXP]),
@@ -1953,6 +1959,7 @@ module omr_top #(
       .s_reg_we        (reg_we),
       .s_reg_addr      (reg_addr),
       .s_reg_wdata     (reg_wdata),
+      .s_reg_wstrb     (reg_wstrb),
       .m_reg_ack       (reg_ack[RB_RETX]),
       .m_reg_rdata     (reg_rdata[32*RB_RETX+:32]),
       .m_reg_err       (reg_err[RB_RETX]),
@@ -2042,6 +2049,7 @@ module omr_top #(
       .s_reg_we        (reg_we),
       .s_reg_addr      (reg_addr),
       .s_reg_wdata     (reg_wdata),
+      .s_reg_wstrb     (reg_wstrb),
       .m_reg_ack       (reg_ack[RB_CQ]),
       .m_reg_rdata     (reg_rdata[32*RB_CQ+:32]),
       .m_reg_err       (reg_err[RB_CQ]),
@@ -2096,6 +2104,7 @@ module omr_top #(
       .s_reg_we       (reg_we),
       .s_reg_addr     (reg_addr),
       .s_reg_wdata    (reg_wdata),
+      .s_reg_wstrb    (reg_wstrb),
       .m_reg_ack      (reg_ack[RB_OBS]),
       .m_reg_rdata    (reg_rdata[32*RB_OBS+:32]),
       .m_reg_err      (reg_err[RB_OBS]),

@@ -14,6 +14,7 @@ class ktu_reg_driver extends omr_component;
     vif.reg_we    <= 1'b0;
     vif.reg_addr  <= '0;
     vif.reg_wdata <= '0;
+    vif.reg_wstrb <= '0;
   endtask
 
   task write(bit [11:0] addr, bit [31:0] data);
@@ -23,6 +24,7 @@ class ktu_reg_driver extends omr_component;
     vif.reg_we    <= 1'b1;
     vif.reg_addr  <= addr;
     vif.reg_wdata <= data;
+    vif.reg_wstrb <= 4'hF;
     @(posedge vif.clk);
     vif.reg_valid <= 1'b0;
     vif.reg_we    <= 1'b0;

@@ -131,6 +131,7 @@ module omr_ktu_tb;
       .s_reg_we      (tif.reg_we),
       .s_reg_addr    (tif.reg_addr),
       .s_reg_wdata   (tif.reg_wdata),
+      .s_reg_wstrb   (tif.reg_wstrb),
       .m_reg_ack     (tif.reg_ack),
       .m_reg_rdata   (tif.reg_rdata),
       .m_reg_err     (tif.reg_err),

@@ -54,6 +54,7 @@ interface omr_ktu_tb_if #(
   logic                       reg_we;
   logic [`OMR_RB_BLOCK_W-1:0] reg_addr;
   logic [               31:0] reg_wdata;
+  logic [                3:0] reg_wstrb;
   logic                       reg_ack;
   logic [               31:0] reg_rdata;
   logic                       reg_err;
