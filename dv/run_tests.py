@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Test runner: builds and runs the tests listed in dv/tests.txt and every dv/**/tests.txt.
 
-A test line is `<name> <top> <file list> [+plusarg ...] [-Ddefine ...]` or
-`<name> pytest <path> [NAME=VALUE ...]` (environment variables of the pytest run); `#` starts
-a comment. Each distinct (top, file list, defines) is compiled once with Verilator into
+A test line is `<name> <top> <file list> [+plusarg ...] [-Ddefine ...] [timeout=S]` or
+`<name> pytest <path> [NAME=VALUE ...] [timeout=S]` (environment variables of the pytest run);
+`#` starts a comment. `timeout=S` gives the test a wall-clock limit of S seconds in place of
+--timeout; a test that reaches its limit fails. Each distinct (top, file list, defines) is compiled once with Verilator into
 build/test/<build>/. A simulation runs with +pcap_dir=build/test/<build>/<name>, a folder of
 its own that is emptied before the run (its dumps and their check). A simulation passes only
 if it exits 0, prints a line `TEST PASSED` and prints no line with `TEST FAILED`, `%Error`,
@@ -49,11 +50,16 @@ DURATIONS_HEADER = """\
 """
 
 
+TIMEOUT_WORD = re.compile(r"timeout=([1-9][0-9]*)")
+
+
 class Test:
-    def __init__(self, name, top, flist, plusargs, defines, env=None):
+    def __init__(self, name, top, flist, plusargs, defines, env=None, timeout=None):
         self.name, self.top, self.flist = name, top, flist
         self.plusargs, self.defines = plusargs, defines
         self.env = env or {}
+        # Wall-clock limit of this test in seconds; None: the runner's --timeout.
+        self.timeout = timeout
         self.build = None
 
 
@@ -66,14 +72,19 @@ def parse_tests(path):
             if not words:
                 continue
             where = f"{path}:{num}"
-            if (len(words) >= 3 and words[1] == "pytest" and
-                    all(re.fullmatch(r"[A-Z_][A-Z0-9_]*=\S+", w) for w in words[3:])):
+            limits = [int(m.group(1)) for m in map(TIMEOUT_WORD.fullmatch, words[3:]) if m]
+            rest = [w for w in words[3:] if not TIMEOUT_WORD.fullmatch(w)]
+            limit = limits[0] if len(limits) == 1 else None
+            if len(limits) > 1:
+                errors.append(f"{where}: more than one timeout: {line.strip()}")
+            elif (len(words) >= 3 and words[1] == "pytest" and
+                    all(re.fullmatch(r"[A-Z_][A-Z0-9_]*=\S+", w) for w in rest)):
                 tests.append(Test(words[0], "pytest", words[2], [], [],
-                                  dict(w.split("=", 1) for w in words[3:])))
-            elif len(words) >= 3 and all(w[0] == "+" or w.startswith("-D") for w in words[3:]):
+                                  dict(w.split("=", 1) for w in rest), limit))
+            elif len(words) >= 3 and all(w[0] == "+" or w.startswith("-D") for w in rest):
                 tests.append(Test(words[0], words[1], words[2],
-                                  [w for w in words[3:] if w[0] == "+"],
-                                  [w for w in words[3:] if w.startswith("-D")]))
+                                  [w for w in rest if w[0] == "+"],
+                                  [w for w in rest if w.startswith("-D")], timeout=limit))
             else:
                 errors.append(f"{where}: cannot parse: {line.strip()}")
     names = [t.name for t in tests]
@@ -249,7 +260,8 @@ def main():
     ap.add_argument("--known", default="dv/known_failing.txt")
     ap.add_argument("--tests", default="*", help="glob over test names")
     ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
-    ap.add_argument("--timeout", type=int, default=600, help="seconds per test")
+    ap.add_argument("--timeout", type=int, default=600,
+                    help="seconds per test (a test line's timeout=S replaces it)")
     ap.add_argument("--durations", default=DURATIONS,
                     help="duration table: the order in which tests start (longest first)")
     ap.add_argument("--save-durations", action="store_true",
@@ -327,7 +339,8 @@ def main():
 
     def do_test(test, binary):
         t0 = time.time()
-        ok, reason, log = run_test(test, binary, args.timeout)
+        limit = test.timeout if test.timeout is not None else args.timeout
+        ok, reason, log = run_test(test, binary, limit)
         return test, ok, reason, log, time.time() - t0
 
     # Ready work, best first: builds (largest first), then tests, longest first by the duration

@@ -23,6 +23,9 @@ class omr_fw_agent extends omr_component;
   longint unsigned key_base;
   int unsigned status_timeout = 200000;
   int unsigned poll_interval = 8;
+  // QP creation with the fewest register accesses (create_qp): for a test that creates many
+  // QPs while no other thread issues QP commands on this port.
+  bit lean_create = 1'b0;
   // Objects created
   omr_qp qps[int unsigned];
   omr_cq cqs[int unsigned];
@@ -327,9 +330,24 @@ class omr_fw_agent extends omr_component;
     mem.fill(q.rq_base, (1 << q.rq_log) * `OMR_BLK_BYTES, 8'h00);
     q.context_bytes(b);
     mem.write_bytes(ctx_base + 64'(q.qid) * `OMR_CTX_BYTES, b);
-    qp_cmd(`OMR_QPC_INVAL, q.qid);
-    sched_queue_setup(q.qid, cls);
-    qp_cmd(`OMR_QPC_ACCEPT, q.qid, 32'h1);
+    if (lean_create) begin
+      bit [31:0] st;
+      // INVAL takes no QP_DATA; ACCEPT finds QP_QID still set and leaves QP_STATUS as the
+      // INVAL's check read it (it does not go to the context cache).
+      wr(greg(`OMR_R_QP_QID), q.qid);
+      wr(greg(`OMR_R_QP_CMD), 32'(`OMR_QPC_INVAL));
+      rd(greg(`OMR_R_QP_STATUS), st);
+      void'(check(
+          !st[0], $sformatf("QP command %0d on queue %0d: QP_STATUS[0] set", `OMR_QPC_INVAL, q.qid)
+      ));
+      sched_queue_setup(q.qid, cls);
+      wr(greg(`OMR_R_QP_DATA), 32'h1);
+      wr(greg(`OMR_R_QP_CMD), 32'(`OMR_QPC_ACCEPT));
+    end else begin
+      qp_cmd(`OMR_QPC_INVAL, q.qid);
+      sched_queue_setup(q.qid, cls);
+      qp_cmd(`OMR_QPC_ACCEPT, q.qid, 32'h1);
+    end
     qps[q.qid] = q;
   endtask
 

@@ -216,7 +216,9 @@ class omr_e2e_ctx_1024 extends omr_e2e_base;
     ring_log        = 4;
     max_outstanding = (per > hot_per) ? per : hot_per;
     settle_cycles   = 1000;
-    tx_mon          = env.node[0].mac.tx_pub.subscribe({name, ".events"});
+    // No other thread issues QP commands while the connections are created.
+    for (int i = 0; i < 2; i++) env.node[i].fw.lean_create = 1'b1;
+    tx_mon = env.node[0].mac.tx_pub.subscribe({name, ".events"});
     setup_eq();
     for (int i = 0; i < 2; i++) begin
       make_cq(i, 0, 12, 1'b1, cq);

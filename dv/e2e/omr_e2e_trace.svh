@@ -19,7 +19,8 @@
 //   wrap    more records than TRACE_DEPTH before the trigger during traffic, PRE above
 //           DEPTH - POST: START/COUNT wrap and the pre-trigger rows are DEPTH - POST. The
 //           trigger is a FORCE write (+trig=force, the default) or the class-1 dispatch event
-//           (+trig=event).
+//           (+trig=event). The rows are read once the trace is done, while the rest of the
+//           traffic drains.
 //   busy    rows read while the writer runs read back unchanged after the recording stops;
 //           TRC_LOST equals the items missing between matched records.
 // Plusargs: +qps=N [6] connections, +msgs=N [8] per connection (first half Writes, second
@@ -451,9 +452,14 @@ class omr_e2e_trace extends omr_e2e_base;
   // wrapped: the ring is known to have wrapped before the trigger; else, with TRG_ROW below
   // min(PRE, DEPTH - POST), the rows before the trigger are taken to be TRG_ROW (no wrap) and
   // nowrap is set: the caller then checks that the first record is the bench's first item.
+  // share_port: other threads use the node's AXI4-Lite port meanwhile (the CQ pollers while
+  // traffic drains). The driver's lock goes to whichever thread asks first and a thread that
+  // waits for it looks once per cycle, so the readout waits two cycles after each row: a
+  // waiting thread then takes the port before the next row's access.
   task read_trace(int node, int unsigned pre, int unsigned post, bit wrapped,
                   output omr_e2e_trace_rec recs[$], output bit [31:0] lost,
-                  output bit [31:0] trg_time, output int unsigned trg_pos, output bit nowrap);
+                  output bit [31:0] trg_time, output int unsigned trg_pos, output bit nowrap,
+                  input bit share_port = 1'b0);
     bit               [31:0] st;
     bit               [31:0] start;
     bit               [31:0] count;
@@ -527,6 +533,7 @@ class omr_e2e_trace extends omr_e2e_base;
     env.wd.set_note($sformatf("%s trace: reading %0d rows", lbl, count));
     for (int unsigned k = 0; k < count; k++) begin
       read_row(node, (start + k) % depth, r, ok);
+      if (share_port) env.wait_core(2);
       recs.push_back(r);
       if (r.zero != 0 || r.src == 3'd7 && r.opc != 0)
         error({lbl, " trace: reserved bits set in ", r.convert2string()});
@@ -816,9 +823,13 @@ class omr_e2e_trace extends omr_e2e_base;
     join
     void'(check(forced, "A trace: trigger given during traffic"));
     wait_done(0, 400000, st);
-    drain_traffic("trace wrap traffic");
+    // Once done the trace records nothing more (the taps are off while not recording), so its
+    // rows are read while the rest of the traffic drains.
+    fork
+      drain_traffic("trace wrap traffic");
+      read_trace(0, pre, post, 1'b1, recs, lost, ttime, tpos, nowrap, 1'b1);
+    join
     snap_frames();
-    read_trace(0, pre, post, 1'b1, recs, lost, ttime, tpos, nowrap);
     void'(check(lost == 0, $sformatf("A trace: TRC_LOST %0d, none expected", lost)));
     void'(check(
         recs.size() == depth,
