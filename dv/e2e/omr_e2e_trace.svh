@@ -20,7 +20,7 @@
 //           DEPTH - POST: START/COUNT wrap and the pre-trigger rows are DEPTH - POST. The
 //           trigger is a FORCE write (+trig=force, the default) or the class-1 dispatch event
 //           (+trig=event). The rows are read once the trace is done, while the rest of the
-//           traffic drains.
+//           traffic runs.
 //   busy    rows read while the writer runs read back unchanged after the recording stops;
 //           TRC_LOST equals the items missing between matched records.
 // Plusargs: +qps=N [6] connections, +msgs=N [8] per connection (first half Writes, second
@@ -452,8 +452,8 @@ class omr_e2e_trace extends omr_e2e_base;
   // wrapped: the ring is known to have wrapped before the trigger; else, with TRG_ROW below
   // min(PRE, DEPTH - POST), the rows before the trigger are taken to be TRG_ROW (no wrap) and
   // nowrap is set: the caller then checks that the first record is the bench's first item.
-  // share_port: other threads use the node's AXI4-Lite port meanwhile (the CQ pollers while
-  // traffic drains). The driver's lock goes to whichever thread asks first and a thread that
+  // share_port: other threads use the node's AXI4-Lite port meanwhile (senders' doorbells and
+  // the CQ pollers while traffic runs). The driver's lock goes to whichever thread asks first and a thread that
   // waits for it looks once per cycle, so the readout waits two cycles after each row: a
   // waiting thread then takes the port before the next row's access.
   task read_trace(int node, int unsigned pre, int unsigned post, bit wrapped,
@@ -806,29 +806,30 @@ class omr_e2e_trace extends omr_e2e_base;
     tx0 = env.node[0].mac.n_tx_frames;
     rx0 = env.node[0].mac.n_rx_frames;
     env.wd.set_note("traffic");
+    // Once done the trace records nothing more (the taps are off while not recording), so its
+    // rows are read while the rest of the traffic is posted and drains.
+    forced = 1'b0;
     fork
       run_senders(0, conns.size() - (by_event ? 2 : 1));
       begin
-        forced = 1'b0;
         while (!forced) begin
           env.wait_core(50);
           if (env.node[0].mac.n_tx_frames - tx0 + env.node[0].mac.n_rx_frames - rx0 >
               longint'(depth) + 64) begin
+            forced = 1'b1;
             if (by_event) run_senders(conns.size() - 1, conns.size() - 1);
             else twr(0, R_CTRL, 32'h3);
-            forced = 1'b1;
           end
         end
       end
+      begin
+        while (!forced) env.wait_core(10);
+        wait_done(0, 400000, st);
+        read_trace(0, pre, post, 1'b1, recs, lost, ttime, tpos, nowrap, 1'b1);
+      end
     join
     void'(check(forced, "A trace: trigger given during traffic"));
-    wait_done(0, 400000, st);
-    // Once done the trace records nothing more (the taps are off while not recording), so its
-    // rows are read while the rest of the traffic drains.
-    fork
-      drain_traffic("trace wrap traffic");
-      read_trace(0, pre, post, 1'b1, recs, lost, ttime, tpos, nowrap, 1'b1);
-    join
+    drain_traffic("trace wrap traffic");
     snap_frames();
     void'(check(lost == 0, $sformatf("A trace: TRC_LOST %0d, none expected", lost)));
     void'(check(
