@@ -94,7 +94,9 @@ Bring-up sequence
 2. Program ``MAC_LO/HI``, ``IP``, ``UDP_PORT``, ``TTL``, ``TICK``, ``CTX_BASE``, ``KEY_BASE``,
    ``KEY_COUNT``, ``DMA_WEIGHTS``; unmask the interrupt vectors in use.
 3. Create CQs (completion unit block), register memory (key table entries), create QPs
-   (context in DRAM, ``QP_CMD`` INVAL, scheduler queue entry, ``QP_CMD`` ACCEPT). For each
+   (context in DRAM, ``QP_CMD`` INVAL, scheduler queue entry, ``QP_CMD`` ACCEPT; the INVAL
+   resets the queue's scheduler producer index to 0, and the entry write, which sets burst,
+   class and enable, keeps it, so a queue created again starts at index 0). For each
    reliable-connection QP firmware sets RQ_STRIDE from the largest SGE count it will post to
    that RQ, sizes the RQ ring for ``2^RQ_LOG / stride`` receive WQEs, and from then on writes
    each receive WQE at RQ_PI and advances RQ_PI by the stride (*DRAM structures*, RQ ring; the
@@ -123,12 +125,15 @@ would say so (TMR_QUEUED), cannot be read. The sequence:
    being linked (the wheel's slot rule) and up to 15 ticks late; its context READ answers a
    fill error, so the entry is dropped and not linked again, and nothing links the queue while
    every fill of it fails. Do not shorten the wait by reading the context.
-4. The creation sequence: the new context in DRAM, ``QP_CMD`` INVAL (which also removes the
-   queue from the broken-queue set and marks the queue's SQ and RQ descriptor cells invalid,
-   so the new queue, whose rings start again at index 0, never runs on WQE blocks of the
-   older one, and ends any segmenter service of the older queue still waiting for WQE blocks:
-   it sends nothing, writes no context and reports an error to the scheduler, *WQE parser and
-   segmenter*, Stops), the scheduler queue entry, ``QP_CMD`` ACCEPT with data 1.
+4. The creation sequence: the new context in DRAM, ``QP_CMD`` INVAL, the scheduler queue
+   entry, ``QP_CMD`` ACCEPT with data 1. The INVAL also removes the queue from the
+   broken-queue set, resets the queue's scheduler entry (producer index 0, no park or mark of
+   the older queue: *Doorbell scheduler*, Re-creation) and marks the queue's SQ and RQ
+   descriptor cells invalid, so the new queue, whose rings start again at index 0, never runs
+   on the producer index or the WQE blocks of the older one. It ends any segmenter service of
+   the older queue still waiting for WQE blocks, which sends nothing, writes no context and
+   reports an error to the scheduler (*WQE parser and segmenter*, Stops); the scheduler then
+   serves the new queue once, and that service finds no work until firmware posts.
 
 After ``OMR_ERR_CTX_FILL`` the context in DRAM is intact and later fills read it: firmware
 drops RX (step 1) and the requester's records (step 2), reads the context until TMR_QUEUED is

@@ -130,17 +130,23 @@ value  name         action
 0      READ         read the line into QP_LINE
 1      WRITE_WORD   masked write of QP_DATA into word QP_WORD under QP_MASK
 2      FLUSH        write the line back if dirty and drop it
-3      INVAL        drop the cached line without write-back; then mark the queue's SQ
-                    and RQ descriptor cells invalid (the write completes once the
-                    descriptor cache has taken that)
+3      INVAL        drop the cached line without write-back; then reset the queue's
+                    scheduler entry (producer index 0, not parked, no marks; enable,
+                    class and burst kept) and mark the queue's SQ and RQ descriptor
+                    cells invalid (the write completes once the scheduler and then
+                    the descriptor cache have taken that)
 4      ACCEPT       set the RX parser's accept bit of the QP to QP_DATA[0]
 =====  ===========  ================================================================
 
 Firmware sequence to create a QP: write its 128-byte context in DRAM, ``INVAL``, program its
 scheduler queue entry (scheduler block), then ``ACCEPT`` with data 1. The ``INVAL`` is what
 keeps a queue created again (same QPN) from running on its older incarnation's state: the
-context line and the WQE blocks that the descriptor cache still holds for its SQ and RQ ring
-indices, and any refill of them still in flight (*Descriptor cache*, Invalidation). A QP reported broken by
+context line, the scheduler's SQ producer index and park of the queue (*Doorbell scheduler*,
+Re-creation), and the WQE blocks that the descriptor cache still holds for its SQ and RQ ring
+indices, and any refill of them still in flight (*Descriptor cache*, Invalidation). The
+scheduler queue entry write that follows (``QT_DATA``: burst, class, enable) leaves the
+producer index as the ``INVAL`` set it, 0, as the new rings start at index 0; firmware rings no
+doorbell until it posts. A QP reported broken by
 an async event is re-created by the sequence of the *Integration guide* (Re-creating a broken
 QP); after a context write-back error every ``READ`` of the queue answers an error (SLVERR and
 ``QP_STATUS[0]``) until its ``INVAL``.

@@ -20,7 +20,8 @@ Parameters and ports
 
 Channels: ``s_sqdb`` (queue, producer index), ``m_dsp`` (queue, producer index, burst, class),
 ``s_rpt`` (queue, consumer index, bytes, packets, reason, wake tick), ``s_kick`` (requester
-retransmission), ``s_ekick`` (error controller), ``m_warm`` (wake-up arms to the timer wheel:
+retransmission), ``s_ekick`` (error controller), ``s_inv`` (queue: the register block's
+``QP_CMD`` INVAL, Re-creation below), ``m_warm`` (wake-up arms to the timer wheel:
 queue, tick), ``s_wake`` (wake-ups from the wheel: queue), ``wheel_now`` (the wheel's tick
 count), the register bus of block 0x001000, ``init_done`` (reset sweep finished) and
 ``ev_pulse[16]``. The report's packet count is used only to count dispatches that found no
@@ -50,9 +51,9 @@ Table operations
 ----------------
 
 One operation at a time from round-robin over doorbells, reports, kicks, error kicks, queue
-table commands and wake-ups. The tables run in two phases: in a phase-0 cycle the operation reads the state
-(and writes or reads the producer-index RAM), in the following phase-1 cycle it decides and
-writes the state back. Phase-1 cycles give the producer-index RAM to the dispatch read. One
+table commands, wake-ups and invalidations. The tables run in two phases: in a phase-0 cycle
+the operation reads the state (and writes or reads the producer-index RAM), in the following
+phase-1 cycle it decides and writes the state back. Phase-1 cycles give the producer-index RAM to the dispatch read. One
 operation therefore takes two cycles and the next one reads after the previous one's write: no
 forwarding is needed, and all operations on a queue take effect in the order they were taken.
 
@@ -78,15 +79,20 @@ kick               an enabled idle queue, or one parked on a window or an error,
                    active queue (queued or in service) has its kick bit set
 error kick         as a kick, and a queue parked on tokens is enqueued too (the flush needs no
                    tokens); its wake-up entry stays linked and is ignored when it fires
-table write        enable, class and burst written; enabling a queue that is not active, or
-                   parked (on tokens too), makes it active and enqueues it (its service reports
-                   no work if there is none; firmware re-creating a QP that was parked)
+table write        enable, class and burst written, the producer index kept; enabling a queue
+                   that is not active, or parked (on tokens too), makes it active and enqueues
+                   it (its service reports no work if there is none: a queue disabled while
+                   parked or with work recorded is served again)
 table read         producer index, burst, class and state into ``QT_RESULT``
 wake-up            the wake-up entry is no longer linked. A queue parked on tokens: disabled,
                    idle; wake tick due (at or before ``wheel_now``), enqueued; not yet due
                    (the wheel fires a tick more than ``TIMER_SLOTS - 1`` ahead early), the
                    arm is sent again for the stored tick. Any other queue: nothing (the park
-                   was ended by an error kick or a table write)
+                   was ended by an error kick, a table write or an invalidation)
+invalidation       producer index 0 (burst, enable and class kept); kick, park, error
+                   mark and token park cleared. A queue not active or parked
+                   becomes idle; a queue queued or in service stays active with its kick set
+                   (Re-creation, below); a linked wake-up entry stays linked
 =================  =====================================================================
 
 A doorbell that lands while its queue is in service only updates the producer index; the
@@ -98,6 +104,41 @@ progress or a rewind while the segmenter still saw the old window) is remembered
 bit, so the window-full report of that service does not park the queue for good. A doorbell
 on a queue parked on tokens only writes the producer index (the queue is active): the work is
 recorded and served after the wake-up.
+
+Re-creation
+-----------
+
+A queue created again under the same QPN (``QP_CMD`` INVAL in firmware's creation sequence,
+*Register map*, QP commands) starts its rings at index 0 and must not run on the producer
+index, park or marks of its older incarnation. The register block hands the INVAL to the
+scheduler (``s_inv``) after the context cache has answered and before the descriptor cell
+invalidation, and the INVAL's write completes only once the scheduler has taken it, so the
+scheduler entry write that follows in the sequence finds it done.
+
+Order. The table takes the invalidation only while the doorbell FIFO is empty and no dispatch
+is on its way to the segmenter (dequeued or bypassed, and not yet taken: the two class-queue
+answers in flight, the producer-index read stage and the 4-entry dispatch FIFO). While it
+waits, no class queue is dequeued and no queue bypasses, so the dispatches on their way drain
+and none is added, and no doorbell enters (the register block serves one access at a time).
+Every doorbell before the INVAL has then written its producer index, and every dispatch read
+before it, which carries the older producer index, is in a segmenter slot, where the INVAL's
+stop that follows ends it (*WQE parser and segmenter*, Stops).
+
+Operation. In its phase-0 cycle the invalidation writes producer index 0 (the index lanes of
+the producer-index RAM; the burst lane is kept); in its phase-1 cycle it clears the park, the
+error mark, the token park and the kick. A queue that was idle or parked
+becomes idle. A queue in a class queue or in service stays active (it is in a list or a slot)
+with its kick set, so the report of that service enqueues it again whatever its reason (no
+tokens excepted: that parks it, to be woken) and the new queue is served once on its own
+context. Enable, class and burst are kept; the scheduler entry write of the sequence sets
+them, finds the queue idle, and enqueues it: its dispatch carries producer index 0 and its
+service reports no work until firmware posts. A wake-up entry still linked stays linked (the
+wheel owns the link); its wake-up finds the queue not parked on tokens and only clears the
+linked bit. The class queues hold no queue twice (a queue in one stays active), and the
+deficits and dispatch credits are per class and per scheduler, not per queue.
+
+A table write writes only the burst lane of the producer-index RAM: changing the class or the
+burst of a running queue keeps its producer index.
 
 Rate-limiter wake-up
 --------------------
@@ -214,7 +255,8 @@ offset  name         mode  reset    content
 Registers answer the cycle after the access; a ``QT_CMD`` write answers when the command has
 been executed (within 16 cycles), or at once with an error before the reset sweep has finished.
 Other offsets answer with an error. After reset every queue is disabled: firmware programs a
-queue's entry (enable, class, burst) when it creates the QP (*Register map*, QP creation).
+queue's entry (enable, class, burst) when it creates the QP, after the ``QP_CMD`` INVAL that
+set its producer index to 0 (*Register map*, QP commands; Re-creation above).
 
 Events
 ------
@@ -263,9 +305,12 @@ Checkers
 ``dv/checkers/omr_sched_chk.sv`` (ports: channel rules, no queue dispatched while in service,
 reports only for queues in service, at most eight outstanding, register answers within 64
 cycles; wake-up channels: arm and wake-up rules, no queue armed twice before its wake-up, no
-wake-up of a queue not armed, no dispatch of a queue parked on tokens before its wake-up),
+wake-up of a queue not armed, no dispatch of a queue parked on tokens before its wake-up;
+invalidation: channel rules, every dispatch of an invalidated queue carries producer index 0
+until a doorbell of it enters the doorbell FIFO),
 ``omr_sched_tab_chk`` (phase discipline of the single-port tables, one-hot grant, an arm pushed
-only into a FIFO with room),
+only into a FIFO with room, an invalidation taken only with the doorbell FIFO empty and no
+dispatch on its way),
 ``omr_sched_drr_chk`` (enqueues always accepted, dequeues only of classes with queues and a
 positive deficit, never an empty answer, dispatch FIFO room, credits, a bypass only where
 allowed and never beside a dequeue or a class-queue answer).
@@ -277,10 +322,14 @@ Not built and limits
   that service makes it idle.
 * Changing a queued queue's class takes effect at its next enqueue; its report charges the new
   class.
-* A queue whose wake-up entry is still linked from a park that an error kick or a table write
-  ended (firmware re-creating the QP) wakes at the old entry's tick when that is later than the
-  new one: the entry cannot be moved in its singly linked list without a search. No test
-  provokes it.
+* A queue whose wake-up entry is still linked from a park that an error kick, a table write or
+  an invalidation ended (firmware re-creating the QP) wakes at the old entry's tick when that
+  is later than the new one: the entry cannot be moved in its singly linked list without a
+  search. No test provokes it.
+* An invalidation stops every queue's dispatch while it waits for the doorbell FIFO to drain
+  (at most 64 doorbells, one table operation each) and for the segmenter to take the
+  dispatches on their way (at most six), which waits for free service slots: a few cycles
+  when a slot is free, until services end when all are busy. No figure is measured.
 * A doorbell of an idle queue dispatches it whatever its bucket holds (the scheduler does not
   see the bucket of a queue that is not parked); when the bucket is short the service parks
   the queue with no packet sent, and ``NOTOK_COUNT`` counts it. A queue that always has work

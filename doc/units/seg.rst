@@ -393,9 +393,9 @@ slots whose queue they name:
   creation sequence). The context that the slot read, its WQE blocks and every block still due
   belong to the older queue. The slot is *killed*: it requests no further block, sends nothing
   to the engine, writes nothing back (the context in the cache is the new queue's) and reports
-  ERROR to the scheduler, which parks the queue until firmware's scheduler-entry write or its
-  next doorbell serves it again (*Doorbell scheduler*); a replay slot ends without a report as
-  usual.
+  ERROR to the scheduler, which serves the queue once more, on the new context (the INVAL
+  reached the scheduler first and set the queue's kick, *Doorbell scheduler*, Re-creation); a
+  replay slot ends without a report as usual.
 * ``s_estop``: the error controller's kick after it wrote STATE = ERROR (*Completion unit*,
   Error controller). A slot serving WQEs ends before its next WQE reaches the engine: it writes
   back its position and reports ERROR; the kick, which the scheduler took during the service,

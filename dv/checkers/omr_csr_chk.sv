@@ -1,5 +1,5 @@
 // omr_csr_chk: bound checker of the register block. Channel handshakes (doorbells, pushes, the
-// descriptor cell invalidation, context requests) hold valid and payload
+// scheduler entry reset and descriptor cell invalidation, context requests) hold valid and payload
 // until ready; at most one downstream channel is driven at a time (the block serves one access
 // at a time); a register bus request selects at most one unit block.
 module omr_csr_chk #(
@@ -19,6 +19,9 @@ module omr_csr_chk #(
     input wire             m_cqdb_valid,
     input wire             m_cqdb_ready,
     input wire [     15:0] m_cqdb_cqn,
+    input wire             m_sinv_valid,
+    input wire             m_sinv_ready,
+    input wire [QID_W-1:0] m_sinv_qid,
     input wire             m_dinv_valid,
     input wire             m_dinv_ready,
     input wire [QID_W-1:0] m_dinv_qid,
@@ -54,6 +57,11 @@ module omr_csr_chk #(
       m_cqdb_valid && !m_cqdb_ready |=> m_cqdb_valid && $stable(
       m_cqdb_cqn
   ));
+  a_sinv_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_sinv_valid && !m_sinv_ready |=> m_sinv_valid && $stable(
+      m_sinv_qid
+  ));
   a_dinv_hold :
   assert property (@(posedge clk) disable iff (rst)
       m_dinv_valid && !m_dinv_ready |=> m_dinv_valid && $stable(
@@ -68,7 +76,15 @@ module omr_csr_chk #(
   ));
   a_one_channel :
   assert property (@(posedge clk) disable iff (rst) $onehot0(
-      {m_sqdb_valid, m_push_valid, m_cqdb_valid, m_dinv_valid, m_ctx_req_valid, |m_reg_valid}
+      {
+        m_sqdb_valid,
+        m_push_valid,
+        m_cqdb_valid,
+        m_sinv_valid,
+        m_dinv_valid,
+        m_ctx_req_valid,
+        |m_reg_valid
+      }
   ));
   a_reg_onehot :
   assert property (@(posedge clk) disable iff (rst) $onehot0(m_reg_valid));
@@ -102,6 +118,9 @@ bind omr_csr omr_csr_chk #(
     .m_cqdb_valid   (m_cqdb_valid),
     .m_cqdb_ready   (m_cqdb_ready),
     .m_cqdb_cqn     (m_cqdb_cqn),
+    .m_sinv_valid   (m_sinv_valid),
+    .m_sinv_ready   (m_sinv_ready),
+    .m_sinv_qid     (m_sinv_qid),
     .m_dinv_valid   (m_dinv_valid),
     .m_dinv_ready   (m_dinv_ready),
     .m_dinv_qid     (m_dinv_qid),

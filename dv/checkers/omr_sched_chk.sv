@@ -6,7 +6,8 @@
 // its wake-up not yet taken), no wake-up of a queue that is not armed, and no dispatch of a
 // queue parked on tokens (a no-tokens report) before its wake-up, an error kick or a queue
 // table command (the model clears every queue's park on a table command: never a false
-// error).
+// error). Invalidation: channel rules on s_inv, and a queue invalidated (the queue created
+// again) is dispatched with producer index 0 until a doorbell of it enters the doorbell FIFO.
 module omr_sched_chk #(
     parameter int QID_W = 15
 ) (
@@ -31,6 +32,9 @@ module omr_sched_chk #(
     input logic             s_ekick_valid,
     input logic             s_ekick_ready,
     input logic [QID_W-1:0] s_ekick_qid,
+    input logic             s_inv_valid,
+    input logic             s_inv_ready,
+    input logic [QID_W-1:0] s_inv_qid,
     input logic             s_reg_valid,
     input logic             s_reg_we,
     input logic [     11:0] s_reg_addr,
@@ -87,6 +91,9 @@ module omr_sched_chk #(
         if (s_ekick_valid && s_ekick_ready) begin
           tpark[s_ekick_qid] <= 1'b0;
         end
+        if (s_inv_valid && s_inv_ready) begin
+          tpark[s_inv_qid] <= 1'b0;
+        end
         if (s_rpt_valid && s_rpt_ready && s_rpt_reason == RPT_TOKENS) begin
           tpark[s_rpt_qid] <= 1'b1;
         end
@@ -125,6 +132,45 @@ module omr_sched_chk #(
       .valid(s_wake_valid),
       .ready(s_wake_ready),
       .data (s_wake_qid)
+  );
+
+  // Queues invalidated and not rung since: their producer index is 0.
+  logic [2**QID_W-1:0] inv_new;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < 2 ** QID_W; i++) begin
+        inv_new[i] <= 1'b0;
+      end
+    end else begin
+      if (s_sqdb_valid && s_sqdb_ready) begin
+        inv_new[s_sqdb_qid] <= 1'b0;
+      end
+      if (s_inv_valid && s_inv_ready) begin
+        inv_new[s_inv_qid] <= 1'b1;
+      end
+    end
+  end
+
+  a_inv_pi :
+  assert property (@(posedge clk) disable iff (rst)
+      m_dsp_valid && m_dsp_ready && inv_new[m_dsp_qid] |-> m_dsp_pi == 16'd0)
+  else
+    $error(
+        "omr_sched_chk: queue %0d dispatched with producer index %0d after its INVAL",
+        m_dsp_qid,
+        m_dsp_pi
+    );
+
+  omr_stream_chk #(
+      .W  ($bits(s_inv_qid)),
+      .MSG("omr_sched_chk: invalidation dropped or changed before ready (sender side)")
+  ) a_inv_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_inv_valid),
+      .ready(s_inv_ready),
+      .data (s_inv_qid)
   );
 
   logic [2**QID_W-1:0] in_svc;
@@ -241,6 +287,9 @@ bind omr_sched omr_sched_chk #(
     .s_ekick_valid(s_ekick_valid),
     .s_ekick_ready(s_ekick_ready),
     .s_ekick_qid  (s_ekick_qid),
+    .s_inv_valid  (s_inv_valid),
+    .s_inv_ready  (s_inv_ready),
+    .s_inv_qid    (s_inv_qid),
     .s_reg_valid  (s_reg_valid),
     .s_reg_we     (s_reg_we),
     .s_reg_addr   (s_reg_addr[11:0]),

@@ -2,7 +2,8 @@
 // Operations read in phase 0 and write in phase 1 (the single-port RAMs never see two
 // accesses in a cycle), the dispatch read only in phase 1, one-hot source grants, no
 // operation before the reset sweep ends; a no-tokens report or a wake-up (which may send a
-// wake-up arm) taken only while the arm FIFO has room.
+// wake-up arm) taken only while the arm FIFO has room; an invalidation taken only while no
+// doorbell and no dispatch is in flight.
 module omr_sched_tab_chk (
     input logic       clk,
     input logic       rst,
@@ -11,9 +12,10 @@ module omr_sched_tab_chk (
     input logic       p0_go,
     input logic       p1_v_reg,
     input logic       dr_en,
-    input logic [5:0] src_gnt,
+    input logic [6:0] src_gnt,
     input logic       arm_room,
-    input logic       rpt_arms
+    input logic       rpt_arms,
+    input logic       inv_ok
 );
 
   a_p0_phase :
@@ -38,6 +40,11 @@ module omr_sched_tab_chk (
       p0_go && (src_gnt[5] || (src_gnt[1] && rpt_arms)) |-> arm_room)
   else $error("omr_sched_tab_chk: an operation that may arm taken without arm FIFO room");
 
+  // Source 6 of the grant vector.
+  a_inv_ok :
+  assert property (@(posedge clk) disable iff (rst) p0_go && src_gnt[6] |-> inv_ok)
+  else $error("omr_sched_tab_chk: invalidation taken with a doorbell or dispatch in flight");
+
 endmodule
 
 bind omr_sched_tab omr_sched_tab_chk u_omr_sched_tab_chk (
@@ -50,5 +57,6 @@ bind omr_sched_tab omr_sched_tab_chk u_omr_sched_tab_chk (
     .dr_en    (dr_en),
     .src_gnt  (src_gnt),
     .arm_room (arm_room),
-    .rpt_arms (rpt_arms)
+    .rpt_arms (rpt_arms),
+    .inv_ok   (inv_ok)
 );

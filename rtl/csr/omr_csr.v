@@ -5,7 +5,8 @@
 //   An SQ doorbell, CQ doorbell or WQE push waits for its channel's ready, so the AXI4-Lite write
 //   response is the back-pressure and nothing is dropped. An RQ doorbell and a QP command wait for
 //   the context cache's response, so firmware sees the command done when its write completes;
-//   an INVAL then also waits for the descriptor cache to take the queue's cell invalidation.
+//   an INVAL then also waits for the scheduler to reset the queue's entry and then for the
+//   descriptor cache to take the queue's cell invalidation.
 //   A unit block access waits for s_reg_ack, at most REG_TIMEOUT cycles, then answers SLVERR.
 // Undefined addresses answer SLVERR and read as zero; write-only locations read as zero; writes to
 //   read-only registers are ignored.
@@ -61,7 +62,11 @@ module omr_csr #(
     output wire [           QID_W-1:0] m_push_qid,
     output wire [      `OMR_IDX_W-1:0] m_push_idx,
     output wire [      `OMR_BLK_W-1:0] m_push_data,
-    // Descriptor cell invalidation after QP_CMD INVAL (the queue is created again)
+    // Scheduler entry reset after QP_CMD INVAL (the queue is created again)
+    output wire                        m_sinv_valid,
+    input  wire                        m_sinv_ready,
+    output wire [           QID_W-1:0] m_sinv_qid,
+    // Descriptor cell invalidation after the scheduler's entry reset
     output wire                        m_dinv_valid,
     input  wire                        m_dinv_ready,
     output wire [           QID_W-1:0] m_dinv_qid,
@@ -140,10 +145,11 @@ module omr_csr #(
   localparam [2:0] ST_DONE = 3'd5;
 
   // Channel being driven in ST_CHAN
-  localparam [1:0] CH_SQDB = 2'd0;
-  localparam [1:0] CH_CQDB = 2'd1;
-  localparam [1:0] CH_PUSH = 2'd2;
-  localparam [1:0] CH_DINV = 2'd3;
+  localparam [2:0] CH_SQDB = 3'd0;
+  localparam [2:0] CH_CQDB = 3'd1;
+  localparam [2:0] CH_PUSH = 3'd2;
+  localparam [2:0] CH_DINV = 3'd3;
+  localparam [2:0] CH_SINV = 3'd4;
 
   // Events
   localparam integer EV_SQDB = 0;
@@ -424,8 +430,8 @@ module omr_csr #(
   // Access engine
   // -------------------------------------------------------------------------------------------
   reg     [                2:0] state_next;
-  reg     [                1:0] chan_reg;
-  reg     [                1:0] chan_next;
+  reg     [                2:0] chan_reg;
+  reg     [                2:0] chan_next;
   reg     [                6:0] reg_timer_reg;
   reg                           ctx_is_read_reg;
   reg                           ctx_is_read_next;
@@ -611,8 +617,14 @@ module omr_csr #(
         end
       end
       ST_CHAN: begin
-        if ((chan_reg == CH_SQDB && m_sqdb_ready) || (chan_reg == CH_CQDB && m_cqdb_ready) ||
-            (chan_reg == CH_PUSH && m_push_ready) || (chan_reg == CH_DINV && m_dinv_ready)) begin
+        if (chan_reg == CH_SINV) begin
+          // The scheduler has reset the queue's entry before any segmenter service of the
+          // older queue is stopped: the cell invalidation follows.
+          if (m_sinv_ready) chan_next = CH_DINV;
+        end else if ((chan_reg == CH_SQDB && m_sqdb_ready) ||
+                     (chan_reg == CH_CQDB && m_cqdb_ready) ||
+                     (chan_reg == CH_PUSH && m_push_ready) ||
+                     (chan_reg == CH_DINV && m_dinv_ready)) begin
           state_next       = ST_DONE;
           done_next        = 1'b1;
           resp_next        = RESP_OKAY;
@@ -633,11 +645,12 @@ module omr_csr #(
           qp_line_wr         = ctx_is_read_reg && !s_ctx_rsp_err;
           qp_err_set         = s_ctx_rsp_err;
           ev_next[EV_SLVERR] = s_ctx_rsp_err;
-          // A queue created again: its descriptor cells hold an older queue's blocks.
+          // A queue created again: its scheduler entry and its descriptor cells hold the
+          // older queue's state.
           if (ctx_op_reg == `OMR_CTX_OP_INVAL && !s_ctx_rsp_err) begin
             state_next = ST_CHAN;
             done_next  = 1'b0;
-            chan_next  = CH_DINV;
+            chan_next  = CH_SINV;
           end
         end
       end
@@ -740,6 +753,8 @@ module omr_csr #(
   assign m_push_idx       = op_idx_reg;
   assign m_push_data      = push_data_reg;
   assign m_cqdb_valid     = chan_active && (chan_reg == CH_CQDB);
+  assign m_sinv_valid     = chan_active && (chan_reg == CH_SINV);
+  assign m_sinv_qid       = op_qid_reg[QID_W-1:0];
   assign m_dinv_valid     = chan_active && (chan_reg == CH_DINV);
   assign m_dinv_qid       = op_qid_reg[QID_W-1:0];
   assign m_cqdb_cqn       = {4'd0, op_cqn_reg};

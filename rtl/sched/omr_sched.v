@@ -1,19 +1,19 @@
 // omr_sched: doorbell scheduler.
 // Function: a 64-deep doorbell FIFO; per-queue tables (active bit, state, class, enable,
 //   producer index, burst) in single-port RAMs, operated on by doorbells, segmenter reports,
-//   kicks and queue table commands (omr_sched_tab); four class queues with deficit round-robin
-//   across classes and FIFO order inside each (omr_sched_drr); at most OMR_SCHED_AHEAD
-//   dispatches outstanding; freeze and single step; rate-limiter wake-up (a queue whose
-//   service stopped on an empty token bucket is parked and woken through the timer wheel's
-//   wake-up lists: a 4-entry arm FIFO to the wheel, wake-ups through a skid buffer); the
-//   scheduler block's registers (Doorbell scheduler chapter of the specification).
+//   kicks, table commands and invalidations (omr_sched_tab); four class queues with deficit
+//   round-robin across classes and FIFO order inside each (omr_sched_drr); at most
+//   OMR_SCHED_AHEAD dispatches outstanding; freeze and single step; rate-limiter wake-up (a
+//   queue whose service stopped on an empty token bucket is parked and woken through the timer
+//   wheel's wake-up lists: a 4-entry arm FIFO to the wheel, wake-ups through a skid buffer);
+//   the scheduler block's registers (Doorbell scheduler chapter of the specification).
 // Latency: a doorbell of an idle queue is at the dispatch output about 7 cycles after it leaves
 //   the doorbell FIFO when its class has the turn (table read and write, class queue,
 //   producer-index read).
-// Handshakes: valid/ready on s_sqdb, s_rpt, s_kick, s_ekick, m_warm, s_wake and m_dsp; the
-//   register bus
-//   answers in the cycle after an access, a queue table command when it has completed (within
-//   16 cycles after the reset sweep).
+// Handshakes: valid/ready on s_sqdb, s_rpt, s_kick, s_ekick, s_inv, m_warm, s_wake and m_dsp;
+//   s_inv is taken once the doorbell FIFO is empty and no dispatch is on its way; the register
+//   bus answers in the cycle after an access, a queue table command when it has completed
+//   (within 16 cycles after the reset sweep).
 `include "omr_defs.vh"
 module omr_sched #(
     parameter QID_W   = 15,
@@ -62,6 +62,10 @@ module omr_sched #(
     input  wire                       s_ekick_valid,  // kick from the error controller
     output wire                       s_ekick_ready,  // taken
     input  wire [          QID_W-1:0] s_ekick_qid,    // queue
+    // queue invalidation from the register block (QP_CMD INVAL: the queue is created again)
+    input  wire                       s_inv_valid,    // invalidation valid
+    output wire                       s_inv_ready,    // taken: the queue's entry is reset
+    input  wire [          QID_W-1:0] s_inv_qid,      // queue
     // register bus of the scheduler block
     input  wire                       s_reg_valid,    // access (pulse)
     input  wire                       s_reg_we,       // write
@@ -308,6 +312,13 @@ module omr_sched #(
   wire                   arm_room;
   wire                   arm_ready;
   wire [     ARM_CW-1:0] arm_count;
+  wire                   dsp_idle;
+  wire                   inv_ok;
+
+  // An invalidation is taken only when every doorbell before it has reached the table and
+  // every dispatch read before it has reached the segmenter; dispatch stops while it waits,
+  // and no doorbell can enter meanwhile (the register block serves one access at a time).
+  assign inv_ok = (db_count == {DB_CW{1'b0}}) && dsp_idle;
 
   // Wake-ups from the wheel: a register stage between the wheel's list walk and the table's
   // arbiter. The wheel walks one entry per wake-up taken, so nothing is lost while it waits.
@@ -394,6 +405,10 @@ module omr_sched #(
       .qt_burst   (qt_data_reg[7:0]),
       .qt_done    (qt_done),
       .qt_result  (qt_result),
+      .inv_valid  (s_inv_valid),
+      .inv_ok     (inv_ok),
+      .inv_ready  (s_inv_ready),
+      .inv_qid    (s_inv_qid),
       .dr_en      (dr_en),
       .dr_qid     (dr_qid),
       .dr_pi      (dr_pi),
@@ -466,6 +481,8 @@ module omr_sched #(
       .enable     (cfg_enable),
       .freeze     (freeze_reg),
       .step       (step),
+      .inv_hold   (s_inv_valid),
+      .dsp_idle   (dsp_idle),
       .step_pend  (step_pend),
       .quantum    (quantum_reg),
       .m_dsp_valid(m_dsp_valid),

@@ -1,17 +1,16 @@
 // omr_sched_tab: per-queue tables of the scheduler and the operations on them.
 // Function: a state RAM (per queue: active, parked, kick, enable, class, parked by an error,
 //   parked on tokens, wake-up linked, wake tick; the active bits are the active-queue bitmap)
-//   and a producer-index RAM (per queue: SQ producer index, burst),
-//   both single-port, NUM_QP + NUM_RAW entries, cleared by a sweep after reset. One operation
-//   at a time from round-robin over doorbells, reports, kicks, error kicks, queue table
-//   commands and wake-ups: read in a phase-0 cycle, decide and write back in the next (phase-1)
-//   cycle. A no-tokens report parks the queue and a wake-up not yet due links it again: both
-//   send a wake-up arm (arm_*, one cycle after the decision), and are taken only while the arm
-//   FIFO has room (arm_room). The
-//   decision may enqueue the queue in its class list (enq_*, one cycle later), charge its class
-//   (chg_*) and return a dispatch credit (rpt_done). A queue to enqueue whose class list is
-//   empty and may dispatch now (byp_ok) bypasses the list: it goes straight to the dispatch
-//   read (byp_*). Phase-1 cycles leave the producer-index RAM to the dispatch read port (dr_*).
+//   and a producer-index RAM (per queue: SQ producer index, burst), both single-port,
+//   NUM_QP + NUM_RAW entries, cleared by a sweep after reset. One operation at a time by
+//   round-robin over doorbells, reports, kicks, error kicks, queue table commands, wake-ups and
+//   invalidations (QP_CMD INVAL, taken only while inv_ok): read in a phase-0 cycle, decide and
+//   write back in the next (phase-1) cycle. A no-tokens report parks the queue and a wake-up
+//   not yet due links it again: both send a wake-up arm (arm_*, one cycle after the decision)
+//   and are taken only while the arm FIFO has room (arm_room). The decision may enqueue the
+//   queue in its class list (enq_*, one cycle later), charge its class (chg_*), return a
+//   dispatch credit (rpt_done), or bypass an empty class list (byp_ok) straight to the
+//   dispatch read (byp_*). Phase-1 cycles leave the producer-index RAM to dr_*.
 // Latency: an operation completes two cycles after it is taken; one every two cycles.
 // Handshakes: sources valid/ready (ready in the phase-0 cycle that takes them); dr_en only in
 //   phase-1 cycles, data the next cycle; enq_valid and chg_valid are strobes (the class lists
@@ -67,6 +66,11 @@ module omr_sched_tab #(
     input  wire [            7:0] qt_burst,     // burst to write
     output reg                    qt_done,      // command finished (pulse)
     output reg  [           31:0] qt_result,    // read result (Scheduler chapter)
+    // queue invalidation (QP_CMD INVAL: the queue is created again)
+    input  wire                   inv_valid,    // invalidation valid
+    input  wire                   inv_ok,       // no doorbell or dispatch in flight
+    output wire                   inv_ready,    // taken
+    input  wire [      QID_W-1:0] inv_qid,      // queue
     // dispatch read of producer index and burst (phase-1 cycles)
     input  wire                   dr_en,        // read enable
     input  wire [      QID_W-1:0] dr_qid,       // queue
@@ -110,13 +114,14 @@ module omr_sched_tab #(
   localparam S_TICK = 9;  // wake tick (16 bits)
   localparam TICK_W = 16;
   localparam PI_W = 24;
-  localparam NSRC = 6;
+  localparam NSRC = 7;
   localparam SRC_DB = 0;
   localparam SRC_RPT = 1;
   localparam SRC_KICK = 2;
   localparam SRC_EKICK = 3;
   localparam SRC_QT = 4;
   localparam SRC_WAKE = 5;
+  localparam SRC_INV = 6;
 
   generate
     if (NQ < 2 || QA_W > QID_W) begin : g_bad_nq
@@ -167,7 +172,11 @@ module omr_sched_tab #(
 
   // A no-tokens report and a wake-up may send an arm: taken only while the arm FIFO has room.
   assign rpt_arms = (rpt_reason == `OMR_RPT_TOKENS);
+  // An invalidation waits until no doorbell is in the doorbell FIFO and no dispatch between
+  // the class queues and the segmenter (inv_ok): every older doorbell has written the producer
+  // index and every older dispatch is in a segmenter slot, where the INVAL's stop finds it.
   assign src_req = {
+    inv_valid && inv_ok,
     wake_valid && arm_room,
     qt_valid,
     ekick_valid,
@@ -194,6 +203,7 @@ module omr_sched_tab #(
   assign ekick_ready = p0_go && src_gnt[SRC_EKICK];
   assign qt_ready    = p0_go && src_gnt[SRC_QT];
   assign wake_ready  = p0_go && src_gnt[SRC_WAKE];
+  assign inv_ready   = p0_go && src_gnt[SRC_INV];
 
   always @* begin
     case (src_idx)
@@ -202,6 +212,7 @@ module omr_sched_tab #(
       SRC_KICK[2:0]:  p0_qid = kick_qid;
       SRC_EKICK[2:0]: p0_qid = ekick_qid;
       SRC_WAKE[2:0]:  p0_qid = wake_qid;
+      SRC_INV[2:0]:   p0_qid = inv_qid;
       default:        p0_qid = qt_qid;
     endcase
   end
@@ -255,14 +266,18 @@ module omr_sched_tab #(
   wire [PI_W-1:0] pi_wdata;
   wire            db_wr;
   wire            qt_wr;
+  wire            inv_wr;
 
+  // A doorbell writes the producer index, an invalidation clears it, a table write writes
+  // the burst lane only (a running queue keeps its producer index).
   assign db_wr    = p0_go && src_gnt[SRC_DB];
   assign qt_wr    = p0_go && src_gnt[SRC_QT] && qt_we;
+  assign inv_wr   = p0_go && src_gnt[SRC_INV];
   assign pi_en    = init_reg || p0_go || (phase_reg && dr_en);
-  assign pi_we    = init_reg || db_wr || qt_wr;
-  assign pi_mask  = init_reg ? 3'b111 : db_wr ? 3'b011 : 3'b100;
+  assign pi_we    = init_reg || db_wr || qt_wr || inv_wr;
+  assign pi_mask  = init_reg ? 3'b111 : (db_wr || inv_wr) ? 3'b011 : 3'b100;
   assign pi_addr  = init_reg ? init_q_reg : phase_reg ? dr_qid[QA_W-1:0] : p0_qid[QA_W-1:0];
-  assign pi_wdata = init_reg ? {PI_W{1'b0}} : {qt_burst, db_pi};
+  assign pi_wdata = (init_reg || inv_wr) ? {PI_W{1'b0}} : {qt_burst, db_pi};
 
   omr_ram_1rw #(
       .WIDTH(PI_W),
@@ -313,6 +328,7 @@ module omr_sched_tab #(
   wire              is_ekick;
   wire              is_qt;
   wire              is_wake;
+  wire              is_inv;
   wire              work;
   wire              hold;
   wire              no_tok;
@@ -336,6 +352,7 @@ module omr_sched_tab #(
   assign is_ekick = p1_v_reg && (p1_src == SRC_EKICK[2:0]);
   assign is_qt    = p1_v_reg && (p1_src == SRC_QT[2:0]);
   assign is_wake  = p1_v_reg && (p1_src == SRC_WAKE[2:0]);
+  assign is_inv   = p1_v_reg && (p1_src == SRC_INV[2:0]);
   // The scheduler owns the producer index: work remains when the reported consumer index
   // differs from it, whatever the reason (a doorbell during the service is never lost).
   assign work     = (p1_ci != pi_rd[15:0]);
@@ -405,8 +422,8 @@ module omr_sched_tab #(
     if (is_qt && p1_qt_we) begin
       st_wr[S_EN]     = p1_qt_en;
       st_wr[S_CLS+:2] = p1_qt_cls;
-      // Enabling an idle or parked queue makes it eligible (firmware re-creating a QP whose
-      // last service parked it); its service reports no work if there is none.
+      // Enabling an idle or parked queue makes it eligible (a queue disabled while it was
+      // parked or had work recorded); its service reports no work if there is none.
       if (p1_qt_en && (!s_act || s_park)) begin
         st_wr[S_ACT]  = 1'b1;
         st_wr[S_PARK] = 1'b0;
@@ -428,6 +445,19 @@ module omr_sched_tab #(
           st_wr[S_WQ] = 1'b1;
           arm         = 1'b1;
         end
+      end
+    end
+    if (is_inv) begin
+      // The queue is created again: the producer index was cleared in phase 0; the park, its
+      // marks and the kick belong to the older queue. A queue that is queued or in service
+      // stays active (it is in a class list or a segmenter slot) with its kick set, so the
+      // report of that service serves the new queue again on its own context (or parks it on
+      // tokens, to be woken). A linked wake-up entry stays linked (the wheel owns it); its
+      // wake-up finds the queue not parked on tokens and does nothing.
+      st_wr[S_KICK] = s_act && !s_park;
+      st_wr[S_PARK] = 1'b0;
+      if (!s_act || s_park) begin
+        st_wr[S_ACT] = 1'b0;
       end
     end
     // The error mark and the token park live only while the queue is parked.

@@ -315,6 +315,9 @@ module omr_top #(
   wire [             QID_W-1:0] push_qid;
   wire [        `OMR_IDX_W-1:0] push_idx;
   wire [        `OMR_BLK_W-1:0] push_data;
+  wire                          sinv_valid;
+  wire                          sinv_ready;
+  wire [             QID_W-1:0] sinv_qid;
   wire                          dinv_valid;
   wire                          dinv_ready;
   wire [             QID_W-1:0] dinv_qid;
@@ -728,6 +731,9 @@ module omr_top #(
       .m_push_qid(push_qid),
       .m_push_idx(push_idx),
       .m_push_data(push_data),
+      .m_sinv_valid(sinv_valid),
+      .m_sinv_ready(sinv_ready),
+      .m_sinv_qid(sinv_qid),
       .m_dinv_valid(dinv_valid),
       .m_dinv_ready(dinv_ready),
       .m_dinv_qid(dinv_qid),
@@ -824,6 +830,9 @@ module omr_top #(
       .s_ekick_valid(ekick_valid),
       .s_ekick_ready(ekick_ready),
       .s_ekick_qid  (ekick_qid),
+      .s_inv_valid  (sinv_valid),
+      .s_inv_ready  (sinv_ready),
+      .s_inv_qid    (sinv_qid),
       .s_reg_valid  (reg_valid[RB_SCHED]),
       .s_reg_we     (reg_we),
       .s_reg_addr   (reg_addr),
