@@ -36,8 +36,8 @@ Doorbell FIFO
 
 Per-queue tables (``omr_sched_tab``)
    Two single-port RAMs of ``NUM_QP + NUM_RAW`` entries: the state RAM {active, parked, kick,
-   enable, class, error mark, parked on tokens, wake-up linked, wake tick[16]} (25 bits; its
-   active bits are the active-queue bitmap) and the
+   enable, class, error mark, parked on tokens, wake-up linked, wake tick[16], doorbell mark}
+   (26 bits; its active bits are the active-queue bitmap) and the
    producer-index RAM {producer index, burst} with byte lanes. A sweep clears both after reset (one entry per
    cycle: 16,448 cycles at enclosure-100g, 68 at boot-25g); nothing is scheduled before it ends.
 
@@ -64,15 +64,17 @@ doorbell           producer index written; an enabled queue that is not active, 
                    with its error mark, becomes active and is enqueued in its class (so a
                    queue whose flush ended at a failing block, or whose context read failed,
                    is served again once per doorbell); an active queue (queued, in service or
-                   parked on a full window) only gets the new index (coalesced)
+                   parked on a full window) only gets the new index (coalesced), and a queued
+                   or in-service one its doorbell mark
 report             class charged with the bytes; one dispatch credit back; then: disabled
                    queue: idle. No tokens: parked on tokens with the report's wake tick
                    stored; a wake-up arm (queue, tick) is sent unless the queue's wake-up
                    entry is still linked (below); a kick of the service is dropped. Window
                    full or error: parked (an error also sets the queue's error mark), unless
-                   a kick arrived during the service (then enqueued). Burst done, no work:
-                   enqueued if the reported consumer index differs from the producer index or
-                   a kick arrived, else idle
+                   a kick arrived during the service, or, for an error, the doorbell mark is
+                   set (then enqueued). Burst done, no work: enqueued if the reported
+                   consumer index differs from the producer index or a kick arrived, else
+                   idle. Every report clears the kick and the doorbell mark
 kick               an enabled idle queue, or one parked on a window or an error, becomes
                    active and is enqueued; a queue parked on tokens stays parked (its bucket is
                    still empty; its service at the wake-up reads the newer context); another
@@ -89,17 +91,23 @@ wake-up            the wake-up entry is no longer linked. A queue parked on toke
                    (the wheel fires a tick more than ``TIMER_SLOTS - 1`` ahead early), the
                    arm is sent again for the stored tick. Any other queue: nothing (the park
                    was ended by an error kick, a table write or an invalidation)
-invalidation       producer index 0 (burst, enable and class kept); kick, park, error
-                   mark and token park cleared. A queue not active or parked
+invalidation       producer index 0 (burst, enable and class kept); kick, doorbell mark,
+                   park, error mark and token park cleared. A queue not active or parked
                    becomes idle; a queue queued or in service stays active with its kick set
                    (Re-creation, below); a linked wake-up entry stays linked
 =================  =====================================================================
 
 A doorbell that lands while its queue is in service only updates the producer index; the
 scheduler alone compares it with the reported consumer index, so the doorbell is never lost. A
-queue is enqueued only when it becomes active or when its service ends, and dispatched only out
-of its class queue or by the bypass below, so it is never dispatched twice at once. A kick during a
-service (window
+service that ends with an error report compares nothing (its consumer index can be unknown,
+after a context fill error): the doorbell mark stands for the doorbell, and the report
+enqueues the queue once more, as the doorbell would have served the queue parked by that
+report; with no doorbell during the service the queue parks with its error mark until the next
+one (one service per doorbell, so a persistent error does not make the queue spin). Which
+service that is, a flush or WQEs, the segmenter decides from the context it reads (a queue the
+error controller moved to ERROR is flushed, not served). A queue is enqueued only when it
+becomes active or when its service ends, and dispatched only out of its class queue or by the
+bypass below, so it is never dispatched twice at once. A kick during a service (window
 progress or a rewind while the segmenter still saw the old window) is remembered in the kick
 bit, so the window-full report of that service does not park the queue for good. A doorbell
 on a queue parked on tokens only writes the producer index (the queue is active): the work is
@@ -126,7 +134,7 @@ stop that follows ends it (*WQE parser and segmenter*, Stops).
 
 Operation. In its phase-0 cycle the invalidation writes producer index 0 (the index lanes of
 the producer-index RAM; the burst lane is kept); in its phase-1 cycle it clears the park, the
-error mark, the token park and the kick. A queue that was idle or parked
+error mark, the token park, the kick and the doorbell mark. A queue that was idle or parked
 becomes idle. A queue in a class queue or in service stays active (it is in a list or a slot)
 with its kick set, so the report of that service enqueues it again whatever its reason (no
 tokens excepted: that parks it, to be woken) and the new queue is served once on its own
@@ -330,6 +338,7 @@ Not built and limits
   (at most 64 doorbells, one table operation each) and for the segmenter to take the
   dispatches on their way (at most six), which waits for free service slots: a few cycles
   when a slot is free, until services end when all are busy. No figure is measured.
+* The doorbell mark is not readable (``QT_RESULT`` has no free bit).
 * A doorbell of an idle queue dispatches it whatever its bucket holds (the scheduler does not
   see the bucket of a queue that is not parked); when the bucket is short the service parks
   the queue with no packet sent, and ``NOTOK_COUNT`` counts it. A queue that always has work

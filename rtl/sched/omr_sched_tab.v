@@ -1,16 +1,16 @@
 // omr_sched_tab: per-queue tables of the scheduler and the operations on them.
 // Function: a state RAM (per queue: active, parked, kick, enable, class, parked by an error,
-//   parked on tokens, wake-up linked, wake tick; the active bits are the active-queue bitmap)
-//   and a producer-index RAM (per queue: SQ producer index, burst), both single-port,
-//   NUM_QP + NUM_RAW entries, cleared by a sweep after reset. One operation at a time by
-//   round-robin over doorbells, reports, kicks, error kicks, queue table commands, wake-ups and
-//   invalidations (QP_CMD INVAL, taken only while inv_ok): read in a phase-0 cycle, decide and
-//   write back in the next (phase-1) cycle. A no-tokens report parks the queue and a wake-up
-//   not yet due links it again: both send a wake-up arm (arm_*, one cycle after the decision)
-//   and are taken only while the arm FIFO has room (arm_room). The decision may enqueue the
-//   queue in its class list (enq_*, one cycle later), charge its class (chg_*), return a
-//   dispatch credit (rpt_done), or bypass an empty class list (byp_ok) straight to the
-//   dispatch read (byp_*). Phase-1 cycles leave the producer-index RAM to dr_*.
+//   parked on tokens, wake-up linked, wake tick, doorbell during the service; the active bits
+//   are the active-queue bitmap) and a producer-index RAM (per queue: SQ producer index,
+//   burst), both single-port, NUM_QP + NUM_RAW entries, cleared by a sweep after reset. One
+//   operation at a time by round-robin over doorbells, reports, kicks, error kicks, queue table
+//   commands, wake-ups and invalidations (QP_CMD INVAL, taken only while inv_ok): read in a
+//   phase-0 cycle, decide and write back in the next (phase-1) cycle. A no-tokens report parks
+//   the queue and a wake-up not yet due links it again: both send a wake-up arm (arm_*, one
+//   cycle after the decision) and are taken only while the arm FIFO has room (arm_room). The
+//   decision may enqueue the queue in its class list (enq_*, one cycle later), charge its class
+//   (chg_*), return a dispatch credit (rpt_done), or bypass an empty class list (byp_ok) straight
+//   to the dispatch read (byp_*). Phase-1 cycles leave the producer-index RAM to dr_*.
 // Latency: an operation completes two cycles after it is taken; one every two cycles.
 // Handshakes: sources valid/ready (ready in the phase-0 cycle that takes them); dr_en only in
 //   phase-1 cycles, data the next cycle; enq_valid and chg_valid are strobes (the class lists
@@ -102,7 +102,7 @@ module omr_sched_tab #(
 );
 
   localparam QA_W = $clog2(NQ);
-  localparam ST_W = 25;
+  localparam ST_W = 26;
   localparam S_ACT = 0;
   localparam S_PARK = 1;
   localparam S_KICK = 2;
@@ -112,6 +112,7 @@ module omr_sched_tab #(
   localparam S_TOK = 7;  // parked on tokens, waiting for its wake-up
   localparam S_WQ = 8;  // wake-up entry linked in the wheel
   localparam S_TICK = 9;  // wake tick (16 bits)
+  localparam S_DBS = 25;  // a doorbell landed while the queue was queued or in service
   localparam TICK_W = 16;
   localparam PI_W = 24;
   localparam NSRC = 7;
@@ -319,6 +320,7 @@ module omr_sched_tab #(
   wire              s_perr;
   wire              s_tok;
   wire              s_wq;
+  wire              s_dbs;
   wire              s_en;
   wire [       1:0] s_cls;
   wire [TICK_W-1:0] s_tick;
@@ -331,40 +333,45 @@ module omr_sched_tab #(
   wire              is_inv;
   wire              work;
   wire              hold;
+  wire              err_again;
   wire              no_tok;
   wire [TICK_W-1:0] wait_d;
   wire              due;
   reg               enq;
   reg               arm;
 
-  assign s_act    = st_rd[S_ACT];
-  assign s_park   = st_rd[S_PARK];
-  assign s_kick   = st_rd[S_KICK];
-  assign s_perr   = st_rd[S_PERR];
-  assign s_tok    = st_rd[S_TOK];
-  assign s_wq     = st_rd[S_WQ];
-  assign s_en     = st_rd[S_EN];
-  assign s_cls    = st_rd[S_CLS+:2];
-  assign s_tick   = st_rd[S_TICK+:TICK_W];
-  assign is_db    = p1_v_reg && (p1_src == SRC_DB[2:0]);
-  assign is_rpt   = p1_v_reg && (p1_src == SRC_RPT[2:0]);
-  assign is_kick  = p1_v_reg && (p1_src == SRC_KICK[2:0]);
-  assign is_ekick = p1_v_reg && (p1_src == SRC_EKICK[2:0]);
-  assign is_qt    = p1_v_reg && (p1_src == SRC_QT[2:0]);
-  assign is_wake  = p1_v_reg && (p1_src == SRC_WAKE[2:0]);
-  assign is_inv   = p1_v_reg && (p1_src == SRC_INV[2:0]);
+  assign s_act     = st_rd[S_ACT];
+  assign s_park    = st_rd[S_PARK];
+  assign s_kick    = st_rd[S_KICK];
+  assign s_perr    = st_rd[S_PERR];
+  assign s_tok     = st_rd[S_TOK];
+  assign s_wq      = st_rd[S_WQ];
+  assign s_dbs     = st_rd[S_DBS];
+  assign s_en      = st_rd[S_EN];
+  assign s_cls     = st_rd[S_CLS+:2];
+  assign s_tick    = st_rd[S_TICK+:TICK_W];
+  assign is_db     = p1_v_reg && (p1_src == SRC_DB[2:0]);
+  assign is_rpt    = p1_v_reg && (p1_src == SRC_RPT[2:0]);
+  assign is_kick   = p1_v_reg && (p1_src == SRC_KICK[2:0]);
+  assign is_ekick  = p1_v_reg && (p1_src == SRC_EKICK[2:0]);
+  assign is_qt     = p1_v_reg && (p1_src == SRC_QT[2:0]);
+  assign is_wake   = p1_v_reg && (p1_src == SRC_WAKE[2:0]);
+  assign is_inv    = p1_v_reg && (p1_src == SRC_INV[2:0]);
   // The scheduler owns the producer index: work remains when the reported consumer index
   // differs from it, whatever the reason (a doorbell during the service is never lost).
-  assign work     = (p1_ci != pi_rd[15:0]);
+  assign work      = (p1_ci != pi_rd[15:0]);
   // Window full and error park the queue until a kick (one that came during the service
   // counts).
-  assign hold     = (p1_reason == `OMR_RPT_WINDOW) || (p1_reason == `OMR_RPT_ERROR);
-  assign no_tok   = (p1_reason == `OMR_RPT_TOKENS);
+  assign hold      = (p1_reason == `OMR_RPT_WINDOW) || (p1_reason == `OMR_RPT_ERROR);
+  // A doorbell that landed while the queue was queued or in service serves it once more
+  // after an error report, as it would have served the queue parked by that report.
+  assign err_again = (p1_reason == `OMR_RPT_ERROR) && s_dbs;
+  assign no_tok    = (p1_reason == `OMR_RPT_TOKENS);
   // A wake-up is due when the wheel's tick count has reached the stored wake tick (16-bit
   // serial compare: a wait is below 2^13 ticks). The wheel fires a tick more than
   // TIMER_SLOTS - 1 ahead early; that wake-up is not due and the queue is linked again.
-  assign wait_d   = s_tick - wheel_now;
-  assign due      = (wait_d == {TICK_W{1'b0}}) || wait_d[TICK_W-1];
+  assign wait_d    = s_tick - wheel_now;
+  assign due       = (wait_d == {TICK_W{1'b0}}) || wait_d[TICK_W-1];
 
   always @* begin
     st_wr = st_rd;
@@ -380,10 +387,13 @@ module omr_sched_tab #(
         st_wr[S_ACT]  = 1'b1;
         st_wr[S_PARK] = 1'b0;
         enq           = 1'b1;
+      end else if (s_act && !s_park) begin
+        st_wr[S_DBS] = 1'b1;
       end
     end
     if (is_rpt) begin
       st_wr[S_KICK] = 1'b0;
+      st_wr[S_DBS]  = 1'b0;
       if (!s_en) begin
         st_wr[S_ACT]  = 1'b0;
         st_wr[S_PARK] = 1'b0;
@@ -396,7 +406,7 @@ module omr_sched_tab #(
         st_wr[S_TICK+:TICK_W] = p1_wake;
         st_wr[S_WQ]           = 1'b1;
         arm                   = !s_wq;
-      end else if (hold && !s_kick) begin
+      end else if (hold && !s_kick && !err_again) begin
         st_wr[S_PARK] = 1'b1;
         st_wr[S_PERR] = (p1_reason == `OMR_RPT_ERROR);
       end else if (hold || work || s_kick) begin
@@ -449,12 +459,13 @@ module omr_sched_tab #(
     end
     if (is_inv) begin
       // The queue is created again: the producer index was cleared in phase 0; the park, its
-      // marks and the kick belong to the older queue. A queue that is queued or in service
-      // stays active (it is in a class list or a segmenter slot) with its kick set, so the
-      // report of that service serves the new queue again on its own context (or parks it on
-      // tokens, to be woken). A linked wake-up entry stays linked (the wheel owns it); its
-      // wake-up finds the queue not parked on tokens and does nothing.
+      // marks, the kick and the doorbell mark belong to the older queue. A queue that is
+      // queued or in service stays active (it is in a class list or a segmenter slot) with
+      // its kick set, so the report of that service serves the new queue again on its own
+      // context (or parks it on tokens, to be woken). A linked wake-up entry stays linked (the
+      // wheel owns it); its wake-up finds the queue not parked on tokens and does nothing.
       st_wr[S_KICK] = s_act && !s_park;
+      st_wr[S_DBS]  = 1'b0;
       st_wr[S_PARK] = 1'b0;
       if (!s_act || s_park) begin
         st_wr[S_ACT] = 1'b0;
@@ -544,7 +555,7 @@ module omr_sched_tab #(
       ev_rpt   <= is_rpt ? (5'd1 << p1_reason) : 5'd0;
       ev_kick  <= p1_v_reg && (p1_src == SRC_KICK[2:0]);
       ev_ekick <= p1_v_reg && (p1_src == SRC_EKICK[2:0]);
-      ev_park  <= is_rpt && s_en && !no_tok && hold && !s_kick;
+      ev_park  <= is_rpt && s_en && !no_tok && hold && !s_kick && !err_again;
       // A dispatch that found no tokens: its service sent nothing (a retry).
       ev_notok <= is_rpt && no_tok && (p1_pkts == 8'd0);
       ev_wake  <= is_wake && s_park && s_tok && s_en && due;
