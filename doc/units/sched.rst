@@ -123,14 +123,13 @@ scheduler (``s_inv``) after the context cache has answered and before the descri
 invalidation, and the INVAL's write completes only once the scheduler has taken it, so the
 scheduler entry write that follows in the sequence finds it done.
 
-Order. The table takes the invalidation only while the doorbell FIFO is empty and no dispatch
-is on its way to the segmenter (dequeued or bypassed, and not yet taken: the two class-queue
-answers in flight, the producer-index read stage and the 4-entry dispatch FIFO). While it
-waits, no class queue is dequeued and no queue bypasses, so the dispatches on their way drain
-and none is added, and no doorbell enters (the register block serves one access at a time).
-Every doorbell before the INVAL has then written its producer index, and every dispatch read
-before it, which carries the older producer index, is in a segmenter slot, where the INVAL's
-stop that follows ends it (*WQE parser and segmenter*, Stops).
+Order. The table takes the invalidation only while the doorbell FIFO is empty; no doorbell
+enters meanwhile (the register block serves one access at a time) and the table drains the
+FIFO on its own, so the wait is bounded (at most 64 doorbells, one table operation each).
+Every doorbell written before the INVAL has then written its producer index, and none writes
+it after. Every dispatch read after the invalidation carries producer index 0. A service of the
+older queue that the segmenter holds is ended by the INVAL's stop, which follows (*WQE parser
+and segmenter*, Stops).
 
 Operation. In its phase-0 cycle the invalidation writes producer index 0 (the index lanes of
 the producer-index RAM; the burst lane is kept); in its phase-1 cycle it clears the park, the
@@ -314,11 +313,10 @@ Checkers
 reports only for queues in service, at most eight outstanding, register answers within 64
 cycles; wake-up channels: arm and wake-up rules, no queue armed twice before its wake-up, no
 wake-up of a queue not armed, no dispatch of a queue parked on tokens before its wake-up;
-invalidation: channel rules, every dispatch of an invalidated queue carries producer index 0
-until a doorbell of it enters the doorbell FIFO),
+invalidation: channel rules, every dispatch read of an invalidated queue returns producer
+index 0 until a doorbell of it enters the doorbell FIFO),
 ``omr_sched_tab_chk`` (phase discipline of the single-port tables, one-hot grant, an arm pushed
-only into a FIFO with room, an invalidation taken only with the doorbell FIFO empty and no
-dispatch on its way),
+only into a FIFO with room, an invalidation taken only with the doorbell FIFO empty),
 ``omr_sched_drr_chk`` (enqueues always accepted, dequeues only of classes with queues and a
 positive deficit, never an empty answer, dispatch FIFO room, credits, a bypass only where
 allowed and never beside a dequeue or a class-queue answer).
@@ -334,10 +332,15 @@ Not built and limits
   an invalidation ended (firmware re-creating the QP) wakes at the old entry's tick when that
   is later than the new one: the entry cannot be moved in its singly linked list without a
   search. No test provokes it.
-* An invalidation stops every queue's dispatch while it waits for the doorbell FIFO to drain
-  (at most 64 doorbells, one table operation each) and for the segmenter to take the
-  dispatches on their way (at most six), which waits for free service slots: a few cycles
-  when a slot is free, until services end when all are busy. No figure is measured.
+* A dispatch of the queue read before the invalidation and taken by the segmenter only after
+  the INVAL's stop (at most six are on their way: two class-queue answers, the read stage and
+  the 4-entry dispatch FIFO, whose entries cannot be changed while offered) carries the older
+  producer index and runs against the new context. The creation sequences of the
+  *Integration guide* invalidate a queue that is idle or parked (its work completed or
+  flushed, or its services failing on a broken context), so none is on its way; the design
+  does not enforce it. Waiting for that path to drain instead would make the INVAL, and the
+  register block with it, wait for free segmenter slots, which can take as long as a held
+  refill. Found by reasoning; no test provokes it.
 * The doorbell mark is not readable (``QT_RESULT`` has no free bit).
 * A doorbell of an idle queue dispatches it whatever its bucket holds (the scheduler does not
   see the bucket of a queue that is not parked); when the bucket is short the service parks

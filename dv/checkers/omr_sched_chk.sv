@@ -6,8 +6,9 @@
 // its wake-up not yet taken), no wake-up of a queue that is not armed, and no dispatch of a
 // queue parked on tokens (a no-tokens report) before its wake-up, an error kick or a queue
 // table command (the model clears every queue's park on a table command: never a false
-// error). Invalidation: channel rules on s_inv, and a queue invalidated (the queue created
-// again) is dispatched with producer index 0 until a doorbell of it enters the doorbell FIFO.
+// error). Invalidation: channel rules on s_inv, and the dispatch read (dr_*) of a queue
+// invalidated (created again) returns producer index 0 until a doorbell of it enters the
+// doorbell FIFO.
 module omr_sched_chk #(
     parameter int QID_W = 15
 ) (
@@ -48,7 +49,10 @@ module omr_sched_chk #(
     input logic             s_wake_ready,
     input logic [QID_W-1:0] s_wake_qid,
     input logic             arm_valid,
-    input logic             arm_ready
+    input logic             arm_ready,
+    input logic             dr_en,
+    input logic [QID_W-1:0] dr_qid,
+    input logic [     15:0] dr_pi
 );
 
   localparam int AHEAD = 8;
@@ -136,6 +140,8 @@ module omr_sched_chk #(
 
   // Queues invalidated and not rung since: their producer index is 0.
   logic [2**QID_W-1:0] inv_new;
+  logic                dr_chk;
+  logic [   QID_W-1:0] dr_chk_qid;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -152,14 +158,23 @@ module omr_sched_chk #(
     end
   end
 
+  // The dispatch read answers the cycle after dr_en.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      dr_chk <= 1'b0;
+    end else begin
+      dr_chk <= dr_en && inv_new[dr_qid];
+    end
+    dr_chk_qid <= dr_qid;
+  end
+
   a_inv_pi :
-  assert property (@(posedge clk) disable iff (rst)
-      m_dsp_valid && m_dsp_ready && inv_new[m_dsp_qid] |-> m_dsp_pi == 16'd0)
+  assert property (@(posedge clk) disable iff (rst) dr_chk |-> dr_pi == 16'd0)
   else
     $error(
-        "omr_sched_chk: queue %0d dispatched with producer index %0d after its INVAL",
-        m_dsp_qid,
-        m_dsp_pi
+        "omr_sched_chk: dispatch read of queue %0d gave producer index %0d after its INVAL",
+        dr_chk_qid,
+        dr_pi
     );
 
   omr_stream_chk #(
@@ -303,5 +318,8 @@ bind omr_sched omr_sched_chk #(
     .s_wake_ready (s_wake_ready),
     .s_wake_qid   (s_wake_qid),
     .arm_valid    (arm_valid),
-    .arm_ready    (arm_ready)
+    .arm_ready    (arm_ready),
+    .dr_en        (dr_en),
+    .dr_qid       (dr_qid),
+    .dr_pi        (dr_pi)
 );

@@ -2,8 +2,8 @@
 // Operations read in phase 0 and write in phase 1 (the single-port RAMs never see two
 // accesses in a cycle), the dispatch read only in phase 1, one-hot source grants, no
 // operation before the reset sweep ends; a no-tokens report or a wake-up (which may send a
-// wake-up arm) taken only while the arm FIFO has room; an invalidation taken only while no
-// doorbell and no dispatch is in flight.
+// wake-up arm) taken only while the arm FIFO has room; an invalidation taken only while the
+// doorbell FIFO is empty.
 module omr_sched_tab_chk (
     input logic       clk,
     input logic       rst,
@@ -43,7 +43,7 @@ module omr_sched_tab_chk (
   // Source 6 of the grant vector.
   a_inv_ok :
   assert property (@(posedge clk) disable iff (rst) p0_go && src_gnt[6] |-> inv_ok)
-  else $error("omr_sched_tab_chk: invalidation taken with a doorbell or dispatch in flight");
+  else $error("omr_sched_tab_chk: invalidation taken with a doorbell in the doorbell FIFO");
 
 endmodule
 

@@ -11,7 +11,7 @@
 //   the doorbell FIFO when its class has the turn (table read and write, class queue,
 //   producer-index read).
 // Handshakes: valid/ready on s_sqdb, s_rpt, s_kick, s_ekick, s_inv, m_warm, s_wake and m_dsp;
-//   s_inv is taken once the doorbell FIFO is empty and no dispatch is on its way; the register
+//   s_inv is taken once the doorbell FIFO is empty (every earlier doorbell applied); the register
 //   bus answers in the cycle after an access, a queue table command when it has completed
 //   (within 16 cycles after the reset sweep).
 `include "omr_defs.vh"
@@ -312,13 +312,12 @@ module omr_sched #(
   wire                   arm_room;
   wire                   arm_ready;
   wire [     ARM_CW-1:0] arm_count;
-  wire                   dsp_idle;
   wire                   inv_ok;
 
-  // An invalidation is taken only when every doorbell before it has reached the table and
-  // every dispatch read before it has reached the segmenter; dispatch stops while it waits,
-  // and no doorbell can enter meanwhile (the register block serves one access at a time).
-  assign inv_ok = (db_count == {DB_CW{1'b0}}) && dsp_idle;
+  // An invalidation is taken only when every doorbell before it has reached the table (no
+  // doorbell can enter meanwhile: the register block serves one access at a time). The table
+  // drains the FIFO on its own, so the wait is bounded (64 doorbells, one operation each).
+  assign inv_ok = (db_count == {DB_CW{1'b0}});
 
   // Wake-ups from the wheel: a register stage between the wheel's list walk and the table's
   // arbiter. The wheel walks one entry per wake-up taken, so nothing is lost while it waits.
@@ -481,8 +480,6 @@ module omr_sched #(
       .enable     (cfg_enable),
       .freeze     (freeze_reg),
       .step       (step),
-      .inv_hold   (s_inv_valid),
-      .dsp_idle   (dsp_idle),
       .step_pend  (step_pend),
       .quantum    (quantum_reg),
       .m_dsp_valid(m_dsp_valid),

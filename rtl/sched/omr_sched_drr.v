@@ -5,8 +5,7 @@
 //   their bytes) and round-robin within a class (FIFO order of the class queue). A dispatch
 //   dequeues the head of the class in turn, reads its producer index and burst, and is pushed
 //   to the dispatch FIFO; at most OMR_SCHED_AHEAD dispatches are outstanding (credit returned
-//   by each report). Freeze stops dispatch (a step allows one), and so does a waiting
-//   invalidation (inv_hold) until no dispatch is on its way (dsp_idle).
+//   by each report). Freeze stops dispatch; a step allows one dispatch while frozen.
 // Latency: dequeue (phase 1) to dispatch FIFO push three cycles (class queue two, producer
 //   index read one); one dispatch every two cycles. A queue of a class whose list is empty
 //   bypasses the list (byp_*, from the table's decision): producer-index read in that phase-1
@@ -48,8 +47,6 @@ module omr_sched_drr #(
     input  wire                   enable,       // global enable: dispatch only while set
     input  wire                   freeze,       // stop dispatch
     input  wire                   step,         // one dispatch while frozen (pulse)
-    input  wire                   inv_hold,     // an invalidation waits: no new dispatch
-    output wire                   dsp_idle,     // no dispatch between dequeue and segmenter
     output wire                   step_pend,    // a step is waiting
     input  wire [       4*24-1:0] quantum,      // bytes per turn, class i at [24*i +: 24]
     // dispatches to the segmenter
@@ -200,7 +197,7 @@ module omr_sched_drr #(
   assign nxt = cur_reg + 2'd1;
   assign cur_has = (cnt_reg[cur_reg] != {CNT_W{1'b0}});
   assign cur_pos = (def_reg[cur_reg] > 0);
-  assign may = q_init && tab_ready && enable && (!freeze || step_reg) && !inv_hold &&
+  assign may = q_init && tab_ready && enable && (!freeze || step_reg) &&
       (ahead_reg < AHEAD[7:0]) && out_room;
   assign deq_go = phase && may && cur_has && cur_pos && deq_ready;
   assign pass = phase && !(cur_has && cur_pos);
@@ -346,11 +343,7 @@ module omr_sched_drr #(
       .count  (out_count)
   );
 
-  // Nothing dequeued or bypassed is on its way to the segmenter: every dispatch read so far
-  // has been taken (an invalidation then finds each older dispatch in a segmenter slot).
-  assign dsp_idle = (fly_reg == 2'd0) && !rd_v_reg && (out_count == 3'd0);
-
-  assign m_dsp_valid = out_valid || out_pass;
+  assign m_dsp_valid                                   = out_valid || out_pass;
   assign {m_dsp_qid, m_dsp_pi, m_dsp_burst, m_dsp_cls} = out_valid ? out_data : out_word;
 
   always @(posedge clk) begin

@@ -68,7 +68,7 @@ module omr_sched_tab #(
     output reg  [           31:0] qt_result,    // read result (Scheduler chapter)
     // queue invalidation (QP_CMD INVAL: the queue is created again)
     input  wire                   inv_valid,    // invalidation valid
-    input  wire                   inv_ok,       // no doorbell or dispatch in flight
+    input  wire                   inv_ok,       // the doorbell FIFO is empty
     output wire                   inv_ready,    // taken
     input  wire [      QID_W-1:0] inv_qid,      // queue
     // dispatch read of producer index and burst (phase-1 cycles)
@@ -173,9 +173,8 @@ module omr_sched_tab #(
 
   // A no-tokens report and a wake-up may send an arm: taken only while the arm FIFO has room.
   assign rpt_arms = (rpt_reason == `OMR_RPT_TOKENS);
-  // An invalidation waits until no doorbell is in the doorbell FIFO and no dispatch between
-  // the class queues and the segmenter (inv_ok): every older doorbell has written the producer
-  // index and every older dispatch is in a segmenter slot, where the INVAL's stop finds it.
+  // An invalidation waits until no doorbell is in the doorbell FIFO (inv_ok), so no older
+  // doorbell writes its producer index after it.
   assign src_req = {
     inv_valid && inv_ok,
     wake_valid && arm_room,
