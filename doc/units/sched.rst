@@ -53,9 +53,10 @@ Table operations
 One operation at a time from round-robin over doorbells, reports, kicks, error kicks, queue
 table commands, wake-ups and invalidations. The tables run in two phases: in a phase-0 cycle
 the operation reads the state (and writes or reads the producer-index RAM), in the following
-phase-1 cycle it decides and writes the state back. Phase-1 cycles give the producer-index RAM to the dispatch read. One
-operation therefore takes two cycles and the next one reads after the previous one's write: no
-forwarding is needed, and all operations on a queue take effect in the order they were taken.
+phase-1 cycle it decides and writes the state back. Phase-1 cycles give the producer-index RAM
+to the dispatch read. One operation therefore takes two cycles and the next one reads after
+the previous one's write: no forwarding is needed, and all operations on a queue take effect in
+the order they were taken.
 
 =================  =====================================================================
 operation          effect
@@ -336,11 +337,11 @@ Not built and limits
   the INVAL's stop (at most six are on their way: two class-queue answers, the read stage and
   the 4-entry dispatch FIFO, whose entries cannot be changed while offered) carries the older
   producer index and runs against the new context. The creation sequences of the
-  *Integration guide* invalidate a queue that is idle or parked (its work completed or
-  flushed, or its services failing on a broken context), so none is on its way; the design
-  does not enforce it. Waiting for that path to drain instead would make the INVAL, and the
-  register block with it, wait for free segmenter slots, which can take as long as a held
-  refill. Found by reasoning; no test provokes it.
+  *Integration guide* invalidate a queue that firmware no longer rings and whose services
+  have ended (its work completed or flushed; a broken queue after ``TIMER_SLOTS + 16`` ticks),
+  so none is on its way; the design does not enforce it. Waiting for that path to drain
+  instead would make the INVAL, and the register block with it, wait for free segmenter
+  slots, which can take as long as a held refill. Found by reasoning; no test provokes it.
 * The doorbell mark is not readable (``QT_RESULT`` has no free bit).
 * A doorbell of an idle queue dispatches it whatever its bucket holds (the scheduler does not
   see the bucket of a queue that is not parked); when the bucket is short the service parks
