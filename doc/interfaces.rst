@@ -415,9 +415,12 @@ Register block (``omr_csr``)
      response, so the doorbell FIFO never drops).
    * ``push`` to the descriptor cache: ``qid, idx[16], data[512]`` (a WQE block written to the
      queue's push window; sent when the index word is written).
-   * ``dinv`` to the descriptor cache: ``qid`` (valid/ready): after the context cache has
-     answered a ``QP_CMD`` INVAL, the queue's SQ and RQ cells are marked invalid; the command's
-     write completes once it is taken.
+   * ``sinv`` to the scheduler: ``qid`` (valid/ready): after the context cache has answered a
+     ``QP_CMD`` INVAL, the queue's scheduler entry is reset (producer index 0, park and marks
+     cleared; *Doorbell scheduler*, Re-creation).
+   * ``dinv`` to the descriptor cache: ``qid`` (valid/ready): after ``sinv`` was taken, the
+     queue's SQ and RQ cells are marked invalid; the command's write completes once it is
+     taken.
    * ``cqdb`` to the completion unit: ``cqn[16], ci[16], arm, arm_valid, ci_valid``.
    * ``accept`` to the RX parser: ``qid, en`` (no ready): per-QP accept bit.
    * context client ``ctx`` (QP commands, RQ doorbells as masked writes of ``RQ_PI``).
@@ -441,6 +444,8 @@ Scheduler (``omr_sched``)
      scheduler decides whether the wake-up is due).
    * ``kick`` from requester retransmission and ``ekick`` from the error controller:
      ``qid``: make a parked or idle queue eligible again (window progress, rewind, flush).
+   * ``inv`` (the ``sinv`` channel) from the register block: ``qid``, taken once the doorbell
+     FIFO is empty; the queue's entry is reset for a queue created again.
    * Freeze and single-step through its registers. At most ``OMR_SCHED_AHEAD`` dispatches
      outstanding to the segmenter (credit returned by each report).
    * ``cfg_enable`` from the register block (``CTRL[0]``): while it is clear, doorbells are
