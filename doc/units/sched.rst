@@ -20,7 +20,8 @@ Parameters and ports
 
 Channels: ``s_sqdb`` (queue, producer index), ``m_dsp`` (queue, producer index, burst, class),
 ``s_rpt`` (queue, consumer index, bytes, packets, reason, wake tick), ``s_kick`` (requester
-retransmission), ``s_ekick`` (error controller), ``m_warm`` (wake-up arms to the timer wheel:
+retransmission), ``s_ekick`` (error controller), ``s_inv`` (queue: the register block's
+``QP_CMD`` INVAL, Re-creation below), ``m_warm`` (wake-up arms to the timer wheel:
 queue, tick), ``s_wake`` (wake-ups from the wheel: queue), ``wheel_now`` (the wheel's tick
 count), the register bus of block 0x001000, ``init_done`` (reset sweep finished) and
 ``ev_pulse[16]``. The report's packet count is used only to count dispatches that found no
@@ -35,8 +36,8 @@ Doorbell FIFO
 
 Per-queue tables (``omr_sched_tab``)
    Two single-port RAMs of ``NUM_QP + NUM_RAW`` entries: the state RAM {active, parked, kick,
-   enable, class, error mark, parked on tokens, wake-up linked, wake tick[16]} (25 bits; its
-   active bits are the active-queue bitmap) and the
+   enable, class, error mark, parked on tokens, wake-up linked, wake tick[16], doorbell mark}
+   (26 bits; its active bits are the active-queue bitmap) and the
    producer-index RAM {producer index, burst} with byte lanes. A sweep clears both after reset (one entry per
    cycle: 16,448 cycles at enclosure-100g, 68 at boot-25g); nothing is scheduled before it ends.
 
@@ -50,11 +51,12 @@ Table operations
 ----------------
 
 One operation at a time from round-robin over doorbells, reports, kicks, error kicks, queue
-table commands and wake-ups. The tables run in two phases: in a phase-0 cycle the operation reads the state
-(and writes or reads the producer-index RAM), in the following phase-1 cycle it decides and
-writes the state back. Phase-1 cycles give the producer-index RAM to the dispatch read. One
-operation therefore takes two cycles and the next one reads after the previous one's write: no
-forwarding is needed, and all operations on a queue take effect in the order they were taken.
+table commands, wake-ups and invalidations. The tables run in two phases: in a phase-0 cycle
+the operation reads the state (and writes or reads the producer-index RAM), in the following
+phase-1 cycle it decides and writes the state back. Phase-1 cycles give the producer-index RAM
+to the dispatch read. One operation therefore takes two cycles and the next one reads after
+the previous one's write: no forwarding is needed, and all operations on a queue take effect in
+the order they were taken.
 
 =================  =====================================================================
 operation          effect
@@ -63,41 +65,88 @@ doorbell           producer index written; an enabled queue that is not active, 
                    with its error mark, becomes active and is enqueued in its class (so a
                    queue whose flush ended at a failing block, or whose context read failed,
                    is served again once per doorbell); an active queue (queued, in service or
-                   parked on a full window) only gets the new index (coalesced)
+                   parked on a full window) only gets the new index (coalesced), and a queued
+                   or in-service one its doorbell mark
 report             class charged with the bytes; one dispatch credit back; then: disabled
                    queue: idle. No tokens: parked on tokens with the report's wake tick
                    stored; a wake-up arm (queue, tick) is sent unless the queue's wake-up
                    entry is still linked (below); a kick of the service is dropped. Window
                    full or error: parked (an error also sets the queue's error mark), unless
-                   a kick arrived during the service (then enqueued). Burst done, no work:
-                   enqueued if the reported consumer index differs from the producer index or
-                   a kick arrived, else idle
+                   a kick arrived during the service, or, for an error, the doorbell mark is
+                   set (then enqueued). Burst done, no work: enqueued if the reported
+                   consumer index differs from the producer index or a kick arrived, else
+                   idle. Every report clears the kick and the doorbell mark
 kick               an enabled idle queue, or one parked on a window or an error, becomes
                    active and is enqueued; a queue parked on tokens stays parked (its bucket is
                    still empty; its service at the wake-up reads the newer context); another
                    active queue (queued or in service) has its kick bit set
 error kick         as a kick, and a queue parked on tokens is enqueued too (the flush needs no
                    tokens); its wake-up entry stays linked and is ignored when it fires
-table write        enable, class and burst written; enabling a queue that is not active, or
-                   parked (on tokens too), makes it active and enqueues it (its service reports
-                   no work if there is none; firmware re-creating a QP that was parked)
+table write        enable, class and burst written, the producer index kept; enabling a queue
+                   that is not active, or parked (on tokens too), makes it active and enqueues
+                   it (its service reports no work if there is none: a queue disabled while
+                   parked or with work recorded is served again)
 table read         producer index, burst, class and state into ``QT_RESULT``
 wake-up            the wake-up entry is no longer linked. A queue parked on tokens: disabled,
                    idle; wake tick due (at or before ``wheel_now``), enqueued; not yet due
                    (the wheel fires a tick more than ``TIMER_SLOTS - 1`` ahead early), the
                    arm is sent again for the stored tick. Any other queue: nothing (the park
-                   was ended by an error kick or a table write)
+                   was ended by an error kick, a table write or an invalidation)
+invalidation       producer index 0 (burst, enable and class kept); kick, doorbell mark,
+                   park, error mark and token park cleared. A queue not active or parked
+                   becomes idle; a queue queued or in service stays active with its kick set
+                   (Re-creation, below); a linked wake-up entry stays linked
 =================  =====================================================================
 
 A doorbell that lands while its queue is in service only updates the producer index; the
 scheduler alone compares it with the reported consumer index, so the doorbell is never lost. A
-queue is enqueued only when it becomes active or when its service ends, and dispatched only out
-of its class queue or by the bypass below, so it is never dispatched twice at once. A kick during a
-service (window
+service that ends with an error report compares nothing (its consumer index can be unknown,
+after a context fill error): the doorbell mark stands for the doorbell, and the report
+enqueues the queue once more, as the doorbell would have served the queue parked by that
+report; with no doorbell during the service the queue parks with its error mark until the next
+one (one service per doorbell, so a persistent error does not make the queue spin). Which
+service that is, a flush or WQEs, the segmenter decides from the context it reads (a queue the
+error controller moved to ERROR is flushed, not served). A queue is enqueued only when it
+becomes active or when its service ends, and dispatched only out of its class queue or by the
+bypass below, so it is never dispatched twice at once. A kick during a service (window
 progress or a rewind while the segmenter still saw the old window) is remembered in the kick
 bit, so the window-full report of that service does not park the queue for good. A doorbell
 on a queue parked on tokens only writes the producer index (the queue is active): the work is
 recorded and served after the wake-up.
+
+Re-creation
+-----------
+
+A queue created again under the same QPN (``QP_CMD`` INVAL in firmware's creation sequence,
+*Register map*, QP commands) starts its rings at index 0 and must not run on the producer
+index, park or marks of its older incarnation. The register block hands the INVAL to the
+scheduler (``s_inv``) after the context cache has answered and before the descriptor cell
+invalidation, and the INVAL's write completes only once the scheduler has taken it, so the
+scheduler entry write that follows in the sequence finds it done.
+
+Order. The table takes the invalidation only while the doorbell FIFO is empty; no doorbell
+enters meanwhile (the register block serves one access at a time) and the table drains the
+FIFO on its own, so the wait is bounded (at most 64 doorbells, one table operation each).
+Every doorbell written before the INVAL has then written its producer index, and none writes
+it after. Every dispatch read after the invalidation carries producer index 0. A service of the
+older queue that the segmenter holds is ended by the INVAL's stop, which follows (*WQE parser
+and segmenter*, Stops).
+
+Operation. In its phase-0 cycle the invalidation writes producer index 0 (the index lanes of
+the producer-index RAM; the burst lane is kept); in its phase-1 cycle it clears the park, the
+error mark, the token park, the kick and the doorbell mark. A queue that was idle or parked
+becomes idle. A queue in a class queue or in service stays active (it is in a list or a slot)
+with its kick set, so the report of that service enqueues it again whatever its reason (no
+tokens excepted: that parks it, to be woken) and the new queue is served once on its own
+context. Enable, class and burst are kept; the scheduler entry write of the sequence sets
+them, finds the queue idle, and enqueues it: its dispatch carries producer index 0 and its
+service reports no work until firmware posts. A wake-up entry still linked stays linked (the
+wheel owns the link); its wake-up finds the queue not parked on tokens and only clears the
+linked bit. The class queues hold no queue twice (a queue in one stays active), and the
+deficits and dispatch credits are per class and per scheduler, not per queue.
+
+A table write writes only the burst lane of the producer-index RAM: changing the class or the
+burst of a running queue keeps its producer index.
 
 Rate-limiter wake-up
 --------------------
@@ -214,7 +263,8 @@ offset  name         mode  reset    content
 Registers answer the cycle after the access; a ``QT_CMD`` write answers when the command has
 been executed (within 16 cycles), or at once with an error before the reset sweep has finished.
 Other offsets answer with an error. After reset every queue is disabled: firmware programs a
-queue's entry (enable, class, burst) when it creates the QP (*Register map*, QP creation).
+queue's entry (enable, class, burst) when it creates the QP, after the ``QP_CMD`` INVAL that
+set its producer index to 0 (*Register map*, QP commands; Re-creation above).
 
 Events
 ------
@@ -263,9 +313,11 @@ Checkers
 ``dv/checkers/omr_sched_chk.sv`` (ports: channel rules, no queue dispatched while in service,
 reports only for queues in service, at most eight outstanding, register answers within 64
 cycles; wake-up channels: arm and wake-up rules, no queue armed twice before its wake-up, no
-wake-up of a queue not armed, no dispatch of a queue parked on tokens before its wake-up),
+wake-up of a queue not armed, no dispatch of a queue parked on tokens before its wake-up;
+invalidation: channel rules, every dispatch read of an invalidated queue returns producer
+index 0 until a doorbell of it enters the doorbell FIFO),
 ``omr_sched_tab_chk`` (phase discipline of the single-port tables, one-hot grant, an arm pushed
-only into a FIFO with room),
+only into a FIFO with room, an invalidation taken only with the doorbell FIFO empty),
 ``omr_sched_drr_chk`` (enqueues always accepted, dequeues only of classes with queues and a
 positive deficit, never an empty answer, dispatch FIFO room, credits, a bypass only where
 allowed and never beside a dequeue or a class-queue answer).
@@ -277,10 +329,20 @@ Not built and limits
   that service makes it idle.
 * Changing a queued queue's class takes effect at its next enqueue; its report charges the new
   class.
-* A queue whose wake-up entry is still linked from a park that an error kick or a table write
-  ended (firmware re-creating the QP) wakes at the old entry's tick when that is later than the
-  new one: the entry cannot be moved in its singly linked list without a search. No test
-  provokes it.
+* A queue whose wake-up entry is still linked from a park that an error kick, a table write or
+  an invalidation ended (firmware re-creating the QP) wakes at the old entry's tick when that
+  is later than the new one: the entry cannot be moved in its singly linked list without a
+  search. No test provokes it.
+* A dispatch of the queue read before the invalidation and taken by the segmenter only after
+  the INVAL's stop (at most six are on their way: two class-queue answers, the read stage and
+  the 4-entry dispatch FIFO, whose entries cannot be changed while offered) carries the older
+  producer index and runs against the new context. The creation sequences of the
+  *Integration guide* invalidate a queue that firmware no longer rings and whose services
+  have ended (its work completed or flushed; a broken queue after ``TIMER_SLOTS + 16`` ticks),
+  so none is on its way; the design does not enforce it. Waiting for that path to drain
+  instead would make the INVAL, and the register block with it, wait for free segmenter
+  slots, which can take as long as a held refill. Found by reasoning; no test provokes it.
+* The doorbell mark is not readable (``QT_RESULT`` has no free bit).
 * A doorbell of an idle queue dispatches it whatever its bucket holds (the scheduler does not
   see the bucket of a queue that is not parked); when the bucket is short the service parks
   the queue with no packet sent, and ``NOTOK_COUNT`` counts it. A queue that always has work

@@ -6,7 +6,9 @@
 // its wake-up not yet taken), no wake-up of a queue that is not armed, and no dispatch of a
 // queue parked on tokens (a no-tokens report) before its wake-up, an error kick or a queue
 // table command (the model clears every queue's park on a table command: never a false
-// error).
+// error). Invalidation: channel rules on s_inv, and the dispatch read (dr_*) of a queue
+// invalidated (created again) returns producer index 0 until a doorbell of it enters the
+// doorbell FIFO.
 module omr_sched_chk #(
     parameter int QID_W = 15
 ) (
@@ -31,6 +33,9 @@ module omr_sched_chk #(
     input logic             s_ekick_valid,
     input logic             s_ekick_ready,
     input logic [QID_W-1:0] s_ekick_qid,
+    input logic             s_inv_valid,
+    input logic             s_inv_ready,
+    input logic [QID_W-1:0] s_inv_qid,
     input logic             s_reg_valid,
     input logic             s_reg_we,
     input logic [     11:0] s_reg_addr,
@@ -44,7 +49,10 @@ module omr_sched_chk #(
     input logic             s_wake_ready,
     input logic [QID_W-1:0] s_wake_qid,
     input logic             arm_valid,
-    input logic             arm_ready
+    input logic             arm_ready,
+    input logic             dr_en,
+    input logic [QID_W-1:0] dr_qid,
+    input logic [     15:0] dr_pi
 );
 
   localparam int AHEAD = 8;
@@ -87,6 +95,9 @@ module omr_sched_chk #(
         if (s_ekick_valid && s_ekick_ready) begin
           tpark[s_ekick_qid] <= 1'b0;
         end
+        if (s_inv_valid && s_inv_ready) begin
+          tpark[s_inv_qid] <= 1'b0;
+        end
         if (s_rpt_valid && s_rpt_ready && s_rpt_reason == RPT_TOKENS) begin
           tpark[s_rpt_qid] <= 1'b1;
         end
@@ -125,6 +136,56 @@ module omr_sched_chk #(
       .valid(s_wake_valid),
       .ready(s_wake_ready),
       .data (s_wake_qid)
+  );
+
+  // Queues invalidated and not rung since: their producer index is 0.
+  logic [2**QID_W-1:0] inv_new;
+  logic                dr_chk;
+  logic [   QID_W-1:0] dr_chk_qid;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < 2 ** QID_W; i++) begin
+        inv_new[i] <= 1'b0;
+      end
+    end else begin
+      if (s_sqdb_valid && s_sqdb_ready) begin
+        inv_new[s_sqdb_qid] <= 1'b0;
+      end
+      if (s_inv_valid && s_inv_ready) begin
+        inv_new[s_inv_qid] <= 1'b1;
+      end
+    end
+  end
+
+  // The dispatch read answers the cycle after dr_en.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      dr_chk <= 1'b0;
+    end else begin
+      dr_chk <= dr_en && inv_new[dr_qid];
+    end
+    dr_chk_qid <= dr_qid;
+  end
+
+  a_inv_pi :
+  assert property (@(posedge clk) disable iff (rst) dr_chk |-> dr_pi == 16'd0)
+  else
+    $error(
+        "omr_sched_chk: dispatch read of queue %0d gave producer index %0d after its INVAL",
+        dr_chk_qid,
+        dr_pi
+    );
+
+  omr_stream_chk #(
+      .W  ($bits(s_inv_qid)),
+      .MSG("omr_sched_chk: invalidation dropped or changed before ready (sender side)")
+  ) a_inv_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_inv_valid),
+      .ready(s_inv_ready),
+      .data (s_inv_qid)
   );
 
   logic [2**QID_W-1:0] in_svc;
@@ -241,6 +302,9 @@ bind omr_sched omr_sched_chk #(
     .s_ekick_valid(s_ekick_valid),
     .s_ekick_ready(s_ekick_ready),
     .s_ekick_qid  (s_ekick_qid),
+    .s_inv_valid  (s_inv_valid),
+    .s_inv_ready  (s_inv_ready),
+    .s_inv_qid    (s_inv_qid),
     .s_reg_valid  (s_reg_valid),
     .s_reg_we     (s_reg_we),
     .s_reg_addr   (s_reg_addr[11:0]),
@@ -254,5 +318,8 @@ bind omr_sched omr_sched_chk #(
     .s_wake_ready (s_wake_ready),
     .s_wake_qid   (s_wake_qid),
     .arm_valid    (arm_valid),
-    .arm_ready    (arm_ready)
+    .arm_ready    (arm_ready),
+    .dr_en        (dr_en),
+    .dr_qid       (dr_qid),
+    .dr_pi        (dr_pi)
 );
