@@ -420,12 +420,33 @@ packet's fate is known; nothing is held while ``cfg_ack_timer`` (``ACK_TIMER``) 
   first, so a queue's ACKs and NAKs leave in packet order.
 * The timer's ACK does not write the context: ACK_PEND keeps counting from its value, so the
   next ACK by count may come sooner than ``cfg_ack_every`` packets after a timer ACK.
-* One push into the output FIFO per cycle: the tail's descriptor first (or the held entry of
-  a NAK's queue), then an expired entry (the refusal input, between them, is tied off). The
-  tail waits only while the output FIFO is full (as it did on the skid buffer it replaces) or
-  for the one cycle of a NAK behind an entry. The FIFO drains into ``omr_resp_nakq``, which
-  takes a descriptor in the cycle it is offered when the TX frame builder takes it and no
-  held NAK or table refusal is ready (those go first; they exist only after an error).
+* One push into the two-entry output FIFO per cycle: an expired entry first, the oldest of
+  the expired entries (an age matrix of the eight entries, set at allocation), then the held
+  entry of a NAK's queue, then the tail's descriptor (the refusal input, last, is tied off).
+  A held ACK of the queue whose expired entry leaves in that cycle leaves in its place (it is
+  that queue's newer ACK) instead of updating the entry. The tail waits while the output FIFO
+  is full, for the one cycle of a NAK behind an entry, and for one cycle per expired entry
+  that leaves while its descriptor would need the FIFO; the FIFO takes one push per cycle
+  whatever the order, so the expired entries cost the tail no throughput the FIFO had. The
+  FIFO drains into ``omr_resp_nakq``, which takes a descriptor in the cycle it is offered
+  when the TX frame builder takes it and no held NAK or table refusal is ready (those go
+  first; they exist only after an error).
+* Bound. Count only the cycles in which the output FIFO has room; a held ACK leaves within
+  ``max(cfg_ack_timer, 7)`` of them after its first held ACK (7 = the other entries), with
+  ``ACK_TIMER`` unchanged meanwhile. Derivation: an entry allocated in cycle ``A`` expires in
+  ``A + T + 1`` (``T`` = ``cfg_ack_timer``); allocations come one per cycle, so entries
+  expire one per cycle at most and in allocation order (an older entry has waited longer),
+  and every counted cycle with an expired entry pushes one. If some cycle after ``A`` had no
+  expired entry, take the last such cycle ``B``: the entries pushed from ``B`` to this
+  entry's departure are this entry and older ones, each expired after ``B`` in a cycle of its
+  own and no later than this entry, so the counted cycles from ``B`` on are at most the
+  cycles from ``B`` to this entry's expiry, and its count is at most ``T``. Otherwise every
+  counted cycle since ``A`` pushed an older entry (at most seven) or this one, so its count
+  is at most 7. When ``ACK_TIMER`` changes while ACKs
+  are held, entries can expire in the same cycle, and the bound is the largest value it had
+  plus 7. The cycles without room are not bounded by the responder: the FIFO waits for
+  ``omr_resp_nakq``, where held NAKs and the table's refusal NAKs go first, and for the TX
+  frame builder's ACK class (the MAC). ``omr_resp_ackt_chk`` checks both bounds.
 
 The ACK does not wait for the payload's scatter writes beyond the tail's order: an ACK leaves
 the tail once the packet's last scatter is taken by the DMA engine, not when it is written
@@ -1071,9 +1092,10 @@ immediate's control block), pushes only with room;
 release per frame, scatter-error report FIFO never full at a push; ``_tail_chk``: paired
 retirement, suppressed packets silent, a record appended only while the pool takes it, no
 retirement while the release walker runs, no released record lost in its buffer; ``_ackt_chk``: descriptors offered only when taken,
-one entry per queue, output held until taken, a held entry sent within ``cfg_ack_timer`` + 4
-cycles not counting cycles with the output FIFO full, and per queue the PSN of each ACK not
-before the previous ACK's). Read path: ``omr_resp_rdt_chk``
+one entry per queue, output held until taken, a held entry sent within its bound of ACK
+coalescing (``max(cfg_ack_timer, 7)``, or the timer's largest value plus 7 when it changed
+over the entry's life) not counting cycles with the output FIFO full, and per queue the PSN
+of each ACK not before the previous ACK's). Read path: ``omr_resp_rdt_chk``
 (its own model of every queue's list: entries in arrival order with their PSN ranges, jobs,
 refusal flags and flushed count, updated at each operation's D; against it, the queue-table
 row D decides on, after forwarding: head, tail, entries, live entries, jobs outstanding and
@@ -1113,9 +1135,11 @@ Not built
 * The generator's own NAK access (a response packet the key unit refuses when the Read is
   served, the key having changed since the Read's access check at acceptance) still leaves on
   the read-response class and waits in the generator for two credits; it does not hold the
-  table or RX. The ACK output's checker bounds a held ACK's wait by ``cfg_ack_timer`` + 4
-  cycles with room in the output FIFO; a refusal NAK, which goes before an expired entry, can
-  lengthen that wait (found by reasoning, not seen in a test).
+  table or RX.
+* A held ACK's wait is bounded only in the cycles in which the ACK output FIFO has room (ACK
+  coalescing, Bound); the cycles in which ``omr_resp_nakq`` sends held NAKs or table refusals
+  first, or the TX frame builder's ACK class does not take, lengthen it without a bound of the
+  responder's own.
 * A scatter write error (SLVERR/DECERR) is reported as ``OMR_ERR_AXI_SCATTER`` after the fact,
   one report per failing completion; the CQE of that message may already have been requested
   with success status, and the completion unit changes it (*Completion unit*, Scatter write

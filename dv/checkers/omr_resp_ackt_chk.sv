@@ -1,9 +1,11 @@
 // omr_resp_ackt_chk: bound checker of omr_resp_ackt (ACK coalescing timer).
 // The tail offers only what is taken; at most one held entry per queue; the output holds
-// until taken; a held entry leaves within cfg_ack_timer + 4 cycles of its first held ACK,
-// not counting cycles in which the output queue is full; per queue, the PSN of each ACK
-// (syndrome ACK) leaving is not before the previous ACK's (24-bit serial order), so a held
-// ACK never overtakes a newer one.
+// until taken; a held entry leaves within its bound of cycles after its first held ACK, not
+// counting cycles in which the output queue is full: max(cfg_ack_timer, HOLD_N - 1) while
+// cfg_ack_timer is unchanged over the entry's life, else the largest value it had plus
+// HOLD_N - 1 (the design's header derives both: an expired entry goes before every other
+// source, the oldest first); per queue, the PSN of each ACK (syndrome ACK) leaving is not
+// before the previous ACK's (24-bit serial order), so a held ACK never overtakes a newer one.
 `include "omr_defs.vh"
 
 module omr_resp_ackt_chk #(
@@ -49,21 +51,44 @@ module omr_resp_ackt_chk #(
     end
   end
 
-  // Age of each entry, less the cycles in which the output queue had no room.
-  int unsigned age[HOLD_N];
+  // Age of each entry, less the cycles in which the output queue had no room; the timer's
+  // largest value over the entry's life and whether it changed.
+  int unsigned age    [HOLD_N];
+  int unsigned tmax   [HOLD_N];
+  bit          tchg   [HOLD_N];
+  int unsigned bound_c[HOLD_N];
+
+  always_comb begin
+    for (int e = 0; e < HOLD_N; e++) begin
+      if (tchg[e]) bound_c[e] = tmax[e] + HOLD_N - 1;
+      else bound_c[e] = (tmax[e] > HOLD_N - 1) ? tmax[e] : HOLD_N - 1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      for (int e = 0; e < HOLD_N; e++) age[e] <= 0;
+      for (int e = 0; e < HOLD_N; e++) begin
+        age[e]  <= 0;
+        tmax[e] <= 0;
+        tchg[e] <= 1'b0;
+      end
     end else begin
       for (int e = 0; e < HOLD_N; e++) begin
-        if (alloc[e]) age[e] <= 0;
-        else if (vld_reg[e] && o_ready) age[e] <= age[e] + 1;
-        if (vld_reg[e] && age[e] > int'(cfg_ack_timer) + 4)
+        if (alloc[e]) begin
+          age[e]  <= 0;
+          tmax[e] <= int'(cfg_ack_timer);
+          tchg[e] <= 1'b0;
+        end else if (vld_reg[e]) begin
+          if (o_ready) age[e] <= age[e] + 1;
+          if (int'(cfg_ack_timer) > tmax[e]) tmax[e] <= int'(cfg_ack_timer);
+          if (int'(cfg_ack_timer) != tmax[e]) tchg[e] <= 1'b1;
+        end
+        if (vld_reg[e] && age[e] > bound_c[e])
           $error(
-              "omr_resp_ackt_chk: held ACK of entry %0d waited %0d cycles, timer %0d",
+              "omr_resp_ackt_chk: held ACK of entry %0d waited %0d cycles, bound %0d (timer %0d)",
               e,
               age[e],
+              bound_c[e],
               cfg_ack_timer
           );
       end

@@ -2,20 +2,19 @@
 // Function: takes the tail's ACK and NAK header descriptors (send now) and the ACKs of
 //   accepted packets that the count did not acknowledge (hold). A held ACK waits in one of
 //   HOLD_N entries, one per queue, replaced by each newer held ACK of its queue (newest
-//   in-order PSN and MSN); the entry's timer starts with its first held ACK. An entry is sent
-//   when its timer reaches cfg_ack_timer core cycles; it is dropped when an ACK of its queue
-//   is sent now (that ACK is newer); a NAK of its queue is sent one cycle after the entry, so
-//   ACKs and NAKs of a queue leave in packet order. A held ACK that finds no entry is sent now.
-//   A refusal-NAK input (rf) shares the output; omr_resp ties it off (the read-request
-//   table's refusal NAKs merge after this unit, in omr_resp_nakq).
-// Latency: a send-now descriptor is on m_ one cycle after it is taken; an entry leaves at
-//   most two cycles after its timer expires while the output has room.
-// Handshakes: s_valid/s_ready in (s_ready is low while the output queue is full, or for one
-//   cycle while a NAK waits for the held ACK of its queue); s_valid may depend on s_ready (the
-//   tail offers only what is taken), so the held ACK ahead of a NAK leaves on s_pend, the
-//   tail's head waiting with s_hold, s_nak and s_qid valid, which does not depend on s_ready;
-//   m_valid/m_ready out, registered; s_rf valid/ready (s_rf_ready does not depend on
-//   s_rf_valid), below the tail and a NAK's held entry, above the timer.
+//   in-order PSN and MSN); the entry's timer starts with its first held ACK. An expired entry
+//   (cfg_ack_timer core cycles) goes before every other source, the oldest first; it is dropped
+//   when an ACK of its queue is sent now (that ACK is newer); a NAK of its queue is sent one
+//   cycle after the entry, so ACKs and NAKs of a queue leave in packet order. A held ACK that
+//   finds no entry is sent now. The refusal-NAK input (rf) is tied off by omr_resp.
+// Latency: a send-now descriptor is on m_ one cycle after it is taken. A held entry leaves
+//   within max(cfg_ack_timer, HOLD_N - 1) cycles of its first held ACK in which the output
+//   queue has room (cfg_ack_timer unchanged meanwhile; else its largest value + HOLD_N - 1).
+// Handshakes: s_valid/s_ready in (s_ready is low while the output queue is full, while an
+//   expired entry leaves, or for one cycle while a NAK waits for the held ACK of its queue);
+//   s_valid may depend on s_ready (the tail offers only what is taken), so the held ACK ahead
+//   of a NAK leaves on s_pend, the tail's head waiting with s_hold, s_nak and s_qid valid;
+//   m_valid/m_ready out, registered; s_rf valid/ready, below every other source.
 `include "omr_defs.vh"
 
 module omr_resp_ackt #(
@@ -80,7 +79,7 @@ module omr_resp_ackt #(
   reg     [  HI_W-1:0] free_idx;
   reg                  free_any;
   reg     [  HI_W-1:0] exp_idx;
-  reg                  exp_any;
+  wire                 exp_any;
 
   integer              i;
   integer              j;
@@ -107,20 +106,42 @@ module omr_resp_ackt #(
     end
   end
 
+  // Age matrix: old_reg[a * HOLD_N + b] is set when entry a was allocated before entry b
+  // (both valid). Expiry keeps allocation order (an older entry has waited longer), so the
+  // oldest expired entry goes first and no entry waits behind one that expired after it. The
+  // oldest is one-hot among the expired entries.
+  reg  [HOLD_N*HOLD_N-1:0] old_reg;
+  wire [       HOLD_N-1:0] exp_sel;
+
+  genvar ga;
+  genvar gb;
+  generate
+    for (gb = 0; gb < HOLD_N; gb = gb + 1) begin : g_sel
+      wire [HOLD_N-1:0] older;
+      for (ga = 0; ga < HOLD_N; ga = ga + 1) begin : g_col
+        assign older[ga] = exp_reg[ga] && old_reg[ga*HOLD_N+gb];
+      end
+      assign exp_sel[gb] = exp_reg[gb] && !(|older);
+    end
+  endgenerate
+
+  assign exp_any = |exp_reg;
+
   always @* begin
-    exp_any = 1'b0;
     exp_idx = {HI_W{1'b0}};
-    for (k = HOLD_N - 1; k >= 0; k = k - 1) begin
-      if (exp_reg[k]) begin
-        exp_any = 1'b1;
-        exp_idx = k[HI_W-1:0];
+    for (k = 0; k < HOLD_N; k = k + 1) begin
+      if (exp_sel[k]) begin
+        exp_idx = exp_idx | k[HI_W-1:0];
       end
     end
   end
 
   // ------------------------------------------------------------------------------------------
-  // One push into the output queue per cycle: the offered descriptor, the held entry of a
-  // NAK's queue, or else the first expired entry.
+  // One push into the output queue per cycle: the oldest expired entry first, then the held
+  // entry of a NAK's queue, then the offered descriptor, then a refusal. The timer first bounds
+  // a held ACK's wait by the entries alone (at most HOLD_N - 1 ahead of it) whatever the tail
+  // sends; it costs the tail at most one cycle per expired entry, and the output takes one push
+  // per cycle either way.
   // ------------------------------------------------------------------------------------------
   wire            o_ready;
   wire            hit_any;
@@ -128,6 +149,8 @@ module omr_resp_ackt #(
   wire            in_push;
   wire            in_hold;
   wire            tm_push;
+  wire            tm_new;
+  wire            nw_push;
   wire            rf_push;
   wire            o_push;
   wire [HD_W-1:0] o_data;
@@ -137,22 +160,22 @@ module omr_resp_ackt #(
   // decided on s_pend: the tail offers s_valid only while s_ready is high, and s_ready is low
   // while the held ACK is there.
   assign nak_wait = s_pend && !s_hold && s_nak && hit_any;
+  assign tm_push = o_ready && exp_any;
+  assign nw_push = o_ready && !exp_any && nak_wait;
   // Offered descriptors that go to the output: send-now, and held ACKs that find no entry.
   assign in_push = s_valid && !nak_wait && (!s_hold || (!hit_any && !free_any));
   assign in_hold = s_valid && s_hold && (hit_any || free_any);
+  // A held ACK of the expired entry that leaves in this cycle leaves in its place (it is the
+  // newer ACK of the same queue) instead of updating the entry.
+  assign tm_new = tm_push && in_hold && hit_any && (hit_idx == exp_idx);
   // s_ready does not depend on s_valid (the tail's go depends on s_ready).
-  assign s_ready = s_hold ? (hit_any || free_any || o_ready) : (o_ready && !(s_nak && hit_any));
-  // A refusal goes when the tail's input does not push; it comes before the timer (a timer
-  // entry only waits longer, a refusal ahead of an ACK is harmless: its queue goes to ERROR).
-  assign s_rf_ready = o_ready && !in_push && !nak_wait;
+  assign s_ready = s_hold ? (hit_any || free_any || (o_ready && !exp_any)) :
+      (o_ready && !exp_any && !(s_nak && hit_any));
+  assign s_rf_ready = o_ready && !exp_any && !in_push && !nak_wait;
   assign rf_push = s_rf_valid && s_rf_ready;
-  // The timer serves an entry only when no other source pushes and the input does not update
-  // it.
-  assign tm_push  = o_ready && !in_push && !nak_wait && !s_rf_valid && exp_any &&
-      !(in_hold && hit_any && (hit_idx == exp_idx));
-  assign o_push = o_ready && (in_push || nak_wait || rf_push || tm_push);
-  assign o_data = nak_wait ? desc_reg[hit_idx] : in_push ? s_desc :
-      rf_push ? s_rf_desc : desc_reg[exp_idx];
+  assign o_push = tm_push || nw_push || (o_ready && !exp_any && in_push) || rf_push;
+  assign o_data = tm_push ? (tm_new ? s_desc : desc_reg[exp_idx]) :
+      nak_wait ? desc_reg[hit_idx] : in_push ? s_desc : s_rf_desc;
 
   // Entry updates.
   wire [HOLD_N-1:0] clr;
@@ -167,10 +190,10 @@ module omr_resp_ackt #(
       assign elapsed = now_reg - t0_reg[e];
       // A send-now ACK of the queue supersedes the entry; a NAK's queue entry and an expired
       // entry leave through the output.
-      assign clr[e]   = (in_push && o_ready && !s_hold && hit[e]) ||
-          (nak_wait && o_ready && hit[e]) || (tm_push && (exp_idx == e));
+      assign clr[e]   = (in_push && o_ready && !exp_any && !s_hold && hit[e]) ||
+          (nw_push && hit[e]) || (tm_push && exp_sel[e]);
       assign alloc[e] = in_hold && !hit_any && (free_idx == e);
-      assign upd[e] = in_hold && (hit[e] || alloc[e]);
+      assign upd[e] = in_hold && (hit[e] || alloc[e]) && !(tm_push && exp_sel[e]);
 
       always @(posedge clk) begin
         if (rst) begin
@@ -201,6 +224,23 @@ module omr_resp_ackt #(
     end
   endgenerate
 
+  // An allocated entry is younger than every other entry.
+  generate
+    for (ga = 0; ga < HOLD_N; ga = ga + 1) begin : g_age_row
+      for (gb = 0; gb < HOLD_N; gb = gb + 1) begin : g_age_col
+        always @(posedge clk) begin
+          if (rst) begin
+            old_reg[ga*HOLD_N+gb] <= 1'b0;
+          end else if (alloc[gb] && ga != gb) begin
+            old_reg[ga*HOLD_N+gb] <= 1'b1;
+          end else if (alloc[ga]) begin
+            old_reg[ga*HOLD_N+gb] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
   // ------------------------------------------------------------------------------------------
   // Output queue, registered.
   // ------------------------------------------------------------------------------------------
@@ -221,7 +261,7 @@ module omr_resp_ackt #(
       .count  (o_count)
   );
 
-  assign ev_held  = (in_push && s_hold) || tm_push;
+  assign ev_held  = (o_ready && !exp_any && in_push && s_hold) || tm_push;
   assign ev_timer = tm_push;
 
   // The entries' queues side by side, for the bound checker.
