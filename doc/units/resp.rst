@@ -725,15 +725,20 @@ Access check
    queue, so the queue goes to the error state through the error controller. The key unit's
    results go to the DMA engine, not back to the responder, so the generator watches that
    stream's transfers (``s_gmon``: valid and ready, last, err, connected at the top level): it
-   keeps the entry and PSN of every packet it issues in a 16-entry FIFO (a packet waits at most
-   in the two-entry request buffer, the key unit's eight-entry request queue and its two-entry
-   output queue; the generator issues only while the FIFO has room), pops one at each piece
-   that is its packet's last, and for a packet with a refused piece sends a NAK access header
-   descriptor (PSN = the refused packet's, MSN and addressing from its entry) on the response
-   class. Refusals wait in a four-entry queue; one that finds it full is not answered (event 9)
-   and the requester learns of the error by its retry limit. Later packets of the same Read are
-   still issued (each checked on its own, and each refused one NAKed), until the queue's error
-   state stops new Reads.
+   writes the entry and PSN of every packet it issues into a table by the packet's TX buffer
+   frame handle, reads it at the piece that is the packet's last, and for a packet with a
+   refused piece sends a NAK access header descriptor (PSN = the refused packet's, MSN and
+   addressing from its entry) on the response class. A refusal whose Read (entry) is the one
+   of the refusal last queued is merged with it: a queue's pieces come in request order, so
+   that refusal already names the Read's first refused PSN, and the merged one is not counted.
+   Any other refusal is offered to a four-entry queue only when the queue has room (its ready
+   is a register, so the offer is taken in the cycle it is made); one that finds it full is
+   dropped before the queue's port and counted (event 9), and the requester learns of the
+   error by its retry limit. Once a packet of the job in service is refused, the generator
+   issues no further packet of that job and reports it done (the queue goes to the error state
+   on the key unit's report; a job of the same Read put back after a burst before the refusal
+   was seen is not stopped, Not built). So a refused Read draws a NAK access naming its first
+   refused PSN unless the queue was full when that refusal came.
 
 Table
    ``RDREQ_ENTRIES`` entries (256 at enclosure-100g, 16 at boot-25g), held as one list per
@@ -741,7 +746,7 @@ Table
    walk and recycle this table needs; no entry is searched by a comparator per entry):
 
    * a queue table, ``omr_ram_1r1w`` of ``NUM_QP`` rows: head (oldest entry), tail (newest),
-     entries (0 to 16), live entries (the newest ones not flushed), jobs outstanding (0 to 33)
+     entries (0 to 16), live entries (the newest ones not flushed), jobs outstanding (0 to 49)
      and the deferred-refusal flag; cleared by a sweep of ``NUM_QP`` cycles after reset
      (``init_done`` waits for it);
    * a link RAM (next entry towards the newest) and a PSN RAM (first PSN, PSN count), each
@@ -749,8 +754,9 @@ Table
    * the generator's fields (qid, first PSN, remote address, rkey, length, PD, MTU code, MSN,
      and TOS, remote QPN, UDP source port, remote IP and MAC, VLAN), one ``omr_ram_1r1w`` row
      per entry, written when the entry is filled and read by the generator;
-   * per entry on flops: jobs outstanding (0 to 2) and the deferred-refusal flag (three bits
-     per entry, read by index).
+   * per entry on flops: jobs outstanding (0 to 3), the original response outstanding, the
+     abandoned replays outstanding (0 to 2) and the deferred-refusal flag (six bits per entry,
+     read by index; Window).
 
    One operation per cycle passes three stages: I takes it (done reports before requests) and
    reads its queue-table row; D decides, writes the entry RAMs and flops, pushes the job or
@@ -771,16 +777,20 @@ Table
    ==================  ===================================================================
    new Read            the queue holds fewer than its depth and a free entry exists:
                        allocate it and append it at the tail; the queue's oldest entry has
-                       no job: recycle it (moved to the tail with the new Read's fields);
-                       otherwise refuse
+                       no job, or the queue is at its depth and the entry's original
+                       response is done and it has no deferred refusal: recycle it (moved
+                       to the tail with the new Read's fields; its replays outstanding are
+                       abandoned, Window); otherwise refuse
    RQ flush            live entries of the queue = 0 (every entry it holds is stale); a
                        flush of a raw queue (qid from ``NUM_QP`` on) changes nothing
    duplicate Read      walk: the newest live entry of the queue whose range holds the PSN
                        (``(PSN - first) mod 2^24 < count``); with fewer than two jobs:
                        replay job from offset ``PSN - first PSN``; with two jobs: dropped
                        (counted; the requester retries); none: refuse
-   done report         the entry's job count minus one (or its refusal flag cleared), the
-                       queue's jobs minus one; dequeue the queue's next job
+   done report         the entry's job count minus one and its abandoned count minus one,
+                       or, with none abandoned, its original flag cleared (or its refusal
+                       flag cleared), the queue's jobs minus one; dequeue the queue's next
+                       job
    ==================  ===================================================================
 
    A new Read is not compared with the queue's entries: it is the queue's expected PSN, so it
@@ -901,22 +911,69 @@ Tail NAKs in read-response order
    a queue that already has a deferred refusal, the checker fails all three sizes.
 
 Window
-   The depth of a queue is its RD_RESP_DEPTH, 0 meaning 16, capped at ``RDREQ_ENTRIES``. A
-   queue keeps its newest Reads, at most depth entries, in arrival order; an entry is
-   recycled only for a new Read of the same queue and only once every response and replay of
-   it has been issued, and entries are never returned to other queues. So a duplicate Read is
-   replayed exactly when it names a PSN of one of the queue's last ``k`` Reads, where ``k`` is
-   the number of entries the queue holds: its depth once it has issued that many Reads, fewer
-   when the table had no free entry for its later Reads (each of them then recycled the queue's
-   oldest). A duplicate older than that, or a new Read that finds the queue at its depth with
-   its oldest Read still being answered, or a queue with no entry and the table full, is
-   refused. Firmware keeps the sum of the depths of the queues that take Reads at most
+   The depth of a queue is its RD_RESP_DEPTH, 0 meaning 16, capped at ``RDREQ_ENTRIES``;
+   firmware sets it to the peer QP's RD_REQ_DEPTH (*DRAM structures*). A queue keeps its
+   newest Reads, at most depth entries, in arrival order, and entries are never returned to
+   other queues. A new Read takes a free entry while the queue holds fewer than its depth;
+   otherwise it recycles the queue's oldest entry (moved to the tail with the new Read's
+   fields) when that entry has no job outstanding, or, with the queue at its depth, when the
+   entry's original response has been issued and it has no deferred refusal: its replays
+   still outstanding are then abandoned. Otherwise the new Read is refused: the queue at its
+   depth with its oldest Read's original response still being issued (the requester has more
+   Reads unanswered than its depth), or below its depth with the table full and its oldest
+   entry busy or no entry at all. So a duplicate Read is replayed exactly when it names a PSN
+   of one of the queue's last ``k`` Reads, where ``k`` is the number of entries the queue
+   holds: its depth once it has issued that many Reads, fewer when the table had no free entry
+   for its later Reads (each of them then recycled the queue's oldest); an older duplicate is
+   refused.
+
+   Reason for abandoning at the depth: a requester keeps at most its RD_REQ_DEPTH Reads
+   unanswered and completes them in PSN order (read responses leave in request order, and a
+   Read completes with its last response), so a new Read that finds the queue at its depth
+   tells that the requester has received every response of the queue's oldest Read. A replay
+   of that Read (a duplicate resent by a timeout that fired while the responses were in
+   flight) can then serve nobody, and the new Read, within the requester's depth, must not
+   end the connection. The same holds at any depth once every entry of the queue has a replay
+   outstanding: only the oldest entry is taken, and only its replays are abandoned, whatever
+   the other entries hold. Below the depth the table, not the requester, is short of entries,
+   and a replay may still be awaited, so the rule without a job stays. Dropping the new Read
+   without a NAK instead would not work: classify has already advanced EPSN over it, so the
+   requester's resend would arrive as a duplicate of a Read that no entry holds and be refused.
+
+   How a replay is abandoned, with the table at one operation per cycle. Each entry keeps on
+   flops, beside its jobs outstanding (0 to 3), whether its original response is outstanding
+   and how many of its jobs are abandoned replays (0 to 2). A recycle keeps the abandoned
+   jobs in the entry's and the queue's job counts and in the queue's job order, sets the
+   abandoned count to the jobs the entry had and queues the new Read's original job behind
+   them. A queue's jobs finish in its order, so the entry's next done reports are those of the
+   abandoned jobs (each lowers the abandoned count) and the one after is its original's (which
+   clears the original flag); the new Read's job starts only after them. An abandoned job
+   never sends the new Read's data with the old Read's offset: the job at the run FIFO head is
+   its queue's oldest outstanding one, so it is abandoned exactly when its entry's abandoned
+   count is not zero, and the table offers it marked (``m_job_stale``); the generator reads
+   the entry for its queue, issues nothing and reports it done. A replay already in the
+   generator is named by a pulse the cycle after the recycle (``m_abn``, the entry), which
+   also covers a job taken in the recycle's own cycle: the generator issues no further packet
+   of it and reports it done. What the peer sees: on the response class, in the generator's
+   order, the abandoned replay's packets issued up to the cycle in which the generator sees
+   the pulse, then the new Read's responses; the requester drops the
+   old Read's packets as duplicates (their PSNs are before its expected PSN, *Requester
+   retransmission*, Read responses). A duplicate of the new Read that arrives while the
+   abandoned jobs are outstanding finds two or more jobs on the entry and is dropped (counted,
+   event 4; the requester retries). Bounds: a recycle adds its original to at most two
+   abandoned replays, and another recycle of the entry needs that original done, which comes
+   after the abandoned jobs, so an entry has at most three jobs and two abandoned ones, a queue
+   at most 49 jobs, and the job FIFOs need at most ``4 * RDREQ_ENTRIES`` slots (Jobs and
+   service order).
+
+   Firmware keeps the sum of the depths of the queues that take Reads at most
    ``RDREQ_ENTRIES``; otherwise the first queues to take Reads hold the table.
 
 Jobs and service order
    A job is (entry, PSN offset of its first packet). Each queue has a FIFO of jobs in an
-   ``omr_dmq`` (``NUM_QP`` queues, ``4 * RDREQ_ENTRIES`` slots: at most two jobs per entry and
-   one deferred refusal per queue that holds an entry, 3 * ``RDREQ_ENTRIES``); a
+   ``omr_dmq`` (``NUM_QP`` queues, ``4 * RDREQ_ENTRIES`` slots: at most three jobs per entry,
+   two of them abandoned replays (Window), and one deferred refusal per queue that holds an
+   entry); a
    job goes straight to the generator's run FIFO (``omr_ram_fifo``, ``RDREQ_ENTRIES`` places)
    when its queue has no job outstanding, else to its queue's FIFO, and the done report of a
    queue's job moves the queue's next job to the run FIFO. So at most one job per queue is in
@@ -947,7 +1004,10 @@ Generator
    deferred refusal job (Table) is read like any job (its entry's row for the ACK addressing,
    its refusal row for PSN and MSN) and sent as a NAK invalid header descriptor on the same
    class (two credits, no payload), then reported done; the table's other refusals do not pass
-   through the generator.
+   through the generator. A job offered marked abandoned (Window) is read for its queue and
+   reported done without a packet; a job in service ends before its next packet when the
+   table's abandon pulse names its entry or one of its packets is refused (Access check), and
+   is reported done.
 
 Duplicate Read
    A duplicate replays the entry from the duplicate's PSN: VA + (PSN - first PSN) * MTU,
@@ -1012,7 +1072,14 @@ Hazards
      already queued for the queue still run to their end (their responses are sent after the
      error).
    * An entry with two jobs drops further duplicates of it; the requester's next retry finds
-     the entry again once a job has finished.
+     the entry again once a job has finished. An entry recycled at its queue's depth counts
+     its abandoned replays among its jobs until their done reports (Window), so a duplicate
+     of the new Read may be dropped meanwhile.
+   * A recycle at the depth abandons replays of the oldest Read on the requester's depth
+     alone (Window): a requester that keeps more Reads unanswered than RD_REQ_DEPTH, or
+     firmware that sets RD_RESP_DEPTH above the peer's RD_REQ_DEPTH, breaks the rule's
+     premise; the first then has its Read beyond the depth refused while the oldest original
+     response is still being issued, and a replay it still awaits may be abandoned.
 
 Events
 ------
@@ -1051,7 +1118,8 @@ bit    event
 3      read-response header issued
 4      duplicate Read dropped: its entry has two jobs outstanding
 5      NAK invalid issued for a refused Read (taken by the refusal output)
-6      a queue's oldest entry recycled for a new Read
+6      a queue's oldest entry recycled for a new Read (at the queue's depth, abandoning its
+       replays outstanding, if any)
 7      stall: a table operation waits for the run FIFO, the job FIFO or the refusal output
 8      NAK access issued for a packet the key unit refused
 9      access refusal not answered: the refusal queue was full
@@ -1096,12 +1164,16 @@ one entry per queue, output held until taken, a held entry sent within its bound
 coalescing (``max(cfg_ack_timer, 7)``, or the timer's largest value plus 7 when it changed
 over the entry's life) not counting cycles with the output FIFO full, and per queue the PSN
 of each ACK not before the previous ACK's). Read path: ``omr_resp_rdt_chk``
-(its own model of every queue's list: entries in arrival order with their PSN ranges, jobs,
-refusal flags and flushed count, updated at each operation's D; against it, the queue-table
-row D decides on, after forwarding: head, tail, entries, live entries, jobs outstanding and
-refusal flag; each duplicate's walk result, the model's newest live entry holding the PSN;
-allocation only of an entry no queue holds, recycle only of the queue's oldest entry and only
-without jobs, job counts within 0 to 2, no overflow of the per-queue job FIFOs or the run
+(its own model of every queue's list: entries in arrival order with their PSN ranges, fill
+counts, refusal flags and flushed count, and of every queue's jobs in order, each with its
+entry, the fill it was made for and its kind, updated at each operation's D; against it, the
+queue-table row D decides on, after forwarding: head, tail, entries, live entries, jobs
+outstanding and refusal flag; each duplicate's walk result, the model's newest live entry
+holding the PSN; each new Read's decision by the Window rule; allocation only of an entry no
+queue holds, recycle only of the queue's oldest entry, a replay only below two jobs on its
+entry, each done report its queue's oldest job, each job offered to the generator its queue's
+oldest and marked abandoned exactly when made for an earlier fill; no overflow of the
+per-queue job FIFOs or the run
 FIFO, at most one push into the run FIFO per cycle from its three sources (a dequeued job, a
 push of D, a put-back job), refusals held until taken; refusal order: a NAK sent at once only for a
 queue with no entry and withheld only for a queue with one, at most one deferred refusal per
@@ -1122,20 +1194,24 @@ counted from the descriptors with the TX frame builder's formula, never above
 ``RSP_CREDITS`` and never negative; one ``m_rrd`` request per read-response descriptor, in
 order, with its PAYLEN; descriptors are read responses, NAK access or NAK invalid (a deferred
 refusal); every
-piece end on the gather response stream finds an issued packet; channel rules on its
-outputs).
+piece end on the gather response stream finds an issued packet; each refused packet queued,
+merged or dropped, offered to the refusal queue only when it takes it and dropped only when
+it is full; no packet issued for a job marked to end; channel rules on its outputs).
 
 Not built
 ---------
 
 * Returning a queue's read-request entries to the free list when it enters the error state
   (they stay with the queue, with empty PSN ranges), stopping a queue's queued read-response
-  jobs at its error, and stopping a Read's remaining responses after the key unit refuses one
-  of its packets (Read requests, Access check and Hazards).
+  jobs at its error, and stopping the rest of a Read whose packet the key unit refuses when
+  its job is not the one in service (a job put back after a burst before the refusal was
+  seen, or a later replay of the same Read, still issues its packets, each checked and a
+  refused one NAKed unless merged; Read requests, Access check and Hazards).
 * The generator's own NAK access (a response packet the key unit refuses when the Read is
   served, the key having changed since the Read's access check at acceptance) still leaves on
   the read-response class and waits in the generator for two credits; it does not hold the
-  table or RX.
+  table or RX. A refusal that finds the four-entry refusal queue full is not answered (event
+  9): the queue is not sized for every packet in flight.
 * A held ACK's wait is bounded only in the cycles in which the ACK output FIFO has room (ACK
   coalescing, Bound); the cycles in which ``omr_resp_nakq`` sends held NAKs or table refusals
   first, or the TX frame builder's ACK class does not take, lengthen it without a bound of the

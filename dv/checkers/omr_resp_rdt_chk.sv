@@ -1,12 +1,17 @@
 // omr_resp_rdt_chk: bound checker of omr_resp_rdt (responder read-request table on per-queue
 // lists). It keeps its own model of every queue's entries (list in arrival order, each entry's
-// PSN range, jobs outstanding, deferred-refusal flag, the entries flushed), updated at each
-// operation's D transfer, and checks against it: the queue-table row D decides on (head, tail,
-// entries, live entries, jobs outstanding, deferred refusal; after forwarding) equals the
-// model's; an allocation takes an entry no queue holds; a recycle takes the queue's oldest
-// entry with no job outstanding; a duplicate's walk finds the model's newest live entry
-// holding its PSN, or none; a replay never makes an entry's job count exceed two and a done
-// report never finds it at zero; a job for a busy queue never waits for a dmq slot and the run
+// PSN range and fill count, deferred-refusal flag, the entries flushed) and of every queue's
+// jobs in order (entry, the entry's fill it was made for, original, replay or refusal),
+// updated at each operation's D transfer, and checks against it: the queue-table row D decides
+// on (head, tail, entries, live entries, jobs outstanding, deferred refusal; after forwarding)
+// equals the model's; a new Read's decision is the Window rule's (allocate below the queue's
+// depth with an entry free; else recycle the oldest entry when it has no job, or at the depth
+// when its original response is done and it has no deferred refusal; else refuse); an
+// allocation takes an entry no queue holds; a duplicate's walk finds the model's newest live
+// entry holding its PSN, or none; a replay is added only below two jobs on its entry; each done
+// report is its queue's oldest job; a job offered to the generator is its queue's oldest and is
+// marked abandoned exactly when it was made for an earlier fill of its entry; a job for a busy
+// queue never waits for a dmq slot and the run
 // FIFO never refuses a push; at most one of its three sources pushes in a cycle. Refusal
 // order: a refusal NAK goes straight out only for a queue with no entry and is withheld only
 // for a queue with one; a queue has at most one deferred refusal, and its job is done only
@@ -31,6 +36,8 @@ module omr_resp_rdt_chk #(
     input logic [               23:0] op_npsn,
     input logic [$clog2(ENTRIES)-1:0] op_idx,
     input logic                       op_dnrf,
+    input logic                       op_tn,
+    input logic [                3:0] op_depth,
     input logic [                2:0] dec,
     input logic [$clog2(ENTRIES)-1:0] dec_idx,
     input logic                       u_rfj,
@@ -38,6 +45,9 @@ module omr_resp_rdt_chk #(
     input logic                       tnd_valid,
     input logic                       tnd_send,
     input logic                       m_job_valid,
+    input logic [$clog2(ENTRIES)-1:0] m_job_idx,
+    input logic                       m_job_rf,
+    input logic                       m_job_stale,
     input logic                       ring_tj,
     input logic                       nak_now,
     input logic [$clog2(ENTRIES)-1:0] q_head,
@@ -78,22 +88,56 @@ module omr_resp_rdt_chk #(
   localparam logic [2:0] D_REFUSE = 3'd5;
   localparam logic [2:0] D_DONE = 3'd6;
 
-  // The model: per queue its entries oldest first and how many of the oldest are stale; per
-  // entry its owner, PSN range, jobs and deferred-refusal flag.
+  localparam int DMAX = (ENTRIES < 16) ? ENTRIES : 16;
+  localparam int J_ORG = 0;
+  localparam int J_RPL = 1;
+  localparam int J_RF = 2;
+
+  // The model: per queue its entries oldest first and how many of the oldest are stale, and its
+  // jobs in order; per entry its owner, PSN range, fill count and deferred-refusal flag.
+  typedef struct {
+    int unsigned e;
+    int unsigned fill;
+    int          kind;
+  } mjob_t;
   int unsigned m_list [int unsigned] [$];
   int unsigned m_stale[int unsigned];
+  mjob_t       m_jobs [int unsigned] [$];
   bit          m_owned[int unsigned];
+  int unsigned m_owner[int unsigned];
+  int unsigned m_fill [int unsigned];
   int unsigned m_first[int unsigned];
   int unsigned m_npsn [int unsigned];
-  int unsigned m_jc   [int unsigned];
   bit          m_rf   [int unsigned];
   // Per queue with a deferred refusal: done reports still due before its own.
   int unsigned rf_wait[int unsigned];
 
   function automatic int unsigned q_jobs(int unsigned q);
+    return m_jobs.exists(q) ? m_jobs[q].size() : 0;
+  endfunction
+
+  // Jobs outstanding on entry e (responses and replays, abandoned ones included).
+  function automatic int unsigned e_jobs(int unsigned e);
     int unsigned n = 0;
-    if (m_list.exists(q)) foreach (m_list[q][k]) n += m_jc[m_list[q][k]] + int'(m_rf[m_list[q][k]]);
+    if (m_owner.exists(e) && m_jobs.exists(m_owner[e]))
+      foreach (m_jobs[m_owner[e]][k])
+      if (m_jobs[m_owner[e]][k].e == e && m_jobs[m_owner[e]][k].kind != J_RF) n++;
     return n;
+  endfunction
+
+  // The original response of entry e's current fill is still outstanding.
+  function automatic bit e_org(int unsigned e);
+    if (m_owner.exists(e) && m_jobs.exists(m_owner[e]))
+      foreach (m_jobs[m_owner[e]][k])
+      if (m_jobs[m_owner[e]][k].e == e && m_jobs[m_owner[e]][k].kind == J_ORG &&
+            m_jobs[m_owner[e]][k].fill == m_fill[e])
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void add_job(int unsigned q, int unsigned e, int kind);
+    if (!m_jobs.exists(q)) m_jobs[q] = {};
+    m_jobs[q].push_back('{e: e, fill: m_fill[e], kind: kind});
   endfunction
 
   function automatic int unsigned q_len(int unsigned q);
@@ -116,11 +160,14 @@ module omr_resp_rdt_chk #(
     return r;
   endfunction
 
-  wire [31:0] q = 32'(op_qid);
-  wire        in_range = (q < 32'(NUM_QP));
-  wire [31:0] di = 32'(dec_idx);
-  wire [31:0] wi = 32'(w_hit_idx);
-  wire [31:0] oi = 32'(op_idx);
+  wire         [31:0] q = 32'(op_qid);
+  wire                in_range = (q < 32'(NUM_QP));
+  wire         [31:0] di = 32'(dec_idx);
+  wire         [31:0] wi = 32'(w_hit_idx);
+  wire         [31:0] oi = 32'(op_idx);
+  wire         [31:0] ji = 32'(m_job_idx);
+  int unsigned        depth;
+  assign depth = (op_depth == 4'd0 || int'(op_depth) > DMAX) ? DMAX : int'(op_depth);
 
   // Checks at D, against the model before the operation (one block with the model update
   // below, so the order of the two is fixed).
@@ -187,19 +234,50 @@ module omr_resp_rdt_chk #(
           );
         if (w_hit) begin
           a_hit_jc :
-          assert (int'(hit_jc) == m_jc[wi])
-          else $error("omr_resp_rdt_chk: entry %0d job count %0d, model %0d", wi, hit_jc, m_jc[wi]);
+          assert (int'(hit_jc) == e_jobs(wi))
+          else
+            $error("omr_resp_rdt_chk: entry %0d job count %0d, model %0d", wi, hit_jc, e_jobs(wi));
         end
+      end
+    end
+    // The job offered to the generator is its queue's oldest; it is abandoned exactly when it
+    // was made for an earlier fill of its entry.
+    if (!rst && m_job_valid) begin
+      automatic
+      bit
+      ok = m_owner.exists(
+          ji
+      ) && m_jobs.exists(
+          m_owner[ji]
+      ) && m_jobs[m_owner[ji]].size() != 0 && m_jobs[m_owner[ji]][0].e == ji &&
+          ((m_jobs[m_owner[ji]][0].kind == J_RF) == m_job_rf);
+      a_job_oldest :
+      assert (ok)
+      else $error("omr_resp_rdt_chk: job of entry %0d offered, not its queue's oldest", ji);
+      if (ok) begin
+        a_job_stale :
+        assert (m_job_stale == (m_jobs[m_owner[ji]][0].kind != J_RF &&
+                                m_jobs[m_owner[ji]][0].fill != m_fill[ji]))
+        else
+          $error(
+              "omr_resp_rdt_chk: job of entry %0d, abandoned flag %0b, fill %0d of %0d",
+              ji,
+              m_job_stale,
+              m_jobs[m_owner[ji]][0].fill,
+              m_fill[ji]
+          );
       end
     end
     // The model follows each operation at its D transfer.
     if (rst) begin
       m_list.delete();
       m_stale.delete();
+      m_jobs.delete();
       m_owned.delete();
+      m_owner.delete();
+      m_fill.delete();
       m_first.delete();
       m_npsn.delete();
-      m_jc.delete();
       m_rf.delete();
       rf_wait.delete();
     end else if (d_go && in_range) begin
@@ -207,21 +285,54 @@ module omr_resp_rdt_chk #(
         m_list[q]  = {};
         m_stale[q] = 0;
       end
+      // A new Read: the Window rule, from the model.
+      if (op_kind == K_NEW && !op_tn) begin
+        automatic bit         at_depth = (q_len(q) >= depth);
+        automatic logic [2:0] want = D_REFUSE;
+        if (!at_depth && m_owned.size() < ENTRIES) want = D_ALLOC;
+        else if (q_len(
+                q
+            ) != 0 && !m_rf[m_list[q][0]] && (e_jobs(
+                m_list[q][0]
+            ) == 0 || (at_depth && !e_org(
+                m_list[q][0]
+            ))))
+          want = D_RECYCLE;
+        a_new_rule :
+        assert (dec == want)
+        else
+          $error(
+              "omr_resp_rdt_chk: new Read, queue %0d (%0d entries, depth %0d): %0d, rule %0d",
+              q,
+              q_len(
+                  q
+              ),
+              depth,
+              dec,
+              want
+          );
+      end
       case (dec)
         D_ALLOC: begin
           a_alloc_free :
           assert (!m_owned.exists(di))
           else $error("omr_resp_rdt_chk: allocation of entry %0d, held by a queue", di);
           m_owned[di] = 1'b1;
+          m_owner[di] = q;
+          m_fill[di]  = 0;
           m_list[q].push_back(di);
         end
         D_RECYCLE: begin
           a_recycle_oldest :
           assert (m_list[q].size() != 0 && int'(di) == m_list[q][0])
           else $error("omr_resp_rdt_chk: recycle of entry %0d, not queue %0d's oldest", di, q);
-          a_refill_idle :
-          assert (m_jc[di] == 0 && !m_rf[di])
-          else $error("omr_resp_rdt_chk: entry %0d refilled with a job outstanding", di);
+          a_refill_done :
+          assert (!e_org(di) && !m_rf[di])
+          else
+            $error(
+                "omr_resp_rdt_chk: entry %0d refilled with its response or refusal outstanding", di
+            );
+          m_fill[di]++;
           void'(m_list[q].pop_front());
           m_list[q].push_back(di);
           if (m_stale[q] != 0) m_stale[q]--;
@@ -231,19 +342,20 @@ module omr_resp_rdt_chk #(
       if (dec == D_ALLOC || dec == D_RECYCLE) begin
         m_first[di] = 32'(op_psn);
         m_npsn[di]  = 32'(op_npsn);
-        m_jc[di]    = 1;
         m_rf[di]    = 1'b0;
+        add_job(q, di, J_ORG);
       end
       if (dec == D_REPLAY) begin
         a_replay_bound :
-        assert (m_jc[di] < 2)
+        assert (e_jobs(di) < 2)
         else $error("omr_resp_rdt_chk: replay beyond two jobs on entry %0d", di);
-        m_jc[di]++;
+        add_job(q, di, J_RPL);
       end
       if (dec == D_DROP) begin
         a_drop_full :
-        assert (m_jc[di] == 2)
-        else $error("omr_resp_rdt_chk: duplicate dropped on entry %0d with %0d jobs", di, m_jc[di]);
+        assert (e_jobs(di) >= 2)
+        else
+          $error("omr_resp_rdt_chk: duplicate dropped on entry %0d with %0d jobs", di, e_jobs(di));
       end
       if (dec == D_REFUSE) begin
         a_nak_order :
@@ -264,6 +376,7 @@ module omr_resp_rdt_chk #(
         if (u_rfj) begin
           rf_wait[q] = q_jobs(q);
           m_rf[di]   = 1'b1;
+          add_job(q, di, J_RF);
         end
       end
       if (dec == D_TAIL) begin
@@ -286,12 +399,17 @@ module omr_resp_rdt_chk #(
         if (u_tjob) begin
           rf_wait[q] = q_jobs(q);
           m_rf[di]   = 1'b1;
+          add_job(q, di, J_RF);
         end
       end
       if (dec == D_DONE) begin
         a_done_count :
-        assert (m_owned.exists(oi) && (op_dnrf ? m_rf[oi] : m_jc[oi] != 0))
+        assert (m_owned.exists(oi) && (op_dnrf ? m_rf[oi] : e_jobs(oi) != 0))
         else $error("omr_resp_rdt_chk: job done for entry %0d without a job", oi);
+        a_done_oldest :
+        assert (q_jobs(q) != 0 && m_jobs[q][0].e == oi && ((m_jobs[q][0].kind == J_RF) == op_dnrf))
+        else $error("omr_resp_rdt_chk: job done for entry %0d, not queue %0d's oldest", oi, q);
+        if (q_jobs(q) != 0) void'(m_jobs[q].pop_front());
         if (op_dnrf) begin
           a_rf_after_jobs :
           assert (rf_wait.exists(q) && rf_wait[q] == 0)
@@ -303,7 +421,6 @@ module omr_resp_rdt_chk #(
           m_rf[oi] = 1'b0;
         end else begin
           if (rf_wait.exists(q) && rf_wait[q] != 0) rf_wait[q]--;
-          if (m_owned.exists(oi) && m_jc[oi] != 0) m_jc[oi]--;
         end
       end
       if (op_kind == K_FLUSH) m_stale[q] = m_list[q].size();
@@ -367,6 +484,8 @@ bind omr_resp_rdt omr_resp_rdt_chk #(
     .op_npsn     (op_npsn_reg),
     .op_idx      (op_idx_reg),
     .op_dnrf     (op_dnrf_reg),
+    .op_tn       (op_tn_reg),
+    .op_depth    (op_depth_reg),
     .dec         (dec),
     .dec_idx     (dec_idx),
     .u_rfj       (u_rfj),
@@ -374,6 +493,9 @@ bind omr_resp_rdt omr_resp_rdt_chk #(
     .tnd_valid   (m_tnd_valid),
     .tnd_send    (m_tnd_send),
     .m_job_valid (m_job_valid),
+    .m_job_idx   (m_job_idx),
+    .m_job_rf    (m_job_rf),
+    .m_job_stale (m_job_stale),
     .ring_tj     (ring_tj),
     .nak_now     (!q_any),
     .q_head      (q_head),

@@ -5,8 +5,11 @@
 // request on m_rrd, in the same order and with its PAYLEN as length (at most MAX_MTU); a NAK
 // descriptor has no payload and syndrome NAK access or, for a deferred refusal of the table,
 // NAK invalid (its order behind the queue's earlier jobs is checked by the table's checker);
-// every piece end seen on the gather response stream has an issued packet waiting for it. Channel rules on m_rrd, m_rsphd, m_dn and m_rot (held with a stable payload
-// until taken).
+// every piece end seen on the gather response stream has an issued packet waiting for it.
+// Refusals: each refused packet has one outcome (queued, merged with the refusal of its Read
+// last queued, or dropped and counted), it is offered to the refusal queue only when the queue
+// takes it, and dropped only when the queue is full; a job marked to end issues no packet.
+// Channel rules on m_rrd, m_rsphd, m_dn and m_rot (held with a stable payload until taken).
 `include "omr_defs.vh"
 
 module omr_resp_rrg_chk #(
@@ -33,8 +36,33 @@ module omr_resp_rrg_chk #(
     input logic                 m_rot_ready,
     input logic [         23:0] m_rot_off,
     input logic                 gm_end,
-    input logic                 isq_m_valid
+    input logic                 isq_m_valid,
+    input logic                 gm_ref,
+    input logic                 ref_merge,
+    input logic                 afq_push,
+    input logic                 afq_s_ready,
+    input logic                 acc_lost,
+    input logic                 iss_go,
+    input logic                 j_end
 );
+
+  a_ref_outcome :
+  assert property (@(posedge clk) disable iff (rst) gm_ref |-> $onehot(
+      {afq_push, ref_merge, acc_lost}
+  ))
+  else $error("omr_resp_rrg_chk: a refused packet without exactly one outcome");
+
+  a_afq_taken :
+  assert property (@(posedge clk) disable iff (rst) afq_push |-> afq_s_ready)
+  else $error("omr_resp_rrg_chk: refusal offered to a full refusal queue");
+
+  a_lost_full :
+  assert property (@(posedge clk) disable iff (rst) acc_lost |-> !afq_s_ready)
+  else $error("omr_resp_rrg_chk: refusal dropped with room in the refusal queue");
+
+  a_end_no_issue :
+  assert property (@(posedge clk) disable iff (rst) iss_go |-> !j_end)
+  else $error("omr_resp_rrg_chk: packet issued for a job marked to end");
 
   a_piece_paired :
   assert property (@(posedge clk) disable iff (rst) gm_end |-> isq_m_valid)
@@ -168,5 +196,12 @@ bind omr_resp_rrg omr_resp_rrg_chk #(
     .m_rot_ready  (m_rot_ready),
     .m_rot_off    (m_rot_off),
     .gm_end       (gm_end),
-    .isq_m_valid  (isq_m_valid)
+    .isq_m_valid  (isq_m_valid),
+    .gm_ref       (gm_ref_reg),
+    .ref_merge    (ref_merge),
+    .afq_push     (afq_push),
+    .afq_s_ready  (afq_s_ready),
+    .acc_lost     (ev_acc_lost),
+    .iss_go       (iss_go),
+    .j_end        (j_end_reg)
 );

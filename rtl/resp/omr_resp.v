@@ -1158,6 +1158,9 @@ module omr_resp #(
   wire [     RD_IW-1:0] job_idx;
   wire [          23:0] job_off;
   wire                  job_rf;
+  wire                  job_stale;
+  wire                  abn_valid;
+  wire [     RD_IW-1:0] abn_idx;
   wire                  nak_hd;
   wire                  rdn_rf;
   wire [          47:0] rdr_rfd;
@@ -1242,6 +1245,9 @@ module omr_resp #(
       .m_job_idx  (job_idx),
       .m_job_off  (job_off),
       .m_job_rf   (job_rf),
+      .m_job_stale(job_stale),
+      .m_abn_valid(abn_valid),
+      .m_abn_idx  (abn_idx),
       .s_rot_valid(rot_valid),
       .s_rot_ready(rot_ready),
       .s_rot_idx  (rot_idx),
@@ -1272,6 +1278,9 @@ module omr_resp #(
       .s_job_idx    (job_idx),
       .s_job_off    (job_off),
       .s_job_rf     (job_rf),
+      .s_job_stale  (job_stale),
+      .s_abn_valid  (abn_valid),
+      .s_abn_idx    (abn_idx),
       .rd_en        (rdr_en),
       .rd_idx       (rdr_idx),
       .rd_data      (rdr_data),

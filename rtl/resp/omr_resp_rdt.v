@@ -2,22 +2,22 @@
 // Function: ENTRIES entries, each one Read request of one queue; each queue's entries are a
 //   list in arrival order (head the oldest) in RAM: a queue table (head, tail, entries, live
 //   entries, jobs outstanding, deferred-refusal flag; NUM_QP rows), a link RAM and a PSN RAM
-//   (first PSN, PSN count) of ENTRIES rows; VA, rkey, length, PD, MTU, MSN and the ACK fields
-//   are a third RAM read by the generator. A new Read appends a free entry, or recycles the
-//   queue's oldest entry (moved to the tail) once its responses are all sent, or is refused; a
-//   duplicate walks its queue's list and replays the newest live entry holding its PSN, or is
-//   refused; a done report releases the entry's job and starts the queue's next; an RQ flush
-//   marks the queue's entries stale. A refusal sends its error report; its NAK goes with it
-//   for a queue with no entry, else it is a deferred-refusal job in the queue's order (one per
-//   queue). A tail NAK (s_tn, a slot of omr_resp_nakq) likewise: sent now, or a deferred job
-//   that the table takes back at the run FIFO head (m_tnj) and reports done itself, or dropped.
-//   Jobs go to the run FIFO, or behind the queue's earlier jobs in an omr_dmq.
+//   (first PSN, PSN count); VA, rkey, length, PD, MTU, MSN and ACK fields in a RAM the
+//   generator reads. A new Read appends a free entry, or recycles the queue's oldest (moved to
+//   the tail) once it has no job or, at the queue's depth, once its original response is
+//   issued (its replays are abandoned: m_job_stale, m_abn), or is refused; a duplicate walks
+//   its queue's list and replays the newest live entry holding its PSN, or is refused; a done
+//   report releases the entry's job and starts the queue's next; an RQ flush marks the queue's
+//   entries stale. A refusal sends its error report; its NAK goes with it for a queue with no
+//   entry, else a deferred-refusal job in the queue's order (one per queue). A tail NAK (s_tn):
+//   sent now, a deferred job taken back at the run FIFO head (m_tnj), or dropped. Jobs go to the
+//   run FIFO, or behind the queue's earlier jobs in an omr_dmq.
 // Latency: one operation per cycle through I (queue-table read), D (decide; entry RAMs, flops,
-//   jobs and refusals) and C (queue-table write); D forwards the row from C and from the last
-//   write. A duplicate holds D for its walk: one cycle per entry of its queue plus one. A job
-//   reaches the run FIFO at D, or two cycles after the D of the done report that dequeues it.
-// Handshakes: s_rq, s_dn, s_tn, m_nak (skid buffer), m_job, s_rot valid/ready; m_tnd, m_tnj
-//   pulses; the RAM read port has no handshake. Done reports go first, then s_tn, then s_rq.
+//   jobs, refusals) and C (queue-table write); D forwards the rows of C and the last write. A
+//   duplicate holds D one cycle per entry of its queue plus one. A job reaches the run FIFO at
+//   D, or two cycles after the D of the done report that dequeues it.
+// Handshakes: s_rq, s_dn, s_tn, m_nak (skid buffer), m_job, s_rot valid/ready; m_tnd, m_tnj,
+//   m_abn pulses; the RAM read port has no handshake. Done reports first, then s_tn, then s_rq.
 `include "omr_defs.vh"
 
 module omr_resp_rdt #(
@@ -76,6 +76,10 @@ module omr_resp_rdt #(
     output wire [   IW-1:0] m_job_idx,    // entry
     output wire [     23:0] m_job_off,    // first packet: PSN - entry's first PSN
     output wire             m_job_rf,     // deferred refusal (NAK invalid), not a response
+    output wire             m_job_stale,  // abandoned replay: report done, send nothing
+    // replays abandoned by a recycle (pulse, the cycle after the recycle's D)
+    output wire             m_abn_valid,  // the entry's outstanding jobs are abandoned
+    output wire [   IW-1:0] m_abn_idx,    // entry
     // jobs the generator puts back after a burst
     input  wire             s_rot_valid,  // job offered
     output wire             s_rot_ready,  // taken
@@ -104,7 +108,7 @@ module omr_resp_rdt #(
   localparam integer Q_LAST_I = NUM_QP - 1;
   localparam [QW-1:0] Q_LAST = Q_LAST_I[QW-1:0];
   localparam [QID_W:0] NUM_QP_Q = NUM_QP[QID_W:0];
-  // Entries of a queue (0 .. 16) and its jobs outstanding (two per entry and one refusal).
+  // Entries of a queue (0 .. 16) and its jobs outstanding (three per entry and one refusal).
   localparam integer CW = 5;
   localparam integer NJW = 6;
   // Queue-table row: {head, tail, entries, live entries, jobs outstanding, deferred refusal}.
@@ -131,7 +135,8 @@ module omr_resp_rdt #(
   localparam [2:0] D_REFUSE = 3'd5;
   localparam [2:0] D_DONE = 3'd6;
   localparam [2:0] D_FLUSH = 3'd7;
-  // Jobs outstanding per entry: the original and one replay, or two replays.
+  // Jobs outstanding per entry that a duplicate may add to: the original and one replay, or
+  // two replays. A recycle at depth adds its original to at most two abandoned replays.
   localparam [1:0] JC_MAX = 2'd2;
 
   generate
@@ -320,15 +325,22 @@ module omr_resp_rdt #(
   wire q_busy = (q_nj != {NJW{1'b0}});
   wire [  CW-1:0] q_depth = (op_depth_reg == 4'd0 || {1'b0, op_depth_reg} > DMAX[CW-1:0]) ?
       DMAX[CW-1:0] : {1'b0, op_depth_reg};
+  wire q_at_depth = (q_cnt >= q_depth);
 
   // ------------------------------------------------------------------------------------------
-  // Entry state on flops: jobs outstanding, and the deferred-refusal flag that hangs on the
-  // queue's newest entry. Written at the end of D, so the next operation's D sees them.
+  // Entry state on flops: jobs outstanding (abandoned ones included), the original response
+  // still outstanding, the abandoned replays still outstanding, and the deferred-refusal flag
+  // that hangs on the queue's newest entry. Written at the end of D, so the next operation's D
+  // sees them. A queue's jobs finish in its order, so the first done reports of an entry after
+  // a recycle are those of its abandoned replays, and the next is its original's.
   // ------------------------------------------------------------------------------------------
   reg [ENTRIES-1:0] e_rf_reg;
+  reg [ENTRIES-1:0] e_org_reg;
   reg [1:0] e_jc_reg[0:ENTRIES-1];
+  reg [1:0] e_stl_reg[0:ENTRIES-1];
   wire [1:0] h_jc = e_jc_reg[q_head];
   wire h_rf = e_rf_reg[q_head];
+  wire h_org = e_org_reg[q_head];
 
   // ------------------------------------------------------------------------------------------
   // Walk of a duplicate: D reads the link and PSN rows of its queue's entries from the head,
@@ -419,11 +431,15 @@ module omr_resp_rdt #(
           dec_idx = w_hit_idx_reg;
         end
       end
+      // At its depth the queue's requester has completed its oldest Read (it keeps at most
+      // depth Reads unanswered and completes them in order), so a replay of it is abandoned;
+      // below its depth (the table full) the oldest may still be awaited and is recycled only
+      // without a job.
       default: begin
-        if (q_cnt < q_depth && fl_valid) begin
+        if (!q_at_depth && fl_valid) begin
           dec     = D_ALLOC;
           dec_idx = fl_idx;
-        end else if (q_any && h_jc == 2'd0 && !h_rf) begin
+        end else if (q_any && !h_rf && (h_jc == 2'd0 || (q_at_depth && !h_org))) begin
           dec     = D_RECYCLE;
           dec_idx = q_head;
         end
@@ -534,13 +550,24 @@ module omr_resp_rdt #(
 
       always @(posedge clk) begin
         if (rst) begin
-          e_jc_reg[g] <= 2'd0;
-          e_rf_reg[g] <= 1'b0;
+          e_jc_reg[g]  <= 2'd0;
+          e_stl_reg[g] <= 2'd0;
+          e_org_reg[g] <= 1'b0;
+          e_rf_reg[g]  <= 1'b0;
         end else if (d_go && sel) begin
           case (dec)
-            D_ALLOC, D_RECYCLE: begin
-              e_jc_reg[g] <= 2'd1;
-              e_rf_reg[g] <= 1'b0;
+            D_ALLOC: begin
+              e_jc_reg[g]  <= 2'd1;
+              e_stl_reg[g] <= 2'd0;
+              e_org_reg[g] <= 1'b1;
+              e_rf_reg[g]  <= 1'b0;
+            end
+            // The jobs still outstanding are replays of the old Read: abandoned.
+            D_RECYCLE: begin
+              e_jc_reg[g]  <= e_jc_reg[g] + 2'd1;
+              e_stl_reg[g] <= e_jc_reg[g];
+              e_org_reg[g] <= 1'b1;
+              e_rf_reg[g]  <= 1'b0;
             end
             D_REPLAY: e_jc_reg[g] <= e_jc_reg[g] + 2'd1;
             D_DONE: begin
@@ -548,6 +575,11 @@ module omr_resp_rdt #(
                 e_rf_reg[g] <= 1'b0;
               end else begin
                 e_jc_reg[g] <= e_jc_reg[g] - 2'd1;
+                if (e_stl_reg[g] != 2'd0) begin
+                  e_stl_reg[g] <= e_stl_reg[g] - 2'd1;
+                end else begin
+                  e_org_reg[g] <= 1'b0;
+                end
               end
             end
             D_REFUSE, D_TAIL: begin
@@ -656,10 +688,10 @@ module omr_resp_rdt #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Jobs. Per-queue job FIFOs: at most JC_MAX jobs per entry and one deferred refusal per
-  // queue that holds an entry exist, so 3 * ENTRIES slots suffice (4 * ENTRIES, a power of
-  // two). A queue with jobs outstanding has exactly one of them in the run FIFO, the generator
-  // or on its way from the dmq, the others in its dmq FIFO.
+  // Jobs. Per-queue job FIFOs: at most three jobs per entry (two abandoned replays and the
+  // original of a recycle) and one deferred refusal per queue that holds an entry exist, so
+  // 4 * ENTRIES slots suffice. A queue with jobs outstanding has exactly one of them in the
+  // run FIFO, the generator or on its way from the dmq, the others in its dmq FIFO.
   // ------------------------------------------------------------------------------------------
   wire [JW-1:0] d_job = {u_tjob, u_rfa, dec_idx, u_off};
 
@@ -733,6 +765,32 @@ module omr_resp_rdt #(
   assign m_job_idx   = ring_m_data[24+:IW];
   assign m_job_off   = ring_m_data[0+:24];
   assign m_job_rf    = ring_m_data[JW-2];
+  // The head job is its queue's oldest outstanding one, so it is an abandoned replay exactly
+  // when its entry still has abandoned replays outstanding (a deferred refusal is queued after
+  // them). A job taken in the cycle of the recycle's D is abandoned by m_abn instead.
+  assign m_job_stale = !m_job_rf && (e_stl_reg[m_job_idx] != 2'd0);
+
+  // Replays of a recycled entry may be in the generator: it ends them (the next packet is not
+  // issued) and reports them done.
+  reg          abn_v_reg;
+  reg [IW-1:0] abn_idx_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      abn_v_reg <= 1'b0;
+    end else begin
+      abn_v_reg <= d_go && (dec == D_RECYCLE) && (h_jc != 2'd0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d_go) begin
+      abn_idx_reg <= dec_idx;
+    end
+  end
+
+  assign m_abn_valid = abn_v_reg;
+  assign m_abn_idx   = abn_idx_reg;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -1,26 +1,21 @@
 // omr_resp_rrg: responder read-response generator.
 // Function: takes a job (table entry, first packet's PSN offset) from the run FIFO, reads the
-//   entry, and emits its read-response packets from that offset: per packet one key-unit
-//   request on m_rrd (rkey, VA + offset * MTU, the packet's bytes, PD; the key unit checks
-//   remote read rights and sends the pieces to the DMA gather response stream) and one header
-//   descriptor on m_rsphd (READ_RSP_ONLY, or FIRST/MIDDLE/LAST by the packet's place in the
-//   original response; PSN = first PSN + index; bytes 12..31 zero, as the Transport format
-//   chapter's header table gives a read response no other field).
-//   A packet is issued only with ceil((82 + PAYLEN) / 64) TX buffer credits of the response
-//   class in hand (taken at issue, returned on s_rspcr). After BURST packets it puts the job
-//   back behind the waiting ones (round-robin over queues); at the last packet it reports the
-//   job done to the table. Every descriptor takes a TX buffer frame handle of the response
-//   class with its credits; a packet's key-unit request carries it. Between jobs it sends the
-//   key unit's refusals of its packets (seen on the gather response stream, s_gmon, by handle:
-//   the key unit releases per queue, so pieces of different queues come in any order) as NAK
-//   access descriptors on the same class (two credits each) with the refused packet's PSN,
-//   read from a table by handle written at issue (the key unit reports
-//   OMR_ERR_REM_ACC to the error controller itself). A deferred-refusal job of the table is
-//   sent as a NAK invalid descriptor on the same class (two credits), then reported done.
+//   entry, and per packet from that offset issues one key-unit request on m_rrd (rkey, VA +
+//   offset * MTU, bytes, PD; the key unit checks remote read rights and sends the pieces to the
+//   DMA gather response stream) and one header descriptor on m_rsphd (READ_RSP_ONLY or
+//   FIRST/MIDDLE/LAST by the packet's place in the original response, PSN = first PSN + index,
+//   bytes 12..31 zero), each with ceil((82 + PAYLEN) / 64) response-class TX buffer credits
+//   (returned on s_rspcr) and a response frame handle. After BURST packets it puts the job back
+//   behind the waiting ones; at the last packet it reports the job done. A job ends early, done
+//   reported, when the table abandons it (s_job_stale, s_abn) or the key unit refuses one of
+//   its packets. Between jobs it sends the key unit's refusals (seen on s_gmon by handle, the
+//   entry and PSN read from a table written at issue; a later one of the Read last queued is
+//   merged; queued only with room, else dropped, counted) as NAK access descriptors; the key unit
+//   reports OMR_ERR_REM_ACC itself. A deferred-refusal job is sent as NAK invalid, then done.
 // Latency: four cycles from a job to its first packet, then one packet per cycle while
 //   credits and both output buffers allow.
 // Handshakes: s_job valid/ready; m_rot, m_dn valid/ready from registers; m_rrd and m_rsphd
-//   through skid buffers (registered outputs); s_rspcr has no ready.
+//   through skid buffers (registered outputs); s_rspcr has no ready; s_abn is a pulse.
 `include "omr_defs.vh"
 
 module omr_resp_rrg #(
@@ -39,6 +34,10 @@ module omr_resp_rrg #(
     input  wire [         IW-1:0] s_job_idx,      // entry
     input  wire [           23:0] s_job_off,      // first packet, PSN offset in the entry
     input  wire                   s_job_rf,       // deferred refusal: send its NAK invalid
+    input  wire                   s_job_stale,    // abandoned replay: report done only
+    // replays abandoned by the table (pulse)
+    input  wire                   s_abn_valid,    // the entry's jobs are abandoned
+    input  wire [         IW-1:0] s_abn_idx,      // entry
     // entry RAM of the table
     output wire                   rd_en,          // read
     output wire [         IW-1:0] rd_idx,         // entry
@@ -156,6 +155,9 @@ module omr_resp_rrg #(
   reg  [     12:0] p_len_reg;
   reg  [      6:0] p_cr_reg;
   reg  [ BC_W-1:0] p_burst_reg;
+  // The job in service ends before its next packet: an abandoned replay, or a Read one of whose
+  // packets the key unit refused.
+  reg              j_end_reg;
 
   // Access refusals: the packets issued, by handle, and the refused ones.
   wire             afq_s_ready;
@@ -164,8 +166,12 @@ module omr_resp_rrg #(
   wire             acc_go;
   wire             ank_go;
   wire             rnk_go;
+  wire             afq_push;
+  wire             ref_merge;
   reg              gm_err_reg;
   reg              gm_ref_reg;
+  reg              rl_v_reg;
+  reg  [   IW-1:0] rl_idx_reg;
   reg  [     23:0] a_psn_reg;
   reg  [ NHDL-1:0] pk_live_reg;
   wire [IW+24-1:0] isq_rd;
@@ -210,8 +216,30 @@ module omr_resp_rrg #(
       .rd_data(isq_rd)
   );
 
-  // A refusal that finds this queue full is not answered (counted); the key unit's error
-  // report still puts the queue in the error state.
+  // A refusal is merged when its entry's earlier refusal is the last one queued (one queue's
+  // pieces come in request order, so that one named the Read's first refused PSN). Any other
+  // is offered to the queue only when the queue has room (s_ready is a register); one that
+  // finds it full is dropped here and counted, and the key unit's error report still puts the
+  // queue in the error state.
+  assign ref_merge = rl_v_reg && (isq_rd[24+:IW] == rl_idx_reg);
+  assign afq_push  = gm_ref_reg && !ref_merge && afq_s_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rl_v_reg <= 1'b0;
+    end else if (afq_push) begin
+      rl_v_reg <= 1'b1;
+    end else if (job_take && (s_job_idx == rl_idx_reg)) begin
+      rl_v_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (afq_push) begin
+      rl_idx_reg <= isq_rd[24+:IW];
+    end
+  end
+
   /* verilator lint_off PINCONNECTEMPTY */
   omr_sync_fifo #(
       .WIDTH(IW + 24),
@@ -219,7 +247,7 @@ module omr_resp_rrg #(
   ) u_afq (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(gm_ref_reg),
+      .s_valid(afq_push),
       .s_ready(afq_s_ready),
       .s_data (isq_rd),
       .m_valid(afq_m_valid),
@@ -272,6 +300,23 @@ module omr_resp_rrg #(
       3'd3: offb = {1'd0, j_off_reg, 11'd0};
       default: offb = {j_off_reg, 12'd0};
     endcase
+  end
+
+  // A job in service is one taken and not yet done or put back. The table's abandon pulse
+  // comes the cycle after the recycle, so a job taken in the recycle's own cycle (not yet
+  // marked stale) is caught here; a refusal of one of the job's packets ends it too.
+  wire j_live = (st_reg == G_RD) || (st_reg == G_L1) || (st_reg == G_L2) || (st_reg == G_ISS);
+  wire abn_hit = s_abn_valid && j_live && (s_abn_idx == j_idx_reg);
+  wire ref_hit = gm_ref_reg && j_live && !j_rf_reg && (isq_rd[24+:IW] == j_idx_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      j_end_reg <= 1'b0;
+    end else if (job_take) begin
+      j_end_reg <= s_job_stale;
+    end else if (abn_hit || ref_hit) begin
+      j_end_reg <= 1'b1;
+    end
   end
 
   always @(posedge clk) begin
@@ -351,8 +396,8 @@ module omr_resp_rrg #(
   // ------------------------------------------------------------------------------------------
   // Issue and control
   // ------------------------------------------------------------------------------------------
-  assign iss_go = (st_reg == G_ISS) && ({3'd0, p_cr_reg} <= cr_avail) && hd_ready && rrd_ready &&
-      s_hdl_valid;
+  assign iss_go = (st_reg == G_ISS) && !j_end_reg && ({3'd0, p_cr_reg} <= cr_avail) && hd_ready &&
+      rrd_ready && s_hdl_valid;
   assign s_hdl_ready = iss_go || ank_go || rnk_go;
   // Rotate after a burst only when another job waits; the job's offset is the next packet.
   wire burst_end = (p_burst_reg == BURST[BC_W-1:0] - {{(BC_W - 1) {1'b0}}, 1'b1});
@@ -369,12 +414,12 @@ module omr_resp_rrg #(
       end
       G_ARD: st_next = G_ANK;
       G_ANK: if (ank_go) st_next = G_IDLE;
-      G_RD: st_next = j_rf_reg ? G_RNK : G_L1;
+      G_RD: st_next = j_rf_reg ? G_RNK : (j_end_reg ? G_DONE : G_L1);
       G_RNK: if (rnk_go) st_next = G_DONE;
       G_L1: st_next = G_L2;
       G_L2: st_next = G_ISS;
       G_ISS: begin
-        if (iss_go && p_last_reg) begin
+        if (j_end_reg || (iss_go && p_last_reg)) begin
           st_next = G_DONE;
         end else if (iss_go && burst_end && s_job_valid) begin
           st_next = G_ROT;
@@ -514,7 +559,7 @@ module omr_resp_rrg #(
 
   assign ev_pkt      = iss_go;
   assign ev_nak_acc  = ank_go;
-  assign ev_acc_lost = gm_ref_reg && !afq_s_ready;
+  assign ev_acc_lost = gm_ref_reg && !ref_merge && !afq_s_ready;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Every piece's end belongs to an issued packet (the checker asserts it).

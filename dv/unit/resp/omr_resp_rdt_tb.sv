@@ -12,7 +12,11 @@
 //   - every request has exactly one outcome (accepted, replayed, dropped or refused; a flush
 //     none), and refusals reach the refusal output in decision order with the request's PSN;
 //   - the generator never holds two jobs of one queue; a job's entry row names its queue and a
-//     Read the bench sent on it, and a replay's offset is inside that Read;
+//     Read the bench sent on it, and a replay's offset is inside that Read (not checked for a
+//     job the table abandoned: m_job_stale at its take, or m_abn while held; the model then
+//     reports it done at once, as the generator does);
+//   - where the table holds every queue's depth, recycles that abandon replays happen (a queue
+//     at its depth whose oldest entry has only replays outstanding): the Window rule's case;
 //   - at the end every job is done and nothing is left in the run FIFO;
 //   - every tail NAK gets one outcome (sent now, dropped, or its deferred job's turn), some
 //     become deferred jobs, and with more queues than entries some are sent now;
@@ -72,6 +76,9 @@ module omr_resp_rdt_tb;
   logic [   IW-1:0] m_job_idx;
   logic [     23:0] m_job_off;
   logic             m_job_rf;
+  logic             m_job_stale;
+  logic             m_abn_valid;
+  logic [   IW-1:0] m_abn_idx;
   logic             s_rot_valid;
   logic             s_rot_ready;
   logic [   IW-1:0] s_rot_idx;
@@ -136,6 +143,9 @@ module omr_resp_rdt_tb;
       .m_job_idx  (m_job_idx),
       .m_job_off  (m_job_off),
       .m_job_rf   (m_job_rf),
+      .m_job_stale(m_job_stale),
+      .m_abn_valid(m_abn_valid),
+      .m_abn_idx  (m_abn_idx),
       .s_rot_valid(s_rot_valid),
       .s_rot_ready(s_rot_ready),
       .s_rot_idx  (s_rot_idx),
@@ -250,6 +260,7 @@ module omr_resp_rdt_tb;
     int unsigned     idx;
     int unsigned     off;
     bit              rf;
+    bit              stale;
     int unsigned     qid;
     int unsigned     npsn;
     longint unsigned t;
@@ -260,6 +271,8 @@ module omr_resp_rdt_tb;
   int unsigned job_rdy_pct = 70;
   int unsigned n_jobs = 0;
   int unsigned n_done = 0;
+  int unsigned n_abn = 0;
+  int unsigned n_stale = 0;
 
   assign rd_en  = m_job_valid && m_job_ready;
   assign rd_idx = m_job_idx;
@@ -272,12 +285,23 @@ module omr_resp_rdt_tb;
     end else begin
       m_job_ready <= tb_chance(job_rdy_pct);
       take_d      <= m_job_valid && m_job_ready;
+      // Abandoned replays: held jobs of the entry end at once (the next packet is not issued).
+      if (m_abn_valid) begin
+        n_abn++;
+        foreach (held[i])
+        if (held[i].idx == 32'(m_abn_idx) && !held[i].rf) begin
+          held[i].stale = 1'b1;
+          held[i].t     = cycle;
+        end
+        if (take_d && take_j.idx == 32'(m_abn_idx) && !take_j.rf) take_j.stale = 1'b1;
+      end
       if (take_d) begin
         automatic int unsigned q = int'(rd_data[BW-1-:QID_W]);
         automatic int unsigned f = int'(rd_data[BW-QID_W-1-:24]);
         automatic bit          found = 1'b0;
         take_j.qid = q;
-        take_j.t   = cycle + 64'(tb_range(1, 40));
+        take_j.t   = take_j.stale ? cycle : cycle + 64'(tb_range(1, 40));
+        n_stale += int'(take_j.stale);
         foreach (held[i]) if (held[i].qid == q) tb_fail($sformatf("two jobs of queue %0d", q));
         if (sent.exists(q))
           foreach (sent[q][k]) begin
@@ -286,7 +310,7 @@ module omr_resp_rdt_tb;
               take_j.npsn = sent[q][k].npsn;
             end
           end
-        if (!found && !take_j.rf)
+        if (!found && !take_j.rf && !take_j.stale)
           tb_fail($sformatf(
                   "job of entry %0d (queue %0d, PSN 0x%06h + %0d) matches no Read",
                   take_j.idx,
@@ -298,9 +322,10 @@ module omr_resp_rdt_tb;
       end
       // Taken after the previous job's entry row was used above.
       if (m_job_valid && m_job_ready) begin
-        take_j.idx = 32'(m_job_idx);
-        take_j.off = 32'(m_job_off);
-        take_j.rf  = m_job_rf;
+        take_j.idx   = 32'(m_job_idx);
+        take_j.off   = 32'(m_job_off);
+        take_j.rf    = m_job_rf;
+        take_j.stale = m_job_stale;
         n_jobs++;
       end
     end
@@ -314,7 +339,7 @@ module omr_resp_rdt_tb;
       @(posedge clk);
       if (!rst && held.size() != 0 && held[0].t <= cycle) begin
         automatic job_t j = held.pop_front();
-        if (!j.rf && j.off + 1 < j.npsn && tb_chance(20)) begin
+        if (!j.rf && !j.stale && j.off + 1 < j.npsn && tb_chance(20)) begin
           s_rot_valid <= 1'b1;
           s_rot_idx   <= IW'(j.idx);
           s_rot_off   <= 24'(j.off + 1);
@@ -462,11 +487,17 @@ module omr_resp_rdt_tb;
     if (n_tn_out[2] == 0) tb_fail("no tail NAK became a deferred job: the bench missed the case");
     if (NUM_QP > ENTRIES && n_tn_out[0] == 0)
       tb_fail("no tail NAK sent now with more queues than entries: the bench missed the case");
+    // Queues reach their depth where the table has room for every queue's depth; with more
+    // queues than entries (rdt_e16_q64) the first queues hold the table and the case may not
+    // arise (the checker still checks every decision against the rule).
+    if (NUM_QP <= ENTRIES && n_abn == 0)
+      tb_fail("no recycle abandoned a replay: the bench missed the case");
     $display("requests %0d, flushes %0d, jobs %0d", n_req, n_flush, n_jobs);
     $display("accepted %0d (recycled %0d), replayed %0d, dropped %0d, refused %0d (deferred %0d)",
              n_ev[0], n_ev[1], n_ev[2], n_ev[3], n_ev[4], n_ev[5]);
     $display("tail NAKs %0d: sent now %0d, dropped %0d, deferred jobs %0d", n_tn, n_tn_out[0],
              n_tn_out[1], n_tn_out[2]);
+    $display("recycles abandoning replays %0d, abandoned jobs taken %0d", n_abn, n_stale);
     $display("TEST PASSED");
     $finish;
   end
