@@ -112,6 +112,8 @@ Read errors at the responder           top: rc_read_key_bounds, _tag, _pd,    NA
 Read within its depth during a         top: rc_rd_dup_depth (RD_RESP_DEPTH    the Read answered, no NAK, QPs READY
 duplicate's replay                     1; the peer's next Read arrives while
                                        the table replays the answered one)
+Read key invalidated while answered    top: rc_rd_key_inval (CMD 1 after 0    NAK access of the first PSN not
+                                       to 5 responses reached the peer)       answered, both QPs ERROR, events
 Fence after Read                       top: rc_read_fence (memory contents,   none
                                        Write held until the Read's last
                                        response)

@@ -80,6 +80,7 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_retx_counts.svh"
   `include "e2e/omr_e2e_rate_8.svh"
   `include "e2e/omr_e2e_read_dup_depth.svh"
+  `include "e2e/omr_e2e_rd_key_inval.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -349,6 +350,10 @@ package omr_e2e_pkg;
       "read_dup_depth": begin
         omr_e2e_read_dup_depth t_read_dup_depth = new(name, env);
         return t_read_dup_depth;
+      end
+      "rd_key_inval": begin
+        omr_e2e_rd_key_inval t_rd_key_inval = new(name, env);
+        return t_rd_key_inval;
       end
       default: return null;
     endcase
