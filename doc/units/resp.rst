@@ -728,17 +728,20 @@ Access check
    writes the entry and PSN of every packet it issues into a table by the packet's TX buffer
    frame handle, reads it at the piece that is the packet's last, and for a packet with a
    refused piece sends a NAK access header descriptor (PSN = the refused packet's, MSN and
-   addressing from its entry) on the response class. A refusal whose Read (entry) is the one
-   of the refusal last queued is merged with it: a queue's pieces come in request order, so
-   that refusal already names the Read's first refused PSN, and the merged one is not counted.
+   addressing from its entry) on the response class. When a refusal is queued, the packets of
+   its entry still in flight are marked (a flag per frame handle, cleared with the packet's
+   last piece), and their refusals are merged with it, not queued and not counted: a queue's
+   pieces come in request order, so each marked packet comes after the queued one, whose NAK
+   (a NAK names the first PSN that failed) covers its PSN, a later Read's of the entry too.
    Any other refusal is offered to a four-entry queue only when the queue has room (its ready
    is a register, so the offer is taken in the cycle it is made); one that finds it full is
    dropped before the queue's port and counted (event 9), and the requester learns of the
-   error by its retry limit. Once a packet of the job in service is refused, the generator
-   issues no further packet of that job and reports it done (the queue goes to the error state
-   on the key unit's report; a job of the same Read put back after a burst before the refusal
-   was seen is not stopped, Not built). So a refused Read draws a NAK access naming its first
-   refused PSN unless the queue was full when that refusal came.
+   error by its retry limit. Once a packet of the entry of the job in service is refused, the
+   generator issues no further packet of that job and reports it done (the queue goes to the
+   error state on the key unit's report; a job of the entry that starts later, a replay or a
+   job put back after a burst, still issues its packets, Not built). So a refused Read draws a
+   NAK access naming its first refused PSN, or an earlier PSN of its queue, unless the queue
+   was full when that refusal came; each later job of the Read draws at most one more.
 
 Table
    ``RDREQ_ENTRIES`` entries (256 at enclosure-100g, 16 at boot-25g), held as one list per
@@ -1196,7 +1199,12 @@ order, with its PAYLEN; descriptors are read responses, NAK access or NAK invali
 refusal); every
 piece end on the gather response stream finds an issued packet; each refused packet queued,
 merged or dropped, offered to the refusal queue only when it takes it and dropped only when
-it is full; no packet issued for a job marked to end; channel rules on its outputs).
+it is full; no packet issued for a job marked to end; channel rules on its outputs). Unit
+benches of the designer (``dv/unit/resp``, not independent tests: stimulus for these
+checkers with checks of their own): ``rdt_*`` (the table), ``rrg_*`` (the generator: key
+refusals mid-Read at random times, abandoned jobs, each refused Read's NAK access, no packet
+after a job's stop) and ``ackt_*`` (the ACK timer at timers 1, 5, 64 and 1,024: its bound,
+send-now order, no held ACK lost).
 
 Not built
 ---------
@@ -1205,8 +1213,8 @@ Not built
   (they stay with the queue, with empty PSN ranges), stopping a queue's queued read-response
   jobs at its error, and stopping the rest of a Read whose packet the key unit refuses when
   its job is not the one in service (a job put back after a burst before the refusal was
-  seen, or a later replay of the same Read, still issues its packets, each checked and a
-  refused one NAKed unless merged; Read requests, Access check and Hazards).
+  seen, or a later replay of the same Read, still issues its packets, each checked, and its
+  first refused one NAKed; Read requests, Access check and Hazards).
 * The generator's own NAK access (a response packet the key unit refuses when the Read is
   served, the key having changed since the Read's access check at acceptance) still leaves on
   the read-response class and waits in the generator for two credits; it does not hold the

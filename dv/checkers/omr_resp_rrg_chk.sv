@@ -6,8 +6,8 @@
 // descriptor has no payload and syndrome NAK access or, for a deferred refusal of the table,
 // NAK invalid (its order behind the queue's earlier jobs is checked by the table's checker);
 // every piece end seen on the gather response stream has an issued packet waiting for it.
-// Refusals: each refused packet has one outcome (queued, merged with the refusal of its Read
-// last queued, or dropped and counted), it is offered to the refusal queue only when the queue
+// Refusals: each refused packet has one outcome (queued, merged with an earlier queued refusal
+// of its entry, or dropped and counted), it is offered to the refusal queue only when the queue
 // takes it, and dropped only when the queue is full; a job marked to end issues no packet.
 // Channel rules on m_rrd, m_rsphd, m_dn and m_rot (held with a stable payload until taken).
 `include "omr_defs.vh"

@@ -8,10 +8,11 @@
 //   (returned on s_rspcr) and a response frame handle. After BURST packets it puts the job back
 //   behind the waiting ones; at the last packet it reports the job done. A job ends early, done
 //   reported, when the table abandons it (s_job_stale, s_abn) or the key unit refuses one of
-//   its packets. Between jobs it sends the key unit's refusals (seen on s_gmon by handle, the
-//   entry and PSN read from a table written at issue; a later one of the Read last queued is
-//   merged; queued only with room, else dropped, counted) as NAK access descriptors; the key unit
-//   reports OMR_ERR_REM_ACC itself. A deferred-refusal job is sent as NAK invalid, then done.
+//   its packets. Between jobs it sends the key unit's refusals (seen on s_gmon by handle; entry
+//   and PSN from a table written at issue) as NAK access descriptors: a refusal of a packet in
+//   flight when one of its entry's was queued is merged, any other is queued only with room,
+//   else dropped and counted (the key unit reports OMR_ERR_REM_ACC itself). A deferred-refusal
+//   job is sent as a NAK invalid descriptor, then reported done.
 // Latency: four cycles from a job to its first packet, then one packet per cycle while
 //   credits and both output buffers allow.
 // Handshakes: s_job valid/ready; m_rot, m_dn valid/ready from registers; m_rrd and m_rsphd
@@ -170,8 +171,10 @@ module omr_resp_rrg #(
   wire             ref_merge;
   reg              gm_err_reg;
   reg              gm_ref_reg;
-  reg              rl_v_reg;
-  reg  [   IW-1:0] rl_idx_reg;
+  reg  [ NHDL-1:0] sup_reg;
+  reg              gm_sup_reg;
+  reg  [   IW-1:0] ent_reg                                           [0:NHDL-1];
+  reg  [   IW-1:0] gm_ent_reg;
   reg  [     23:0] a_psn_reg;
   reg  [ NHDL-1:0] pk_live_reg;
   wire [IW+24-1:0] isq_rd;
@@ -216,27 +219,59 @@ module omr_resp_rrg #(
       .rd_data(isq_rd)
   );
 
-  // A refusal is merged when its entry's earlier refusal is the last one queued (one queue's
-  // pieces come in request order, so that one named the Read's first refused PSN). Any other
-  // is offered to the queue only when the queue has room (s_ready is a register); one that
-  // finds it full is dropped here and counted, and the key unit's error report still puts the
-  // queue in the error state.
-  assign ref_merge = rl_v_reg && (isq_rd[24+:IW] == rl_idx_reg);
+  // When a refusal is queued, the packets of its entry still in flight are marked, and their
+  // refusals are merged with it: one queue's pieces come in request order, so every marked
+  // packet comes after the queued one, whose NAK (a NAK names the first PSN that failed)
+  // covers their PSNs, a later Read's of the entry too. A packet issued in the cycle of the mark
+  // by a job of the entry is marked too (the job then ends). A mark is cleared with its
+  // packet's last piece, before the handle is reused. Any other refusal is offered to the queue
+  // only when the queue has room (s_ready is a register); one that finds it full is dropped
+  // here and counted, and the key unit's error report still puts the queue in the error state.
+  wire            sup_arm = afq_push;
+  wire [NHDL-1:0] iss_vec = {{(NHDL - 1) {1'b0}}, iss_go && (j_idx_reg == gm_ent_reg)} << s_hdl;
+  wire [NHDL-1:0] ent_hit;
+  reg  [NHDL-1:0] sup_next;
+
+  genvar gh;
+  generate
+    for (gh = 0; gh < NHDL; gh = gh + 1) begin : g_ent
+      assign ent_hit[gh] = pk_live_reg[gh] && (ent_reg[gh] == gm_ent_reg);
+
+      always @(posedge clk) begin
+        if (iss_go && (s_hdl == gh)) begin
+          ent_reg[gh] <= j_idx_reg;
+        end
+      end
+    end
+  endgenerate
+
+  assign ref_merge = gm_sup_reg;
   assign afq_push  = gm_ref_reg && !ref_merge && afq_s_ready;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      rl_v_reg <= 1'b0;
-    end else if (afq_push) begin
-      rl_v_reg <= 1'b1;
-    end else if (job_take && (s_job_idx == rl_idx_reg)) begin
-      rl_v_reg <= 1'b0;
+  always @* begin
+    sup_next = sup_reg;
+    if (sup_arm) begin
+      sup_next = sup_next | ent_hit | iss_vec;
+    end
+    if (gm_end) begin
+      sup_next[s_gmon_hdl] = 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (afq_push) begin
-      rl_idx_reg <= isq_rd[24+:IW];
+    if (rst) begin
+      sup_reg    <= {NHDL{1'b0}};
+      gm_sup_reg <= 1'b0;
+    end else begin
+      sup_reg <= sup_next;
+      gm_sup_reg <= gm_refused && (sup_reg[s_gmon_hdl] ||
+          (sup_arm && (ent_reg[s_gmon_hdl] == gm_ent_reg)));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gm_refused) begin
+      gm_ent_reg <= ent_reg[s_gmon_hdl];
     end
   end
 
@@ -304,10 +339,10 @@ module omr_resp_rrg #(
 
   // A job in service is one taken and not yet done or put back. The table's abandon pulse
   // comes the cycle after the recycle, so a job taken in the recycle's own cycle (not yet
-  // marked stale) is caught here; a refusal of one of the job's packets ends it too.
+  // marked stale) is caught here; a refusal of a packet of the job's entry ends it too.
   wire j_live = (st_reg == G_RD) || (st_reg == G_L1) || (st_reg == G_L2) || (st_reg == G_ISS);
   wire abn_hit = s_abn_valid && j_live && (s_abn_idx == j_idx_reg);
-  wire ref_hit = gm_ref_reg && j_live && !j_rf_reg && (isq_rd[24+:IW] == j_idx_reg);
+  wire ref_hit = gm_ref_reg && j_live && !j_rf_reg && (gm_ent_reg == j_idx_reg);
 
   always @(posedge clk) begin
     if (rst) begin
