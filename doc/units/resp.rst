@@ -957,11 +957,15 @@ Window
    the entry for its queue, issues nothing and reports it done. A replay already in the
    generator is named by a pulse the cycle after the recycle (``m_abn``, the entry), which
    also covers a job taken in the recycle's own cycle: the generator issues no further packet
-   of it and reports it done. What the peer sees: on the response class, in the generator's
-   order, the abandoned replay's packets issued up to the cycle in which the generator sees
-   the pulse, then the new Read's responses; the requester drops the
-   old Read's packets as duplicates (their PSNs are before its expected PSN, *Requester
-   retransmission*, Read responses). A duplicate of the new Read that arrives while the
+   of it and reports it done. The queue's list changes as for any recycle: the entry moves to
+   the tail with the new Read's PSN range, so a later duplicate's walk finds the new Read and
+   no longer the old one (a copy of the old Read delivered late is refused, as after any
+   recycle). What the peer sees: on the response class, in the generator's order, the
+   abandoned replay's packets issued up to the cycle in which the generator sees the pulse,
+   then the new Read's responses; the requester drops the old Read's packets as duplicates
+   (their PSNs are before its expected PSN, *Requester retransmission*, Read responses). The
+   tests ``rc_rd_dup_depth_boot`` and ``rc_rd_dup_depth_enc`` show it from the outside. A
+   duplicate of the new Read that arrives while the
    abandoned jobs are outstanding finds two or more jobs on the entry and is dropped (counted,
    event 4; the requester retries). Bounds: a recycle adds its original to at most two
    abandoned replays, and another recycle of the entry needs that original done, which comes
@@ -1083,6 +1087,10 @@ Hazards
      firmware that sets RD_RESP_DEPTH above the peer's RD_REQ_DEPTH, breaks the rule's
      premise; the first then has its Read beyond the depth refused while the oldest original
      response is still being issued, and a replay it still awaits may be abandoned.
+   * A copy of a recycled Read that reaches the responder after the queue's later Reads finds
+     no entry and is refused (NAK invalid, the connection ends). A requester does not resend
+     a Read it has completed, so only a link that duplicates or delays a request that long
+     reaches this case (by reasoning; no test drives it).
 
 Events
 ------
