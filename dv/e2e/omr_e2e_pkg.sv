@@ -83,6 +83,8 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_csr_strobe.svh"
   `include "e2e/omr_e2e_recreate_pi.svh"
   `include "e2e/omr_e2e_db_err_park.svh"
+  `include "e2e/omr_e2e_read_dup_depth.svh"
+  `include "e2e/omr_e2e_rd_key_inval.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -364,6 +366,14 @@ package omr_e2e_pkg;
       "db_err_park": begin
         omr_e2e_db_err_park t_db_err_park = new(name, env);
         return t_db_err_park;
+      end
+      "read_dup_depth": begin
+        omr_e2e_read_dup_depth t_read_dup_depth = new(name, env);
+        return t_read_dup_depth;
+      end
+      "rd_key_inval": begin
+        omr_e2e_rd_key_inval t_rd_key_inval = new(name, env);
+        return t_rd_key_inval;
       end
       default: return null;
     endcase
