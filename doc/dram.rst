@@ -123,7 +123,9 @@ RMSN                   960     24     responder MSN: messages completed (RQ_CI i
 OPSEQ                  988     2      opcode family of the message in progress: 0 none, 1
                                       Write, 2 Send (*Transport format*, Opcode sequence);
                                       byte 123 is written whole with the responder group
-STATE                  992     8      0 reset, 1 ready, 2 error, 3 flushed
+STATE                  992     8      0 reset, 1 ready, 2 error, 3 flushed, 4 error pending
+                                      (the error controller's, until its fence, *Completion
+                                      unit*, Error controller)
 ERR_SYN                1000    8      syndrome (``OMR_ERR_*``; FLUSH after a scatter error)
 RQ_CI                  1008    16     RQ block index of the next receive WQE
 =====================  ======  =====  =========================================================

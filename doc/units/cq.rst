@@ -186,22 +186,45 @@ an ``OMR_AEV_EQ_OVERFLOW`` entry. A failed event entry write sets the sticky wri
 Error controller
 ----------------
 
-One report at a time, round-robin over the seven sources and, eighth, the queues of overflowed
-CQs (on the responder's source, the scatter error intake's queued reports come first, see
-Scatter write errors):
+Reports are taken round-robin over the seven sources and, eighth, the queues of overflowed CQs
+(on the responder's source, the scatter error intake's queued reports come first, see Scatter
+write errors) into an eight-entry queue whenever it has room, also while a report waits for
+its fence (below), and handled one at a time in that order:
 
 * From the context cache (fill or write-back error): the context is unknown; an
   ``OMR_AEV_QP_BROKEN`` event names the queue and nothing is written.
 * Otherwise: READ the queue's context. A queue already in ERROR or FLUSHED keeps its first
-  syndrome and the report is dropped (event 9). Else WRITE the error group (bytes 124..125:
-  STATE = ERROR, ERR_SYN = the code, or ``OMR_ERR_FLUSH`` for a scatter error from the scatter
-  error intake, whose cause the failure table puts on the failed message's own CQE); after the
-  write's response (so every later context read of the queue sees ERROR) kick the scheduler
-  (``m_ekick``, the segmenter then flushes the SQ), ask the responder to flush the RQ
-  (``m_rqflush``) and post ``OMR_AEV_QP_ERROR`` with the code.
-  A READ that returns a fill error reports the queue broken instead.
+  syndrome and the report is dropped (event 9). Else:
 
-Errors are rare; a report costs two context round trips and the three hand-offs.
+  1. WRITE the error group (bytes 124..125) with STATE = ERR_PEND (4) and ERR_SYN. ERR_PEND
+     is not READY: after the write's response every later context read of the queue sees it,
+     so requester retransmission drains the queue's later events without writing, the
+     responder drops its packets as for ERROR, and the segmenter neither serves nor flushes
+     it (a service that reads ERR_PEND ends with reason ERROR and no write-back; the
+     scheduler parks the queue until a kick).
+  2. Fence requester retransmission (``m_fence``, the queue; ``s_fence_done``, a pulse): it
+     answers once every event of the queue whose context READ came before the first write
+     has written its context (CPL_IDX among it) and released its CQE requests, and, for a
+     queue whose failed Read end it has completed, once it has set CPL_IDX to the WQE after
+     that Read (*Requester retransmission*, Error fence).
+  3. WRITE the error group again with STATE = ERROR and ERR_SYN = the code, or
+     ``OMR_ERR_FLUSH`` for a scatter error from the scatter error intake, whose cause the
+     failure table puts on the failed message's own CQE; after this write's response kick the
+     scheduler (``m_ekick``; the segmenter then flushes the SQ from CPL_IDX), ask the
+     responder to flush the RQ (``m_rqflush``) and post ``OMR_AEV_QP_ERROR`` with the code.
+
+  So the SQ flush, whoever serves the queue, reads the CPL_IDX that requester retransmission
+  wrote last, and its CQEs follow requester retransmission's CQEs of the queue: one CQE per
+  WQE, in WQE order, for every error source, the fatal NAKs and the Read placement failures
+  among them. A READ that returns a fill error reports the queue broken instead.
+
+Errors are rare; a report costs three context round trips, the fence and the three hand-offs.
+The fence waits for requester retransmission's processing, which never waits for this
+controller (its reports have reserved space). A unit whose own pipeline waits for its report
+to be taken (the descriptor cache's refill data path waits for its error report) and that the
+fence's queue waits for (a Read placement fetching continuation blocks) would wait for the
+controller once nine reports are outstanding during a fence; found by reading, no test
+provokes it.
 
 CQ overflow. Every QP bound to an overflowed CQ (its SQ_CQN or RQ_CQN) goes to ERROR on its
 next CQE for that CQ: the table reports the queue of the overflowing request and of every later

@@ -26,7 +26,8 @@ context tags, 16 forwarding entries.
 
 Channels: ``s_ack`` (RX packet descriptors: ACK, NAK, read responses), ``s_wrec`` (window
 records from the segmenter), ``m_ctx_req`` / ``s_ctx_rsp``, ``m_rwd`` and ``s_rwd_done``,
-``m_kick``, ``m_cqe``, ``m_err``, ``m_free``, the register bus of block 0x007000, ``cfg_tick``
+``m_kick``, ``m_cqe``, ``m_err``, ``m_free``, ``s_fence`` / ``m_fence_done`` (the error
+controller's fence, Error fence below), the register bus of block 0x007000, ``cfg_tick``
 (one pulse per timer tick, every TICK core cycles), ``init_done``, ``ev_pulse[16]``,
 ``ev_rd_pulse[16]`` (read-response events and, in bits 8 and up, the NAK and rewind kinds
 apart: unit 14 of the event bus), and for read-response placement ``m_rtx`` / ``s_rtxr`` (key unit, local write
@@ -91,8 +92,11 @@ Structure
    write the requester RX group (bytes 84..99), RETRY_LIM, TIMEOUT, MTU_CODE, STATE, PD and
    the segmenter's NPSN (read only, for the expiry's test of packets in flight) into a RAM by
    tag; their tags queue in the context cache's response order. The port carries the
-   processing stage's masked writes of bytes 84..99 from a write queue; a READ is admitted only while that queue
-   is empty and is held until taken, exactly as in the responder.
+   processing stage's masked writes of bytes 84..99 from a write queue, and the error fence's
+   write of CPL_IDX alone (bytes 88..89) through the same queue; a READ is admitted only while
+   that queue is empty and is held until taken, exactly as in the responder. An event that can
+   end in an error report (an expiry; an ACK-path packet that is neither a read response nor
+   a plain ACK) is admitted only with one of eight report credits (Error reports, below).
    Head prefetch: every admitted event also peeks its queue's oldest window record through the
    multi-queue's peek port (the processing stage's own peeks first, so a prefetch takes a
    free slot); the answer, two cycles later, is written into a head RAM by tag (469 bits:
@@ -110,7 +114,8 @@ Structure
    processing pipeline reads an entry when it takes an event and writes it from its finish
    stage; an event of the entry of an event still in either stage is not taken until that
    write is in the table (Ordering and hazards), so the write is always visible to the next
-   event's load.
+   event's load. A second set of comparators gives the error fence the entry and count of its
+   queue.
 
 ``omr_retx_proc``
    A two-stage pipeline that takes one ACK, read response or timer event per cycle.
@@ -132,7 +137,13 @@ Structure
 
 CQE queue
    Four entries in ``omr_retx``; each CQE request waits there for the Read ends before it (see
-   Read responses).
+   Read responses). Every Read end has an entry, an unsignaled Read's a status marker that
+   never reaches the completion unit. A four-entry list of queues with a failed Read end
+   (Error fence) drops their later CQEs.
+
+Error fence and error reports
+   In ``omr_retx`` (Error fence, below): the fence's state machine and the eight-entry error
+   report FIFO with its credits.
 
 ``omr_retx_arm``
    The arm events of the retransmit timer (Retransmit timer, Arm): a 16-entry FIFO and a
@@ -182,7 +193,9 @@ With ``A`` the last PSN acknowledged (the ACK's PSN; for a NAK, its PSN - 1):
    back as read). The scheduler is kicked on progress or a rewind, and the frame is released.
 
 An ACK for a queue whose STATE is not READY drops all the queue's records without CQEs and
-writes nothing; an ACK whose READ returned a fill error only releases its frame. A ``DRAIN``
+writes nothing (nor does any other event of such a queue: an expiry leaves TMR_QUEUED and
+RNR_WAIT as they are, and firmware's context write when it creates the queue again clears
+them); an ACK whose READ returned a fill error only releases its frame. A ``DRAIN``
 register write drops every record of a queue without CQEs: firmware uses it when it destroys or
 resets a QP whose records may remain (a queue moved to ERROR by another unit's report keeps its
 records until an ACK or a drain removes them).
@@ -334,7 +347,18 @@ CQE queue
    released by it could not carry the failure. The CQEs go out with SEQ_VALID = 0. At most 16
    Read ends are between hand-off and completion and at most 16 beyond the CQE queue's head
    (a job of a last response waits otherwise), so the 32-entry status table is never
-   overwritten before its CQE reads it.
+   overwritten before its CQE reads it. An unsignaled Read's end pushes a status marker into
+   the queue, which leaves without reaching the completion unit.
+Failed Read ends
+   A Read end's CQE (or marker) that leaves with a failure puts its queue in a four-entry list
+   with the SQ index of the WQE after the Read (of the Read itself when it is unsignaled).
+   Records after the Read may have retired already: the Read end's walk goes on with an ACK
+   kept past the Read, and later ACKs retire more until the queue leaves READY, all before an
+   AXI write error on the Read's placement is known (its completion returns last). Every CQE
+   (and marker) of a listed queue that leaves later is dropped, and the error fence sets the
+   queue's CPL_IDX to the listed index, so the segmenter's flush completes those WQEs: the WQE
+   after the Read with ERR_SYN (the code), the rest with ``OMR_ERR_FLUSH``. The entry leaves at
+   the queue's fence or at a ``DRAIN`` of the queue.
 NAK remote access on a Read
    A NAK access (or invalid, operational) error naming a Read's PSN takes the fatal-NAK path
    of ACK and NAK processing: the records before it retire, the Read is the first record not
@@ -581,6 +605,46 @@ waits at most one cycle. The debug reads change no wheel state. ``omr_retx_wheel
 asserts the port's rules (one read at a time, an answer only for a taken request, two cycles
 after it, no arm taken in a slot read's cycle, the expiry channel's rules unchanged).
 
+Error fence
+-----------
+
+The error controller moves a queue to ERROR in two writes (*Completion unit*, Error
+controller): STATE = ERR_PEND, then, after this unit's fence, STATE = ERROR. ERR_PEND is not
+READY, so every event of the queue whose context READ comes after the first write is drained
+and writes nothing, and no service of the segmenter sends or flushes the queue (its flush
+needs ERROR). The fence (``s_fence``: queue; ``m_fence_done``: a pulse, one request at a
+time) answers once no context write or CQE request of the queue from an event admitted before
+the request is left in this unit:
+
+1. At the request it takes the count of the queue's forwarding entry (the events admitted and
+   not finished; a finish in the same cycle is subtracted, an event admitted in that cycle
+   reads the context after the ERR_PEND write) and waits for that many finishes of the entry:
+   an entry's events finish in admission order.
+2. Then it waits until the context writes pushed into the write queue up to there have been
+   issued on the context port (8-bit serial counts of pushes and issues) and the CQE requests
+   pushed up to there have left the CQE queue (sent or dropped; the 16-bit counts of the error
+   reports). The context cache serves one QP's requests in order, so the segmenter's flush,
+   whose READ follows the error controller's ERROR write and kick, reads the last CPL_IDX this
+   unit wrote, and the CQEs of the queue reach the completion unit before the flush's.
+3. A queue in the list of failed Read ends gets its CPL_IDX set to the listed index (a masked
+   write of bytes 88..89 through the write queue, which takes it before the processing
+   stage's write of that cycle), waited for as in step 2; the entry then leaves the list.
+
+This covers every path that writes CPL_IDX: only the processing stage and the fence write it,
+and neither writes for a queue after its fence. The fence waits for the processing stage,
+which must therefore never wait for the error controller: the stage's error reports go into
+an eight-entry FIFO with credits (Error reports, below), and the error controller takes
+reports into a queue of its own while it waits for a fence.
+
+Error reports
+   Reports of the processing stage (fatal NAK, retry or RNR retry exceeded) and of placement
+   share an eight-entry FIFO. An event that can report (an expiry, or an ACK-path packet that
+   is neither a read response nor a plain ACK) takes a credit at admission; it returns the
+   credit when it finishes without a report, or its report takes the FIFO entry the credit
+   held, so the stage always finds room (checker property ``a_rep_room``). A placement report
+   enters when the stage pushes none in that cycle and an entry is free of credits. With eight
+   such events in flight, admission holds the next until one finishes.
+
 Ordering and hazards
 --------------------
 
@@ -617,9 +681,9 @@ Ordering and hazards
   after every CQE request pushed before it has left the CQE queue (each report carries the
   count of CQE requests pushed up to it): the report starts the segmenter's SQ flush, whose
   CQEs reach the completion unit on another port, and a Read's CQE held for its write
-  completions must not be overtaken by them (seen in ``rc_read_mix_1qp_enc`` before this
-  rule). A flush started by another unit's report (the key unit's, the TX frame builder's)
-  can still overtake a Read CQE held here; no test provokes it.
+  completions must not be overtaken by them. A flush started by another unit's report (the
+  key unit's, the TX frame builder's) waits for the error fence, which waits for the queue's
+  CQEs held here (Error fence).
 * A placed response's frame is owned by the placement from its job on (the walk does not free
   it); every other read response's frame is freed by the walk.
 * An ACK that covers PSNs past an unfinished Read (the TX frame builder sends ACKs ahead of
@@ -972,16 +1036,24 @@ Not built
 Read-path limits
 ----------------
 
-* A failure on a Read's last response is reported when its completion returns, after the Read
-  record has retired and CPL_IDX moved past it: the Read's own CQE carries the code, and the
-  segmenter's flush then gives the next WQE ERR_SYN (the code again) instead of
-  ``OMR_ERR_FLUSH``. A failure on an earlier response leaves the record, so the flush gives
-  the Read the code, as for a fatal NAK.
-* The failed-queue list has four entries; with more than four queues failing at once an
-  entry is replaced and a later Read end of the replaced queue may complete with success
-  although an earlier response of it failed (the queue is in ERROR by then). The report FIFO
-  has 16 entries; the checker asserts it is never full when a failure arrives (no test makes
-  it so).
+* A placement failure (a key refusal of a piece, a part past the SGEs or the Read, a block
+  fetch error, a write error) is reported when its completion returns. When the Read's last
+  response is processed before the error controller's ERR_PEND write, the Read retires there
+  and its own CQE carries the code (its Read end's status); the records retired after it
+  (an ACK kept past the Read, ACKs processed before ERR_PEND) lose their CQEs and the fence
+  sets CPL_IDX to the WQE after the Read (Failed Read ends), so the segmenter's flush gives
+  that WQE ERR_SYN (the code again) and the rest ``OMR_ERR_FLUSH``. When the last response
+  comes after ERR_PEND, it is drained with the records: the Read is the oldest uncompleted
+  WQE and the flush gives it the code, as for a fatal NAK. Either way there is one CQE per
+  WQE, in WQE order, and none with success after the Read's.
+* The failed-queue list of placement has four entries; with more than four queues failing at
+  once an entry is replaced and a later Read end of the replaced queue may complete with
+  success although an earlier response of it failed (the queue is in ERROR by then). The
+  list of failed Read ends (Failed Read ends) has four entries, replaced round-robin: with
+  more than four queues whose failed Read ends complete before their fences, a replaced
+  queue's later CQEs leave (with success, as retired) and its CPL_IDX stays past them.
+  The report FIFO of placement has 16 entries; the checker asserts it is never full when a
+  failure arrives (no test makes it so).
 * A fatal NAK naming a PSN past an unfinished Read makes the Read the failing WQE (the walk
   stops at the Read).
 * A Read response after the queue left READY drains the records like an ACK; a placement

@@ -66,6 +66,11 @@ module omr_retx_chk #(
     input logic                  s_sct_cpl_valid,
     input logic                  sct_end,
     input logic [           5:0] cqe_head_wait,
+    input logic                  rep_push,
+    input logic                  rep_room,
+    input logic                  s_fence_valid,
+    input logic                  s_fence_ready,
+    input logic                  m_fence_done,
     input logic                  s_reg_valid,
     input logic                  m_reg_ack
 );
@@ -111,8 +116,26 @@ module omr_retx_chk #(
   a_ctx_group :
   assert property (@(posedge clk) disable iff (rst)
       m_ctx_req_valid && m_ctx_req_op == `OMR_CTX_OP_WRITE |->
-      m_ctx_req_wmask == (128'hFFFF << `OMR_CX_REQRX_LO))
+      m_ctx_req_wmask == (128'hFFFF << `OMR_CX_REQRX_LO) ||
+      m_ctx_req_wmask == (128'h3 << (`OMR_CX_CPL_IDX / 8)))
   else $error("omr_retx_chk: context write outside the requester RX group");
+
+  // The processing stage's error reports have room by the admission credits.
+  a_rep_room :
+  assert property (@(posedge clk) disable iff (rst) rep_push |-> rep_room)
+  else $error("omr_retx_chk: error report of the processing stage without room");
+
+  // A fence is answered only after a request was taken, once per request.
+  logic fence_open;
+  always_ff @(posedge clk) begin
+    if (rst) fence_open <= 1'b0;
+    else if (s_fence_valid && s_fence_ready) fence_open <= 1'b1;
+    else if (m_fence_done) fence_open <= 1'b0;
+  end
+
+  a_fence_answer :
+  assert property (@(posedge clk) disable iff (rst) m_fence_done |-> fence_open)
+  else $error("omr_retx_chk: fence answer without a request");
 
   omr_stream_chk #(
       .W  ($bits({m_rwd_qid, m_rwd_psn, m_rwd_sq_idx, m_rwd_msg_off})),
@@ -351,6 +374,11 @@ bind omr_retx omr_retx_chk #(
     .s_sct_cpl_valid (s_sct_cpl_valid),
     .sct_end         (u_rdp.sc_end_reg),
     .cqe_head_wait   (head_wait),
+    .rep_push        (err_push),
+    .rep_room        (eq_s_ready),
+    .s_fence_valid   (s_fence_valid),
+    .s_fence_ready   (s_fence_ready),
+    .m_fence_done    (m_fence_done),
     .s_reg_valid     (s_reg_valid),
     .m_reg_ack       (m_reg_ack)
 );

@@ -74,6 +74,11 @@ module omr_cq #(
     input  wire [`OMR_CTX_LINE_W-1:0] s_ctx_rsp_data,    // the line
     input  wire                       s_ctx_rsp_err,     // fill error
     input  wire [`OMR_CTX_INFO_W-1:0] s_ctx_rsp_info,    // debug information (unused)
+    // fence of requester retransmission's context writes (error controller)
+    output wire                       m_fence_valid,     // fence request offered
+    input  wire                       m_fence_ready,     // taken
+    output wire [          QID_W-1:0] m_fence_qid,       // queue
+    input  wire                       s_fence_done,      // the fence is complete (pulse)
     // scheduler kick and RQ flush
     output wire                       m_ekick_valid,     // kick offered
     input  wire                       m_ekick_ready,     // taken
@@ -477,6 +482,10 @@ module omr_cq #(
       .s_ctx_rsp_tag  (s_ctx_rsp_tag),
       .s_ctx_rsp_data (s_ctx_rsp_data),
       .s_ctx_rsp_err  (s_ctx_rsp_err),
+      .m_fence_valid  (m_fence_valid),
+      .m_fence_ready  (m_fence_ready),
+      .m_fence_qid    (m_fence_qid),
+      .s_fence_done   (s_fence_done),
       .m_ekick_valid  (m_ekick_valid),
       .m_ekick_ready  (m_ekick_ready),
       .m_ekick_qid    (m_ekick_qid),

@@ -5,18 +5,25 @@
 //   - from the context cache (fill or write-back error): the context is unknown, so the queue is
 //     reported broken (OMR_AEV_QP_BROKEN) and nothing is written;
 //   - otherwise: reads the queue's context; a queue already in ERROR or FLUSHED keeps its first
-//     syndrome and the report is dropped; else writes the error group (STATE = ERROR,
-//     ERR_SYN, a masked write of bytes 124..125) and, after the write's response (so
-//     that every later context read of the queue sees ERROR), kicks the scheduler so the
-//     segmenter flushes the SQ, asks the responder to flush the RQ, and posts OMR_AEV_QP_ERROR.
-//     A read that returns a fill error reports the queue broken instead.
+//     syndrome and the report is dropped; else writes STATE = ERR_PEND (not READY, so every
+//     later event of the queue is drained and no service sends or flushes), then, after that
+//     write's response, fences requester retransmission (m_fence: it answers once every event
+//     of the queue whose context read came before the write has written its context and
+//     released its CQEs), then writes STATE = ERROR and ERR_SYN and, after that response,
+//     kicks the scheduler so the segmenter flushes the SQ from the final CPL_IDX, asks the
+//     responder to flush the RQ and posts OMR_AEV_QP_ERROR. A read that returns a fill error
+//     reports the queue broken instead.
 //   ERR_SYN is the status of the first CQE of the SQ and RQ flushes: the code, except for a
 //   responder scatter error (OMR_ERR_AXI_SCATTER on the responder's source), whose cause the
 //   input stage's failure table already puts on the failed message's own CQE; it is
 //   OMR_ERR_FLUSH then, so no flushed WQE repeats the cause. The event carries the code.
+// Intake: reports are taken round-robin into an eight-entry queue whenever it has room, also
+//   while a report waits for its fence: a unit whose own pipeline waits for its report to be
+//   taken may be what the fence waits for.
 // Throughput: errors are rare; one report is handled at a time (a few context round trips).
 // Handshakes: s_err_* and s_ovf valid/ready; m_ctx_req valid/ready with one request
-//   outstanding (space for its response); m_ekick, m_rqflush, m_qe valid/ready.
+//   outstanding (space for its response); m_fence valid/ready, s_fence_done a pulse;
+//   m_ekick, m_rqflush, m_qe valid/ready.
 `include "omr_defs.vh"
 
 module omr_cq_err #(
@@ -45,6 +52,11 @@ module omr_cq_err #(
     input  wire [     `OMR_TAG_W-1:0] s_ctx_rsp_tag,    // its tag
     input  wire [`OMR_CTX_LINE_W-1:0] s_ctx_rsp_data,   // the line
     input  wire                       s_ctx_rsp_err,    // fill error
+    // fence of requester retransmission's context writes of the queue
+    output wire                       m_fence_valid,    // fence request offered
+    input  wire                       m_fence_ready,    // taken
+    output wire [          QID_W-1:0] m_fence_qid,      // queue
+    input  wire                       s_fence_done,     // the fence is complete (pulse)
     // scheduler kick (flush the SQ)
     output wire                       m_ekick_valid,    // kick offered
     input  wire                       m_ekick_ready,    // taken
@@ -70,14 +82,18 @@ module omr_cq_err #(
   // The arbiter's inputs: the external sources, then the overflow reports.
   localparam integer NA = NS + 1;
   localparam integer S_OVF = NS;
-  localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_RD = 3'd1;
-  localparam [2:0] S_RDW = 3'd2;
-  localparam [2:0] S_WR = 3'd3;
-  localparam [2:0] S_WRW = 3'd4;
-  localparam [2:0] S_KICK = 3'd5;
-  localparam [2:0] S_FLUSH = 3'd6;
-  localparam [2:0] S_EVT = 3'd7;
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_RD = 4'd1;
+  localparam [3:0] S_RDW = 4'd2;
+  localparam [3:0] S_WRP = 4'd3;  // write STATE = ERR_PEND
+  localparam [3:0] S_WRPW = 4'd4;
+  localparam [3:0] S_FNC = 4'd5;  // fence request
+  localparam [3:0] S_FNW = 4'd6;  // fence answer
+  localparam [3:0] S_WR = 4'd7;  // write STATE = ERROR, ERR_SYN
+  localparam [3:0] S_WRW = 4'd8;
+  localparam [3:0] S_KICK = 4'd9;
+  localparam [3:0] S_FLUSH = 4'd10;
+  localparam [3:0] S_EVT = 4'd11;
   localparam integer B_STATE = `OMR_CX_STATE / 8;
   localparam integer B_SYN = `OMR_CX_ERR_SYN / 8;
 
@@ -90,16 +106,21 @@ module omr_cq_err #(
     end
   endgenerate
 
-  reg [2:0] st_reg;
-  reg [2:0] st_next;
-  reg [QID_W-1:0] qid_reg;
-  reg [7:0] code_reg;
-  reg broken_reg;
-  reg cqe_cause_reg;
-  wire [NA-1:0] req = {s_ovf_valid, s_err_valid};
-  wire [NA-1:0] grant;
-  wire [2:0] grant_idx;
-  wire take = (st_reg == S_IDLE) && (|req);
+  reg  [      3:0] st_reg;
+  reg  [      3:0] st_next;
+  reg  [QID_W-1:0] qid_reg;
+  reg  [      7:0] code_reg;
+  reg              broken_reg;
+  reg              cqe_cause_reg;
+  wire [   NA-1:0] req = {s_ovf_valid, s_err_valid};
+  wire [   NA-1:0] grant;
+  wire [      2:0] grant_idx;
+  localparam integer RQ_W = QID_W + 8 + 2;
+  wire rq_s_ready;
+  wire rq_m_valid;
+  wire [RQ_W-1:0] rq_m_data;
+  wire take = rq_s_ready && (|req);
+  wire load = (st_reg == S_IDLE) && rq_m_valid;
   // Queue and code of the granted input.
   wire [QID_W-1:0] take_qid =
       (grant_idx == S_OVF[2:0]) ? s_ovf_qid : s_err_qid[16*grant_idx+:QID_W];
@@ -120,14 +141,37 @@ module omr_cq_err #(
   );
 
   assign s_err_ready = take ? grant[NS-1:0] : {NS{1'b0}};
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Queued reports: queue, code, from the context cache (broken), responder scatter error.
+  omr_sync_fifo #(
+      .WIDTH(RQ_W),
+      .DEPTH(8)
+  ) u_rq (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(take),
+      .s_ready(rq_s_ready),
+      .s_data({
+        take_qid,
+        take_code,
+        (grant_idx == `OMR_ESRC_CTX),
+        (grant_idx == `OMR_ESRC_RESP) && (take_code == `OMR_ERR_AXI_SCATTER)
+      }),
+      .m_valid(rq_m_valid),
+      .m_ready(load),
+      .m_data(rq_m_data),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
   assign s_ovf_ready = take && grant[S_OVF];
 
   always @* begin
     st_next = st_reg;
     case (st_reg)
       S_IDLE: begin
-        if (take) begin
-          st_next = (grant_idx == `OMR_ESRC_CTX) ? S_EVT : S_RD;
+        if (load) begin
+          st_next = rq_m_data[1] ? S_EVT : S_RD;
         end
       end
       S_RD: if (m_ctx_req_ready) st_next = S_RDW;
@@ -138,10 +182,14 @@ module omr_cq_err #(
           end else if (rsp_in_err) begin
             st_next = S_IDLE;
           end else begin
-            st_next = S_WR;
+            st_next = S_WRP;
           end
         end
       end
+      S_WRP: if (m_ctx_req_ready) st_next = S_WRPW;
+      S_WRPW: if (s_ctx_rsp_valid) st_next = S_FNC;
+      S_FNC: if (m_fence_ready) st_next = S_FNW;
+      S_FNW: if (s_fence_done) st_next = S_WR;
       S_WR: if (m_ctx_req_ready) st_next = S_WRW;
       S_WRW: if (s_ctx_rsp_valid) st_next = S_KICK;
       S_KICK: if (m_ekick_ready) st_next = S_FLUSH;
@@ -160,11 +208,11 @@ module omr_cq_err #(
   end
 
   always @(posedge clk) begin
-    if (take) begin
-      qid_reg       <= take_qid;
-      code_reg      <= take_code;
-      broken_reg    <= (grant_idx == `OMR_ESRC_CTX);
-      cqe_cause_reg <= (grant_idx == `OMR_ESRC_RESP) && (take_code == `OMR_ERR_AXI_SCATTER);
+    if (load) begin
+      qid_reg       <= rq_m_data[RQ_W-1-:QID_W];
+      code_reg      <= rq_m_data[2+:8];
+      broken_reg    <= rq_m_data[1];
+      cqe_cause_reg <= rq_m_data[0];
     end else if (st_reg == S_RDW && s_ctx_rsp_valid && s_ctx_rsp_err) begin
       broken_reg <= 1'b1;
       code_reg   <= `OMR_ERR_CTX_FILL;
@@ -185,19 +233,26 @@ module omr_cq_err #(
   reg  [`OMR_CTX_MASK_W-1:0] wmask;
   always @* begin
     wline                     = {`OMR_CTX_LINE_W{1'b0}};
-    wline[`OMR_CX_STATE+:8]   = `OMR_QPS_ERROR;
+    wline[`OMR_CX_STATE+:8]   = (st_reg == S_WRP) ? `OMR_QPS_ERR_PEND : `OMR_QPS_ERROR;
     wline[`OMR_CX_ERR_SYN+:8] = wsyn;
     wmask                     = {`OMR_CTX_MASK_W{1'b0}};
     wmask[B_STATE]            = 1'b1;
     wmask[B_SYN]              = 1'b1;
   end
 
-  assign m_ctx_req_valid = (st_reg == S_RD) || (st_reg == S_WR);
+  wire st_write = (st_reg == S_WRP) || (st_reg == S_WR);
+  assign m_ctx_req_valid = (st_reg == S_RD) || st_write;
   assign m_ctx_req_qid   = qid_reg;
-  assign m_ctx_req_op    = (st_reg == S_WR) ? `OMR_CTX_OP_WRITE : `OMR_CTX_OP_READ;
+  assign m_ctx_req_op    = st_write ? `OMR_CTX_OP_WRITE : `OMR_CTX_OP_READ;
   assign m_ctx_req_tag   = {`OMR_TAG_W{1'b0}};
   assign m_ctx_req_wdata = wline;
-  assign m_ctx_req_wmask = (st_reg == S_WR) ? wmask : {`OMR_CTX_MASK_W{1'b0}};
+  assign m_ctx_req_wmask = st_write ? wmask : {`OMR_CTX_MASK_W{1'b0}};
+
+  // Requester retransmission may still write CPL_IDX for events whose context read came
+  // before the ERR_PEND write; the flush reads CPL_IDX, so ERROR (which the segmenter's flush
+  // needs) is written only after the fence's answer.
+  assign m_fence_valid   = (st_reg == S_FNC);
+  assign m_fence_qid     = qid_reg;
 
   assign m_ekick_valid   = (st_reg == S_KICK);
   assign m_ekick_qid     = qid_reg;
@@ -208,7 +263,7 @@ module omr_cq_err #(
   assign m_qe_syn        = code_reg;
   assign m_qe_id         = {{(32 - QID_W) {1'b0}}, qid_reg};
 
-  assign busy            = (st_reg != S_IDLE);
+  assign busy            = (st_reg != S_IDLE) || rq_m_valid;
   assign ev_handled      = (st_reg == S_EVT) && m_qe_ready && !broken_reg;
   assign ev_broken       = (st_reg == S_EVT) && m_qe_ready && broken_reg;
   assign ev_dup          = (st_reg == S_RDW) && s_ctx_rsp_valid && !s_ctx_rsp_err && rsp_in_err;

@@ -201,6 +201,9 @@
 `define OMR_QPS_READY 8'd1
 `define OMR_QPS_ERROR 8'd2
 `define OMR_QPS_FLUSHED 8'd3
+// Written by the error controller only, while it waits for requester retransmission's last
+// context write of the queue: not READY, and not yet flushed by the segmenter.
+`define OMR_QPS_ERR_PEND 8'd4
 
 // MTU codes (static group)
 `define OMR_MTU_256 3'd0

@@ -19,6 +19,11 @@
 //   s_sct_cpl), whose space is reserved; s_rwd_done is a pulse.
 // Rate-limiter wake-ups: the wheel's wake-up lists serve the scheduler directly (s_warm,
 //   m_wake, m_wheel_now); they pass neither admission nor processing.
+// Error fence (s_fence, m_fence_done): the error controller, after writing STATE = ERR_PEND,
+//   waits until every event of the queue admitted before has written its context and left
+//   the CQE queue; a queue whose failed Read end this unit has completed gets CPL_IDX set to
+//   the WQE after that Read (or to the Read, when unsignaled) and its later CQEs dropped, so
+//   the segmenter's flush completes them.
 `include "omr_defs.vh"
 
 module omr_retx #(
@@ -163,6 +168,12 @@ module omr_retx #(
     input  wire                       m_wake_ready,      // taken
     output wire [          QID_W-1:0] m_wake_qid,        // queue
     output wire [               15:0] m_wheel_now,       // wheel tick count
+    // error controller's fence: answered once no context write or CQE of the queue from an
+    // event admitted before the request is left in this unit
+    input  wire                       s_fence_valid,     // fence request offered
+    output wire                       s_fence_ready,     // taken
+    input  wire [          QID_W-1:0] s_fence_qid,       // queue
+    output wire                       m_fence_done,      // the fence is complete (pulse)
     output wire [      `OMR_EV_W-1:0] ev_pulse,          // events (doc: Requester retransmission)
     output wire [      `OMR_EV_W-1:0] ev_rd_pulse        // read-response events (same chapter)
 );
@@ -223,6 +234,10 @@ module omr_retx #(
   wire unused_ports;
   assign unused_ports = &{1'b0, s_ctx_rsp_info, s_sct_seq, s_sct_cpl_tag, s_reg_wdata[31:QID_W]};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // DRAIN register (register block below): the queue being drained
+  reg                            drain_v_reg;
+  reg  [              QID_W-1:0] drain_q_reg;
 
   // ------------------------------------------------------------------------------------------
   // Window records
@@ -531,6 +546,18 @@ module omr_retx #(
   wire [ FE_W-1:0] lk_idx;
   wire             lk_free;
   wire             adm_inc;
+  wire             adm_rep;
+  wire             rep_ok;
+  wire             rep_rel;
+  wire [QID_W-1:0] fk_qid;
+  wire             fk_hit;
+  wire [ FE_W-1:0] fk_idx;
+  wire [   FE_W:0] fk_cnt;
+  wire             adm_wq_push;
+  wire             adm_wq_ready;
+  wire [QID_W-1:0] adm_wq_qid;
+  wire [GRP_W-1:0] adm_wq_grp;
+  wire             adm_wq_cpl;
   wire [ FE_W-1:0] p_idx;
   wire             p_sv;
   wire [GRP_W-1:0] p_st;
@@ -598,11 +625,14 @@ module omr_retx #(
       .lk_idx         (lk_idx),
       .lk_free        (lk_free),
       .adm_inc        (adm_inc),
+      .rep_ok         (rep_ok),
+      .adm_rep        (adm_rep),
       .retire         (p_dec),
-      .s_wq_push      (wq_push),
-      .s_wq_ready     (wq_ready),
-      .s_wq_qid       (wq_qid),
-      .s_wq_grp       (wq_grp),
+      .s_wq_push      (adm_wq_push),
+      .s_wq_ready     (adm_wq_ready),
+      .s_wq_qid       (adm_wq_qid),
+      .s_wq_grp       (adm_wq_grp),
+      .s_wq_cpl       (adm_wq_cpl),
       .m_ctx_req_valid(m_ctx_req_valid),
       .m_ctx_req_ready(m_ctx_req_ready),
       .m_ctx_req_qid  (m_ctx_req_qid),
@@ -666,6 +696,10 @@ module omr_retx #(
       .lk_idx (lk_idx),
       .lk_free(lk_free),
       .adm_inc(adm_inc),
+      .fk_qid (fk_qid),
+      .fk_hit (fk_hit),
+      .fk_idx (fk_idx),
+      .fk_cnt (fk_cnt),
       .p_idx  (p_idx),
       .p_sv   (p_sv),
       .p_st   (p_st),
@@ -680,6 +714,8 @@ module omr_retx #(
   wire                  cqe_s_ready;
   wire [`OMR_CQR_W-1:0] cqe_desc;
   wire                  cqe_rdend;
+  wire                  cqe_sig;
+  wire [           2:0] cqe_nblk;
   wire                  job_push;
   wire                  job_ready;
   wire [     QID_W-1:0] job_qid;
@@ -801,6 +837,8 @@ module omr_retx #(
       .m_cqe_ready  (cqe_s_ready),
       .m_cqe_desc   (cqe_desc),
       .m_cqe_rdend  (cqe_rdend),
+      .m_cqe_sig    (cqe_sig),
+      .m_cqe_nblk   (cqe_nblk),
       .m_rdp_push   (job_push),
       .m_rdp_ready  (job_ready),
       .m_rdp_qid    (job_qid),
@@ -845,6 +883,7 @@ module omr_retx #(
       .m_free_push  (free_push),
       .m_free_ready (free_s_ready),
       .m_free_handle(free_handle),
+      .rep_rel      (rep_rel),
       .busy         (proc_busy),
       .ev_ack       (ev_ack),
       .ev_nak_seq   (ev_nak_seq),
@@ -880,7 +919,7 @@ module omr_retx #(
   localparam integer END_TBL = 32;
   localparam integer END_MAX = 16;
   localparam integer JOB_W = QID_W + 16 + RXH_W + 13 + 13 + 32 + 256 + 1 + 16 + 3 + 32 + 48 + 5;
-  localparam integer CQQ_W = `OMR_CQR_W + 1 + END_W;
+  localparam integer CQQ_W = `OMR_CQR_W + 1 + 3 + 1 + END_W;
   localparam integer JQ_X = 16 + 3 + 32 + 48 + 5;  // fields after the Read-end flag
 
   wire jq_s_ready;
@@ -1039,7 +1078,7 @@ module omr_retx #(
       .rst    (rst),
       .s_valid(cqe_push),
       .s_ready(cqe_s_ready),
-      .s_data ({cqe_desc, cqe_rdend, end_push_next}),
+      .s_data ({cqe_desc, cqe_sig, cqe_nblk, cqe_rdend, end_push_next}),
       .m_valid(cqq_m_valid),
       .m_ready(cqq_m_ready),
       .m_data (cqq_m_data),
@@ -1050,19 +1089,94 @@ module omr_retx #(
   // The head leaves once the Read ends before it are done ((done - wait) mod 64 below 32).
   wire [     END_W-1:0] head_d = end_done_reg - head_wait;
   wire                  head_rdend = cqq_m_data[END_W];
+  wire [           2:0] head_nblk = cqq_m_data[END_W+1+:3];
+  wire                  head_sig = cqq_m_data[END_W+4];
+  wire [`OMR_CQR_W-1:0] head_desc = cqq_m_data[END_W+5+:`OMR_CQR_W];
   wire [           4:0] head_end = head_wait[4:0] - 5'd1;
   wire [           8:0] head_st = end_st_reg[head_end];
+  wire                  head_fail = head_rdend && head_st[8];
+  wire [     QID_W-1:0] head_qid = head_desc[`OMR_CQR_QID+:QID_W];
+  wire [          15:0] head_idx = head_desc[`OMR_CQR_WQE_IDX+:16];
+  wire                  head_ok = cqq_m_valid && !head_d[END_W-1];
   reg  [`OMR_CQR_W-1:0] cqe_out;
 
   always @* begin
-    cqe_out = cqq_m_data[END_W+1+:`OMR_CQR_W];
-    if (head_rdend && head_st[8]) begin
+    cqe_out = head_desc;
+    if (head_fail) begin
       cqe_out[`OMR_CQR_STATUS+:8] = head_st[7:0];
     end
   end
 
-  assign m_cqe_valid = cqq_m_valid && !head_d[END_W-1];
-  assign cqq_m_ready = m_cqe_ready && !head_d[END_W-1];
+  // Failed Read ends completed here, per queue, until the error controller's fence of the
+  // queue (or a DRAIN): the Read end may have retired records after the Read (an ACK kept past
+  // it) and later ACKs may retire more before the queue leaves READY, all before the failure
+  // was known. Their CQEs are dropped, and the fence sets CPL_IDX to the WQE after the Read
+  // (to the Read itself when it is unsignaled, so that the flush gives it the code): the
+  // segmenter's flush then completes them, the first with ERR_SYN and the rest with
+  // OMR_ERR_FLUSH, and no success follows the error. Four entries, replaced round-robin.
+  localparam integer GL_N = 4;
+  reg     [ GL_N-1:0] gl_v_reg;
+  reg     [QID_W-1:0] gl_q_reg                                   [0:GL_N-1];
+  reg     [     15:0] gl_x_reg                                   [0:GL_N-1];
+  reg     [      1:0] gl_rr_reg;
+  reg     [ GL_N-1:0] gl_hit;  // entries of the CQE queue's head
+  reg     [ GL_N-1:0] gl_fhit;  // entries of the fenced queue
+  reg     [ GL_N-1:0] gl_dhit;  // entries of the drained queue
+  reg     [     15:0] gl_fx;
+  reg                 gl_free_any;
+  reg     [      1:0] gl_free_idx;
+  wire    [QID_W-1:0] fn_q;
+  integer             i_gl;
+
+  always @* begin
+    gl_fx       = 16'd0;
+    gl_free_any = 1'b0;
+    gl_free_idx = gl_rr_reg;
+    for (i_gl = GL_N - 1; i_gl >= 0; i_gl = i_gl - 1) begin
+      gl_hit[i_gl]  = gl_v_reg[i_gl] && (gl_q_reg[i_gl] == head_qid);
+      gl_fhit[i_gl] = gl_v_reg[i_gl] && (gl_q_reg[i_gl] == fn_q);
+      gl_dhit[i_gl] = gl_v_reg[i_gl] && (gl_q_reg[i_gl] == drain_q_reg);
+      if (gl_fhit[i_gl]) begin
+        gl_fx = gl_x_reg[i_gl];
+      end
+      if (!gl_v_reg[i_gl]) begin
+        gl_free_any = 1'b1;
+        gl_free_idx = i_gl[1:0];
+      end
+    end
+  end
+
+  // A CQE of a queue with a failed Read end, and a Read end's marker without a CQE, leave
+  // without reaching the completion unit.
+  wire       head_drop = (|gl_hit) || !head_sig;
+  wire       head_leave = head_ok && (head_drop || m_cqe_ready);
+  wire       gl_ins = head_leave && head_fail && !(|gl_hit);
+  wire [1:0] gl_slot = gl_free_any ? gl_free_idx : gl_rr_reg;
+  wire       fn_clear;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      gl_v_reg  <= {GL_N{1'b0}};
+      gl_rr_reg <= 2'd0;
+    end else begin
+      gl_v_reg <= (gl_v_reg & ~(fn_clear ? gl_fhit : {GL_N{1'b0}}) &
+                   ~(drain_done ? gl_dhit : {GL_N{1'b0}})) |
+          (gl_ins ? (4'd1 << gl_slot) : {GL_N{1'b0}});
+      if (gl_ins && !gl_free_any) begin
+        gl_rr_reg <= gl_rr_reg + 2'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gl_ins) begin
+      gl_q_reg[gl_slot] <= head_qid;
+      gl_x_reg[gl_slot] <= head_sig ? (head_idx + {13'd0, head_nblk}) : head_idx;
+    end
+  end
+
+  assign m_cqe_valid = head_ok && !head_drop;
+  assign cqq_m_ready = head_leave;
   assign m_cqe_desc  = cqe_out;
 
   omr_skid_buf #(
@@ -1091,48 +1205,177 @@ module omr_retx #(
       .m_data (m_kick_qid)
   );
 
-  // Placement errors enter when the processing stage pushes none.
-  assign rdp_err_ready = err_s_ready && !err_push;
+  // ------------------------------------------------------------------------------------------
+  // Error reports. An error report leaves only after every CQE request pushed before it has
+  // left the CQE queue: a Read's CQE held there for its write completions must reach the
+  // completion unit ahead of the SQ flush the report starts (the flush CQEs come from the
+  // segmenter). The report carries the count of CQE requests pushed up to it (16-bit serial
+  // counts). The processing stage never waits for space: the error controller may be waiting
+  // for this unit's fence, which waits for the processing stage. Every event that can report
+  // took a credit at admission; a credit is returned when its event finishes without a report
+  // and becomes the report's FIFO entry otherwise, so credits and entries never exceed the FIFO.
+  // Placement errors enter when the processing stage pushes none and a slot is free of credits.
+  // ------------------------------------------------------------------------------------------
+  localparam integer REP_N = 8;
+  localparam integer REP_W = $clog2(REP_N + 1);
+  reg  [     15:0] cqe_in_reg;  // CQE requests pushed into the CQE queue
+  reg  [     15:0] cqe_out_reg;  // CQE requests taken from it (sent or dropped)
+  wire [     15:0] cqe_in_next = cqe_in_reg + {15'd0, cqe_push};
+  wire             eq_m_valid;
+  wire             eq_m_ready;
+  wire [     15:0] eq_m_tag;
+  wire [REP_W-1:0] eq_count;
+  reg  [REP_W-1:0] rep_rsv_reg;  // credits held by events in flight
+  wire             eq_due = ((cqe_out_reg - eq_m_tag) < 16'h8000);
+  wire [REP_W+1:0] rep_used = {2'd0, rep_rsv_reg} + {2'd0, eq_count};
 
-  // An error report leaves only after every CQE request pushed before it has left the CQE
-  // queue: a Read's CQE held there for its write completions must reach the completion unit
-  // ahead of the SQ flush the report starts (the flush CQEs come from the segmenter). The
-  // report carries the count of CQE requests pushed up to it (16-bit serial counts).
-  reg  [15:0] cqe_in_reg;  // CQE requests pushed into the CQE queue
-  reg  [15:0] cqe_out_reg;  // CQE requests taken from it
-  wire [15:0] cqe_in_next = cqe_in_reg + {15'd0, cqe_push};
-  wire        eq_m_valid;
-  wire        eq_m_ready;
-  wire [15:0] eq_m_tag;
-  wire        eq_due = ((cqe_out_reg - eq_m_tag) < 16'h8000);
+  assign rep_ok = (rep_used < REP_N[REP_W+1:0]);
+  assign rdp_err_ready = !err_push &&
+      ((rep_used + {{(REP_W + 1) {1'b0}}, adm_rep}) < REP_N[REP_W+1:0]);
 
   always @(posedge clk) begin
     if (rst) begin
       cqe_in_reg  <= 16'd0;
       cqe_out_reg <= 16'd0;
+      rep_rsv_reg <= {REP_W{1'b0}};
     end else begin
       cqe_in_reg <= cqe_in_next;
-      if (m_cqe_valid && m_cqe_ready) begin
+      if (cqq_m_valid && cqq_m_ready) begin
         cqe_out_reg <= cqe_out_reg + 16'd1;
+      end
+      rep_rsv_reg <= rep_rsv_reg + {{(REP_W - 1) {1'b0}}, adm_rep} -
+          {{(REP_W - 1) {1'b0}}, rep_rel} - {{(REP_W - 1) {1'b0}}, err_push};
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The credits keep the FIFO from filling for the processing stage; its ready is checked
+  // by the bound checker.
+  wire eq_s_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  omr_sync_fifo #(
+      .WIDTH(QID_W + 8 + 16),
+      .DEPTH(REP_N)
+  ) u_errq (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(err_push || (rdp_err_valid && rdp_err_ready)),
+      .s_ready(eq_s_ready),
+      .s_data ({(err_push ? {err_qid, err_code} : {rdp_err_qid, rdp_err_code}), cqe_in_next}),
+      .m_valid(eq_m_valid),
+      .m_ready(eq_m_ready),
+      .m_data ({m_err_qid, m_err_code, eq_m_tag}),
+      .count  (eq_count)
+  );
+
+  assign err_s_ready = 1'b1;
+  assign m_err_valid = eq_m_valid && eq_due;
+  assign eq_m_ready  = m_err_ready && eq_due;
+
+  // ------------------------------------------------------------------------------------------
+  // Error fence. The error controller has written STATE = ERR_PEND, so every event of the
+  // queue admitted from now on is drained and writes nothing. The events admitted before are
+  // those counted by the queue's forwarding entry now (an entry's events finish in order), so
+  // the fence waits for that many finishes of the entry, then until the context writes and
+  // CQE requests pushed up to there have left (the write queue issues in order; the CQE queue
+  // leaves in order). A queue with a failed Read end then gets CPL_IDX = the WQE after the
+  // Read (the Read, when unsignaled): a masked write of CPL_IDX alone through the write
+  // queue, waited for in the same way. The answer is the last step; the error controller
+  // writes ERROR after it.
+  // ------------------------------------------------------------------------------------------
+  localparam [2:0] FN_IDLE = 3'd0;
+  localparam [2:0] FN_CNT = 3'd1;
+  localparam [2:0] FN_OUT = 3'd2;
+  localparam [2:0] FN_FIX = 3'd3;
+  localparam [2:0] FN_FIXW = 3'd4;
+  localparam [2:0] FN_DONE = 3'd5;
+  localparam integer FCNT_W = $clog2(FE_N + 1);
+  reg [2:0] fn_st_reg;
+  reg [QID_W-1:0] fn_q_reg;
+  reg [FE_W-1:0] fn_idx_reg;
+  reg [FCNT_W-1:0] fn_cnt_reg;
+  reg [7:0] fn_wq_snap_reg;
+  reg [15:0] fn_cq_snap_reg;
+  reg [7:0] wq_in_reg;  // writes pushed into admission's write queue
+  reg [7:0] wq_iss_reg;  // writes issued on the context port
+  wire fn_take = s_fence_valid && (fn_st_reg == FN_IDLE);
+  wire fn_dec = p_dec && (w_idx == fn_idx_reg);
+  wire fk_dec = fk_hit && p_dec && (w_idx == fk_idx);
+  wire fn_push = (fn_st_reg == FN_FIX) && adm_wq_ready;
+  wire wq_iss = m_ctx_req_valid && m_ctx_req_ready && (m_ctx_req_op == `OMR_CTX_OP_WRITE);
+  wire [7:0] wq_in_next = wq_in_reg + {7'd0, adm_wq_push};
+  wire fn_wq_done = ((wq_iss_reg - fn_wq_snap_reg) < 8'h80);
+  wire fn_cq_done = ((cqe_out_reg - fn_cq_snap_reg) < 16'h8000);
+  reg [2:0] fn_st_next;
+  reg [GRP_W-1:0] fn_grp;
+
+  assign fk_qid        = s_fence_qid;
+  assign fn_q          = fn_q_reg;
+  assign fn_clear      = (fn_st_reg == FN_DONE);
+  assign s_fence_ready = (fn_st_reg == FN_IDLE);
+  assign m_fence_done  = (fn_st_reg == FN_DONE);
+
+  always @* begin
+    fn_st_next = fn_st_reg;
+    case (fn_st_reg)
+      FN_IDLE: if (fn_take) fn_st_next = FN_CNT;
+      FN_CNT:  if (fn_cnt_reg == {FCNT_W{1'b0}}) fn_st_next = FN_OUT;
+      FN_OUT:  if (fn_wq_done && fn_cq_done) fn_st_next = (|gl_fhit) ? FN_FIX : FN_DONE;
+      FN_FIX:  if (fn_push) fn_st_next = FN_FIXW;
+      FN_FIXW: if (fn_wq_done) fn_st_next = FN_DONE;
+      default: fn_st_next = FN_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fn_st_reg  <= FN_IDLE;
+      wq_in_reg  <= 8'd0;
+      wq_iss_reg <= 8'd0;
+    end else begin
+      fn_st_reg <= fn_st_next;
+      wq_in_reg <= wq_in_next;
+      if (wq_iss) begin
+        wq_iss_reg <= wq_iss_reg + 8'd1;
       end
     end
   end
 
-  omr_skid_buf #(
-      .WIDTH(QID_W + 8 + 16)
-  ) u_errq (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(err_push || rdp_err_valid),
-      .s_ready(err_s_ready),
-      .s_data ({(err_push ? {err_qid, err_code} : {rdp_err_qid, rdp_err_code}), cqe_in_next}),
-      .m_valid(eq_m_valid),
-      .m_ready(eq_m_ready),
-      .m_data ({m_err_qid, m_err_code, eq_m_tag})
-  );
+  // The count taken at the request excludes a finish of the entry in the same cycle; an event
+  // admitted in that cycle reads the context after the ERR_PEND write.
+  always @(posedge clk) begin
+    if (fn_take) begin
+      fn_q_reg   <= s_fence_qid;
+      fn_idx_reg <= fk_idx;
+      fn_cnt_reg <= fk_cnt - {{(FCNT_W - 1) {1'b0}}, fk_dec};
+    end else if (fn_st_reg == FN_CNT && fn_cnt_reg != {FCNT_W{1'b0}} && fn_dec) begin
+      fn_cnt_reg <= fn_cnt_reg - {{(FCNT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
 
-  assign m_err_valid = eq_m_valid && eq_due;
-  assign eq_m_ready  = m_err_ready && eq_due;
+  // Snapshots of the write and CQE counts once the counted events have finished (their pushes
+  // are in the counts by then), and of the write count with the CPL_IDX write.
+  always @(posedge clk) begin
+    if (fn_st_reg == FN_CNT && fn_cnt_reg == {FCNT_W{1'b0}}) begin
+      fn_wq_snap_reg <= wq_in_reg;
+      fn_cq_snap_reg <= cqe_in_reg;
+    end else if (fn_push) begin
+      fn_wq_snap_reg <= wq_in_next;
+    end
+  end
+
+  always @* begin
+    fn_grp         = {GRP_W{1'b0}};
+    fn_grp[32+:16] = gl_fx;
+  end
+
+  // The fence's write goes first; the processing stage waits for that cycle.
+  assign adm_wq_push = fn_push || wq_push;
+  assign adm_wq_qid  = fn_push ? fn_q_reg : wq_qid;
+  assign adm_wq_grp  = fn_push ? fn_grp : wq_grp;
+  assign adm_wq_cpl  = fn_push;
+  assign wq_ready    = adm_wq_ready && (fn_st_reg != FN_FIX);
 
   // Frame release: processed ACKs first, then frames of other opcodes, through a register.
   wire             fq_valid;
@@ -1177,8 +1420,6 @@ module omr_retx #(
   // Register block: DRAIN (write a queue number: drop its records without CQEs; read bit 31
   // busy), WIN_FREE (free record slots), STATUS.
   // ------------------------------------------------------------------------------------------
-  reg drain_v_reg;
-  reg [QID_W-1:0] drain_q_reg;
   reg ack_reg;
   reg rerr_reg;
   reg [31:0] rdata_reg;

@@ -6,7 +6,12 @@
 //   tag. Context responses write the fields processing needs (requester RX group, RETRY_LIM,
 //   TIMEOUT, SR_MODE, PD, SQ ring) by tag and queue their tags; a tag goes to processing in the
 //   context cache's response order once its head is in. Other opcodes release their frame.
-//   The port also carries the processing stage's masked writes of the requester RX group.
+//   The port also carries the processing stage's masked writes of the requester RX group and
+//   the fence's write of CPL_IDX alone (bytes 88..89).
+// Error-report credits: an event that may end in an error report (a NAK or RNR NAK, another
+//   non-ACK syndrome, an expiry) is admitted only with a report credit (rep_ok), so the
+//   processing stage never waits for the error controller (which may itself wait for a fence
+//   of this unit).
 // Ordering: a READ is admitted only while the write queue is empty and is held on the port
 //   until taken, as in the responder, so the ACK forwards from any later write of its entry. A
 //   dequeue of the queue after an event's peek marks its head stale (also in the output
@@ -45,6 +50,9 @@ module omr_retx_adm #(
     input  wire [   $clog2(FE_N)-1:0] lk_idx,           // entry used
     input  wire                       lk_free,          // a free entry exists
     output wire                       adm_inc,          // admitted
+    // error-report credits
+    input  wire                       rep_ok,           // a report credit is free
+    output wire                       adm_rep,          // the admitted event takes one
     // packets finished by the processing stage (no ready)
     input  wire                       retire,           // one ACK finished
     // responder-group writes from the processing stage
@@ -52,6 +60,7 @@ module omr_retx_adm #(
     output wire                       s_wq_ready,       // queue has space
     input  wire [          QID_W-1:0] s_wq_qid,         // queue
     input  wire [          GRP_W-1:0] s_wq_grp,         // bytes 84..99 of the line
+    input  wire                       s_wq_cpl,         // write CPL_IDX (bytes 88..89) only
     // context cache client
     output wire                       m_ctx_req_valid,  // request offered
     input  wire                       m_ctx_req_ready,  // taken
@@ -118,7 +127,7 @@ module omr_retx_adm #(
   localparam integer RING_W = `OMR_ADDR_W - 6 + 5;  // SQ ring base (64-byte aligned), size
   localparam integer CX0_W = RING_W + `OMR_PD_W + 1 + 1 + 4 + 4 + 16 + 3 + 8 + GRP_W;
   localparam integer CX_W = CX0_W + 24;  // NPSN (segmenter group) above the fields
-  localparam integer WQ_W = QID_W + GRP_W;
+  localparam integer WQ_W = 1 + QID_W + GRP_W;
   // Entry kinds: other RX opcodes (frame released), ACK/NAK, timer expiry, timer arm
   localparam [1:0] K_RXO = 2'd0;
   localparam [1:0] K_ACK = 2'd1;
@@ -127,12 +136,14 @@ module omr_retx_adm #(
   localparam [`OMR_TAG_W-1:0] WR_TAG = 8'h80;
   localparam integer B_LO = `OMR_CX_REQRX_LO;
   localparam integer N_GRP = GRP_W / 8;
+  localparam integer B_CPL = `OMR_CX_CPL_IDX / 8;
 
   generate
     if (CTX_TAGS < 2 || CTX_TAGS > 128 || (CTX_TAGS & (CTX_TAGS - 1)) != 0) begin : g_bad_tags
       $error("omr_retx_adm: CTX_TAGS must be a power of two from 2 to 128");
     end
-    if (`OMR_CX_RETX_COUNT != 8 * (B_LO + 6) || `OMR_CX_NAK_COUNT != 8 * (B_LO + 8) ||
+    if (`OMR_CX_RETX_COUNT != 8 * (B_LO + 6) || `OMR_CX_CPL_IDX != 8 * (B_LO + 4) ||
+        `OMR_CX_NAK_COUNT != 8 * (B_LO + 8) ||
         `OMR_CX_TMR_DEADLINE != 8 * (B_LO + 10) || `OMR_CX_TMR_ARMED != 8 * (B_LO + 12) ||
         `OMR_CX_TMR_QUEUED != 8 * (B_LO + 12) + 2 || GRP_W != 128 ||
         `OMR_CX_REQRX_HI != B_LO + 15 || `OMR_CX_RD_NAK_PSN != 8 * B_LO + 99 ||
@@ -234,6 +245,10 @@ module omr_retx_adm #(
   wire h_ack = (h_kind != K_RXO);
   wire [QID_W-1:0] h_qid = sk_m_data[RXH_W+32+:QID_W];
   wire [31:0] h_psn_syn = sk_m_data[RXH_W+:32];
+  // Events that may end in an error report: expiries (retry limit) and ACK-path packets that
+  // are neither read responses nor plain ACKs (fatal NAKs, RNR NAKs).
+  wire h_rep = (h_kind == K_EXP) ||
+      ((h_kind == K_ACK) && !h_rr[RR_W-1] && (h_psn_syn[7:0] != `OMR_SYN_ACK));
   wire [RXH_W-1:0] h_handle = sk_m_data[0+:RXH_W];
 
   // ------------------------------------------------------------------------------------------
@@ -253,12 +268,13 @@ module omr_retx_adm #(
   wire rd_take = rd_hold_reg && m_ctx_req_ready;
   wire port_free = !rd_hold_reg || rd_take;
   wire              adm_go = sk_m_valid && h_ack && tag_init && tag_valid && port_free &&
-      !wq_m_valid && (infl_reg != FE_N[INF_W-1:0]) && (lk_hit || lk_free);
+      !wq_m_valid && (infl_reg != FE_N[INF_W-1:0]) && (lk_hit || lk_free) && (!h_rep || rep_ok);
   wire nf_go = sk_m_valid && !h_ack && m_nf_ready;
 
   assign sk_m_ready  = adm_go || nf_go;
   assign lk_qid      = h_qid;
   assign adm_inc     = adm_go;
+  assign adm_rep     = adm_go && h_rep;
   assign m_nf_valid  = sk_m_valid && !h_ack;
   assign m_nf_handle = h_handle;
 
@@ -413,7 +429,7 @@ module omr_retx_adm #(
       .rst    (rst),
       .s_valid(s_wq_push),
       .s_ready(s_wq_ready),
-      .s_data ({s_wq_qid, s_wq_grp}),
+      .s_data ({s_wq_cpl, s_wq_qid, s_wq_grp}),
       .m_valid(wq_m_valid),
       .m_ready(!rd_hold_reg && m_ctx_req_ready),
       .m_data (wq_m_data),
@@ -427,7 +443,11 @@ module omr_retx_adm #(
     wline                  = {`OMR_CTX_LINE_W{1'b0}};
     wline[8*B_LO+:8*N_GRP] = wq_m_data[0+:GRP_W];
     wmask                  = {`OMR_CTX_MASK_W{1'b0}};
-    wmask[B_LO+:N_GRP]     = {N_GRP{1'b1}};
+    if (wq_m_data[WQ_W-1]) begin
+      wmask[B_CPL+:2] = 2'b11;
+    end else begin
+      wmask[B_LO+:N_GRP] = {N_GRP{1'b1}};
+    end
   end
 
   assign m_ctx_req_valid = rd_hold_reg || wq_m_valid;

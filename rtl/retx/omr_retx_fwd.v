@@ -8,6 +8,8 @@
 //   (w_idx), so the two indices differ.
 // Lookup: FE_N comparators on flops (no RAM); hit index or the lowest free entry. An entry is
 //   freed when its count returns to zero; a lookup in that cycle still hits it.
+// Fence lookup: a second set of comparators gives the entry and count of one more queue (the
+//   error controller's fence counts the queue's events in flight).
 // Latency: a state write is visible on the read port in the next cycle.
 // Reset: rst invalidates every entry; the state fields have no reset.
 module omr_retx_fwd #(
@@ -15,22 +17,27 @@ module omr_retx_fwd #(
     parameter integer FE_N  = 16,
     parameter integer ST_W  = 96
 ) (
-    input  wire                    clk,      // clock
-    input  wire                    rst,      // synchronous reset, active high
+    input  wire                      clk,      // clock
+    input  wire                      rst,      // synchronous reset, active high
     // admission: lookup and count increment
-    input  wire [       QID_W-1:0] lk_qid,   // queue looked up
-    output wire                    lk_hit,   // an entry holds it
-    output wire [$clog2(FE_N)-1:0] lk_idx,   // hit entry or lowest free entry
-    output wire                    lk_free,  // a free entry exists
-    input  wire                    adm_inc,  // an ACK of lk_qid is admitted
+    input  wire [         QID_W-1:0] lk_qid,   // queue looked up
+    output wire                      lk_hit,   // an entry holds it
+    output wire [  $clog2(FE_N)-1:0] lk_idx,   // hit entry or lowest free entry
+    output wire                      lk_free,  // a free entry exists
+    input  wire                      adm_inc,  // an ACK of lk_qid is admitted
+    // fence lookup
+    input  wire [         QID_W-1:0] fk_qid,   // queue looked up
+    output wire                      fk_hit,   // an entry holds it
+    output wire [  $clog2(FE_N)-1:0] fk_idx,   // that entry
+    output wire [$clog2(FE_N+1)-1:0] fk_cnt,   // its count of ACKs in flight
     // processing: read at the take, write and retire at the finish
-    input  wire [$clog2(FE_N)-1:0] p_idx,    // entry of the ACK being taken
-    output wire                    p_sv,     // state valid
-    output wire [        ST_W-1:0] p_st,     // state
-    input  wire [$clog2(FE_N)-1:0] w_idx,    // entry of the ACK being finished
-    input  wire                    p_we,     // write the state
-    input  wire [        ST_W-1:0] p_wst,    // new state
-    input  wire                    p_dec     // the ACK is finished
+    input  wire [  $clog2(FE_N)-1:0] p_idx,    // entry of the ACK being taken
+    output wire                      p_sv,     // state valid
+    output wire [          ST_W-1:0] p_st,     // state
+    input  wire [  $clog2(FE_N)-1:0] w_idx,    // entry of the ACK being finished
+    input  wire                      p_we,     // write the state
+    input  wire [          ST_W-1:0] p_wst,    // new state
+    input  wire                      p_dec     // the ACK is finished
 );
 
   localparam integer IDX_W = $clog2(FE_N);
@@ -84,6 +91,24 @@ module omr_retx_fwd #(
       end
     end
   end
+
+  reg     [ FE_N-1:0] fk_match;
+  reg     [IDX_W-1:0] fk_hit_idx;
+  integer             i6;
+
+  always @* begin
+    fk_hit_idx = {IDX_W{1'b0}};
+    for (i6 = 0; i6 < FE_N; i6 = i6 + 1) begin
+      fk_match[i6] = valid_reg[i6] && (qid_reg[i6] == fk_qid);
+      if (fk_match[i6]) begin
+        fk_hit_idx = fk_hit_idx | i6[IDX_W-1:0];
+      end
+    end
+  end
+
+  assign fk_hit  = |fk_match;
+  assign fk_idx  = fk_hit_idx;
+  assign fk_cnt  = fk_hit ? cnt_reg[fk_hit_idx] : {CNT_W{1'b0}};
 
   assign lk_hit  = |match;
   assign lk_idx  = (|match) ? hit_idx : free_idx;

@@ -81,6 +81,8 @@ module omr_retx_proc #(
     input  wire                    m_cqe_ready,    // space
     output wire [  `OMR_CQR_W-1:0] m_cqe_desc,     // CQE request
     output wire                    m_cqe_rdend,    // it is the Read of the placement job pushed now
+    output wire                    m_cqe_sig,      // a CQE (0: a Read end's status marker only)
+    output wire [             2:0] m_cqe_nblk,     // SQ blocks of its WQE
     // read-response placement jobs (omr_retx_rdp)
     output wire                    m_rdp_push,     // job
     input  wire                    m_rdp_ready,    // space (and a Read-end credit for an end)
@@ -126,6 +128,7 @@ module omr_retx_proc #(
     output wire                    m_free_push,    // frame release
     input  wire                    m_free_ready,   // space
     output wire [       RXH_W-1:0] m_free_handle,  // frame
+    output wire                    rep_rel,        // an event's report credit is not used
     // status and events
     output wire                    busy,           // an ACK or drain in progress
     output wire                    ev_ack,         // ACK processed
@@ -165,6 +168,7 @@ module omr_retx_proc #(
   localparam [2:0] K_CMD = 3'd5;
   localparam [2:0] K_TMO = 3'd6;
   localparam [2:0] K_ARM = 3'd7;
+  localparam [1:0] AK_ACK = 2'd1;
   localparam [1:0] AK_EXP = 2'd2;
   localparam [1:0] AK_ARM = 2'd3;
   // Requester RX group fields (bit offsets in the group)
@@ -271,6 +275,7 @@ module omr_retx_proc #(
   reg fresh_reg;  // an arm event whose record is the queue's oldest: the window was empty
   reg rdret_reg;  // the walk retired a Read by its last response
   reg idle_reg;  // an expiry found nothing sent unacknowledged (UNA_PSN = NPSN)
+  reg rsv_reg;  // the event holds an error-report credit (admission's rule)
 
   // ------------------------------------------------------------------------------------------
   // Take. The evaluation stage takes an event when it is empty or its event moves to the
@@ -340,6 +345,9 @@ module omr_retx_proc #(
   wire relink_in = wait_in && in_ready && rnrw_in && !due_in;
   wire in_walk = !s_ak_err && ((!in_tev && (kind_in != K_DROP || !in_ready)) || fire_in);
   wire in_drain = !s_ak_err && !in_ready && !in_tev;
+  // Admission gave a report credit to expiries and to ACK-path packets that are neither read
+  // responses nor plain ACKs: every event that can report an error holds one.
+  wire rsv_in = (s_ak_kind == AK_EXP) || ((s_ak_kind == AK_ACK) && !s_ak_rdr && !syn_ack);
 
   // ------------------------------------------------------------------------------------------
   // Evaluation stage: the record walk. Its head record comes from the prefetch (S_EVAL) or
@@ -371,8 +379,9 @@ module omr_retx_proc #(
       (psn_reg == pw_e);
   wire pw_rdend = pw_place && (psn_reg == h_last);
   wire in_rdp = (st_reg == S_RDP);
-  wire rdp_go = in_rdp && m_rdp_ready && (!rdend_reg || (m_deq_ready && (!cqe_pend_reg ||
-      m_cqe_ready)));
+  // A Read end always pushes a CQE queue entry (a status marker when the Read is unsignaled),
+  // so the CQE queue sees every Read end's status.
+  wire rdp_go = in_rdp && m_rdp_ready && (!rdend_reg || (m_deq_ready && m_cqe_ready));
   wire pw_retire = pw_head && (drain_mode_reg || pw_cover || kind_reg == K_FATAL);
   wire pw_cqe = !drain_mode_reg && pw_cover && pk_data[R_SIG];
   wire deq_cqe = (st_reg == S_DEQ) ? cqe_pend_reg : pw_cqe;
@@ -535,6 +544,7 @@ module omr_retx_proc #(
       hok_reg        <= 1'b0;
       unk_reg        <= 1'b0;
       last_reg       <= 1'b0;
+      rsv_reg        <= 1'b0;
     end else if (take) begin
       kind_reg <= kind_in;
       drain_mode_reg <= in_drain;
@@ -583,6 +593,7 @@ module omr_retx_proc #(
       idle_reg <= (s_ak_npsn == una_in);
       hok_reg <= !s_ak_hstale;
       hempty_reg <= s_ak_hempty;
+      rsv_reg <= rsv_in;
       head_reg <= s_ak_head;
       unk_reg <= 1'b0;
       last_reg <= 1'b0;
@@ -653,6 +664,7 @@ module omr_retx_proc #(
   reg                     f_fresh_reg;
   reg                     f_rdret_reg;
   reg                     f_idle_reg;
+  reg                     f_rsv_reg;
   wire                    fin;
 
   assign f_free     = !f_v_reg || fin;
@@ -708,6 +720,7 @@ module omr_retx_proc #(
       f_fresh_reg      <= fresh_reg;
       f_rdret_reg      <= rdret_nx;
       f_idle_reg       <= idle_reg;
+      f_rsv_reg        <= rsv_reg;
     end
   end
 
@@ -720,7 +733,7 @@ module omr_retx_proc #(
   assign m_peek_valid = (st_reg == S_PEEK);
   assign m_peek_qid = qid_reg[QP_W-1:0];
   assign m_deq_valid  = (deq_req && (!deq_cqe || m_cqe_ready)) || (in_rdp && rdend_reg &&
-      m_rdp_ready && (!cqe_pend_reg || m_cqe_ready));
+      m_rdp_ready && m_cqe_ready);
   assign m_deq_qid = qid_reg[QP_W-1:0];
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -754,8 +767,10 @@ module omr_retx_proc #(
     cqr[`OMR_CQR_SEQ_VALID]   = 1'b0;
   end
 
-  assign m_cqe_push  = (deq_go && deq_cqe) || (rdp_go && rdend_reg && cqe_pend_reg);
+  assign m_cqe_push  = (deq_go && deq_cqe) || (rdp_go && rdend_reg);
   assign m_cqe_rdend = in_rdp;
+  assign m_cqe_sig   = !in_rdp || cqe_pend_reg;
+  assign m_cqe_nblk  = rec[R_NBLK+:3];
   assign m_cqe_desc  = cqr;
 
   // ------------------------------------------------------------------------------------------
@@ -830,7 +845,11 @@ module omr_retx_proc #(
       f_psn_reg, f_stop_last_reg
   );
   wire rwd_one = f_sr_reg && !wake_due && !tmo_due && !nak_past_rd;
-  wire need_wr = (upd || (f_kind_reg == K_TMO)) && f_fe_own_reg;
+  // An event of a queue that is not READY writes nothing (an expiry leaves TMR_QUEUED and
+  // RNR_WAIT as they are until firmware writes the context to create the queue again): the
+  // error controller's fence ends this unit's writes of the queue, and the segmenter's flush
+  // reads the CPL_IDX written last.
+  wire need_wr = upd && f_fe_own_reg;
   wire need_kick = progress || rewind;
   wire need_err = (f_kind_reg == K_FATAL) || tmo_exc || rnr_exc;
   wire need_arm;
@@ -965,6 +984,7 @@ module omr_retx_proc #(
   assign m_arm_dl = n_dl;
   assign m_free_push = fin && f_frame_reg;
   assign m_free_handle = f_handle_reg;
+  assign rep_rel = fin && f_rsv_reg && !need_err;
   assign drain_done = fin && (f_kind_reg == K_CMD);
 
   assign busy = (st_reg != S_IDLE) || f_v_reg;
@@ -980,7 +1000,7 @@ module omr_retx_proc #(
   assign ev_rwd_sr_gbn = m_rwd_push && f_sr_reg && !rwd_one;
   assign ev_retire = (deq_go && !drain_mode_reg && ((st_reg == S_DEQ) || pw_cover)) ||
       (rdp_go && rdend_reg);
-  assign ev_cqe = m_cqe_push;
+  assign ev_cqe = m_cqe_push && m_cqe_sig;
   assign ev_rewind = m_rwd_push;
   assign ev_stale     = fin && ((f_kind_reg == K_DROP) || ((f_kind_reg == K_NAKSEQ) && !rewind) ||
       ((f_kind_reg == K_RNR) && !rnr_nak));

@@ -380,6 +380,10 @@ module omr_top #(
   wire                          ekick_valid;
   wire                          ekick_ready;
   wire [             QID_W-1:0] ekick_qid;
+  wire                          fence_valid;
+  wire                          fence_ready;
+  wire [             QID_W-1:0] fence_qid;
+  wire                          fence_done;
   // Descriptor requests
   wire                          dreq_valid;
   wire                          dreq_ready;
@@ -1973,6 +1977,10 @@ module omr_top #(
       .m_wake_ready    (wake_ready),
       .m_wake_qid      (wake_qid),
       .m_wheel_now     (wheel_now),
+      .s_fence_valid   (fence_valid),
+      .s_fence_ready   (fence_ready),
+      .s_fence_qid     (fence_qid),
+      .m_fence_done    (fence_done),
       .ev_rd_pulse     (ev_retx_rd)
   );
 
@@ -2032,6 +2040,10 @@ module omr_top #(
       .s_ctx_rsp_data  (ctx_cq_rsp_data),
       .s_ctx_rsp_err   (ctx_cq_rsp_err),
       .s_ctx_rsp_info  (ctx_cq_rsp_info),
+      .m_fence_valid   (fence_valid),
+      .m_fence_ready   (fence_ready),
+      .m_fence_qid     (fence_qid),
+      .s_fence_done    (fence_done),
       .m_ekick_valid   (ekick_valid),
       .m_ekick_ready   (ekick_ready),
       .m_ekick_qid     (ekick_qid),
