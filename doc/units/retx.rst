@@ -83,8 +83,9 @@ Structure
 ---------
 
 ``omr_retx_adm``
-   Takes descriptors and timer events (wheel expiries and arm events, which alternate with
-   descriptors when both wait) into a skid buffer; a timer event is admitted like an ACK. An ACK (opcode ACK) is admitted with a context tag,
+   Takes descriptors, wheel expiries (which alternate with descriptors when both wait) and arm
+   events (only in a cycle in which neither a descriptor nor an expiry waits; the arm unit
+   holds them meanwhile) into a skid buffer; a timer event is admitted like an ACK. An ACK (opcode ACK) is admitted with a context tag,
    a forwarding entry and one context READ; its PSN, syndrome and frame wait in a RAM by tag.
    A read response (READ_RSP_FIRST .. ONLY) is admitted the same way, with its payload length
    and offset in the frame and the QP's PD (static group) from the context response. Another
@@ -481,8 +482,14 @@ Arm
    set taking the port in its record's cycle and a drain taking a free cycle: the summary's
    next non-empty word in round-robin order, whose lowest set bit is cleared and becomes an
    event. A word whose summary bit is clear reads as zero, so the RAM needs no reset sweep.
-   The FIFO and the pending set alternate into admission when both hold events. STATUS[2]
-   records that the pending set was used. An arm event of a READY queue with TMR_ARMED clear
+   The FIFO and the pending set alternate into admission when both hold events, and an arm
+   event enters admission only in a cycle in which no RX descriptor and no expiry waits, so the
+   arms never slow the ACKs: under ACKs at the frame rate the arms wait in the FIFO and the
+   pending set (whose bit per queue merges the waiting arms of one queue). STATUS[2]
+   records that the pending set was used. An arm event whose prefetched head (not stale)
+   shows the window empty changes and writes nothing: its message was acknowledged before the
+   arm was processed, so there is nothing to time out, and it costs only its context READ. An
+   arm event of a READY queue with TMR_ARMED clear
    and TIMEOUT not zero sets TMR_ARMED and TMR_DEADLINE = now + TIMEOUT. Each FIFO event
    carries its record's first PSN (the FIFO is 16 x (queue, PSN)); when that record is the
    queue's oldest (its prefetched head, not stale) the window held nothing before it, and the
@@ -708,8 +715,10 @@ buffers have space. Two events of one queue back to back leave up to two idle cy
 (Ordering and hazards). Two shared ports bound the sustained rate below the pipeline's: the
 context port carries a READ (at admission) and a masked WRITE (from the finish stage) for each
 event, and the multi-queue takes one operation per cycle, a prefetch peek and a dequeue for
-an ACK that retires a record; each allows about one such ACK per two cycles, more than the
-frame rate the requirements ask for (one 64-byte frame per 5 cycles, one ACK each).
+an ACK that retires a record; each allows about one such ACK per two cycles. With one-packet
+messages every frame also brings its window record's arm event (a READ, and a WRITE unless
+its message was acknowledged first); admission gives the ACKs and expiries precedence, so
+the arms take the port's spare cycles and wait in the arm unit when there are none.
 ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs,
 one ACK per frame) measures the frame rate this allows and prints each unit-boundary
 channel's busy and stalled cycles (Measured, below). A read response costs the same
@@ -888,19 +897,21 @@ this unit) through ``dv/run_tests.py`` with the tests' own lines:
 * ``rc_read_mix_boot`` and ``rc_read_mix_1qp_boot`` pass with 0 timeouts and 0 rewinds.
 
 ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs, 16 per QP, MAC always
-ready, one ACK per frame), on the pipelined processing: 5.546 core cycles per frame
-(``MEASURE write64_core_cycles_per_frame_enclosure_100g``; the target is at most 5, so it is
-missed), with no frame dropped by either RX parser (before this pipeline A's parser dropped ACK
-frames as CLASS_FULL at 5.544 cycles per frame, so the drops were not what held the rate). The
-test's per-unit report over its window of 18,180 cycles: rxp -> retx ACK descriptors 3,278
-taken, 4,216 cycles stalled (this unit's admission waits for the context port, next); retx ->
-ctx requests 13,115 cycles busy, 321 stalled, four requests per frame (a READ and a WRITE for
-the ACK and for the window record's arm event: the records of consecutive frames belong to
-different queues, so the arm events are not merged); seg -> ktu gather pieces 3,279 taken and
-never stalled, dma -> txb gather beats never stalled; on B, rxp -> resp 3,281 and resp -> txb
-ACK descriptors 3,279, neither stalled. So neither this unit nor B's receive side holds the
-rate: the segmenter issues a packet about every 5.5 cycles with nothing downstream stalling
-it (its chapter, Throughput and latency, gives the slot turnaround that explains it).
+ready, one ACK per frame; run through ``dv/run_tests.py``'s test line on the bench of the
+revision with the arm events behind the ACKs): 3.840 core cycles per frame
+(``MEASURE write64_core_cycles_per_frame_enclosure_100g``, the port's rate), no frame dropped
+by either RX parser and a loss-free run (0 timeouts, 0 rewinds). Its per-unit report over the
+window of 12,584 cycles: rxp -> retx ACK descriptors 2,458 taken (B's responder sent 2,459 ACK
+descriptors in the window, so this unit kept up with them), 6,256 cycles with a descriptor
+offered and not yet taken (about 2.5 per ACK); retx ->
+ctx requests 10,198 cycles busy (81 %), 354 stalled: two per ACK and about 1.6 per window
+record's arm event (3,315 records; an arm whose message was acknowledged first costs its READ
+only). The same test on the bench before that change also ran at 3.840 cycles per frame;
+the drops came with fewer, shorter queues: the bench's ``perf_rate`` test with ``+qps=64
++writes=8`` (a command line of its own, not a test line) dropped 5 ACK frames at A's RX parser
+and had 1 retransmit timeout before the change, none of either after it (and none with
+``+qps=256 +writes=8``); there, before the change, A's retx -> ctx requests were busy 1,282 of
+1,575 cycles and 141 stalled, and rxp -> retx ACK descriptors waited 1,145 of them.
 
 The retransmission, Read, RNR and selective-repeat tests of both configurations (``make test``
 with ``TESTS`` set to ``rc_drop_*``, ``rc_retry_exhaust_*``, ``rc_gbn_*``, ``rc_psn_wrap_*``,
@@ -1001,9 +1012,12 @@ Limits
   queue's timer may be unarmed, which delays a timeout by that wait, never loses it. No test
   of the project fills the FIFO, so the pending set runs in no test (``rc_perf_send_enc``
   with 256 queues did not fill it).
-* Each window record costs an admission slot, a context READ and a write for its arm event
-  (fewer when consecutive records are for one queue); with one-packet messages this competes
-  with the ACKs for the admission path. Not measured.
+* Each window record costs an arm event: a context READ, and a WRITE unless its message was
+  acknowledged first (fewer when consecutive records are for one queue). Arm events take only
+  the admission cycles that no RX descriptor and no expiry wants, so with one-packet messages
+  at the frame rate they wait in the arm unit while the ACKs keep their rate (Measured:
+  ``rc_perf_rate_enc``); a queue's timer may then be armed late, which delays a timeout by
+  that wait, never loses it.
 
 Selective-repeat limits
    * A NAK sequence past an unfinished Read and the end of an RNR wait rewind an SR_MODE queue

@@ -148,10 +148,13 @@ module omr_tb_top;
       .wrec_opc(u_a.u_dut.u_top.u_retx.s_wrec_wqe_opc),
       .ack_go(u_a.u_dut.u_top.u_retx.s_ack_valid && u_a.u_dut.u_top.u_retx.s_ack_ready),
       .ack_desc(u_a.u_dut.u_top.u_retx.s_ack_desc),
-      .tev_go(u_a.u_dut.u_top.u_retx.tev_valid && u_a.u_dut.u_top.u_retx.tev_ready),
-      .tev_arm(u_a.u_dut.u_top.u_retx.tev_arm),
+      .tev_go((u_a.u_dut.u_top.u_retx.u_adm.s_tev_valid && u_a.u_dut.u_top.u_retx.u_adm.s_tev_ready)
+              || (u_a.u_dut.u_top.u_retx.u_adm.s_arm_valid &&
+                  u_a.u_dut.u_top.u_retx.u_adm.s_arm_ready)),
+      .tev_arm(u_a.u_dut.u_top.u_retx.u_adm.s_arm_valid && u_a.u_dut.u_top.u_retx.u_adm.s_arm_ready),
       .tev_nopsn(u_a.u_dut.u_top.u_retx.afq_m_nopsn),
-      .tev_qid(u_a.u_dut.u_top.u_retx.u_adm.s_tev_qid),
+      .tev_qid(u_a.u_dut.u_top.u_retx.u_adm.s_arm_ready ? u_a.u_dut.u_top.u_retx.u_adm.s_arm_qid :
+               u_a.u_dut.u_top.u_retx.u_adm.s_tev_qid),
       .fin(u_a.u_dut.u_top.u_retx.u_proc.fin),
       .fin_kind(u_a.u_dut.u_top.u_retx.u_proc.f_kind_reg),
       .fin_qid(u_a.u_dut.u_top.u_retx.u_proc.f_qid_reg),

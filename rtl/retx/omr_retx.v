@@ -395,7 +395,7 @@ module omr_retx #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Timer wheel; its expiries and the arm events alternate into admission
+  // Timer wheel
   // ------------------------------------------------------------------------------------------
   wire            arm_push;
   wire            arm_ready;
@@ -412,10 +412,6 @@ module omr_retx #(
   wire [  QP_W:0] exp_ent;
   wire [    15:0] now_tick;
   wire            whl_init;
-  wire            tev_valid;
-  wire            tev_ready;
-  wire            tev_arm;
-  reg             tev_pri_reg;
 
   // The record walk's arm requests reach the wheel through a register stage: the deadline
   // and the link decision come out of the walk's last stage, and the wheel turns the
@@ -504,39 +500,8 @@ module omr_retx #(
 
   assign m_wheel_now = now_tick;
 
-  // The choice between an expiry and an arm is held while admission refuses the offer, so the
-  // offered event stays stable until it is taken (the wheel and the arm queue hold theirs).
-  reg tev_lock_reg;
-  reg tev_lock_arm_reg;
-  assign tev_arm   = tev_lock_reg ? tev_lock_arm_reg : (afq_m_valid && (tev_pri_reg || !exp_valid));
-  assign tev_valid = tev_arm ? afq_m_valid : exp_valid;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      tev_lock_reg <= 1'b0;
-    end else begin
-      tev_lock_reg <= tev_valid && !tev_ready;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tev_valid && !tev_ready) begin
-      tev_lock_arm_reg <= tev_arm;
-    end
-  end
-
-  assign afq_m_ready = tev_ready && tev_arm;
-  assign exp_ready   = tev_ready && !tev_arm;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      tev_pri_reg <= 1'b0;
-    end else if (afq_m_ready && afq_m_valid) begin
-      tev_pri_reg <= 1'b0;
-    end else if (exp_ready && exp_valid) begin
-      tev_pri_reg <= 1'b1;
-    end
-  end
+  // Expiries and arm events enter admission on channels of their own: expiries alternate with
+  // the RX descriptors, arms take the cycles neither of them wants (omr_retx_adm).
 
   // ------------------------------------------------------------------------------------------
   // Admission, forwarding, processing
@@ -614,12 +579,15 @@ module omr_retx #(
       .s_ack_valid    (s_ack_valid),
       .s_ack_ready    (s_ack_ready),
       .s_ack_desc     (s_ack_desc),
-      .s_tev_valid    (tev_valid),
-      .s_tev_ready    (tev_ready),
-      .s_tev_qid      ({{(QID_W - QP_W) {1'b0}}, tev_arm ? afq_m_qid : exp_ent[QP_W-1:0]}),
-      .s_tev_arm      (tev_arm),
-      .s_tev_wait     (tev_arm ? afq_m_nopsn : exp_ent[QP_W]),
-      .s_tev_psn      (afq_m_psn),
+      .s_tev_valid    (exp_valid),
+      .s_tev_ready    (exp_ready),
+      .s_tev_qid      ({{(QID_W - QP_W) {1'b0}}, exp_ent[QP_W-1:0]}),
+      .s_tev_wait     (exp_ent[QP_W]),
+      .s_arm_valid    (afq_m_valid),
+      .s_arm_ready    (afq_m_ready),
+      .s_arm_qid      ({{(QID_W - QP_W) {1'b0}}, afq_m_qid}),
+      .s_arm_nopsn    (afq_m_nopsn),
+      .s_arm_psn      (afq_m_psn),
       .lk_qid         (lk_qid),
       .lk_hit         (lk_hit),
       .lk_idx         (lk_idx),

@@ -1,6 +1,7 @@
 // omr_retx_adm: requester retransmission admission and context port.
-// Function: takes RX packet descriptors and timer events (expiries and arms, alternating with
-//   descriptors when both wait) into a skid buffer. An ACK/NAK, read response or timer event is
+// Function: takes RX packet descriptors, timer expiries (alternating with descriptors when both
+//   wait) and arm events (only when neither a descriptor nor an expiry waits: the arm unit keeps
+//   them, never dropped) into a skid buffer. An ACK/NAK, read response or timer event is
 //   admitted with a context tag, a forwarding-table entry, one context READ and a peek of its
 //   queue's oldest window record (head prefetch); the descriptor and the head wait in RAMs by
 //   tag. Context responses write the fields processing needs (requester RX group, RETRY_LIM,
@@ -37,13 +38,17 @@ module omr_retx_adm #(
     input  wire                       s_ack_valid,      // descriptor offered
     output wire                       s_ack_ready,      // taken
     input  wire [     `OMR_RPD_W-1:0] s_ack_desc,       // RX packet descriptor
-    // timer events: expiries from the wheel and arms for new window records
-    input  wire                       s_tev_valid,      // event offered
+    // timer expiries from the wheel
+    input  wire                       s_tev_valid,      // expiry offered
     output wire                       s_tev_ready,      // taken
     input  wire [          QID_W-1:0] s_tev_qid,        // queue
-    input  wire                       s_tev_arm,        // 1: arm, 0: expiry
-    input  wire                       s_tev_wait,       // expiry: RNR wait entry; arm: no PSN
-    input  wire [               23:0] s_tev_psn,        // arm: first PSN of its record
+    input  wire                       s_tev_wait,       // the RNR wait entry
+    // arm events for new window records
+    input  wire                       s_arm_valid,      // arm offered
+    output wire                       s_arm_ready,      // taken
+    input  wire [          QID_W-1:0] s_arm_qid,        // queue
+    input  wire                       s_arm_nopsn,      // from the pending set: no PSN
+    input  wire [               23:0] s_arm_psn,        // first PSN of its record
     // forwarding table lookup
     output wire [          QID_W-1:0] lk_qid,           // queue of the skid head
     input  wire                       lk_hit,           // entry found
@@ -170,20 +175,34 @@ module omr_retx_adm #(
   wire sk_m_ready;
   wire sk_s_ready;
   reg tev_pri_reg;
-  // The selection between the two sources is held while the skid buffer refuses an offer, so
-  // the offered word stays stable until it is taken (both sources hold their offers).
-  reg sel_lock_reg;
-  reg sel_lock_tev_reg;
-  wire sel_tev = sel_lock_reg ? sel_lock_tev_reg : (s_tev_valid && (tev_pri_reg || !s_ack_valid));
-  wire sk_s_valid = sel_tev ? s_tev_valid : s_ack_valid;
-  wire [SK_W-1:0] sk_s_data = sel_tev ? {
-    {RR_W{1'b0}},
-    (s_tev_arm ? K_ARM : K_EXP),
-    s_tev_qid,
-    (s_tev_arm ? s_tev_psn : 24'd0),
-    7'd0,
-    s_tev_wait,
-    {RXH_W{1'b0}}
+  // Sources of the skid buffer: descriptors, expiries, arms. Descriptors and expiries
+  // alternate when both wait; an arm goes in only when neither waits, so ACKs keep their rate
+  // while the arm unit holds the arms (an arm that waits past its message's ACK finds the
+  // window empty and writes nothing). The selection is held while the skid buffer refuses an
+  // offer, so the offered word stays stable until it is taken (every source holds its offer).
+  localparam [1:0] SEL_ACK = 2'd0;
+  localparam [1:0] SEL_EXP = 2'd1;
+  localparam [1:0] SEL_ARM = 2'd2;
+  reg       sel_lock_reg;
+  reg [1:0] sel_lock_src_reg;
+  reg [1:0] sel_free;
+  always @* begin
+    if (s_tev_valid && (tev_pri_reg || !s_ack_valid)) begin
+      sel_free = SEL_EXP;
+    end else if (s_ack_valid) begin
+      sel_free = SEL_ACK;
+    end else if (s_arm_valid) begin
+      sel_free = SEL_ARM;
+    end else begin
+      sel_free = SEL_ACK;
+    end
+  end
+  wire [1:0] sel = sel_lock_reg ? sel_lock_src_reg : sel_free;
+  wire sk_s_valid = (sel == SEL_EXP) ? s_tev_valid : (sel == SEL_ARM) ? s_arm_valid : s_ack_valid;
+  wire [SK_W-1:0] sk_s_data = (sel == SEL_EXP) ? {
+    {RR_W{1'b0}}, K_EXP, s_tev_qid, 24'd0, 7'd0, s_tev_wait, {RXH_W{1'b0}}
+  } : (sel == SEL_ARM) ? {
+    {RR_W{1'b0}}, K_ARM, s_arm_qid, s_arm_psn, 7'd0, s_arm_nopsn, {RXH_W{1'b0}}
   } : {
     in_rr,
     ((in_ack || in_rdr) ? K_ACK : K_RXO),
@@ -193,8 +212,9 @@ module omr_retx_adm #(
     s_ack_desc[`OMR_RPD_HANDLE+:RXH_W]
   };
 
-  assign s_ack_ready = sk_s_ready && !sel_tev;
-  assign s_tev_ready = sk_s_ready && sel_tev;
+  assign s_ack_ready = sk_s_ready && (sel == SEL_ACK);
+  assign s_tev_ready = sk_s_ready && (sel == SEL_EXP);
+  assign s_arm_ready = sk_s_ready && (sel == SEL_ARM);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -206,7 +226,7 @@ module omr_retx_adm #(
 
   always @(posedge clk) begin
     if (sk_s_valid && !sk_s_ready) begin
-      sel_lock_tev_reg <= sel_tev;
+      sel_lock_src_reg <= sel;
     end
   end
 

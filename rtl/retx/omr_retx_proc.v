@@ -276,6 +276,7 @@ module omr_retx_proc #(
   reg rdret_reg;  // the walk retired a Read by its last response
   reg idle_reg;  // an expiry found nothing sent unacknowledged (UNA_PSN = NPSN)
   reg rsv_reg;  // the event holds an error-report credit (admission's rule)
+  reg noop_reg;  // an arm event that found the window empty
 
   // ------------------------------------------------------------------------------------------
   // Take. The evaluation stage takes an event when it is empty or its event moves to the
@@ -545,6 +546,7 @@ module omr_retx_proc #(
       unk_reg        <= 1'b0;
       last_reg       <= 1'b0;
       rsv_reg        <= 1'b0;
+      noop_reg       <= 1'b0;
     end else if (take) begin
       kind_reg <= kind_in;
       drain_mode_reg <= in_drain;
@@ -594,6 +596,9 @@ module omr_retx_proc #(
       hok_reg <= !s_ak_hstale;
       hempty_reg <= s_ak_hempty;
       rsv_reg <= rsv_in;
+      // An arm event whose window is empty (its message was acknowledged before the arm,
+      // which admission lets wait behind the ACKs) has nothing to time out: it writes nothing.
+      noop_reg <= (kind_in == K_ARM) && !s_ak_hstale && s_ak_hempty;
       head_reg <= s_ak_head;
       unk_reg <= 1'b0;
       last_reg <= 1'b0;
@@ -665,6 +670,7 @@ module omr_retx_proc #(
   reg                     f_rdret_reg;
   reg                     f_idle_reg;
   reg                     f_rsv_reg;
+  reg                     f_noop_reg;
   wire                    fin;
 
   assign f_free     = !f_v_reg || fin;
@@ -721,6 +727,7 @@ module omr_retx_proc #(
       f_rdret_reg      <= rdret_nx;
       f_idle_reg       <= idle_reg;
       f_rsv_reg        <= rsv_reg;
+      f_noop_reg       <= noop_reg;
     end
   end
 
@@ -849,7 +856,7 @@ module omr_retx_proc #(
   // RNR_WAIT as they are until firmware writes the context to create the queue again): the
   // error controller's fence ends this unit's writes of the queue, and the segmenter's flush
   // reads the CPL_IDX written last.
-  wire need_wr = upd && f_fe_own_reg;
+  wire need_wr = upd && f_fe_own_reg && !f_noop_reg;
   wire need_kick = progress || rewind;
   wire need_err = (f_kind_reg == K_FATAL) || tmo_exc || rnr_exc;
   wire need_arm;
