@@ -508,7 +508,10 @@ the first responder request of a failed queue at or after S leaves with ``OMR_ER
 every other with its own status), ``omr_cq_tbl_chk`` (one-hot RAM port, write-back timing, no
 blind write to the CQ in C, FIFOs never overflow), ``omr_cq_wr_chk`` (outstanding writes,
 reserved FIFO space), ``omr_cq_eq_chk`` (writes only with room), ``omr_cq_err_chk`` (one report
-at a time, the overflow reports included, kick only after the write, ERR_SYN
+taken at a time into the intake queue, the overflow reports included, and each one handled
+taken before; the writes STATE = ERR_PEND, then STATE = ERROR; the fence request only after
+the first write's response, the ERROR write only after the fence's answer, the kick only after
+the ERROR write; ERR_SYN the report's code from the checker's own queue of taken reports,
 ``OMR_ERR_CQ_OVERFLOW`` for an overflow report), ``omr_cq_ovq_chk`` (offered report held until
 taken, a report merged exactly when its queue is held and dropped exactly when every entry holds
 another queue; the queue's own rules, distinct keys in arrival order, are ``omr_key_fifo_chk``'s,

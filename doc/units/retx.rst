@@ -94,7 +94,8 @@ Structure
    the segmenter's NPSN (read only, for the expiry's test of packets in flight) into a RAM by
    tag; their tags queue in the context cache's response order. The port carries the
    processing stage's masked writes of bytes 84..99 from a write queue, and the error fence's
-   write of CPL_IDX alone (bytes 88..89) through the same queue; a READ is admitted only while
+   write of CPL_IDX alone (bytes 88..89) and an expiry's write of its timer flags alone
+   (byte 96, a queue not READY) through the same queue; a READ is admitted only while
    that queue is empty and is held until taken, exactly as in the responder. An event that can
    end in an error report (an expiry; an ACK-path packet that is neither a read response nor
    a plain ACK) is admitted only with one of eight report credits (Error reports, below).
@@ -194,9 +195,9 @@ With ``A`` the last PSN acknowledged (the ACK's PSN; for a NAK, its PSN - 1):
    back as read). The scheduler is kicked on progress or a rewind, and the frame is released.
 
 An ACK for a queue whose STATE is not READY drops all the queue's records without CQEs and
-writes nothing (nor does any other event of such a queue: an expiry leaves TMR_QUEUED and
-RNR_WAIT as they are, and firmware's context write when it creates the queue again clears
-them); an ACK whose READ returned a fill error only releases its frame. A ``DRAIN``
+writes nothing, and an expiry of such a queue writes its timer flags alone (byte 96:
+TMR_ARMED, RNR_WAIT, TMR_QUEUED), never CPL_IDX, so the error fence ends every CPL_IDX write of
+the queue (Error fence); an ACK whose READ returned a fill error only releases its frame. A ``DRAIN``
 register write drops every record of a queue without CQEs: firmware uses it when it destroys or
 resets a QP whose records may remain (a queue moved to ERROR by another unit's report keeps its
 records until an ACK or a drain removes them).
@@ -638,7 +639,8 @@ the request is left in this unit:
    stage's write of that cycle), waited for as in step 2; the entry then leaves the list.
 
 This covers every path that writes CPL_IDX: only the processing stage and the fence write it,
-and neither writes for a queue after its fence. The fence waits for the processing stage,
+and neither writes it for a queue after its fence (an expiry of a queue not READY writes byte 96
+alone). The fence waits for the processing stage,
 which must therefore never wait for the error controller: the stage's error reports go into
 an eight-entry FIFO with credits (Error reports, below), and the error controller takes
 reports into a queue of its own while it waits for a fence.
@@ -851,7 +853,10 @@ entry linked at most once and every expiry of a linked entry, each expiry at the
 for by the slot rule above, computed in the checker; the same rules for the wake-up lists,
 and no wake-up lost: when the tick count moves on, no wake-up entry is still linked for the
 tick it leaves). The write-group check of
-``omr_retx_chk`` covers bytes 84..99.
+``omr_retx_chk`` covers bytes 84..99 (or CPL_IDX alone, the fence's write, or byte 96 alone,
+an expiry of a queue not READY); the same checker
+asserts that every error report of the processing stage finds room in the report FIFO
+(``a_rep_room``) and that a fence is answered only after a request (``a_fence_answer``).
 
 Measured
 --------
@@ -863,9 +868,8 @@ resends 1,838 packets (95 retransmit timeouts, 223 NAKs from B) and every one of
 CQEs, the memory areas and the frames check; the run ends. The stall listed for it before
 (1,952 CQEs outstanding) was not reproduced: no arm event of the run found the FIFO full (the
 trace shows none from the pending set), so the arm unit changed nothing there, and the RTL
-before it was not run on this test here; the pending set is exercised by no test of the
-project (a scratch bench outside it filled the FIFO with the checker bound, both
-configurations' sizes). B took a request descriptor every 11.461 core cycles (``MEASURE
+before it was not run on this test here (that run was before the arm events waited behind
+the ACKs; ``rc_perf_rate_enc`` now fills the FIFO, Limits). B took a request descriptor every 11.461 core cycles (``MEASURE
 send64_core_cycles_per_send_enclosure_100g``), against the architecture's one Send per 5
 cycles at most: missed by 6.461 cycles, the responder's rate (*Responder*); the test fails on
 that figure only. The same figures came from the arm unit alone and with the ACK-past-Read
@@ -1009,9 +1013,10 @@ Limits
   design; no test provokes it.
 * An arm event that waits in the pending set reaches admission later than a FIFO event would
   (at least three cycles after its record, then alternating with the FIFO); until then the
-  queue's timer may be unarmed, which delays a timeout by that wait, never loses it. No test
-  of the project fills the FIFO, so the pending set runs in no test (``rc_perf_send_enc``
-  with 256 queues did not fill it).
+  queue's timer may be unarmed, which delays a timeout by that wait, never loses it.
+  ``rc_perf_rate_enc`` fills the FIFO, the arms waiting behind its ACKs: run by its command
+  line with ``+retx_trace=1``, 977 of its 3,321 arm events came from the pending set, and the
+  run passed with the arm unit's checker bound.
 * Each window record costs an arm event: a context READ, and a WRITE unless its message was
   acknowledged first (fewer when consecutive records are for one queue). Arm events take only
   the admission cycles that no RX descriptor and no expiry wants, so with one-packet messages

@@ -117,7 +117,8 @@ module omr_retx_chk #(
   assert property (@(posedge clk) disable iff (rst)
       m_ctx_req_valid && m_ctx_req_op == `OMR_CTX_OP_WRITE |->
       m_ctx_req_wmask == (128'hFFFF << `OMR_CX_REQRX_LO) ||
-      m_ctx_req_wmask == (128'h3 << (`OMR_CX_CPL_IDX / 8)))
+      m_ctx_req_wmask == (128'h3 << (`OMR_CX_CPL_IDX / 8)) ||
+      m_ctx_req_wmask == (128'h1 << (`OMR_CX_TMR_ARMED / 8)))
   else $error("omr_retx_chk: context write outside the requester RX group");
 
   // The processing stage's error reports have room by the admission credits.

@@ -522,7 +522,8 @@ module omr_retx #(
   wire             adm_wq_ready;
   wire [QID_W-1:0] adm_wq_qid;
   wire [GRP_W-1:0] adm_wq_grp;
-  wire             adm_wq_cpl;
+  wire [      1:0] adm_wq_mode;
+  wire             wq_tmr;
   wire [ FE_W-1:0] p_idx;
   wire             p_sv;
   wire [GRP_W-1:0] p_st;
@@ -600,7 +601,7 @@ module omr_retx #(
       .s_wq_ready     (adm_wq_ready),
       .s_wq_qid       (adm_wq_qid),
       .s_wq_grp       (adm_wq_grp),
-      .s_wq_cpl       (adm_wq_cpl),
+      .s_wq_mode      (adm_wq_mode),
       .m_ctx_req_valid(m_ctx_req_valid),
       .m_ctx_req_ready(m_ctx_req_ready),
       .m_ctx_req_qid  (m_ctx_req_qid),
@@ -827,6 +828,7 @@ module omr_retx #(
       .m_wq_ready   (wq_ready),
       .m_wq_qid     (wq_qid),
       .m_wq_grp     (wq_grp),
+      .m_wq_tmr     (wq_tmr),
       .m_arm_push   (arm_push),
       .m_arm_ready  (arm_ready),
       .m_arm_qid    (arm_qid),
@@ -1342,7 +1344,8 @@ module omr_retx #(
   assign adm_wq_push = fn_push || wq_push;
   assign adm_wq_qid  = fn_push ? fn_q_reg : wq_qid;
   assign adm_wq_grp  = fn_push ? fn_grp : wq_grp;
-  assign adm_wq_cpl  = fn_push;
+  // Write kinds of the write queue: the whole group, CPL_IDX alone, the timer flags alone.
+  assign adm_wq_mode = fn_push ? 2'd1 : (wq_tmr ? 2'd2 : 2'd0);
   assign wq_ready    = adm_wq_ready && (fn_st_reg != FN_FIX);
 
   // Frame release: processed ACKs first, then frames of other opcodes, through a register.

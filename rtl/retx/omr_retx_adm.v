@@ -8,7 +8,8 @@
 //   TIMEOUT, SR_MODE, PD, SQ ring) by tag and queue their tags; a tag goes to processing in the
 //   context cache's response order once its head is in. Other opcodes release their frame.
 //   The port also carries the processing stage's masked writes of the requester RX group and
-//   the fence's write of CPL_IDX alone (bytes 88..89).
+//   the fence's write of CPL_IDX alone (bytes 88..89) and an expiry's write of its timer flags
+//   alone (byte 96).
 // Error-report credits: an event that may end in an error report (a NAK or RNR NAK, another
 //   non-ACK syndrome, an expiry) is admitted only with a report credit (rep_ok), so the
 //   processing stage never waits for the error controller (which may itself wait for a fence
@@ -65,7 +66,7 @@ module omr_retx_adm #(
     output wire                       s_wq_ready,       // queue has space
     input  wire [          QID_W-1:0] s_wq_qid,         // queue
     input  wire [          GRP_W-1:0] s_wq_grp,         // bytes 84..99 of the line
-    input  wire                       s_wq_cpl,         // write CPL_IDX (bytes 88..89) only
+    input  wire [                1:0] s_wq_mode,        // WQ_* : group, CPL_IDX, timer flags
     // context cache client
     output wire                       m_ctx_req_valid,  // request offered
     input  wire                       m_ctx_req_ready,  // taken
@@ -132,7 +133,12 @@ module omr_retx_adm #(
   localparam integer RING_W = `OMR_ADDR_W - 6 + 5;  // SQ ring base (64-byte aligned), size
   localparam integer CX0_W = RING_W + `OMR_PD_W + 1 + 1 + 4 + 4 + 16 + 3 + 8 + GRP_W;
   localparam integer CX_W = CX0_W + 24;  // NPSN (segmenter group) above the fields
-  localparam integer WQ_W = 1 + QID_W + GRP_W;
+  localparam integer WQ_W = 2 + QID_W + GRP_W;
+  // Write queue entry kinds: the whole requester RX group, CPL_IDX alone (bytes 88..89, the
+  // error fence's), the timer flags alone (byte 96, an expiry of a queue not READY).
+  localparam [1:0] WQ_GRP = 2'd0;
+  localparam [1:0] WQ_CPL = 2'd1;
+  localparam [1:0] WQ_TMR = 2'd2;
   // Entry kinds: other RX opcodes (frame released), ACK/NAK, timer expiry, timer arm
   localparam [1:0] K_RXO = 2'd0;
   localparam [1:0] K_ACK = 2'd1;
@@ -142,6 +148,7 @@ module omr_retx_adm #(
   localparam integer B_LO = `OMR_CX_REQRX_LO;
   localparam integer N_GRP = GRP_W / 8;
   localparam integer B_CPL = `OMR_CX_CPL_IDX / 8;
+  localparam integer B_TMR = `OMR_CX_TMR_ARMED / 8;
 
   generate
     if (CTX_TAGS < 2 || CTX_TAGS > 128 || (CTX_TAGS & (CTX_TAGS - 1)) != 0) begin : g_bad_tags
@@ -449,7 +456,7 @@ module omr_retx_adm #(
       .rst    (rst),
       .s_valid(s_wq_push),
       .s_ready(s_wq_ready),
-      .s_data ({s_wq_cpl, s_wq_qid, s_wq_grp}),
+      .s_data ({s_wq_mode, s_wq_qid, s_wq_grp}),
       .m_valid(wq_m_valid),
       .m_ready(!rd_hold_reg && m_ctx_req_ready),
       .m_data (wq_m_data),
@@ -463,11 +470,12 @@ module omr_retx_adm #(
     wline                  = {`OMR_CTX_LINE_W{1'b0}};
     wline[8*B_LO+:8*N_GRP] = wq_m_data[0+:GRP_W];
     wmask                  = {`OMR_CTX_MASK_W{1'b0}};
-    if (wq_m_data[WQ_W-1]) begin
-      wmask[B_CPL+:2] = 2'b11;
-    end else begin
-      wmask[B_LO+:N_GRP] = {N_GRP{1'b1}};
-    end
+    case (wq_m_data[WQ_W-1-:2])
+      WQ_CPL:  wmask[B_CPL+:2] = 2'b11;
+      WQ_TMR:  wmask[B_TMR] = 1'b1;
+      WQ_GRP:  wmask[B_LO+:N_GRP] = {N_GRP{1'b1}};
+      default: wmask[B_LO+:N_GRP] = {N_GRP{1'b1}};
+    endcase
   end
 
   assign m_ctx_req_valid = rd_hold_reg || wq_m_valid;

@@ -104,6 +104,7 @@ module omr_retx_proc #(
     input  wire                    m_wq_ready,     // space
     output wire [       QID_W-1:0] m_wq_qid,       // queue
     output wire [       GRP_W-1:0] m_wq_grp,       // requester RX group
+    output wire                    m_wq_tmr,       // write the timer flags (byte 96) only
     output wire                    m_arm_push,     // link the queue in the timer wheel
     input  wire                    m_arm_ready,    // taken
     output wire [        QP_W-1:0] m_arm_qid,      // queue
@@ -852,11 +853,13 @@ module omr_retx_proc #(
       f_psn_reg, f_stop_last_reg
   );
   wire rwd_one = f_sr_reg && !wake_due && !tmo_due && !nak_past_rd;
-  // An event of a queue that is not READY writes nothing (an expiry leaves TMR_QUEUED and
-  // RNR_WAIT as they are until firmware writes the context to create the queue again): the
-  // error controller's fence ends this unit's writes of the queue, and the segmenter's flush
-  // reads the CPL_IDX written last.
-  wire need_wr = upd && f_fe_own_reg && !f_noop_reg;
+  // An expiry of a queue that is not READY writes its timer flags only (byte 96: TMR_ARMED,
+  // RNR_WAIT and TMR_QUEUED cleared, as the wheel no longer links it; firmware waits for
+  // TMR_QUEUED clear before it creates the queue again), never CPL_IDX: the error
+  // controller's fence ends this unit's CPL_IDX writes of the queue, and the segmenter's flush
+  // reads the CPL_IDX written last. No other event of such a queue writes.
+  wire tmr_only = !upd && (f_kind_reg == K_TMO);
+  wire need_wr = ((upd && !f_noop_reg) || tmr_only) && f_fe_own_reg;
   wire need_kick = progress || rewind;
   wire need_err = (f_kind_reg == K_FATAL) || tmo_exc || rnr_exc;
   wire need_arm;
@@ -970,6 +973,7 @@ module omr_retx_proc #(
   assign m_wq_push = fin && need_wr;
   assign m_wq_qid = f_qid_reg;
   assign m_wq_grp = n_grp;
+  assign m_wq_tmr = tmr_only;
   assign m_rwd_push = fin && rewind;
   assign m_rwd_qid = f_qid_reg;
   assign m_rwd_psn = rwd_psn;
