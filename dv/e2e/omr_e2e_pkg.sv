@@ -81,6 +81,7 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_rate_8.svh"
   `include "e2e/omr_e2e_read_dup_depth.svh"
   `include "e2e/omr_e2e_read_place_err.svh"
+  `include "e2e/omr_e2e_ack_rate.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -354,6 +355,10 @@ package omr_e2e_pkg;
       "read_place_err": begin
         omr_e2e_read_place_err t_read_place_err = new(name, env);
         return t_read_place_err;
+      end
+      "ack_rate": begin
+        omr_e2e_ack_rate t_ack_rate = new(name, env);
+        return t_ack_rate;
       end
       default: return null;
     endcase
