@@ -645,6 +645,14 @@ which must therefore never wait for the error controller: the stage's error repo
 an eight-entry FIFO with credits (Error reports, below), and the error controller takes
 reports into a queue of its own while it waits for a fence.
 
+``make test TESTS='rc_rd_place_*'`` runs a 3,000-byte Read (MTU 1,024) whose first response's
+placement write answers SLVERR or DECERR (300 cycles late), or whose local key lacks local
+write, with a one-packet Write and a Send behind it, the Write's ACK reaching A before the
+Read's last response: at boot-25g ``rc_rd_place_b_slverr_boot``, ``_decerr_boot`` and
+``_lkey_boot`` pass, one CQE per WQE in WQE order (in the SLVERR run the Read's and the Write's
+with 0x0a, the Read's from this unit and the Write's the flush's first, the Send's
+``OMR_ERR_FLUSH``), one QP error event, ERR_SYN the code.
+
 Error reports
    Reports of the processing stage (fatal NAK, retry or RNR retry exceeded) and of placement
    share an eight-entry FIFO. An event that can report (an expiry, or an ACK-path packet that
@@ -901,21 +909,22 @@ this unit) through ``dv/run_tests.py`` with the tests' own lines:
 * ``rc_read_mix_boot`` and ``rc_read_mix_1qp_boot`` pass with 0 timeouts and 0 rewinds.
 
 ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs, 16 per QP, MAC always
-ready, one ACK per frame; run through ``dv/run_tests.py``'s test line on the bench of the
-revision with the arm events behind the ACKs): 3.840 core cycles per frame
+ready, one ACK per frame): 3.840 core cycles per frame
 (``MEASURE write64_core_cycles_per_frame_enclosure_100g``, the port's rate), no frame dropped
 by either RX parser and a loss-free run (0 timeouts, 0 rewinds). Its per-unit report over the
 window of 12,584 cycles: rxp -> retx ACK descriptors 2,458 taken (B's responder sent 2,459 ACK
 descriptors in the window, so this unit kept up with them), 6,256 cycles with a descriptor
-offered and not yet taken (about 2.5 per ACK); retx ->
-ctx requests 10,198 cycles busy (81 %), 354 stalled: two per ACK and about 1.6 per window
-record's arm event (3,315 records; an arm whose message was acknowledged first costs its READ
-only). The same test on the bench before that change also ran at 3.840 cycles per frame;
-the drops came with fewer, shorter queues: the bench's ``perf_rate`` test with ``+qps=64
-+writes=8`` (a command line of its own, not a test line) dropped 5 ACK frames at A's RX parser
-and had 1 retransmit timeout before the change, none of either after it (and none with
-``+qps=256 +writes=8``); there, before the change, A's retx -> ctx requests were busy 1,282 of
-1,575 cycles and 141 stalled, and rxp -> retx ACK descriptors waited 1,145 of them.
+offered and not yet taken (about 2.5 per ACK); retx -> ctx requests 10,198 cycles busy (81 %),
+354 stalled: two per ACK and about 1.6 per window record's arm event (3,315 records; an arm
+whose message was acknowledged first costs its READ only).
+
+``make test TESTS='rc_ack_rate_*'`` (one-packet 64-byte signaled Writes, 8 per QP, WQEs in
+DRAM, one doorbell per QP, 20-cycle memory, both MAC directions always ready, an ACK per
+message; checks that A's RX parser drops no frame of any reason, passes one ACK per message
+and that A has no retransmit timeout): ``rc_ack_rate_64qp_enc`` 3.841 core cycles per frame (``MEASURE
+ack64_core_cycles_per_frame_enclosure_100g``), no drop, loss-free, retx -> ctx requests 1,201
+of 1,571 cycles busy, rxp -> retx ACK descriptors 307 taken; ``rc_ack_rate_256qp_enc`` 3.840,
+no drop, loss-free, 5,080 of 6,294 cycles busy, 1,229 taken; both pass.
 
 The retransmission, Read, RNR and selective-repeat tests of both configurations (``make test``
 with ``TESTS`` set to ``rc_drop_*``, ``rc_retry_exhaust_*``, ``rc_gbn_*``, ``rc_psn_wrap_*``,
@@ -1021,7 +1030,7 @@ Limits
   acknowledged first (fewer when consecutive records are for one queue). Arm events take only
   the admission cycles that no RX descriptor and no expiry wants, so with one-packet messages
   at the frame rate they wait in the arm unit while the ACKs keep their rate (Measured:
-  ``rc_perf_rate_enc``); a queue's timer may then be armed late, which delays a timeout by
+  ``rc_perf_rate_enc``, ``rc_ack_rate_*``); a queue's timer may then be armed late, which delays a timeout by
   that wait, never loses it.
 
 Selective-repeat limits
