@@ -1,29 +1,23 @@
 // omr_cq_err: error controller. Takes error reports (queue, OMR_ERR_* code) from seven sources
-//   (order OMR_ESRC_*: ctx, desc, seg, ktu, txb, resp, retx) and, eighth, the completion unit's
-//   own reports of queues whose CQ overflowed (s_ovf, code OMR_ERR_CQ_OVERFLOW), round-robin,
-//   one at a time:
-//   - from the context cache (fill or write-back error): the context is unknown, so the queue is
-//     reported broken (OMR_AEV_QP_BROKEN) and nothing is written;
-//   - otherwise: reads the queue's context; a queue already in ERROR or FLUSHED keeps its first
-//     syndrome and the report is dropped; else writes STATE = ERR_PEND (not READY, so every
-//     later event of the queue is drained and no service sends or flushes), then, after that
-//     write's response, fences requester retransmission (m_fence: it answers once every event
-//     of the queue whose context read came before the write has written its context and
-//     released its CQEs), then writes STATE = ERROR and ERR_SYN and, after that response,
-//     kicks the scheduler so the segmenter flushes the SQ from the final CPL_IDX, asks the
-//     responder to flush the RQ and posts OMR_AEV_QP_ERROR. A read that returns a fill error
-//     reports the queue broken instead.
-//   ERR_SYN is the status of the first CQE of the SQ and RQ flushes: the code, except for a
-//   responder scatter error (OMR_ERR_AXI_SCATTER on the responder's source), whose cause the
-//   input stage's failure table already puts on the failed message's own CQE; it is
-//   OMR_ERR_FLUSH then, so no flushed WQE repeats the cause. The event carries the code.
-// Intake: reports are taken round-robin into an eight-entry queue whenever it has room, also
-//   while a report waits for its fence: a unit whose own pipeline waits for its report to be
-//   taken may be what the fence waits for.
-// Throughput: errors are rare; one report is handled at a time (a few context round trips).
-// Handshakes: s_err_* and s_ovf valid/ready; m_ctx_req valid/ready with one request
-//   outstanding (space for its response); m_fence valid/ready, s_fence_done a pulse;
-//   m_ekick, m_rqflush, m_qe valid/ready.
+//   (order OMR_ESRC_*: ctx, desc, seg, ktu, txb, resp, retx) and the completion unit's reports
+//   of queues of overflowed CQs (s_ovf, OMR_ERR_CQ_OVERFLOW), round-robin, into an eight-entry
+//   queue (taken also while a report waits for its fence), and handles them one at a time:
+//   - from the context cache: the context is unknown; the queue is reported broken
+//     (OMR_AEV_QP_BROKEN) and nothing is written;
+//   - otherwise: reads the context; a queue in ERROR or FLUSHED keeps its first syndrome and
+//     the report is dropped; else writes STATE = ERR_PEND (not READY: later events are
+//     drained, no service sends or flushes), fences requester retransmission after that
+//     write's response (m_fence: answered once every event of the queue read before the write
+//     has written its context and released its CQEs), writes STATE = ERROR and ERR_SYN, and
+//     after that response kicks the scheduler (the SQ flush from the final CPL_IDX), asks the
+//     responder to flush the RQ and posts OMR_AEV_QP_ERROR. A read with a fill error reports
+//     the queue broken instead.
+//   ERR_SYN, the status of the first SQ and RQ flush CQE, is the code, or OMR_ERR_FLUSH for a
+//   responder scatter error (its cause is on the failed message's own CQE). The event carries
+//   the code.
+// Throughput: errors are rare; one report at a time (three context round trips and a fence).
+// Handshakes: s_err_*, s_ovf, m_ctx_req (one request outstanding), m_fence, m_ekick,
+//   m_rqflush, m_qe valid/ready; s_fence_done a pulse.
 `include "omr_defs.vh"
 
 module omr_cq_err #(

@@ -2,28 +2,21 @@
 //   message, from the segmenter) in a dynamic multi-queue; processes ACKs and NAKs from the RX
 //   parser: retires acknowledged records with CQEs for signaled WQEs, advances UNA_PSN and the
 //   completion index in the context (requester RX group), rewinds the segmenter on a NAK
-//   sequence (Go-Back-N), reports fatal NAKs, kicks the scheduler, releases the frames. Timer
-//   wheel (lazy cancel): a timeout rewinds to UNA_PSN, past the retry limit an error; an RNR
-//   NAK waits its delay on a second wheel entry, then rewinds, past RNR_LIM an error. Read
-//   responses retire earlier records (implied ACK), are placed (omr_retx_rdp) or rewind on a
-//   PSN gap (implied NAK); a Read's CQE leaves after its placement's write completions.
-// Structure: omr_retx_adm (admission, context port), omr_retx_fwd (forwarding of the newest
-//   requester RX state per queue in flight), omr_retx_proc (record walk per ACK, read
-//   response or timer event), omr_retx_rdp (read-response placement), omr_dmq (window
-//   records), omr_retx_wheel (timer wheel), arm-event queue, CQE queue ordered behind the
-//   placements, output buffers, register block.
+//   sequence, reports fatal NAKs, kicks the scheduler, releases the frames. Timer wheel (lazy
+//   cancel): a timeout rewinds to UNA_PSN, past the retry limit an error; an RNR NAK waits its
+//   delay on a second wheel entry. Read responses retire earlier records (implied ACK), are
+//   placed (omr_retx_rdp) or rewind on a PSN gap; a Read's CQE leaves after its writes.
+//   Error fence (s_fence, m_fence_done): answered once no context write or CQE of the queue
+//   from an event admitted before is left; a queue with a failed Read end gets CPL_IDX = the
+//   WQE after that Read and its later CQEs dropped, for the segmenter's flush to complete.
+// Structure: omr_retx_adm (admission, context port), omr_retx_fwd (forwarding), omr_retx_proc
+//   (record walk), omr_retx_rdp (placement), omr_dmq (window records), omr_retx_wheel (timer
+//   wheel and the scheduler's wake-up lists), omr_retx_arm, CQE queue, error FIFO, fence.
 // Latency: an ACK with a context hit reaches processing about five cycles after it is taken,
 //   with its queue's oldest record peeked at admission; processing takes one event per cycle
 //   when it needs no record past that one, and three cycles per further record retired.
 // Handshakes: valid/ready on every channel except the response channels (s_ctx_rsp, s_rtxr,
-//   s_sct_cpl), whose space is reserved; s_rwd_done is a pulse.
-// Rate-limiter wake-ups: the wheel's wake-up lists serve the scheduler directly (s_warm,
-//   m_wake, m_wheel_now); they pass neither admission nor processing.
-// Error fence (s_fence, m_fence_done): the error controller, after writing STATE = ERR_PEND,
-//   waits until every event of the queue admitted before has written its context and left
-//   the CQE queue; a queue whose failed Read end this unit has completed gets CPL_IDX set to
-//   the WQE after that Read (or to the Read, when unsignaled) and its later CQEs dropped, so
-//   the segmenter's flush completes them.
+//   s_sct_cpl), whose space is reserved; s_rwd_done and m_fence_done are pulses.
 `include "omr_defs.vh"
 
 module omr_retx #(

@@ -1,27 +1,23 @@
 // omr_retx_adm: requester retransmission admission and context port.
 // Function: takes RX packet descriptors, timer expiries (alternating with descriptors when both
-//   wait) and arm events (only when neither a descriptor nor an expiry waits: the arm unit keeps
-//   them, never dropped) into a skid buffer. An ACK/NAK, read response or timer event is
-//   admitted with a context tag, a forwarding-table entry, one context READ and a peek of its
-//   queue's oldest window record (head prefetch); the descriptor and the head wait in RAMs by
-//   tag. Context responses write the fields processing needs (requester RX group, RETRY_LIM,
-//   TIMEOUT, SR_MODE, PD, SQ ring) by tag and queue their tags; a tag goes to processing in the
-//   context cache's response order once its head is in. Other opcodes release their frame.
-//   The port also carries the processing stage's masked writes of the requester RX group and
-//   the fence's write of CPL_IDX alone (bytes 88..89) and an expiry's write of its timer flags
-//   alone (byte 96).
-// Error-report credits: an event that may end in an error report (a NAK or RNR NAK, another
-//   non-ACK syndrome, an expiry) is admitted only with a report credit (rep_ok), so the
-//   processing stage never waits for the error controller (which may itself wait for a fence
-//   of this unit).
+//   wait) and arm events (only when neither waits; the arm unit holds them) into a skid
+//   buffer. An ACK/NAK, read response or timer event is admitted with a context tag, a
+//   forwarding-table entry, one context READ and a peek of its queue's oldest window record;
+//   the descriptor and the head wait in RAMs by tag. Context responses write the fields
+//   processing needs by tag; a tag goes to processing in the context cache's response order
+//   once its head is in. Other opcodes release their frame. The port also carries the writes
+//   of the write queue: the requester RX group, CPL_IDX alone (the error fence's) or the
+//   timer flags alone (byte 96, an expiry of a queue not READY).
+// Error-report credits: an event that may end in an error report (an expiry, or a packet that
+//   is neither a read response nor a plain ACK) is admitted only with a credit (rep_ok), so
+//   processing never waits for the error controller (which may wait for this unit's fence).
 // Ordering: a READ is admitted only while the write queue is empty and is held on the port
-//   until taken, as in the responder, so the ACK forwards from any later write of its entry. A
-//   dequeue of the queue after an event's peek marks its head stale (also in the output
-//   register), and processing peeks again.
+//   until taken, so the ACK forwards from any later write of its entry. A dequeue of the queue
+//   after an event's peek marks its head stale (also in the output register).
 // Latency: the READ is on the port the cycle after admission; a response reaches processing
 //   two cycles after it returns (the head, peeked at admission, is normally in by then).
-// Handshakes: s_ack, s_tev, m_ctx_req, m_pf, m_ak, m_nf valid/ready; context and prefetch
-//   responses without ready (space reserved by tag); s_wq push while it shows space.
+// Handshakes: s_ack, s_tev, s_arm, m_ctx_req, m_pf, m_ak, m_nf valid/ready; context and
+//   prefetch responses without ready (space reserved by tag); s_wq push while it shows space.
 `include "omr_defs.vh"
 
 module omr_retx_adm #(
