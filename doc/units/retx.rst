@@ -651,7 +651,14 @@ write, with a one-packet Write and a Send behind it, the Write's ACK reaching A 
 Read's last response: at boot-25g ``rc_rd_place_b_slverr_boot``, ``_decerr_boot`` and
 ``_lkey_boot`` pass, one CQE per WQE in WQE order (in the SLVERR run the Read's and the Write's
 with 0x0a, the Read's from this unit and the Write's the flush's first, the Send's
-``OMR_ERR_FLUSH``), one QP error event, ERR_SYN the code.
+``OMR_ERR_FLUSH``), one QP error event, ERR_SYN the code. At enclosure-100g the same three
+lines (``_enc``) pass, and so do ``rc_rd_place_a_rights_enc`` and ``_tag_enc`` (a one-packet
+Write, a 5,653-byte Read at MTU 4,096 whose local key lacks local write or has a wrong tag, a
+Write and a Send whose ACKs reach A right behind the Read's last response: Write 0x00, Read
+0x02, Write 0x02, Send 0x08) and ``rc_rd_place_a_slverr_enc`` (a 12,000-byte Read into a
+paged buffer whose pages miss the page cache, 200-cycle memory, SLVERR on the first
+response's placement write: Write 0x00, Read 0x0a, Write 0x0a, Send 0x08); each ran by its
+command line on the bench of this revision.
 
 Error reports
    Reports of the processing stage (fatal NAK, retry or RNR retry exceeded) and of placement
