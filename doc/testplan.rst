@@ -116,6 +116,10 @@ duplicate's replay                     1; the peer's next Read arrives while
                                        the table replays the answered one)
 Read key invalidated while answered    top: rc_rd_key_inval (CMD 1 after 0    NAK access of the first PSN not
                                        to 5 responses reached the peer)       answered, both QPs ERROR, events
+Read placement failure at the          top: rc_rd_place_b_* (SLVERR, DECERR   one CQE per WQE in WQE order, the
+requester, the completion stream       on the first response's write, lkey    Read's with the code, later ones
+behind it                              rights; the Write's ACK first)         FLUSH, no success after the error,
+                                                                              QP ERROR, one event
 Fence after Read                       top: rc_read_fence (memory contents,   none
                                        Write held until the Read's last
                                        response)
@@ -226,6 +230,10 @@ Doorbell during a service that ends    top: rc_db_err_park (the second        th
 with a context fill error              doorbell swept over the service by     broken events, one error burst per
                                        its delay, unit-boundary stamps; both  round
                                        configurations)
+ACKs at the block's own 64-byte frame  top: rc_ack_rate (64 and 256 QPs of 8  no RX parser drop of any reason, one
+rate                                   one-packet signaled Writes at          ACK passed per message, no retransmit
+                                       enclosure-100g, 64 at boot-25g; MAC    timeout
+                                       always ready)
 No retransmission in loss-free runs    every top-level test                   A's NAK sequences, timeouts and
                                        (omr_e2e_lossfree_chk, counts from     rewinds beyond RNR waits: none when
                                        the end of reset)                      nothing was lost or failed

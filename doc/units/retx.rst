@@ -26,7 +26,8 @@ context tags, 16 forwarding entries.
 
 Channels: ``s_ack`` (RX packet descriptors: ACK, NAK, read responses), ``s_wrec`` (window
 records from the segmenter), ``m_ctx_req`` / ``s_ctx_rsp``, ``m_rwd`` and ``s_rwd_done``,
-``m_kick``, ``m_cqe``, ``m_err``, ``m_free``, the register bus of block 0x007000, ``cfg_tick``
+``m_kick``, ``m_cqe``, ``m_err``, ``m_free``, ``s_fence`` / ``m_fence_done`` (the error
+controller's fence, Error fence below), the register bus of block 0x007000, ``cfg_tick``
 (one pulse per timer tick, every TICK core cycles), ``init_done``, ``ev_pulse[16]``,
 ``ev_rd_pulse[16]`` (read-response events and, in bits 8 and up, the NAK and rewind kinds
 apart: unit 14 of the event bus), and for read-response placement ``m_rtx`` / ``s_rtxr`` (key unit, local write
@@ -82,8 +83,9 @@ Structure
 ---------
 
 ``omr_retx_adm``
-   Takes descriptors and timer events (wheel expiries and arm events, which alternate with
-   descriptors when both wait) into a skid buffer; a timer event is admitted like an ACK. An ACK (opcode ACK) is admitted with a context tag,
+   Takes descriptors, wheel expiries (which alternate with descriptors when both wait) and arm
+   events (only in a cycle in which neither a descriptor nor an expiry waits; the arm unit
+   holds them meanwhile) into a skid buffer; a timer event is admitted like an ACK. An ACK (opcode ACK) is admitted with a context tag,
    a forwarding entry and one context READ; its PSN, syndrome and frame wait in a RAM by tag.
    A read response (READ_RSP_FIRST .. ONLY) is admitted the same way, with its payload length
    and offset in the frame and the QP's PD (static group) from the context response. Another
@@ -91,8 +93,12 @@ Structure
    write the requester RX group (bytes 84..99), RETRY_LIM, TIMEOUT, MTU_CODE, STATE, PD and
    the segmenter's NPSN (read only, for the expiry's test of packets in flight) into a RAM by
    tag; their tags queue in the context cache's response order. The port carries the
-   processing stage's masked writes of bytes 84..99 from a write queue; a READ is admitted only while that queue
-   is empty and is held until taken, exactly as in the responder.
+   processing stage's masked writes of bytes 84..99 from a write queue, and the error fence's
+   write of CPL_IDX alone (bytes 88..89) and an expiry's write of its timer flags alone
+   (byte 96, a queue not READY) through the same queue; a READ is admitted only while
+   that queue is empty and is held until taken, exactly as in the responder. An event that can
+   end in an error report (an expiry; an ACK-path packet that is neither a read response nor
+   a plain ACK) is admitted only with one of eight report credits (Error reports, below).
    Head prefetch: every admitted event also peeks its queue's oldest window record through the
    multi-queue's peek port (the processing stage's own peeks first, so a prefetch takes a
    free slot); the answer, two cycles later, is written into a head RAM by tag (469 bits:
@@ -110,7 +116,8 @@ Structure
    processing pipeline reads an entry when it takes an event and writes it from its finish
    stage; an event of the entry of an event still in either stage is not taken until that
    write is in the table (Ordering and hazards), so the write is always visible to the next
-   event's load.
+   event's load. A second set of comparators gives the error fence the entry and count of its
+   queue.
 
 ``omr_retx_proc``
    A two-stage pipeline that takes one ACK, read response or timer event per cycle.
@@ -132,7 +139,13 @@ Structure
 
 CQE queue
    Four entries in ``omr_retx``; each CQE request waits there for the Read ends before it (see
-   Read responses).
+   Read responses). Every Read end has an entry, an unsignaled Read's a status marker that
+   never reaches the completion unit. A four-entry list of queues with a failed Read end
+   (Error fence) drops their later CQEs.
+
+Error fence and error reports
+   In ``omr_retx`` (Error fence, below): the fence's state machine and the eight-entry error
+   report FIFO with its credits.
 
 ``omr_retx_arm``
    The arm events of the retransmit timer (Retransmit timer, Arm): a 16-entry FIFO and a
@@ -182,7 +195,9 @@ With ``A`` the last PSN acknowledged (the ACK's PSN; for a NAK, its PSN - 1):
    back as read). The scheduler is kicked on progress or a rewind, and the frame is released.
 
 An ACK for a queue whose STATE is not READY drops all the queue's records without CQEs and
-writes nothing; an ACK whose READ returned a fill error only releases its frame. A ``DRAIN``
+writes nothing, and an expiry of such a queue writes its timer flags alone (byte 96:
+TMR_ARMED, RNR_WAIT, TMR_QUEUED), never CPL_IDX, so the error fence ends every CPL_IDX write of
+the queue (Error fence); an ACK whose READ returned a fill error only releases its frame. A ``DRAIN``
 register write drops every record of a queue without CQEs: firmware uses it when it destroys or
 resets a QP whose records may remain (a queue moved to ERROR by another unit's report keeps its
 records until an ACK or a drain removes them).
@@ -334,7 +349,18 @@ CQE queue
    released by it could not carry the failure. The CQEs go out with SEQ_VALID = 0. At most 16
    Read ends are between hand-off and completion and at most 16 beyond the CQE queue's head
    (a job of a last response waits otherwise), so the 32-entry status table is never
-   overwritten before its CQE reads it.
+   overwritten before its CQE reads it. An unsignaled Read's end pushes a status marker into
+   the queue, which leaves without reaching the completion unit.
+Failed Read ends
+   A Read end's CQE (or marker) that leaves with a failure puts its queue in a four-entry list
+   with the SQ index of the WQE after the Read (of the Read itself when it is unsignaled).
+   Records after the Read may have retired already: the Read end's walk goes on with an ACK
+   kept past the Read, and later ACKs retire more until the queue leaves READY, all before an
+   AXI write error on the Read's placement is known (its completion returns last). Every CQE
+   (and marker) of a listed queue that leaves later is dropped, and the error fence sets the
+   queue's CPL_IDX to the listed index, so the segmenter's flush completes those WQEs: the WQE
+   after the Read with ERR_SYN (the code), the rest with ``OMR_ERR_FLUSH``. The entry leaves at
+   the queue's fence or at a ``DRAIN`` of the queue.
 NAK remote access on a Read
    A NAK access (or invalid, operational) error naming a Read's PSN takes the fatal-NAK path
    of ACK and NAK processing: the records before it retire, the Read is the first record not
@@ -465,8 +491,14 @@ Arm
    set taking the port in its record's cycle and a drain taking a free cycle: the summary's
    next non-empty word in round-robin order, whose lowest set bit is cleared and becomes an
    event. A word whose summary bit is clear reads as zero, so the RAM needs no reset sweep.
-   The FIFO and the pending set alternate into admission when both hold events. STATUS[2]
-   records that the pending set was used. An arm event of a READY queue with TMR_ARMED clear
+   The FIFO and the pending set alternate into admission when both hold events, and an arm
+   event enters admission only in a cycle in which no RX descriptor and no expiry waits, so the
+   arms never slow the ACKs: under ACKs at the frame rate the arms wait in the FIFO and the
+   pending set (whose bit per queue merges the waiting arms of one queue). STATUS[2]
+   records that the pending set was used. An arm event whose prefetched head (not stale)
+   shows the window empty changes and writes nothing: its message was acknowledged before the
+   arm was processed, so there is nothing to time out, and it costs only its context READ. An
+   arm event of a READY queue with TMR_ARMED clear
    and TIMEOUT not zero sets TMR_ARMED and TMR_DEADLINE = now + TIMEOUT. Each FIFO event
    carries its record's first PSN (the FIFO is 16 x (queue, PSN)); when that record is the
    queue's oldest (its prefetched head, not stale) the window held nothing before it, and the
@@ -589,6 +621,62 @@ waits at most one cycle. The debug reads change no wheel state. ``omr_retx_wheel
 asserts the port's rules (one read at a time, an answer only for a taken request, two cycles
 after it, no arm taken in a slot read's cycle, the expiry channel's rules unchanged).
 
+Error fence
+-----------
+
+The error controller moves a queue to ERROR in two writes (*Completion unit*, Error
+controller): STATE = ERR_PEND, then, after this unit's fence, STATE = ERROR. ERR_PEND is not
+READY, so every event of the queue whose context READ comes after the first write is drained
+and writes nothing, and no service of the segmenter sends or flushes the queue (its flush
+needs ERROR). The fence (``s_fence``: queue; ``m_fence_done``: a pulse, one request at a
+time) answers once no context write or CQE request of the queue from an event admitted before
+the request is left in this unit:
+
+1. At the request it takes the count of the queue's forwarding entry (the events admitted and
+   not finished; a finish in the same cycle is subtracted, an event admitted in that cycle
+   reads the context after the ERR_PEND write) and waits for that many finishes of the entry:
+   an entry's events finish in admission order.
+2. Then it waits until the context writes pushed into the write queue up to there have been
+   issued on the context port (8-bit serial counts of pushes and issues) and the CQE requests
+   pushed up to there have left the CQE queue (sent or dropped; the 16-bit counts of the error
+   reports). The context cache serves one QP's requests in order, so the segmenter's flush,
+   whose READ follows the error controller's ERROR write and kick, reads the last CPL_IDX this
+   unit wrote, and the CQEs of the queue reach the completion unit before the flush's.
+3. A queue in the list of failed Read ends gets its CPL_IDX set to the listed index (a masked
+   write of bytes 88..89 through the write queue, which takes it before the processing
+   stage's write of that cycle), waited for as in step 2; the entry then leaves the list.
+
+This covers every path that writes CPL_IDX: only the processing stage and the fence write it,
+and neither writes it for a queue after its fence (an expiry of a queue not READY writes byte 96
+alone). The fence waits for the processing stage,
+which must therefore never wait for the error controller: the stage's error reports go into
+an eight-entry FIFO with credits (Error reports, below), and the error controller takes
+reports into a queue of its own while it waits for a fence.
+
+``make test TESTS='rc_rd_place_*'`` runs a 3,000-byte Read (MTU 1,024) whose first response's
+placement write answers SLVERR or DECERR (300 cycles late), or whose local key lacks local
+write, with a one-packet Write and a Send behind it, the Write's ACK reaching A before the
+Read's last response: at boot-25g ``rc_rd_place_b_slverr_boot``, ``_decerr_boot`` and
+``_lkey_boot`` pass, one CQE per WQE in WQE order (in the SLVERR run the Read's and the Write's
+with 0x0a, the Read's from this unit and the Write's the flush's first, the Send's
+``OMR_ERR_FLUSH``), one QP error event, ERR_SYN the code. At enclosure-100g the same three
+lines (``_enc``) pass, and so do ``rc_rd_place_a_rights_enc`` and ``_tag_enc`` (a one-packet
+Write, a 5,653-byte Read at MTU 4,096 whose local key lacks local write or has a wrong tag, a
+Write and a Send whose ACKs reach A right behind the Read's last response: Write 0x00, Read
+0x02, Write 0x02, Send 0x08) and ``rc_rd_place_a_slverr_enc`` (a 12,000-byte Read into a
+paged buffer whose pages miss the page cache, 200-cycle memory, SLVERR on the first
+response's placement write: Write 0x00, Read 0x0a, Write 0x0a, Send 0x08); each ran by its
+command line on the bench of this revision.
+
+Error reports
+   Reports of the processing stage (fatal NAK, retry or RNR retry exceeded) and of placement
+   share an eight-entry FIFO. An event that can report (an expiry, or an ACK-path packet that
+   is neither a read response nor a plain ACK) takes a credit at admission; it returns the
+   credit when it finishes without a report, or its report takes the FIFO entry the credit
+   held, so the stage always finds room (checker property ``a_rep_room``). A placement report
+   enters when the stage pushes none in that cycle and an entry is free of credits. With eight
+   such events in flight, admission holds the next until one finishes.
+
 Ordering and hazards
 --------------------
 
@@ -625,8 +713,9 @@ Ordering and hazards
   after every CQE request pushed before it has left the CQE queue (each report carries the
   count of CQE requests pushed up to it): the report starts the segmenter's SQ flush, whose
   CQEs reach the completion unit on another port, and a Read's CQE held for its write
-  completions must not be overtaken by them. A flush started by another unit's report (the key
-  unit's, the TX frame builder's) can still overtake a Read CQE held here; no test provokes it.
+  completions must not be overtaken by them. A flush started by another unit's report (the
+  key unit's, the TX frame builder's) waits for the error fence, which waits for the queue's
+  CQEs held here (Error fence).
 * A placed response's frame is owned by the placement from its job on (the walk does not free
   it); every other read response's frame is freed by the walk.
 * An ACK that covers PSNs past an unfinished Read (the TX frame builder sends ACKs ahead of
@@ -651,8 +740,10 @@ buffers have space. Two events of one queue back to back leave up to two idle cy
 (Ordering and hazards). Two shared ports bound the sustained rate below the pipeline's: the
 context port carries a READ (at admission) and a masked WRITE (from the finish stage) for each
 event, and the multi-queue takes one operation per cycle, a prefetch peek and a dequeue for
-an ACK that retires a record; each allows about one such ACK per two cycles, more than the
-frame rate the requirements ask for (one 64-byte frame per 5 cycles, one ACK each).
+an ACK that retires a record; each allows about one such ACK per two cycles. With one-packet
+messages every frame also brings its window record's arm event (a READ, and a WRITE unless
+its message was acknowledged first); admission gives the ACKs and expiries precedence, so
+the arms take the port's spare cycles and wait in the arm unit when there are none.
 ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs,
 one ACK per frame) measures the frame rate this allows and prints each unit-boundary
 channel's busy and stalled cycles (Measured, below). A read response costs the same
@@ -787,7 +878,10 @@ entry linked at most once and every expiry of a linked entry, each expiry at the
 for by the slot rule above, computed in the checker; the same rules for the wake-up lists,
 and no wake-up lost: when the tick count moves on, no wake-up entry is still linked for the
 tick it leaves). The write-group check of
-``omr_retx_chk`` covers bytes 84..99.
+``omr_retx_chk`` covers bytes 84..99 (or CPL_IDX alone, the fence's write, or byte 96 alone,
+an expiry of a queue not READY); the same checker
+asserts that every error report of the processing stage finds room in the report FIFO
+(``a_rep_room``) and that a fence is answered only after a request (``a_fence_answer``).
 
 Measured
 --------
@@ -797,9 +891,8 @@ test line's command through ``dv/run_tests.py``, with ``+retx_trace=1``), with t
 B's RX parser drops 923 frames (the responder takes Sends more slowly than A sends them), A
 resends 1,838 packets (95 retransmit timeouts, 223 NAKs from B) and every one of the 2,304
 CQEs, the memory areas and the frames check; the run ends. No arm event of the run found the
-FIFO full (the trace shows none from the pending set); the pending set is exercised by no test
-of the project (a scratch bench outside it filled the FIFO with the checker bound, both
-configurations' sizes). B took a request descriptor every 11.461 core cycles (``MEASURE
+FIFO full (the trace shows none from the pending set); ``rc_perf_rate_enc`` fills the FIFO
+and runs the pending set (Limits). B took a request descriptor every 11.461 core cycles (``MEASURE
 send64_core_cycles_per_send_enclosure_100g``), against the architecture's one Send per 5
 cycles at most: missed by 6.461 cycles, the responder's rate (*Responder*); the test fails on
 that figure only.
@@ -826,18 +919,22 @@ this unit) through ``dv/run_tests.py`` with the tests' own lines:
 * ``rc_read_mix_boot`` and ``rc_read_mix_1qp_boot`` pass with 0 timeouts and 0 rewinds.
 
 ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs, 16 per QP, MAC always
-ready, one ACK per frame), on the pipelined processing: 5.546 core cycles per frame
-(``MEASURE write64_core_cycles_per_frame_enclosure_100g``; the target is at most 5, so it is
-missed), with no frame dropped by either RX parser. The
-test's per-unit report over its window of 18,180 cycles: rxp -> retx ACK descriptors 3,278
-taken, 4,216 cycles stalled (this unit's admission waits for the context port, next); retx ->
-ctx requests 13,115 cycles busy, 321 stalled, four requests per frame (a READ and a WRITE for
-the ACK and for the window record's arm event: the records of consecutive frames belong to
-different queues, so the arm events are not merged); seg -> ktu gather pieces 3,279 taken and
-never stalled, dma -> txb gather beats never stalled; on B, rxp -> resp 3,281 and resp -> txb
-ACK descriptors 3,279, neither stalled. So neither this unit nor B's receive side holds the
-rate: the segmenter issues a packet about every 5.5 cycles with nothing downstream stalling
-it (its chapter, Throughput and latency, gives the slot turnaround that explains it).
+ready, one ACK per frame): 3.840 core cycles per frame
+(``MEASURE write64_core_cycles_per_frame_enclosure_100g``, the port's rate), no frame dropped
+by either RX parser and a loss-free run (0 timeouts, 0 rewinds). Its per-unit report over the
+window of 12,584 cycles: rxp -> retx ACK descriptors 2,458 taken (B's responder sent 2,459 ACK
+descriptors in the window, so this unit kept up with them), 6,256 cycles with a descriptor
+offered and not yet taken (about 2.5 per ACK); retx -> ctx requests 10,198 cycles busy (81 %),
+354 stalled: two per ACK and about 1.6 per window record's arm event (3,315 records; an arm
+whose message was acknowledged first costs its READ only).
+
+``make test TESTS='rc_ack_rate_*'`` (one-packet 64-byte signaled Writes, 8 per QP, WQEs in
+DRAM, one doorbell per QP, 20-cycle memory, both MAC directions always ready, an ACK per
+message; checks that A's RX parser drops no frame of any reason, passes one ACK per message
+and that A has no retransmit timeout): ``rc_ack_rate_64qp_enc`` 3.841 core cycles per frame (``MEASURE
+ack64_core_cycles_per_frame_enclosure_100g``), no drop, loss-free, retx -> ctx requests 1,201
+of 1,571 cycles busy, rxp -> retx ACK descriptors 307 taken; ``rc_ack_rate_256qp_enc`` 3.840,
+no drop, loss-free, 5,080 of 6,294 cycles busy, 1,229 taken; both pass.
 
 The retransmission, Read, RNR and selective-repeat tests of both configurations (``make test``
 with ``TESTS`` set to ``rc_drop_*``, ``rc_retry_exhaust_*``, ``rc_gbn_*``, ``rc_psn_wrap_*``,
@@ -931,12 +1028,16 @@ Limits
   design; no test provokes it.
 * An arm event that waits in the pending set reaches admission later than a FIFO event would
   (at least three cycles after its record, then alternating with the FIFO); until then the
-  queue's timer may be unarmed, which delays a timeout by that wait, never loses it. No test
-  of the project fills the FIFO, so the pending set runs in no test (``rc_perf_send_enc``
-  with 256 queues did not fill it).
-* Each window record costs an admission slot, a context READ and a write for its arm event
-  (fewer when consecutive records are for one queue); with one-packet messages this competes
-  with the ACKs for the admission path. Not measured.
+  queue's timer may be unarmed, which delays a timeout by that wait, never loses it.
+  ``rc_perf_rate_enc`` fills the FIFO, the arms waiting behind its ACKs: run by its command
+  line with ``+retx_trace=1``, 977 of its 3,321 arm events came from the pending set, and the
+  run passed with the arm unit's checker bound.
+* Each window record costs an arm event: a context READ, and a WRITE unless its message was
+  acknowledged first (fewer when consecutive records are for one queue). Arm events take only
+  the admission cycles that no RX descriptor and no expiry wants, so with one-packet messages
+  at the frame rate they wait in the arm unit while the ACKs keep their rate (Measured:
+  ``rc_perf_rate_enc``, ``rc_ack_rate_*``); a queue's timer may then be armed late, which delays a timeout by
+  that wait, never loses it.
 
 Selective-repeat limits
    * A NAK sequence past an unfinished Read and the end of an RNR wait rewind an SR_MODE queue
@@ -969,16 +1070,24 @@ Not built
 Read-path limits
 ----------------
 
-* A failure on a Read's last response is reported when its completion returns, after the Read
-  record has retired and CPL_IDX moved past it: the Read's own CQE carries the code, and the
-  segmenter's flush then gives the next WQE ERR_SYN (the code again) instead of
-  ``OMR_ERR_FLUSH``. A failure on an earlier response leaves the record, so the flush gives
-  the Read the code, as for a fatal NAK.
-* The failed-queue list has four entries; with more than four queues failing at once an
-  entry is replaced and a later Read end of the replaced queue may complete with success
-  although an earlier response of it failed (the queue is in ERROR by then). The report FIFO
-  has 16 entries; the checker asserts it is never full when a failure arrives (no test makes
-  it so).
+* A placement failure (a key refusal of a piece, a part past the SGEs or the Read, a block
+  fetch error, a write error) is reported when its completion returns. When the Read's last
+  response is processed before the error controller's ERR_PEND write, the Read retires there
+  and its own CQE carries the code (its Read end's status); the records retired after it
+  (an ACK kept past the Read, ACKs processed before ERR_PEND) lose their CQEs and the fence
+  sets CPL_IDX to the WQE after the Read (Failed Read ends), so the segmenter's flush gives
+  that WQE ERR_SYN (the code again) and the rest ``OMR_ERR_FLUSH``. When the last response
+  comes after ERR_PEND, it is drained with the records: the Read is the oldest uncompleted
+  WQE and the flush gives it the code, as for a fatal NAK. Either way there is one CQE per
+  WQE, in WQE order, and none with success after the Read's.
+* The failed-queue list of placement has four entries; with more than four queues failing at
+  once an entry is replaced and a later Read end of the replaced queue may complete with
+  success although an earlier response of it failed (the queue is in ERROR by then). The
+  list of failed Read ends (Failed Read ends) has four entries, replaced round-robin: with
+  more than four queues whose failed Read ends complete before their fences, a replaced
+  queue's later CQEs leave (with success, as retired) and its CPL_IDX stays past them.
+  The report FIFO of placement has 16 entries; the checker asserts it is never full when a
+  failure arrives (no test makes it so).
 * A fatal NAK naming a PSN past an unfinished Read makes the Read the failing WQE (the walk
   stops at the Read).
 * A Read response after the queue left READY drains the records like an ACK; a placement

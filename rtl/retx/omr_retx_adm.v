@@ -1,20 +1,23 @@
 // omr_retx_adm: requester retransmission admission and context port.
-// Function: takes RX packet descriptors and timer events (expiries and arms, alternating with
-//   descriptors when both wait) into a skid buffer. An ACK/NAK, read response or timer event is
-//   admitted with a context tag, a forwarding-table entry, one context READ and a peek of its
-//   queue's oldest window record (head prefetch); the descriptor and the head wait in RAMs by
-//   tag. Context responses write the fields processing needs (requester RX group, RETRY_LIM,
-//   TIMEOUT, SR_MODE, PD, SQ ring) by tag and queue their tags; a tag goes to processing in the
-//   context cache's response order once its head is in. Other opcodes release their frame.
-//   The port also carries the processing stage's masked writes of the requester RX group.
+// Function: takes RX packet descriptors, timer expiries (alternating with descriptors when both
+//   wait) and arm events (only when neither waits; the arm unit holds them) into a skid
+//   buffer. An ACK/NAK, read response or timer event is admitted with a context tag, a
+//   forwarding-table entry, one context READ and a peek of its queue's oldest window record;
+//   the descriptor and the head wait in RAMs by tag. Context responses write the fields
+//   processing needs by tag; a tag goes to processing in the context cache's response order
+//   once its head is in. Other opcodes release their frame. The port also carries the writes
+//   of the write queue: the requester RX group, CPL_IDX alone (the error fence's) or the
+//   timer flags alone (byte 96, an expiry of a queue not READY).
+// Error-report credits: an event that may end in an error report (an expiry, or a packet that
+//   is neither a read response nor a plain ACK) is admitted only with a credit (rep_ok), so
+//   processing never waits for the error controller (which may wait for this unit's fence).
 // Ordering: a READ is admitted only while the write queue is empty and is held on the port
-//   until taken, as in the responder, so the ACK forwards from any later write of its entry. A
-//   dequeue of the queue after an event's peek marks its head stale (also in the output
-//   register), and processing peeks again.
+//   until taken, so the ACK forwards from any later write of its entry. A dequeue of the queue
+//   after an event's peek marks its head stale (also in the output register).
 // Latency: the READ is on the port the cycle after admission; a response reaches processing
 //   two cycles after it returns (the head, peeked at admission, is normally in by then).
-// Handshakes: s_ack, s_tev, m_ctx_req, m_pf, m_ak, m_nf valid/ready; context and prefetch
-//   responses without ready (space reserved by tag); s_wq push while it shows space.
+// Handshakes: s_ack, s_tev, s_arm, m_ctx_req, m_pf, m_ak, m_nf valid/ready; context and
+//   prefetch responses without ready (space reserved by tag); s_wq push while it shows space.
 `include "omr_defs.vh"
 
 module omr_retx_adm #(
@@ -32,19 +35,26 @@ module omr_retx_adm #(
     input  wire                       s_ack_valid,      // descriptor offered
     output wire                       s_ack_ready,      // taken
     input  wire [     `OMR_RPD_W-1:0] s_ack_desc,       // RX packet descriptor
-    // timer events: expiries from the wheel and arms for new window records
-    input  wire                       s_tev_valid,      // event offered
+    // timer expiries from the wheel
+    input  wire                       s_tev_valid,      // expiry offered
     output wire                       s_tev_ready,      // taken
     input  wire [          QID_W-1:0] s_tev_qid,        // queue
-    input  wire                       s_tev_arm,        // 1: arm, 0: expiry
-    input  wire                       s_tev_wait,       // expiry: RNR wait entry; arm: no PSN
-    input  wire [               23:0] s_tev_psn,        // arm: first PSN of its record
+    input  wire                       s_tev_wait,       // the RNR wait entry
+    // arm events for new window records
+    input  wire                       s_arm_valid,      // arm offered
+    output wire                       s_arm_ready,      // taken
+    input  wire [          QID_W-1:0] s_arm_qid,        // queue
+    input  wire                       s_arm_nopsn,      // from the pending set: no PSN
+    input  wire [               23:0] s_arm_psn,        // first PSN of its record
     // forwarding table lookup
     output wire [          QID_W-1:0] lk_qid,           // queue of the skid head
     input  wire                       lk_hit,           // entry found
     input  wire [   $clog2(FE_N)-1:0] lk_idx,           // entry used
     input  wire                       lk_free,          // a free entry exists
     output wire                       adm_inc,          // admitted
+    // error-report credits
+    input  wire                       rep_ok,           // a report credit is free
+    output wire                       adm_rep,          // the admitted event takes one
     // packets finished by the processing stage (no ready)
     input  wire                       retire,           // one ACK finished
     // responder-group writes from the processing stage
@@ -52,6 +62,7 @@ module omr_retx_adm #(
     output wire                       s_wq_ready,       // queue has space
     input  wire [          QID_W-1:0] s_wq_qid,         // queue
     input  wire [          GRP_W-1:0] s_wq_grp,         // bytes 84..99 of the line
+    input  wire [                1:0] s_wq_mode,        // WQ_* : group, CPL_IDX, timer flags
     // context cache client
     output wire                       m_ctx_req_valid,  // request offered
     input  wire                       m_ctx_req_ready,  // taken
@@ -118,7 +129,12 @@ module omr_retx_adm #(
   localparam integer RING_W = `OMR_ADDR_W - 6 + 5;  // SQ ring base (64-byte aligned), size
   localparam integer CX0_W = RING_W + `OMR_PD_W + 1 + 1 + 4 + 4 + 16 + 3 + 8 + GRP_W;
   localparam integer CX_W = CX0_W + 24;  // NPSN (segmenter group) above the fields
-  localparam integer WQ_W = QID_W + GRP_W;
+  localparam integer WQ_W = 2 + QID_W + GRP_W;
+  // Write queue entry kinds: the whole requester RX group, CPL_IDX alone (bytes 88..89, the
+  // error fence's), the timer flags alone (byte 96, an expiry of a queue not READY).
+  localparam [1:0] WQ_GRP = 2'd0;
+  localparam [1:0] WQ_CPL = 2'd1;
+  localparam [1:0] WQ_TMR = 2'd2;
   // Entry kinds: other RX opcodes (frame released), ACK/NAK, timer expiry, timer arm
   localparam [1:0] K_RXO = 2'd0;
   localparam [1:0] K_ACK = 2'd1;
@@ -127,12 +143,15 @@ module omr_retx_adm #(
   localparam [`OMR_TAG_W-1:0] WR_TAG = 8'h80;
   localparam integer B_LO = `OMR_CX_REQRX_LO;
   localparam integer N_GRP = GRP_W / 8;
+  localparam integer B_CPL = `OMR_CX_CPL_IDX / 8;
+  localparam integer B_TMR = `OMR_CX_TMR_ARMED / 8;
 
   generate
     if (CTX_TAGS < 2 || CTX_TAGS > 128 || (CTX_TAGS & (CTX_TAGS - 1)) != 0) begin : g_bad_tags
       $error("omr_retx_adm: CTX_TAGS must be a power of two from 2 to 128");
     end
-    if (`OMR_CX_RETX_COUNT != 8 * (B_LO + 6) || `OMR_CX_NAK_COUNT != 8 * (B_LO + 8) ||
+    if (`OMR_CX_RETX_COUNT != 8 * (B_LO + 6) || `OMR_CX_CPL_IDX != 8 * (B_LO + 4) ||
+        `OMR_CX_NAK_COUNT != 8 * (B_LO + 8) ||
         `OMR_CX_TMR_DEADLINE != 8 * (B_LO + 10) || `OMR_CX_TMR_ARMED != 8 * (B_LO + 12) ||
         `OMR_CX_TMR_QUEUED != 8 * (B_LO + 12) + 2 || GRP_W != 128 ||
         `OMR_CX_REQRX_HI != B_LO + 15 || `OMR_CX_RD_NAK_PSN != 8 * B_LO + 99 ||
@@ -159,20 +178,34 @@ module omr_retx_adm #(
   wire sk_m_ready;
   wire sk_s_ready;
   reg tev_pri_reg;
-  // The selection between the two sources is held while the skid buffer refuses an offer, so
-  // the offered word stays stable until it is taken (both sources hold their offers).
-  reg sel_lock_reg;
-  reg sel_lock_tev_reg;
-  wire sel_tev = sel_lock_reg ? sel_lock_tev_reg : (s_tev_valid && (tev_pri_reg || !s_ack_valid));
-  wire sk_s_valid = sel_tev ? s_tev_valid : s_ack_valid;
-  wire [SK_W-1:0] sk_s_data = sel_tev ? {
-    {RR_W{1'b0}},
-    (s_tev_arm ? K_ARM : K_EXP),
-    s_tev_qid,
-    (s_tev_arm ? s_tev_psn : 24'd0),
-    7'd0,
-    s_tev_wait,
-    {RXH_W{1'b0}}
+  // Sources of the skid buffer: descriptors, expiries, arms. Descriptors and expiries
+  // alternate when both wait; an arm goes in only when neither waits, so ACKs keep their rate
+  // while the arm unit holds the arms (an arm that waits past its message's ACK finds the
+  // window empty and writes nothing). The selection is held while the skid buffer refuses an
+  // offer, so the offered word stays stable until it is taken (every source holds its offer).
+  localparam [1:0] SEL_ACK = 2'd0;
+  localparam [1:0] SEL_EXP = 2'd1;
+  localparam [1:0] SEL_ARM = 2'd2;
+  reg       sel_lock_reg;
+  reg [1:0] sel_lock_src_reg;
+  reg [1:0] sel_free;
+  always @* begin
+    if (s_tev_valid && (tev_pri_reg || !s_ack_valid)) begin
+      sel_free = SEL_EXP;
+    end else if (s_ack_valid) begin
+      sel_free = SEL_ACK;
+    end else if (s_arm_valid) begin
+      sel_free = SEL_ARM;
+    end else begin
+      sel_free = SEL_ACK;
+    end
+  end
+  wire [1:0] sel = sel_lock_reg ? sel_lock_src_reg : sel_free;
+  wire sk_s_valid = (sel == SEL_EXP) ? s_tev_valid : (sel == SEL_ARM) ? s_arm_valid : s_ack_valid;
+  wire [SK_W-1:0] sk_s_data = (sel == SEL_EXP) ? {
+    {RR_W{1'b0}}, K_EXP, s_tev_qid, 24'd0, 7'd0, s_tev_wait, {RXH_W{1'b0}}
+  } : (sel == SEL_ARM) ? {
+    {RR_W{1'b0}}, K_ARM, s_arm_qid, s_arm_psn, 7'd0, s_arm_nopsn, {RXH_W{1'b0}}
   } : {
     in_rr,
     ((in_ack || in_rdr) ? K_ACK : K_RXO),
@@ -182,8 +215,9 @@ module omr_retx_adm #(
     s_ack_desc[`OMR_RPD_HANDLE+:RXH_W]
   };
 
-  assign s_ack_ready = sk_s_ready && !sel_tev;
-  assign s_tev_ready = sk_s_ready && sel_tev;
+  assign s_ack_ready = sk_s_ready && (sel == SEL_ACK);
+  assign s_tev_ready = sk_s_ready && (sel == SEL_EXP);
+  assign s_arm_ready = sk_s_ready && (sel == SEL_ARM);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -195,7 +229,7 @@ module omr_retx_adm #(
 
   always @(posedge clk) begin
     if (sk_s_valid && !sk_s_ready) begin
-      sel_lock_tev_reg <= sel_tev;
+      sel_lock_src_reg <= sel;
     end
   end
 
@@ -234,6 +268,10 @@ module omr_retx_adm #(
   wire h_ack = (h_kind != K_RXO);
   wire [QID_W-1:0] h_qid = sk_m_data[RXH_W+32+:QID_W];
   wire [31:0] h_psn_syn = sk_m_data[RXH_W+:32];
+  // Events that may end in an error report: expiries (retry limit) and ACK-path packets that
+  // are neither read responses nor plain ACKs (fatal NAKs, RNR NAKs).
+  wire h_rep = (h_kind == K_EXP) ||
+      ((h_kind == K_ACK) && !h_rr[RR_W-1] && (h_psn_syn[7:0] != `OMR_SYN_ACK));
   wire [RXH_W-1:0] h_handle = sk_m_data[0+:RXH_W];
 
   // ------------------------------------------------------------------------------------------
@@ -253,12 +291,13 @@ module omr_retx_adm #(
   wire rd_take = rd_hold_reg && m_ctx_req_ready;
   wire port_free = !rd_hold_reg || rd_take;
   wire              adm_go = sk_m_valid && h_ack && tag_init && tag_valid && port_free &&
-      !wq_m_valid && (infl_reg != FE_N[INF_W-1:0]) && (lk_hit || lk_free);
+      !wq_m_valid && (infl_reg != FE_N[INF_W-1:0]) && (lk_hit || lk_free) && (!h_rep || rep_ok);
   wire nf_go = sk_m_valid && !h_ack && m_nf_ready;
 
   assign sk_m_ready  = adm_go || nf_go;
   assign lk_qid      = h_qid;
   assign adm_inc     = adm_go;
+  assign adm_rep     = adm_go && h_rep;
   assign m_nf_valid  = sk_m_valid && !h_ack;
   assign m_nf_handle = h_handle;
 
@@ -413,7 +452,7 @@ module omr_retx_adm #(
       .rst    (rst),
       .s_valid(s_wq_push),
       .s_ready(s_wq_ready),
-      .s_data ({s_wq_qid, s_wq_grp}),
+      .s_data ({s_wq_mode, s_wq_qid, s_wq_grp}),
       .m_valid(wq_m_valid),
       .m_ready(!rd_hold_reg && m_ctx_req_ready),
       .m_data (wq_m_data),
@@ -427,7 +466,12 @@ module omr_retx_adm #(
     wline                  = {`OMR_CTX_LINE_W{1'b0}};
     wline[8*B_LO+:8*N_GRP] = wq_m_data[0+:GRP_W];
     wmask                  = {`OMR_CTX_MASK_W{1'b0}};
-    wmask[B_LO+:N_GRP]     = {N_GRP{1'b1}};
+    case (wq_m_data[WQ_W-1-:2])
+      WQ_CPL:  wmask[B_CPL+:2] = 2'b11;
+      WQ_TMR:  wmask[B_TMR] = 1'b1;
+      WQ_GRP:  wmask[B_LO+:N_GRP] = {N_GRP{1'b1}};
+      default: wmask[B_LO+:N_GRP] = {N_GRP{1'b1}};
+    endcase
   end
 
   assign m_ctx_req_valid = rd_hold_reg || wq_m_valid;
