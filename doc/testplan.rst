@@ -109,6 +109,9 @@ N, duplicate Read replay               rc_read_gbn_drop (drops, retransmit    af
 Read errors at the responder           top: rc_read_key_bounds, _tag, _pd,    NAK access, NAK invalid for a Read
                                        _rights (rkey refused),
                                        rc_read_table_full (no table entry)
+Read within its depth during a         top: rc_rd_dup_depth (RD_RESP_DEPTH    the Read answered, no NAK, QPs READY
+duplicate's replay                     1; the peer's next Read arrives while
+                                       the table replays the answered one)
 Fence after Read                       top: rc_read_fence (memory contents,   none
                                        Write held until the Read's last
                                        response)
