@@ -112,6 +112,10 @@ Read errors at the responder           top: rc_read_key_bounds, _tag, _pd,    NA
 Read within its depth during a         top: rc_rd_dup_depth (RD_RESP_DEPTH    the Read answered, no NAK, QPs READY
 duplicate's replay                     1; the peer's next Read arrives while
                                        the table replays the answered one)
+Read placement failure at the          top: rc_rd_place_b_* (SLVERR, DECERR   one CQE per WQE in WQE order, the
+requester, the completion stream       on the first response's write, lkey    Read's with the code, later ones
+behind it                              rights; the Write's ACK first)         FLUSH, no success after the error,
+                                                                              QP ERROR, one event
 Fence after Read                       top: rc_read_fence (memory contents,   none
                                        Write held until the Read's last
                                        response)

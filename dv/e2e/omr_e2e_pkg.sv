@@ -80,6 +80,7 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_retx_counts.svh"
   `include "e2e/omr_e2e_rate_8.svh"
   `include "e2e/omr_e2e_read_dup_depth.svh"
+  `include "e2e/omr_e2e_read_place_err.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -349,6 +350,10 @@ package omr_e2e_pkg;
       "read_dup_depth": begin
         omr_e2e_read_dup_depth t_read_dup_depth = new(name, env);
         return t_read_dup_depth;
+      end
+      "read_place_err": begin
+        omr_e2e_read_place_err t_read_place_err = new(name, env);
+        return t_read_place_err;
       end
       default: return null;
     endcase
