@@ -116,6 +116,8 @@ Read placement failure at the          top: rc_rd_place_b_* (SLVERR, DECERR   on
 requester, the completion stream       on the first response's write, lkey    Read's with the code, later ones
 behind it                              rights; the Write's ACK first)         FLUSH, no success after the error,
                                                                               QP ERROR, one event
+Read key invalidated while answered    top: rc_rd_key_inval (CMD 1 after 0    NAK access of the first PSN not
+                                       to 5 responses reached the peer)       answered, both QPs ERROR, events
 Fence after Read                       top: rc_read_fence (memory contents,   none
                                        Write held until the Read's last
                                        response)

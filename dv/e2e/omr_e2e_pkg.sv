@@ -81,6 +81,7 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_rate_8.svh"
   `include "e2e/omr_e2e_read_dup_depth.svh"
   `include "e2e/omr_e2e_read_place_err.svh"
+  `include "e2e/omr_e2e_rd_key_inval.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -354,6 +355,10 @@ package omr_e2e_pkg;
       "read_place_err": begin
         omr_e2e_read_place_err t_read_place_err = new(name, env);
         return t_read_place_err;
+      end
+      "rd_key_inval": begin
+        omr_e2e_rd_key_inval t_rd_key_inval = new(name, env);
+        return t_rd_key_inval;
       end
       default: return null;
     endcase
