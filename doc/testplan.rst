@@ -114,8 +114,10 @@ duplicate's replay                     1; the peer's next Read arrives while
                                        the table replays the answered one)
 Read placement failure at the          top: rc_rd_place_b_* (SLVERR, DECERR   one CQE per WQE in WQE order, the
 requester, the completion stream       on the first response's write, lkey    Read's with the code, later ones
-behind it                              rights; the Write's ACK first)         FLUSH, no success after the error,
-                                                                              QP ERROR, one event
+behind it                              rights; the Write's ACK first),        FLUSH, no success after the error,
+                                       rc_rd_place_a_*_enc (lkey rights or    QP ERROR, one event
+                                       tag, paged SLVERR; the ACKs after the
+                                       Read's last response)
 Read key invalidated while answered    top: rc_rd_key_inval (CMD 1 after 0    NAK access of the first PSN not
                                        to 5 responses reached the peer)       answered, both QPs ERROR, events
 Fence after Read                       top: rc_read_fence (memory contents,   none
