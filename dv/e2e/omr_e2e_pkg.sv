@@ -79,6 +79,7 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_err_source.svh"
   `include "e2e/omr_e2e_retx_counts.svh"
   `include "e2e/omr_e2e_rate_8.svh"
+  `include "e2e/omr_e2e_csr_undef_db.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -344,6 +345,10 @@ package omr_e2e_pkg;
       "rate_8": begin
         omr_e2e_rate_8 t_rate_8 = new(name, env);
         return t_rate_8;
+      end
+      "csr_undef_db": begin
+        omr_e2e_csr_undef_db t_csr_undef_db = new(name, env);
+        return t_csr_undef_db;
       end
       default: return null;
     endcase
