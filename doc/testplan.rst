@@ -207,6 +207,10 @@ One error source, every check          top: rc_esrc_* (lkey and rkey          ST
 Undefined doorbell and push-window     top: rc_csr_undef_db (reads and        SLVERR and data 0 for each; OKAY and 0
 addresses (no such queue or CQ)        writes past NUM_QP + NUM_RAW queues    for existing queues' doorbells
                                        and NUM_CQ CQs; both configurations)
+Byte strobes of unit-block register    top: rc_csr_strobe (RW registers of    only the strobed bytes of the named
+writes                                 five unit blocks and a global one,     fields change; reset values
+                                       four single-byte and two half-word
+                                       strobe patterns; both configurations)
 No retransmission in loss-free runs    every top-level test                   A's NAK sequences, timeouts and
                                        (omr_e2e_lossfree_chk, counts from     rewinds beyond RNR waits: none when
                                        the end of reset)                      nothing was lost or failed

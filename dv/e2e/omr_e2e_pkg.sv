@@ -80,6 +80,7 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_retx_counts.svh"
   `include "e2e/omr_e2e_rate_8.svh"
   `include "e2e/omr_e2e_csr_undef_db.svh"
+  `include "e2e/omr_e2e_csr_strobe.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -349,6 +350,10 @@ package omr_e2e_pkg;
       "csr_undef_db": begin
         omr_e2e_csr_undef_db t_csr_undef_db = new(name, env);
         return t_csr_undef_db;
+      end
+      "csr_strobe": begin
+        omr_e2e_csr_strobe t_csr_strobe = new(name, env);
+        return t_csr_strobe;
       end
       default: return null;
     endcase
