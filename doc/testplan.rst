@@ -211,6 +211,10 @@ Byte strobes of unit-block register    top: rc_csr_strobe (RW registers of    on
 writes                                 five unit blocks and a global one,     fields change; reset values
                                        four single-byte and two half-word
                                        strobe patterns; both configurations)
+QP created again with the same QPN     top: rc_recreate_pi (producer index 6  nothing sent and no CQE until a post;
+after its SQ was used                  on the old ring, unposted WQE blocks   WQEs from index 0 run and complete
+                                       on the new ring, documented creation
+                                       sequence; both configurations)
 No retransmission in loss-free runs    every top-level test                   A's NAK sequences, timeouts and
                                        (omr_e2e_lossfree_chk, counts from     rewinds beyond RNR waits: none when
                                        the end of reset)                      nothing was lost or failed

@@ -81,6 +81,7 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_rate_8.svh"
   `include "e2e/omr_e2e_csr_undef_db.svh"
   `include "e2e/omr_e2e_csr_strobe.svh"
+  `include "e2e/omr_e2e_recreate_pi.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -354,6 +355,10 @@ package omr_e2e_pkg;
       "csr_strobe": begin
         omr_e2e_csr_strobe t_csr_strobe = new(name, env);
         return t_csr_strobe;
+      end
+      "recreate_pi": begin
+        omr_e2e_recreate_pi t_recreate_pi = new(name, env);
+        return t_recreate_pi;
       end
       default: return null;
     endcase
