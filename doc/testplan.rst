@@ -215,6 +215,10 @@ QP created again with the same QPN     top: rc_recreate_pi (producer index 6  no
 after its SQ was used                  on the old ring, unposted WQE blocks   WQEs from index 0 run and complete
                                        on the new ring, documented creation
                                        sequence; both configurations)
+Doorbell during a service that ends    top: rc_db_err_park (the second        the doorbell serves the parked queue;
+with a context fill error              doorbell swept over the service by     broken events, one error burst per
+                                       its delay, unit-boundary stamps; both  round
+                                       configurations)
 No retransmission in loss-free runs    every top-level test                   A's NAK sequences, timeouts and
                                        (omr_e2e_lossfree_chk, counts from     rewinds beyond RNR waits: none when
                                        the end of reset)                      nothing was lost or failed

@@ -82,6 +82,7 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_csr_undef_db.svh"
   `include "e2e/omr_e2e_csr_strobe.svh"
   `include "e2e/omr_e2e_recreate_pi.svh"
+  `include "e2e/omr_e2e_db_err_park.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -359,6 +360,10 @@ package omr_e2e_pkg;
       "recreate_pi": begin
         omr_e2e_recreate_pi t_recreate_pi = new(name, env);
         return t_recreate_pi;
+      end
+      "db_err_park": begin
+        omr_e2e_db_err_park t_db_err_park = new(name, env);
+        return t_db_err_park;
       end
       default: return null;
     endcase
