@@ -219,6 +219,10 @@ Doorbell during a service that ends    top: rc_db_err_park (the second        th
 with a context fill error              doorbell swept over the service by     broken events, one error burst per
                                        its delay, unit-boundary stamps; both  round
                                        configurations)
+ACKs at the block's own 64-byte frame  top: rc_ack_rate (64 and 256 QPs of 8  no RX parser drop of any reason, one
+rate                                   one-packet signaled Writes at          ACK passed per message, no retransmit
+                                       enclosure-100g, 64 at boot-25g; MAC    timeout
+                                       always ready)
 No retransmission in loss-free runs    every top-level test                   A's NAK sequences, timeouts and
                                        (omr_e2e_lossfree_chk, counts from     rewinds beyond RNR waits: none when
                                        the end of reset)                      nothing was lost or failed

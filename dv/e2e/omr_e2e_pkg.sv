@@ -83,6 +83,7 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_csr_strobe.svh"
   `include "e2e/omr_e2e_recreate_pi.svh"
   `include "e2e/omr_e2e_db_err_park.svh"
+  `include "e2e/omr_e2e_ack_rate.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -364,6 +365,10 @@ package omr_e2e_pkg;
       "db_err_park": begin
         omr_e2e_db_err_park t_db_err_park = new(name, env);
         return t_db_err_park;
+      end
+      "ack_rate": begin
+        omr_e2e_ack_rate t_ack_rate = new(name, env);
+        return t_ack_rate;
       end
       default: return null;
     endcase
