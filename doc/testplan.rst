@@ -223,6 +223,10 @@ ACKs at the block's own 64-byte frame  top: rc_ack_rate (64 and 256 QPs of 8  no
 rate                                   one-packet signaled Writes at          ACK passed per message, no retransmit
                                        enclosure-100g, 64 at boot-25g; MAC    timeout
                                        always ready)
+Pushed two-block WQEs of raw and       top: rc_push_kind (control blocks      every CQE status 0, every frame
+reliable queues in the same segmenter  pushed, contexts flushed so the hint   predicted, UDP checksums of the raw
+slots                                  comes first, raw and reliable in       frames
+                                       turn; both configurations)
 No retransmission in loss-free runs    every top-level test                   A's NAK sequences, timeouts and
                                        (omr_e2e_lossfree_chk, counts from     rewinds beyond RNR waits: none when
                                        the end of reset)                      nothing was lost or failed

@@ -84,6 +84,7 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_recreate_pi.svh"
   `include "e2e/omr_e2e_db_err_park.svh"
   `include "e2e/omr_e2e_ack_rate.svh"
+  `include "e2e/omr_e2e_push_kind.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -369,6 +370,10 @@ package omr_e2e_pkg;
       "ack_rate": begin
         omr_e2e_ack_rate t_ack_rate = new(name, env);
         return t_ack_rate;
+      end
+      "push_kind": begin
+        omr_e2e_push_kind t_push_kind = new(name, env);
+        return t_push_kind;
       end
       default: return null;
     endcase
