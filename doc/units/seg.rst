@@ -157,7 +157,7 @@ Context fields of this unit
 ---------------------------
 
 The segmenter reads the static group (MTU code, ACK_EVERY, TOS, RQPN, PD, SQ_CQN, UDP_SPORT,
-RIP, RMAC, VLAN fields, token rate and depth, WINDOW, SQ_BASE, SQ_LOG, RAW, ENABLE), UNA_PSN and
+RIP, RMAC, VLAN fields, token rate and depth, WINDOW, SQ_BASE, SQ_LOG, ENABLE), UNA_PSN and
 CPL_IDX of the requester RX group and STATE and ERR_SYN of the error group, and writes only its
 own group. Two markers use bits of its group that the *DRAM structures* chapter leaves unused;
 they are named here (and in ``omr_seg_intake`` / ``omr_seg_ctl``) until the shared definitions
@@ -361,10 +361,13 @@ A WQE is malformed when its opcode is not one of WRITE, WRITE_IMM, SEND, SEND_IM
 reliable-connection queue or RAW on a raw queue, when it has more than 16 SGEs, when its length
 exceeds 2^31, when a raw frame is shorter than 14 or longer than ``MAX_MTU + 82`` bytes, or when
 the SGE lengths do not add up to its length (the sum is built as the blocks arrive, two adder
-levels and one accumulate). None of its packets is sent: ``(qid, OMR_ERR_BAD_WQE)`` goes on
-``m_err``, the service writes back (SQ_CI at the bad WQE) and reports ERROR. A block with an AXI
-error (``s_drsp_err``; the descriptor cache reports it to the error controller) ends the service
-with ERROR the same way.
+levels and one accumulate). The checks read only the WQE's blocks, ``MAX_MTU`` and the queue's
+kind, which the slot sets at allocation from the queue number (raw at ``NUM_QP`` and above; the
+context's RAW bit is not read): a control block that comes with the dispatch hint is checked
+before the context response, against its own queue. None of its packets is sent:
+``(qid, OMR_ERR_BAD_WQE)`` goes on ``m_err``, the service writes back (SQ_CI at the bad WQE) and
+reports ERROR. A block with an AXI error (``s_drsp_err``; the descriptor cache reports it to the
+error controller) ends the service with ERROR the same way.
 
 Flush
 -----

@@ -201,7 +201,6 @@ module omr_seg #(
   wire                             e_err;
   wire [      `OMR_CX_STATE_W-1:0] e_state;
   wire                             e_enable;
-  wire                             e_raw;
   wire [          `OMR_ADDR_W-1:0] e_sq_base;
   wire [   `OMR_CX_RING_LOG_W-1:0] e_sq_log;
   wire [           `OMR_IDX_W-1:0] e_sq_ci;
@@ -252,7 +251,6 @@ module omr_seg #(
       .e_err      (e_err),
       .e_state    (e_state),
       .e_enable   (e_enable),
-      .e_raw      (e_raw),
       .e_sq_base  (e_sq_base),
       .e_sq_log   (e_sq_log),
       .e_sq_ci    (e_sq_ci),
@@ -389,6 +387,7 @@ module omr_seg #(
 
   omr_seg_ctl #(
       .NSLOT   (NSLOT),
+      .NUM_QP  (NUM_QP),
       .QID_W   (QID_W),
       .DREQ_MAX(DREQ_MAX)
   ) u_ctl (
@@ -411,7 +410,6 @@ module omr_seg #(
       .e_err          (e_err),
       .e_state        (e_state),
       .e_enable       (e_enable),
-      .e_raw          (e_raw),
       .e_sq_base      (e_sq_base),
       .e_sq_log       (e_sq_log),
       .e_sq_ci        (e_sq_ci),

@@ -21,6 +21,7 @@
 `include "omr_defs.vh"
 module omr_seg_ctl #(
     parameter NSLOT    = 8,
+    parameter NUM_QP   = 16384,
     parameter QID_W    = 15,
     parameter DREQ_MAX = 16
 ) (
@@ -46,7 +47,6 @@ module omr_seg_ctl #(
     input  wire                             e_err,            // fill error
     input  wire [      `OMR_CX_STATE_W-1:0] e_state,          // QP state
     input  wire                             e_enable,         // enabled
-    input  wire                             e_raw,            // raw queue
     input  wire [          `OMR_ADDR_W-1:0] e_sq_base,        // ring base
     input  wire [   `OMR_CX_RING_LOG_W-1:0] e_sq_log,         // ring size log2
     input  wire [           `OMR_IDX_W-1:0] e_sq_ci,          // consumer index
@@ -310,7 +310,8 @@ module omr_seg_ctl #(
     for (gs = 0; gs < NSLOT; gs = gs + 1) begin : g_slot
       localparam [SLOT_W-1:0] IDX = gs;
       omr_seg_slot #(
-          .QID_W(QID_W)
+          .NUM_QP(NUM_QP),
+          .QID_W (QID_W)
       ) u_slot (
           .clk         (clk),
           .rst         (rst),
@@ -340,7 +341,6 @@ module omr_seg_ctl #(
           .e_err       (e_err),
           .e_state     (e_state),
           .e_enable    (e_enable),
-          .e_raw       (e_raw),
           .e_sq_base   (e_sq_base),
           .e_sq_log    (e_sq_log),
           .e_sq_ci     (e_sq_ci),

@@ -31,7 +31,6 @@ module omr_seg_intake #(
     output reg                              e_err,        // fill error
     output reg  [      `OMR_CX_STATE_W-1:0] e_state,      // QP state
     output reg                              e_enable,     // queue enabled
-    output reg                              e_raw,        // raw Ethernet queue
     output reg  [          `OMR_ADDR_W-1:0] e_sq_base,    // SQ ring base
     output reg  [   `OMR_CX_RING_LOG_W-1:0] e_sq_log,     // SQ ring size log2 (blocks)
     output reg  [           `OMR_IDX_W-1:0] e_sq_ci,      // SQ consumer index
@@ -143,7 +142,6 @@ module omr_seg_intake #(
       e_err     <= s_rsp_err;
       e_state   <= s_rsp_data[`OMR_CX_STATE+:`OMR_CX_STATE_W];
       e_enable  <= s_rsp_data[`OMR_CX_ENABLE];
-      e_raw     <= s_rsp_data[`OMR_CX_RAW];
       e_sq_base <= s_rsp_data[`OMR_CX_SQ_BASE+:`OMR_ADDR_W];
       e_sq_log  <= s_rsp_data[`OMR_CX_SQ_LOG+:`OMR_CX_RING_LOG_W];
       e_sq_ci   <= s_rsp_data[`OMR_CX_SQ_CI+:`OMR_IDX_W];

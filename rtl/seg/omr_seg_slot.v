@@ -18,7 +18,8 @@
 //   with descriptor responses still due drains them (S_DRN) before it is freed.
 `include "omr_defs.vh"
 module omr_seg_slot #(
-    parameter QID_W = 15
+    parameter NUM_QP = 16384,
+    parameter QID_W  = 15
 ) (
     input  wire                             clk,           // clock
     input  wire                             rst,           // synchronous reset
@@ -52,7 +53,6 @@ module omr_seg_slot #(
     input  wire                             e_err,         // fill error
     input  wire [      `OMR_CX_STATE_W-1:0] e_state,       // QP state
     input  wire                             e_enable,      // queue enabled
-    input  wire                             e_raw,         // raw queue
     input  wire [          `OMR_ADDR_W-1:0] e_sq_base,     // ring base
     input  wire [   `OMR_CX_RING_LOG_W-1:0] e_sq_log,      // ring size log2
     input  wire [           `OMR_IDX_W-1:0] e_sq_ci,       // consumer index
@@ -190,6 +190,9 @@ module omr_seg_slot #(
   generate
     if (QID_W < 2 || QID_W > `OMR_QIDF_W) begin : g_bad_qid_w
       $error("omr_seg_slot: QID_W must be 2 to 16");
+    end
+    if (NUM_QP < 1 || NUM_QP >= (1 << QID_W)) begin : g_bad_num_qp
+      $error("omr_seg_slot: NUM_QP must be 1 to 2^QID_W - 1");
     end
   endgenerate
 
@@ -641,9 +644,17 @@ module omr_seg_slot #(
     end
   end
 
+  // The queue kind comes from the queue number (raw queues are NUM_QP and above) and is set
+  // at allocation: a control block that arrives with the dispatch hint is parsed and checked
+  // against it before the context response.
+  always @(posedge clk) begin
+    if (alloc) begin
+      raw <= ({{(32 - QID_W) {1'b0}}, a_qid} >= NUM_QP);
+    end
+  end
+
   always @(posedge clk) begin
     if (st_reg == S_RDW && e_hit) begin
-      raw     <= e_raw;
       sq_base <= e_sq_base;
       sq_log  <= e_sq_log;
       cqn     <= e_cqn;
@@ -667,7 +678,7 @@ module omr_seg_slot #(
     end else if (st_reg == S_RDW && e_hit && rp_reg) begin
       fidx_next = sq_ci;
     end else if (st_reg == S_RDW && e_hit) begin
-      fidx_next = (e_state == `OMR_QPS_ERROR && !e_raw && !e_flushed) ? e_cpl_idx : e_sq_ci;
+      fidx_next = (e_state == `OMR_QPS_ERROR && !raw && !e_flushed) ? e_cpl_idx : e_sq_ci;
     end else if (st_reg == S_NEXT) begin
       fidx_next = sq_ci;
     end else if ((st_reg == S_F0 || st_reg == S_FN) && dq_grant) begin
