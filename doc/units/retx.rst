@@ -74,9 +74,11 @@ A Read has the two PSN fields the placement needs (first PSN, last PSN = first +
 WQE's continuation blocks in DRAM (Placement, below).
 
 ``s_wrec_ready`` is the multi-queue's free slot (the arm-event queue never holds a record
-back, see Retransmit timer); the segmenter holds a record while the window
-store is full. A record for a raw queue (queue number at or above ``NUM_QP``) is taken and
-discarded: raw queues have no retransmission.
+back, see Retransmit timer); while the window store is full the segmenter's record FIFO fills,
+and a service whose next message needs a record ends and is re-queued (*WQE parser and
+segmenter*, Checks before every packet), so retransmissions keep being served. A record for a
+raw queue (queue number at or above ``NUM_QP``) is taken and discarded: raw queues have no
+retransmission.
 
 Structure
 ---------

@@ -311,6 +311,13 @@ In this order, at each packet boundary:
   wraps). A depth below the MTU still lets a full bucket send one packet. The report of a
   service stopped here carries the tick at which the bucket holds the stopped packet's tokens
   (Token bucket wake tick, below);
+* window-record room: the first packet of a message that is not a retransmission pushes the
+  message's window record, and the record FIFO towards requester retransmission is full: stop,
+  reported as BURST (the scheduler re-queues the queue). The FIFO fills only when requester
+  retransmission's window buffer is full; its records retire on ACKs, which may need
+  retransmissions of queues still waiting for a service slot, so a packet waiting for that room
+  would hold the engine, and with it every slot, for ever. A retransmission needs no record
+  and is never stopped here, so the queues that free the buffer keep being served;
 * resources: TX credits ``ceil((74 + 4 + 4 + payload) / 64)`` (the same formula for raw frames,
   with the frame length) and room in every FIFO the packet uses; otherwise the packet waits.
 

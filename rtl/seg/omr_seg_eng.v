@@ -2,10 +2,10 @@
 // Function: takes the messages the load pipeline prepared (slots with context and WQE in hand, in
 //   ready order) and cuts each into packets at the MTU: per packet a header descriptor, the
 //   gather pieces split at SGE boundaries, a window record with a message's first packet and a
-//   CQE request for a signaled raw frame. Before every packet it checks the burst, the window
-//   and the token bucket (a failed check ends the service: the slot is stored back with the
-//   reason) and takes the packet's TX buffer blocks. At a message end or a stop it stores the
-//   slot's state back to the control block.
+//   CQE request for a signaled raw frame. Before every packet it checks the burst, the window,
+//   the token bucket and the window-record room (a failed check ends the service: the slot is
+//   stored back with the reason) and takes the packet's TX buffer blocks. At a message end or
+//   a stop it stores the slot's state back to the control block.
 // Latency: the load pipeline (omr_seg_load) prepares the next message while the active one
 //   emits; the swap costs no cycle. The active message emits a header and its first piece in
 //   the same cycle, then one piece per cycle: one packet per cycle for single-piece packets.
@@ -277,7 +277,7 @@ module omr_seg_eng #(
   assign ac_read = (ac_typ == TYP_READ);
 
   // ------------------------------------------------------------------------------------------
-  // Packet start: checks in order burst, window, tokens; then resources.
+  // Packet start: checks in order burst, window, tokens, window-record room; then resources.
   // ------------------------------------------------------------------------------------------
   wire              hd_ready;
   wire              gat_ready;
@@ -288,6 +288,7 @@ module omr_seg_eng #(
   wire              stop_burst;
   wire              stop_win;
   wire              stop_tok;
+  wire              stop_wrec;
   wire              stop_go;
   wire              stop_kill;
   wire [BLKC_W-1:0] blk_need;
@@ -312,9 +313,15 @@ module omr_seg_eng #(
   // The slot's queue was created again or went to ERROR: no packet starts (the one in
   // progress, whose header has left, ends first; header and pieces stay paired).
   assign stop_kill = slot_stop[ac_slot];
-  assign stop_go = bnd && (stop_burst || stop_win || stop_tok || stop_kill);
+  // A message's first copy whose window record finds the record FIFO full ends the service
+  // (reported as a burst end: the scheduler re-queues it) instead of waiting. The FIFO fills
+  // when requester retransmission's window buffer is full; its records retire only on ACKs,
+  // which may need retransmissions of queues waiting for a service slot, and every slot would
+  // wait behind this message.
+  assign stop_wrec = need_wrec && !wrec_ready;
+  assign stop_go = bnd && (stop_burst || stop_win || stop_tok || stop_kill || stop_wrec);
   assign stop_why = stop_kill ? `OMR_RPT_ERROR : stop_burst ? `OMR_RPT_BURST :
-      stop_win ? `OMR_RPT_WINDOW : `OMR_RPT_TOKENS;
+      stop_win ? `OMR_RPT_WINDOW : stop_tok ? `OMR_RPT_TOKENS : `OMR_RPT_BURST;
   // Tokens the stopped packet needs (its payload, or the depth when that is smaller: a full
   // bucket sends one packet). On a stop by tokens the level is below it, so the deficit is 1
   // to 2^PAY_W - 1; the report's wake tick is computed from it (omr_seg_wake).
@@ -326,8 +333,9 @@ module omr_seg_eng #(
   assign need_wrec = firstp_reg && !ac_raw && (rpl_reg == {`OMR_PSN_W{1'b0}});
   assign need_rcqe = ac_raw && ac_flags[`OMR_WQF_SIGNALED];
   assign res_ok     = (cr_avail >= {{(CR_W - BLKC_W) {1'b0}}, blk_need}) && hd_ready &&
-      gat_ready && (!need_wrec || wrec_ready) && (!need_rcqe || rcqe_ready);
-  assign hdr_go = bnd && !stop_burst && !stop_win && !stop_tok && !stop_kill && res_ok;
+      gat_ready && (!need_rcqe || rcqe_ready);
+  assign hdr_go = bnd && !stop_burst && !stop_win && !stop_tok && !stop_kill && !stop_wrec &&
+      res_ok;
   assign ar_inc = {1'b0, ar_reg} + 9'd1;
   // Window room after this packet. The packet that leaves no room requests an ACK: the
   // responder ACKs on request (or by its own count), so a full window is always answered;
