@@ -207,10 +207,12 @@ module omr_seg_wake #(
   assign m_rpt_valid = sel_res || (s_rpt_valid && !is_tok);
   assign {m_rpt_qid, m_rpt_ci, m_rpt_bytes, m_rpt_pkts, m_rpt_reason} = sel_res ? side_data :
       {s_rpt_qid, s_rpt_ci, s_rpt_bytes, s_rpt_pkts, s_rpt_reason};
-  assign m_rpt_wake = res_data;
+  // The wake tick is driven only with a result; a report passing by carries zero, so its
+  // fields hold while it waits even when a result reaches the result FIFO's head meanwhile.
+  assign m_rpt_wake = sel_res ? res_data : {T_W{1'b0}};
 
   // The FIFOs' ready and the side FIFO's valid follow from the counts (omr_seg_wake_chk
-  // asserts them); the wake tick is not defined for other reasons.
+  // asserts them).
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok;
   assign unused_ok = &{1'b0, side_ready, side_valid, res_ready, res_count};
