@@ -65,14 +65,22 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 ## Features in RTL
 
 - AXI4-Lite register block: global registers, QP commands through the context cache, SQ/RQ/CQ
-  doorbells, WQE push windows, register buses to every unit block, interrupt status, mask, clear.
+  doorbells, WQE push windows, register buses to every unit block carrying the write strobes
+  (a register write, global or in a unit block, changes only its strobed bytes; a command acts
+  only when byte 0 is strobed; doorbells take the whole word), interrupt status, mask, clear;
+  an undefined address, the doorbells and push windows of queues and CQs that do not exist
+  included, answers SLVERR and reads as zero.
   Global enable (`CTRL[0]`): doorbells are recorded while it is clear and served once it is set;
   RX frames arriving while it is clear are dropped and counted (reason DISABLED).
 - Scheduler: 64-deep doorbell FIFO, active-queue bitmap, per-queue tables in RAM, deficit
   round-robin over four classes with an idle-class bypass, burst re-queue, parking on window
   full, parking on an empty token bucket with the wake-up at the tick the bucket holds the next
   packet's tokens (through the timer wheel's wake-up lists; the segmenter's report carries that
-  tick, computed by a pipelined shift-and-subtract divide), freeze and single step.
+  tick, computed by a pipelined shift-and-subtract divide), freeze and single step. `QP_CMD`
+  INVAL resets the queue's scheduler entry (producer index 0; park, error, token, kick and
+  doorbell marks cleared) after every earlier doorbell, so a queue created again runs only what
+  firmware posts on its new ring; a queue-table write keeps the producer index. A doorbell that
+  lands during a service ending with an error report serves the queue once more.
 - Descriptor cache: SQ and RQ cell arrays with owner tags and generations, one operation per
   cycle on a two-port record array, threshold refill split at ring wrap and 4 KB, stale-refill
   drop, WQE push install, replay restart, debug reads, hint requests (the block at a cell's
@@ -91,7 +99,11 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   the error controller's kick (before its next WQE), and a slot waits for the descriptor
   responses still due before it serves another queue, so a re-created queue never sends an
   older incarnation's WQE; a stop on an empty token bucket reports the tick at which the
-  bucket holds the next packet's tokens.
+  bucket holds the next packet's tokens. A slot's queue kind (raw or reliable) is set at its
+  allocation from the queue number, so a control block that comes with the dispatch hint is
+  checked before the context arrives. A service whose next message finds requester
+  retransmission's window-record store full ends and is re-queued (retransmissions, which
+  need no record, are always served).
 - Context cache: one lookup per cycle for reads and masked writes (two-port data array with
   forwarding), per-line logical queues in the dynamic multi-queue, per-set queues of parked
   requests, internal re-tries bounded against client requests, ROB, miss merging, one fill per
@@ -124,7 +136,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 - Responder: PSN check (expected, duplicate, out of sequence with one NAK per gap), Write
   placement, Send and Write with immediate into receive WQEs, receive CQEs, NAK access, RNR NAK
   with the queue's RNR timer code, opcode-sequence checks (NAK invalid), ACK coalescing by count
-  (`ACK_EVERY`) and by timer (`ACK_TIMER`), ack request forcing an ACK, no lost scatter-error
+  (`ACK_EVERY`) and by timer (`ACK_TIMER`; an expired held ACK goes before every other ACK
+  source, oldest first, and leaves within max(`ACK_TIMER`, 7) cycles in which the ACK output has
+  room), ack request forcing an ACK, no lost scatter-error
   report, an RQ flush never suppressed behind its queue's failed packets; selective repeat
   (out-of-order placement inside the 128-PSN window of Writes, of Sends of any message into
   the receive WQE of their MSN at the queue's fixed receive-WQE stride, the static context
@@ -136,11 +150,16 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   opcode-sequence checks on in-order packets); RDMA Read:
   the read-request table (256 entries, 16 at boot-25g, on per-queue lists in RAM, one
   operation per cycle, a duplicate walking only its own queue's list; per-queue depth in the
-  context), the read-response generator (round robin over queues, one packet per cycle within
-  a Read, TX credits), duplicate Read replay from its PSN, NAK invalid for a full table or
-  depth (never waiting on TX), NAK access for a refused rkey, PD, bounds or rights (decided
-  when the Read is accepted, in order with the queue's other packets, so nothing behind a
-  refused Read is placed); every NAK that ends a connection (the table's refusals and the
+  context; a new Read at its queue's depth recycles the oldest entry once its original
+  response is issued, abandoning that entry's replays, so a Read within the peer's
+  RD_REQ_DEPTH never ends the connection), the read-response generator (round robin over
+  queues, one packet per cycle within a Read, TX credits; a packet refused by the key unit
+  after acceptance stops its job, its refusal merged with any of the same Read already queued
+  and offered to the four-entry refusal queue only with room), duplicate Read replay from its
+  PSN, NAK invalid for a full table or a Read past the depth (the oldest entry's original
+  response not yet issued; never waiting on TX), NAK access for a refused rkey, PD,
+  bounds or rights (decided when the Read is accepted, in order with the queue's other
+  packets, so nothing behind a refused Read is placed); every NAK that ends a connection (the table's refusals and the
   tail's NAK access, invalid and operational) leaves after the read responses of its queue's
   earlier Reads (the tail's held in four slots until their turn in the queue's job order and
   the egress of the response frames issued before it).
@@ -150,7 +169,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   CQEs, Go-Back-N rewind on NAK sequence, completion index kept at the oldest unfinished WQE, a
   retransmit timer wheel (1,024 slots at enclosure-100g, 64 at boot-25g; linked lists in RAM,
   one slot per timer tick) with the per-QP timeout and retry limit (7: no limit), arm events
-  that are never dropped (a 16-entry FIFO and a pending set of one bit per queue), a Go-Back-N
+  that are never dropped (a 16-entry FIFO and a pending set of one bit per queue; they take only
+  the admission cycles that ACKs and expiries leave free, and an arm whose message was
+  acknowledged first writes nothing), a Go-Back-N
   rewind to the oldest unacknowledged PSN on expiry (an expiry that finds every packet sent
   acknowledged, UNA_PSN = NPSN, re-arms instead: the rest of the message waits for its next
   service), and the retry-exceeded error past the
@@ -166,7 +187,11 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 - Completion unit: CQ table, CQEs held until their payload writes retired, a scatter write
   error marking its message's CQE, overflow (the CQ's QPs move to ERROR on their next CQE),
   moderation by count and timer on eight vectors, async event ring, the QP error controller
-  with SQ and RQ flush, error counters per source.
+  with SQ and RQ flush, error counters per source. The controller moves a QP to ERROR in two
+  context writes, `ERR_PEND` then `ERROR`, around a fence of requester retransmission (every
+  event of the queue admitted before it finished, its context writes and CQEs issued), so the
+  SQ flush reads the final CPL_IDX: one CQE per WQE after any error, Read placement failures
+  and fatal NAKs included.
 - Observability: 64 counters of 48 bits with snapshot-and-clear (counts and snapshots in RAM,
   swept every 32 cycles); the trace buffer (4,096 x 128
   bits, 256 at boot-25g) of TX and RX headers, scheduler dispatches and context misses, with
@@ -206,18 +231,20 @@ end-to-end scoreboard, and every one ends with the loss-free check of A's retran
 `dv/run_tests.py` starts the two bench builds first and together, builds and runs the unit benches
 beside them, and starts each build's tests longest first by `dv/test_durations.txt` (a table it
 generates; *Verification environment*, Running). `.ci/run` on a clean clone of this revision's
-tree before its last list and README edits took 2,655 s (`make test` 2,493 s, 450 lines with
-lint and elab; 8 jobs on 8 cores, no other load), far over the ten-minute aim (recorded as
-missed after two attempts: the runner's build order and the shortened tests of this revision,
-and the previous revision's). What takes the time: the enclosure-100g bench simulates about
-550 to 700 core_clk cycles per CPU second, and each of its tests spends its first 16,500
-cycles (41.3 us simulated, about 25 s of CPU) before STATUS[0] is set by the units' reset
-sweep; the two bench builds take about 10 minutes before their first test; 25 tests take
-over 120 s, the longest `rc_ctx_1024_enc` (590 s: 1,024 QPs created on both sides and 1,152
-4 KB frames at the paced port rate), `rc_trace_wrap_enc` (542 s), `rc_trace_wrap_ev_enc`
-(512 s), `rc_read_big_enc` (423 s), `rc_read_big_boot` (382 s), `rc_dbg_key_win_enc` (380 s)
-and `rc_sr_goodput_enc` (315 s). The three within 10% of the runner's 600 s limit are listed
-in `dv/known_failing.txt` for that margin (they pass).
+tree before its last list and README edits took about 68 minutes (`make test` 3,040 s, 484
+lines with lint and elab; 8 jobs on 8 cores, with other simulations and builds beside it on
+the machine), far over the ten-minute aim (recorded as missed after two attempts in earlier
+revisions: the runner's build order and shortened tests). What takes the time: the
+enclosure-100g bench simulates about 550 to 700 core_clk cycles per CPU second, and each of its
+tests spends its first 16,500 cycles (41.3 us simulated, about 25 s of CPU) before STATUS[0] is
+set by the units' reset sweep; the two bench builds take about 10 minutes before their first
+test; the longest tests are `rc_perf_send_rq_enc` (786 s), `rc_ctx_1024_enc` (624 s: 1,024
+QPs created on both sides and 1,152 4 KB frames at the paced port rate), `rc_perf_send_enc`
+(500 s), `rc_trace_wrap_enc` and `rc_trace_wrap_ev_enc` (481 s each) and `rc_sr_goodput_enc`
+(326 s). The runner's per-test wall-clock limit is 600 s; a test line may state a longer one
+(`timeout=S`, with the reason in a comment above it): `rc_ctx_1024_enc` 1,200 s,
+`rc_trace_wrap_enc`, `rc_trace_wrap_ev_enc` and `rc_dbg_key_win_enc` (570 s in this run) 900 s,
+`rc_perf_send_rq_enc` 1,500 s. A time-out is a failure.
 
 Synthesis runs outside `make ci`: `make synth` (enclosure-100g), `make synth-boot` (boot-25g),
 `make synth-unit UNIT=omr_csr SYN_CONFIG=boot`, then `make synth-timing SYN_CONFIG=...`
@@ -238,16 +265,17 @@ Each figure names the make target that measured it; targets are the requirements
 | key unit: other clients' hits during a 1,000-cycle walk | not delayed by the walk | mean 28.0, max 33 cycles (enclosure; 24.2 / 27 on the tree that released in client order, with the bench before its per-queue rewrite: the difference is not traced); other QPs on the walking client mean 36.1, max 42 | `make test TESTS='ktu_nonblock_*'` |
 | doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 71 enclosure (missed), 77 boot | `make test TESTS='rc_lat_db_*'` |
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 53 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
-| 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 3.840 (met; no RX drop): three 512-bit beats per frame at one beat per `mac_clk` cycle is the port's own rate, 3.84 core cycles (5.501 before this revision's merges) | `make test TESTS='rc_perf_rate_enc'` |
-| 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 11.461 cycles per request descriptor taken at B (missed; 923 RX drops at B, all CQEs checked) | `make test TESTS='rc_perf_send_enc'` |
+| one-packet 64-byte signaled Writes, 64 and 256 QPs x 8, WQEs in DRAM, MACs always ready, an ACK per message: ACKs dropped by A's RX parser | none (no ACK dropped at the block's own frame rate) | 0 and 0 (3.841 and 3.840 core cycles per frame, no retransmit timeout) | `make test TESTS='rc_ack_rate_*'` |
+| 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 3.840 (met; no RX drop): three 512-bit beats per frame at one beat per `mac_clk` cycle is the port's own rate, 3.84 core cycles | `make test TESTS='rc_perf_rate_enc'` |
+| 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 42.500 cycles per request descriptor taken at B (missed; B's RX parser dropped 4,167 of A's 7,233 frames, resent by Go-Back-N; all CQEs checked) | `make test TESTS='rc_perf_send_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
 | a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 0.000% (met, per-QP release with frame handles) | `make test TESTS='rc_cold_key_idle_enc'` |
-| four key walks of 200 to 3,000 cycles while 32 QPs send 4 KB Writes: those QPs' TX idle over the walks; every frame's payload against its header | under 3% (the test's, after the architecture's figure); no mismatch | 26.716% (missed: the walking frames hold TX buffer credits); 132 frames, no mismatch | `make test TESTS='rc_cold_key_frames_enc'` |
+| four key walks of 200 to 3,000 cycles while 32 QPs send 4 KB Writes: those QPs' TX idle over the walks; every frame's payload against its header | under 3% (the test's, after the architecture's figure); no mismatch | 21.640% (missed: the walking frames hold TX buffer credits); 132 frames, no mismatch | `make test TESTS='rc_cold_key_frames_enc'` |
 | rate limiter, five QPs at 128 to 2 bytes per tick: dispatches that found no tokens (`NOTOK_COUNT`); parks woken | no busy retry (the architecture's) | 0; 18 parks, 18 wake-ups (both configurations) | `make test TESTS='rc_rate_park_*'` |
 | 64 QPs at eight rates, each QP's rate against its setting over the steady state | within 2% (the architecture's) | not measured on this tree | — |
-| selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 1.0001 (30.476 against 30.472 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (315 s in `.ci/run`) |
-| boot-25g synthesis: standard cells, flops, macros (revision 0ed4a2e, before this revision's merges) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,053,253 cells, 186,139 flops, 224 macros (missed; 1,039,912 at 633d848) | `make synth-boot` |
-| boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 0ed4a2e) | no negative slack | core_clk -224.8 ps (missed; the responder classify C1 path, -231.1 ps at 633d848), mac_clk +1,836.4 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
+| selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 0.9999 (30.476 against 30.479 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (326 s in `.ci/run`) |
+| boot-25g synthesis: standard cells, flops, macros (revision ea12bae, before this revision's merges) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,119,903 cells, 199,889 flops, 265 macros (missed; 1,053,253 at 0ed4a2e) | `make synth-boot` |
+| boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision ea12bae) | no negative slack | core_clk -149.6 ps (missed; the responder classify C1 path into the placement engine's packet queue and the forwarding registers, -224.8 ps at 0ed4a2e), mac_clk +1,833.7 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
 | boot-25g responder alone, worst setup slack, slow corner, ideal clocks, no wires (revision 3e5a45d) | no negative slack | core_clk -241.9 ps (missed): the classify stage's release count into the RQ index, no longer its advance (*Responder*, Timing); 208,220 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
 | the same on revision b17a019 (a Read's shift selected in C0) | no negative slack | core_clk -171.8 ps (missed): the release count from the shift amount into RMSN, the RQ index and the engine's FIFO (*Responder*, Timing); 206,926 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
 | boot-25g, `u_obs` alone: standard cells (flops, macros; core_clk setup slack) | under 60,000 cells (the architecture's area rule) | 52,880 (7,535, 5; +1,406.2 ps) at ebbc158, met; 84,410 on main's RTL | `make synth-unit UNIT=omr_obs SYN_CONFIG=boot` |
@@ -255,10 +283,11 @@ Each figure names the make target that measured it; targets are the requirements
 | boot-25g, `u_rxp` alone | under 60,000 cells, or laid out as two or three sub-blocks | 73,039 (12,745, 37; +1,093.0 ps) at b76d6c5, missed; 78,714 on main's RTL; sub-blocks `u_vrd` 22,063 and `u_parse` 17,927 (c7d933e), the rest about 33,000 by difference | `make synth-unit UNIT=omr_rxp SYN_CONFIG=boot`, `UNIT=omr_rxp_vrd`, `UNIT=omr_rxp_parse` |
 
 Not measured: enclosure-100g timing (below); the 64-QP, eight-rate test of the rate limiter
-(`rc_rate_8_enc`, listed). The whole-block boot-25g figures are of revision 0ed4a2e, the tree
-before this revision's merges (synthesis 81 minutes with 2 jobs, peak 2.3 GB, timing 5 minutes,
-on a machine shared with simulations); nothing merged after it is synthesized as a whole, only
-the units named in the rows above (`make synth-unit`). The *Synthesis* chapter has the per-unit
+(`rc_rate_8_enc`, listed). The whole-block boot-25g figures are of revision ea12bae, the tree
+before this revision's merges (synthesis 57 minutes with 2 jobs, timing 2.4 minutes, on a
+machine shared with simulations; the port delays then had no minimum, so its hold figures say
+nothing of the ports); nothing merged after it is synthesized as a whole, only the units named
+in the rows above (`make synth-unit`). The *Synthesis* chapter has the per-unit
 tables.
 
 ## Known issues
@@ -267,19 +296,12 @@ Failing tests stay in the suite; each is listed in `dv/known_failing.txt` with i
 reason and reported there as KNOWN-FAIL (not counted as a failure) until it passes.
 
 Failing tests
-- `rc_perf_send_enc`, `rc_perf_send_rq_enc` (a HANG): 64-byte Sends over 256 QPs. B's RX
-  parser drops Sends as CLASS_FULL (760 in the last run: the responder places one Send at a
-  time), and then the traffic stalls: A stops sending after 1,176 frames, with 2,146 CQEs
-  outstanding and no CQE or doorbell for 50,000 cycles (most QPs miss the CQE of their last
-  Send). The retransmission trace of one QP shows a NAK sequence's rewind and kick, no packet
-  after it, and then only expiries that find UNA_PSN = NPSN (the rewind set the segmenter's
-  position back) and re-arm the timer without a kick, so the queue never sends again; why the
-  rewind's kick was not served is not traced. On the requester-retransmission changes alone the same
-  test ran to its end (11.461 cycles per Send taken at B against at most 5); on main it
-  stalled too. A release must not have this hang; it is the first item left.
-- `rc_mix_64qp_boot`: the loss-free check finds 1 retransmit timeout and 1 rewind with nothing
-  lost (20 before the expiry of an idle queue re-armed instead of rewinding); every CQE, byte
-  and frame check passes; the one left is not traced.
+- `rc_perf_send_enc`: 64-byte Sends over 256 QPs run to their end (every CQE, byte and frame
+  checked); the responder takes a Send every 42.500 core_clk cycles against at most 5: B's RX
+  parser drops most of A's frames (4,167 of 7,233; the responder places one Send at a time)
+  and A resends them by Go-Back-N. `rc_perf_send_rq_enc`
+  (the same traffic, then a phase with one QP's RQ refills at 2,000-cycle memory) passes in
+  786 s (`.ci/run`) and runs under a wall-clock limit of its own (1,500 s).
 - `rc_lat_db_enc`: doorbell to first TX beat 71 cycles against 60 (72 in one sample of
   `rc_lat_ack_enc`); per unit (budget): csr 2 (2), scheduler 3 (4), context and descriptor 5
   (5), segmenter 7 (3), key unit 8 (5), DMA to AR 4 (3), ROB to TX buffer 8 (4), TX frame
@@ -289,20 +311,19 @@ Failing tests
   back at about 37 Gb/s against the 40 Gb/s of the boot-25g MAC interface (the port rate is
   25 Gb/s), so the later ones wait for the wire
   (`rc_cold_key_enc` passes). The test is left as written.
-- `rc_cold_key_frames_enc`: four walks of up to 3,000 cycles: the 32 hot QPs' TX idles 26.7%
+- `rc_cold_key_frames_enc`: four walks of up to 3,000 cycles: the 32 hot QPs' TX idles 21.6%
   against under 3% (the walking frames hold TX buffer credits); no payload paired with another
   packet's header in 132 frames.
 - `rc_sr_send_all_boot`: at boot-25g B takes Sends more slowly than the link brings them, its
   RX buffer overflows and a dropped Send is NAKed and resent, which the test counts as a resend
   of a delivered packet (the responder's Send rate, not its selective-repeat placement);
   `rc_sr_send_all_enc` and `rc_sr_send_all_wrap_enc` pass.
-- `rc_rate_8_enc`: 64 QPs at eight token-bucket rates: the test's feeder keeps four Writes in
+- `rc_rate_8_enc`: 64 QPs at eight token-bucket rates: at enclosure-100g it does not end within
+  the runner's 600 s limit (not traced); at boot-25g the test's feeder keeps four Writes in
   flight per QP, which caps each QP's rate below the settings, and its retry bound is too weak
   as written (a check that every no-tokens report parks its queue is needed); not a figure.
 - `rc_raw_burst_boot`: raw frames back to back at boot-25g: 24 of 201 dropped as CLASS_FULL;
   the responder takes raw frames at about one per 60 cycles.
-- `rc_ctx_1024_enc`, `rc_trace_wrap_enc`, `rc_trace_wrap_ev_enc`: pass, but in 590, 542 and
-  512 s, within 10% of the runner's 600 s limit; listed for that margin only.
 
 Targets missed or not measured
 - Doorbell to first TX beat is missed after four attempts (the scheduler's idle-class bypass,
@@ -313,14 +334,15 @@ Targets missed or not measured
 - The 64-byte frame rate is met (3.840 cycles per frame against at most 5, the port's rate);
   the last RX beat to the ACK meets 60 cycles at enclosure-100g (53).
 - Key-walk isolation: met for one walk (0.000% against under 3%, `rc_cold_key_idle_enc`); with
-  four walks of up to 3,000 cycles `rc_cold_key_frames_enc` measures 26.7%: each walking 4 KB
+  four walks of up to 3,000 cycles `rc_cold_key_frames_enc` measures 21.6%: each walking 4 KB
   frame holds its TX buffer credits, four of them 264 of the 384 request credits, so the hot
   QPs' last frames go one at a time (from the dump and the credit counts, not traced).
-- The responder's 64-byte Send rate (the architecture's figure) is missed: 11.461 core cycles
-  per Send taken at B against at most 5 (`rc_perf_send_enc`, which no longer stalls); the
-  responder places one Send at a time (prefetch, one SGE per cycle and set-aside not built).
-- Selective-repeat goodput: ratio 1.0001 against at least 0.90 (`rc_sr_goodput_enc`), in a
-  run of 315 s in `.ci/run`, over the three-minute aim for that test.
+- The responder's 64-byte Send rate (the architecture's figure) is missed: 42.500 core cycles
+  per Send taken at B against at most 5 (`rc_perf_send_enc`); the responder places one Send at
+  a time (prefetch, one SGE per cycle and set-aside not built), so B's RX buffer overflows and
+  most Sends are resent.
+- Selective-repeat goodput: ratio 0.9999 against at least 0.90 (`rc_sr_goodput_enc`), in a
+  run of 326 s in `.ci/run`, over the three-minute aim for that test.
 - Rate limiter: parking and wake-up are built and `rc_rate_park_*` shows no busy retry; the
   architecture's 64-QP, eight-rate figure (`rc_rate_8_enc`) is not measured (listed: the
   test's feeder caps each QP's rate, and its retry bound is too weak as written).
@@ -424,9 +446,10 @@ Weaknesses found by reasoning or probes
   it after fewer than `ACK_EVERY` packets.
 - The `rc_*` random tests run the MAC models unpaced, above the port rate, so RX drops happen
   by design of the test and are recovered by the retransmit timer.
-- Retransmit timer: no arm event is dropped any more (an event that finds the 16-entry FIFO
-  full waits in the pending set, sticky STATUS[2]; no test fills the FIFO, so no test runs the
-  pending set); such an event carries no PSN and may move
+- Retransmit timer: no arm event is dropped (an event that finds the 16-entry FIFO full waits
+  in the pending set, sticky STATUS[2]; `rc_perf_rate_enc` fills the FIFO and runs the pending
+  set); arm events wait behind ACKs and expiries in admission, so under a sustained ACK load a
+  queue's timer is armed late (a later timeout, never a lost one); such an event carries no PSN and may move
   the deadline of an older record not yet acknowledged to now + TIMEOUT (a later timeout, never
   a lost one); an expiry reads the context's NPSN, which lags a segmenter service in progress,
   so an expiry during a service that sent packets re-arms instead of timing out (a timeout
@@ -451,9 +474,38 @@ Weaknesses found by reasoning or probes
   reported as the QP broken (async event); the context cache fails every fill of the queue
   until firmware's INVAL, and firmware re-creates the QP (*Integration guide*, Re-creating a
   broken QP).
-- The SQ flush after a fatal NAK starts at CPL_IDX, which requester retransmission writes
-  through its own context write queue as it sends the error report; that the flush's context
-  read comes after this write is not enforced.
+- Error fence (found by reasoning, no test provokes them): the error controller waits for
+  requester retransmission's fence with an eight-entry report queue; more reports during a
+  fence from a unit that stalls until its report is taken (the descriptor cache's refill path,
+  which Read placement's block fetch uses) could deadlock. The list of failed Read ends has
+  four entries, replaced round robin: with more than four queues failing before their fences,
+  a later CQE of the oldest can again leave with success. Read placement's own failed-queue
+  list can keep a queue's entry when its Read's last response is drained, and so mark a later
+  incarnation's Read as failed (by reading). A segmenter service already running on the queue
+  keeps sending until the error kick, which follows the fence.
+- Queue re-creation (found by reasoning): a dispatch of a queue read before its `QP_CMD` INVAL
+  and taken by the segmenter only after the INVAL's stop carries the older producer index (at
+  most six in flight); the documented creation sequences leave none in flight, the design
+  does not enforce it. An INVAL of a live queue (used by tests to reload a context line) resets
+  its producer index, which is right only while the queue's next event is a doorbell. A
+  doorbell right after an error report serves the queue before the error controller's ERROR
+  write; after a descriptor error whose refetch succeeds, that service could send the failing
+  WQE (not probed).
+- Responder Read path: a key refusal that finds the generator's four-entry refusal queue full
+  is not answered (counted, event 9); a later job of a refused Read (a replay, or a job put
+  back after a burst) still issues its packets and draws one more NAK; a late copy of a Read
+  whose entry was recycled is refused with NAK invalid and ends the connection (by reasoning,
+  not tested); a RD_RESP_DEPTH set above the peer's RD_REQ_DEPTH breaks the premise of the
+  recycle rule. A held ACK's wait is bounded only in cycles with room in the ACK output FIFO.
+  The table's original-response flags, the held ACKs' age matrix and the generator's 64
+  handle comparators are not synthesized.
+- Segmenter: a service stopped because the window-record store is full is re-queued and
+  dispatched again, a context read and write-back each time, while the store stays full (a
+  busy retry through the scheduler; not measured, no event counts these stops).
+- Register map: partial-strobe command writes and write-1-to-clear bits under strobes have no
+  directed test (`rc_csr_strobe` covers read-write registers); a write to a read-only register
+  of the trace page (such as `TRC_STATUS`) answers SLVERR, while the Register map says such
+  writes are ignored.
 - A scatter write error's mark goes to the queue's next responder CQE; a Write without
   immediate has no CQE of its own, so the mark goes to the next one, and if that is a flush CQE
   it keeps the flush status: only the async event then names the cause. After a responder
