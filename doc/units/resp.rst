@@ -203,11 +203,12 @@ Send LAST or ONLY           free, a pool record free, and every record of the qu
                             a directory slot, a record or the list order refused it)
 ``d`` in 1..128, unmarked,  its WQE surely present (``(d + 1) x stride <= RQ_PI - index``: its
 Write with immediate LAST   header carries no MSN, and at most ``d`` messages end before it),
-or ONLY                     a record as for a Send end, and no other Write-with-immediate
-                            record held by the queue's slot: placed out of order at its own
-                            address, marked, and a deferred-completion record written without
-                            the WQE's wrid and index (Deferred completion); otherwise dropped as
-                            out of sequence (event 14, and event 13 for the record's bound)
+or ONLY                     a record as for a Send end, and fewer than ``OMR_SRDC_WIM`` (4)
+                            Write-with-immediate records held by the queue's slot: placed out
+                            of order at its own address, marked, and a deferred-completion
+                            record written without the WQE's wrid and index (Deferred
+                            completion); otherwise dropped as out of sequence (event 14, and
+                            event 13 for the record's bound)
 ``d`` in 1..128, Read       as out of sequence under Go-Back-N: NAK sequence once per gap,
                             frame freed (event 14)
 ``d`` in 129..2^23 - 1      past the window: as out of sequence (dropped, counted in event 2,
@@ -282,16 +283,23 @@ Deferred completion
    A Write with immediate end out of order places its payload as a Write (at its own address,
    under its rkey) but cannot name its WQE: its header has no MSN. Its record holds its byte
    count (the header's length), immediate, flags and opcode WRITE_IMM_RECV, and its WQE is
-   found when the record is released: the queue's slot keeps the end bit of its one
-   Write-with-immediate record (so a second Write with immediate end out of order on a queue
-   is dropped at the bound, event 13); the releasing packet whose advance passes that bit
-   learns its place in the release, ``j`` = the end bits below it (a second population count,
-   from registers), so its WQE is at the RQ index of the new RMSN's first released message
-   plus ``j`` strides. The engine reads that WQE's control block before the releasing
-   packet's own work (one descriptor round trip more; a refill error fails the releasing
-   packet, which then releases nothing), and the tail takes the wrid and the index with the
-   packet and puts them into that record's CQE. Its WQE is present at release: it was surely
-   present when the record was decided, and RQ_PI only grows.
+   found when the record is released. The queue's slot keeps the places in its list of up to
+   ``OMR_SRDC_WIM`` (4) Write-with-immediate records, ascending, and their count (a further
+   Write with immediate end out of order on that queue is dropped at the bound, event 13). A
+   new record's place is the number of ends recorded before it (a population count of the end
+   bitmap, from registers: it lies after all of them); a release of ``k`` records takes the
+   places below ``k`` off the front of the list and moves the others down by ``k``. A released
+   record at place ``j`` has its WQE ``j`` strides after the RQ index of the first message the
+   release passes (the releasing packet's own message end goes first). The engine reads those
+   WQEs' control blocks one after another, in list order, before the releasing packet's own
+   work (one descriptor round trip each; a refill error fails the releasing packet, which then
+   releases nothing), and the tail entry carries their wrids and indices: the tail gives the
+   ``n``-th WRITE_IMM_RECV record it takes in the release the ``n``-th wrid and index (records
+   never appended, of suppressed packets, are only the list's last ones, so the order holds).
+   Its WQE is present at release: it was surely present when the record was decided, and
+   RQ_PI only grows. ``rc_sr_send_all_enc`` releases two in one advance (a lost Send of a
+   queue followed by two Writes with immediate and a Send) and checks that neither Write is
+   resent.
    Release. When a packet taken in order (a Read by its PSN count) moves EPSN over a run,
    classify counts the end bitmap's bits the advance passes, ``k`` (a population count of the
    bits below ``pre + run``), adds ``k`` (and one for the packet's own message end) to RMSN and
@@ -383,8 +391,9 @@ Hazards:
   may follow each other in consecutive cycles.
 * Recovery without marks. A run that closes a gap and leaves the bitmap empty sends no NAK
   sequence; NAK_SENT is then clear and only a later out-of-sequence arrival sends one. When
-  every packet the requester sent after the gap was dropped unmarked (a second Write with
-  immediate end of a queue, a message end beyond the pool, or a loss) and nothing more arrives, no NAK names them. The
+  every packet the requester sent after the gap was dropped unmarked (a Write with immediate
+  end beyond its queue's bound, a message end beyond the pool, or a loss) and nothing more
+  arrives, no NAK names them. The
   requester's timeout on a selective-repeat queue then rewinds Go-Back-N to the oldest
   unacknowledged PSN and resends everything (*Requester retransmission*, Selective repeat);
   the packets this responder has marked are taken as duplicates (re-ACK), the rest in order.
@@ -625,8 +634,8 @@ waits, since the engine only applies frames and RQ_PI in C1 is fixed). A Send
 walks one SGE per three cycles plus one descriptor round trip per WQE block, one packet at a
 time in the engine; packets behind it wait, those of other queues too (the receive-WQE
 prefetch and a walk of one SGE per cycle that other queues' packets pass are not built: Not
-built). A packet that releases a Write-with-immediate record costs one descriptor round trip
-more (the record's WQE control block, read before its own work).
+built). A packet that releases Write-with-immediate records costs one descriptor round trip
+more per record (the record's WQE control block, read before its own work).
 
 Timing
 ------
@@ -1143,8 +1152,8 @@ bit    event
        releasing packet, whatever its ``k``; ``OMR_EV_RSR_DC``)
 13     selective repeat: a message end out of order, its WQE present, dropped at the bound of
        the deferred completions (no directory slot, no pool credit, a later record of its
-       queue already held, or for a Write with immediate its queue's Write-with-immediate
-       record already held; ``OMR_EV_RSR_DC_FULL``)
+       queue already held, or for a Write with immediate ``OMR_SRDC_WIM`` Write-with-immediate
+       records of its queue already held; ``OMR_EV_RSR_DC_FULL``)
 14     selective repeat: an unmarked packet inside the window not placed out of order (a Send
        or Write with immediate end without its WQE surely present, a Read, a message end at
        the bound; ``OMR_EV_RSR_OOO_DROP``)
@@ -1241,8 +1250,9 @@ Not built
   one report per failing completion; the CQE of that message may already have been requested
   with success status, and the completion unit changes it (*Completion unit*, Scatter write
   errors). The ACK of that message was sent before the write response.
-* Selective repeat: a second Write with immediate LAST or ONLY out of order on a queue that
-  holds one's record, or one whose WQE is not surely present by its PSN distance, is dropped
+* Selective repeat: a Write with immediate LAST or ONLY out of order on a queue that holds
+  ``OMR_SRDC_WIM`` (4) Write-with-immediate records, or one whose WQE is not surely present by
+  its PSN distance, is dropped
   and resent (its MSN is not in its header); a message end out of order beyond the
   directory's ``SRDC_DIR`` queues, the pool, or before a record its queue already holds is
   dropped and resent; the

@@ -616,4 +616,11 @@
 // payload class).
 `define OMR_TXH_W 6
 
+// Selective repeat's deferred completions (Responder chapter, Deferred completion): the
+// Write-with-immediate records one directory slot holds, the width of their count and of
+// their list positions (7 bits each, ascending).
+`define OMR_SRDC_WIM 4
+`define OMR_SRDC_WIM_CW 3
+`define OMR_SRDC_WIM_LW 28
+
 `endif

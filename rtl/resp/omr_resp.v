@@ -160,6 +160,10 @@ module omr_resp #(
   localparam integer SRDC_DIR = (NUM_QP >= 1024) ? 16 : 8;
   localparam integer SRDC_POOL = (NUM_QP >= 1024) ? 256 : 128;
   localparam integer DC_IW = $clog2(SRDC_DIR);
+  localparam integer WIM_CW = `OMR_SRDC_WIM_CW;
+  localparam integer WIM_LW = `OMR_SRDC_WIM_LW;
+  localparam integer WIM_RW = 64 * `OMR_SRDC_WIM;
+  localparam integer WIM_XW = 16 * `OMR_SRDC_WIM;
   localparam integer FE_W = $clog2(FE_N);
   localparam integer TAG_IW = $clog2(CTX_TAGS);
   localparam integer RPLR_D = 8;
@@ -321,7 +325,8 @@ module omr_resp #(
   wire [              15:0] pk_rqi_next;
   wire                      pk_dc_new;
   wire [               7:0] pk_dc_rel;
-  wire                      pk_dc_wim;
+  wire [        WIM_CW-1:0] pk_dc_wim;
+  wire [        WIM_LW-1:0] pk_dc_wim_pos;
   wire [              15:0] pk_dc_wim_idx;
   wire                      pk_rdq;
   wire                      pk_dc_flush;
@@ -330,8 +335,8 @@ module omr_resp #(
   wire [              15:0] cls_rqi;
   wire                      tl_dc_new;
   wire [               7:0] tl_dc_rel;
-  wire [              63:0] tl_dc_wrid;
-  wire [              15:0] tl_dc_widx;
+  wire [        WIM_RW-1:0] tl_dc_wrid;
+  wire [        WIM_XW-1:0] tl_dc_widx;
   wire                      tl_dc_flush;
   wire [         DC_IW-1:0] tl_dc_slot;
   wire                      dc_init_done;
@@ -669,6 +674,7 @@ module omr_resp #(
       .m_pk_dc_new    (pk_dc_new),
       .m_pk_dc_rel    (pk_dc_rel),
       .m_pk_dc_wim    (pk_dc_wim),
+      .m_pk_dc_wim_pos(pk_dc_wim_pos),
       .m_pk_dc_wim_idx(pk_dc_wim_idx),
       .m_pk_dc_flush  (pk_dc_flush),
       .m_pk_dc_slot   (pk_dc_slot),
@@ -749,6 +755,7 @@ module omr_resp #(
       .s_pk_dc_new   (pk_dc_new),
       .s_pk_dc_rel   (pk_dc_rel),
       .s_pk_dc_wim   (pk_dc_wim),
+      .s_pk_dc_wpos  (pk_dc_wim_pos),
       .s_pk_dc_widx  (pk_dc_wim_idx),
       .s_pk_dc_flush (pk_dc_flush),
       .s_pk_dc_slot  (pk_dc_slot),

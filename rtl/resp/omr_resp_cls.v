@@ -101,8 +101,9 @@ module omr_resp_cls #(
     output wire [                15:0] m_pk_rqi_next,    // WQE index of RMSN after the packet
     output wire                        m_pk_dc_new,      // Send end out of order: a record
     output wire [                 7:0] m_pk_dc_rel,      // deferred completions it releases
-    output wire                        m_pk_dc_wim,      // one a Write with immediate's
-    output wire [                15:0] m_pk_dc_wim_idx,  // the WQE that one completes
+    output wire [`OMR_SRDC_WIM_CW-1:0] m_pk_dc_wim,      // Write with immediate's among them
+    output wire [`OMR_SRDC_WIM_LW-1:0] m_pk_dc_wim_pos,  // their list places (the first ones)
+    output wire [                15:0] m_pk_dc_wim_idx,  // WQE of the first released message
     output wire                        m_pk_dc_flush,    // RQ flush: take the slot's records
     output wire [$clog2(SRDC_DIR)-1:0] m_pk_dc_slot,     // directory slot of the queue
     output wire [                63:0] m_pk_w12,         // header bytes 12..19
@@ -410,14 +411,14 @@ module omr_resp_cls #(
   wire             dir_vld;
   wire [DC_IW-1:0] dir_widx;
   wire [    127:0] dir_webm;
-  wire             dir_wwim_v;
-  wire [      6:0] dir_wwim;
-  wire             c0_wim_v;
-  wire [      6:0] c0_wim;
-  wire             c1_wim_v_new;
-  wire [      6:0] c1_wim_new;
-  reg              c1_wim_v_reg;
-  reg  [      6:0] c1_wim_reg;
+  wire [      2:0] dir_wwim_v;
+  wire [     27:0] dir_wwim;
+  wire [      2:0] c0_wim_v;
+  wire [     27:0] c0_wim;
+  wire [      2:0] c1_wim_v_new;
+  wire [     27:0] c1_wim_new;
+  reg  [      2:0] c1_wim_v_reg;
+  reg  [     27:0] c1_wim_reg;
   wire             c1_dir_hit_new;
   wire [DC_IW-1:0] c1_dir_idx_new;
   wire [    127:0] c1_ebm_new;
@@ -435,7 +436,7 @@ module omr_resp_cls #(
       .lk_hit  (c0_dir_hit),
       .lk_idx  (c0_dir_idx),
       .lk_ebm  (c0_ebm),
-      .lk_wim_v(c0_wim_v),
+      .lk_wim_n(c0_wim_v),
       .lk_wim  (c0_wim),
       .free_any(dir_free_any),
       .free_idx(dir_free_idx),
@@ -444,14 +445,14 @@ module omr_resp_cls #(
       .wr_idx  (dir_widx),
       .wr_qid  (c1_pd_reg[PD_W-2-QID_W+:QID_W]),
       .wr_ebm  (dir_webm),
-      .wr_wim_v(dir_wwim_v),
+      .wr_wim_n(dir_wwim_v),
       .wr_wim  (dir_wwim)
   );
 
   always @(posedge clk) begin
     if (rst) begin
       c1_dir_hit_reg <= 1'b0;
-      c1_wim_v_reg   <= 1'b0;
+      c1_wim_v_reg   <= 3'd0;
     end else if (c0_adv) begin
       c1_dir_hit_reg <= c0_byp ? c1_dir_hit_new : c0_dir_hit;
       c1_wim_v_reg   <= c0_byp ? c1_wim_v_new : c0_wim_v;
@@ -621,8 +622,8 @@ module omr_resp_cls #(
   wire [     1:0] n_pinc;
   wire            rec_alloc;
   wire [   127:0] ebm_next;
-  wire            wim_v_next;
-  wire [     6:0] wim_pos_next;
+  wire [     2:0] wim_v_next;
+  wire [    27:0] wim_pos_next;
   wire            expected;
   wire            accept;
   wire            msg_end;
@@ -630,7 +631,7 @@ module omr_resp_cls #(
   wire            need_wqe;
   wire [    15:0] wqe_idx;
   wire [     7:0] dc_rel;
-  wire            dc_wim;
+  wire [     2:0] dc_wim;
   wire [    15:0] dc_wim_idx;
   wire            raw_wait;
   wire            to_rdq;
@@ -683,7 +684,7 @@ module omr_resp_cls #(
       .dir_hit      (c1_dir_hit_reg),
       .dir_free_any (dir_free_any),
       .ebm          (c1_ebm_reg),
-      .wim_v        (c1_wim_v_reg),
+      .wim_n        (c1_wim_v_reg),
       .wim_pos      (c1_wim_reg),
       .dc_ready     (dc_ready),
       .dc_cred_any  (dc_cred_reg != {CR_W{1'b0}}),
@@ -707,7 +708,7 @@ module omr_resp_cls #(
       .n_pinc       (n_pinc),
       .rec_alloc    (rec_alloc),
       .ebm_next     (ebm_next),
-      .wim_v_next   (wim_v_next),
+      .wim_n_next   (wim_v_next),
       .wim_pos_next (wim_pos_next),
       .expected     (expected),
       .accept       (accept),
@@ -780,7 +781,7 @@ module omr_resp_cls #(
   assign c1_dir_hit_new  = dir_we ? dir_vld : c1_dir_hit_reg;
   assign c1_dir_idx_new  = dir_we ? dir_widx : c1_dir_idx_reg;
   assign c1_ebm_new      = dir_we ? (dir_vld ? ebm_next : 128'd0) : c1_ebm_reg;
-  assign c1_wim_v_new    = dir_we ? (dir_vld && wim_v_next) : c1_wim_v_reg;
+  assign c1_wim_v_new    = dir_we ? (dir_vld ? wim_v_next : 3'd0) : c1_wim_v_reg;
   assign c1_wim_new      = dir_we ? wim_pos_next : c1_wim_reg;
   // A failed context read leaves the state unknown: it is neither written nor forwarded.
   assign c1_we           = !cx_rsp_err;
@@ -826,6 +827,7 @@ module omr_resp_cls #(
   assign m_pk_dc_new     = oos && rec_alloc;
   assign m_pk_dc_rel     = dc_rel;
   assign m_pk_dc_wim     = dc_wim;
+  assign m_pk_dc_wim_pos = c1_wim_reg;
   assign m_pk_dc_wim_idx = dc_wim_idx;
   assign m_pk_dc_flush   = dir_flush;
   assign m_pk_dc_slot    = c1_dir_hit_reg ? c1_dir_idx_reg : dir_free_idx;

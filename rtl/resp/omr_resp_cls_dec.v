@@ -4,8 +4,9 @@
 //   (no placement, Write, Send or raw receive, RQ flush), the ACK or NAK and the new classify
 //   state; under selective repeat the out-of-order placement rule, the bitmap advance
 //   (omr_resp_srbm), the deferred-completion record decided for a message end placed out of
-//   order, and the records an advance releases (k, the end bits it passes, and whether the
-//   queue's one Write-with-immediate record is among them, with the WQE it completes).
+//   order, and the records an advance releases (k, the end bits it passes, and how many of
+//   the queue's Write-with-immediate records are among them, with the WQE of the first
+//   message the release passes).
 // Latency: combinational. The caller's advance does not depend on any output here: C1 waits
 //   only for a raw frame, on raw_wait registered one cycle ahead.
 // Handshakes: none.
@@ -50,8 +51,8 @@ module omr_resp_cls_dec (
     input  wire         dir_hit,        // the queue holds a slot
     input  wire         dir_free_any,   // a slot is free
     input  wire [127:0] ebm,            // the slot's end bitmap
-    input  wire         wim_v,          // the slot holds a Write-with-immediate record
-    input  wire [  6:0] wim_pos,        // its end bit
+    input  wire [  2:0] wim_n,          // the slot's Write-with-immediate records
+    input  wire [ 27:0] wim_pos,        // their list positions (ascending)
     input  wire         dc_ready,       // the pool's reset sweep is done
     input  wire         dc_cred_any,    // a pool credit is free
     // decision
@@ -77,8 +78,8 @@ module omr_resp_cls_dec (
     // new directory slot contents
     output wire         rec_alloc,      // a record is decided (pool credit, end bit)
     output wire [127:0] ebm_next,       // the end bitmap after the packet
-    output wire         wim_v_next,     // a Write-with-immediate record held after it
-    output wire [  6:0] wim_pos_next,   // its end bit
+    output wire [  2:0] wim_n_next,     // Write-with-immediate records held after it
+    output wire [ 27:0] wim_pos_next,   // their list positions
     // packet fields for the engine
     output wire         expected,       // PSN = EPSN
     output wire         accept,         // taken in order
@@ -87,8 +88,8 @@ module omr_resp_cls_dec (
     output wire         need_wqe,       // Write with immediate taken in order: WQE at end
     output wire [ 15:0] wqe_idx,        // receive WQE (reliable connection)
     output wire [  7:0] dc_rel,         // deferred completions released
-    output wire         dc_wim,         // the queue's Write-with-immediate record among them
-    output wire [ 15:0] dc_wim_idx,     // the WQE it completes
+    output wire [  2:0] dc_wim,         // the queue's Write-with-immediate records among them
+    output wire [ 15:0] dc_wim_idx,     // WQE of the first released message
     output wire         raw_wait,       // a raw frame's RQ test is undecided: C1 waits
     output wire         to_rdq,         // goes to the read-request table's FIFO too
     // event conditions (the caller qualifies them with the stage's advance)
@@ -202,11 +203,12 @@ module omr_resp_cls_dec (
   // a deferred-completion record: a pool credit, a directory slot (its queue's or a free
   // one), and no record of its queue at a later PSN (the new one goes to the tail of the
   // queue's list, which stays in MSN order); a Write with immediate also needs its WQE surely
-  // present and no other Write-with-immediate record of its queue (its WQE is read when the
-  // record is released, one per releasing packet). A Read is dropped.
+  // present and fewer than OMR_SRDC_WIM Write-with-immediate records of its queue (their
+  // WQEs are read when they are released, before the releasing packet's own work). A Read is
+  // dropped.
   wire        sr_send = is_sd && !sd_end && rq_ok;
   wire        sr_end = is_sd && sd_end && rq_ok;
-  wire        sr_wim = wr_imm_end && wim_rq_ok && !wim_v;
+  wire        sr_wim = wr_imm_end && wim_rq_ok && (wim_n < `OMR_SRDC_WIM);
   wire        dc_room = dc_ready && dc_cred_any && (dir_hit || dir_free_any);
   wire        dc_order = ((ebm >> bm_idx) == 128'd0);
   wire        sr_wim_ok = sr_wim && dc_room && dc_order;
@@ -237,7 +239,6 @@ module omr_resp_cls_dec (
   wire [127:0] pre_mask = (pre_amt[7]) ? {128{1'b1}} : ~({128{1'b1}} << pre_amt[6:0]);
   wire [127:0] ebm_pass_run = ebm_src & bm_runm;
   wire [127:0] ebm_pass_pre = ebm & pre_mask;
-  wire [  8:0] pass_n = {1'b0, pre_amt} + {1'b0, bm_run};
   wire [  7:0] rel_run_n;
   wire [  7:0] rel_pre_n;
   wire [  7:0] rel_n = rel_run_n + rel_pre_n;
@@ -256,17 +257,18 @@ module omr_resp_cls_dec (
       .n(rel_pre_n)
   );
 
-  // The Write-with-immediate record among the released ones: the ends recorded before it
-  // (its place in the list after the packet's own message end) give its WQE. From registers
-  // only, beside the run.
-  wire [127:0] wim_below = ebm & ~({128{1'b1}} << wim_pos);
-  wire [  7:0] wim_j;
+  // A new record's place in its queue's list: the ends recorded before it (it lies after
+  // every one of them). From registers only, beside the run. Bit 7 is set only for a full end
+  // bitmap, to which no record is added.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [7:0] rec_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   omr_resp_popc #(
       .W(128)
-  ) u_wim_j (
-      .v(wim_below),
-      .n(wim_j)
+  ) u_rec_pos (
+      .v(ebm),
+      .n(rec_pos)
   );
 
   // Decision inputs
@@ -287,9 +289,23 @@ module omr_resp_cls_dec (
   // releases them (a Read too).
   assign dc_rel_en = accept && is_pkt && cx_sr && (rel_n != 8'd0);
   assign dc_rel = dc_rel_en ? rel_n : 8'd0;
-  wire wim_rel = dc_rel_en && wim_v && ({2'b0, wim_pos} < pass_n);
-  assign dc_wim = wim_rel;
-  assign dc_wim_idx = st_rqi + (({8'd0, wim_j} + {15'd0, msg_end_c}) << cx_stride);
+  // The Write-with-immediate records among the released ones: the first of the slot's list,
+  // those whose place in the list is below k. The WQE of the record at place j is j strides
+  // after the first released message's (the packet's own message end goes first).
+  reg     [2:0] wim_rel_n;
+  integer       wi;
+
+  always @* begin
+    wim_rel_n = 3'd0;
+    for (wi = 0; wi < `OMR_SRDC_WIM; wi = wi + 1) begin
+      if ((wi < wim_n) && ({1'b0, wim_pos[7*wi+:7]} < rel_n)) begin
+        wim_rel_n = wim_rel_n + 3'd1;
+      end
+    end
+  end
+
+  assign dc_wim = dc_rel_en ? wim_rel_n : 3'd0;
+  assign dc_wim_idx = st_rqi + ({15'd0, msg_end_c} << cx_stride);
 
   // Raw frames: the WQE test is undecided, or a fourth unapplied frame would be counted.
   // Decided one cycle ahead by the caller, so the stage's advance does not wait for it.
@@ -459,12 +475,45 @@ module omr_resp_cls_dec (
   end
 
   // Directory slot after the packet: a new end bit, or the end bitmap shifted by the advance.
-  // The Write-with-immediate record's bit moves with it (by pre + run + 1; it is never the
-  // run's first unmarked PSN) until an advance passes it.
-  assign rec_alloc = rec_new;
-  assign ebm_next = rec_new ? (ebm | (128'd1 << bm_idx)) : (ebm_shift ? ebm_adv : ebm);
-  assign wim_v_next = wim_alloc || (wim_v && !(ebm_shift && wim_rel));
-  assign wim_pos_next = wim_alloc ? bm_idx :
-      ((ebm_shift && wim_v) ? (wim_pos - pass_n[6:0] - 7'd1) : wim_pos);
+  // A new Write-with-immediate record's place goes to the end of the slot's list; a release
+  // takes the first dc_wim places off the list and moves the others down by k.
+  reg     [27:0] wim_pos_nx;
+  reg     [ 2:0] wim_n_nx;
+  reg     [27:0] wim_rest;
+  reg     [27:0] wim_pos_rel;
+  integer        wj;
+
+  always @* begin
+    case (dc_wim)
+      3'd0:    wim_rest = wim_pos;
+      3'd1:    wim_rest = {7'd0, wim_pos[27:7]};
+      3'd2:    wim_rest = {14'd0, wim_pos[27:14]};
+      3'd3:    wim_rest = {21'd0, wim_pos[27:21]};
+      default: wim_rest = 28'd0;
+    endcase
+  end
+
+  always @* begin
+    for (wj = 0; wj < `OMR_SRDC_WIM; wj = wj + 1) begin
+      wim_pos_rel[7*wj+:7] = wim_rest[7*wj+:7] - rel_n[6:0];
+    end
+  end
+
+  always @* begin
+    wim_pos_nx = wim_pos;
+    wim_n_nx   = wim_n;
+    if (wim_alloc) begin
+      wim_pos_nx[7*wim_n[1:0]+:7] = rec_pos[6:0];
+      wim_n_nx                    = wim_n + 3'd1;
+    end else if (dc_rel_en) begin
+      wim_pos_nx = wim_pos_rel;
+      wim_n_nx   = wim_n - dc_wim;
+    end
+  end
+
+  assign rec_alloc    = rec_new;
+  assign ebm_next     = rec_new ? (ebm | (128'd1 << bm_idx)) : (ebm_shift ? ebm_adv : ebm);
+  assign wim_n_next   = wim_n_nx;
+  assign wim_pos_next = wim_pos_nx;
 
 endmodule

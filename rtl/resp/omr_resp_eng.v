@@ -55,8 +55,9 @@ module omr_resp_eng #(
     input  wire [                15:0] s_pk_rqi_next,   // RQ index to commit (reliable connection)
     input  wire                        s_pk_dc_new,     // Send end out of order: record its CQE
     input  wire [                 7:0] s_pk_dc_rel,     // deferred completions it releases
-    input  wire                        s_pk_dc_wim,     // one a Write with immediate's
-    input  wire [                15:0] s_pk_dc_widx,    // the WQE that one completes
+    input  wire [`OMR_SRDC_WIM_CW-1:0] s_pk_dc_wim,     // Write with immediate's among them
+    input  wire [`OMR_SRDC_WIM_LW-1:0] s_pk_dc_wpos,    // their list places (the first ones)
+    input  wire [                15:0] s_pk_dc_widx,    // WQE of the first released message
     input  wire                        s_pk_dc_flush,   // RQ flush of a queue with records
     input  wire [$clog2(SRDC_DIR)-1:0] s_pk_dc_slot,    // directory slot of the queue
     input  wire [                63:0] s_pk_w12,        // header bytes 12..19
@@ -164,8 +165,8 @@ module omr_resp_eng #(
     output wire [                15:0] m_tl_rq_next,    // committed value
     output wire                        m_tl_dc_new,     // append the CQE as a deferred record
     output wire [                 7:0] m_tl_dc_rel,     // deferred completions to release
-    output wire [                63:0] m_tl_dc_wrid,    // wrid of the released Write with imm.
-    output wire [                15:0] m_tl_dc_widx,    // its WQE
+    output wire [64*`OMR_SRDC_WIM-1:0] m_tl_dc_wrid,    // wrids of the released Writes with imm.
+    output wire [16*`OMR_SRDC_WIM-1:0] m_tl_dc_widx,    // their WQEs
     output wire                        m_tl_dc_flush,   // take every record of the slot
     output wire [$clog2(SRDC_DIR)-1:0] m_tl_dc_slot,    // directory slot
     // events
@@ -194,7 +195,8 @@ module omr_resp_eng #(
   localparam [3:0] E_RDC = 4'd12;
   localparam [3:0] E_DCW = 4'd13;
   localparam integer DIR_W = $clog2(SRDC_DIR);
-  localparam integer PK_W = 17 + DIR_W + 1 + 8 + 1 + 16 + 2 + 16 + 1 + 2 + 2 + 1 + QID_W + FE_W + 8 + 24 + 4 + 64 + 96 + 26 + RXH_W + 1 +
+  localparam integer PK_W = `OMR_SRDC_WIM_CW + `OMR_SRDC_WIM_LW + 16 +
+      DIR_W + 1 + 8 + 1 + 16 + 2 + 16 + 1 + 2 + 2 + 1 + QID_W + FE_W + 8 + 24 + 4 + 64 + 96 + 26 + RXH_W + 1 +
       1 + 1 + 24 + 8 + 24 + 1 + 16 + 1 + 144 + 16 + 16 + 48 + 5 + 16 + 8;
 
   generate
@@ -213,6 +215,7 @@ module omr_resp_eng #(
 
   assign pk_s_data = {
     s_pk_dc_wim,
+    s_pk_dc_wpos,
     s_pk_dc_widx,
     s_pk_dc_slot,
     s_pk_dc_flush,
@@ -323,32 +326,43 @@ module omr_resp_eng #(
   localparam integer Q_DCFL = Q_DCREL + 8;
   localparam integer Q_DCSLOT = Q_DCFL + 1;
   localparam integer Q_DCWIDX = Q_DCSLOT + DIR_W;
-  localparam integer Q_DCWIM = Q_DCWIDX + 16;
+  localparam integer Q_DCWPOS = Q_DCWIDX + 16;
+  localparam integer Q_DCWIM = Q_DCWPOS + `OMR_SRDC_WIM_LW;
 
-  wire [      1:0] h_act = pk[Q_ACT+:2];
-  wire             h_raw = pk[Q_RAW];
-  wire [QID_W-1:0] h_qid = pk[Q_QID+:QID_W];
-  wire [ FE_W-1:0] h_fe = pk[Q_FE+:FE_W];
-  wire [     23:0] h_psn = pk[Q_PSN+:24];
-  wire             h_solic = pk[Q_SOLIC];
-  wire             h_imm_en = pk[Q_IMMEN];
-  wire             h_need_wqe = pk[Q_NWQE];
-  wire             h_msg_end = pk[Q_MEND];
+  wire    [                 1:0] h_act = pk[Q_ACT+:2];
+  wire                           h_raw = pk[Q_RAW];
+  wire    [           QID_W-1:0] h_qid = pk[Q_QID+:QID_W];
+  wire    [            FE_W-1:0] h_fe = pk[Q_FE+:FE_W];
+  wire    [                23:0] h_psn = pk[Q_PSN+:24];
+  wire                           h_solic = pk[Q_SOLIC];
+  wire                           h_imm_en = pk[Q_IMMEN];
+  wire                           h_need_wqe = pk[Q_NWQE];
+  wire                           h_msg_end = pk[Q_MEND];
   // Receive WQE of a reliable connection (classify: the WQE of the packet's MSN at the
   // queue's stride), the stride, and the RQ index to commit after the packet.
-  wire [     15:0] h_wqe_idx = pk[Q_WQEIDX+:16];
-  wire [      1:0] h_stride = pk[Q_STRIDE+:2];
-  wire [     15:0] h_rqi_next = pk[Q_RQINX+:16];
-  wire [      3:0] h_stride_blk = 4'd1 << h_stride;
+  wire    [                15:0] h_wqe_idx = pk[Q_WQEIDX+:16];
+  wire    [                 1:0] h_stride = pk[Q_STRIDE+:2];
+  wire    [                15:0] h_rqi_next = pk[Q_RQINX+:16];
+  wire    [                 3:0] h_stride_blk = 4'd1 << h_stride;
   // Deferred completions: this packet releases some (it needs a scatter sequence number for
   // their CQEs), or it is a Send end placed out of order whose CQE becomes a record.
-  wire             h_dc_rel = (pk[Q_DCREL+:8] != 8'd0);
-  // Among the records it releases is a Write with immediate's, placed out of order without
-  // knowing its MSN: its WQE (known now) is read first for the record's wrid.
-  wire             h_dc_wim = pk[Q_DCWIM];
-  wire [     15:0] h_dc_widx = pk[Q_DCWIDX+:16];
-  reg              dcw_done_reg;
-  reg  [     63:0] dcw_wrid_reg;
+  wire                           h_dc_rel = (pk[Q_DCREL+:8] != 8'd0);
+  // Among the records it releases are Writes with immediate, placed out of order without
+  // knowing their MSNs: their WQEs (known now, by their places in the slot's list) are read
+  // first, one at a time, for the records' wrids.
+  wire    [`OMR_SRDC_WIM_CW-1:0] h_dc_wim = pk[Q_DCWIM+:`OMR_SRDC_WIM_CW];
+  wire    [`OMR_SRDC_WIM_LW-1:0] h_dc_wpos = pk[Q_DCWPOS+:`OMR_SRDC_WIM_LW];
+  wire    [                15:0] h_dc_widx = pk[Q_DCWIDX+:16];
+  reg     [`OMR_SRDC_WIM_CW-1:0] dcw_n_reg;
+  reg     [64*`OMR_SRDC_WIM-1:0] dcw_wrid_reg;
+  reg     [16*`OMR_SRDC_WIM-1:0] dcw_widx;
+  integer                        dwi;
+
+  always @* begin
+    for (dwi = 0; dwi < `OMR_SRDC_WIM; dwi = dwi + 1) begin
+      dcw_widx[16*dwi+:16] = h_dc_widx + ({9'd0, h_dc_wpos[7*dwi+:7]} << h_stride);
+    end
+  end
   // The WQE a Send, raw frame or Write with immediate reads first.
   wire [     15:0] h_rq_idx = h_raw ? eng_rqb_rd : h_wqe_idx;
   wire [     63:0] h_w12 = pk[Q_W12+:64];
@@ -465,9 +479,9 @@ module omr_resp_eng #(
     blk_req_idx    = eng_rqb_rd;
     case (st_reg)
       E_IDLE: begin
-        if (pk_valid && h_dc_wim && !dcw_done_reg && h_act != A_FLUSH) begin
+        if (pk_valid && (dcw_n_reg < h_dc_wim) && h_act != A_FLUSH) begin
           blk_req     = 1'b1;
-          blk_req_idx = h_dc_widx;
+          blk_req_idx = dcw_widx[16*dcw_n_reg[1:0]+:16];
           st_next     = E_DCW;
         end else if (pk_valid) begin
           case (h_act)
@@ -577,8 +591,9 @@ module omr_resp_eng #(
         end
       end
       E_DCW: begin
-        // The released Write with immediate's control block: its wrid, then the packet's own
-        // work from E_IDLE. A refill error fails the packet, which then releases nothing.
+        // A released Write with immediate's control block: its wrid, then the next one or the
+        // packet's own work from E_IDLE. A refill error fails the packet, which then releases
+        // nothing.
         if (blk_in) begin
           st_next = s_rrsp_err ? E_FIN : E_IDLE;
         end
@@ -719,17 +734,17 @@ module omr_resp_eng #(
 
   always @(posedge clk) begin
     if (rst) begin
-      dcw_done_reg <= 1'b0;
+      dcw_n_reg <= {`OMR_SRDC_WIM_CW{1'b0}};
     end else if (do_pop) begin
-      dcw_done_reg <= 1'b0;
+      dcw_n_reg <= {`OMR_SRDC_WIM_CW{1'b0}};
     end else if (st_reg == E_DCW && blk_in) begin
-      dcw_done_reg <= 1'b1;
+      dcw_n_reg <= dcw_n_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (st_reg == E_DCW && blk_in) begin
-      dcw_wrid_reg <= s_rrsp_data[8*`OMR_WQE_WRID+:64];
+      dcw_wrid_reg[64*dcw_n_reg[1:0]+:64] <= s_rrsp_data[8*`OMR_WQE_WRID+:64];
     end
   end
 
@@ -926,7 +941,7 @@ module omr_resp_eng #(
   assign m_tl_dc_flush = pk[Q_DCFL] && (h_act == A_FLUSH) && !tl_fl_cqe;
   assign m_tl_dc_slot = pk[Q_DCSLOT+:DIR_W];
   assign m_tl_dc_wrid = dcw_wrid_reg;
-  assign m_tl_dc_widx = h_dc_widx;
+  assign m_tl_dc_widx = dcw_widx;
 
   assign ev_wqe_blk = (st_reg == E_BLK) && blk_in;
   assign ev_len_err = (st_reg == E_NEXT) && !cov_reg && k_last;

@@ -8,8 +8,9 @@
 // Deferred completions (selective repeat): a message end placed out of order appends its CQE
 //   to its directory slot's list in the pool (omr_dmq, MSN order); a packet releasing k of
 //   them has, after its own CQE, the first k records taken one per cycle and their CQEs
-//   requested with its SEQ (a Write with immediate's record with the wrid and WQE index the
-//   packet brought), nothing else retiring meanwhile; an RQ flush takes the whole list
+//   requested with its SEQ (the Write-with-immediate records, in list order, with the wrids
+//   and WQE indices the packet brought), nothing else retiring meanwhile; an RQ flush takes
+//   the whole list
 //   without CQEs. Each record taken, or decided and never appended, returns a pool credit.
 // Ordering: ACKs leave in packet order, each covering only packets whose fate is known; a
 //   CQE request follows every scatter of its message in DMA sequence order.
@@ -58,8 +59,8 @@ module omr_resp_tail #(
     input  wire [                15:0] s_tl_rq_next,    // committed value
     input  wire                        s_tl_dc_new,     // append the CQE as a deferred record
     input  wire [                 7:0] s_tl_dc_rel,     // deferred completions to release
-    input  wire [                63:0] s_tl_dc_wrid,    // wrid of a released Write with imm.
-    input  wire [                15:0] s_tl_dc_widx,    // its WQE
+    input  wire [64*`OMR_SRDC_WIM-1:0] s_tl_dc_wrid,    // wrids of released Writes with imm.
+    input  wire [16*`OMR_SRDC_WIM-1:0] s_tl_dc_widx,    // their WQEs
     input  wire                        s_tl_dc_flush,   // take every record of the slot
     input  wire [$clog2(SRDC_DIR)-1:0] s_tl_dc_slot,    // directory slot
     // packet results from the scatter stage
@@ -132,7 +133,8 @@ module omr_resp_tail #(
   localparam integer FE_W = $clog2(FE_N);
   localparam integer DIR_W = $clog2(SRDC_DIR);
   localparam integer REC_W = 16 + 64 + 32 + 32 + 8 + 8 + 16;
-  localparam integer TL_W = 80 + DIR_W + 1 + 8 + 1 + 2 + QID_W + FE_W + 1 + 144 + 1 + 1 + 24 + 8 + 24 + 24 + 1 + 1 + 1 +
+  localparam integer TL_W = 80 * `OMR_SRDC_WIM +
+      DIR_W + 1 + 8 + 1 + 2 + QID_W + FE_W + 1 + 144 + 1 + 1 + 24 + 8 + 24 + 24 + 1 + 1 + 1 +
       16 + 64 + 32 + 32 + 8 + 8 + 8 + 16 + 1 + 16;
   localparam integer DN_W = 16 + 1 + 8 + 8 + 1;
   localparam integer ER_W = QID_W + 8;
@@ -246,7 +248,7 @@ module omr_resp_tail #(
   localparam integer T_DCFL = T_DCREL + 8;
   localparam integer T_DCSLOT = T_DCFL + 1;
   localparam integer T_DCWIDX = T_DCSLOT + DIR_W;
-  localparam integer T_DCWRID = T_DCWIDX + 16;
+  localparam integer T_DCWRID = T_DCWIDX + 16 * `OMR_SRDC_WIM;
 
   wire [QID_W-1:0] t_qid = tl[T_QID+:QID_W];
   wire             t_sr = tl[T_SR];
@@ -426,8 +428,10 @@ module omr_resp_tail #(
   reg [DIR_W-1:0] wk_slot_reg;
   reg [QID_W-1:0] wk_qid_reg;
   reg [15:0] wk_seq_reg;
-  reg [63:0] wk_wrid_reg;  // wrid and WQE of the release's Write-with-immediate record
-  reg [15:0] wk_widx_reg;
+  // wrids and WQEs of the release's Write-with-immediate records, and how many were taken
+  reg [64*`OMR_SRDC_WIM-1:0] wk_wrid_reg;
+  reg [16*`OMR_SRDC_WIM-1:0] wk_widx_reg;
+  reg [1:0] wk_wn_reg;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Peek, the response's queue and the free count are not needed (credits are in classify);
@@ -512,8 +516,8 @@ module omr_resp_tail #(
       wk_slot_reg  <= t_dcslot;
       wk_qid_reg   <= t_qid;
       wk_seq_reg   <= d_seq;
-      wk_wrid_reg  <= tl[T_DCWRID+:64];
-      wk_widx_reg  <= tl[T_DCWIDX+:16];
+      wk_wrid_reg  <= tl[T_DCWRID+:64*`OMR_SRDC_WIM];
+      wk_widx_reg  <= tl[T_DCWIDX+:16*`OMR_SRDC_WIM];
     end
   end
 
@@ -540,21 +544,31 @@ module omr_resp_tail #(
 
   // CQE request of a released record. A Write with immediate placed out of order could not
   // name its WQE (its header has no MSN): its record has the opcode WRITE_IMM_RECV, and the
-  // releasing packet brought the wrid and index of its WQE (at most one such record per
-  // release: classify holds one per queue).
-  wire                  wk_wim = (wb_m_rec[REC_W-152+:8] == `OMR_CQE_OPC_WRITE_IMM_RECV);
-  reg  [`OMR_CQR_W-1:0] wk_cqr;
+  // releasing packet brought the wrids and indices of their WQEs in list order (classify
+  // holds at most OMR_SRDC_WIM per queue). Missing records (of suppressed packets) are only
+  // the list's last ones, so the n-th such record taken gets the n-th wrid.
+  wire wk_wim = (wb_m_rec[REC_W-152+:8] == `OMR_CQE_OPC_WRITE_IMM_RECV);
+
+  always @(posedge clk) begin
+    if (rst || wk_start_rel || wk_start_fl) begin
+      wk_wn_reg <= 2'd0;
+    end else if (wb_m_valid && wb_m_ready && wk_wim) begin
+      wk_wn_reg <= wk_wn_reg + 2'd1;
+    end
+  end
+
+  reg [`OMR_CQR_W-1:0] wk_cqr;
   always @* begin
     wk_cqr                       = {`OMR_CQR_W{1'b0}};
     wk_cqr[`OMR_CQR_CQN+:16]     = wb_m_rec[REC_W-16+:16];
     wk_cqr[`OMR_CQR_QID+:16]     = {{(`OMR_QIDF_W - QID_W) {1'b0}}, wk_qid_reg};
-    wk_cqr[`OMR_CQR_WRID+:64]    = wk_wim ? wk_wrid_reg : wb_m_rec[REC_W-80+:64];
+    wk_cqr[`OMR_CQR_WRID+:64]    = wk_wim ? wk_wrid_reg[64*wk_wn_reg+:64] : wb_m_rec[REC_W-80+:64];
     wk_cqr[`OMR_CQR_BYTES+:32]   = wb_m_rec[REC_W-112+:32];
     wk_cqr[`OMR_CQR_IMM+:32]     = wb_m_rec[REC_W-144+:32];
     wk_cqr[`OMR_CQR_OPC+:8]      = wb_m_rec[REC_W-152+:8];
     wk_cqr[`OMR_CQR_STATUS+:8]   = `OMR_ERR_NONE;
     wk_cqr[`OMR_CQR_FLAGS+:8]    = wb_m_rec[REC_W-160+:8];
-    wk_cqr[`OMR_CQR_WQE_IDX+:16] = wk_wim ? wk_widx_reg : wb_m_rec[0+:16];
+    wk_cqr[`OMR_CQR_WQE_IDX+:16] = wk_wim ? wk_widx_reg[16*wk_wn_reg+:16] : wb_m_rec[0+:16];
     wk_cqr[`OMR_CQR_SEQ+:16]     = wk_seq_reg;
     wk_cqr[`OMR_CQR_SEQ_VALID]   = 1'b1;
   end
