@@ -143,7 +143,7 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   (out-of-order placement inside the 128-PSN window of Writes, of Sends of any message into
   the receive WQE of their MSN at the queue's fixed receive-WQE stride, the static context
   field RQ_STRIDE that the driver and the firmware agent set, and of Write-with-immediate ends
-  (one record per queue, its WQE read when it is released); deferred completions of message
+  (up to four records per queue, their WQEs read when they are released); deferred completions of message
   ends placed out of order in a shared pool, 256 records at enclosure-100g and 128 at
   boot-25g, on per-queue lists in MSN order from a directory of 16 or 8 queues, released when
   EPSN passes them; SR bitmap shifted over Reads, EPSN advance over the received run,
@@ -204,7 +204,7 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 
 The responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue set-aside of a Send
 whose receive WQE is not yet in its cell (a Send stalls the packets behind it, and the Send rate
-is below its figure); more than one Write-with-immediate end placed out of order per queue; the
+is below its figure); more than four Write-with-immediate ends placed out of order per queue; the
 segmenter's first packet command taken straight from the context and WQE words (its line of the
 doorbell-to-first-beat budget) and the key unit's, DMA's and TX frame builder's budget lines;
 freeing the TX buffer credits that frames waiting for a key walk hold; the enclosure-100g timing
@@ -384,8 +384,8 @@ Weaknesses found by reasoning or probes
 - Descriptor cache: `QP_CMD` INVAL drops the queue's cells a few cycles after the command's
   write completes; a request of that queue inside that window would still find the old cells
   (found by reasoning; no test checks the bound).
-- Selective repeat at the responder: a second Write-with-immediate end out of order on a queue
-  that holds one's record, a message end beyond the pool or the directory, or before a later
+- Selective repeat at the responder: a fifth Write-with-immediate end out of order on a queue
+  that holds four records, a message end beyond the pool or the directory, or before a later
   record of its queue, is dropped and resent; the opcode sequence is not checked over a run of
   marked packets nor on the first in-order packet after one; a queue re-created without an RQ
   flush while it holds a directory slot keeps the slot's stale records (found by reasoning,
@@ -499,6 +499,11 @@ Weaknesses found by reasoning or probes
   recycle rule. A held ACK's wait is bounded only in cycles with room in the ACK output FIFO.
   The table's original-response flags, the held ACKs' age matrix and the generator's 64
   handle comparators are not synthesized.
+- Responder, Write-with-immediate ends out of order: the four records per queue widen each
+  tail FIFO entry by 240 bits and each engine input entry by 30, and add the released count's
+  compares and the list shift behind the classify stage's C1 decision (the path that already
+  fails core_clk at boot-25g); not synthesized. Each released record costs the engine one
+  more descriptor read before the packet's own work.
 - Segmenter: a service stopped because the window-record store is full is re-queued and
   dispatched again, a context read and write-back each time, while the store stays full (a
   busy retry through the scheduler; not measured, no event counts these stops).
