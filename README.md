@@ -143,8 +143,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   (out-of-order placement inside the 128-PSN window of Writes, of Sends of any message into
   the receive WQE of their MSN at the queue's fixed receive-WQE stride, the static context
   field RQ_STRIDE that the driver and the firmware agent set, and of Write-with-immediate ends
-  (up to four records per queue, their WQEs read when they are released); deferred completions of message
-  ends placed out of order in a shared pool, 256 records at enclosure-100g and 128 at
+  (up to four records per queue, their WQEs read when they are released); deferred
+  completions of message ends placed out of order in a shared pool, 256 records at enclosure-100g
+  and 128 at
   boot-25g, on per-queue lists in MSN order from a directory of 16 or 8 queues, released when
   EPSN passes them; SR bitmap shifted over Reads, EPSN advance over the received run,
   opcode-sequence checks on in-order packets); RDMA Read:
@@ -159,8 +160,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   PSN, NAK invalid for a full table or a Read past the depth (the oldest entry's original
   response not yet issued; never waiting on TX), NAK access for a refused rkey, PD,
   bounds or rights (decided when the Read is accepted, in order with the queue's other
-  packets, so nothing behind a refused Read is placed); every NAK that ends a connection (the table's refusals and the
-  tail's NAK access, invalid and operational) leaves after the read responses of its queue's
+  packets, so nothing behind a refused Read is placed); every NAK that ends a connection (the
+  table's refusals and the tail's NAK access, invalid and operational) leaves after the read
+  responses of its queue's
   earlier Reads (the tail's held in four slots until their turn in the queue's job order and
   the egress of the response frames issued before it).
 - Requester retransmission: window records per QP, ACK processing as a pipeline taking one
@@ -231,19 +233,19 @@ end-to-end scoreboard, and every one ends with the loss-free check of A's retran
 `dv/run_tests.py` starts the two bench builds first and together, builds and runs the unit benches
 beside them, and starts each build's tests longest first by `dv/test_durations.txt` (a table it
 generates; *Verification environment*, Running). `.ci/run` on a clean clone of this revision's
-tree before its last list and README edits took about 68 minutes (`make test` 3,040 s, 484
-lines with lint and elab; 8 jobs on 8 cores, with other simulations and builds beside it on
-the machine), far over the ten-minute aim (recorded as missed after two attempts in earlier
-revisions: the runner's build order and shortened tests). What takes the time: the
-enclosure-100g bench simulates about 550 to 700 core_clk cycles per CPU second, and each of its
-tests spends its first 16,500 cycles (41.3 us simulated, about 25 s of CPU) before STATUS[0] is
-set by the units' reset sweep; the two bench builds take about 10 minutes before their first
-test; the longest tests are `rc_perf_send_rq_enc` (786 s), `rc_ctx_1024_enc` (624 s: 1,024
-QPs created on both sides and 1,152 4 KB frames at the paced port rate), `rc_perf_send_enc`
-(500 s), `rc_trace_wrap_enc` and `rc_trace_wrap_ev_enc` (481 s each) and `rc_sr_goodput_enc`
-(326 s). The runner's per-test wall-clock limit is 600 s; a test line may state a longer one
-(`timeout=S`, with the reason in a comment above it): `rc_ctx_1024_enc` 1,200 s,
-`rc_trace_wrap_enc`, `rc_trace_wrap_ev_enc` and `rc_dbg_key_win_enc` (570 s in this run) 900 s,
+tree before its last list and README edits took 43 minutes (`make test` 2,461 s, 485 lines with
+lint and elab; 8 jobs on 8 cores, no other load), far over the ten-minute aim (recorded as
+missed after two attempts in earlier revisions: the runner's build order and shortened tests).
+What takes the time: the enclosure-100g bench simulates about 550 to 700 core_clk cycles per
+CPU second, and each of its tests spends its first 16,500 cycles (41.3 us simulated, about 25 s
+of CPU) before STATUS[0] is set by the units' reset sweep; the two bench builds take about 10
+minutes before their first test; the longest tests are `rc_perf_send_rq_enc` (763 s),
+`rc_ctx_1024_enc` (502 s: 1,024 QPs created on both sides and 1,152 4 KB frames at the paced
+port rate), `rc_perf_send_enc` (459 s), `rc_dbg_key_win_enc` (423 s), `rc_trace_wrap_ev_enc`
+(389 s) and `rc_trace_wrap_enc` (367 s). The runner's per-test wall-clock limit is 600 s; a
+test line may state a longer one (`timeout=S`, with the reason in a comment above it):
+`rc_ctx_1024_enc` 1,200 s, `rc_trace_wrap_enc`, `rc_trace_wrap_ev_enc` and
+`rc_dbg_key_win_enc` 900 s (they took 624, 481, 481 and 570 s in a run on a loaded machine),
 `rc_perf_send_rq_enc` 1,500 s. A time-out is a failure.
 
 Synthesis runs outside `make ci`: `make synth` (enclosure-100g), `make synth-boot` (boot-25g),
@@ -272,8 +274,8 @@ Each figure names the make target that measured it; targets are the requirements
 | a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 0.000% (met, per-QP release with frame handles) | `make test TESTS='rc_cold_key_idle_enc'` |
 | four key walks of 200 to 3,000 cycles while 32 QPs send 4 KB Writes: those QPs' TX idle over the walks; every frame's payload against its header | under 3% (the test's, after the architecture's figure); no mismatch | 21.640% (missed: the walking frames hold TX buffer credits); 132 frames, no mismatch | `make test TESTS='rc_cold_key_frames_enc'` |
 | rate limiter, five QPs at 128 to 2 bytes per tick: dispatches that found no tokens (`NOTOK_COUNT`); parks woken | no busy retry (the architecture's) | 0; 18 parks, 18 wake-ups (both configurations) | `make test TESTS='rc_rate_park_*'` |
-| 64 QPs at eight rates, each QP's rate against its setting over the steady state | within 2% (the architecture's) | not measured on this tree | — |
-| selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 0.9999 (30.476 against 30.479 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (326 s in `.ci/run`) |
+| 64 QPs at eight rates, each QP's rate against its setting over the steady state | within 2% (the architecture's) | worst 0.43% (0.958 no-tokens reports per frame sent, 0 parks counted: the test's retry check is too weak, Known issues) | `make test TESTS='rc_rate_8_enc'` |
+| selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 0.9999 (30.476 against 30.479 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (238 s in `.ci/run`) |
 | boot-25g synthesis: standard cells, flops, macros (revision ea12bae, before this revision's merges) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,119,903 cells, 199,889 flops, 265 macros (missed; 1,053,253 at 0ed4a2e) | `make synth-boot` |
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision ea12bae) | no negative slack | core_clk -149.6 ps (missed; the responder classify C1 path into the placement engine's packet queue and the forwarding registers, -224.8 ps at 0ed4a2e), mac_clk +1,833.7 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
 | boot-25g responder alone, worst setup slack, slow corner, ideal clocks, no wires (revision 3e5a45d) | no negative slack | core_clk -241.9 ps (missed): the classify stage's release count into the RQ index, no longer its advance (*Responder*, Timing); 208,220 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
@@ -282,8 +284,8 @@ Each figure names the make target that measured it; targets are the requirements
 | boot-25g, `u_ctx` alone | under 60,000 cells | 57,873 (7,495, 59; +750.7 ps) at c7d933e, met; 83,129 on main's RTL | `make synth-unit UNIT=omr_ctx SYN_CONFIG=boot` |
 | boot-25g, `u_rxp` alone | under 60,000 cells, or laid out as two or three sub-blocks | 73,039 (12,745, 37; +1,093.0 ps) at b76d6c5, missed; 78,714 on main's RTL; sub-blocks `u_vrd` 22,063 and `u_parse` 17,927 (c7d933e), the rest about 33,000 by difference | `make synth-unit UNIT=omr_rxp SYN_CONFIG=boot`, `UNIT=omr_rxp_vrd`, `UNIT=omr_rxp_parse` |
 
-Not measured: enclosure-100g timing (below); the 64-QP, eight-rate test of the rate limiter
-(`rc_rate_8_enc`, listed). The whole-block boot-25g figures are of revision ea12bae, the tree
+Not measured: enclosure-100g timing (below). The whole-block boot-25g figures are of revision
+ea12bae, the tree
 before this revision's merges (synthesis 57 minutes with 2 jobs, timing 2.4 minutes, on a
 machine shared with simulations; the port delays then had no minimum, so its hold figures say
 nothing of the ports); nothing merged after it is synthesized as a whole, only the units named
@@ -301,7 +303,7 @@ Failing tests
   parser drops most of A's frames (4,167 of 7,233; the responder places one Send at a time)
   and A resends them by Go-Back-N. `rc_perf_send_rq_enc`
   (the same traffic, then a phase with one QP's RQ refills at 2,000-cycle memory) passes in
-  786 s (`.ci/run`) and runs under a wall-clock limit of its own (1,500 s).
+  763 s (`.ci/run`) and runs under a wall-clock limit of its own (1,500 s).
 - `rc_lat_db_enc`: doorbell to first TX beat 71 cycles against 60 (72 in one sample of
   `rc_lat_ack_enc`); per unit (budget): csr 2 (2), scheduler 3 (4), context and descriptor 5
   (5), segmenter 7 (3), key unit 8 (5), DMA to AR 4 (3), ROB to TX buffer 8 (4), TX frame
@@ -318,10 +320,6 @@ Failing tests
   RX buffer overflows and a dropped Send is NAKed and resent, which the test counts as a resend
   of a delivered packet (the responder's Send rate, not its selective-repeat placement);
   `rc_sr_send_all_enc` and `rc_sr_send_all_wrap_enc` pass.
-- `rc_rate_8_enc`: 64 QPs at eight token-bucket rates: at enclosure-100g it does not end within
-  the runner's 600 s limit (not traced); at boot-25g the test's feeder keeps four Writes in
-  flight per QP, which caps each QP's rate below the settings, and its retry bound is too weak
-  as written (a check that every no-tokens report parks its queue is needed); not a figure.
 - `rc_raw_burst_boot`: raw frames back to back at boot-25g: 24 of 201 dropped as CLASS_FULL;
   the responder takes raw frames at about one per 60 cycles.
 
@@ -342,15 +340,19 @@ Targets missed or not measured
   a time (prefetch, one SGE per cycle and set-aside not built), so B's RX buffer overflows and
   most Sends are resent.
 - Selective-repeat goodput: ratio 0.9999 against at least 0.90 (`rc_sr_goodput_enc`), in a
-  run of 326 s in `.ci/run`, over the three-minute aim for that test.
-- Rate limiter: parking and wake-up are built and `rc_rate_park_*` shows no busy retry; the
-  architecture's 64-QP, eight-rate figure (`rc_rate_8_enc`) is not measured (listed: the
-  test's feeder caps each QP's rate, and its retry bound is too weak as written).
-- Area and timing: boot-25g at 0ed4a2e has 1,053,253 cells against the architecture's
-  500,000, and core_clk fails by -224.8 ps (`make synth-boot`); every unit but `u_csr`,
-  `u_sched`, `u_desc` and `u_cq` is over 60,000 there. Since then `u_obs` (52,880) and
-  `u_ctx` (57,873) are under the per-unit rule alone (`make synth-unit`); `u_rxp` (73,039) is
-  to be laid out as three sub-blocks (*RX parser and steering*, Layout); the responder alone
+  run of 238 s in `.ci/run`, over the three-minute aim for that test.
+- Rate limiter: parking and wake-up are built and `rc_rate_park_*` shows no busy retry;
+  `rc_rate_8_enc` meets the architecture's 64-QP, eight-rate figure (worst 0.43% against 2%,
+  204 s), but its retry check (no-tokens reports against frames sent) cannot tell a parked
+  queue's stop from a busy retry: a check that every no-tokens report parks its queue and that
+  no dispatch finds no tokens (`NOTOK_COUNT`) is needed. At boot-25g the test's feeder (four
+  outstanding 128-byte Writes per QP) caps each QP's rate (run once, no test line).
+- Area and timing: boot-25g at ea12bae has 1,119,903 cells against the architecture's
+  500,000, and core_clk fails by -149.6 ps (`make synth-boot`); `u_resp` (214,552), `u_txb`
+  (152,971), `u_ktu` (145,012), `u_dma` (101,028), `u_retx` (98,799), `u_seg` (96,522) and
+  `u_rxp` (73,043) are over 60,000 there; `u_obs` (51,861) and `u_ctx` (57,936) are under the
+  per-unit rule; `u_rxp` is to be laid out as three sub-blocks (*RX parser and steering*, Layout);
+  the responder alone
   fails core_clk by -171.8 ps on its release-count path. No layout has been run; enclosure-100g
   has no timing figure (`make synth` and OpenSTA ran out of the machine's memory in earlier
   runs; the unit-by-unit timing of enclosure-100g is not built).
@@ -358,18 +360,14 @@ Targets missed or not measured
   what takes it).
 
 Weaknesses found by reasoning or probes
-- Synthesis: `make synth-boot` of revisions 633d848 and 0ed4a2e (before this tree's merges)
-  fails core_clk by -231.1 and -224.8 ps: the responder classify stage's C1 decision drives its
-  advance, the context-tag return and the tag queue's pop through an unbuffered net of fanout
-  26 (*Synthesis*, boot-25g; the ACK pipeline, the read table's lists, the descriptor hint and
-  the outstanding-Read limit are in 0ed4a2e and none of their paths is among the 20 worst). The
-  advance no longer waits on the decision (*Responder*, Timing: a raw frame's wait decided a
-  cycle ahead, the Read FIFO's space asked on a short path); the responder alone still fails
-  core_clk by -171.8 ps at b17a019 (`make synth-unit UNIT=omr_resp SYN_CONFIG=boot`), now on
-  the release count into RMSN and the RQ index. Of the RTL merged after 0ed4a2e only the
-  responder, `u_obs`, `u_ctx` and `u_rxp` are synthesized (alone); the key unit's same-cycle
-  release, the DMA's early start of a TX frame, the arm unit's 256-bit round robin, the
-  segmenter's wake-tick divider and the timer wheel's wake-up lists are not.
+- Synthesis: `make synth-boot` of ea12bae (before this tree's merges) fails core_clk by
+  -149.6 ps, every one of its 20 worst paths from the responder classify stage's C1 register
+  (`c1_rd_pre`) into the placement engine's packet queue and the forwarding registers (-224.8 ps
+  at 0ed4a2e, on the decision's advance, context-tag return and tag-queue pop). The advance
+  does not wait on the decision (*Responder*, Timing: a raw frame's wait decided a
+  cycle ahead, the Read FIFO's space asked on a short path); the responder alone fails
+  core_clk by -171.8 ps at b17a019 (`make synth-unit UNIT=omr_resp SYN_CONFIG=boot`), on the
+  release count into RMSN and the RQ index. Nothing merged after ea12bae is synthesized.
 - Observability counters: a snapshot read, a SNAPSHOT write and a counter select write now wait
   up to 34 cycles for the counters' sweep (the register block's time-out is 64); a select write
   takes effect at the counter's next visit, within 32 cycles, before it is answered.
@@ -407,7 +405,8 @@ Weaknesses found by reasoning or probes
   its walk (up to 17 cycles), and the Read of a queue whose last 16 Reads wrapped the PSN space is
   not compared with the older entry holding its PSN (a duplicate takes the newest); the Read
   requester's window record is 468 bits (256 Kbit more at enclosure-100g); a tail NAK access,
-  invalid or operational is held in one of four slots until its turn: with all four taken (four queues
+  invalid or operational is held in one of four slots until its turn: with all four taken (four
+  queues
   failing at once with Reads being answered) the tail waits, and the ACKs of every queue behind it;
   the slots are 1,632 bits of flops; the tail's NAK sequence and RNR NAK are not held; a refusal
   of a queue that already has a deferred refusal sends its error report but no NAK, and a tail NAK
@@ -449,7 +448,8 @@ Weaknesses found by reasoning or probes
 - Retransmit timer: no arm event is dropped (an event that finds the 16-entry FIFO full waits
   in the pending set, sticky STATUS[2]; `rc_perf_rate_enc` fills the FIFO and runs the pending
   set); arm events wait behind ACKs and expiries in admission, so under a sustained ACK load a
-  queue's timer is armed late (a later timeout, never a lost one); such an event carries no PSN and may move
+  queue's timer is armed late (a later timeout, never a lost one); such an event carries no PSN and
+  may move
   the deadline of an older record not yet acknowledged to now + TIMEOUT (a later timeout, never
   a lost one); an expiry reads the context's NPSN, which lags a segmenter service in progress,
   so an expiry during a service that sent packets re-arms instead of timing out (a timeout
