@@ -502,8 +502,8 @@ Latency and throughput
 
 A request whose scatter has retired (or that has none) reaches the table two cycles after it is
 taken (FIFO bypass, hold register) and ``m_dma_wr`` four cycles later. Two CQEs per four cycles
-through the table; one DMA write per cycle. These figures come from the design and the
-designer's smoke runs; no test measures them yet.
+through the table; one DMA write per cycle. These figures come from the design and smoke runs
+outside the test suite; no test measures them.
 
 Events
 ------

@@ -1222,7 +1222,7 @@ refusal); every
 piece end on the gather response stream finds an issued packet; each refused packet queued,
 merged or dropped, offered to the refusal queue only when it takes it and dropped only when
 it is full; no packet issued for a job marked to end; channel rules on its outputs). Unit
-benches of the designer (``dv/unit/resp``, not independent tests: stimulus for these
+benches written with the design (``dv/unit/resp``, not independent tests: stimulus for these
 checkers with checks of their own): ``rdt_*`` (the table), ``rrg_*`` (the generator: key
 refusals mid-Read at random times, abandoned jobs, each refused Read's NAK access, no packet
 after a job's stop) and ``ackt_*`` (the ACK timer at timers 1, 5, 64 and 1,024: its bound,

@@ -760,8 +760,8 @@ latency at the top level, plus four cycles per block) before the walk starts; ev
 queue's responses wait behind it. A response's payload of up to ``MAX_MTU`` bytes takes at
 least ``MAX_MTU / (DATA_W / 8)`` cycles of the scatter (64 at enclosure-100g for 4 KB), more
 than the walk's cycles for a few parts. The pieces leave at one scatter per cycle. A Read's CQE leaves one cycle
-after its last completion at the earliest. These are design figures; no test measures them. These figures come from the design and
-the designer's smoke runs.
+after its last completion at the earliest. These are design figures from the design and smoke runs outside the test suite; no test
+measures them.
 
 Registers (block 0x007000)
 --------------------------

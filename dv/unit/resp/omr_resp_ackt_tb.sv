@@ -1,5 +1,5 @@
 // Unit test of omr_resp_ackt (responder ACK coalescing timer and ACK output), from the
-// Responder chapter, section ACK coalescing. Written by the unit's designer, so it is not an
+// Responder chapter, section ACK coalescing. Written with the design, so it is not an
 // independent test: its purpose is stimulus for the bound checker omr_resp_ackt_chk, which
 // checks the held ACK's bound, one entry per queue, the output's hold and the per-queue ACK
 // order. A tail model offers, one descriptor per cycle at most and only while s_ready is high

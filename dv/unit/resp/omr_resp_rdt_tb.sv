@@ -1,6 +1,6 @@
 // Unit test of omr_resp_rdt (responder read-request table), from the Responder chapter,
-// section Read requests (Table, Window, Jobs and service order). Written by the table's
-// designer, so it is not an independent test: its purpose is stimulus for the bound checker
+// section Read requests (Table, Window, Jobs and service order). Written with the design, so
+// it is not an independent test: its purpose is stimulus for the bound checker
 // omr_resp_rdt_chk, whose model of every queue's list checks each decision, the forwarded
 // queue-table rows and each duplicate's walk. Random new Reads (PSNs increasing per queue,
 // random PSN counts and depths), duplicates of recent and of forgotten Reads, RQ flushes

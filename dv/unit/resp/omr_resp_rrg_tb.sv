@@ -1,6 +1,6 @@
 // Unit test of omr_resp_rrg (responder read-response generator), from the Responder chapter,
-// section Read requests (Generator, Access check, Window). Written by the unit's designer, so
-// it is not an independent test: its purpose is stimulus for the bound checker
+// section Read requests (Generator, Access check, Window). Written with the design, so it is
+// not an independent test: its purpose is stimulus for the bound checker
 // omr_resp_rrg_chk and the common cells' checkers (the refusal queue's valid/ready rule among
 // them), with the bench's own checks of the refusal and abandon paths. Models: a table (8
 // entries, one per queue, each refilled with a new Read of 1 to 30 packets at MTU 256 and a
