@@ -13,7 +13,9 @@ Access rules:
   ``NUM_QP + NUM_RAW``, the CQ doorbells (both words) of a CQ at or above ``NUM_CQ``, and the
   push-window words at offsets 68 to 124 of any queue. The defined locations of those regions
   and ``QP_CMD`` are write-only: a read answers OKAY and reads as zero.
-* Writes to read-only registers are ignored.
+* A write of a read-only register is ignored (OKAY) in every block but two, which answer it
+  SLVERR: the key unit's block (every write other than ``CMD`` and ``ARG``) and the
+  observability block (every read-only register but ``DBG_STATUS``, whose write is ignored).
 * An access to a unit block that the unit does not answer within 64 cycles answers SLVERR.
 
 Byte strobes (``WSTRB``) apply in the global block and in every unit block alike (the register

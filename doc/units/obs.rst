@@ -251,8 +251,8 @@ observability unit and the unit read, which the figures include.
 Registers
 ---------
 
-Offsets in block 6. Reads of a reserved offset and writes of a read-only register answer an
-error (``SLVERR``).
+Offsets in block 6. Reads of a reserved offset and writes of a read-only register other than
+``DBG_STATUS`` (whose write is ignored) answer an error (``SLVERR``).
 
 =============  ============  ====  =============================================================
 offset         name          type  content

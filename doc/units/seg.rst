@@ -130,7 +130,8 @@ Service flow
 2. Context response: a fill error ends the service with reason ERROR and no write-back. A queue
    in state ERROR or FLUSHED, or with the flushed marker, is flushed (below). A queue whose
    state is not READY, or that is not enabled, reports ERROR with no write-back (the scheduler
-   parks it until the error controller kicks it). A consumer index at the dispatch's producer
+   parks it until the error controller kicks it, or serves it once more for a doorbell that
+   landed during the service). A consumer index at the dispatch's producer
    index reports NO_WORK; otherwise the block request of the first WQE goes out at once.
 3. NEXT (after each message): burst exhausted: report BURST (NO_WORK if the consumer index
    reached the dispatch's producer index); consumer index at the producer index: NO_WORK;
