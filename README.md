@@ -508,9 +508,8 @@ Weaknesses found by reasoning or probes
   dispatched again, a context read and write-back each time, while the store stays full (a
   busy retry through the scheduler; not measured, no event counts these stops).
 - Register map: partial-strobe command writes and write-1-to-clear bits under strobes have no
-  directed test (`rc_csr_strobe` covers read-write registers); a write to a read-only register
-  of the trace page (such as `TRC_STATUS`) answers SLVERR, while the Register map says such
-  writes are ignored.
+  directed test (`rc_csr_strobe` covers read-write registers); no test writes a read-only
+  register (the Register map's access rules say which blocks answer SLVERR and which ignore it).
 - A scatter write error's mark goes to the queue's next responder CQE; a Write without
   immediate has no CQE of its own, so the mark goes to the next one, and if that is a flush CQE
   it keeps the flush status: only the async event then names the cause. After a responder
