@@ -4,8 +4,9 @@
 // frames of one queue start in the order of their descriptors (a sequence number per queue,
 // taken at the write and compared at the start). A frame with payload starts only while its
 // handle is on the payload stream's head, or, with the stream empty, on the beat announced for
-// the next cycle, which must then be at the head. An offered frame is held, with its handle,
-// until it starts.
+// the next cycle, which must then be at the head. An offered frame is one whose descriptor
+// waits, with the descriptor and sums written at its handle, and it is held, with its handle,
+// descriptor and sums, until it starts.
 `include "omr_defs.vh"
 
 module omr_txb_pair_chk #(
@@ -16,6 +17,8 @@ module omr_txb_pair_chk #(
     input logic                  rst,
     input logic                  s_valid,
     input logic [ `OMR_HD_W-1:0] s_desc,
+    input logic [          15:0] s_ip_csum,
+    input logic [          15:0] s_udp_sum,
     input logic [$clog2(NH)-1:0] s_hdl,
     input logic                  s_data_valid,
     input logic [$clog2(NH)-1:0] s_data_hdl,
@@ -24,19 +27,22 @@ module omr_txb_pair_chk #(
     input logic                  m_valid,
     input logic                  m_ready,
     input logic [ `OMR_HD_W-1:0] m_desc,
+    input logic [          15:0] m_ip_csum,
+    input logic [          15:0] m_udp_sum,
     input logic [$clog2(NH)-1:0] m_hdl
 );
 
   localparam int LEN_W = `OMR_FLEN_W;
 
-  bit          waiting                                      [NH];
-  int unsigned seq_h                                        [NH];
-  int unsigned qid_h                                        [NH];
-  int unsigned wr_seq                                       [int unsigned];
-  int unsigned st_seq                                       [int unsigned];
+  bit                           waiting                                      [NH];
+  int unsigned                  seq_h                                        [NH];
+  int unsigned                  qid_h                                        [NH];
+  logic        [`OMR_HD_W+31:0] word_h                                       [NH];
+  int unsigned                  wr_seq                                       [int unsigned];
+  int unsigned                  st_seq                                       [int unsigned];
 
-  wire         start = m_valid && m_ready;
-  wire         m_pays = m_desc[`OMR_HD_PAYLEN+:LEN_W] != '0;
+  wire                          start = m_valid && m_ready;
+  wire                          m_pays = m_desc[`OMR_HD_PAYLEN+:LEN_W] != '0;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -45,6 +51,14 @@ module omr_txb_pair_chk #(
       st_seq.delete();
     end else begin
       int unsigned q;
+      if (m_valid) begin
+        a_offer_word :
+        assert (waiting[m_hdl] && {m_udp_sum, m_ip_csum, m_desc} == word_h[m_hdl])
+        else
+          $error(
+              "omr_txb_pair_chk: frame %0d offered without its descriptor and sums waiting", m_hdl
+          );
+      end
       if (start) begin
         q = qid_h[m_hdl];
         a_start_waiting :
@@ -72,8 +86,9 @@ module omr_txb_pair_chk #(
           wr_seq[q] = 0;
           st_seq[q] = 0;
         end
-        seq_h[s_hdl] <= wr_seq[q];
-        qid_h[s_hdl] <= q;
+        seq_h[s_hdl]  <= wr_seq[q];
+        qid_h[s_hdl]  <= q;
+        word_h[s_hdl] <= {s_udp_sum, s_ip_csum, s_desc};
         wr_seq[q] = wr_seq[q] + 1;
         waiting[s_hdl] <= 1'b1;
       end
@@ -90,14 +105,14 @@ module omr_txb_pair_chk #(
   else $error("omr_txb_pair_chk: announced payload beat not at the head in the next cycle");
 
   omr_stream_chk #(
-      .W  ($bits({m_hdl, m_desc})),
+      .W  ($bits({m_hdl, m_desc, m_ip_csum, m_udp_sum})),
       .MSG("omr_txb_pair_chk: offered frame changed or withdrawn before it started")
   ) a_hold (
       .clk  (clk),
       .rst  (rst),
       .valid(m_valid),
       .ready(m_ready),
-      .data ({m_hdl, m_desc})
+      .data ({m_hdl, m_desc, m_ip_csum, m_udp_sum})
   );
 
 endmodule
@@ -110,6 +125,8 @@ bind omr_txb_pair omr_txb_pair_chk #(
     .rst         (rst),
     .s_valid     (s_valid),
     .s_desc      (s_desc),
+    .s_ip_csum   (s_ip_csum),
+    .s_udp_sum   (s_udp_sum),
     .s_hdl       (s_hdl),
     .s_data_valid(s_data_valid),
     .s_data_hdl  (s_data_hdl),
@@ -118,5 +135,7 @@ bind omr_txb_pair omr_txb_pair_chk #(
     .m_valid     (m_valid),
     .m_ready     (m_ready),
     .m_desc      (m_desc),
+    .m_ip_csum   (m_ip_csum),
+    .m_udp_sum   (m_udp_sum),
     .m_hdl       (m_hdl)
 );
