@@ -83,7 +83,7 @@ Ingress, one ``omr_txb_ing`` per class
      (descriptor ``QID``) whose descriptor was written and which had not started when this
      descriptor was written: one compare per handle against the handles marked youngest of
      their queue, at most one match, no search of a RAM. A frame is live from its descriptor to
-     its start, so a live handle at the stream's head is always a packet's first beat. The
+     its choice, so a live handle at the stream's head is always a packet's first beat. The
      table read adds two cycles: the chosen frame is on the ingress input two cycles after the
      head beat shows its handle (a frame with payload following another loses two ingress
      cycles against pairing by order). The last descriptor written is also held in a bypass
@@ -96,8 +96,13 @@ Ingress, one ``omr_txb_ing`` per class
      cycle); when that beat is the bypass frame's (its handle live, so its first beat), the
      frame is offered one cycle early and starts before the beat is at the head, so the first
      beat is taken in the cycle it arrives, as with the frame loaded before its payload. A
-     bypass frame not taken in its cycle is chosen the regular way when its beat is at the head
-     (the same frame, m_valid held).
+     frame offered from the bypass register is chosen in the cycle of that offer (one from the
+     table in the cycle before it): if the ingress does not take it then, it is read from the
+     table in that cycle and offered from the table's output register from the next cycle on,
+     with the same handle, descriptor and sums (the table and the bypass register hold the same
+     word). While the output register holds a frame nothing else is chosen, so every offer
+     stays, unchanged, until it is taken, whatever descriptor is written, frame without payload
+     becomes ready, predecessor starts or beat reaches the stream's head meanwhile.
    * Hazards of the choice: the frames of one queue start, and so leave, in descriptor order
      (PSN order), since each waits for its predecessor; a frame without payload never waits for
      the payload of another queue's frame; a payload frame at the stream's head whose
@@ -407,7 +412,8 @@ room, commit count, phases), ``omr_txb_egr_chk.sv`` (one-hot priority grant, job
 row credit identity, one credit return per cycle), ``omr_txb_beat_chk.sv`` (job and row
 handshakes, counters within the frame, keep shape) and ``omr_txb_pair_chk.sv`` (each descriptor
 written starts exactly once, the frames of one queue start in descriptor order, a frame with
-payload starts only while its handle is at the payload head, an offered frame is held until it
-starts). ``make test TESTS='txb_*'`` passed with ``omr_txb_pair_chk`` bound. Applied to a scratch copy,
+payload starts only while its handle is at the payload head, an offered frame carries the
+descriptor and sums written at its handle and is held, with them, until it starts).
+``make test TESTS='txb_*'`` passed with ``omr_txb_pair_chk`` bound. Applied to a scratch copy,
 not committed, a deliberate test fault (the queue-predecessor condition removed for frames
 without payload) stops ``txb_w128_s2`` and ``txb_w128_s6`` on its ``a_start_queue_order``.

@@ -13,7 +13,9 @@
 //   is offered on m_ in the same cycle (no table read), or one cycle earlier when the stream is
 //   empty and that beat is announced on s_next (the path of an idle TX).
 // Handshakes: s_ is always ready (every handle has its table entry); s_data_valid/s_data_hdl is
-//   the payload stream's head, observed only; m_valid/m_ready out (m_ data held while waiting).
+//   the payload stream's head, observed only; m_valid/m_ready out. Every frame offered on m_ is
+//   chosen in the cycle of its offer, so an offer not taken is held in the output register,
+//   with its handle, descriptor and sums, until m_ready.
 `include "omr_defs.vh"
 
 module omr_txb_pair #(
@@ -75,7 +77,7 @@ module omr_txb_pair #(
   wire                byp_hit;
   wire                nxt_ok;
   wire                early_hit;
-  wire                byp_take;
+  wire                byp_offer;
   reg                 byp_valid_reg;
   reg     [   HW-1:0] byp_hdl_reg;
   reg     [   TW-1:0] byp_word_reg;
@@ -117,24 +119,26 @@ module omr_txb_pair #(
       !haspred_reg[s_data_hdl];
   assign sel_en = !o_valid_reg || m_ready;
   assign sel_h = sel_en && (ready_h != {NH{1'b0}});
-  assign sel = sel_h || (sel_en && pay_ok) || (early_hit && m_ready);
+  // Every frame offered from the bypass register is chosen in the cycle of its offer, taken or
+  // not, so that one not taken is in the output register from the next cycle on.
+  assign sel = sel_h || (sel_en && pay_ok) || byp_offer;
   assign sel_idx = sel_h ? h_idx : (s_data_valid ? s_data_hdl : s_next_hdl);
-  // Bypass: the payload head is the last descriptor written and nothing is on m_. A bypass
-  // frame that is not taken in its cycle goes through the table like any other (same frame,
-  // same fields, m_valid held).
+  // Bypass: the payload head is the last descriptor written and nothing is on m_.
   // (With m_ empty, sel_en is high and sel_h is the no-payload request alone: the bypass does
   // not depend on m_ready, which depends on m_valid.)
   assign byp_hit = !o_valid_reg && (ready_h == {NH{1'b0}}) && pay_ok && byp_valid_reg &&
       (byp_hdl_reg == s_data_hdl);
   // Early bypass: the stream is empty and the beat announced for the next cycle is the bypass
-  // frame's first beat (its handle live: a frame is live only until it starts). The frame then
-  // starts one cycle before its first beat is at the head. Not taken, it is not chosen now and
-  // goes the regular way when the beat is at the head.
+  // frame's first beat (its handle live: a frame is live only until it is chosen). The frame
+  // then starts one cycle before its first beat is at the head, or, not taken, waits in the
+  // output register while that beat is at the head.
   assign nxt_ok = s_next_valid && !s_data_valid && live_reg[s_next_hdl] &&
       !nopay_reg[s_next_hdl] && !haspred_reg[s_next_hdl];
   assign early_hit = !o_valid_reg && (ready_h == {NH{1'b0}}) && nxt_ok && byp_valid_reg &&
       (byp_hdl_reg == s_next_hdl);
-  assign byp_take = (byp_hit || early_hit) && m_ready;
+  // Both bypass offers need no frame without payload ready, so sel_h is low with either and
+  // sel_idx is the bypass handle.
+  assign byp_offer = byp_hit || early_hit;
 
   // At most one handle matches: the OR of the matching indices is its index.
   always @* begin
@@ -201,11 +205,17 @@ module omr_txb_pair #(
       .rd_data(rd_word)
   );
 
+  // Output register: an offer not taken stays (the register's own, or a bypass offer, whose
+  // frame was chosen and read from the table in its cycle); otherwise it takes the frame chosen
+  // now, unless that frame was a bypass offer taken in its cycle. A hazard of the table read:
+  // o_hdl_reg and rd_word change only with sel, which is low while the register's own offer
+  // waits (sel_en low, and the bypass needs the register empty); the handle of a waiting frame
+  // is not written (it is freed only after the frame has left), so rd_word stays its word.
   always @(posedge clk) begin
     if (rst) begin
       o_valid_reg <= 1'b0;
-    end else if (sel_en) begin
-      o_valid_reg <= sel && !byp_take;
+    end else begin
+      o_valid_reg <= (m_valid && !m_ready) || (sel && !byp_offer);
     end
   end
 
@@ -215,7 +225,7 @@ module omr_txb_pair #(
     end
   end
 
-  // The bypass register holds the last descriptor written while its frame has not started.
+  // The bypass register holds the last descriptor written while its frame has not been chosen.
   always @(posedge clk) begin
     if (rst) begin
       byp_valid_reg <= 1'b0;
@@ -233,10 +243,12 @@ module omr_txb_pair #(
     end
   end
 
-  wire [TW-1:0] m_word = (byp_hit || early_hit) ? byp_word_reg : rd_word;
+  // The table word and the bypass register hold the same descriptor and sums for the bypass
+  // frame, so a bypass offer held in the output register keeps its descriptor.
+  wire [TW-1:0] m_word = byp_offer ? byp_word_reg : rd_word;
 
-  assign m_valid                        = o_valid_reg || byp_hit || early_hit;
-  assign m_hdl                          = (byp_hit || early_hit) ? byp_hdl_reg : o_hdl_reg;
+  assign m_valid                        = o_valid_reg || byp_offer;
+  assign m_hdl                          = byp_offer ? byp_hdl_reg : o_hdl_reg;
   assign {m_udp_sum, m_ip_csum, m_desc} = m_word;
 
   /* verilator lint_off UNUSEDSIGNAL */
