@@ -45,6 +45,9 @@ Context cache                          unit: ctx (random and directed)        hi
 Key and page checks, 4 KB split        top: unaligned, paged regions          violation kinds, split
 DMA ordering, ROB, realignment         unit: dma                              ROB full, error responses
 TX frame build, checksums, CRC         unit: txb checksum; top: scapy/zlib    VLAN, payload sizes
+TX descriptor table offer held         unit: txb_pair_hold_w512/_w128         early offer refused as a descriptor
+                                       (egress full, early offers swept       is written; before a frame without
+                                       against descriptor writes)             payload is ready
 RX parse, drops by reason              top: malformed frames from scapy       every drop reason
 Responder PSN check                    top: link duplicate and reorder        expected, duplicate, out of sequence
 Placement, receive WQEs, CQEs          top: write, write-imm, send, send-imm  CQE kinds, phase wrap

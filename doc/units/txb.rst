@@ -408,6 +408,39 @@ row credit identity, one credit return per cycle), ``omr_txb_beat_chk.sv`` (job 
 handshakes, counters within the frame, keep shape) and ``omr_txb_pair_chk.sv`` (each descriptor
 written starts exactly once, the frames of one queue start in descriptor order, a frame with
 payload starts only while its handle is at the payload head, an offered frame is held until it
-starts). ``make test TESTS='txb_*'`` passed with ``omr_txb_pair_chk`` bound. Applied to a scratch copy,
-not committed, a deliberate test fault (the queue-predecessor condition removed for frames
-without payload) stops ``txb_w128_s2`` and ``txb_w128_s6`` on its ``a_start_queue_order``.
+starts). The unit bench binds them all. ``make test TESTS='txb_w*'`` passed with
+``omr_txb_pair_chk`` bound; ``txb_pair_hold_w512`` and ``txb_pair_hold_w128`` (Unit bench) stop
+on its hold assertion (known-issues list). Applied to a scratch copy, not committed, a
+deliberate test fault (the queue-predecessor condition removed for frames without payload)
+stops ``txb_w128_s2`` and ``txb_w128_s6`` on its ``a_start_queue_order``.
+
+Unit bench
+----------
+
+``dv/unit/txb`` (top ``omr_txb_tb``, lines in ``dv/unit/txb/tests.txt``, ``-DTB_DATA_W=128``
+for the boot-25g sizes) drives the header descriptors and payload streams of the three classes
+with the credits and frame handles as the senders keep them, and checks every frame on the MAC
+port against an independent frame model. A monitor on the request class's descriptor table
+(``omr_txb_pair``, observed by hierarchical references) checks that every offered frame is a
+waiting frame, with the descriptor and sums written at its handle, and that a frame offered and
+not taken is offered in the next cycle with the same handle, descriptor and sums.
+
+* ``+mode=phases`` (the default; ``txb_w512_s1``, ``txb_w512_s5``, ``txb_w128_s2``,
+  ``txb_w128_s6``): random traffic of every class, a rate phase, the class priority and payload
+  out of descriptor order. These lines hold the DMA's announcement (``s_gX_nxt_valid``) low, so
+  they never make an early offer.
+* ``+mode=pair_hold`` (``txb_pair_hold_w512``, ``txb_pair_hold_w128``): the request payload
+  stream announces each beat that follows a cycle without a beat, as the DMA engine does. Each
+  round stalls the MAC and offers ACK frames until the ACK port stays not ready, so egress is
+  full of ACKs and takes no request frame; ``PEND_DEPTH`` (8) request frames then start and fill
+  the request ingress, whose table offers are refused from then on. A frame X is written with
+  its payload held, a frame Y is offered ``d`` cycles before X's first beat is announced, ``d``
+  swept from 0 to 12 over three sweeps, so that the descriptor table makes X's early offer,
+  refused, (a) in the cycle Y's descriptor is written (Y with payload of another queue or of X's
+  queue, or without payload behind X), or (b) in the cycle before Y, without payload and with no
+  frame of its queue waiting, is ready. The MAC is then released and every frame is checked. The
+  test prints how often each window was reached and fails if one never was. A frame without
+  payload becomes ready only by its own descriptor write or its predecessor's start, and no frame
+  starts in the cycle of a refused early offer, so window (b) is always also a cycle of a
+  descriptor write; the monitor counts such a hit under (b). The response class's table is not
+  driven this way.

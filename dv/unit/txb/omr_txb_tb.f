@@ -23,5 +23,6 @@ dv/checkers/omr_txb_beat_chk.sv
 dv/base/omr_clk_if.sv
 dv/base/omr_base_pkg.sv
 dv/unit/txb/omr_txb_tb_if.sv
+dv/unit/txb/omr_txb_tb_pair_if.sv
 dv/unit/txb/omr_txb_tb_pkg.sv
 dv/unit/txb/omr_txb_tb.sv

@@ -3,7 +3,9 @@
 // otherwise enclosure-100g (512 bits, 32 KB, MTU 4096, QID_W 15). core_clk runs at 400 MHz
 // and mac_clk at 312.5 MHz, their edges never aligned. The test (txb_test) drives random
 // header descriptors and payloads of the three classes and checks every frame on the MAC port
-// against the independent frame model of the package omr_txb_tb_pkg.
+// against the independent frame model of the package omr_txb_tb_pkg. +mode=pair_hold runs the
+// directed test of the request class's descriptor table (txb_pair_hold_test) instead; the
+// table's ports are observed through hierarchical references (omr_txb_tb_pair_if).
 `include "omr_defs.vh"
 
 module omr_txb_tb;
@@ -73,8 +75,8 @@ module omr_txb_tb;
       .s_greq_data_valid(dut_pay_valid[0]),
       .s_greq_data_ready(dut_pay_ready[0]),
       .s_greq_data_hdl  (tif.pay_hdl[CLS_REQ]),
-      .s_greq_nxt_valid (1'b0),
-      .s_greq_nxt_hdl   ('0),
+      .s_greq_nxt_valid (tif.pay_nxt_valid[CLS_REQ]),
+      .s_greq_nxt_hdl   (tif.pay_nxt_hdl[CLS_REQ]),
       .s_greq_data_data (tif.pay_data[CLS_REQ]),
       .s_greq_data_keep (tif.pay_keep[CLS_REQ]),
       .s_greq_data_last (tif.pay_last[CLS_REQ]),
@@ -86,8 +88,8 @@ module omr_txb_tb;
       .s_grsp_data_valid(dut_pay_valid[1]),
       .s_grsp_data_ready(dut_pay_ready[1]),
       .s_grsp_data_hdl  (tif.pay_hdl[CLS_RSP]),
-      .s_grsp_nxt_valid (1'b0),
-      .s_grsp_nxt_hdl   ('0),
+      .s_grsp_nxt_valid (tif.pay_nxt_valid[CLS_RSP]),
+      .s_grsp_nxt_hdl   (tif.pay_nxt_hdl[CLS_RSP]),
       .s_grsp_data_data (tif.pay_data[CLS_RSP]),
       .s_grsp_data_keep (tif.pay_keep[CLS_RSP]),
       .s_grsp_data_last (tif.pay_last[CLS_RSP]),
@@ -130,13 +132,43 @@ module omr_txb_tb;
       .m_axis_tx_tready (tif.tready)
   );
 
+  // The request class's descriptor table (omr_txb_pair), observed only.
+  omr_txb_tb_pair_if pif (.clk(clk));
+  assign pif.rst          = u_dut.u_ing_req.g_pair.u_pair.rst;
+  assign pif.s_valid      = u_dut.u_ing_req.g_pair.u_pair.s_valid;
+  assign pif.s_desc       = u_dut.u_ing_req.g_pair.u_pair.s_desc;
+  assign pif.s_ip_csum    = u_dut.u_ing_req.g_pair.u_pair.s_ip_csum;
+  assign pif.s_udp_sum    = u_dut.u_ing_req.g_pair.u_pair.s_udp_sum;
+  assign pif.s_hdl        = `OMR_TXH_W'(u_dut.u_ing_req.g_pair.u_pair.s_hdl);
+  assign pif.s_data_valid = u_dut.u_ing_req.g_pair.u_pair.s_data_valid;
+  assign pif.s_data_hdl   = `OMR_TXH_W'(u_dut.u_ing_req.g_pair.u_pair.s_data_hdl);
+  assign pif.s_next_valid = u_dut.u_ing_req.g_pair.u_pair.s_next_valid;
+  assign pif.s_next_hdl   = `OMR_TXH_W'(u_dut.u_ing_req.g_pair.u_pair.s_next_hdl);
+  assign pif.m_valid      = u_dut.u_ing_req.g_pair.u_pair.m_valid;
+  assign pif.m_ready      = u_dut.u_ing_req.g_pair.u_pair.m_ready;
+  assign pif.m_desc       = u_dut.u_ing_req.g_pair.u_pair.m_desc;
+  assign pif.m_ip_csum    = u_dut.u_ing_req.g_pair.u_pair.m_ip_csum;
+  assign pif.m_udp_sum    = u_dut.u_ing_req.g_pair.u_pair.m_udp_sum;
+  assign pif.m_hdl        = `OMR_TXH_W'(u_dut.u_ing_req.g_pair.u_pair.m_hdl);
+
   initial begin
     txb_env  env;
     txb_test test;
+    string   mode;
     tif.rst     = 1'b1;
     tif.mac_rst = 1'b1;
-    env         = new("txb_env", tif, core_if, mac_if);
-    test        = new("txb_test", env);
+    env         = new("txb_env", tif, pif, core_if, mac_if);
+    if (!$value$plusargs("mode=%s", mode)) mode = "phases";
+    if (mode == "pair_hold") begin
+      txb_pair_hold_test ph;
+      ph   = new("txb_pair_hold_test", env);
+      test = ph;
+    end else if (mode == "phases") begin
+      test = new("txb_test", env);
+    end else begin
+      omr_base_pkg::omr_report::fatal("omr_txb_tb", {
+                                      "unknown +mode=", mode, " (phases or pair_hold)"});
+    end
     test.run();
   end
 endmodule

@@ -24,6 +24,8 @@ interface omr_txb_tb_if #(
   logic                  pay_last      [3];
   logic                  pay_err       [3];
   logic [`OMR_TXH_W-1:0] pay_hdl       [3];  // the frame handle of the beat
+  logic                  pay_nxt_valid [3];  // beat announced: the payload head of the next cycle
+  logic [`OMR_TXH_W-1:0] pay_nxt_hdl   [3];  // its frame handle
   // Credit returns, per class (1 response, 2 request)
   logic                  cr_valid      [3];
   logic [           9:0] cr_amt        [3];

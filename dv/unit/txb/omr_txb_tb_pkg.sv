@@ -29,6 +29,7 @@ package omr_txb_tb_pkg;
       .DATA_W(DATA_W),
       .QID_W (QID_W)
   ) vif_t;
+  typedef virtual omr_txb_tb_pair_if pair_vif_t;
 
   `include "unit/txb/txb_cfg.svh"
   `include "unit/txb/txb_item.svh"
@@ -41,6 +42,8 @@ package omr_txb_tb_pkg;
   `include "unit/txb/txb_cr_mon.svh"
   `include "unit/txb/txb_err_mon.svh"
   `include "unit/txb/txb_mac_mon.svh"
+  `include "unit/txb/txb_pair_mon.svh"
   `include "unit/txb/txb_env.svh"
   `include "unit/txb/txb_test.svh"
+  `include "unit/txb/txb_pair_hold_test.svh"
 endpackage

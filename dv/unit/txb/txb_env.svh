@@ -1,22 +1,26 @@
 // txb_env: the TX frame builder bench's components: per class a header driver, per payload
 // class a payload driver and a credit account, the credit and error monitors, the MAC
-// monitor, the scoreboard and the cycle watchdog. submit() hands an item to its drivers and
-// the scoreboard; idle() says every submitted item has been seen through.
+// monitor, the request class's descriptor table monitor, the scoreboard and the cycle
+// watchdog. submit() hands an item to its drivers and the scoreboard; idle() says every
+// submitted item has been seen through.
 class txb_env extends omr_component;
   vif_t              vif;
   virtual omr_clk_if core;
   virtual omr_clk_if macc;
   txb_cfg            cfg;
-  txb_credit         cr   [3];
-  txb_hd_driver      hd   [3];
-  txb_pay_driver     pay  [3];
+  txb_credit         cr      [3];
+  txb_hd_driver      hd      [3];
+  txb_pay_driver     pay     [3];
   txb_cr_mon         crm;
   txb_err_mon        errm;
   txb_mac_mon        mac;
+  txb_pair_mon       pm;
   txb_scoreboard     sb;
   omr_watchdog       wd;
+  bit                want_ooo     = 1'b1;  // end_check: payload out of descriptor order seen
 
-  function new(string name, vif_t vif, virtual omr_clk_if core, virtual omr_clk_if macc);
+  function new(string name, vif_t vif, pair_vif_t pvif, virtual omr_clk_if core,
+               virtual omr_clk_if macc);
     super.new(name, null);
     this.vif    = vif;
     this.core   = core;
@@ -32,6 +36,7 @@ class txb_env extends omr_component;
     crm  = new("cr_mon", this, vif, cr[CLS_RSP], cr[CLS_REQ]);
     errm = new("err_mon", this, vif, sb);
     mac  = new("mac", this, vif, core, sb);
+    pm   = new("pair_req", this, pvif);
     wd   = new("watchdog", this, core, 3_000_000);
   endfunction
 
@@ -43,8 +48,9 @@ class txb_env extends omr_component;
   endfunction
 
   task start();
-    vif.hd_valid[CLS_ACK]  <= 1'b0;
-    vif.pay_valid[CLS_ACK] <= 1'b0;
+    vif.hd_valid[CLS_ACK]      <= 1'b0;
+    vif.pay_valid[CLS_ACK]     <= 1'b0;
+    vif.pay_nxt_valid[CLS_ACK] <= 1'b0;
     drive_cfg();
     fork
       wd.run();
@@ -63,6 +69,7 @@ class txb_env extends omr_component;
       crm.run();
       errm.run();
       mac.run();
+      pm.run();
     join_none
   endtask
 
@@ -111,7 +118,10 @@ class txb_env extends omr_component;
     sb.end_check();
     crm.end_check();
     mac.end_check();
-    // The payload drivers must have used the freedom of pairing by handle.
+    pm.end_check();
+    // The payload drivers must have used the freedom of pairing by handle (a directed test
+    // that drives payload in descriptor order clears want_ooo).
+    if (!want_ooo) return;
     for (int c = CLS_RSP; c <= CLS_REQ; c++) begin
       void'(check(
           pay[c].n_ooo > 0,

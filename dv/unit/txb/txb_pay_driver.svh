@@ -9,7 +9,12 @@
 // order, as the key unit and the DMA gather keep it): the oldest of all on half the picks,
 // otherwise one of those chosen at random, so payload of a later queue's frame often comes
 // before that of an earlier queue's frame. q holds the frames with payload only. A beat once
-// offered is held until taken; gap_pct is the share of cycles without a new beat.
+// offered is held until taken; gap_pct is the share of cycles without a new beat. With
+// announce set, a beat that follows a cycle without a beat is announced on the stream's nxt
+// port (s_greq_nxt, s_grsp_nxt) in the cycle before it is at the head, as the DMA engine
+// announces a beat written into its empty output FIFO (DMA engine chapter, Frame handles on the
+// gather streams); beats back to back are not announced; without it nxt stays low. While hold
+// is set no new frame is begun (the current one is finished).
 class txb_pay_driver extends omr_component;
   vif_t            vif;
   int              cls;
@@ -20,6 +25,9 @@ class txb_pay_driver extends omr_component;
   longint unsigned n_beats;
   int unsigned     ooo_pct                                                              = 50;
   int unsigned     n_ooo;  // frames whose payload overtook an earlier descriptor's
+  bit              announce;
+  bit              hold;
+  longint unsigned n_announced;
 
   function new(string name, omr_component parent, vif_t vif, int cls);
     super.new(name, parent);
@@ -71,15 +79,20 @@ class txb_pay_driver extends omr_component;
 
   virtual task run();
     bit offered = 1'b0;
-    vif.pay_valid[cls] <= 1'b0;
-    vif.pay_data[cls]  <= '0;
-    vif.pay_keep[cls]  <= '0;
-    vif.pay_last[cls]  <= 1'b0;
-    vif.pay_err[cls]   <= 1'b0;
-    vif.pay_hdl[cls]   <= '0;
+    bit announced = 1'b0;  // a beat was announced for this cycle
+    bit was_valid;  // a beat was offered in the cycle that ends now
+    vif.pay_nxt_valid[cls] <= 1'b0;
+    vif.pay_nxt_hdl[cls]   <= '0;
+    vif.pay_valid[cls]     <= 1'b0;
+    vif.pay_data[cls]      <= '0;
+    vif.pay_keep[cls]      <= '0;
+    vif.pay_last[cls]      <= 1'b0;
+    vif.pay_err[cls]       <= 1'b0;
+    vif.pay_hdl[cls]       <= '0;
     forever begin
       @(posedge vif.clk);
       if (vif.rst) continue;
+      was_valid = offered;
       if (offered && vif.pay_ready[cls]) begin
         offered = 1'b0;
         n_beats++;
@@ -90,7 +103,15 @@ class txb_pay_driver extends omr_component;
         end
       end
       if (offered) continue;  // held until taken
-      if (cur == null) begin
+      vif.pay_nxt_valid[cls] <= 1'b0;
+      if (announced) begin
+        // The beat announced in the cycle that ends now is at the head from this cycle.
+        announced = 1'b0;
+        drive_beat();
+        offered = 1'b1;
+        continue;
+      end
+      if (cur == null && !hold) begin
         int k = pick();
         if (k >= 0) begin
           cur = q[k];
@@ -100,8 +121,16 @@ class txb_pay_driver extends omr_component;
         end
       end
       if (cur != null && !rng.chance(gap_pct)) begin
-        drive_beat();
-        offered = 1'b1;
+        if (announce && !was_valid) begin
+          vif.pay_valid[cls]     <= 1'b0;
+          vif.pay_nxt_valid[cls] <= 1'b1;
+          vif.pay_nxt_hdl[cls]   <= cur.hdl;
+          announced = 1'b1;
+          n_announced++;
+        end else begin
+          drive_beat();
+          offered = 1'b1;
+        end
       end else begin
         vif.pay_valid[cls] <= 1'b0;
       end

@@ -201,7 +201,8 @@ class txb_test extends omr_component;
          ));
   endtask
 
-  task run();
+  // Start, configuration, reset and the initial credit checks, common to the bench's tests.
+  task setup();
     env.start();
     void'(check(txb_crc32::self_test(), "reference CRC-32 of \"123456789\" is 0xCBF43926"));
     env.cfg.randomize_from(rng);
@@ -225,6 +226,10 @@ class txb_test extends omr_component;
          MAX_MTU,
          env.cfg.convert2string()
          ));
+  endtask
+
+  virtual task run();
+    setup();
     set_gaps(30, 20);
     phase_random("random", n_frames, 70);
     env.cfg.randomize_from(rng);
