@@ -380,9 +380,10 @@ store and forward, the same test) and ``rc_lat_ack_boot`` 60 cycles last RX beat
 with store and forward); these are printed beside the enclosure-100g figures, with no
 verdict.
 
-On RTL with pairing by frame handle, the bypass register and the early start on the DMA's
-announcement, ``make test TESTS='rc_lat_db_enc'`` printed a worst sample of 71 cycles doorbell
-to first TX beat (samples 70 and 71; ``MEASURE lat_doorbell_to_tx_max_enclosure_100g``), split
+On RTL with pairing by frame handle, the bypass register, the early start on the DMA's
+announcement and a refused bypass offer held in the table's output register,
+``make test TESTS='rc_lat_db_enc'`` printed a worst sample of 71 cycles doorbell to first TX
+beat (samples 70 and 71; ``MEASURE lat_doorbell_to_tx_max_enclosure_100g``), split
 as with pairing by order: read data through the ROB into the TX buffer 8 (budget 4), frame to
 egress and TX asynchronous FIFO 13 (budget 10); without the bypass and the early start, 74
 (that step 9). The budget lines of this unit are not reached: the ROB-to-buffer step is the
