@@ -83,7 +83,7 @@ Ingress, one ``omr_txb_ing`` per class
      (descriptor ``QID``) whose descriptor was written and which had not started when this
      descriptor was written: one compare per handle against the handles marked youngest of
      their queue, at most one match, no search of a RAM. A frame is live from its descriptor to
-     its start, so a live handle at the stream's head is always a packet's first beat. The
+     its choice, so a live handle at the stream's head is always a packet's first beat. The
      table read adds two cycles: the chosen frame is on the ingress input two cycles after the
      head beat shows its handle (a frame with payload following another loses two ingress
      cycles against pairing by order). The last descriptor written is also held in a bypass
@@ -96,8 +96,13 @@ Ingress, one ``omr_txb_ing`` per class
      cycle); when that beat is the bypass frame's (its handle live, so its first beat), the
      frame is offered one cycle early and starts before the beat is at the head, so the first
      beat is taken in the cycle it arrives, as with the frame loaded before its payload. A
-     bypass frame not taken in its cycle is chosen the regular way when its beat is at the head
-     (the same frame, m_valid held).
+     frame offered from the bypass register is chosen in the cycle of that offer (one from the
+     table in the cycle before it): if the ingress does not take it then, it is read from the
+     table in that cycle and offered from the table's output register from the next cycle on,
+     with the same handle, descriptor and sums (the table and the bypass register hold the same
+     word). While the output register holds a frame nothing else is chosen, so every offer
+     stays, unchanged, until it is taken, whatever descriptor is written, frame without payload
+     becomes ready, predecessor starts or beat reaches the stream's head meanwhile.
    * Hazards of the choice: the frames of one queue start, and so leave, in descriptor order
      (PSN order), since each waits for its predecessor; a frame without payload never waits for
      the payload of another queue's frame; a payload frame at the stream's head whose
@@ -375,9 +380,10 @@ store and forward, the same test) and ``rc_lat_ack_boot`` 60 cycles last RX beat
 with store and forward); these are printed beside the enclosure-100g figures, with no
 verdict.
 
-On RTL with pairing by frame handle, the bypass register and the early start on the DMA's
-announcement, ``make test TESTS='rc_lat_db_enc'`` printed a worst sample of 71 cycles doorbell
-to first TX beat (samples 70 and 71; ``MEASURE lat_doorbell_to_tx_max_enclosure_100g``), split
+On RTL with pairing by frame handle, the bypass register, the early start on the DMA's
+announcement and a refused bypass offer held in the table's output register,
+``make test TESTS='rc_lat_db_enc'`` printed a worst sample of 71 cycles doorbell to first TX
+beat (samples 70 and 71; ``MEASURE lat_doorbell_to_tx_max_enclosure_100g``), split
 as with pairing by order: read data through the ROB into the TX buffer 8 (budget 4), frame to
 egress and TX asynchronous FIFO 13 (budget 10); without the bypass and the early start, 74
 (that step 9). The budget lines of this unit are not reached: the ROB-to-buffer step is the
@@ -407,7 +413,41 @@ room, commit count, phases), ``omr_txb_egr_chk.sv`` (one-hot priority grant, job
 row credit identity, one credit return per cycle), ``omr_txb_beat_chk.sv`` (job and row
 handshakes, counters within the frame, keep shape) and ``omr_txb_pair_chk.sv`` (each descriptor
 written starts exactly once, the frames of one queue start in descriptor order, a frame with
-payload starts only while its handle is at the payload head, an offered frame is held until it
-starts). ``make test TESTS='txb_*'`` passed with ``omr_txb_pair_chk`` bound. Applied to a scratch copy,
-not committed, a deliberate test fault (the queue-predecessor condition removed for frames
-without payload) stops ``txb_w128_s2`` and ``txb_w128_s6`` on its ``a_start_queue_order``.
+payload starts only while its handle is at the payload head, an offered frame carries the
+descriptor and sums written at its handle and is held, with them, until it starts). The unit
+bench binds them all. ``make test TESTS='txb_*'`` passed with ``omr_txb_pair_chk`` bound,
+``txb_pair_hold_w512`` and ``txb_pair_hold_w128`` (Unit bench) included. Applied to a scratch
+copy, not committed, a deliberate test fault (the queue-predecessor condition removed for
+frames without payload) stops ``txb_w128_s2`` and ``txb_w128_s6`` on its
+``a_start_queue_order``.
+
+Unit bench
+----------
+
+``dv/unit/txb`` (top ``omr_txb_tb``, lines in ``dv/unit/txb/tests.txt``, ``-DTB_DATA_W=128``
+for the boot-25g sizes) drives the header descriptors and payload streams of the three classes
+with the credits and frame handles as the senders keep them, and checks every frame on the MAC
+port against an independent frame model. A monitor on the request class's descriptor table
+(``omr_txb_pair``, observed by hierarchical references) checks that every offered frame is a
+waiting frame, with the descriptor and sums written at its handle, and that a frame offered and
+not taken is offered in the next cycle with the same handle, descriptor and sums.
+
+* ``+mode=phases`` (the default; ``txb_w512_s1``, ``txb_w512_s5``, ``txb_w128_s2``,
+  ``txb_w128_s6``): random traffic of every class, a rate phase, the class priority and payload
+  out of descriptor order. These lines hold the DMA's announcement (``s_gX_nxt_valid``) low, so
+  they never make an early offer.
+* ``+mode=pair_hold`` (``txb_pair_hold_w512``, ``txb_pair_hold_w128``): the request payload
+  stream announces each beat that follows a cycle without a beat, as the DMA engine does. Each
+  round stalls the MAC and offers ACK frames until the ACK port stays not ready, so egress is
+  full of ACKs and takes no request frame; ``PEND_DEPTH`` (8) request frames then start and fill
+  the request ingress, whose table offers are refused from then on. A frame X is written with
+  its payload held, a frame Y is offered ``d`` cycles before X's first beat is announced, ``d``
+  swept from 0 to 12 over three sweeps, so that the descriptor table makes X's early offer,
+  refused, (a) in the cycle Y's descriptor is written (Y with payload of another queue or of X's
+  queue, or without payload behind X), or (b) in the cycle before Y, without payload and with no
+  frame of its queue waiting, is ready. The MAC is then released and every frame is checked. The
+  test prints how often each window was reached and fails if one never was. A frame without
+  payload becomes ready only by its own descriptor write or its predecessor's start, and no frame
+  starts in the cycle of a refused early offer, so window (b) is always also a cycle of a
+  descriptor write; the monitor counts such a hit under (b). The response class's table is not
+  driven this way.
