@@ -352,13 +352,9 @@ with the MAC always ready. The argument for the design:
 
 Measured: ``make test TESTS='rc_perf_idle_enc'`` prints 0.000% of the cycles with tready high and
 work pending idle for 4 KB Writes on 64 QPs with the MAC paced (target under 3%, met).
-``make test TESTS='rc_perf_rate_enc'`` prints 5.547 core cycles per 64-byte Write frame (target
-at most 5; 5.521 with a store-and-forward TX FIFO on the same tree; the known-issues list gives
-the ACK path as the limit). A run on RTL with the store-and-forward TX FIFO printed 5.103; in
-its TX dump most frames follow each other at three mac_clk cycles (the
-MAC-side limit above) and the rest after gaps of one to four mac_clk cycles, so the builder is
-not what limits that rate: its frames arrive at about one per 5.1 cycles (*WQE parser and
-segmenter* chapter).
+``make test TESTS='rc_perf_rate_enc'`` prints 3.840 core cycles per 64-byte Write frame (target
+at most 5, met): three 512-bit beats per frame at one beat per ``mac_clk`` cycle, the port's own
+rate.
 
 Latency, measured by ``e2e_write1_enc`` with the latency probe of ``dv/probes`` (200-byte Write,
 cycles after the doorbell entered the scheduler's doorbell FIFO): first gather beat in at 62, first
