@@ -77,10 +77,10 @@ Ingress, one ``omr_txb_ing`` per class
    * ``omr_txb_pair`` (payload classes): the descriptors with their header sums are written
      into a table at their handle (``omr_ram_1r1w``, ``NH`` words of the descriptor and sums)
      and the next frame to start is chosen by handle: a frame without payload whose queue
-     predecessor has started (round-robin among such frames), else the frame whose handle is on
+     predecessor has been chosen (round-robin among such frames), else the frame whose handle is on
      the payload stream's head beat, once its descriptor is in the table and its queue
-     predecessor has started. A frame's predecessor is the youngest frame of the same queue
-     (descriptor ``QID``) whose descriptor was written and which had not started when this
+     predecessor has been chosen. A frame's predecessor is the youngest frame of the same queue
+     (descriptor ``QID``) whose descriptor was written and which had not been chosen when this
      descriptor was written: one compare per handle against the handles marked youngest of
      their queue, at most one match, no search of a RAM. A frame is live from its descriptor to
      its choice, so a live handle at the stream's head is always a packet's first beat. The
@@ -102,7 +102,7 @@ Ingress, one ``omr_txb_ing`` per class
      with the same handle, descriptor and sums (the table and the bypass register hold the same
      word). While the output register holds a frame nothing else is chosen, so every offer
      stays, unchanged, until it is taken, whatever descriptor is written, frame without payload
-     becomes ready, predecessor starts or beat reaches the stream's head meanwhile.
+     becomes ready, predecessor is chosen or beat reaches the stream's head meanwhile.
    * Hazards of the choice: the frames of one queue start, and so leave, in descriptor order
      (PSN order), since each waits for its predecessor; a frame without payload never waits for
      the payload of another queue's frame; a payload frame at the stream's head whose
