@@ -198,6 +198,37 @@ core_clk paths (+413.8 ps) end in the responder classify stage's tag FIFO (``u_r
 78,421, ``u_retx`` 78,060, ``u_ktu`` 64,812, ``u_desc`` 43,708, ``u_cq`` 43,350, ``u_sched``
 20,536, ``u_csr`` 16,185.
 
+The latest run, of revision 1373198 (``make synth-boot``, synthesis 73 minutes with 2 jobs on
+a machine shared with simulations, timing 3 minutes), failed its report step on negative setup
+slack:
+
+==========  ================  =======  ======
+unit        standard cells    flops    macros
+==========  ================  =======  ======
+u_resp      228,198           37,795   64
+u_txb       153,132           32,426   21
+u_ktu       146,002           27,076   13
+u_retx      100,717           18,280   25
+u_dma       100,145           18,631   4
+u_seg       97,600            16,384   17
+u_rxp       73,398            12,745   37
+u_ctx       57,852            7,495    59
+u_obs       52,788            7,535    5
+u_desc      45,304            8,359    4
+u_cq        44,521            8,297    21
+u_sched     20,206            2,898    5
+u_csr       15,967            3,362    0
+top glue    4,014             1,116    0
+total       1,139,844         202,399  275
+==========  ================  =======  ======
+
+Setup WNS at WC: core_clk -301.0 ps, mac_clk +1,914.5 ps, crossings +2,081.3 ps; hold WNS at
+BC (ideal clocks): core_clk -7.9 ps, mac_clk -50.0 ps. The 20 worst core_clk paths start at
+the responder classify stage's ``pre`` register (``u_resp/u_cls.c1_rd_pre_reg``) and end in
+the positions of the held Write-with-immediate ends: classify's output to the engine
+(``u_resp/u_cls.m_pk_dc_wim_pos``, -301.0 to -276.2 ps) and the per-queue end store
+(``u_resp/u_cls.u_srdc.wim_reg``, -277.0 to -275.8 ps).
+
 A sixth run, of revision 0ed4a2e (the tree with the ACK processing pipeline, the
 outstanding-Read limit, the descriptor hint read, the read-request table on per-queue lists
 and the INVAL of descriptor cells; ``make synth-boot``, synthesis 81 minutes with 2 jobs on a

@@ -276,8 +276,8 @@ Each figure names the make target that measured it; targets are the requirements
 | rate limiter, five QPs at 128 to 2 bytes per tick: dispatches that found no tokens (`NOTOK_COUNT`); parks woken | no busy retry (the architecture's) | 0; 18 parks, 18 wake-ups (both configurations) | `make test TESTS='rc_rate_park_*'` |
 | 64 QPs at eight rates, each QP's rate against its setting over the steady state | within 2% (the architecture's) | worst 0.43% (0.958 no-tokens reports per frame sent, 0 parks counted: the test's retry check is too weak, Known issues) | `make test TESTS='rc_rate_8_enc'` |
 | selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 0.9999 (30.476 against 30.479 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (238 s in `.ci/run`) |
-| boot-25g synthesis: standard cells, flops, macros (revision ea12bae, before this revision's merges) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,119,903 cells, 199,889 flops, 265 macros (missed; 1,053,253 at 0ed4a2e) | `make synth-boot` |
-| boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision ea12bae) | no negative slack | core_clk -149.6 ps (missed; the responder classify C1 path into the placement engine's packet queue and the forwarding registers, -224.8 ps at 0ed4a2e), mac_clk +1,833.7 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
+| boot-25g synthesis: standard cells, flops, macros (revision 1373198) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,139,844 cells, 202,399 flops, 275 macros (missed; 1,119,903 at ea12bae) | `make synth-boot` |
+| boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 1373198) | no negative slack | core_clk -301.0 ps (missed; from the responder classify stage's `pre` register into the held Write-with-immediate end positions, -149.6 ps at ea12bae on the C1 path into the engine's packet queue), mac_clk +1,914.5 ps, crossings +2,081.3 ps | `make synth-boot` (its timing step) |
 | boot-25g responder alone, worst setup slack, slow corner, ideal clocks, no wires (revision 3e5a45d) | no negative slack | core_clk -241.9 ps (missed): the classify stage's release count into the RQ index, no longer its advance (*Responder*, Timing); 208,220 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
 | the same on revision b17a019 (a Read's shift selected in C0) | no negative slack | core_clk -171.8 ps (missed): the release count from the shift amount into RMSN, the RQ index and the engine's FIFO (*Responder*, Timing); 206,926 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
 | boot-25g, `u_obs` alone: standard cells (flops, macros; core_clk setup slack) | under 60,000 cells (the architecture's area rule) | 52,880 (7,535, 5; +1,406.2 ps) at ebbc158, met; 84,410 on main's RTL | `make synth-unit UNIT=omr_obs SYN_CONFIG=boot` |
@@ -285,12 +285,11 @@ Each figure names the make target that measured it; targets are the requirements
 | boot-25g, `u_rxp` alone | under 60,000 cells, or laid out as two or three sub-blocks | 73,039 (12,745, 37; +1,093.0 ps) at b76d6c5, missed; 78,714 on main's RTL; sub-blocks `u_vrd` 22,063 and `u_parse` 17,927 (c7d933e), the rest about 33,000 by difference | `make synth-unit UNIT=omr_rxp SYN_CONFIG=boot`, `UNIT=omr_rxp_vrd`, `UNIT=omr_rxp_parse` |
 
 Not measured: enclosure-100g timing (below). The whole-block boot-25g figures are of revision
-ea12bae, the tree
-before this revision's merges (synthesis 57 minutes with 2 jobs, timing 2.4 minutes, on a
-machine shared with simulations; the port delays then had no minimum, so its hold figures say
-nothing of the ports); nothing merged after it is synthesized as a whole, only the units named
-in the rows above (`make synth-unit`). The *Synthesis* chapter has the per-unit
-tables.
+1373198, the tree before this revision's merges (synthesis 73 minutes with 2 jobs, timing 3
+minutes, on a machine shared with simulations; hold at the fast corner, ideal clocks: core_clk
+-7.9 ps, mac_clk -50.0 ps, with the ports' minimum delays at 0); nothing merged after it is
+synthesized as a whole, only the units named in the rows above (`make synth-unit`). The
+*Synthesis* chapter has the per-unit tables.
 
 ## Known issues
 
@@ -347,10 +346,10 @@ Targets missed or not measured
   queue's stop from a busy retry: a check that every no-tokens report parks its queue and that
   no dispatch finds no tokens (`NOTOK_COUNT`) is needed. At boot-25g the test's feeder (four
   outstanding 128-byte Writes per QP) caps each QP's rate (run once, no test line).
-- Area and timing: boot-25g at ea12bae has 1,119,903 cells against the architecture's
-  500,000, and core_clk fails by -149.6 ps (`make synth-boot`); `u_resp` (214,552), `u_txb`
-  (152,971), `u_ktu` (145,012), `u_dma` (101,028), `u_retx` (98,799), `u_seg` (96,522) and
-  `u_rxp` (73,043) are over 60,000 there; `u_obs` (51,861) and `u_ctx` (57,936) are under the
+- Area and timing: boot-25g at 1373198 has 1,139,844 cells against the architecture's
+  500,000, and core_clk fails by -301.0 ps (`make synth-boot`); `u_resp` (228,198), `u_txb`
+  (153,132), `u_ktu` (146,002), `u_retx` (100,717), `u_dma` (100,145), `u_seg` (97,600) and
+  `u_rxp` (73,398) are over 60,000 there; `u_obs` (52,788) and `u_ctx` (57,852) are under the
   per-unit rule; `u_rxp` is to be laid out as three sub-blocks (*RX parser and steering*, Layout);
   the responder alone
   fails core_clk by -171.8 ps on its release-count path. No layout has been run; enclosure-100g
@@ -360,14 +359,13 @@ Targets missed or not measured
   what takes it).
 
 Weaknesses found by reasoning or probes
-- Synthesis: `make synth-boot` of ea12bae (before this tree's merges) fails core_clk by
-  -149.6 ps, every one of its 20 worst paths from the responder classify stage's C1 register
-  (`c1_rd_pre`) into the placement engine's packet queue and the forwarding registers (-224.8 ps
-  at 0ed4a2e, on the decision's advance, context-tag return and tag-queue pop). The advance
-  does not wait on the decision (*Responder*, Timing: a raw frame's wait decided a
-  cycle ahead, the Read FIFO's space asked on a short path); the responder alone fails
-  core_clk by -171.8 ps at b17a019 (`make synth-unit UNIT=omr_resp SYN_CONFIG=boot`), on the
-  release count into RMSN and the RQ index. Nothing merged after ea12bae is synthesized.
+- Synthesis: `make synth-boot` of 1373198 (before this tree's merges) fails core_clk by
+  -301.0 ps, every one of its 20 worst paths from the responder classify stage's `pre` register
+  (`c1_rd_pre`) into the positions of the held Write-with-immediate ends (classify's output to
+  the engine and the per-queue end store; -149.6 ps at ea12bae, before the responder held four
+  such ends per queue, on the C1 path into the engine's packet queue). The responder alone
+  fails core_clk by -171.8 ps at b17a019 (`make synth-unit UNIT=omr_resp SYN_CONFIG=boot`), on
+  the release count into RMSN and the RQ index. Nothing merged after 1373198 is synthesized.
 - Observability counters: a snapshot read, a SNAPSHOT write and a counter select write now wait
   up to 34 cycles for the counters' sweep (the register block's time-out is 64); a select write
   takes effect at the counter's next visit, within 32 cycles, before it is answered.
