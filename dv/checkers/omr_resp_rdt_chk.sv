@@ -8,7 +8,9 @@
 // depth with an entry free; else recycle the oldest entry when it has no job, or at the depth
 // when its original response is done and it has no deferred refusal; else refuse); an
 // allocation takes an entry no queue holds; a duplicate's walk finds the model's newest live
-// entry holding its PSN, or none; a replay is added only below two jobs on its entry; each done
+// entry holding its PSN, or none; a duplicate's decision is the Window rule's (replay the
+// match below two jobs on its entry, drop it at two; with no match, drop a PSN before the
+// queue's oldest live entry's first PSN, by serial comparison, else refuse); each done
 // report is its queue's oldest job; a job offered to the generator is its queue's oldest and is
 // marked abandoned exactly when it was made for an earlier fill of its entry; a job for a busy
 // queue never waits for a dmq slot and the run
@@ -147,6 +149,13 @@ module omr_resp_rdt_chk #(
   function automatic bit q_has_rf(int unsigned q);
     if (m_list.exists(q)) foreach (m_list[q][k]) if (m_rf[m_list[q][k]]) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // PSN p is before the first PSN of queue q's oldest live entry (24-bit serial comparison);
+  // 0 for a queue with no live entry.
+  function automatic bit q_before(int unsigned q, int unsigned p);
+    if (!m_list.exists(q) || m_list[q].size() <= int'(m_stale[q])) return 1'b0;
+    return ((p - m_first[m_list[q][m_stale[q]]]) & 32'h00ff_ffff) >= 32'h0080_0000;
   endfunction
 
   // The newest live entry of queue q holding PSN p, or -1.
@@ -312,6 +321,24 @@ module omr_resp_rdt_chk #(
               want
           );
       end
+      // A duplicate: the Window rule, from the model.
+      if (op_kind == K_DUP) begin
+        automatic int         mi = q_match(q, 32'(op_psn));
+        automatic logic [2:0] want = D_REFUSE;
+        if (mi >= 0) want = (e_jobs(mi) < 2) ? D_REPLAY : D_DROP;
+        else if (q_before(q, 32'(op_psn))) want = D_DROP;
+        a_dup_rule :
+        assert (dec == want)
+        else
+          $error(
+              "omr_resp_rdt_chk: duplicate PSN 0x%06h, queue %0d (match %0d): %0d, rule %0d",
+              op_psn,
+              q,
+              mi,
+              dec,
+              want
+          );
+      end
       case (dec)
         D_ALLOC: begin
           a_alloc_free :
@@ -351,7 +378,7 @@ module omr_resp_rdt_chk #(
         else $error("omr_resp_rdt_chk: replay beyond two jobs on entry %0d", di);
         add_job(q, di, J_RPL);
       end
-      if (dec == D_DROP) begin
+      if (dec == D_DROP && w_hit) begin
         a_drop_full :
         assert (e_jobs(di) >= 2)
         else

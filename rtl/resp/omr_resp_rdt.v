@@ -6,12 +6,13 @@
 //   generator reads. A new Read appends a free entry, or recycles the queue's oldest (moved to
 //   the tail) once it has no job or, at the queue's depth, once its original response is
 //   issued (its replays are abandoned: m_job_stale, m_abn), or is refused; a duplicate walks
-//   its queue's list and replays the newest live entry holding its PSN, or is refused; a done
-//   report releases the entry's job and starts the queue's next; an RQ flush marks the queue's
-//   entries stale. A refusal sends its error report; its NAK goes with it for a queue with no
-//   entry, else a deferred-refusal job in the queue's order (one per queue). A tail NAK (s_tn):
-//   sent now, a deferred job taken back at the run FIFO head (m_tnj), or dropped. Jobs go to the
-//   run FIFO, or behind the queue's earlier jobs in an omr_dmq.
+//   its queue's list and replays the newest live entry holding its PSN, is dropped before the
+//   oldest live entry (a Read its requester has completed), or is refused; a done report
+//   releases the entry's job and starts the queue's next; an RQ flush marks the queue's entries
+//   stale. A refusal sends its error report; its NAK goes with it for a queue with no entry,
+//   else a deferred-refusal job in the queue's order (one per queue). A tail NAK (s_tn): sent
+//   now, a deferred job taken back at the run FIFO head (m_tnj), or dropped. Jobs go to the run
+//   FIFO, or behind the queue's earlier jobs in an omr_dmq.
 // Latency: one operation per cycle through I (queue-table read), D (decide; entry RAMs, flops,
 //   jobs, refusals) and C (queue-table write); D forwards the rows of C and the last write. A
 //   duplicate holds D one cycle per entry of its queue plus one. A job reaches the run FIFO at
@@ -95,7 +96,7 @@ module omr_resp_rdt #(
     output wire             ev_accept,    // new Read taken into the table
     output wire             ev_replay,    // duplicate Read queued for replay
     output wire             ev_refuse,    // Read refused (depth, table, window)
-    output wire             ev_dup_drop,  // duplicate dropped: its entry has two jobs
+    output wire             ev_dup_drop,  // duplicate dropped: two jobs, or before the entries
     output wire             ev_recycle,   // a queue's oldest entry recycled
     output wire             ev_stall      // an operation waits at D
 );
@@ -345,7 +346,10 @@ module omr_resp_rdt #(
   // ------------------------------------------------------------------------------------------
   // Walk of a duplicate: D reads the link and PSN rows of its queue's entries from the head,
   // one per cycle (the next address is the link just read); the first count - live entries
-  // are stale (flushed). The newest live entry holding the PSN is the match.
+  // are stale (flushed). The newest live entry holding the PSN is the match. At the oldest
+  // live entry the walk also registers whether the PSN is before that entry's first PSN
+  // (serial comparison: bit 23 of the 24-bit difference), the drop case of a duplicate that
+  // matches no entry.
   // ------------------------------------------------------------------------------------------
   reg w_run_reg;
   reg w_fin_reg;
@@ -354,6 +358,7 @@ module omr_resp_rdt #(
   reg w_hit_reg;
   reg [IW-1:0] w_hit_idx_reg;
   reg [23:0] w_hit_first_reg;
+  reg w_old_reg;
   wire [47:0] ps_rd;
   wire [23:0] ps_first = ps_rd[24+:24];
   wire [23:0] ps_npsn = ps_rd[0+:24];
@@ -361,6 +366,7 @@ module omr_resp_rdt #(
   wire w_live = (w_pos_reg >= q_cnt - q_live);
   wire w_match = w_run_reg && w_live && (w_dist < ps_npsn);
   wire w_last = (w_pos_reg == q_cnt - {{(CW - 1) {1'b0}}, 1'b1});
+  wire w_oldest = w_run_reg && (w_pos_reg == q_cnt - q_live);
   wire w_need = (op_kind_reg == K_DUP) && op_in_range && q_any && (q_live != {CW{1'b0}});
   wire w_start = d_v_reg && d_first_reg && w_need;
   wire [IW-1:0] lk_rd_addr = w_run_reg ? lk_rd : q_head;
@@ -402,6 +408,16 @@ module omr_resp_rdt #(
     end
   end
 
+  always @(posedge clk) begin
+    if (rst) begin
+      w_old_reg <= 1'b0;
+    end else if (in_load) begin
+      w_old_reg <= 1'b0;
+    end else if (w_oldest) begin
+      w_old_reg <= w_dist[23];
+    end
+  end
+
   // ------------------------------------------------------------------------------------------
   // D: decide. A duplicate that walks is decided once its walk has finished.
   // ------------------------------------------------------------------------------------------
@@ -413,6 +429,11 @@ module omr_resp_rdt #(
   reg  [IW-1:0] dec_idx;
 
   // A refusal of a queue that holds an entry hangs on its newest entry; so does a tail NAK.
+  // A duplicate that matches no live entry is dropped when its PSN is before the oldest live
+  // entry's: the queue holds every Read after that entry's, so an earlier PSN names a Read
+  // the table recycled, which its requester has completed at the queue's depth and may have
+  // completed below it (Window); a PSN from the oldest entry's on that matches none carried no
+  // Read and is refused.
   always @* begin
     dec     = D_REFUSE;
     dec_idx = q_tail;
@@ -426,7 +447,7 @@ module omr_resp_rdt #(
         if (w_hit_reg && hit_jc < JC_MAX) begin
           dec     = D_REPLAY;
           dec_idx = w_hit_idx_reg;
-        end else if (w_hit_reg) begin
+        end else if (w_hit_reg || w_old_reg) begin
           dec     = D_DROP;
           dec_idx = w_hit_idx_reg;
         end

@@ -3,7 +3,8 @@
 // it is not an independent test: its purpose is stimulus for the bound checker
 // omr_resp_rdt_chk, whose model of every queue's list checks each decision, the forwarded
 // queue-table rows and each duplicate's walk. Random new Reads (PSNs increasing per queue,
-// random PSN counts and depths), duplicates of recent and of forgotten Reads, RQ flushes
+// random PSN counts and depths), duplicates of recent and of forgotten Reads and of PSNs just
+// after a Read (some of which carried no Read), RQ flushes
 // (also of raw queues, above NUM_QP), phases on one or two hot queues so that operations of a
 // queue come back to back, and a generator model that takes jobs, reads their entries, puts
 // some back after a burst and reports them done after random delays, with random readies on
@@ -11,6 +12,13 @@
 // Checked here:
 //   - every request has exactly one outcome (accepted, replayed, dropped or refused; a flush
 //     none), and refusals reach the refusal output in decision order with the request's PSN;
+//   - directed duplicates of known outcome (Window): on a queue of depth 1 whose Reads cross
+//     the PSN wrap, copies of a recycled Read (PSNs numerically above and below the holding
+//     Read's, and the queue's first Read) sent right after the recycling Read are dropped, a
+//     copy of the held Read is replayed and a PSN after it is refused; on a queue below its
+//     depth a PSN before every Read it was sent is dropped and one after its newest is refused;
+//   - the random phases reach a duplicate dropped before its queue's oldest live entry and a
+//     duplicate refused on a queue with a live entry;
 //   - the generator never holds two jobs of one queue; a job's entry row names its queue and a
 //     Read the bench sent on it, and a replay's offset is inside that Read (not checked for a
 //     job the table abandoned: m_job_stale at its take, or m_abn while held; the model then
@@ -213,8 +221,11 @@ module omr_resp_rdt_tb;
       k = tb_range(0, sent[q].size() - 1);
       if (tb_chance(80) && sent[q].size() > 20)
         k = tb_range(sent[q].size() - 20, sent[q].size() - 1);
-      send_req(1'b1, 1'b0, q, (sent[q][k].first + tb_range(0, sent[q][k].npsn - 1)) & 32'h00ff_ffff,
-               0);
+      // Now and then the PSN just after the Read: the next Read's first PSN, or one that carried
+      // no Read (the gap of 0 to 2 PSNs between a queue's Reads).
+      if (tb_chance(8)) n = sent[q][k].npsn + tb_range(0, 1);
+      else n = tb_range(0, sent[q][k].npsn - 1);
+      send_req(1'b1, 1'b0, q, (sent[q][k].first + n) & 32'h00ff_ffff, 0);
     end else begin
       n = tb_chance(10) ? tb_range(1, 40) : tb_range(1, 3);
       send_req(1'b0, 1'b0, q, next_psn[q], n);
@@ -227,9 +238,18 @@ module omr_resp_rdt_tb;
     end
   endtask
 
-  // Outcomes, and refusals in decision order.
+  // Outcomes, and refusals in decision order; in the directed phase each request's outcome in
+  // order (O_*).
+  localparam int O_ACCEPT = 0;
+  localparam int O_REPLAY = 1;
+  localparam int O_DROP = 2;
+  localparam int O_REFUSE = 3;
   int unsigned n_ev             [6];
   int unsigned n_ops = 0;
+  int unsigned n_dup_before = 0;
+  int unsigned n_dup_refuse = 0;
+  bit          dir_on = 1'b0;
+  int          dir_out          [$];
   int unsigned nak_rdy_pct = 60;
   always @(posedge clk) begin
     if (!rst) begin
@@ -242,6 +262,13 @@ module omr_resp_rdt_tb;
       n_ops += int'(u_dut.d_go);
       n_out += int'(ev_accept) + int'(ev_replay) + int'(ev_refuse) + int'(ev_dup_drop);
       if (ev_refuse) refuse_psn.push_back(int'(u_dut.op_psn_reg));
+      // A duplicate dropped with no matching entry, and one refused on a queue with a live
+      // entry (the table's D state, read for the count only).
+      n_dup_before += int'(ev_dup_drop && !u_dut.w_hit_reg);
+      n_dup_refuse += int'(ev_refuse && u_dut.op_kind_reg == 2'd1 && u_dut.q_live != 5'd0);
+      if (dir_on && (ev_accept || ev_replay || ev_dup_drop || ev_refuse))
+        dir_out.push_back(
+            ev_accept ? O_ACCEPT : ev_replay ? O_REPLAY : ev_dup_drop ? O_DROP : O_REFUSE);
       if (m_nak_valid && m_nak_ready) begin
         if (refuse_psn.size() == 0) tb_fail("refusal output without a refusal");
         else if (int'(m_nak_psn) != refuse_psn[0])
@@ -418,6 +445,64 @@ module omr_resp_rdt_tb;
   end
 
   // ----------------------------------------------------------------------------------------
+  // Directed requests of known outcome
+  // ----------------------------------------------------------------------------------------
+  // Waits until the generator model holds no job and none is offered or in the table's D.
+  task automatic drain_jobs();
+    int unsigned quiet = 0;
+    while (quiet < 50) begin
+      @(posedge clk);
+      if (held.size() == 0 && !m_job_valid && !s_dn_valid && !s_rot_valid && !u_dut.d_v_reg)
+        quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  task automatic dir_req(bit dup, int unsigned q, int unsigned psn, int unsigned n, int want,
+                         string what);
+    int unsigned k0 = dir_out.size();
+    send_req(dup, 1'b0, q, psn & 32'h00ff_ffff, n);
+    s_rq_valid <= 1'b0;
+    if (!dup) begin
+      sent[q].push_back('{first: psn & 32'h00ff_ffff, npsn: n});
+      next_psn[q] = (psn + n) & 32'h00ff_ffff;
+    end
+    while (dir_out.size() == k0) @(posedge clk);
+    if (dir_out[k0] != want)
+      tb_fail($sformatf(
+              "%s (queue %0d, PSN 0x%06h): outcome %0d, expected %0d",
+              what,
+              q,
+              psn & 32'h00ff_ffff,
+              dir_out[k0],
+              want
+              ));
+  endtask
+
+  // Queue 0 has depth 1 and its Reads start at 0xfffff0, so that its two Reads of the
+  // throughput phase and R1 below are before the PSN wrap and R2 after it; queue 1 has depth 4
+  // and holds fewer entries than that (two Reads sent at most).
+  task automatic directed();
+    int unsigned s1;
+    drain_jobs();
+    dir_on = 1'b1;
+    s1     = sent[1][0].first;
+    dir_req(1'b0, 0, 32'h00ff_fffe, 3, O_ACCEPT, "R1 (0xfffffe..0x000000) recycles R0");
+    drain_jobs();
+    dir_req(1'b0, 0, 32'h0000_0001, 2, O_ACCEPT, "R2 recycles R1 at depth 1");
+    // Right behind R2, its job still queued or in service.
+    dir_req(1'b1, 0, 32'h00ff_ffff, 0, O_DROP, "copy of R1, PSN above R2's");
+    dir_req(1'b1, 0, 32'h0000_0000, 0, O_DROP, "copy of R1's last PSN, after the wrap");
+    dir_req(1'b1, 0, 32'h00ff_fff0, 0, O_DROP, "copy of the queue's first Read");
+    dir_req(1'b1, 0, 32'h0000_0002, 0, O_REPLAY, "copy of R2");
+    dir_req(1'b1, 1, s1 - 5, 0, O_DROP, "below depth: PSN before every Read of the queue");
+    dir_req(1'b1, 1, next_psn[1], 0, O_REFUSE, "below depth: PSN after the newest Read");
+    dir_req(1'b1, 0, 32'h0000_0003, 0, O_REFUSE, "PSN after R2, the queue's only entry");
+    dir_on = 1'b0;
+    drain_jobs();
+  endtask
+
+  // ----------------------------------------------------------------------------------------
   // Test
   // ----------------------------------------------------------------------------------------
   initial begin
@@ -434,6 +519,9 @@ module omr_resp_rdt_tb;
       next_psn[q] = tb_range(0, 32'h00ff_ffff);
       depth[q]    = tb_chance(20) ? 0 : tb_range(1, 6);
     end
+    next_psn[0] = 32'h00ff_fff0;
+    depth[0]    = 1;
+    depth[1]    = 4;
     while (!init_done) @(posedge clk);
     // Throughput: new Reads to idle queues, generator and refusal output always ready.
     job_rdy_pct = 100;
@@ -453,6 +541,7 @@ module omr_resp_rdt_tb;
              real'(n_ops - o0) / real'(int'(cycle) - c0 - 4), n_ops - o0, int'(cycle) - c0 - 4);
     if (20 * (n_ops - o0) < 17 * (int'(cycle) - c0 - 4))
       tb_fail("fewer than 0.85 operations per cycle with requests offered back to back");
+    directed();
     nak_rdy_pct = 60;
     job_rdy_pct = 70;
     rq_gap_pct  = 30;
@@ -492,12 +581,18 @@ module omr_resp_rdt_tb;
     // arise (the checker still checks every decision against the rule).
     if (NUM_QP <= ENTRIES && n_abn == 0)
       tb_fail("no recycle abandoned a replay: the bench missed the case");
+    if (n_dup_before == 0)
+      tb_fail("no duplicate dropped before its queue's entries: the bench missed the case");
+    if (n_dup_refuse == 0)
+      tb_fail("no duplicate refused on a queue with a live entry: the bench missed the case");
     $display("requests %0d, flushes %0d, jobs %0d", n_req, n_flush, n_jobs);
     $display("accepted %0d (recycled %0d), replayed %0d, dropped %0d, refused %0d (deferred %0d)",
              n_ev[0], n_ev[1], n_ev[2], n_ev[3], n_ev[4], n_ev[5]);
     $display("tail NAKs %0d: sent now %0d, dropped %0d, deferred jobs %0d", n_tn, n_tn_out[0],
              n_tn_out[1], n_tn_out[2]);
     $display("recycles abandoning replays %0d, abandoned jobs taken %0d", n_abn, n_stale);
+    $display("duplicates dropped before their queue's entries %0d, refused with a live entry %0d",
+             n_dup_before, n_dup_refuse);
     $display("TEST PASSED");
     $finish;
   end
