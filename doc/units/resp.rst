@@ -133,7 +133,8 @@ expected, RQ empty    (Send first/only, Write with immediate last/only, raw fram
 expected Read         EPSN + ``max(1, ceil(length / MTU))``, NAK_SENT cleared, RMSN and
                       ACK_PEND kept, no ACK (the responses acknowledge it); the request goes
                       to the read-request table (Read requests, below); frame freed
-duplicate Read        no re-ACK: the read-request table replays it from its PSN or refuses it
+duplicate Read        no re-ACK: the read-request table replays it from its PSN, drops it or
+                      refuses it (Read requests, Window)
 expected, opcode      neither Write, Send nor Read, a Read longer than 2^31 bytes, or out of
 invalid               its message's sequence (below): NAK invalid with the packet's PSN, error
                       ``OMR_ERR_REM_INV`` to the error controller, which moves the queue to
@@ -788,8 +789,10 @@ Table
    row it first saw (no other operation writes the queue table meanwhile). A duplicate holds
    D for its walk: D reads the link and PSN rows of the queue's entries from the head, one per
    cycle, the next address being the link just read, and skips the oldest ``entries - live``
-   (flushed) entries; the walk takes one cycle per entry of the queue (at most its depth, so
-   at most 16) plus one, and the operations behind it wait.
+   (flushed) entries; at the oldest live entry it also registers bit 23 of ``(PSN - first)
+   mod 2^24`` (the duplicate's PSN before that entry's first PSN, by serial comparison), from
+   the difference it forms for the match; the walk takes one cycle per entry of the queue (at
+   most its depth, so at most 16) plus one, and the operations behind it wait.
 
    ==================  ===================================================================
    operation           decision
@@ -805,7 +808,10 @@ Table
    duplicate Read      walk: the newest live entry of the queue whose range holds the PSN
                        (``(PSN - first) mod 2^24 < count``); with fewer than two jobs:
                        replay job from offset ``PSN - first PSN``; with two jobs: dropped
-                       (counted; the requester retries); none: refuse
+                       (counted; the requester retries); none, and the PSN before the
+                       oldest live entry's first PSN (``(PSN - first) mod 2^24 >= 2^23``):
+                       dropped (counted, Window); none otherwise, or the queue with no live
+                       entry: refuse
    done report         the entry's job count minus one and its abandoned count minus one,
                        or, with none abandoned, its original flag cleared (or its refusal
                        flag cleared), the queue's jobs minus one; dequeue the queue's next
@@ -941,8 +947,10 @@ Window
    entry busy or no entry at all. So a duplicate Read is replayed exactly when it names a PSN
    of one of the queue's last ``k`` Reads, where ``k`` is the number of entries the queue
    holds: its depth once it has issued that many Reads, fewer when the table had no free entry
-   for its later Reads (each of them then recycled the queue's oldest); an older duplicate is
-   refused.
+   for its later Reads (each of them then recycled the queue's oldest). A duplicate that
+   matches no live entry is dropped when its PSN is before the first PSN of the queue's oldest
+   live entry, and refused otherwise (NAK invalid, Table), as is every duplicate of a queue
+   with no live entry.
 
    Reason for abandoning at the depth: a requester keeps at most its RD_REQ_DEPTH Reads
    unanswered and completes them in PSN order (read responses leave in request order, and a
@@ -955,7 +963,36 @@ Window
    the other entries hold. Below the depth the table, not the requester, is short of entries,
    and a replay may still be awaited, so the rule without a job stays. Dropping the new Read
    without a NAK instead would not work: classify has already advanced EPSN over it, so the
-   requester's resend would arrive as a duplicate of a Read that no entry holds and be refused.
+   requester's resend would arrive as a duplicate that no entry holds, after the queue's oldest
+   entry, and be refused.
+
+   Reason for the duplicate that matches no entry. Entries leave a queue's list only from its
+   head, so the list holds every Read the table accepted for the queue from its oldest live
+   entry's first PSN on: a duplicate of such a PSN that matches none names a PSN that carried
+   no Read, the invalid request of *Transport format* (ACK/NAK syndrome, NAK invalid), and is
+   refused. An earlier PSN names a Read whose entry a later Read of the queue recycled, or a
+   PSN before every Read the queue held, which the table cannot tell apart. At the queue's
+   depth the recycle tells that the requester had received every response of the recycled
+   Read, and of every Read before it (the reasoning above; Reads complete in PSN order): such
+   a copy, resent by a timeout that fired while the responses were in flight and delivered
+   late by the link (after the queue's later Reads, whether their jobs are still queued or
+   done), can serve nobody and must not end the connection. It is dropped: no NAK, no error
+   report, no job, the queue's row unchanged, counted as a duplicate Read dropped (Read event
+   4); classify took it as a duplicate, which changes neither EPSN, RMSN nor the message in
+   progress (*Transport format*, Opcode sequence). Below the depth the table, short of
+   entries, recycled the Read without knowing whether the requester had completed it, and can
+   no longer answer it: a refusal would end a connection whose requester may have completed
+   the Read, while a drop ends none, and a requester still waiting for that Read gets no
+   response and ends the connection by its retry limit (the cost of the shortage, which the
+   firmware's rule on the sum of the depths, below, avoids); so the duplicate is dropped there
+   too. A queue with no live entry has had no Read accepted in this connection (entries are
+   never returned to other queues, and an RQ flush makes every entry the queue held stale), so
+   its duplicate is refused. The comparison is serial in the 24-bit PSN space, so it holds
+   across the PSN wrap, and is decided from one flop set in the walk, with no comparator per
+   entry and the table at one operation per cycle. It is right while the oldest live entry's
+   first PSN lies less than 2^23 before the duplicate's; on a queue whose oldest held Read is
+   further behind, a duplicate that matches no entry is dropped instead of refused (one that
+   matches is replayed as before).
 
    How a replay is abandoned, with the table at one operation per cycle. Each entry keeps on
    flops, beside its jobs outstanding (0 to 3), whether its original response is outstanding
@@ -973,7 +1010,7 @@ Window
    also covers a job taken in the recycle's own cycle: the generator issues no further packet
    of it and reports it done. The queue's list changes as for any recycle: the entry moves to
    the tail with the new Read's PSN range, so a later duplicate's walk finds the new Read and
-   no longer the old one (a copy of the old Read delivered late is refused, as after any
+   no longer the old one (a copy of the old Read delivered late is dropped, as after any
    recycle). What the peer sees: on the response class, in the generator's order, the
    abandoned replay's packets issued up to the cycle in which the generator sees the pulse,
    then the new Read's responses; the requester drops the old Read's packets as duplicates
@@ -1102,9 +1139,9 @@ Hazards
      premise; the first then has its Read beyond the depth refused while the oldest original
      response is still being issued, and a replay it still awaits may be abandoned.
    * A copy of a recycled Read that reaches the responder after the queue's later Reads finds
-     no entry and is refused (NAK invalid, the connection ends). A requester does not resend
-     a Read it has completed, so only a link that duplicates or delays a request that long
-     reaches this case (by reasoning; no test drives it).
+     no entry and is dropped (Window). Where the table recycled the Read below the queue's
+     depth, for want of entries, and the requester still waits for it, the requester gets no
+     response and ends the connection by its retry limit.
 
 Events
 ------
@@ -1139,9 +1176,10 @@ bit    event
 =====  =============================================================================
 0      Read accepted into the table (allocated, recycled or refilled entry)
 1      duplicate Read queued for replay
-2      Read refused (depth, table full, duplicate outside the window)
+2      Read refused (depth, table full, a duplicate naming a PSN that carried no Read)
 3      read-response header issued
-4      duplicate Read dropped: its entry has two jobs outstanding
+4      duplicate Read dropped: its entry has two jobs outstanding, or it matches no entry and
+       names a PSN before its queue's oldest live entry (Window)
 5      NAK invalid issued for a refused Read (taken by the refusal output)
 6      a queue's oldest entry recycled for a new Read (at the queue's depth, abandoning its
        replays outstanding, if any)
@@ -1194,12 +1232,13 @@ counts, refusal flags and flushed count, and of every queue's jobs in order, eac
 entry, the fill it was made for and its kind, updated at each operation's D; against it, the
 queue-table row D decides on, after forwarding: head, tail, entries, live entries, jobs
 outstanding and refusal flag; each duplicate's walk result, the model's newest live entry
-holding the PSN; each new Read's decision by the Window rule; allocation only of an entry no
-queue holds, recycle only of the queue's oldest entry, a replay only below two jobs on its
-entry, each done report its queue's oldest job, each job offered to the generator its queue's
-oldest and marked abandoned exactly when made for an earlier fill; no overflow of the
-per-queue job FIFOs or the run
-FIFO, at most one push into the run FIFO per cycle from its three sources (a dequeued job, a
+holding the PSN; each new Read's and each duplicate's decision by the Window rule (a
+duplicate: replay, drop at two jobs, drop before the oldest live entry, else refuse);
+allocation only of an entry no queue holds, recycle only of the queue's oldest entry, a
+replay only below two jobs on its entry, each done report its queue's oldest job, each job
+offered to the generator its queue's oldest and marked abandoned exactly when made for an
+earlier fill; no overflow of the per-queue job FIFOs or the run FIFO, at most one push into
+the run FIFO per cycle from its three sources (a dequeued job, a
 push of D, a put-back job), refusals held until taken; refusal order: a NAK sent at once only for a
 queue with no entry and withheld only for a queue with one, at most one deferred refusal per
 queue, and a deferred refusal's job done only after as many done reports of its queue as the
@@ -1223,7 +1262,10 @@ piece end on the gather response stream finds an issued packet; each refused pac
 merged or dropped, offered to the refusal queue only when it takes it and dropped only when
 it is full; no packet issued for a job marked to end; channel rules on its outputs). Unit
 benches written with the design (``dv/unit/resp``, not independent tests: stimulus for these
-checkers with checks of their own): ``rdt_*`` (the table), ``rrg_*`` (the generator: key
+checkers with checks of their own): ``rdt_*`` (the table; also directed duplicates of known
+outcome: copies of a recycled Read at depth 1 across the PSN wrap dropped, a copy of the held
+Read replayed, a PSN after it refused, and on a queue below its depth a PSN before all its
+Reads dropped), ``rrg_*`` (the generator: key
 refusals mid-Read at random times, abandoned jobs, each refused Read's NAK access, no packet
 after a job's stop) and ``ackt_*`` (the ACK timer at timers 1, 5, 64 and 1,024: its bound,
 send-now order, no held ACK lost).

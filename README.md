@@ -494,11 +494,13 @@ Weaknesses found by reasoning or probes
 - Responder Read path: a key refusal that finds the generator's four-entry refusal queue full
   is not answered (counted, event 9); a later job of a refused Read (a replay, or a job put
   back after a burst) still issues its packets and draws one more NAK; a late copy of a Read
-  whose entry was recycled is refused with NAK invalid and ends the connection (by reasoning,
-  not tested); a RD_RESP_DEPTH set above the peer's RD_REQ_DEPTH breaks the premise of the
-  recycle rule. A held ACK's wait is bounded only in cycles with room in the ACK output FIFO.
-  The table's original-response flags, the held ACKs' age matrix and the generator's 64
-  handle comparators are not synthesized.
+  whose entry was recycled is dropped, so where the table recycled it below the queue's depth
+  (short of entries) and the requester still waits for it, the connection ends by the
+  requester's retry limit; a RD_RESP_DEPTH set above the peer's RD_REQ_DEPTH breaks the
+  premise of the recycle rule. A held ACK's wait is bounded only in cycles with room in the
+  ACK output FIFO. The table's original-response flags and its walk's flag of a duplicate
+  before the queue's oldest entry, the held ACKs' age matrix and the generator's 64 handle
+  comparators are not synthesized.
 - Responder, Write-with-immediate ends out of order: the four records per queue widen each
   tail FIFO entry by 240 bits and each engine input entry by 30, and add the released count's
   compares and the list shift behind the classify stage's C1 decision (the path that already
