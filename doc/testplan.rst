@@ -114,6 +114,10 @@ Read errors at the responder           top: rc_read_key_bounds, _tag, _pd,    NA
 Read within its depth during a         top: rc_rd_dup_depth (RD_RESP_DEPTH    the Read answered, no NAK, QPs READY
 duplicate's replay                     1; the peer's next Read arrives while
                                        the table replays the answered one)
+Late copy of an answered Read after    top: rc_rd_late_copy (RD_RESP_DEPTH    no NAK, every Read answered with its
+the requester's later Reads            1; _d2_: 2, the copy after the next    data, a copy answered with its Read's
+                                       two Reads; 1 to 3 responses, the copy  data or dropped, QPs READY
+                                       0 to 200 cycles behind the new Read)
 Read placement failure at the          top: rc_rd_place_b_* (SLVERR, DECERR   one CQE per WQE in WQE order, the
 requester, the completion stream       on the first response's write, lkey    Read's with the code, later ones
 behind it                              rights; the Write's ACK first),        FLUSH, no success after the error,

@@ -88,6 +88,7 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_read_place_err.svh"
   `include "e2e/omr_e2e_ack_rate.svh"
   `include "e2e/omr_e2e_push_kind.svh"
+  `include "e2e/omr_e2e_read_late_copy.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -389,6 +390,10 @@ package omr_e2e_pkg;
       "push_kind": begin
         omr_e2e_push_kind t_push_kind = new(name, env);
         return t_push_kind;
+      end
+      "read_late_copy": begin
+        omr_e2e_read_late_copy t_read_late_copy = new(name, env);
+        return t_read_late_copy;
       end
       default: return null;
     endcase
