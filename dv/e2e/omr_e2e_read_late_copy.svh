@@ -258,6 +258,7 @@ class omr_e2e_read_late_copy extends omr_e2e_read_base;
     int unsigned posted = 0;
     int at_new;
     int at_copy;
+    string outcome;
     bit [`OMR_CTX_LINE_W-1:0] l;
     setup_eq();
     for (int i = 0; i < 2; i++) begin
@@ -382,6 +383,9 @@ class omr_e2e_read_late_copy extends omr_e2e_read_base;
     foreach (sw_old[s]) begin
       at_new  = -1;
       at_copy = -1;
+      if (n_nak_of[sw_old[s]] != 0) outcome = "refused";
+      else if (n_rsp_copy[sw_old[s]] != 0) outcome = "answered";
+      else outcome = "dropped";
       foreach (rx_psn[i]) begin
         if (at_new < 0 && rx_psn[i] == 32'(rd[sw_new[s]].first_psn) && !rx_retry[i]) at_new = i;
         if (at_copy < 0 && rx_psn[i] == 32'(rd[sw_old[s]].first_psn) && rx_retry[i]) at_copy = i;
@@ -403,8 +407,7 @@ class omr_e2e_read_late_copy extends omr_e2e_read_base;
              n_rsp_copy[sw_old[s]],
              sw_old[s],
              n_nak_of[sw_old[s]],
-             (n_nak_of[sw_old[s]] != 0) ? "refused" :
-                 (n_rsp_copy[sw_old[s]] != 0) ? "answered" : "dropped"
+             outcome
              ));
     end
     foreach (req_by_psn[k])
