@@ -992,7 +992,11 @@ Window
    entry and the table at one operation per cycle. It is right while the oldest live entry's
    first PSN lies less than 2^23 before the duplicate's; on a queue whose oldest held Read is
    further behind, a duplicate that matches no entry is dropped instead of refused (one that
-   matches is replayed as before).
+   matches is replayed as before). ``make test TESTS='rc_rd_late_copy_*'`` delivers a copy of
+   each answered Read (retransmission flag set) after the queue's next Read at depth 1 and
+   after its next two at depth 2, 0 to 200 core_clk cycles behind it, at both configurations,
+   and checks that the responder sends no NAK, every Read completes with its data and both
+   QPs stay READY; ``make test TESTS='rdt_*'`` drives the table's cases directly (Checkers).
 
    How a replay is abandoned, with the table at one operation per cycle. Each entry keeps on
    flops, beside its jobs outstanding (0 to 3), whether its original response is outstanding
