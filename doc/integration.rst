@@ -113,7 +113,9 @@ Bring-up sequence
 3. Create CQs (completion unit block), register memory (key table entries), create QPs
    (context in DRAM, ``QP_CMD`` INVAL, scheduler queue entry, ``QP_CMD`` ACCEPT; the INVAL
    resets the queue's scheduler producer index to 0, and the entry write, which sets burst,
-   class and enable, keeps it, so a queue created again starts at index 0). For each
+   class and enable, keeps it, so a queue created again starts at index 0; the INVAL also
+   clears requester retransmission's Read placement failure records of the queue, so a queue
+   created again never fails a Read with its older incarnation's error). For each
    reliable-connection QP firmware sets RQ_STRIDE from the largest SGE count it will post to
    that RQ, sizes the RQ ring for ``2^RQ_LOG / stride`` receive WQEs, and from then on writes
    each receive WQE at RQ_PI and advances RQ_PI by the stride (*DRAM structures*, RQ ring; the
@@ -145,8 +147,9 @@ would say so (TMR_QUEUED), cannot be read. The sequence:
 4. The creation sequence: the new context in DRAM, ``QP_CMD`` INVAL, the scheduler queue
    entry, ``QP_CMD`` ACCEPT with data 1. The INVAL also removes the queue from the
    broken-queue set, resets the queue's scheduler entry (producer index 0, no park or mark of
-   the older queue: *Doorbell scheduler*, Re-creation) and marks the queue's SQ and RQ
-   descriptor cells invalid, so the new queue, whose rings start again at index 0, never runs
+   the older queue: *Doorbell scheduler*, Re-creation), clears requester retransmission's
+   Read placement failure records of the queue and marks the queue's SQ and RQ descriptor
+   cells invalid, so the new queue, whose rings start again at index 0, never runs
    on the producer index or the WQE blocks of the older one. It ends any segmenter service of
    the older queue still waiting for WQE blocks, which sends nothing, writes no context and
    reports an error to the scheduler (*WQE parser and segmenter*, Stops); the scheduler then

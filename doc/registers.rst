@@ -163,9 +163,11 @@ value  name         action
 2      FLUSH        write the line back if dirty and drop it
 3      INVAL        drop the cached line without write-back; then reset the queue's
                     scheduler entry (producer index 0, not parked, no marks; enable,
-                    class and burst kept) and mark the queue's SQ and RQ descriptor
-                    cells invalid (the write completes once the scheduler and then
-                    the descriptor cache have taken that)
+                    class and burst kept), mark the queue's SQ and RQ descriptor
+                    cells invalid and clear requester retransmission's failure
+                    records of the queue (the write completes once the scheduler
+                    and then the descriptor cache and requester retransmission
+                    have taken that)
 4      ACCEPT       set the RX parser's accept bit of the QP to QP_DATA[0]
 =====  ===========  ================================================================
 
@@ -174,7 +176,9 @@ scheduler queue entry (scheduler block), then ``ACCEPT`` with data 1. The ``INVA
 keeps a queue created again (same QPN) from running on its older incarnation's state: the
 context line, the scheduler's SQ producer index and park of the queue (*Doorbell scheduler*,
 Re-creation), and the WQE blocks that the descriptor cache still holds for its SQ and RQ ring
-indices, and any refill of them still in flight (*Descriptor cache*, Invalidation). The
+indices, and any refill of them still in flight (*Descriptor cache*, Invalidation), and
+requester retransmission's records of a Read placement failure of the older queue
+(*Requester retransmission*, Clears of a DRAIN and an INVAL). The
 scheduler queue entry write that follows (``QT_DATA``: burst, class, enable) leaves the
 producer index as the ``INVAL`` set it, 0, as the new rings start at index 0; firmware rings no
 doorbell until it posts. A QP reported broken by

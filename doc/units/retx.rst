@@ -27,7 +27,9 @@ context tags, 16 forwarding entries.
 Channels: ``s_ack`` (RX packet descriptors: ACK, NAK, read responses), ``s_wrec`` (window
 records from the segmenter), ``m_ctx_req`` / ``s_ctx_rsp``, ``m_rwd`` and ``s_rwd_done``,
 ``m_kick``, ``m_cqe``, ``m_err``, ``m_free``, ``s_fence`` / ``m_fence_done`` (the error
-controller's fence, Error fence below), the register bus of block 0x007000, ``cfg_tick``
+controller's fence, Error fence below), ``s_inv`` (a ``QP_CMD`` INVAL of a queue, from the
+register block after the scheduler's entry reset: Clears of a DRAIN and an INVAL), the
+register bus of block 0x007000, ``cfg_tick``
 (one pulse per timer tick, every TICK core cycles), ``init_done``, ``ev_pulse[16]``,
 ``ev_rd_pulse[16]`` (read-response events and, in bits 8 and up, the NAK and rewind kinds
 apart: unit 14 of the event bus), and for read-response placement ``m_rtx`` / ``s_rtxr`` (key unit, local write
@@ -132,7 +134,7 @@ Structure
 
 ``omr_retx_rdp``
    Read-response placement (below): key requests, piece FIFO, scatter stage, completion FIFO,
-   failed-queue list.
+   completion stage with the queues' failure records.
 
 ``omr_retx_rdp_sge``
    The SGE walk of placement: the Read SGE table (``RD_ENT`` = 4 entries of 18 SGE slots in a
@@ -140,10 +142,18 @@ Structure
    part per SGE.
 
 CQE queue
-   Four entries in ``omr_retx``; each CQE request waits there for the Read ends before it (see
-   Read responses). Every Read end has an entry, an unsignaled Read's a status marker that
-   never reaches the completion unit. A four-entry list of queues with a failed Read end
-   (Error fence) drops their later CQEs.
+   A four-entry FIFO and a head stage in ``omr_retx``; each CQE request waits in the head stage
+   for the Read ends before it (see Read responses). Every Read end has an entry, an
+   unsignaled Read's a status marker that never reaches the completion unit. The failed
+   Read-end records (Failed Read ends) drop the later CQEs of a queue with a failed Read end.
+
+``omr_retx_qrec``
+   A per-queue record table, used twice: placement's failure records and the failed Read-end
+   records (Failed Read ends, below, with their sizes). ``NUM_QP`` records of a few bits, all
+   zero after a reset sweep of one RAM word per cycle, packed several to a word of an
+   ``omr_ram_1r1w`` with one write lane per record; one read per cycle, answered in the next
+   cycle with the write of the read's cycle forwarded; writes from several requesters, one per
+   cycle by fixed priority, the first of which is never refused.
 
 Error fence and error reports
    In ``omr_retx`` (Error fence, below): the fence's state machine and the eight-entry error
@@ -200,7 +210,8 @@ An ACK for a queue whose STATE is not READY drops all the queue's records withou
 writes nothing, and an expiry of such a queue writes its timer flags alone (byte 96:
 TMR_ARMED, RNR_WAIT, TMR_QUEUED), never CPL_IDX, so the error fence ends every CPL_IDX write of
 the queue (Error fence); an ACK whose READ returned a fill error only releases its frame. A ``DRAIN``
-register write drops every record of a queue without CQEs: firmware uses it when it destroys or
+register write drops every record of a queue without CQEs and clears its failure records
+(Clears of a DRAIN and an INVAL): firmware uses it when it destroys or
 resets a QP whose records may remain (a queue moved to ERROR by another unit's report keeps its
 records until an ACK or a drain removes them).
 
@@ -333,13 +344,24 @@ Key requests and scatters (``omr_retx_rdp``)
    address zero) but keeps its place and its ``free``; a direct part is one zero-length
    scatter with ``free``. Each scatter takes a completion slot (16) when it leaves.
 Completions and status
-   Completions (``s_sct_cpl``) return in request order. A refused piece, a direct part with a
-   code (past the Read or the SGEs, a fetch error) or a write error (``s_sct_cpl_err``) puts the queue in a four-entry failed-queue list and,
-   when it was not listed, reports it (``m_err``: ``OMR_ERR_LOC_PROT`` or ``_KEY_WALK`` from
-   the key unit, ``OMR_ERR_LOC_LEN``, ``OMR_ERR_AXI_DESC``, ``OMR_ERR_AXI_SCATTER``), so the error controller moves
-   the queue to ERROR; other queues are not affected. The completion of a Read's last
-   response is a Read end: its status is failed if that scatter failed or the queue is listed
-   (a failure of an earlier response of the Read), and the entry leaves the list.
+   Completions (``s_sct_cpl``) return in request order. Each reads its queue's failure record
+   ({failed, code}, one per queue in ``omr_retx_qrec``) in its cycle and is decided in the
+   next, the completion stage, whose write of the record the table forwards to a completion
+   of the same queue right behind it. A refused piece, a direct part with a code (past the
+   Read or the SGEs, a fetch error) or a write error (``s_sct_cpl_err``) of a queue without a
+   record sets the record and reports the queue (``m_err``: ``OMR_ERR_LOC_PROT`` or
+   ``_KEY_WALK`` from the key unit, ``OMR_ERR_LOC_LEN``, ``OMR_ERR_AXI_DESC``,
+   ``OMR_ERR_AXI_SCATTER``), so the error controller moves the queue to ERROR; other queues
+   are not affected; a queue with a record is not reported again. The completion of a Read's
+   last response is a Read end: its status is failed if that scatter failed or the queue has a
+   record (a failure of an earlier response of the Read), and the record is cleared. A record
+   whose Read end is never placed (the last response came after ERR_PEND and was drained) is
+   cleared by a ``DRAIN`` or a ``QP_CMD`` INVAL of the queue (Failed Read ends), so a queue
+   created again never finds it. The records take 16,384 x 9 bits (147,456) at
+   enclosure-100g, four to a 36-bit word: 4,096 words, tiled from 32 register-file macros of
+   128 x 64 (about 8,800 um2 of macro area by the platform's Liberty areas, the cheapest of
+   the three shapes by ``omr_rf_asap7``'s cost); 64 x 9 (576 bits, flops) at boot-25g. Not
+   synthesized or timed.
 CQE queue
    Read ends are numbered in hand-off order. Every CQE request of the unit carries the number
    of Read ends handed to placement up to its push, and leaves only when that many Read ends
@@ -349,20 +371,47 @@ CQE queue
    written. The hold is in this unit, not in the completion unit's sequence-number compare:
    the engine's retirement pointer does not stop at requester scatter errors, so a CQE
    released by it could not carry the failure. The CQEs go out with SEQ_VALID = 0. At most 16
-   Read ends are between hand-off and completion and at most 16 beyond the CQE queue's head
-   (a job of a last response waits otherwise), so the 32-entry status table is never
-   overwritten before its CQE reads it. An unsignaled Read's end pushes a status marker into
+   Read ends are between hand-off and completion and at most 16 beyond the oldest CQE request
+   (the head stage's, else the FIFO's head; a job of a last response waits otherwise), so the
+   32-entry status table is never overwritten before its CQE reads it. The FIFO's head moves
+   into the head stage and reads its queue's failed Read-end record as it moves (Failed Read
+   ends); the stage decides in the next cycle, on the table's output, and keeps a copy of the
+   record that follows every later write of its queue while it waits, so entries leave one
+   per cycle back to back. An unsignaled Read's end pushes a status marker into
    the queue, which leaves without reaching the completion unit.
 Failed Read ends
-   A Read end's CQE (or marker) that leaves with a failure puts its queue in a four-entry list
-   with the SQ index of the WQE after the Read (of the Read itself when it is unsignaled).
-   Records after the Read may have retired already: the Read end's walk goes on with an ACK
-   kept past the Read, and later ACKs retire more until the queue leaves READY, all before an
-   AXI write error on the Read's placement is known (its completion returns last). Every CQE
-   (and marker) of a listed queue that leaves later is dropped, and the error fence sets the
-   queue's CPL_IDX to the listed index, so the segmenter's flush completes those WQEs: the WQE
-   after the Read with ERR_SYN (the code), the rest with ``OMR_ERR_FLUSH``. The entry leaves at
-   the queue's fence or at a ``DRAIN`` of the queue.
+   A Read end's CQE (or marker) that leaves the head stage with a failure sets its queue's
+   failed Read-end record ({listed, SQ index}, one per queue in ``omr_retx_qrec``) with the SQ
+   index of the WQE after the Read (of the Read itself when it is unsignaled). Records after
+   the Read may have retired already: the Read end's walk goes on with an ACK kept past the
+   Read, and later ACKs retire more until the queue leaves READY, all before an AXI write
+   error on the Read's placement is known (its completion returns last). Every CQE (and
+   marker) of a listed queue that leaves later is dropped, and the error fence sets the
+   queue's CPL_IDX to the recorded index, so the segmenter's flush completes those WQEs: the
+   WQE after the Read with ERR_SYN (the code), the rest with ``OMR_ERR_FLUSH``. The record is
+   cleared at the queue's fence, at a ``DRAIN`` of the queue and at a ``QP_CMD`` INVAL of it.
+   Every queue has its record, so however many queues fail together none is lost before its
+   fence. The head stage's setting write is never refused (the CQE it goes with is never held
+   back by the table); the clears (fence, DRAIN, INVAL, in that order) wait for a cycle
+   without it, and the fence's read of the record takes the read port before a head load.
+   The records take 16,384 x 17 bits (278,528) at enclosure-100g, two to a 34-bit word: 8,192
+   words, tiled from 64 register-file macros of 128 x 64 (about 17,600 um2 of macro area);
+   64 x 17 bits (1,088, one macro of 32 x 46 under ``OMR_ASAP7``) at boot-25g. Not
+   synthesized or timed.
+Clears of a DRAIN and an INVAL
+   A ``DRAIN`` first drops the queue's window records (processing stage); then it clears the
+   queue's placement failure record once every placement job handed to placement up to the
+   drop has had its last completion, and its failed Read-end record once every CQE request
+   pushed up to the drop has left the head stage, since either could still set its record.
+   ``DRAIN`` reads busy until both are cleared. The ``QP_CMD`` INVAL that creates a queue again
+   reaches this unit on ``s_inv`` (valid/ready), together with the descriptor cache's cell
+   invalidation (the top level offers it to each only while the other is ready, and the
+   command completes once both took it); it clears both records of the queue within a few
+   cycles, and the channel takes the next INVAL only once they are cleared. The INVAL does not
+   wait for placement or the CQE queue: firmware stops the older queue's RX (``QP_CMD``
+   ACCEPT 0) and drains it (``DRAIN``, which waits for them) before it creates the queue
+   again, as in the *Integration guide*, Re-creating a broken QP, steps 1 and 2. Raw queues
+   have no records.
 NAK remote access on a Read
    A NAK access (or invalid, operational) error naming a Read's PSN takes the fatal-NAK path
    of ACK and NAK processing: the records before it retire, the Read is the first record not
@@ -644,9 +693,12 @@ the request is left in this unit:
    reports). The context cache serves one QP's requests in order, so the segmenter's flush,
    whose READ follows the error controller's ERROR write and kick, reads the last CPL_IDX this
    unit wrote, and the CQEs of the queue reach the completion unit before the flush's.
-3. A queue in the list of failed Read ends gets its CPL_IDX set to the listed index (a masked
-   write of bytes 88..89 through the write queue, which takes it before the processing
-   stage's write of that cycle), waited for as in step 2; the entry then leaves the list.
+3. It reads the queue's failed Read-end record (Failed Read ends; one cycle). A queue with a
+   failed Read end gets its CPL_IDX set to the recorded index (a masked write of bytes 88..89
+   through the write queue, which takes it before the processing stage's write of that
+   cycle), waited for as in step 2. No CQE request of the queue reaches the head stage after
+   step 2 (the events after ERR_PEND push none), so the record does not change meanwhile.
+4. It clears the record and answers in the cycle the clear is written.
 
 This covers every path that writes CPL_IDX: only the processing stage and the fence write it,
 and neither writes it for a queue after its fence (an expiry of a queue not READY writes byte 96
@@ -759,8 +811,8 @@ its continuation blocks (the DMA descriptor client's read latency, the memory mo
 latency at the top level, plus four cycles per block) before the walk starts; every other
 queue's responses wait behind it. A response's payload of up to ``MAX_MTU`` bytes takes at
 least ``MAX_MTU / (DATA_W / 8)`` cycles of the scatter (64 at enclosure-100g for 4 KB), more
-than the walk's cycles for a few parts. The pieces leave at one scatter per cycle. A Read's CQE leaves one cycle
-after its last completion at the earliest. These are design figures from the design and smoke runs outside the test suite; no test
+than the walk's cycles for a few parts. The pieces leave at one scatter per cycle. A Read's CQE leaves two cycles
+after its last completion at the earliest (the completion stage, then the Read-end count). These are design figures from the design and smoke runs outside the test suite; no test
 measures them.
 
 Registers (block 0x007000)
@@ -771,8 +823,9 @@ The block is shared with the responder, which has no registers; this unit answer
 =======  ==========  ====  ======  ==========================================================
 offset   name        mode  reset   content
 =======  ==========  ====  ======  ==========================================================
-0x000    DRAIN       RW    0       write [14:0] a queue: drop its records without CQEs; read
-                                   [31] busy, [14:0] the queue
+0x000    DRAIN       RW    0       write [14:0] a queue: drop its records without CQEs and
+                                   clear its failure records (Clears of a DRAIN and an
+                                   INVAL); read [31] busy, [14:0] the queue
 0x004    WIN_FREE    RO    —       free window record slots
 0x008    STATUS      RO    —       [0] reset sweeps done, [1] an ACK or drain in progress,
                                    [2] an arm event went to the pending set (sticky until
@@ -869,7 +922,11 @@ error code only for jobs without payload), ``omr_retx_rdp_chk`` (channel rules, 
 reservations within the piece FIFO, pieces only
 against a reservation and a request, at most two per request, completions only for issued
 scatters, the report FIFO never full at a failure, one ``free`` per job in job order, the Read
-end on the completion of the scatter that carried it, zero-length scatters without address),
+end and the job end one cycle after the completion of the scatter that carried them, the
+completion stage's record write never refused, zero-length scatters without address),
+``omr_retx_qrec_chk`` (one write granted per cycle, only to a request and by priority, none
+during the reset sweep, request 0 always granted after it; every read after the sweep against
+the checker's own copy of the records),
 ``omr_retx_arm_chk`` (no arm event lost, end to end against the checker's own record of the
 queues owed an event: whenever the unit is idle, no queue with a record taken since its last
 event is left without one; every drain of the pending set emits a queue whose bit was set and
@@ -883,7 +940,11 @@ tick it leaves). The write-group check of
 ``omr_retx_chk`` covers bytes 84..99 (or CPL_IDX alone, the fence's write, or byte 96 alone,
 an expiry of a queue not READY); the same checker
 asserts that every error report of the processing stage finds room in the report FIFO
-(``a_rep_room``) and that a fence is answered only after a request (``a_fence_answer``).
+(``a_rep_room``), that a fence is answered only after a request (``a_fence_answer``), that
+the head stage's record insertion is never refused, that the INVAL channel holds its offer,
+and that once a CQE request of a queue with a failure status has left, none of that queue
+with success follows until its fence answers, a ``DRAIN`` of it finishes or an INVAL of it is
+taken (the checker's own set of queues; an unsignaled Read's marker is not visible to it).
 
 Measured
 --------
@@ -1082,12 +1143,11 @@ Read-path limits
   comes after ERR_PEND, it is drained with the records: the Read is the oldest uncompleted
   WQE and the flush gives it the code, as for a fatal NAK. Either way there is one CQE per
   WQE, in WQE order, and none with success after the Read's.
-* The failed-queue list of placement has four entries; with more than four queues failing at
-  once an entry is replaced and a later Read end of the replaced queue may complete with
-  success although an earlier response of it failed (the queue is in ERROR by then). The
-  list of failed Read ends (Failed Read ends) has four entries, replaced round-robin: with
-  more than four queues whose failed Read ends complete before their fences, a replaced
-  queue's later CQEs leave (with success, as retired) and its CPL_IDX stays past them.
+* Placement's failure records and the failed Read-end records are one per queue
+  (``omr_retx_qrec``): none is replaced, however many queues fail together, and none
+  outlives its queue's failure (Read end, fence, ``DRAIN``, ``QP_CMD`` INVAL). A placement
+  job or CQE request of the older queue still in flight at a ``QP_CMD`` INVAL would set a
+  record again: the INVAL does not wait for them, the ``DRAIN`` before it does.
   The report FIFO of placement has 16 entries; the checker asserts it is never full when a
   failure arrives (no test makes it so).
 * A fatal NAK naming a PSN past an unfinished Read makes the Read the failing WQE (the walk

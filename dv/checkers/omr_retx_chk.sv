@@ -6,7 +6,12 @@
 // requests; every frame taken on s_ack is freed exactly once (m_free or a scatter's free); a
 // CQE leaves only after every scatter up to the last one of every Read end before it has its
 // completion (the Read ends' last scatters are found through the placement's completion
-// entries, the count is the checker's own).
+// entries, the count is the checker's own). Failed Read ends: once a CQE request of a queue
+// with a failure status has gone to the completion unit, no CQE request of that queue with
+// success follows until the queue's fence answers, a DRAIN of it finishes or a QP_CMD INVAL of
+// it is taken (the queue's set is the checker's own); the head stage's insertion into the
+// failed Read-end records is never refused, and none is made before their reset sweep ends;
+// an INVAL is offered only when the channel can take it, so none is lost.
 `include "omr_defs.vh"
 
 module omr_retx_chk #(
@@ -70,9 +75,18 @@ module omr_retx_chk #(
     input logic                  rep_room,
     input logic                  s_fence_valid,
     input logic                  s_fence_ready,
+    input logic [     QID_W-1:0] s_fence_qid,
     input logic                  m_fence_done,
     input logic                  s_reg_valid,
-    input logic                  m_reg_ack
+    input logic                  m_reg_ack,
+    input logic                  s_inv_valid,
+    input logic                  s_inv_ready,
+    input logic [     QID_W-1:0] s_inv_qid,
+    input logic                  drain_done,
+    input logic [     QID_W-1:0] drain_q,
+    input logic                  gr_ins,
+    input logic                  gr_ins_ready,
+    input logic                  gr_init
 );
 
   omr_stream_chk #(
@@ -312,6 +326,56 @@ module omr_retx_chk #(
   assert property (@(posedge clk) disable iff (rst) s_sct_cpl_valid |-> cpl_cnt < sct_cnt)
   else $error("omr_retx_chk: scatter completion without a scatter");
 
+  // No success after a failed Read end's CQE, per queue, until the queue's record may end.
+  bit                      failed_q[int unsigned];
+  logic        [QID_W-1:0] fence_q;
+  int unsigned             cqe_q;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      failed_q.delete();
+    end else begin
+      if (m_cqe_valid && m_cqe_ready) begin
+        cqe_q = int'(m_cqe_desc[`OMR_CQR_QID+:QID_W]);
+        if (m_cqe_desc[`OMR_CQR_STATUS+:8] != 8'd0) begin
+          failed_q[cqe_q] = 1'b1;
+        end else if (failed_q.exists(cqe_q)) begin
+          $error("omr_retx_chk: queue %0d: CQE request with success after its failed Read end",
+                 cqe_q);
+        end
+      end
+      if (s_fence_valid && s_fence_ready) begin
+        fence_q <= s_fence_qid;
+      end
+      if (m_fence_done) begin
+        failed_q.delete(int'(fence_q));
+      end
+      if (drain_done) begin
+        failed_q.delete(int'(drain_q));
+      end
+      if (s_inv_valid && s_inv_ready) begin
+        failed_q.delete(int'(s_inv_qid));
+      end
+    end
+  end
+
+  a_ins_grant :
+  assert property (@(posedge clk) disable iff (rst) gr_ins |-> gr_ins_ready && gr_init)
+  else $error("omr_retx_chk: failed Read-end insertion refused by the record table");
+
+  // The descriptor cache and this unit take an INVAL together (top-level fork): this unit is
+  // offered it only while the descriptor cache is ready, which stays so until both take it,
+  // so the offer is held until taken.
+  omr_stream_chk #(
+      .W  ($bits(s_inv_qid)),
+      .MSG("omr_retx_chk: INVAL dropped or changed before ready")
+  ) a_inv_hold (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(s_inv_valid),
+      .ready(s_inv_ready),
+      .data (s_inv_qid)
+  );
+
   a_reg_answer :
   assert property (@(posedge clk) disable iff (rst) s_reg_valid |=> m_reg_ack)
   else $error("omr_retx_chk: register access not answered in the next cycle");
@@ -379,7 +443,16 @@ bind omr_retx omr_retx_chk #(
     .rep_room        (eq_s_ready),
     .s_fence_valid   (s_fence_valid),
     .s_fence_ready   (s_fence_ready),
+    .s_fence_qid     (s_fence_qid),
     .m_fence_done    (m_fence_done),
     .s_reg_valid     (s_reg_valid),
-    .m_reg_ack       (m_reg_ack)
+    .m_reg_ack       (m_reg_ack),
+    .s_inv_valid     (s_inv_valid),
+    .s_inv_ready     (s_inv_ready),
+    .s_inv_qid       (s_inv_qid),
+    .drain_done      (drain_done),
+    .drain_q         (drain_q_reg),
+    .gr_ins          (gr_ins),
+    .gr_ins_ready    (gr_wr_ready[0]),
+    .gr_init         (gr_init)
 );

@@ -4,8 +4,9 @@
 // reservation; at most two pieces per key request; a completion only for an issued scatter;
 // the report FIFO has room for every new failure; each job frees its frame exactly once (one
 // scatter with free per job, in job order, counted by the checker); a refused piece or a
-// direct scatter writes nothing; a Read end is signalled only by the completion of the
-// scatter that carried the end.
+// direct scatter writes nothing; a Read end and a job's end are signalled only in the cycle
+// after the completion of the scatter that carried them; the completion stage's write of the
+// failure records is never refused and none is made before the records' reset sweep ends.
 module omr_retx_rdp_chk #(
     parameter int QID_W = 15,
     parameter int RXH_W = 8
@@ -40,7 +41,12 @@ module omr_retx_rdp_chk #(
     input logic             fl_new,
     input logic             rpt_s_ready,
     input logic             sc_end_reg,
-    input logic             end_done
+    input logic             sc_free_reg,
+    input logic             end_done,
+    input logic             job_done,
+    input logic             fr_wr,
+    input logic             fr_wr_ready,
+    input logic             fr_init
 );
 
   omr_stream_chk #(
@@ -139,7 +145,9 @@ module omr_retx_rdp_chk #(
 
   // One free per job, in job order: the checker queues each job's frame and end flag.
   logic [RXH_W:0] jobq[$];
-  logic           endq[$];
+  logic [1:0] endq[$];  // {frees its frame (job end), Read end} per scatter
+  logic cpl_d;  // a completion was taken in the previous cycle
+  logic [1:0] end_d;  // its flags
   always_ff @(posedge clk) begin
     if (!rst) begin
       if (s_job_valid && s_job_ready) begin
@@ -160,19 +168,33 @@ module omr_retx_rdp_chk #(
         end
       end
       if (m_sct_valid && m_sct_ready) begin
-        endq.push_back(sc_end_reg);
+        endq.push_back({sc_free_reg, sc_end_reg});
       end
+      // The completion stage signals a completion's Read end and job end one cycle later.
+      if (cpl_d && end_done != end_d[0]) begin
+        $error("omr_retx_rdp_chk: Read end signalled on the wrong completion");
+      end
+      if (cpl_d && job_done != end_d[1]) begin
+        $error("omr_retx_rdp_chk: job end signalled on the wrong completion");
+      end
+      if (!cpl_d && (end_done || job_done)) begin
+        $error("omr_retx_rdp_chk: Read end or job end signalled without a completion");
+      end
+      cpl_d <= s_sct_cpl_valid && endq.size() != 0;
       if (s_sct_cpl_valid && endq.size() != 0) begin
-        if (end_done != endq[0]) begin
-          $error("omr_retx_rdp_chk: Read end signalled on the wrong completion");
-        end
+        end_d <= endq[0];
         void'(endq.pop_front());
       end
     end else begin
       jobq.delete();
       endq.delete();
+      cpl_d <= 1'b0;
     end
   end
+
+  a_stage_write :
+  assert property (@(posedge clk) disable iff (rst) fr_wr |-> fr_wr_ready && fr_init)
+  else $error("omr_retx_rdp_chk: completion stage's failure-record write refused");
 
   a_end_mark_free :
   assert property (@(posedge clk) disable iff (rst) m_sct_valid && sc_end_reg |-> m_sct_free)
@@ -219,5 +241,10 @@ bind omr_retx_rdp omr_retx_rdp_chk #(
     .fl_new         (fl_new),
     .rpt_s_ready    (rpt_s_ready),
     .sc_end_reg     (sc_end_reg),
-    .end_done       (end_done)
+    .sc_free_reg    (sc_free_reg),
+    .end_done       (end_done),
+    .job_done       (job_done),
+    .fr_wr          (fr_set || fr_clr),
+    .fr_wr_ready    (fr_ready[0]),
+    .fr_init        (fr_init)
 );

@@ -67,6 +67,7 @@ dv/checkers/omr_retx_chk.sv
 dv/checkers/omr_retx_fwd_chk.sv
 dv/checkers/omr_retx_proc_chk.sv
 dv/checkers/omr_retx_rdp_sge_chk.sv
+dv/checkers/omr_retx_qrec_chk.sv
 dv/checkers/omr_retx_rdp_chk.sv
 dv/checkers/omr_retx_wheel_chk.sv
 dv/checkers/omr_rr_arb_chk.sv

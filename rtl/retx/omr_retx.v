@@ -168,6 +168,10 @@ module omr_retx #(
     output wire                       s_fence_ready,     // taken
     input  wire [          QID_W-1:0] s_fence_qid,       // queue
     output wire                       m_fence_done,      // the fence is complete (pulse)
+    // QP_CMD INVAL of a queue (created again): its failure records are cleared
+    input  wire                       s_inv_valid,       // INVAL offered
+    output wire                       s_inv_ready,       // taken
+    input  wire [          QID_W-1:0] s_inv_qid,         // queue
     output wire [      `OMR_EV_W-1:0] ev_pulse,          // events (doc: Requester retransmission)
     output wire [      `OMR_EV_W-1:0] ev_rd_pulse        // read-response events (same chapter)
 );
@@ -232,6 +236,17 @@ module omr_retx #(
   // DRAIN register (register block below): the queue being drained
   reg                            drain_v_reg;
   reg  [              QID_W-1:0] drain_q_reg;
+  wire                           drain_busy;  // DRAIN bit 31
+  // Failure-record clears of a DRAIN and of a QP_CMD INVAL (register block below):
+  // placement's record (a) and the failed Read-end record (b)
+  wire                           dclr_a_v;
+  wire                           dclr_a_ready;
+  wire                           iclr_a_v;
+  wire                           iclr_a_ready;
+  wire                           rdp_job_done;  // a placement job's last completion
+  wire                           rdp_init;
+  wire [               QP_W-1:0] dclr_q;
+  wire [               QP_W-1:0] iclr_q;
 
   // ------------------------------------------------------------------------------------------
   // Window records
@@ -898,11 +913,15 @@ module omr_retx #(
   wire rdp_busy;
   wire cqq_m_valid;
   wire [CQQ_W-1:0] cqq_m_data;
-  wire [END_W-1:0] head_wait = cqq_m_data[0+:END_W];
+  reg hd_v_reg;  // CQE head stage (below) holds the oldest CQE request
+  reg [CQQ_W-1:0] hd_data_reg;
+  wire [END_W-1:0] head_wait = hd_data_reg[0+:END_W];
+  // The oldest CQE request: the head stage's, else the FIFO's head.
+  wire old_v = hd_v_reg || cqq_m_valid;
+  wire [END_W-1:0] old_wait = hd_v_reg ? head_wait : cqq_m_data[0+:END_W];
   wire [END_W-1:0] end_infl = end_push_reg - end_done_reg;
-  wire [END_W-1:0] end_ahead = end_push_reg - head_wait;
-  wire             end_room = (end_infl < END_MAX[END_W-1:0]) &&
-      (!cqq_m_valid || (end_ahead < END_MAX[END_W-1:0]));
+  wire [END_W-1:0] end_ahead = end_push_reg - old_wait;
+  wire end_room = (end_infl < END_MAX[END_W-1:0]) && (!old_v || (end_ahead < END_MAX[END_W-1:0]));
   wire end_push = job_push && job_end;
   wire [END_W-1:0] end_push_next = end_push_reg + {{(END_W - 1) {1'b0}}, end_push};
 
@@ -942,8 +961,10 @@ module omr_retx #(
   wire [      7:0] rdp_err_code;
 
   omr_retx_rdp #(
-      .QID_W(QID_W),
-      .RXH_W(RXH_W)
+      .QID_W (QID_W),
+      .NUM_QP(NUM_QP),
+      .QP_W  (QP_W),
+      .RXH_W (RXH_W)
   ) u_rdp (
       .clk            (clk),
       .rst            (rst),
@@ -1004,10 +1025,18 @@ module omr_retx #(
       .m_err_ready    (rdp_err_ready),
       .m_err_qid      (rdp_err_qid),
       .m_err_code     (rdp_err_code),
+      .s_dclr_valid   (dclr_a_v),
+      .s_dclr_ready   (dclr_a_ready),
+      .s_dclr_qid     (dclr_q),
+      .s_iclr_valid   (iclr_a_v),
+      .s_iclr_ready   (iclr_a_ready),
+      .s_iclr_qid     (iclr_q),
       .end_done       (rd_end_done),
       .end_err        (rd_end_err),
       .end_code       (rd_end_code),
-      .busy           (rdp_busy)
+      .job_done       (rdp_job_done),
+      .busy           (rdp_busy),
+      .init_done      (rdp_init)
   );
 
   reg [8:0] end_st_reg[0:END_TBL-1];  // {failed, code} by Read end number
@@ -1050,19 +1079,119 @@ module omr_retx #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // ------------------------------------------------------------------------------------------
+  // Failed Read ends, per queue, until the error controller's fence of the queue, a DRAIN or a
+  // QP_CMD INVAL of the queue: the Read end may have retired records after the Read (an ACK
+  // kept past it) and later ACKs may retire more before the queue leaves READY, all before the
+  // failure was known. Their CQEs are dropped, and the fence sets CPL_IDX to the WQE after the
+  // Read (to the Read itself when it is unsignaled, so that the flush gives it the code): the
+  // segmenter's flush then completes them, the first with ERR_SYN and the rest with
+  // OMR_ERR_FLUSH, and no success follows the error. One record per queue (omr_retx_qrec,
+  // {listed, SQ index}), so no queue's record is lost however many queues fail together.
+  // Writes: request 0 the head stage's insertion, which is never refused, so the CQE it goes
+  // with is never held back by the table; then the fence's, the DRAIN's and the INVAL's
+  // clears, which wait for a free cycle (one insertion per failed Read end).
+  // ------------------------------------------------------------------------------------------
+  localparam integer GR_W = 17;  // {listed, SQ index of the WQE the fence writes to CPL_IDX}
+  wire [ GR_W-1:0] gr_rd;
+  wire [      3:0] gr_wr_ready;
+  wire             gr_wr_valid;
+  wire [ QP_W-1:0] gr_wr_qid;
+  wire [ GR_W-1:0] gr_wr_data;
+  wire             gr_init;
+  wire             gr_fn_rd;  // the fence reads its queue's record (before a head load)
+  wire             gr_ins;  // the head stage lists its queue
+  wire             fn_clr_v;  // the fence's clear
+  wire             dclr_b_v;  // the DRAIN's clear
+  wire             iclr_b_v;  // the INVAL's clear
+  wire [ QP_W-1:0] head_qp;  // the head stage's queue (a QP)
+  reg  [QID_W-1:0] fn_q_reg;  // the fenced queue (Error fence)
+  wire             head_leave;
+  wire             hd_load = cqq_m_valid && (!hd_v_reg || head_leave) && !gr_fn_rd;
+  wire [ QP_W-1:0] cqq_qp = cqq_m_data[END_W+5+`OMR_CQR_QID+:QP_W];
+  reg  [     15:0] gr_ins_x;
+
+  omr_retx_qrec #(
+      .NUM_QP(NUM_QP),
+      .QP_W  (QP_W),
+      .REC_W (GR_W),
+      .PACK  (2),
+      .NW    (4)
+  ) u_grec (
+      .clk       (clk),
+      .rst       (rst),
+      .rd_en     (gr_fn_rd || hd_load),
+      .rd_qid    (gr_fn_rd ? fn_q_reg[QP_W-1:0] : cqq_qp),
+      .rd_data   (gr_rd),
+      .s_wr_valid({iclr_b_v, dclr_b_v, fn_clr_v, gr_ins}),
+      .s_wr_ready(gr_wr_ready),
+      .s_wr_qid  ({iclr_q, dclr_q, fn_q_reg[QP_W-1:0], head_qp}),
+      .s_wr_data ({{GR_W{1'b0}}, {GR_W{1'b0}}, {GR_W{1'b0}}, {1'b1, gr_ins_x}}),
+      .wr_valid  (gr_wr_valid),
+      .wr_qid    (gr_wr_qid),
+      .wr_data   (gr_wr_data),
+      .init_done (gr_init)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // CQE head stage. The FIFO's head moves into a register stage and reads its queue's failed
+  // Read-end record as it moves; it leaves from the stage, one per cycle back to back. The
+  // stage decides on the record in the cycle after the read (the table's output, with
+  // forwarding of the write in the read's cycle) and keeps a copy that follows every later
+  // write of its queue while it waits for its Read ends or the completion unit; a write in
+  // the cycle of a decision is ordered after it.
+  // ------------------------------------------------------------------------------------------
+  reg            hd_fresh_reg;  // the record read at the load is on the table's output
+  reg [GR_W-1:0] hd_rec_reg;
+
+  assign cqq_m_ready = hd_load;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Request 0 (the insertion) is granted whenever it is made after the reset sweep; the bound
+  // checker asserts it.
+  wire unused_gr_ready0 = gr_wr_ready[0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hd_v_reg     <= 1'b0;
+      hd_fresh_reg <= 1'b0;
+    end else begin
+      hd_fresh_reg <= hd_load;
+      if (hd_load) begin
+        hd_v_reg <= 1'b1;
+      end else if (head_leave) begin
+        hd_v_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hd_load) begin
+      hd_data_reg <= cqq_m_data;
+    end
+  end
+
   // The head leaves once the Read ends before it are done ((done - wait) mod 64 below 32).
   wire [     END_W-1:0] head_d = end_done_reg - head_wait;
-  wire                  head_rdend = cqq_m_data[END_W];
-  wire [           2:0] head_nblk = cqq_m_data[END_W+1+:3];
-  wire                  head_sig = cqq_m_data[END_W+4];
-  wire [`OMR_CQR_W-1:0] head_desc = cqq_m_data[END_W+5+:`OMR_CQR_W];
+  wire                  head_rdend = hd_data_reg[END_W];
+  wire [           2:0] head_nblk = hd_data_reg[END_W+1+:3];
+  wire                  head_sig = hd_data_reg[END_W+4];
+  wire [`OMR_CQR_W-1:0] head_desc = hd_data_reg[END_W+5+:`OMR_CQR_W];
   wire [           4:0] head_end = head_wait[4:0] - 5'd1;
   wire [           8:0] head_st = end_st_reg[head_end];
   wire                  head_fail = head_rdend && head_st[8];
-  wire [     QID_W-1:0] head_qid = head_desc[`OMR_CQR_QID+:QID_W];
   wire [          15:0] head_idx = head_desc[`OMR_CQR_WQE_IDX+:16];
-  wire                  head_ok = cqq_m_valid && !head_d[END_W-1];
+  wire                  head_ok = hd_v_reg && !head_d[END_W-1];
+  wire [      GR_W-1:0] head_rec = hd_fresh_reg ? gr_rd : hd_rec_reg;
+  wire                  head_listed = head_rec[GR_W-1];
   reg  [`OMR_CQR_W-1:0] cqe_out;
+
+  always @(posedge clk) begin
+    if (hd_v_reg) begin
+      hd_rec_reg <= (gr_wr_valid && (gr_wr_qid == head_qp)) ? gr_wr_data : head_rec;
+    end
+  end
 
   always @* begin
     cqe_out = head_desc;
@@ -1071,76 +1200,18 @@ module omr_retx #(
     end
   end
 
-  // Failed Read ends completed here, per queue, until the error controller's fence of the
-  // queue (or a DRAIN): the Read end may have retired records after the Read (an ACK kept past
-  // it) and later ACKs may retire more before the queue leaves READY, all before the failure
-  // was known. Their CQEs are dropped, and the fence sets CPL_IDX to the WQE after the Read
-  // (to the Read itself when it is unsignaled, so that the flush gives it the code): the
-  // segmenter's flush then completes them, the first with ERR_SYN and the rest with
-  // OMR_ERR_FLUSH, and no success follows the error. Four entries, replaced round-robin.
-  localparam integer GL_N = 4;
-  reg     [ GL_N-1:0] gl_v_reg;
-  reg     [QID_W-1:0] gl_q_reg                                   [0:GL_N-1];
-  reg     [     15:0] gl_x_reg                                   [0:GL_N-1];
-  reg     [      1:0] gl_rr_reg;
-  reg     [ GL_N-1:0] gl_hit;  // entries of the CQE queue's head
-  reg     [ GL_N-1:0] gl_fhit;  // entries of the fenced queue
-  reg     [ GL_N-1:0] gl_dhit;  // entries of the drained queue
-  reg     [     15:0] gl_fx;
-  reg                 gl_free_any;
-  reg     [      1:0] gl_free_idx;
-  wire    [QID_W-1:0] fn_q;
-  integer             i_gl;
-
   always @* begin
-    gl_fx       = 16'd0;
-    gl_free_any = 1'b0;
-    gl_free_idx = gl_rr_reg;
-    for (i_gl = GL_N - 1; i_gl >= 0; i_gl = i_gl - 1) begin
-      gl_hit[i_gl]  = gl_v_reg[i_gl] && (gl_q_reg[i_gl] == head_qid);
-      gl_fhit[i_gl] = gl_v_reg[i_gl] && (gl_q_reg[i_gl] == fn_q);
-      gl_dhit[i_gl] = gl_v_reg[i_gl] && (gl_q_reg[i_gl] == drain_q_reg);
-      if (gl_fhit[i_gl]) begin
-        gl_fx = gl_x_reg[i_gl];
-      end
-      if (!gl_v_reg[i_gl]) begin
-        gl_free_any = 1'b1;
-        gl_free_idx = i_gl[1:0];
-      end
-    end
+    gr_ins_x = head_sig ? (head_idx + {13'd0, head_nblk}) : head_idx;
   end
 
   // A CQE of a queue with a failed Read end, and a Read end's marker without a CQE, leave
-  // without reaching the completion unit.
-  wire       head_drop = (|gl_hit) || !head_sig;
-  wire       head_leave = head_ok && (head_drop || m_cqe_ready);
-  wire       gl_ins = head_leave && head_fail && !(|gl_hit);
-  wire [1:0] gl_slot = gl_free_any ? gl_free_idx : gl_rr_reg;
-  wire       fn_clear;
+  // without reaching the completion unit. The CQE requests of this unit are of QPs only.
+  wire head_drop = head_listed || !head_sig;
+  assign head_leave  = head_ok && (head_drop || m_cqe_ready);
+  assign gr_ins      = head_leave && head_fail && !head_listed;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      gl_v_reg  <= {GL_N{1'b0}};
-      gl_rr_reg <= 2'd0;
-    end else begin
-      gl_v_reg <= (gl_v_reg & ~(fn_clear ? gl_fhit : {GL_N{1'b0}}) &
-                   ~(drain_done ? gl_dhit : {GL_N{1'b0}})) |
-          (gl_ins ? (4'd1 << gl_slot) : {GL_N{1'b0}});
-      if (gl_ins && !gl_free_any) begin
-        gl_rr_reg <= gl_rr_reg + 2'd1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (gl_ins) begin
-      gl_q_reg[gl_slot] <= head_qid;
-      gl_x_reg[gl_slot] <= head_sig ? (head_idx + {13'd0, head_nblk}) : head_idx;
-    end
-  end
-
+  assign head_qp     = head_desc[`OMR_CQR_QID+:QP_W];
   assign m_cqe_valid = head_ok && !head_drop;
-  assign cqq_m_ready = head_leave;
   assign m_cqe_desc  = cqe_out;
 
   omr_skid_buf #(
@@ -1204,7 +1275,7 @@ module omr_retx #(
       rep_rsv_reg <= {REP_W{1'b0}};
     end else begin
       cqe_in_reg <= cqe_in_next;
-      if (cqq_m_valid && cqq_m_ready) begin
+      if (head_leave) begin
         cqe_out_reg <= cqe_out_reg + 16'd1;
       end
       rep_rsv_reg <= rep_rsv_reg + {{(REP_W - 1) {1'b0}}, adm_rep} -
@@ -1243,10 +1314,13 @@ module omr_retx #(
   // those counted by the queue's forwarding entry now (an entry's events finish in order), so
   // the fence waits for that many finishes of the entry, then until the context writes and
   // CQE requests pushed up to there have left (the write queue issues in order; the CQE queue
-  // leaves in order). A queue with a failed Read end then gets CPL_IDX = the WQE after the
-  // Read (the Read, when unsignaled): a masked write of CPL_IDX alone through the write
-  // queue, waited for in the same way. The answer is the last step; the error controller
-  // writes ERROR after it.
+  // leaves in order). Then the fence reads the queue's failed Read-end record (one cycle): a
+  // queue with a failed Read end gets CPL_IDX = the WQE after the Read (the Read, when
+  // unsignaled), a masked write of CPL_IDX alone through the write queue, waited for in the
+  // same way. Last the record is cleared and the fence answers in the cycle the clear is
+  // written; the error controller writes ERROR after it. No CQE request of the queue can
+  // reach the head stage after the count (the events after ERR_PEND push none), so no record
+  // of the queue is written between the read and the clear.
   // ------------------------------------------------------------------------------------------
   localparam [2:0] FN_IDLE = 3'd0;
   localparam [2:0] FN_CNT = 3'd1;
@@ -1254,13 +1328,16 @@ module omr_retx #(
   localparam [2:0] FN_FIX = 3'd3;
   localparam [2:0] FN_FIXW = 3'd4;
   localparam [2:0] FN_DONE = 3'd5;
+  localparam [2:0] FN_RD = 3'd6;
   localparam integer FCNT_W = $clog2(FE_N + 1);
   reg [2:0] fn_st_reg;
-  reg [QID_W-1:0] fn_q_reg;
   reg [FE_W-1:0] fn_idx_reg;
   reg [FCNT_W-1:0] fn_cnt_reg;
   reg [7:0] fn_wq_snap_reg;
   reg [15:0] fn_cq_snap_reg;
+  reg [15:0] fn_x_reg;  // the record's SQ index
+  wire fn_is_qp = (fn_q_reg < NUM_QP[QID_W-1:0]);
+  wire fn_listed = fn_is_qp && gr_rd[GR_W-1];
   reg [7:0] wq_in_reg;  // writes pushed into admission's write queue
   reg [7:0] wq_iss_reg;  // writes issued on the context port
   wire fn_take = s_fence_valid && (fn_st_reg == FN_IDLE);
@@ -1275,19 +1352,21 @@ module omr_retx #(
   reg [GRP_W-1:0] fn_grp;
 
   assign fk_qid        = s_fence_qid;
-  assign fn_q          = fn_q_reg;
-  assign fn_clear      = (fn_st_reg == FN_DONE);
+  assign gr_fn_rd      = (fn_st_reg == FN_OUT) && fn_wq_done && fn_cq_done && fn_is_qp;
+  assign fn_clr_v      = (fn_st_reg == FN_DONE) && fn_is_qp;
   assign s_fence_ready = (fn_st_reg == FN_IDLE);
-  assign m_fence_done  = (fn_st_reg == FN_DONE);
+  assign m_fence_done  = (fn_st_reg == FN_DONE) && (!fn_is_qp || gr_wr_ready[1]);
 
   always @* begin
     fn_st_next = fn_st_reg;
     case (fn_st_reg)
       FN_IDLE: if (fn_take) fn_st_next = FN_CNT;
       FN_CNT:  if (fn_cnt_reg == {FCNT_W{1'b0}}) fn_st_next = FN_OUT;
-      FN_OUT:  if (fn_wq_done && fn_cq_done) fn_st_next = (|gl_fhit) ? FN_FIX : FN_DONE;
+      FN_OUT:  if (fn_wq_done && fn_cq_done) fn_st_next = FN_RD;
+      FN_RD:   fn_st_next = fn_listed ? FN_FIX : FN_DONE;
       FN_FIX:  if (fn_push) fn_st_next = FN_FIXW;
       FN_FIXW: if (fn_wq_done) fn_st_next = FN_DONE;
+      FN_DONE: if (m_fence_done) fn_st_next = FN_IDLE;
       default: fn_st_next = FN_IDLE;
     endcase
   end
@@ -1329,9 +1408,15 @@ module omr_retx #(
     end
   end
 
+  always @(posedge clk) begin
+    if (fn_st_reg == FN_RD) begin
+      fn_x_reg <= gr_rd[15:0];
+    end
+  end
+
   always @* begin
     fn_grp         = {GRP_W{1'b0}};
-    fn_grp[32+:16] = gl_fx;
+    fn_grp[32+:16] = fn_x_reg;
   end
 
   // The fence's write goes first; the processing stage waits for that cycle.
@@ -1382,8 +1467,8 @@ module omr_retx #(
   assign m_free_handle = fo_handle_reg;
 
   // ------------------------------------------------------------------------------------------
-  // Register block: DRAIN (write a queue number: drop its records without CQEs; read bit 31
-  // busy), WIN_FREE (free record slots), STATUS.
+  // Register block: DRAIN (write a queue number: drop its records without CQEs and clear its
+  // failure records; read bit 31 busy), WIN_FREE (free record slots), STATUS.
   // ------------------------------------------------------------------------------------------
   reg ack_reg;
   reg rerr_reg;
@@ -1400,7 +1485,7 @@ module omr_retx #(
 
   always @* begin
     case (s_reg_addr)
-      R_DRAIN:    r_data = {drain_v_reg, {(31 - QID_W) {1'b0}}, drain_q_reg};
+      R_DRAIN:    r_data = {drain_busy, {(31 - QID_W) {1'b0}}, drain_q_reg};
       R_WIN_FREE: r_data = {{(32 - $clog2(WIN_DEPTH + 1)) {1'b0}}, win_free};
       R_STATUS:   r_data = {28'd0, rdp_busy, afq_ovf_reg, proc_busy, init_done};
       default:    r_data = 32'd0;
@@ -1416,7 +1501,7 @@ module omr_retx #(
     end else begin
       ack_reg  <= s_reg_valid;
       rerr_reg <= s_reg_valid && !r_known;
-      if (drain_wr && !drain_v_reg) begin
+      if (drain_wr && !drain_busy) begin
         drain_v_reg <= 1'b1;
         drain_q_reg <= drain_word[QID_W-1:0];
       end else if (drain_done) begin
@@ -1431,12 +1516,93 @@ module omr_retx #(
     end
   end
 
+  // A DRAIN's record drop in the processing stage comes first. Then the queue's failure
+  // records are cleared: placement's once every placement job handed up to the drop has
+  // finished, the failed Read-end record once every CQE request pushed up to it has left the
+  // head stage, since either could still set its record. DRAIN reads busy until both are
+  // cleared. A QP_CMD INVAL (s_inv, a queue created again) clears both records at once; the
+  // channel takes the next INVAL only then. Raw queues have no records.
+  reg             dclr_a_reg;
+  reg             dclr_b_reg;
+  reg  [     7:0] dsnap_job_reg;
+  reg  [    15:0] dsnap_cqe_reg;
+  reg  [     7:0] job_in_reg;  // placement jobs handed over
+  reg  [     7:0] job_out_reg;  // placement jobs finished
+  reg             iclr_a_reg;
+  reg             iclr_b_reg;
+  reg  [QP_W-1:0] iclr_q_reg;
+  wire            drain_qp = (drain_q_reg < NUM_QP[QID_W-1:0]);
+  wire            job_take = job_push && job_ready;
+  wire [     7:0] job_in_next = job_in_reg + {7'd0, job_take};
+  wire            inv_take = s_inv_valid && s_inv_ready && (s_inv_qid < NUM_QP[QID_W-1:0]);
+
+  assign drain_busy  = drain_v_reg || dclr_a_reg || dclr_b_reg;
+  assign dclr_a_v    = dclr_a_reg && ((job_out_reg - dsnap_job_reg) < 8'h80);
+  assign dclr_b_v    = dclr_b_reg && ((cqe_out_reg - dsnap_cqe_reg) < 16'h8000);
+  assign dclr_q      = drain_q_reg[QP_W-1:0];
+  assign iclr_a_v    = iclr_a_reg;
+  assign iclr_b_v    = iclr_b_reg;
+  assign iclr_q      = iclr_q_reg;
+  assign s_inv_ready = !iclr_a_reg && !iclr_b_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dclr_a_reg  <= 1'b0;
+      dclr_b_reg  <= 1'b0;
+      job_in_reg  <= 8'd0;
+      job_out_reg <= 8'd0;
+      iclr_a_reg  <= 1'b0;
+      iclr_b_reg  <= 1'b0;
+    end else begin
+      job_in_reg <= job_in_next;
+      if (rdp_job_done) begin
+        job_out_reg <= job_out_reg + 8'd1;
+      end
+      if (drain_done) begin
+        dclr_a_reg <= drain_qp;
+        dclr_b_reg <= drain_qp;
+      end else begin
+        if (dclr_a_v && dclr_a_ready) begin
+          dclr_a_reg <= 1'b0;
+        end
+        if (dclr_b_v && gr_wr_ready[2]) begin
+          dclr_b_reg <= 1'b0;
+        end
+      end
+      if (inv_take) begin
+        iclr_a_reg <= 1'b1;
+        iclr_b_reg <= 1'b1;
+      end else begin
+        if (iclr_a_ready) begin
+          iclr_a_reg <= 1'b0;
+        end
+        if (gr_wr_ready[3]) begin
+          iclr_b_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The snapshots include the cycle's own push.
+  always @(posedge clk) begin
+    if (drain_done) begin
+      dsnap_job_reg <= job_in_next;
+      dsnap_cqe_reg <= cqe_in_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (inv_take) begin
+      iclr_q_reg <= s_inv_qid[QP_W-1:0];
+    end
+  end
+
   assign drain_valid = drain_v_reg;
   assign drain_qid   = drain_q_reg;
   assign m_reg_ack   = ack_reg;
   assign m_reg_rdata = rdata_reg;
   assign m_reg_err   = rerr_reg;
-  assign init_done   = dmq_init && adm_init && whl_init;
+  assign init_done   = dmq_init && adm_init && whl_init && rdp_init && gr_init;
 
   // ------------------------------------------------------------------------------------------
   // Events, registered
@@ -1501,7 +1667,7 @@ module omr_retx #(
     evr_next[EVR_SCT]        = m_sct_valid && m_sct_ready;
     evr_next[EVR_END]        = rd_end_done;
     evr_next[EVR_FAIL]       = rdp_err_valid && rdp_err_ready;
-    evr_next[EVR_CQE_WAIT]   = cqq_m_valid && head_d[END_W-1];
+    evr_next[EVR_CQE_WAIT]   = hd_v_reg && head_d[END_W-1];
     evr_next[EVR_NAK_ACC]    = ev_nak_acc;
     evr_next[EVR_NAK_INV]    = ev_nak_inv;
     evr_next[EVR_NAK_OP]     = ev_nak_op;

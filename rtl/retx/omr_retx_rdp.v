@@ -7,17 +7,21 @@
 //   with the job's last piece. A job without payload, past the Read, or whose SGE blocks
 //   failed is one direct zero-length scatter that frees the frame. Completions return in
 //   issue order: a key refusal, a part past the SGEs, a block fetch error or a write error
-//   marks the queue failed (four-entry list), reported once on m_err; the completion of a
-//   Read's last response pulses end_done with the Read's status.
+//   sets the queue's failure record (one per queue, omr_retx_qrec), reported once on m_err;
+//   the completion of a Read's last response pulses end_done with the Read's status and
+//   clears the record, as do the clear requests (DRAIN, QP_CMD INVAL).
 // Latency: job to first key request 5 cycles on an SGE-table hit (walk 4, issue); key piece
-//   to scatter request 1 cycle (piece FIFO, registered output).
-// Handshakes: s_job, m_sgf, s_sgb, m_rtx, m_sct, m_err valid/ready. s_rtxr and s_sct_cpl have
-//   no ready: key requests are issued only with two piece slots reserved each, scatters only
-//   with a completion slot free.
+//   to scatter request 1 cycle (piece FIFO, registered output); completion to end_done and
+//   report 1 cycle (failure record read).
+// Handshakes: s_job, m_sgf, s_sgb, m_rtx, m_sct, m_err, s_dclr, s_iclr valid/ready. s_rtxr
+//   and s_sct_cpl have no ready: key requests are issued only with two piece slots reserved
+//   each, scatters only with a completion slot free.
 `include "omr_defs.vh"
 
 module omr_retx_rdp #(
     parameter integer QID_W  = 15,
+    parameter integer NUM_QP = 16384,
+    parameter integer QP_W   = $clog2(NUM_QP),
     parameter integer RXH_W  = 8,
     parameter integer RD_ENT = 4
 ) (
@@ -85,23 +89,32 @@ module omr_retx_rdp #(
     input  wire                   m_err_ready,      // taken
     output wire [      QID_W-1:0] m_err_qid,        // queue
     output wire [ `OMR_ERR_W-1:0] m_err_code,       // LOC_PROT, KEY_WALK, LOC_LEN, AXI_SCATTER
+    // failure-record clears: DRAIN of a queue, QP_CMD INVAL of a queue (a QP, not raw)
+    input  wire                   s_dclr_valid,     // DRAIN clear offered
+    output wire                   s_dclr_ready,     // done
+    input  wire [       QP_W-1:0] s_dclr_qid,       // queue
+    input  wire                   s_iclr_valid,     // INVAL clear offered
+    output wire                   s_iclr_ready,     // done
+    input  wire [       QP_W-1:0] s_iclr_qid,       // queue
     // Read ends, in job order
     output wire                   end_done,         // a Read's last response is written (pulse)
     output wire                   end_err,          // the Read failed
     output wire [ `OMR_ERR_W-1:0] end_code,         // its code
-    output wire                   busy              // jobs, pieces or completions outstanding
+    output wire                   job_done,         // a job's last completion is taken (pulse)
+    output wire                   busy,             // jobs, pieces or completions outstanding
+    output wire                   init_done         // failure-record sweep finished
 );
 
   localparam integer FL = `OMR_FLEN_W;
   localparam integer PCS_DEPTH = 8;  // piece FIFO: two slots reserved per key request
   localparam integer ORD_DEPTH = 8;  // parts in request order
   localparam integer CPL_DEPTH = 16;  // scatters awaiting completion
-  localparam integer FAIL_N = 4;  // failed-queue list
+  localparam integer FR_W = 1 + `OMR_ERR_W;  // failure record: {failed, code}
   // order entry: key part or direct (zero-length) scatter, queue, frame, frame offset, last
   // part of the job, end of Read, error code of a direct scatter (NONE: no error)
   localparam integer ORD_W = 1 + QID_W + RXH_W + FL + 1 + 1 + `OMR_ERR_W;
   localparam integer PCS_W = `OMR_ADDR_W + FL + 1 + 1 + `OMR_ERR_W;
-  localparam integer CPL_W = QID_W + 1 + `OMR_ERR_W;
+  localparam integer CPL_W = QID_W + 1 + 1 + `OMR_ERR_W;
 
   generate
     if (RXH_W < 1 || RXH_W > 8) begin : g_bad_rxh
@@ -109,6 +122,9 @@ module omr_retx_rdp #(
     end
     if (QID_W < 2 || QID_W > 15) begin : g_bad_qid
       $error("omr_retx_rdp: QID_W must be 2 to 15");
+    end
+    if (QP_W != $clog2(NUM_QP) || QP_W > QID_W) begin : g_bad_qp
+      $error("omr_retx_rdp: QP_W must be $clog2(NUM_QP), at most QID_W");
     end
   endgenerate
 
@@ -361,8 +377,9 @@ module omr_retx_rdp #(
   assign m_sct_tag    = {`OMR_TAG_W{1'b0}};
 
   // ------------------------------------------------------------------------------------------
-  // Completion FIFO: one entry per scatter (queue, end of Read, error found before the write),
-  // pushed when the scatter leaves the scatter stage; completions return in the same order.
+  // Completion FIFO: one entry per scatter (queue, last of its job, end of Read, error found
+  // before the write), pushed when the scatter leaves the scatter stage; completions return in
+  // the same order.
   // ------------------------------------------------------------------------------------------
   wire             cpl_m_valid;
   wire [CPL_W-1:0] cpl_m_data;
@@ -378,7 +395,7 @@ module omr_retx_rdp #(
       .rst    (rst),
       .s_valid(sc_go),
       .s_ready(cpl_s_ready),
-      .s_data ({o_qid, cpl_end_flag, sc_code}),
+      .s_data ({o_qid, pc_end && o_lastpart, cpl_end_flag, sc_code}),
       .m_valid(cpl_m_valid),
       .m_ready(s_sct_cpl_valid),
       .m_data (cpl_m_data),
@@ -386,77 +403,99 @@ module omr_retx_rdp #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [QID_W-1:0] c_qid = cpl_m_data[CPL_W-1-:QID_W];
-  wire c_end = cpl_m_data[`OMR_ERR_W];
+  wire [     QID_W-1:0] c_qid = cpl_m_data[CPL_W-1-:QID_W];
+  wire                  c_last = cpl_m_data[`OMR_ERR_W+1];
+  wire                  c_end = cpl_m_data[`OMR_ERR_W];
   wire [`OMR_ERR_W-1:0] c_pre = cpl_m_data[0+:`OMR_ERR_W];
-  wire c_err = s_sct_cpl_valid && ((c_pre != `OMR_ERR_NONE) || s_sct_cpl_err);
+  wire                  c_err = s_sct_cpl_valid && ((c_pre != `OMR_ERR_NONE) || s_sct_cpl_err);
   wire [`OMR_ERR_W-1:0] c_code = (c_pre != `OMR_ERR_NONE) ? c_pre : `OMR_ERR_AXI_SCATTER;
 
   // ------------------------------------------------------------------------------------------
-  // Failed-queue list: a queue with a failed response, until its Read's last response
-  // completes (that Read's status). A new failure is reported once; the list replaces its
-  // entries round-robin when all four are live.
+  // Failure records: one per queue, set by the queue's first failed completion and cleared by
+  // the completion of a Read's last response (that Read takes the status), by a DRAIN and by
+  // a QP_CMD INVAL of the queue. A completion reads its queue's record in its cycle and is
+  // decided in the next (the completion stage); the stage's write, request 0, is always
+  // granted, and the table forwards it to a read of the same queue in that cycle, so
+  // back-to-back completions of one queue see each other. A clear waits for a cycle without a
+  // stage write; the stage writes only a change (a queue's new failure, or the Read end of a
+  // queue with a record),
+  // so a clear waits only while such completions come back to back. A clear in the cycle of a
+  // stage decision is ordered after it.
   // ------------------------------------------------------------------------------------------
-  reg [FAIL_N-1:0] fl_v_reg;
-  reg [QID_W-1:0] fl_q_reg[0:FAIL_N-1];
-  reg [`OMR_ERR_W-1:0] fl_c_reg[0:FAIL_N-1];
-  reg [1:0] fl_rr_reg;
-  reg [FAIL_N-1:0] fl_hit;
-  reg hit_any;
-  reg [`OMR_ERR_W-1:0] hit_code;
-  reg fr_free_any;
-  reg [1:0] fr_free_idx;
-  integer i;
-
-  always @* begin
-    fl_hit      = {FAIL_N{1'b0}};
-    hit_any     = 1'b0;
-    hit_code    = `OMR_ERR_NONE;
-    fr_free_any = 1'b0;
-    fr_free_idx = fl_rr_reg;
-    for (i = FAIL_N - 1; i >= 0; i = i - 1) begin
-      fl_hit[i] = fl_v_reg[i] && (fl_q_reg[i] == c_qid);
-      if (fl_hit[i]) begin
-        hit_any  = 1'b1;
-        hit_code = fl_c_reg[i];
-      end
-      if (!fl_v_reg[i]) begin
-        fr_free_any = 1'b1;
-        fr_free_idx = i[1:0];
-      end
-    end
-  end
-
-  wire       rpt_s_ready;
-  wire       fl_new = c_err && !hit_any;
-  wire [1:0] fl_slot = fr_free_any ? fr_free_idx : fl_rr_reg;
+  reg                   cs_v_reg;  // completion stage: a completion is decided
+  reg  [     QID_W-1:0] cs_qid_reg;
+  reg                   cs_end_reg;
+  reg                   cs_last_reg;
+  reg                   cs_err_reg;
+  reg  [`OMR_ERR_W-1:0] cs_code_reg;
+  wire [      FR_W-1:0] fr_rd;
+  wire                  fr_init;
 
   always @(posedge clk) begin
     if (rst) begin
-      fl_v_reg  <= {FAIL_N{1'b0}};
-      fl_rr_reg <= 2'd0;
-    end else if (s_sct_cpl_valid) begin
-      if (c_end) begin
-        // The Read's status is taken: the queue leaves the list.
-        fl_v_reg <= fl_v_reg & ~fl_hit;
-      end else if (fl_new) begin
-        fl_v_reg[fl_slot] <= 1'b1;
-        if (!fr_free_any) begin
-          fl_rr_reg <= fl_rr_reg + 2'd1;
-        end
-      end
+      cs_v_reg <= 1'b0;
+    end else begin
+      cs_v_reg <= s_sct_cpl_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (s_sct_cpl_valid && !c_end && fl_new) begin
-      fl_q_reg[fl_slot] <= c_qid;
-      fl_c_reg[fl_slot] <= c_code;
+    if (s_sct_cpl_valid) begin
+      cs_qid_reg  <= c_qid;
+      cs_end_reg  <= c_end;
+      cs_last_reg <= c_last;
+      cs_err_reg  <= c_err;
+      cs_code_reg <= c_code;
     end
   end
 
-  // Reports: one per new failure (a Read's last response reports its own if the queue was not
-  // listed). The FIFO is as deep as the completion FIFO, so it never refuses one.
+  wire                  hit_any = fr_rd[FR_W-1];
+  wire [`OMR_ERR_W-1:0] hit_code = fr_rd[0+:`OMR_ERR_W];
+  wire                  rpt_s_ready;
+  wire                  fl_new = cs_v_reg && cs_err_reg && !hit_any;
+  // The stage writes only a change: a new failure before the Read's end sets the record, the
+  // Read's end clears a set one.
+  wire                  fr_set = fl_new && !cs_end_reg;
+  wire                  fr_clr = cs_v_reg && cs_end_reg && hit_any;
+  wire [           2:0] fr_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The stage's own writes are the only ones it must see, and the table forwards them.
+  omr_retx_qrec #(
+      .NUM_QP(NUM_QP),
+      .QP_W  (QP_W),
+      .REC_W (FR_W),
+      .PACK  (4),
+      .NW    (3)
+  ) u_frec (
+      .clk       (clk),
+      .rst       (rst),
+      .rd_en     (s_sct_cpl_valid),
+      .rd_qid    (c_qid[QP_W-1:0]),
+      .rd_data   (fr_rd),
+      .s_wr_valid({s_iclr_valid, s_dclr_valid, fr_set || fr_clr}),
+      .s_wr_ready(fr_ready),
+      .s_wr_qid  ({s_iclr_qid, s_dclr_qid, cs_qid_reg[QP_W-1:0]}),
+      .s_wr_data ({{FR_W{1'b0}}, {FR_W{1'b0}}, {fr_set, fr_set ? cs_code_reg : `OMR_ERR_NONE}}),
+      .wr_valid  (),
+      .wr_qid    (),
+      .wr_data   (),
+      .init_done (fr_init)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Request 0 (the stage) is granted whenever it is made after the reset sweep; the bound
+  // checker asserts it.
+  wire unused_fr_ready0 = fr_ready[0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign s_dclr_ready = fr_ready[1];
+  assign s_iclr_ready = fr_ready[2];
+  assign init_done    = fr_init;
+
+  // Reports: one per new failure (a Read's last response reports its own if its queue had no
+  // record). The FIFO is as deep as the completion FIFO, so it never refuses one.
   /* verilator lint_off PINCONNECTEMPTY */
   omr_sync_fifo #(
       .WIDTH(QID_W + `OMR_ERR_W),
@@ -466,7 +505,7 @@ module omr_retx_rdp #(
       .rst    (rst),
       .s_valid(fl_new),
       .s_ready(rpt_s_ready),
-      .s_data ({c_qid, c_code}),
+      .s_data ({cs_qid_reg, cs_code_reg}),
       .m_valid(m_err_valid),
       .m_ready(m_err_ready),
       .m_data ({m_err_qid, m_err_code}),
@@ -474,10 +513,12 @@ module omr_retx_rdp #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign end_done = s_sct_cpl_valid && c_end;
-  assign end_err = c_err || hit_any;
-  assign end_code = c_err ? c_code : hit_code;
-  assign busy = walk_busy || ord_m_valid || sc_v_reg || cpl_m_valid || (rsv_reg != {RSV_W{1'b0}});
+  assign end_done = cs_v_reg && cs_end_reg;
+  assign job_done = cs_v_reg && cs_last_reg;
+  assign end_err = cs_err_reg || hit_any;
+  assign end_code = cs_err_reg ? cs_code_reg : hit_code;
+  assign busy = walk_busy || ord_m_valid || sc_v_reg || cpl_m_valid || cs_v_reg ||
+      (rsv_reg != {RSV_W{1'b0}});
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The report FIFO's space is checked by the bound checker (never full when a failure

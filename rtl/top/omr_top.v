@@ -321,6 +321,8 @@ module omr_top #(
   wire                          dinv_valid;
   wire                          dinv_ready;
   wire [             QID_W-1:0] dinv_qid;
+  wire                          desc_inv_ready;
+  wire                          retx_inv_ready;
   wire                          cqdb_valid;
   wire                          cqdb_ready;
   wire [        `OMR_CQN_W-1:0] cqdb_cqn;
@@ -959,6 +961,11 @@ module omr_top #(
   wire [        `OMR_BLK_W-1:0] sgb_data;
   wire                          sgb_err;
 
+  // The INVAL after the scheduler's entry reset goes to the descriptor cache and requester
+  // retransmission together: it is taken when both are ready, and each is offered it only
+  // while the other is ready (neither ready depends on its valid).
+  assign dinv_ready = desc_inv_ready && retx_inv_ready;
+
   omr_desc #(
       .QID_W     (QID_W),
       .NUM_QP    (NUM_QP),
@@ -1003,8 +1010,8 @@ module omr_top #(
       .s_push_qid    (push_qid),
       .s_push_idx    (push_idx),
       .s_push_data   (push_data),
-      .s_inv_valid   (dinv_valid),
-      .s_inv_ready   (dinv_ready),
+      .s_inv_valid   (dinv_valid && retx_inv_ready),
+      .s_inv_ready   (desc_inv_ready),
       .s_inv_qid     (dinv_qid),
       .s_sgf_valid   (sgf_valid),
       .s_sgf_ready   (sgf_ready),
@@ -1997,6 +2004,9 @@ module omr_top #(
       .s_fence_ready   (fence_ready),
       .s_fence_qid     (fence_qid),
       .m_fence_done    (fence_done),
+      .s_inv_valid     (dinv_valid && desc_inv_ready),
+      .s_inv_ready     (retx_inv_ready),
+      .s_inv_qid       (dinv_qid),
       .ev_rd_pulse     (ev_retx_rd)
   );
 

@@ -395,7 +395,7 @@ Weaknesses found by reasoning or probes
   write is taken, *WQE parser and segmenter*, Not built and limits); an ACK covering Writes past
   an unfinished Read retires nothing past the Read until the Read retires, and is forgotten when
   a rewind into the Read takes its context field (the records then wait for a later ACK or the
-  timer); the requester's failed-queue list holds four queues; a refusal that finds the
+  timer); a refusal that finds the
   responder's 4-entry refusal queue full is dropped (counted); read-response jobs queued for a queue
   still run after it enters the error state; after a key refusal the Read's remaining packets are
   still issued and each is NAKed; read-request table entries stay with their queue (firmware keeps
@@ -477,13 +477,12 @@ Weaknesses found by reasoning or probes
 - Error fence (found by reasoning, no test provokes them): the error controller waits for
   requester retransmission's fence with an eight-entry report queue; more reports during a
   fence from a unit that stalls until its report is taken (the descriptor cache's refill path,
-  which Read placement's block fetch uses) could deadlock. The list of failed Read ends has
-  four entries, replaced round robin: with more than four queues failing before their fences,
-  a later CQE of the oldest can again leave with success. Read placement's own failed-queue
-  list can keep a queue's entry when its Read's last response is drained, and so mark a later
-  incarnation's Read as failed (by reading). A segmenter service already running on the queue
-  keeps sending until the error kick, which follows the fence.
-- Queue re-creation (found by reasoning): a dispatch of a queue read before its `QP_CMD` INVAL
+  which Read placement's block fetch uses) could deadlock. A segmenter service already
+  running on the queue keeps sending until the error kick, which follows the fence.
+- Queue re-creation (found by reasoning): a Read placement failure record (one per queue) set
+  by a placement job or a CQE request of the older queue still in flight at its `QP_CMD`
+  INVAL would mark the new queue's first Read as failed: the INVAL does not wait for them, the
+  requester `DRAIN` before it does. A dispatch of a queue read before its `QP_CMD` INVAL
   and taken by the segmenter only after the INVAL's stop carries the older producer index (at
   most six in flight); the documented creation sequences leave none in flight, the design
   does not enforce it. An INVAL of a live queue (used by tests to reload a context line) resets
