@@ -240,6 +240,16 @@ Pushed two-block WQEs of raw and       top: rc_push_kind (control blocks      ev
 reliable queues in the same segmenter  pushed, contexts flushed so the hint   predicted, UDP checksums of the raw
 slots                                  comes first, raw and reliable in       frames
                                        turn; both configurations)
+Read placement failures on more than   top: rc_rd_fail_many (six queues of    per queue one CQE per WQE in WQE
+four queues at once, a running queue   one CQ fail on the first or last       order, the Read's with the code, no
+on the same CQ                         response's write, SLVERR or DECERR,    success after the error; the running
+                                       a Write and a Send behind; both        queue's all success and READY
+                                       configurations)
+QP created again after a failed Read   top: rc_rd_fail_recreate (the Read's   first incarnation: Read code, Write
+whose last response came after ERROR   last response held until ERROR; the    FLUSH; new queue: every CQE success,
+                                       documented creation sequence; three    data placed, QPs READY
+                                       Reads and Writes; both
+                                       configurations)
 No retransmission in loss-free runs    every top-level test                   A's NAK sequences, timeouts and
                                        (omr_e2e_lossfree_chk, counts from     rewinds beyond RNR waits: none when
                                        the end of reset)                      nothing was lost or failed

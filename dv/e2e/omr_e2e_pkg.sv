@@ -88,6 +88,10 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_read_place_err.svh"
   `include "e2e/omr_e2e_ack_rate.svh"
   `include "e2e/omr_e2e_push_kind.svh"
+  // Read placement failures on several queues at once, and a queue created again after one
+  `include "e2e/omr_e2e_rd_fail_base.svh"
+  `include "e2e/omr_e2e_rd_fail_many.svh"
+  `include "e2e/omr_e2e_rd_fail_recreate.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -389,6 +393,15 @@ package omr_e2e_pkg;
       "push_kind": begin
         omr_e2e_push_kind t_push_kind = new(name, env);
         return t_push_kind;
+      end
+      // Read placement failures on several queues at once, and a queue created again after one
+      "rd_fail_many": begin
+        omr_e2e_rd_fail_many t_rd_fail_many = new(name, env);
+        return t_rd_fail_many;
+      end
+      "rd_fail_recreate": begin
+        omr_e2e_rd_fail_recreate t_rd_fail_recreate = new(name, env);
+        return t_rd_fail_recreate;
       end
       default: return null;
     endcase
