@@ -29,6 +29,8 @@ virtual class omr_e2e_rd_fail_base extends omr_e2e_base;
   // The earliest wrong CQE found by check_stream: its arrival cycle (0: none) and description.
   longint unsigned wrong_cyc;
   string           wrong_what;
+  // The longest wait for a step's CQEs (+cqe_wait, core_clk cycles).
+  int unsigned     cqe_wait;
 
   function new(string name, omr_env env);
     super.new(name, env);
