@@ -169,6 +169,7 @@ virtual class omr_e2e_rd_fail_base extends omr_e2e_base;
     bit              ok = 1'b1;
     string           t;
     string           exp;
+    string           why;
     longint unsigned last_cyc = 0;
     foreach (got[i]) begin
       if (got[i].qpn != 24'(qpn)) continue;
@@ -207,17 +208,14 @@ virtual class omr_e2e_rd_fail_base extends omr_e2e_base;
                    ));
         ok = 1'b0;
       end
+      why = "";
+      if (failed && got[i].status == `OMR_ERR_NONE)
+        why = " (a success after the queue's error CQE)";
       exp = (st_set[k] == ST_ONE) ? $sformatf("0x%02h", st[k]) :
           $sformatf("0x%02h or OMR_ERR_FLUSH", st[k]);
       if (!(got[i].status == st[k] ||
             (st_set[k] == ST_OR_FLUSH && got[i].status == `OMR_ERR_FLUSH))) begin
-        note_wrong(got_cyc[i], $sformatf(
-                   "%s: status expected %s%s",
-                   t,
-                   exp,
-                   (failed && got[i].status == `OMR_ERR_NONE) ?
-                                         " (a success after the queue's error CQE)" : ""
-                   ));
+        note_wrong(got_cyc[i], $sformatf("%s: status expected %s%s", t, exp, why));
         ok = 1'b0;
       end else begin
         void'(check(1'b1, {t, ": as expected"}));

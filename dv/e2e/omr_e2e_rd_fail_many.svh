@@ -15,7 +15,8 @@
 //      with SLVERR (+resp=slverr), DECERR (decerr) or (mix, default) DECERR for i mod 3 = 2
 //      and SLVERR otherwise: code OMR_ERR_AXI_SCATTER. B answers every request at once, and
 //      with +hold=1 (default) link gates hold B's frames to the failing queues until each
-//      holds its Read's responses and an ACK, then deliver them together;
+//      holds its Read's responses and an ACK, then deliver them together, interleaved (every
+//      queue's first frame, then every queue's second, ...);
 //   3. G keeps posting signaled one-packet Writes (at most two outstanding), +writes (16) at
 //      least and on until every failing queue has its three CQEs (at most 150).
 // Checks: each failing queue's CQEs after its first Write: one per WQE in WQE order, the
@@ -87,7 +88,8 @@ class omr_e2e_rd_fail_many extends omr_e2e_rd_fail_base;
 
   // B's answers to the failing queues, held by the gates until each holds the Read's npk
   // responses and at least one ACK and no frame has come for 300 cycles (at most 20,000),
-  // then delivered together, queue after queue.
+  // then delivered together, interleaved: every queue's first held frame, then every queue's
+  // second, and so on.
   task release_answers(const ref int gates[$], input int unsigned npk);
     int unsigned waited = 0;
     int unsigned stable = 0;
@@ -118,10 +120,8 @@ class omr_e2e_rd_fail_many extends omr_e2e_rd_fail_base;
     ));
     info($sformatf(
          "releasing %0d frames of B to the failing queues at cycle %0d", total, env.core.cycle));
-    foreach (gates[i]) begin
-      env.link.release_gate(gates[i]);
-      env.link.end_drop(gates[i]);
-    end
+    env.link.release_gates(gates);
+    foreach (gates[i]) env.link.end_drop(gates[i]);
   endtask
 
   function bit fail_last(int unsigned i);

@@ -7,7 +7,7 @@
 // transport frames of one direction that match a destination QPN, a kind (data packet, ACK,
 // NAK: an ACK frame whose syndrome is not ACK) and optionally a PSN: every match, or `count`
 // of them after the first `skip`; a gate (add_gate) holds such frames instead, until the test
-// releases them (release_gate). A periodic drop (add_drop_one_in) takes exactly one of every
+// releases them (release_gate; release_gates interleaves several gates' frames). A periodic drop (add_drop_one_in) takes exactly one of every
 // `every` matching frames, at a position in each block of `every` drawn from the link's
 // seeded generator when the block starts, so the rate is exact and the positions are fixed by
 // the test seed. deliver_copy lets a test deliver one more copy of a frame
@@ -134,6 +134,27 @@ class omr_link_model extends omr_component;
       ev_pub.write(ev);
     end
     gated[i].delete();
+  endfunction
+
+  // Delivers the frames the gates gi hold now, interleaved: the first frame of each gate in
+  // the order of gi, then the second of each, and so on (each gate's frames stay in order).
+  function void release_gates(const ref int gi[$]);
+    omr_link_event ev;
+    bit            more = 1'b1;
+    for (int k = 0; more; k++) begin
+      more = 1'b0;
+      foreach (gi[j]) begin
+        if (!gated.exists(gi[j]) || k >= gated[gi[j]].size()) continue;
+        more      = 1'b1;
+        ev        = new();
+        ev.from   = rules[gi[j]].d;
+        ev.frame  = gated[gi[j]][k];
+        ev.action = "released";
+        deliver(rules[gi[j]].d, gated[gi[j]][k], ev);
+        ev_pub.write(ev);
+      end
+    end
+    foreach (gi[j]) if (gated.exists(gi[j])) gated[gi[j]].delete();
   endfunction
 
   // Frames rule i dropped so far.
