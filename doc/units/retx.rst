@@ -85,9 +85,10 @@ Structure
 ---------
 
 ``omr_retx_adm``
-   Takes descriptors, wheel expiries (which alternate with descriptors when both wait) and arm
-   events (only in a cycle in which neither a descriptor nor an expiry waits; the arm unit
-   holds them meanwhile) into a skid buffer; a timer event is admitted like an ACK. An ACK (opcode ACK) is admitted with a context tag,
+   Takes descriptors, wheel expiries and arm events into a skid buffer: a descriptor first; a
+   waiting expiry when no descriptor waits, or once three descriptors (``EXP_WAIT``) have been
+   taken ahead of it; an arm event only in a cycle in which neither a descriptor nor an expiry
+   waits (the arm unit holds them meanwhile). A timer event is admitted like an ACK. An ACK (opcode ACK) is admitted with a context tag,
    a forwarding entry and one context READ; its PSN, syndrome and frame wait in a RAM by tag.
    A read response (READ_RSP_FIRST .. ONLY) is admitted the same way, with its payload length
    and offset in the frame and the QP's PD (static group) from the context response. Another
@@ -97,8 +98,12 @@ Structure
    tag; their tags queue in the context cache's response order. The port carries the
    processing stage's masked writes of bytes 84..99 from a write queue, and the error fence's
    write of CPL_IDX alone (bytes 88..89) and an expiry's write of its timer flags alone
-   (byte 96, a queue not READY) through the same queue; a READ is admitted only while
-   that queue is empty and is held until taken, exactly as in the responder. An event that can
+   (byte 96, a queue not READY) through the same queue (four entries). A READ passes queued
+   writes of other queues; while a write of its own queue is queued it is admitted only if
+   the queue's forwarding entry is valid (Ordering and hazards). The queue numbers of the
+   queued writes sit in flops beside the write queue, so this is four registered compares of
+   the skid head's queue, beside the forwarding table's. A request on offer holds the port
+   until taken; otherwise a held READ goes before the writes, which take the cycles it leaves. An event that can
    end in an error report (an expiry; an ACK-path packet that is neither a read response nor
    a plain ACK) is admitted only with one of eight report credits (Error reports, below).
    Head prefetch: every admitted event also peeks its queue's oldest window record through the
@@ -544,7 +549,8 @@ Expiry
    timer is disarmed and nothing is rewound. An expiry never retires a record. A fill error on
    an expiry's READ drops the expiry (see Limits).
 ACK in the cycle its timer fires
-   The expiry enters admission behind, or alternating with, the ACK; both take a context READ
+   The expiry enters admission behind or ahead of the ACK (descriptors first, an expiry after
+   at most three of them, Ordering and hazards); both take a context READ
    and reach the processing stage in per-queue order, and the later one reads the state the
    earlier one wrote (forwarding entry). If the ACK is processed first, the expiry sees the
    new UNA_PSN and TMR_DEADLINE: after a re-arm it is not due and is linked again; after the
@@ -701,6 +707,31 @@ Ordering and hazards
   evaluates is the queue's head in that cycle. A record enqueued after an event's peek is
   newer than anything the event's PSN can cover; its arm event is admitted after the event
   and arms the timer if the event disarmed it.
+* Context port. Each event READs the requester RX group at admission, and the processing
+  stage WRITEs it at the finish through admission's write queue (four entries), whose writes
+  take the port cycles the READs leave. The context cache serves the operations of one qid in
+  acceptance order, and an operation on a line reads the writes accepted before it (from the
+  data array or its forwarding register), but it orders nothing between qids (*Context
+  cache*, Ordering argument and Hazards). So a READ passes the queued writes of other queues.
+  For its own queue, an event whose READ passes a queued write of the queue must take its
+  state from the forwarding entry: the entry takes each write of the processing stage in the
+  cycle the write is pushed, and stays valid while an event of the queue is admitted and not
+  finished. A READ of a queue with a write of that queue queued is therefore admitted only
+  while the queue's forwarding entry is valid; the event joins the entry and, taken after the
+  earlier events of its queue (same entry, above), reads the entry's state, which holds that
+  write. Without a valid entry the READ waits until the write has been issued, so the
+  context response holds it (checker property ``a_read_order``). A write pushed in the cycle
+  of an admission is issued after that READ (the READ goes before the writes; only a write
+  already on offer, an older one, keeps the port), and its event's
+  entry is valid in that cycle, so an event of the same queue joins it. The error fence's
+  write of CPL_IDX updates no entry: its queue is not READY until the fence has ended, after
+  that write was issued, and no event of a queue not READY uses or writes CPL_IDX.
+* Admission order between sources. The RX parser's ACK class queue (16 descriptors, *RX
+  parser and steering*) drops an ACK when it is full, while an expiry waits in the wheel
+  without loss (the walk holds it on offer; ticks that arrive meanwhile are counted). So a
+  descriptor goes first, and an expiry on offer after at most three descriptors (checker
+  property ``a_exp_wait``): while both wait, expiries get at least one admission in four and
+  never starve; arm events take only the cycles neither wants (Retransmit timer, Arm).
 * The multi-queue takes one dequeue or peek per cycle and answers two cycles later. A covered
   record's dequeue is issued in the cycle its peek answers and the next peek in the cycle after
   the dequeue is taken; the multi-queue orders an operation after every earlier one on the same
@@ -845,7 +876,10 @@ first, context writes only of the requester RX group, rewind offsets MTU multipl
 answers; key requests and scatters held until taken, key requests of local write rights, no
 key piece without a request, every frame taken on ``s_ack`` freed exactly once by ``m_free``
 or a scatter's ``free``, no completion without a scatter, and no CQE released before the last
-scatter of every Read end before it has its completion, counted by the checker), ``omr_retx_adm_chk`` (READ only with an empty write queue, tag FIFO
+scatter of every Read end before it has its completion, counted by the checker), ``omr_retx_adm_chk`` (a READ of a queue with a write of that queue queued only with the
+queue's forwarding entry valid, against the checker's own list of queued writes, whose
+queues the port's WRITEs must follow in push order; an expiry on offer behind at most
+three descriptors; tag FIFO
 never full, prefetch request FIFO never full, a prefetch answer exactly two cycles after its
 peek's transfer as routed by the unit's own requester shift register),
 ``omr_retx_fwd_chk`` (one-hot match, writes and retirements of valid entries only),

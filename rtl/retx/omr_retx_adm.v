@@ -1,19 +1,19 @@
 // omr_retx_adm: requester retransmission admission and context port.
-// Function: takes RX packet descriptors, timer expiries (alternating with descriptors when both
-//   wait) and arm events (only when neither waits; the arm unit holds them) into a skid
-//   buffer. An ACK/NAK, read response or timer event is admitted with a context tag, a
-//   forwarding-table entry, one context READ and a peek of its queue's oldest window record;
-//   the descriptor and the head wait in RAMs by tag. Context responses write the fields
-//   processing needs by tag; a tag goes to processing in the context cache's response order
-//   once its head is in. Other opcodes release their frame. The port also carries the writes
-//   of the write queue: the requester RX group, CPL_IDX alone (the error fence's) or the
-//   timer flags alone (byte 96, an expiry of a queue not READY).
+// Function: takes RX packet descriptors first, a waiting timer expiry when no descriptor waits
+//   or once EXP_WAIT descriptors went ahead of it, and arm events only when neither waits, into
+//   a skid buffer. An ACK/NAK, read response or timer event is admitted with a context tag, a
+//   forwarding entry, one context READ and a peek of its queue's oldest window record; the
+//   descriptor and the head wait in RAMs by tag. Context responses write the fields processing
+//   needs by tag; a tag goes to processing in response order once its head is in. Other opcodes
+//   release their frame. The port also carries the write queue: the requester RX group,
+//   CPL_IDX alone (the error fence's) or the timer flags alone (byte 96).
 // Error-report credits: an event that may end in an error report (an expiry, or a packet that
-//   is neither a read response nor a plain ACK) is admitted only with a credit (rep_ok), so
-//   processing never waits for the error controller (which may wait for this unit's fence).
-// Ordering: a READ is admitted only while the write queue is empty and is held on the port
-//   until taken, so the ACK forwards from any later write of its entry. A dequeue of the queue
-//   after an event's peek marks its head stale (also in the output register).
+//   is neither a read response nor a plain ACK) is admitted only with a credit (rep_ok).
+// Ordering: a READ passes queued writes of other queues; with a write of its own queue queued
+//   it is admitted only while the queue's forwarding entry is valid (the event then takes the
+//   entry's state, which each processing write updates in its push cycle). The queued queues
+//   sit in flops beside the write queue (WQ_DEPTH comparators). A READ is held until taken.
+//   A dequeue of the queue after an event's peek marks its head stale.
 // Latency: the READ is on the port the cycle after admission; a response reaches processing
 //   two cycles after it returns (the head, peeked at admission, is normally in by then).
 // Handshakes: s_ack, s_tev, s_arm, m_ctx_req, m_pf, m_ak, m_nf valid/ready; context and
@@ -130,6 +130,9 @@ module omr_retx_adm #(
   localparam integer CX0_W = RING_W + `OMR_PD_W + 1 + 1 + 4 + 4 + 16 + 3 + 8 + GRP_W;
   localparam integer CX_W = CX0_W + 24;  // NPSN (segmenter group) above the fields
   localparam integer WQ_W = 2 + QID_W + GRP_W;
+  // Write queue depth (a power of two: its slot pointers wrap).
+  localparam integer WQ_DEPTH = 4;
+  localparam integer WQS_W = $clog2(WQ_DEPTH);
   // Write queue entry kinds: the whole requester RX group, CPL_IDX alone (bytes 88..89, the
   // error fence's), the timer flags alone (byte 96, an expiry of a queue not READY).
   localparam [1:0] WQ_GRP = 2'd0;
@@ -161,8 +164,8 @@ module omr_retx_adm #(
   endgenerate
 
   // ------------------------------------------------------------------------------------------
-  // Input skid buffer: kind, queue, PSN, syndrome, handle. Timer events and descriptors
-  // alternate when both are offered.
+  // Input skid buffer: kind, queue, PSN, syndrome, handle. Descriptors go first; a waiting
+  // expiry goes when no descriptor waits or after EXP_WAIT descriptors went ahead of it.
   // ------------------------------------------------------------------------------------------
   wire [`OMR_TH_W-1:0] th = s_ack_desc[`OMR_RPD_TH+:`OMR_TH_W];
   wire [7:0] in_opc = th[8*`OMR_TH_OPCODE+:8];
@@ -177,12 +180,19 @@ module omr_retx_adm #(
   wire sk_m_valid;
   wire sk_m_ready;
   wire sk_s_ready;
-  reg tev_pri_reg;
-  // Sources of the skid buffer: descriptors, expiries, arms. Descriptors and expiries
-  // alternate when both wait; an arm goes in only when neither waits, so ACKs keep their rate
-  // while the arm unit holds the arms (an arm that waits past its message's ACK finds the
-  // window empty and writes nothing). The selection is held while the skid buffer refuses an
-  // offer, so the offered word stays stable until it is taken (every source holds its offer).
+  // Sources of the skid buffer: descriptors, expiries, arms. The RX parser cannot hold an ACK
+  // without a drop once its class queue is full, while an expiry can wait in the wheel (its
+  // walk holds the entry on offer), so descriptors go first; an expiry that waits is taken
+  // after at most EXP_WAIT descriptors, so expiries get at least one admission in EXP_WAIT + 1
+  // while both wait and never starve. An arm goes in only when neither waits, so ACKs keep
+  // their rate while the arm unit holds the arms (an arm that waits past its message's ACK
+  // finds the window empty and writes nothing). The selection is held while the skid buffer
+  // refuses an offer, so the offered word stays stable until it is taken (every source holds
+  // its offer).
+  localparam integer EXP_WAIT = 3;
+  localparam integer EW_W = $clog2(EXP_WAIT + 1);
+  reg  [EW_W-1:0] exp_wait_reg;  // descriptors taken while the offered expiry waited
+  wire            exp_due = (exp_wait_reg == EXP_WAIT[EW_W-1:0]);
   localparam [1:0] SEL_ACK = 2'd0;
   localparam [1:0] SEL_EXP = 2'd1;
   localparam [1:0] SEL_ARM = 2'd2;
@@ -190,7 +200,7 @@ module omr_retx_adm #(
   reg [1:0] sel_lock_src_reg;
   reg [1:0] sel_free;
   always @* begin
-    if (s_tev_valid && (tev_pri_reg || !s_ack_valid)) begin
+    if (s_tev_valid && (exp_due || !s_ack_valid)) begin
       sel_free = SEL_EXP;
     end else if (s_ack_valid) begin
       sel_free = SEL_ACK;
@@ -233,13 +243,14 @@ module omr_retx_adm #(
     end
   end
 
+  // The count restarts when an expiry is taken; it counts only while an expiry is offered.
   always @(posedge clk) begin
     if (rst) begin
-      tev_pri_reg <= 1'b0;
+      exp_wait_reg <= {EW_W{1'b0}};
     end else if (s_tev_valid && s_tev_ready) begin
-      tev_pri_reg <= 1'b0;
-    end else if (s_ack_valid && s_ack_ready) begin
-      tev_pri_reg <= 1'b1;
+      exp_wait_reg <= {EW_W{1'b0}};
+    end else if (s_tev_valid && s_ack_valid && s_ack_ready && !exp_due) begin
+      exp_wait_reg <= exp_wait_reg + 1'b1;
     end
   end
 
@@ -288,10 +299,26 @@ module omr_retx_adm #(
   reg [QID_W-1:0] rd_qid_reg;
   reg [TAG_IW-1:0] rd_tag_reg;
   reg [INF_W-1:0] infl_reg;
-  wire rd_take = rd_hold_reg && m_ctx_req_ready;
+  // The port offers the held READ unless a write offered in the cycle before was not taken:
+  // an offer is held until taken, so that write keeps the port.
+  reg wr_lock_reg;
+  wire port_rd = rd_hold_reg && !wr_lock_reg;
+  wire rd_take = port_rd && m_ctx_req_ready;
   wire port_free = !rd_hold_reg || rd_take;
+  // A write of the head's queue still queued (set below). The READ may not pass it unless the
+  // queue's forwarding entry is valid: then every processing write of the queue pushed since
+  // the entry's allocation is in the entry, whose state the event takes (state-valid bit), and
+  // no write of the queue pushed before the allocation is still queued (an allocation of the
+  // queue waits here for those). A write pushed in the admission cycle is issued after the
+  // READ (the port serves a held READ before the writes, except a write already on offer in
+  // that cycle, which is older); a processing write's entry is valid in its push cycle.
+  // The error fence's write (CPL_IDX) is in no entry; its queue is not READY until the fence
+  // has ended, after that write was issued, and no event of a queue not READY uses or writes
+  // CPL_IDX, so a READ that passes it reads nothing stale that matters.
+  wire wq_hit;
   wire              adm_go = sk_m_valid && h_ack && tag_init && tag_valid && port_free &&
-      !wq_m_valid && (infl_reg != FE_N[INF_W-1:0]) && (lk_hit || lk_free) && (!h_rep || rep_ok);
+      !(wq_hit && !lk_hit) && (infl_reg != FE_N[INF_W-1:0]) && (lk_hit || lk_free) &&
+      (!h_rep || rep_ok);
   wire nf_go = sk_m_valid && !h_ack && m_nf_ready;
 
   assign sk_m_ready  = adm_go || nf_go;
@@ -441,12 +468,69 @@ module omr_retx_adm #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ------------------------------------------------------------------------------------------
-  // Write queue and port
+  // Write queue and port. The queue numbers of the queued writes are kept in flops beside the
+  // FIFO, one slot per entry in FIFO order, so admission compares the skid head's queue with
+  // WQ_DEPTH registered queue numbers (no search of a RAM). The port serves a held READ first,
+  // unless a write on offer was refused in the cycle before (wr_lock_reg).
   // ------------------------------------------------------------------------------------------
+  wire wq_pop = wq_m_valid && !port_rd && m_ctx_req_ready;
+  reg [WQ_DEPTH-1:0] wqs_v_reg;  // slot holds a queued write
+  reg [QID_W-1:0] wqs_qid_reg[0:WQ_DEPTH-1];  // its queue
+  reg [WQS_W-1:0] wqs_wp_reg;  // slot of the next push
+  reg [WQS_W-1:0] wqs_rp_reg;  // slot of the FIFO's head
+  reg [WQ_DEPTH-1:0] wqs_match;
+  integer i_wq;
+
+  always @* begin
+    for (i_wq = 0; i_wq < WQ_DEPTH; i_wq = i_wq + 1) begin
+      wqs_match[i_wq] = wqs_v_reg[i_wq] && (wqs_qid_reg[i_wq] == h_qid);
+    end
+  end
+
+  assign wq_hit = |wqs_match;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wqs_v_reg  <= {WQ_DEPTH{1'b0}};
+      wqs_wp_reg <= {WQS_W{1'b0}};
+      wqs_rp_reg <= {WQS_W{1'b0}};
+    end else begin
+      // A push never lands on the slot popped in the same cycle: the FIFO takes no push while
+      // full, and pops only a held entry.
+      for (i_wq = 0; i_wq < WQ_DEPTH; i_wq = i_wq + 1) begin
+        if (s_wq_push && wqs_wp_reg == i_wq[WQS_W-1:0]) begin
+          wqs_v_reg[i_wq] <= 1'b1;
+        end else if (wq_pop && wqs_rp_reg == i_wq[WQS_W-1:0]) begin
+          wqs_v_reg[i_wq] <= 1'b0;
+        end
+      end
+      if (s_wq_push) begin
+        wqs_wp_reg <= wqs_wp_reg + 1'b1;
+      end
+      if (wq_pop) begin
+        wqs_rp_reg <= wqs_rp_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_wq_push) begin
+      wqs_qid_reg[wqs_wp_reg] <= s_wq_qid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_lock_reg <= 1'b0;
+    end else begin
+      wr_lock_reg <= wq_m_valid && !port_rd && !m_ctx_req_ready;
+    end
+  end
+
   /* verilator lint_off PINCONNECTEMPTY */
   omr_sync_fifo #(
       .WIDTH(WQ_W),
-      .DEPTH(4)
+      .DEPTH(WQ_DEPTH)
   ) u_wq (
       .clk    (clk),
       .rst    (rst),
@@ -454,7 +538,7 @@ module omr_retx_adm #(
       .s_ready(s_wq_ready),
       .s_data ({s_wq_mode, s_wq_qid, s_wq_grp}),
       .m_valid(wq_m_valid),
-      .m_ready(!rd_hold_reg && m_ctx_req_ready),
+      .m_ready(wq_pop),
       .m_data (wq_m_data),
       .count  ()
   );
@@ -475,11 +559,11 @@ module omr_retx_adm #(
   end
 
   assign m_ctx_req_valid = rd_hold_reg || wq_m_valid;
-  assign m_ctx_req_qid   = rd_hold_reg ? rd_qid_reg : wq_m_data[GRP_W+:QID_W];
-  assign m_ctx_req_op    = rd_hold_reg ? `OMR_CTX_OP_READ : `OMR_CTX_OP_WRITE;
-  assign m_ctx_req_tag   = rd_hold_reg ? {{(`OMR_TAG_W - TAG_IW) {1'b0}}, rd_tag_reg} : WR_TAG;
+  assign m_ctx_req_qid   = port_rd ? rd_qid_reg : wq_m_data[GRP_W+:QID_W];
+  assign m_ctx_req_op    = port_rd ? `OMR_CTX_OP_READ : `OMR_CTX_OP_WRITE;
+  assign m_ctx_req_tag   = port_rd ? {{(`OMR_TAG_W - TAG_IW) {1'b0}}, rd_tag_reg} : WR_TAG;
   assign m_ctx_req_wdata = wline;
-  assign m_ctx_req_wmask = rd_hold_reg ? {`OMR_CTX_MASK_W{1'b0}} : wmask;
+  assign m_ctx_req_wmask = port_rd ? {`OMR_CTX_MASK_W{1'b0}} : wmask;
 
   // ------------------------------------------------------------------------------------------
   // Responses: RAMs by tag, tags in arrival order, read out to the processing stage
