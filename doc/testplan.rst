@@ -236,6 +236,16 @@ ACKs at the block's own 64-byte frame  top: rc_ack_rate (64 and 256 QPs of 8  no
 rate                                   one-packet signaled Writes at          ACK passed per message, no retransmit
                                        enclosure-100g, 64 at boot-25g; MAC    timeout
                                        always ready)
+ACKs at the block's own 64-byte frame  top: rc_ack_idle (the same traffic,    no RX parser drop of any reason, one
+rate while the queues served first go  TIMEOUT 100 ticks of 64 cycles, burst  ACK passed per message, no retransmit
+idle and their timers expire           8, QPN 1 up: 256 QPs at                timeout
+                                       enclosure-100g, 64 at boot-25g)
+The ACK path's sustained rate, with    top: rc_ack_burst (B's ACKs of 256 x   every released ACK taken or dropped;
+and without retransmit expiries        3 one-packet Writes held by a link     expiries in the burst only with the
+arriving                               gate and released back to back, at     idle group; at no more than A's own
+                                       the MAC interface's rate or A's frame  frame rate: no RX parser drop, no
+                                       rate, with or without 256 idle-going   retransmit timeout
+                                       queues' expiries)
 Pushed two-block WQEs of raw and       top: rc_push_kind (control blocks      every CQE status 0, every frame
 reliable queues in the same segmenter  pushed, contexts flushed so the hint   predicted, UDP checksums of the raw
 slots                                  comes first, raw and reliable in       frames
@@ -297,6 +307,13 @@ Each figure is measured in cycles by a testbench monitor and printed in a parsea
   ``rc_lat_ack_enc`` (``rc_lat_ack_boot`` beside), with the per-unit split.
 * 64-byte Writes over 256 QPs, MAC always ready: target at least one frame per 5 core_clk
   cycles: ``rc_perf_rate_enc``.
+* The ACK path's sustained rate (*Requester retransmission*, Latency and throughput, a
+  design figure of about one ACK per two cycles; no target of the requirements beyond no
+  drop at the block's own frame rate): ACK descriptors taken and ACKs processed per cycle,
+  with the expiries taken beside them, over a burst of held ACKs released into A's RX port:
+  ``rc_ack_burst_mac_enc`` and ``rc_ack_burst_mac_exp_enc`` (at the MAC interface's rate,
+  without and with expiries arriving), ``rc_ack_burst_frame_enc`` and
+  ``rc_ack_burst_frame_exp_enc`` (at A's own frame rate, where no drop is the bound).
 * 4 KB Writes over 64 QPs, MAC paced at 100 Gb/s: TX idle under 3% of the cycles with tready
   high and work pending: ``rc_perf_idle_enc``. Window: 8 Writes per QP (512 frames), the
   figure taken from 10% to 90% of A's data frames (410 frames, about 54,000 core_clk cycles;

@@ -53,6 +53,8 @@ virtual class omr_e2e_base extends omr_test_base;
   longint unsigned          next_wrid               = 1;
   // SQ and RQ ring size (log2 of 64-byte blocks) of the QPs connect() creates.
   int unsigned              ring_log                = 8;
+  // A's QPN of the first connection connect() creates (the next ones follow it).
+  int unsigned              qpn_first               = 3;
 
   function new(string name, omr_env env);
     super.new(name, env);
@@ -162,7 +164,7 @@ virtual class omr_e2e_base extends omr_test_base;
   // n connections. mtu_code -1 picks each connection's MTU at random up to the
   // configuration's largest, -2 cycles through them in connection order. psn_wrap starts
   // each requester's PSNs a few packets below 2^24. sq_cqn and
-  // rq_cqn are the CQs on both sides. B's QP numbers differ from A's.
+  // rq_cqn are the CQs on both sides. A's QP numbers start at qpn_first; B's differ from A's.
   task connect(int unsigned n, int mtu_code, bit psn_wrap, int unsigned sq_cqn, int unsigned rq_cqn,
                bit vlan = 1'b0);
     omr_e2e_conn c;
@@ -172,7 +174,7 @@ virtual class omr_e2e_base extends omr_test_base;
     for (int unsigned i = 0; i < n; i++) begin
       c       = new();
       c.index = conns.size();
-      qa      = (3 + c.index) % omr_tb_cfg_pkg::NUM_QP;
+      qa      = (qpn_first + c.index) % omr_tb_cfg_pkg::NUM_QP;
       qb      = (qa + omr_tb_cfg_pkg::NUM_QP / 2 + 1) % omr_tb_cfg_pkg::NUM_QP;
       for (int s = 0; s < 2; s++) begin
         c.qp[s] = new();

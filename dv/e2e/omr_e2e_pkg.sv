@@ -88,6 +88,8 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_read_place_err.svh"
   `include "e2e/omr_e2e_ack_rate.svh"
   `include "e2e/omr_e2e_push_kind.svh"
+  `include "e2e/omr_e2e_ack_idle.svh"
+  `include "e2e/omr_e2e_ack_burst.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -389,6 +391,14 @@ package omr_e2e_pkg;
       "push_kind": begin
         omr_e2e_push_kind t_push_kind = new(name, env);
         return t_push_kind;
+      end
+      "ack_idle": begin
+        omr_e2e_ack_idle t_ack_idle = new(name, env);
+        return t_ack_idle;
+      end
+      "ack_burst": begin
+        omr_e2e_ack_burst t_ack_burst = new(name, env);
+        return t_ack_burst;
       end
       default: return null;
     endcase

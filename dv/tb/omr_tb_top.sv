@@ -132,6 +132,26 @@ module omr_tb_top;
       .ack_desc(u_a.u_dut.u_top.u_retx.s_ack_desc)
   );
 
+  // Instance A's ACK path, event by event with its cycle, for the ACK-path rate tests
+  // (omr_ack_path_data).
+  omr_tb_ack_path_probe #(
+      .QP_W($clog2(omr_tb_cfg_pkg::NUM_QP))
+  ) u_ack_path_a (
+      .clk      (core_clk),
+      .cycle    (core_if.cycle),
+      .rst      (rst_a.core_rst),
+      .ack_valid(u_a.u_dut.u_top.u_retx.s_ack_valid),
+      .ack_ready(u_a.u_dut.u_top.u_retx.s_ack_ready),
+      .ack_desc (u_a.u_dut.u_top.u_retx.s_ack_desc),
+      .exp_valid(u_a.u_dut.u_top.u_retx.u_wheel.m_exp_valid),
+      .exp_ready(u_a.u_dut.u_top.u_retx.u_wheel.m_exp_ready),
+      .exp_ent  (u_a.u_dut.u_top.u_retx.u_wheel.m_exp_qid),
+      .arm_valid(u_a.u_dut.u_top.u_retx.u_adm.s_arm_valid),
+      .arm_ready(u_a.u_dut.u_top.u_retx.u_adm.s_arm_ready),
+      .ev_retx  (u_a.u_dut.u_top.u_retx.ev_pulse),
+      .ev_rxp   (u_a.u_dut.u_top.u_rxp.ev_pulse)
+  );
+
   // Instance A's requester retransmission, event by event, with +retx_trace=1 (a diagnostic:
   // omr_tb_retx_trace prints and checks nothing).
   omr_tb_retx_trace #(
