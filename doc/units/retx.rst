@@ -773,10 +773,31 @@ buffers have space. Two events of one queue back to back leave up to two idle cy
 (Ordering and hazards). Two shared ports bound the sustained rate below the pipeline's: the
 context port carries a READ (at admission) and a masked WRITE (from the finish stage) for each
 event, and the multi-queue takes one operation per cycle, a prefetch peek and a dequeue for
-an ACK that retires a record; each allows about one such ACK per two cycles. With one-packet
-messages every frame also brings its window record's arm event (a READ, and a WRITE unless
-its message was acknowledged first); admission gives the ACKs and expiries precedence, so
-the arms take the port's spare cycles and wait in the arm unit when there are none.
+an ACK that retires a record; each allows at most one such ACK per two cycles, and only if
+the port has no idle cycle. Admission keeps it so: a READ passes the queued writes of other
+queues (Ordering and hazards, Context port), so the READs and WRITEs of different queues
+follow each other back to back (a READ that waited for an empty write queue would leave the
+port idle between each WRITE and the next READ).
+The context cache's lookup is shared with the other clients (round-robin, *Context cache*),
+so the retransmission unit gets the port's cycles only while the segmenter, the responder
+and the completion unit leave them; the segmenter's services of the queues the ACKs kick
+take such cycles (Limits). With one-packet messages every frame also brings its window
+record's arm event (a READ, and a WRITE unless its message was acknowledged first);
+admission takes descriptors first, an expiry after at most three of them, and the arms in
+the cycles neither wants, so the arms wait in the arm unit when there are none.
+Measured (enclosure-100g, the bench of this revision):
+
+* ``make test TESTS='rc_ack_rate_256qp_enc'`` (256 QPs x 8 one-packet signaled Writes, an
+  ACK per message, no expiry in the run): 3.840 core cycles per frame, no frame dropped by
+  A's RX parser, retx -> ctx requests on 5,652 of 6,294 cycles.
+* ``make test TESTS='rc_ack_idle_*'`` (the same traffic with TIMEOUT 100 ticks of 64
+  cycles, burst 8, QPNs from 1: the queues served first go idle and their timers expire
+  while later queues still send), ``make test TESTS='rc_ack_burst_*'`` (B's ACKs held and
+  released together into A at the MAC interface's rate or at A's own frame rate, with and
+  without the expiries of 256 queues that go idle: ``MEASURE ack_path_*``, the ACKs and
+  events admitted per cycle) and ``make test TESTS='rc_perf_rate_enc'`` measure the rest.
+  Which of them ran on this revision's RTL, and their figures: Measured, below.
+
 ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs,
 one ACK per frame) measures the frame rate this allows and prints each unit-boundary
 channel's busy and stalled cycles (Measured, below). A read response costs the same
@@ -791,8 +812,8 @@ latency at the top level, plus four cycles per block) before the walk starts; ev
 queue's responses wait behind it. A response's payload of up to ``MAX_MTU`` bytes takes at
 least ``MAX_MTU / (DATA_W / 8)`` cycles of the scatter (64 at enclosure-100g for 4 KB), more
 than the walk's cycles for a few parts. The pieces leave at one scatter per cycle. A Read's CQE leaves one cycle
-after its last completion at the earliest. These are design figures from the design and smoke runs outside the test suite; no test
-measures them.
+after its last completion at the earliest. These read-response figures are design figures
+from the design and smoke runs outside the test suite; no test measures them.
 
 Registers (block 0x007000)
 --------------------------
@@ -921,6 +942,20 @@ asserts that every error report of the processing stage finds room in the report
 
 Measured
 --------
+
+ACK path with retransmit expiries, on this revision's RTL (a READ passing other queues'
+writes, descriptors before expiries), each run by its test line's command:
+
+* ``rc_ack_rate_256qp_enc``: 3.840 core cycles per frame, no RX drop, no timeout (Latency
+  and throughput).
+* ``rc_ack_idle_boot`` fails: A's RX parser drops 8 of 520 frames as CLASS_FULL between
+  cycles 19,471 and 19,577, 128 expiries taken; over the 1,107 cycles up to the last drop the
+  requester took one ACK descriptor per 19.42 cycles, with a descriptor waiting on 963 of
+  them, far below what the context port allows. Not traced: at boot-25g the 64 QPs share the
+  16-entry context cache, so the requester's READs may miss (by reasoning only).
+* Not run on this revision (the enclosure-100g bench with these tests was not built in time):
+  ``rc_ack_idle_256qp_enc``, ``rc_ack_burst_*``, ``rc_perf_rate_enc``. The ACK-path figures
+  of Latency and throughput are therefore not yet measured on this RTL.
 
 ``rc_perf_send_enc`` (64-byte Sends over 256 QPs, 8 per QP, MAC always ready; run with its
 test line's command through ``dv/run_tests.py``, with ``+retx_trace=1``), with the arm unit:
@@ -1068,6 +1103,16 @@ Limits
   ``rc_perf_rate_enc`` fills the FIFO, the arms waiting behind its ACKs: run by its command
   line with ``+retx_trace=1``, 977 of its 3,321 arm events came from the pending set, and the
   run passed with the arm unit's checker bound.
+* Every ACK that advances UNA_PSN kicks the scheduler (ACK and NAK processing, step 5), and
+  a kick makes an idle queue active (*Doorbell scheduler*, Table operations): the segmenter
+  then serves a queue with nothing to send, a context READ and write-back beside this unit's
+  READ and WRITE of the same ACK, on the context cache's one lookup per cycle. With ACKs arriving for queues that have gone idle (ACKs held and released
+  together, ``rc_ack_burst_frame_enc``) the context cache was busy on 2,984 of 3,006 cycles of
+  the burst, 1,488 of them the segmenter's (746 dispatches for 751 ACKs), so the ACK path fell
+  below the frame rate (known-issues list). That run was on the RTL before admission let a
+  READ pass other queues' writes; the kick and the service are unchanged by it. A kick only
+  on a rewind, or on progress of a queue that stopped on a full window, would remove those
+  services; it is not built.
 * Each window record costs an arm event: a context READ, and a WRITE unless its message was
   acknowledged first (fewer when consecutive records are for one queue). Arm events take only
   the admission cycles that no RX descriptor and no expiry wants, so with one-packet messages

@@ -268,6 +268,7 @@ Each figure names the make target that measured it; targets are the requirements
 | doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 71 enclosure (missed), 77 boot | `make test TESTS='rc_lat_db_*'` |
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 53 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
 | one-packet 64-byte signaled Writes, 64 and 256 QPs x 8, WQEs in DRAM, MACs always ready, an ACK per message: ACKs dropped by A's RX parser | none (no ACK dropped at the block's own frame rate) | 0 and 0 (3.841 and 3.840 core cycles per frame, no retransmit timeout) | `make test TESTS='rc_ack_rate_*'` |
+| the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | boot-25g: 8 of 520 (missed; 128 expiries); enclosure-100g not run on this revision | `make test TESTS='rc_ack_idle_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 3.840 (met; no RX drop): three 512-bit beats per frame at one beat per `mac_clk` cycle is the port's own rate, 3.84 core cycles | `make test TESTS='rc_perf_rate_enc'` |
 | 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 42.500 cycles per request descriptor taken at B (missed; B's RX parser dropped 4,167 of A's 7,233 frames, resent by Go-Back-N; all CQEs checked) | `make test TESTS='rc_perf_send_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
@@ -322,6 +323,17 @@ Failing tests
   `rc_sr_send_all_enc` and `rc_sr_send_all_wrap_enc` pass.
 - `rc_raw_burst_boot`: raw frames back to back at boot-25g: 24 of 201 dropped as CLASS_FULL;
   the responder takes raw frames at about one per 60 cycles.
+- `rc_ack_idle_boot`: the traffic of `rc_ack_rate_boot` with queues that go idle and time
+  out while others send: A's RX parser drops 8 of 520 ACKs as CLASS_FULL; the requester took
+  one ACK per 19.4 cycles before the drops, far below the context port's rate (not traced;
+  the 64 QPs share the 16-entry context cache). `rc_ack_idle_256qp_enc` was not run on this
+  revision.
+- `rc_ack_burst_frame_enc`, `rc_ack_burst_frame_exp_enc`: B's 768 ACKs of 256 queues held and
+  released into A at A's own 64-byte frame rate, without and with the expiries of 256 queues
+  that went idle: A's RX parser drops 14 and 84 ACKs (run on the RTL before admission let a
+  READ pass other queues' writes; not run on this revision): the context cache is busy on
+  nearly every cycle of the burst, half of it the segmenter's services of the kicked idle
+  queues.
 
 Targets missed or not measured
 - Doorbell to first TX beat is missed after four attempts (the scheduler's idle-class bypass,
@@ -371,9 +383,12 @@ Weaknesses found by reasoning or probes
 - Observability counters: a snapshot read, a SNAPSHOT write and a counter select write now wait
   up to 34 cycles for the counters' sweep (the register block's time-out is 64); a select write
   takes effect at the counter's next visit, within 32 cycles, before it is answered.
-- Requester retransmission: the context port (a READ and a WRITE per event) and the
-  multi-queue (a peek and a dequeue per ACK) hold the sustained rate near one ACK per two
-  cycles; after an ACK that ends on a record's last PSN the timer stays armed, and an arm event
+- Requester retransmission: the context port (a READ and a WRITE per event; a READ passes the
+  queued writes of other queues) and the multi-queue (a peek and a dequeue per ACK) allow at
+  most one ACK per two cycles, and the context cache's one lookup per cycle is shared with the
+  segmenter, which serves every queue an ACK kicks even when it has nothing to send (a
+  context READ and write-back per ACK); with ACKs for queues that went idle
+  (`rc_ack_burst_frame_*`) the ACK path falls below the frame rate; after an ACK that ends on a record's last PSN the timer stays armed, and an arm event
   whose prefetched head went stale may let a new message time out early (found by reasoning).
 - Asynchronous FIFO, RX side: the power-up reset is told from a joint reset only by its length
   (the Integration guide asks for both resets together for at least 32 cycles of the slower
