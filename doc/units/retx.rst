@@ -87,9 +87,10 @@ Structure
 ---------
 
 ``omr_retx_adm``
-   Takes descriptors, wheel expiries (which alternate with descriptors when both wait) and arm
-   events (only in a cycle in which neither a descriptor nor an expiry waits; the arm unit
-   holds them meanwhile) into a skid buffer; a timer event is admitted like an ACK. An ACK (opcode ACK) is admitted with a context tag,
+   Takes descriptors, wheel expiries and arm events into a skid buffer: a descriptor first; a
+   waiting expiry when no descriptor waits, or once three descriptors (``EXP_WAIT``) have been
+   taken ahead of it; an arm event only in a cycle in which neither a descriptor nor an expiry
+   waits (the arm unit holds them meanwhile). A timer event is admitted like an ACK. An ACK (opcode ACK) is admitted with a context tag,
    a forwarding entry and one context READ; its PSN, syndrome and frame wait in a RAM by tag.
    A read response (READ_RSP_FIRST .. ONLY) is admitted the same way, with its payload length
    and offset in the frame and the QP's PD (static group) from the context response. Another
@@ -99,8 +100,12 @@ Structure
    tag; their tags queue in the context cache's response order. The port carries the
    processing stage's masked writes of bytes 84..99 from a write queue, and the error fence's
    write of CPL_IDX alone (bytes 88..89) and an expiry's write of its timer flags alone
-   (byte 96, a queue not READY) through the same queue; a READ is admitted only while
-   that queue is empty and is held until taken, exactly as in the responder. An event that can
+   (byte 96, a queue not READY) through the same queue (four entries). A READ passes queued
+   writes of other queues; while a write of its own queue is queued it is admitted only if
+   the queue's forwarding entry is valid (Ordering and hazards). The queue numbers of the
+   queued writes sit in flops beside the write queue, so this is four registered compares of
+   the skid head's queue, beside the forwarding table's. A request on offer holds the port
+   until taken; otherwise a held READ goes before the writes, which take the cycles it leaves. An event that can
    end in an error report (an expiry; an ACK-path packet that is neither a read response nor
    a plain ACK) is admitted only with one of eight report credits (Error reports, below).
    Head prefetch: every admitted event also peeks its queue's oldest window record through the
@@ -593,7 +598,8 @@ Expiry
    timer is disarmed and nothing is rewound. An expiry never retires a record. A fill error on
    an expiry's READ drops the expiry (see Limits).
 ACK in the cycle its timer fires
-   The expiry enters admission behind, or alternating with, the ACK; both take a context READ
+   The expiry enters admission behind or ahead of the ACK (descriptors first, an expiry after
+   at most three of them, Ordering and hazards); both take a context READ
    and reach the processing stage in per-queue order, and the later one reads the state the
    earlier one wrote (forwarding entry). If the ACK is processed first, the expiry sees the
    new UNA_PSN and TMR_DEADLINE: after a re-arm it is not due and is linked again; after the
@@ -753,6 +759,31 @@ Ordering and hazards
   evaluates is the queue's head in that cycle. A record enqueued after an event's peek is
   newer than anything the event's PSN can cover; its arm event is admitted after the event
   and arms the timer if the event disarmed it.
+* Context port. Each event READs the requester RX group at admission, and the processing
+  stage WRITEs it at the finish through admission's write queue (four entries), whose writes
+  take the port cycles the READs leave. The context cache serves the operations of one qid in
+  acceptance order, and an operation on a line reads the writes accepted before it (from the
+  data array or its forwarding register), but it orders nothing between qids (*Context
+  cache*, Ordering argument and Hazards). So a READ passes the queued writes of other queues.
+  For its own queue, an event whose READ passes a queued write of the queue must take its
+  state from the forwarding entry: the entry takes each write of the processing stage in the
+  cycle the write is pushed, and stays valid while an event of the queue is admitted and not
+  finished. A READ of a queue with a write of that queue queued is therefore admitted only
+  while the queue's forwarding entry is valid; the event joins the entry and, taken after the
+  earlier events of its queue (same entry, above), reads the entry's state, which holds that
+  write. Without a valid entry the READ waits until the write has been issued, so the
+  context response holds it (checker property ``a_read_order``). A write pushed in the cycle
+  of an admission is issued after that READ (the READ goes before the writes; only a write
+  already on offer, an older one, keeps the port), and its event's
+  entry is valid in that cycle, so an event of the same queue joins it. The error fence's
+  write of CPL_IDX updates no entry: its queue is not READY until the fence has ended, after
+  that write was issued, and no event of a queue not READY uses or writes CPL_IDX.
+* Admission order between sources. The RX parser's ACK class queue (16 descriptors, *RX
+  parser and steering*) drops an ACK when it is full, while an expiry waits in the wheel
+  without loss (the walk holds it on offer; ticks that arrive meanwhile are counted). So a
+  descriptor goes first, and an expiry on offer after at most three descriptors (checker
+  property ``a_exp_wait``): while both wait, expiries get at least one admission in four and
+  never starve; arm events take only the cycles neither wants (Retransmit timer, Arm).
 * The multi-queue takes one dequeue or peek per cycle and answers two cycles later. A covered
   record's dequeue is issued in the cycle its peek answers and the next peek in the cycle after
   the dequeue is taken; the multi-queue orders an operation after every earlier one on the same
@@ -794,10 +825,31 @@ buffers have space. Two events of one queue back to back leave up to two idle cy
 (Ordering and hazards). Two shared ports bound the sustained rate below the pipeline's: the
 context port carries a READ (at admission) and a masked WRITE (from the finish stage) for each
 event, and the multi-queue takes one operation per cycle, a prefetch peek and a dequeue for
-an ACK that retires a record; each allows about one such ACK per two cycles. With one-packet
-messages every frame also brings its window record's arm event (a READ, and a WRITE unless
-its message was acknowledged first); admission gives the ACKs and expiries precedence, so
-the arms take the port's spare cycles and wait in the arm unit when there are none.
+an ACK that retires a record; each allows at most one such ACK per two cycles, and only if
+the port has no idle cycle. Admission keeps it so: a READ passes the queued writes of other
+queues (Ordering and hazards, Context port), so the READs and WRITEs of different queues
+follow each other back to back (a READ that waited for an empty write queue would leave the
+port idle between each WRITE and the next READ).
+The context cache's lookup is shared with the other clients (round-robin, *Context cache*),
+so the retransmission unit gets the port's cycles only while the segmenter, the responder
+and the completion unit leave them; the segmenter's services of the queues the ACKs kick
+take such cycles (Limits). With one-packet messages every frame also brings its window
+record's arm event (a READ, and a WRITE unless its message was acknowledged first);
+admission takes descriptors first, an expiry after at most three of them, and the arms in
+the cycles neither wants, so the arms wait in the arm unit when there are none.
+Measured (enclosure-100g, the bench of this revision):
+
+* ``make test TESTS='rc_ack_rate_256qp_enc'`` (256 QPs x 8 one-packet signaled Writes, an
+  ACK per message, no expiry in the run): 3.840 core cycles per frame, no frame dropped by
+  A's RX parser, retx -> ctx requests on 5,652 of 6,294 cycles.
+* ``make test TESTS='rc_ack_idle_*'`` (the same traffic with TIMEOUT 100 ticks of 64
+  cycles, burst 8, QPNs from 1: the queues served first go idle and their timers expire
+  while later queues still send), ``make test TESTS='rc_ack_burst_*'`` (B's ACKs held and
+  released together into A at the MAC interface's rate or at A's own frame rate, with and
+  without the expiries of 256 queues that go idle: ``MEASURE ack_path_*``, the ACKs and
+  events admitted per cycle) and ``make test TESTS='rc_perf_rate_enc'`` measure the rest.
+  Which of them ran on this revision's RTL, and their figures: Measured, below.
+
 ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs,
 one ACK per frame) measures the frame rate this allows and prints each unit-boundary
 channel's busy and stalled cycles (Measured, below). A read response costs the same
@@ -811,9 +863,10 @@ its continuation blocks (the DMA descriptor client's read latency, the memory mo
 latency at the top level, plus four cycles per block) before the walk starts; every other
 queue's responses wait behind it. A response's payload of up to ``MAX_MTU`` bytes takes at
 least ``MAX_MTU / (DATA_W / 8)`` cycles of the scatter (64 at enclosure-100g for 4 KB), more
-than the walk's cycles for a few parts. The pieces leave at one scatter per cycle. A Read's CQE leaves two cycles
-after its last completion at the earliest (the completion stage, then the Read-end count). These are design figures from the design and smoke runs outside the test suite; no test
-measures them.
+than the walk's cycles for a few parts. The pieces leave at one scatter per cycle. A Read's
+CQE leaves two cycles after its last completion at the earliest (the completion stage, then
+the Read-end count). These read-response figures are design figures from the design and
+smoke runs outside the test suite; no test measures them.
 
 Registers (block 0x007000)
 --------------------------
@@ -898,7 +951,10 @@ first, context writes only of the requester RX group, rewind offsets MTU multipl
 answers; key requests and scatters held until taken, key requests of local write rights, no
 key piece without a request, every frame taken on ``s_ack`` freed exactly once by ``m_free``
 or a scatter's ``free``, no completion without a scatter, and no CQE released before the last
-scatter of every Read end before it has its completion, counted by the checker), ``omr_retx_adm_chk`` (READ only with an empty write queue, tag FIFO
+scatter of every Read end before it has its completion, counted by the checker), ``omr_retx_adm_chk`` (a READ of a queue with a write of that queue queued only with the
+queue's forwarding entry valid, against the checker's own list of queued writes, whose
+queues the port's WRITEs must follow in push order; an expiry on offer behind at most
+three descriptors; tag FIFO
 never full, prefetch request FIFO never full, a prefetch answer exactly two cycles after its
 peek's transfer as routed by the unit's own requester shift register),
 ``omr_retx_fwd_chk`` (one-hot match, writes and retirements of valid entries only),
@@ -948,6 +1004,20 @@ taken (the checker's own set of queues; an unsignaled Read's marker is not visib
 
 Measured
 --------
+
+ACK path with retransmit expiries, on this revision's RTL (a READ passing other queues'
+writes, descriptors before expiries), each run by its test line's command:
+
+* ``rc_ack_rate_256qp_enc``: 3.840 core cycles per frame, no RX drop, no timeout (Latency
+  and throughput).
+* ``rc_ack_idle_boot`` fails: A's RX parser drops 8 of 520 frames as CLASS_FULL between
+  cycles 19,471 and 19,577, 128 expiries taken; over the 1,107 cycles up to the last drop the
+  requester took one ACK descriptor per 19.42 cycles, with a descriptor waiting on 963 of
+  them, far below what the context port allows. Not traced: at boot-25g the 64 QPs share the
+  16-entry context cache, so the requester's READs may miss (by reasoning only).
+* Not run on this revision (the enclosure-100g bench with these tests was not built in time):
+  ``rc_ack_idle_256qp_enc``, ``rc_ack_burst_*``, ``rc_perf_rate_enc``. The ACK-path figures
+  of Latency and throughput are therefore not yet measured on this RTL.
 
 ``rc_perf_send_enc`` (64-byte Sends over 256 QPs, 8 per QP, MAC always ready; run with its
 test line's command through ``dv/run_tests.py``, with ``+retx_trace=1``), with the arm unit:
@@ -1095,6 +1165,16 @@ Limits
   ``rc_perf_rate_enc`` fills the FIFO, the arms waiting behind its ACKs: run by its command
   line with ``+retx_trace=1``, 977 of its 3,321 arm events came from the pending set, and the
   run passed with the arm unit's checker bound.
+* Every ACK that advances UNA_PSN kicks the scheduler (ACK and NAK processing, step 5), and
+  a kick makes an idle queue active (*Doorbell scheduler*, Table operations): the segmenter
+  then serves a queue with nothing to send, a context READ and write-back beside this unit's
+  READ and WRITE of the same ACK, on the context cache's one lookup per cycle. With ACKs arriving for queues that have gone idle (ACKs held and released
+  together, ``rc_ack_burst_frame_enc``) the context cache was busy on 2,984 of 3,006 cycles of
+  the burst, 1,488 of them the segmenter's (746 dispatches for 751 ACKs), so the ACK path fell
+  below the frame rate (known-issues list). That run was on the RTL before admission let a
+  READ pass other queues' writes; the kick and the service are unchanged by it. A kick only
+  on a rewind, or on progress of a queue that stopped on a full window, would remove those
+  services; it is not built.
 * Each window record costs an arm event: a context READ, and a WRITE unless its message was
   acknowledged first (fewer when consecutive records are for one queue). Arm events take only
   the admission cycles that no RX descriptor and no expiry wants, so with one-packet messages

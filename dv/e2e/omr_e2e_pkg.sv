@@ -93,6 +93,8 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_rd_fail_base.svh"
   `include "e2e/omr_e2e_rd_fail_many.svh"
   `include "e2e/omr_e2e_rd_fail_recreate.svh"
+  `include "e2e/omr_e2e_ack_idle.svh"
+  `include "e2e/omr_e2e_ack_burst.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -407,6 +409,14 @@ package omr_e2e_pkg;
       "rd_fail_recreate": begin
         omr_e2e_rd_fail_recreate t_rd_fail_recreate = new(name, env);
         return t_rd_fail_recreate;
+      end
+      "ack_idle": begin
+        omr_e2e_ack_idle t_ack_idle = new(name, env);
+        return t_ack_idle;
+      end
+      "ack_burst": begin
+        omr_e2e_ack_burst t_ack_burst = new(name, env);
+        return t_ack_burst;
       end
       default: return null;
     endcase
