@@ -183,7 +183,7 @@ class omr_e2e_ack_burst extends omr_e2e_perf_rate;
       p1 = omr_ack_path_data::ack_done[i];
     end
     if (!check(a1 > a0 && p1 > p0, $sformatf(
-               "ACK descriptors taken after the release (cycles %0d to %0d) and processed (%0d to %0d)",
+               "ACK descriptors taken after the release (%0d to %0d) and processed (%0d to %0d)",
                a0, a1, p0, p1)))
       return;
     span   = a1 - a0 + 1;
@@ -209,17 +209,18 @@ class omr_e2e_ack_burst extends omr_e2e_perf_rate;
              omr_tb_cfg_pkg::CFG_NAME, real'(n_ack + n_exp) / real'(span));
     $display("MEASURE %s_waiting_pct_%s %0.1f (%0d cycles with an ACK descriptor waiting)", tag,
              omr_tb_cfg_pkg::CFG_NAME, 100.0 * real'(n_wait) / real'(span), n_wait);
-    $display({"MEASURE %s_rx_drops_%s %0d (the first at cycle %0d, the last at %0d; A's ",
-              "retransmit timeouts in the run: %0d)"}, tag, omr_tb_cfg_pkg::CFG_NAME, n_drop,
+    $display("MEASURE %s_rx_drops_%s %0d (the first at cycle %0d, the last at %0d)", tag,
+             omr_tb_cfg_pkg::CFG_NAME, n_drop,
              omr_ack_path_data::first_from(omr_ack_path_data::rx_drop, t_rel),
-             omr_ack_path_data::last(omr_ack_path_data::rx_drop), n_tmo);
+             omr_ack_path_data::last(omr_ack_path_data::rx_drop));
+    info($sformatf("A's retransmit timeouts in the run: %0d", n_tmo));
     info($sformatf({"A's own frame rate: one %0d-byte Write frame per %0.3f core cycles; ",
                     "released ACKs of %0d bytes: one per %0.3f"}, fr[0].data.size(), cpf_own,
                    rel[0].data.size(), cpa_off));
     print_unit_rate(a0, a1);
     // Every released ACK reached A's requester or was dropped by A's RX parser.
     void'(check(n_ack + n_drop == n_rel, $sformatf(
-                "of %0d released ACKs, %0d were taken by A's requester and %0d dropped by its RX parser",
+                "of %0d released ACKs, %0d taken by A's requester and %0d dropped by its RX parser",
                 n_rel, n_ack, n_drop)));
     if (n_idle > 0) begin
       void'(check(n_exp > 0, $sformatf(

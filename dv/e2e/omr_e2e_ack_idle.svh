@@ -72,7 +72,7 @@ class omr_e2e_ack_idle extends omr_e2e_ack_rate;
     d0 = omr_ack_path_data::first_from(omr_ack_path_data::rx_drop, t0);
     d1 = omr_ack_path_data::last(omr_ack_path_data::rx_drop);
     w0 = d0 > 1000 ? d0 - 1000 : 0;
-    info($sformatf("A's RX parser dropped %0d frames between cycles %0d and %0d (%0.3f to %0.3f us)",
+    info($sformatf("A's RX parser dropped %0d frames in cycles %0d to %0d (%0.3f to %0.3f us)",
                    n_drop, d0, d1, us(d0), us(d1)));
     info({"from 1,000 cycles before the first drop to the last: ", window(w0, d1)});
   endtask
