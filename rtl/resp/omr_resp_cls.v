@@ -413,12 +413,16 @@ module omr_resp_cls #(
   wire [    127:0] dir_webm;
   wire [      2:0] dir_wwim_v;
   wire [     27:0] dir_wwim;
+  wire [      7:0] dir_wwim_k;
   wire [      2:0] c0_wim_v;
   wire [     27:0] c0_wim;
+  wire [      7:0] c0_wim_k;
   wire [      2:0] c1_wim_v_new;
   wire [     27:0] c1_wim_new;
+  wire [      7:0] c1_wim_k_new;
   reg  [      2:0] c1_wim_v_reg;
   reg  [     27:0] c1_wim_reg;
+  reg  [      7:0] c1_wim_k_reg;
   wire             c1_dir_hit_new;
   wire [DC_IW-1:0] c1_dir_idx_new;
   wire [    127:0] c1_ebm_new;
@@ -438,6 +442,7 @@ module omr_resp_cls #(
       .lk_ebm  (c0_ebm),
       .lk_wim_n(c0_wim_v),
       .lk_wim  (c0_wim),
+      .lk_wim_k(c0_wim_k),
       .free_any(dir_free_any),
       .free_idx(dir_free_idx),
       .wr_en   (dir_we),
@@ -446,16 +451,19 @@ module omr_resp_cls #(
       .wr_qid  (c1_pd_reg[PD_W-2-QID_W+:QID_W]),
       .wr_ebm  (dir_webm),
       .wr_wim_n(dir_wwim_v),
-      .wr_wim  (dir_wwim)
+      .wr_wim  (dir_wwim),
+      .wr_wim_k(dir_wwim_k)
   );
 
   always @(posedge clk) begin
     if (rst) begin
       c1_dir_hit_reg <= 1'b0;
       c1_wim_v_reg   <= 3'd0;
+      c1_wim_k_reg   <= 8'd0;
     end else if (c0_adv) begin
       c1_dir_hit_reg <= c0_byp ? c1_dir_hit_new : c0_dir_hit;
       c1_wim_v_reg   <= c0_byp ? c1_wim_v_new : c0_wim_v;
+      c1_wim_k_reg   <= c0_byp ? c1_wim_k_new : c0_wim_k;
     end
   end
 
@@ -586,70 +594,109 @@ module omr_resp_cls #(
       $error("omr_resp_cls: C0 reads the opcode where C1 does not");
     end
   endgenerate
-  wire [    23:0] psn = c1_pd_reg[P_PSN+:24];
-  wire [FE_W-1:0] fe = c1_pd_reg[P_FE+:FE_W];
+  wire    [    23:0] psn = c1_pd_reg[P_PSN+:24];
+  wire    [FE_W-1:0] fe = c1_pd_reg[P_FE+:FE_W];
 
-  wire            cx_sr = c1_cxb_reg[198];
-  wire [    15:0] cx_rq_pi = c1_cxb_reg[89+:16];
-  wire [     6:0] cx_rd = c1_cxb_reg[327+:7];
-  wire [    15:0] cx_rq_ci = c1_cxb_reg[17+:16];
-  wire            cx_rsp_err = c1_cxb_reg[0];
-  wire [     1:0] cx_stride = c1_cxb_reg[334+:2];
+  wire               cx_sr = c1_cxb_reg[198];
+  wire    [    15:0] cx_rq_pi = c1_cxb_reg[89+:16];
+  wire    [     6:0] cx_rd = c1_cxb_reg[327+:7];
+  wire    [    15:0] cx_rq_ci = c1_cxb_reg[17+:16];
+  wire               cx_rsp_err = c1_cxb_reg[0];
+  wire    [     1:0] cx_stride = c1_cxb_reg[334+:2];
 
-  wire [   127:0] st_bm = c1_st_reg[60+:128];
-  wire [    23:0] st_epsn = c1_st_reg[34+:24];
-  wire            st_nak = c1_st_reg[33];
-  wire [    23:0] st_rmsn = c1_st_reg[2+:24];
+  wire    [   127:0] st_bm = c1_st_reg[60+:128];
+  wire    [    23:0] st_epsn = c1_st_reg[34+:24];
+  wire               st_nak = c1_st_reg[33];
+  wire    [    23:0] st_rmsn = c1_st_reg[2+:24];
+
+  // Write-with-immediate records of the queue before the packet. The directory and C1's
+  // registers hold the list as the queue's last packet found it and that packet's release
+  // k, not yet applied (the release's k is the decision's latest result, so it is stored
+  // as it is). Applied here, from registers only, beside the decision's longer paths: the
+  // places below k leave the front of the list, the others move down by k (k = 128 takes
+  // every place).
+  reg     [     2:0] c1_wim_gone;
+  reg     [    27:0] c1_wim_rest;
+  reg     [    27:0] c1_wim_pos;
+  wire    [     2:0] c1_wim_n = c1_wim_v_reg - c1_wim_gone;
+  integer            wg;
+  integer            wm;
+
+  always @* begin
+    c1_wim_gone = 3'd0;
+    for (wg = 0; wg < `OMR_SRDC_WIM; wg = wg + 1) begin
+      if ((wg < c1_wim_v_reg) && ({1'b0, c1_wim_reg[7*wg+:7]} < c1_wim_k_reg)) begin
+        c1_wim_gone = c1_wim_gone + 3'd1;
+      end
+    end
+  end
+
+  always @* begin
+    case (c1_wim_gone)
+      3'd0:    c1_wim_rest = c1_wim_reg;
+      3'd1:    c1_wim_rest = {7'd0, c1_wim_reg[27:7]};
+      3'd2:    c1_wim_rest = {14'd0, c1_wim_reg[27:14]};
+      3'd3:    c1_wim_rest = {21'd0, c1_wim_reg[27:21]};
+      default: c1_wim_rest = 28'd0;
+    endcase
+  end
+
+  always @* begin
+    for (wm = 0; wm < `OMR_SRDC_WIM; wm = wm + 1) begin
+      c1_wim_pos[7*wm+:7] = c1_wim_rest[7*wm+:7] - c1_wim_k_reg[6:0];
+    end
+  end
 
   // Decision (omr_resp_cls_dec)
-  wire [     1:0] act;
-  wire            ack_en;
-  wire            ack_hold;
-  wire [    23:0] ack_psn;
-  wire [     7:0] ack_syn;
-  wire            fail;
-  wire            oos;
-  wire            wr;
-  wire [     1:0] rd;
-  wire            dir_flush;
-  wire [    23:0] n_epsn;
-  wire            n_nak;
-  wire [     1:0] n_opseq;
-  wire [   127:0] n_bm;
-  wire [     6:0] n_apend;
-  wire [    23:0] n_rmsn;
-  wire [    15:0] n_rqi;
-  wire [     1:0] n_pinc;
-  wire            rec_alloc;
-  wire [   127:0] ebm_next;
-  wire [     2:0] wim_v_next;
-  wire [    27:0] wim_pos_next;
-  wire            expected;
-  wire            accept;
-  wire            msg_end;
-  wire            imm_en;
-  wire            need_wqe;
-  wire [    15:0] wqe_idx;
-  wire [     7:0] dc_rel;
-  wire [     2:0] dc_wim;
-  wire [    15:0] dc_wim_idx;
-  wire            raw_wait;
-  wire            to_rdq;
-  wire            live;
-  wire            q_ready;
-  wire            is_pkt;
-  wire            pkt_exp;
-  wire            good_opc;
-  wire            wqe_check;
-  wire            rq_empty;
-  wire            dup_any;
-  wire            bm_gap;
-  wire            sr_new;
-  wire            sr_place;
-  wire            sr_send_pl;
-  wire            sr_end_any;
-  wire            sr_end_ok;
-  wire            dc_rel_en;
+  wire [  1:0] act;
+  wire         ack_en;
+  wire         ack_hold;
+  wire [ 23:0] ack_psn;
+  wire [  7:0] ack_syn;
+  wire         fail;
+  wire         oos;
+  wire         wr;
+  wire [  1:0] rd;
+  wire         dir_flush;
+  wire [ 23:0] n_epsn;
+  wire         n_nak;
+  wire [  1:0] n_opseq;
+  wire [127:0] n_bm;
+  wire [  6:0] n_apend;
+  wire [ 23:0] n_rmsn;
+  wire [ 15:0] n_rqi;
+  wire [  1:0] n_pinc;
+  wire         rec_alloc;
+  wire [127:0] ebm_next;
+  wire [  2:0] wim_v_next;
+  wire [ 27:0] wim_pos_next;
+  wire [  7:0] wim_k_next;
+  wire         expected;
+  wire         accept;
+  wire         msg_end;
+  wire         imm_en;
+  wire         need_wqe;
+  wire [ 15:0] wqe_idx;
+  wire [  7:0] dc_rel;
+  wire [  2:0] dc_wim;
+  wire [ 15:0] dc_wim_idx;
+  wire         raw_wait;
+  wire         to_rdq;
+  wire         live;
+  wire         q_ready;
+  wire         is_pkt;
+  wire         pkt_exp;
+  wire         good_opc;
+  wire         wqe_check;
+  wire         rq_empty;
+  wire         dup_any;
+  wire         bm_gap;
+  wire         sr_new;
+  wire         sr_place;
+  wire         sr_send_pl;
+  wire         sr_end_any;
+  wire         sr_end_ok;
+  wire         dc_rel_en;
 
   omr_resp_cls_dec u_dec (
       .cfg_ack_every(cfg_ack_every),
@@ -684,8 +731,8 @@ module omr_resp_cls #(
       .dir_hit      (c1_dir_hit_reg),
       .dir_free_any (dir_free_any),
       .ebm          (c1_ebm_reg),
-      .wim_n        (c1_wim_v_reg),
-      .wim_pos      (c1_wim_reg),
+      .wim_n        (c1_wim_n),
+      .wim_pos      (c1_wim_pos),
       .dc_ready     (dc_ready),
       .dc_cred_any  (dc_cred_reg != {CR_W{1'b0}}),
       .act          (act),
@@ -710,6 +757,7 @@ module omr_resp_cls #(
       .ebm_next     (ebm_next),
       .wim_n_next   (wim_v_next),
       .wim_pos_next (wim_pos_next),
+      .wim_k_next   (wim_k_next),
       .expected     (expected),
       .accept       (accept),
       .msg_end      (msg_end),
@@ -778,11 +826,13 @@ module omr_resp_cls #(
   assign dir_webm        = ebm_next;
   assign dir_wwim_v      = wim_v_next;
   assign dir_wwim        = wim_pos_next;
+  assign dir_wwim_k      = wim_k_next;
   assign c1_dir_hit_new  = dir_we ? dir_vld : c1_dir_hit_reg;
   assign c1_dir_idx_new  = dir_we ? dir_widx : c1_dir_idx_reg;
   assign c1_ebm_new      = dir_we ? (dir_vld ? ebm_next : 128'd0) : c1_ebm_reg;
   assign c1_wim_v_new    = dir_we ? (dir_vld ? wim_v_next : 3'd0) : c1_wim_v_reg;
   assign c1_wim_new      = dir_we ? wim_pos_next : c1_wim_reg;
+  assign c1_wim_k_new    = dir_we ? (dir_vld ? wim_k_next : 8'd0) : c1_wim_k_reg;
   // A failed context read leaves the state unknown: it is neither written nor forwarded.
   assign c1_we           = !cx_rsp_err;
   assign c1_go           = c1_valid_reg && !c1_stall && m_pk_ready;
@@ -827,7 +877,7 @@ module omr_resp_cls #(
   assign m_pk_dc_new     = oos && rec_alloc;
   assign m_pk_dc_rel     = dc_rel;
   assign m_pk_dc_wim     = dc_wim;
-  assign m_pk_dc_wim_pos = c1_wim_reg;
+  assign m_pk_dc_wim_pos = c1_wim_pos;
   assign m_pk_dc_wim_idx = dc_wim_idx;
   assign m_pk_dc_flush   = dir_flush;
   assign m_pk_dc_slot    = c1_dir_hit_reg ? c1_dir_idx_reg : dir_free_idx;

@@ -52,7 +52,7 @@ module omr_resp_cls_dec (
     input  wire         dir_free_any,   // a slot is free
     input  wire [127:0] ebm,            // the slot's end bitmap
     input  wire [  2:0] wim_n,          // the slot's Write-with-immediate records
-    input  wire [ 27:0] wim_pos,        // their list positions (ascending)
+    input  wire [ 27:0] wim_pos,        // their list positions (ascending), all applied
     input  wire         dc_ready,       // the pool's reset sweep is done
     input  wire         dc_cred_any,    // a pool credit is free
     // decision
@@ -79,7 +79,8 @@ module omr_resp_cls_dec (
     output wire         rec_alloc,      // a record is decided (pool credit, end bit)
     output wire [127:0] ebm_next,       // the end bitmap after the packet
     output wire [  2:0] wim_n_next,     // Write-with-immediate records held after it
-    output wire [ 27:0] wim_pos_next,   // their list positions
+    output wire [ 27:0] wim_pos_next,   // their list positions, before its release
+    output wire [  7:0] wim_k_next,     // its release's k, applied by the next packet
     // packet fields for the engine
     output wire         expected,       // PSN = EPSN
     output wire         accept,         // taken in order
@@ -475,29 +476,14 @@ module omr_resp_cls_dec (
   end
 
   // Directory slot after the packet: a new end bit, or the end bitmap shifted by the advance.
-  // A new Write-with-immediate record's place goes to the end of the slot's list; a release
-  // takes the first dc_wim places off the list and moves the others down by k.
-  reg     [27:0] wim_pos_nx;
-  reg     [ 2:0] wim_n_nx;
-  reg     [27:0] wim_rest;
-  reg     [27:0] wim_pos_rel;
-  integer        wj;
-
-  always @* begin
-    case (dc_wim)
-      3'd0:    wim_rest = wim_pos;
-      3'd1:    wim_rest = {7'd0, wim_pos[27:7]};
-      3'd2:    wim_rest = {14'd0, wim_pos[27:14]};
-      3'd3:    wim_rest = {21'd0, wim_pos[27:21]};
-      default: wim_rest = 28'd0;
-    endcase
-  end
-
-  always @* begin
-    for (wj = 0; wj < `OMR_SRDC_WIM; wj = wj + 1) begin
-      wim_pos_rel[7*wj+:7] = wim_rest[7*wj+:7] - rel_n[6:0];
-    end
-  end
+  // A new Write-with-immediate record's place goes to the end of the slot's list. A release
+  // is not applied here: the slot keeps the list as it stood before the packet and the
+  // release's k (wim_k_next), and the next packet's C1 takes the first places below k off
+  // the list and moves the others down by k from those registers (omr_resp_cls), so that k
+  // reaches a register straight from its count. An allocation and a release never meet: a
+  // record is decided out of order, a release only by a packet taken in order.
+  reg [27:0] wim_pos_nx;
+  reg [ 2:0] wim_n_nx;
 
   always @* begin
     wim_pos_nx = wim_pos;
@@ -505,9 +491,6 @@ module omr_resp_cls_dec (
     if (wim_alloc) begin
       wim_pos_nx[7*wim_n[1:0]+:7] = rec_pos[6:0];
       wim_n_nx                    = wim_n + 3'd1;
-    end else if (dc_rel_en) begin
-      wim_pos_nx = wim_pos_rel;
-      wim_n_nx   = wim_n - dc_wim;
     end
   end
 
@@ -515,5 +498,8 @@ module omr_resp_cls_dec (
   assign ebm_next     = rec_new ? (ebm | (128'd1 << bm_idx)) : (ebm_shift ? ebm_adv : ebm);
   assign wim_n_next   = wim_n_nx;
   assign wim_pos_next = wim_pos_nx;
+  // k of the release, 0 when the packet releases nothing (dc_rel_en without its k != 0 test,
+  // which changes nothing here and would lengthen the path).
+  assign wim_k_next   = (accept && is_pkt && cx_sr) ? rel_n : 8'd0;
 
 endmodule

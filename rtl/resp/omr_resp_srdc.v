@@ -6,7 +6,9 @@
 //   through one port: a new end bit, the bitmap shifted by an EPSN advance, or the slot freed
 //   (its bitmap empty, or the queue's RQ flush). Beside the bitmap a slot holds the list
 //   positions of its Write-with-immediate records (at most OMR_SRDC_WIM, ascending) and their
-//   count. A free slot is chosen by a priority encoder over the valid bits.
+//   count as the last packet found them, and the k of that packet's release, which classify
+//   applies to them in the next packet's C1. A free slot is chosen by a priority encoder over
+//   the valid bits.
 // Latency: lookup combinational; a write takes effect in the next cycle (classify bypasses
 //   its C1 write to a C0 packet of the same queue).
 // Handshakes: none; classify allocates only while free_any is set and only for a queue
@@ -25,6 +27,7 @@ module omr_resp_srdc #(
     output reg  [               127:0] lk_ebm,    // its end bitmap
     output reg  [`OMR_SRDC_WIM_CW-1:0] lk_wim_n,  // its Write-with-immediate records
     output reg  [`OMR_SRDC_WIM_LW-1:0] lk_wim,    // their list positions
+    output reg  [                 7:0] lk_wim_k,  // release k not yet applied to them
     // free slot
     output wire                        free_any,  // a slot is free
     output reg  [   $clog2(SLOTS)-1:0] free_idx,  // the lowest free slot
@@ -35,7 +38,8 @@ module omr_resp_srdc #(
     input  wire [           QID_W-1:0] wr_qid,    // queue that holds it
     input  wire [               127:0] wr_ebm,    // its end bitmap
     input  wire [`OMR_SRDC_WIM_CW-1:0] wr_wim_n,  // Write-with-immediate records held
-    input  wire [`OMR_SRDC_WIM_LW-1:0] wr_wim     // their list positions
+    input  wire [`OMR_SRDC_WIM_LW-1:0] wr_wim,    // their list positions
+    input  wire [                 7:0] wr_wim_k   // release k not yet applied to them
 );
 
   localparam integer IW = $clog2(SLOTS);
@@ -51,6 +55,7 @@ module omr_resp_srdc #(
   reg     [               127:0] ebm_reg [SLOTS];
   reg     [`OMR_SRDC_WIM_CW-1:0] wimn_reg[SLOTS];
   reg     [`OMR_SRDC_WIM_LW-1:0] wim_reg [SLOTS];
+  reg     [                 7:0] wimk_reg[SLOTS];
   integer                        i;
   integer                        j;
 
@@ -68,6 +73,7 @@ module omr_resp_srdc #(
       ebm_reg[wr_idx]  <= wr_ebm;
       wimn_reg[wr_idx] <= wr_wim_n;
       wim_reg[wr_idx]  <= wr_wim;
+      wimk_reg[wr_idx] <= wr_wim_k;
     end
   end
 
@@ -78,6 +84,7 @@ module omr_resp_srdc #(
     lk_ebm   = 128'd0;
     lk_wim_n = {`OMR_SRDC_WIM_CW{1'b0}};
     lk_wim   = {`OMR_SRDC_WIM_LW{1'b0}};
+    lk_wim_k = 8'd0;
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (vld_reg[i] && qid_reg[i] == lk_qid) begin
         lk_hit   = 1'b1;
@@ -85,6 +92,7 @@ module omr_resp_srdc #(
         lk_ebm   = ebm_reg[i];
         lk_wim_n = wimn_reg[i];
         lk_wim   = wim_reg[i];
+        lk_wim_k = wimk_reg[i];
       end
     end
   end
