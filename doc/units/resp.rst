@@ -288,10 +288,12 @@ Deferred completion
    Write with immediate end out of order on that queue is dropped at the bound, event 13). A
    new record's place is the number of ends recorded before it (a population count of the end
    bitmap, from registers: it lies after all of them); a release of ``k`` records takes the
-   places below ``k`` off the front of the list and moves the others down by ``k``. A released
-   record at place ``j`` has its WQE ``j`` strides after the RQ index of the first message the
-   release passes (the releasing packet's own message end goes first). The engine reads those
-   WQEs' control blocks one after another, in list order, before the releasing packet's own
+   places below ``k`` off the front of the list and moves the others down by ``k`` (the slot
+   keeps the list as the releasing packet found it, with its ``k``, and the queue's next packet
+   applies the release in its C1, from registers: Timing). A released record at place ``j``
+   has its WQE ``j`` strides after the RQ index of the first message the release passes (the
+   releasing packet's own message end goes first). The engine reads those WQEs' control
+   blocks one after another, in list order, before the releasing packet's own
    work (one descriptor round trip each; a refill error fails the releasing packet, which then
    releases nothing), and the tail entry carries their wrids and indices: the tail gives the
    ``n``-th WRITE_IMM_RECV record it takes in the release the ``n``-th wrid and index (records
@@ -668,6 +670,23 @@ shift, the run's increment, the population count and its adds into the engine's 
 stage for the release count (the count of a packet's release and the new RMSN and RQ index
 one cycle later, bypassed like the rest of the state), the next fix. enclosure-100g was not
 synthesized.
+
+The Write-with-immediate list (Selective repeat, Deferred completion) stays off the release
+count's path: a directory slot and C1's registers hold the list as the queue's last packet
+found it and that packet's release count ``k`` (0 when it released nothing), so ``k`` goes
+into a register straight from its count, and the queue's next packet applies ``k`` in its C1
+from registers (the places below ``k`` leave the list, the others move down by ``k``). The
+Write-with-immediate release count sent to the engine (``m_pk_dc_wim``) is still compared
+with ``k`` in C1. Measured by the same target: on da24754, with the list applied in the
+releasing packet's own C1, 226,079 cells, 36,796 flops, 103 macros, setup WNS core_clk
+-383.1 ps (hold -50.0 ps, at a register file's write address); all 20 worst paths start at
+``u_cls.c1_rd_pre_reg`` and end in the list's positions (C1's ``c1_wim_reg``, reported under
+the name of the output it drives, ``u_cls.m_pk_dc_wim_pos``, -383.1 ps, and the directory's
+``u_srdc.wim_reg``, -355.1 ps). On c80c5f7, which applies ``k`` one packet later: 226,579
+cells, 36,868 flops, 103 macros, setup WNS core_clk -158.3 ps (hold -50.0 ps), C1 still
+missing 400 MHz; its 20 worst paths start at ``u_cls.c1_rd_pre_reg`` and end in the engine's
+input FIFO (``u_eng.u_pkq``, -158.3 ps) and a forwarding entry's RQ index (``u_fwd.rqi_reg``,
+-156.5 ps), the release count's path above; none ends in the Write-with-immediate list.
 
 Read requests
 -------------

@@ -280,6 +280,8 @@ Each figure names the make target that measured it; targets are the requirements
 | boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision ea12bae) | no negative slack | core_clk -149.6 ps (missed; the responder classify C1 path into the placement engine's packet queue and the forwarding registers, -224.8 ps at 0ed4a2e), mac_clk +1,833.7 ps, crossings +2,081.7 ps | `make synth-boot` (its timing step) |
 | boot-25g responder alone, worst setup slack, slow corner, ideal clocks, no wires (revision 3e5a45d) | no negative slack | core_clk -241.9 ps (missed): the classify stage's release count into the RQ index, no longer its advance (*Responder*, Timing); 208,220 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
 | the same on revision b17a019 (a Read's shift selected in C0) | no negative slack | core_clk -171.8 ps (missed): the release count from the shift amount into RMSN, the RQ index and the engine's FIFO (*Responder*, Timing); 206,926 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
+| the same on revision da24754 (four Write-with-immediate records per queue, their list updated in the releasing packet's C1) | no negative slack | core_clk -383.1 ps (missed): the release count into the Write-with-immediate list positions (`u_cls.m_pk_dc_wim_pos`, `u_srdc.wim_reg`; *Responder*, Timing); 226,079 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
+| the same on revision c80c5f7 (the list's release applied by the queue's next packet) | no negative slack | core_clk -158.3 ps (missed): the release count into the engine's FIFO and the RQ index, none into the list (*Responder*, Timing); 226,579 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
 | boot-25g, `u_obs` alone: standard cells (flops, macros; core_clk setup slack) | under 60,000 cells (the architecture's area rule) | 52,880 (7,535, 5; +1,406.2 ps) at ebbc158, met; 84,410 on main's RTL | `make synth-unit UNIT=omr_obs SYN_CONFIG=boot` |
 | boot-25g, `u_ctx` alone | under 60,000 cells | 57,873 (7,495, 59; +750.7 ps) at c7d933e, met; 83,129 on main's RTL | `make synth-unit UNIT=omr_ctx SYN_CONFIG=boot` |
 | boot-25g, `u_rxp` alone | under 60,000 cells, or laid out as two or three sub-blocks | 73,039 (12,745, 37; +1,093.0 ps) at b76d6c5, missed; 78,714 on main's RTL; sub-blocks `u_vrd` 22,063 and `u_parse` 17,927 (c7d933e), the rest about 33,000 by difference | `make synth-unit UNIT=omr_rxp SYN_CONFIG=boot`, `UNIT=omr_rxp_vrd`, `UNIT=omr_rxp_parse` |
@@ -353,7 +355,7 @@ Targets missed or not measured
   `u_rxp` (73,043) are over 60,000 there; `u_obs` (51,861) and `u_ctx` (57,936) are under the
   per-unit rule; `u_rxp` is to be laid out as three sub-blocks (*RX parser and steering*, Layout);
   the responder alone
-  fails core_clk by -171.8 ps on its release-count path. No layout has been run; enclosure-100g
+  fails core_clk by -158.3 ps at c80c5f7 on its release-count path. No layout has been run; enclosure-100g
   has no timing figure (`make synth` and OpenSTA ran out of the machine's memory in earlier
   runs; the unit-by-unit timing of enclosure-100g is not built).
 - `make ci` is far over the ten-minute aim (Build and test above gives the measured time and
@@ -366,8 +368,9 @@ Weaknesses found by reasoning or probes
   at 0ed4a2e, on the decision's advance, context-tag return and tag-queue pop). The advance
   does not wait on the decision (*Responder*, Timing: a raw frame's wait decided a
   cycle ahead, the Read FIFO's space asked on a short path); the responder alone fails
-  core_clk by -171.8 ps at b17a019 (`make synth-unit UNIT=omr_resp SYN_CONFIG=boot`), on the
-  release count into RMSN and the RQ index. Nothing merged after ea12bae is synthesized.
+  core_clk by -158.3 ps at c80c5f7 (`make synth-unit UNIT=omr_resp SYN_CONFIG=boot`; -383.1 ps
+  at da24754, into the Write-with-immediate list), on the release count into the engine's FIFO
+  and the RQ index. Nothing merged after ea12bae is synthesized.
 - Observability counters: a snapshot read, a SNAPSHOT write and a counter select write now wait
   up to 34 cycles for the counters' sweep (the register block's time-out is 64); a select write
   takes effect at the counter's next visit, within 32 cycles, before it is answered.
