@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Test runner: builds and runs the tests listed in dv/tests.txt and every dv/**/tests.txt.
 
-A test line is `<name> <top> <file list> [+plusarg ...] [-Ddefine ...] [timeout=S]` or
-`<name> pytest <path> [NAME=VALUE ...] [timeout=S]` (environment variables of the pytest run);
-`#` starts a comment. `timeout=S` gives the test a wall-clock limit of S seconds in place of
---timeout; a test that reaches its limit fails. Each distinct (top, file list, defines) is compiled once with Verilator into
+A test line is `<name> <top> <file list> [+plusarg ...] [-Ddefine ...] [timeout=S] [jobs=N]`
+or `<name> pytest <path> [NAME=VALUE ...] [timeout=S] [jobs=N]` (environment variables of the
+pytest run); `#` starts a comment. `timeout=S` gives the test a wall-clock limit of S seconds in
+place of --timeout; a test that reaches its limit fails. `jobs=N` makes the test hold N of the
+-j slots while it runs (at most -j), for a simulation whose memory is that of several others, so
+that fewer run beside it. Each distinct (top, file list, defines) is compiled once with Verilator into
 build/test/<build>/. A simulation runs with +pcap_dir=build/test/<build>/<name>, a folder of
 its own that is emptied before the run (its dumps and their check). A simulation passes only
 if it exits 0, prints a line `TEST PASSED` and prints no line with `TEST FAILED`, `%Error`,
@@ -51,11 +53,14 @@ DURATIONS_HEADER = """\
 
 
 TIMEOUT_WORD = re.compile(r"timeout=([1-9][0-9]*)")
+JOBS_WORD = re.compile(r"jobs=([1-9][0-9]*)")
 
 
 class Test:
-    def __init__(self, name, top, flist, plusargs, defines, env=None, timeout=None):
+    def __init__(self, name, top, flist, plusargs, defines, env=None, timeout=None, jobs=1):
         self.name, self.top, self.flist = name, top, flist
+        # -j slots the test holds while it runs (a line's jobs=N).
+        self.jobs = jobs
         self.plusargs, self.defines = plusargs, defines
         self.env = env or {}
         # Wall-clock limit of this test in seconds; None: the runner's --timeout.
@@ -73,18 +78,24 @@ def parse_tests(path):
                 continue
             where = f"{path}:{num}"
             limits = [int(m.group(1)) for m in map(TIMEOUT_WORD.fullmatch, words[3:]) if m]
-            rest = [w for w in words[3:] if not TIMEOUT_WORD.fullmatch(w)]
+            weights = [int(m.group(1)) for m in map(JOBS_WORD.fullmatch, words[3:]) if m]
+            rest = [w for w in words[3:]
+                    if not TIMEOUT_WORD.fullmatch(w) and not JOBS_WORD.fullmatch(w)]
             limit = limits[0] if len(limits) == 1 else None
+            weight = weights[0] if len(weights) == 1 else 1
             if len(limits) > 1:
                 errors.append(f"{where}: more than one timeout: {line.strip()}")
+            elif len(weights) > 1:
+                errors.append(f"{where}: more than one jobs: {line.strip()}")
             elif (len(words) >= 3 and words[1] == "pytest" and
                     all(re.fullmatch(r"[A-Z_][A-Z0-9_]*=\S+", w) for w in rest)):
                 tests.append(Test(words[0], "pytest", words[2], [], [],
-                                  dict(w.split("=", 1) for w in rest), limit))
+                                  dict(w.split("=", 1) for w in rest), limit, weight))
             elif len(words) >= 3 and all(w[0] == "+" or w.startswith("-D") for w in rest):
                 tests.append(Test(words[0], words[1], words[2],
                                   [w for w in rest if w[0] == "+"],
-                                  [w for w in rest if w.startswith("-D")], timeout=limit))
+                                  [w for w in rest if w.startswith("-D")], timeout=limit,
+                                  jobs=weight))
             else:
                 errors.append(f"{where}: cannot parse: {line.strip()}")
     names = [t.name for t in tests]
@@ -361,7 +372,7 @@ def main():
             # an item that does not fit yet, so a build waiting for its jobs is not starved).
             while ready:
                 _, kind, what, binary = ready[0]
-                need = build_jobs(what) if kind == "build" else 1
+                need = build_jobs(what) if kind == "build" else min(what.jobs, jobs)
                 # The large builds start at once, even beyond the free slots (few jobs).
                 large = kind == "build" and sizes[what] * 2 >= big
                 if need > free and pending and not large:

@@ -268,7 +268,7 @@ Each figure names the make target that measured it; targets are the requirements
 | doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 71 enclosure (missed), 77 boot | `make test TESTS='rc_lat_db_*'` |
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 53 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
 | one-packet 64-byte signaled Writes, 64 and 256 QPs x 8, WQEs in DRAM, MACs always ready, an ACK per message: ACKs dropped by A's RX parser | none (no ACK dropped at the block's own frame rate) | 0 and 0 (3.841 and 3.840 core cycles per frame, no retransmit timeout) | `make test TESTS='rc_ack_rate_*'` |
-| the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | boot-25g: 8 of 520 (missed; 128 expiries); enclosure-100g not run on this revision | `make test TESTS='rc_ack_idle_*'` |
+| the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | boot-25g: 8 of 520 (missed; 128 expiries); enclosure-100g (no idle cycle between RX frames): 15 on the RTL before this revision's admission change, not yet run on this revision | `make test TESTS='rc_ack_idle_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 3.840 (met; no RX drop): three 512-bit beats per frame at one beat per `mac_clk` cycle is the port's own rate, 3.84 core cycles | `make test TESTS='rc_perf_rate_enc'` |
 | 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 42.500 cycles per request descriptor taken at B (missed; B's RX parser dropped 4,167 of A's 7,233 frames, resent by Go-Back-N; all CQEs checked) | `make test TESTS='rc_perf_send_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
@@ -325,16 +325,22 @@ Failing tests
 - `rc_raw_burst_boot`: raw frames back to back at boot-25g: 24 of 201 dropped as CLASS_FULL;
   the responder takes raw frames at about one per 60 cycles.
 - `rc_ack_idle_boot`: the traffic of `rc_ack_rate_boot` with queues that go idle and time
-  out while others send: A's RX parser drops 8 of 520 ACKs as CLASS_FULL; the requester took
-  one ACK per 19.4 cycles before the drops, far below the context port's rate (not traced;
-  the 64 QPs share the 16-entry context cache). `rc_ack_idle_256qp_enc` was not run on this
-  revision.
+  out while others send: A's RX parser drops 8 of 520 ACKs as CLASS_FULL and A's requester
+  has 3 retransmit timeouts; before the drops it took about one ACK per 19 cycles, far below
+  the context port's rate (not traced; the 64 QPs share the 16-entry context cache).
+  `rc_ack_idle_256qp_enc` (the same at enclosure-100g, 256 QPs, no idle cycle between RX
+  frames) drops 15 ACKs on the RTL before admission let a READ pass other queues' writes;
+  on this revision it stays in the known-failing list until a run shows otherwise.
 - `rc_ack_burst_frame_enc`, `rc_ack_burst_frame_exp_enc`: B's 768 ACKs of 256 queues held and
   released into A at A's own 64-byte frame rate, without and with the expiries of 256 queues
-  that went idle: A's RX parser drops 14 and 84 ACKs (run on the RTL before admission let a
-  READ pass other queues' writes; not run on this revision): the context cache is busy on
-  nearly every cycle of the burst, half of it the segmenter's services of the kicked idle
-  queues.
+  that went idle: A's RX parser drops 7 ACKs without expiries on this revision (14 before
+  admission let a READ pass other queues' writes; with expiries 84 before, not rerun): A's
+  requester takes about one ACK per four cycles (`MEASURE ack_path_frame_acks_per_cycle`
+  0.2528 against 0.2604 offered), not the one per two its chapter's ports allow: the context
+  cache is busy on nearly every cycle of the burst, half of it the segmenter's services of
+  the idle queues each ACK kicks (a context READ and write-back for a queue with nothing to
+  send). Each `rc_ack_burst_*` simulation takes 5 to 7 GB of memory (not traced), so each
+  holds four of the runner's jobs.
 
 Targets missed or not measured
 - Doorbell to first TX beat is missed after four attempts (the scheduler's idle-class bypass,
@@ -554,3 +560,22 @@ Weaknesses found by reasoning or probes
   sequence (a selective-repeat queue's refused Send draws the new gap's NAK); a run in which
   either RX parser dropped a frame is not checked, so the `rc_*` random tests that run their
   MAC models above the port rate check nothing of A's retransmissions.
+- What the newest tests do not reach: `rc_rd_fail_many_*` (six queues whose Reads fail
+  together) passes on the RTL before the per-queue failure records too (at most four failed
+  Read ends waited for a fence at once there), so no test shows a record lost to a full list;
+  `rc_rd_fail_recreate_*` shows the stale record of a queue created again. `rc_rd_late_copy_*`
+  builds the late copy itself from the peer's captured request (the peer's own early timer is
+  not exercised), and with every copy dropped its check that an answered copy returns its
+  Read's data has never fired. `txb_pair_hold_*` drives the request class's pair table only
+  (the response class uses the same module) and hits each case at one offset; the random
+  `txb_w*` tests never drive the DMA's early announcement.
+- Responder read-request table: a duplicate Read naming a PSN before the queue's first held
+  Read is dropped rather than refused (the table cannot tell it from a recycled Read), and
+  one more than 2^23 PSNs behind the oldest held Read is dropped even when it names no Read.
+- Requester retransmission: the CQE head stage decides on the per-queue record table's RAM
+  output in the cycle after its read, a path into `m_cqe_valid`, the FIFO pop and the RAM's
+  read enable, not synthesized; `rtl/retx/omr_retx.v` is about 1,690 lines, past the
+  project's file-size rule. Responder: the Write-with-immediate release count sent to the
+  engine (`m_pk_dc_wim`) is still computed in C1 from the release count (not among the 20
+  worst paths of the unit synthesis); hold at the fast corner is -50.0 ps at a register-file
+  macro's write address (`u_cls.u_cxa_ram`), reported only.
