@@ -479,7 +479,8 @@ module omr_retx_adm #(
   reg [WQS_W-1:0] wqs_wp_reg;  // slot of the next push
   reg [WQS_W-1:0] wqs_rp_reg;  // slot of the FIFO's head
   reg [WQ_DEPTH-1:0] wqs_match;
-  integer i_wq;
+  integer i_wq;  // loop index of the compares
+  integer j_wq;  // loop index of the slot flags
 
   always @* begin
     for (i_wq = 0; i_wq < WQ_DEPTH; i_wq = i_wq + 1) begin
@@ -497,11 +498,11 @@ module omr_retx_adm #(
     end else begin
       // A push never lands on the slot popped in the same cycle: the FIFO takes no push while
       // full, and pops only a held entry.
-      for (i_wq = 0; i_wq < WQ_DEPTH; i_wq = i_wq + 1) begin
-        if (s_wq_push && wqs_wp_reg == i_wq[WQS_W-1:0]) begin
-          wqs_v_reg[i_wq] <= 1'b1;
-        end else if (wq_pop && wqs_rp_reg == i_wq[WQS_W-1:0]) begin
-          wqs_v_reg[i_wq] <= 1'b0;
+      for (j_wq = 0; j_wq < WQ_DEPTH; j_wq = j_wq + 1) begin
+        if (s_wq_push && wqs_wp_reg == j_wq[WQS_W-1:0]) begin
+          wqs_v_reg[j_wq] <= 1'b1;
+        end else if (wq_pop && wqs_rp_reg == j_wq[WQS_W-1:0]) begin
+          wqs_v_reg[j_wq] <= 1'b0;
         end
       end
       if (s_wq_push) begin
