@@ -847,8 +847,8 @@ Measured (enclosure-100g, the bench of this revision):
   while later queues still send), ``make test TESTS='rc_ack_burst_*'`` (B's ACKs held and
   released together into A at the MAC interface's rate or at A's own frame rate, with and
   without the expiries of 256 queues that go idle: ``MEASURE ack_path_*``, the ACKs and
-  events admitted per cycle) and ``make test TESTS='rc_perf_rate_enc'`` measure the rest.
-  Which of them ran on this revision's RTL, and their figures: Measured, below.
+  events admitted per cycle) and ``make test TESTS='rc_perf_rate_enc'`` measure the rest;
+  their figures on this revision's RTL: Measured, below (about one event per four cycles).
 
 ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs,
 one ACK per frame) measures the frame rate this allows and prints each unit-boundary
@@ -1015,9 +1015,17 @@ writes, descriptors before expiries), each run by its test line's command:
   requester took one ACK descriptor per 19.42 cycles, with a descriptor waiting on 963 of
   them, far below what the context port allows. Not traced: at boot-25g the 64 QPs share the
   16-entry context cache, so the requester's READs may miss (by reasoning only).
-* Not run on this revision (the enclosure-100g bench with these tests was not built in time):
-  ``rc_ack_idle_256qp_enc``, ``rc_ack_burst_*``, ``rc_perf_rate_enc``. The ACK-path figures
-  of Latency and throughput are therefore not yet measured on this RTL.
+* ``rc_ack_idle_256qp_enc`` fails: A's RX parser drops 9 of 2,123 ACK frames as CLASS_FULL
+  while 529 expiries are taken, and 13 retransmit timeouts follow.
+* ``rc_ack_burst_*`` (``MEASURE ack_path_*``, per core_clk cycle while B's held ACKs arrive):
+  at the MAC interface's rate (0.3905 offered) A takes 0.2535 ACK descriptors per cycle
+  without expiries and 0.2299 with 0.0483 expiries (events 0.2786); at A's own frame rate
+  (0.2604 offered) 0.2528 without and 0.2324 with 0.0416 expiries (events 0.2743), and its
+  RX parser drops 7 and 69 ACKs (the two ``frame`` lines fail). The ACK path's sustained
+  rate is thus about one event per four cycles, not the one per two the context port and the
+  multi-queue would allow: the context cache's one lookup per cycle is also taken by the
+  segmenter's services of the queues each ACK kicks (Limits).
+* ``rc_perf_rate_enc``: 3.840 core cycles per frame, no retransmission.
 
 ``rc_perf_send_enc`` (64-byte Sends over 256 QPs, 8 per QP, MAC always ready; run with its
 test line's command through ``dv/run_tests.py``, with ``+retx_trace=1``), with the arm unit:

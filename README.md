@@ -268,7 +268,7 @@ Each figure names the make target that measured it; targets are the requirements
 | doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 71 enclosure (missed), 77 boot | `make test TESTS='rc_lat_db_*'` |
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 53 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
 | one-packet 64-byte signaled Writes, 64 and 256 QPs x 8, WQEs in DRAM, MACs always ready, an ACK per message: ACKs dropped by A's RX parser | none (no ACK dropped at the block's own frame rate) | 0 and 0 (3.841 and 3.840 core cycles per frame, no retransmit timeout) | `make test TESTS='rc_ack_rate_*'` |
-| the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | boot-25g: 8 of 520 (missed; 128 expiries); enclosure-100g (no idle cycle between RX frames): 15 on the RTL before this revision's admission change, not yet run on this revision | `make test TESTS='rc_ack_idle_*'` |
+| the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | boot-25g: 8 of 520 (missed; 128 expiries); enclosure-100g (no idle cycle between RX frames): 9 of 2,123 (missed; 15 before this revision's admission change) | `make test TESTS='rc_ack_idle_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 3.840 (met; no RX drop): three 512-bit beats per frame at one beat per `mac_clk` cycle is the port's own rate, 3.84 core cycles | `make test TESTS='rc_perf_rate_enc'` |
 | 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 42.500 cycles per request descriptor taken at B (missed; B's RX parser dropped 4,167 of A's 7,233 frames, resent by Go-Back-N; all CQEs checked) | `make test TESTS='rc_perf_send_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
@@ -329,12 +329,12 @@ Failing tests
   has 3 retransmit timeouts; before the drops it took about one ACK per 19 cycles, far below
   the context port's rate (not traced; the 64 QPs share the 16-entry context cache).
   `rc_ack_idle_256qp_enc` (the same at enclosure-100g, 256 QPs, no idle cycle between RX
-  frames) drops 15 ACKs on the RTL before admission let a READ pass other queues' writes;
-  on this revision it stays in the known-failing list until a run shows otherwise.
+  frames) drops 9 ACKs (15 on the RTL before admission let a READ pass other queues'
+  writes), with 13 retransmit timeouts after them.
 - `rc_ack_burst_frame_enc`, `rc_ack_burst_frame_exp_enc`: B's 768 ACKs of 256 queues held and
   released into A at A's own 64-byte frame rate, without and with the expiries of 256 queues
-  that went idle: A's RX parser drops 7 ACKs without expiries on this revision (14 before
-  admission let a READ pass other queues' writes; with expiries 84 before, not rerun): A's
+  that went idle: A's RX parser drops 7 and 69 ACKs on this revision (14 and 84 before
+  admission let a READ pass other queues' writes): A's
   requester takes about one ACK per four cycles (`MEASURE ack_path_frame_acks_per_cycle`
   0.2528 against 0.2604 offered), not the one per two its chapter's ports allow: the context
   cache is busy on nearly every cycle of the burst, half of it the segmenter's services of
