@@ -3,11 +3,14 @@
 //   the final IPv4 header checksum and the folded (not inverted) ones'-complement sum of the
 //   UDP pseudo-header, the UDP header (checksum field zero) and the 32-byte transport header.
 //   The payload and CRC trailer sums are added later, once the payload has streamed through.
+//   The stages carry only the sums; the descriptor waits beside them in a RAM of 8 words
+//   (omr_ram_1r1w), written as it is taken and read at the output's next position every cycle.
 // Latency: four register stages after the input skid buffer; one descriptor per cycle.
 // Handshakes: s_valid/s_ready (s_ready registered, from the skid buffer) in; m_valid/m_ready
 //   out with the descriptor and both sums. The four stages advance together when the output
 //   stage is empty or taken (stall-all pipeline).
-// Timing: at most two 21-bit additions in series per stage.
+// Timing: at most two 21-bit additions in series per stage; m_desc comes from the RAM's read
+//   port, whose address depends on m_ready in the same cycle.
 `include "omr_defs.vh"
 
 module omr_txb_hsum (
@@ -42,23 +45,36 @@ module omr_txb_hsum (
   localparam [7:0] IP_VER_IHL = 8'h45;
 
   // ------------------------------------------------------------------------------------------
-  // Input skid buffer: registered s_ready towards the sender.
+  // Input skid buffer: registered s_ready towards the sender. It holds only the fields that
+  // stage A adds up; the whole descriptor goes to the side RAM below.
   // ------------------------------------------------------------------------------------------
-  wire                 in_valid;
-  wire                 in_ready;
-  wire [`OMR_HD_W-1:0] in_desc;
+  localparam SF_W = `OMR_TH_W + 8 + 32 + 16 + LEN_W;
+  localparam SP_W = 3;  // side RAM pointer: 8 words, more than the skid and the four stages
+
+  wire            in_valid;
+  wire            in_ready;
+  wire [SF_W-1:0] in_fields;
+  wire            s_fire;
+
+  assign s_fire = s_valid && s_ready;
 
   omr_skid_buf #(
-      .WIDTH(`OMR_HD_W)
+      .WIDTH(SF_W)
   ) u_skid (
-      .clk    (clk),
-      .rst    (rst),
+      .clk(clk),
+      .rst(rst),
       .s_valid(s_valid),
       .s_ready(s_ready),
-      .s_data (s_desc),
+      .s_data({
+        s_desc[`OMR_HD_PAYLEN+:LEN_W],
+        s_desc[`OMR_HD_SPORT+:16],
+        s_desc[`OMR_HD_DIP+:32],
+        s_desc[`OMR_HD_TOS+:8],
+        s_desc[`OMR_HD_TH+:`OMR_TH_W]
+      }),
       .m_valid(in_valid),
       .m_ready(in_ready),
-      .m_data (in_desc)
+      .m_data(in_fields)
   );
 
   // Stall-all pipeline: every stage moves when the output stage is free or taken.
@@ -98,11 +114,11 @@ module omr_txb_hsum (
   wire [         16:0] ip_len_word;
   wire [         16:0] udp_len_word;
 
-  assign in_len       = in_desc[`OMR_HD_PAYLEN+:LEN_W];
-  assign in_tos       = in_desc[`OMR_HD_TOS+:8];
-  assign in_dip       = in_desc[`OMR_HD_DIP+:32];
-  assign in_sport     = in_desc[`OMR_HD_SPORT+:16];
-  assign in_th        = in_desc[`OMR_HD_TH+:`OMR_TH_W];
+  assign in_th        = in_fields[0+:`OMR_TH_W];
+  assign in_tos       = in_fields[`OMR_TH_W+:8];
+  assign in_dip       = in_fields[`OMR_TH_W+8+:32];
+  assign in_sport     = in_fields[`OMR_TH_W+40+:16];
+  assign in_len       = in_fields[`OMR_TH_W+56+:LEN_W];
   assign ip_len_word  = {4'd0, in_len} + {1'b0, IP_LEN_CONST};
   assign udp_len_word = {3'd0, in_len, 1'b0} + UDP_LEN_CONST;
 
@@ -114,11 +130,10 @@ module omr_txb_hsum (
     end
   endgenerate
 
-  reg [     SA_W-1:0] a_ip_sum_reg  [0:1];
-  reg [     SA_W-1:0] a_udp_sum_reg [0:5];
-  reg [`OMR_HD_W-1:0] a_desc_reg;
-  reg [     SA_W-1:0] a_ip_sum_next [0:1];
-  reg [     SA_W-1:0] a_udp_sum_next[0:5];
+  reg [SA_W-1:0] a_ip_sum_reg  [0:1];
+  reg [SA_W-1:0] a_udp_sum_reg [0:5];
+  reg [SA_W-1:0] a_ip_sum_next [0:1];
+  reg [SA_W-1:0] a_udp_sum_next[0:5];
 
   always @* begin
     a_ip_sum_next[0] = ({2'd0, IP_VER_IHL, in_tos} + {2'd0, cfg_ttl, `OMR_IPPROTO_UDP})
@@ -140,7 +155,6 @@ module omr_txb_hsum (
   integer ia;
   always @(posedge clk) begin
     if (adv) begin
-      a_desc_reg <= in_desc;
       for (ia = 0; ia < 2; ia = ia + 1) begin
         a_ip_sum_reg[ia] <= a_ip_sum_next[ia];
       end
@@ -153,13 +167,11 @@ module omr_txb_hsum (
   // ------------------------------------------------------------------------------------------
   // Stage B: two more adder levels.
   // ------------------------------------------------------------------------------------------
-  reg [     SB_W-1:0] b_ip_sum_reg;
-  reg [     SB_W-1:0] b_udp_sum_reg[0:1];
-  reg [`OMR_HD_W-1:0] b_desc_reg;
+  reg [SB_W-1:0] b_ip_sum_reg;
+  reg [SB_W-1:0] b_udp_sum_reg[0:1];
 
   always @(posedge clk) begin
     if (adv) begin
-      b_desc_reg <= a_desc_reg;
       b_ip_sum_reg <= {2'd0, a_ip_sum_reg[0]} + {2'd0, a_ip_sum_reg[1]};
       b_udp_sum_reg[0] <= ({2'd0, a_udp_sum_reg[0]} + {2'd0, a_udp_sum_reg[1]})
           + ({2'd0, a_udp_sum_reg[2]} + {2'd0, a_udp_sum_reg[3]});
@@ -170,20 +182,17 @@ module omr_txb_hsum (
   // ------------------------------------------------------------------------------------------
   // Stage C: last addition and first fold; stage D: second fold (end-around carry).
   // ------------------------------------------------------------------------------------------
-  wire [     SC_W-1:0] c_udp_total;
-  reg  [         16:0] c_ip_fold_reg;
-  reg  [         16:0] c_udp_fold_reg;
-  reg  [`OMR_HD_W-1:0] c_desc_reg;
-  reg  [         15:0] d_ip_csum_reg;
-  reg  [         15:0] d_udp_sum_reg;
-  reg  [`OMR_HD_W-1:0] d_desc_reg;
-  wire [         15:0] c_ip_folded;
+  wire [SC_W-1:0] c_udp_total;
+  reg  [    16:0] c_ip_fold_reg;
+  reg  [    16:0] c_udp_fold_reg;
+  reg  [    15:0] d_ip_csum_reg;
+  reg  [    15:0] d_udp_sum_reg;
+  wire [    15:0] c_ip_folded;
 
   assign c_udp_total = {1'b0, b_udp_sum_reg[0]} + {1'b0, b_udp_sum_reg[1]};
 
   always @(posedge clk) begin
     if (adv) begin
-      c_desc_reg     <= b_desc_reg;
       c_ip_fold_reg  <= {1'b0, b_ip_sum_reg[15:0]} + {13'd0, b_ip_sum_reg[SB_W-1:16]};
       c_udp_fold_reg <= {1'b0, c_udp_total[15:0]} + {12'd0, c_udp_total[SC_W-1:16]};
     end
@@ -194,14 +203,50 @@ module omr_txb_hsum (
 
   always @(posedge clk) begin
     if (adv) begin
-      d_desc_reg    <= c_desc_reg;
       d_ip_csum_reg <= ~c_ip_folded;
       d_udp_sum_reg <= c_udp_fold_reg[15:0] + {15'd0, c_udp_fold_reg[16]};
     end
   end
 
+  // ------------------------------------------------------------------------------------------
+  // Descriptors beside the stages: written at the input in order and read in order at the
+  // output. At most six are between the input and the output (skid buffer and four stages), so
+  // an entry is never overwritten before it has left. The RAM is read in every cycle at the
+  // output's position of the next cycle (advanced by this cycle's take), so m_desc is the
+  // output entry's word; a descriptor reaches the output at least five cycles after its write.
+  // ------------------------------------------------------------------------------------------
+  reg  [SP_W-1:0] side_wr_ptr_reg;
+  reg  [SP_W-1:0] side_rd_ptr_reg;
+  wire [SP_W-1:0] side_rd_ptr_next;
+
+  assign side_rd_ptr_next = side_rd_ptr_reg + {{(SP_W - 1) {1'b0}}, (d_valid_reg && m_ready)};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      side_wr_ptr_reg <= {SP_W{1'b0}};
+      side_rd_ptr_reg <= {SP_W{1'b0}};
+    end else begin
+      side_wr_ptr_reg <= side_wr_ptr_reg + {{(SP_W - 1) {1'b0}}, s_fire};
+      side_rd_ptr_reg <= side_rd_ptr_next;
+    end
+  end
+
+  omr_ram_1r1w #(
+      .WIDTH(`OMR_HD_W),
+      .DEPTH(1 << SP_W),
+      .HOLD (0)
+  ) u_side (
+      .clk    (clk),
+      .wr_en  (s_fire),
+      .wr_mask(1'b1),
+      .wr_addr(side_wr_ptr_reg),
+      .wr_data(s_desc),
+      .rd_en  (1'b1),
+      .rd_addr(side_rd_ptr_next),
+      .rd_data(m_desc)
+  );
+
   assign m_valid   = d_valid_reg;
-  assign m_desc    = d_desc_reg;
   assign m_ip_csum = d_ip_csum_reg;
   assign m_udp_sum = d_udp_sum_reg;
 

@@ -86,7 +86,12 @@ module omr_txb_ing #(
   localparam THB_W = (TH_BEATS > 1) ? $clog2(TH_BEATS) : 1;
   localparam CNT_W = $clog2(PEND_DEPTH + 1);
   localparam HW = $clog2(NH);
-  localparam PEND_W = HW + `OMR_HD_W + ROW_AW + 16 + 1;
+  // Frame queue entry, written at frame start: handle, IPv4 checksum, first row, descriptor.
+  localparam FQ_W = HW + 16 + ROW_AW + `OMR_HD_W;
+  localparam FQ_PW = $clog2(PEND_DEPTH);
+  localparam FQ_LAST_I = PEND_DEPTH - 1;
+  // Done-frame queue entry: the frame has rows, gather error.
+  localparam PEND_W = 2;
   localparam WQ_W = ROW_AW + 2 + 1 + 2 * DATA_W;
   localparam FIN_W = 16 + 1 + 1 + 1 + 1;
   localparam RI_W = 4 + 16;
@@ -240,34 +245,34 @@ module omr_txb_ing #(
   // ------------------------------------------------------------------------------------------
   // Current frame.
   // ------------------------------------------------------------------------------------------
-  reg  [          1:0] phase_reg;
-  reg  [          1:0] phase_next;
-  reg  [    CNT_W-1:0] inflight_reg;
-  reg  [    CNT_W-1:0] inflight_next;
-  reg  [    CNT_W-1:0] sumfl_reg;
-  reg  [    CNT_W-1:0] sumfl_next;
-  reg  [    THB_W-1:0] thb_reg;
-  reg  [    THB_W-1:0] thb_next;
-  reg                  first_reg;
-  reg  [`OMR_HD_W-1:0] cur_desc_reg;
-  reg  [         15:0] cur_ip_csum_reg;
-  reg  [         15:0] cur_udp_sum_reg;
-  reg  [   ROW_AW-1:0] cur_row_reg;
-  reg  [       HW-1:0] cur_hdl_reg;
-  reg                  cur_err_reg;
+  reg  [       1:0] phase_reg;
+  reg  [       1:0] phase_next;
+  reg  [ CNT_W-1:0] inflight_reg;
+  reg  [ CNT_W-1:0] inflight_next;
+  reg  [ CNT_W-1:0] sumfl_reg;
+  reg  [ CNT_W-1:0] sumfl_next;
+  reg  [ THB_W-1:0] thb_reg;
+  reg  [ THB_W-1:0] thb_next;
+  reg               first_reg;
+  reg  [ LEN_W-1:0] cur_len_reg;
+  reg               cur_rq_reg;
+  reg  [      15:0] cur_udp_sum_reg;
+  reg  [    HW-1:0] cur_hdl_reg;
+  reg               cur_err_reg;
 
-  wire [    LEN_W-1:0] cur_len;
-  wire [    LEN_W-1:0] st_len;
-  wire                 beat_fire;
-  wire                 frame_done;
-  wire                 frame_load;
-  wire                 frm_pop;
-  wire                 sum_pop;
-  wire                 sum_drop;
-  wire                 room;
-  wire [   ROW_AW-1:0] wr_ptr_next;
+  wire [ LEN_W-1:0] cur_len;
+  wire [ LEN_W-1:0] st_len;
+  wire              st_rq;
+  wire              beat_fire;
+  wire              frame_done;
+  wire              frame_load;
+  wire              frm_pop;
+  wire              sum_pop;
+  wire              sum_drop;
+  wire              room;
+  wire [ROW_AW-1:0] wr_ptr_next;
 
-  assign cur_len = cur_desc_reg[`OMR_HD_PAYLEN+:LEN_W];
+  assign cur_len = cur_len_reg;
   assign st_len = st_desc[`OMR_HD_PAYLEN+:LEN_W];
   assign beat_fire = s_data_valid && s_data_ready;
   // Two counts of frames in flight: up to m_frm (the frame queue, the commit count) and up to
@@ -355,10 +360,9 @@ module omr_txb_ing #(
 
   always @(posedge clk) begin
     if (frame_load) begin
-      cur_desc_reg    <= st_desc;
-      cur_ip_csum_reg <= st_ip_csum;
+      cur_len_reg     <= st_len;
+      cur_rq_reg      <= st_rq;
       cur_udp_sum_reg <= st_udp_sum;
-      cur_row_reg     <= wr_ptr_next;
       cur_hdl_reg     <= st_hdl;
     end
   end
@@ -433,8 +437,13 @@ module omr_txb_ing #(
         end
       end
     end else begin : g_crc_prefix
-      wire [TH_W-1:0] cur_th;
-      assign cur_th = cur_desc_reg[`OMR_HD_TH+:TH_W];
+      // The transport header of the current frame, sent as the first TH_BEATS CRC beats.
+      reg [TH_W-1:0] cur_th;
+      always @(posedge clk) begin
+        if (frame_load) begin
+          cur_th <= st_desc[`OMR_HD_TH+:TH_W];
+        end
+      end
       always @* begin
         crc_valid = beat_fire;
         crc_data  = s_data;
@@ -528,7 +537,7 @@ module omr_txb_ing #(
       .rst    (rst),
       .s_valid(frame_done),
       .s_ready(pend_s_ready),
-      .s_data ({cur_hdl_reg, done_err, cur_ip_csum_reg, cur_row_reg, cur_desc_reg}),
+      .s_data ({cur_len != {LEN_W{1'b0}}, done_err}),
       .m_valid(pend_valid),
       .m_ready(frm_pop),
       .m_data (pend_data),
@@ -635,7 +644,7 @@ module omr_txb_ing #(
   wire             psq_room;
   wire [CNT_W-1:0] commit_cnt;
 
-  assign pend_has_rows = (pend_data[`OMR_HD_PAYLEN+:LEN_W] != {LEN_W{1'b0}});
+  assign pend_has_rows = pend_data[1];
 
   generate
     if (PAYLOAD == 1) begin : g_pay
@@ -823,8 +832,8 @@ module omr_txb_ing #(
   // the transport header part and trailer. Which checksums to write and the IPv4 one follow
   // the frame to its departure in a queue popped with it.
   // ------------------------------------------------------------------------------------------
-  assign cur_rq = (RAW_SUM == 1) && cur_desc_reg[`OMR_HD_RAW] &&
-      (cur_desc_reg[`OMR_HD_RCS+:3] != 3'd0);
+  assign st_rq  = (RAW_SUM == 1) && st_desc[`OMR_HD_RAW] && (st_desc[`OMR_HD_RCS+:3] != 3'd0);
+  assign cur_rq = cur_rq_reg;
 
   generate
     if (PAYLOAD == 1 && RAW_SUM == 1) begin : g_rawsum
@@ -865,13 +874,66 @@ module omr_txb_ing #(
   // The sums follow on m_sum a fixed few cycles later; the egress sets the frame up meanwhile
   // and the beat generator waits for them at the first beat.
   // ------------------------------------------------------------------------------------------
-  assign m_frm_valid   = pend_valid && (!pend_has_rows || committed);
-  assign frm_pop       = m_frm_valid && m_frm_ready;
-  assign m_frm_desc    = pend_data[`OMR_HD_W-1:0];
-  assign m_frm_row     = pend_data[`OMR_HD_W+:ROW_AW];
-  assign m_frm_ip_csum = pend_data[`OMR_HD_W+ROW_AW+:16];
-  assign m_frm_err     = pend_data[PEND_W-HW-1];
-  assign m_frm_hdl     = pend_data[PEND_W-1-:HW];
+  assign m_frm_valid = pend_valid && (!pend_has_rows || committed);
+  assign frm_pop     = m_frm_valid && m_frm_ready;
+  assign m_frm_err   = pend_data[0];
+
+  // ------------------------------------------------------------------------------------------
+  // Frame queue: what is known of a frame at its start (descriptor, handle, IPv4 checksum,
+  // first row) waits in a RAM of PEND_DEPTH words from frame start to m_frm, beside the
+  // done-frame queue above, which holds only what is known at the frame's end. Both are in
+  // frame order; at most PEND_DEPTH frames are between start and m_frm (inflight_reg), so a
+  // word is never overwritten before its frame has left, and the head of the RAM is the frame
+  // of the done-frame queue's head whenever that queue is not empty. The RAM is read in every
+  // cycle at the head of the next cycle (advanced by this cycle's m_frm take), so the m_frm
+  // fields are the head word. A frame written at start in cycle t is done at t + 1 at the
+  // earliest and at the m_frm head at t + 2, when the read of t + 1 has returned its word.
+  // ------------------------------------------------------------------------------------------
+  reg  [FQ_PW-1:0] fq_wr_ptr_reg;
+  reg  [FQ_PW-1:0] fq_rd_ptr_reg;
+  reg  [FQ_PW-1:0] fq_rd_ptr_next;
+  wire [ FQ_W-1:0] fq_rd_word;
+
+  always @* begin
+    fq_rd_ptr_next = fq_rd_ptr_reg;
+    if (frm_pop) begin
+      fq_rd_ptr_next = (fq_rd_ptr_reg == FQ_LAST_I[FQ_PW-1:0]) ? {FQ_PW{1'b0}} :
+          fq_rd_ptr_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fq_wr_ptr_reg <= {FQ_PW{1'b0}};
+      fq_rd_ptr_reg <= {FQ_PW{1'b0}};
+    end else begin
+      if (frame_load) begin
+        fq_wr_ptr_reg <= (fq_wr_ptr_reg == FQ_LAST_I[FQ_PW-1:0]) ? {FQ_PW{1'b0}} :
+            fq_wr_ptr_reg + 1'b1;
+      end
+      fq_rd_ptr_reg <= fq_rd_ptr_next;
+    end
+  end
+
+  omr_ram_1r1w #(
+      .WIDTH(FQ_W),
+      .DEPTH(PEND_DEPTH),
+      .HOLD (0)
+  ) u_frmq (
+      .clk    (clk),
+      .wr_en  (frame_load),
+      .wr_mask(1'b1),
+      .wr_addr(fq_wr_ptr_reg),
+      .wr_data({st_hdl, st_ip_csum, wr_ptr_next, st_desc}),
+      .rd_en  (1'b1),
+      .rd_addr(fq_rd_ptr_next),
+      .rd_data(fq_rd_word)
+  );
+
+  assign m_frm_desc    = fq_rd_word[`OMR_HD_W-1:0];
+  assign m_frm_row     = fq_rd_word[`OMR_HD_W+:ROW_AW];
+  assign m_frm_ip_csum = fq_rd_word[`OMR_HD_W+ROW_AW+:16];
+  assign m_frm_hdl     = fq_rd_word[FQ_W-1-:HW];
 
   /* verilator lint_off UNUSEDSIGNAL */
   // FIFO ready flags and counts: the queues are sized for every frame in flight, so they are

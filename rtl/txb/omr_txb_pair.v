@@ -191,26 +191,31 @@ module omr_txb_pair #(
   // ------------------------------------------------------------------------------------------
   wire [TW-1:0] rd_word;
 
+  // The table is read in every cycle: at the frame chosen now, else again at the output
+  // register's handle, so that the RAM needs no hold register (HOLD = 0) and rd_word is always
+  // the word of the handle in the output register.
   omr_ram_1r1w #(
       .WIDTH(TW),
-      .DEPTH(NH)
+      .DEPTH(NH),
+      .HOLD (0)
   ) u_tab (
       .clk    (clk),
       .wr_en  (s_valid),
       .wr_mask(1'b1),
       .wr_addr(s_hdl),
       .wr_data({s_udp_sum, s_ip_csum, s_desc}),
-      .rd_en  (sel),
-      .rd_addr(sel_idx),
+      .rd_en  (1'b1),
+      .rd_addr(sel ? sel_idx : o_hdl_reg),
       .rd_data(rd_word)
   );
 
   // Output register: an offer not taken stays (the register's own, or a bypass offer, whose
   // frame was chosen and read from the table in its cycle); otherwise it takes the frame chosen
   // now, unless that frame was a bypass offer taken in its cycle. A hazard of the table read:
-  // o_hdl_reg and rd_word change only with sel, which is low while the register's own offer
-  // waits (sel_en low, and the bypass needs the register empty); the handle of a waiting frame
-  // is not written (it is freed only after the frame has left), so rd_word stays its word.
+  // o_hdl_reg changes only with sel, which is low while the register's own offer waits (sel_en
+  // low, and the bypass needs the register empty), and the table is then read again at
+  // o_hdl_reg; the handle of a waiting frame is not written (it is freed only after the frame
+  // has left), so rd_word stays its word.
   always @(posedge clk) begin
     if (rst) begin
       o_valid_reg <= 1'b0;
@@ -219,8 +224,11 @@ module omr_txb_pair #(
     end
   end
 
+  // Reset, since it addresses the table read in every cycle.
   always @(posedge clk) begin
-    if (sel) begin
+    if (rst) begin
+      o_hdl_reg <= {HW{1'b0}};
+    end else if (sel) begin
       o_hdl_reg <= sel_idx;
     end
   end
