@@ -125,9 +125,10 @@ parameters at elaboration. ``clk``/``rst`` as above.
    out (first-word fall-through, registered outputs), ``count[$clog2(DEPTH+1)]``. Zero-cycle
    pass-through is not provided: data written in cycle t is visible at ``m_`` in cycle t+1.
 
-``omr_ram_fifo #(WIDTH, DEPTH)``
+``omr_ram_fifo #(WIDTH, DEPTH, RAM_HOLD, SYNC_TIMING, FLOP_MAX_BITS)``
    The same ports, storage in a ``omr_ram_1r1w`` with a prefetch stage so that ``m_valid`` and
-   ``m_data`` are registered and one transfer per cycle is sustained on both sides.
+   ``m_data`` are registered and one transfer per cycle is sustained on both sides. With
+   ``SYNC_TIMING = 1`` the outputs follow those of ``omr_sync_fifo`` cycle for cycle.
 
 ``omr_async_fifo #(WIDTH, DEPTH, COMMIT)``
    Gray-pointer asynchronous FIFO for frames. Write side ``wr_clk, wr_rst, s_valid, s_ready,

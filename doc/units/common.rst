@@ -228,6 +228,20 @@ enable depend on ``m_ready`` in the same cycle. A read never addresses the word 
 same cycle: the read pointer holds a word written earlier, the write pointer a free word.
 ``count`` counts RAM, in-flight and output entries; ``s_ready`` is ``count_next != DEPTH``.
 
+``SYNC_TIMING = 1`` replaces the output FIFO by two registers that take, in one cycle, the word
+read from the RAM in the cycle before and a bypassed word behind it, and that count this
+cycle's pop as room. A push then bypasses the RAM whenever the RAM holds nothing and the output
+stage has room after the pop (a read in flight no longer stops it), and the RAM is read as
+soon as the stage has room for the word; so the two oldest words are always in the output
+stage, and ``s_ready``, ``m_valid``, ``m_data`` and ``count`` follow, cycle for cycle, those of
+an ``omr_sync_fifo`` of the same ``DEPTH`` with the same inputs (the unit bench checks
+``m_valid`` high exactly while a word is held, ``ram_fifo_sync_*``; the checker asserts it).
+The bypass, like the RAM read, then depends on ``m_ready`` in the same cycle. The default,
+``SYNC_TIMING = 0``, keeps the output FIFO above, which can leave ``m_valid`` low for a cycle
+while a word is in flight from the RAM. ``FLOP_MAX_BITS`` is passed to the RAM (its threshold
+for a flop array; ``omr_ram_1r1w``'s 1,024 by default): users that follow the area rule of the
+architecture (FIFOs above 512 bits in macros) pass 512.
+
 omr_skid_buf
 ------------
 

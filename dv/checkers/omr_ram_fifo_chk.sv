@@ -1,9 +1,11 @@
 // omr_ram_fifo_chk: bound checker of omr_ram_fifo.
 // Channel rules on both sides, count bounds and update, registered flags consistent with the
-// count, no overflow or underflow, and data order against a shadow queue.
+// count, no overflow or underflow, and data order against a shadow queue; with SYNC_TIMING = 1,
+// m_valid exactly while a word is held (the timing of omr_sync_fifo).
 module omr_ram_fifo_chk #(
-    parameter int WIDTH = 32,
-    parameter int DEPTH = 64
+    parameter int WIDTH       = 32,
+    parameter int DEPTH       = 64,
+    parameter int SYNC_TIMING = 0
 ) (
     input logic                       clk,
     input logic                       rst,
@@ -90,6 +92,10 @@ module omr_ram_fifo_chk #(
   assert property (@(posedge clk) disable iff (rst) m_valid |-> count != '0)
   else $error("omr_ram_fifo_chk: m_valid with an empty count (underflow)");
 
+  a_sync_valid :
+  assert property (@(posedge clk) disable iff (rst) SYNC_TIMING == 0 || m_valid == (count != '0))
+  else $error("omr_ram_fifo_chk: SYNC_TIMING = 1 but m_valid is not high exactly while held");
+
   a_order :
   assert property (@(posedge clk) disable iff (rst) pop |-> head_ok)
   else $error("omr_ram_fifo_chk: popped data out of order or from an empty FIFO");
@@ -111,8 +117,9 @@ module omr_ram_fifo_chk #(
 endmodule
 
 bind omr_ram_fifo omr_ram_fifo_chk #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH      (WIDTH),
+    .DEPTH      (DEPTH),
+    .SYNC_TIMING(SYNC_TIMING)
 ) u_omr_ram_fifo_chk (
     .clk        (clk),
     .rst        (rst),

@@ -1,13 +1,15 @@
-// Unit test of the valid/ready storage cells omr_sync_fifo, omr_ram_fifo (-DTB_RAM_FIFO) and
-// omr_skid_buf (-DTB_SKID, two entries, no count port), written from the Unit interfaces
-// chapter, section Common cells.
+// Unit test of the valid/ready storage cells omr_sync_fifo, omr_ram_fifo (-DTB_RAM_FIFO; with
+// -DTB_SYNC_TIMING its SYNC_TIMING = 1) and omr_skid_buf (-DTB_SKID, two entries, no count
+// port), written from the Unit interfaces chapter, section Common cells, and the Common cells
+// chapter, FIFOs.
 // Random valid/ready traffic in phases (random, fill, drain, full rate) with resets under
 // traffic, checked against a queue model:
 //   - every popped word is the model's head, in order, with no word invented or lost;
 //   - count is the number of words held; s_ready is high exactly when fewer than DEPTH are held;
 //   - omr_sync_fifo and omr_skid_buf: m_valid is high exactly when a word is held (a word
-//     written in cycle t is visible in cycle t+1); omr_ram_fifo: m_valid only when a word is
-//     held, and within RAM_LAT_MAX cycles of one being held;
+//     written in cycle t is visible in cycle t+1), and so omr_ram_fifo with SYNC_TIMING = 1;
+//     omr_ram_fifo: m_valid only when a word is held, and within RAM_LAT_MAX cycles of one
+//     being held;
 //   - m_valid and m_data, s_ready and count are registered: inputs change between clock edges
 //     and no output may follow them before the next edge;
 //   - m_valid is held with stable m_data until m_ready;
@@ -24,7 +26,13 @@ module omr_fifo_tb;
   localparam int DEPTH = `TB_DEPTH;
   localparam int CNT_W = $clog2(DEPTH + 1);
 `ifdef TB_RAM_FIFO
+`ifdef TB_SYNC_TIMING
+  localparam int SYNC_TIMING = 1;
+  localparam bit IS_RAM = 1'b0;
+`else
+  localparam int SYNC_TIMING = 0;
   localparam bit IS_RAM = 1'b1;
+`endif
   localparam string DUT_NAME = "omr_ram_fifo";
 `elsif TB_SKID
   localparam bit IS_RAM = 1'b0;
@@ -67,8 +75,9 @@ module omr_fifo_tb;
   localparam bit HAS_COUNT = 1'b0;
 `elsif TB_RAM_FIFO
   omr_ram_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH      (WIDTH),
+      .DEPTH      (DEPTH),
+      .SYNC_TIMING(SYNC_TIMING)
   ) u_dut (
       .clk    (clk),
       .rst    (rst),
@@ -230,7 +239,7 @@ module omr_fifo_tb;
     rst     = 1'b1;
     s_valid = 1'b0;
     m_ready = 1'b0;
-    $display("%s DEPTH %0d", DUT_NAME, DEPTH);
+    $display("%s DEPTH %0d%s", DUT_NAME, DEPTH, IS_RAM ? "" : ", the timing of omr_sync_fifo");
     while (cycle < CYCLES) @(posedge clk);
     done = 1;
     while (model.size() != 0 || cycle < CYCLES + 100) @(posedge clk);
