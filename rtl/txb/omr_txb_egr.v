@@ -419,20 +419,45 @@ module omr_txb_egr #(
   wire [2*DATA_W-1:0] rf_data;
   wire [    RC_W-1:0] rowq_count;
 
-  omr_sync_fifo #(
-      .WIDTH(2 * DATA_W),
-      .DEPTH(ROW_DEPTH)
-  ) u_rowq (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(rd_pending_reg),
-      .s_ready(rf_s_ready),
-      .s_data (s_rd_data),
-      .m_valid(rf_valid),
-      .m_ready(row_pop),
-      .m_data (rf_data),
-      .count  (rowq_count)
-  );
+  // The row FIFO keeps its entries in a register-file macro (Architecture, Timing, Area: above
+  // 512 bits), with the timing of the flop FIFO (SYNC_TIMING); a FIFO under four rows stays in
+  // flops (omr_ram_fifo needs four).
+  generate
+    if (ROW_DEPTH >= 4 && 2 * DATA_W * ROW_DEPTH > 512) begin : g_rowq_ram
+      omr_ram_fifo #(
+          .WIDTH        (2 * DATA_W),
+          .DEPTH        (ROW_DEPTH),
+          .RAM_HOLD     (0),
+          .SYNC_TIMING  (1),
+          .FLOP_MAX_BITS(512)
+      ) u_rowq (
+          .clk    (clk),
+          .rst    (rst),
+          .s_valid(rd_pending_reg),
+          .s_ready(rf_s_ready),
+          .s_data (s_rd_data),
+          .m_valid(rf_valid),
+          .m_ready(row_pop),
+          .m_data (rf_data),
+          .count  (rowq_count)
+      );
+    end else begin : g_rowq_flop
+      omr_sync_fifo #(
+          .WIDTH(2 * DATA_W),
+          .DEPTH(ROW_DEPTH)
+      ) u_rowq (
+          .clk    (clk),
+          .rst    (rst),
+          .s_valid(rd_pending_reg),
+          .s_ready(rf_s_ready),
+          .s_data (s_rd_data),
+          .m_valid(rf_valid),
+          .m_ready(row_pop),
+          .m_data (rf_data),
+          .count  (rowq_count)
+      );
+    end
+  endgenerate
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The row FIFO is written only against a credit, so it is always ready when written; the

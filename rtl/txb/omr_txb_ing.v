@@ -614,20 +614,44 @@ module omr_txb_ing #(
   assign sum_pop      = m_sum_valid && m_sum_ready;
   assign outq_push    = fin_out_valid && !fin_out_info[RI_W] && (outq_valid || !m_sum_ready);
 
-  omr_sync_fifo #(
-      .WIDTH(OQ_W),
-      .DEPTH(PEND_DEPTH)
-  ) u_outq (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(outq_push),
-      .s_ready(outq_s_ready),
-      .s_data (fin_out_word),
-      .m_valid(outq_valid),
-      .m_ready(m_sum_ready && outq_valid),
-      .m_data (outq_data),
-      .count  (outq_count)
-  );
+  // Above 512 bits the result queue keeps its entries in a register-file macro (Architecture,
+  // Timing, Area), with the timing of the flop FIFO (SYNC_TIMING).
+  generate
+    if (OQ_W * PEND_DEPTH > 512) begin : g_outq_ram
+      omr_ram_fifo #(
+          .WIDTH        (OQ_W),
+          .DEPTH        (PEND_DEPTH),
+          .RAM_HOLD     (0),
+          .SYNC_TIMING  (1),
+          .FLOP_MAX_BITS(512)
+      ) u_outq (
+          .clk    (clk),
+          .rst    (rst),
+          .s_valid(outq_push),
+          .s_ready(outq_s_ready),
+          .s_data (fin_out_word),
+          .m_valid(outq_valid),
+          .m_ready(m_sum_ready && outq_valid),
+          .m_data (outq_data),
+          .count  (outq_count)
+      );
+    end else begin : g_outq_flop
+      omr_sync_fifo #(
+          .WIDTH(OQ_W),
+          .DEPTH(PEND_DEPTH)
+      ) u_outq (
+          .clk    (clk),
+          .rst    (rst),
+          .s_valid(outq_push),
+          .s_ready(outq_s_ready),
+          .s_data (fin_out_word),
+          .m_valid(outq_valid),
+          .m_ready(m_sum_ready && outq_valid),
+          .m_data (outq_data),
+          .count  (outq_count)
+      );
+    end
+  endgenerate
 
   assign m_sum_udp_csum  = sum_word[15:0];
   assign m_sum_crc       = sum_word[47:16];
