@@ -59,6 +59,8 @@ module omr_dma_rd_drain #(
     output wire [                             7:0] p_tag            // client tag
 );
 
+  // Queues and FIFOs above 512 bits sit in register-file macros (Architecture, Timing, Area).
+  localparam FIFO_FLOP_MAX = 512;
   localparam NS = 5;
   localparam S_GREQ = 3;
   localparam S_GRSP = 4;
@@ -171,8 +173,10 @@ module omr_dma_rd_drain #(
       wire                    take;
 
       omr_ram_fifo #(
-          .WIDTH(QE_W),
-          .DEPTH(QD)
+          .WIDTH        (QE_W),
+          .DEPTH        (QD),
+          .RAM_HOLD     (0),
+          .FLOP_MAX_BITS(FIFO_FLOP_MAX)
       ) u_q (
           .clk    (clk),
           .rst    (rst),

@@ -73,6 +73,8 @@ module omr_dma_rd_out #(
     output wire [      `OMR_TXH_W-1:0] m_grsp_nxt_hdl      // its handle (head next cycle)
 );
 
+  // Queues and FIFOs above 512 bits sit in register-file macros (Architecture, Timing, Area).
+  localparam FIFO_FLOP_MAX = 512;
   localparam KEEP_W = DATA_W / 8;
   localparam RD_W = DATA_W + 10;
   // Gather beats carry their packet's frame handle (the request tag's low bits).
@@ -118,9 +120,12 @@ module omr_dma_rd_out #(
       assign push[s] = mg_valid && (mg_stream == s);
     end
     for (s = 0; s < 3; s = s + 1) begin : g_rdq
-      omr_sync_fifo #(
-          .WIDTH(RD_W),
-          .DEPTH(4)
+      omr_ram_fifo #(
+          .WIDTH        (RD_W),
+          .DEPTH        (4),
+          .RAM_HOLD     (0),
+          .SYNC_TIMING  (1),
+          .FLOP_MAX_BITS(FIFO_FLOP_MAX)
       ) u_q (
           .clk    (clk),
           .rst    (rst),
@@ -134,9 +139,12 @@ module omr_dma_rd_out #(
       );
     end
     for (s = 0; s < 2; s = s + 1) begin : g_gq
-      omr_sync_fifo #(
-          .WIDTH(G_W),
-          .DEPTH(8)
+      omr_ram_fifo #(
+          .WIDTH        (G_W),
+          .DEPTH        (8),
+          .RAM_HOLD     (0),
+          .SYNC_TIMING  (1),
+          .FLOP_MAX_BITS(FIFO_FLOP_MAX)
       ) u_q (
           .clk    (clk),
           .rst    (rst),

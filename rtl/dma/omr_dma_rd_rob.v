@@ -59,6 +59,8 @@ module omr_dma_rd_rob #(
   localparam RID_W = $clog2(AXI_RD_OUT);
   localparam ROB_BEATS = ROB_BYTES / KEEP_W;
   localparam RB_W = $clog2(ROB_BEATS);
+  // Queues and FIFOs above 512 bits sit in register-file macros (Architecture, Timing, Area).
+  localparam FIFO_FLOP_MAX = 512;
   localparam WQ_D = 4;
   localparam WQ_C_W = $clog2(WQ_D + 1);
   localparam WQ_W = RB_W + 1 + DATA_W;
@@ -201,9 +203,12 @@ module omr_dma_rd_rob #(
       assign wq_cnt_next[b] = fq_count + {{(WQ_C_W - 1) {1'b0}}, push} -
           {{(WQ_C_W - 1) {1'b0}}, pop};
 
-      omr_sync_fifo #(
-          .WIDTH(WQ_W),
-          .DEPTH(WQ_D)
+      omr_ram_fifo #(
+          .WIDTH        (WQ_W),
+          .DEPTH        (WQ_D),
+          .RAM_HOLD     (0),
+          .SYNC_TIMING  (1),
+          .FLOP_MAX_BITS(FIFO_FLOP_MAX)
       ) u_wq (
           .clk    (clk),
           .rst    (rst),

@@ -64,6 +64,8 @@ module omr_dma_scat #(
     output wire                               ev_free             // frame released
 );
 
+  // Queues and FIFOs above 512 bits sit in register-file macros (Architecture, Timing, Area).
+  localparam FIFO_FLOP_MAX = 512;
   localparam KEEP_W = DATA_W / 8;
   localparam LANE_W = $clog2(KEEP_W);
   localparam RXH_W = $clog2(RXBUF_BYTES / 256);
@@ -152,9 +154,12 @@ module omr_dma_scat #(
       .count  (rxq_count)
   );
 
-  omr_sync_fifo #(
-      .WIDTH(WRQ_W),
-      .DEPTH(8)
+  omr_ram_fifo #(
+      .WIDTH        (WRQ_W),
+      .DEPTH        (8),
+      .RAM_HOLD     (0),
+      .SYNC_TIMING  (1),
+      .FLOP_MAX_BITS(FIFO_FLOP_MAX)
   ) u_wrq (
       .clk    (clk),
       .rst    (rst),
@@ -329,8 +334,10 @@ module omr_dma_scat #(
   );
 
   omr_ram_fifo #(
-      .WIDTH(DATA_W),
-      .DEPTH(SDB_RAM)
+      .WIDTH        (DATA_W),
+      .DEPTH        (SDB_RAM),
+      .RAM_HOLD     (0),
+      .FLOP_MAX_BITS(FIFO_FLOP_MAX)
   ) u_sdat_ram (
       .clk    (clk),
       .rst    (rst),

@@ -55,6 +55,8 @@ module omr_dma_wr_data #(
     output wire                         m_axi_wlast       // last beat of the burst
 );
 
+  // Queues and FIFOs above 512 bits sit in register-file macros (Architecture, Timing, Area).
+  localparam FIFO_FLOP_MAX = 512;
   localparam KEEP_W = DATA_W / 8;
   localparam LANE_W = $clog2(KEEP_W);
   localparam MAX_BEATS = `OMR_AXI_MAX_BURST_BYTES / KEEP_W;
@@ -297,9 +299,12 @@ module omr_dma_wr_data #(
       .m_keep  (mg_keep)
   );
 
-  omr_sync_fifo #(
-      .WIDTH(DATA_W + KEEP_W),
-      .DEPTH(WF_D)
+  omr_ram_fifo #(
+      .WIDTH        (DATA_W + KEEP_W),
+      .DEPTH        (WF_D),
+      .RAM_HOLD     (0),
+      .SYNC_TIMING  (1),
+      .FLOP_MAX_BITS(FIFO_FLOP_MAX)
   ) u_wf (
       .clk    (clk),
       .rst    (rst),
