@@ -168,8 +168,10 @@ value  name         action
                     class and burst kept), mark the queue's SQ and RQ descriptor
                     cells invalid and clear requester retransmission's failure
                     records of the queue (the write completes once the scheduler
-                    and then the descriptor cache and requester retransmission
-                    have taken that)
+                    has taken the reset, the descriptor cache has written both
+                    cells invalid and requester retransmission has taken the
+                    clear: a block request or push of the queue after the
+                    write's response never finds the older queue's blocks)
 4      ACCEPT       set the RX parser's accept bit of the QP to QP_DATA[0]
 =====  ===========  ================================================================
 

@@ -176,13 +176,24 @@ A queue created again with the same QPN (firmware's creation sequence, ``QP_CMD`
 hold the older queue's blocks at the same indices, with refills of them in flight. Owner tag and
 generation cannot tell the two apart (same queue, same cell), so a request of the new queue for
 a cached index would hit on the older queue's WQE. After the context cache has answered an
-INVAL, the register block hands the queue to ``s_inv`` (valid/ready; one at a time, the next
-taken once both arrays have taken this one), and each array runs it as an operation of its
-round robin (a fifth source): when the queue owns its cell, the record is written invalid.
+INVAL, the register block hands the queue to ``s_inv`` (valid/ready), and each array runs it
+as an operation of its round robin (a fifth source): when the queue owns its cell, the record
+is written invalid.
 The queue's next request is then a claim with a new generation, so a refill still in flight
-for the older queue lands as stale and is dropped, and a push finds the cell idle. A cell owned
-by another queue is not touched. Each array takes the operation within a few cycles of the
-command, long before the queue's first doorbell after ``ACCEPT`` can reach it. Requests of the
+for the older queue lands as stale and is dropped, and a push finds the cell idle. A cell
+owned by another queue is not touched.
+
+Order. The operation starts in the cycle the invalidation is first offered, and ``s_inv`` is
+answered (``s_inv_ready``, a register) only in the cycle after both arrays have written the
+record: each array writes it in its P1 cycle, and a request taken in that cycle gets the
+written record by forwarding (Pipeline). The register block completes the ``QP_CMD`` write only
+after that answer (*Register map*, QP commands), so every block request or push of the queue
+that follows the write's response finds its cells invalid: no request of the queue can find
+the older queue's blocks after firmware has seen the command done. The answer comes within a
+few cycles (each array's round robin over five sources). ``s_inv_ready`` does not depend on
+``s_inv_valid`` in the same cycle: the top level offers the channel to this unit and to
+requester retransmission, each only while the other is ready, and the register block holds
+the offer until it is answered; the next invalidation starts after the answer. Requests of the
 older queue still pending when the cell is invalidated are answered from their own refills, as
 for a claimed cell, and those blocks are not installed (the record is invalid, or claimed since
 with a new generation). The re-creation sequence of the *Integration guide* can leave one: a

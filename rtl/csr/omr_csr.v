@@ -6,7 +6,7 @@
 //   response is the back-pressure and nothing is dropped. An RQ doorbell and a QP command wait for
 //   the context cache's response, so firmware sees the command done when its write completes;
 //   an INVAL then also waits for the scheduler to reset the queue's entry and then for the
-//   descriptor cache to take the queue's cell invalidation.
+//   descriptor cache to have written the queue's cells invalid.
 //   A unit block access waits for s_reg_ack, at most REG_TIMEOUT cycles, then answers SLVERR.
 // Undefined addresses (doorbells and push windows of queues and CQs that do not exist included)
 //   answer SLVERR and read as zero; write-only locations read as zero; writes to read-only

@@ -64,7 +64,7 @@ module omr_desc #(
     input  wire [        `OMR_BLK_W-1:0] s_push_data,     // block
     // invalidations from the register block (QP_CMD INVAL: the queue is created again)
     input  wire                          s_inv_valid,     // invalidation valid
-    output wire                          s_inv_ready,     // taken
+    output wire                          s_inv_ready,     // done: both cells written invalid
     input  wire [             QID_W-1:0] s_inv_qid,       // queue
     // Read SGE fetches from requester retransmission: blocks from DRAM, in order
     input  wire                          s_sgf_valid,     // fetch valid
@@ -444,16 +444,42 @@ module omr_desc #(
   wire                          rq_inv_ready;
   reg                           inv_sq_reg;
   reg                           inv_rq_reg;
+  reg                           inv_sq_p1_reg;
+  reg                           inv_rq_p1_reg;
+  reg                           inv_busy_reg;
+  reg                           inv_sq_done_reg;
+  reg                           inv_rq_done_reg;
+  reg                           inv_ready_reg;
   reg  [             QID_W-1:0] inv_qid_reg;
+  wire                          inv_start;
 
   // Invalidations: the queue's SQ and RQ cells, each array taking it in its own round robin
-  // (within a few cycles); the next one is taken once both arrays have taken this one.
-  assign s_inv_ready = !inv_sq_reg && !inv_rq_reg;
+  // (within a few cycles). The channel is answered (s_inv_ready) only after both arrays have
+  // written the record, in the cycle after each array's P1: a request taken after the answer
+  // finds the cell invalid (one taken in the P1 cycle itself gets the written record by
+  // forwarding), so the register block's INVAL write completes after the drop. The operation
+  // starts when the invalidation is first offered; s_inv_ready is a register and never depends
+  // on s_inv_valid in the same cycle (the top level offers the channel to this unit and to
+  // requester retransmission each only while the other is ready). The register block holds
+  // the offer until it is answered, so an invalidation that started is always completed; the
+  // next one starts after the answer.
+  assign inv_start   = s_inv_valid && !inv_busy_reg;
+  assign s_inv_ready = inv_ready_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inv_busy_reg <= 1'b0;
+    end else if (inv_start) begin
+      inv_busy_reg <= 1'b1;
+    end else if (s_inv_valid && s_inv_ready) begin
+      inv_busy_reg <= 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
       inv_sq_reg <= 1'b0;
-    end else if (s_inv_valid && s_inv_ready) begin
+    end else if (inv_start) begin
       inv_sq_reg <= 1'b1;
     end else if (sq_inv_ready) begin
       inv_sq_reg <= 1'b0;
@@ -463,15 +489,42 @@ module omr_desc #(
   always @(posedge clk) begin
     if (rst) begin
       inv_rq_reg <= 1'b0;
-    end else if (s_inv_valid && s_inv_ready) begin
+    end else if (inv_start) begin
       inv_rq_reg <= 1'b1;
     end else if (rq_inv_ready) begin
       inv_rq_reg <= 1'b0;
     end
   end
 
+  // Each array writes the record in the cycle after it took the operation (its P1).
   always @(posedge clk) begin
-    if (s_inv_valid && s_inv_ready) begin
+    if (rst) begin
+      inv_sq_p1_reg <= 1'b0;
+      inv_rq_p1_reg <= 1'b0;
+    end else begin
+      inv_sq_p1_reg <= sq_inv_ready;
+      inv_rq_p1_reg <= rq_inv_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inv_sq_done_reg <= 1'b0;
+      inv_rq_done_reg <= 1'b0;
+      inv_ready_reg   <= 1'b0;
+    end else if (s_inv_valid && s_inv_ready) begin
+      inv_sq_done_reg <= 1'b0;
+      inv_rq_done_reg <= 1'b0;
+      inv_ready_reg   <= 1'b0;
+    end else begin
+      if (inv_sq_p1_reg) inv_sq_done_reg <= 1'b1;
+      if (inv_rq_p1_reg) inv_rq_done_reg <= 1'b1;
+      inv_ready_reg <= inv_sq_done_reg && inv_rq_done_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (inv_start) begin
       inv_qid_reg <= s_inv_qid;
     end
   end

@@ -403,9 +403,6 @@ Weaknesses found by reasoning or probes
   (the Integration guide asks for both resets together for at least 32 cycles of the slower
   clock at power-up), and a MAC that starts a new frame right after a reset that cut one loses
   that frame, uncounted.
-- Descriptor cache: `QP_CMD` INVAL drops the queue's cells a few cycles after the command's
-  write completes; a request of that queue inside that window would still find the old cells
-  (found by reasoning; no test checks the bound).
 - Selective repeat at the responder: a fifth Write-with-immediate end out of order on a queue
   that holds four records, a message end beyond the pool or the directory, or before a later
   record of its queue, is dropped and resent; the opcode sequence is not checked over a run of
