@@ -444,8 +444,12 @@ Scheduler (``omr_sched``)
      the queue's wake-up entry for tick ``dl``; ``wake`` from the wheel: ``qid`` (valid/ready):
      an entry's slot was reached; ``wheel_now[16]`` from the wheel: its tick count (the
      scheduler decides whether the wake-up is due).
-   * ``kick`` from requester retransmission and ``ekick`` from the error controller:
-     ``qid``: make a parked or idle queue eligible again (window progress, rewind, flush).
+   * ``kick`` from requester retransmission: ``qid, rwd``; ``rwd`` set (a rewind) makes a
+     parked or idle queue eligible again, clear (progress: window room, a fence's CPL_IDX,
+     the outstanding-Read limit's count) only a queue parked on a full window; sent only
+     once the context cache has taken the event's context write and the segmenter its rewind.
+     ``ekick`` from the error controller: ``qid``: make a parked or idle queue eligible again
+     (flush).
    * ``inv`` (the ``sinv`` channel) from the register block: ``qid``, taken once the doorbell
      FIFO is empty; the queue's entry is reset for a queue created again.
    * Freeze and single-step through its registers. At most ``OMR_SCHED_AHEAD`` dispatches

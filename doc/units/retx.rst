@@ -26,7 +26,8 @@ context tags, 16 forwarding entries.
 
 Channels: ``s_ack`` (RX packet descriptors: ACK, NAK, read responses), ``s_wrec`` (window
 records from the segmenter), ``m_ctx_req`` / ``s_ctx_rsp``, ``m_rwd`` and ``s_rwd_done``,
-``m_kick``, ``m_cqe``, ``m_err``, ``m_free``, ``s_fence`` / ``m_fence_done`` (the error
+``m_kick`` (queue and kind: ``m_kick_rwd`` set for a rewind, clear for progress), ``m_cqe``,
+``m_err``, ``m_free``, ``s_fence`` / ``m_fence_done`` (the error
 controller's fence, Error fence below), ``s_inv`` (a ``QP_CMD`` INVAL of a queue, from the
 register block after the scheduler's entry reset: Clears of a DRAIN and an INVAL), the
 register bus of block 0x007000, ``cfg_tick``
@@ -164,6 +165,12 @@ Error fence and error reports
    In ``omr_retx`` (Error fence, below): the fence's state machine and the eight-entry error
    report FIFO with its credits.
 
+``omr_retx_kick``
+   The kick queue (8 entries of queue and kind). Each entry counts the context writes (of
+   admission's four-entry write queue) and the rewinds (of the two-entry rewind skid buffer)
+   pushed up to its own cycle and not yet taken, and is offered to the scheduler once both
+   counts are zero (Ordering and hazards, Kicks).
+
 ``omr_retx_arm``
    The arm events of the retransmit timer (Retransmit timer, Arm): a 16-entry FIFO and a
    pending set of one bit per queue for the events the FIFO has no room for.
@@ -210,6 +217,11 @@ With ``A`` the last PSN acknowledged (the ACK's PSN; for a NAK, its PSN - 1):
    The timer is updated (next section). The group is written to the forwarding entry and to
    the context (masked write of bytes 84..96; the bits of byte 96 above TMR_QUEUED are written
    back as read). The scheduler is kicked on progress or a rewind, and the frame is released.
+   The kick carries its kind: rewind when the event rewinds the segmenter (one-packet
+   rewinds included), else progress. The scheduler serves a queue on a rewind kick whatever
+   its state and on a progress kick only when it is parked on its window (*Doorbell
+   scheduler*, Kick kinds). The kick leaves only once the context cache has taken the
+   event's context write and the segmenter its rewind (Ordering and hazards, Kicks).
 
 An ACK for a queue whose STATE is not READY drops all the queue's records without CQEs and
 writes nothing, and an expiry of such a queue writes its timer flags alone (byte 96:
@@ -789,6 +801,25 @@ Ordering and hazards
   the dequeue is taken; the multi-queue orders an operation after every earlier one on the same
   queue, so that peek sees the next record. The dequeue's own response (the same record) is
   not waited for.
+* Kicks. A kick wakes a queue on state this unit writes (UNA_PSN for the window room,
+  CPL_IDX for a fence, RD_RET for the outstanding-Read limit) or on a rewind that the
+  segmenter applies (its new send position), and the service it starts reads the context on
+  the segmenter's port, which keeps no order with this unit's port. So a kick is offered to
+  the scheduler only once the context cache has taken every context write pushed into the
+  write queue up to the kick's own event (writes leave that queue in order) and the segmenter
+  has taken every rewind pushed up to it (a rewind taken is written to the context ahead of
+  any later READ of the queue through the segmenter's context request register, or attached
+  to the queue's service slot, whose write-back and report apply it). The context cache
+  executes one qid's operations in acceptance order, and the service's READ is requested
+  only after the scheduler has taken the kick and dispatched the queue, so it reads the
+  written state. Each kick-queue entry counts the writes and rewinds still ahead of it,
+  set from the outstanding counts at its push and decremented as they are taken; the
+  checker ``omr_retx_kick_chk`` recomputes the order from its own counts. With the kick
+  queue full the finish stage waits (it pushes a kick only with room); the queue drains as
+  the context port takes the writes and the segmenter the rewinds, the same takes the finish
+  stage already waits for when the write queue or the rewind buffer is full, so the kick
+  queue adds no new wait to the loop arguments of this chapter (Retransmit timer, Arm) and of
+  the segmenter's (One-packet replays).
 * Every output is pushed into a buffer only when it shows space, so the walk never loses a
   CQE; the CQE's buffer is checked before the record's dequeue is issued.
 * Read responses of one queue are processed in arrival order; placement jobs keep that order
@@ -832,8 +863,11 @@ follow each other back to back (a READ that waited for an empty write queue woul
 port idle between each WRITE and the next READ).
 The context cache's lookup is shared with the other clients (round-robin, *Context cache*),
 so the retransmission unit gets the port's cycles only while the segmenter, the responder
-and the completion unit leave them; the segmenter's services of the queues the ACKs kick
-take such cycles (Limits). With one-packet messages every frame also brings its window
+and the completion unit leave them. An ACK's progress kick starts a service only for a queue
+parked on its window (*Doorbell scheduler*, Kick kinds), so ACKs of queues that have nothing
+left to send take the context cache for this unit's READ and WRITE alone. A kick leaves the
+kick queue one cycle after its event's context write (and rewind) has been taken (Ordering
+and hazards, Kicks). With one-packet messages every frame also brings its window
 record's arm event (a READ, and a WRITE unless its message was acknowledged first);
 admission takes descriptors first, an expiry after at most three of them, and the arms in
 the cycles neither wants, so the arms wait in the arm unit when there are none.
@@ -841,14 +875,17 @@ Measured (enclosure-100g, the bench of this revision):
 
 * ``make test TESTS='rc_ack_rate_256qp_enc'`` (256 QPs x 8 one-packet signaled Writes, an
   ACK per message, no expiry in the run): 3.840 core cycles per frame, no frame dropped by
-  A's RX parser, retx -> ctx requests on 5,652 of 6,294 cycles.
+  A's RX parser, retx -> ctx requests on 5,659 of 6,294 cycles, seg -> ctx on 427.
 * ``make test TESTS='rc_ack_idle_*'`` (the same traffic with TIMEOUT 100 ticks of 64
   cycles, burst 8, QPNs from 1: the queues served first go idle and their timers expire
   while later queues still send), ``make test TESTS='rc_ack_burst_*'`` (B's ACKs held and
   released together into A at the MAC interface's rate or at A's own frame rate, with and
   without the expiries of 256 queues that go idle: ``MEASURE ack_path_*``, the ACKs and
   events admitted per cycle) and ``make test TESTS='rc_perf_rate_enc'`` measure the rest;
-  their figures on this revision's RTL: Measured, below (about one event per four cycles).
+  their figures on this revision's RTL: Measured, below. At A's own frame rate (one ACK per
+  3.840 cycles) and at the MAC interface's rate (one per 2.561) the unit takes every ACK as
+  it arrives, with the expiries of 256 queues that go idle besides: 0.3031 and 0.4417
+  events per cycle (``rc_ack_burst_frame_exp_enc``, ``rc_ack_burst_mac_exp_enc``).
 
 ``make test TESTS='rc_perf_rate_enc'`` (64-byte Writes over 256 QPs,
 one ACK per frame) measures the frame rate this allows and prints each unit-boundary
@@ -1006,26 +1043,33 @@ Measured
 --------
 
 ACK path with retransmit expiries, on this revision's RTL (a READ passing other queues'
-writes, descriptors before expiries), each run by its test line's command:
+writes, descriptors before expiries, kick kinds, kicks after their context writes), each run
+by its test line's plusargs (``rc_ack_rate_256qp_enc`` through ``dv/run_tests.py``; the
+``rc_ack_burst_*``, ``rc_ack_idle_256qp_enc`` and ``rc_perf_rate_enc`` lines on the built
+bench, one at a time):
 
 * ``rc_ack_rate_256qp_enc``: 3.840 core cycles per frame, no RX drop, no timeout (Latency
   and throughput).
-* ``rc_ack_idle_boot`` fails: A's RX parser drops 8 of 520 frames as CLASS_FULL between
-  cycles 19,471 and 19,577, 128 expiries taken; over the 1,107 cycles up to the last drop the
-  requester took one ACK descriptor per 19.42 cycles, with a descriptor waiting on 963 of
-  them, far below what the context port allows. Not traced: at boot-25g the 64 QPs share the
-  16-entry context cache, so the requester's READs may miss (by reasoning only).
-* ``rc_ack_idle_256qp_enc`` fails: A's RX parser drops 9 of 2,123 ACK frames as CLASS_FULL
-  while 529 expiries are taken, and 13 retransmit timeouts follow.
-* ``rc_ack_burst_*`` (``MEASURE ack_path_*``, per core_clk cycle while B's held ACKs arrive):
-  at the MAC interface's rate (0.3905 offered) A takes 0.2535 ACK descriptors per cycle
-  without expiries and 0.2299 with 0.0483 expiries (events 0.2786); at A's own frame rate
-  (0.2604 offered) 0.2528 without and 0.2324 with 0.0416 expiries (events 0.2743), and its
-  RX parser drops 7 and 69 ACKs (the two ``frame`` lines fail). The ACK path's sustained
-  rate is thus about one event per four cycles, not the one per two the context port and the
-  multi-queue would allow: the context cache's one lookup per cycle is also taken by the
-  segmenter's services of the queues each ACK kicks (Limits).
-* ``rc_perf_rate_enc``: 3.840 core cycles per frame, no retransmission.
+* ``rc_ack_burst_*`` (``MEASURE ack_path_*``, per core_clk cycle while B's held ACKs arrive;
+  all four pass): at A's own frame rate (0.2604 offered) A takes 0.2604 ACK descriptors per
+  cycle without expiries and 0.2604 with 0.0424 expiries (125 expiries; events 0.3031), no
+  cycle with a descriptor waiting and no RX drop; at the MAC interface's rate (0.3905
+  offered) 0.3905 without and 0.3905 with 0.0509 expiries (100; events 0.4417), no drop. In
+  the ``frame`` bursts the scheduler dispatched nothing (``sched->seg`` and ``seg->ctx`` idle:
+  every ACK's progress kick was of an idle queue) and retx -> ctx requests were busy on
+  1,526 (without expiries) and 1,778 (with) of 2,945 cycles, never refused.
+* ``rc_ack_idle_256qp_enc``: A's RX parser drops no ACK (538 expiries taken; over the 9,180
+  cycles from the first expiry to the last ACK descriptor A took 733 ACK descriptors, 515
+  expiries and 217 arm events, its context cache had 3,180 hits and 24 misses and refused
+  requester retransmission on 204 cycles), but the test fails: at this input (+rx_gap=0) B's
+  RX parser drops 100 of A's Writes (their reason not read from the log; the rate probe counts
+  88 of them in its window, all on its channel of "other reason, CLASS_FULL among them") (B's responder took a request descriptor on
+  1,827 of 7,399 cycles of the rate window, one waiting on 5,462: about one per 4.05 cycles
+  against A's one per 3.84), and A answers B's 57 NAK sequences and has 21 retransmit
+  timeouts, which the test forbids (the responder's rate, *Responder*; known-issues list).
+* ``rc_perf_rate_enc``: 3.840 core cycles per frame, no RX drop, no retransmission.
+* ``rc_ack_idle_boot``: not run on this revision's RTL; on the RTL before the kick kinds A's
+  RX parser dropped 8 of 520 frames as CLASS_FULL (known-failing list).
 
 ``rc_perf_send_enc`` (64-byte Sends over 256 QPs, 8 per QP, MAC always ready; run with its
 test line's command through ``dv/run_tests.py``, with ``+retx_trace=1``), with the arm unit:
@@ -1063,19 +1107,21 @@ this unit) through ``dv/run_tests.py`` with the tests' own lines:
 ready, one ACK per frame): 3.840 core cycles per frame
 (``MEASURE write64_core_cycles_per_frame_enclosure_100g``, the port's rate), no frame dropped
 by either RX parser and a loss-free run (0 timeouts, 0 rewinds). Its per-unit report over the
-window of 12,584 cycles: rxp -> retx ACK descriptors 2,458 taken (B's responder sent 2,459 ACK
-descriptors in the window, so this unit kept up with them), 6,256 cycles with a descriptor
-offered and not yet taken (about 2.5 per ACK); retx -> ctx requests 10,198 cycles busy (81 %),
-354 stalled: two per ACK and about 1.6 per window record's arm event (3,315 records; an arm
-whose message was acknowledged first costs its READ only).
+window of 12,583 cycles: rxp -> retx ACK descriptors 2,457 taken (B's responder sent 2,456 ACK
+descriptors in the window, so this unit kept up with them), 1,053 cycles with a descriptor
+offered and not yet taken (about 0.4 per ACK); retx -> ctx requests 11,507 cycles busy (91 %),
+533 stalled: two per ACK and the window records' arm events (3,304 records; an arm whose
+message was acknowledged first costs its READ only), in the cycles the segmenter's 429
+requests leave.
 
 ``make test TESTS='rc_ack_rate_*'`` (one-packet 64-byte signaled Writes, 8 per QP, WQEs in
 DRAM, one doorbell per QP, 20-cycle memory, both MAC directions always ready, an ACK per
 message; checks that A's RX parser drops no frame of any reason, passes one ACK per message
-and that A has no retransmit timeout): ``rc_ack_rate_64qp_enc`` 3.841 core cycles per frame (``MEASURE
-ack64_core_cycles_per_frame_enclosure_100g``), no drop, loss-free, retx -> ctx requests 1,201
-of 1,571 cycles busy, rxp -> retx ACK descriptors 307 taken; ``rc_ack_rate_256qp_enc`` 3.840,
-no drop, loss-free, 5,080 of 6,294 cycles busy, 1,229 taken; both pass.
+and that A has no retransmit timeout): ``rc_ack_rate_64qp_enc`` 3.841 core cycles per frame
+(``MEASURE ack64_core_cycles_per_frame_enclosure_100g``), no drop, loss-free, retx -> ctx
+requests 1,415 of 1,571 cycles busy, rxp -> retx ACK descriptors 309 taken;
+``rc_ack_rate_256qp_enc`` 3.840, no drop, loss-free, 5,659 of 6,294 cycles busy, 1,232 taken;
+both pass.
 
 The retransmission, Read, RNR and selective-repeat tests of both configurations (``make test``
 with ``TESTS`` set to ``rc_drop_*``, ``rc_retry_exhaust_*``, ``rc_gbn_*``, ``rc_psn_wrap_*``,
@@ -1173,16 +1219,14 @@ Limits
   ``rc_perf_rate_enc`` fills the FIFO, the arms waiting behind its ACKs: run by its command
   line with ``+retx_trace=1``, 977 of its 3,321 arm events came from the pending set, and the
   run passed with the arm unit's checker bound.
-* Every ACK that advances UNA_PSN kicks the scheduler (ACK and NAK processing, step 5), and
-  a kick makes an idle queue active (*Doorbell scheduler*, Table operations): the segmenter
-  then serves a queue with nothing to send, a context READ and write-back beside this unit's
-  READ and WRITE of the same ACK, on the context cache's one lookup per cycle. With ACKs arriving for queues that have gone idle (ACKs held and released
-  together, ``rc_ack_burst_frame_enc``) the context cache was busy on 2,984 of 3,006 cycles of
-  the burst, 1,488 of them the segmenter's (746 dispatches for 751 ACKs), so the ACK path fell
-  below the frame rate (known-issues list). That run was on the RTL before admission let a
-  READ pass other queues' writes; the kick and the service are unchanged by it. A kick only
-  on a rewind, or on progress of a queue that stopped on a full window, would remove those
-  services; it is not built.
+* Every ACK that advances UNA_PSN sends a progress kick (ACK and NAK processing, step 5),
+  one table operation of the scheduler (two cycles, shared with doorbells and reports) even
+  when the scheduler drops it; at the MAC interface's ACK rate (one per 2.561 cycles,
+  ``rc_ack_burst_mac_enc``, which passes) that is, by arithmetic, about four fifths of the
+  table's operations. How full the kick queue ran in these tests was not measured. A queue
+  whose kick came while it waited in its class queue
+  is served once more when that service stops on a full window (*Doorbell scheduler*, Kick
+  kinds).
 * Each window record costs an arm event: a context READ, and a WRITE unless its message was
   acknowledged first (fewer when consecutive records are for one queue). Arm events take only
   the admission cycles that no RX descriptor and no expiry wants, so with one-packet messages
@@ -1194,7 +1238,13 @@ Selective-repeat limits
    * A NAK sequence past an unfinished Read and the end of an RNR wait rewind an SR_MODE queue
      Go-Back-N (Selective repeat, above): the first because the multi-queue shows only the
      Read's record, the second because the responder discarded the packets after the refused
-     one.
+     one. A one-packet resend for the first is not built: the NAKed PSN's record may sit
+     behind the Read and any number of further records of the queue (the NAK retires none of
+     them, as no ACK passes an unfinished Read), and the multi-queue reaches a record only
+     through the one before it, so finding it without dequeuing takes one multi-queue read
+     per record passed, a walk of the list whose length the one operation per cycle of the
+     processing stage cannot bound; keeping a second per-queue pointer to the record after
+     the head would cover only a NAK naming the message right after the Read.
    * A replayed packet that is lost again is recovered by the retransmit timer: the responder
      NAKs a gap once (NAK_SENT) and sends no second NAK for it.
    * A packet the responder dropped unmarked after a gap (*Responder*, Selective repeat: a Send

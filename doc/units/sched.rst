@@ -20,7 +20,8 @@ Parameters and ports
 
 Channels: ``s_sqdb`` (queue, producer index), ``m_dsp`` (queue, producer index, burst, class),
 ``s_rpt`` (queue, consumer index, bytes, packets, reason, wake tick), ``s_kick`` (requester
-retransmission), ``s_ekick`` (error controller), ``s_inv`` (queue: the register block's
+retransmission: queue and kind, ``s_kick_rwd`` set for a rewind, clear for progress),
+``s_ekick`` (error controller), ``s_inv`` (queue: the register block's
 ``QP_CMD`` INVAL, Re-creation below), ``m_warm`` (wake-up arms to the timer wheel:
 queue, tick), ``s_wake`` (wake-ups from the wheel: queue), ``wheel_now`` (the wheel's tick
 count), the register bus of block 0x001000, ``init_done`` (reset sweep finished) and
@@ -36,8 +37,8 @@ Doorbell FIFO
 
 Per-queue tables (``omr_sched_tab``)
    Two single-port RAMs of ``NUM_QP + NUM_RAW`` entries: the state RAM {active, parked, kick,
-   enable, class, error mark, parked on tokens, wake-up linked, wake tick[16], doorbell mark}
-   (26 bits; its active bits are the active-queue bitmap) and the
+   enable, class, error mark, parked on tokens, wake-up linked, wake tick[16], doorbell mark,
+   progress kick} (27 bits; its active bits are the active-queue bitmap) and the
    producer-index RAM {producer index, burst} with byte lanes. A sweep clears both after reset (one entry per
    cycle: 16,448 cycles at enclosure-100g, 68 at boot-25g); nothing is scheduled before it ends.
 
@@ -72,14 +73,25 @@ report             class charged with the bytes; one dispatch credit back; then:
                    stored; a wake-up arm (queue, tick) is sent unless the queue's wake-up
                    entry is still linked (below); a kick of the service is dropped. Window
                    full or error: parked (an error also sets the queue's error mark), unless
-                   a kick arrived during the service, or, for an error, the doorbell mark is
-                   set (then enqueued). Burst done, no work: enqueued if the reported
-                   consumer index differs from the producer index or a kick arrived, else
-                   idle. Every report clears the kick and the doorbell mark
-kick               an enabled idle queue, or one parked on a window or an error, becomes
-                   active and is enqueued; a queue parked on tokens stays parked (its bucket is
-                   still empty; its service at the wake-up reads the newer context); another
-                   active queue (queued or in service) has its kick bit set
+                   a kick (rewind or error kick) arrived during the service, for a window
+                   full also a progress kick, or, for an error, the doorbell mark is set
+                   (then enqueued). Burst done, no work: enqueued if the reported consumer
+                   index differs from the producer index or a kick (rewind or error kick)
+                   arrived, else idle (a progress kick adds no work). Every report clears the
+                   kick, the progress kick and the doorbell mark
+kick (rewind)      requester retransmission rewound the queue (a NAK sequence, a timeout, the
+                   end of an RNR wait, an implied NAK; a one-packet replay too, which the
+                   segmenter may apply Go-Back-N): an enabled idle queue, or one parked on a
+                   window or an error, becomes active and is enqueued; a queue parked on
+                   tokens stays parked (its bucket is still empty; its service at the wake-up
+                   reads the newer context); another active queue (queued or in service) has
+                   its kick bit set
+kick (progress)    requester retransmission advanced UNA_PSN (with it CPL_IDX, and RD_RET when
+                   a Read retired) without a rewind: a queue parked on a full window (enabled,
+                   parked, not on tokens, no error mark) becomes active and is enqueued; an
+                   active queue (queued or in service) has its progress kick bit set; any
+                   other queue (idle, parked on tokens, parked by an error, disabled) is left
+                   as it is
 error kick         as a kick, and a queue parked on tokens is enqueued too (the flush needs no
                    tokens); its wake-up entry stays linked and is ignored when it fires
 table write        enable, class and burst written, the producer index kept; enabling a queue
@@ -92,8 +104,8 @@ wake-up            the wake-up entry is no longer linked. A queue parked on toke
                    (the wheel fires a tick more than ``TIMER_SLOTS - 1`` ahead early), the
                    arm is sent again for the stored tick. Any other queue: nothing (the park
                    was ended by an error kick, a table write or an invalidation)
-invalidation       producer index 0 (burst, enable and class kept); kick, doorbell mark,
-                   park, error mark and token park cleared. A queue not active or parked
+invalidation       producer index 0 (burst, enable and class kept); kick, progress kick,
+                   doorbell mark, park, error mark and token park cleared. A queue not active or parked
                    becomes idle; a queue queued or in service stays active with its kick set
                    (Re-creation, below); a linked wake-up entry stays linked
 =================  =====================================================================
@@ -110,9 +122,43 @@ error controller moved to ERROR is flushed, not served). A queue is enqueued onl
 becomes active or when its service ends, and dispatched only out of its class queue or by the
 bypass below, so it is never dispatched twice at once. A kick during a service (window
 progress or a rewind while the segmenter still saw the old window) is remembered in the kick
-bit, so the window-full report of that service does not park the queue for good. A doorbell
-on a queue parked on tokens only writes the producer index (the queue is active): the work is
-recorded and served after the wake-up.
+bit or the progress kick bit, so the window-full report of that service does not park the
+queue for good. A doorbell on a queue parked on tokens only writes the producer index (the
+queue is active): the work is recorded and served after the wake-up.
+
+Kick kinds
+----------
+
+Requester retransmission kicks a queue on every event that advances UNA_PSN or rewinds the
+segmenter (*Requester retransmission*, ACK and NAK processing), and says which (``s_kick_rwd``).
+A rewind moves the queue's send position back, so it needs a service whatever the queue's
+state: the rewind kick serves as every kick did. Progress only opens room, and room matters
+only to a service that stopped, or may stop, on a full window. The wake-ups a progress kick
+must give, and where each is kept:
+
+* a queue parked on a full window (WINDOW - (NPSN - UNA_PSN) zero at its service), on a fence
+  (its fenced WQE waits for CPL_IDX to reach it) or on the outstanding-Read limit (its Read
+  waits for RD_RET): all three report a full window (*WQE parser and segmenter*, Checks before
+  every packet, Fence, Outstanding Reads) and park; the progress kick enqueues the queue;
+* a queue queued or in service whose service may have read the older state: the progress kick
+  bit makes that service's window-full report enqueue the queue again instead of parking it.
+
+A progress kick gives nothing else, and is dropped: an idle queue has reported no work (its
+consumer index reached the producer index) and is served again by its next doorbell; a queue
+parked on tokens by its wake-up (its service then reads the newer context); a queue parked by
+an error by its next doorbell or the error controller's kick; a disabled queue by the table
+write that enables it. The service that a kick starts reads the context after the progress
+was written: requester retransmission sends a kick only once the context cache has taken the
+event's context write and the segmenter its rewind (*Requester retransmission*, Ordering and
+hazards), so the new state is in the context cache before the service's READ is requested.
+The progress kick bit is set also for a queue still waiting in its class queue, whose service
+will read the newer state anyway; if that service reports a full window, the queue is served
+once more (a service that then finds the window still full parks it).
+Why the kinds: each ACK advances UNA_PSN, so a progress kick that served an idle queue would
+cost, per ACK, a service with nothing to send (a context READ and a write-back on the context
+cache's one lookup per cycle, beside requester retransmission's own READ and WRITE of that
+ACK); ACKs arriving for queues that have gone idle then take the context cache's cycles
+twice over.
 
 Re-creation
 -----------
@@ -317,7 +363,10 @@ wake-up of a queue not armed, no dispatch of a queue parked on tokens before its
 invalidation: channel rules, every dispatch read of an invalidated queue returns producer
 index 0 until a doorbell of it enters the doorbell FIFO),
 ``omr_sched_tab_chk`` (phase discipline of the single-port tables, one-hot grant, an arm pushed
-only into a FIFO with room, an invalidation taken only with the doorbell FIFO empty),
+only into a FIFO with room, an invalidation taken only with the doorbell FIFO empty; a progress
+kick enqueues only a queue parked on its window and never an idle one, and a report with no
+work left and neither a window-full nor an error reason enqueues its queue only with the kick
+bit of a rewind or error kick set),
 ``omr_sched_drr_chk`` (enqueues always accepted, dequeues only of classes with queues and a
 positive deficit, never an empty answer, dispatch FIFO room, credits, a bypass only where
 allowed and never beside a dequeue or a class-queue answer).
@@ -342,7 +391,8 @@ Not built and limits
   so none is on its way; the design does not enforce it. Waiting for that path to drain
   instead would make the INVAL, and the register block with it, wait for free segmenter
   slots, which can take as long as a held refill. Found by reasoning; no test provokes it.
-* The doorbell mark is not readable (``QT_RESULT`` has no free bit).
+* The doorbell mark and the progress kick bit are not readable (``QT_RESULT`` has no free
+  bit).
 * A doorbell of an idle queue dispatches it whatever its bucket holds (the scheduler does not
   see the bucket of a queue that is not parked); when the bucket is short the service parks
   the queue with no packet sent, and ``NOTOK_COUNT`` counts it. A queue that always has work

@@ -240,8 +240,12 @@ service's context read and kept by the slot, with the WQE's SQ index, and while 
 message gets a window room of zero. The engine then stops at its first packet boundary with
 reason WINDOW; nothing of the WQE is sent and the scheduler parks the queue. Requester
 retransmission kicks the queue on every progress (an ACK, or a read response, that retires
-records) and the next service reads the newer CPL_IDX; a kick during the service is kept by
-the scheduler. Since a Read's record is retired only by its last response, a fenced WQE after
+records; a progress kick, which the scheduler serves for a queue parked on its window,
+*Doorbell scheduler*, Kick kinds) and the next service reads the newer CPL_IDX: the kick
+leaves requester retransmission only once the context cache has taken the CPL_IDX write
+(*Requester retransmission*, Ordering and hazards, Kicks), so that service's READ, requested
+after the dispatch, is ordered after it. A kick during the service is kept by the
+scheduler. Since a Read's record is retired only by its last response, a fenced WQE after
 a Read is sent only after that response (test ``rd_req_*``).
 
 Hint at dispatch
@@ -286,7 +290,11 @@ A Read WQE not yet started (MSG_OFF 0) and not sent before (its PSN at or past t
 PSN) that finds no Read room gets no window room at the load, exactly like a fenced WQE: the
 engine stops at its first packet boundary with reason WINDOW, nothing is sent and the
 scheduler parks the queue. Requester retransmission kicks the queue when the Read's last
-response retires its record (progress), and the next service reads the newer RD_RET. A Read
+response retires its record (progress), and the next service reads the newer RD_RET: the kick
+leaves requester retransmission only once the context cache has taken the write of RD_RET
+(*Requester retransmission*, Ordering and hazards, Kicks), and the service's READ is
+requested after the scheduler dispatched the queue, so the context cache, which executes one
+queue's operations in acceptance order, answers it with the new count. A Read
 resent after a rewind (below the high-water PSN) was counted when first sent and is neither
 held nor counted again; a replay slot's packet is a retransmission. Records dropped without
 retirement (fatal NAK, drain, a queue not READY) leave the count high; that matters only to a
@@ -626,24 +634,16 @@ Not built and limits
   write completions.
 * The outstanding-Read limit (Outstanding Reads) takes a count of 0 as 16 Reads whenever a WQE
   is uncompleted and 16 PSNs are in flight, so a queue of depth 16 may hold a Read that could
-  go. Its wake-up is the kick of requester retransmission on progress; as for the fence, the
-  service that the kick starts may read the context before the retirement's write has
-  reached it (the two go through different context ports, in no enforced order). It then
-  sees the old count, stops again with reason WINDOW, and waits for the next progress (the
-  next ACK or read response). If nothing else is outstanding, none comes: the retransmit timer
-  is disarmed with an empty window and a doorbell does not wake a queue parked on WINDOW, so
-  the queue would hang. The retirement's write leaves requester retransmission in the cycle of
-  its kick, and the kick passes the scheduler (at least four cycles) before the READ is sent,
-  so the write is expected to arrive first, but that order is not enforced. By reading the
-  *Context cache* chapter (nothing was simulated for it): the cache grants its six clients
-  round-robin and refuses them while it cannot take a request (at boot-25g with many queues
-  some client is refused on every cycle), so a retirement write that waits at requester
-  retransmission's port for longer than the kick's path is taken after the segmenter's READ:
-  the hang is possible, under context-cache backpressure. The fix is in
-  requester retransmission (kick only once the context cache has taken the retirement's write,
-  so that the READ of the service it starts is ordered after it); it is not built here, and no
-  test provokes the race (a directed test would hold requester retransmission's context port,
-  for instance with context misses of other queues, while a Read's last response retires).
+  go. Its wake-up is the progress kick of requester retransmission, which leaves that unit
+  only once the context cache has taken the retirement's write of RD_RET (the two units use
+  different context ports, which keep no order between themselves; the kick carries the
+  order), so the service it starts reads the new count; the same holds for the fence's
+  CPL_IDX and the window's UNA_PSN. Without that order a READ taken before the write would
+  see the old count and park the queue on WINDOW, and with nothing else outstanding no later
+  progress would wake it (the retransmit timer is disarmed with an empty window, and a
+  doorbell does not wake a queue parked on WINDOW). No test of this revision holds the
+  retirement's write back at requester retransmission's context port, so the order is
+  checked by ``omr_retx_kick_chk`` in every top-level test but the race is not provoked.
 * The raw-frame CQE hold (``s_reqin_done``) is exercised by ``rc_raw_tx_enc`` and
   ``rc_raw_tx_boot``, which overwrite a frame's source buffer as soon as its CQE is polled and
   check the frame on the wire; the cycle of the hold itself is not measured.

@@ -43,6 +43,7 @@ module omr_retx_chk #(
     input logic                  m_kick_valid,
     input logic                  m_kick_ready,
     input logic [     QID_W-1:0] m_kick_qid,
+    input logic                  m_kick_rwd,
     input logic                  m_cqe_valid,
     input logic                  m_cqe_ready,
     input logic [`OMR_CQR_W-1:0] m_cqe_desc,
@@ -168,14 +169,14 @@ module omr_retx_chk #(
   else $error("omr_retx_chk: rewind offset not a multiple of the MTU");
 
   omr_stream_chk #(
-      .W  ($bits(m_kick_qid)),
+      .W  ($bits({m_kick_qid, m_kick_rwd})),
       .MSG("omr_retx_chk: kick dropped or changed before ready")
   ) a_kick_hold (
       .clk  (clk),
       .rst  (rst),
       .valid(m_kick_valid),
       .ready(m_kick_ready),
-      .data (m_kick_qid)
+      .data ({m_kick_qid, m_kick_rwd})
   );
 
   omr_stream_chk #(
@@ -411,6 +412,7 @@ bind omr_retx omr_retx_chk #(
     .m_kick_valid    (m_kick_valid),
     .m_kick_ready    (m_kick_ready),
     .m_kick_qid      (m_kick_qid),
+    .m_kick_rwd      (m_kick_rwd),
     .m_cqe_valid     (m_cqe_valid),
     .m_cqe_ready     (m_cqe_ready),
     .m_cqe_desc      (m_cqe_desc),

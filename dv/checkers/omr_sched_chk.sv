@@ -30,6 +30,7 @@ module omr_sched_chk #(
     input logic             s_kick_valid,
     input logic             s_kick_ready,
     input logic [QID_W-1:0] s_kick_qid,
+    input logic             s_kick_rwd,
     input logic             s_ekick_valid,
     input logic             s_ekick_ready,
     input logic [QID_W-1:0] s_ekick_qid,
@@ -239,14 +240,14 @@ module omr_sched_chk #(
   );
 
   omr_stream_chk #(
-      .W  ($bits(s_kick_qid)),
+      .W  ($bits({s_kick_qid, s_kick_rwd})),
       .MSG("omr_sched_chk: kick dropped or changed before ready (sender side)")
   ) a_kick_hold (
       .clk  (clk),
       .rst  (rst),
       .valid(s_kick_valid),
       .ready(s_kick_ready),
-      .data (s_kick_qid)
+      .data ({s_kick_qid, s_kick_rwd})
   );
 
   omr_stream_chk #(
@@ -299,6 +300,7 @@ bind omr_sched omr_sched_chk #(
     .s_kick_valid (s_kick_valid),
     .s_kick_ready (s_kick_ready),
     .s_kick_qid   (s_kick_qid),
+    .s_kick_rwd   (s_kick_rwd),
     .s_ekick_valid(s_ekick_valid),
     .s_ekick_ready(s_ekick_ready),
     .s_ekick_qid  (s_ekick_qid),

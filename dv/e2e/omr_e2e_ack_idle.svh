@@ -18,7 +18,9 @@
 // the cycles (and microseconds) of the first and last, the retransmit expiries A's requester
 // took during the traffic, and over the cycles from the first expiry to the last ACK
 // descriptor, and from 1,000 before the first drop to the last drop, the ACK descriptors
-// taken, the expiries and arm events admitted and the cycles with an ACK descriptor waiting:
+// taken, the expiries and arm events admitted, the cycles with an ACK descriptor waiting and
+// A's context-cache hits, misses, merges, set-conflict waits, parks, cycles refusing requester
+// retransmission and segmenter requests taken:
 //   MEASURE ack_idle_rx_drops_<config>, ack_idle_expiries_<config>
 class omr_e2e_ack_idle extends omr_e2e_ack_rate;
   int unsigned timeout;
@@ -84,12 +86,23 @@ class omr_e2e_ack_idle extends omr_e2e_ack_rate;
     int unsigned n_exp = omr_ack_path_data::count(omr_ack_path_data::exp_take, c0, c1);
     int unsigned n_arm = omr_ack_path_data::count(omr_ack_path_data::arm_take, c0, c1);
     int unsigned n_drop = omr_ack_path_data::count(omr_ack_path_data::rx_drop, c0, c1);
+    int unsigned n_hit = omr_ack_path_data::count(omr_ack_path_data::ctx_hit, c0, c1);
+    int unsigned n_miss = omr_ack_path_data::count(omr_ack_path_data::ctx_miss, c0, c1);
+    int unsigned n_merge = omr_ack_path_data::count(omr_ack_path_data::ctx_merge, c0, c1);
+    int unsigned n_swait = omr_ack_path_data::count(omr_ack_path_data::ctx_set_wait, c0, c1);
+    int unsigned n_park = omr_ack_path_data::count(omr_ack_path_data::ctx_park, c0, c1);
+    int unsigned n_ref = omr_ack_path_data::count(omr_ack_path_data::ctx_retx_refused, c0, c1);
+    int unsigned n_seg = omr_ack_path_data::count(omr_ack_path_data::ctx_seg_take, c0, c1);
     real         len = real'(c1 - c0 + 1);
     return $sformatf({"cycles %0d to %0d (%0.0f): %0d ACK descriptors taken (one per %0.2f ",
                       "cycles), %0d expiries (one per %0.2f cycles) and %0d arm events ",
-                      "admitted, %0d cycles with an ACK descriptor waiting, %0d RX parser drops"},
+                      "admitted, %0d cycles with an ACK descriptor waiting, %0d RX parser drops; ",
+                      "A's context cache: %0d hits, %0d misses, %0d merges, %0d set-conflict ",
+                      "waits, %0d parks, %0d cycles refusing requester retransmission, %0d ",
+                      "segmenter requests taken"},
                      c0, c1, len, n_ack, n_ack == 0 ? 0.0 : len / real'(n_ack), n_exp,
-                     n_exp == 0 ? 0.0 : len / real'(n_exp), n_arm, n_wait, n_drop);
+                     n_exp == 0 ? 0.0 : len / real'(n_exp), n_arm, n_wait, n_drop, n_hit, n_miss,
+                     n_merge, n_swait, n_park, n_ref, n_seg);
   endfunction
 
   static function real us(longint unsigned c);

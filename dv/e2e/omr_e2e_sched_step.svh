@@ -8,10 +8,10 @@
 // one data frame of that queue when it has work, none otherwise); the test waits for the
 // service's report (STATUS[15:8] back to 0) and the packet's ACK before the next step. Each
 // decision is checked against a model of the chapter's rules (Table operations, Deficit
-// round-robin): FIFO order within a class, re-enqueue at the report while work is left or a
-// kick arrived, the ACK's progress kick (Requester retransmission chapter) enqueueing an idle
-// queue or setting an active one's kick bit, and the class in turn keeping the turn while it
-// has queues waiting. Which class holds the turn at the first step is not given by the
+// round-robin): FIFO order within a class, re-enqueue at the report while work is left, the
+// ACK's progress kick (Requester retransmission chapter) changing nothing (it serves only a
+// queue parked on its window, which no queue of this test is: its windows never fill), and
+// the class in turn keeping the turn while it has queues waiting. Which class holds the turn at the first step is not given by the
 // chapter (it depends on the services before the freeze): the test takes it from the first
 // step. Steps run until the model has every queue idle; further steps with nothing queued
 // must dispatch nothing. The decisions are also read back as the trace's dispatch records
@@ -81,7 +81,6 @@ class omr_e2e_sched_step extends omr_e2e_trace;
     int unsigned             turn;
     int unsigned             m_ci                                    [int unsigned];
     int unsigned             m_pi                                    [int unsigned];
-    bit                      m_kick                                  [int unsigned];
     bit                      m_idle                                  [int unsigned];
     int unsigned             m_fifo                                  [2]            [$];
     bit               [15:0] exp_pi                                  [$];
@@ -147,19 +146,18 @@ class omr_e2e_sched_step extends omr_e2e_trace;
     srd(S_STATUS, st);
     void'(check(st[1] && st[15:8] == 0, $sformatf("STATUS 0x%08h while frozen", st)));
     // Steps, against a model of the chapter's rules (Table operations): per queue idle,
-    // queued or in service, its kick bit, its consumer index (one WQE per service at burst
-    // 1). A service with work sends one packet and reports BURST (NO_WORK when nothing was
-    // left); the report re-enqueues the queue at the tail when the consumer index differs
-    // from the producer index or its kick bit is set (then cleared), else it goes idle. The
-    // ACK of the packet (requester retransmission chapter: the scheduler is kicked on
-    // progress) is a kick: an idle queue is enqueued, an active one gets its kick bit. The
-    // class in turn keeps it while it has queues waiting; else the turn passes to the next
-    // class with queues waiting.
+    // queued or in service, its consumer index (one WQE per service at burst 1). A service
+    // with work sends one packet and reports BURST (NO_WORK when nothing was left); the report
+    // re-enqueues the queue at the tail when the consumer index differs from the producer
+    // index, else it goes idle. The ACK of the packet is a progress kick of requester
+    // retransmission: it is dropped for an idle queue, and the progress kick bit it sets on an
+    // active one keeps only a window-full report from parking the queue, so it changes
+    // nothing here. The class in turn keeps it while it has queues waiting; else the turn
+    // passes to the next class with queues waiting.
     foreach (conns[c]) begin
       int unsigned q = conns[c].qp[0].qid;
       m_ci[q]   = 0;
       m_pi[q]   = PER_Q;
-      m_kick[q] = 1'b0;
     end
     for (int t = 0; t < 2; t++) foreach (cls_q[t][i]) m_fifo[t].push_back(cls_q[t][i]);
     turn = 0;
@@ -253,12 +251,10 @@ class omr_e2e_sched_step extends omr_e2e_trace;
         waited += 15;
       end while (st[15:8] != 0 && waited < 20000);
       void'(check(st[15:8] == 0, $sformatf("step %0d: service reported (STATUS 0x%08h)", s, st)));
-      // The model: the service, its report, the ACK's kick.
+      // The model: the service and its report (the ACK's progress kick changes nothing).
       if (work) m_ci[pq]++;
-      if (ack_first) m_kick[pq] = 1'b1;
-      if (m_ci[pq] != m_pi[pq] || m_kick[pq]) begin
+      if (m_ci[pq] != m_pi[pq]) begin
         m_fifo[pc].push_back(pq);
-        m_kick[pq] = 1'b0;
       end else begin
         m_idle[pq] = 1'b1;
       end
@@ -273,12 +269,6 @@ class omr_e2e_sched_step extends omr_e2e_trace;
           end
         end
         void'(check(got_ack, $sformatf("step %0d: the ACK of queue %0d's packet came", s, pq)));
-        if (m_idle.exists(pq)) begin
-          m_idle.delete(pq);
-          m_fifo[pc].push_back(pq);
-        end else begin
-          m_kick[pq] = 1'b1;
-        end
       end
       env.wait_core(300);
       k = 0;

@@ -65,6 +65,7 @@ dv/checkers/omr_retx_adm_chk.sv
 dv/checkers/omr_retx_arm_chk.sv
 dv/checkers/omr_retx_chk.sv
 dv/checkers/omr_retx_fwd_chk.sv
+dv/checkers/omr_retx_kick_chk.sv
 dv/checkers/omr_retx_proc_chk.sv
 dv/checkers/omr_retx_rdp_sge_chk.sv
 dv/checkers/omr_retx_qrec_chk.sv

@@ -137,19 +137,24 @@ module omr_tb_top;
   omr_tb_ack_path_probe #(
       .QP_W($clog2(omr_tb_cfg_pkg::NUM_QP))
   ) u_ack_path_a (
-      .clk      (core_clk),
-      .cycle    (core_if.cycle),
-      .rst      (rst_a.core_rst),
-      .ack_valid(u_a.u_dut.u_top.u_retx.s_ack_valid),
-      .ack_ready(u_a.u_dut.u_top.u_retx.s_ack_ready),
-      .ack_desc (u_a.u_dut.u_top.u_retx.s_ack_desc),
-      .exp_valid(u_a.u_dut.u_top.u_retx.u_wheel.m_exp_valid),
-      .exp_ready(u_a.u_dut.u_top.u_retx.u_wheel.m_exp_ready),
-      .exp_ent  (u_a.u_dut.u_top.u_retx.u_wheel.m_exp_qid),
-      .arm_valid(u_a.u_dut.u_top.u_retx.u_adm.s_arm_valid),
-      .arm_ready(u_a.u_dut.u_top.u_retx.u_adm.s_arm_ready),
-      .ev_retx  (u_a.u_dut.u_top.u_retx.ev_pulse),
-      .ev_rxp   (u_a.u_dut.u_top.u_rxp.ev_pulse)
+      .clk           (core_clk),
+      .cycle         (core_if.cycle),
+      .rst           (rst_a.core_rst),
+      .ack_valid     (u_a.u_dut.u_top.u_retx.s_ack_valid),
+      .ack_ready     (u_a.u_dut.u_top.u_retx.s_ack_ready),
+      .ack_desc      (u_a.u_dut.u_top.u_retx.s_ack_desc),
+      .exp_valid     (u_a.u_dut.u_top.u_retx.u_wheel.m_exp_valid),
+      .exp_ready     (u_a.u_dut.u_top.u_retx.u_wheel.m_exp_ready),
+      .exp_ent       (u_a.u_dut.u_top.u_retx.u_wheel.m_exp_qid),
+      .arm_valid     (u_a.u_dut.u_top.u_retx.u_adm.s_arm_valid),
+      .arm_ready     (u_a.u_dut.u_top.u_retx.u_adm.s_arm_ready),
+      .ev_retx       (u_a.u_dut.u_top.u_retx.ev_pulse),
+      .ev_rxp        (u_a.u_dut.u_top.u_rxp.ev_pulse),
+      .ev_ctx        (u_a.u_dut.u_top.u_ctx.ev_pulse),
+      .ctx_retx_valid(u_a.u_dut.u_top.u_ctx.s_retx_req_valid),
+      .ctx_retx_ready(u_a.u_dut.u_top.u_ctx.s_retx_req_ready),
+      .ctx_seg_valid (u_a.u_dut.u_top.u_ctx.s_seg_req_valid),
+      .ctx_seg_ready (u_a.u_dut.u_top.u_ctx.s_seg_req_ready)
   );
 
   // Instance A's requester retransmission, event by event, with +retx_trace=1 (a diagnostic:

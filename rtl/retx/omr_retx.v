@@ -11,7 +11,8 @@
 //   WQE after that Read and its later CQEs dropped, for the segmenter's flush to complete.
 // Structure: omr_retx_adm (admission, context port), omr_retx_fwd (forwarding), omr_retx_proc
 //   (record walk), omr_retx_rdp (placement), omr_dmq (window records), omr_retx_wheel (timer
-//   wheel and the scheduler's wake-up lists), omr_retx_arm, CQE queue, error FIFO, fence.
+//   wheel and the scheduler's wake-up lists), omr_retx_arm, omr_retx_kick (kicks held until
+//   their context writes and rewinds are taken), CQE queue, error FIFO, fence.
 // Latency: an ACK with a context hit reaches processing about five cycles after it is taken,
 //   with its queue's oldest record peeked at admission; processing takes one event per cycle
 //   when it needs no record past that one, and three cycles per further record retired.
@@ -79,6 +80,7 @@ module omr_retx #(
     output wire                       m_kick_valid,      // kick offered
     input  wire                       m_kick_ready,      // taken
     output wire [          QID_W-1:0] m_kick_qid,        // queue
+    output wire                       m_kick_rwd,        // 1: rewind (serve), 0: progress
     // CQE requests to the completion unit
     output wire                       m_cqe_valid,       // request offered
     input  wire                       m_cqe_ready,       // taken
@@ -180,6 +182,11 @@ module omr_retx #(
   localparam integer CTX_TAGS = 8;
   localparam integer FE_N = 16;
   localparam integer FE_W = $clog2(FE_N);
+  // Kick queue: kicks waiting for their context writes and rewinds (omr_retx_kick), and the
+  // depths of admission's write queue and of the rewind skid buffer ahead of them.
+  localparam integer KQ_N = 8;
+  localparam integer KWQ_N = 4;
+  localparam integer KRQ_N = 2;
   localparam integer REC_W = 468;
   localparam integer GRP_W = 128;
   // Register block
@@ -731,6 +738,7 @@ module omr_retx #(
   wire                  kick_push;
   wire                  kick_s_ready;
   wire [     QID_W-1:0] kick_qid;
+  wire                  kick_rwd;
   wire                  err_push;
   wire                  err_s_ready;
   wire [     QID_W-1:0] err_qid;
@@ -855,6 +863,7 @@ module omr_retx #(
       .m_kick_push  (kick_push),
       .m_kick_ready (kick_s_ready),
       .m_kick_qid   (kick_qid),
+      .m_kick_rwd   (kick_rwd),
       .m_err_push   (err_push),
       .m_err_ready  (err_s_ready),
       .m_err_qid    (err_qid),
@@ -1227,19 +1236,6 @@ module omr_retx #(
       .m_data({m_rwd_qid, m_rwd_psn, m_rwd_sq_idx, m_rwd_msg_off, m_rwd_msn, m_rwd_one, m_rwd_nblk})
   );
 
-  omr_skid_buf #(
-      .WIDTH(QID_W)
-  ) u_kickq (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(kick_push),
-      .s_ready(kick_s_ready),
-      .s_data (kick_qid),
-      .m_valid(m_kick_valid),
-      .m_ready(m_kick_ready),
-      .m_data (m_kick_qid)
-  );
-
   // ------------------------------------------------------------------------------------------
   // Error reports. An error report leaves only after every CQE request pushed before it has
   // left the CQE queue: a Read's CQE held there for its write completions must reach the
@@ -1426,6 +1422,36 @@ module omr_retx #(
   // Write kinds of the write queue: the whole group, CPL_IDX alone, the timer flags alone.
   assign adm_wq_mode = fn_push ? 2'd1 : (wq_tmr ? 2'd2 : 2'd0);
   assign wq_ready    = adm_wq_ready && (fn_st_reg != FN_FIX);
+
+  // ------------------------------------------------------------------------------------------
+  // Scheduler kicks. A kick waits until the context cache has taken every context write, and
+  // the segmenter every rewind, pushed up to its own event's finish: the service it starts
+  // reads the context after them (the two context ports keep no order between themselves,
+  // and one qid's operations execute in the context cache's acceptance order). The wake-ups
+  // that depend on it: window room (UNA_PSN), a fence (CPL_IDX), the outstanding-Read limit
+  // (RD_RET), and a rewind's new send position.
+  // ------------------------------------------------------------------------------------------
+  omr_retx_kick #(
+      .QID_W(QID_W),
+      .KQ_N (KQ_N),
+      .WQ_N (KWQ_N),
+      .RQ_N (KRQ_N)
+  ) u_kickq (
+      .clk     (clk),
+      .rst     (rst),
+      .s_push  (kick_push),
+      .s_ready (kick_s_ready),
+      .s_qid   (kick_qid),
+      .s_rwd   (kick_rwd),
+      .wq_push (adm_wq_push),
+      .wq_iss  (wq_iss),
+      .rwd_push(rwd_push),
+      .rwd_take(m_rwd_valid && m_rwd_ready),
+      .m_valid (m_kick_valid),
+      .m_ready (m_kick_ready),
+      .m_qid   (m_kick_qid),
+      .m_rwd   (m_kick_rwd)
+  );
 
   // Frame release: processed ACKs first, then frames of other opcodes, through a register.
   wire             fq_valid;

@@ -122,6 +122,7 @@ module omr_retx_proc #(
     output wire                    m_kick_push,    // scheduler kick
     input  wire                    m_kick_ready,   // space
     output wire [       QID_W-1:0] m_kick_qid,     // queue
+    output wire                    m_kick_rwd,     // 1: a rewind (serve), 0: progress only
     output wire                    m_err_push,     // error report
     input  wire                    m_err_ready,    // space
     output wire [       QID_W-1:0] m_err_qid,      // queue
@@ -860,6 +861,9 @@ module omr_retx_proc #(
   // reads the CPL_IDX written last. No other event of such a queue writes.
   wire tmr_only = !upd && (f_kind_reg == K_TMO);
   wire need_wr = ((upd && !f_noop_reg) || tmr_only) && f_fe_own_reg;
+  // The kick's kind: a rewind (also a one-packet one, which the segmenter may apply Go-Back-N)
+  // needs a service whatever the queue's state; progress only opens room for a queue parked on
+  // its window, a fence or the outstanding-Read limit (Doorbell scheduler chapter, kick).
   wire need_kick = progress || rewind;
   wire need_err = (f_kind_reg == K_FATAL) || tmo_exc || rnr_exc;
   wire need_arm;
@@ -984,6 +988,7 @@ module omr_retx_proc #(
   assign m_rwd_nblk = f_stop_nblk_reg;
   assign m_kick_push = fin && need_kick;
   assign m_kick_qid = f_qid_reg;
+  assign m_kick_rwd = rewind;
   assign m_err_push = fin && need_err;
   assign m_err_qid = f_qid_reg;
   assign m_err_code  = tmo_exc ? `OMR_ERR_RETRY : rnr_exc ? `OMR_ERR_RNR_RETRY :

@@ -6,4 +6,5 @@ rtl/retx/omr_retx_qrec.v
 rtl/retx/omr_retx_rdp.v
 rtl/retx/omr_retx_wheel.v
 rtl/retx/omr_retx_arm.v
+rtl/retx/omr_retx_kick.v
 rtl/retx/omr_retx.v

@@ -59,6 +59,7 @@ module omr_sched #(
     input  wire                       s_kick_valid,   // kick from retransmission
     output wire                       s_kick_ready,   // taken
     input  wire [          QID_W-1:0] s_kick_qid,     // queue
+    input  wire                       s_kick_rwd,     // 1: rewind (serve), 0: progress
     input  wire                       s_ekick_valid,  // kick from the error controller
     output wire                       s_ekick_ready,  // taken
     input  wire [          QID_W-1:0] s_ekick_qid,    // queue
@@ -399,6 +400,7 @@ module omr_sched #(
       .kick_valid (s_kick_valid),
       .kick_ready (s_kick_ready),
       .kick_qid   (s_kick_qid),
+      .kick_rwd   (s_kick_rwd),
       .ekick_valid(s_ekick_valid),
       .ekick_ready(s_ekick_ready),
       .ekick_qid  (s_ekick_qid),

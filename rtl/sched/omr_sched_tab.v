@@ -1,6 +1,7 @@
 // omr_sched_tab: per-queue tables of the scheduler and the operations on them.
 // Function: a state RAM (per queue: active, parked, kick, enable, class, parked by an error,
-//   parked on tokens, wake-up linked, wake tick, doorbell during the service; the active bits
+//   parked on tokens, wake-up linked, wake tick, doorbell and progress kick during the
+//   service; a progress kick serves only a queue parked on its window; the active bits
 //   are the active-queue bitmap) and a producer-index RAM (per queue: SQ producer index,
 //   burst), both single-port, NUM_QP + NUM_RAW entries, cleared by a sweep after reset. One
 //   operation at a time by round-robin over doorbells, reports, kicks, error kicks, queue table
@@ -53,6 +54,7 @@ module omr_sched_tab #(
     input  wire                   kick_valid,   // kick valid
     output wire                   kick_ready,   // taken
     input  wire [      QID_W-1:0] kick_qid,     // queue
+    input  wire                   kick_rwd,     // 1: rewind (serve), 0: progress (window room)
     input  wire                   ekick_valid,  // error kick valid
     output wire                   ekick_ready,  // taken
     input  wire [      QID_W-1:0] ekick_qid,    // queue
@@ -102,7 +104,7 @@ module omr_sched_tab #(
 );
 
   localparam QA_W = $clog2(NQ);
-  localparam ST_W = 26;
+  localparam ST_W = 27;
   localparam S_ACT = 0;
   localparam S_PARK = 1;
   localparam S_KICK = 2;
@@ -113,6 +115,7 @@ module omr_sched_tab #(
   localparam S_WQ = 8;  // wake-up entry linked in the wheel
   localparam S_TICK = 9;  // wake tick (16 bits)
   localparam S_DBS = 25;  // a doorbell landed while the queue was queued or in service
+  localparam S_PKICK = 26;  // a progress kick landed while the queue was queued or in service
   localparam TICK_W = 16;
   localparam PI_W = 24;
   localparam NSRC = 7;
@@ -226,6 +229,7 @@ module omr_sched_tab #(
   reg [ `OMR_RPT_W-1:0] p1_reason;
   reg [            7:0] p1_pkts;
   reg [     TICK_W-1:0] p1_wake;
+  reg                   p1_krwd;
   reg                   p1_qt_we;
   reg                   p1_qt_en;
   reg [            1:0] p1_qt_cls;
@@ -247,6 +251,7 @@ module omr_sched_tab #(
       p1_reason <= rpt_reason;
       p1_pkts   <= rpt_pkts;
       p1_wake   <= rpt_wake;
+      p1_krwd   <= kick_rwd;
       p1_qt_we  <= qt_we;
       p1_qt_en  <= qt_en;
       p1_qt_cls <= qt_cls;
@@ -320,6 +325,7 @@ module omr_sched_tab #(
   wire              s_tok;
   wire              s_wq;
   wire              s_dbs;
+  wire              s_pkick;
   wire              s_en;
   wire [       1:0] s_cls;
   wire [TICK_W-1:0] s_tick;
@@ -327,11 +333,14 @@ module omr_sched_tab #(
   wire              is_rpt;
   wire              is_kick;
   wire              is_ekick;
+  wire              is_pkick;
+  wire              is_skick;
   wire              is_qt;
   wire              is_wake;
   wire              is_inv;
   wire              work;
   wire              hold;
+  wire              rescue;
   wire              err_again;
   wire              no_tok;
   wire [TICK_W-1:0] wait_d;
@@ -346,6 +355,7 @@ module omr_sched_tab #(
   assign s_tok     = st_rd[S_TOK];
   assign s_wq      = st_rd[S_WQ];
   assign s_dbs     = st_rd[S_DBS];
+  assign s_pkick   = st_rd[S_PKICK];
   assign s_en      = st_rd[S_EN];
   assign s_cls     = st_rd[S_CLS+:2];
   assign s_tick    = st_rd[S_TICK+:TICK_W];
@@ -353,6 +363,10 @@ module omr_sched_tab #(
   assign is_rpt    = p1_v_reg && (p1_src == SRC_RPT[2:0]);
   assign is_kick   = p1_v_reg && (p1_src == SRC_KICK[2:0]);
   assign is_ekick  = p1_v_reg && (p1_src == SRC_EKICK[2:0]);
+  // Kick kinds: a progress kick of requester retransmission (window room) and the kicks that
+  // ask for a service (a rewind of requester retransmission, the error controller's kick).
+  assign is_pkick  = is_kick && !p1_krwd;
+  assign is_skick  = (is_kick && p1_krwd) || is_ekick;
   assign is_qt     = p1_v_reg && (p1_src == SRC_QT[2:0]);
   assign is_wake   = p1_v_reg && (p1_src == SRC_WAKE[2:0]);
   assign is_inv    = p1_v_reg && (p1_src == SRC_INV[2:0]);
@@ -362,6 +376,9 @@ module omr_sched_tab #(
   // Window full and error park the queue until a kick (one that came during the service
   // counts).
   assign hold      = (p1_reason == `OMR_RPT_WINDOW) || (p1_reason == `OMR_RPT_ERROR);
+  // A kick during the service keeps a window-full or error report from parking the queue; a
+  // progress kick only a window-full one (progress adds room, never work or a retry).
+  assign rescue    = s_kick || (s_pkick && (p1_reason == `OMR_RPT_WINDOW));
   // A doorbell that landed while the queue was queued or in service serves it once more
   // after an error report, as it would have served the queue parked by that report.
   assign err_again = (p1_reason == `OMR_RPT_ERROR) && s_dbs;
@@ -391,8 +408,9 @@ module omr_sched_tab #(
       end
     end
     if (is_rpt) begin
-      st_wr[S_KICK] = 1'b0;
-      st_wr[S_DBS]  = 1'b0;
+      st_wr[S_KICK]  = 1'b0;
+      st_wr[S_PKICK] = 1'b0;
+      st_wr[S_DBS]   = 1'b0;
       if (!s_en) begin
         st_wr[S_ACT]  = 1'b0;
         st_wr[S_PARK] = 1'b0;
@@ -405,7 +423,7 @@ module omr_sched_tab #(
         st_wr[S_TICK+:TICK_W] = p1_wake;
         st_wr[S_WQ]           = 1'b1;
         arm                   = !s_wq;
-      end else if (hold && !s_kick && !err_again) begin
+      end else if (hold && !rescue && !err_again) begin
         st_wr[S_PARK] = 1'b1;
         st_wr[S_PERR] = (p1_reason == `OMR_RPT_ERROR);
       end else if (hold || work || s_kick) begin
@@ -416,7 +434,7 @@ module omr_sched_tab #(
         st_wr[S_PARK] = 1'b0;
       end
     end
-    if (is_kick || is_ekick) begin
+    if (is_skick) begin
       // A kick leaves a queue parked on tokens parked (its bucket is still empty; the service
       // at its wake-up reads the newer context); an error kick serves it (the flush needs no
       // tokens) and its linked entry is ignored when it fires.
@@ -426,6 +444,19 @@ module omr_sched_tab #(
         enq           = 1'b1;
       end else if (s_act && !(s_park && s_tok)) begin
         st_wr[S_KICK] = 1'b1;
+      end
+    end
+    if (is_pkick) begin
+      // Progress (UNA_PSN, CPL_IDX, RD_RET moved on) opens room only for a queue parked on its
+      // window, a fence or the outstanding-Read limit (all report a full window), and for a
+      // service that may still stop on the older state (its progress kick bit). An idle queue
+      // has no work; a queue parked on tokens waits for its wake-up, one parked by an error
+      // for its doorbell or the error controller's kick: the kick is dropped.
+      if (s_en && s_act && s_park && !s_tok && !s_perr) begin
+        st_wr[S_PARK] = 1'b0;
+        enq           = 1'b1;
+      end else if (s_act && !s_park) begin
+        st_wr[S_PKICK] = 1'b1;
       end
     end
     if (is_qt && p1_qt_we) begin
@@ -463,9 +494,10 @@ module omr_sched_tab #(
       // its kick set, so the report of that service serves the new queue again on its own
       // context (or parks it on tokens, to be woken). A linked wake-up entry stays linked (the
       // wheel owns it); its wake-up finds the queue not parked on tokens and does nothing.
-      st_wr[S_KICK] = s_act && !s_park;
-      st_wr[S_DBS]  = 1'b0;
-      st_wr[S_PARK] = 1'b0;
+      st_wr[S_KICK]  = s_act && !s_park;
+      st_wr[S_PKICK] = 1'b0;
+      st_wr[S_DBS]   = 1'b0;
+      st_wr[S_PARK]  = 1'b0;
       if (!s_act || s_park) begin
         st_wr[S_ACT] = 1'b0;
       end
@@ -554,7 +586,7 @@ module omr_sched_tab #(
       ev_rpt   <= is_rpt ? (5'd1 << p1_reason) : 5'd0;
       ev_kick  <= p1_v_reg && (p1_src == SRC_KICK[2:0]);
       ev_ekick <= p1_v_reg && (p1_src == SRC_EKICK[2:0]);
-      ev_park  <= is_rpt && s_en && !no_tok && hold && !s_kick && !err_again;
+      ev_park  <= is_rpt && s_en && !no_tok && hold && !rescue && !err_again;
       // A dispatch that found no tokens: its service sent nothing (a retry).
       ev_notok <= is_rpt && no_tok && (p1_pkts == 8'd0);
       ev_wake  <= is_wake && s_park && s_tok && s_en && due;

@@ -383,6 +383,7 @@ module omr_top #(
   wire                          kick_valid;
   wire                          kick_ready;
   wire [             QID_W-1:0] kick_qid;
+  wire                          kick_rwd;
   wire                          ekick_valid;
   wire                          ekick_ready;
   wire [             QID_W-1:0] ekick_qid;
@@ -835,6 +836,7 @@ module omr_top #(
       .s_kick_valid (kick_valid),
       .s_kick_ready (kick_ready),
       .s_kick_qid   (kick_qid),
+      .s_kick_rwd   (kick_rwd),
       .s_ekick_valid(ekick_valid),
       .s_ekick_ready(ekick_ready),
       .s_ekick_qid  (ekick_qid),
@@ -1926,6 +1928,7 @@ module omr_top #(
       .m_kick_valid    (kick_valid),
       .m_kick_ready    (kick_ready),
       .m_kick_qid      (kick_qid),
+      .m_kick_rwd      (kick_rwd),
       .m_cqe_valid     (cqe_retx_valid),
       .m_cqe_ready     (cqe_retx_ready),
       .m_cqe_desc      (cqe_retx_desc),

@@ -74,7 +74,8 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   RX frames arriving while it is clear are dropped and counted (reason DISABLED).
 - Scheduler: 64-deep doorbell FIFO, active-queue bitmap, per-queue tables in RAM, deficit
   round-robin over four classes with an idle-class bypass, burst re-queue, parking on window
-  full, parking on an empty token bucket with the wake-up at the tick the bucket holds the next
+  full (woken by requester retransmission's progress kick, which serves no other queue; a
+  rewind kick serves any), parking on an empty token bucket with the wake-up at the tick the bucket holds the next
   packet's tokens (through the timer wheel's wake-up lists; the segmenter's report carries that
   tick, computed by a pipelined shift-and-subtract divide), freeze and single step. `QP_CMD`
   INVAL resets the queue's scheduler entry (producer index 0; park, error, token, kick and
@@ -178,7 +179,8 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   acknowledged, UNA_PSN = NPSN, re-arms instead: the rest of the message waits for its next
   service), and the retry-exceeded error past the
   limit; RNR retry after the NAK's delay through a second wheel entry per queue, with the RNR
-  retry limit; selective repeat (SR_MODE): a NAK sequence resends the NAKed packet only, a
+  retry limit; scheduler kicks sent only once the context cache has taken the event's
+  context write and the segmenter its rewind; selective repeat (SR_MODE): a NAK sequence resends the NAKed packet only, a
   timeout rewinds Go-Back-N to UNA_PSN; NAK-kind and rewind-kind events; read responses:
   implied ACK, placement through the key unit and the requester scatter client into all SGEs of
   the Read WQE (an SGE walk with a kept position per Read, the WQE's further blocks fetched
@@ -270,7 +272,8 @@ Each figure names the make target that measured it; targets are the requirements
 | doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 71 enclosure (missed), 77 boot | `make test TESTS='rc_lat_db_*'` |
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 53 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
 | one-packet 64-byte signaled Writes, 64 and 256 QPs x 8, WQEs in DRAM, MACs always ready, an ACK per message: ACKs dropped by A's RX parser | none (no ACK dropped at the block's own frame rate) | 0 and 0 (3.841 and 3.840 core cycles per frame, no retransmit timeout) | `make test TESTS='rc_ack_rate_*'` |
-| the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | boot-25g: 8 of 520 (missed; 128 expiries); enclosure-100g (no idle cycle between RX frames): 9 of 2,123 (missed; 15 before this revision's admission change) | `make test TESTS='rc_ack_idle_*'` |
+| the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | enclosure-100g (no idle cycle between RX frames): 0 of 2,128 with 538 expiries (met; the test fails on B's RX parser dropping 100 of A's Writes at this input, the responder's rate); boot-25g: not run on this revision (8 of 520 before the kick kinds) | `make test TESTS='rc_ack_idle_*'` |
+| B's 768 ACKs of 256 QPs held, then released into A at A's own frame rate (0.2604 per core cycle) or the MAC interface's (0.3905), without and with the expiries of 256 idle queues: ACK descriptors A takes per core cycle | at A's frame rate: no ACK dropped (the MAC interface's rate has no target) | 0.2604 and 0.2604 (0.0424 expiries besides); 0.3905 and 0.3905 (0.0509 expiries); no drop | `make test TESTS='rc_ack_burst_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 3.840 (met; no RX drop): three 512-bit beats per frame at one beat per `mac_clk` cycle is the port's own rate, 3.84 core cycles | `make test TESTS='rc_perf_rate_enc'` |
 | 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 42.500 cycles per request descriptor taken at B (missed; B's RX parser dropped 4,167 of A's 7,233 frames, resent by Go-Back-N; all CQEs checked) | `make test TESTS='rc_perf_send_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
@@ -327,22 +330,13 @@ Failing tests
 - `rc_raw_burst_boot`: raw frames back to back at boot-25g: 24 of 201 dropped as CLASS_FULL;
   the responder takes raw frames at about one per 60 cycles.
 - `rc_ack_idle_boot`: the traffic of `rc_ack_rate_boot` with queues that go idle and time
-  out while others send: A's RX parser drops 8 of 520 ACKs as CLASS_FULL and A's requester
-  has 3 retransmit timeouts; before the drops it took about one ACK per 19 cycles, far below
-  the context port's rate (not traced; the 64 QPs share the 16-entry context cache).
-  `rc_ack_idle_256qp_enc` (the same at enclosure-100g, 256 QPs, no idle cycle between RX
-  frames) drops 9 ACKs (15 on the RTL before admission let a READ pass other queues'
-  writes), with 13 retransmit timeouts after them.
-- `rc_ack_burst_frame_enc`, `rc_ack_burst_frame_exp_enc`: B's 768 ACKs of 256 queues held and
-  released into A at A's own 64-byte frame rate, without and with the expiries of 256 queues
-  that went idle: A's RX parser drops 7 and 69 ACKs on this revision (14 and 84 before
-  admission let a READ pass other queues' writes): A's
-  requester takes about one ACK per four cycles (`MEASURE ack_path_frame_acks_per_cycle`
-  0.2528 against 0.2604 offered), not the one per two its chapter's ports allow: the context
-  cache is busy on nearly every cycle of the burst, half of it the segmenter's services of
-  the idle queues each ACK kicks (a context READ and write-back for a queue with nothing to
-  send). Each `rc_ack_burst_*` simulation takes 5 to 7 GB of memory (not traced), so each
-  holds four of the runner's jobs.
+  out while others send: on the RTL before the kick kinds A's RX parser dropped 8 of 520
+  ACKs as CLASS_FULL, taking about one ACK per 19 cycles before the drops; not run on this
+  revision.
+- `rc_ack_idle_256qp_enc`: with no idle cycle between RX frames B's RX parser drops 100 of
+  A's Writes (B's responder takes a request about every 4.05 cycles against A's 3.84), and A
+  answers 57 NAK sequences and has 21 retransmit timeouts, which the test forbids; A's own
+  ACK path drops nothing (538 expiries).
 
 Targets missed or not measured
 - Doorbell to first TX beat is missed after four attempts (the scheduler's idle-class bypass,
@@ -394,11 +388,11 @@ Weaknesses found by reasoning or probes
   takes effect at the counter's next visit, within 32 cycles, before it is answered.
 - Requester retransmission: the context port (a READ and a WRITE per event; a READ passes the
   queued writes of other queues) and the multi-queue (a peek and a dequeue per ACK) allow at
-  most one ACK per two cycles, and the context cache's one lookup per cycle is shared with the
-  segmenter, which serves every queue an ACK kicks even when it has nothing to send (a
-  context READ and write-back per ACK); with ACKs for queues that went idle
-  (`rc_ack_burst_frame_*`) the ACK path falls below the frame rate; after an ACK that ends on a record's last PSN the timer stays armed, and an arm event
-  whose prefetched head went stale may let a new message time out early (found by reasoning).
+  most one ACK per two cycles; every ACK's progress kick takes a scheduler table operation
+  even when it is dropped (about four fifths of the table's operations at the MAC
+  interface's ACK rate, by arithmetic); after an ACK that ends on a record's last PSN the
+  timer stays armed, and an arm event whose prefetched head went stale may let a new message
+  time out early (found by reasoning).
 - Asynchronous FIFO, RX side: the power-up reset is told from a joint reset only by its length
   (the Integration guide asks for both resets together for at least 32 cycles of the slower
   clock at power-up), and a MAC that starts a new frame right after a reset that cut one loses
@@ -413,10 +407,7 @@ Weaknesses found by reasoning or probes
   flush while it holds a directory slot keeps the slot's stale records (found by reasoning,
   *Responder*, Selective repeat).
 - Read: the requester's fence waits for every earlier WQE, not only Reads, and counts a Read
-  complete when its record retires (before its write completions); the outstanding-Read limit's
-  wake-up can race the retirement's context write (a hang possible by reading under
-  context-cache backpressure, not fixed: the fix is requester retransmission's kick after the
-  write is taken, *WQE parser and segmenter*, Not built and limits); an ACK covering Writes past
+  complete when its record retires (before its write completions); an ACK covering Writes past
   an unfinished Read retires nothing past the Read until the Read retires, and is forgotten when
   a rewind into the Read takes its context field (the records then wait for a later ACK or the
   timer); a refusal that finds the
