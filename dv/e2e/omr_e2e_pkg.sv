@@ -95,6 +95,11 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_rd_fail_recreate.svh"
   `include "e2e/omr_e2e_ack_idle.svh"
   `include "e2e/omr_e2e_ack_burst.svh"
+  // Requester wake-ups: the outstanding-Read limit and fence race, window parks, a NAK past
+  // an unfinished Read on a selective-repeat queue
+  `include "e2e/omr_e2e_wake_rdlim.svh"
+  `include "e2e/omr_e2e_wake_sr_read.svh"
+  `include "e2e/omr_e2e_wake_win.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -417,6 +422,19 @@ package omr_e2e_pkg;
       "ack_burst": begin
         omr_e2e_ack_burst t_ack_burst = new(name, env);
         return t_ack_burst;
+      end
+      // Requester wake-ups
+      "wake_rdlim": begin
+        omr_e2e_wake_rdlim t_wake_rdlim = new(name, env);
+        return t_wake_rdlim;
+      end
+      "wake_sr_read": begin
+        omr_e2e_wake_sr_read t_wake_sr_read = new(name, env);
+        return t_wake_sr_read;
+      end
+      "wake_win": begin
+        omr_e2e_wake_win t_wake_win = new(name, env);
+        return t_wake_win;
       end
       default: return null;
     endcase

@@ -32,6 +32,7 @@ package omr_dv_pkg;
   `include "tb/omr_unit_rate.svh"
   `include "tb/omr_retx_probe_data.svh"
   `include "tb/omr_ack_path_data.svh"
+  `include "tb/omr_wake_probe_data.svh"
   `include "tb/omr_node.svh"
   `include "tb/omr_env.svh"
 endpackage

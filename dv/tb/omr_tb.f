@@ -25,4 +25,5 @@ dv/tb/omr_tb_rate_probe.sv
 dv/tb/omr_tb_retx_probe.sv
 dv/tb/omr_tb_retx_trace.sv
 dv/tb/omr_tb_ack_path_probe.sv
+dv/tb/omr_tb_wake_probe.sv
 dv/tb/omr_tb_top.sv

@@ -152,6 +152,35 @@ module omr_tb_top;
       .ev_rxp   (u_a.u_dut.u_top.u_rxp.ev_pulse)
   );
 
+  // Instance A's segmenter and requester retransmission at the context cache, the kicks,
+  // dispatches and reports of the queues a test watches, for the requester wake-up tests
+  // (omr_wake_probe_data).
+  omr_tb_wake_probe #(
+      .QID_W(omr_tb_cfg_pkg::QID_W)
+  ) u_wake_probe_a (
+      .clk       (core_clk),
+      .cycle     (core_if.cycle),
+      .rst       (rst_a.core_rst),
+      .seg_valid (u_a.u_dut.u_top.ctx_seg_req_valid),
+      .seg_ready (u_a.u_dut.u_top.ctx_seg_req_ready),
+      .seg_qid   (u_a.u_dut.u_top.ctx_seg_req_qid),
+      .seg_op    (u_a.u_dut.u_top.ctx_seg_req_op),
+      .retx_valid(u_a.u_dut.u_top.ctx_retx_req_valid),
+      .retx_ready(u_a.u_dut.u_top.ctx_retx_req_ready),
+      .retx_qid  (u_a.u_dut.u_top.ctx_retx_req_qid),
+      .retx_op   (u_a.u_dut.u_top.ctx_retx_req_op),
+      .kick_valid(u_a.u_dut.u_top.kick_valid),
+      .kick_ready(u_a.u_dut.u_top.kick_ready),
+      .kick_qid  (u_a.u_dut.u_top.kick_qid),
+      .dsp_valid (u_a.u_dut.u_top.dsp_valid),
+      .dsp_ready (u_a.u_dut.u_top.dsp_ready),
+      .dsp_qid   (u_a.u_dut.u_top.dsp_qid),
+      .rpt_valid (u_a.u_dut.u_top.rpt_valid),
+      .rpt_ready (u_a.u_dut.u_top.rpt_ready),
+      .rpt_qid   (u_a.u_dut.u_top.rpt_qid),
+      .rpt_reason(u_a.u_dut.u_top.rpt_reason)
+  );
+
   // Instance A's requester retransmission, event by event, with +retx_trace=1 (a diagnostic:
   // omr_tb_retx_trace prints and checks nothing).
   omr_tb_retx_trace #(

@@ -1,0 +1,326 @@
+// omr_e2e_wake_rdlim (+test=wake_rdlim): the wake-up of a queue parked on the outstanding-Read
+// limit or on a fence, by the retirement of its only outstanding Read, while the context cache
+// is held busy (WQE parser and segmenter, Outstanding Reads and Fence: a Read that finds no Read
+// room, or a fenced WQE whose earlier WQEs have not completed, stops the service with reason
+// WINDOW and the scheduler parks the queue; requester retransmission kicks the queue when the
+// Read's last response retires its record, and the next service reads the newer RD_RET and
+// CPL_IDX; Not built and limits, the outstanding-Read bullet: that service may read the
+// context before the retirement's write reached it, parks again, and with nothing else
+// outstanding the queue would hang; Context cache, Pipeline and arbitration: the cache grants
+// its clients round-robin and refuses them all while a resource of its decision stage is
+// full, so a retirement write can wait at requester retransmission's port longer than the
+// kick's path through the scheduler).
+// Race queues: +delays=LIST [0,200,800,2000] core_clk cycles; for each delay four trials, each
+// on a connection of its own with RD_REQ_DEPTH and RD_RESP_DEPTH 1 on both QPs, MTU 256: A
+// posts Read R1 (+r1_pkts [2] responses) and behind it a Read R2 of one response (the Read
+// limit) or a fenced 512-byte Write (the fence); the link holds R1's last response; once the
+// queue is parked (its last report WINDOW, nothing dispatched after it) and R2 has not left
+// A, noise starts, and +delay cycles later R1's last response is released, which makes it the
+// retirement of the queue's last outstanding work. Noise (+noise_qps [40 at boot-25g, 48 at
+// enclosure-100g] connections, MTU 256, +noise_writes [2] Writes of +noise_len [64] bytes each,
+// per trial): Writes from B to A (A's
+// responder reads and writes those queues' contexts) in trials 0 and 1 of each delay, Writes in
+// both directions (A's requester and its ACKs too) in trials 2 and 3. The noise queues'
+// context lines in A's memory answer +ctx_rd_lat [100] cycles later on reads and +ctx_wr_lat
+// [1000] later on writes (address ranges of the memory model), and there are more of them
+// than context entries at boot-25g, or, at enclosure-100g, six in each of eight sets of the
+// four-way cache, so their misses evict dirty lines whose write-backs hold the write-back
+// table, and the cache refuses its clients while it is full.
+// Checks, beside the scoreboard's (every CQE and byte): R2 did not leave A before the release
+// and the queue was parked (else the trial did not set up the case); R2's CQE came within
+// +bound [30000] core_clk cycles of the later of the release and the noise's last CQE (a hang
+// would never complete; the watchdog is not the bound); A's scheduler event 8 (report: window
+// full), counted by an observability counter over the run, equals the WINDOW reports the
+// probe saw for the race queues (only they stop on the window here).
+// Printed per trial, from omr_tb_wake_probe: the cycles from the release to the kick, to
+// requester retransmission's context WRITE of the queue (the retirement) and to the
+// segmenter's first context READ of the queue after the kick; whether that READ was taken
+// before the WRITE (the race of the chapter's limit hit); the WINDOW reports after the kick
+// (parks again). Summary: MEASURE wake_rdlim_trials_<config>, wake_rdlim_race_hits_<config>,
+// wake_rdlim_reparks_<config>, wake_rdlim_wake_max_<config> (release to R2's CQE, cycles).
+class omr_e2e_wake_rdlim extends omr_e2e_read_base;
+  localparam int unsigned EV_WINDOW_RPT = 16 * `OMR_EVU_SCHED + 8;
+  int unsigned delays     [$];
+  int unsigned n_trials;
+  int unsigned n_noise;
+  int unsigned noise_writes;
+  int unsigned noise_len;
+  int unsigned ctx_rd_lat;
+  int unsigned ctx_wr_lat;
+  int unsigned r1_pkts;
+  int unsigned bound;
+  omr_e2e_conn race       [$];
+  omr_e2e_conn noise      [$];
+
+  function new(string name, omr_env env);
+    string s;
+    string tok;
+    super.new(name, env);
+    s = plusarg_str("delays", "0,200,800,2000");
+    begin
+      int from = 0;
+      for (int i = 0; i <= s.len(); i++) begin
+        if (i == s.len() || s.getc(i) == 8'h2C) begin
+          if (i > from) begin
+            tok = s.substr(from, i - 1);
+            delays.push_back(tok.atoi());
+          end
+          from = i + 1;
+        end
+      end
+    end
+    if (delays.size() == 0) begin
+      error($sformatf("+delays=%s: no delay", s));
+      delays.push_back(0);
+    end
+    n_trials     = 4 * delays.size();
+    n_noise      = plusarg_int("noise_qps", omr_tb_cfg_pkg::NUM_QP <= 64 ? 40 : 48);
+    noise_writes = plusarg_int("noise_writes", 2);
+    noise_len    = plusarg_int("noise_len", 64);
+    ctx_rd_lat   = plusarg_int("ctx_rd_lat", 100);
+    ctx_wr_lat   = plusarg_int("ctx_wr_lat", 1000);
+    r1_pkts      = plusarg_int("r1_pkts", 2);
+    bound        = plusarg_int("bound", 30000);
+    if (r1_pkts < 1) r1_pkts = 1;
+    if (n_trials > omr_tb_cfg_pkg::RDREQ_ENTRIES) begin
+      error($sformatf("%0d trials: more race queues of depth 1 than B's %0d read-table entries",
+                      n_trials, omr_tb_cfg_pkg::RDREQ_ENTRIES));
+    end
+    if (n_trials + n_noise + 3 > omr_tb_cfg_pkg::NUM_QP) begin
+      error($sformatf("%0d race and %0d noise connections exceed %0d QPs", n_trials, n_noise,
+                      omr_tb_cfg_pkg::NUM_QP));
+      n_noise = omr_tb_cfg_pkg::NUM_QP - n_trials - 3;
+    end
+  endfunction
+
+  // Race connections (the first n_trials) with the requester's and the responder's Read depth
+  // 1 (the requester's limit is the peer responder's depth, DRAM structures, RD_REQ_DEPTH).
+  virtual function void shape_qps(omr_e2e_conn c);
+    if (c.index >= int'(n_trials)) return;
+    for (int s = 0; s < 2; s++) begin
+      c.qp[s].rd_resp_depth = 4'd1;
+      c.qp[s].rd_req_depth  = 4'd1;
+    end
+  endfunction
+
+  // A's QPN of noise connection k: consecutive at boot-25g; at enclosure-100g six queues in
+  // each of eight sets (the set is the QPN's low bits, Context cache, Structures and sizes).
+  function int unsigned noise_qpn(int unsigned k);
+    int unsigned sets = omr_tb_cfg_pkg::CTX_ENTRIES / omr_tb_cfg_pkg::CTX_WAYS;
+    if (omr_tb_cfg_pkg::NUM_QP <= 64) return qpn_first + n_trials + k;
+    return 32 + (k % 8) + sets * (1 + k / 8);
+  endfunction
+
+  function bit all_done(const ref omr_ref_msg q[$]);
+    foreach (q[i]) if (q[i].t_cqe == 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  virtual task body();
+    omr_cq           cq;
+    omr_e2e_conn     c;
+    omr_wqe          w;
+    omr_ref_msg      m;
+    omr_ref_msg      m1;
+    omr_ref_msg      m2;
+    omr_ref_msg      nm                                 [$];
+    int              g;
+    int unsigned     q;
+    int unsigned     mtu;
+    int unsigned     d;
+    bit              fence;
+    bit              both;
+    longint unsigned t0;
+    longint unsigned t_noise;
+    longint unsigned t_rel;
+    longint unsigned t_ndone;
+    longint unsigned t_kick;
+    longint unsigned t_wr;
+    longint unsigned t_rd;
+    longint unsigned ctx_lo;
+    longint unsigned ctr;
+    int unsigned     reparks;
+    int unsigned     n_hits = 0;
+    int unsigned     n_reparks = 0;
+    int unsigned     n_win_probe = 0;
+    int unsigned     n_done = 0;
+    longint unsigned wake_max = 0;
+    int unsigned     waited;
+    bit              parked;
+    bit              held;
+    string           what;
+
+    setup_eq();
+    for (int i = 0; i < 2; i++) begin
+      make_cq(i, 0, 12, 1'b1, cq);
+      make_cq(i, 1, 12, 1'b1, cq);
+    end
+    connect(n_trials, int'(`OMR_MTU_256), 1'b0, 0, 1);
+    for (int unsigned k = 0; k < n_noise; k++) begin
+      qpn_first = noise_qpn(k) - conns.size();
+      connect(1, int'(`OMR_MTU_256), 1'b0, 0, 1);
+    end
+    foreach (conns[i]) begin
+      if (i < int'(n_trials)) race.push_back(conns[i]);
+      else noise.push_back(conns[i]);
+    end
+    for (int i = 0; i < 2; i++) begin
+      make_regions(i, 2, 65536, 2,
+                   n_trials * (n_noise * noise_writes * (noise_len + 2 * GUARD + 64) +
+                               4 * (r1_pkts + 2) * 256) + 65536);
+      make_read_regions(i, 1, 65536);
+    end
+    // The noise queues' context lines in A's memory answer late.
+    foreach (noise[k]) begin
+      ctx_lo = env.node[0].fw.ctx_base + 64'(noise[k].qp[0].qid) * `OMR_CTX_BYTES;
+      void'(env.node[0].mem.add_lat_range(ctx_lo, ctx_lo + `OMR_CTX_BYTES, ctx_rd_lat,
+                                          ctx_wr_lat));
+    end
+    foreach (race[k]) omr_wake_probe_data::watch(race[k].qp[0].qid);
+    env.node[0].fw.ctr_select(0, EV_WINDOW_RPT);
+    env.node[0].fw.ctr_snapshot();
+    info($sformatf({"Read-limit and fence wake-ups: %0d trials (delays %p, four each), %0d ",
+                    "noise connections x %0d Writes of %0d bytes per trial, noise context ",
+                    "lines +%0d cycles on reads, +%0d on writes; R1 %0d responses"},
+                   n_trials, delays, n_noise, noise_writes, noise_len, ctx_rd_lat, ctx_wr_lat,
+                   r1_pkts));
+    env.wd.set_note("enabling");
+    env.enable();
+
+    for (int unsigned t = 0; t < n_trials && !stall_seen; t++) begin
+      c     = race[t];
+      q     = c.qp[0].qid;
+      mtu   = c.qp[0].mtu();
+      d     = delays[t/4];
+      fence = t % 2 == 1;
+      both  = (t / 2) % 2 == 1;
+      what  = $sformatf("trial %0d (A QP %0d, %s behind the Read, delay %0d, noise %s)", t, q,
+                        fence ? "fenced Write" : "Read", d, both ? "both ways" : "B to A");
+      // R1, then R2 (a Read: the limit) or a fenced Write; R1's last response held.
+      w = read_wqe(c, 0, r1_pkts * mtu, 1, 1'b0);
+      w.flags |= 8'(1 << `OMR_WQF_SIGNALED);
+      post(c, 0, w, 1'b0, m1);
+      if (fence) begin
+        w = write_wqe(c, 0, 1'b0, 2 * mtu, 1, 1'b0);
+        w.flags |= 8'((1 << `OMR_WQF_SIGNALED) | (1 << `OMR_WQF_FENCE));
+      end else begin
+        w = read_wqe(c, 0, mtu, 1, 1'b0);
+        w.flags |= 8'(1 << `OMR_WQF_SIGNALED);
+      end
+      post(c, 0, w, 1'b0, m2);
+      g  = env.link.add_gate(1, int'(q), omr_link_model::DROP_DATA,
+                             int'(24'(m1.first_psn + 24'(m1.npkts - 1))), 0, 1);
+      t0 = env.core.cycle;
+      ring(c, 0);
+      // Parked: R1's last response at the link, the queue's last report WINDOW, R2 not sent.
+      env.wd.set_note({what, ": R1's last response held and the queue parked"});
+      waited = 0;
+      parked = 1'b0;
+      while (!stall_seen) begin
+        @(posedge env.core.clk);
+        waited++;
+        held = env.link.gate_held(g) != 0;
+        if (held && waited % 64 == 0) begin
+          env.wait_core(500);
+          waited += 500;
+          parked = omr_wake_probe_data::idle_reason(q, t0) == int'(`OMR_RPT_WINDOW);
+          if (parked || waited > 20000) break;
+        end
+        if (waited > stall_cycles) stalled_now({what, ": R1's last response at the link"});
+      end
+      if (!check(held && parked, $sformatf(
+              "%s: R1's last response held at the link and the queue parked on WINDOW", what)))
+        break;
+      if (!check(m2.t_tx_first == 0, $sformatf(
+              "%s: the %s behind R1 did not leave A while R1 was outstanding", what,
+              fence ? "fenced Write" : "Read")))
+        break;
+      // Noise, then the release d cycles later.
+      nm.delete();
+      t_noise = env.core.cycle;
+      foreach (noise[k]) begin
+        for (int unsigned j = 0; j < noise_writes; j++) begin
+          w = write_wqe(noise[k], 1, 1'b0, noise_len, 1, 1'b0);
+          post(noise[k], 1, w, 1'b0, m);
+          nm.push_back(m);
+          if (both) begin
+            w = write_wqe(noise[k], 0, 1'b0, noise_len, 1, 1'b0);
+            post(noise[k], 0, w, 1'b0, m);
+            nm.push_back(m);
+          end
+        end
+        ring(noise[k], 1);
+        if (both) ring(noise[k], 0);
+      end
+      while (env.core.cycle < t_noise + 64'(d)) @(posedge env.core.clk);
+      t_rel = env.core.cycle;
+      env.link.release_gate(g);
+      // R2's CQE within the bound after the later of the release and the noise's end.
+      env.wd.set_note({what, ": the queue's completion after the release"});
+      t_ndone = 0;
+      while (!stall_seen) begin
+        @(posedge env.core.clk);
+        if (t_ndone == 0 && all_done(nm)) t_ndone = env.core.cycle;
+        if (m2.t_cqe != 0 && t_ndone != 0) break;
+        if (t_ndone != 0 && env.core.cycle > (t_ndone > t_rel ? t_ndone : t_rel) + 64'(bound))
+          break;
+        if ((t_ndone == 0 && env.core.cycle > t_rel + 64'(drain_cycles)) ||
+            sb.stalled(stall_cycles))
+          stalled_now({what, ": the noise's CQEs"});
+      end
+      t_kick  = omr_wake_probe_data::first_from(omr_wake_probe_data::KICK, q, t_rel);
+      t_wr    = omr_wake_probe_data::first_from(omr_wake_probe_data::RETX_WRITE, q, t_rel);
+      t_rd    = t_kick == 0 ? 0 :
+          omr_wake_probe_data::first_from(omr_wake_probe_data::SEG_READ, q, t_kick);
+      reparks = t_kick == 0 ? 0 : omr_wake_probe_data::count(
+          omr_wake_probe_data::REPORT, q, t_kick, env.core.cycle, int'(`OMR_RPT_WINDOW));
+      if (t_kick != 0 && t_wr != 0 && t_rd != 0 && t_rd < t_wr) n_hits++;
+      n_reparks += reparks;
+      info($sformatf({"%s: release at cycle %0d; kick +%0d, retirement WRITE +%0d, the ",
+                      "segmenter's READ after the kick +%0d (%s); %0d WINDOW reports after the ",
+                      "kick; noise done +%0d; R2's CQE %s"},
+                     what, t_rel, t_kick == 0 ? -1 : longint'(t_kick - t_rel),
+                     t_wr == 0 ? -1 : longint'(t_wr - t_rel),
+                     t_rd == 0 ? -1 : longint'(t_rd - t_rel),
+                     (t_rd != 0 && t_wr != 0 && t_rd < t_wr) ? "READ before the WRITE: race hit" :
+                     "READ after the WRITE",
+                     reparks, t_ndone == 0 ? -1 : longint'(t_ndone - t_rel),
+                     m2.t_cqe == 0 ? "not received" :
+                     $sformatf("+%0d", m2.t_cqe - t_rel)));
+      if (check(m2.t_cqe != 0, $sformatf(
+              "%s: every CQE of the queue within %0d cycles of the later of the release and the noise's last CQE",
+              what, bound))) begin
+        n_done++;
+        if (m2.t_cqe - t_rel > wake_max) wake_max = m2.t_cqe - t_rel;
+      end else begin
+        dump_qp(0, q);
+      end
+      // The next trial starts with the noise completed.
+      waited = 0;
+      while (!stall_seen && !all_done(nm)) begin
+        @(posedge env.core.clk);
+        if (++waited > drain_cycles || sb.stalled(stall_cycles))
+          stalled_now({what, ": the noise's CQEs"});
+      end
+      env.wait_core(1000);
+    end
+    foreach (race[k])
+      n_win_probe += omr_wake_probe_data::count(omr_wake_probe_data::REPORT, race[k].qp[0].qid,
+                                                0, env.core.cycle, int'(`OMR_RPT_WINDOW));
+    env.node[0].fw.ctr_snapshot();
+    env.node[0].fw.ctr_read(0, ctr);
+    void'(check(ctr == longint'(n_win_probe), $sformatf(
+        "A's scheduler event 8 (report: window full) counted %0d, the probe saw %0d WINDOW reports of the race queues",
+        ctr, n_win_probe)));
+    $display("MEASURE wake_rdlim_trials_%s %0d trials, %0d completed", omr_tb_cfg_pkg::CFG_NAME,
+             n_trials, n_done);
+    $display("MEASURE wake_rdlim_race_hits_%s %0d trials with the woken service's READ taken before the retirement's WRITE",
+             omr_tb_cfg_pkg::CFG_NAME, n_hits);
+    $display("MEASURE wake_rdlim_reparks_%s %0d WINDOW reports after the wake-up kick",
+             omr_tb_cfg_pkg::CFG_NAME, n_reparks);
+    $display("MEASURE wake_rdlim_wake_max_%s %0d cycles from the release to the last CQE",
+             omr_tb_cfg_pkg::CFG_NAME, wake_max);
+    drain_traffic("Read-limit and fence wake-ups");
+    finish_e2e();
+  endtask
+endclass
