@@ -95,6 +95,13 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_rd_fail_recreate.svh"
   `include "e2e/omr_e2e_ack_idle.svh"
   `include "e2e/omr_e2e_ack_burst.svh"
+  // The responder's Send path: set-aside isolation, order behind a waiting Send, WQE strides
+  // and SGE counts, faults beside streaming queues
+  `include "e2e/omr_e2e_send_base.svh"
+  `include "e2e/omr_e2e_send_iso.svh"
+  `include "e2e/omr_e2e_send_order.svh"
+  `include "e2e/omr_e2e_send_mix.svh"
+  `include "e2e/omr_e2e_send_fault.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -417,6 +424,23 @@ package omr_e2e_pkg;
       "ack_burst": begin
         omr_e2e_ack_burst t_ack_burst = new(name, env);
         return t_ack_burst;
+      end
+      // The responder's Send path
+      "send_iso": begin
+        omr_e2e_send_iso t_send_iso = new(name, env);
+        return t_send_iso;
+      end
+      "send_order": begin
+        omr_e2e_send_order t_send_order = new(name, env);
+        return t_send_order;
+      end
+      "send_mix": begin
+        omr_e2e_send_mix t_send_mix = new(name, env);
+        return t_send_mix;
+      end
+      "send_fault": begin
+        omr_e2e_send_fault t_send_fault = new(name, env);
+        return t_send_fault;
       end
       default: return null;
     endcase

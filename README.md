@@ -308,6 +308,10 @@ Failing tests
   and A resends them by Go-Back-N. `rc_perf_send_rq_enc`
   (the same traffic, then a phase with one QP's RQ refills at 2,000-cycle memory) passes in
   763 s (`.ci/run`) and runs under a wall-clock limit of its own (1,500 s).
+- `rc_send_fault_enc`: an RNR-refused Send and a Send into a bad receive lkey beside 16 queues
+  streaming Sends, both MACs paced at 100 Gb/s: everything the test checks passes but its
+  RX-drop check: B's RX parser drops 178 of A's 1,190 frames (the responder places one Send at
+  a time).
 - `rc_lat_db_enc`: doorbell to first TX beat 71 cycles against 60 (72 in one sample of
   `rc_lat_ack_enc`); per unit (budget): csr 2 (2), scheduler 3 (4), context and descriptor 5
   (5), segmenter 7 (3), key unit 8 (5), DMA to AR 4 (3), ROB to TX buffer 8 (4), TX frame
