@@ -100,6 +100,13 @@ package omr_e2e_pkg;
   `include "e2e/omr_e2e_wake_rdlim.svh"
   `include "e2e/omr_e2e_wake_sr_read.svh"
   `include "e2e/omr_e2e_wake_win.svh"
+  // The responder's Send path: set-aside isolation, order behind a waiting Send, WQE strides
+  // and SGE counts, faults beside streaming queues
+  `include "e2e/omr_e2e_send_base.svh"
+  `include "e2e/omr_e2e_send_iso.svh"
+  `include "e2e/omr_e2e_send_order.svh"
+  `include "e2e/omr_e2e_send_mix.svh"
+  `include "e2e/omr_e2e_send_fault.svh"
 
   // The test named by +test=NAME; null for an unknown name.
   function automatic omr_test_base create_e2e_test(string name, omr_env env);
@@ -435,6 +442,23 @@ package omr_e2e_pkg;
       "wake_win": begin
         omr_e2e_wake_win t_wake_win = new(name, env);
         return t_wake_win;
+      end
+      // The responder's Send path
+      "send_iso": begin
+        omr_e2e_send_iso t_send_iso = new(name, env);
+        return t_send_iso;
+      end
+      "send_order": begin
+        omr_e2e_send_order t_send_order = new(name, env);
+        return t_send_order;
+      end
+      "send_mix": begin
+        omr_e2e_send_mix t_send_mix = new(name, env);
+        return t_send_mix;
+      end
+      "send_fault": begin
+        omr_e2e_send_fault t_send_fault = new(name, env);
+        return t_send_fault;
       end
       default: return null;
     endcase
