@@ -198,9 +198,42 @@ core_clk paths (+413.8 ps) end in the responder classify stage's tag FIFO (``u_r
 78,421, ``u_retx`` 78,060, ``u_ktu`` 64,812, ``u_desc`` 43,708, ``u_cq`` 43,350, ``u_sched``
 20,536, ``u_csr`` 16,185.
 
-The latest run, of revision 1373198 (``make synth-boot``, synthesis 73 minutes with 2 jobs on
-a machine shared with simulations, timing 3 minutes), failed its report step on negative setup
-slack:
+The latest run, of revision 3da5d1d (``make synth-boot``, synthesis 66 minutes with 2 jobs on
+a machine shared with simulations, peak 2.5 GB, timing 4 minutes), failed its report step on
+negative setup slack:
+
+==========  ================  =======  ======
+unit        standard cells    flops    macros
+==========  ================  =======  ======
+u_resp      227,666           37,868   64
+u_txb       152,930           32,426   21
+u_ktu       145,365           27,076   13
+u_retx      104,682           19,060   26
+u_dma       100,795           18,631   4
+u_seg       96,178            16,384   17
+u_rxp       73,063            12,745   37
+u_ctx       57,811            7,495    59
+u_obs       52,788            7,535    5
+u_desc      44,940            8,359    4
+u_cq        44,521            8,297    21
+u_sched     20,266            2,898    5
+u_csr       15,967            3,362    0
+top glue    4,025             1,116    0
+total       1,140,997         203,252  276
+==========  ================  =======  ======
+
+Setup WNS at WC: core_clk -180.0 ps, mac_clk +1,840.9 ps, crossings +2,081.3 ps; hold WNS at
+BC (ideal clocks): core_clk -7.9 ps, mac_clk -50.0 ps. The 20 worst core_clk paths start at
+the responder classify stage's ``pre`` register (``u_resp/u_cls.c1_rd_pre_reg``) and end in
+the engine's packet queue RAM write data (``u_resp/u_eng.u_pkq``, -180.0 ps) and the RQ index
+fields of the forwarding table (``u_resp/u_fwd.rqi_reg``, -178.3 ps): the release count path
+the responder's unit run shows (below), no longer the Write-with-immediate positions. The
+requester retransmission unit grew by 3,965 cells (the per-queue record table of
+``omr_retx_qrec`` and its CQE head stage).
+
+The run before, of revision 1373198 (``make synth-boot``, synthesis 73 minutes with 2 jobs on
+a machine shared with simulations, timing 3 minutes), also failed its report step on negative
+setup slack:
 
 ==========  ================  =======  ======
 unit        standard cells    flops    macros

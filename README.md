@@ -282,8 +282,8 @@ Each figure names the make target that measured it; targets are the requirements
 | rate limiter, five QPs at 128 to 2 bytes per tick: dispatches that found no tokens (`NOTOK_COUNT`); parks woken | no busy retry (the architecture's) | 0; 18 parks, 18 wake-ups (both configurations) | `make test TESTS='rc_rate_park_*'` |
 | 64 QPs at eight rates, each QP's rate against its setting over the steady state | within 2% (the architecture's) | worst 0.43% (0.958 no-tokens reports per frame sent, 0 parks counted: the test's retry check is too weak, Known issues) | `make test TESTS='rc_rate_8_enc'` |
 | selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 0.9999 (30.476 against 30.479 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (238 s in `.ci/run`) |
-| boot-25g synthesis: standard cells, flops, macros (revision 1373198) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,139,844 cells, 202,399 flops, 275 macros (missed; 1,119,903 at ea12bae) | `make synth-boot` |
-| boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 1373198) | no negative slack | core_clk -301.0 ps (missed; from the responder classify stage's `pre` register into the held Write-with-immediate end positions, -149.6 ps at ea12bae on the C1 path into the engine's packet queue), mac_clk +1,914.5 ps, crossings +2,081.3 ps | `make synth-boot` (its timing step) |
+| boot-25g synthesis: standard cells, flops, macros (revision 3da5d1d) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,140,997 cells, 203,252 flops, 276 macros (missed; 1,139,844 at 1373198) | `make synth-boot` |
+| boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 3da5d1d) | no negative slack | core_clk -180.0 ps (missed; from the responder classify stage's `pre` register into the engine's packet queue and the forwarding table's RQ index, the release count path; -301.0 ps at 1373198 into the held Write-with-immediate end positions), mac_clk +1,840.9 ps, crossings +2,081.3 ps | `make synth-boot` (its timing step) |
 | boot-25g responder alone, worst setup slack, slow corner, ideal clocks, no wires (revision 3e5a45d) | no negative slack | core_clk -241.9 ps (missed): the classify stage's release count into the RQ index, no longer its advance (*Responder*, Timing); 208,220 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
 | the same on revision b17a019 (a Read's shift selected in C0) | no negative slack | core_clk -171.8 ps (missed): the release count from the shift amount into RMSN, the RQ index and the engine's FIFO (*Responder*, Timing); 206,926 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
 | the same on revision da24754 (four Write-with-immediate records per queue, their list updated in the releasing packet's C1) | no negative slack | core_clk -383.1 ps (missed): the release count into the Write-with-immediate list positions (`u_cls.m_pk_dc_wim_pos`, `u_srdc.wim_reg`; *Responder*, Timing); 226,079 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
@@ -293,7 +293,7 @@ Each figure names the make target that measured it; targets are the requirements
 | boot-25g, `u_rxp` alone | under 60,000 cells, or laid out as two or three sub-blocks | 73,039 (12,745, 37; +1,093.0 ps) at b76d6c5, missed; 78,714 on main's RTL; sub-blocks `u_vrd` 22,063 and `u_parse` 17,927 (c7d933e), the rest about 33,000 by difference | `make synth-unit UNIT=omr_rxp SYN_CONFIG=boot`, `UNIT=omr_rxp_vrd`, `UNIT=omr_rxp_parse` |
 
 Not measured: enclosure-100g timing (below). The whole-block boot-25g figures are of revision
-1373198, the tree before this revision's merges (synthesis 73 minutes with 2 jobs, timing 3
+3da5d1d, the tree before this revision's merges (synthesis 66 minutes with 2 jobs, timing 4
 minutes, on a machine shared with simulations; hold at the fast corner, ideal clocks: core_clk
 -7.9 ps, mac_clk -50.0 ps, with the ports' minimum delays at 0); nothing merged after it is
 synthesized as a whole, only the units named in the rows above (`make synth-unit`). The
@@ -366,27 +366,23 @@ Targets missed or not measured
   queue's stop from a busy retry: a check that every no-tokens report parks its queue and that
   no dispatch finds no tokens (`NOTOK_COUNT`) is needed. At boot-25g the test's feeder (four
   outstanding 128-byte Writes per QP) caps each QP's rate (run once, no test line).
-- Area and timing: boot-25g at 1373198 has 1,139,844 cells against the architecture's
-  500,000, and core_clk fails by -301.0 ps (`make synth-boot`); `u_resp` (228,198), `u_txb`
-  (153,132), `u_ktu` (146,002), `u_retx` (100,717), `u_dma` (100,145), `u_seg` (97,600) and
-  `u_rxp` (73,398) are over 60,000 there; `u_obs` (52,788) and `u_ctx` (57,852) are under the
-  per-unit rule; `u_rxp` is to be laid out as three sub-blocks (*RX parser and steering*, Layout);
-  the responder alone
-  fails core_clk by -158.3 ps at c80c5f7 on its release-count path. No layout has been run; enclosure-100g
-  has no timing figure (`make synth` and OpenSTA ran out of the machine's memory in earlier
-  runs; the unit-by-unit timing of enclosure-100g is not built).
+- Area and timing: boot-25g at 3da5d1d has 1,140,997 cells against the architecture's
+  500,000, and core_clk fails by -180.0 ps (`make synth-boot`); `u_resp` (227,666), `u_txb`
+  (152,930), `u_ktu` (145,365), `u_retx` (104,682), `u_dma` (100,795), `u_seg` (96,178) and
+  `u_rxp` (73,063) are over 60,000 there; `u_obs` (52,788) and `u_ctx` (57,811) are under the
+  per-unit rule; `u_rxp` is to be laid out as three sub-blocks (*RX parser and steering*,
+  Layout). No layout has been run; enclosure-100g has no timing figure (`make synth` and
+  OpenSTA ran out of the machine's memory in earlier runs; the unit-by-unit timing of
+  enclosure-100g is not built).
 - `make ci` is far over the ten-minute aim (Build and test above gives the measured time and
   what takes it).
 
 Weaknesses found by reasoning or probes
-- Synthesis: `make synth-boot` of 1373198 (before this tree's merges) fails core_clk by
-  -301.0 ps, every one of its 20 worst paths from the responder classify stage's `pre` register
-  (`c1_rd_pre`) into the positions of the held Write-with-immediate ends (classify's output to
-  the engine and the per-queue end store). The list's release is now applied by the queue's
-  next packet: the responder alone fails core_clk by -158.3 ps at c80c5f7 (`make synth-unit
-  UNIT=omr_resp SYN_CONFIG=boot`; -383.1 ps at da24754, into the Write-with-immediate list), on
-  the release count into the engine's FIFO and the RQ index. Nothing merged after 1373198 is
-  synthesized as a whole.
+- Synthesis: `make synth-boot` of 3da5d1d (before this tree's merges) fails core_clk by
+  -180.0 ps, every one of its 20 worst paths from the responder classify stage's `pre` register
+  (`c1_rd_pre`) into the engine's packet queue and the forwarding table's RQ index (the release
+  count path; the responder alone fails by -158.3 ps at c80c5f7, `make synth-unit
+  UNIT=omr_resp SYN_CONFIG=boot`). Nothing merged after 3da5d1d is synthesized as a whole.
 - Observability counters: a snapshot read, a SNAPSHOT write and a counter select write now wait
   up to 34 cycles for the counters' sweep (the register block's time-out is 64); a select write
   takes effect at the counter's next visit, within 32 cycles, before it is answered.
