@@ -276,6 +276,37 @@ Write data engine
    cycle that the burst's AW is presented on ``m_axi_aw*`` (the beat count is ``awlen + 1``).
    The entry is freed by the burst's last W beat.
 
+Storage and the area rule
+-------------------------
+
+Every queue and FIFO of the engine above 512 bits keeps its entries in register-file macros
+(the RAM rule and the area rule of the architecture, Storage and Timing, Area), through
+``omr_ram_fifo`` with ``FLOP_MAX_BITS = 512`` (its RAM becomes a macro tiling above 512 bits)
+and ``RAM_HOLD = 0``; those that were flop FIFOs use ``SYNC_TIMING = 1``, so their ports keep
+the cycle timing of ``omr_sync_fifo`` (*Common cells*, omr_ram_fifo) and every latency in this
+chapter is unchanged:
+
+==================================  =====================================  ==================
+queue                               entries (boot-25g width)               form
+==================================  =====================================  ==================
+drain stream records (``u_q``)      16 per stream (44 bits)                RAM FIFO
+client output FIFOs (``u_rd_out``)  4 per read stream (138), 8 per gather  RAM FIFO, flop
+                                    stream (152)                           timing
+ROB bank write queues (``u_wq``)    4 per bank (136)                       RAM FIFO, flop
+                                                                           timing
+scatter write queue (``u_wrq``)     8 (74)                                 RAM FIFO, flop
+                                                                           timing
+scatter payload buffer              8 in the RAM FIFO (128), 4 in flops    RAM FIFO and flop
+                                    behind it                              FIFO
+W FIFO (``u_wf``)                   8 (144)                                RAM FIFO, flop
+                                                                           timing
+==================================  =====================================  ==================
+
+Each RAM FIFO keeps its two oldest entries in flop registers (registered ``m_valid`` and
+``m_data``). The ROB banks are ``omr_ram_1rw`` (ROB storage above). The smaller queues (the
+splitters' two-entry output FIFOs, the RX read queue, the release markers, the write request
+and burst queues, the ID and chunk free lists) stay in flops.
+
 Ordering
 --------
 

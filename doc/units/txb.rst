@@ -74,8 +74,16 @@ Ingress, one ``omr_txb_ing`` per class
    * ``omr_txb_hsum``: a skid buffer and four stall-together stages compute, from the
      descriptor and the configuration, the IPv4 header checksum and the folded sum of the UDP
      pseudo-header, UDP header (checksum zero) and transport header, before the frame starts.
+     The stages carry only the sums, and the skid buffer only the fields stage A adds (transport
+     header, TOS, destination address, source port, payload length); the whole descriptor
+     waits beside them in an eight-word two-port RAM (``u_side``, ``omr_ram_1r1w`` without hold
+     register), written as the descriptor is taken and read in every cycle at the output's
+     position of the next cycle, so the output's descriptor is the RAM's read data. At most six
+     descriptors are between input and output, so none is overwritten before it leaves.
    * ``omr_txb_pair`` (payload classes): the descriptors with their header sums are written
-     into a table at their handle (``omr_ram_1r1w``, ``NH`` words of the descriptor and sums)
+     into a table at their handle (``omr_ram_1r1w``, ``NH`` words of the descriptor and sums,
+     read in every cycle at the frame chosen, else at the output register's handle, so that it
+     needs no hold register)
      and the next frame to start is chosen by handle: a frame without payload whose queue
      predecessor has been chosen (round-robin among such frames), else the frame whose handle is on
      the payload stream's head beat, once its descriptor is in the table and its queue
@@ -114,12 +122,23 @@ Ingress, one ``omr_txb_ing`` per class
    * Payload beats are assembled into rows of two beats and queued (two rows) for the buffer.
    * The CRC stream (transport header, then payload) goes to ``omr_crc32``; the payload to
      ``omr_csum16``.
-   * Per frame, queues of ``PEND_DEPTH`` entries (8 for payload classes, 4 for ACKs) hold the
-     descriptor and first row, the header sum, the CRC result, the payload sum and the
-     finished sums. Two counts limit the frames in flight to ``PEND_DEPTH`` each: from frame
-     start to the frame's departure to egress, and from frame start to the departure of its
-     sums (or their drop, for a frame with a gather error); each queue holds at most the
-     frames of one count, so none can overflow (the checker asserts it).
+   * Per frame, queues of ``PEND_DEPTH`` entries (8 for payload classes, 4 for ACKs) hold what
+     egress and the finisher need. What is known at frame start (descriptor, handle, IPv4
+     header checksum, first row) is written into the frame queue, a two-port RAM of
+     ``PEND_DEPTH`` words (``u_frmq``, without hold register), and read in every cycle at the
+     head of the next cycle, so ``m_frm_*`` is the head word; the done-frame queue
+     (``u_pendq``, flops) holds two bits a frame, known at its end (has rows, gather error).
+     A frame started in cycle t is done in t + 1 at the earliest and at the ``m_frm`` head in
+     t + 2, when the read of t + 1 has returned its word. Further queues hold the header sum,
+     the CRC result, the payload sum and the finished sums; the result queue of a payload class
+     (8 x 68 bits) is an ``omr_ram_fifo`` in a register-file macro with ``SYNC_TIMING = 1``
+     (*Common cells*, omr_ram_fifo: the timing of the flop FIFO), the ACK class's (4 x 68 bits)
+     a flop FIFO. The current frame keeps only its length, its raw-checksum flag and, at 128
+     bits, its transport header (the first CRC beats). Two counts limit the frames in flight
+     to ``PEND_DEPTH`` each: from frame start to the frame's departure to egress, and from
+     frame start to the departure of its sums (or their drop, for a frame with a gather
+     error); each queue holds at most the frames of one count, so none can overflow (the
+     checker asserts it), and no frame-queue word is written before its frame has left.
    * ``omr_txb_fin`` (two stages) adds header, payload and trailer sums into the UDP checksum.
      The CRC and payload-sum queues in front of it and the result queue behind it are
      bypassed when empty, so a frame's sums leave two cycles after its CRC.
@@ -149,7 +168,8 @@ Egress, ``omr_txb_egr`` and ``omr_txb_beat``
      ``m_trc_desc`` give each such push with the frame's descriptor to the trace
      (*Observability*, Trace buffer, Sources); a dropped frame has no beat job and no pulse.
    * The read issuer reads the frame's rows into a 4-row FIFO against a row credit (entries
-     free minus reads in flight), one row per cycle, and returns the credits.
+     free minus reads in flight), one row per cycle, and returns the credits. The row FIFO
+     (above 512 bits) is an ``omr_ram_fifo`` in a register-file macro with ``SYNC_TIMING = 1``.
    * The beat generator waits at a frame's first beat until that frame's sums are on its
      class's ``m_sum`` (and, with payload, its first row is in the row FIFO); it writes the
      UDP checksum field (a raw frame's patch) over the header bytes combinationally in the
