@@ -32,7 +32,7 @@ OMR_TRACE_DEPTH    := 256
 # Sub-blocks of the units that the boot-25g layout takes in parts (make synth-unit UNIT=<module>;
 # Synthesis chapter, Area at boot-25g): the parameters their unit gives them at boot-25g
 # (omr_ctx: 8 sets of 2 ways, a 16-entry ROB; omr_rxp: 32 blocks of 256 bytes; omr_txb: 46
-# request and 18 response credits).
+# request and 18 response credits; omr_seg: NSLOT = OMR_SCHED_AHEAD, 16 descriptor requests).
 omr_params_omr_ctx_exec  = QID_W 7 SET_W 3 WAY_W 1 ROB_W 4 HQ_DEPTH 4 WBQ_D 2 MF_D 4
 omr_params_omr_rxp_parse = RXH_W 5 MAX_MTU 1024 NUM_QP 64 QID_W 7 VINFO_W 70
 omr_params_omr_rxp_vrd   = RXH_W 5 NUM_QP 64 NUM_RAW 4 RAWQ_W 2 QID_W 7 INFO_DEPTH 16 \
@@ -43,6 +43,9 @@ omr_params_omr_txb_ing   = DATA_W 128 PAYLOAD 1 ROW_AW 7 ROW_BASE 0 ROW_NUM 92 P
   RAW_SUM 1 NH 32 QID_W 7
 omr_params_omr_txb_egr   = DATA_W 128 QID_W 7 ROW_AW 7 REQ_BASE 0 REQ_ROWS 92 RSP_BASE 92 \
   RSP_ROWS 36 ROW_DEPTH 4
+# omr_seg: the service control with its eight slots (u_ctl) and the packet engine (u_eng).
+omr_params_omr_seg_ctl   = NSLOT 8 NUM_QP 64 QID_W 7 DREQ_MAX 16
+omr_params_omr_seg_eng   = NSLOT 8 QID_W 7 MAX_MTU 1024 CR_W 16
 OMR_TX_RSP_CREDITS := 18
 OMR_TX_REQ_CREDITS := 46
 
