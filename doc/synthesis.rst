@@ -448,12 +448,21 @@ u_rxp       78,714, 14,500, 37, +1,137.5 ps         73,039, 12,745, 37, +1,093.0
                                                     (b76d6c5); mac_clk +1,788.8 ps (before
                                                     +1,941.6), crossings +2,198.4 ps
                                                     (before +2,200.1)
+u_txb       before 3da5d1d: 152,925, 32,426, 21,    94,948, 16,193, 77, +807.7 ps (e282a49);
+            +644.8 ps; mac_clk +2,090.2 ps,         mac_clk +2,075.6 ps, crossings
+            crossings +2,081.9 ps                   +2,081.4 ps
+u_dma       before 3da5d1d: 100,646, 18,631, 4,     56,603, 9,466, 40, +1,120.1 ps
+            +1,160.1 ps                             (4a09819)
 ==========  ======================================  ======================================
 
 The "before" figures match the per-unit rows of the 633d848 run of ``make synth-boot`` above
-(``u_obs`` 84,479, ``u_ctx`` 82,735, ``u_rxp`` 78,717 cells there, with the same flops). No run
-has new negative slack; hold slack before clock tree synthesis is listed in each summary and
-not checked.
+(``u_obs`` 84,479, ``u_ctx`` 82,735, ``u_rxp`` 78,717 cells there, with the same flops); those
+of ``u_txb`` and ``u_dma`` are runs of revision 3da5d1d, near the 1373198 rows of ``make
+synth-boot`` above (153,132 and 100,145 cells, the same flops). No run has new negative setup
+slack; hold slack before clock tree synthesis is listed in each summary and not checked (the
+``u_txb`` run after lists -50.0 ps at core_clk, against -2.0 before, on the write data of the
+header-sum side RAMs: the descriptor input ports, at the SDC's minimum input delay of zero,
+drive the macros' data pins directly, against their 50 ps hold time).
 
 What moved, by unit:
 
@@ -498,6 +507,58 @@ What moved, by unit:
    across their boundaries, as in a layout by sub-blocks, so their sum can differ from the
    unit's run.
 
+``u_txb`` (*TX frame builder* chapter, Structure and Layout)
+   By the register names in the netlist, about 20,000 of the 32,426 flops before held copies
+   of the 408-bit header descriptor: four header-sum stages and the output of each ingress's
+   ``omr_txb_hsum``, the current frame (``cur_desc_reg``), the eight-entry frame queues
+   (``u_pendq``: 3,059, 3,052 and 1,233 flops in their rings, 1,211 in their output
+   registers) and the descriptor tables' hold registers. After, the stages carry only the
+   sums and the descriptor waits beside them in an eight-word RAM; what a frame's start knows
+   (descriptor, handle, IPv4 checksum, first row) goes into a frame-queue RAM read at its head
+   in every cycle, and the done-frame queue keeps two bits; the descriptor tables are read in
+   every cycle and lose their hold registers; the payload classes' result queues and the row
+   FIFO (above 512 bits) are RAM FIFOs with the flop FIFO's timing (``omr_ram_fifo``,
+   ``SYNC_TIMING = 1``). Ports and cycle behaviour are unchanged: ``make test
+   TESTS='txb_*'`` logs are identical before and after but for the wall-clock lines. That
+   leaves 94,948 cells, over the rule, so the unit is laid out as three sub-blocks (*TX frame
+   builder* chapter, Layout):
+
+   ==============================================  ====================================
+   sub-block                                       cells, flops, macros, core_clk WNS
+   ==============================================  ====================================
+   ``u_ing_req`` (``omr_txb_ing``, request class)  36,908, 6,398, 25, +955.3 ps
+   ``u_egr`` (``omr_txb_egr``)                     not measured (below)
+   the rest of ``omr_txb`` (response and ACK       not measured
+   ingress, packet buffer, TX FIFO, free lists)
+   ==============================================  ====================================
+
+   The request ingress's figure is ``make synth-unit UNIT=omr_txb_ing SYN_CONFIG=boot`` of
+   revision 4a09819 (``syn/config_boot.mk`` gives ``omr_txb_ing`` and ``omr_txb_egr`` the
+   parameters ``omr_txb`` gives ``u_ing_req`` and ``u_egr`` at boot-25g); its run lists the
+   same -50.0 ps of hold slack on the header-sum side RAM as the unit's. ``make synth-unit
+   UNIT=omr_txb_egr SYN_CONFIG=boot`` has not been run, so the egress's size, and by difference
+   that of the rest, are not known: that each of the three sub-blocks is under 60,000 cells is
+   not shown.
+
+``u_dma`` (*DMA engine* chapter, Storage and the area rule)
+   A run with the submodules kept as modules (the flow's ``SYNTH_KEEP_MODULES`` on a scratch
+   copy of revision 3da5d1d, measurement only) put 28,290 of the 100,528 cells in
+   ``u_rd_drain``, whose five 16-record queues had their RAMs below the two-port wrapper's
+   threshold and so in flops (3,901 cells each), 22,737 in ``u_rd_out`` (its two gather FIFOs
+   5,440 and 5,587, its three read FIFOs 2,524 each), 13,808 in ``u_scat`` (the 8 x 128 RAM
+   of the payload buffer in flops, 5,716; the write queue 2,692), 9,942 in ``u_rd_rob`` (the
+   banks' write queues 2,486 each) and 9,867 in ``u_wr_data`` (the W FIFO 5,351). After, each
+   of these queues (all above 512 bits) keeps its entries in register-file macros through
+   ``omr_ram_fifo`` with ``FLOP_MAX_BITS = 512``, the former flop FIFOs with ``SYNC_TIMING =
+   1``; ports and cycle behaviour are unchanged (``make test TESTS='dma_*'`` logs identical but
+   for the wall-clock lines). That leaves 56,603 cells and 9,466 flops (``make synth-unit
+   UNIT=omr_dma SYN_CONFIG=boot`` of revision 4a09819), under the rule, so the unit is laid out
+   whole. The run lists -50.0 ps of hold slack at core_clk before clock tree synthesis (not
+   checked, as above), on the write data of the scatter payload buffer's RAM
+   (``u_scat.u_sdat_ram``): the input port ``s_rxb_rd_data`` drives the macros' data pins
+   directly, at the SDC's minimum input delay of zero. The run with modules kept was not
+   repeated after the change, so the split of the 56,603 cells by submodule is not measured.
+
 Recommendations
 ---------------
 
@@ -516,17 +577,9 @@ Two-port wrapper threshold (``rtl/common/omr_ram_1r1w.v``, ``FLOP_MAX_BITS``)
    in flops take about 540 um2).
 
 Flop-ring FIFOs over 1 Kbit (``omr_sync_fifo``)
-   ``u_txb.u_ing_req.u_pendq`` and ``u_ing_rsp.u_pendq`` (2,954 flops each),
-   ``u_txb.u_ing_ack.u_pendq`` (1,203), ``u_cq.u_wr.u_df`` (2,790),
-   ``u_ctx.u_wb.u_line_fifo`` (1,072): ``omr_ram_fifo`` keeps the same channel with the
-   entries in a RAM (latency three cycles when not empty).
-
-``u_txb`` descriptor pipeline
-   The ingress paths carry the whole 398-bit frame descriptor through every stage of the
-   header checksum (``u_hsum.in_desc``, ``a_desc_reg``, ``b_desc_reg``, ``c_desc_reg``,
-   ``u_skid.skid_data_reg``, ``hs_desc``, ``cur_desc_reg``): about 2,800 flops per ingress. The
-   stages need only the fields they compute on; the rest can wait in one FIFO beside the
-   pipeline.
+   ``u_cq.u_wr.u_df`` (2,790), ``u_ctx.u_wb.u_line_fifo`` (1,072): ``omr_ram_fifo`` keeps the
+   same channel with the entries in a RAM, with ``SYNC_TIMING = 1`` at the flop FIFO's cycle
+   timing (the ``u_txb`` frame queues of this item are gone, above).
 
 ``u_seg`` (182,492 cells, the largest unit)
    Besides the SGE banks above, the worst setup path: ``u_load.ld_slot`` selects a slot's
@@ -556,9 +609,11 @@ What was not run
 - No layout (``make pnr``); see *Layout size*.
 - Unit by unit, ``make synth-unit UNIT=omr_csr SYN_CONFIG=boot`` was run to try the target
   (15,952 standard cells, 3,344 flops, setup WNS +1,515.5 ps at WC, hold WNS +48.8 ps at BC),
-  and ``omr_obs``, ``omr_ctx``, ``omr_rxp`` and the RX parser's sub-blocks for the area rule
-  (*Area at boot-25g, unit by unit*). No other unit was synthesized alone, and no ``make
-  synth-boot`` of the tree with those units' changes was run (the whole's cell count and the
+  and ``omr_obs``, ``omr_ctx``, ``omr_rxp``, ``omr_txb``, ``omr_dma``, the RX parser's
+  sub-blocks and the TX frame builder's request ingress (``omr_txb_ing``) for the area rule
+  (*Area at boot-25g, unit by unit*). No other unit or sub-block was synthesized alone (the TX
+  frame builder's egress ``omr_txb_egr`` not), and no ``make synth-boot`` of the tree with
+  those units' changes was run (the whole's cell count and the
   responder's failing path of 633d848 are not re-measured).
 - No timing with wires or propagated clocks, and no buffering after synthesis: the figures
   are of the synthesized netlist with ideal clocks.

@@ -307,6 +307,12 @@ Each RAM FIFO keeps its two oldest entries in flop registers (registered ``m_val
 splitters' two-entry output FIFOs, the RX read queue, the release markers, the write request
 and burst queues, the ID and chunk free lists) stay in flops.
 
+At boot-25g the engine alone is 56,603 standard cells after synthesis (9,466 flops, 40 macros,
+core_clk setup slack +1,120.1 ps at the slow corner with ideal clocks; ``make synth-unit
+UNIT=omr_dma SYN_CONFIG=boot`` of revision 4a09819), under the architecture's 60,000 per unit,
+against 100,646 cells and 18,631 flops at revision 3da5d1d (*Synthesis* chapter, Area at
+boot-25g). The unit is laid out whole.
+
 Ordering
 --------
 

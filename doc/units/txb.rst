@@ -417,6 +417,54 @@ queue, then six cycles of egress). The remaining
 cycles before the first beat are the CRC cell's four and the finisher's two; the TX
 asynchronous FIFO adds its own latency after the write.
 
+Layout
+------
+
+At boot-25g the unit alone is 94,948 standard cells after synthesis (16,193 flops, 77 macros,
+core_clk setup slack +807.7 ps at the slow corner with ideal clocks; ``make synth-unit
+UNIT=omr_txb SYN_CONFIG=boot`` of revision e282a49; *Synthesis* chapter, Area at boot-25g),
+over the architecture's 60,000 per unit (Timing, Area), so the layout takes it as three
+sub-blocks:
+
+* the request ingress ``u_ing_req`` (``omr_txb_ing`` with the request class's parameters:
+  raw checksum offload, 32 handles, rows 0 to 91): 36,908 cells, 6,398 flops, 25 macros,
+  core_clk setup slack +955.3 ps;
+* the egress ``u_egr`` (``omr_txb_egr``: arbitration, read issuer, row FIFO, beat
+  generator): not measured (``make synth-unit UNIT=omr_txb_egr SYN_CONFIG=boot`` has not
+  been run);
+* the rest of ``omr_txb``: the response ingress ``u_ing_rsp`` (the same module with the
+  response class's parameters, so it has no figure of its own), the ACK ingress
+  ``u_ing_ack``, the packet buffer, the TX FIFO, the two handle free lists, the event
+  register: not measured (by difference it needs the egress's figure).
+
+The request ingress's figure is ``make synth-unit UNIT=omr_txb_ing SYN_CONFIG=boot`` of revision
+4a09819, which has this unit's RTL of e282a49. That each sub-block is under 60,000 cells is
+therefore not shown.
+
+``syn/config_boot.mk`` gives ``omr_txb_ing`` and ``omr_txb_egr`` the parameters ``omr_txb``
+gives ``u_ing_req`` and ``u_egr`` at boot-25g. The cut follows the datapath: descriptors and
+payload into each ingress, buffer row writes and finished frames (``m_frm_*``, ``m_sum_*``)
+out of it, buffer row reads, credit returns and beats out of the egress. Not every crossing
+signal is a register output: ``m_frm_desc``, ``m_frm_row``, ``m_frm_hdl`` and
+``m_frm_ip_csum`` are the frame queue's RAM read data, ``m_frm_valid`` combines the done-frame
+queue with the commit count, and the egress's ``s_frm_ready`` (its arbitration) addresses the
+ingress's frame-queue read in the same cycle; the timing of the cut with the port delays of a
+sub-block layout has not been checked.
+
+Why the unit does not get under the figure. Its queues and tables above 512 bits are in
+macros (the packet buffer, the TX FIFO, the descriptor tables, the header-sum side RAMs, the
+frame queues, the payload classes' result queues and the row FIFO), and the descriptor no
+longer travels through the header-sum stages, the current frame and the frame queues (the
+revision before, 3da5d1d, counted 152,925 cells and 32,426 flops). What remains is mostly
+logic the specification asks for at one frame start per cycle in each of three classes: three
+header-sum pipelines and CRC-32 cells and two payload checksum cells over every beat, the raw
+checksum offload of the request class (a 64-byte capture, its decode and a masked 64-byte sum:
+2,580 flops, the largest group by register name), the descriptor tables' per-handle choice
+logic and bypass registers (1,028 and 738 flops), and the egress's header build and beat
+merge (the 512-bit header register, the beat job queue and the S1 register with the
+descriptor: about 1,800 flops). The layout of the unit as sub-blocks (``make pnr``) has not
+been run.
+
 Checkers
 --------
 
