@@ -527,18 +527,20 @@ What moved, by unit:
    sub-block                                       cells, flops, macros, core_clk WNS
    ==============================================  ====================================
    ``u_ing_req`` (``omr_txb_ing``, request class)  36,908, 6,398, 25, +955.3 ps
-   ``u_egr`` (``omr_txb_egr``)                     not measured (below)
-   the rest of ``omr_txb`` (response and ACK       not measured
-   ingress, packet buffer, TX FIFO, free lists)
+   ``u_egr`` (``omr_txb_egr``)                     18,606, 3,373, 4, +1,075.9 ps
+   the rest of ``omr_txb`` (response and ACK       about 39,400 by difference (94,948
+   ingress, packet buffer, TX FIFO, free lists)    less the two above); not synthesized
+                                                   alone
    ==============================================  ====================================
 
-   The request ingress's figure is ``make synth-unit UNIT=omr_txb_ing SYN_CONFIG=boot`` of
-   revision 4a09819 (``syn/config_boot.mk`` gives ``omr_txb_ing`` and ``omr_txb_egr`` the
-   parameters ``omr_txb`` gives ``u_ing_req`` and ``u_egr`` at boot-25g); its run lists the
-   same -50.0 ps of hold slack on the header-sum side RAM as the unit's. ``make synth-unit
-   UNIT=omr_txb_egr SYN_CONFIG=boot`` has not been run, so the egress's size, and by difference
-   that of the rest, are not known: that each of the three sub-blocks is under 60,000 cells is
-   not shown.
+   The two sub-block figures are ``make synth-unit UNIT=omr_txb_ing SYN_CONFIG=boot`` of
+   revision 4a09819 and ``UNIT=omr_txb_egr`` of revision fba6007, both with the unit's RTL of
+   e282a49 (``syn/config_boot.mk`` gives them the parameters ``omr_txb`` gives ``u_ing_req``
+   and ``u_egr`` at boot-25g). Both runs list -50.0 ps of hold slack at core_clk before clock
+   tree synthesis (not checked, as above): the ingress on the header-sum side RAM's write data
+   from ``s_hd_desc``, the egress on the row FIFO RAM's write data from ``s_rd_data``, each an
+   input port driving macro data pins. Synthesized apart, the sub-blocks are not optimized
+   across their boundaries, so the rest's figure by difference is an estimate.
 
 ``u_dma`` (*DMA engine* chapter, Storage and the area rule)
    A run with the submodules kept as modules (the flow's ``SYNTH_KEEP_MODULES`` on a scratch
@@ -610,10 +612,10 @@ What was not run
 - Unit by unit, ``make synth-unit UNIT=omr_csr SYN_CONFIG=boot`` was run to try the target
   (15,952 standard cells, 3,344 flops, setup WNS +1,515.5 ps at WC, hold WNS +48.8 ps at BC),
   and ``omr_obs``, ``omr_ctx``, ``omr_rxp``, ``omr_txb``, ``omr_dma``, the RX parser's
-  sub-blocks and the TX frame builder's request ingress (``omr_txb_ing``) for the area rule
-  (*Area at boot-25g, unit by unit*). No other unit or sub-block was synthesized alone (the TX
-  frame builder's egress ``omr_txb_egr`` not), and no ``make synth-boot`` of the tree with
-  those units' changes was run (the whole's cell count and the
+  sub-blocks and the TX frame builder's (``omr_txb_ing``, ``omr_txb_egr``) for the area rule
+  (*Area at boot-25g, unit by unit*). No other unit or sub-block was synthesized alone but
+  those the segmenter's item there names, and no ``make synth-boot`` of the tree with those
+  units' changes was run (the whole's cell count and the
   responder's failing path of 633d848 are not re-measured).
 - No timing with wires or propagated clocks, and no buffering after synthesis: the figures
   are of the synthesized netlist with ideal clocks.

@@ -430,16 +430,16 @@ sub-blocks:
   raw checksum offload, 32 handles, rows 0 to 91): 36,908 cells, 6,398 flops, 25 macros,
   core_clk setup slack +955.3 ps;
 * the egress ``u_egr`` (``omr_txb_egr``: arbitration, read issuer, row FIFO, beat
-  generator): not measured (``make synth-unit UNIT=omr_txb_egr SYN_CONFIG=boot`` has not
-  been run);
+  generator): 18,606 cells, 3,373 flops, 4 macros, core_clk setup slack +1,075.9 ps;
 * the rest of ``omr_txb``: the response ingress ``u_ing_rsp`` (the same module with the
   response class's parameters, so it has no figure of its own), the ACK ingress
   ``u_ing_ack``, the packet buffer, the TX FIFO, the two handle free lists, the event
-  register: not measured (by difference it needs the egress's figure).
+  register: about 39,400 cells by difference (94,948 less the two above), not synthesized
+  alone.
 
-The request ingress's figure is ``make synth-unit UNIT=omr_txb_ing SYN_CONFIG=boot`` of revision
-4a09819, which has this unit's RTL of e282a49. That each sub-block is under 60,000 cells is
-therefore not shown.
+The two figures are ``make synth-unit UNIT=omr_txb_ing SYN_CONFIG=boot`` of revision 4a09819 and
+``UNIT=omr_txb_egr`` of revision fba6007, both with this unit's RTL of e282a49; each of the
+three sub-blocks is under 60,000 cells (the rest by difference only).
 
 ``syn/config_boot.mk`` gives ``omr_txb_ing`` and ``omr_txb_egr`` the parameters ``omr_txb``
 gives ``u_ing_req`` and ``u_egr`` at boot-25g. The cut follows the datapath: descriptors and

@@ -288,7 +288,7 @@ Each figure names the make target that measured it; targets are the requirements
 | boot-25g, `u_obs` alone: standard cells (flops, macros; core_clk setup slack) | under 60,000 cells (the architecture's area rule) | 52,880 (7,535, 5; +1,406.2 ps) at ebbc158, met; 84,410 on main's RTL | `make synth-unit UNIT=omr_obs SYN_CONFIG=boot` |
 | boot-25g, `u_ctx` alone | under 60,000 cells | 57,873 (7,495, 59; +750.7 ps) at c7d933e, met; 83,129 on main's RTL | `make synth-unit UNIT=omr_ctx SYN_CONFIG=boot` |
 | boot-25g, `u_rxp` alone | under 60,000 cells, or laid out as two or three sub-blocks | 73,039 (12,745, 37; +1,093.0 ps) at b76d6c5, missed; 78,714 on main's RTL; sub-blocks `u_vrd` 22,063 and `u_parse` 17,927 (c7d933e), the rest about 33,000 by difference | `make synth-unit UNIT=omr_rxp SYN_CONFIG=boot`, `UNIT=omr_rxp_vrd`, `UNIT=omr_rxp_parse` |
-| boot-25g, `u_txb` alone: standard cells (flops, macros; core_clk setup slack) | under 60,000 cells, or laid out as two or three sub-blocks | 94,948 (16,193, 77; +807.7 ps) at e282a49, missed; 152,925 (32,426, 21; +644.8 ps) at 3da5d1d; sub-blocks: `u_ing_req` 36,908 (6,398, 25; +955.3 ps) at 4a09819, `u_egr` and the rest not measured | `make synth-unit UNIT=omr_txb SYN_CONFIG=boot`, `UNIT=omr_txb_ing`, `UNIT=omr_txb_egr` |
+| boot-25g, `u_txb` alone: standard cells (flops, macros; core_clk setup slack) | under 60,000 cells, or laid out as two or three sub-blocks | 94,948 (16,193, 77; +807.7 ps) at e282a49, missed; 152,925 (32,426, 21; +644.8 ps) at 3da5d1d; sub-blocks: `u_ing_req` 36,908 (6,398, 25; +955.3 ps) at 4a09819, `u_egr` 18,606 (3,373, 4; +1,075.9 ps) at fba6007, the rest about 39,400 by difference | `make synth-unit UNIT=omr_txb SYN_CONFIG=boot`, `UNIT=omr_txb_ing`, `UNIT=omr_txb_egr` |
 | boot-25g, `u_dma` alone | under 60,000 cells | 56,603 (9,466, 40; +1,120.1 ps) at 4a09819, met; 100,646 (18,631, 4; +1,160.1 ps) at 3da5d1d | `make synth-unit UNIT=omr_dma SYN_CONFIG=boot` |
 
 Not measured: enclosure-100g timing (below). The whole-block boot-25g figures are of revision
@@ -377,8 +377,7 @@ Targets missed or not measured
   per-unit rule; `u_rxp` is to be laid out as three sub-blocks (*RX parser and steering*, Layout);
   alone, `u_dma` is under the rule at 4a09819 (56,603, `make synth-unit UNIT=omr_dma
   SYN_CONFIG=boot`), `u_txb` is over it (94,948 at e282a49) and is to be laid out as three
-  sub-blocks, of which only the request ingress is measured (36,908; *TX frame builder*,
-  Layout); `u_seg` alone is not re-measured;
+  sub-blocks (36,908, 18,606 and about 39,400 by difference; *TX frame builder*, Layout);
   the responder alone
   fails core_clk by -158.3 ps at c80c5f7 on its release-count path. No layout has been run; enclosure-100g
   has no timing figure (`make synth` and OpenSTA ran out of the machine's memory in earlier
