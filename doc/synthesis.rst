@@ -561,6 +561,30 @@ What moved, by unit:
    directly, at the SDC's minimum input delay of zero. The run with modules kept was not
    repeated after the change, so the split of the 56,603 cells by submodule is not measured.
 
+``u_seg`` (*WQE parser and segmenter* chapter, Layout)
+   Not changed. A run with the submodules kept as modules (``SYNTH_KEEP_MODULES`` on a scratch
+   copy of revision 4a09819, measurement only; the unit's RTL is that of 3da5d1d) counts
+   104,038 standard cells, 17,034 flops and 17 macros: the service control ``u_ctl`` 45,218
+   (its eight slots 28,177, 609 flops each), the packet engine ``u_eng`` 27,452 (its output
+   queues ``u_emit`` 15,556, 3,361 flops), the WQE store 10,967, the load pipeline 8,733, the
+   wake divider 5,237, the intake 4,714 and ``omr_seg`` itself 1,717. Over the rule, the unit
+   is laid out as three sub-blocks:
+
+   ==============================================  ====================================
+   sub-block                                       cells, flops, macros, core_clk WNS
+   ==============================================  ====================================
+   ``u_ctl`` (``omr_seg_ctl``, with the slots)     45,173, 5,691, 0, +818.4 ps
+   ``u_eng`` (``omr_seg_eng``)                     23,833, 4,652, 0, +775.3 ps
+   the rest of ``omr_seg`` (intake, WQE store,     31,368 in the kept-module run; not
+   load, wake divider)                             synthesized alone
+   ==============================================  ====================================
+
+   The two sub-block figures are ``make synth-unit UNIT=omr_seg_ctl SYN_CONFIG=boot`` of
+   revision fba6007 and ``UNIT=omr_seg_eng`` of revision 6f701b9, both with the unit's RTL of
+   3da5d1d (``syn/config_boot.mk`` gives them the parameters ``omr_seg`` gives ``u_ctl`` and
+   ``u_eng``); their hold slack before clock tree synthesis is +5.3 and +3.2 ps. No flat
+   ``make synth-unit UNIT=omr_seg`` was run at this revision.
+
 Recommendations
 ---------------
 

@@ -572,6 +572,78 @@ Measured (enclosure-100g):
   block 3, scheduler 5).
 
 
+Layout
+------
+
+At boot-25g the unit is over the architecture's 60,000 standard cells per unit (Timing, Area).
+A run of the flow on the unit alone with its submodules kept as modules (the flow's
+``SYNTH_KEEP_MODULES`` on a scratch copy of revision 4a09819, measurement only; the unit's RTL
+is that of 3da5d1d) counts 104,038 standard cells, 17,034 flops and 17 macros; kept modules are
+not optimized across their boundaries, so this is more than a flat run of the unit gives. By
+module (standard cells, flops):
+
+==========================================  ================  ===============================
+module                                      cells, flops      what holds them
+==========================================  ================  ===============================
+``u_ctl`` (``omr_seg_ctl``), without slots  17,041, 819       arbiters, request registers,
+                                                              write-back group, flush CQEs,
+                                                              the load's slot selects
+eight ``u_slot`` (``omr_seg_slot``)         28,177, 4,872     609 flops of service state per
+                                                              slot and their update logic
+``u_eng.u_emit``                            15,556, 3,361     output queues: header
+                                                              descriptors (2 x 409 bits),
+                                                              window records (2 x 475), gather
+                                                              pieces (4 x 134), raw-frame CQE
+                                                              requests (4 x 240, a handle
+                                                              match per entry)
+``u_eng`` (``omr_seg_eng``), without        7,987, 1,349      the active message's registers,
+``u_emit`` and ``u_sge``                                      packet checks, header build
+                                                              (``u_hdr``)
+``u_eng.u_sge``                             3,909, 462        SGE walker and prefetch
+``u_wqe``                                   10,967, 2,110     WQE store and checks (12 macros)
+``u_load``                                  8,733, 2,222      load pipeline and next-message
+                                                              register (5 macros)
+``u_wake``                                  5,237, 769        wake-tick divider
+``u_intake``                                4,714, 781        context intake stages
+``omr_seg`` itself                          1,717, 289        credits, CQE arbiter, events
+==========================================  ================  ===============================
+
+So the layout takes the unit as three sub-blocks:
+
+* the service control ``u_ctl`` (``omr_seg_ctl`` with its eight slots): 45,173 cells, 5,691
+  flops, no macro, core_clk setup slack +818.4 ps;
+* the packet engine ``u_eng`` (``omr_seg_eng`` with ``u_emit``, ``u_sge`` and ``u_hdr``):
+  23,833 cells, 4,652 flops, no macro, core_clk setup slack +775.3 ps;
+* the rest of ``omr_seg`` (intake, WQE store, load pipeline, wake divider, credit counter,
+  CQE arbiter, events): 31,368 cells in the kept-module run above, not synthesized alone.
+
+The two sub-block figures are ``make synth-unit UNIT=omr_seg_ctl SYN_CONFIG=boot`` of revision
+fba6007 and ``UNIT=omr_seg_eng`` of revision 6f701b9, both with this unit's RTL of 3da5d1d
+(``syn/config_boot.mk`` gives ``omr_seg_ctl`` and ``omr_seg_eng`` the parameters ``omr_seg``
+gives ``u_ctl`` and ``u_eng`` at boot-25g); synthesized apart, the sub-blocks are not optimized
+across their boundaries, and the engine alone keeps fewer flops (4,652) than its modules kept
+inside the unit (5,172). Each of the three is under 60,000 cells (the rest from the kept-module
+run only). No flat run of the whole unit was made at this revision.
+
+The cut follows the unit's structure: the slots' state to the load pipeline (``ld_*``,
+selected by ``ld_slot``) and the engine's store-backs (``st_*``) back to the slots,
+the intake's and WQE store's results into the slots, the next-message register into the
+engine. Not every crossing signal is a register output: the store-back (``st_*``) is the
+engine's register, but ``ld_*`` are the control block's combinational selects of the slot
+registers by the load's ``ld_slot``; the timing of the cut with the port delays of a sub-block
+layout has not been checked.
+
+Why the unit does not get under the figure. Its tables above 512 bits are in macros (the header
+RAM, the four SGE banks, the constants RAM). What remains is mostly the eight slots' service
+state in flops: the slots take writes from four sources that may all be active in one cycle,
+for different slots (the intake's early and late fields, the engine's store-back, a rewind's
+attach; by the RTL's strobes, not measured), and are read by the load's, the write-back's and
+the report's selects, so a RAM for them
+would need a write port per source or a change of the slot hand-over, which is not done here.
+The output queues of ``u_emit`` are two or four entries deep, under ``omr_ram_fifo``'s minimum of
+four entries and its two-entry output stage, so a RAM FIFO would not remove their flops. The
+layout of the unit as sub-blocks (``make pnr``) has not been run.
+
 Events
 ------
 

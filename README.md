@@ -290,6 +290,7 @@ Each figure names the make target that measured it; targets are the requirements
 | boot-25g, `u_rxp` alone | under 60,000 cells, or laid out as two or three sub-blocks | 73,039 (12,745, 37; +1,093.0 ps) at b76d6c5, missed; 78,714 on main's RTL; sub-blocks `u_vrd` 22,063 and `u_parse` 17,927 (c7d933e), the rest about 33,000 by difference | `make synth-unit UNIT=omr_rxp SYN_CONFIG=boot`, `UNIT=omr_rxp_vrd`, `UNIT=omr_rxp_parse` |
 | boot-25g, `u_txb` alone: standard cells (flops, macros; core_clk setup slack) | under 60,000 cells, or laid out as two or three sub-blocks | 94,948 (16,193, 77; +807.7 ps) at e282a49, missed; 152,925 (32,426, 21; +644.8 ps) at 3da5d1d; sub-blocks: `u_ing_req` 36,908 (6,398, 25; +955.3 ps) at 4a09819, `u_egr` 18,606 (3,373, 4; +1,075.9 ps) at fba6007, the rest about 39,400 by difference | `make synth-unit UNIT=omr_txb SYN_CONFIG=boot`, `UNIT=omr_txb_ing`, `UNIT=omr_txb_egr` |
 | boot-25g, `u_dma` alone | under 60,000 cells | 56,603 (9,466, 40; +1,120.1 ps) at 4a09819, met; 100,646 (18,631, 4; +1,160.1 ps) at 3da5d1d | `make synth-unit UNIT=omr_dma SYN_CONFIG=boot` |
+| boot-25g, `u_seg`: its sub-blocks alone | under 60,000 cells, or laid out as two or three sub-blocks | the unit 104,038 (17,034, 17) with its modules kept (the flow on a scratch copy of 4a09819, not a make target), missed; sub-blocks `u_ctl` 45,173 (5,691, 0; +818.4 ps) at fba6007, `u_eng` 23,833 (4,652, 0; +775.3 ps) at 6f701b9, the rest 31,368 in the kept-module run | `make synth-unit UNIT=omr_seg_ctl SYN_CONFIG=boot`, `UNIT=omr_seg_eng` |
 
 Not measured: enclosure-100g timing (below). The whole-block boot-25g figures are of revision
 1373198, the tree before this revision's merges (synthesis 73 minutes with 2 jobs, timing 3
@@ -378,6 +379,8 @@ Targets missed or not measured
   alone, `u_dma` is under the rule at 4a09819 (56,603, `make synth-unit UNIT=omr_dma
   SYN_CONFIG=boot`), `u_txb` is over it (94,948 at e282a49) and is to be laid out as three
   sub-blocks (36,908, 18,606 and about 39,400 by difference; *TX frame builder*, Layout);
+  `u_seg` (104,038 with its modules kept) is to be laid out as three sub-blocks (*WQE parser
+  and segmenter*, Layout);
   the responder alone
   fails core_clk by -158.3 ps at c80c5f7 on its release-count path. No layout has been run; enclosure-100g
   has no timing figure (`make synth` and OpenSTA ran out of the machine's memory in earlier
