@@ -74,8 +74,16 @@ Ingress, one ``omr_txb_ing`` per class
    * ``omr_txb_hsum``: a skid buffer and four stall-together stages compute, from the
      descriptor and the configuration, the IPv4 header checksum and the folded sum of the UDP
      pseudo-header, UDP header (checksum zero) and transport header, before the frame starts.
+     The stages carry only the sums, and the skid buffer only the fields stage A adds (transport
+     header, TOS, destination address, source port, payload length); the whole descriptor
+     waits beside them in an eight-word two-port RAM (``u_side``, ``omr_ram_1r1w`` without hold
+     register), written as the descriptor is taken and read in every cycle at the output's
+     position of the next cycle, so the output's descriptor is the RAM's read data. At most six
+     descriptors are between input and output, so none is overwritten before it leaves.
    * ``omr_txb_pair`` (payload classes): the descriptors with their header sums are written
-     into a table at their handle (``omr_ram_1r1w``, ``NH`` words of the descriptor and sums)
+     into a table at their handle (``omr_ram_1r1w``, ``NH`` words of the descriptor and sums,
+     read in every cycle at the frame chosen, else at the output register's handle, so that it
+     needs no hold register)
      and the next frame to start is chosen by handle: a frame without payload whose queue
      predecessor has been chosen (round-robin among such frames), else the frame whose handle is on
      the payload stream's head beat, once its descriptor is in the table and its queue
@@ -114,12 +122,23 @@ Ingress, one ``omr_txb_ing`` per class
    * Payload beats are assembled into rows of two beats and queued (two rows) for the buffer.
    * The CRC stream (transport header, then payload) goes to ``omr_crc32``; the payload to
      ``omr_csum16``.
-   * Per frame, queues of ``PEND_DEPTH`` entries (8 for payload classes, 4 for ACKs) hold the
-     descriptor and first row, the header sum, the CRC result, the payload sum and the
-     finished sums. Two counts limit the frames in flight to ``PEND_DEPTH`` each: from frame
-     start to the frame's departure to egress, and from frame start to the departure of its
-     sums (or their drop, for a frame with a gather error); each queue holds at most the
-     frames of one count, so none can overflow (the checker asserts it).
+   * Per frame, queues of ``PEND_DEPTH`` entries (8 for payload classes, 4 for ACKs) hold what
+     egress and the finisher need. What is known at frame start (descriptor, handle, IPv4
+     header checksum, first row) is written into the frame queue, a two-port RAM of
+     ``PEND_DEPTH`` words (``u_frmq``, without hold register), and read in every cycle at the
+     head of the next cycle, so ``m_frm_*`` is the head word; the done-frame queue
+     (``u_pendq``, flops) holds two bits a frame, known at its end (has rows, gather error).
+     A frame started in cycle t is done in t + 1 at the earliest and at the ``m_frm`` head in
+     t + 2, when the read of t + 1 has returned its word. Further queues hold the header sum,
+     the CRC result, the payload sum and the finished sums; the result queue of a payload class
+     (8 x 68 bits) is an ``omr_ram_fifo`` in a register-file macro with ``SYNC_TIMING = 1``
+     (*Common cells*, omr_ram_fifo: the timing of the flop FIFO), the ACK class's (4 x 68 bits)
+     a flop FIFO. The current frame keeps only its length, its raw-checksum flag and, at 128
+     bits, its transport header (the first CRC beats). Two counts limit the frames in flight
+     to ``PEND_DEPTH`` each: from frame start to the frame's departure to egress, and from
+     frame start to the departure of its sums (or their drop, for a frame with a gather
+     error); each queue holds at most the frames of one count, so none can overflow (the
+     checker asserts it), and no frame-queue word is written before its frame has left.
    * ``omr_txb_fin`` (two stages) adds header, payload and trailer sums into the UDP checksum.
      The CRC and payload-sum queues in front of it and the result queue behind it are
      bypassed when empty, so a frame's sums leave two cycles after its CRC.
@@ -149,7 +168,8 @@ Egress, ``omr_txb_egr`` and ``omr_txb_beat``
      ``m_trc_desc`` give each such push with the frame's descriptor to the trace
      (*Observability*, Trace buffer, Sources); a dropped frame has no beat job and no pulse.
    * The read issuer reads the frame's rows into a 4-row FIFO against a row credit (entries
-     free minus reads in flight), one row per cycle, and returns the credits.
+     free minus reads in flight), one row per cycle, and returns the credits. The row FIFO
+     (above 512 bits) is an ``omr_ram_fifo`` in a register-file macro with ``SYNC_TIMING = 1``.
    * The beat generator waits at a frame's first beat until that frame's sums are on its
      class's ``m_sum`` (and, with payload, its first row is in the row FIFO); it writes the
      UDP checksum field (a raw frame's patch) over the header bytes combinationally in the
@@ -396,6 +416,54 @@ overlap (the frame offered in 10 after the CRC queue, three finisher stages and 
 queue, then six cycles of egress). The remaining
 cycles before the first beat are the CRC cell's four and the finisher's two; the TX
 asynchronous FIFO adds its own latency after the write.
+
+Layout
+------
+
+At boot-25g the unit alone is 94,948 standard cells after synthesis (16,193 flops, 77 macros,
+core_clk setup slack +807.7 ps at the slow corner with ideal clocks; ``make synth-unit
+UNIT=omr_txb SYN_CONFIG=boot`` of revision e282a49; *Synthesis* chapter, Area at boot-25g),
+over the architecture's 60,000 per unit (Timing, Area), so the layout takes it as three
+sub-blocks:
+
+* the request ingress ``u_ing_req`` (``omr_txb_ing`` with the request class's parameters:
+  raw checksum offload, 32 handles, rows 0 to 91): 36,908 cells, 6,398 flops, 25 macros,
+  core_clk setup slack +955.3 ps;
+* the egress ``u_egr`` (``omr_txb_egr``: arbitration, read issuer, row FIFO, beat
+  generator): 18,606 cells, 3,373 flops, 4 macros, core_clk setup slack +1,075.9 ps;
+* the rest of ``omr_txb``: the response ingress ``u_ing_rsp`` (the same module with the
+  response class's parameters, so it has no figure of its own), the ACK ingress
+  ``u_ing_ack``, the packet buffer, the TX FIFO, the two handle free lists, the event
+  register: about 39,400 cells by difference (94,948 less the two above), not synthesized
+  alone.
+
+The two figures are ``make synth-unit UNIT=omr_txb_ing SYN_CONFIG=boot`` of revision 4a09819 and
+``UNIT=omr_txb_egr`` of revision fba6007, both with this unit's RTL of e282a49; each of the
+three sub-blocks is under 60,000 cells (the rest by difference only).
+
+``syn/config_boot.mk`` gives ``omr_txb_ing`` and ``omr_txb_egr`` the parameters ``omr_txb``
+gives ``u_ing_req`` and ``u_egr`` at boot-25g. The cut follows the datapath: descriptors and
+payload into each ingress, buffer row writes and finished frames (``m_frm_*``, ``m_sum_*``)
+out of it, buffer row reads, credit returns and beats out of the egress. Not every crossing
+signal is a register output: ``m_frm_desc``, ``m_frm_row``, ``m_frm_hdl`` and
+``m_frm_ip_csum`` are the frame queue's RAM read data, ``m_frm_valid`` combines the done-frame
+queue with the commit count, and the egress's ``s_frm_ready`` (its arbitration) addresses the
+ingress's frame-queue read in the same cycle; the timing of the cut with the port delays of a
+sub-block layout has not been checked.
+
+Why the unit does not get under the figure. Its queues and tables above 512 bits are in
+macros (the packet buffer, the TX FIFO, the descriptor tables, the header-sum side RAMs, the
+frame queues, the payload classes' result queues and the row FIFO), and the descriptor no
+longer travels through the header-sum stages, the current frame and the frame queues (the
+revision before, 3da5d1d, counted 152,925 cells and 32,426 flops). What remains is mostly
+logic the specification asks for at one frame start per cycle in each of three classes: three
+header-sum pipelines and CRC-32 cells and two payload checksum cells over every beat, the raw
+checksum offload of the request class (a 64-byte capture, its decode and a masked 64-byte sum:
+2,580 flops, the largest group by register name), the descriptor tables' per-handle choice
+logic and bypass registers (1,028 and 738 flops), and the egress's header build and beat
+merge (the 512-bit header register, the beat job queue and the S1 register with the
+descriptor: about 1,800 flops). The layout of the unit as sub-blocks (``make pnr``) has not
+been run.
 
 Checkers
 --------

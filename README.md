@@ -291,6 +291,9 @@ Each figure names the make target that measured it; targets are the requirements
 | boot-25g, `u_obs` alone: standard cells (flops, macros; core_clk setup slack) | under 60,000 cells (the architecture's area rule) | 52,880 (7,535, 5; +1,406.2 ps) at ebbc158, met; 84,410 on main's RTL | `make synth-unit UNIT=omr_obs SYN_CONFIG=boot` |
 | boot-25g, `u_ctx` alone | under 60,000 cells | 57,873 (7,495, 59; +750.7 ps) at c7d933e, met; 83,129 on main's RTL | `make synth-unit UNIT=omr_ctx SYN_CONFIG=boot` |
 | boot-25g, `u_rxp` alone | under 60,000 cells, or laid out as two or three sub-blocks | 73,039 (12,745, 37; +1,093.0 ps) at b76d6c5, missed; 78,714 on main's RTL; sub-blocks `u_vrd` 22,063 and `u_parse` 17,927 (c7d933e), the rest about 33,000 by difference | `make synth-unit UNIT=omr_rxp SYN_CONFIG=boot`, `UNIT=omr_rxp_vrd`, `UNIT=omr_rxp_parse` |
+| boot-25g, `u_txb` alone: standard cells (flops, macros; core_clk setup slack) | under 60,000 cells, or laid out as two or three sub-blocks | 94,948 (16,193, 77; +807.7 ps) at e282a49, missed; 152,925 (32,426, 21; +644.8 ps) at 3da5d1d; sub-blocks: `u_ing_req` 36,908 (6,398, 25; +955.3 ps) at 4a09819, `u_egr` 18,606 (3,373, 4; +1,075.9 ps) at fba6007, the rest about 39,400 by difference | `make synth-unit UNIT=omr_txb SYN_CONFIG=boot`, `UNIT=omr_txb_ing`, `UNIT=omr_txb_egr` |
+| boot-25g, `u_dma` alone | under 60,000 cells | 56,603 (9,466, 40; +1,120.1 ps) at 4a09819, met; 100,646 (18,631, 4; +1,160.1 ps) at 3da5d1d | `make synth-unit UNIT=omr_dma SYN_CONFIG=boot` |
+| boot-25g, `u_seg`: its sub-blocks alone | under 60,000 cells, or laid out as two or three sub-blocks | the unit 104,038 (17,034, 17) with its modules kept (the flow on a scratch copy of 4a09819, not a make target), missed; sub-blocks `u_ctl` 45,173 (5,691, 0; +818.4 ps) at fba6007, `u_eng` 23,833 (4,652, 0; +775.3 ps) at 6f701b9, the rest 31,368 in the kept-module run | `make synth-unit UNIT=omr_seg_ctl SYN_CONFIG=boot`, `UNIT=omr_seg_eng` |
 
 Not measured: enclosure-100g timing (below). The whole-block boot-25g figures are of revision
 3da5d1d, the tree before this revision's merges (synthesis 66 minutes with 2 jobs, timing 4
@@ -366,14 +369,16 @@ Targets missed or not measured
   queue's stop from a busy retry: a check that every no-tokens report parks its queue and that
   no dispatch finds no tokens (`NOTOK_COUNT`) is needed. At boot-25g the test's feeder (four
   outstanding 128-byte Writes per QP) caps each QP's rate (run once, no test line).
-- Area and timing: boot-25g at 3da5d1d has 1,140,997 cells against the architecture's
-  500,000, and core_clk fails by -180.0 ps (`make synth-boot`); `u_resp` (227,666), `u_txb`
-  (152,930), `u_ktu` (145,365), `u_retx` (104,682), `u_dma` (100,795), `u_seg` (96,178) and
-  `u_rxp` (73,063) are over 60,000 there; `u_obs` (52,788) and `u_ctx` (57,811) are under the
+- Area and timing: boot-25g at 0fa7863 has 1,039,832 cells against the architecture's
+  500,000, and core_clk fails by -160.1 ps (`make synth-boot`); `u_resp` (227,044), `u_ktu`
+  (145,881), `u_retx` (105,728), `u_seg` (97,158), `u_txb` (94,029) and `u_rxp` (73,198) are
+  over 60,000 there; `u_dma` (56,558), `u_obs` (52,788) and `u_ctx` (57,860) are under the
   per-unit rule; `u_rxp` is to be laid out as three sub-blocks (*RX parser and steering*,
-  Layout). No layout has been run; enclosure-100g has no timing figure (`make synth` and
-  OpenSTA ran out of the machine's memory in earlier runs; the unit-by-unit timing of
-  enclosure-100g is not built).
+  Layout), `u_txb` as three (36,908, 18,606 and about 39,400 by difference; *TX frame
+  builder*, Layout) and `u_seg` as three (*WQE parser and segmenter*, Layout); the responder
+  alone fails core_clk by -158.3 ps at c80c5f7 on its release-count path. No layout has been
+  run; enclosure-100g has no timing figure (`make synth` and OpenSTA ran out of the machine's
+  memory in earlier runs; the unit-by-unit timing of enclosure-100g is not built).
 - `make ci` is far over the ten-minute aim (Build and test above gives the measured time and
   what takes it).
 
