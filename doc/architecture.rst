@@ -127,13 +127,13 @@ Ordering
   payload) leave per queue in request order and across queues as soon as they are ready, so a
   key or page walk delays only its own queue. Each frame of the two payload classes carries the
   TX buffer frame handle its sender (segmenter, read-response generator) took with the frame's
-  credits; the gather request, its key-unit result and the DMA payload beats carry it, and the
-  TX frame builder pairs header and payload by handle. A frame starts ingress, and so leaves
-  within its class, once its payload arrives and the earlier frames of its queue have started:
-  frames of one queue keep their order, frames of other queues overtake a frame that waits for
-  a walk. The placement streams (responder rkey and receive-SGE lkey, requester read-response
-  placement) stay in client order. Sizes: *Key and translation unit* (Request queues) and *TX
-  frame builder* (Frame handles).
+  header descriptor; the gather request, its key-unit result and the DMA payload beats carry
+  it, and the TX frame builder pairs header and payload by handle. A frame starts ingress, and
+  so leaves within its class, once its payload arrives and the earlier frames of its queue have
+  started: frames of one queue keep their order, frames of other queues overtake a frame that
+  waits for a walk. The placement streams (responder rkey and receive-SGE lkey, requester
+  read-response placement) stay in client order. Sizes: *Key and translation unit* (Request
+  queues) and *TX frame builder* (Frame handles).
 * A CQE is written only after every payload write before it has its write response.
 * ACKs and read responses never wait behind request data: whole frames are arbitrated by class,
   ACK first, then read responses, then requests; a frame is eligible only with all its payload
@@ -146,7 +146,9 @@ Flow control
 
 Valid/ready between units; credits where a pipeline latency sits between request and response.
 Every shared resource is reserved before the request that needs it is issued: DMA ROB space,
-TX buffer space (credits from the TX frame builder to the segmenter and the responder), context
+TX buffer space (credits from the TX frame builder: request-class credits are taken by the key
+unit as a requester frame's gather leaves it for the DMA engine, or by the segmenter for a frame
+without payload; response-class credits by the responder before its header descriptor), context
 cache response slots (each client issues only with space for the response), RX buffer blocks (a
 frame that finds none is dropped as buffer full). An error never removes an element from an
 ordered stream; it marks it, so header and payload streams stay paired.
@@ -193,3 +195,25 @@ Decisions taken by this specification
   results in client order (their consumers pair by stream position); a miss delays only its
   queue's later gather results, or that placement client's later results, while the lookups of
   all clients continue and up to ``KTU_WALKS`` walks are in flight.
+* A requester frame's TX buffer credits are taken by the key unit as the frame's first gather
+  request leaves it for the DMA engine, not by the segmenter before the header descriptor
+  (*Key and translation unit*, TX buffer credits). The space is still reserved before the
+  request that writes it, the DMA gather; a packet that waits for a key or page walk holds
+  none, so the other queues' frames keep the whole buffer (a 4 KB frame takes 66 of the 384
+  request blocks at enclosure-100g: four walking frames holding theirs would leave the other
+  queues room for one such frame at a time). The header descriptor waits in the TX frame builder's table at its frame handle,
+  which needs no buffer space. A frame without payload has no gather; the segmenter takes its
+  two blocks with its header, and only while the counter keeps the largest frame's blocks
+  beside them, since such a frame waits in the TX frame builder for the earlier frames of its
+  queue and must not hold the blocks one of them needs at the key unit. Weighed and not
+  chosen: a key probe before the credits (the segmenter asks the key unit whether the packet's
+  keys and pages hit, takes credits only on a hit, and on a miss stops the queue's service
+  with a park until the walk's fill lands). It would also keep the walking queue's frame
+  handles and key-unit request entries free, but it adds a lookup per packet to the key
+  unit's one-per-cycle pipeline, a park reason and a fill wake-up in the scheduler, a merge of
+  misses to one key in the key unit (without it every probe of a parked queue walks again),
+  and a held walk when a probed key is evicted before the gather. The limit of this
+  decision: a walking packet, and the packets its queue sends behind it during the walk,
+  still hold their frame handles and request entries (64 each at enclosure-100g), and the
+  read-response generator still takes response-class credits before its header, so a walk
+  on the read-response gather holds them.

@@ -476,17 +476,18 @@ Segmenter (``omr_seg``)
    * ``dsp`` in, ``rpt`` out (scheduler); context client ``ctx``; ``dreq``/``drsp`` (descriptor
      cache): a hint request beside the context READ at dispatch, then requests by index after
      the context returns (the refill needs the ring base).
-   * ``gat`` to the key unit: ``qid, pd[16], key[32], va[64], len[13], first, last, hdl[6]``:
-     one SGE piece of one packet's payload (``first``/``last`` of the packet, ``hdl`` its TX
-     buffer frame handle); a packet without payload is one piece with ``len = 0``, ``first``
-     and ``last``.
+   * ``gat`` to the key unit: ``qid, pd[16], key[32], va[64], len[13], first, last, hdl[6],
+     cr[8]``: one SGE piece of one packet's payload (``first``/``last`` of the packet, ``hdl``
+     its TX buffer frame handle, ``cr`` the packet's TX buffer blocks
+     ``ceil((74 + 4 + 4 + payload)/64)``, 0 for a packet without payload); a packet without
+     payload is one piece with ``len = 0``, ``first`` and ``last``.
    * ``reqhd`` to the TX frame builder: one header descriptor per packet with its frame handle
      ``hdl[6]``, in the same order as the packets' pieces on ``gat``. ``reqhdl`` from the TX
      frame builder (valid/ready): ``hdl[6]``, a free request-class frame handle, taken with
-     each header descriptor. ``reqcr`` from the TX frame builder (no ready):
-     ``amt[10]`` 64-byte buffer blocks returned; the segmenter takes
-     ``ceil((74 + 4 + 4 + payload)/64)`` blocks before it emits a packet. ``reqin`` (no
-     ready): ``done`` pulse with ``hdl[6]``, a request frame's payload has been read.
+     each header descriptor. ``hocr`` with the key unit: ``room`` in (level), ``take`` out
+     (strobe, only with ``room``): a packet without payload takes its two blocks with its
+     header descriptor. ``reqin`` (no ready): ``done`` pulse with ``hdl[6]``, a request
+     frame's payload has been read.
    * ``wrec`` to requester retransmission: ``qid, sq_idx[16], first_psn[24], last_psn[24],
      wqe_opc[8], signaled, wrid[64], len[32], cqn[16], msn[24], nblk[3], sge0[128],
      sge1[128]``, one per message, sent with its first packet (``msn``: the message's MSN,
@@ -506,7 +507,10 @@ Segmenter (``omr_seg``)
 Key and translation unit (``omr_ktu``)
    * ``gat`` in (local read rights) and ``greq`` out to the DMA gather request stream:
      ``addr[48], len[13], first, last, err, hdl[6]``, split at 4 KB pages, per queue in
-     request order and across queues as soon as ready (a packet's pieces consecutive).
+     request order and across queues as soon as ready (a packet's pieces consecutive). A
+     packet's first piece leaves only when the request-class credit counter holds the
+     packet's blocks (``gat`` ``cr``) and takes them. ``reqcr`` from the TX frame builder (no
+     ready): ``amt[10]`` 64-byte buffer blocks returned; ``hocr`` with the segmenter (above).
    * ``rrd`` in from the responder's read-response generator (remote read rights, with
      ``hdl[6]``), ``grsp`` out to the DMA gather response stream (as ``greq``).
    * ``rpl`` in from the responder: ``qid, pd, key, va[64], len[13], acc[2], tag[8]``

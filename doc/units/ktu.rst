@@ -2,7 +2,9 @@ Key and translation unit
 ========================
 
 ``omr_ktu`` (``rtl/ktu``, file list ``rtl/ktu/ktu.f``) checks a buffer range against its key
-entry and translates it into physical pieces that never cross a 4 KB boundary. Ports are in the
+entry and translates it into physical pieces that never cross a 4 KB boundary. It also holds
+the TX frame builder's request-class credit counter and takes a requester packet's TX buffer
+blocks as the packet's gather leaves for the DMA engine (TX buffer credits, below). Ports are in the
 *Unit interfaces* chapter (section *Key and translation unit*); the key entry and page list
 layouts are in *DRAM structures* (section *Key table and page lists*).
 
@@ -35,6 +37,10 @@ parameter          enclosure-100g  boot-25g   meaning
 ``KEY_ENTRIES``    128             16         key cache entries (direct mapped)
 ``PAGE_ENTRIES``   256             32         page cache entries (direct mapped, two banks)
 ``KTU_WALKS``      4               2          walks in flight on the DMA read client
+``REQ_CREDITS``    384             46         the TX frame builder's request-class credits
+                                              (64-byte blocks; ``omr_top`` passes the builder's
+                                              ``REQ_CREDITS``)
+``MAX_MTU``        4096            1024       largest MTU (sizes the largest frame)
 =================  ==============  =========  ==================================================
 
 ``REQ_DEPTH`` (64 at enclosure-100g, 32 at boot-25g; set by ``omr_top`` from ``DATA_W``) is the
@@ -45,7 +51,8 @@ queue per client, a four-entry error queue, and a miss queue of one entry per re
 the unit, rounded up to a power of two (256 at enclosure-100g, 128 at boot-25g). Elaboration
 stops with ``$error`` unless ``KEY_ENTRIES`` and ``PAGE_ENTRIES`` are powers of two of at least
 2 and 4, ``KTU_WALKS`` is a power of two from 2 to 8, ``REQ_DEPTH`` is a power of two from 8 to
-256, and ``QID_W`` is at most 16.
+256, ``QID_W`` is at most 16, and ``REQ_CREDITS`` holds the largest frame's blocks plus a
+frame without payload's and is below 2^16 (``omr_ktu_cred``).
 
 Ordering decision
 -----------------
@@ -84,10 +91,91 @@ A miss of one queue therefore delays only the later requests of that queue on a 
 are walked at the same time; further misses wait in the miss queue, while the lookup pipeline
 still runs.
 
+TX buffer credits
+-----------------
+
+The architecture decisions (*Flow control*) reserve TX buffer space before the request that
+needs it is issued; the request that writes a requester frame's payload into the TX buffer is
+its DMA gather, which leaves this unit on ``greq``. The unit therefore takes a packet's
+request-class credits there, as the packet's first piece is taken by the DMA engine, and not
+the segmenter before the packet's header descriptor: a packet that waits here for a key or
+page walk holds no TX buffer space, and the other queues' frames use all of it (the decision
+and the alternatives weighed are in the *Architecture* chapter, Decisions taken by this
+specification). The header descriptor goes to the TX frame builder with its frame handle
+before the credits are taken; it waits in the builder's descriptor table, which is indexed
+by handle and needs no buffer space (*TX frame builder*, Credits and Frame handles).
+
+``omr_ktu_cred``:
+
+* The counter (``omr_credit_cnt``, 16 bits) starts at ``REQ_CREDITS`` and takes back the
+  blocks the TX frame builder returns on ``s_reqcr_valid`` / ``s_reqcr_amt``.
+* Each gather request carries its packet's blocks, ``s_gat_cr[8]``: ``ceil((82 + payload) /
+  64)`` with the packet's payload (a raw frame's length), the same on every request of the
+  packet, or 0 for a packet without payload. The blocks travel in the gather client's request
+  tag (eight bits above the frame handle, so ``REQ_DEPTH`` entries of the request queue and the
+  two output-queue entries each hold eight bits more) and come out with the packet's first
+  piece.
+* Gate: the first piece of a packet is offered on ``greq`` only while the counter holds its
+  blocks (``m_greq_valid`` and ``s_ready`` of the output queue are gated by the compare of the
+  registered count with the registered piece), and the blocks are taken in the cycle the piece
+  is taken. The packet's later pieces follow without a check (a packet's pieces are
+  consecutive). While a first piece waits, the output queue and with it the client's release
+  wait; every packet here has its results, so the wait is for credits only, which come back
+  as frames leave the TX frame builder.
+* A packet without payload (a Read request, a zero-length Write or Send) has no DMA gather:
+  its zero-length piece carries 0 and passes without a take, and the TX frame builder starts
+  its frame without a payload beat, so the segmenter takes its two blocks (``ceil(82 / 64)``)
+  with its header descriptor: ``s_hocr_take`` (a strobe, at most one per cycle), allowed only
+  while ``m_hocr_room`` is high. ``m_hocr_room`` is high while the counter holds at least the
+  largest frame's blocks plus two (``ceil((82 + MAX_MTU + 82) / 64) + 2``: a raw frame of
+  ``MAX_MTU + 82`` bytes; 69 at enclosure-100g, 21 at boot-25g).
+* Both takes in one cycle: the gate needs its blocks (at most the largest frame's) and the
+  frame without payload needs ``m_hocr_room``, so together they never exceed the count.
+
+Why the room: a frame without payload waits in the TX frame builder until the earlier frames
+of its queue have started, so it may hold its two blocks while an earlier frame of its queue
+waits at this gate. Frames without payload take blocks only while the largest frame's stay
+beside them, so together they never hold more than ``REQ_CREDITS`` less the largest frame;
+every other block in use belongs to a frame whose first piece has left, whose frame needs
+nothing behind the gate (its queue's earlier frames left before it), and which therefore
+leaves the TX frame builder and returns its blocks. The packet at the gate then finds its
+blocks: no wait between the gate and the frames without payload can close on itself. Without
+the room, at boot-25g (46 blocks, 32 frame handles) a queue's zero-length Sends behind its
+walking Write could take every block and the Write could never pass.
+
+Latency: none added when the counter holds the blocks (the gate is a compare in the cycle the
+piece is offered); the doorbell-to-first-beat path is unchanged.
+
+Area, counted from the RTL (not synthesized after the change): the gather client's request
+entries hold eight more bits each (512 flops at enclosure-100g, 256 at boot-25g, with their
+read multiplexer), its two output-queue entries sixteen, and the counter sixteen with an adder
+pair and two 16-bit compares; the segmenter loses its own 16-bit counter and gains an 8-bit
+register and eight bits in each of its four gather-queue entries.
+
+What a walking packet still holds: its TX buffer frame handle (taken with its header) and its
+request entry here, and so do the packets its queue sends behind it during the walk (they wait
+here for it, in queue order). Handles and entries are shared by every queue (64 and 64 at
+enclosure-100g, 32 and 32 at boot-25g), so a walk long enough for its queue to send that many
+packets behind it still stops the other queues; the scheduler's burst re-queue spreads a
+queue's packets over rounds but does not bound them. Not built: the read-response generator's
+gathers (``rrd`` / ``grsp``) take no credits here; the responder still takes the response
+class's credits before its header descriptor, so a read-response packet that waits for a walk
+holds them (*Responder*). The gate would serve ``grsp`` the same way once the read-response
+generator sends its blocks with its requests and takes only those of frames without payload.
+
+Checked by ``omr_ktu_chk`` (TX buffer request credits: the counter equals ``REQ_CREDITS`` less
+the blocks of every first piece taken on ``greq`` and two per ``s_hocr_take``, plus the returns;
+a first piece offered only while the counter covers it; ``m_hocr_room`` by the rule above; no
+take without room) and by the unit bench's directed test ``ktu_cred_enc`` / ``ktu_cred_boot``
+(*Key and translation unit bench*): with the returns held, a packet walking 2,000 cycles and
+``floor(REQ_CREDITS / 18) + 2`` packets of 18 blocks of other queues behind it, exactly
+``floor(REQ_CREDITS / 18)`` of them leave during the walk; frames without payload stop with at
+least the largest frame's blocks left, and a packet of those blocks then leaves.
+
 Structure
 ---------
 
-The unit is split into five modules:
+The unit is split into six modules:
 
 =====================  ========================================================================
 module                 function
@@ -100,6 +188,7 @@ module                 function
 ``omr_ktu_look``       the shared lookup pipeline with the key and page caches, their valid
                        bits and the invalidation generation
 ``omr_ktu_walk``       the miss queue and the walk engine on the DMA read client
+``omr_ktu_cred``       the request-class TX buffer credit counter and the gate on ``greq``
 =====================  ========================================================================
 
 Request queues (``omr_ktu_rq``)
@@ -139,7 +228,10 @@ Request queues (``omr_ktu_rq``)
    and the requests in flight behind it (at most eight waiting for the pipeline and the six
    pipeline stages), so the figure also covers a walking queue that keeps sending; a queue whose
    key walk is followed by a page walk holds its entries for two walks. Counted from the RTL,
-   not measured.
+   not measured. Entries are also held by packets with all their results whose first piece
+   waits at the credit gate (TX buffer credits): those wait for frames to leave the TX frame
+   builder, not for a walk, and the segmenter, which no longer waits for credits itself, waits
+   for an entry instead.
 
 Lookup pipeline (``omr_ktu_look``)
    One operation per cycle enters P0 and passes P1 to P5 in order, one stage per cycle, with no
@@ -211,9 +303,9 @@ Result reorder buffers and release (``omr_ktu_rob``)
    entries are released next (followed through the request queue's link), until the packet's
    last. One piece per cycle, the second piece of a crossing request in the cycle after the
    first. Pieces go through a two-entry output queue (``omr_sync_fifo``, registered outputs)
-   to ``greq``, ``grsp``, ``rplr`` or ``rtxr``; the placement clients have no ready (the
-   responder and retransmission limit their outstanding requests), so their queues drain
-   every cycle.
+   to ``greq`` (through the credit gate, TX buffer credits), ``grsp``, ``rplr`` or ``rtxr``;
+   the placement clients have no ready (the responder and retransmission limit their
+   outstanding requests), so their queues drain every cycle.
 
 Ordering guarantee
    On a placement client the pieces leave in request acceptance order; on a gather client in

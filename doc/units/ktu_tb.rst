@@ -47,6 +47,18 @@ samples the values before it.
    sender waits for a TX buffer handle), so outstanding packets of one client have distinct
    handles; every request of the packet carries it, and the handle is free again once the
    packet's last piece is taken.
+   On ``gat`` every request of a packet also carries the packet's TX buffer blocks
+   (``s_gat_cr``): ``ceil((82 + packet length) / 64)``, at most the largest frame's
+   (``MAX_BLK``), 0 for a packet without payload, or the value a test sets.
+``ktu_cred_model``
+   The TX frame builder's side of the request credits (*Key and translation unit*, TX buffer
+   credits), with ``REQ_CREDITS`` and ``MAX_MTU`` of the configuration (384 and 4096, 46 and
+   1024). It counts what the unit may still take (the credits less each ``greq`` first piece's
+   packet blocks and two per frame without payload, plus the returns) and fails a take beyond
+   it; it returns a packet's blocks ``+cr_ret_delay`` cycles (8) after its first piece, one
+   return per cycle, unless a test holds the returns; it offers frames without payload on a
+   test's request, each taken in a cycle with ``m_hocr_room`` (``s_hocr_take`` is ``want and
+   room``, as the segmenter starts such a packet only with the room).
 ``ktu_out_mon`` (four)
    Takes result pieces: random ready on ``greq`` and ``grsp`` (with the handle on
    ``m_greq_hdl``, ``m_grsp_hdl``); ``rplr`` and ``rtxr`` have no ready and are taken every
@@ -152,15 +164,27 @@ Each runs on both configurations (``_enc``, ``_boot``), seeds fixed in the test 
    Six rounds: traffic, drain, then changed entries (tag, rights, PD, physical address) with
    ``INVAL_KEY`` for each, the same with one ``INVAL_ALL``, or changed page-list entries with
    ``INVAL_PAGES``; the next round's traffic, old keys included, must see only the new entries.
+``ktu_cred``
+   The TX buffer credits taken at ``greq`` (expectations from the chapter's TX buffer credits
+   section). With the returns held: a ``gat`` packet of 18 blocks (1,024 bytes) whose key walks
+   ``+walk_lat`` cycles (2,000), then ``floor(REQ_CREDITS / 18) + 2`` packets of 18 blocks with
+   key hits on other queues; 400 cycles later (the walk still pending) exactly
+   ``floor(REQ_CREDITS / 18)`` of them have left (21 at enclosure-100g, 2 at boot-25g: the
+   walking packet holds no credit) and the model's count is ``REQ_CREDITS`` less their blocks.
+   Returns released: every packet leaves, the walking one after its walk, and every block comes
+   back. Returns held again: frames without payload are offered until the unit refuses one;
+   the count left must be at least the largest frame's blocks and below that plus two, and a
+   packet carrying the largest frame's blocks must then leave.
 
 Results
 -------
 
-Runs of ``make test TESTS='ktu_*' JOBS=3`` on the current RTL: all 16 tests pass (``ktu_*_enc``
-and ``ktu_*_boot``). ``ktu_nonblock_same_enc`` prints ``MEASURE ktu_hot_lat_during_walk_mean``
-36.6 and ``_max`` 43 cycles, ``ktu_nonblock_same_boot`` 36.9 and 43 (hot requests on every
-client, ``gat`` included, during the cold request's 1,000-cycle walk on ``gat``);
-``ktu_nonblock_enc`` 28.7 and 34, ``ktu_nonblock_boot`` 28.4 and 34.
+A run of ``python3 dv/run_tests.py --tests 'ktu_*' -j 2`` (what ``make test TESTS='ktu_*'``
+runs) on the RTL with the credit gate: all 18 tests pass (``ktu_*_enc`` and ``ktu_*_boot``).
+``ktu_nonblock_same_enc`` prints ``MEASURE ktu_hot_lat_during_walk_mean`` 36.1 and ``_max`` 42
+cycles, ``ktu_nonblock_same_boot`` 36.4 and 42 (hot requests on every client, ``gat``
+included, during the cold request's 1,000-cycle walk on ``gat``); ``ktu_nonblock_enc`` 28.0 and
+33, ``ktu_nonblock_boot`` 27.7 and 33.
 
 The per-queue check was shown to fail once on a deliberately faulty design, in a scratch copy not
 committed: with the queue-predecessor condition removed from the gather clients' release
@@ -168,3 +192,10 @@ candidates (``omr_ktu_rq``), ``ktu_split_enc``, ``ktu_walk_err_enc``, ``ktu_rand
 ``ktu_nonblock_same_enc`` fail with "overtakes ... of the same queue" (and the last also with the
 cold QP's second request leaving before its first). The consecutive-pieces check and the
 check that a packet's next request is accepted were not shown to fail on a planted fault.
+
+``ktu_cred`` was shown to fail on a deliberately faulty design, in a scratch copy not committed:
+with the credits checked and taken at a gather request's acceptance instead of at its first
+piece on ``greq`` (the packet's credits held through its walk), ``omr_ktu_chk`` stops both
+configurations at the first take (``a_cr_count``), and with that assertion and ``a_cr_cover``
+disabled the test itself fails: 20 of 23 hot packets left during the walk at enclosure-100g
+(21 expected), 1 of 4 at boot-25g (2 expected).

@@ -5,7 +5,9 @@ WQE parser and segmenter
 context, then its WQE blocks from the descriptor cache, cuts each message into packets at the
 queue's MTU, and emits per packet a header descriptor for the TX frame builder and the packet's
 gather pieces for the key unit, in the same order. Before every packet it checks the dispatch's
-burst, the window and the token bucket, and takes the packet's TX buffer blocks. At the end of a
+burst, the window and the token bucket; a packet's TX buffer blocks travel with its gather
+pieces and are taken by the key unit as the packet's gather leaves it, those of a packet
+without payload here (Checks before every packet, resources). At the end of a
 service it writes back its context group and reports to the scheduler. It flushes the SQ of a
 queue in the ERROR state, applies rewinds from requester retransmission, and reports malformed
 WQEs. Ports are in the *Unit interfaces* chapter; fields in *Transport format* and *DRAM
@@ -23,9 +25,6 @@ parameter          meaning
 QID_W              queue index width, ``$clog2(NUM_QP + NUM_RAW)`` (checked)
 NUM_QP, NUM_RAW    queue counts (a queue at or above ``NUM_QP`` is raw)
 MAX_MTU            largest MTU; a context MTU code above it is capped
-REQ_CREDIT_INIT    initial TX request credits in 64-byte blocks: the integrator sets it to the
-                   TX frame builder's ``REQ_CREDITS`` (384 at enclosure-100g, 46 at boot-25g);
-                   checked to hold one frame of ``MAX_MTU``
 =================  =======================================================================
 
 Internal sizes: ``NSLOT = OMR_SCHED_AHEAD`` (8) service slots, ``DREQ_MAX`` = 16 descriptor
@@ -33,8 +32,10 @@ requests in flight, storage for one WQE per slot (its control block header and 1
 
 Channels: ``s_dsp``, ``m_rpt``, ``m_ctx_req`` / ``s_ctx_rsp``, ``m_dreq`` / ``s_drsp``, ``m_gat``,
 ``m_reqhd_data[OMR_HD_W]`` with ``m_reqhd_hdl``, ``s_reqhdl`` (free TX buffer frame handles,
-valid/ready), ``s_reqcr``, the pulse ``s_reqin_done`` with ``s_reqin_hdl`` (the TX frame
-builder has read the whole payload of the request frame of that handle), ``m_wrec`` (with
+valid/ready), ``m_gat_cr[8]`` (the packet's TX buffer blocks on each gather piece),
+``s_hocr_room`` and the strobe ``m_hocr_take`` (the key unit's credit counter: a packet without
+payload may start, and one started), the pulse ``s_reqin_done`` with ``s_reqin_hdl`` (the TX
+frame builder has read the whole payload of the request frame of that handle), ``m_wrec`` (with
 ``m_wrec_msn[24]``: the message's
 MSN), ``s_rwd`` (with ``s_rwd_msn[24]``) and the pulse ``s_rwd_done``, ``m_cqe_data[OMR_CQR_W]``,
 ``m_err``, ``cfg_tick`` (the timer tick pulse of the register block), ``ev_pulse[16]``, and two
@@ -112,7 +113,8 @@ Structure
    The engine's output queues: header descriptors (2 entries), gather pieces (4), window
    records (2) and raw-frame CQE requests (4, each held until its frame's payload was read,
    below). A header descriptor leaves only with a free frame handle from the TX frame builder
-   (taken with it, after the engine took the frame's credits); the handle is queued (4
+   (taken with it; a frame without payload took its credits in the engine, the key unit takes
+   those of a frame with payload at its gather); the handle is queued (4
    entries) and every gather piece of that packet leaves with it (``m_gat_hdl``), so a piece
    waits for its packet's header. With no handle queued, the head piece belongs to the header
    now leaving (pieces follow header order and every earlier packet's pieces have left), so it
@@ -214,8 +216,9 @@ descriptor with RAW set, an all-zero transport header and PAYLEN = ``L``; no PSN
 window record; tokens and credits apply.
 
 Gather pieces: each piece is one SGE's part of one packet (``qid``, the context's PD, the SGE's
-lkey, its address, length), pieces in SGE order with ``first`` / ``last`` of the packet; a packet
-without payload is one zero-length piece. The header descriptor's frame fields come from the
+lkey, its address, length, and the packet's TX buffer blocks, 0 without payload), pieces in SGE
+order with ``first`` / ``last`` of the packet; a packet without payload is one zero-length
+piece. The header descriptor's frame fields come from the
 static group (DMAC = RMAC, DIP = RIP, SPORT, TOS, VTCI = {PCP, 0, VID}, VLAN = VLAN_EN, QID).
 
 Window records: one per message with its first packet (queue, SQ index, first and last PSN,
@@ -323,8 +326,20 @@ In this order, at each packet boundary:
   retransmissions of queues still waiting for a service slot, so a packet waiting for that room
   would hold the engine, and with it every slot, for ever. A retransmission needs no record
   and is never stopped here, so the queues that free the buffer keep being served;
-* resources: TX credits ``ceil((74 + 4 + 4 + payload) / 64)`` (the same formula for raw frames,
-  with the frame length) and room in every FIFO the packet uses; otherwise the packet waits.
+* resources: room in every FIFO the packet uses and, for a packet without payload (a Read
+  request, a zero-length Write or Send), ``s_hocr_room`` from the key unit; otherwise the
+  packet waits. The packet's TX buffer blocks are ``ceil((74 + 4 + 4 + payload) / 64)`` (the
+  same formula for raw frames, with the frame length). A packet with payload does not wait
+  for them here: the engine puts them on every gather piece of the packet (``m_gat_cr``) and
+  the key unit takes them when the packet's first piece leaves for the DMA gather (*Key and
+  translation unit*, TX buffer credits), so a packet that waits there for a key or page walk
+  holds no TX buffer space, and the engine, with every slot behind it, never waits for the
+  credits of a walking packet. A packet without payload has no gather: it carries 0 on its
+  zero-length piece and takes its two blocks here with its header (``m_hocr_take``); the key
+  unit allows that only while its counter keeps the largest frame's blocks beside them, which
+  such a packet waits for in the engine (the blocks in use belong to frames past the key
+  unit's gate or to frames without payload waiting for those or for a walk; none of them
+  needs the engine to leave).
 
 A stop ends the service at a packet boundary; the offset of the message in progress stays in
 MSG_OFF and the next service resumes there.
@@ -600,13 +615,16 @@ Checkers
 
 ``dv/checkers/omr_seg_chk.sv`` (ports: channel rules on every channel, no queue dispatched
 twice, reports only for services, at most 8 services and 16 block requests outstanding,
-credits never overdrawn, headers and packets paired, writes only inside the group, zero-length
-pieces whole packets), ``omr_seg_ctl_chk`` (one-hot allocation, grants, rewind match; one READ
-per slot; flush CQEs only into reserved space; a replay slot only for a one-packet rewind and
-not with a dispatch, at most one replay slot matching, and a replay slot never writing back,
-reporting, flushing or taking a Go-Back-N rewind), ``omr_seg_eng_chk`` (pieces within their packet,
-FIFO room, no bank conflict, finish and swap rules), ``omr_seg_load_chk`` (one load at a time,
-next-message register not overwritten).
+headers and packets paired, writes only inside the group, zero-length pieces whole packets,
+a packet's pieces consecutive, every piece carrying its packet's blocks
+``ceil((82 + payload) / 64)`` with the payload summed over its pieces, 0 without payload, and a
+take of a packet without payload only with ``s_hocr_room``, one per header without payload),
+``omr_seg_ctl_chk`` (one-hot allocation, grants, rewind match; one READ per slot; flush CQEs
+only into reserved space; a replay slot only for a one-packet rewind and not with a dispatch,
+at most one replay slot matching, and a replay slot never writing back, reporting, flushing or
+taking a Go-Back-N rewind), ``omr_seg_eng_chk`` (pieces within their packet, FIFO room, no
+bank conflict, finish and swap rules), ``omr_seg_load_chk`` (one load at a time, next-message
+register not overwritten).
 
 Not built and limits
 --------------------

@@ -35,13 +35,20 @@ that each fills whole buffer rows and that each fits the 10-bit credit field.
 Credits
 -------
 
-A sender takes ``ceil((74 + 4 + 4 + PAYLEN) / 64)`` blocks of its class before it sends a
-header descriptor (the segmenter for requests, the responder for read responses), the same
-formula for transport and raw frames. The builder returns exactly that amount on
+A sender takes ``ceil((74 + 4 + 4 + PAYLEN) / 64)`` blocks of its class before the builder can
+need them, the same formula for transport and raw frames: the responder takes a read
+response's before it sends the header descriptor; for requests, the key unit takes a frame's
+as the frame's first gather request leaves it for the DMA engine, and the segmenter takes a
+frame without payload's (which has no gather) before it sends the header descriptor (*Key and
+translation unit*, TX buffer credits). A request descriptor may therefore be in the
+descriptor table before its frame's credits are taken; the table is indexed by frame handle
+and needs none, and the frame's payload, which uses the buffer, comes only after them. The
+builder returns exactly that amount on
 ``m_reqcr_*`` or ``m_rspcr_*`` when the frame's last buffer row is read, or when the frame is
 dropped or has no payload. The initial credits are the parameters ``REQ_CREDITS`` and
 ``RSP_CREDITS``; the top level passes the same values to the senders' counters, and the
-constant outputs ``reqcr_init`` and ``rspcr_init`` carry them for the senders' checkers. ACKs
+constant outputs ``reqcr_init`` and ``rspcr_init`` carry them for the senders' checkers
+(``m_reqcr_*`` goes to the key unit's counter). ACKs
 take no credit: ``ackhd`` back-pressures instead.
 
 Payload read: ``m_reqin_done`` pulses (registered, one cycle after the event) once per request
@@ -56,8 +63,9 @@ Frame handles
 
 Each payload class has a free list of frame handles (``omr_free_list``, filled after reset in
 ``REQ_HANDLES`` or ``RSP_HANDLES`` cycles), offered on ``m_reqhdl_*`` and ``m_rsphdl_*``
-(valid/ready). A sender takes one handle with each header descriptor, after it has taken the
-frame's credits, and sends it with the descriptor (``s_reqhd_hdl``, ``s_rsphd_hdl``) and with
+(valid/ready). A sender takes one handle with each header descriptor (the responder after it has
+taken the frame's credits, the segmenter before the key unit takes those of a frame with
+payload), and sends it with the descriptor (``s_reqhd_hdl``, ``s_rsphd_hdl``) and with
 the frame's gather requests; the DMA gather returns it on every payload beat
 (``s_greq_data_hdl``, ``s_grsp_data_hdl``). The handle goes back to its free list in the cycle
 the frame's credits return (the frame's last row read, or the frame dropped). A handle is
@@ -403,7 +411,8 @@ Checkers
 ``dv/checkers/omr_txb_chk.sv`` (ports: channel rules, pairing of payload beats with the
 ``PAYLEN`` of their handle's descriptor, handles offered only while free and freed with their
 frame's credits,
-credits returned never above those taken, raw length, no TX FIFO overflow, MAC port hold and
+credits returned never above those taken (a request frame with payload counted from its first
+payload beat, after its credits were taken), raw length, no TX FIFO overflow, MAC port hold and
 no underrun, keep shape, tuser only on tlast), ``omr_txb_ing_chk.sv`` (frames in flight, queue
 room, commit count, phases), ``omr_txb_egr_chk.sv`` (one-hot priority grant, job queue room,
 row credit identity, one credit return per cycle), ``omr_txb_beat_chk.sv`` (job and row

@@ -11,12 +11,20 @@
 // instead: a packet's pieces are consecutive (first opens a packet, last closes it, no first
 // inside one) and a failed piece is at address zero. Every piece without error stays within one
 // 4 KB page. A placement result with an error carries a syndrome. Progress: a client with
-// accepted requests offers a result within STUCK_MAX cycles.
+// accepted requests offers a result within STUCK_MAX cycles. TX buffer request credits (Key
+// and translation unit chapter, TX buffer credits): the counter equals REQ_CREDITS less the
+// blocks of every packet whose first piece was taken on the gather request stream and the two
+// blocks of every frame without payload, plus the blocks returned, so a packet still in the
+// unit holds none; a first piece is offered only when the counter covers its blocks; a frame
+// without payload may take its blocks only while the counter holds them and the largest
+// frame's (MAX_MTU + 164 bytes: a raw frame of MAX_MTU + 82 bytes).
 module omr_ktu_chk #(
-    parameter int NCL       = 4,
-    parameter int QID_W     = 15,
-    parameter int KTU_WALKS = 4,
-    parameter int WCNT_W    = 3
+    parameter int NCL         = 4,
+    parameter int QID_W       = 15,
+    parameter int KTU_WALKS   = 4,
+    parameter int WCNT_W      = 3,
+    parameter int REQ_CREDITS = 384,
+    parameter int MAX_MTU     = 4096
 ) (
     input logic              clk,
     input logic              rst,
@@ -54,10 +62,22 @@ module omr_ktu_chk #(
     input logic             m_dma_rd_valid,
     input logic             m_dma_rd_ready,
     input logic [     47:0] m_dma_rd_addr,
-    input logic [     12:0] m_dma_rd_len
+    input logic [     12:0] m_dma_rd_len,
+    // TX buffer request credits
+    input logic             m_greq_valid,
+    input logic             m_greq_ready,
+    input logic             m_greq_first,
+    input logic [      7:0] gat_cr,
+    input logic             s_hocr_take,
+    input logic             m_hocr_room,
+    input logic             s_reqcr_valid,
+    input logic [      9:0] s_reqcr_amt,
+    input logic [     15:0] cr_avail
 );
 
   localparam int SQ_D = 16;
+  localparam int HO_BLK = 2;
+  localparam int MAX_BLK = (MAX_MTU + 164 + 63) / 64;
   // Cycles a client may hold accepted requests without offering a result: far above the walk
   // latency times the miss queue depth of the end-to-end memory models, below the benches'
   // 50000-cycle stall detection.
@@ -130,6 +150,36 @@ module omr_ktu_chk #(
   assert property (@(posedge clk) disable iff (rst)
       out_valid[3] && out_err[3] |-> out_syn[3*8+:8] != 8'd0)
   else $error("omr_ktu_chk: read-response placement result with an error and no syndrome");
+
+  // TX buffer request credits taken at the gather request stream.
+  longint cr_model;
+  wire    greq_first_fire = m_greq_valid && m_greq_ready && m_greq_first;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cr_model <= longint'(REQ_CREDITS);
+    end else begin
+      cr_model <= cr_model - (greq_first_fire ? longint'(gat_cr) : 0) -
+          (s_hocr_take ? longint'(HO_BLK) : 0) + (s_reqcr_valid ? longint'(s_reqcr_amt) : 0);
+    end
+  end
+
+  a_cr_count :
+  assert property (@(posedge clk) disable iff (rst) longint'(cr_avail) == cr_model)
+  else $error("omr_ktu_chk: credit counter %0d, expected %0d", cr_avail, cr_model);
+
+  a_cr_cover :
+  assert property (@(posedge clk) disable iff (rst)
+      m_greq_valid && m_greq_first |-> int'(cr_avail) >= int'(gat_cr))
+  else $error("omr_ktu_chk: first piece of %0d blocks offered with %0d", gat_cr, cr_avail);
+
+  a_cr_room :
+  assert property (@(posedge clk) disable iff (rst)
+      m_hocr_room == (int'(cr_avail) >= MAX_BLK + HO_BLK))
+  else $error("omr_ktu_chk: header-only room %0d with %0d blocks", m_hocr_room, cr_avail);
+
+  a_cr_ho :
+  assert property (@(posedge clk) disable iff (rst) s_hocr_take |-> m_hocr_room)
+  else $error("omr_ktu_chk: a frame without payload took blocks without room");
 
   // Per-client order: shadow queue of accepted requests matched against the pieces.
   for (genvar c = 2; c < NCL; c++) begin : g_order
@@ -275,10 +325,12 @@ module omr_ktu_chk #(
 endmodule
 
 bind omr_ktu omr_ktu_chk #(
-    .NCL      (4),
-    .QID_W    (QID_W),
-    .KTU_WALKS(KTU_WALKS),
-    .WCNT_W   ($clog2(KTU_WALKS + 1))
+    .NCL        (4),
+    .QID_W      (QID_W),
+    .KTU_WALKS  (KTU_WALKS),
+    .WCNT_W     ($clog2(KTU_WALKS + 1)),
+    .REQ_CREDITS(REQ_CREDITS),
+    .MAX_MTU    (MAX_MTU)
 ) u_omr_ktu_chk (
     .clk       (clk),
     .rst       (rst),
@@ -311,5 +363,14 @@ bind omr_ktu omr_ktu_chk #(
     .m_dma_rd_valid(m_dma_rd_valid),
     .m_dma_rd_ready(m_dma_rd_ready),
     .m_dma_rd_addr (m_dma_rd_addr),
-    .m_dma_rd_len  (m_dma_rd_len)
+    .m_dma_rd_len  (m_dma_rd_len),
+    .m_greq_valid  (m_greq_valid),
+    .m_greq_ready  (m_greq_ready),
+    .m_greq_first  (m_greq_first),
+    .gat_cr        (out_cr),
+    .s_hocr_take   (s_hocr_take),
+    .m_hocr_room   (m_hocr_room),
+    .s_reqcr_valid (s_reqcr_valid),
+    .s_reqcr_amt   (s_reqcr_amt),
+    .cr_avail      (cr_avail)
 );

@@ -1,8 +1,13 @@
 // omr_seg_chk: bound checker of omr_seg (the segmenter's ports).
 // Channel rules on every valid/ready channel (valid held with a stable payload until ready),
 // dispatch and report accounting (a queue is never dispatched twice at once; at most one
-// service per slot), descriptor requests in flight within the limit, TX credits never
-// overdrawn, and header descriptors paired with the gather pieces of their packets.
+// service per slot), descriptor requests in flight within the limit, header descriptors paired
+// with the gather pieces of their packets, and the TX buffer credits (segmenter chapter, Checks
+// before every packet, resources): every piece of a packet carries the packet's blocks,
+// ceil((82 + payload) / 64) with the payload the sum of its pieces, or 0 for a packet without
+// payload; a packet without payload takes its blocks only while the key unit allows it, one take
+// per such header.
+`include "omr_defs.vh"
 module omr_seg_chk #(
     parameter int QID_W = 15
 ) (
@@ -54,9 +59,9 @@ module omr_seg_chk #(
     input logic             m_err_valid,
     input logic             m_err_ready,
     input logic [QID_W-1:0] m_err_qid,
-    input logic             cr_take,
-    input logic [     15:0] cr_take_amt,
-    input logic [     15:0] cr_avail
+    input logic [      7:0] m_gat_cr,
+    input logic             s_hocr_room,
+    input logic             m_hocr_take
 );
 
   localparam int NSLOT = 8;
@@ -225,10 +230,62 @@ module omr_seg_chk #(
   assert property (@(posedge clk) disable iff (rst) n_dreq >= 0 && n_dreq <= DREQ_MAX)
   else $error("omr_seg_chk: %0d descriptor requests in flight", n_dreq);
 
-  // Credits: never taken beyond what is available.
-  a_credit :
-  assert property (@(posedge clk) disable iff (rst) cr_take |-> cr_take_amt <= cr_avail)
-  else $error("omr_seg_chk: took %0d TX blocks with %0d available", cr_take_amt, cr_avail);
+  // Credits of a packet without payload: taken only while the key unit's counter allows it,
+  // and once per header without payload (the header queue holds two).
+  int                 ho_minus_hd;
+  logic               pk_open;
+  logic        [ 7:0] pk_cr;
+  int unsigned        pk_len;
+  wire                gat_fire = m_gat_valid && m_gat_ready;
+  wire                hd_fire = m_reqhd_valid && m_reqhd_ready;
+  wire                hd_nopay = (m_reqhd_data[`OMR_HD_PAYLEN+:`OMR_FLEN_W] == '0);
+  // The packet's payload with this piece, and the blocks its frame takes.
+  wire         [31:0] pk_sum = (m_gat_first ? 0 : pk_len) + 32'(m_gat_len);
+  wire         [31:0] pk_blk = (pk_sum + 32'd82 + 32'd63) / 32'd64;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ho_minus_hd <= 0;
+      pk_open     <= 1'b0;
+      pk_cr       <= '0;
+      pk_len      <= 0;
+    end else begin
+      ho_minus_hd <= ho_minus_hd + int'(m_hocr_take) - int'(hd_fire && hd_nopay);
+      if (gat_fire) begin
+        pk_open <= !m_gat_last;
+        pk_len  <= pk_sum;
+        if (m_gat_first) pk_cr <= m_gat_cr;
+      end
+    end
+  end
+
+  a_ho_room :
+  assert property (@(posedge clk) disable iff (rst) m_hocr_take |-> s_hocr_room)
+  else $error("omr_seg_chk: a frame without payload took credits the key unit did not allow");
+
+  a_ho_count :
+  assert property (@(posedge clk) disable iff (rst) ho_minus_hd >= 0 && ho_minus_hd <= 2)
+  else $error("omr_seg_chk: %0d credit takes ahead of headers without payload", ho_minus_hd);
+
+  a_gat_cr_same :
+  assert property (@(posedge clk) disable iff (rst) gat_fire && !m_gat_first |-> m_gat_cr == pk_cr)
+  else $error("omr_seg_chk: piece carries %0d blocks, its packet %0d", m_gat_cr, pk_cr);
+
+  a_gat_cr_amount :
+  assert property (@(posedge clk) disable iff (rst)
+      gat_fire && m_gat_last |->
+      32'(m_gat_cr) == ((pk_sum == 0) ? 32'd0 : pk_blk))
+  else
+    $error(
+        "omr_seg_chk: packet of %0d payload bytes carries %0d blocks, expected %0d",
+        pk_sum,
+        m_gat_cr,
+        (pk_sum == 0) ? 0 : pk_blk
+    );
+
+  a_gat_first :
+  assert property (@(posedge clk) disable iff (rst) gat_fire |-> m_gat_first == !pk_open)
+  else $error("omr_seg_chk: gather pieces of a packet not consecutive");
 
   // Headers and packets pair by order: a packet's pieces follow its header, so the headers
   // accepted minus the packets ended stays within the two FIFOs' depths.
@@ -302,7 +359,7 @@ bind omr_seg omr_seg_chk #(
     .m_err_valid     (m_err_valid),
     .m_err_ready     (m_err_ready),
     .m_err_qid       (m_err_qid),
-    .cr_take         (cr_take),
-    .cr_take_amt     (cr_take_amt),
-    .cr_avail        (cr_avail)
+    .m_gat_cr        (m_gat_cr),
+    .s_hocr_room     (s_hocr_room),
+    .m_hocr_take     (m_hocr_take)
 );

@@ -3,7 +3,9 @@
 // descriptors by frame handle (beat count and last-beat byte count from the PAYLEN of the
 // handle's descriptor, contiguous keep; a handle offered only while free, named by one
 // descriptor, and freed with its frame's credits); credits
-// returned never exceed credits taken by the senders' formula ceil((82 + PAYLEN) / 64); raw
+// returned never exceed credits taken by the senders' formula ceil((82 + PAYLEN) / 64), taken
+// at the descriptor for a response frame or a request frame without payload and counted at the
+// first payload beat for a request frame with payload; raw
 // frames fit the TX FIFO; the TX FIFO drops no beat for lack of room; on the MAC port, hold
 // rules, no underrun inside a frame, tkeep full but on the last beat and contiguous, tuser only
 // on tlast.
@@ -79,6 +81,10 @@ module omr_txb_chk #(
 
   function automatic int need(logic [`OMR_HD_W-1:0] d);
     return (int'(d[`OMR_HD_PAYLEN+:LEN_W]) + 145) >> 6;
+  endfunction
+
+  function automatic int need_len(int l);
+    return (l + 145) >> 6;
   endfunction
 
   function automatic bit keep_ok(logic [KEEP_W-1:0] k);
@@ -251,13 +257,21 @@ module omr_txb_chk #(
           end
           used_h[c][int'(ha_hdl[c])] = 1'b1;
         end
-        if (hd_fire[c]) begin
+        // A response frame's credits are taken before its descriptor; a request frame's with
+        // payload before its gather (counted here at its first payload beat, which comes
+        // later), one without payload before its descriptor (TX frame builder chapter, Credits).
+        if (hd_fire[c] && (c == 0 || int'(hd_desc[c][`OMR_HD_PAYLEN+:LEN_W]) == 0)) begin
           oc = oc + need(hd_desc[c]);
+        end
+        if (hd_fire[c]) begin
           if (!used_h[c].exists(int'(hd_hdl[c])) || len_h[c].exists(int'(hd_hdl[c]))) begin
             $error("omr_txb_chk: class %0d descriptor with handle %0d not taken or reused", c,
                    hd_hdl[c]);
           end
           len_h[c][int'(hd_hdl[c])] = int'(hd_desc[c][`OMR_HD_PAYLEN+:LEN_W]);
+        end
+        if (dt_fire[c] && c == 1 && beats[c] == 0 && len_h[c].exists(int'(dt_hdl[c]))) begin
+          oc = oc + need_len(len_h[c][int'(dt_hdl[c])]);
         end
         if (cr_valid[c]) begin
           if (!len_h[c].exists(int'(m_cr_hdl))) begin

@@ -10,7 +10,9 @@
 //   client's next request; the walk's fill re-enters the pipeline. On the two gather clients
 //   results leave per queue in request order and across queues as soon as they are ready (a
 //   packet's pieces consecutive; each piece carries its TX buffer frame handle); on the two
-//   placement clients they leave in client order.
+//   placement clients they leave in client order. The gather request stream takes the TX
+//   buffer request credits of each packet as its first piece leaves (omr_ktu_cred), so a
+//   packet waiting for a walk holds none.
 // Handshakes: s_<client> valid/ready; m_greq/m_grsp valid/ready; m_rplr/m_rtxr have no ready
 //   (the client limits its outstanding requests); m_err valid/ready; register bus ack next cycle.
 // Latency: a hit accepted in cycle t is on its result stream in t+8 at the earliest; a miss adds
@@ -23,7 +25,9 @@ module omr_ktu #(
     parameter integer KEY_ENTRIES  = 128,
     parameter integer PAGE_ENTRIES = 256,
     parameter integer KTU_WALKS    = 4,
-    parameter integer REQ_DEPTH    = 64    // request entries of each gather client
+    parameter integer REQ_DEPTH    = 64,   // request entries of each gather client
+    parameter integer REQ_CREDITS  = 384,  // TX frame builder request credits (64-byte blocks)
+    parameter integer MAX_MTU      = 4096  // largest MTU
 ) (
     input  wire                       clk,
     input  wire                       rst,
@@ -38,6 +42,12 @@ module omr_ktu #(
     input  wire                       s_gat_first,
     input  wire                       s_gat_last,
     input  wire [     `OMR_TXH_W-1:0] s_gat_hdl,       // TX buffer frame handle of the packet
+    input  wire [                7:0] s_gat_cr,        // its TX buffer blocks (0: no payload)
+    // TX buffer request credits: returns, and frames without payload (taken by the segmenter)
+    input  wire                       s_reqcr_valid,   // credits returned (no ready)
+    input  wire [                9:0] s_reqcr_amt,     // 64-byte blocks
+    input  wire                       s_hocr_take,     // a frame without payload took its blocks
+    output wire                       m_hocr_room,     // the counter allows such a take
     // Read-response gather pieces from the responder (remote read)
     input  wire                       s_rrd_valid,
     output wire                       s_rrd_ready,
@@ -143,6 +153,9 @@ module omr_ktu #(
 );
 
   localparam integer NCL = 4;
+  // The gather client's request tag also carries its packet's TX buffer blocks.
+  localparam integer CRB_W = 8;
+  localparam integer GTAG_W = `OMR_TAG_W + CRB_W;
   // Placement clients keep eight entries; the gather clients REQ_DEPTH (Key and translation
   // unit chapter, Request queues). Entry references are {client, entry} of the wider width.
   localparam integer PL_DEPTH = 8;
@@ -246,7 +259,6 @@ module omr_ktu #(
   wire [      NCL*QID_W-1:0] head_qid;
   wire [            NCL-1:0] head_first;
   wire [            NCL-1:0] head_last;
-  wire [ NCL*`OMR_TAG_W-1:0] head_tag;
   wire [            NCL-1:0] pop;
   wire [     NCL*SLOT_W-1:0] rel_slot;
   wire [            NCL-1:0] rep_req;
@@ -265,8 +277,11 @@ module omr_ktu #(
   wire [    `OMR_FLEN_W-1:0] cm_len_b;
 
   // Result streams
+  wire [               15:0] cr_avail;
   wire [            NCL-1:0] out_valid;
-  wire [            NCL-1:0] out_ready = {2'b11, m_grsp_ready, m_greq_ready};
+  wire [            NCL-1:0] out_ready;
+  wire [          CRB_W-1:0] out_cr;
+  wire                       greq_cover_ready;
   wire [NCL*`OMR_ADDR_W-1:0] out_addr;
   wire [NCL*`OMR_FLEN_W-1:0] out_len;
   wire [            NCL-1:0] out_first;
@@ -288,13 +303,26 @@ module omr_ktu #(
       wire [DEP-1:0] c_cand;
       wire [ SW-1:0] c_rel_next;
       wire           c_cm = cm_valid && cm_ref[REF_W-1:SLOT_W] == g[1:0];
+      // Tags: the gather client's carry its packet's TX buffer blocks above the tag bits.
+      localparam integer TW = (g == 0) ? GTAG_W : `OMR_TAG_W;
+      wire [TW-1:0] c_in_tag;
+      wire [TW-1:0] c_head_tag;
+      wire [TW-1:0] c_out_tag;
+      if (g == 0) begin : g_cr_tag
+        assign c_in_tag = {s_gat_cr, in_tag[g*`OMR_TAG_W+:`OMR_TAG_W]};
+        assign out_cr   = c_out_tag[`OMR_TAG_W+:CRB_W];
+      end else begin : g_tag
+        assign c_in_tag = in_tag[g*`OMR_TAG_W+:`OMR_TAG_W];
+      end
+      assign out_tag[g*`OMR_TAG_W+:`OMR_TAG_W] = c_out_tag[`OMR_TAG_W-1:0];
 
 
       omr_ktu_rq #(
           .QID_W   (QID_W),
           .DEPTH   (DEP),
           .QP_ORDER((g < 2) ? 1 : 0),
-          .ISS_MAX (PL_DEPTH)
+          .ISS_MAX (PL_DEPTH),
+          .TAG_W   (TW)
       ) u_rq (
           .clk        (clk),
           .rst        (rst),
@@ -308,7 +336,7 @@ module omr_ktu #(
           .s_first    (in_first[g]),
           .s_last     (in_last[g]),
           .s_acc      (in_acc[g*2+:2]),
-          .s_tag      (in_tag[g*`OMR_TAG_W+:`OMR_TAG_W]),
+          .s_tag      (c_in_tag),
           .m_iss_valid(iss_valid[g]),
           .m_iss_slot (c_iss_slot),
           .s_iss_take (iss_take[g]),
@@ -326,7 +354,7 @@ module omr_ktu #(
           .m_rel_qid  (head_qid[g*QID_W+:QID_W]),
           .m_rel_first(head_first[g]),
           .m_rel_last (head_last[g]),
-          .m_rel_tag  (head_tag[g*`OMR_TAG_W+:`OMR_TAG_W]),
+          .m_rel_tag  (c_head_tag),
           .m_rel_next (c_rel_next),
           .s_pop      (pop[g]),
           .s_pop_slot (c_rel_slot)
@@ -336,7 +364,8 @@ module omr_ktu #(
       omr_ktu_rob #(
           .DEPTH   (DEP),
           .REPORT  ((g < 2) ? 1 : 0),
-          .QP_ORDER((g < 2) ? 1 : 0)
+          .QP_ORDER((g < 2) ? 1 : 0),
+          .TAG_W   (TW)
       ) u_rob (
           .clk         (clk),
           .rst         (rst),
@@ -354,7 +383,7 @@ module omr_ktu #(
           .m_rel_slot  (c_rel_slot),
           .s_head_first(head_first[g]),
           .s_head_last (head_last[g]),
-          .s_head_tag  (head_tag[g*`OMR_TAG_W+:`OMR_TAG_W]),
+          .s_head_tag  (c_head_tag),
           .s_head_next (c_rel_next),
           .m_pop       (pop[g]),
           .m_rep_req   (rep_req[g]),
@@ -368,7 +397,7 @@ module omr_ktu #(
           .m_last      (out_last[g]),
           .m_err       (out_err[g]),
           .m_syn       (out_syn[g*`OMR_ERR_W+:`OMR_ERR_W]),
-          .m_tag       (out_tag[g*`OMR_TAG_W+:`OMR_TAG_W])
+          .m_tag       (c_out_tag)
       );
 
       if (SW < SLOT_W) begin : g_narrow
@@ -668,14 +697,37 @@ module omr_ktu #(
     end
   endfunction
 
-  assign m_reg_ack    = reg_ack_reg;
-  assign m_reg_rdata  = reg_rdata_reg;
-  assign m_reg_err    = reg_err_reg;
+  assign m_reg_ack   = reg_ack_reg;
+  assign m_reg_rdata = reg_rdata_reg;
+  assign m_reg_err   = reg_err_reg;
 
   // -------------------------------------------------------------------------------------------
   // Result streams
   // -------------------------------------------------------------------------------------------
-  assign m_greq_valid = out_valid[0];
+  // The gather request stream passes the credit gate; the others leave as released.
+  assign out_ready   = {2'b11, m_grsp_ready, greq_cover_ready};
+
+  omr_ktu_cred #(
+      .INIT   (REQ_CREDITS),
+      .MAX_MTU(MAX_MTU),
+      .AMT_W  (CRB_W),
+      .CR_W   (16)
+  ) u_cred (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (out_valid[0]),
+      .s_ready    (greq_cover_ready),
+      .s_first    (out_first[0]),
+      .s_amt      (out_cr),
+      .m_valid    (m_greq_valid),
+      .m_ready    (m_greq_ready),
+      .s_ho_take  (s_hocr_take),
+      .m_ho_room  (m_hocr_room),
+      .s_ret_valid(s_reqcr_valid),
+      .s_ret_amt  (s_reqcr_amt),
+      .avail      (cr_avail)
+  );
+
   assign m_greq_addr  = out_addr[0+:`OMR_ADDR_W];
   assign m_greq_len   = out_len[0+:`OMR_FLEN_W];
   assign m_greq_first = out_first[0];
@@ -731,10 +783,10 @@ module omr_ktu #(
   // the tags of the gather streams, the syndromes of the gather streams (reported on m_err),
   // the miss queue's ready (never low: one entry per request entry, checked by the bound
   // checker), the walk count (checked by the bound checker), the error queue count, byte 3 of
-  // a merged ARG write.
+  // a merged ARG write, the credit count (checked by the bound checker).
   wire unused_ktu = ^{out_first[3:2], out_tag[`OMR_TAG_W+`OMR_TXH_W+:`OMR_TAG_W-`OMR_TXH_W],
       out_tag[`OMR_TXH_W+:`OMR_TAG_W-`OMR_TXH_W], out_syn[2*`OMR_ERR_W-1:0], miss_ready, walks,
-      err_count, arg_merged[31:24], rep_req[3:2], head_slot, rel_slot};
+      err_count, arg_merged[31:24], rep_req[3:2], head_slot, rel_slot, cr_avail};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -19,7 +19,8 @@
 module omr_ktu_rob #(
     parameter integer DEPTH    = 8,
     parameter integer REPORT   = 1,
-    parameter integer QP_ORDER = 0
+    parameter integer QP_ORDER = 0,
+    parameter integer TAG_W    = `OMR_TAG_W  // request tag bits
 ) (
     input  wire                     clk,           // clock
     input  wire                     rst,           // synchronous reset, active high
@@ -39,7 +40,7 @@ module omr_ktu_rob #(
     output wire [$clog2(DEPTH)-1:0] m_rel_slot,    // entry being released
     input  wire                     s_head_first,  // its first flag
     input  wire                     s_head_last,   // its last flag
-    input  wire [   `OMR_TAG_W-1:0] s_head_tag,    // its tag
+    input  wire [        TAG_W-1:0] s_head_tag,    // its tag
     input  wire [$clog2(DEPTH)-1:0] s_head_next,   // next entry of its packet (QP_ORDER = 1)
     output wire                     m_pop,         // entry m_rel_slot released
     // error report request (failed request at the head)
@@ -55,7 +56,7 @@ module omr_ktu_rob #(
     output wire                     m_last,        // last piece of the request or packet
     output wire                     m_err,         // refused
     output wire [   `OMR_ERR_W-1:0] m_syn,         // its syndrome
-    output wire [   `OMR_TAG_W-1:0] m_tag          // request tag
+    output wire [        TAG_W-1:0] m_tag          // request tag
 );
 
   localparam integer SLOT_W = $clog2(DEPTH);
@@ -67,7 +68,7 @@ module omr_ktu_rob #(
   localparam integer O_ERR = O_LAST + 1;
   localparam integer O_SYN = O_ERR + 1;
   localparam integer O_TAG = O_SYN + `OMR_ERR_W;
-  localparam integer OUT_W = O_TAG + `OMR_TAG_W;
+  localparam integer OUT_W = O_TAG + TAG_W;
   localparam integer OUT_DEPTH = 2;
 
   generate
@@ -229,7 +230,7 @@ module omr_ktu_rob #(
   assign m_last  = out_q[O_LAST];
   assign m_err   = out_q[O_ERR];
   assign m_syn   = out_q[O_SYN+:`OMR_ERR_W];
-  assign m_tag   = out_q[O_TAG+:`OMR_TAG_W];
+  assign m_tag   = out_q[O_TAG+:TAG_W];
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The output queue's count is not needed: its registered s_ready gates the release.

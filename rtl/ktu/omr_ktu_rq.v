@@ -24,7 +24,8 @@ module omr_ktu_rq #(
     parameter integer QID_W    = 15,
     parameter integer DEPTH    = 8,
     parameter integer QP_ORDER = 0,
-    parameter integer ISS_MAX  = 8   // most requests accepted and not yet issued
+    parameter integer ISS_MAX  = 8,  // most requests accepted and not yet issued
+    parameter integer TAG_W    = `OMR_TAG_W  // client tag bits kept per entry
 ) (
     input  wire                     clk,          // clock
     input  wire                     rst,          // synchronous reset, active high
@@ -39,7 +40,7 @@ module omr_ktu_rq #(
     input  wire                     s_first,      // first piece of a packet
     input  wire                     s_last,       // last piece of a packet
     input  wire [              1:0] s_acc,        // OMR_ACC_* access
-    input  wire [   `OMR_TAG_W-1:0] s_tag,        // client tag
+    input  wire [        TAG_W-1:0] s_tag,        // client tag
     // issue to the lookup pipeline
     output wire                     m_iss_valid,  // an unissued request
     output wire [$clog2(DEPTH)-1:0] m_iss_slot,   // its entry
@@ -61,7 +62,7 @@ module omr_ktu_rq #(
     output wire [        QID_W-1:0] m_rel_qid,    // its queue
     output wire                     m_rel_first,  // its first flag
     output wire                     m_rel_last,   // its last flag
-    output wire [   `OMR_TAG_W-1:0] m_rel_tag,    // its tag
+    output wire [        TAG_W-1:0] m_rel_tag,    // its tag
     output wire [$clog2(DEPTH)-1:0] m_rel_next,   // next entry of its packet (QP_ORDER = 1)
     input  wire                     s_pop,        // an entry released (its last piece out)
     input  wire [$clog2(DEPTH)-1:0] s_pop_slot    // that entry
@@ -80,6 +81,9 @@ module omr_ktu_rq #(
     if (QP_ORDER != 0 && QP_ORDER != 1) begin : g_bad_order
       $error("omr_ktu_rq: QP_ORDER must be 0 or 1");
     end
+    if (TAG_W < 1) begin : g_bad_tag
+      $error("omr_ktu_rq: TAG_W must be at least 1");
+    end
   endgenerate
 
   reg  [      QID_W-1:0] qid_mem   [0:DEPTH-1];
@@ -90,7 +94,7 @@ module omr_ktu_rq #(
   reg                    first_mem [0:DEPTH-1];
   reg                    last_mem  [0:DEPTH-1];
   reg  [            1:0] acc_mem   [0:DEPTH-1];
-  reg  [ `OMR_TAG_W-1:0] tag_mem   [0:DEPTH-1];
+  reg  [      TAG_W-1:0] tag_mem   [0:DEPTH-1];
 
   wire                   push;
   wire [     SLOT_W-1:0] tail_slot;

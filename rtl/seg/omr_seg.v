@@ -3,21 +3,22 @@
 //   WQE blocks from the descriptor cache, and cuts messages (Write, Write with immediate, Send,
 //   Send with immediate, Read request, raw frame) into per-packet header descriptors and gather
 //   pieces, in the order the services become ready; checks burst, window and token bucket
-//   before every packet and takes TX buffer credits; writes back the requester TX group of the
-//   context and reports to the scheduler; flushes the SQ of a queue in the ERROR state with one
-//   CQE per WQE; applies rewinds. See the segmenter chapter of the specification.
+//   before every packet (the TX buffer credits of a packet with payload are taken by the key
+//   unit at its gather, those of a packet without payload here); writes back the requester TX
+//   group of the context and reports to the scheduler; flushes the SQ of a queue in the ERROR
+//   state with one CQE per WQE; applies rewinds. See the segmenter chapter of the specification.
 // Latency: dispatch to context request 2 cycles; context response to block request 3 cycles;
 //   block response to the first header descriptor about 9 cycles (store, check, engine load).
-// Handshakes: valid/ready on every channel except s_ctx_rsp, s_drsp and s_reqcr (no ready:
-//   the segmenter reserved the space, one READ per slot and DREQ_MAX block requests) and the
-//   stop strobes s_inv and s_estop (a queue's INVAL and error kick, taken elsewhere that cycle).
+// Handshakes: valid/ready on every channel except s_ctx_rsp and s_drsp (no ready: the
+//   segmenter reserved the space, one READ per slot and DREQ_MAX block requests), the credit
+//   strobe m_hocr_take (only while s_hocr_room) and the stop strobes s_inv and s_estop (a
+//   queue's INVAL and error kick, taken elsewhere that cycle).
 `include "omr_defs.vh"
 module omr_seg #(
-    parameter QID_W           = 15,
-    parameter NUM_QP          = 16384,
-    parameter NUM_RAW         = 64,
-    parameter MAX_MTU         = 4096,
-    parameter REQ_CREDIT_INIT = 512
+    parameter QID_W   = 15,
+    parameter NUM_QP  = 16384,
+    parameter NUM_RAW = 64,
+    parameter MAX_MTU = 4096
 ) (
     input  wire                          clk,               // clock
     input  wire                          rst,               // synchronous reset
@@ -77,7 +78,8 @@ module omr_seg #(
     output wire                          m_gat_first,       // first piece of a packet
     output wire                          m_gat_last,        // last piece of a packet
     output wire [        `OMR_TXH_W-1:0] m_gat_hdl,         // its TX buffer frame handle
-    // header descriptors to the TX frame builder, credits back
+    output wire [                   7:0] m_gat_cr,          // its packet's TX buffer blocks
+    // header descriptors to the TX frame builder; credits of frames without payload
     output wire                          m_reqhd_valid,     // descriptor valid
     input  wire                          m_reqhd_ready,     // taken
     output wire [         `OMR_HD_W-1:0] m_reqhd_data,      // header descriptor
@@ -85,8 +87,8 @@ module omr_seg #(
     input  wire                          s_reqhdl_valid,    // free frame handle offered
     output wire                          s_reqhdl_ready,    // taken
     input  wire [        `OMR_TXH_W-1:0] s_reqhdl_hdl,      // the handle
-    input  wire                          s_reqcr_valid,     // credits returned (no ready)
-    input  wire [                   9:0] s_reqcr_amt,       // 64-byte blocks
+    input  wire                          s_hocr_room,       // blocks for a header-only frame
+    output wire                          m_hocr_take,       // a header-only frame took them
     input  wire                          s_reqin_done,      // a frame's payload read (pulse)
     input  wire [        `OMR_TXH_W-1:0] s_reqin_hdl,       // that frame's handle
     // window records to requester retransmission
@@ -137,7 +139,6 @@ module omr_seg #(
 
   localparam NSLOT = `OMR_SCHED_AHEAD;
   localparam SLOT_W = $clog2(NSLOT);
-  localparam CR_W = 16;
   localparam DREQ_MAX = 16;
   // Descriptor tag: {hint, flush, slot, block} (omr_seg_ctl, omr_seg_wqe).
   localparam TAG_HINT = 7;
@@ -166,10 +167,6 @@ module omr_seg #(
     end
     if (NUM_QP < 1 || NUM_RAW < 1) begin : g_bad_num
       $error("omr_seg: NUM_QP and NUM_RAW must be at least 1");
-    end
-    if (REQ_CREDIT_INIT < (MAX_MTU + FRAME_OVH + 63) / 64 || REQ_CREDIT_INIT > 65535) begin
-      : g_bad_credit
-      $error("omr_seg: REQ_CREDIT_INIT must cover one frame of MAX_MTU and be below 2^16");
     end
   endgenerate
 
@@ -364,9 +361,6 @@ module omr_seg #(
   wire [               SLOT_W-1:0] sb_slot;
   wire [                      3:0] sb_idx;
   wire [                    127:0] sb_sge;
-  wire [                 CR_W-1:0] cr_avail;
-  wire                             cr_take;
-  wire [                 CR_W-1:0] cr_take_amt;
   wire                             fcqe_valid;
   wire                             fcqe_ready;
   wire [           `OMR_CQR_W-1:0] fcqe_data;
@@ -757,8 +751,7 @@ module omr_seg #(
   omr_seg_eng #(
       .NSLOT  (NSLOT),
       .QID_W  (QID_W),
-      .MAX_MTU(MAX_MTU),
-      .CR_W   (CR_W)
+      .MAX_MTU(MAX_MTU)
   ) u_eng (
       .clk             (clk),
       .rst             (rst),
@@ -835,9 +828,8 @@ module omr_seg #(
       .st_sge_off      (st_sge_off),
       .st_hwm          (st_hwm),
       .st_rd_new       (st_rd_new),
-      .cr_avail        (cr_avail),
-      .cr_take         (cr_take),
-      .cr_take_amt     (cr_take_amt),
+      .ho_room         (s_hocr_room),
+      .ho_take         (m_hocr_take),
       .m_gat_valid     (m_gat_valid),
       .m_gat_ready     (m_gat_ready),
       .m_gat_qid       (m_gat_qid),
@@ -848,6 +840,7 @@ module omr_seg #(
       .m_gat_first     (m_gat_first),
       .m_gat_last      (m_gat_last),
       .m_gat_hdl       (m_gat_hdl),
+      .m_gat_cr        (m_gat_cr),
       .m_reqhd_valid   (m_reqhd_valid),
       .m_reqhd_ready   (m_reqhd_ready),
       .m_reqhd_data    (m_reqhd_data),
@@ -880,20 +873,6 @@ module omr_seg #(
       .ev_stop_burst   (ev_stop_burst),
       .ev_stop_win     (ev_stop_win),
       .ev_stop_tok     (ev_stop_tok)
-  );
-
-  // TX buffer credits: blocks returned by the TX frame builder.
-  omr_credit_cnt #(
-      .WIDTH(CR_W),
-      .INIT (REQ_CREDIT_INIT)
-  ) u_credit (
-      .clk     (clk),
-      .rst     (rst),
-      .take    (cr_take),
-      .take_amt(cr_take_amt),
-      .give    (s_reqcr_valid),
-      .give_amt({{(CR_W - 10) {1'b0}}, s_reqcr_amt}),
-      .avail   (cr_avail)
   );
 
   // ------------------------------------------------------------------------------------------

@@ -3,11 +3,12 @@
 //   frame builder), gather pieces (to the key unit), window records (to requester
 //   retransmission) and CQE requests of signaled raw frames (to the segmenter's CQE merge).
 //   Each header descriptor leaves with a TX buffer frame handle taken from the TX frame
-//   builder's free list (the frame's credits were taken by the engine before the push); the
-//   handle is queued, and every gather piece of that packet leaves with it (the packets'
-//   pieces are in header order). A raw-frame CQE request is queued with its frame's handle and
-//   leaves only once the TX frame builder has read that frame's whole payload (s_reqin_done
-//   names the frame's handle; frames of different queues may finish in any order).
+//   builder's free list (a frame without payload took its credits in the engine; the key unit
+//   takes those of a frame with payload at its gather); the handle is queued, and every gather
+//   piece of that packet leaves with it (the packets' pieces are in header order). A raw-frame
+//   CQE request is queued with its frame's handle and leaves only once the TX frame builder has
+//   read that frame's whole payload (s_reqin_done names the frame's handle; frames of different
+//   queues may finish in any order).
 // Latency: one cycle from a push to the FIFO output; a header waits for a free handle, a
 //   gather piece for its packet's header (it may leave in the header's cycle, with the handle
 //   the header takes); a raw-frame CQE request waits for its frame's payload read in addition.

@@ -4,20 +4,21 @@
 //   gather pieces split at SGE boundaries, a window record with a message's first packet and a
 //   CQE request for a signaled raw frame. Before every packet it checks the burst, the window,
 //   the token bucket and the window-record room (a failed check ends the service: the slot is
-//   stored back with the reason) and takes the packet's TX buffer blocks. At a message end or
-//   a stop it stores the slot's state back to the control block.
+//   stored back with the reason). A packet without payload takes its TX buffer blocks here;
+//   a packet with payload carries its blocks on its gather pieces, and the key unit takes them
+//   as the packet's gather leaves it. At a message end or a stop it stores the slot's state
+//   back to the control block.
 // Latency: the load pipeline (omr_seg_load) prepares the next message while the active one
 //   emits; the swap costs no cycle. The active message emits a header and its first piece in
 //   the same cycle, then one piece per cycle: one packet per cycle for single-piece packets.
 // Handshakes: the next message is taken with swap; the m_* outputs leave through FIFOs
-//   (valid/ready); a packet starts only when every FIFO it uses has room and the credit counter
-//   covers it.
+//   (valid/ready); a packet starts only when every FIFO it uses has room and, without payload,
+//   when ho_room allows its blocks.
 `include "omr_defs.vh"
 module omr_seg_eng #(
     parameter NSLOT   = 8,
     parameter QID_W   = 15,
-    parameter MAX_MTU = 4096,
-    parameter CR_W    = 16
+    parameter MAX_MTU = 4096
 ) (
     input  wire                             clk,               // clock
     input  wire                             rst,               // synchronous reset
@@ -97,10 +98,9 @@ module omr_seg_eng #(
     output reg  [          `OMR_MLEN_W-1:0] st_sge_off,        // offset in that SGE
     output reg  [           `OMR_PSN_W-1:0] st_hwm,            // high-water PSN
     output reg                              st_rd_new,         // a Read sent as a first copy
-    // TX buffer credits
-    input  wire [                 CR_W-1:0] cr_avail,          // blocks available
-    output wire                             cr_take,           // take blocks
-    output wire [                 CR_W-1:0] cr_take_amt,       // blocks taken
+    // TX buffer credits of packets without payload (the key unit's counter)
+    input  wire                             ho_room,           // such a packet may start
+    output wire                             ho_take,           // one started: blocks taken
     // gather pieces to the key unit
     output wire                             m_gat_valid,       // piece valid
     input  wire                             m_gat_ready,       // piece taken
@@ -112,6 +112,7 @@ module omr_seg_eng #(
     output wire                             m_gat_first,       // first piece of packet
     output wire                             m_gat_last,        // last piece of packet
     output wire [           `OMR_TXH_W-1:0] m_gat_hdl,         // its TX buffer frame handle
+    output wire [                      7:0] m_gat_cr,          // its packet's TX buffer blocks
     // header descriptors to the TX frame builder
     output wire                             m_reqhd_valid,     // descriptor valid
     input  wire                             m_reqhd_ready,     // descriptor taken
@@ -160,7 +161,7 @@ module omr_seg_eng #(
   // Frame bytes besides the payload: headers, an optional tag and the CRC trailer.
   localparam FRAME_OVH = `OMR_HDRS_LEN + `OMR_VLAN_LEN + `OMR_CRC_LEN;
   localparam MTU_MIN = 256;
-  localparam GAT_W = QID_W + `OMR_PD_W + `OMR_KEY_W + `OMR_VA_W + PAY_W + 2;
+  localparam GAT_W = BLKC_W + QID_W + `OMR_PD_W + `OMR_KEY_W + `OMR_VA_W + PAY_W + 2;
   localparam WREC_W = QID_W + `OMR_IDX_W + 2 * `OMR_PSN_W + `OMR_OPC_W + 1 + 64 +
       `OMR_MLEN_W + `OMR_CQN_W + `OMR_MSN_W + 3 + 2 * 128;
 
@@ -170,9 +171,6 @@ module omr_seg_eng #(
     end
     if (QID_W < 2 || QID_W > `OMR_QIDF_W) begin : g_bad_qid_w
       $error("omr_seg_eng: QID_W must be 2 to 16");
-    end
-    if (CR_W < BLKC_W || CR_W > 32) begin : g_bad_cr_w
-      $error("omr_seg_eng: CR_W must be 7 to 32");
     end
     if (MAX_MTU < MTU_MIN || MAX_MTU > 4096) begin : g_bad_mtu
       $error("omr_seg_eng: MAX_MTU must be 256 to 4096");
@@ -332,8 +330,11 @@ module omr_seg_eng #(
   // A message whose first packet is a retransmission has its window record already.
   assign need_wrec = firstp_reg && !ac_raw && (rpl_reg == {`OMR_PSN_W{1'b0}});
   assign need_rcqe = ac_raw && ac_flags[`OMR_WQF_SIGNALED];
-  assign res_ok     = (cr_avail >= {{(CR_W - BLKC_W) {1'b0}}, blk_need}) && hd_ready &&
-      gat_ready && (!need_rcqe || rcqe_ready);
+  // Credits: a packet with payload takes its blocks at the key unit's gather release, so a
+  // packet that waits for a key or page walk holds none; one without payload has no gather
+  // and takes them here.
+  assign res_ok     = ((pay_reg != {PAY_W{1'b0}}) || ho_room) && hd_ready && gat_ready &&
+      (!need_rcqe || rcqe_ready);
   assign hdr_go = bnd && !stop_burst && !stop_win && !stop_tok && !stop_kill && !stop_wrec &&
       res_ok;
   assign ar_inc = {1'b0, ar_reg} + 9'd1;
@@ -347,8 +348,7 @@ module omr_seg_eng #(
       ((ac_ack_every != 8'd0) && (ar_inc >= {1'b0, ac_ack_every}));
   assign psn_adv = ac_raw ? {PKT_W{1'b0}} : ac_read ? ac_rd_psns : {{(PKT_W - 1) {1'b0}}, 1'b1};
 
-  assign cr_take = hdr_go;
-  assign cr_take_amt = {{(CR_W - BLKC_W) {1'b0}}, blk_need};
+  assign ho_take = hdr_go && (pay_reg == {PAY_W{1'b0}});
 
   // ------------------------------------------------------------------------------------------
   // Pieces: min(SGE remainder, packet remainder). At a packet start the packet remainder is
@@ -684,8 +684,16 @@ module omr_seg_eng #(
       .hd       (hd_word)
   );
 
+  // The packet's blocks on each of its pieces (the key unit takes them at the first piece);
+  // zero for a packet without payload, whose blocks were taken with its header.
+  reg [BLKC_W-1:0] pblk_reg;
+  always @(posedge clk) begin
+    if (hdr_go) pblk_reg <= blk_need;
+  end
+
   assign gat_push = piece_go || zero_pkt;
   assign gat_word = {
+    zero_pkt ? {BLKC_W{1'b0}} : hdr_go ? blk_need : pblk_reg,
     ac_qid,
     ac_pd,
     zero_pkt ? {`OMR_KEY_W{1'b0}} : cur_key_reg,
@@ -695,7 +703,8 @@ module omr_seg_eng #(
     zero_pkt || piece_last
   };
 
-  assign {m_gat_qid, m_gat_pd, m_gat_key, m_gat_va, m_gat_len, m_gat_first, m_gat_last} = gat_out;
+  assign {m_gat_cr, m_gat_qid, m_gat_pd, m_gat_key, m_gat_va, m_gat_len, m_gat_first,
+      m_gat_last} = gat_out;
 
   // Last PSN of the message, sent with its first packet: every packet, or every PSN of a Read.
   assign last_psn = npsn_reg + (ac_read ? ac_rd_psns : npk_reg) - 1'b1;

@@ -518,6 +518,9 @@ module omr_top #(
   // carried through the key unit and the DMA gather to the TX frame builder.
   wire [        `OMR_TXH_W-1:0] reqin_hdl;
   wire [        `OMR_TXH_W-1:0] gat_hdl;
+  wire [                   7:0] gat_cr;
+  wire                          hocr_room;
+  wire                          hocr_take;
   wire [        `OMR_TXH_W-1:0] rrd_hdl;
   wire [        `OMR_TXH_W-1:0] greq_hdl;
   wire [        `OMR_TXH_W-1:0] grsp_hdl;
@@ -1064,11 +1067,10 @@ module omr_top #(
   // WQE parser and segmenter
   // -------------------------------------------------------------------------------------------
   omr_seg #(
-      .QID_W          (QID_W),
-      .NUM_QP         (NUM_QP),
-      .NUM_RAW        (NUM_RAW),
-      .MAX_MTU        (MAX_MTU),
-      .REQ_CREDIT_INIT(TX_REQ_CREDITS)
+      .QID_W  (QID_W),
+      .NUM_QP (NUM_QP),
+      .NUM_RAW(NUM_RAW),
+      .MAX_MTU(MAX_MTU)
   ) u_seg (
       .clk             (clk),
       .rst             (rst),
@@ -1123,6 +1125,7 @@ module omr_top #(
       .m_gat_first     (gat_first),
       .m_gat_last      (gat_last),
       .m_gat_hdl       (gat_hdl),
+      .m_gat_cr        (gat_cr),
       .m_reqhd_valid   (reqhd_valid),
       .m_reqhd_ready   (reqhd_ready),
       .m_reqhd_data    (reqhd_desc),
@@ -1130,8 +1133,8 @@ module omr_top #(
       .s_reqhdl_valid  (reqhdl_valid),
       .s_reqhdl_ready  (reqhdl_ready),
       .s_reqhdl_hdl    (reqhdl_hdl),
-      .s_reqcr_valid   (reqcr_valid),
-      .s_reqcr_amt     (reqcr_amt),
+      .s_hocr_room     (hocr_room),
+      .m_hocr_take     (hocr_take),
       .s_reqin_done    (reqin_done),
       .s_reqin_hdl     (reqin_hdl),
       .m_wrec_valid    (wrec_valid),
@@ -1329,7 +1332,9 @@ module omr_top #(
       .KEY_ENTRIES (KEY_ENTRIES),
       .PAGE_ENTRIES(PAGE_ENTRIES),
       .KTU_WALKS   (KTU_WALKS),
-      .REQ_DEPTH   (KTU_REQ_DEPTH)
+      .REQ_DEPTH   (KTU_REQ_DEPTH),
+      .REQ_CREDITS (TX_REQ_CREDITS),
+      .MAX_MTU     (MAX_MTU)
   ) u_ktu (
       .clk           (clk),
       .rst           (rst),
@@ -1343,6 +1348,11 @@ module omr_top #(
       .s_gat_first   (gat_first),
       .s_gat_last    (gat_last),
       .s_gat_hdl     (gat_hdl),
+      .s_gat_cr      (gat_cr),
+      .s_reqcr_valid (reqcr_valid),
+      .s_reqcr_amt   (reqcr_amt),
+      .s_hocr_take   (hocr_take),
+      .m_hocr_room   (hocr_room),
       .s_rrd_valid   (rrd_valid),
       .s_rrd_ready   (rrd_ready),
       .s_rrd_qid     (rrd_qid),

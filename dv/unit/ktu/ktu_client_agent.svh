@@ -4,7 +4,10 @@
 // share of cycles on which no new request is started; hold stops new ones. At acceptance the
 // request goes to the scoreboard. On the gather clients each packet takes a frame handle from
 // the scoreboard's free handles when its first request is offered (waiting while none is free,
-// as a sender waits for a TX buffer handle) and every request of the packet carries it.
+// as a sender waits for a TX buffer handle) and every request of the packet carries it. On the
+// gather client every request of a packet also carries the packet's TX buffer blocks (the
+// request's cr when the test set it, else ceil((82 + packet length) / 64), at most MAX_BLK, and
+// 0 for a packet without payload), registered with the credit model by handle.
 class ktu_client_agent extends omr_component;
   vif_t                               vif;
   virtual omr_clk_if                  core;
@@ -16,6 +19,8 @@ class ktu_client_agent extends omr_component;
   bit                                 hold;
   longint unsigned                    n_acc;
   bit                [`OMR_TAG_W-1:0] pkt_hdl;
+  int unsigned                        pkt_cr;
+  ktu_cred_model                      cm;
 
   function new(string name, omr_component parent, vif_t vif, virtual omr_clk_if core, int c,
                ktu_scoreboard sb);
@@ -35,6 +40,18 @@ class ktu_client_agent extends omr_component;
     cur = null;
   endfunction
 
+  // Blocks of the packet whose first request is q[0].
+  function int unsigned packet_blocks();
+    int unsigned l = 0;
+    if (q[0].cr >= 0) return q[0].cr;
+    foreach (q[i]) begin
+      l += q[i].len;
+      if (q[i].last) break;
+    end
+    if (l == 0) return 0;
+    return ((l + 82 + 63) / 64 < MAX_BLK) ? (l + 82 + 63) / 64 : MAX_BLK;
+  endfunction
+
   virtual task run();
     vif.req_valid[c] <= 1'b0;
     forever begin
@@ -52,9 +69,14 @@ class ktu_client_agent extends omr_component;
       end
       if (cur == null && q.size() != 0 && !hold && !rng.chance(gap_pct)) begin
         if (c > CL_RRD || !q[0].first || sb.take_handle(c, pkt_hdl)) begin
+          if (c == CL_GAT && q[0].first) begin
+            pkt_cr = packet_blocks();
+            cm.set_blocks(int'(pkt_hdl), pkt_cr);
+          end
           cur             = q.pop_front();
           cur.offer_cycle = core.cycle + 1;
           if (c <= CL_RRD) cur.tag = pkt_hdl;
+          if (c == CL_GAT) cur.cr = int'(pkt_cr);
         end
       end
       vif.req_valid[c] <= (cur != null);
@@ -68,6 +90,7 @@ class ktu_client_agent extends omr_component;
         vif.req_last[c]  <= cur.last;
         vif.req_acc[c]   <= cur.acc;
         vif.req_tag[c]   <= cur.tag;
+        if (c == CL_GAT) vif.req_cr <= 8'(cur.cr);
       end
     end
   endtask

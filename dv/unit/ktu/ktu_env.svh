@@ -1,6 +1,7 @@
 // ktu_env: the key unit bench's components: a client agent and a result monitor per client,
 // the error-report monitor, the register driver, the DRAM model of the key table and page
-// lists, the reference model, the scoreboard and the cycle watchdog. idle() says every
+// lists, the TX buffer credit model, the reference model, the scoreboard and the cycle
+// watchdog. idle() says every
 // accepted request has all its results and every expected report came.
 class ktu_env extends omr_component;
   vif_t              vif;
@@ -12,6 +13,7 @@ class ktu_env extends omr_component;
   ktu_out_mon        om      [      NCL];
   ktu_err_mon        em;
   ktu_reg_driver     rd;
+  ktu_cred_model     cm;
   omr_watchdog       wd;
   longint unsigned   ev_count[`OMR_EV_W];
 
@@ -28,6 +30,8 @@ class ktu_env extends omr_component;
     end
     em = new("err_mon", this, vif, sb);
     rd = new("reg", this, vif);
+    cm = new("cred", this, vif, core);
+    ag[CL_GAT].cm = cm;
     wd = new("watchdog", this, core, 2_000_000);
   endfunction
 
@@ -40,6 +44,7 @@ class ktu_env extends omr_component;
       wd.run();
       dram.run();
       em.run();
+      cm.run();
       count_events();
       for (int c = 0; c < NCL; c++) begin
         automatic int k = c;

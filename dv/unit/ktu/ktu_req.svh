@@ -12,6 +12,9 @@ class ktu_req extends omr_transaction;
   bit                               last;
   bit              [           1:0] acc;
   bit              [`OMR_TAG_W-1:0] tag;
+  // Gather client: the packet's TX buffer blocks, carried on each of its requests; -1 on a
+  // packet's first request lets the agent compute them from the packet's length.
+  int                               cr = -1;
   // Expectations (ktu_ref_model)
   ktu_piece                         exp                                                   [$];
   bit                               exp_rep;

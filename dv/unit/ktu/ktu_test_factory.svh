@@ -7,6 +7,7 @@ function automatic ktu_test ktu_create_test(string name, ktu_env env);
   ktu_test_nonblock t_nonblock;
   ktu_test_walks    t_walks;
   ktu_test_inval    t_inval;
+  ktu_test_cred     t_cred;
   case (name)
     "random": begin
       t_random = new(name, env);
@@ -35,6 +36,10 @@ function automatic ktu_test ktu_create_test(string name, ktu_env env);
     "inval": begin
       t_inval = new(name, env);
       return t_inval;
+    end
+    "cred": begin
+      t_cred = new(name, env);
+      return t_cred;
     end
     default: return null;
   endcase

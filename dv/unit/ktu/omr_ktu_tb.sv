@@ -29,6 +29,9 @@ module omr_ktu_tb;
   assign tif.out_syn[CL_RRD]                          = '0;
   assign tif.out_tag[CL_GAT][`OMR_TAG_W-1:`OMR_TXH_W] = '0;
   assign tif.out_tag[CL_RRD][`OMR_TAG_W-1:`OMR_TXH_W] = '0;
+  // A frame without payload takes its blocks only while the unit allows it, as the segmenter
+  // does (its engine starts such a packet only with the room).
+  assign tif.ho_take                                  = tif.ho_want && tif.ho_room;
 
   omr_ktu #(
       .DATA_W      (DATA_W),
@@ -37,10 +40,12 @@ module omr_ktu_tb;
       .PAGE_ENTRIES(PAGE_ENTRIES),
       .KTU_WALKS   (KTU_WALKS),
 `ifdef CFG_BOOT
-      .REQ_DEPTH   (32)
+      .REQ_DEPTH   (32),
 `else
-      .REQ_DEPTH   (64)
+      .REQ_DEPTH   (64),
 `endif
+      .REQ_CREDITS (REQ_CREDITS),
+      .MAX_MTU     (MAX_MTU)
   ) u_dut (
       .clk           (clk),
       .rst           (tif.rst),
@@ -54,6 +59,11 @@ module omr_ktu_tb;
       .s_gat_first   (tif.req_first[CL_GAT]),
       .s_gat_last    (tif.req_last[CL_GAT]),
       .s_gat_hdl     (tif.req_tag[CL_GAT][`OMR_TXH_W-1:0]),
+      .s_gat_cr      (tif.req_cr),
+      .s_reqcr_valid (tif.cr_ret_valid),
+      .s_reqcr_amt   (tif.cr_ret_amt),
+      .s_hocr_take   (tif.ho_take),
+      .m_hocr_room   (tif.ho_room),
       .s_rrd_valid   (tif.req_valid[CL_RRD]),
       .s_rrd_ready   (tif.req_ready[CL_RRD]),
       .s_rrd_qid     (tif.req_qid[CL_RRD]),

@@ -17,6 +17,8 @@ package omr_ktu_tb_pkg;
   localparam int PAGE_ENTRIES = 32;
   localparam int KTU_WALKS = 2;
   localparam int NUM_QUEUES = 64 + 4;
+  localparam int MAX_MTU = 1024;
+  localparam int REQ_CREDITS = 46;
 `else
   localparam string CFG_NAME = "enclosure-100g";
   localparam int DATA_W = 512;
@@ -25,7 +27,14 @@ package omr_ktu_tb_pkg;
   localparam int PAGE_ENTRIES = 256;
   localparam int KTU_WALKS = 4;
   localparam int NUM_QUEUES = 16384 + 64;
+  localparam int MAX_MTU = 4096;
+  localparam int REQ_CREDITS = 384;
 `endif
+  // TX buffer blocks of a frame: ceil((82 + length) / 64) (TX frame builder chapter, Credits);
+  // a frame without payload takes HO_BLK, the largest (a raw frame of MAX_MTU + 82 bytes)
+  // MAX_BLK. REQ_CREDITS: the TX frame builder's request credits of the configuration.
+  localparam int HO_BLK = (82 + 63) / 64;
+  localparam int MAX_BLK = (82 + MAX_MTU + 82 + 63) / 64;
   localparam int KEEP_W = DATA_W / 8;
   localparam int NCL = 4;
   // Clients, in the key unit chapter's order
@@ -74,6 +83,7 @@ package omr_ktu_tb_pkg;
   `include "unit/ktu/ktu_ref_model.svh"
   `include "unit/ktu/ktu_scoreboard.svh"
   `include "unit/ktu/ktu_dram_model.svh"
+  `include "unit/ktu/ktu_cred_model.svh"
   `include "unit/ktu/ktu_client_agent.svh"
   `include "unit/ktu/ktu_out_mon.svh"
   `include "unit/ktu/ktu_err_mon.svh"
@@ -87,5 +97,6 @@ package omr_ktu_tb_pkg;
   `include "unit/ktu/ktu_test_nonblock.svh"
   `include "unit/ktu/ktu_test_walks.svh"
   `include "unit/ktu/ktu_test_inval.svh"
+  `include "unit/ktu/ktu_test_cred.svh"
   `include "unit/ktu/ktu_test_factory.svh"
 endpackage

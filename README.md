@@ -113,7 +113,10 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   queue with up to four walks in flight (two at boot-25g) through the DMA context client, result
   reorder buffers per client (the two gather clients release per queue in request order and
   across queues as soon as ready, so a walk delays only its own QP; the placement clients in
-  client order), PD, bounds and rights checks, 4 KB split, violations marked in their stream.
+  client order), PD, bounds and rights checks, 4 KB split, violations marked in their stream;
+  the TX buffer request credits taken as a packet's gather leaves for the DMA engine, so a
+  packet waiting for a walk holds no TX buffer space (a frame without payload takes its
+  credits at the segmenter, keeping the largest frame's beside them).
 - DMA engine: five weighted clients, bursts of at most 1 KB never crossing 4 KB, read ROB
   reserved at issue, realignment both ways, scatter from the RX buffer, retirement pointer held
   at a failing scatter write until the completion unit has its error; gather payload beats
@@ -209,7 +212,10 @@ whose receive WQE is not yet in its cell (a Send stalls the packets behind it, a
 is below its figure); more than four Write-with-immediate ends placed out of order per queue; the
 segmenter's first packet command taken straight from the context and WQE words (its line of the
 doorbell-to-first-beat budget) and the key unit's, DMA's and TX frame builder's budget lines;
-freeing the TX buffer credits that frames waiting for a key walk hold; the enclosure-100g timing
+the same release of TX buffer space for read responses (the read-response generator still
+takes its response-class credits before its header, so a read-response packet waiting for a
+walk holds them), and of the frame handles and key-unit request entries that a walking packet
+and the packets of its queue behind it hold; the enclosure-100g timing
 unit by unit; the sub-block layout of the RX parser and the area work of the other units over
 the per-unit rule (responder, TX frame builder, DMA, segmenter, requester retransmission, key
 unit); the CI stages that come once every unit runs at the top level (coverage, formal,
@@ -275,7 +281,7 @@ Each figure names the make target that measured it; targets are the requirements
 | 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 42.500 cycles per request descriptor taken at B (missed; B's RX parser dropped 4,167 of A's 7,233 frames, resent by Go-Back-N; all CQEs checked) | `make test TESTS='rc_perf_send_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
 | a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 0.000% (met, per-QP release with frame handles) | `make test TESTS='rc_cold_key_idle_enc'` |
-| four key walks of 200 to 3,000 cycles while 32 QPs send 4 KB Writes: those QPs' TX idle over the walks; every frame's payload against its header | under 3% (the test's, after the architecture's figure); no mismatch | 21.640% (missed: the walking frames hold TX buffer credits); 132 frames, no mismatch | `make test TESTS='rc_cold_key_frames_enc'` |
+| four key walks of 200 to 3,000 cycles while 32 QPs send 4 KB Writes: those QPs' TX idle over the walks; every frame's payload against its header | under 3% (the test's, after the architecture's figure); no mismatch | 0.000% (met: TX buffer credits taken at the key unit's gather release); 132 frames, no mismatch | `make test TESTS='rc_cold_key_frames_enc'` |
 | rate limiter, five QPs at 128 to 2 bytes per tick: dispatches that found no tokens (`NOTOK_COUNT`); parks woken | no busy retry (the architecture's) | 0; 18 parks, 18 wake-ups (both configurations) | `make test TESTS='rc_rate_park_*'` |
 | 64 QPs at eight rates, each QP's rate against its setting over the steady state | within 2% (the architecture's) | worst 0.43% (0.958 no-tokens reports per frame sent, 0 parks counted: the test's retry check is too weak, Known issues) | `make test TESTS='rc_rate_8_enc'` |
 | selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 0.9999 (30.476 against 30.479 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (238 s in `.ci/run`) |
@@ -317,9 +323,6 @@ Failing tests
   back at about 37 Gb/s against the 40 Gb/s of the boot-25g MAC interface (the port rate is
   25 Gb/s), so the later ones wait for the wire
   (`rc_cold_key_enc` passes). The test is left as written.
-- `rc_cold_key_frames_enc`: four walks of up to 3,000 cycles: the 32 hot QPs' TX idles 21.6%
-  against under 3% (the walking frames hold TX buffer credits); no payload paired with another
-  packet's header in 132 frames.
 - `rc_sr_send_all_boot`: at boot-25g B takes Sends more slowly than the link brings them, its
   RX buffer overflows and a dropped Send is NAKed and resent, which the test counts as a resend
   of a delivered packet (the responder's Send rate, not its selective-repeat placement);
@@ -352,10 +355,8 @@ Targets missed or not measured
   are over theirs (above). Recorded as missed.
 - The 64-byte frame rate is met (3.840 cycles per frame against at most 5, the port's rate);
   the last RX beat to the ACK meets 60 cycles at enclosure-100g (53).
-- Key-walk isolation: met for one walk (0.000% against under 3%, `rc_cold_key_idle_enc`); with
-  four walks of up to 3,000 cycles `rc_cold_key_frames_enc` measures 21.6%: each walking 4 KB
-  frame holds its TX buffer credits, four of them 264 of the 384 request credits, so the hot
-  QPs' last frames go one at a time (from the dump and the credit counts, not traced).
+- Key-walk isolation: met for one walk (0.000% against under 3%, `rc_cold_key_idle_enc`) and
+  for four walks of 200 to 3,000 cycles (0.000%, `rc_cold_key_frames_enc`).
 - The responder's 64-byte Send rate (the architecture's figure) is missed: 42.500 core cycles
   per Send taken at B against at most 5 (`rc_perf_send_enc`); the responder places one Send at
   a time (prefetch, one SGE per cycle and set-aside not built), so B's RX buffer overflows and
@@ -381,6 +382,14 @@ Targets missed or not measured
   what takes it).
 
 Weaknesses found by reasoning or probes
+- Key walks and TX resources (by reasoning, not provoked by a test): a packet waiting for a
+  key or page walk holds no TX buffer credit, but it still holds its TX buffer frame handle
+  and its key-unit request entry, and so do the packets its queue sends behind it during the
+  walk (64 handles and 64 entries shared by all queues at enclosure-100g, 32 and 32 at
+  boot-25g): a walk long enough for its queue to send that many packets stops the other
+  queues until it ends. Read-response gathers still take their response-class credits before
+  the header, so a read-response packet waiting for a walk holds them (*Key and translation
+  unit*, TX buffer credits).
 - Synthesis: `make synth-boot` of 1373198 (before this tree's merges) fails core_clk by
   -301.0 ps, every one of its 20 worst paths from the responder classify stage's `pre` register
   (`c1_rd_pre`) into the positions of the held Write-with-immediate ends (classify's output to
