@@ -318,7 +318,7 @@ Failing tests
   `rc_lat_ack_enc`); per unit (budget): csr 2 (2), scheduler 3 (4), context and descriptor 5
   (5), segmenter 7 (3), key unit 8 (5), DMA to AR 4 (3), ROB to TX buffer 8 (4), TX frame
   builder egress and TX FIFO 13 (10). Missed after four attempts.
-- `rc_cold_key_boot`: no hot Write waits for the cold key's walk, but 16 of the 32 hot Writes
+- `rc_cold_key_boot`: no hot Write waits for the cold key's walk, but 17 of the 32 hot Writes
   rung during the walk exceed the test's bound of half the walk: the 32 hot frames go back to
   back at about 37 Gb/s against the 40 Gb/s of the boot-25g MAC interface (the port rate is
   25 Gb/s), so the later ones wait for the wire
