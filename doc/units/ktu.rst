@@ -132,6 +132,13 @@ by handle and needs no buffer space (*TX frame builder*, Credits and Frame handl
 * Both takes in one cycle: the gate needs its blocks (at most the largest frame's) and the
   frame without payload needs ``m_hocr_room``, so together they never exceed the count.
 
+Every requester frame with payload takes its blocks here the same way: new packets,
+retransmissions (a rewind's or a one-packet replay's packets go through the segmenter's engine
+and gather like new ones) and raw frames (their payload is the frame). A request that fails
+(a violation or a walk that returns an AXI error) is one piece with ``err`` set, released like
+any other: its packet's first piece takes the blocks, the DMA engine contributes zeros, and
+the TX frame builder drops the frame and returns them.
+
 Why the room: a frame without payload waits in the TX frame builder until the earlier frames
 of its queue have started, so it may hold its two blocks while an earlier frame of its queue
 waits at this gate. Frames without payload take blocks only while the largest frame's stay
@@ -151,6 +158,12 @@ entries hold eight more bits each (512 flops at enclosure-100g, 256 at boot-25g,
 read multiplexer), its two output-queue entries sixteen, and the counter sixteen with an adder
 pair and two 16-bit compares; the segmenter loses its own 16-bit counter and gains an 8-bit
 register and eight bits in each of its four gather-queue entries.
+
+Order: while credits are short, packets of different queues get them in the order the
+client's round-robin release picks them among the packets whose results are in (per queue in
+request order), not in the order the segmenter emitted them; the scheduler's classes and
+burst still decide what enters this unit. With more packets in flight than credits, the
+segmenter fills the request queue and the TX frame builder's handles ahead of the gate.
 
 What a walking packet still holds: its TX buffer frame handle (taken with its header) and its
 request entry here, and so do the packets its queue sends behind it during the walk (they wait

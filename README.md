@@ -389,7 +389,9 @@ Weaknesses found by reasoning or probes
   boot-25g): a walk long enough for its queue to send that many packets stops the other
   queues until it ends. Read-response gathers still take their response-class credits before
   the header, so a read-response packet waiting for a walk holds them (*Key and translation
-  unit*, TX buffer credits).
+  unit*, TX buffer credits). While credits are short, queues' packets get them in the key
+  unit's round-robin release order, not in the segmenter's service order; `rc_cold_key_boot`
+  (known-failing on the test's own bound) has 17 of 32 hot Writes over it where it had 16.
 - Synthesis: `make synth-boot` of 1373198 (before this tree's merges) fails core_clk by
   -301.0 ps, every one of its 20 worst paths from the responder classify stage's `pre` register
   (`c1_rd_pre`) into the positions of the held Write-with-immediate ends (classify's output to
