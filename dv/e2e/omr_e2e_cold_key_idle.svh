@@ -32,6 +32,16 @@
 //     payload paired with another packet's header shows as the other packet's tag, printed;
 //   * the cold Writes did wait for their walks (doorbell to first TX at least the latency)
 //     and each cold key entry was read late.
+// Walking queues with long messages (the frame handles and key-unit request entries that a
+// walking queue's packets hold): +cold_len [4096] bytes per cold Write (from a cold region of
+// that length plus 4 KB); +cold_first=1 rings the cold doorbells before the hot ones (right
+// after the warm-up, while every frame handle is free), so that the cold service reaches the
+// segmenter's engine first; +win_skip [0] cycles after the first cold key read are left out
+// of the idle window (it then lasts the longest walk latency less +win_skip), so that the
+// first hot frames' doorbell-to-wire time, which is no wait for the walk, is not counted;
+// +timeout [0: the QPs' default] sets every QP's TIMEOUT in ticks, for walks whose packets
+// wait longer than the default timeout (a window record is pushed, and the retransmit timer
+// armed, when a packet is emitted, before its walk).
 // The reference model and the scoreboard check data, CQEs and every frame as in every test.
 class omr_e2e_cold_key_idle extends omr_e2e_base;
   localparam int unsigned LEN = 4096;
@@ -43,6 +53,10 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
   int unsigned        walk_lat;
   int unsigned        walk_min;
   int unsigned        walk_max;
+  int unsigned        cold_len;
+  bit                 cold_first;
+  int unsigned        win_skip;
+  int unsigned        qp_timeout;
   // Pattern tags: model message id -> connection index, message index on it
   int unsigned        tag_conn[longint unsigned];
   int unsigned        tag_msg [longint unsigned];
@@ -61,6 +75,11 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
     walk_lat  = plusarg_int("walk_lat", 2000);
     walk_min  = plusarg_int("walk_min", 200);
     walk_max  = plusarg_int("walk_max", 3000);
+    cold_len  = plusarg_int("cold_len", LEN);
+    cold_first = plusarg_int("cold_first", 0) != 0;
+    win_skip  = plusarg_int("win_skip", 0);
+    qp_timeout = plusarg_int("timeout", 0);
+    if (cold_len < 1) cold_len = 1;
     if (n_cold < 1) n_cold = 1;
     if (n_hot + n_cold > omr_tb_cfg_pkg::NUM_QP / 2) n_hot = omr_tb_cfg_pkg::NUM_QP / 2 - n_cold;
     mon = new("tx_idle", this, env.node[0].mac);
@@ -74,6 +93,10 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
       env.node[i].mac.rx_pace_gbps = omr_tb_cfg_pkg::LINK_GBPS;
     end
     env.node[0].fw.sched_burst = plusarg_int("burst", 2);
+  endfunction
+
+  virtual function void shape_qps(omr_e2e_conn c);
+    if (qp_timeout != 0) for (int s = 0; s < 2; s++) c.qp[s].timeout = 16'(qp_timeout);
   endfunction
 
   // The pattern byte at message offset `off` of message j on connection c.
@@ -91,10 +114,11 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
     endcase
   endfunction
 
-  // Writes message j of connection c's pattern at va of region mr on A.
-  function void write_pat(omr_mr mr, bit [63:0] va, int unsigned c, int unsigned j);
+  // Writes n bytes of message j of connection c's pattern at va of region mr on A.
+  function void write_pat(omr_mr mr, bit [63:0] va, int unsigned c, int unsigned j,
+                          int unsigned n = LEN);
     byte unsigned b[$];
-    for (int unsigned o = 0; o < LEN; o++) b.push_back(pat(c, j, o));
+    for (int unsigned o = 0; o < n; o++) b.push_back(pat(c, j, o));
     mr.write_va(env.node[0].mem, va, b);
   endfunction
 
@@ -162,7 +186,7 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
   endtask
 
   // Opens the idle window at the first read of a cold key entry, for win cycles.
-  task walk_window(int unsigned win);
+  task walk_window(int unsigned win, int unsigned skip);
     omr_channel #(omr_axi_burst) ch = env.node[0].mem.rd_pub.subscribe("cold_key_idle.rd");
     omr_axi_burst                b;
     bit                          hit = 1'b0;
@@ -173,9 +197,10 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
           b.addr + 64'(b.beats * b.size_bytes) > cold_ka[k])
         hit = 1'b1;
     end
-    t_walk     = b.accept_cycle;
+    t_walk = b.accept_cycle;
+    if (skip != 0) env.wait_core(skip);
     mon.active = 1'b1;
-    env.wait_core(win);
+    env.wait_core(win - skip);
     mon.active = 1'b0;
   endtask
 
@@ -197,6 +222,7 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
     longint unsigned  t0;
     int unsigned      win = 0;
     bit               pending_at_end;
+    bit               win_done = 1'b0;
     info($sformatf("cold key walks: %0d hot connections x %0d Writes of 4 KB, %0d cold, %s",
                    n_hot, per, n_cold,
                    rand_walk ? $sformatf("walks of %0d to %0d cycles", walk_min, walk_max) :
@@ -210,7 +236,8 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
     end
     connect(n_hot + n_cold, int'(code), 1'b0, 0, 1);
     make_regions(0, 1, 65536, 1, 65536);
-    make_regions(1, 1, 65536, 1, (n_hot * (per + 1) + n_cold) * (LEN + 256) + 65536);
+    make_regions(1, 1, 65536, 1,
+                 n_hot * (per + 1) * (LEN + 256) + n_cold * (cold_len + 256) + 65536);
     // The hot source region: one key for every hot Write.
     hmr = fa.register_region(64'h0000_6400_0000_0000, 64'(n_hot * per * LEN), pd,
                              8'(1 << `OMR_KR_LOCAL_READ));
@@ -232,19 +259,19 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
     // Cold regions, their key entries read late.
     for (int unsigned k = 0; k < n_cold; k++) begin
       int unsigned l = rand_walk ? rng.range(walk_min, walk_max) : walk_lat;
-      cmr = fa.register_region(64'h0000_6600_0000_0000 + (64'(k) << 24), 64'(2 * LEN), pd,
-                               8'(1 << `OMR_KR_LOCAL_READ));
+      cmr = fa.register_region(64'h0000_6600_0000_0000 + (64'(k) << 24),
+                               64'(cold_len) + 64'(LEN), pd, 8'(1 << `OMR_KR_LOCAL_READ));
       ka  = fa.key_base + 64'(cmr.index) * `OMR_KEY_BYTES;
       cold_ka.push_back(ka);
       lr.push_back(env.node[0].mem.add_lat_range(ka, ka + `OMR_KEY_BYTES, l, 0));
       lat.push_back(l);
       if (l > win) win = l;
-      write_pat(cmr, cmr.va, n_hot + k, 0);
+      write_pat(cmr, cmr.va, n_hot + k, 0, cold_len);
       w       = new_wqe(`OMR_WOP_WRITE);
       w.flags = 8'(1 << `OMR_WQF_SIGNALED);
-      w.raddr = dst_area(1, LEN, 1'b0, dmr);
+      w.raddr = dst_area(1, cold_len, 1'b0, dmr);
       w.rkey  = dmr.key();
-      w.add_sge(cmr.va, LEN, cmr.key());
+      w.add_sge(cmr.va, cold_len, cmr.key());
       post(conns[n_hot+k], 0, w, 1'b0, m);
       tag_conn[m.id] = n_hot + k;
       tag_msg[m.id]  = 0;
@@ -252,18 +279,39 @@ class omr_e2e_cold_key_idle extends omr_e2e_base;
     end
     pkts  = (LEN + conns[0].qp[0].mtu() - 1) / conns[0].qp[0].mtu();
     total = 64'(n_hot) * 64'(per) * 64'(pkts);
-    env.wd.set_note("hot doorbells, then the cold Writes");
+    if (win_skip >= win) begin
+      error($sformatf("+win_skip=%0d leaves no idle window (longest walk %0d cycles)",
+                      win_skip, win));
+      win_skip = 0;
+    end
     mon.sent = 0;
-    for (int unsigned c = 0; c < n_hot; c++) ring(conns[c], 0);
-    mon.posted = total;
-    while (mon.sent < total / 10) env.wait_core(1);
-    foreach (cold_m[k]) ring(conns[n_hot+k], 0);
+    if (cold_first) begin
+      env.wd.set_note("cold Writes, then the hot doorbells");
+      // The window task watches the memory reads from before the first cold doorbell.
+      fork
+        begin
+          walk_window(win, win_skip);
+          win_done = 1'b1;
+        end
+      join_none
+      foreach (cold_m[k]) ring(conns[n_hot+k], 0);
+      for (int unsigned c = 0; c < n_hot; c++) ring(conns[c], 0);
+      mon.posted = total;
+      wait (win_done);
+    end else begin
+      env.wd.set_note("hot doorbells, then the cold Writes");
+      for (int unsigned c = 0; c < n_hot; c++) ring(conns[c], 0);
+      mon.posted = total;
+      while (mon.sent < total / 10) env.wait_core(1);
+      foreach (cold_m[k]) ring(conns[n_hot+k], 0);
+      walk_window(win, win_skip);
+    end
     t0 = cold_m[0].t_db;
-    walk_window(win);
     pending_at_end = mon.pending();
     info($sformatf(
-         "walk window: %0d core cycles from cycle %0d (first cold doorbell %0d); %0d of %0d frames sent",
-         win, t_walk, t0, mon.sent, mon.posted));
+         {"walk window: %0d core cycles from cycle %0d (the first cold key read) + %0d ",
+          "(first cold doorbell %0d); %0d of %0d frames sent"},
+         win - win_skip, t_walk, win_skip, t0, mon.sent, mon.posted));
     drain_traffic("cold key walks");
     finish_e2e();
     void'(check(pending_at_end, "hot work still pending at the end of the walk window"));
