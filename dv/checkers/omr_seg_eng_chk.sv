@@ -1,28 +1,41 @@
 // omr_seg_eng_chk: bound checker of omr_seg_eng (the segmenter's packet engine).
 // Pieces within their packet, no read-port bank conflict with the load, FIFO pushes only with
-// room, a finish only of an active message, a swap only of a prepared message.
-module omr_seg_eng_chk (
-    input logic        clk,
-    input logic        rst,
-    input logic        hdr_go,
-    input logic        piece_go,
-    input logic        zero_pkt,
-    input logic [12:0] piece_len,
-    input logic [12:0] plen_src,
-    input logic        open_reg,
-    input logic        hd_ready,
-    input logic        gat_ready,
-    input logic        gat_push,
-    input logic        sa_busy,
-    input logic        sb_en,
-    input logic        sb_idx1,
-    input logic        fin,
-    input logic        stop_go,
-    input logic        msg_done,
-    input logic        ac_v_reg,
-    input logic        swap,
-    input logic        nx_v_reg
+// room, a finish only of an active message, a swap only of a prepared message. Walking queues
+// (WQE parser and segmenter chapter, Checks before every packet): no first copy of the active
+// queue starts while the key unit's answer names that queue as waiting for a walk.
+module omr_seg_eng_chk #(
+    parameter int QID_W = 15
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic [QID_W-1:0] ac_qid,
+    input logic             first_copy,
+    input logic             wq_walk,
+    input logic [QID_W-1:0] wq_qid,
+    input logic             hdr_go,
+    input logic             piece_go,
+    input logic             zero_pkt,
+    input logic [     12:0] piece_len,
+    input logic [     12:0] plen_src,
+    input logic             open_reg,
+    input logic             hd_ready,
+    input logic             gat_ready,
+    input logic             gat_push,
+    input logic             sa_busy,
+    input logic             sb_en,
+    input logic             sb_idx1,
+    input logic             fin,
+    input logic             stop_go,
+    input logic             msg_done,
+    input logic             ac_v_reg,
+    input logic             swap,
+    input logic             nx_v_reg
 );
+
+  a_walk_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      hdr_go && first_copy && wq_walk |-> wq_qid != ac_qid)
+  else $error("omr_seg_eng_chk: a first copy of queue %0d started while it walks", ac_qid);
 
   a_piece_len :
   assert property (@(posedge clk) disable iff (rst)
@@ -60,25 +73,31 @@ module omr_seg_eng_chk (
 
 endmodule
 
-bind omr_seg_eng omr_seg_eng_chk u_omr_seg_eng_chk (
-    .clk      (clk),
-    .rst      (rst),
-    .hdr_go   (hdr_go),
-    .piece_go (piece_go),
-    .zero_pkt (zero_pkt),
-    .piece_len(piece_len),
-    .plen_src (plen_src),
-    .open_reg (open_reg),
-    .hd_ready (hd_ready),
-    .gat_ready(gat_ready),
-    .gat_push (gat_push),
-    .sa_busy  (sa_busy),
-    .sb_en    (sb_en),
-    .sb_idx1  (sb_idx[1]),
-    .fin      (fin),
-    .stop_go  (stop_go),
-    .msg_done (msg_done),
-    .ac_v_reg (ac_v_reg),
-    .swap     (swap),
-    .nx_v_reg (nx_v_reg)
+bind omr_seg_eng omr_seg_eng_chk #(
+    .QID_W(QID_W)
+) u_omr_seg_eng_chk (
+    .clk       (clk),
+    .rst       (rst),
+    .ac_qid    (ac_qid),
+    .first_copy(rpl_reg == '0),
+    .wq_walk   (wq_walk),
+    .wq_qid    (wq_qid),
+    .hdr_go    (hdr_go),
+    .piece_go  (piece_go),
+    .zero_pkt  (zero_pkt),
+    .piece_len (piece_len),
+    .plen_src  (plen_src),
+    .open_reg  (open_reg),
+    .hd_ready  (hd_ready),
+    .gat_ready (gat_ready),
+    .gat_push  (gat_push),
+    .sa_busy   (sa_busy),
+    .sb_en     (sb_en),
+    .sb_idx1   (sb_idx[1]),
+    .fin       (fin),
+    .stop_go   (stop_go),
+    .msg_done  (msg_done),
+    .ac_v_reg  (ac_v_reg),
+    .swap      (swap),
+    .nx_v_reg  (nx_v_reg)
 );

@@ -41,6 +41,7 @@ dv/checkers/omr_dmq_chk.sv
 dv/checkers/omr_free_list_chk.sv
 dv/checkers/omr_key_fifo_chk.sv
 dv/checkers/omr_ktu_chk.sv
+dv/checkers/omr_ktu_rq_chk.sv
 dv/checkers/omr_obs_dbg_chk.sv
 dv/checkers/omr_obs_trace_chk.sv
 dv/checkers/omr_obs_cnt_chk.sv

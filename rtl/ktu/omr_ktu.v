@@ -12,7 +12,7 @@
 //   packet's pieces consecutive; each piece carries its TX buffer frame handle); on the two
 //   placement clients they leave in client order. The gather request stream takes the TX
 //   buffer request credits of each packet as its first piece leaves (omr_ktu_cred), so a
-//   packet waiting for a walk holds none.
+//   packet waiting for a walk holds none; m_wq_walk tells the segmenter that a queue walks.
 // Handshakes: s_<client> valid/ready; m_greq/m_grsp valid/ready; m_rplr/m_rtxr have no ready
 //   (the client limits its outstanding requests); m_err valid/ready; register bus ack next cycle.
 // Latency: a hit accepted in cycle t is on its result stream in t+8 at the earliest; a miss adds
@@ -48,6 +48,10 @@ module omr_ktu #(
     input  wire [                9:0] s_reqcr_amt,     // 64-byte blocks
     input  wire                       s_hocr_take,     // a frame without payload took its blocks
     output wire                       m_hocr_room,     // the counter allows such a take
+    // Walk state of a gather queue, asked by the segmenter's engine (answer two cycles later)
+    input  wire [          QID_W-1:0] s_wq_qid,        // the queue asked about
+    output wire                       m_wq_walk,       // m_wq_qid has a request waiting for a walk
+    output wire [          QID_W-1:0] m_wq_qid,        // the queue the answer is for
     // Read-response gather pieces from the responder (remote read)
     input  wire                       s_rrd_valid,
     output wire                       s_rrd_ready,
@@ -265,6 +269,9 @@ module omr_ktu #(
   wire [            NCL-1:0] rep_gnt;
   wire [ NCL*`OMR_ERR_W-1:0] rep_code;
 
+  // Walks queued by the pipeline (P5), for the gather clients' walk state
+  wire                       miss_valid;
+  wire [          REF_W-1:0] miss_ref;
   // Commit from the pipeline
   wire                       cm_valid;
   wire [          REF_W-1:0] cm_ref;
@@ -297,22 +304,35 @@ module omr_ktu #(
       // entries released in client order. Slot ports are SLOT_W wide, zero-extended.
       localparam integer DEP = (g < 2) ? REQ_DEPTH : PL_DEPTH;
       localparam integer SW = (g < 2) ? SLOT_W : PL_SLOT_W;
-      wire [ SW-1:0] c_iss_slot;
-      wire [ SW-1:0] c_head_slot;
-      wire [ SW-1:0] c_rel_slot;
-      wire [DEP-1:0] c_cand;
-      wire [ SW-1:0] c_rel_next;
-      wire           c_cm = cm_valid && cm_ref[REF_W-1:SLOT_W] == g[1:0];
+      wire [   SW-1:0] c_iss_slot;
+      wire [   SW-1:0] c_head_slot;
+      wire [   SW-1:0] c_rel_slot;
+      wire [  DEP-1:0] c_cand;
+      wire [   SW-1:0] c_rel_next;
+      wire             c_cm = cm_valid && cm_ref[REF_W-1:SLOT_W] == g[1:0];
+      wire             c_wk = miss_valid && miss_ref[REF_W-1:SLOT_W] == g[1:0];
+      wire [QID_W-1:0] c_wq_qid;
+      wire             c_wq_walk;
+      wire [QID_W-1:0] c_wq_ans;
       // Tags: the gather client's carry its packet's TX buffer blocks above the tag bits.
       localparam integer TW = (g == 0) ? GTAG_W : `OMR_TAG_W;
       wire [TW-1:0] c_in_tag;
       wire [TW-1:0] c_head_tag;
       wire [TW-1:0] c_out_tag;
       if (g == 0) begin : g_cr_tag
-        assign c_in_tag = {s_gat_cr, in_tag[g*`OMR_TAG_W+:`OMR_TAG_W]};
-        assign out_cr   = c_out_tag[`OMR_TAG_W+:CRB_W];
+        assign c_in_tag  = {s_gat_cr, in_tag[g*`OMR_TAG_W+:`OMR_TAG_W]};
+        assign out_cr    = c_out_tag[`OMR_TAG_W+:CRB_W];
+        // The segmenter asks the walk state of its active queue.
+        assign c_wq_qid  = s_wq_qid;
+        assign m_wq_walk = c_wq_walk;
+        assign m_wq_qid  = c_wq_ans;
       end else begin : g_tag
         assign c_in_tag = in_tag[g*`OMR_TAG_W+:`OMR_TAG_W];
+        // Only the segmenter's client is asked; the others' answers are not used.
+        assign c_wq_qid = {QID_W{1'b0}};
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire unused_wq = ^{c_wq_walk, c_wq_ans};
+        /* verilator lint_on UNUSEDSIGNAL */
       end
       assign out_tag[g*`OMR_TAG_W+:`OMR_TAG_W] = c_out_tag[`OMR_TAG_W-1:0];
 
@@ -357,7 +377,12 @@ module omr_ktu #(
           .m_rel_tag  (c_head_tag),
           .m_rel_next (c_rel_next),
           .s_pop      (pop[g]),
-          .s_pop_slot (c_rel_slot)
+          .s_pop_slot (c_rel_slot),
+          .s_wk_valid (c_wk),
+          .s_wk_slot  (miss_ref[SW-1:0]),
+          .s_wq_qid   (c_wq_qid),
+          .m_wq_walk  (c_wq_walk),
+          .m_wq_qid   (c_wq_ans)
       );
 
       // The gather clients report failures on m_err; the placement clients act on the result.
@@ -466,9 +491,7 @@ module omr_ktu #(
   wire [      GEN_W-1:0] fill_gen;
   wire [          255:0] fill_data;
   wire                   fill_err;
-  wire                   miss_valid;
   wire                   miss_ready;
-  wire [      REF_W-1:0] miss_ref;
   wire                   miss_page;
   wire                   miss_two;
   wire [           35:0] miss_pidx;

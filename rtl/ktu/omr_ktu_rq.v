@@ -1,20 +1,19 @@
 // omr_ktu_rq: request queue of one key unit client.
 // Function: DEPTH entries holding the request fields from acceptance until the request's last
-//   piece is released. The lookup pipeline reads an entry's fields at rd_slot (its issue slot,
-//   or the entry a fill belongs to); the result reorder buffer reads the fields of the entry it
-//   releases at rel_slot. Requests are issued to the pipeline in acceptance order.
-//   QP_ORDER = 0: a ring with tail, issue and head pointers; entries are released at the head,
-//   in request order.
+//   piece is released; the pipeline reads an entry at rd_slot, the reorder buffer at rel_slot.
+//   Requests are issued to the pipeline in acceptance order.
+//   QP_ORDER = 0: a ring with tail, issue and head pointers, released at the head in order.
 //   QP_ORDER = 1 (gather clients): entries come from a free list and return to it when
 //   released, so a request waiting for a walk holds only its own entry. Entries are released
 //   per queue in request order and across queues in any order: each entry records its
-//   predecessor, the youngest live entry of its queue at acceptance (found among the queues'
-//   youngest entries: one compare per entry, no search of a RAM), and each packet's first entry
-//   counts the packet's entries not yet committed and links the packet's entries in order.
-//   m_cand marks the first entries of packets whose entries are all committed and whose
-//   predecessor is released.
+//   predecessor, the youngest live entry of its queue at acceptance (one compare per entry,
+//   no search of a RAM), and each packet's first entry counts the packet's entries not yet
+//   committed and links them. m_cand marks the first entries of packets whose entries are all
+//   committed and whose predecessor is released. An entry whose walk was queued waits until
+//   its commit; m_wq_walk says whether the queue on s_wq_qid has such an entry.
 // Latency: a request accepted in cycle t is offered for issue in cycle t+1. An entry freed in
 //   cycle t accepts a new request in cycle t+1 (QP_ORDER = 1: t+2, the free list's latency).
+//   s_wq_qid in cycle t is answered on m_wq_walk / m_wq_qid in t+2 (walk state of t+1).
 // Handshakes: s_ valid/ready (ready depends on registered state only; at most ISS_MAX
 //   requests accepted and not yet issued); m_iss_valid with s_iss_take (take only while
 //   valid); s_pop only for a live entry (the head with QP_ORDER = 0).
@@ -65,7 +64,13 @@ module omr_ktu_rq #(
     output wire [        TAG_W-1:0] m_rel_tag,    // its tag
     output wire [$clog2(DEPTH)-1:0] m_rel_next,   // next entry of its packet (QP_ORDER = 1)
     input  wire                     s_pop,        // an entry released (its last piece out)
-    input  wire [$clog2(DEPTH)-1:0] s_pop_slot    // that entry
+    input  wire [$clog2(DEPTH)-1:0] s_pop_slot,   // that entry
+    // walk state (QP_ORDER = 1)
+    input  wire                     s_wk_valid,   // a walk was queued for an entry (pulse)
+    input  wire [$clog2(DEPTH)-1:0] s_wk_slot,    // that entry
+    input  wire [        QID_W-1:0] s_wq_qid,     // queue asked about
+    output wire                     m_wq_walk,    // it has an entry waiting for a walk
+    output wire [        QID_W-1:0] m_wq_qid      // the queue m_wq_walk answers for
 );
 
   localparam integer SLOT_W = $clog2(DEPTH);
@@ -145,9 +150,13 @@ module omr_ktu_rq #(
         end
       end
 
+      // Placement clients keep no walk state (their consumers wait in client order anyway).
+      assign m_wq_walk = 1'b0;
+      assign m_wq_qid  = {QID_W{1'b0}};
+
       /* verilator lint_off UNUSEDSIGNAL */
       // In request order the head is the released entry and no packet counts are kept.
-      wire unused_in_order = ^{s_cm_valid, s_cm_slot, s_pop_slot};
+      wire unused_in_order = ^{s_cm_valid, s_cm_slot, s_pop_slot, s_wk_valid, s_wk_slot, s_wq_qid};
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_qp_order
       localparam integer IC_W = $clog2(ISS_MAX + 1);
@@ -300,6 +309,53 @@ module omr_ktu_rq #(
           end
         end
       end
+
+      // Walk state: set when the pipeline queues a walk for the entry (P5), cleared by the
+      // entry's commit (a walk's fill that needs a page walk next queues it again instead of
+      // committing) and by its release. P5 holds one operation, so a set and a commit never
+      // name the same entry in one cycle.
+      reg     [DEPTH-1:0] wait_reg;
+      reg     [QID_W-1:0] wq_qid_reg;
+      reg                 wq_walk_reg;
+      reg     [QID_W-1:0] wq_ans_reg;
+      wire    [DEPTH-1:0] wq_hit;
+      integer             kw;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          wait_reg <= {DEPTH{1'b0}};
+        end else begin
+          for (kw = 0; kw < DEPTH; kw = kw + 1) begin
+            if (s_wk_valid && s_wk_slot == kw[SLOT_W-1:0]) begin
+              wait_reg[kw] <= 1'b1;
+            end else if ((s_cm_valid && s_cm_slot == kw[SLOT_W-1:0]) ||
+                         (s_pop && s_pop_slot == kw[SLOT_W-1:0])) begin
+              wait_reg[kw] <= 1'b0;
+            end
+          end
+        end
+      end
+
+      for (i = 0; i < DEPTH; i = i + 1) begin : g_wq
+        assign wq_hit[i] = wait_reg[i] && (qid_mem[i] == wq_qid_reg);
+      end
+
+      // The query is registered on entry and the answer on exit (a compare per entry and a
+      // DEPTH-input OR in between).
+      always @(posedge clk) begin
+        if (rst) begin
+          wq_qid_reg  <= {QID_W{1'b0}};
+          wq_walk_reg <= 1'b0;
+          wq_ans_reg  <= {QID_W{1'b0}};
+        end else begin
+          wq_qid_reg  <= s_wq_qid;
+          wq_walk_reg <= |wq_hit;
+          wq_ans_reg  <= wq_qid_reg;
+        end
+      end
+
+      assign m_wq_walk = wq_walk_reg;
+      assign m_wq_qid  = wq_ans_reg;
 
       /* verilator lint_off UNUSEDSIGNAL */
       // The issue queue holds at most ISS_MAX entries, which its count limits.

@@ -6,7 +6,8 @@
 //   before every packet (the TX buffer credits of a packet with payload are taken by the key
 //   unit at its gather, those of a packet without payload here); writes back the requester TX
 //   group of the context and reports to the scheduler; flushes the SQ of a queue in the ERROR
-//   state with one CQE per WQE; applies rewinds. See the segmenter chapter of the specification.
+//   state with one CQE per WQE; applies rewinds; ends the service of a queue that the key unit
+//   reports waiting for a walk (m_wq_qid, s_wq_walk). See the segmenter chapter.
 // Latency: dispatch to context request 2 cycles; context response to block request 3 cycles;
 //   block response to the first header descriptor about 9 cycles (store, check, engine load).
 // Handshakes: valid/ready on every channel except s_ctx_rsp and s_drsp (no ready: the
@@ -89,6 +90,9 @@ module omr_seg #(
     input  wire [        `OMR_TXH_W-1:0] s_reqhdl_hdl,      // the handle
     input  wire                          s_hocr_room,       // blocks for a header-only frame
     output wire                          m_hocr_take,       // a header-only frame took them
+    output wire [             QID_W-1:0] m_wq_qid,          // key unit: the engine's queue
+    input  wire                          s_wq_walk,         // key unit: s_wq_qid walks
+    input  wire [             QID_W-1:0] s_wq_qid,          // the queue s_wq_walk is for
     input  wire                          s_reqin_done,      // a frame's payload read (pulse)
     input  wire [        `OMR_TXH_W-1:0] s_reqin_hdl,       // that frame's handle
     // window records to requester retransmission
@@ -160,6 +164,7 @@ module omr_seg #(
   localparam EV_RP_ALLOC = 11;
   localparam EV_RP_MERGE = 12;
   localparam EV_RP_GBN = 13;
+  localparam EV_WALK = 14;
 
   generate
     if (QID_W != $clog2(NUM_QP + NUM_RAW)) begin : g_bad_qid_w
@@ -378,6 +383,7 @@ module omr_seg #(
   wire                             ev_stop_burst;
   wire                             ev_stop_win;
   wire                             ev_stop_tok;
+  wire                             ev_stop_walk;
 
   omr_seg_ctl #(
       .NSLOT   (NSLOT),
@@ -830,6 +836,9 @@ module omr_seg #(
       .st_rd_new       (st_rd_new),
       .ho_room         (s_hocr_room),
       .ho_take         (m_hocr_take),
+      .wq_ask          (m_wq_qid),
+      .wq_walk         (s_wq_walk),
+      .wq_qid          (s_wq_qid),
       .m_gat_valid     (m_gat_valid),
       .m_gat_ready     (m_gat_ready),
       .m_gat_qid       (m_gat_qid),
@@ -872,7 +881,8 @@ module omr_seg #(
       .ev_msg          (ev_msg),
       .ev_stop_burst   (ev_stop_burst),
       .ev_stop_win     (ev_stop_win),
-      .ev_stop_tok     (ev_stop_tok)
+      .ev_stop_tok     (ev_stop_tok),
+      .ev_stop_walk    (ev_stop_walk)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -943,6 +953,7 @@ module omr_seg #(
       ev_reg[EV_RP_ALLOC] <= ev_rp_alloc;
       ev_reg[EV_RP_MERGE] <= ev_rp_merge;
       ev_reg[EV_RP_GBN]   <= ev_rp_gbn;
+      ev_reg[EV_WALK]     <= ev_stop_walk;
     end
   end
 

@@ -3,8 +3,8 @@
 //   ready order) and cuts each into packets at the MTU: per packet a header descriptor, the
 //   gather pieces split at SGE boundaries, a window record with a message's first packet and a
 //   CQE request for a signaled raw frame. Before every packet it checks the burst, the window,
-//   the token bucket and the window-record room (a failed check ends the service: the slot is
-//   stored back with the reason). A packet without payload takes its TX buffer blocks here;
+//   the token bucket, the window-record room and the key unit's walk state of the queue (a
+//   failed check ends the service: the slot is stored back with the reason). A packet without payload takes its TX buffer blocks here;
 //   a packet with payload carries its blocks on its gather pieces, and the key unit takes them
 //   as the packet's gather leaves it. At a message end or a stop it stores the slot's state
 //   back to the control block.
@@ -101,6 +101,10 @@ module omr_seg_eng #(
     // TX buffer credits of packets without payload (the key unit's counter)
     input  wire                             ho_room,           // such a packet may start
     output wire                             ho_take,           // one started: blocks taken
+    // walk state of the active queue at the key unit (answer two cycles after the question)
+    output wire [                QID_W-1:0] wq_ask,            // the active queue
+    input  wire                             wq_walk,           // wq_qid waits for a walk
+    input  wire [                QID_W-1:0] wq_qid,            // the queue wq_walk is for
     // gather pieces to the key unit
     output wire                             m_gat_valid,       // piece valid
     input  wire                             m_gat_ready,       // piece taken
@@ -148,7 +152,8 @@ module omr_seg_eng #(
     output wire                             ev_msg,            // a message was completed
     output wire                             ev_stop_burst,     // burst ended a service
     output wire                             ev_stop_win,       // full window ended one
-    output wire                             ev_stop_tok        // empty bucket ended one
+    output wire                             ev_stop_tok,       // empty bucket ended one
+    output wire                             ev_stop_walk       // a key walk ended one
 );
 
   localparam SLOT_W = $clog2(NSLOT);
@@ -287,6 +292,7 @@ module omr_seg_eng #(
   wire              stop_win;
   wire              stop_tok;
   wire              stop_wrec;
+  wire              stop_walk;
   wire              stop_go;
   wire              stop_kill;
   wire [BLKC_W-1:0] blk_need;
@@ -317,7 +323,17 @@ module omr_seg_eng #(
   // which may need retransmissions of queues waiting for a service slot, and every slot would
   // wait behind this message.
   assign stop_wrec = need_wrec && !wrec_ready;
-  assign stop_go = bnd && (stop_burst || stop_win || stop_tok || stop_kill || stop_wrec);
+  // A first copy of a queue that the key unit reports waiting for a key or page walk ends the
+  // service (reported as a burst end: the scheduler re-queues it): its packets would wait
+  // behind the walk in the key unit, each holding a TX buffer frame handle and a request
+  // entry that every queue shares, so a long message could take them all for the walk. The
+  // answer is two cycles old and names its queue; one for another queue (the first two
+  // cycles after a swap) does not stop. A retransmission is never stopped here (a one-packet
+  // replay's slot ends with its packet and would lose it).
+  assign wq_ask = ac_qid;
+  assign stop_walk = wq_walk && (wq_qid == ac_qid) && (rpl_reg == {`OMR_PSN_W{1'b0}});
+  assign stop_go = bnd && (stop_burst || stop_win || stop_tok || stop_kill || stop_wrec ||
+      stop_walk);
   assign stop_why = stop_kill ? `OMR_RPT_ERROR : stop_burst ? `OMR_RPT_BURST :
       stop_win ? `OMR_RPT_WINDOW : stop_tok ? `OMR_RPT_TOKENS : `OMR_RPT_BURST;
   // Tokens the stopped packet needs (its payload, or the depth when that is smaller: a full
@@ -336,7 +352,7 @@ module omr_seg_eng #(
   assign res_ok     = ((pay_reg != {PAY_W{1'b0}}) || ho_room) && hd_ready && gat_ready &&
       (!need_rcqe || rcqe_ready);
   assign hdr_go = bnd && !stop_burst && !stop_win && !stop_tok && !stop_kill && !stop_wrec &&
-      res_ok;
+      !stop_walk && res_ok;
   assign ar_inc = {1'b0, ar_reg} + 9'd1;
   // Window room after this packet. The packet that leaves no room requests an ACK: the
   // responder ACKs on request (or by its own count), so a full window is always answered;
@@ -780,11 +796,13 @@ module omr_seg_eng #(
       .m_rcqe_data  (m_rcqe_data)
   );
 
-  assign ev_pkt        = hdr_go;
-  assign ev_msg        = msg_done;
+  assign ev_pkt = hdr_go;
+  assign ev_msg = msg_done;
   assign ev_stop_burst = stop_go && !stop_kill && stop_burst;
-  assign ev_stop_win   = stop_go && !stop_kill && !stop_burst && stop_win;
-  assign ev_stop_tok   = stop_go && !stop_kill && !stop_burst && !stop_win && stop_tok;
+  assign ev_stop_win = stop_go && !stop_kill && !stop_burst && stop_win;
+  assign ev_stop_tok = stop_go && !stop_kill && !stop_burst && !stop_win && stop_tok;
+  assign ev_stop_walk  = stop_go && !stop_kill && !stop_burst && !stop_win && !stop_tok &&
+      !stop_wrec && stop_walk;
 
   // The fence flag is not needed: a Read is sent in SQ order like every request.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -521,6 +521,10 @@ module omr_top #(
   wire [                   7:0] gat_cr;
   wire                          hocr_room;
   wire                          hocr_take;
+  // Walk state of the segmenter engine's queue at the key unit (question and answer)
+  wire [             QID_W-1:0] wq_ask_qid;
+  wire                          wq_walk;
+  wire [             QID_W-1:0] wq_ans_qid;
   wire [        `OMR_TXH_W-1:0] rrd_hdl;
   wire [        `OMR_TXH_W-1:0] greq_hdl;
   wire [        `OMR_TXH_W-1:0] grsp_hdl;
@@ -1135,6 +1139,9 @@ module omr_top #(
       .s_reqhdl_hdl    (reqhdl_hdl),
       .s_hocr_room     (hocr_room),
       .m_hocr_take     (hocr_take),
+      .m_wq_qid        (wq_ask_qid),
+      .s_wq_walk       (wq_walk),
+      .s_wq_qid        (wq_ans_qid),
       .s_reqin_done    (reqin_done),
       .s_reqin_hdl     (reqin_hdl),
       .m_wrec_valid    (wrec_valid),
@@ -1353,6 +1360,9 @@ module omr_top #(
       .s_reqcr_amt   (reqcr_amt),
       .s_hocr_take   (hocr_take),
       .m_hocr_room   (hocr_room),
+      .s_wq_qid      (wq_ask_qid),
+      .m_wq_walk     (wq_walk),
+      .m_wq_qid      (wq_ans_qid),
       .s_rrd_valid   (rrd_valid),
       .s_rrd_ready   (rrd_ready),
       .s_rrd_qid     (rrd_qid),

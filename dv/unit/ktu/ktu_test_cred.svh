@@ -6,7 +6,10 @@
 //   1. With the credit returns held, a cold packet (a key walk of +walk_lat cycles, default
 //      2,000) of A blocks and then H hot packets (key hits, A blocks each, other queues) on
 //      the gather client: while the cold one walks, exactly floor(REQ_CREDITS / A) hot packets
-//      leave (all of the credits go to them) and the cold one does not.
+//      leave (all of the credits go to them) and the cold one does not. Walk state (key unit
+//      chapter, Walking queues): asked about the cold queue, the unit answers two cycles
+//      later that it waits for a walk; asked about a hot queue whose packets wait for
+//      credits, not. After the walk (step 2) the cold queue no longer walks.
 //   2. Returns released: every packet leaves, the cold one after its walk.
 //   3. Returns held again: frames without payload are offered until the unit refuses them;
 //      then the counter holds at least the largest frame's blocks (MAX_BLK) and fewer than
@@ -25,6 +28,18 @@ class ktu_test_cred extends ktu_test;
     foreach (qs[i]) if (qs[i].done_cycle != 0) k++;
     return k;
   endfunction
+
+  // Asks the unit whether queue q waits for a walk and checks the answer two cycles later.
+  task ask_walk(bit [QID_W-1:0] q, bit expect_walk, string what);
+    @(posedge env.vif.clk);
+    env.vif.wq_ask <= q;
+    repeat (3) @(posedge env.vif.clk);
+    void'(check(env.vif.wq_ans == q && env.vif.wq_walk == expect_walk, $sformatf(
+                "%s: queue %0d answered as queue %0d %0s a walk, expected %0s", what, q,
+                env.vif.wq_ans, env.vif.wq_walk ? "waiting for" : "not waiting for",
+                expect_walk ? "waiting" : "not waiting")));
+    env.vif.wq_ask <= '0;
+  endtask
 
   virtual task body();
     ktu_region   hot;
@@ -77,6 +92,8 @@ class ktu_test_cred extends ktu_test;
         env.cm.available() == longint'(REQ_CREDITS) - longint'(h_fit * A), $sformatf(
         "the unit may still take %0d blocks, expected %0d (nothing held for the walk)",
         env.cm.available(), REQ_CREDITS - h_fit * A)));
+    ask_walk(cold_q.qid, 1'b1, "the cold queue during its walk");
+    ask_walk(hots[h_n-1].qid, 1'b0, "a hot queue waiting for credits");
 
     // 2. Returns released: everything leaves, the cold packet after its walk.
     env.cm.hold = 1'b0;
@@ -91,6 +108,7 @@ class ktu_test_cred extends ktu_test;
         env.cm.available() == longint'(REQ_CREDITS), $sformatf(
         "%0d blocks available after every return, expected %0d",
         env.cm.available(), REQ_CREDITS)));
+    ask_walk(cold_q.qid, 1'b0, "the cold queue after its walk");
 
     // 3. Frames without payload leave the largest frame's blocks.
     env.cm.hold      = 1'b1;

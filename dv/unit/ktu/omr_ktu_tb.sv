@@ -32,6 +32,8 @@ module omr_ktu_tb;
   // A frame without payload takes its blocks only while the unit allows it, as the segmenter
   // does (its engine starts such a packet only with the room).
   assign tif.ho_take                                  = tif.ho_want && tif.ho_room;
+  // The walk state question is asked only by ktu_test_cred; it names queue 0 otherwise.
+  initial tif.wq_ask = '0;
 
   omr_ktu #(
       .DATA_W      (DATA_W),
@@ -64,6 +66,9 @@ module omr_ktu_tb;
       .s_reqcr_amt   (tif.cr_ret_amt),
       .s_hocr_take   (tif.ho_take),
       .m_hocr_room   (tif.ho_room),
+      .s_wq_qid      (tif.wq_ask),
+      .m_wq_walk     (tif.wq_walk),
+      .m_wq_qid      (tif.wq_ans),
       .s_rrd_valid   (tif.req_valid[CL_RRD]),
       .s_rrd_ready   (tif.req_ready[CL_RRD]),
       .s_rrd_qid     (tif.req_qid[CL_RRD]),

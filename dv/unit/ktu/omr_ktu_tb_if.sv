@@ -56,6 +56,10 @@ interface omr_ktu_tb_if #(
   logic                       ho_want;
   logic                       ho_take;
   logic                       ho_room;
+  // Walk state question (driven by the test, 0 otherwise) and the unit's answer
+  logic [          QID_W-1:0] wq_ask;
+  logic                       wq_walk;
+  logic [          QID_W-1:0] wq_ans;
   // Register bus
   logic                       reg_valid;
   logic                       reg_we;
