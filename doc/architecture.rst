@@ -217,3 +217,12 @@ Decisions taken by this specification
   still hold their frame handles and request entries (64 each at enclosure-100g), and the
   read-response generator still takes response-class credits before its header, so a walk
   on the read-response gather holds them.
+* A queue that walks is stopped by the segmenter, not by the key unit: the key unit keeps a
+  walk flag per gather request entry and answers the segmenter's question about its active
+  queue, and the segmenter ends that queue's service before its next first copy (re-queued,
+  like a window-record-room stop). The gather stream from the segmenter is one in-order
+  channel, so the key unit could refuse one queue's requests only by refusing all. What a
+  walking queue still holds is what it emitted before its first miss was known, about 19
+  single-piece packets (*Key and translation unit*, Walking queues); the stopped queue is
+  re-dispatched and stops again until its walk ends (a retry through the scheduler, the
+  cost weighed against a park with a fill wake-up, above).

@@ -487,7 +487,9 @@ Segmenter (``omr_seg``)
      each header descriptor. ``hocr`` with the key unit: ``room`` in (level), ``take`` out
      (strobe, only with ``room``): a packet without payload takes its two blocks with its
      header descriptor. ``reqin`` (no ready): ``done`` pulse with ``hdl[6]``, a request
-     frame's payload has been read.
+     frame's payload has been read. ``wq`` with the key unit (no handshake): ``m_wq_qid`` out,
+     the engine's active queue; ``s_wq_walk`` and ``s_wq_qid`` in, two cycles later, whether
+     that queue (``s_wq_qid``) has a gather request waiting for a walk.
    * ``wrec`` to requester retransmission: ``qid, sq_idx[16], first_psn[24], last_psn[24],
      wqe_opc[8], signaled, wrid[64], len[32], cqn[16], msn[24], nblk[3], sge0[128],
      sge1[128]``, one per message, sent with its first packet (``msn``: the message's MSN,
@@ -511,6 +513,8 @@ Key and translation unit (``omr_ktu``)
      packet's first piece leaves only when the request-class credit counter holds the
      packet's blocks (``gat`` ``cr``) and takes them. ``reqcr`` from the TX frame builder (no
      ready): ``amt[10]`` 64-byte buffer blocks returned; ``hocr`` with the segmenter (above).
+     ``wq`` with the segmenter (above): ``s_wq_qid`` in; ``m_wq_walk``, ``m_wq_qid`` out,
+     registered, the answer to the queue asked two cycles before.
    * ``rrd`` in from the responder's read-response generator (remote read rights, with
      ``hdl[6]``), ``grsp`` out to the DMA gather response stream (as ``greq``).
    * ``rpl`` in from the responder: ``qid, pd, key, va[64], len[13], acc[2], tag[8]``

@@ -201,7 +201,11 @@ Token bucket at eight rates            top: rc_rate_8 (64 QPs, eight          ea
 Hot QPs during a cold key walk;        top: rc_cold_key_idle (64 hot QPs,     TX idle under 3% over the walk; every
 payload against header                 one 2,000-cycle walk),                 tagged frame's payload is its header's
                                        rc_cold_key_frames (four cold QPs,     QP, message and offset
-                                       random walk latencies)
+                                       random walk latencies),
+                                       rc_cold_key_hold (a cold Write of 96
+                                       packets rung first, burst 64: its
+                                       packets behind the walk must not take
+                                       every frame handle and request entry)
 Responder rate for 64-byte Sends       top: rc_perf_send (256 QPs),           one Send per 5 cycles at B; others'
                                        rc_perf_send_rq (one QP's RQ ring at   rate within 10%
                                        2,000-cycle memory)

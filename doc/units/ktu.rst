@@ -166,15 +166,13 @@ burst still decide what enters this unit. With more packets in flight than credi
 segmenter fills the request queue and the TX frame builder's handles ahead of the gate.
 
 What a walking packet still holds: its TX buffer frame handle (taken with its header) and its
-request entry here, and so do the packets its queue sends behind it during the walk (they wait
-here for it, in queue order). Handles and entries are shared by every queue (64 and 64 at
-enclosure-100g, 32 and 32 at boot-25g), so a walk long enough for its queue to send that many
-packets behind it still stops the other queues; the scheduler's burst re-queue spreads a
-queue's packets over rounds but does not bound them. Not built: the read-response generator's
-gathers (``rrd`` / ``grsp``) take no credits here; the responder still takes the response
-class's credits before its header descriptor, so a read-response packet that waits for a walk
-holds them (*Responder*). The gate would serve ``grsp`` the same way once the read-response
-generator sends its blocks with its requests and takes only those of frames without payload.
+request entry here; the packets its queue sends behind it during the walk wait here for it,
+in queue order, and hold theirs too. *Walking queues* (below) bounds them. Not built: the
+read-response generator's gathers (``rrd`` / ``grsp``) take no credits here; the responder
+still takes the response class's credits before its header descriptor, so a read-response
+packet that waits for a walk holds them (*Responder*). The gate would serve ``grsp`` the same
+way once the read-response generator sends its blocks with its requests and takes only those
+of frames without payload.
 
 Checked by ``omr_ktu_chk`` (TX buffer request credits: the counter equals ``REQ_CREDITS`` less
 the blocks of every first piece taken on ``greq`` and two per ``s_hocr_take``, plus the returns;
@@ -184,6 +182,63 @@ take without room) and by the unit bench's directed test ``ktu_cred_enc`` / ``kt
 ``floor(REQ_CREDITS / 18) + 2`` packets of 18 blocks of other queues behind it, exactly
 ``floor(REQ_CREDITS / 18)`` of them leave during the walk; frames without payload stop with at
 least the largest frame's blocks left, and a packet of those blocks then leaves.
+
+Walking queues
+--------------
+
+Counts, from the specification's sizes: the TX frame builder has 64 request-class frame
+handles at enclosure-100g (32 at boot-25g) and this unit ``REQ_DEPTH`` gather request entries
+(64 and 32), shared by every queue; a reliable queue may have WINDOW packets in flight (up to
+128; WINDOW 0 means 128) and a raw queue has no window. Every packet that the segmenter emits
+holds a handle from its header until its frame leaves the TX frame builder and at least one
+entry here until its release. A packet behind a walk of its own queue is not released before
+the walk's packet (per-queue order), so without a limit one queue with a long message could
+emit 64 packets behind its walk and hold every handle and entry until the walk ends: the
+engine then waits for a handle and no other queue sends. ``rc_cold_key_hold_enc`` provokes it
+(a cold Write of 96 packets, rung first with a burst of 64, a 6,000-cycle walk, 16 hot QPs): on
+the RTL before the stop below, the hot QPs' TX idled 100.000% of the window (3,906 of 3,906
+mac_clk cycles with tready high and work pending), no hot frame sent in it.
+
+So the gather client reports which queues walk, and the segmenter stops feeding them:
+
+* Walk flag: ``omr_ktu_rq`` (gather clients) sets an entry's flag when P5 queues a walk for
+  it and clears it at the entry's commit (a key fill that needs a page walk queues it again
+  instead of committing) or its release.
+* Question: ``s_wq_qid`` (the segmenter engine's active queue) is registered; in the next
+  cycle every entry's stored queue is compared with it, and the OR over the entries whose
+  flag is set is registered as ``m_wq_walk`` beside the queue asked (``m_wq_qid``): a
+  question of cycle ``t`` is answered in ``t + 2`` from the flags of ``t + 1``. One 15-bit
+  compare per entry (64 at enclosure-100g) and a 64-input OR, between two registers.
+* The segmenter's engine ends the service of its active queue at the next packet boundary
+  when the answer names that queue as walking and the next packet is a first copy (*WQE
+  parser and segmenter*, Checks before every packet): reason BURST, so the scheduler
+  re-queues it. Retransmissions are not stopped (a one-packet replay slot ends with its
+  packet). The queue's later services stop before their first packet while the walk lasts.
+
+What a walking queue still holds, counted from the RTL (not measured): the packets it started
+before the answer reached the engine. The first missing request is accepted in cycle ``a``,
+issued to P0 in ``i`` and queues its walk in P5 in ``m = i + 5``; the answer is in the engine
+in ``m + 2``. At most ``ISS_MAX - 1`` (7) requests of the client are accepted after it before
+it issues (at most eight wait for the pipeline), at most 5 while it passes P1 to P5 and 2 in
+``m`` and ``m + 1``, and the segmenter's gather queue holds 4 more: about 19 single-piece
+packets with the walking one (more pieces when packets have several SGEs: a packet started
+is finished). At enclosure-100g that leaves about 45 of 64 handles and entries to the other
+queues with one walking queue; at boot-25g about 13 of 32. Several queues that walk at once,
+each with a long message, can still hold every handle or entry (four at enclosure-100g, two
+at boot-25g, by these counts); no test provokes it.
+
+Cost: a stopped queue is dispatched again in its scheduler turn and stops again, a context
+READ and write-back each time, until its walk ends (segmenter event 14 counts the stops; their
+rate is not measured). Misses are not merged (Not built), so a queue's requests that missed
+before the first fill each walk: the queue waits for about ``ceil(19 / KTU_WALKS)`` walks in
+turn.
+
+Checked by ``omr_ktu_rq_chk`` (bound to ``omr_ktu_rq``: a shadow of the entries' queues and
+walk flags, each answer against it two cycles after its question and naming the queue
+asked; a walk queued only for an entry that holds a request; no release of a waiting entry),
+by ``omr_seg_eng_chk`` (no first copy of the active queue starts while the answer names it
+walking), and by the unit bench's ``ktu_cred`` test (the walking queue answers walking, a
+queue whose packets wait for credits does not, the walking queue after its walk does not).
 
 Structure
 ---------
@@ -195,7 +250,8 @@ module                 function
 =====================  ========================================================================
 ``omr_ktu``            top: the four clients, the error queue, the register block, events
 ``omr_ktu_rq``         one client's request queue (instanced four times): request fields,
-                       tail, issue and head pointers
+                       tail, issue and head pointers; the gather clients' walk flags and
+                       question port
 ``omr_ktu_rob``        one client's result reorder buffer and release (instanced four times):
                        result fields, done flags, output queue, error report request
 ``omr_ktu_look``       the shared lookup pipeline with the key and page caches, their valid
@@ -238,10 +294,10 @@ Request queues (``omr_ktu_rq``)
    enclosure-100g. At boot-25g a 64-byte Write frame is nine 128-bit beats, so packets come at
    most one per 9 cycles: 25 requests, ``REQ_DEPTH = 32``. Because released entries return to
    the free list at once, the entries held during a walk are only those of the walking queue
-   and the requests in flight behind it (at most eight waiting for the pipeline and the six
-   pipeline stages), so the figure also covers a walking queue that keeps sending; a queue whose
-   key walk is followed by a page walk holds its entries for two walks. Counted from the RTL,
-   not measured. Entries are also held by packets with all their results whose first piece
+   and of the packets its queue emitted behind it; the segmenter stops a queue that walks, so
+   that is about 19 entries per walking queue (*Walking queues*); a queue whose key walk is
+   followed by a page walk holds its entries for two walks. Counted from the RTL, not
+   measured. Entries are also held by packets with all their results whose first piece
    waits at the credit gate (TX buffer credits): those wait for frames to leave the TX frame
    builder, not for a walk, and the segmenter, which no longer waits for credits itself, waits
    for an entry instead.

@@ -174,7 +174,11 @@ Each runs on both configurations (``_enc``, ``_boot``), seeds fixed in the test 
    Returns released: every packet leaves, the walking one after its walk, and every block comes
    back. Returns held again: frames without payload are offered until the unit refuses one;
    the count left must be at least the largest frame's blocks and below that plus two, and a
-   packet carrying the largest frame's blocks must then leave.
+   packet carrying the largest frame's blocks must then leave. Walk state (the chapter's
+   Walking queues): during the walk, the question about the walking queue is answered two
+   cycles later as walking and for that queue, the question about a hot queue whose packets
+   wait for credits as not walking; after the walk the walking queue answers not walking.
+   The other tests leave the question at queue 0.
 
 Results
 -------

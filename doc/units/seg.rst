@@ -34,7 +34,9 @@ Channels: ``s_dsp``, ``m_rpt``, ``m_ctx_req`` / ``s_ctx_rsp``, ``m_dreq`` / ``s_
 ``m_reqhd_data[OMR_HD_W]`` with ``m_reqhd_hdl``, ``s_reqhdl`` (free TX buffer frame handles,
 valid/ready), ``m_gat_cr[8]`` (the packet's TX buffer blocks on each gather piece),
 ``s_hocr_room`` and the strobe ``m_hocr_take`` (the key unit's credit counter: a packet without
-payload may start, and one started), the pulse ``s_reqin_done`` with ``s_reqin_hdl`` (the TX
+payload may start, and one started), ``m_wq_qid`` with ``s_wq_walk`` and ``s_wq_qid`` (the
+engine's active queue asked, and the key unit's answer two cycles later whether that queue
+waits for a walk), the pulse ``s_reqin_done`` with ``s_reqin_hdl`` (the TX
 frame builder has read the whole payload of the request frame of that handle), ``m_wrec`` (with
 ``m_wrec_msn[24]``: the message's
 MSN), ``s_rwd`` (with ``s_rwd_msn[24]``) and the pulse ``s_rwd_done``, ``m_cqe_data[OMR_CQR_W]``,
@@ -326,6 +328,16 @@ In this order, at each packet boundary:
   retransmissions of queues still waiting for a service slot, so a packet waiting for that room
   would hold the engine, and with it every slot, for ever. A retransmission needs no record
   and is never stopped here, so the queues that free the buffer keep being served;
+* walking queue (first copies only): the key unit answers that the active queue has a gather
+  request waiting for a key or page walk (``s_wq_walk`` with ``s_wq_qid`` equal to the queue;
+  the engine asks about its active queue on ``m_wq_qid`` and the answer comes two cycles
+  later, so in the first two cycles after a swap the answer names another queue and does not
+  stop): stop, reported as BURST (the scheduler re-queues the queue). The packets would wait
+  behind the walk in the key unit, each holding a TX buffer frame handle and a request entry
+  that every queue shares, and a long message could take them all for the walk (*Key and
+  translation unit*, Walking queues, with the count of what a walking queue still holds). A
+  retransmission is never stopped here: a one-packet replay's slot ends with its packet and
+  would lose it, and a Go-Back-N rewind's packets are bounded by the window;
 * resources: room in every FIFO the packet uses and, for a packet without payload (a Read
   request, a zero-length Write or Send), ``s_hocr_room`` from the key unit; otherwise the
   packet waits. The packet's TX buffer blocks are ``ceil((74 + 4 + 4 + payload) / 64)`` (the
@@ -608,6 +620,7 @@ bit    event
 12     one-packet rewind merged into a replay slot of the same PSN
 13     one-packet rewind applied as Go-Back-N (no free slot, window-record
        output held)
+14     service ended because its queue waits for a key or page walk
 =====  ==========================================================
 
 Checkers
@@ -623,7 +636,8 @@ take of a packet without payload only with ``s_hocr_room``, one per header witho
 only into reserved space; a replay slot only for a one-packet rewind and not with a dispatch,
 at most one replay slot matching, and a replay slot never writing back, reporting, flushing or
 taking a Go-Back-N rewind), ``omr_seg_eng_chk`` (pieces within their packet, FIFO room, no
-bank conflict, finish and swap rules), ``omr_seg_load_chk`` (one load at a time, next-message
+bank conflict, finish and swap rules, no first copy of the active queue started while the
+key unit's answer names it walking), ``omr_seg_load_chk`` (one load at a time, next-message
 register not overwritten).
 
 Not built and limits
@@ -685,6 +699,13 @@ Not built and limits
   like a request; when its index was not the queue's consumer index (after a flush walk, a
   replay or a rewind) the request by index that follows may restart the window from DRAM.
 * The rate target of 64-byte Writes is missed by about 2% (above).
+* A queue stopped because it walks is dispatched again in its scheduler turn and stops again
+  before its first packet until the walk ends, a context READ and write-back each time (a
+  retry through the scheduler, like the window-record-room stop; event 14 counts the stops,
+  their rate is not measured). Before the key unit's answer reaches the engine the queue still
+  emits what reaches the key unit before its first miss is known (about 19 single-piece
+  packets, *Key and translation unit*, Walking queues), so several queues walking at once with
+  long messages can still hold every frame handle or request entry.
 * A one-packet replay (selective repeat) takes a service slot for the whole fetch of its WQE,
   about as long as a one-packet service; it is not charged to the token bucket, and its WQE
   is fetched again from its control block (for a WQE of three or more blocks from DRAM, as

@@ -103,7 +103,8 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   allocation from the queue number, so a control block that comes with the dispatch hint is
   checked before the context arrives. A service whose next message finds requester
   retransmission's window-record store full ends and is re-queued (retransmissions, which
-  need no record, are always served).
+  need no record, are always served); so does a service whose queue the key unit reports
+  waiting for a key or page walk, before its next first copy.
 - Context cache: one lookup per cycle for reads and masked writes (two-port data array with
   forwarding), per-line logical queues in the dynamic multi-queue, per-set queues of parked
   requests, internal re-tries bounded against client requests, ROB, miss merging, one fill per
@@ -116,7 +117,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   client order), PD, bounds and rights checks, 4 KB split, violations marked in their stream;
   the TX buffer request credits taken as a packet's gather leaves for the DMA engine, so a
   packet waiting for a walk holds no TX buffer space (a frame without payload takes its
-  credits at the segmenter, keeping the largest frame's beside them).
+  credits at the segmenter, keeping the largest frame's beside them); a walk flag per gather
+  request entry, asked by the segmenter for its active queue, so that a walking queue's
+  packets behind its walk do not take every TX buffer frame handle and request entry.
 - DMA engine: five weighted clients, bursts of at most 1 KB never crossing 4 KB, read ROB
   reserved at issue, realignment both ways, scatter from the RX buffer, retirement pointer held
   at a failing scatter write until the completion unit has its error; gather payload beats
@@ -214,8 +217,9 @@ segmenter's first packet command taken straight from the context and WQE words (
 doorbell-to-first-beat budget) and the key unit's, DMA's and TX frame builder's budget lines;
 the same release of TX buffer space for read responses (the read-response generator still
 takes its response-class credits before its header, so a read-response packet waiting for a
-walk holds them), and of the frame handles and key-unit request entries that a walking packet
-and the packets of its queue behind it hold; the enclosure-100g timing
+walk holds them); a bound on the frame handles and key-unit request entries of several queues
+walking at once (each still holds what it emitted before its walk was known, about 19
+packets, Known issues); the enclosure-100g timing
 unit by unit; the sub-block layout of the RX parser and the area work of the other units over
 the per-unit rule (responder, TX frame builder, DMA, segmenter, requester retransmission, key
 unit); the CI stages that come once every unit runs at the top level (coverage, formal,
@@ -382,16 +386,22 @@ Targets missed or not measured
   what takes it).
 
 Weaknesses found by reasoning or probes
-- Key walks and TX resources (by reasoning, not provoked by a test): a packet waiting for a
-  key or page walk holds no TX buffer credit, but it still holds its TX buffer frame handle
-  and its key-unit request entry, and so do the packets its queue sends behind it during the
-  walk (64 handles and 64 entries shared by all queues at enclosure-100g, 32 and 32 at
-  boot-25g): a walk long enough for its queue to send that many packets stops the other
-  queues until it ends. Read-response gathers still take their response-class credits before
-  the header, so a read-response packet waiting for a walk holds them (*Key and translation
-  unit*, TX buffer credits). While credits are short, queues' packets get them in the key
-  unit's round-robin release order, not in the segmenter's service order; `rc_cold_key_boot`
-  (known-failing on the test's own bound) has 17 of 32 hot Writes over it where it had 16.
+- Key walks and TX resources: the segmenter ends the service of a queue that the key unit
+  reports walking (re-queued; it stops again in each later service until the walk ends, a
+  context READ and write-back each time, a retry through the scheduler whose rate is not
+  measured). Before the answer reaches the segmenter's engine a walking queue still emits the
+  packets that reach the key unit before its first miss is known, about 19 single-piece
+  packets by the count of the *Key and translation unit* chapter (Walking queues; counted from
+  the RTL, not measured), each holding a TX buffer frame handle and a request entry (64 and 64
+  shared by all queues at enclosure-100g, 32 and 32 at boot-25g): with one walking queue about
+  45 are left to the others at enclosure-100g and 13 at boot-25g, and several queues walking at
+  once with long messages (four at enclosure-100g, two at boot-25g) can still hold all of them
+  (no test provokes it). Retransmissions are not stopped. Read-response gathers still take
+  their response-class credits before the header, so a read-response packet waiting for a
+  walk holds them (*Key and translation unit*, TX buffer credits). While credits are short,
+  queues' packets get them in the key unit's round-robin release order, not in the
+  segmenter's service order; `rc_cold_key_boot` (known-failing on the test's own bound) has
+  17 of 32 hot Writes over it where it had 16.
 - Synthesis: `make synth-boot` of 1373198 (before this tree's merges) fails core_clk by
   -301.0 ps, every one of its 20 worst paths from the responder classify stage's `pre` register
   (`c1_rd_pre`) into the positions of the held Write-with-immediate ends (classify's output to
