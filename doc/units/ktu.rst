@@ -197,7 +197,10 @@ emit 64 packets behind its walk and hold every handle and entry until the walk e
 engine then waits for a handle and no other queue sends. ``rc_cold_key_hold_enc`` provokes it
 (a cold Write of 96 packets, rung first with a burst of 64, a 6,000-cycle walk, 16 hot QPs): on
 the RTL before the stop below, the hot QPs' TX idled 100.000% of the window (3,906 of 3,906
-mac_clk cycles with tready high and work pending), no hot frame sent in it.
+mac_clk cycles with tready high and work pending), no hot frame sent in it. With the stop,
+``make test TESTS='rc_cold_key_hold_enc'`` passes: 0.000% (0 of 2,459 such cycles idle), 42
+of the 128 hot frames sent in the window, 240 frames checked against their headers, no
+retransmission (``MEASURE cold_walk_tx_idle_pct_enclosure_100g``).
 
 So the gather client reports which queues walk, and the segmenter stops feeding them:
 

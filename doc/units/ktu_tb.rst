@@ -185,6 +185,10 @@ Results
 
 A run of ``python3 dv/run_tests.py --tests 'ktu_*' -j 2`` (what ``make test TESTS='ktu_*'``
 runs) on the RTL with the credit gate: all 18 tests pass (``ktu_*_enc`` and ``ktu_*_boot``).
+On the RTL with the walk state (Walking queues) the 18 lines of ``dv/unit/ktu/tests.txt``,
+``ktu_cred_*`` included, pass (run through the runner with a list of tests, the unit list
+among them). The walk-state checks of ``ktu_cred`` were not shown to fail on a planted
+fault.
 ``ktu_nonblock_same_enc`` prints ``MEASURE ktu_hot_lat_during_walk_mean`` 36.1 and ``_max`` 42
 cycles, ``ktu_nonblock_same_boot`` 36.4 and 42 (hot requests on every client, ``gat``
 included, during the cold request's 1,000-cycle walk on ``gat``); ``ktu_nonblock_enc`` 28.0 and

@@ -583,11 +583,12 @@ Measured (enclosure-100g):
   the known-issues list), after the rate is printed.
 * Doorbell to first TX beat, ``make test TESTS='rc_lat_db_enc'`` (64-byte single-packet Writes,
   pushed WQE, context hit, 20-cycle memory; ``MEASURE lat_doorbell_to_tx_max_enclosure_100g``):
-  worst of 8 samples 71 core cycles (samples 70 and 71); the target is 40 plus one memory read
+  worst of 8 samples 72 core cycles (71 in earlier runs, with 13 for egress and TX FIFO; 72 on
+  revision 3da5d1d too, the same split); the target is 40 plus one memory read
   latency, 60 here, so it is missed. The test's split of the worst sample against the budget
   of the architecture decisions: register block 2 (2), scheduler 3 (4), context and descriptor
   hit, both answered 5 (5), first packet command 7 (3), key and page hit 8 (5), DMA issue to AR
-  4 (3), memory 21, read data into the TX buffer 8 (4), egress and TX FIFO 13 (10). The
+  4 (3), memory 21, read data into the TX buffer 8 (4), egress and TX FIFO 14 (10). The
   first packet command is 7 with the gather piece leaving in its header's cycle (``omr_seg_emit``);
   with the piece waiting a cycle for the queued handle it was 8. The
   segmenter's line is 4 cycles over its budget: the first command still goes through the load

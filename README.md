@@ -275,9 +275,9 @@ Each figure names the make target that measured it; targets are the requirements
 | context cache lookups per cycle, all hits, 40% masked writes (random, same line, same set, same way) | 1 per cycle | 1.00 (both configurations) | `make test TESTS='ctx_*hit_*'` |
 | context cache, hit clients beside 32 sets of parked misses | no loss | 0.547 lookups per cycle against 0.559 alone (enclosure) | `make test TESTS='ctx_conflict_hit_*'` |
 | context cache miss latency, 200-cycle memory | — | 214 cycles enclosure, 220 boot | `make test TESTS='ctx_miss_lat_*'` |
-| 1,024 QPs over 512 context entries, 200-cycle memory, 4 KB Writes, MAC paced: throughput against the all-hit case | within 10% | 30.520 against 30.519 payload bytes per cycle, ratio 1.000 (both at the paced port rate: the margin is not shown) | `make test TESTS='rc_ctx_1024_enc'` |
+| 1,024 QPs over 512 context entries, 200-cycle memory, 4 KB Writes, MAC paced: throughput against the all-hit case | within 10% | 30.520 against 30.519 payload bytes per cycle, ratio 1.000 (both at the paced port rate: the margin is not shown); not decided on the revision with the walking-queue stop (its run hit the runner's 1,200 s limit on a loaded machine) | `make test TESTS='rc_ctx_1024_enc'` |
 | key unit: other clients' hits during a 1,000-cycle walk | not delayed by the walk | mean 28.0, max 33 cycles (enclosure; 24.2 / 27 on the tree that released in client order, with the bench before its per-queue rewrite: the difference is not traced); other QPs on the walking client mean 36.1, max 42 | `make test TESTS='ktu_nonblock_*'` |
-| doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 71 enclosure (missed), 77 boot | `make test TESTS='rc_lat_db_*'` |
+| doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 72 enclosure (missed; 72 also on revision 3da5d1d, the same split; 71 in earlier runs), 77 boot | `make test TESTS='rc_lat_db_*'` |
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 53 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
 | one-packet 64-byte signaled Writes, 64 and 256 QPs x 8, WQEs in DRAM, MACs always ready, an ACK per message: ACKs dropped by A's RX parser | none (no ACK dropped at the block's own frame rate) | 0 and 0 (3.841 and 3.840 core cycles per frame, no retransmit timeout) | `make test TESTS='rc_ack_rate_*'` |
 | the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | boot-25g: 8 of 520 (missed; 128 expiries); enclosure-100g (no idle cycle between RX frames): 9 of 2,123 (missed; 15 before this revision's admission change) | `make test TESTS='rc_ack_idle_*'` |
@@ -286,6 +286,7 @@ Each figure names the make target that measured it; targets are the requirements
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
 | a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 0.000% (met, per-QP release with frame handles) | `make test TESTS='rc_cold_key_idle_enc'` |
 | four key walks of 200 to 3,000 cycles while 32 QPs send 4 KB Writes: those QPs' TX idle over the walks; every frame's payload against its header | under 3% (the test's, after the architecture's figure); no mismatch | 0.000% (met: TX buffer credits taken at the key unit's gather release); 132 frames, no mismatch | `make test TESTS='rc_cold_key_frames_enc'` |
+| a walking queue with a long message (96 packets of 4 KB, burst 64, a 6,000-cycle walk) rung before 16 QPs sending 4 KB Writes, MACs paced: those QPs' TX idle with work pending over the walk (from 1,000 cycles after the walk's read) | under 3% (the test's, after the architecture's figure) | 0.000% (met: the segmenter stops a walking queue; 100.000% on the RTL before, no hot frame sent in the window); 240 frames, no mismatch | `make test TESTS='rc_cold_key_hold_enc'` |
 | rate limiter, five QPs at 128 to 2 bytes per tick: dispatches that found no tokens (`NOTOK_COUNT`); parks woken | no busy retry (the architecture's) | 0; 18 parks, 18 wake-ups (both configurations) | `make test TESTS='rc_rate_park_*'` |
 | 64 QPs at eight rates, each QP's rate against its setting over the steady state | within 2% (the architecture's) | worst 0.43% (0.958 no-tokens reports per frame sent, 0 parks counted: the test's retry check is too weak, Known issues) | `make test TESTS='rc_rate_8_enc'` |
 | selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 0.9999 (30.476 against 30.479 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (238 s in `.ci/run`) |
@@ -318,10 +319,11 @@ Failing tests
   and A resends them by Go-Back-N. `rc_perf_send_rq_enc`
   (the same traffic, then a phase with one QP's RQ refills at 2,000-cycle memory) passes in
   763 s (`.ci/run`) and runs under a wall-clock limit of its own (1,500 s).
-- `rc_lat_db_enc`: doorbell to first TX beat 71 cycles against 60 (72 in one sample of
-  `rc_lat_ack_enc`); per unit (budget): csr 2 (2), scheduler 3 (4), context and descriptor 5
-  (5), segmenter 7 (3), key unit 8 (5), DMA to AR 4 (3), ROB to TX buffer 8 (4), TX frame
-  builder egress and TX FIFO 13 (10). Missed after four attempts.
+- `rc_lat_db_enc`: doorbell to first TX beat 72 cycles against 60 on this revision and on
+  revision 3da5d1d (the same split in both; 71 in earlier runs, with 13 for the last line, the
+  mac_clk phase at the frame's egress); per unit (budget): csr 2 (2), scheduler 3 (4), context
+  and descriptor 5 (5), segmenter 7 (3), key unit 8 (5), DMA to AR 4 (3), ROB to TX buffer 8
+  (4), TX frame builder egress and TX FIFO 14 (10). Missed after four attempts.
 - `rc_cold_key_boot`: no hot Write waits for the cold key's walk, but 17 of the 32 hot Writes
   rung during the walk exceed the test's bound of half the walk: the 32 hot frames go back to
   back at about 37 Gb/s against the 40 Gb/s of the boot-25g MAC interface (the port rate is
@@ -355,12 +357,14 @@ Targets missed or not measured
 - Doorbell to first TX beat is missed after four attempts (the scheduler's idle-class bypass,
   the cut-through TX FIFO, egress before the frame's CRC and checksums, the descriptor hint
   beside the context read with the register block, scheduler and context lines at their
-  budgets): 71 cycles against 60; the segmenter, key unit, DMA and TX frame builder lines
+  budgets): 72 cycles against 60; the segmenter, key unit, DMA and TX frame builder lines
   are over theirs (above). Recorded as missed.
 - The 64-byte frame rate is met (3.840 cycles per frame against at most 5, the port's rate);
   the last RX beat to the ACK meets 60 cycles at enclosure-100g (53).
 - Key-walk isolation: met for one walk (0.000% against under 3%, `rc_cold_key_idle_enc`) and
-  for four walks of 200 to 3,000 cycles (0.000%, `rc_cold_key_frames_enc`).
+  for four walks of 200 to 3,000 cycles (0.000%, `rc_cold_key_frames_enc`), and for a
+  walking queue with a 96-packet message rung first (0.000%, `rc_cold_key_hold_enc`; 100.000%
+  before the segmenter stopped walking queues).
 - The responder's 64-byte Send rate (the architecture's figure) is missed: 42.500 core cycles
   per Send taken at B against at most 5 (`rc_perf_send_enc`); the responder places one Send at
   a time (prefetch, one SGE per cycle and set-aside not built), so B's RX buffer overflows and
