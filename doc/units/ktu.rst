@@ -2,7 +2,9 @@ Key and translation unit
 ========================
 
 ``omr_ktu`` (``rtl/ktu``, file list ``rtl/ktu/ktu.f``) checks a buffer range against its key
-entry and translates it into physical pieces that never cross a 4 KB boundary. Ports are in the
+entry and translates it into physical pieces that never cross a 4 KB boundary. It also holds
+the TX frame builder's request-class credit counter and takes a requester packet's TX buffer
+blocks as the packet's gather leaves for the DMA engine (TX buffer credits, below). Ports are in the
 *Unit interfaces* chapter (section *Key and translation unit*); the key entry and page list
 layouts are in *DRAM structures* (section *Key table and page lists*).
 
@@ -35,6 +37,10 @@ parameter          enclosure-100g  boot-25g   meaning
 ``KEY_ENTRIES``    128             16         key cache entries (direct mapped)
 ``PAGE_ENTRIES``   256             32         page cache entries (direct mapped, two banks)
 ``KTU_WALKS``      4               2          walks in flight on the DMA read client
+``REQ_CREDITS``    384             46         the TX frame builder's request-class credits
+                                              (64-byte blocks; ``omr_top`` passes the builder's
+                                              ``REQ_CREDITS``)
+``MAX_MTU``        4096            1024       largest MTU (sizes the largest frame)
 =================  ==============  =========  ==================================================
 
 ``REQ_DEPTH`` (64 at enclosure-100g, 32 at boot-25g; set by ``omr_top`` from ``DATA_W``) is the
@@ -45,7 +51,8 @@ queue per client, a four-entry error queue, and a miss queue of one entry per re
 the unit, rounded up to a power of two (256 at enclosure-100g, 128 at boot-25g). Elaboration
 stops with ``$error`` unless ``KEY_ENTRIES`` and ``PAGE_ENTRIES`` are powers of two of at least
 2 and 4, ``KTU_WALKS`` is a power of two from 2 to 8, ``REQ_DEPTH`` is a power of two from 8 to
-256, and ``QID_W`` is at most 16.
+256, ``QID_W`` is at most 16, and ``REQ_CREDITS`` holds the largest frame's blocks plus a
+frame without payload's and is below 2^16 (``omr_ktu_cred``).
 
 Ordering decision
 -----------------
@@ -84,22 +91,176 @@ A miss of one queue therefore delays only the later requests of that queue on a 
 are walked at the same time; further misses wait in the miss queue, while the lookup pipeline
 still runs.
 
+TX buffer credits
+-----------------
+
+The architecture decisions (*Flow control*) reserve TX buffer space before the request that
+needs it is issued; the request that writes a requester frame's payload into the TX buffer is
+its DMA gather, which leaves this unit on ``greq``. The unit therefore takes a packet's
+request-class credits there, as the packet's first piece is taken by the DMA engine, and not
+the segmenter before the packet's header descriptor: a packet that waits here for a key or
+page walk holds no TX buffer space, and the other queues' frames use all of it (the decision
+and the alternatives weighed are in the *Architecture* chapter, Decisions taken by this
+specification). The header descriptor goes to the TX frame builder with its frame handle
+before the credits are taken; it waits in the builder's descriptor table, which is indexed
+by handle and needs no buffer space (*TX frame builder*, Credits and Frame handles).
+
+``omr_ktu_cred``:
+
+* The counter (``omr_credit_cnt``, 16 bits) starts at ``REQ_CREDITS`` and takes back the
+  blocks the TX frame builder returns on ``s_reqcr_valid`` / ``s_reqcr_amt``.
+* Each gather request carries its packet's blocks, ``s_gat_cr[8]``: ``ceil((82 + payload) /
+  64)`` with the packet's payload (a raw frame's length), the same on every request of the
+  packet, or 0 for a packet without payload. The blocks travel in the gather client's request
+  tag (eight bits above the frame handle, so ``REQ_DEPTH`` entries of the request queue and the
+  two output-queue entries each hold eight bits more) and come out with the packet's first
+  piece.
+* Gate: the first piece of a packet is offered on ``greq`` only while the counter holds its
+  blocks (``m_greq_valid`` and ``s_ready`` of the output queue are gated by the compare of the
+  registered count with the registered piece), and the blocks are taken in the cycle the piece
+  is taken. The packet's later pieces follow without a check (a packet's pieces are
+  consecutive). While a first piece waits, the output queue and with it the client's release
+  wait; every packet here has its results, so the wait is for credits only, which come back
+  as frames leave the TX frame builder.
+* A packet without payload (a Read request, a zero-length Write or Send) has no DMA gather:
+  its zero-length piece carries 0 and passes without a take, and the TX frame builder starts
+  its frame without a payload beat, so the segmenter takes its two blocks (``ceil(82 / 64)``)
+  with its header descriptor: ``s_hocr_take`` (a strobe, at most one per cycle), allowed only
+  while ``m_hocr_room`` is high. ``m_hocr_room`` is high while the counter holds at least the
+  largest frame's blocks plus two (``ceil((82 + MAX_MTU + 82) / 64) + 2``: a raw frame of
+  ``MAX_MTU + 82`` bytes; 69 at enclosure-100g, 21 at boot-25g).
+* Both takes in one cycle: the gate needs its blocks (at most the largest frame's) and the
+  frame without payload needs ``m_hocr_room``, so together they never exceed the count.
+
+Every requester frame with payload takes its blocks here the same way: new packets,
+retransmissions (a rewind's or a one-packet replay's packets go through the segmenter's engine
+and gather like new ones) and raw frames (their payload is the frame). A request that fails
+(a violation or a walk that returns an AXI error) is one piece with ``err`` set, released like
+any other: its packet's first piece takes the blocks, the DMA engine contributes zeros, and
+the TX frame builder drops the frame and returns them.
+
+Why the room: a frame without payload waits in the TX frame builder until the earlier frames
+of its queue have started, so it may hold its two blocks while an earlier frame of its queue
+waits at this gate. Frames without payload take blocks only while the largest frame's stay
+beside them, so together they never hold more than ``REQ_CREDITS`` less the largest frame;
+every other block in use belongs to a frame whose first piece has left, whose frame needs
+nothing behind the gate (its queue's earlier frames left before it), and which therefore
+leaves the TX frame builder and returns its blocks. The packet at the gate then finds its
+blocks: no wait between the gate and the frames without payload can close on itself. Without
+the room, at boot-25g (46 blocks, 32 frame handles) a queue's zero-length Sends behind its
+walking Write could take every block and the Write could never pass.
+
+Latency: none added when the counter holds the blocks (the gate is a compare in the cycle the
+piece is offered); the doorbell-to-first-beat path is unchanged.
+
+Area, counted from the RTL (not synthesized after the change): the gather client's request
+entries hold eight more bits each (512 flops at enclosure-100g, 256 at boot-25g, with their
+read multiplexer), its two output-queue entries sixteen, and the counter sixteen with an adder
+pair and two 16-bit compares; the segmenter loses its own 16-bit counter and gains an 8-bit
+register and eight bits in each of its four gather-queue entries.
+
+Order: while credits are short, packets of different queues get them in the order the
+client's round-robin release picks them among the packets whose results are in (per queue in
+request order), not in the order the segmenter emitted them; the scheduler's classes and
+burst still decide what enters this unit. With more packets in flight than credits, the
+segmenter fills the request queue and the TX frame builder's handles ahead of the gate.
+
+What a walking packet still holds: its TX buffer frame handle (taken with its header) and its
+request entry here; the packets its queue sends behind it during the walk wait here for it,
+in queue order, and hold theirs too. *Walking queues* (below) bounds them. Not built: the
+read-response generator's gathers (``rrd`` / ``grsp``) take no credits here; the responder
+still takes the response class's credits before its header descriptor, so a read-response
+packet that waits for a walk holds them (*Responder*). The gate would serve ``grsp`` the same
+way once the read-response generator sends its blocks with its requests and takes only those
+of frames without payload.
+
+Checked by ``omr_ktu_chk`` (TX buffer request credits: the counter equals ``REQ_CREDITS`` less
+the blocks of every first piece taken on ``greq`` and two per ``s_hocr_take``, plus the returns;
+a first piece offered only while the counter covers it; ``m_hocr_room`` by the rule above; no
+take without room) and by the unit bench's directed test ``ktu_cred_enc`` / ``ktu_cred_boot``
+(*Key and translation unit bench*): with the returns held, a packet walking 2,000 cycles and
+``floor(REQ_CREDITS / 18) + 2`` packets of 18 blocks of other queues behind it, exactly
+``floor(REQ_CREDITS / 18)`` of them leave during the walk; frames without payload stop with at
+least the largest frame's blocks left, and a packet of those blocks then leaves.
+
+Walking queues
+--------------
+
+Counts, from the specification's sizes: the TX frame builder has 64 request-class frame
+handles at enclosure-100g (32 at boot-25g) and this unit ``REQ_DEPTH`` gather request entries
+(64 and 32), shared by every queue; a reliable queue may have WINDOW packets in flight (up to
+128; WINDOW 0 means 128) and a raw queue has no window. Every packet that the segmenter emits
+holds a handle from its header until its frame leaves the TX frame builder and at least one
+entry here until its release. A packet behind a walk of its own queue is not released before
+the walk's packet (per-queue order), so without a limit one queue with a long message could
+emit 64 packets behind its walk and hold every handle and entry until the walk ends: the
+engine then waits for a handle and no other queue sends. ``rc_cold_key_hold_enc`` provokes it
+(a cold Write of 96 packets, rung first with a burst of 64, a 6,000-cycle walk, 16 hot QPs): on
+the RTL before the stop below, the hot QPs' TX idled 100.000% of the window (3,906 of 3,906
+mac_clk cycles with tready high and work pending), no hot frame sent in it. With the stop,
+``make test TESTS='rc_cold_key_hold_enc'`` passes: 0.000% (0 of 2,459 such cycles idle), 42
+of the 128 hot frames sent in the window, 240 frames checked against their headers, no
+retransmission (``MEASURE cold_walk_tx_idle_pct_enclosure_100g``).
+
+So the gather client reports which queues walk, and the segmenter stops feeding them:
+
+* Walk flag: ``omr_ktu_rq`` (gather clients) sets an entry's flag when P5 queues a walk for
+  it and clears it at the entry's commit (a key fill that needs a page walk queues it again
+  instead of committing) or its release.
+* Question: ``s_wq_qid`` (the segmenter engine's active queue) is registered; in the next
+  cycle every entry's stored queue is compared with it, and the OR over the entries whose
+  flag is set is registered as ``m_wq_walk`` beside the queue asked (``m_wq_qid``): a
+  question of cycle ``t`` is answered in ``t + 2`` from the flags of ``t + 1``. One 15-bit
+  compare per entry (64 at enclosure-100g) and a 64-input OR, between two registers.
+* The segmenter's engine ends the service of its active queue at the next packet boundary
+  when the answer names that queue as walking and the next packet is a first copy (*WQE
+  parser and segmenter*, Checks before every packet): reason BURST, so the scheduler
+  re-queues it. Retransmissions are not stopped (a one-packet replay slot ends with its
+  packet). The queue's later services stop before their first packet while the walk lasts.
+
+What a walking queue still holds, counted from the RTL (not measured): the packets it started
+before the answer reached the engine. The first missing request is accepted in cycle ``a``,
+issued to P0 in ``i`` and queues its walk in P5 in ``m = i + 5``; the answer is in the engine
+in ``m + 2``. At most ``ISS_MAX - 1`` (7) requests of the client are accepted after it before
+it issues (at most eight wait for the pipeline), at most 5 while it passes P1 to P5 and 2 in
+``m`` and ``m + 1``, and the segmenter's gather queue holds 4 more: about 19 single-piece
+packets with the walking one (more pieces when packets have several SGEs: a packet started
+is finished). At enclosure-100g that leaves about 45 of 64 handles and entries to the other
+queues with one walking queue; at boot-25g about 13 of 32. Several queues that walk at once,
+each with a long message, can still hold every handle or entry (four at enclosure-100g, two
+at boot-25g, by these counts); no test provokes it.
+
+Cost: a stopped queue is dispatched again in its scheduler turn and stops again, a context
+READ and write-back each time, until its walk ends (segmenter event 14 counts the stops; their
+rate is not measured). Misses are not merged (Not built), so a queue's requests that missed
+before the first fill each walk: the queue waits for about ``ceil(19 / KTU_WALKS)`` walks in
+turn.
+
+Checked by ``omr_ktu_rq_chk`` (bound to ``omr_ktu_rq``: a shadow of the entries' queues and
+walk flags, each answer against it two cycles after its question and naming the queue
+asked; a walk queued only for an entry that holds a request; no release of a waiting entry),
+by ``omr_seg_eng_chk`` (no first copy of the active queue starts while the answer names it
+walking), and by the unit bench's ``ktu_cred`` test (the walking queue answers walking, a
+queue whose packets wait for credits does not, the walking queue after its walk does not).
+
 Structure
 ---------
 
-The unit is split into five modules:
+The unit is split into six modules:
 
 =====================  ========================================================================
 module                 function
 =====================  ========================================================================
 ``omr_ktu``            top: the four clients, the error queue, the register block, events
 ``omr_ktu_rq``         one client's request queue (instanced four times): request fields,
-                       tail, issue and head pointers
+                       tail, issue and head pointers; the gather clients' walk flags and
+                       question port
 ``omr_ktu_rob``        one client's result reorder buffer and release (instanced four times):
                        result fields, done flags, output queue, error report request
 ``omr_ktu_look``       the shared lookup pipeline with the key and page caches, their valid
                        bits and the invalidation generation
 ``omr_ktu_walk``       the miss queue and the walk engine on the DMA read client
+``omr_ktu_cred``       the request-class TX buffer credit counter and the gate on ``greq``
 =====================  ========================================================================
 
 Request queues (``omr_ktu_rq``)
@@ -136,10 +297,13 @@ Request queues (``omr_ktu_rq``)
    enclosure-100g. At boot-25g a 64-byte Write frame is nine 128-bit beats, so packets come at
    most one per 9 cycles: 25 requests, ``REQ_DEPTH = 32``. Because released entries return to
    the free list at once, the entries held during a walk are only those of the walking queue
-   and the requests in flight behind it (at most eight waiting for the pipeline and the six
-   pipeline stages), so the figure also covers a walking queue that keeps sending; a queue whose
-   key walk is followed by a page walk holds its entries for two walks. Counted from the RTL,
-   not measured.
+   and of the packets its queue emitted behind it; the segmenter stops a queue that walks, so
+   that is about 19 entries per walking queue (*Walking queues*); a queue whose key walk is
+   followed by a page walk holds its entries for two walks. Counted from the RTL, not
+   measured. Entries are also held by packets with all their results whose first piece
+   waits at the credit gate (TX buffer credits): those wait for frames to leave the TX frame
+   builder, not for a walk, and the segmenter, which no longer waits for credits itself, waits
+   for an entry instead.
 
 Lookup pipeline (``omr_ktu_look``)
    One operation per cycle enters P0 and passes P1 to P5 in order, one stage per cycle, with no
@@ -211,9 +375,9 @@ Result reorder buffers and release (``omr_ktu_rob``)
    entries are released next (followed through the request queue's link), until the packet's
    last. One piece per cycle, the second piece of a crossing request in the cycle after the
    first. Pieces go through a two-entry output queue (``omr_sync_fifo``, registered outputs)
-   to ``greq``, ``grsp``, ``rplr`` or ``rtxr``; the placement clients have no ready (the
-   responder and retransmission limit their outstanding requests), so their queues drain
-   every cycle.
+   to ``greq`` (through the credit gate, TX buffer credits), ``grsp``, ``rplr`` or ``rtxr``;
+   the placement clients have no ready (the responder and retransmission limit their
+   outstanding requests), so their queues drain every cycle.
 
 Ordering guarantee
    On a placement client the pieces leave in request acceptance order; on a gather client in

@@ -5,7 +5,9 @@ WQE parser and segmenter
 context, then its WQE blocks from the descriptor cache, cuts each message into packets at the
 queue's MTU, and emits per packet a header descriptor for the TX frame builder and the packet's
 gather pieces for the key unit, in the same order. Before every packet it checks the dispatch's
-burst, the window and the token bucket, and takes the packet's TX buffer blocks. At the end of a
+burst, the window and the token bucket; a packet's TX buffer blocks travel with its gather
+pieces and are taken by the key unit as the packet's gather leaves it, those of a packet
+without payload here (Checks before every packet, resources). At the end of a
 service it writes back its context group and reports to the scheduler. It flushes the SQ of a
 queue in the ERROR state, applies rewinds from requester retransmission, and reports malformed
 WQEs. Ports are in the *Unit interfaces* chapter; fields in *Transport format* and *DRAM
@@ -23,9 +25,6 @@ parameter          meaning
 QID_W              queue index width, ``$clog2(NUM_QP + NUM_RAW)`` (checked)
 NUM_QP, NUM_RAW    queue counts (a queue at or above ``NUM_QP`` is raw)
 MAX_MTU            largest MTU; a context MTU code above it is capped
-REQ_CREDIT_INIT    initial TX request credits in 64-byte blocks: the integrator sets it to the
-                   TX frame builder's ``REQ_CREDITS`` (384 at enclosure-100g, 46 at boot-25g);
-                   checked to hold one frame of ``MAX_MTU``
 =================  =======================================================================
 
 Internal sizes: ``NSLOT = OMR_SCHED_AHEAD`` (8) service slots, ``DREQ_MAX`` = 16 descriptor
@@ -33,8 +32,12 @@ requests in flight, storage for one WQE per slot (its control block header and 1
 
 Channels: ``s_dsp``, ``m_rpt``, ``m_ctx_req`` / ``s_ctx_rsp``, ``m_dreq`` / ``s_drsp``, ``m_gat``,
 ``m_reqhd_data[OMR_HD_W]`` with ``m_reqhd_hdl``, ``s_reqhdl`` (free TX buffer frame handles,
-valid/ready), ``s_reqcr``, the pulse ``s_reqin_done`` with ``s_reqin_hdl`` (the TX frame
-builder has read the whole payload of the request frame of that handle), ``m_wrec`` (with
+valid/ready), ``m_gat_cr[8]`` (the packet's TX buffer blocks on each gather piece),
+``s_hocr_room`` and the strobe ``m_hocr_take`` (the key unit's credit counter: a packet without
+payload may start, and one started), ``m_wq_qid`` with ``s_wq_walk`` and ``s_wq_qid`` (the
+engine's active queue asked, and the key unit's answer two cycles later whether that queue
+waits for a walk), the pulse ``s_reqin_done`` with ``s_reqin_hdl`` (the TX
+frame builder has read the whole payload of the request frame of that handle), ``m_wrec`` (with
 ``m_wrec_msn[24]``: the message's
 MSN), ``s_rwd`` (with ``s_rwd_msn[24]``) and the pulse ``s_rwd_done``, ``m_cqe_data[OMR_CQR_W]``,
 ``m_err``, ``cfg_tick`` (the timer tick pulse of the register block), ``ev_pulse[16]``, and two
@@ -112,7 +115,8 @@ Structure
    The engine's output queues: header descriptors (2 entries), gather pieces (4), window
    records (2) and raw-frame CQE requests (4, each held until its frame's payload was read,
    below). A header descriptor leaves only with a free frame handle from the TX frame builder
-   (taken with it, after the engine took the frame's credits); the handle is queued (4
+   (taken with it; a frame without payload took its credits in the engine, the key unit takes
+   those of a frame with payload at its gather); the handle is queued (4
    entries) and every gather piece of that packet leaves with it (``m_gat_hdl``), so a piece
    waits for its packet's header. With no handle queued, the head piece belongs to the header
    now leaving (pieces follow header order and every earlier packet's pieces have left), so it
@@ -214,8 +218,9 @@ descriptor with RAW set, an all-zero transport header and PAYLEN = ``L``; no PSN
 window record; tokens and credits apply.
 
 Gather pieces: each piece is one SGE's part of one packet (``qid``, the context's PD, the SGE's
-lkey, its address, length), pieces in SGE order with ``first`` / ``last`` of the packet; a packet
-without payload is one zero-length piece. The header descriptor's frame fields come from the
+lkey, its address, length, and the packet's TX buffer blocks, 0 without payload), pieces in SGE
+order with ``first`` / ``last`` of the packet; a packet without payload is one zero-length
+piece. The header descriptor's frame fields come from the
 static group (DMAC = RMAC, DIP = RIP, SPORT, TOS, VTCI = {PCP, 0, VID}, VLAN = VLAN_EN, QID).
 
 Window records: one per message with its first packet (queue, SQ index, first and last PSN,
@@ -331,8 +336,30 @@ In this order, at each packet boundary:
   retransmissions of queues still waiting for a service slot, so a packet waiting for that room
   would hold the engine, and with it every slot, for ever. A retransmission needs no record
   and is never stopped here, so the queues that free the buffer keep being served;
-* resources: TX credits ``ceil((74 + 4 + 4 + payload) / 64)`` (the same formula for raw frames,
-  with the frame length) and room in every FIFO the packet uses; otherwise the packet waits.
+* walking queue (first copies only): the key unit answers that the active queue has a gather
+  request waiting for a key or page walk (``s_wq_walk`` with ``s_wq_qid`` equal to the queue;
+  the engine asks about its active queue on ``m_wq_qid`` and the answer comes two cycles
+  later, so in the first two cycles after a swap the answer names another queue and does not
+  stop): stop, reported as BURST (the scheduler re-queues the queue). The packets would wait
+  behind the walk in the key unit, each holding a TX buffer frame handle and a request entry
+  that every queue shares, and a long message could take them all for the walk (*Key and
+  translation unit*, Walking queues, with the count of what a walking queue still holds). A
+  retransmission is never stopped here: a one-packet replay's slot ends with its packet and
+  would lose it, and a Go-Back-N rewind's packets are bounded by the window;
+* resources: room in every FIFO the packet uses and, for a packet without payload (a Read
+  request, a zero-length Write or Send), ``s_hocr_room`` from the key unit; otherwise the
+  packet waits. The packet's TX buffer blocks are ``ceil((74 + 4 + 4 + payload) / 64)`` (the
+  same formula for raw frames, with the frame length). A packet with payload does not wait
+  for them here: the engine puts them on every gather piece of the packet (``m_gat_cr``) and
+  the key unit takes them when the packet's first piece leaves for the DMA gather (*Key and
+  translation unit*, TX buffer credits), so a packet that waits there for a key or page walk
+  holds no TX buffer space, and the engine, with every slot behind it, never waits for the
+  credits of a walking packet. A packet without payload has no gather: it carries 0 on its
+  zero-length piece and takes its two blocks here with its header (``m_hocr_take``); the key
+  unit allows that only while its counter keeps the largest frame's blocks beside them, which
+  such a packet waits for in the engine (the blocks in use belong to frames past the key
+  unit's gate or to frames without payload waiting for those or for a walk; none of them
+  needs the engine to leave).
 
 A stop ends the service at a packet boundary; the offset of the message in progress stays in
 MSG_OFF and the next service resumes there.
@@ -564,11 +591,12 @@ Measured (enclosure-100g):
   the known-issues list), after the rate is printed.
 * Doorbell to first TX beat, ``make test TESTS='rc_lat_db_enc'`` (64-byte single-packet Writes,
   pushed WQE, context hit, 20-cycle memory; ``MEASURE lat_doorbell_to_tx_max_enclosure_100g``):
-  worst of 8 samples 71 core cycles (samples 70 and 71); the target is 40 plus one memory read
+  worst of 8 samples 72 core cycles (71 in earlier runs, with 13 for egress and TX FIFO; 72 on
+  revision 3da5d1d too, the same split); the target is 40 plus one memory read
   latency, 60 here, so it is missed. The test's split of the worst sample against the budget
   of the architecture decisions: register block 2 (2), scheduler 3 (4), context and descriptor
   hit, both answered 5 (5), first packet command 7 (3), key and page hit 8 (5), DMA issue to AR
-  4 (3), memory 21, read data into the TX buffer 8 (4), egress and TX FIFO 13 (10). The
+  4 (3), memory 21, read data into the TX buffer 8 (4), egress and TX FIFO 14 (10). The
   first packet command is 7 with the gather piece leaving in its header's cycle (``omr_seg_emit``);
   with the piece waiting a cycle for the queued handle it was 8. The
   segmenter's line is 4 cycles over its budget: the first command still goes through the load
@@ -673,6 +701,7 @@ bit    event
 12     one-packet rewind merged into a replay slot of the same PSN
 13     one-packet rewind applied as Go-Back-N (no free slot, window-record
        output held)
+14     service ended because its queue waits for a key or page walk
 =====  ==========================================================
 
 Checkers
@@ -680,13 +709,17 @@ Checkers
 
 ``dv/checkers/omr_seg_chk.sv`` (ports: channel rules on every channel, no queue dispatched
 twice, reports only for services, at most 8 services and 16 block requests outstanding,
-credits never overdrawn, headers and packets paired, writes only inside the group, zero-length
-pieces whole packets), ``omr_seg_ctl_chk`` (one-hot allocation, grants, rewind match; one READ
-per slot; flush CQEs only into reserved space; a replay slot only for a one-packet rewind and
-not with a dispatch, at most one replay slot matching, and a replay slot never writing back,
-reporting, flushing or taking a Go-Back-N rewind), ``omr_seg_eng_chk`` (pieces within their packet,
-FIFO room, no bank conflict, finish and swap rules), ``omr_seg_load_chk`` (one load at a time,
-next-message register not overwritten).
+headers and packets paired, writes only inside the group, zero-length pieces whole packets,
+a packet's pieces consecutive, every piece carrying its packet's blocks
+``ceil((82 + payload) / 64)`` with the payload summed over its pieces, 0 without payload, and a
+take of a packet without payload only with ``s_hocr_room``, one per header without payload),
+``omr_seg_ctl_chk`` (one-hot allocation, grants, rewind match; one READ per slot; flush CQEs
+only into reserved space; a replay slot only for a one-packet rewind and not with a dispatch,
+at most one replay slot matching, and a replay slot never writing back, reporting, flushing or
+taking a Go-Back-N rewind), ``omr_seg_eng_chk`` (pieces within their packet, FIFO room, no
+bank conflict, finish and swap rules, no first copy of the active queue started while the
+key unit's answer names it walking), ``omr_seg_load_chk`` (one load at a time, next-message
+register not overwritten).
 
 Not built and limits
 --------------------
@@ -739,6 +772,13 @@ Not built and limits
   like a request; when its index was not the queue's consumer index (after a flush walk, a
   replay or a rewind) the request by index that follows may restart the window from DRAM.
 * The rate target of 64-byte Writes is missed by about 2% (above).
+* A queue stopped because it walks is dispatched again in its scheduler turn and stops again
+  before its first packet until the walk ends, a context READ and write-back each time (a
+  retry through the scheduler, like the window-record-room stop; event 14 counts the stops,
+  their rate is not measured). Before the key unit's answer reaches the engine the queue still
+  emits what reaches the key unit before its first miss is known (about 19 single-piece
+  packets, *Key and translation unit*, Walking queues), so several queues walking at once with
+  long messages can still hold every frame handle or request entry.
 * A one-packet replay (selective repeat) takes a service slot for the whole fetch of its WQE,
   about as long as a one-packet service; it is not charged to the token bucket, and its WQE
   is fetched again from its control block (for a WQE of three or more blocks from DRAM, as

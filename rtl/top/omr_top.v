@@ -519,6 +519,13 @@ module omr_top #(
   // carried through the key unit and the DMA gather to the TX frame builder.
   wire [        `OMR_TXH_W-1:0] reqin_hdl;
   wire [        `OMR_TXH_W-1:0] gat_hdl;
+  wire [                   7:0] gat_cr;
+  wire                          hocr_room;
+  wire                          hocr_take;
+  // Walk state of the segmenter engine's queue at the key unit (question and answer)
+  wire [             QID_W-1:0] wq_ask_qid;
+  wire                          wq_walk;
+  wire [             QID_W-1:0] wq_ans_qid;
   wire [        `OMR_TXH_W-1:0] rrd_hdl;
   wire [        `OMR_TXH_W-1:0] greq_hdl;
   wire [        `OMR_TXH_W-1:0] grsp_hdl;
@@ -1066,11 +1073,10 @@ module omr_top #(
   // WQE parser and segmenter
   // -------------------------------------------------------------------------------------------
   omr_seg #(
-      .QID_W          (QID_W),
-      .NUM_QP         (NUM_QP),
-      .NUM_RAW        (NUM_RAW),
-      .MAX_MTU        (MAX_MTU),
-      .REQ_CREDIT_INIT(TX_REQ_CREDITS)
+      .QID_W  (QID_W),
+      .NUM_QP (NUM_QP),
+      .NUM_RAW(NUM_RAW),
+      .MAX_MTU(MAX_MTU)
   ) u_seg (
       .clk             (clk),
       .rst             (rst),
@@ -1125,6 +1131,7 @@ module omr_top #(
       .m_gat_first     (gat_first),
       .m_gat_last      (gat_last),
       .m_gat_hdl       (gat_hdl),
+      .m_gat_cr        (gat_cr),
       .m_reqhd_valid   (reqhd_valid),
       .m_reqhd_ready   (reqhd_ready),
       .m_reqhd_data    (reqhd_desc),
@@ -1132,8 +1139,11 @@ module omr_top #(
       .s_reqhdl_valid  (reqhdl_valid),
       .s_reqhdl_ready  (reqhdl_ready),
       .s_reqhdl_hdl    (reqhdl_hdl),
-      .s_reqcr_valid   (reqcr_valid),
-      .s_reqcr_amt     (reqcr_amt),
+      .s_hocr_room     (hocr_room),
+      .m_hocr_take     (hocr_take),
+      .m_wq_qid        (wq_ask_qid),
+      .s_wq_walk       (wq_walk),
+      .s_wq_qid        (wq_ans_qid),
       .s_reqin_done    (reqin_done),
       .s_reqin_hdl     (reqin_hdl),
       .m_wrec_valid    (wrec_valid),
@@ -1331,7 +1341,9 @@ module omr_top #(
       .KEY_ENTRIES (KEY_ENTRIES),
       .PAGE_ENTRIES(PAGE_ENTRIES),
       .KTU_WALKS   (KTU_WALKS),
-      .REQ_DEPTH   (KTU_REQ_DEPTH)
+      .REQ_DEPTH   (KTU_REQ_DEPTH),
+      .REQ_CREDITS (TX_REQ_CREDITS),
+      .MAX_MTU     (MAX_MTU)
   ) u_ktu (
       .clk           (clk),
       .rst           (rst),
@@ -1345,6 +1357,14 @@ module omr_top #(
       .s_gat_first   (gat_first),
       .s_gat_last    (gat_last),
       .s_gat_hdl     (gat_hdl),
+      .s_gat_cr      (gat_cr),
+      .s_reqcr_valid (reqcr_valid),
+      .s_reqcr_amt   (reqcr_amt),
+      .s_hocr_take   (hocr_take),
+      .m_hocr_room   (hocr_room),
+      .s_wq_qid      (wq_ask_qid),
+      .m_wq_walk     (wq_walk),
+      .m_wq_qid      (wq_ans_qid),
       .s_rrd_valid   (rrd_valid),
       .s_rrd_ready   (rrd_ready),
       .s_rrd_qid     (rrd_qid),

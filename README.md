@@ -104,7 +104,8 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   allocation from the queue number, so a control block that comes with the dispatch hint is
   checked before the context arrives. A service whose next message finds requester
   retransmission's window-record store full ends and is re-queued (retransmissions, which
-  need no record, are always served).
+  need no record, are always served); so does a service whose queue the key unit reports
+  waiting for a key or page walk, before its next first copy.
 - Context cache: one lookup per cycle for reads and masked writes (two-port data array with
   forwarding), per-line logical queues in the dynamic multi-queue, per-set queues of parked
   requests, internal re-tries bounded against client requests, ROB, miss merging, one fill per
@@ -114,7 +115,12 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   queue with up to four walks in flight (two at boot-25g) through the DMA context client, result
   reorder buffers per client (the two gather clients release per queue in request order and
   across queues as soon as ready, so a walk delays only its own QP; the placement clients in
-  client order), PD, bounds and rights checks, 4 KB split, violations marked in their stream.
+  client order), PD, bounds and rights checks, 4 KB split, violations marked in their stream;
+  the TX buffer request credits taken as a packet's gather leaves for the DMA engine, so a
+  packet waiting for a walk holds no TX buffer space (a frame without payload takes its
+  credits at the segmenter, keeping the largest frame's beside them); a walk flag per gather
+  request entry, asked by the segmenter for its active queue, so that a walking queue's
+  packets behind its walk do not take every TX buffer frame handle and request entry.
 - DMA engine: five weighted clients, bursts of at most 1 KB never crossing 4 KB, read ROB
   reserved at issue, realignment both ways, scatter from the RX buffer, retirement pointer held
   at a failing scatter write until the completion unit has its error; gather payload beats
@@ -211,7 +217,11 @@ whose receive WQE is not yet in its cell (a Send stalls the packets behind it, a
 is below its figure); more than four Write-with-immediate ends placed out of order per queue; the
 segmenter's first packet command taken straight from the context and WQE words (its line of the
 doorbell-to-first-beat budget) and the key unit's, DMA's and TX frame builder's budget lines;
-freeing the TX buffer credits that frames waiting for a key walk hold; the enclosure-100g timing
+the same release of TX buffer space for read responses (the read-response generator still
+takes its response-class credits before its header, so a read-response packet waiting for a
+walk holds them); a bound on the frame handles and key-unit request entries of several queues
+walking at once (each still holds what it emitted before its walk was known, about 19
+packets, Known issues); the enclosure-100g timing
 unit by unit; the sub-block layout of the RX parser and the area work of the other units over
 the per-unit rule (responder, TX frame builder, DMA, segmenter, requester retransmission, key
 unit); the CI stages that come once every unit runs at the top level (coverage, formal,
@@ -267,9 +277,9 @@ Each figure names the make target that measured it; targets are the requirements
 | context cache lookups per cycle, all hits, 40% masked writes (random, same line, same set, same way) | 1 per cycle | 1.00 (both configurations) | `make test TESTS='ctx_*hit_*'` |
 | context cache, hit clients beside 32 sets of parked misses | no loss | 0.547 lookups per cycle against 0.559 alone (enclosure) | `make test TESTS='ctx_conflict_hit_*'` |
 | context cache miss latency, 200-cycle memory | — | 214 cycles enclosure, 220 boot | `make test TESTS='ctx_miss_lat_*'` |
-| 1,024 QPs over 512 context entries, 200-cycle memory, 4 KB Writes, MAC paced: throughput against the all-hit case | within 10% | 30.520 against 30.519 payload bytes per cycle, ratio 1.000 (both at the paced port rate: the margin is not shown) | `make test TESTS='rc_ctx_1024_enc'` |
+| 1,024 QPs over 512 context entries, 200-cycle memory, 4 KB Writes, MAC paced: throughput against the all-hit case | within 10% | 30.520 against 30.519 payload bytes per cycle, ratio 1.000 (both at the paced port rate: the margin is not shown); not decided on the revision with the walking-queue stop (its run hit the runner's 1,200 s limit on a loaded machine) | `make test TESTS='rc_ctx_1024_enc'` |
 | key unit: other clients' hits during a 1,000-cycle walk | not delayed by the walk | mean 28.0, max 33 cycles (enclosure; 24.2 / 27 on the tree that released in client order, with the bench before its per-queue rewrite: the difference is not traced); other QPs on the walking client mean 36.1, max 42 | `make test TESTS='ktu_nonblock_*'` |
-| doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 71 enclosure (missed), 77 boot | `make test TESTS='rc_lat_db_*'` |
+| doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 72 enclosure (missed; 72 also on revision 3da5d1d, the same split; 71 in earlier runs), 77 boot | `make test TESTS='rc_lat_db_*'` |
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 53 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
 | one-packet 64-byte signaled Writes, 64 and 256 QPs x 8, WQEs in DRAM, MACs always ready, an ACK per message: ACKs dropped by A's RX parser | none (no ACK dropped at the block's own frame rate) | 0 and 0 (3.841 and 3.840 core cycles per frame, no retransmit timeout) | `make test TESTS='rc_ack_rate_*'` |
 | the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | enclosure-100g (no idle cycle between RX frames): 0 of 2,128 with 538 expiries (met; the test fails on B's RX parser dropping 100 of A's Writes at this input, the responder's rate); boot-25g: not run on this revision (8 of 520 before the kick kinds) | `make test TESTS='rc_ack_idle_*'` |
@@ -278,7 +288,8 @@ Each figure names the make target that measured it; targets are the requirements
 | 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 42.500 cycles per request descriptor taken at B (missed; B's RX parser dropped 4,167 of A's 7,233 frames, resent by Go-Back-N; all CQEs checked) | `make test TESTS='rc_perf_send_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
 | a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 0.000% (met, per-QP release with frame handles) | `make test TESTS='rc_cold_key_idle_enc'` |
-| four key walks of 200 to 3,000 cycles while 32 QPs send 4 KB Writes: those QPs' TX idle over the walks; every frame's payload against its header | under 3% (the test's, after the architecture's figure); no mismatch | 21.640% (missed: the walking frames hold TX buffer credits); 132 frames, no mismatch | `make test TESTS='rc_cold_key_frames_enc'` |
+| four key walks of 200 to 3,000 cycles while 32 QPs send 4 KB Writes: those QPs' TX idle over the walks; every frame's payload against its header | under 3% (the test's, after the architecture's figure); no mismatch | 0.000% (met: TX buffer credits taken at the key unit's gather release); 132 frames, no mismatch | `make test TESTS='rc_cold_key_frames_enc'` |
+| a walking queue with a long message (96 packets of 4 KB, burst 64, a 6,000-cycle walk) rung before 16 QPs sending 4 KB Writes, MACs paced: those QPs' TX idle with work pending over the walk (from 1,000 cycles after the walk's read) | under 3% (the test's, after the architecture's figure) | 0.000% (met: the segmenter stops a walking queue; 100.000% on the RTL before, no hot frame sent in the window); 240 frames, no mismatch | `make test TESTS='rc_cold_key_hold_enc'` |
 | rate limiter, five QPs at 128 to 2 bytes per tick: dispatches that found no tokens (`NOTOK_COUNT`); parks woken | no busy retry (the architecture's) | 0; 18 parks, 18 wake-ups (both configurations) | `make test TESTS='rc_rate_park_*'` |
 | 64 QPs at eight rates, each QP's rate against its setting over the steady state | within 2% (the architecture's) | worst 0.43% (0.958 no-tokens reports per frame sent, 0 parks counted: the test's retry check is too weak, Known issues) | `make test TESTS='rc_rate_8_enc'` |
 | selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 0.9999 (30.476 against 30.479 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (238 s in `.ci/run`) |
@@ -318,18 +329,16 @@ Failing tests
   streaming Sends, both MACs paced at 100 Gb/s: everything the test checks passes but its
   RX-drop check: B's RX parser drops 178 of A's 1,190 frames (the responder places one Send at
   a time).
-- `rc_lat_db_enc`: doorbell to first TX beat 71 cycles against 60 (72 in one sample of
-  `rc_lat_ack_enc`); per unit (budget): csr 2 (2), scheduler 3 (4), context and descriptor 5
-  (5), segmenter 7 (3), key unit 8 (5), DMA to AR 4 (3), ROB to TX buffer 8 (4), TX frame
-  builder egress and TX FIFO 13 (10). Missed after four attempts.
-- `rc_cold_key_boot`: no hot Write waits for the cold key's walk, but 16 of the 32 hot Writes
+- `rc_lat_db_enc`: doorbell to first TX beat 72 cycles against 60 on this revision and on
+  revision 3da5d1d (the same split in both; 71 in earlier runs, with 13 for the last line, the
+  mac_clk phase at the frame's egress); per unit (budget): csr 2 (2), scheduler 3 (4), context
+  and descriptor 5 (5), segmenter 7 (3), key unit 8 (5), DMA to AR 4 (3), ROB to TX buffer 8
+  (4), TX frame builder egress and TX FIFO 14 (10). Missed after four attempts.
+- `rc_cold_key_boot`: no hot Write waits for the cold key's walk, but 17 of the 32 hot Writes
   rung during the walk exceed the test's bound of half the walk: the 32 hot frames go back to
   back at about 37 Gb/s against the 40 Gb/s of the boot-25g MAC interface (the port rate is
   25 Gb/s), so the later ones wait for the wire
   (`rc_cold_key_enc` passes). The test is left as written.
-- `rc_cold_key_frames_enc`: four walks of up to 3,000 cycles: the 32 hot QPs' TX idles 21.6%
-  against under 3% (the walking frames hold TX buffer credits); no payload paired with another
-  packet's header in 132 frames.
 - `rc_sr_send_all_boot`: at boot-25g B takes Sends more slowly than the link brings them, its
   RX buffer overflows and a dropped Send is NAKed and resent, which the test counts as a resend
   of a delivered packet (the responder's Send rate, not its selective-repeat placement);
@@ -349,14 +358,14 @@ Targets missed or not measured
 - Doorbell to first TX beat is missed after four attempts (the scheduler's idle-class bypass,
   the cut-through TX FIFO, egress before the frame's CRC and checksums, the descriptor hint
   beside the context read with the register block, scheduler and context lines at their
-  budgets): 71 cycles against 60; the segmenter, key unit, DMA and TX frame builder lines
+  budgets): 72 cycles against 60; the segmenter, key unit, DMA and TX frame builder lines
   are over theirs (above). Recorded as missed.
 - The 64-byte frame rate is met (3.840 cycles per frame against at most 5, the port's rate);
   the last RX beat to the ACK meets 60 cycles at enclosure-100g (53).
-- Key-walk isolation: met for one walk (0.000% against under 3%, `rc_cold_key_idle_enc`); with
-  four walks of up to 3,000 cycles `rc_cold_key_frames_enc` measures 21.6%: each walking 4 KB
-  frame holds its TX buffer credits, four of them 264 of the 384 request credits, so the hot
-  QPs' last frames go one at a time (from the dump and the credit counts, not traced).
+- Key-walk isolation: met for one walk (0.000% against under 3%, `rc_cold_key_idle_enc`) and
+  for four walks of 200 to 3,000 cycles (0.000%, `rc_cold_key_frames_enc`), and for a
+  walking queue with a 96-packet message rung first (0.000%, `rc_cold_key_hold_enc`; 100.000%
+  before the segmenter stopped walking queues).
 - The responder's 64-byte Send rate (the architecture's figure) is missed: 42.500 core cycles
   per Send taken at B against at most 5 (`rc_perf_send_enc`); the responder places one Send at
   a time (prefetch, one SGE per cycle and set-aside not built), so B's RX buffer overflows and
@@ -383,11 +392,27 @@ Targets missed or not measured
   what takes it).
 
 Weaknesses found by reasoning or probes
-- Synthesis: `make synth-boot` of 3da5d1d (before this tree's merges) fails core_clk by
-  -180.0 ps, every one of its 20 worst paths from the responder classify stage's `pre` register
-  (`c1_rd_pre`) into the engine's packet queue and the forwarding table's RQ index (the release
+- Key walks and TX resources: the segmenter ends the service of a queue that the key unit
+  reports walking (re-queued; it stops again in each later service until the walk ends, a
+  context READ and write-back each time, a retry through the scheduler whose rate is not
+  measured). Before the answer reaches the segmenter's engine a walking queue still emits the
+  packets that reach the key unit before its first miss is known, about 19 single-piece
+  packets by the count of the *Key and translation unit* chapter (Walking queues; counted from
+  the RTL, not measured), each holding a TX buffer frame handle and a request entry (64 and 64
+  shared by all queues at enclosure-100g, 32 and 32 at boot-25g): with one walking queue about
+  45 are left to the others at enclosure-100g and 13 at boot-25g, and several queues walking at
+  once with long messages (four at enclosure-100g, two at boot-25g) can still hold all of them
+  (no test provokes it). Retransmissions are not stopped. Read-response gathers still take
+  their response-class credits before the header, so a read-response packet waiting for a
+  walk holds them (*Key and translation unit*, TX buffer credits). While credits are short,
+  queues' packets get them in the key unit's round-robin release order, not in the
+  segmenter's service order; `rc_cold_key_boot` (known-failing on the test's own bound) has
+  17 of 32 hot Writes over it where it had 16.
+- Synthesis: `make synth-boot` of 0fa7863 (before this tree's later merges) fails core_clk by
+  -160.1 ps, every one of its 20 worst paths from the responder classify stage's `pre` register
+  (`c1_rd_pre`) into the forwarding table's RQ index and the engine's packet queue (the release
   count path; the responder alone fails by -158.3 ps at c80c5f7, `make synth-unit
-  UNIT=omr_resp SYN_CONFIG=boot`). Nothing merged after 3da5d1d is synthesized as a whole.
+  UNIT=omr_resp SYN_CONFIG=boot`). Nothing merged after 0fa7863 is synthesized as a whole.
 - Observability counters: a snapshot read, a SNAPSHOT write and a counter select write now wait
   up to 34 cycles for the counters' sweep (the register block's time-out is 64); a select write
   takes effect at the counter's next visit, within 32 cycles, before it is answered.
