@@ -205,6 +205,19 @@ payload against header                 one 2,000-cycle walk),                 ta
 Responder rate for 64-byte Sends       top: rc_perf_send (256 QPs),           one Send per 5 cycles at B; others'
                                        rc_perf_send_rq (one QP's RQ ring at   rate within 10%
                                        2,000-cycle memory)
+A Send waiting for its receive WQE     top: rc_send_iso (64 queues at enc,    others' worst ACK and CQE latency
+does not delay other queues            8 at boot; one queue's RQ refills at   within 10% + 5 cycles of the phase
+                                       2,000-cycle memory, the others'        without the slow ring; the slow
+                                       WQEs in their cells)                   Sends waited; its CQEs in RQ order
+Order behind a waiting Send            top: rc_send_order (Send, Writes,      no ACK covers a packet not yet in
+                                       Write with immediate, Send on a        B's memory; receive CQEs in RQ
+                                       queue with 2,000-cycle refills)        order with their opcodes
+Receive WQE strides and SGE walk       top: rc_send_mix (32 queues, strides   every stride x MTU pair, 0-byte
+                                       1 to 8 blocks, 1 to 16 SGEs, Sends     SGEs, data and CQEs by the model
+                                       of 1 byte to four MTUs)
+RNR and a bad receive lkey beside      top: rc_send_fault (16 queues          RNR NAK and completion, ERROR with
+streaming Sends                        streaming, MACs paced)                 REM_OP / LOC_PROT, others READY
+                                                                              with status-0 CQEs, no RX drop
 QP re-created after a write-back       top: rc_recreate_refill (old cell      no frame with another WQE's fields,
 error while its old cell holds WQEs    holds two pushed WQEs, the refill of   old WQEs never sent or placed, new
 and a refill is in flight              the rest delayed past the re-          WQEs complete, others keep running
@@ -362,6 +375,10 @@ Each figure is measured in cycles by a testbench monitor and printed in a parsea
 * 64-byte Sends over 256 QPs: the responder takes at least one Send per 5 core_clk cycles:
   ``rc_perf_send_enc``; with one QP's RQ refills at 2,000-cycle memory the other QPs' rate
   within 10%: ``rc_perf_send_rq_enc``.
+  The same isolation by latency: the other queues' worst ACK and receive CQE latency at B
+  while one queue's Sends wait for 2,000-cycle refills, within 10% plus 5 cycles of the run
+  without the slow ring: ``rc_send_iso_enc`` (its figures are the test's own bound, derived
+  from this target; ``rc_send_iso_boot`` runs the same at boot-25g).
 * A key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits: their TX idle
   under 3%: ``rc_cold_key_idle_enc``.
 * 64 QPs rate-limited to eight different rates: each QP's rate within 2% of its setting over

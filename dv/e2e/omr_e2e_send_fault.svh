@@ -7,10 +7,12 @@
 // controller), RQ flush; Requester retransmission, RNR wait; Completion unit, Error
 // controller; Transport format, ACK/NAK syndrome.
 // +bg (16) connections stream +msgs (32) Sends each (40% of 64 bytes, the rest 64 bytes to
-// two MTUs; a third with immediate), receive WQEs posted at the start, a doorbell after each WQE;
+// two MTUs; a third with immediate), receive WQEs (stride 1) posted at the start, a doorbell
+// after each WQE;
 // both MACs paced at the configuration's port rate (+pace=1 on the test lines).
 //   connection 0 (RNR): after +fault_at (2,000) cycles A posts a Send with no receive WQE at
-//     B and a Write behind it; B posts the receive WQE +post_delay (10,000) cycles later;
+//     B and a Write behind it; B posts the receive WQE +post_delay (10,000) cycles after the
+//     first RNR NAK for it reached A;
 //   connection 1 (bad lkey): B posts a receive WQE whose only SGE's lkey has a wrong tag byte
 //     and +behind (2) good ones; at +fault_at A posts a Send of two MTUs into it and +behind
 //     Sends behind it.
@@ -48,6 +50,13 @@ class omr_e2e_send_fault extends omr_e2e_send_base;
     if (n_bg + 2 > omr_tb_cfg_pkg::NUM_QP / 2) n_bg = omr_tb_cfg_pkg::NUM_QP / 2 - 2;
   endfunction
 
+  // The streaming queues' receive WQEs (one or two SGEs) at a stride of 1 block, so that the
+  // descriptor cache's refills bring them into their cells ahead of their Sends, as the
+  // responder's Send figure assumes (Architecture, Targets and their measurement).
+  virtual function void shape_qps(omr_e2e_conn c);
+    if (c.index >= 2) for (int s = 0; s < 2; s++) c.qp[s].rq_max_sge = 2;
+  endfunction
+
   task bg_sender(omr_e2e_conn c);
     omr_wqe     w;
     omr_ref_msg m;
@@ -60,9 +69,14 @@ class omr_e2e_send_fault extends omr_e2e_send_base;
   endtask
 
   task rnr_conn(omr_e2e_conn c);
-    omr_wqe      w;
-    omr_ref_msg  m;
-    int unsigned n = rng.range(1, c.qp[0].mtu());
+    omr_channel #(omr_frame) ch = env.node[0].mac.rx_pub.subscribe({name, ".rnr"});
+    omr_frame                f;
+    omr_pkt                  p;
+    omr_wqe                  w;
+    omr_ref_msg              m;
+    int unsigned             n = rng.range(1, c.qp[0].mtu());
+    int unsigned             waited = 0;
+    bit                      seen = 1'b0;
     env.wait_core(fault_at);
     env.wd.set_note("RNR connection: Send and Write");
     w       = send_wqe(c, 0, 1'b0, n, 1, 1'b1);
@@ -72,6 +86,20 @@ class omr_e2e_send_fault extends omr_e2e_send_base;
     w.flags = 8'(1 << `OMR_WQF_SIGNALED);
     post_w(c, w, m);
     ring(c, 0);
+    // The receive WQE comes +post_delay cycles after the first RNR NAK reaches A (A's port,
+    // shared with the streaming queues, decides when the Send leaves), or after
+    // +drain_cycles without one (the RNR check then fails).
+    env.wd.set_note("RNR connection: waiting for the first RNR NAK");
+    while (!seen && waited < drain_cycles) begin
+      if (ch.try_get(f)) begin
+        p = omr_wire::parse(f.data);
+        seen = p.is_transport && p.opcode == `OMR_OPC_ACK && p.dqpn == 32'(c.qp[0].qid) &&
+            p.syndrome[7:5] == `OMR_SYN_CODE_RNR;
+      end else begin
+        env.wait_core(1);
+        waited++;
+      end
+    end
     env.wait_core(post_delay);
     env.wd.set_note("RNR connection: the receive WQE");
     post_recv_for(c, 1, n, 1, 1'b1);

@@ -308,6 +308,12 @@ Failing tests
   and A resends them by Go-Back-N. `rc_perf_send_rq_enc`
   (the same traffic, then a phase with one QP's RQ refills at 2,000-cycle memory) passes in
   763 s (`.ci/run`) and runs under a wall-clock limit of its own (1,500 s).
+- `rc_send_iso_enc`, `rc_send_iso_boot`: a Send waiting for its receive WQE (2,000-cycle RQ
+  refills) delays every other queue's Send: at boot-25g the other queues' worst ACK latency is
+  2,107 core cycles against 123 (the same test without the slow refills, 108, + 10% + 5); at
+  enclosure-100g the reference phase itself drops 57 frames (the responder's Send rate) and the
+  slow phase's median ACK latency is 6,175 against 396. The engine places one Send at a time
+  (receive-WQE prefetch and set-aside not built).
 - `rc_send_fault_enc`: an RNR-refused Send and a Send into a bad receive lkey beside 16 queues
   streaming Sends, both MACs paced at 100 Gb/s: everything the test checks passes but its
   RX-drop check: B's RX parser drops 178 of A's 1,190 frames (the responder places one Send at
