@@ -38,6 +38,9 @@ virtual class omr_e2e_send_base extends omr_e2e_base;
   // CQEs polled by the scoreboard, by QPN.
   omr_cqe                polled         [int unsigned] [$];
   omr_channel #(omr_cqe) cqe_ch;
+  // B's memory read bursts (kept for read_done; the tests wrap no RQ ring, so a read of a
+  // WQE's address is a read of that WQE).
+  omr_axi_burst          b_reads        [$];
 
   function new(string name, omr_env env);
     super.new(name, env);
@@ -128,9 +131,6 @@ virtual class omr_e2e_send_base extends omr_e2e_base;
     return t;
   endfunction
 
-  // B's memory read bursts (kept for read_done).
-  omr_axi_burst b_reads[$];
-
   task b_read_mon();
     omr_channel #(omr_axi_burst) ch = env.node[1].mem.rd_pub.subscribe({name, ".brd"});
     omr_axi_burst                b;
@@ -149,7 +149,8 @@ virtual class omr_e2e_send_base extends omr_e2e_base;
     if (bad >= 0) begin
       n_ack_bad++;
       void'(check(1'b0, $sformatf(
-                  "connection %0d: %s acknowledged packet PSN 0x%06h of %s, whose byte %0d was still not in B's memory %0d cycles later",
+                  {"connection %0d: %s acknowledged packet PSN 0x%06h of %s, whose byte %0d was ",
+                   "still not in B's memory %0d cycles later"},
                   ci, ack, m.first_psn + 24'(k), m.convert2string(), bad, wait_cyc)));
     end else n_placed_ok++;
   endtask
@@ -188,7 +189,8 @@ virtual class omr_e2e_send_base extends omr_e2e_base;
       if (last_cov.exists(ci) && omr_ref_psn::is_before(cov, last_cov[ci])) begin
         n_ack_bad++;
         void'(check(1'b0, $sformatf(
-                    "connection %0d: %s acknowledges up to 0x%06h, before the 0x%06h acknowledged earlier",
+                    {"connection %0d: %s acknowledges up to 0x%06h, before the 0x%06h ",
+                     "acknowledged earlier"},
                     ci, ack, cov, last_cov[ci])));
       end
       if (!last_cov.exists(ci) || omr_ref_psn::is_before(last_cov[ci], cov)) last_cov[ci] = cov;
@@ -211,7 +213,8 @@ virtual class omr_e2e_send_base extends omr_e2e_base;
           if (rd == 0 || rd > f.last_cycle) begin
             n_ack_bad++;
             void'(check(1'b0, $sformatf(
-                        "connection %0d: %s acknowledges %s before its receive WQE (RQ index %0d) was read from B's memory (%0s)",
+                        {"connection %0d: %s acknowledges %s before its receive WQE (RQ index ",
+                         "%0d) was read from B's memory (%0s)"},
                         ci, ack, m.convert2string(), m.rwqe.rq_idx,
                         (rd == 0) ? "not read yet" : $sformatf("read at %0d", rd))));
           end else n_wqe_ok++;
@@ -237,7 +240,8 @@ virtual class omr_e2e_send_base extends omr_e2e_base;
     int unsigned n = 0;
     foreach (n_checked_pkts[i]) n += n_checked_pkts[i];
     info($sformatf(
-         "ACK monitor: %0d ACK frames at A, %0d packets acknowledged (%0d found placed in time), %0d receive WQEs read before their first ACK, %0d violations",
+         {"ACK monitor: %0d ACK frames at A, %0d packets acknowledged (%0d found placed in time), ",
+          "%0d receive WQEs read before their first ACK, %0d violations"},
          n_ack_checked, n, n_placed_ok, n_wqe_ok, n_ack_bad));
     void'(check(n_ack_checked != 0 && n != 0 && n_placed_ok + n_ack_bad >= n,
                 "ACK monitor: ACK frames and packets checked"));

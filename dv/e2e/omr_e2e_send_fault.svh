@@ -148,7 +148,8 @@ class omr_e2e_send_fault extends omr_e2e_send_base;
     ident = {b[`OMR_AEV_ID+3], b[`OMR_AEV_ID+2], b[`OMR_AEV_ID+1], b[`OMR_AEV_ID]};
     void'(check(b[`OMR_AEV_PHASE_BYTE][7] && b[`OMR_AEV_TYPE] == `OMR_AEV_QP_ERROR &&
                     b[`OMR_AEV_SYN] == syn && ident[23:0] == 24'(qid), $sformatf(
-                "%s event slot 0: phase %0d type %0d syndrome 0x%02h id %0d, expected QP error 0x%02h of QP %0d",
+                {"%s event slot 0: phase %0d type %0d syndrome 0x%02h id %0d, expected QP error ",
+                 "0x%02h of QP %0d"},
                 env.node[node].label, b[`OMR_AEV_PHASE_BYTE][7], b[`OMR_AEV_TYPE],
                 b[`OMR_AEV_SYN], ident, syn, qid)));
     env.node[node].mem.read_bytes(eq[node].base + `OMR_AEV_BYTES, `OMR_AEV_BYTES, b);

@@ -7,11 +7,11 @@
 // so that no two queues share a cell and evict each other), 64-byte Sends (+len), both MACs
 // paced at the port rate (+pace=1 on the test lines: a 64-byte Send frame takes 5.18 core
 // cycles of the wire at 100 Gb/s, so a responder at its figure of one Send per 5 cycles
-// keeps up and the latencies hold no queueing behind A's bursts). Connection 0 is the slow queue: its RQ ring at B has a latency range of its own, its
-// receive WQEs sit at a stride of 8 blocks (two WQEs never share a refill) and each one is
-// posted and rung just before its Send, so every one of its Sends needs a refill of its cell
-// from DRAM (none can be fetched ahead). The other connections' WQEs (stride 1) are all
-// posted at the start.
+// keeps up and the latencies hold no queueing behind A's bursts). Connection 0 is the slow
+// queue: its RQ ring at B has a latency range of its own, its receive WQEs sit at a stride
+// of 8 blocks (two WQEs never share a refill) and each one is posted and rung just before
+// its Send, so every one of its Sends needs a refill of its cell from DRAM (none can be
+// fetched ahead). The other connections' WQEs (stride 1) are all posted at the start.
 // Why rounds: the descriptor cache's refills share one DMA client stream, and a client's read
 // data returns in request order (Architecture, Ordering), so any refill issued after the slow
 // queue's waits for it; and a request is taken only while the RQ array has refill-command
@@ -150,14 +150,16 @@ class omr_e2e_send_iso extends omr_e2e_send_base;
                 "phase %s: %0d measured Sends with their ACK and CQE, %0d without", pn,
                 acks.size(), n_miss)));
     stats(acks, ack_w, mean, p50, p90, p99);
-    info($sformatf("phase %s: ACK latency of %0d Sends: worst %0d mean %0.1f p50 %0d p90 %0d p99 %0d",
+    info($sformatf({"phase %s: ACK latency of %0d Sends: worst %0d mean %0.1f p50 %0d p90 %0d p99 ",
+                    "%0d"},
                    pn, acks.size(), ack_w, mean, p50, p90, p99));
     $display("MEASURE send_iso_ack_worst_%s_%s %0d core_cycles", pn, omr_tb_cfg_pkg::CFG_NAME,
              ack_w);
     $display("MEASURE send_iso_ack_p50_%s_%s %0d core_cycles", pn, omr_tb_cfg_pkg::CFG_NAME, p50);
     $display("MEASURE send_iso_ack_p99_%s_%s %0d core_cycles", pn, omr_tb_cfg_pkg::CFG_NAME, p99);
     stats(cqes, cqe_w, mean, p50, p90, p99);
-    info($sformatf("phase %s: CQE latency of %0d Sends: worst %0d mean %0.1f p50 %0d p90 %0d p99 %0d",
+    info($sformatf({"phase %s: CQE latency of %0d Sends: worst %0d mean %0.1f p50 %0d p90 %0d p99 ",
+                    "%0d"},
                    pn, cqes.size(), cqe_w, mean, p50, p90, p99));
     $display("MEASURE send_iso_cqe_worst_%s_%s %0d core_cycles", pn, omr_tb_cfg_pkg::CFG_NAME,
              cqe_w);
@@ -179,7 +181,8 @@ class omr_e2e_send_iso extends omr_e2e_send_base;
       if (i >= conns[0].recvs[1].size()) break;
       void'(check(q[i].wqe_idx == conns[0].recvs[1][i].rq_idx && q[i].status == `OMR_ERR_NONE &&
                       q[i].opcode == `OMR_CQE_OPC_RECV, $sformatf(
-                  "slow queue: receive CQE %0d: RQ index %0d status 0x%02h opcode %0d, expected index %0d, status 0, RECV",
+                  {"slow queue: receive CQE %0d: RQ index %0d status 0x%02h opcode %0d, expected ",
+                   "index %0d, status 0, RECV"},
                   i, q[i].wqe_idx, q[i].status, q[i].opcode, conns[0].recvs[1][i].rq_idx)));
     end
   endfunction
@@ -199,7 +202,8 @@ class omr_e2e_send_iso extends omr_e2e_send_base;
     longint          cl;
     int unsigned     n_recv;
     info($sformatf(
-         "Send set-aside isolation: %0d connections, %0d-byte Sends, %0d measured rounds per phase of %0d Sends per queue, slow RQ ring +%0d cycles",
+         {"Send set-aside isolation: %0d connections, %0d-byte Sends, %0d measured rounds per ",
+          "phase of %0d Sends per queue, slow RQ ring +%0d cycles"},
          n_qps, len, n_rounds, n_per, rq_lat));
     settle_cycles   = 600;
     push_pct        = 0;
@@ -254,7 +258,8 @@ class omr_e2e_send_iso extends omr_e2e_send_base;
     foreach (slow_m[1][i]) begin
       send_latency(conns[0], slow_m[1][i], fr, ft, al, cl);
       void'(check(al >= longint'(rq_lat), $sformatf(
-                  "slow phase: the slow queue's Send %0d acknowledged %0d cycles after it arrived, expected at least %0d (its WQE refill)",
+                  {"slow phase: the slow queue's Send %0d acknowledged %0d cycles after it ",
+                   "arrived, expected at least %0d (its WQE refill)"},
                   i, al, rq_lat)));
     end
     if (ack_w[0] > 0 && cqe_w[0] > 0) begin
@@ -265,10 +270,12 @@ class omr_e2e_send_iso extends omr_e2e_send_base;
       $display("MEASURE send_iso_ack_worst_ratio_%s %0.4f ratio", omr_tb_cfg_pkg::CFG_NAME, ra);
       $display("MEASURE send_iso_cqe_worst_ratio_%s %0.4f ratio", omr_tb_cfg_pkg::CFG_NAME, rc);
       void'(check(ack_w[1] <= ba, $sformatf(
-                  "other queues' worst ACK latency with the slow queue waiting %0d cycles, bound %0d (base %0d + %0d%% + %0d)",
+                  {"other queues' worst ACK latency with the slow queue waiting %0d cycles, bound ",
+                   "%0d (base %0d + %0d%% + %0d)"},
                   ack_w[1], ba, ack_w[0], margin_pct, margin_cyc)));
       void'(check(cqe_w[1] <= bc, $sformatf(
-                  "other queues' worst CQE latency with the slow queue waiting %0d cycles, bound %0d (base %0d + %0d%% + %0d)",
+                  {"other queues' worst CQE latency with the slow queue waiting %0d cycles, bound ",
+                   "%0d (base %0d + %0d%% + %0d)"},
                   cqe_w[1], bc, cqe_w[0], margin_pct, margin_cyc)));
     end else void'(check(1'b0, "base phase latencies measured"));
     check_slow_cqes();

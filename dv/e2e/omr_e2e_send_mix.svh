@@ -108,7 +108,8 @@ class omr_e2e_send_mix extends omr_e2e_send_base;
     int unsigned     n_drop;
     string           dline;
     int unsigned     combos[string];
-    info($sformatf("Send mix: %0d connections x %0d Sends, receive WQE strides 1/2/4/8, up to %0d MTUs",
+    info($sformatf({"Send mix: %0d connections x %0d Sends, receive WQE strides 1/2/4/8, up to ",
+                    "%0d MTUs"},
                    n_qps, n_msgs, max_pkts));
     max_outstanding = 8;
     push_pct        = 20;
@@ -169,7 +170,8 @@ class omr_e2e_send_mix extends omr_e2e_send_base;
                omr_tb_cfg_pkg::CFG_NAME, real'(t[t.size()-1] - t[0] + 1) / real'(n_sends));
     end
     rx_drops(1, n_drop, dline);
-    info($sformatf("B's RX parser drops %0d:%s (MAC always ready, not paced: drops are allowed and recovered by retransmission)",
+    info($sformatf({"B's RX parser drops %0d:%s (MAC always ready, not paced: drops are allowed ",
+                    "and recovered by retransmission)"},
                    n_drop, dline));
     ack_place_summary();
     finish_e2e();

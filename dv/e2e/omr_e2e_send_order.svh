@@ -28,6 +28,10 @@ class omr_e2e_send_order extends omr_e2e_send_base;
   omr_axi_lat_range lr;
   // Receive CQE opcodes expected on the slow queue, in order.
   bit         [7:0] exp_op [$];
+  // The other connections' messages by connection index: 0 Write, 1 Write with immediate,
+  // 2 Send, 3 Send with immediate, and their lengths.
+  int unsigned      bg_op  [int unsigned] [$];
+  int unsigned      bg_len [int unsigned] [$];
 
   function new(string name, omr_env env);
     super.new(name, env);
@@ -79,9 +83,6 @@ class omr_e2e_send_order extends omr_e2e_send_base;
 
   // Another connection's messages: Sends and Writes in turn (30% with immediate), a doorbell
   // after each; plan_bg has posted the receive WQEs of the consuming ones in MSN order.
-  int unsigned bg_op [int unsigned][$];  // 0 Write, 1 Write imm, 2 Send, 3 Send imm
-  int unsigned bg_len[int unsigned][$];
-
   task plan_bg(omr_e2e_conn c);
     int unsigned mtu = c.qp[0].mtu();
     for (int unsigned k = 0; k < n_bg_msgs; k++) begin
@@ -119,7 +120,8 @@ class omr_e2e_send_order extends omr_e2e_send_base;
     int unsigned n_drop;
     string       dline;
     info($sformatf(
-         "order behind a waiting Send: slow RQ ring +%0d cycles, %0d repetitions of Send, %0d Writes, Write with immediate, Send; %0d other connections",
+         {"order behind a waiting Send: slow RQ ring +%0d cycles, %0d repetitions of Send, %0d ",
+          "Writes, Write with immediate, Send; %0d other connections"},
          rq_lat, n_reps, n_writes, n_qps));
     max_outstanding = 16;
     setup_eq();
@@ -167,7 +169,8 @@ class omr_e2e_send_order extends omr_e2e_send_base;
       if (i >= exp_op.size() || i >= v.recvs[1].size()) break;
       void'(check(q[i].wqe_idx == v.recvs[1][i].rq_idx && q[i].status == `OMR_ERR_NONE &&
                       q[i].opcode == exp_op[i], $sformatf(
-                  "slow queue: receive CQE %0d: RQ index %0d status 0x%02h opcode %0d, expected index %0d, status 0, opcode %0d",
+                  {"slow queue: receive CQE %0d: RQ index %0d status 0x%02h opcode %0d, expected ",
+                   "index %0d, status 0, opcode %0d"},
                   i, q[i].wqe_idx, q[i].status, q[i].opcode, v.recvs[1][i].rq_idx, exp_op[i])));
     end
     rx_drops(1, n_drop, dline);
