@@ -30,7 +30,9 @@
 //     (142 bytes, Transport format, Frame, plus 20 bytes of preamble and gap), more than the
 //     responder's Send figure of one per 5 core cycles (Architecture, Targets and their
 //     measurement), four times more at 25 Gb/s;
-//   * every ACK at A acknowledges only packets whose data is in B's memory (ack_place_mon).
+//   * every ACK at A by the rules of omr_e2e_send_base::ack_place_mon (PSN never back, a
+//     packet placed through a receive WQE covered only after that WQE was read, its data in
+//     B's memory within the allowance).
 class omr_e2e_send_fault extends omr_e2e_send_base;
   int unsigned n_bg;
   int unsigned n_msgs;

@@ -37,7 +37,9 @@
 //     own Send when its WQE lands); the same for the CQE latency;
 //   * every measured Send found with its ACK and its CQE write;
 //   * the slow queue's receive CQEs in MSN order (RQ index order), status 0, one per Send;
-//   * every ACK at A acknowledges only packets whose data is in B's memory (ack_place_mon);
+//   * every ACK at A by the rules of omr_e2e_send_base::ack_place_mon (PSN never back, a
+//     packet placed through a receive WQE covered only after that WQE was read, its data in
+//     B's memory within the allowance);
 //   * every CQE and byte: scoreboard and reference model.
 // MEASURE send_iso_{ack,cqe}_{worst,p50,p99}_{base,slow}_<cfg> (core cycles) and
 // send_iso_{ack,cqe}_worst_ratio_<cfg> (slow / base).

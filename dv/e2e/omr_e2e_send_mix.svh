@@ -13,8 +13,8 @@
 // length plus up to 64 bytes of slack at random, about one SGE in six of 0 bytes (never all).
 // A's senders post with flow control and ring after each WQE.
 // Checks: every receive CQE (byte count, immediate, RQ index, order per queue) and every byte
-// placed, guard bytes untouched: scoreboard and reference model; every ACK at A acknowledges
-// only packets whose data is in B's memory (ack_place_mon).
+// placed, guard bytes untouched: scoreboard and reference model; every ACK at A by the rules
+// of omr_e2e_send_base::ack_place_mon.
 // MEASURE (decide nothing; no target of the specification applies to this mix):
 //   send_mix_core_cycles_per_pkt_<cfg>   B's request descriptors (omr_unit_stamps RXREQ),
 //                                        10th to 90th percentile, core cycles per descriptor;

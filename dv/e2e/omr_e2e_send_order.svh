@@ -11,9 +11,11 @@
 // for their completions on both sides before the next repetition. +qps (8) other connections
 // run Writes and Sends throughout, MAC always ready.
 // Checks:
-//   * every ACK, NAK or RNR NAK that reaches A for any connection acknowledges only packets
-//     whose payload is in B's memory at that time, and the acknowledged PSN never moves back
-//     (ack_place_mon): the Writes behind S1 are not covered by an ACK before S1 is placed;
+//   * every ACK, NAK or RNR NAK that reaches A for any connection by the rules of
+//     omr_e2e_send_base::ack_place_mon (the acknowledged PSN never moves back; a packet placed
+//     through a receive WQE covered only after that WQE was read from B's memory; every
+//     covered packet's data in B's memory within the allowance): the Writes behind S1 are
+//     not covered by an ACK before S1's receive WQE is read;
 //   * the slow queue's receive CQEs, polled: one per consuming message in RQ order (S1 RECV,
 //     the Write with immediate WRITE_IMM_RECV, S2 RECV or RECV_IMM), status 0;
 //   * every consuming message's WQE was read from the slow range (hits at least 3 per
