@@ -314,10 +314,6 @@ Failing tests
   enclosure-100g the reference phase itself drops 57 frames (the responder's Send rate) and the
   slow phase's median ACK latency is 6,175 against 396. The engine places one Send at a time
   (receive-WQE prefetch and set-aside not built).
-- `rc_send_fault_enc`: an RNR-refused Send and a Send into a bad receive lkey beside 16 queues
-  streaming Sends, both MACs paced at 100 Gb/s: everything the test checks passes but its
-  RX-drop check: B's RX parser drops 178 of A's 1,190 frames (the responder places one Send at
-  a time).
 - `rc_lat_db_enc`: doorbell to first TX beat 71 cycles against 60 (72 in one sample of
   `rc_lat_ack_enc`); per unit (budget): csr 2 (2), scheduler 3 (4), context and descriptor 5
   (5), segmenter 7 (3), key unit 8 (5), DMA to AR 4 (3), ROB to TX buffer 8 (4), TX frame
