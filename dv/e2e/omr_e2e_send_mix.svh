@@ -13,8 +13,8 @@
 // length plus up to 64 bytes of slack at random, about one SGE in six of 0 bytes (never all).
 // A's senders post with flow control and ring after each WQE.
 // Checks: every receive CQE (byte count, immediate, RQ index, order per queue) and every byte
-// placed, guard bytes untouched: scoreboard and reference model; every ACK at A acknowledges
-// only packets whose data is in B's memory (ack_place_mon).
+// placed, guard bytes untouched: scoreboard and reference model; every ACK at A by the rules
+// of omr_e2e_send_base::ack_place_mon.
 // MEASURE (decide nothing; no target of the specification applies to this mix):
 //   send_mix_core_cycles_per_pkt_<cfg>   B's request descriptors (omr_unit_stamps RXREQ),
 //                                        10th to 90th percentile, core cycles per descriptor;
@@ -108,7 +108,8 @@ class omr_e2e_send_mix extends omr_e2e_send_base;
     int unsigned     n_drop;
     string           dline;
     int unsigned     combos[string];
-    info($sformatf("Send mix: %0d connections x %0d Sends, receive WQE strides 1/2/4/8, up to %0d MTUs",
+    info($sformatf({"Send mix: %0d connections x %0d Sends, receive WQE strides 1/2/4/8, up to ",
+                    "%0d MTUs"},
                    n_qps, n_msgs, max_pkts));
     max_outstanding = 8;
     push_pct        = 20;
@@ -169,7 +170,8 @@ class omr_e2e_send_mix extends omr_e2e_send_base;
                omr_tb_cfg_pkg::CFG_NAME, real'(t[t.size()-1] - t[0] + 1) / real'(n_sends));
     end
     rx_drops(1, n_drop, dline);
-    info($sformatf("B's RX parser drops %0d:%s (MAC always ready, not paced: drops are allowed and recovered by retransmission)",
+    info($sformatf({"B's RX parser drops %0d:%s (MAC always ready, not paced: drops are allowed ",
+                    "and recovered by retransmission)"},
                    n_drop, dline));
     ack_place_summary();
     finish_e2e();
