@@ -267,6 +267,19 @@ whose last response came after ERROR   last response held until ERROR; the    FL
                                        documented creation sequence; three    data placed, QPs READY
                                        Reads and Writes; both
                                        configurations)
+Wake-up of a queue parked on the       top: rc_wake_rdlim (RD_REQ_DEPTH 1, a  both CQEs of the queue within the
+outstanding-Read limit or a fence by   Read or a fenced Write behind a Read   bound; the woken service's context
+its only Read's retirement, the        whose last response is held and        READ after the retirement's WRITE
+context cache held busy                released 300 to 2,100 cycles into      (probe); the race window open (the
+                                       noise on late context lines; both      write held longer than the kick's
+                                       configurations)                        path) in at least one trial
+Window and token parks beside idle     top: rc_wake_win (WINDOW 4 queues,     every wake-up within the bound, window
+queues' ACKs                           rate-limited queues, idle queues       messages within ceil(packets / WINDOW)
+                                       repeating one-packet rounds; both      x (RTT + bound), rates within the
+                                       configurations)                        bucket's bounds, loss-free
+NAK sequence past an unfinished Read   top: rc_wake_sr_read (a Write packet   frames sent again per PSN, one NAK
+on a selective-repeat queue            after the Read dropped, the Read's     sequence, Go-Back-N and one-packet
+                                       responses held; both configurations)   rewind events
 No retransmission in loss-free runs    every top-level test                   A's NAK sequences, timeouts and
                                        (omr_e2e_lossfree_chk, counts from     rewinds beyond RNR waits: none when
                                        the end of reset)                      nothing was lost or failed

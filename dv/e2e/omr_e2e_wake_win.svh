@@ -18,12 +18,13 @@
 // Checks, beside the scoreboard's (every CQE and byte) and the loss-free check (no NAK, no
 // retransmit timeout, no rewind at A; nothing is lost on the link here): A's RX parser dropped
 // no frame and A had no retransmit timeout (checked also when a drop keeps the loss-free check
-// from applying); every window and rate message completed; for a window queue, every wake-up (an ACK that reaches A while the queue has
-// WINDOW PSNs unacknowledged and more to send, to the queue's next new packet on A's TX port)
-// within +wake_bound [2000] core_clk cycles, and each message's time from its first packet to
-// its CQE at most ceil(packets / WINDOW) * (RTT + wake_bound), RTT the largest measured from a
-// packet with the ack-request flag, its first beat on A's TX port, to the last beat of the ACK
-// of its PSN at A's RX port, for that queue; for a rate queue, its message's time from first packet to last packet at least
+// from applying); every window and rate message completed; for a window queue, every wake-up
+// (an ACK that reaches A while the queue has WINDOW PSNs unacknowledged and more to send, to
+// the queue's next new packet on A's TX port) within +wake_bound [2000] core_clk cycles, and
+// each message's time from its first packet to its CQE at most ceil(packets / WINDOW) * (RTT +
+// wake_bound), RTT the largest measured from a packet with the ack-request flag, its first
+// beat on A's TX port, to the last beat of the ACK of its PSN at A's RX port, for that queue;
+// for a rate queue, its message's time from first packet to last packet at least
 // (bytes - depth) / rate - 1 ticks and at most (bytes - depth) / rate + 2 ticks plus
 // +rate_slack [2000] cycles (the bucket starts full: Token bucket wake tick); the scheduler's
 // event 8 (report: window full) counted at least once per window message and TPARK_COUNT and

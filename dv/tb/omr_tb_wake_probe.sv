@@ -1,8 +1,9 @@
 // omr_tb_wake_probe: records into omr_wake_probe_data, for the queues a test watches, one
 // instance's context requests of the segmenter and of requester retransmission taken by the
-// context cache, the kicks the scheduler takes from requester retransmission, the dispatches
-// the segmenter takes and the reports the scheduler takes (connected by hierarchical
-// reference in omr_tb_top). It reads only; no RTL change.
+// context cache, the context writes pushed into requester retransmission admission's write
+// queue, the kicks the scheduler takes from requester retransmission, the dispatches the
+// segmenter takes and the reports the scheduler takes (connected by hierarchical reference in
+// omr_tb_top). It reads only; no RTL change.
 module omr_tb_wake_probe #(
     parameter int QID_W = 15
 ) (
@@ -17,6 +18,9 @@ module omr_tb_wake_probe #(
     input logic                                retx_ready,
     input logic            [        QID_W-1:0] retx_qid,
     input logic            [`OMR_CTX_OP_W-1:0] retx_op,
+    input logic                                wq_push,
+    input logic            [        QID_W-1:0] wq_qid,
+    input logic            [              1:0] wq_mode,
     input logic                                kick_valid,
     input logic                                kick_ready,
     input logic            [        QID_W-1:0] kick_qid,
@@ -44,6 +48,8 @@ module omr_tb_wake_probe #(
                                     omr_wake_probe_data::RETX_WRITE :
                                     omr_wake_probe_data::RETX_READ,
                                     32'(retx_qid), 0);
+      if (wq_push && omr_wake_probe_data::is_watched(32'(wq_qid)))
+        omr_wake_probe_data::record(cycle, omr_wake_probe_data::WQ_PUSH, 32'(wq_qid), 32'(wq_mode));
       if (kick_valid && kick_ready && omr_wake_probe_data::is_watched(32'(kick_qid)))
         omr_wake_probe_data::record(cycle, omr_wake_probe_data::KICK, 32'(kick_qid), 0);
       if (dsp_valid && dsp_ready && omr_wake_probe_data::is_watched(32'(dsp_qid)))

@@ -1,7 +1,9 @@
 // omr_wake_probe_data: what omr_tb_wake_probe (connected by hierarchical reference in
 // omr_tb_top to instance A's omr_top) saw of the queues a test watches (watch(qid)), for the
 // requester wake-up tests: in core_clk cycle order, the context requests of the segmenter and
-// of requester retransmission taken by the context cache (READ or WRITE), the scheduler kicks
+// of requester retransmission taken by the context cache (READ or WRITE), the context writes
+// pushed into requester retransmission admission's write queue (reason: the write's mode,
+// 0 for the requester RX group), the scheduler kicks
 // of requester retransmission taken by the scheduler, the scheduler's dispatches taken by the
 // segmenter and the segmenter's reports taken by the scheduler (with their reason). Recorded
 // only while A's core_rst is low. It reads only; no RTL change.
@@ -11,6 +13,7 @@ class omr_wake_probe_data;
     SEG_WRITE,
     RETX_READ,
     RETX_WRITE,
+    WQ_PUSH,
     KICK,
     DISPATCH,
     REPORT
