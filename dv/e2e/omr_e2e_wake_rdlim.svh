@@ -39,9 +39,11 @@
 // taken the write); the race window was open in at least one such trial: the retirement's
 // write waited from its push into requester retransmission admission's write queue to the
 // context cache's taking it for more cycles than the same trial's kick took to the
-// segmenter's READ, so that a kick sent at the push (which the chapter's order forbids) would
-// have let the READ pass the write (else the noise did not provoke the race and the trials
-// prove nothing about it); A's scheduler event 8 (report: window full), counted by an
+// segmenter's READ, so that the READ of a kick sent at the push (which the chapter's order
+// forbids) could have been taken before the write (an estimate: the kick's path is measured
+// after the write, and a READ waiting beside the write at the cache is granted round-robin;
+// without an open window the noise did not provoke the race); A's scheduler event 8 (report:
+// window full), counted by an
 // observability counter over the run, equals the WINDOW reports the probe saw for the race
 // queues (only they stop on the window here).
 // Printed per trial, from omr_tb_wake_probe: the cycles from the release to the write's push,
