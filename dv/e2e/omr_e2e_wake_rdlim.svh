@@ -369,11 +369,14 @@ class omr_e2e_wake_rdlim extends omr_e2e_read_base;
          "before the retirement's WRITE: %0d"}, n_order, n_open)));
     $display("MEASURE wake_rdlim_trials_%s %0d trials, %0d completed", omr_tb_cfg_pkg::CFG_NAME,
              n_trials, n_done);
-    $display({"MEASURE wake_rdlim_windows_%s %0d trials with the retirement's write held longer ",
-              "than the kick's path to the segmenter's READ"}, omr_tb_cfg_pkg::CFG_NAME, n_open);
-    $display({"MEASURE wake_rdlim_race_hits_%s %0d trials with the woken service's READ taken ",
+    $display("%s", $sformatf(
+             {"MEASURE wake_rdlim_windows_%s %0d trials with the retirement's write held ",
+              "longer than the kick's path to the segmenter's READ"}, omr_tb_cfg_pkg::CFG_NAME,
+             n_open));
+    $display("%s", $sformatf(
+             {"MEASURE wake_rdlim_race_hits_%s %0d trials with the woken service's READ taken ",
               "before the retirement's WRITE (%0d trials with a retransmit timeout before the ",
-              "WRITE not counted)"}, omr_tb_cfg_pkg::CFG_NAME, n_hits, n_tmo_trials);
+              "WRITE not counted)"}, omr_tb_cfg_pkg::CFG_NAME, n_hits, n_tmo_trials));
     $display("MEASURE wake_rdlim_reparks_%s %0d WINDOW reports after the wake-up kick",
              omr_tb_cfg_pkg::CFG_NAME, n_reparks);
     $display("MEASURE wake_rdlim_wake_max_%s %0d cycles from the release to the last CQE",
