@@ -337,6 +337,15 @@ Failing tests
   A's Writes (B's responder takes a request about every 4.05 cycles against A's 3.84), and A
   answers 57 NAK sequences and has 21 retransmit timeouts, which the test forbids; A's own
   ACK path drops nothing (538 expiries).
+- `rc_wake_sr_read_boot`: a NAK sequence for a Write packet behind an unfinished Read of a
+  selective-repeat queue: A resends the Read request and the 9 Write packets (Go-Back-N from
+  the Read, as the Requester retransmission chapter states), then a retransmit timeout about
+  25,600 cycles later resends the Writes a third time (19 packets sent again in all), with
+  nothing lost (run on the RTL before the kick kinds).
+- `rc_wake_win_boot`: 4 queues of WINDOW 4 beside 48 idle queues whose ACKs arrive: window
+  wake-ups of 2,135 to 4,224 cycles against the test's allowance of 2,000 (RTT 122 to 128);
+  A's RX parser drops frames and A resends packets, so the loss-free check does not apply
+  (run on the RTL before the kick kinds).
 
 Targets missed or not measured
 - Doorbell to first TX beat is missed after four attempts (the scheduler's idle-class bypass,
