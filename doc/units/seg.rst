@@ -641,9 +641,14 @@ Not built and limits
   CPL_IDX and the window's UNA_PSN. Without that order a READ taken before the write would
   see the old count and park the queue on WINDOW, and with nothing else outstanding no later
   progress would wake it (the retransmit timer is disarmed with an empty window, and a
-  doorbell does not wake a queue parked on WINDOW). No test of this revision holds the
-  retirement's write back at requester retransmission's context port, so the order is
-  checked by ``omr_retx_kick_chk`` in every top-level test but the race is not provoked.
+  doorbell does not wake a queue parked on WINDOW). ``omr_retx_kick_chk`` checks the order
+  in every top-level test; ``rc_wake_rdlim_boot`` and ``rc_wake_rdlim_enc`` hold the
+  retirement's write back at requester retransmission's context port with context-cache
+  backpressure (Verification environment, ``omr_e2e_wake_rdlim``). On the RTL before the kick
+  order, whose kick left as the write entered admission's write queue, ``rc_wake_rdlim_boot``
+  had the woken service's READ taken before the write in two of its 16 trials, and those two
+  queues hung (their Read behind never sent); that line has not yet been run on this
+  revision's RTL.
 * The raw-frame CQE hold (``s_reqin_done``) is exercised by ``rc_raw_tx_enc`` and
   ``rc_raw_tx_boot``, which overwrite a frame's source buffer as soon as its CQE is polled and
   check the frame on the wire; the cycle of the hold itself is not measured.
