@@ -10,6 +10,10 @@
 // timer event neither dequeues a record nor releases a frame; a timeout rewinds to UNA_PSN,
 // and only when a packet sent was unacknowledged: the NPSN its context READ returned differs
 // from the UNA_PSN it read (recomputed here at the take and carried with the event).
+// Retransmit timer: an ACK, NAK or expiry arms the timer, or moves an armed timer's deadline,
+// only when it leaves a packet in flight (the UNA_PSN it writes differs from the NPSN of its
+// context READ) or rewinds; an expiry that found a window record (outside an RNR wait, with
+// a timeout set, no error) links the queue's retransmit entry again.
 // RNR wait: an RNR NAK never rewinds (its wait entry's expiry does); the wait entry is linked
 // only with RNR_WAIT set in the group written, and RNR_WAIT is set only by an RNR NAK or kept
 // by an expiry; the RNR-retry-exceeded error comes only from an RNR NAK.
@@ -58,6 +62,15 @@ module omr_retx_proc_chk (
     input logic        m_err_rnr,
     input logic        s_ak_valid,
     input logic        s_ak_ready,
+    input logic        wst_armed,
+    input logic        grp_armed,
+    input logic [15:0] wst_dl,
+    input logic [15:0] grp_dl,
+    input logic [23:0] wst_una,
+    input logic        f_wait,
+    input logic        f_ready,
+    input logic        f_ten,
+    input logic        f_stop,
     input logic        rdr_reg,
     input logic        m_rdp_push,
     input logic        m_rdp_ready,
@@ -204,6 +217,32 @@ module omr_retx_proc_chk (
       m_rwd_push && kind_reg == K_TMO && !wake_due |-> !f_idle_q)
   else $error("omr_retx_proc_chk: a timeout rewound a queue with nothing sent unacknowledged");
 
+  // The NPSN the event's context READ returned, carried from the take to the finish stage.
+  logic [23:0] ev_npsn_q;
+  logic [23:0] f_npsn_q;
+  always @(posedge clk) begin
+    if (take) ev_npsn_q <= s_ak_npsn;
+    if (f2) f_npsn_q <= ev_npsn_q;
+  end
+
+  // A deadline counted from an event that leaves nothing in flight would time out the packets
+  // of a later service (a message longer than a burst sends no new arm event) before TIMEOUT
+  // has passed since they were sent: such an event leaves the timer watching, not armed.
+  a_arm_in_flight :
+  assert property (@(posedge clk) disable iff (rst)
+      m_wq_push && kind_reg != K_ARM && wst_armed && (!grp_armed || wst_dl != grp_dl) |->
+      wst_una != f_npsn_q || m_rwd_push)
+  else $error("omr_retx_proc_chk: retransmit timer armed by an event leaving nothing in flight");
+
+  // An expiry of a READY queue's retransmit entry, outside an RNR wait, with a timeout set,
+  // that peeked a window record. Records without a linked entry would never time out if
+  // their packets were lost.
+  a_tmo_keeps_link :
+  assert property (@(posedge clk) disable iff (rst)
+      fin && kind_reg == K_TMO && !f_wait && f_ready && f_ten && f_stop && !grp_rnrw &&
+      !m_err_push |-> m_arm_push && !m_arm_wait)
+  else $error("omr_retx_proc_chk: an expiry with window records left its entry unlinked");
+
   a_tmo_rwd_una :
   assert property (@(posedge clk) disable iff (rst)
       m_rwd_push && kind_reg == K_TMO |-> m_rwd_push_psn_una)
@@ -309,6 +348,15 @@ bind omr_retx_proc omr_retx_proc_chk u_omr_retx_proc_chk (
     .m_err_rnr         (m_err_code == `OMR_ERR_RNR_RETRY),
     .s_ak_valid        (s_ak_valid),
     .s_ak_ready        (s_ak_ready),
+    .wst_armed         (m_wq_grp[96]),
+    .grp_armed         (f_grp_reg[96]),
+    .wst_dl            (m_wq_grp[95:80]),
+    .grp_dl            (f_grp_reg[95:80]),
+    .wst_una           (m_wq_grp[23:0]),
+    .f_wait            (f_wait_reg),
+    .f_ready           (f_qp_ready_reg),
+    .f_ten             (f_tmo_reg != 16'd0),
+    .f_stop            (f_stop_reg),
     .rdr_reg           (rdr_reg),
     .m_rdp_push        (m_rdp_push),
     .m_rdp_ready       (m_rdp_ready),

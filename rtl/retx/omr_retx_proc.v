@@ -277,6 +277,9 @@ module omr_retx_proc #(
   reg fresh_reg;  // an arm event whose record is the queue's oldest: the window was empty
   reg rdret_reg;  // the walk retired a Read by its last response
   reg idle_reg;  // an expiry found nothing sent unacknowledged (UNA_PSN = NPSN)
+  reg [23:0] npsn_reg;  // the NPSN of the event's context READ
+  reg watch_reg;  // expiry of a READY queue's retransmit entry, timer not armed, no RNR wait
+  reg wdue_reg;  // that expiry's deadline is due
   reg rsv_reg;  // the event holds an error-report credit (admission's rule)
   reg noop_reg;  // an arm event that found the window empty
 
@@ -346,7 +349,13 @@ module omr_retx_proc #(
   wire fire_in = (kind_in == K_TMO) && in_ready && due_in && (wait_in ? rnrw_in :
       (grp_in[G_ARMED] && !rnrw_in));
   wire relink_in = wait_in && in_ready && rnrw_in && !due_in;
-  wire in_walk = !s_ak_err && ((!in_tev && (kind_in != K_DROP || !in_ready)) || fire_in);
+  // An expiry of a READY queue whose retransmit timer is not armed, outside an RNR wait: the
+  // timer's watch over a window with nothing in flight (Retransmit timer, Watch), or an entry
+  // left linked by a disarm. It peeks the head record like a due expiry: a record keeps the
+  // watch (or arms the timer), none drops the entry.
+  wire watch_in = (kind_in == K_TMO) && !wait_in && in_ready && !grp_in[G_ARMED] && !rnrw_in;
+  wire in_walk = !s_ak_err && ((!in_tev && (kind_in != K_DROP || !in_ready)) || fire_in ||
+      watch_in);
   wire in_drain = !s_ak_err && !in_ready && !in_tev;
   // Admission gave a report credit to expiries and to ACK-path packets that are neither read
   // responses nor plain ACKs: every event that can report an error holds one.
@@ -544,6 +553,8 @@ module omr_retx_proc #(
       fresh_reg      <= 1'b0;
       rdret_reg      <= 1'b0;
       idle_reg       <= 1'b0;
+      watch_reg      <= 1'b0;
+      wdue_reg       <= 1'b0;
       hok_reg        <= 1'b0;
       unk_reg        <= 1'b0;
       last_reg       <= 1'b0;
@@ -595,6 +606,9 @@ module omr_retx_proc #(
       // written back at the end of each service) equals UNA_PSN. The queue's records are
       // messages whose later packets wait for their next service, not packets in flight.
       idle_reg <= (s_ak_npsn == una_in);
+      npsn_reg <= s_ak_npsn;
+      watch_reg <= watch_in;
+      wdue_reg <= watch_in && due_in;
       hok_reg <= !s_ak_hstale;
       hempty_reg <= s_ak_hempty;
       rsv_reg <= rsv_in;
@@ -671,6 +685,9 @@ module omr_retx_proc #(
   reg                     f_fresh_reg;
   reg                     f_rdret_reg;
   reg                     f_idle_reg;
+  reg  [            23:0] f_npsn_reg;
+  reg                     f_watch_reg;
+  reg                     f_wdue_reg;
   reg                     f_rsv_reg;
   reg                     f_noop_reg;
   wire                    fin;
@@ -728,6 +745,9 @@ module omr_retx_proc #(
       f_fresh_reg      <= fresh_reg;
       f_rdret_reg      <= rdret_nx;
       f_idle_reg       <= idle_reg;
+      f_npsn_reg       <= npsn_reg;
+      f_watch_reg      <= watch_reg;
+      f_wdue_reg       <= wdue_reg;
       f_rsv_reg        <= rsv_reg;
       f_noop_reg       <= noop_reg;
     end
@@ -818,7 +838,7 @@ module omr_retx_proc #(
   // A due expiry of an armed queue with records is a timeout only while a packet sent is
   // unacknowledged (UNA_PSN != NPSN); with none (the records' later packets wait for their
   // next service, as a message longer than a burst does while the scheduler serves other
-  // queues) it re-arms the timer (now + TIMEOUT) and rewinds nothing.
+  // queues) it rewinds nothing and leaves the timer watching (below).
   wire tmo_fire = upd && (f_kind_reg == K_TMO) && !f_wait_reg && f_fire_reg && f_stop_reg;
   wire tmo_idle = tmo_fire && f_idle_reg;
   wire tmo_due = tmo_fire && !f_idle_reg;
@@ -894,11 +914,25 @@ module omr_retx_proc #(
   // expiry that finds the window empty disarms it.
   wire rem = f_stop_reg || f_unk_reg;
   wire ack_arm = ack_like && !rnrw && !rnr_nak && rem && (progress || rewind || !armed);
+  // Watch. A deadline counted from an event that leaves nothing in flight (UNA_PSN equal to the
+  // NPSN of its context READ) would time out the packets a later service sends before they
+  // have been out for TIMEOUT: such a service may come a whole scheduler round later, and a
+  // message longer than a burst sends no new arm event. So an ACK that re-arms and an expiry
+  // with records that leave nothing in flight keep the retransmit entry linked (now + TIMEOUT)
+  // with TMR_ARMED clear: the timer watches. The watch's expiry arms the timer (now + TIMEOUT)
+  // when it finds packets in flight, sent since the watch began, and watches on otherwise; a
+  // watch expiry not yet due links again for its deadline, one that finds no record ends.
+  // A rewind resends at once and arms; so does an arm event (its packet is being sent).
+  wire flight = (n_una != f_npsn_reg);
+  wire ack_watch = ack_arm && !rewind && !flight;
+  wire wexp = upd && (f_kind_reg == K_TMO) && f_watch_reg && f_stop_reg;
+  wire wexp_arm = wexp && f_wdue_reg && flight;
+  wire n_watch = ten && (ack_watch || tmo_idle || (wexp && !wexp_arm));
   // An arm event sets the deadline when the timer is not armed, or when its record is the
   // queue's oldest: the timer may still be armed from an ACK that emptied the window without
   // knowing it (rem above), and the new message's deadline is counted from now.
   wire set_dl = upd && (ack_arm || ((f_kind_reg == K_ARM) && (!armed || f_fresh_reg) && !rnrw) ||
-      (rewind && (tmo_due || wake_due)) || tmo_idle);
+      (rewind && (tmo_due || wake_due)) || tmo_idle || (wexp && f_wdue_reg));
   reg n_armed;
   always @* begin
     if (!upd) begin
@@ -906,11 +940,11 @@ module omr_retx_proc #(
     end else if (rnr_nak) begin
       n_armed = 1'b0;
     end else if (ack_like) begin
-      n_armed = (!rem && !rnrw) ? 1'b0 : (ack_arm ? ten : armed);
+      n_armed = (!rem && !rnrw) ? 1'b0 : (ack_arm ? (ten && !ack_watch) : armed);
     end else if (f_kind_reg == K_ARM) begin
       n_armed = armed || (ten && !rnrw);
     end else if (f_kind_reg == K_TMO) begin
-      n_armed = f_fire_reg ? ((rewind || tmo_idle) && ten) : armed;
+      n_armed = f_fire_reg ? (rewind && ten) : wexp_arm ? ten : armed;
     end else begin
       n_armed = 1'b0;
     end
@@ -923,7 +957,7 @@ module omr_retx_proc #(
   wire [15:0] n_dl = rnr_start ? (now_tick + rnr_dly) : set_dl ? (now_tick + f_tmo_reg) :
       f_grp_reg[G_DL+:16];
   wire need_wlink = need_wr && (rnr_start || (upd && f_relink_reg));
-  assign need_arm = (need_wr && n_armed && !queued) || need_wlink;
+  assign need_arm = (need_wr && (n_armed || n_watch) && !queued) || need_wlink;
   wire n_queued = queued || (need_arm && !need_wlink);
   // RD_NAK_PSN / RD_NAK_V hold one of two PSNs about the unfinished Read at the head:
   // * inside the Read: the expected PSN e an implied NAK (or any rewind to e) was issued for,
