@@ -512,7 +512,9 @@ The deadline is now + TIMEOUT at the event that set it: the arm of a message's w
 which the segmenter sends with the message's first packet command before its payload is read
 (Arm), or the ACK that last advanced UNA_PSN, a rewinding NAK or an expiry (ACK and NAK;
 Expiry). TIMEOUT must therefore cover the block's own time to the wire (descriptor, key and
-gather reads, the TX buffer) as well as the round trip. A rewind for a queue in a segmenter
+gather reads, the TX buffer) as well as the round trip. It need not cover the scheduler's
+wait: an event that leaves nothing in flight does not arm the timer but sets a watch (Watch),
+so the packets of a later service get at least TIMEOUT from their send. A rewind for a queue in a segmenter
 service is applied at the service's end (*WQE parser and segmenter*, Rewinds and
 retransmissions), so it may resend packets acknowledged meanwhile.
 
@@ -584,24 +586,28 @@ ACK and NAK
    stays and is discarded when it fires). When records remain and the ACK advanced UNA_PSN,
    the NAK rewound, or the timer was not armed (its arm event not yet processed), the timer
    is (re-)armed:
-   TMR_DEADLINE = now + TIMEOUT. An ACK whose walk ended on a record's last PSN without looking
-   further (ACK and NAK processing, step 1) does not know whether records remain and takes
-   them as remaining: the timer is re-armed, and if the window was empty its expiry finds no
-   record and disarms it (no rewind, no event 14). The cost is one expiry per queue that goes
-   idle, against a peek per ACK.
+   TMR_DEADLINE = now + TIMEOUT; but an ACK that leaves nothing in flight (its new UNA_PSN
+   equals the NPSN of its context READ) and rewinds nothing sets a watch instead (Watch). An
+   ACK whose walk ended on a record's last PSN without looking further (ACK and NAK
+   processing, step 1) does not know whether records remain and takes them as remaining: the
+   timer is re-armed (or watches), and if the window was empty its expiry finds no record and
+   ends (no rewind, no event 14). The cost is one expiry per queue that goes idle, against a
+   peek per ACK.
 Expiry
    The queue is no longer linked (TMR_QUEUED is cleared unless it is linked again here). A
-   queue not READY, or with TMR_ARMED clear, is left unarmed. An armed queue whose deadline is
+   queue not READY, or in an RNR wait with TMR_ARMED clear, is left unarmed; any other queue
+   with TMR_ARMED clear is a watch (below). An armed queue whose deadline is
    after ``now`` (re-armed since it was linked, or linked early) is linked again for its
    deadline. An armed queue whose deadline is due peeks its oldest record: none, and the timer
    is disarmed. With a record but every packet sent acknowledged (UNA_PSN equals the NPSN of
    the expiry's context READ, the segmenter's next PSN, written back at the end of each
    service) nothing is in flight: the record's later packets wait for the queue's next
    service, as a message longer than a burst does while the scheduler serves other queues.
-   That is no timeout: the timer is re-armed (now + TIMEOUT), nothing is rewound, RETRY_CNT
+   That is no timeout: the timer watches (now + TIMEOUT, below), nothing is rewound, RETRY_CNT
    and event 14 are not counted. The context's NPSN may lag the segmenter by one service in
-   progress; an expiry in that window re-arms instead of rewinding, which delays a timeout by
-   at most one TIMEOUT, never loses it (the next expiry reads the written-back NPSN).
+   progress; an expiry in that window watches instead of rewinding, which delays a timeout by
+   at most two TIMEOUTs (the watch's expiry, then the armed one), never loses it (the next
+   expiry reads the written-back NPSN).
    Otherwise, with RETRY_CNT below RETRY_LIM or RETRY_LIM = 7 (infinite), the
    segmenter is rewound Go-Back-N to UNA_PSN inside that record (``m_rwd``, the same request
    as a NAK's, for an SR_MODE queue too: Selective repeat), RETRY_CNT + 1 (saturating at 15), RETX_COUNT + 1, the timer re-armed and the
@@ -609,6 +615,22 @@ Expiry
    already been retried) the queue goes to the error controller with ``OMR_ERR_RETRY``, the
    timer is disarmed and nothing is rewound. An expiry never retires a record. A fill error on
    an expiry's READ drops the expiry (see Limits).
+Watch
+   A deadline counted from an event that leaves nothing in flight would time out the packets
+   that a later service sends before they have been out for TIMEOUT: a message longer than a
+   burst sends no arm event for its later packets, and its next service may come a whole
+   scheduler round later. So an ACK that would re-arm, and a due expiry with a record, that
+   leave nothing in flight link the retransmit entry for now + TIMEOUT (unless it is linked)
+   with TMR_ARMED clear. The watch's expiry, a retransmit entry's expiry of a READY queue
+   with TMR_ARMED and RNR_WAIT clear, peeks the oldest record like a due expiry: with none
+   the entry ends (the window emptied); not yet due, it is linked again for TMR_DEADLINE; due,
+   with packets in flight (UNA_PSN differs from the NPSN of its READ: sent since the watch
+   began), it arms the timer, TMR_DEADLINE = now + TIMEOUT, and with none it watches on (now +
+   TIMEOUT). A packet sent during a watch is therefore timed out between TIMEOUT and twice
+   TIMEOUT after its send, never earlier. An arm event during a watch arms the timer (its
+   packet is being sent), an ACK that leaves packets in flight arms it, a rewind arms it (it
+   resends at once). A watch costs the same expiries as the re-arm it replaces, one per
+   TIMEOUT while the queue waits for its service.
 ACK in the cycle its timer fires
    The expiry enters admission behind or ahead of the ACK (descriptors first, an expiry after
    at most three of them, Ordering and hazards); both take a context READ
@@ -1000,7 +1022,11 @@ it, a finish only with an event there, never two events of one forwarding entry 
 stages, no event taken in the cycle its entry is written; one multi-queue
 request at a time, dequeue only after a non-empty peek or prefetched head, outputs only with room, a timer event
 neither dequeues a record nor releases a frame, a timeout rewinds to the UNA_PSN it read, and
-only when the NPSN and UNA_PSN it read differ, recomputed by the checker at the take;
+only when the NPSN and UNA_PSN it read differ, recomputed by the checker at the take; an ACK,
+NAK or expiry arms the timer or moves an armed deadline only when the UNA_PSN it writes
+differs from the NPSN it read, or when it rewinds (``a_arm_in_flight``: the watch), and an
+expiry that peeked a window record of a READY queue outside an RNR wait links its entry again
+unless it reports an error (``a_tmo_keeps_link``);
 RNR wait: an RNR NAK never rewinds, the wait entry is linked only with RNR_WAIT written set,
 RNR_WAIT is set only by an RNR NAK linking its entry, ``OMR_ERR_RNR_RETRY`` only from an RNR
 NAK; a placement job only for a read response, with room, once per packet, a Read's last
@@ -1093,7 +1119,8 @@ this unit) through ``dv/run_tests.py`` with the tests' own lines:
   queues, past the 64-tick TIMEOUT (the next ACK at cycle 46,474, about 29,400 cycles later
   against 25,600). TIMEOUT = 64 ticks of 400 cycles is legal (*DRAM structures*, QP context
   line; *Register map*, TICK); a timeout would not be, since nothing was in flight. The
-  expiry's NPSN test re-arms the 20 without a rewind (``RE-ARMED`` in the trace). The run has
+  expiry's NPSN test re-armed the 20 without a rewind (``RE-ARMED`` in the trace of that run,
+  of the RTL before the watch, which now takes those expiries: ``WATCH`` in the trace). The run has
   one retransmit timeout and one rewind with nothing lost besides, not traced (known-issues
   list); every CQE, byte and frame check passes.
 * ``rc_read_mix_1qp_enc``: the responder's ACKs of PSNs 0x72808b and 0x72808c reach A at
@@ -1206,13 +1233,15 @@ Limits
   suspended for the wait; the cost is the early resend and a second Go-Back-N. Found by
   reading the processing stage; no test provokes it (it needs a Read's lost response while
   an RNR wait for a later message runs), so it is left as it is.
-* An ACK whose walk ended on a record's last PSN leaves the timer armed (Retransmit timer,
-  ACK and NAK). If the window was in fact empty and the next message's arm event finds its
-  prefetched head stale (a dequeue of the queue between its peek and its processing, which
-  only another event of the queue in flight at the same time can cause), the deadline is not
-  moved to now + TIMEOUT: that message may time out before TIMEOUT has passed since it was
-  sent, and is resent (Go-Back-N; the responder discards what it holds). Found by reading the
-  design; no test provokes it.
+* An ACK whose walk ended on a record's last PSN leaves the timer armed when the context's
+  NPSN shows packets in flight after it, and watching otherwise (Retransmit timer, ACK and
+  NAK; Watch). If it left the timer armed, the window was in fact empty (the NPSN it read
+  lagged a service in progress) and the next message's arm event finds its prefetched head
+  stale (a dequeue of the queue between its peek and its processing, which only another
+  event of the queue in flight at the same time can cause), the deadline is not moved to now
+  + TIMEOUT: that message may time out before TIMEOUT has passed since it was sent, and is
+  resent (Go-Back-N; the responder discards what it holds). Found by reading the design; no
+  test provokes it.
 * An arm event that waits in the pending set reaches admission later than a FIFO event would
   (at least three cycles after its record, then alternating with the FIFO); until then the
   queue's timer may be unarmed, which delays a timeout by that wait, never loses it.

@@ -121,7 +121,7 @@ module omr_tb_retx_trace #(
               " REWIND psn=%06h", fin_rwd_psn
           ) : "",
           fin_tmo ? " TIMEOUT" : "",
-          fin_idle ? " DUE, NOTHING SENT UNACKNOWLEDGED (UNA_PSN = NPSN): RE-ARMED" : ""
+          fin_idle ? " DUE, NOTHING SENT UNACKNOWLEDGED (UNA_PSN = NPSN): WATCH" : ""
       );
     if (link_go && pick(int'(link_ent[QP_W-1:0])))
       $display(
