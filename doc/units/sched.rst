@@ -105,9 +105,9 @@ wake-up            the wake-up entry is no longer linked. A queue parked on toke
                    arm is sent again for the stored tick. Any other queue: nothing (the park
                    was ended by an error kick, a table write or an invalidation)
 invalidation       producer index 0 (burst, enable and class kept); kick, progress kick,
-                   doorbell mark, park, error mark and token park cleared. A queue not active or parked
-                   becomes idle; a queue queued or in service stays active with its kick set
-                   (Re-creation, below); a linked wake-up entry stays linked
+                   doorbell mark, park, error mark and token park cleared. A queue not active
+                   or parked becomes idle; a queue queued or in service stays active with its
+                   kick set (Re-creation, below); a linked wake-up entry stays linked
 =================  =====================================================================
 
 A doorbell that lands while its queue is in service only updates the producer index; the
@@ -132,9 +132,10 @@ Kick kinds
 Requester retransmission kicks a queue on every event that advances UNA_PSN or rewinds the
 segmenter (*Requester retransmission*, ACK and NAK processing), and says which (``s_kick_rwd``).
 A rewind moves the queue's send position back, so it needs a service whatever the queue's
-state: the rewind kick serves as every kick did. Progress only opens room, and room matters
-only to a service that stopped, or may stop, on a full window. The wake-ups a progress kick
-must give, and where each is kept:
+state, but for a queue parked on tokens (its service at the wake-up reads the rewound
+context) and a disabled one (the table's kick (rewind) row). Progress only opens room, and room
+matters only to a service that stopped, or may stop, on a full window. The wake-ups a
+progress kick must give, and where each is kept:
 
 * a queue parked on a full window (WINDOW - (NPSN - UNA_PSN) zero at its service), on a fence
   (its fenced WQE waits for CPL_IDX to reach it) or on the outstanding-Read limit (its Read
