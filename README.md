@@ -272,8 +272,8 @@ Each figure names the make target that measured it; targets are the requirements
 | doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 71 enclosure (missed), 77 boot | `make test TESTS='rc_lat_db_*'` |
 | last RX beat to the ACK's first TX beat | at most 60 cycles | 53 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
 | one-packet 64-byte signaled Writes, 64 and 256 QPs x 8, WQEs in DRAM, MACs always ready, an ACK per message: ACKs dropped by A's RX parser | none (no ACK dropped at the block's own frame rate) | 0 and 0 (3.841 and 3.840 core cycles per frame, no retransmit timeout) | `make test TESTS='rc_ack_rate_*'` |
-| the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | enclosure-100g (no idle cycle between RX frames): 0 of 2,128 with 538 expiries (met; the test fails on B's RX parser dropping 100 of A's Writes at this input, the responder's rate); boot-25g: not run on this revision (8 of 520 before the kick kinds) | `make test TESTS='rc_ack_idle_*'` |
-| B's 768 ACKs of 256 QPs held, then released into A at A's own frame rate (0.2604 per core cycle) or the MAC interface's (0.3905), without and with the expiries of 256 idle queues: ACK descriptors A takes per core cycle | at A's frame rate: no ACK dropped (the MAC interface's rate has no target) | 0.2604 and 0.2604 (0.0424 expiries besides); 0.3905 and 0.3905 (0.0509 expiries); no drop | `make test TESTS='rc_ack_burst_*'` |
+| the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | enclosure-100g (no idle cycle between RX frames): 0 of 2,128 with 293 expiries (538 before the retransmit timer's watch) (met; the test fails on B's RX parser dropping 100 of A's Writes at this input, the responder's rate); boot-25g: 0 of 512 with 60 expiries (met; 8 of 520 dropped before the kick kinds and the timer's watch) | `make test TESTS='rc_ack_idle_*'` |
+| B's 768 ACKs of 256 QPs held, then released into A at A's own frame rate (0.2604 per core cycle) or the MAC interface's (0.3905), without and with the expiries of 256 idle queues: ACK descriptors A takes per core cycle | at A's frame rate: no ACK dropped (the MAC interface's rate has no target) | 0.2604 and 0.2604 (0.0064 expiries besides: 19 in the window, against 0.0424 before the retransmit timer's watch); 0.3905 and 0.3905 (0.0107 expiries: 21, against 0.0509); no drop | `make test TESTS='rc_ack_burst_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 3.840 (met; no RX drop): three 512-bit beats per frame at one beat per `mac_clk` cycle is the port's own rate, 3.84 core cycles | `make test TESTS='rc_perf_rate_enc'` |
 | 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 42.500 cycles per request descriptor taken at B (missed; B's RX parser dropped 4,167 of A's 7,233 frames, resent by Go-Back-N; all CQEs checked) | `make test TESTS='rc_perf_send_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
@@ -329,10 +329,6 @@ Failing tests
   `rc_sr_send_all_enc` and `rc_sr_send_all_wrap_enc` pass.
 - `rc_raw_burst_boot`: raw frames back to back at boot-25g: 24 of 201 dropped as CLASS_FULL;
   the responder takes raw frames at about one per 60 cycles.
-- `rc_ack_idle_boot`: the traffic of `rc_ack_rate_boot` with queues that go idle and time
-  out while others send: on the RTL before the kick kinds A's RX parser dropped 8 of 520
-  ACKs as CLASS_FULL, taking about one ACK per 19 cycles before the drops; not run on this
-  revision.
 - `rc_ack_idle_256qp_enc`: with no idle cycle between RX frames B's RX parser drops 100 of
   A's Writes (B's responder takes a request about every 4.05 cycles against A's 3.84), and A
   answers 57 NAK sequences and has 21 retransmit timeouts, which the test forbids; A's own
@@ -390,9 +386,16 @@ Weaknesses found by reasoning or probes
   queued writes of other queues) and the multi-queue (a peek and a dequeue per ACK) allow at
   most one ACK per two cycles; every ACK's progress kick takes a scheduler table operation
   even when it is dropped (about four fifths of the table's operations at the MAC
-  interface's ACK rate, by arithmetic); after an ACK that ends on a record's last PSN the
-  timer stays armed, and an arm event whose prefetched head went stale may let a new message
-  time out early (found by reasoning).
+  interface's ACK rate, by arithmetic); after an ACK that ends on a record's last PSN with
+  packets in flight by the context's NPSN the timer stays armed, and if that NPSN lagged a
+  service and the window was empty, an arm event whose prefetched head went stale may let a
+  new message time out early (found by reasoning). The retransmit timer's watch (an event that
+  leaves nothing in flight links the entry without arming; *Requester retransmission*,
+  Watch) times a packet out between TIMEOUT and twice TIMEOUT after its send; and the idle
+  group of `rc_ack_burst_*_exp_enc` now sends fewer expiries into the ACK burst than that test
+  was written for (19 against about 125 in the frame-rate run: the ACK of an idle queue's
+  last message no longer re-arms its timer, so the linked entry ends at its earlier deadline),
+  so the tests load the ACK path with expiries more lightly than their description says.
 - Asynchronous FIFO, RX side: the power-up reset is told from a joint reset only by its length
   (the Integration guide asks for both resets together for at least 32 cycles of the slower
   clock at power-up), and a MAC that starts a new frame right after a reset that cut one loses
