@@ -19,7 +19,8 @@ Parameters and ports
 Parameters ``DATA_W``, ``QID_W``, ``NUM_QP``, ``NUM_RAW``, ``RXBUF_BYTES``, ``MAX_MTU`` and
 ``RXH_W = $clog2(RXBUF_BYTES / 256)``, checked at elaboration. Internal sizes (localparams of
 ``omr_resp``): 16 context tags (READs outstanding), 32 forwarding entries (packets inside the
-unit), 8 placement-result credits, a 16-entry tail FIFO, and for selective repeat's deferred
+unit), 32 engine slots and 8 set-aside lanes (``PF_SLOTS``, ``PF_LANES`` of ``omr_resp_eng``:
+Receive-WQE prefetch and set-aside), 8 placement-result credits, a 16-entry tail FIFO, and for selective repeat's deferred
 completions ``SRDC_DIR`` directory slots and ``SRDC_POOL`` records (16 and 256 when ``NUM_QP``
 is at least 1,024, as at enclosure-100g; 8 and 128 otherwise, as at boot-25g). The other
 internal sizes are the same in both configurations.
@@ -44,8 +45,9 @@ Packets flow through six stages in one order from classification on::
    s_req/s_raw/s_rqflush -> adm -> [context READ] -> cls (R, C0, C1) -> eng -> [key unit]
                                                                           -> scr -> tail
    (each stage one file: omr_resp_adm, _cls, _eng, _scr, _tail; omr_resp_fwd is shared;
-   omr_resp_ackt, the ACK coalescing timer, sits in the tail; the engine's walk datapath and
-   request registers are omr_resp_eng_walk and omr_resp_eng_req)
+   omr_resp_ackt, the ACK coalescing timer, sits in the tail; the engine's prefetch and
+   set-aside, block decode, walk datapath and request registers are omr_resp_eng_pf,
+   omr_resp_eng_pre, omr_resp_eng_walk and omr_resp_eng_req)
 
 ``omr_resp_adm`` (admission, context port)
    Selects one input per cycle (RQ flush first, then the RX packet and raw ports alternately;
@@ -79,12 +81,19 @@ Packets flow through six stages in one order from classification on::
 
 ``omr_resp_eng`` (placement engine)
    Emits key-unit placement requests, request-info entries for the scatter stage and tail
-   entries, in packet order. Writes take one cycle; Sends, raw frames and Writes with
-   immediate read their receive WQE from the descriptor cache (one block outstanding) and
-   Sends walk the SGE list. The state machine is in ``omr_resp_eng``; ``omr_resp_eng_walk``
-   holds the WQE block and computes each SGE's overlap with the payload, one phase per strobe
-   of the state machine; ``omr_resp_eng_req`` holds the block-request and placement-request
-   output registers and the placement-result credits.
+   entries, in the order it takes packets: classify order per queue, other queues' packets
+   passing a packet whose receive WQE has not been answered yet (Receive-WQE prefetch and
+   set-aside). ``omr_resp_eng_pf`` holds the packets in a slot RAM, queues each one's
+   receive-WQE control-block request as it arrives from classify, and chooses the next
+   packet; ``omr_resp_eng_pre`` (inside it) decodes an arriving control block into the slot's record (SGE
+   count, wrid, and the pieces of SGEs 0 and 1). The state machine is in ``omr_resp_eng``:
+   Writes take one cycle, a Send or raw frame one cycle plus one per SGE of its control block
+   placed; the SGEs of continuation blocks (and a raw frame whose WQE index was guessed
+   wrong) take the walk of ``omr_resp_eng_walk``
+   (blocks read one at a time from the descriptor cache, each SGE's overlap computed one
+   phase per strobe);
+   ``omr_resp_eng_req`` holds the block-request and placement-request output registers and the
+   placement-result credits.
 
 ``omr_resp_scr`` (scatter)
    Pairs the key unit's pieces with the request-info entries and issues one DMA scatter per
@@ -516,20 +525,26 @@ Send and raw frame
    The receive WQE of a reliable-connection queue is the one classify names: the WQE of the
    message's MSN at the queue's stride (Selective repeat, Receive WQE stride; in order it is the
    WQE of RMSN). A raw frame's WQE is at the engine's speculative RQ index, which advances by
-   each WQE's own block count. The engine reads the control block
-   (SGE count, wrid) and continuation blocks as the walk reaches them, and walks the SGEs from
-   the start of the message: each SGE ``[s, s + len)`` overlapping the packet's bytes
-   ``[OFFSET, OFFSET + PAYLEN)`` gives one placement request with the SGE's lkey, access local
-   write, VA = SGE address + (overlap start - s), length = overlap, and source offset PAYOFF +
-   (overlap start - OFFSET). A raw frame is a Send of offset 0 into its raw queue's RQ.
+   each WQE's own block count. The SGEs are walked from the start of the message: each SGE
+   ``[s, s + len)`` overlapping the packet's bytes ``[OFFSET, OFFSET + PAYLEN)`` gives one
+   placement request with the SGE's lkey, access local write, VA = SGE address + (overlap
+   start - s), length = overlap, and source offset PAYOFF + (overlap start - OFFSET), in SGE
+   order, up to the SGE that reaches the payload's end. A Send and a raw frame have their
+   WQE's control block (SGE count, wrid, SGEs 0 and 1) prefetched and decoded before they
+   reach the engine (Receive-WQE prefetch and set-aside): SGEs 0 and 1 are placed from the
+   decode, one SGE per cycle; a WQE of more SGEs goes on with its continuation blocks, read one
+   at a time from the descriptor cache as the walk reaches them, one SGE per three cycles. A
+   raw frame's prefetch uses a guessed index (below); when the guess is not the engine's RQ
+   index, its WQE is read from the control block on in the same way. A raw frame is a Send of
+   offset 0 into its raw queue's RQ.
    Payload beyond the SGEs is a local length error (NAK invalid, ``OMR_ERR_LOC_LEN``); an SGE
    count above 16, or a block count above the queue's stride (not on a raw queue), is a bad WQE
    (NAK operational, ``OMR_ERR_BAD_WQE``); a refill error is NAK operational with
    ``OMR_ERR_AXI_DESC``.
 
 Write with immediate
-   The last or only packet first reads the receive WQE's control block, then places as a Write
-   and consumes the WQE.
+   The last or only packet takes its receive WQE's control block, prefetched like a Send's (the
+   wrid, and the bad-WQE checks), then places as a Write and consumes the WQE.
 
 Completion
    The packet that ends a WQE-consuming message (Send last/only, Write with immediate
@@ -560,10 +575,103 @@ EPSN back to its PSN and NAK_SENT, so packets arriving before the error controll
 write are out of sequence and silently dropped; no CQE is requested for it and the committed
 RQ index stays at its WQE, which the RQ flush then completes with the cause.
 
-ACKs leave in packet order from the tail, after every earlier packet's fate is known, so a
-cumulative ACK never covers a packet that later fails. A frame whose earlier pieces were
+ACKs leave in packet order of their queue from the tail, after every earlier packet's fate is
+known, so a cumulative ACK never covers a packet that later fails. A frame whose earlier pieces were
 scattered is released with a zero-length scatter with free, which the DMA engine orders after
 those reads; a frame with no scatter is released on ``m_free``.
+
+Receive-WQE prefetch and set-aside
+----------------------------------
+
+The engine asks the descriptor cache for a packet's receive-WQE control block as soon as the
+packet leaves classify (classify names the WQE index), with several requests in flight, so
+that a Send finds its block decoded when it reaches the engine; and a Send whose block is not
+answered yet (an RQ refill from DRAM) waits beside the engine with its queue's later packets
+while other queues' packets go on.
+
+Structure (``omr_resp_eng_pf``, ``omr_resp_eng_pre``)
+   * A packet store of ``PF_SLOTS`` (32) slots: the packet's fields (the engine's input word,
+     about 1,000 bits) in one ``omr_ram_1r1w`` row, written once as the packet arrives and
+     read once when it goes to the engine; a free mask and two flags per slot on flops (asked
+     for a block, record landed) and the payload range (32 + 13 bits) for the decode.
+   * Prefetch: a Send (every packet of it), a raw frame and a Write with immediate at its end
+     queue, as they arrive, the request for their WQE's control block (queue, index, RQ_PI,
+     ring; tag = bit 7 and the slot) in a request FIFO of ``PF_SLOTS`` entries (one per slot,
+     so it never refuses one). A reliable connection's index is classify's; a raw frame's WQE
+     follows the WQEs of its queue's frames still in the engine, whose block counts are not
+     known yet, so its index is guessed as the forwarding entry's speculative RQ index plus one
+     block per such frame (a count per forwarding entry, at most three: classify holds a
+     fourth), and the record is used only when the guess equals the engine's RQ index as the
+     frame reaches the engine (an earlier WQE of more than one block makes it differ). ``omr_resp_eng_req`` sends them to the RQ array after the
+     walk's own block request, from one output register. The RQ array answers a hit three
+     cycles after taking it and a pending request when its refill lands, per queue in request
+     order and across queues in any order (*Descriptor cache*, Requests); the answer's tag
+     names the slot. ``omr_resp_eng_pre`` decodes the block in two cycles (sums, then compares
+     and differences) into the slot's record in a second ``omr_ram_1r1w``: refill error, SGE
+     count (and whether it exceeds 16), block count, wrid, and for SGEs 0 and 1 their key,
+     address, overlap with the packet's bytes, whether each reaches the payload's end, and the
+     piece's length, offset inside the SGE and offset in the payload.
+   * Placement from the record: the engine takes a packet whose record has landed in one cycle
+     (the record's failures: refill error, bad WQE, local length error with no SGE), then one
+     cycle per SGE of the control block it examines: a placement request for each one that
+     overlaps the payload, the tail entry with the one that reaches the payload's end. A
+     64-byte Send into a one-SGE WQE takes two engine cycles. After SGE 1 of a longer WQE the
+     walk goes on from the record's end of SGE 1 into the first continuation block.
+   * Order: a main FIFO of slots in classify order and ``PF_LANES`` (8) set-aside lanes, each a
+     FIFO of slots of one queue, on flops (slot numbers of 5 bits, the head's queue number and
+     barrier flag); the lanes' queue numbers are compared with the main FIFO's head (eight
+     comparators on registers); no RAM is searched.
+
+Rules, one packet to the engine and one packet moved into a lane per cycle:
+   * A lane's head goes to the engine when its record has landed (or it asked for none); lane
+     heads go first, round robin among the lanes, as each is older than the main head.
+   * The main head goes to the engine when its record has landed (or it asked for none), no
+     lane holds its queue, and no lane head is ready.
+   * A main head whose queue has a lane moves into that lane, ready or not; a main head whose
+     record has not landed and whose queue has no lane opens an idle lane for its queue. With
+     every lane busy such a head waits, and the packets behind it with it.
+   * Barriers: a Read request (accepted or duplicate), an RQ flush, and a packet with
+     deferred-completion work (a record to append, records to release, a queue's records to
+     take at its flush) leave only from the main head with every lane empty; they are never
+     moved into a lane. So no packet passes a barrier and a barrier passes none.
+
+Reasons
+   * Per queue, nothing changes: a lane keeps every later packet of its queue behind the
+     waiting one, so each queue's packets reach the engine, the key unit, the scatter stage
+     and the tail in classify order (PSN order of placement; ACKs after every earlier packet's
+     fate, Failures and ordering; CQE order and the RQ index commit, Completion; the queue's
+     failed mark suppressing its later packets; its context writes). Across queues the order
+     is the engine's, and every stage after it keeps the engine's order: placement requests
+     and the key unit's results (*Key and translation unit*: placement streams in client
+     order, so the set-aside comes before the key-unit request, never after it), the
+     request-information FIFO, scatter tags and sequence numbers, the tail's pairing of
+     entries and results and so a CQE's SEQ (its packet's own last scatter).
+   * What is in classify order across all queues stays so through the barriers: the Read
+     order FIFO (one bit per packet, pushed at classify, popped at the tail) and the Read
+     request FIFO (pushed at classify, taken in retirement order); the deferred-completion
+     lists, whose directory slot another queue may take once a release has freed it, so a
+     record appended by the new holder must not reach the tail before the records the release
+     takes (Selective repeat, Deferred completion); the RQ flush's wait for every packet before
+     it. A barrier keeps its position in the sequence of packets (every packet before it goes
+     first, every packet after it later), so the ``k``-th packet to retire at the tail is a
+     Read exactly when the ``k``-th packet classified is one, and the Reads retire in their
+     classify order.
+   * Area: the wide fields wait in RAM and only slot numbers move (the architecture's rule on
+     wide descriptors); per-slot state on flops is a few bits; the engine's input FIFO of
+     eight words is replaced by the store.
+
+Sizing, against the architecture's figure of one 64-byte Send per 5 core_clk cycles
+   A hit's record lands about seven cycles after its packet arrives (request FIFO and output
+   register 2, the RQ array's 3, decode 2), so about two packets wait on hits at that rate;
+   16 slots cover the packets arriving during one refill of about 80 cycles at that rate. The
+   four lanes serve four queues with a refill outstanding at once; a fifth stops the engine's
+   intake until a lane drains. Beyond the slots, the unit's bound of 32 packets (forwarding
+   entries) and the RX buffer absorb the wait. Measured figures: Latency and throughput.
+
+Not prefetched: the continuation blocks of a WQE of more than two SGEs, the WQE of a raw frame
+whose guessed index was wrong, and the control blocks of released Write-with-immediate records
+(read one after another before the releasing packet's work); these are read by the engine with
+one block outstanding, and the engine waits for them, as every packet behind does.
 
 RQ flush
 --------
@@ -596,7 +704,16 @@ Hazards and flow control
   requests) takes two credits of the 8-entry piece
   FIFO (a request yields at most two pieces); the scatter stage returns one per piece consumed
   and one more for a request of one piece.
-* RQ blocks have no ready: one block request is outstanding at a time into a block register.
+* RQ blocks have no ready. A prefetched control block lands in the record RAM at the slot its
+  tag names (each slot asks once and keeps its slot until the engine takes it, so the slot is
+  held when its block lands); the walk has one block request outstanding, into its block
+  register (tag bit 7 clear). Up to ``PF_SLOTS`` prefetches and the walk's request are in
+  flight; the RQ array's own pending entries (16) bound how many it holds, and it refuses
+  further requests until a refill lands (its ready), which stops only the request output.
+* A packet waiting for its block holds its slot and its forwarding entry's count: with every
+  slot held the engine's input is not ready and classify waits; a waiting packet never stops
+  a packet that is ready unless every lane is busy, or a barrier at the main FIFO's head waits
+  for the lanes to empty.
 * Scatter tags are a running 8-bit count with at most 256 scatters outstanding, so the
   tag-to-queue RAM entry read at a completion is that scatter's.
 * Scatter error reports are never dropped. The DMA engine holds each failing responder
@@ -633,12 +750,21 @@ beside the context read; that is not built.
 Admission and classification take one packet per cycle, back to back on one queue; a raw
 frame stays two cycles in C1 (its RQ wait is decided from the previous cycle's state, so that
 C1's advance does not depend on the decision: a test that passed stays passed while the frame
-waits, since the engine only applies frames and RQ_PI in C1 is fixed). A Send
-walks one SGE per three cycles plus one descriptor round trip per WQE block, one packet at a
-time in the engine; packets behind it wait, those of other queues too (the receive-WQE
-prefetch and a walk of one SGE per cycle that other queues' packets pass are not built: Not
-built). A packet that releases Write-with-immediate records costs one descriptor round trip
-more per record (the record's WQE control block, read before its own work).
+waits, since the engine only applies frames and RQ_PI in C1 is fixed). In the engine, by the
+structure (Receive-WQE prefetch and set-aside): a packet enters its slot in the cycle classify
+passes it, its control-block request leaves about two cycles later, a hit's record lands about
+seven cycles after the packet's arrival, and the packet is at the engine's head two cycles
+after it could go (main FIFO or lane head, then the store's read). A Write takes one engine
+cycle, a Send or raw frame with its record one cycle plus one per control-block SGE examined
+(a 64-byte Send into a one-SGE WQE: two), so the engine takes a 64-byte Send every two cycles
+while records are there; ``make test TESTS='rc_perf_send_enc'`` measures the unit's Send rate:
+12.815 core cycles per Send with 16 slots and 4 lanes (missed, against at most 5; B's RX parser
+dropped 1,139 frames, resent by Go-Back-N); the 32 slots and 8 lanes built are not measured
+yet. A Send whose record has not landed waits in a lane and costs the others nothing
+while a lane and a slot are free. Continuation blocks cost one descriptor round trip each and
+three cycles per SGE; a packet that releases Write-with-immediate records costs one round trip
+more per record (the record's WQE control block, read before its own work); the engine waits
+for both.
 
 Timing
 ------
@@ -1185,7 +1311,7 @@ bit    event (``ev_pulse``, registered)
 10     raw frame dropped: RQ empty
 11     key-unit refusal, invalid opcode or local length error
 12     scatter write error
-13     WQE block read
+13     WQE block read (a prefetched control block or a block of the walk)
 14     flush CQE requested
 15     stall: classify waits (a raw frame's first cycle in C1, or its RQ test waiting for the
        engine), or admission waits for a tag or entry
@@ -1240,9 +1366,18 @@ as the table allows, EPSN advance by the whole run, Read advance by its PSN coun
 deferred-completion record decided only for a message end out of order with a credit, a slot and
 no later record of its queue, the count of completions a packet releases equal to the recorded
 ends its advance passes, counted by the checker with a loop over the end bitmap, and RMSN
-moving by that count plus the packet's own end); ``_eng_chk``: blocks only while awaited (a packet's WQE block or a released Write with
-immediate's control block), pushes only with room;
-``_eng_req_chk``: credits, one block outstanding; ``_scr_chk``: piece FIFO never full, one
+moving by that count plus the packet's own end); ``_eng_chk``: blocks of the walk only while awaited (a packet's WQE block or a released Write
+with immediate's control block), pushes only with room, pieces of a decoded control block
+only in their state and for an SGE the WQE has; ``_eng_req_chk``: credits, one walk block
+request at a time; ``_eng_pf_chk`` (prefetch and set-aside, its own model of the slots:
+held, sent, queue, barrier flag, block asked and landed, arrival order): a packet sent to the
+engine once, after its block when it asked for one, never before an older packet of its
+queue, a barrier never passing or passed by an older packet, a block landing only for a held
+slot that asked and has none yet, allocation only of a free slot, the head replaced only when
+free or taken, no prefetch refused by the request FIFO, no two lanes with one queue; it
+prints the number of lanes opened; ``omr_resp_chk`` at the ports: the walk's block requests
+at most one outstanding and each of its blocks answering one, a prefetched block only for a
+tag requested and unanswered, and no prefetch tag reused before its block; ``_scr_chk``: piece FIFO never full, one
 release per frame, scatter-error report FIFO never full at a push; ``_tail_chk``: paired
 retirement, suppressed packets silent, a record appended only while the pool takes it, no
 retirement while the release walker runs, no released record lost in its buffer; ``_ackt_chk``: descriptors offered only when taken,
@@ -1323,7 +1458,14 @@ Not built
   dropped and resent; the
   opcode family of packets placed out of order is not kept, so they and the first packet taken
   in order after a run are not checked (Selective repeat).
-* The engine walks one Send at a time; a Send stalls the Writes behind it (the receive-WQE
-  prefetch and one SGE per cycle are not built).
+* Receive-WQE prefetch covers a WQE's control block only: a Send into a WQE of more than two
+  SGEs reads its continuation blocks one at a time, walked one SGE per three cycles, and a raw
+  frame behind a frame whose WQE took more than one block reads its WQE again from the control
+  block on (its guessed index is wrong); the engine, and so every queue's packets behind,
+  waits for those reads and their refills (Receive-WQE prefetch and set-aside).
+* Barriers (Read requests, RQ flushes, packets with deferred-completion work) wait at the
+  main FIFO's head until every set-aside lane is empty, and every packet behind them waits
+  too: a Read of one queue behind a Send of another waiting for its refill waits for that
+  refill. With eight lanes busy, a ninth queue's waiting packet stops the engine's intake.
 * The responder's group write covers byte 123 whole: OPSEQ in bits 988..989 and bits 984..987
   and 990..991 written as zero.

@@ -1,8 +1,10 @@
 // omr_resp_chk: bound checker of omr_resp (responder) at its ports.
 // Channel rules (valid held with a stable payload until ready) on every valid/ready channel,
 // both directions; response channels only while a request is outstanding (RQ blocks, key-unit
-// pieces, scatter completions); header descriptors of ACKs are ACKs without payload; CQE
-// requests name a scatter sequence number already issued; the read-path outputs (rrd, rsphd)
+// pieces, scatter completions; an RQ block with tag bit 7 clear answers the walk's one request,
+// with bit 7 set the prefetch of that tag, and a prefetch tag is not reused before its
+// answer); header descriptors of ACKs are ACKs without payload; CQE requests name a scatter
+// sequence number already issued; the read-path outputs (rrd, rsphd)
 // hold their payload until taken (their rules beyond that are in omr_resp_rrg_chk); failing
 // scatter completions not yet reported on m_err stay within the four the DMA engine can leave
 // unacknowledged, which with the four-entry report FIFO means no report is lost.
@@ -35,7 +37,9 @@ module omr_resp_chk #(
     input logic                  m_rreq_ready,
     input logic [     QID_W-1:0] m_rreq_qid,
     input logic [          15:0] m_rreq_idx,
+    input logic [           7:0] m_rreq_tag,
     input logic                  s_rrsp_valid,
+    input logic [           7:0] s_rrsp_tag,
     input logic                  m_rpl_valid,
     input logic                  m_rpl_ready,
     input logic [     QID_W-1:0] m_rpl_qid,
@@ -85,25 +89,38 @@ module omr_resp_chk #(
 );
 
   // Requests whose responses are still due
-  int          rreq_out;
-  int          rpl_out;
-  int          scr_out;
-  int          cerr_held;
-  logic [15:0] seq_next;
-  logic        seq_seen;
-  logic [15:0] cqe_dist;
+  int           rreq_out;
+  int           walk_out;  // the walk's block requests unanswered
+  logic [127:0] pf_out;  // prefetch tags unanswered
+  int           rpl_out;
+  int           scr_out;
+  int           cerr_held;
+  logic [ 15:0] seq_next;
+  logic         seq_seen;
+  logic [ 15:0] cqe_dist;
 
   assign cqe_dist = seq_next - m_cqe_desc[`OMR_CQR_SEQ+:16];
 
   always_ff @(posedge clk) begin
     if (rst) begin
       rreq_out  <= 0;
+      walk_out  <= 0;
+      pf_out    <= '0;
       rpl_out   <= 0;
       scr_out   <= 0;
       cerr_held <= 0;
       seq_seen  <= 1'b0;
     end else begin
       rreq_out <= rreq_out + int'(m_rreq_valid && m_rreq_ready) - int'(s_rrsp_valid);
+      walk_out <= walk_out + int'(m_rreq_valid && m_rreq_ready && !m_rreq_tag[7]) -
+          int'(s_rrsp_valid && !s_rrsp_tag[7]);
+      begin
+        logic [127:0] n;
+        n = pf_out;
+        if (s_rrsp_valid && s_rrsp_tag[7]) n[s_rrsp_tag[6:0]] = 1'b0;
+        if (m_rreq_valid && m_rreq_ready && m_rreq_tag[7]) n[m_rreq_tag[6:0]] = 1'b1;
+        pf_out <= n;
+      end
       rpl_out <= rpl_out + int'(m_rpl_valid && m_rpl_ready) - int'(s_rplr_valid && s_rplr_last);
       scr_out <= scr_out + int'(m_scr_valid && m_scr_ready) - int'(s_scr_cpl_valid);
       cerr_held <= cerr_held + int'(s_scr_cpl_valid && s_scr_cpl_err) -
@@ -169,14 +186,14 @@ module omr_resp_chk #(
   else $error("omr_resp_chk: context request outside READ or a responder-group WRITE");
 
   omr_stream_chk #(
-      .W  ($bits({m_rreq_qid, m_rreq_idx})),
+      .W  ($bits({m_rreq_qid, m_rreq_idx, m_rreq_tag})),
       .MSG("omr_resp_chk: RQ block request dropped or changed before ready")
   ) a_rreq_hold (
       .clk  (clk),
       .rst  (rst),
       .valid(m_rreq_valid),
       .ready(m_rreq_ready),
-      .data ({m_rreq_qid, m_rreq_idx})
+      .data ({m_rreq_qid, m_rreq_idx, m_rreq_tag})
   );
 
   omr_stream_chk #(
@@ -282,9 +299,23 @@ module omr_resp_chk #(
   assert property (@(posedge clk) disable iff (rst) s_rrsp_valid |-> rreq_out > 0)
   else $error("omr_resp_chk: RQ block returned without a request");
 
-  a_rrsp_one :
-  assert property (@(posedge clk) disable iff (rst) rreq_out <= 1)
-  else $error("omr_resp_chk: more than one RQ block request outstanding");
+  a_rrsp_walk :
+  assert property (@(posedge clk) disable iff (rst) s_rrsp_valid && !s_rrsp_tag[7] |-> walk_out == 1)
+  else $error("omr_resp_chk: walk RQ block returned without its request");
+
+  a_rreq_walk_one :
+  assert property (@(posedge clk) disable iff (rst) walk_out <= 1)
+  else $error("omr_resp_chk: two walk RQ block requests outstanding");
+
+  a_rrsp_pf :
+  assert property (@(posedge clk) disable iff (rst)
+      s_rrsp_valid && s_rrsp_tag[7] |-> pf_out[s_rrsp_tag[6:0]])
+  else $error("omr_resp_chk: prefetched RQ block with tag %0d never requested", s_rrsp_tag);
+
+  a_rreq_pf_tag :
+  assert property (@(posedge clk) disable iff (rst)
+      m_rreq_valid && m_rreq_ready && m_rreq_tag[7] |-> !pf_out[m_rreq_tag[6:0]])
+  else $error("omr_resp_chk: prefetch tag %0d reused before its block returned", m_rreq_tag);
 
   a_rplr_due :
   assert property (@(posedge clk) disable iff (rst) s_rplr_valid |-> rpl_out > 0)
@@ -348,6 +379,47 @@ module omr_resp_chk #(
       .data (m_rsphd_desc)
   );
 
+  // Port tallies, printed every 16,384 cycles with packets taken (for the reports, not checks):
+  // packet descriptors taken and cycles offered but not taken; cycles each output waited for
+  // its ready (context port, RQ block, placement, scatter, ACK header, CQE).
+  longint unsigned p_cyc, p_req, p_reqw, p_ctxw, p_rqw, p_rplw, p_scrw, p_ackw, p_cqew;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      p_cyc  <= 0;
+      p_req  <= 0;
+      p_reqw <= 0;
+      p_ctxw <= 0;
+      p_rqw  <= 0;
+      p_rplw <= 0;
+      p_scrw <= 0;
+      p_ackw <= 0;
+      p_cqew <= 0;
+    end else begin
+      p_cyc <= p_cyc + 1;
+      if (s_req_valid && s_req_ready) p_req <= p_req + 1;
+      if (s_req_valid && !s_req_ready) p_reqw <= p_reqw + 1;
+      if (m_ctx_req_valid && !m_ctx_req_ready) p_ctxw <= p_ctxw + 1;
+      if (m_rreq_valid && !m_rreq_ready) p_rqw <= p_rqw + 1;
+      if (m_rpl_valid && !m_rpl_ready) p_rplw <= p_rplw + 1;
+      if (m_scr_valid && !m_scr_ready) p_scrw <= p_scrw + 1;
+      if (m_ackhd_valid && !m_ackhd_ready) p_ackw <= p_ackw + 1;
+      if (m_cqe_valid && !m_cqe_ready) p_cqew <= p_cqew + 1;
+      if (p_cyc[13:0] == 14'h3fff && p_req != 0) begin
+        $display(
+            "omr_resp_chk %m: cycle %0d: descriptors %0d (offered, not taken %0d); waits: ctx %0d rq block %0d rpl %0d scatter %0d ackhd %0d cqe %0d",
+            p_cyc, p_req, p_reqw, p_ctxw, p_rqw, p_rplw, p_scrw, p_ackw, p_cqew);
+        p_req  <= 0;
+        p_reqw <= 0;
+        p_ctxw <= 0;
+        p_rqw  <= 0;
+        p_rplw <= 0;
+        p_scrw <= 0;
+        p_ackw <= 0;
+        p_cqew <= 0;
+      end
+    end
+  end
+
 endmodule
 
 bind omr_resp omr_resp_chk #(
@@ -377,7 +449,9 @@ bind omr_resp omr_resp_chk #(
     .m_rreq_ready   (m_rreq_ready),
     .m_rreq_qid     (m_rreq_qid),
     .m_rreq_idx     (m_rreq_idx),
+    .m_rreq_tag     (m_rreq_tag),
     .s_rrsp_valid   (s_rrsp_valid),
+    .s_rrsp_tag     (s_rrsp_tag),
     .m_rpl_valid    (m_rpl_valid),
     .m_rpl_ready    (m_rpl_ready),
     .m_rpl_qid      (m_rpl_qid),

@@ -1,6 +1,7 @@
 // omr_resp_eng_req_chk: bound checker of omr_resp_eng_req (request registers of the responder
 // placement engine). Placement-result credits stay within RPLR_D and a request is issued only
-// with two credits; one RQ block request at a time; the rpl output register holds until taken.
+// with two credits; the walk's block request is loaded only with none of its own waiting; the
+// rpl output register holds until taken.
 module omr_resp_eng_req_chk #(
     parameter int RPLR_D = 8
 ) (
@@ -9,7 +10,7 @@ module omr_resp_eng_req_chk #(
     input logic [$clog2(RPLR_D + 1)-1:0] crd_reg,
     input logic                          rpl_load,
     input logic                          rreq_load,
-    input logic                          rreq_v_reg,
+    input logic                          wk_v_reg,
     input logic                          m_rreq_ready,
     input logic                          m_rpl_valid,
     input logic                          m_rpl_ready
@@ -24,8 +25,8 @@ module omr_resp_eng_req_chk #(
   else $error("omr_resp_eng_req_chk: placement request without two credits");
 
   a_one_block :
-  assert property (@(posedge clk) disable iff (rst) rreq_load |-> !rreq_v_reg)
-  else $error("omr_resp_eng_req_chk: second RQ block request while one is outstanding");
+  assert property (@(posedge clk) disable iff (rst) rreq_load |-> !wk_v_reg)
+  else $error("omr_resp_eng_req_chk: second walk block request while one waits");
 
   a_rpl_slot :
   assert property (@(posedge clk) disable iff (rst) rpl_load |-> !m_rpl_valid || m_rpl_ready)
@@ -41,7 +42,7 @@ bind omr_resp_eng_req omr_resp_eng_req_chk #(
     .crd_reg     (crd_reg),
     .rpl_load    (rpl_load),
     .rreq_load   (rreq_load),
-    .rreq_v_reg  (rreq_v_reg),
+    .wk_v_reg    (wk_v_reg),
     .m_rreq_ready(m_rreq_ready),
     .m_rpl_valid (m_rpl_valid),
     .m_rpl_ready (m_rpl_ready)

@@ -54,6 +54,7 @@ dv/checkers/omr_resp_chk.sv
 dv/checkers/omr_resp_cls_chk.sv
 dv/checkers/omr_resp_eng_chk.sv
 dv/checkers/omr_resp_eng_req_chk.sv
+dv/checkers/omr_resp_eng_pf_chk.sv
 dv/checkers/omr_resp_fwd_chk.sv
 dv/checkers/omr_resp_rdt_chk.sv
 dv/checkers/omr_resp_nakq_chk.sv

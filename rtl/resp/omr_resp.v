@@ -5,19 +5,19 @@
 //   the completion unit, and flushes the RQ on the error controller's request.
 // Structure: omr_resp_adm (input selection, admission, context port), omr_resp_fwd (forwarding
 //   table of the queues in flight), omr_resp_cls (context responses, PSN classification),
-//   omr_resp_eng (placement requests, WQE fetch and SGE walk, flush walk), omr_resp_scr
-//   (scatter, frame release), omr_resp_tail (ACK, CQE, error, context write, retirement).
-//   Packets stay in one order from classification to the tail.
+//   omr_resp_eng (WQE prefetch and set-aside, placement requests, SGE walk, flush walk),
+//   omr_resp_scr (scatter, frame release), omr_resp_tail (ACK, CQE, error, context write,
+//   retirement). A queue's packets keep classify order to the tail; other queues' packets pass
+//   one waiting for its receive WQE (not Reads, RQ flushes, deferred-completion work).
 // Latency: with context and key hits, a Write packet reaches the key unit about seven cycles
 //   after its descriptor, and its ACK leaves the tail in the cycle its last scatter is taken.
 // Throughput: one packet per cycle through admission and classification, back to back on one
-//   queue (own newest state forwarded); Sends walk their SGE list in the engine.
+//   queue (own newest state forwarded); a Write per engine cycle, a one-SGE Send per two.
 // Handshakes: valid/ready on every channel except the response channels (s_ctx_rsp, s_rrsp,
 //   s_rplr, s_scr_cpl), whose space is reserved before the request is issued.
-// Selective repeat (SR_MODE): Writes without immediate are placed out of order inside the
-//   128-PSN window and marked in the SR bitmap; other opcodes out of order are dropped. Read
-//   requests go to omr_resp_rdt (read-request table), whose jobs omr_resp_rrg turns into read
-//   responses (m_rrd to the key unit, m_rsphd with s_rspcr credits to the TX frame builder).
+// Selective repeat (SR_MODE): packets placed out of order inside the 128-PSN window, marked in
+//   the SR bitmap. Read requests go to omr_resp_rdt (read-request table), whose jobs
+//   omr_resp_rrg turns into read responses (m_rrd to the key unit, m_rsphd to the TX builder).
 `include "omr_defs.vh"
 
 module omr_resp #(
@@ -167,6 +167,9 @@ module omr_resp #(
   localparam integer FE_W = $clog2(FE_N);
   localparam integer TAG_IW = $clog2(CTX_TAGS);
   localparam integer RPLR_D = 8;
+  // Engine slots and set-aside lanes (Responder chapter, Receive-WQE prefetch and set-aside).
+  localparam integer PF_SLOTS = 32;
+  localparam integer PF_LANES = 8;
   localparam integer TL_D = 16;
 
   // Event bits
@@ -452,6 +455,7 @@ module omr_resp #(
   wire                      ev_sr_dc;
   wire                      ev_sr_dc_full;
   wire                      ev_stall;
+  wire [              15:0] pf_rqb_rd;
   wire                      ev_wqe_blk;
   wire                      ev_len_err;
   wire                      ev_flush_cqe;
@@ -573,6 +577,8 @@ module omr_resp #(
       .cls_rqb     (cls_rqb),
       .eng_idx     (eng_idx),
       .eng_rqb_rd  (eng_rqb_rd),
+      .pf_idx      (pk_fe),
+      .pf_rqb_rd   (pf_rqb_rd),
       .eng_we      (eng_we),
       .eng_rqb     (eng_rqb),
       .eng_pdec    (eng_pdec),
@@ -730,7 +736,9 @@ module omr_resp #(
       .RXH_W   (RXH_W),
       .FE_N    (FE_N),
       .RPLR_D  (RPLR_D),
-      .SRDC_DIR(SRDC_DIR)
+      .SRDC_DIR(SRDC_DIR),
+      .PF_SLOTS(PF_SLOTS),
+      .PF_LANES(PF_LANES)
   ) u_eng (
       .clk           (clk),
       .rst           (rst),
@@ -739,6 +747,7 @@ module omr_resp #(
       .s_pk_act      (pk_act),
       .s_pk_sr       (pk_sr),
       .s_pk_rdchk    (pk_rd == 2'd1 && pk_mlen != 32'd0),
+      .s_pk_ord      ((pk_rd != 2'd0) || (pk_act == 2'd3)),
       .s_pk_oos      (pk_oos),
       .s_pk_raw      (pk_raw),
       .s_pk_qid      (pk_qid),
@@ -785,6 +794,7 @@ module omr_resp #(
       .s_pk_err_syn  (pk_err_syn),
       .eng_idx       (eng_idx),
       .eng_rqb_rd    (eng_rqb_rd),
+      .pf_rqb_rd     (pf_rqb_rd),
       .eng_pdec_rd   (eng_pdec_rd),
       .eng_rqc_rd    (eng_rqc_rd),
       .eng_we        (eng_we),

@@ -1,28 +1,22 @@
-// omr_resp_eng: responder placement engine (state machine; omr_resp_eng_walk: SGE walk,
-//   omr_resp_eng_req: request registers). Takes classified packets in order and emits, in the
-//   same order, rpl placement requests, ri request-info entries and tl tail entries.
-//   - Write: one rpl (rkey, remote write, VA = the packet's address, length = payload) in the
-//     cycle the packet is at the FIFO head. Write with immediate (last, only) first reads the
-//     receive WQE's control block and ends with a receive CQE.
-//   - Send, raw frame: reads the WQE block by block (a reliable connection's at the index
-//     classify gives, the queue's stride apart; a raw frame's at the speculative RQ index) and
-//     walks its SGEs from the start, one per three cycles; each SGE overlapping the packet's
-//     bytes [offset, offset + payload) gives one rpl (lkey, local write). A Send end placed
-//     out of order passes its CQE fields to the tail as a deferred-completion record.
-//   - Read accepted by classify (length above zero): two check-only rpl (rkey, remote read),
-//     its first and its last byte, so its refusal fails it in order among the queue's packets.
-//   - RQ flush: waits until every packet it passed on has retired (the committed RQ index is
-//     then final; packets behind the flush cannot pass it), walks the WQEs from the committed
-//     index to RQ_PI (by the stride, or a raw queue's WQE block counts) with one flush CQE
-//     each (the first with ERR_SYN), commits RQ_CI = RQ_PI.
-//   A message end advances the speculative RQ index and the count of messages applied, which
-//   releases classify's RQ test of a raw queue. Latency: a Write leaves in its first
-//   cycle at the FIFO head; a Send costs one descriptor round trip per WQE block read plus
-//   three cycles per SGE walked.
-// Handshakes: s_pk valid/ready; m_rpl and m_rreq from output registers; placement results are
-//   reserved by credits (two per request, at most two 4 KB pieces), returned by the scatter
-//   stage; one RQ block outstanding, s_rrsp without ready; m_ri and m_tl push into FIFOs only
-//   while they show space (registered ready), so they have no valid/ready handshake.
+// omr_resp_eng: responder placement engine. Takes classified packets (omr_resp_eng_pf: slots,
+//   receive-WQE control-block prefetch, per-queue set-aside; omr_resp_eng_pre: block decode)
+//   and emits, in the order it takes them, rpl placement requests, ri request-info entries and
+//   tl tail entries; classify order per queue, Reads, RQ flushes and deferred-completion work in
+//   classify order among all packets.
+//   - Write: one rpl (rkey, remote write, the packet's address and payload). A Write with
+//     immediate at its end takes its WQE's decoded control block and ends with a receive CQE.
+//   - Send, raw frame: SGEs 0 and 1 from the decoded control block, one per cycle (one rpl per
+//     SGE overlapping the packet's bytes [offset, offset + payload): lkey, local write); the
+//     continuation blocks, and a raw frame whose guessed WQE index was wrong, walked from the
+//     descriptor cache (omr_resp_eng_walk), one SGE per three cycles.
+//   - Read (length above zero): two check-only rpl (rkey, remote read), first and last byte.
+//   - RQ flush: waits until every packet it passed on has retired, walks the WQEs from the
+//     committed index to RQ_PI with one flush CQE each (the first with ERR_SYN).
+// Latency: a Write leaves in its first cycle at the head; a one-SGE Send in its second.
+// Handshakes: s_pk valid/ready; m_rpl and m_rreq from output registers (omr_resp_eng_req);
+//   placement results reserved by credits (two per request); s_rrsp without ready (tag bit 7:
+//   a prefetch, by slot; else the walk's one block); m_ri and m_tl push into FIFOs only while
+//   they show space (registered ready).
 `include "omr_defs.vh"
 
 module omr_resp_eng #(
@@ -30,7 +24,9 @@ module omr_resp_eng #(
     parameter integer RXH_W = 8,
     parameter integer FE_N = 32,
     parameter integer RPLR_D = 8,
-    parameter integer SRDC_DIR = 16
+    parameter integer SRDC_DIR = 16,
+    parameter integer PF_SLOTS = 16,
+    parameter integer PF_LANES = 4
 ) (
     input  wire                        clk,             // clock
     input  wire                        rst,             // synchronous reset, active high
@@ -40,6 +36,7 @@ module omr_resp_eng #(
     input  wire [                 1:0] s_pk_act,        // action
     input  wire                        s_pk_sr,         // selective-repeat queue
     input  wire                        s_pk_rdchk,      // accepted Read: check its access
+    input  wire                        s_pk_ord,        // in the Read order (Read, RQ flush)
     input  wire                        s_pk_oos,        // placed out of order
     input  wire                        s_pk_raw,        // raw frame
     input  wire [           QID_W-1:0] s_pk_qid,        // queue
@@ -89,6 +86,7 @@ module omr_resp_eng #(
     input  wire [                15:0] eng_rqb_rd,      // speculative RQ index
     input  wire [                 1:0] eng_pdec_rd,     // messages applied
     input  wire [                15:0] eng_rqc_rd,      // committed RQ index
+    input  wire [                15:0] pf_rqb_rd,       // speculative RQ index of s_pk's entry
     output wire                        eng_we,          // write the engine fields
     output wire [                15:0] eng_rqb,         // new speculative RQ index
     output wire [                 1:0] eng_pdec,        // new messages-applied count
@@ -194,6 +192,7 @@ module omr_resp_eng #(
   localparam [3:0] E_FL_END = 4'd11;
   localparam [3:0] E_RDC = 4'd12;
   localparam [3:0] E_DCW = 4'd13;
+  localparam [3:0] E_FAST = 4'd14;
   localparam integer DIR_W = $clog2(SRDC_DIR);
   localparam integer PK_W = `OMR_SRDC_WIM_CW + `OMR_SRDC_WIM_LW + 16 +
       DIR_W + 1 + 8 + 1 + 16 + 2 + 16 + 1 + 2 + 2 + 1 + QID_W + FE_W + 8 + 24 + 4 + 64 + 96 + 26 + RXH_W + 1 +
@@ -208,6 +207,7 @@ module omr_resp_eng #(
   // ------------------------------------------------------------------------------------------
   // Input FIFO
   // ------------------------------------------------------------------------------------------
+  wire [    15:0] pf_rq_idx;  // the receive WQE the packet's prefetch asks for
   wire [PK_W-1:0] pk_s_data;
   wire [PK_W-1:0] pk;
   wire            pk_valid;
@@ -223,7 +223,7 @@ module omr_resp_eng #(
     s_pk_dc_new,
     s_pk_rqi_next,
     s_pk_stride,
-    s_pk_wqe_idx,
+    pf_rq_idx,
     s_pk_rdchk,
     s_pk_sr,
     s_pk_oos,
@@ -262,23 +262,100 @@ module omr_resp_eng #(
     s_pk_err_syn
   };
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The FIFO count is not needed.
-  omr_ram_fifo #(
-      .WIDTH(PK_W),
-      .DEPTH(8)
-  ) u_pkq (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(s_pk_valid),
-      .s_ready(s_pk_ready),
-      .s_data (pk_s_data),
-      .m_valid(pk_valid),
-      .m_ready(pk_pop),
-      .m_data (pk),
-      .count  ()
+  // ------------------------------------------------------------------------------------------
+  // Prefetch and set-aside, control-block decode
+  // ------------------------------------------------------------------------------------------
+  localparam integer SL_W = $clog2(PF_SLOTS);
+  wire pf_need = (s_pk_act == A_SEND) || (s_pk_act == A_WRITE && s_pk_need_wqe);
+  wire             pf_bar = s_pk_ord || (s_pk_act == A_FLUSH) || s_pk_dc_new ||
+      (s_pk_dc_rel != 8'd0) || s_pk_dc_flush;
+  wire pf_valid;
+  wire pf_ready;
+  wire [QID_W-1:0] pf_qid;
+  wire [15:0] pf_idx;
+  wire [15:0] pf_pi;
+  wire [47:0] pf_base;
+  wire [4:0] pf_log;
+  wire [SL_W-1:0] pf_slot;
+  wire h_has_rec;
+  // A response with tag bit 7 set is a prefetched control block, tagged with its slot.
+  wire blk_pf = s_rrsp_valid && s_rrsp_tag[`OMR_TAG_W-1];
+
+  // The head packet's decoded control block (omr_resp_eng_pre's fields).
+  wire r_err;
+  wire r_bad;
+  wire [4:0] r_nsge;
+  wire [2:0] r_nblk;
+  wire [63:0] r_wrid;
+  wire [`OMR_KEY_W-1:0] r_key0;
+  wire [`OMR_VA_W-1:0] r_addr0;
+  wire [12:0] r_plen0;
+  wire r_ov0;
+  wire r_cov0;
+  wire [32:0] r_e1;
+  wire [`OMR_KEY_W-1:0] r_key1;
+  wire [`OMR_VA_W-1:0] r_addr1;
+  wire [31:0] r_offin1;
+  wire [12:0] r_prel1;
+  wire [12:0] r_plen1;
+  wire r_ov1;
+  wire r_cov1;
+
+  omr_resp_eng_pf #(
+      .QID_W(QID_W),
+      .PK_W (PK_W),
+      .SLOTS(PF_SLOTS),
+      .LANES(PF_LANES)
+  ) u_pf (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (s_pk_valid),
+      .s_ready    (s_pk_ready),
+      .s_data     (pk_s_data),
+      .s_qid      (s_pk_qid),
+      .s_need     (pf_need),
+      .s_bar      (pf_bar),
+      .s_rq_idx   (pf_rq_idx),
+      .s_rq_pi    (s_pk_rq_pi),
+      .s_rq_base  (s_pk_rq_base),
+      .s_rq_log   (s_pk_rq_log),
+      .s_pay_lo   (s_pk_raw ? 32'd0 : s_pk_w12[31:0]),
+      .s_pay_len  (s_pk_paylen),
+      .m_pf_valid (pf_valid),
+      .m_pf_ready (pf_ready),
+      .m_pf_qid   (pf_qid),
+      .m_pf_idx   (pf_idx),
+      .m_pf_pi    (pf_pi),
+      .m_pf_base  (pf_base),
+      .m_pf_log   (pf_log),
+      .m_pf_slot  (pf_slot),
+      .s_blk_valid(blk_pf),
+      .s_blk_slot (s_rrsp_tag[SL_W-1:0]),
+      .s_blk_data (s_rrsp_data),
+      .s_blk_err  (s_rrsp_err),
+      .m_valid    (pk_valid),
+      .m_ready    (pk_pop),
+      .m_data     (pk),
+      .m_has_rec  (h_has_rec),
+      .m_err      (r_err),
+      .m_bad      (r_bad),
+      .m_nsge     (r_nsge),
+      .m_nblk     (r_nblk),
+      .m_wrid     (r_wrid),
+      .m_key0     (r_key0),
+      .m_addr0    (r_addr0),
+      .m_plen0    (r_plen0),
+      .m_ov0      (r_ov0),
+      .m_cov0     (r_cov0),
+      .m_e1       (r_e1),
+      .m_key1     (r_key1),
+      .m_addr1    (r_addr1),
+      .m_offin1   (r_offin1),
+      .m_prel1    (r_prel1),
+      .m_plen1    (r_plen1),
+      .m_ov1      (r_ov1),
+      .m_cov1     (r_cov1)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Head fields, from the least significant end
   localparam integer Q_ERRSYN = 0;
@@ -364,7 +441,36 @@ module omr_resp_eng #(
     end
   end
   // The WQE a Send, raw frame or Write with immediate reads first.
-  wire [     15:0] h_rq_idx = h_raw ? eng_rqb_rd : h_wqe_idx;
+  wire [15:0] h_rq_idx = h_raw ? eng_rqb_rd : h_wqe_idx;
+
+  // A raw frame's WQE follows the WQEs of the queue's frames still in the engine: its index is
+  // guessed as the entry's speculative RQ index plus one block per such frame, and used only
+  // if it is the index the engine finds when the frame reaches it.
+  reg [1:0] raw_pend_reg[0:FE_N-1];  // raw frames in the engine per forwarding entry
+  wire raw_in = s_pk_valid && s_pk_ready && s_pk_raw && (s_pk_act == A_SEND);
+  wire raw_out;
+  wire [15:0] raw_idx = pf_rqb_rd + {14'd0, raw_pend_reg[s_pk_fe]};
+  integer rpi;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (rpi = 0; rpi < FE_N; rpi = rpi + 1) begin
+        raw_pend_reg[rpi] <= 2'd0;
+      end
+    end else begin
+      for (rpi = 0; rpi < FE_N; rpi = rpi + 1) begin
+        if ((raw_in && s_pk_fe == rpi[FE_W-1:0]) && !(raw_out && h_fe == rpi[FE_W-1:0])) begin
+          raw_pend_reg[rpi] <= raw_pend_reg[rpi] + 2'd1;
+        end else if (!(raw_in && s_pk_fe == rpi[FE_W-1:0]) &&
+                     (raw_out && h_fe == rpi[FE_W-1:0])) begin
+          raw_pend_reg[rpi] <= raw_pend_reg[rpi] - 2'd1;
+        end
+      end
+    end
+  end
+
+  assign pf_rq_idx = s_pk_raw ? raw_idx : s_pk_wqe_idx;
+
   wire [     63:0] h_w12 = pk[Q_W12+:64];
   wire [     31:0] h_rkey = pk[Q_RKEY+:32];
   wire [     31:0] h_mlen = pk[Q_MLEN+:32];
@@ -410,53 +516,73 @@ module omr_resp_eng #(
   wire            rreq_load;
   wire            blk_in;
 
-  assign blk_in = s_rrsp_valid;
+  assign blk_in = s_rrsp_valid && !s_rrsp_tag[`OMR_TAG_W-1];
 
   // Walk datapath outputs (omr_resp_eng_walk)
-  wire                  blk_bad;  // returned control block: SGE count above the maximum
-  wire [           4:0] blk_nsge_c;  // its SGE count, clipped
-  wire [           2:0] blk_cnt;  // its block count
-  wire [           2:0] cur_blk_reg;  // block number held
-  wire [           2:0] blk_n_reg;  // blocks of the WQE
-  wire [          63:0] wrid_reg;  // wrid of the WQE
-  wire                  cov_reg;  // SGE k reaches the end of the payload
-  wire                  ov_reg;  // SGE k overlaps the payload
-  wire                  k_last;  // SGE k is the WQE's last
-  wire                  k_newblk;  // SGE k + 1 starts a continuation block
+  wire blk_bad;  // returned control block: SGE count above the maximum
+  wire [4:0] blk_nsge_c;  // its SGE count, clipped
+  wire [2:0] blk_cnt;  // its block count
+  wire [2:0] cur_blk_reg;  // block number held
+  wire [2:0] blk_n_reg;  // blocks of the WQE
+  wire [63:0] wrid_reg;  // wrid of the WQE
+  wire cov_reg;  // SGE k reaches the end of the payload
+  wire ov_reg;  // SGE k overlaps the payload
+  wire k_last;  // SGE k is the WQE's last
+  wire k_newblk;  // SGE k + 1 starts a continuation block
   wire [`OMR_KEY_W-1:0] pc_key;  // piece of SGE k
-  wire [ `OMR_VA_W-1:0] pc_va;
-  wire [          12:0] pc_len;
-  wire [          12:0] prel_reg;
+  wire [`OMR_VA_W-1:0] pc_va;
+  wire [12:0] pc_len;
+  wire [12:0] prel_reg;
 
   // ------------------------------------------------------------------------------------------
   // Next state
   // ------------------------------------------------------------------------------------------
-  reg                   ri_push;
-  reg                   ri_no_req;
-  reg                   ri_last;
-  reg                   ri_need_seq;
-  reg  [          12:0] ri_off;
-  reg                   ri_fail;
-  reg                   tl_push;
-  reg                   tl_fl_cqe;  // the tail entry is a flush CQE
-  reg                   do_pop;
-  reg                   rpl_from_write;  // load the rpl register with the packet's Write
-  reg                   rpl_from_sge;  // load it with the current SGE piece
-  reg                   rpl_from_rdc0;  // load it with a Read's first-byte check
-  reg                   rpl_from_rdc1;  // load it with a Read's last-byte check
-  reg                   ri_chk;
-  reg  [          63:0] rdc_end_reg;  // address of the Read's last byte
-  reg                   apply_rq;
-  reg  [          15:0] blk_req_idx;
-  reg                   blk_req;
+  reg ri_push;
+  reg ri_no_req;
+  reg ri_last;
+  reg ri_need_seq;
+  reg [12:0] ri_off;
+  reg ri_fail;
+  reg tl_push;
+  reg tl_fl_cqe;  // the tail entry is a flush CQE
+  reg do_pop;
+  reg rpl_from_write;  // load the rpl register with the packet's Write
+  reg rpl_from_sge;  // load it with the current SGE piece
+  reg rpl_from_rdc0;  // load it with a Read's first-byte check
+  reg rpl_from_rdc1;  // load it with a Read's last-byte check
+  reg ri_chk;
+  reg [63:0] rdc_end_reg;  // address of the Read's last byte
+  reg apply_rq;
+  reg [15:0] blk_req_idx;
+  reg blk_req;
+  reg rpl_from_fast;  // load it with a piece of the decoded control block
+  reg f_step;  // step from SGE 0 to SGE 1 of the decoded control block
+  reg fk_reg;  // SGE of the decoded control block being placed
 
   // A reliable connection's receive WQE longer than its stride is a bad WQE; the flush steps
   // by the stride (a raw queue by each WQE's block count).
-  wire                  stride_bad = !h_raw && ({1'b0, blk_cnt} > h_stride_blk);
-  wire [           3:0] fl_step = h_raw ? {1'b0, blk_cnt} : h_stride_blk;
-  wire                  ri_ok = m_ri_ready;
-  wire                  tl_ok = m_tl_ready;
-  wire                  write_pl = (h_paylen != 13'd0);
+  wire stride_bad = !h_raw && ({1'b0, blk_cnt} > h_stride_blk);
+  wire [3:0] fl_step = h_raw ? {1'b0, blk_cnt} : h_stride_blk;
+  wire ri_ok = m_ri_ready;
+  wire tl_ok = m_tl_ready;
+  wire write_pl = (h_paylen != 13'd0);
+
+  // A packet with its control block decoded: a Write with immediate needs only its wrid; a Send
+  // places SGEs 0 and 1 from the decode, and a longer WQE's walk goes on from SGE 1 into the
+  // continuation blocks, read from the descriptor cache.
+  wire r_stride_bad = !h_raw && ({1'b0, r_nblk} > h_stride_blk);
+  // A raw frame's record is the right WQE's only if its guessed index is the engine's.
+  wire rec_ok = h_has_rec && (!h_raw || (h_wqe_idx == eng_rqb_rd));
+  wire                  r_fail = r_err || r_bad || r_stride_bad ||
+      (h_act == A_SEND && h_paylen != 13'd0 && r_nsge == 5'd0);
+  wire                  fast_go = pk_valid && rec_ok && !((dcw_n_reg < h_dc_wim) &&
+      h_act != A_FLUSH) && (h_act == A_SEND || (h_act == A_WRITE && h_need_wqe));
+  wire f_ov = fk_reg ? r_ov1 : r_ov0;
+  wire f_cov = fk_reg ? r_cov1 : r_cov0;
+  wire f_last = fk_reg || (r_nsge == 5'd1);
+  wire f_more = (r_nblk != 3'd1);  // SGEs after SGE 1
+  wire [3:0] f_end = f_more ? E_NEXT : E_FIN;  // after SGE 1 short of the end
+  wire [12:0] f_prel = fk_reg ? r_prel1 : 13'd0;
 
   always @* begin
     st_next        = st_reg;
@@ -475,6 +601,8 @@ module omr_resp_eng #(
     rpl_from_rdc0  = 1'b0;
     rpl_from_rdc1  = 1'b0;
     apply_rq       = 1'b0;
+    rpl_from_fast  = 1'b0;
+    f_step         = 1'b0;
     blk_req        = 1'b0;
     blk_req_idx    = eng_rqb_rd;
     case (st_reg)
@@ -486,7 +614,9 @@ module omr_resp_eng #(
         end else if (pk_valid) begin
           case (h_act)
             A_WRITE: begin
-              if (h_need_wqe) begin
+              if (h_need_wqe && h_has_rec) begin
+                st_next = E_FIN;
+              end else if (h_need_wqe) begin
                 blk_req     = 1'b1;
                 blk_req_idx = h_rq_idx;
                 st_next     = E_BLK;
@@ -500,9 +630,15 @@ module omr_resp_eng #(
               end
             end
             A_SEND: begin
-              blk_req     = 1'b1;
-              blk_req_idx = h_rq_idx;
-              st_next     = E_BLK;
+              if (rec_ok && (r_fail || h_paylen == 13'd0)) begin
+                st_next = E_FIN;
+              end else if (rec_ok) begin
+                st_next = E_FAST;
+              end else begin
+                blk_req     = 1'b1;
+                blk_req_idx = h_rq_idx;
+                st_next     = E_BLK;
+              end
             end
             A_FLUSH: begin
               st_next = E_FL_QUIET;
@@ -572,6 +708,38 @@ module omr_resp_eng #(
           st_next     = E_BLK;
         end else begin
           st_next = E_SGE_A;
+        end
+      end
+      E_FAST: begin
+        // SGE fk of the decoded control block: its piece, if it overlaps the payload; the
+        // packet ends with the piece that reaches the payload's end (the tail entry in the same
+        // cycle), or with a length error after the WQE's last SGE (E_FIN); a WQE with more
+        // SGEs goes on to the walk after SGE 1 (E_NEXT).
+        if (f_ov && f_cov) begin
+          if (rpl_slot && crd_ok && ri_ok && tl_ok) begin
+            rpl_from_fast = 1'b1;
+            ri_push       = 1'b1;
+            ri_no_req     = 1'b0;
+            ri_last       = 1'b1;
+            ri_off        = h_payoff + f_prel;
+            tl_push       = 1'b1;
+            apply_rq      = h_msg_end;
+            do_pop        = 1'b1;
+            st_next       = E_IDLE;
+          end
+        end else if (f_ov) begin
+          if (rpl_slot && crd_ok && ri_ok) begin
+            rpl_from_fast = 1'b1;
+            ri_push       = 1'b1;
+            ri_no_req     = 1'b0;
+            ri_last       = 1'b0;
+            ri_off        = h_payoff + f_prel;
+            f_step        = !f_last;
+            st_next       = f_last ? f_end : E_FAST;
+          end
+        end else begin
+          f_step  = !f_last;
+          st_next = f_last ? f_end : E_FAST;
         end
       end
       E_FIN: begin
@@ -645,8 +813,17 @@ module omr_resp_eng #(
     endcase
   end
 
-  assign pk_pop   = do_pop;
-  assign rpl_load = rpl_from_write || rpl_from_sge || rpl_from_rdc0 || rpl_from_rdc1;
+  assign pk_pop = do_pop;
+  assign rpl_load = rpl_from_write || rpl_from_sge || rpl_from_rdc0 || rpl_from_rdc1 ||
+      rpl_from_fast;
+
+  always @(posedge clk) begin
+    if (rst || st_reg == E_IDLE) begin
+      fk_reg <= 1'b0;
+    end else if (f_step) begin
+      fk_reg <= 1'b1;
+    end
+  end
 
   // The Read's last byte, formed while its first-byte check is loaded; a range that wraps the
   // address space gets the last address, which no region of a key contains with the first.
@@ -713,6 +890,13 @@ module omr_resp_eng #(
       .w_sge_b   (st_reg == E_SGE_B),
       .w_next    (st_reg == E_NEXT),
       .w_fl_next (st_reg == E_FL_NEXT),
+      .w_rec     (fast_go && st_reg == E_IDLE),
+      .rec_nsge  (r_nsge),
+      .rec_nblk  (r_nblk),
+      .rec_wrid  (r_wrid),
+      .w_resume  (st_reg == E_FAST && st_next == E_NEXT),
+      .rec_e1    (r_e1),
+      .rec_cov1  (r_cov1),
       .s_blk_data(s_rrsp_data),
       .pay_off   (h_send_off),
       .pay_len   (h_paylen),
@@ -755,9 +939,17 @@ module omr_resp_eng #(
       fsyn_reg  <= `OMR_SYN_NAK_OP;
       fcode_reg <= `OMR_ERR_AXI_DESC;
     end else if (st_reg == E_IDLE) begin
-      fail_reg  <= 1'b0;
-      fsyn_reg  <= `OMR_SYN_NAK_OP;
-      fcode_reg <= `OMR_ERR_NONE;
+      // A decoded control block: the failures the walk finds in the block, in its order.
+      fail_reg <= fast_go && r_fail;
+      fsyn_reg  <= (fast_go && !r_err && !r_bad && !r_stride_bad) ? `OMR_SYN_NAK_INV :
+          `OMR_SYN_NAK_OP;
+      fcode_reg <= !(fast_go && r_fail) ? `OMR_ERR_NONE : r_err ? `OMR_ERR_AXI_DESC :
+          (r_bad || r_stride_bad) ? `OMR_ERR_BAD_WQE : `OMR_ERR_LOC_LEN;
+    end else if (st_reg == E_FAST && st_next == E_FIN) begin
+      // The SGEs of the control block end before the payload does.
+      fail_reg  <= 1'b1;
+      fsyn_reg  <= `OMR_SYN_NAK_INV;
+      fcode_reg <= `OMR_ERR_LOC_LEN;
     end else if (st_reg == E_BLK && blk_in && h_act != A_FLUSH) begin
       if (s_rrsp_err) begin
         fail_reg  <= 1'b1;
@@ -796,10 +988,16 @@ module omr_resp_eng #(
   // Request registers and credits
   // ------------------------------------------------------------------------------------------
   wire rpl_rdc = rpl_from_rdc0 || rpl_from_rdc1;
-  wire [`OMR_KEY_W-1:0] rpl_key = (rpl_from_write || rpl_rdc) ? h_rkey : pc_key;
+  // A piece of the decoded control block: SGE 0's starts at the payload's message offset.
+  wire [`OMR_KEY_W-1:0] f_key = fk_reg ? r_key1 : r_key0;
+  wire [ `OMR_VA_W-1:0] f_va = (fk_reg ? r_addr1 : r_addr0) + {32'd0, fk_reg ? r_offin1 : h_send_off};
+  wire [12:0] f_len = fk_reg ? r_plen1 : r_plen0;
+  wire [`OMR_KEY_W-1:0] rpl_key = (rpl_from_write || rpl_rdc) ? h_rkey :
+      (rpl_from_fast ? f_key : pc_key);
   wire [ `OMR_VA_W-1:0] rpl_va = (rpl_from_write || rpl_from_rdc0) ? h_w12 :
-      (rpl_from_rdc1 ? rdc_end_reg : pc_va);
-  wire [12:0] rpl_len = rpl_from_write ? h_paylen : (rpl_rdc ? 13'd1 : pc_len);
+      (rpl_from_rdc1 ? rdc_end_reg : (rpl_from_fast ? f_va : pc_va));
+  wire [12:0] rpl_len = rpl_from_write ? h_paylen : (rpl_rdc ? 13'd1 :
+      (rpl_from_fast ? f_len : pc_len));
   wire [           1:0] rpl_acc = rpl_from_write ? `OMR_ACC_REMOTE_WRITE :
       (rpl_rdc ? `OMR_ACC_REMOTE_READ : `OMR_ACC_LOCAL_WRITE);
 
@@ -811,6 +1009,19 @@ module omr_resp_eng #(
       .rst         (rst),
       .rreq_load   (rreq_load),
       .rreq_idx    (blk_req_idx),
+      .rreq_qid    (h_qid),
+      .rreq_pi     (h_rq_pi),
+      .rreq_base   (pk[Q_RQBASE+:48]),
+      .rreq_log    (pk[Q_RQLOG+:5]),
+      .rreq_tag    ({5'd0, cur_blk_reg}),
+      .s_pf_valid  (pf_valid),
+      .s_pf_ready  (pf_ready),
+      .s_pf_qid    (pf_qid),
+      .s_pf_idx    (pf_idx),
+      .s_pf_pi     (pf_pi),
+      .s_pf_base   (pf_base),
+      .s_pf_log    (pf_log),
+      .s_pf_tag    ({1'b1, {(`OMR_TAG_W - 1 - SL_W) {1'b0}}, pf_slot}),
       .rpl_load    (rpl_load),
       .rpl_qid     (h_qid),
       .rpl_pd      (h_pd),
@@ -822,7 +1033,12 @@ module omr_resp_eng #(
       .crd_ok      (crd_ok),
       .m_rreq_valid(m_rreq_valid),
       .m_rreq_ready(m_rreq_ready),
+      .m_rreq_qid  (m_rreq_qid),
       .m_rreq_idx  (m_rreq_idx),
+      .m_rreq_pi   (m_rreq_pi),
+      .m_rreq_base (m_rreq_base),
+      .m_rreq_log  (m_rreq_log),
+      .m_rreq_tag  (m_rreq_tag),
       .m_rpl_valid (m_rpl_valid),
       .m_rpl_ready (m_rpl_ready),
       .m_rpl_qid   (m_rpl_qid),
@@ -836,14 +1052,9 @@ module omr_resp_eng #(
       .crd_amt     (crd_amt)
   );
 
-  assign m_rreq_qid  = h_qid;
-  assign m_rreq_pi   = h_rq_pi;
-  assign m_rreq_base = pk[Q_RQBASE+:48];
-  assign m_rreq_log  = pk[Q_RQLOG+:5];
-  assign m_rreq_tag  = {5'd0, cur_blk_reg};
-
   /* verilator lint_off UNUSEDSIGNAL */
-  // One block is outstanding at a time, so the response's tag is not needed to match it.
+  // The walk has one block outstanding: only the tag's top bit tells its response from a
+  // prefetch's (whose slot is the tag's low bits).
   wire unused_rrsp;
   assign unused_rrsp = &{1'b0, s_rrsp_tag};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -852,6 +1063,7 @@ module omr_resp_eng #(
   // Forwarding entry update at the end of a WQE-consuming message (or of a flush)
   // ------------------------------------------------------------------------------------------
   assign eng_idx = h_fe;
+  assign raw_out = apply_rq && h_raw && (h_act == A_SEND);
   assign eng_we = apply_rq;
   assign eng_rqb  = (h_act == A_FLUSH) ? h_rq_pi :
       (fail_reg ? eng_rqb_rd : (wqe_idx_reg + {13'd0, blk_n_reg}));
@@ -943,7 +1155,7 @@ module omr_resp_eng #(
   assign m_tl_dc_wrid = dcw_wrid_reg;
   assign m_tl_dc_widx = dcw_widx;
 
-  assign ev_wqe_blk = (st_reg == E_BLK) && blk_in;
+  assign ev_wqe_blk = ((st_reg == E_BLK) && blk_in) || blk_pf;
   assign ev_len_err = (st_reg == E_NEXT) && !cov_reg && k_last;
   assign ev_flush_cqe = tl_push && tl_fl_cqe;
 

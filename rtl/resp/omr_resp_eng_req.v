@@ -1,13 +1,14 @@
-// omr_resp_eng_req: request emission of the responder placement engine. Holds the two output
-//   registers of the engine, the RQ block request to the descriptor cache (one outstanding) and
-//   the placement request to the key unit, and the placement-result credits: a request takes
-//   two (at most two 4 KB pieces per request), the scatter stage returns them as it consumes
-//   the pieces.
-// Latency: a load is on the output the next cycle.
-// Handshakes: m_rreq and m_rpl valid/ready from output registers; the engine loads a register
-//   only when it is free or being taken (rpl_slot; one block request at a time by its state
-//   machine) and a placement request only
-//   with two credits (crd_ok); credits come back without a ready.
+// omr_resp_eng_req: request emission of the responder placement engine. Holds the engine's
+//   RQ block request output (the walk's own block request, one at a time, goes before the
+//   queued control-block prefetches), the placement request to the key unit, and the
+//   placement-result credits: a request takes two (at most two 4 KB pieces per request), the
+//   scatter stage returns them as it consumes the pieces.
+// Latency: a load is on the output the next cycle; a walk request that finds the output busy
+//   waits in its own register.
+// Handshakes: m_rreq and m_rpl valid/ready from output registers; s_pf valid/ready; the engine
+//   loads a placement request only when the register is free or being taken (rpl_slot) and
+//   with two credits (crd_ok), and a walk block request only with none of its own waiting
+//   (its state machine has one outstanding); credits come back without a ready.
 `include "omr_defs.vh"
 
 module omr_resp_eng_req #(
@@ -16,9 +17,23 @@ module omr_resp_eng_req #(
 ) (
     input  wire                   clk,           // clock
     input  wire                   rst,           // synchronous reset, active high
-    // RQ block request load
+    // RQ block request of the walk
     input  wire                   rreq_load,     // load a block request
     input  wire [           15:0] rreq_idx,      // its RQ block index
+    input  wire [      QID_W-1:0] rreq_qid,      // queue
+    input  wire [           15:0] rreq_pi,       // RQ producer index
+    input  wire [`OMR_ADDR_W-1:0] rreq_base,     // ring base
+    input  wire [            4:0] rreq_log,      // ring size log
+    input  wire [ `OMR_TAG_W-1:0] rreq_tag,      // tag
+    // queued control-block prefetches
+    input  wire                   s_pf_valid,    // request
+    output wire                   s_pf_ready,    // taken
+    input  wire [      QID_W-1:0] s_pf_qid,      // queue
+    input  wire [           15:0] s_pf_idx,      // RQ block index
+    input  wire [           15:0] s_pf_pi,       // RQ producer index
+    input  wire [`OMR_ADDR_W-1:0] s_pf_base,     // ring base
+    input  wire [            4:0] s_pf_log,      // ring size log
+    input  wire [ `OMR_TAG_W-1:0] s_pf_tag,      // tag
     // placement request load
     input  wire                   rpl_load,      // load a placement request
     input  wire [      QID_W-1:0] rpl_qid,       // queue
@@ -32,7 +47,12 @@ module omr_resp_eng_req #(
     // descriptor cache, RQ block request
     output wire                   m_rreq_valid,  // block request
     input  wire                   m_rreq_ready,  // taken
+    output wire [      QID_W-1:0] m_rreq_qid,    // queue
     output wire [           15:0] m_rreq_idx,    // RQ block index
+    output wire [           15:0] m_rreq_pi,     // RQ producer index
+    output wire [`OMR_ADDR_W-1:0] m_rreq_base,   // ring base
+    output wire [            4:0] m_rreq_log,    // ring size log
+    output wire [ `OMR_TAG_W-1:0] m_rreq_tag,    // tag
     // key unit placement requests
     output wire                   m_rpl_valid,   // request
     input  wire                   m_rpl_ready,   // taken
@@ -56,40 +76,64 @@ module omr_resp_eng_req #(
     end
   endgenerate
 
-  reg                  rreq_v_reg;
-  reg [          15:0] rreq_idx_reg;
-  reg                  rpl_v_reg;
-  reg [     QID_W-1:0] rpl_qid_reg;
-  reg [          15:0] rpl_pd_reg;
-  reg [`OMR_KEY_W-1:0] rpl_key_reg;
-  reg [ `OMR_VA_W-1:0] rpl_va_reg;
-  reg [          12:0] rpl_len_reg;
-  reg [           1:0] rpl_acc_reg;
-  reg [`OMR_TAG_W-1:0] rpl_tag_reg;
-  reg [     CRD_W-1:0] crd_reg;
-  reg [     CRD_W-1:0] crd_next;
+  localparam integer RQ_W = QID_W + 16 + 16 + `OMR_ADDR_W + 5 + `OMR_TAG_W;
+
+  reg                   rreq_v_reg;  // output register
+  reg  [      RQ_W-1:0] rreq_reg;
+  reg                   wk_v_reg;  // walk request waiting for the output
+  reg  [      RQ_W-1:0] wk_reg;
+  reg                   rpl_v_reg;
+  reg  [     QID_W-1:0] rpl_qid_reg;
+  reg  [          15:0] rpl_pd_reg;
+  reg  [`OMR_KEY_W-1:0] rpl_key_reg;
+  reg  [ `OMR_VA_W-1:0] rpl_va_reg;
+  reg  [          12:0] rpl_len_reg;
+  reg  [           1:0] rpl_acc_reg;
+  reg  [`OMR_TAG_W-1:0] rpl_tag_reg;
+  reg  [     CRD_W-1:0] crd_reg;
+  reg  [     CRD_W-1:0] crd_next;
 
   // ------------------------------------------------------------------------------------------
-  // Descriptor request register: one block outstanding.
+  // Descriptor request output: the walk's request (new or waiting) first, then a prefetch.
   // ------------------------------------------------------------------------------------------
+  wire [      RQ_W-1:0] wk_in = {rreq_qid, rreq_idx, rreq_pi, rreq_base, rreq_log, rreq_tag};
+  wire [      RQ_W-1:0] pf_in = {s_pf_qid, s_pf_idx, s_pf_pi, s_pf_base, s_pf_log, s_pf_tag};
+  wire                  out_free = !rreq_v_reg || m_rreq_ready;
+  wire                  load_wk = out_free && (wk_v_reg || rreq_load);
+  wire                  load_pf = out_free && !wk_v_reg && !rreq_load && s_pf_valid;
+
   always @(posedge clk) begin
     if (rst) begin
       rreq_v_reg <= 1'b0;
-    end else if (rreq_load) begin
-      rreq_v_reg <= 1'b1;
-    end else if (m_rreq_ready) begin
-      rreq_v_reg <= 1'b0;
+      wk_v_reg   <= 1'b0;
+    end else begin
+      if (load_wk || load_pf) begin
+        rreq_v_reg <= 1'b1;
+      end else if (m_rreq_ready) begin
+        rreq_v_reg <= 1'b0;
+      end
+      if (rreq_load && !out_free) begin
+        wk_v_reg <= 1'b1;
+      end else if (out_free) begin
+        wk_v_reg <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
+    if (load_wk) begin
+      rreq_reg <= wk_v_reg ? wk_reg : wk_in;
+    end else if (load_pf) begin
+      rreq_reg <= pf_in;
+    end
     if (rreq_load) begin
-      rreq_idx_reg <= rreq_idx;
+      wk_reg <= wk_in;
     end
   end
 
-  assign m_rreq_valid = rreq_v_reg;
-  assign m_rreq_idx   = rreq_idx_reg;
+  assign s_pf_ready                                                               = load_pf;
+  assign m_rreq_valid                                                             = rreq_v_reg;
+  assign {m_rreq_qid, m_rreq_idx, m_rreq_pi, m_rreq_base, m_rreq_log, m_rreq_tag} = rreq_reg;
 
   // ------------------------------------------------------------------------------------------
   // Placement request register and credits

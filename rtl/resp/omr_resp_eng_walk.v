@@ -4,7 +4,10 @@
 //   overlap with the packet's payload range [lo, hi) and the resulting piece (address, length,
 //   payload offset). The engine's state machine sequences it with one strobe per phase:
 //   w_clr (new packet), w_blk (block returned), w_sge_a (end offset, coverage), w_sge_b
-//   (overlap, offsets, length), w_next (step to SGE k + 1), w_fl_next (next flushed WQE).
+//   (overlap, offsets, length), w_next (step to SGE k + 1), w_fl_next (next flushed WQE);
+//   w_rec loads the counts and wrid of a control block decoded on prefetch; w_resume sets the
+//   walk at SGE 1 of it (its end, whether it reaches the payload's end), so that w_next goes
+//   on to SGE 2 in the first continuation block.
 // Latency: a strobe's result is registered and visible the next cycle; the decode of a
 //   returned block (s_blk_data) is combinational for the cycle it arrives.
 // Handshakes: none; the engine issues a strobe only in the phase that owns it.
@@ -19,6 +22,13 @@ module omr_resp_eng_walk (
     input  wire                  w_sge_b,     // overlap, offsets and length of SGE k
     input  wire                  w_next,      // step to SGE k + 1
     input  wire                  w_fl_next,   // flush: next WQE starts at block 0
+    input  wire                  w_rec,       // take the decoded control block's fields
+    input  wire [           4:0] rec_nsge,    // its SGE count, clipped
+    input  wire [           2:0] rec_nblk,    // its block count
+    input  wire [          63:0] rec_wrid,    // its work request id
+    input  wire                  w_resume,    // continue the walk after SGE 1 of the record
+    input  wire [          32:0] rec_e1,      // message offset of SGE 1's end
+    input  wire                  rec_cov1,    // SGE 1 reaches the payload's end
     // returned block
     input  wire [`OMR_BLK_W-1:0] s_blk_data,  // the block
     // payload of the packet in its message
@@ -102,12 +112,19 @@ module omr_resp_eng_walk (
         k_reg <= k_inc;
         s_reg <= e_reg;
       end
+      if (w_resume) begin
+        k_reg <= 5'd1;
+      end
     end
   end
 
   // Block register; the control block also gives the SGE count, block count and wrid.
   always @(posedge clk) begin
-    if (w_blk) begin
+    if (w_rec) begin
+      nsge_reg  <= rec_nsge;
+      blk_n_reg <= rec_nblk;
+      wrid_reg  <= rec_wrid;
+    end else if (w_blk) begin
       blk_reg <= s_blk_data;
       if (cur_blk_reg == 3'd0) begin
         nsge_reg  <= nsge_c;
@@ -120,7 +137,10 @@ module omr_resp_eng_walk (
   // w_sge_a: end offset and coverage; w_sge_b: overlap, offsets and length. The address add
   // is in the piece output (the engine's third walk cycle).
   always @(posedge clk) begin
-    if (w_sge_a) begin
+    if (w_resume) begin
+      e_reg   <= rec_e1;
+      cov_reg <= rec_cov1;
+    end else if (w_sge_a) begin
       e_reg   <= s_reg + {1'b0, sge_len};
       cov_reg <= ((s_reg + {1'b0, sge_len}) >= pay_hi);
     end

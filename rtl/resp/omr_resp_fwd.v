@@ -62,6 +62,8 @@ module omr_resp_fwd #(
     input  wire [               1:0] eng_pdec,      // new engine message count
     output wire [               1:0] eng_pdec_rd,   // engine message count
     output wire [              15:0] eng_rqc_rd,    // committed RQ consumer index
+    input  wire [  $clog2(FE_N)-1:0] pf_idx,        // entry of the packet entering the engine
+    output wire [              15:0] pf_rqb_rd,     // its RQ consumer index (engine)
     // scatter stage: failed bit
     input  wire [  $clog2(FE_N)-1:0] scr_idx,       // entry of the packet in the scatter stage
     output wire                      scr_fail,      // queue failed
@@ -300,5 +302,8 @@ module omr_resp_fwd #(
   assign tl_rmsn     = rmsn_reg[tl_idx];
   assign tl_rqc_rd   = rqc_reg[tl_idx];
   assign eng_rqc_rd  = rqc_reg[eng_idx];
+  // A packet that enters the engine in the cycle classify loads its new entry sees the value
+  // loaded.
+  assign pf_rqb_rd   = (cls_we && cls_init && c1_idx == pf_idx) ? cls_rqb : rqb_reg[pf_idx];
 
 endmodule

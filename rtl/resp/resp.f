@@ -8,6 +8,8 @@ rtl/resp/omr_resp_cls_dec.v
 rtl/resp/omr_resp_cls.v
 rtl/resp/omr_resp_eng_walk.v
 rtl/resp/omr_resp_eng_req.v
+rtl/resp/omr_resp_eng_pre.v
+rtl/resp/omr_resp_eng_pf.v
 rtl/resp/omr_resp_eng.v
 rtl/resp/omr_resp_scr.v
 rtl/resp/omr_resp_ackt.v

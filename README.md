@@ -134,7 +134,11 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   4-tuple or 2-tuple (40-byte key) through a 128-entry indirection table, non-IPv4 to a default
   queue, IPv4/UDP/TCP checks and the hash in the receive CQE.
 - Responder: PSN check (expected, duplicate, out of sequence with one NAK per gap), Write
-  placement, Send and Write with immediate into receive WQEs, receive CQEs, NAK access, RNR NAK
+  placement, Send and Write with immediate into receive WQEs (each packet's receive-WQE
+  control block requested as it leaves classification, up to 32 in flight, decoded on arrival
+  and placed one SGE per cycle; a packet whose block is not answered yet set aside with its
+  queue's later packets in one of eight lanes while other queues' packets pass; Reads, RQ
+  flushes and deferred-completion work keep their place among all packets), receive CQEs, NAK access, RNR NAK
   with the queue's RNR timer code, opcode-sequence checks (NAK invalid), ACK coalescing by count
   (`ACK_EVERY`) and by timer (`ACK_TIMER`; an expired held ACK goes before every other ACK
   source, oldest first, and leaves within max(`ACK_TIMER`, 7) cycles in which the ACK output has
@@ -204,9 +208,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 
 ## Not built yet
 
-The responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue set-aside of a Send
-whose receive WQE is not yet in its cell (a Send stalls the packets behind it, and the Send rate
-is below its figure); more than four Write-with-immediate ends placed out of order per queue; the
+The responder's prefetch of continuation blocks (past a WQE's first two SGEs), still read one
+block at a time with the packets behind waiting; more
+than four Write-with-immediate ends placed out of order per queue; the
 segmenter's first packet command taken straight from the context and WQE words (its line of the
 doorbell-to-first-beat budget) and the key unit's, DMA's and TX frame builder's budget lines;
 freeing the TX buffer credits that frames waiting for a key walk hold; the enclosure-100g timing
@@ -272,7 +276,7 @@ Each figure names the make target that measured it; targets are the requirements
 | one-packet 64-byte signaled Writes, 64 and 256 QPs x 8, WQEs in DRAM, MACs always ready, an ACK per message: ACKs dropped by A's RX parser | none (no ACK dropped at the block's own frame rate) | 0 and 0 (3.841 and 3.840 core cycles per frame, no retransmit timeout) | `make test TESTS='rc_ack_rate_*'` |
 | the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | boot-25g: 8 of 520 (missed; 128 expiries); enclosure-100g (no idle cycle between RX frames): 9 of 2,123 (missed; 15 before this revision's admission change) | `make test TESTS='rc_ack_idle_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 3.840 (met; no RX drop): three 512-bit beats per frame at one beat per `mac_clk` cycle is the port's own rate, 3.84 core cycles | `make test TESTS='rc_perf_rate_enc'` |
-| 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 42.500 cycles per request descriptor taken at B (missed; B's RX parser dropped 4,167 of A's 7,233 frames, resent by Go-Back-N; all CQEs checked) | `make test TESTS='rc_perf_send_enc'` |
+| 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 12.815 cycles per request descriptor taken at B with the engine's prefetch at 16 slots and 4 lanes (missed; B's RX parser dropped 1,139 frames, resent by Go-Back-N; all 2,304 CQEs matched); 42.500 before the prefetch; 32 slots and 8 lanes not measured yet | `make test TESTS='rc_perf_send_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
 | a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 0.000% (met, per-QP release with frame handles) | `make test TESTS='rc_cold_key_idle_enc'` |
 | four key walks of 200 to 3,000 cycles while 32 QPs send 4 KB Writes: those QPs' TX idle over the walks; every frame's payload against its header | under 3% (the test's, after the architecture's figure); no mismatch | 21.640% (missed: the walking frames hold TX buffer credits); 132 frames, no mismatch | `make test TESTS='rc_cold_key_frames_enc'` |
@@ -303,9 +307,10 @@ reason and reported there as KNOWN-FAIL (not counted as a failure) until it pass
 
 Failing tests
 - `rc_perf_send_enc`: 64-byte Sends over 256 QPs run to their end (every CQE, byte and frame
-  checked); the responder takes a Send every 42.500 core_clk cycles against at most 5: B's RX
-  parser drops most of A's frames (4,167 of 7,233; the responder places one Send at a time)
-  and A resends them by Go-Back-N. `rc_perf_send_rq_enc`
+  checked); with the receive-WQE prefetch at 16 slots and 4 lanes the responder took a Send
+  every 12.815 core_clk cycles against at most 5 (42.500 before): B's RX parser dropped 1,139
+  frames and A resent them by Go-Back-N; every queue's first receive WQEs come from DRAM (the
+  RQ cells are cold: an RQ doorbell does not fill them). `rc_perf_send_rq_enc`
   (the same traffic, then a phase with one QP's RQ refills at 2,000-cycle memory) passes in
   763 s (`.ci/run`) and runs under a wall-clock limit of its own (1,500 s).
 - `rc_lat_db_enc`: doorbell to first TX beat 71 cycles against 60 (72 in one sample of
@@ -320,10 +325,6 @@ Failing tests
 - `rc_cold_key_frames_enc`: four walks of up to 3,000 cycles: the 32 hot QPs' TX idles 21.6%
   against under 3% (the walking frames hold TX buffer credits); no payload paired with another
   packet's header in 132 frames.
-- `rc_sr_send_all_boot`: at boot-25g B takes Sends more slowly than the link brings them, its
-  RX buffer overflows and a dropped Send is NAKed and resent, which the test counts as a resend
-  of a delivered packet (the responder's Send rate, not its selective-repeat placement);
-  `rc_sr_send_all_enc` and `rc_sr_send_all_wrap_enc` pass.
 - `rc_raw_burst_boot`: raw frames back to back at boot-25g: 24 of 201 dropped as CLASS_FULL;
   the responder takes raw frames at about one per 60 cycles.
 - `rc_ack_idle_boot`: the traffic of `rc_ack_rate_boot` with queues that go idle and time
@@ -356,10 +357,9 @@ Targets missed or not measured
   four walks of up to 3,000 cycles `rc_cold_key_frames_enc` measures 21.6%: each walking 4 KB
   frame holds its TX buffer credits, four of them 264 of the 384 request credits, so the hot
   QPs' last frames go one at a time (from the dump and the credit counts, not traced).
-- The responder's 64-byte Send rate (the architecture's figure) is missed: 42.500 core cycles
-  per Send taken at B against at most 5 (`rc_perf_send_enc`); the responder places one Send at
-  a time (prefetch, one SGE per cycle and set-aside not built), so B's RX buffer overflows and
-  most Sends are resent.
+- The responder's 64-byte Send rate (the architecture's figure) is missed: 12.815 core cycles
+  per Send taken at B against at most 5 (`rc_perf_send_enc`, prefetch at 16 slots and 4 lanes;
+  42.500 before the prefetch), so B's RX buffer overflows and Sends are resent.
 - Selective-repeat goodput: ratio 0.9999 against at least 0.90 (`rc_sr_goodput_enc`), in a
   run of 238 s in `.ci/run`, over the three-minute aim for that test.
 - Rate limiter: parking and wake-up are built and `rc_rate_park_*` shows no busy retry;
@@ -454,11 +454,13 @@ Weaknesses found by reasoning or probes
   not recorded (`QP_STATUS[1]`) and runs on the older context. The unit testbench runs the
   cache without the set (its scoreboard expects later fills of such a queue to succeed); only
   `rc_err_ctx_wb_*` run it.
-- Responder placement engine: it walks one Send at a time (one SGE per three cycles, one RQ
-  block read outstanding), so a Send stalls the packets of every queue behind it (at boot-25g
-  the Sends of `rc_sr_send_all_boot`, at the link rate, overflow B's RX buffer);
-  `omr_resp.v`, `omr_retx.v` and `omr_seg_ctl.v` are past the
-  coding standard's size (mostly ports and wiring in the first two).
+- Responder placement engine: the continuation blocks of a receive WQE of more than two SGEs,
+  and the WQE of a raw frame whose guessed index was wrong, are read one block at a time with
+  every packet behind waiting; a Read, an RQ flush or deferred-completion work waits at the
+  engine's head until every set-aside packet has gone, and with eight lanes busy a ninth
+  waiting queue stops the engine's intake (*Responder*, Receive-WQE prefetch and set-aside).
+- `omr_resp.v`, `omr_retx.v` and `omr_seg_ctl.v` are past the coding standard's size (mostly
+  ports and wiring in the first two).
 - Responder ACK latency: about 20 core cycles from the RX descriptor to the ACK descriptor on a
   context hit, above its 12-cycle share, because the ACK waits for the key unit's check of the
   packet's placement.
