@@ -19,8 +19,8 @@ Parameters and ports
 Parameters ``DATA_W``, ``QID_W``, ``NUM_QP``, ``NUM_RAW``, ``RXBUF_BYTES``, ``MAX_MTU`` and
 ``RXH_W = $clog2(RXBUF_BYTES / 256)``, checked at elaboration. Internal sizes (localparams of
 ``omr_resp``): 16 context tags (READs outstanding), 32 forwarding entries (packets inside the
-unit), 32 engine slots and 8 set-aside lanes (``PF_SLOTS``, ``PF_LANES`` of ``omr_resp_eng``:
-Receive-WQE prefetch and set-aside), 8 placement-result credits, a 16-entry tail FIFO, and for selective repeat's deferred
+unit), 32 engine slots (``PF_SLOTS`` of ``omr_resp_eng``: Receive-WQE prefetch and
+set-aside), 8 placement-result credits, a 16-entry tail FIFO, and for selective repeat's deferred
 completions ``SRDC_DIR`` directory slots and ``SRDC_POOL`` records (16 and 256 when ``NUM_QP``
 is at least 1,024, as at enclosure-100g; 8 and 128 otherwise, as at boot-25g). The other
 internal sizes are the same in both configurations.
@@ -602,8 +602,9 @@ Structure (``omr_resp_eng_pf``, ``omr_resp_eng_pre``)
      known yet, so its index is guessed as the forwarding entry's speculative RQ index plus one
      block per such frame (a count per forwarding entry, at most three: classify holds a
      fourth), and the record is used only when the guess equals the engine's RQ index as the
-     frame reaches the engine (an earlier WQE of more than one block makes it differ). ``omr_resp_eng_req`` sends them to the RQ array after the
-     walk's own block request, from one output register. The RQ array answers a hit three
+     frame reaches the engine (an earlier WQE of more than one block makes it differ).
+     ``omr_resp_eng_req`` sends the requests to the RQ array after the walk's own block
+     request, from one output register. The RQ array answers a hit three
      cycles after taking it and a pending request when its refill lands, per queue in request
      order and across queues in any order (*Descriptor cache*, Requests); the answer's tag
      names the slot. ``omr_resp_eng_pre`` decodes the block in two cycles (sums, then compares
@@ -617,26 +618,27 @@ Structure (``omr_resp_eng_pf``, ``omr_resp_eng_pre``)
      overlaps the payload, the tail entry with the one that reaches the payload's end. A
      64-byte Send into a one-SGE WQE takes two engine cycles. After SGE 1 of a longer WQE the
      walk goes on from the record's end of SGE 1 into the first continuation block.
-   * Order: a main FIFO of slots in classify order and ``PF_LANES`` (8) set-aside lanes, each a
-     FIFO of slots of one queue, on flops (slot numbers of 5 bits, the head's queue number and
-     barrier flag); the lanes' queue numbers are compared with the main FIFO's head (eight
-     comparators on registers); no RAM is searched.
+   * Order: a main FIFO of slots in classify order (slot, forwarding entry, barrier flag) and
+     one set-aside list per forwarding entry, linked through the slots (a next-slot pointer per
+     slot, head, tail and count per entry), on flops. A queue with packets in the unit holds its
+     forwarding entry until the last of them retires, so the entry names the queue for every
+     packet in the store: whether the main FIFO's head has a list is a lookup by its entry, no
+     comparator and no search.
 
-Rules, one packet to the engine and one packet moved into a lane per cycle:
-   * A lane's head goes to the engine when its record has landed (or it asked for none); lane
-     heads go first, round robin among the lanes, as each is older than the main head.
-   * The main head goes to the engine when its record has landed (or it asked for none), no
-     lane holds its queue, and no lane head is ready.
-   * A main head whose queue has a lane moves into that lane, ready or not; a main head whose
-     record has not landed and whose queue has no lane opens an idle lane for its queue. With
-     every lane busy such a head waits, and the packets behind it with it.
+Rules, one packet to the engine and one packet moved into a list per cycle:
+   * A list's head goes to the engine when its record has landed (or it asked for none); list
+     heads go first, round robin among the entries, as each is older than the main head.
+   * The main head goes to the engine when its record has landed (or it asked for none), its
+     queue's list is empty, and no list head is ready.
+   * A main head whose queue's list holds packets moves to its tail, ready or not; a main head
+     whose record has not landed starts its queue's list.
    * Barriers: a Read request (accepted or duplicate), an RQ flush, and a packet with
      deferred-completion work (a record to append, records to release, a queue's records to
-     take at its flush) leave only from the main head with every lane empty; they are never
-     moved into a lane. So no packet passes a barrier and a barrier passes none.
+     take at its flush) leave only from the main head with every list empty; they are never
+     moved into a list. So no packet passes a barrier and a barrier passes none.
 
 Reasons
-   * Per queue, nothing changes: a lane keeps every later packet of its queue behind the
+   * Per queue, nothing changes: a list keeps every later packet of its queue behind the
      waiting one, so each queue's packets reach the engine, the key unit, the scatter stage
      and the tail in classify order (PSN order of placement; ACKs after every earlier packet's
      fate, Failures and ordering; CQE order and the RQ index commit, Completion; the queue's
@@ -657,16 +659,20 @@ Reasons
      Read exactly when the ``k``-th packet classified is one, and the Reads retire in their
      classify order.
    * Area: the wide fields wait in RAM and only slot numbers move (the architecture's rule on
-     wide descriptors); per-slot state on flops is a few bits; the engine's input FIFO of
-     eight words is replaced by the store.
+     wide descriptors); per-slot and per-entry state on flops is a few bits; the engine's
+     input FIFO of eight words is replaced by the store. A list per forwarding entry needs no
+     queue comparator and sets no limit of its own on the queues waiting at once.
 
 Sizing, against the architecture's figure of one 64-byte Send per 5 core_clk cycles
    A hit's record lands about seven cycles after its packet arrives (request FIFO and output
-   register 2, the RQ array's 3, decode 2), so about two packets wait on hits at that rate;
-   16 slots cover the packets arriving during one refill of about 80 cycles at that rate. The
-   four lanes serve four queues with a refill outstanding at once; a fifth stops the engine's
-   intake until a lane drains. Beyond the slots, the unit's bound of 32 packets (forwarding
-   entries) and the RX buffer absorb the wait. Measured figures: Latency and throughput.
+   register 2, the RQ array's 3, decode 2), so about two packets wait on hits at that rate. A
+   refill from DRAM holds every packet of its queue that arrives meanwhile: at one Send per
+   3.84 cycles (64-byte frames at the port's rate) and a refill answered about 40 cycles after
+   its request (the *DMA engine*'s read path on a 20-cycle memory), about a dozen packets wait.
+   The 32 slots equal the unit's bound of 32 packets (forwarding entries), the outer limit;
+   beyond it the RX buffer absorbs the wait. The RQ array's 16 pending requests bound the
+   refills the descriptor cache holds at once; its refused requests wait in the request FIFO.
+   Measured figures: Latency and throughput.
 
 Not prefetched: the continuation blocks of a WQE of more than two SGEs, the WQE of a raw frame
 whose guessed index was wrong, and the control blocks of released Write-with-immediate records
@@ -712,8 +718,8 @@ Hazards and flow control
   further requests until a refill lands (its ready), which stops only the request output.
 * A packet waiting for its block holds its slot and its forwarding entry's count: with every
   slot held the engine's input is not ready and classify waits; a waiting packet never stops
-  a packet that is ready unless every lane is busy, or a barrier at the main FIFO's head waits
-  for the lanes to empty.
+  a packet that is ready unless every slot is held, or a barrier at the main FIFO's head
+  waits for the set-aside lists to empty.
 * Scatter tags are a running 8-bit count with at most 256 scatters outstanding, so the
   tag-to-queue RAM entry read at a completion is that scatter's.
 * Scatter error reports are never dropped. The DMA engine holds each failing responder
@@ -754,14 +760,14 @@ waits, since the engine only applies frames and RQ_PI in C1 is fixed). In the en
 structure (Receive-WQE prefetch and set-aside): a packet enters its slot in the cycle classify
 passes it, its control-block request leaves about two cycles later, a hit's record lands about
 seven cycles after the packet's arrival, and the packet is at the engine's head two cycles
-after it could go (main FIFO or lane head, then the store's read). A Write takes one engine
+after it could go (main FIFO or list head, then the store's read). A Write takes one engine
 cycle, a Send or raw frame with its record one cycle plus one per control-block SGE examined
 (a 64-byte Send into a one-SGE WQE: two), so the engine takes a 64-byte Send every two cycles
 while records are there; ``make test TESTS='rc_perf_send_enc'`` measures the unit's Send rate:
-12.815 core cycles per Send with 16 slots and 4 lanes (missed, against at most 5; B's RX parser
-dropped 1,139 frames, resent by Go-Back-N); the 32 slots and 8 lanes built are not measured
-yet. A Send whose record has not landed waits in a lane and costs the others nothing
-while a lane and a slot are free. Continuation blocks cost one descriptor round trip each and
+12.815 core cycles per Send with 16 slots and four FIFO lanes (missed, against at most 5; B's
+RX parser dropped 1,139 frames, resent by Go-Back-N), 13.184 with 32 slots and eight lanes;
+the lists per forwarding entry built are not measured yet. A Send whose record has not landed waits in its queue's list and costs the others
+nothing while a slot is free. Continuation blocks cost one descriptor round trip each and
 three cycles per SGE; a packet that releases Write-with-immediate records costs one round trip
 more per record (the record's WQE control block, read before its own work); the engine waits
 for both.
@@ -1374,8 +1380,9 @@ held, sent, queue, barrier flag, block asked and landed, arrival order): a packe
 engine once, after its block when it asked for one, never before an older packet of its
 queue, a barrier never passing or passed by an older packet, a block landing only for a held
 slot that asked and has none yet, allocation only of a free slot, the head replaced only when
-free or taken, no prefetch refused by the request FIFO, no two lanes with one queue; it
-prints the number of lanes opened; ``omr_resp_chk`` at the ports: the walk's block requests
+free or taken, no prefetch refused by the request FIFO, a packet moved into its queue's list
+only when the list holds packets or its record has not landed; it prints the number of lists
+started and, every 16,384 cycles, occupancy and stall tallies (for diagnosis, no check); ``omr_resp_chk`` at the ports: the walk's block requests
 at most one outstanding and each of its blocks answering one, a prefetched block only for a
 tag requested and unanswered, and no prefetch tag reused before its block; ``_scr_chk``: piece FIFO never full, one
 release per frame, scatter-error report FIFO never full at a push; ``_tail_chk``: paired
@@ -1464,8 +1471,8 @@ Not built
   block on (its guessed index is wrong); the engine, and so every queue's packets behind,
   waits for those reads and their refills (Receive-WQE prefetch and set-aside).
 * Barriers (Read requests, RQ flushes, packets with deferred-completion work) wait at the
-  main FIFO's head until every set-aside lane is empty, and every packet behind them waits
+  main FIFO's head until every set-aside list is empty, and every packet behind them waits
   too: a Read of one queue behind a Send of another waiting for its refill waits for that
-  refill. With eight lanes busy, a ninth queue's waiting packet stops the engine's intake.
+  refill. With every slot held the engine's intake stops.
 * The responder's group write covers byte 123 whole: OPSEQ in bits 988..989 and bits 984..987
   and 990..991 written as zero.

@@ -381,21 +381,38 @@ module omr_resp_chk #(
 
   // Port tallies, printed every 16,384 cycles with packets taken (for the reports, not checks):
   // packet descriptors taken and cycles offered but not taken; cycles each output waited for
-  // its ready (context port, RQ block, placement, scatter, ACK header, CQE).
+  // its ready (context port, RQ block, placement, scatter, ACK header, CQE); RQ block
+  // requests taken, their mean and largest cycles from taken to answered.
   longint unsigned p_cyc, p_req, p_reqw, p_ctxw, p_rqw, p_rplw, p_scrw, p_ackw, p_cqew;
+  longint unsigned p_rq_n, p_rq_sum, p_rq_max, p_walk_t;
+  longint unsigned p_pf_t[128];
   always_ff @(posedge clk) begin
     if (rst) begin
-      p_cyc  <= 0;
-      p_req  <= 0;
-      p_reqw <= 0;
-      p_ctxw <= 0;
-      p_rqw  <= 0;
-      p_rplw <= 0;
-      p_scrw <= 0;
-      p_ackw <= 0;
-      p_cqew <= 0;
+      p_cyc    <= 0;
+      p_req    <= 0;
+      p_reqw   <= 0;
+      p_ctxw   <= 0;
+      p_rqw    <= 0;
+      p_rplw   <= 0;
+      p_scrw   <= 0;
+      p_ackw   <= 0;
+      p_cqew   <= 0;
+      p_rq_n   <= 0;
+      p_rq_sum <= 0;
+      p_rq_max <= 0;
     end else begin
       p_cyc <= p_cyc + 1;
+      if (m_rreq_valid && m_rreq_ready) begin
+        if (m_rreq_tag[7]) p_pf_t[m_rreq_tag[6:0]] <= p_cyc;
+        else p_walk_t <= p_cyc;
+      end
+      if (s_rrsp_valid) begin
+        longint unsigned d;
+        d = p_cyc - (s_rrsp_tag[7] ? p_pf_t[s_rrsp_tag[6:0]] : p_walk_t);
+        p_rq_n   <= p_rq_n + 1;
+        p_rq_sum <= p_rq_sum + d;
+        if (d > p_rq_max) p_rq_max <= d;
+      end
       if (s_req_valid && s_req_ready) p_req <= p_req + 1;
       if (s_req_valid && !s_req_ready) p_reqw <= p_reqw + 1;
       if (m_ctx_req_valid && !m_ctx_req_ready) p_ctxw <= p_ctxw + 1;
@@ -406,16 +423,20 @@ module omr_resp_chk #(
       if (m_cqe_valid && !m_cqe_ready) p_cqew <= p_cqew + 1;
       if (p_cyc[13:0] == 14'h3fff && p_req != 0) begin
         $display(
-            "omr_resp_chk %m: cycle %0d: descriptors %0d (offered, not taken %0d); waits: ctx %0d rq block %0d rpl %0d scatter %0d ackhd %0d cqe %0d",
-            p_cyc, p_req, p_reqw, p_ctxw, p_rqw, p_rplw, p_scrw, p_ackw, p_cqew);
-        p_req  <= 0;
-        p_reqw <= 0;
-        p_ctxw <= 0;
-        p_rqw  <= 0;
-        p_rplw <= 0;
-        p_scrw <= 0;
-        p_ackw <= 0;
-        p_cqew <= 0;
+            "omr_resp_chk %m: cycle %0d: descriptors %0d (offered, not taken %0d); waits: ctx %0d rq block %0d rpl %0d scatter %0d ackhd %0d cqe %0d; RQ blocks %0d, %0.1f cycles mean, %0d max",
+            p_cyc, p_req, p_reqw, p_ctxw, p_rqw, p_rplw, p_scrw, p_ackw, p_cqew, p_rq_n,
+            (p_rq_n != 0) ? real'(p_rq_sum) / real'(p_rq_n) : 0.0, p_rq_max);
+        p_rq_n   <= 0;
+        p_rq_sum <= 0;
+        p_rq_max <= 0;
+        p_req    <= 0;
+        p_reqw   <= 0;
+        p_ctxw   <= 0;
+        p_rqw    <= 0;
+        p_rplw   <= 0;
+        p_scrw   <= 0;
+        p_ackw   <= 0;
+        p_cqew   <= 0;
       end
     end
   end

@@ -6,11 +6,11 @@
 // own queue; a barrier packet goes only when every older packet has gone, and no packet goes
 // before an older barrier; a record lands only for a held slot that asked and has none yet;
 // a slot is allocated only when free; the head is replaced only when free or taken; the
-// request FIFO never refuses a prefetch; no lane holds two queues or one queue two lanes.
+// request FIFO never refuses a prefetch; a packet moves to its queue's set-aside list only
+// when that list holds its queue's packets or it has no record yet.
 module omr_resp_eng_pf_chk #(
     parameter int QID_W = 15,
-    parameter int SLOTS = 16,
-    parameter int LANES = 4
+    parameter int SLOTS = 16
 ) (
     input logic                     clk,
     input logic                     rst,
@@ -27,15 +27,13 @@ module omr_resp_eng_pf_chk #(
     input logic                     hv_reg,
     input logic                     m_ready,
     input logic [$clog2(SLOTS)-1:0] hslot_reg,
-    input logic [        LANES-1:0] ln_busy,
-    input logic [  QID_W*LANES-1:0] ln_qid_flat,
-    input logic                     lane_open,
+    input logic                     move,
+    input logic                     move_hit,
+    input logic [$clog2(SLOTS)-1:0] mh_slot,
     input logic                     room,
     input logic                     mh_v,
     input logic                     mh_ok,
-    input logic                     mh_hit,
     input logic                     mh_bar,
-    input logic                     all_busy,
     input logic                     any_busy,
     input logic                     pf_v,
     input logic                     pf_r
@@ -119,36 +117,35 @@ module omr_resp_eng_pf_chk #(
         stamp[alloc] <= n_in;
         n_in         <= n_in + 1;
       end
-      for (int a = 0; a < LANES; a++) begin
-        for (int b = a + 1; b < LANES; b++) begin
-          a_lane_queue :
-          assert (!(ln_busy[a] && ln_busy[b] &&
-                                   ln_qid_flat[QID_W*a+:QID_W] == ln_qid_flat[QID_W*b+:QID_W]))
-          else $error("omr_resp_eng_pf_chk: lanes %0d and %0d hold the same queue", a, b);
-        end
+      if (move) begin
+        a_move :
+        assert (move_hit || !got[mh_slot] && need[mh_slot])
+        else
+          $error(
+              "omr_resp_eng_pf_chk: slot %0d set aside with its record, its queue's list empty",
+              mh_slot
+          );
       end
     end
   end
 
   // Occupancy tallies, printed every 16,384 cycles in which packets entered (for the reports,
-  // not checks): packets in and sent, cycles with every slot held, with every lane busy and
-  // the main head unable to open one, with a barrier waiting at the head, with the engine's
-  // head not taken, with a prefetch request not taken, and the mean cycles from a packet's
+  // not checks): packets in and sent, cycles with every slot held, with a barrier waiting at
+  // the head, with the engine's head not taken, with a prefetch request not taken, and the mean cycles from a packet's
   // arrival to its record.
-  longint unsigned t_cyc, t_in, t_sent, t_full, t_lanes, t_bar, t_hold, t_pfw, t_rec, t_recw;
+  longint unsigned t_cyc, t_in, t_sent, t_full, t_bar, t_hold, t_pfw, t_rec, t_recw;
   longint unsigned arr[SLOTS];
   always_ff @(posedge clk) begin
     if (rst) begin
-      t_cyc   <= 0;
-      t_in    <= 0;
-      t_sent  <= 0;
-      t_full  <= 0;
-      t_lanes <= 0;
-      t_bar   <= 0;
-      t_hold  <= 0;
-      t_pfw   <= 0;
-      t_rec   <= 0;
-      t_recw  <= 0;
+      t_cyc  <= 0;
+      t_in   <= 0;
+      t_sent <= 0;
+      t_full <= 0;
+      t_bar  <= 0;
+      t_hold <= 0;
+      t_pfw  <= 0;
+      t_rec  <= 0;
+      t_recw <= 0;
     end else begin
       t_cyc <= t_cyc + 1;
       if (push) begin
@@ -157,7 +154,6 @@ module omr_resp_eng_pf_chk #(
       end
       if (disp) t_sent <= t_sent + 1;
       if (!room) t_full <= t_full + 1;
-      if (mh_v && !mh_ok && !mh_hit && all_busy) t_lanes <= t_lanes + 1;
       if (mh_v && mh_bar && mh_ok && any_busy) t_bar <= t_bar + 1;
       if (hv_reg && !m_ready) t_hold <= t_hold + 1;
       if (pf_v && !pf_r) t_pfw <= t_pfw + 1;
@@ -167,36 +163,34 @@ module omr_resp_eng_pf_chk #(
       end
       if (t_cyc[13:0] == 14'h3fff && t_in != 0) begin
         $display(
-            "omr_resp_eng_pf_chk %m: cycle %0d: in %0d sent %0d, slots full %0d, lanes busy %0d, barrier %0d, head held %0d, prefetch waits %0d, record %0.1f cycles after arrival",
-            t_cyc, t_in, t_sent, t_full, t_lanes, t_bar, t_hold, t_pfw,
+            "omr_resp_eng_pf_chk %m: cycle %0d: in %0d sent %0d, slots full %0d, barrier %0d, head held %0d, prefetch waits %0d, record %0.1f cycles after arrival",
+            t_cyc, t_in, t_sent, t_full, t_bar, t_hold, t_pfw,
             (t_rec != 0) ? real'(t_recw) / real'(t_rec) : 0.0);
-        t_in    <= 0;
-        t_sent  <= 0;
-        t_full  <= 0;
-        t_lanes <= 0;
-        t_bar   <= 0;
-        t_hold  <= 0;
-        t_pfw   <= 0;
-        t_rec   <= 0;
-        t_recw  <= 0;
+        t_in   <= 0;
+        t_sent <= 0;
+        t_full <= 0;
+        t_bar  <= 0;
+        t_hold <= 0;
+        t_pfw  <= 0;
+        t_rec  <= 0;
+        t_recw <= 0;
       end
     end
   end
 
-  // Lanes opened, printed at the end (a tally for the reports, not a check).
+  // Set-aside lists started, printed at the end (a tally for the reports, not a check).
   always_ff @(posedge clk) begin
     if (rst) n_aside <= 0;
-    else if (lane_open) n_aside <= n_aside + 1;
+    else if (move && !move_hit) n_aside <= n_aside + 1;
   end
 
-  final $display("omr_resp_eng_pf_chk %m: lanes opened for set-aside packets %0d", n_aside);
+  final $display("omr_resp_eng_pf_chk %m: set-aside lists started %0d", n_aside);
 
 endmodule
 
 bind omr_resp_eng_pf omr_resp_eng_pf_chk #(
     .QID_W(QID_W),
-    .SLOTS(SLOTS),
-    .LANES(LANES)
+    .SLOTS(SLOTS)
 ) u_omr_resp_eng_pf_chk (
     .clk        (clk),
     .rst        (rst),
@@ -213,15 +207,13 @@ bind omr_resp_eng_pf omr_resp_eng_pf_chk #(
     .hv_reg     (hv_reg),
     .m_ready    (m_ready),
     .hslot_reg  (hslot_reg),
-    .ln_busy    (ln_busy),
-    .ln_qid_flat(ln_qid_flat),
-    .lane_open  (move && !any_hit),
+    .move       (move),
+    .move_hit   (any_hit),
+    .mh_slot    (mh_slot),
     .room       (room_reg),
     .mh_v       (mh_v),
     .mh_ok      (mh_ok),
-    .mh_hit     (any_hit),
     .mh_bar     (mh_bar),
-    .all_busy   (&ln_busy),
     .any_busy   (any_busy),
     .pf_v       (m_pf_valid),
     .pf_r       (m_pf_ready)

@@ -167,9 +167,8 @@ module omr_resp #(
   localparam integer FE_W = $clog2(FE_N);
   localparam integer TAG_IW = $clog2(CTX_TAGS);
   localparam integer RPLR_D = 8;
-  // Engine slots and set-aside lanes (Responder chapter, Receive-WQE prefetch and set-aside).
+  // Engine slots (Responder chapter, Receive-WQE prefetch and set-aside).
   localparam integer PF_SLOTS = 32;
-  localparam integer PF_LANES = 8;
   localparam integer TL_D = 16;
 
   // Event bits
@@ -737,8 +736,7 @@ module omr_resp #(
       .FE_N    (FE_N),
       .RPLR_D  (RPLR_D),
       .SRDC_DIR(SRDC_DIR),
-      .PF_SLOTS(PF_SLOTS),
-      .PF_LANES(PF_LANES)
+      .PF_SLOTS(PF_SLOTS)
   ) u_eng (
       .clk           (clk),
       .rst           (rst),

@@ -25,8 +25,7 @@ module omr_resp_eng #(
     parameter integer FE_N = 32,
     parameter integer RPLR_D = 8,
     parameter integer SRDC_DIR = 16,
-    parameter integer PF_SLOTS = 16,
-    parameter integer PF_LANES = 4
+    parameter integer PF_SLOTS = 16
 ) (
     input  wire                        clk,             // clock
     input  wire                        rst,             // synchronous reset, active high
@@ -305,7 +304,7 @@ module omr_resp_eng #(
       .QID_W(QID_W),
       .PK_W (PK_W),
       .SLOTS(PF_SLOTS),
-      .LANES(PF_LANES)
+      .FE_N (FE_N)
   ) u_pf (
       .clk        (clk),
       .rst        (rst),
@@ -313,6 +312,7 @@ module omr_resp_eng #(
       .s_ready    (s_pk_ready),
       .s_data     (pk_s_data),
       .s_qid      (s_pk_qid),
+      .s_fe       (s_pk_fe),
       .s_need     (pf_need),
       .s_bar      (pf_bar),
       .s_rq_idx   (pf_rq_idx),

@@ -1,25 +1,25 @@
 // omr_resp_eng_pf: receive-WQE prefetch and per-queue set-aside in front of the responder
 //   placement engine. A classified packet takes a slot of the packet store (RAM); one that
-//   needs its receive WQE (a reliable connection's Send, a Write with immediate at its end)
-//   queues its control block's request at once (m_pf, tag = slot), and the decoded block
-//   (omr_resp_eng_pre, here) lands in the record RAM at the slot. Packets go to the engine (m_) in
-//   classify order per queue: a packet whose block is not answered yet is set aside in one of
-//   LANES lanes (a FIFO of slots, one queue each), and so are its queue's later packets,
-//   while other queues' packets pass. A barrier packet (s_bar: Read, RQ flush, deferred-
-//   completion work) leaves only from the main FIFO's head with every lane empty, so it
-//   passes no packet and none passes it.
+//   needs its receive WQE (a Send, a raw frame, a Write with immediate at its end) queues its
+//   control block's request at once (m_pf, tag = slot), and the block, decoded by
+//   omr_resp_eng_pre (here), lands in the record RAM at the slot. Packets go to the engine (m_)
+//   in classify order per queue: a packet whose block is not answered yet is set aside in its
+//   queue's list (one per forwarding entry, linked through the slots), and so are its queue's
+//   later packets, while other queues' packets pass. A barrier packet (s_bar: Read, RQ flush,
+//   deferred-completion work) leaves only from the main FIFO's head with every list empty, so
+//   it passes no packet and none passes it.
 // Latency: a packet written in cycle t is on m_ in t+2 at the earliest (main FIFO head in
 //   t+1, store read); one packet per cycle to the engine.
 // Handshakes: s_ valid/ready (ready from registers); m_pf valid/ready (FIFO registers);
-//   s_rec without ready (one per slot that asked); m_ valid/ready with m_data and m_rec the
-//   RAM outputs, held until the next packet is read.
+//   s_blk without ready (one per slot that asked); m_ valid/ready with m_data and the record
+//   fields the RAM outputs, held until the next packet is read.
 `include "omr_defs.vh"
 
 module omr_resp_eng_pf #(
     parameter integer QID_W = 15,
     parameter integer PK_W  = 64,
     parameter integer SLOTS = 16,
-    parameter integer LANES = 4
+    parameter integer FE_N  = 32
 ) (
     input  wire                     clk,          // clock
     input  wire                     rst,          // synchronous reset, active high
@@ -28,6 +28,7 @@ module omr_resp_eng_pf #(
     output wire                     s_ready,      // taken (registers)
     input  wire [         PK_W-1:0] s_data,       // the packet's fields
     input  wire [        QID_W-1:0] s_qid,        // queue
+    input  wire [ $clog2(FE_N)-1:0] s_fe,         // its forwarding entry
     input  wire                     s_need,       // needs its receive WQE's control block
     input  wire                     s_bar,        // barrier: passes nothing, passed by nothing
     input  wire [             15:0] s_rq_idx,     // control block's RQ index
@@ -77,7 +78,7 @@ module omr_resp_eng_pf #(
 
   localparam integer SL_W = $clog2(SLOTS);
   localparam integer CN_W = $clog2(SLOTS + 1);
-  localparam integer LN_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam integer FE_W = $clog2(FE_N);
   localparam integer PF_W = QID_W + 16 + 16 + `OMR_ADDR_W + 5 + SL_W;
   // Decoded control block: refill error, SGE count too large, SGE count, block count, wrid;
   // SGE 0 key, address, piece length, overlap, end reached; SGE 1 end, key, address, offset
@@ -89,8 +90,8 @@ module omr_resp_eng_pf #(
     if (SLOTS < 2 || (1 << SL_W) != SLOTS) begin : g_bad_slots
       $error("omr_resp_eng_pf: SLOTS must be a power of two, at least 2");
     end
-    if (LANES < 2 || (1 << LN_W) != LANES) begin : g_bad_lanes
-      $error("omr_resp_eng_pf: LANES must be a power of two, at least 2");
+    if (FE_N < 2 || (1 << FE_W) != FE_N) begin : g_bad_fe_n
+      $error("omr_resp_eng_pf: FE_N must be a power of two, at least 2");
     end
     if (SLOTS > (1 << (`OMR_TAG_W - 1))) begin : g_bad_tag
       $error("omr_resp_eng_pf: a slot must fit the request tag below its top bit");
@@ -206,7 +207,7 @@ module omr_resp_eng_pf #(
   // set aside. At most SLOTS entries, one per held slot.
   // ------------------------------------------------------------------------------------------
   reg  [ SL_W-1:0] mq_slot_reg                         [0:SLOTS-1];
-  reg  [QID_W-1:0] mq_qid_reg                          [0:SLOTS-1];
+  reg  [ FE_W-1:0] mq_fe_reg                           [0:SLOTS-1];
   reg  [SLOTS-1:0] mq_bar_reg;
   reg  [ SL_W-1:0] mq_rd_reg;
   reg  [ SL_W-1:0] mq_wr_reg;
@@ -215,14 +216,14 @@ module omr_resp_eng_pf #(
 
   wire             mh_v = (mq_cnt_reg != {CN_W{1'b0}});
   wire [ SL_W-1:0] mh_slot = mq_slot_reg[mq_rd_reg];
-  wire [QID_W-1:0] mh_qid = mq_qid_reg[mq_rd_reg];
+  wire [ FE_W-1:0] mh_fe = mq_fe_reg[mq_rd_reg];
   wire             mh_bar = mq_bar_reg[mq_rd_reg];
   wire             mh_ok = ok[mh_slot];
 
   always @(posedge clk) begin
     if (push) begin
       mq_slot_reg[mq_wr_reg] <= alloc;
-      mq_qid_reg[mq_wr_reg]  <= s_qid;
+      mq_fe_reg[mq_wr_reg]   <= s_fe;
       mq_bar_reg[mq_wr_reg]  <= s_bar;
     end
   end
@@ -248,105 +249,69 @@ module omr_resp_eng_pf #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Lanes: a lane holds the set-aside packets of one queue in classify order (a lane with a
-  // packet is busy; its queue is then compared with the main FIFO's head).
+  // Set-aside lists: one per forwarding entry (a queue with packets inside the unit keeps its
+  // entry while any of them is here), linked through the slots in classify order.
   // ------------------------------------------------------------------------------------------
-  reg     [       SL_W-1:0] ln_slot_reg                                    [0:LANES*SLOTS-1];
-  reg     [      QID_W-1:0] ln_qid_reg                                     [      0:LANES-1];
-  reg     [       SL_W-1:0] ln_rd_reg                                      [      0:LANES-1];
-  reg     [       SL_W-1:0] ln_wr_reg                                      [      0:LANES-1];
-  reg     [       CN_W-1:0] ln_cnt_reg                                     [      0:LANES-1];
-  reg     [      LANES-1:0] ln_busy;
-  reg     [      LANES-1:0] ln_hit;  // busy with the main head's queue
-  reg     [      LANES-1:0] ln_ok;  // its head packet can go to the engine
-  reg     [       SL_W-1:0] ln_head                                        [      0:LANES-1];
-  reg     [QID_W*LANES-1:0] ln_qid_flat;  // lane queues, for the checker
-  integer                   li;
+  reg [SL_W-1:0] nx_reg[0:SLOTS-1];  // next slot of the same list
+  reg [SL_W-1:0] lh_reg[0:FE_N-1];  // list head (oldest)
+  reg [SL_W-1:0] lt_reg[0:FE_N-1];  // list tail (newest)
+  reg [CN_W-1:0] lc_reg[0:FE_N-1];  // packets in the list
+  reg [FE_N-1:0] lb;  // list not empty
+  reg [FE_N-1:0] lok;  // its head packet can go to the engine
+  integer li;
 
   always @* begin
-    for (li = 0; li < LANES; li = li + 1) begin
-      ln_qid_flat[QID_W*li+:QID_W] = ln_qid_reg[li];
-      ln_busy[li]                  = (ln_cnt_reg[li] != {CN_W{1'b0}});
-      ln_head[li]                  = ln_slot_reg[{li[LN_W-1:0], ln_rd_reg[li]}];
-      ln_hit[li]                   = ln_busy[li] && (ln_qid_reg[li] == mh_qid);
-      ln_ok[li]                    = ln_busy[li] && ok[ln_head[li]];
+    for (li = 0; li < FE_N; li = li + 1) begin
+      lb[li]  = (lc_reg[li] != {CN_W{1'b0}});
+      lok[li] = lb[li] && ok[lh_reg[li]];
     end
   end
 
-  // The lane of the head's queue, and the lowest idle lane.
-  reg     [LN_W-1:0] hit_idx;
-  reg     [LN_W-1:0] idle_idx;
-  integer            hi;
-
-  always @* begin
-    hit_idx  = {LN_W{1'b0}};
-    idle_idx = {LN_W{1'b0}};
-    for (hi = LANES - 1; hi >= 0; hi = hi - 1) begin
-      if (ln_hit[hi]) begin
-        hit_idx = hi[LN_W-1:0];
-      end
-      if (!ln_busy[hi]) begin
-        idle_idx = hi[LN_W-1:0];
-      end
-    end
-  end
-
-  // Lane heads go first (each is older than the main head), round robin among them.
-  reg     [LN_W-1:0] rr_reg;
-  reg     [LN_W-1:0] pick;
-  reg     [LN_W-1:0] pj;
+  // List heads go first (each is older than the main head), round robin among them.
+  reg     [FE_W-1:0] rr_reg;
+  reg     [FE_W-1:0] pick;
+  reg     [FE_W-1:0] pj;
   integer            pk;
 
   always @* begin
     pick = rr_reg;
-    for (pk = LANES - 1; pk >= 0; pk = pk - 1) begin
-      pj = rr_reg + pk[LN_W-1:0];
-      if (ln_ok[pj]) begin
+    for (pk = FE_N - 1; pk >= 0; pk = pk - 1) begin
+      pj = rr_reg + pk[FE_W-1:0];
+      if (lok[pj]) begin
         pick = pj;
       end
     end
   end
 
   // ------------------------------------------------------------------------------------------
-  // Decisions: one packet to the engine and one packet moved from the main FIFO to a lane
+  // Decisions: one packet to the engine and one packet moved from the main FIFO to a list
   // ------------------------------------------------------------------------------------------
-  wire any_busy = |ln_busy;
-  wire any_hit = |ln_hit;
-  wire any_idle = !(&ln_busy);
+  wire any_busy = |lb;
+  wire any_hit = lb[mh_fe];
   wire hd_room = !hv_reg || m_ready;
-  wire disp_lane = hd_room && (|ln_ok);
-  wire disp_main = hd_room && !(|ln_ok) && mh_v && !any_hit && mh_ok && (!mh_bar || !any_busy);
-  // A packet of a queue with a lane follows it there; a packet whose block is not answered
-  // opens a lane for its queue. A barrier does neither: it waits at the head.
-  wire move = mh_v && !mh_bar && (any_hit || (!mh_ok && any_idle));
-  wire [LN_W-1:0] move_lane = any_hit ? hit_idx : idle_idx;
+  wire disp_lane = hd_room && (|lok);
+  wire disp_main = hd_room && !(|lok) && mh_v && !any_hit && mh_ok && (!mh_bar || !any_busy);
+  // A packet of a queue with a list follows it there; a packet whose block is not answered
+  // starts its queue's list. A barrier does neither: it waits at the head.
+  wire move = mh_v && !mh_bar && (any_hit || !mh_ok);
   wire disp = disp_lane || disp_main;
-  wire [SL_W-1:0] disp_slot = disp_lane ? ln_head[pick] : mh_slot;
+  wire [SL_W-1:0] disp_slot = disp_lane ? lh_reg[pick] : mh_slot;
 
   assign mq_pop = disp_main || move;
 
   integer lu;
   always @(posedge clk) begin
     if (rst) begin
-      for (lu = 0; lu < LANES; lu = lu + 1) begin
-        ln_rd_reg[lu]  <= {SL_W{1'b0}};
-        ln_wr_reg[lu]  <= {SL_W{1'b0}};
-        ln_cnt_reg[lu] <= {CN_W{1'b0}};
+      for (lu = 0; lu < FE_N; lu = lu + 1) begin
+        lc_reg[lu] <= {CN_W{1'b0}};
       end
-      rr_reg <= {LN_W{1'b0}};
+      rr_reg <= {FE_W{1'b0}};
     end else begin
-      for (lu = 0; lu < LANES; lu = lu + 1) begin
-        if (move && move_lane == lu[LN_W-1:0]) begin
-          ln_wr_reg[lu] <= ln_wr_reg[lu] + 1'b1;
-        end
-        if (disp_lane && pick == lu[LN_W-1:0]) begin
-          ln_rd_reg[lu] <= ln_rd_reg[lu] + 1'b1;
-        end
-        if ((move && move_lane == lu[LN_W-1:0]) && !(disp_lane && pick == lu[LN_W-1:0])) begin
-          ln_cnt_reg[lu] <= ln_cnt_reg[lu] + 1'b1;
-        end else if (!(move && move_lane == lu[LN_W-1:0]) &&
-                     (disp_lane && pick == lu[LN_W-1:0])) begin
-          ln_cnt_reg[lu] <= ln_cnt_reg[lu] - 1'b1;
+      for (lu = 0; lu < FE_N; lu = lu + 1) begin
+        if ((move && mh_fe == lu[FE_W-1:0]) && !(disp_lane && pick == lu[FE_W-1:0])) begin
+          lc_reg[lu] <= lc_reg[lu] + 1'b1;
+        end else if (!(move && mh_fe == lu[FE_W-1:0]) && (disp_lane && pick == lu[FE_W-1:0])) begin
+          lc_reg[lu] <= lc_reg[lu] - 1'b1;
         end
       end
       if (disp_lane) begin
@@ -355,11 +320,26 @@ module omr_resp_eng_pf #(
     end
   end
 
+  // Links: an append writes the old tail's next (or starts the list), a take moves the head to
+  // its next; when the list's only packet leaves in the cycle one is appended, the appended
+  // one is the new head (its link is not written yet).
+  wire    take_lane = disp_lane;
+  wire    last_one = (lc_reg[pick] == {{(CN_W - 1) {1'b0}}, 1'b1});
+  integer lw;
   always @(posedge clk) begin
-    if (move) begin
-      ln_slot_reg[{move_lane, ln_wr_reg[move_lane]}] <= mh_slot;
-      if (!any_hit) begin
-        ln_qid_reg[move_lane] <= mh_qid;
+    if (move && any_hit && !(take_lane && pick == mh_fe && last_one)) begin
+      nx_reg[lt_reg[mh_fe]] <= mh_slot;
+    end
+    for (lw = 0; lw < FE_N; lw = lw + 1) begin
+      if (move && mh_fe == lw[FE_W-1:0]) begin
+        lt_reg[lw] <= mh_slot;
+        if (!any_hit || (take_lane && pick == lw[FE_W-1:0] && last_one)) begin
+          lh_reg[lw] <= mh_slot;
+        end else if (take_lane && pick == lw[FE_W-1:0]) begin
+          lh_reg[lw] <= nx_reg[lh_reg[lw]];
+        end
+      end else if (take_lane && pick == lw[FE_W-1:0]) begin
+        lh_reg[lw] <= nx_reg[lh_reg[lw]];
       end
     end
   end
@@ -487,10 +467,6 @@ module omr_resp_eng_pf #(
       .rd_data(m_rec)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The lanes' queues, flat, are read by the bound checker only.
-  wire unused_qid_flat = &{1'b0, ln_qid_flat};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign m_valid = hv_reg;
   assign m_has_rec = hneed_reg;

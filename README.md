@@ -137,7 +137,7 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   placement, Send and Write with immediate into receive WQEs (each packet's receive-WQE
   control block requested as it leaves classification, up to 32 in flight, decoded on arrival
   and placed one SGE per cycle; a packet whose block is not answered yet set aside with its
-  queue's later packets in one of eight lanes while other queues' packets pass; Reads, RQ
+  queue's later packets in its queue's list while other queues' packets pass; Reads, RQ
   flushes and deferred-completion work keep their place among all packets), receive CQEs, NAK access, RNR NAK
   with the queue's RNR timer code, opcode-sequence checks (NAK invalid), ACK coalescing by count
   (`ACK_EVERY`) and by timer (`ACK_TIMER`; an expired held ACK goes before every other ACK
@@ -276,7 +276,7 @@ Each figure names the make target that measured it; targets are the requirements
 | one-packet 64-byte signaled Writes, 64 and 256 QPs x 8, WQEs in DRAM, MACs always ready, an ACK per message: ACKs dropped by A's RX parser | none (no ACK dropped at the block's own frame rate) | 0 and 0 (3.841 and 3.840 core cycles per frame, no retransmit timeout) | `make test TESTS='rc_ack_rate_*'` |
 | the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | boot-25g: 8 of 520 (missed; 128 expiries); enclosure-100g (no idle cycle between RX frames): 9 of 2,123 (missed; 15 before this revision's admission change) | `make test TESTS='rc_ack_idle_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 3.840 (met; no RX drop): three 512-bit beats per frame at one beat per `mac_clk` cycle is the port's own rate, 3.84 core cycles | `make test TESTS='rc_perf_rate_enc'` |
-| 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 12.815 cycles per request descriptor taken at B with the engine's prefetch at 16 slots and 4 lanes (missed; B's RX parser dropped 1,139 frames, resent by Go-Back-N; all 2,304 CQEs matched); 42.500 before the prefetch; 32 slots and 8 lanes not measured yet | `make test TESTS='rc_perf_send_enc'` |
+| 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 12.815 cycles per request descriptor taken at B with the engine's prefetch at 16 slots and four set-aside lanes (missed; B's RX parser dropped 1,139 frames, resent by Go-Back-N; all 2,304 CQEs matched), 13.184 at 32 slots and eight lanes; 42.500 before the prefetch; the set-aside lists per forwarding entry not measured yet | `make test TESTS='rc_perf_send_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
 | a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 0.000% (met, per-QP release with frame handles) | `make test TESTS='rc_cold_key_idle_enc'` |
 | four key walks of 200 to 3,000 cycles while 32 QPs send 4 KB Writes: those QPs' TX idle over the walks; every frame's payload against its header | under 3% (the test's, after the architecture's figure); no mismatch | 21.640% (missed: the walking frames hold TX buffer credits); 132 frames, no mismatch | `make test TESTS='rc_cold_key_frames_enc'` |
@@ -461,8 +461,8 @@ Weaknesses found by reasoning or probes
 - Responder placement engine: the continuation blocks of a receive WQE of more than two SGEs,
   and the WQE of a raw frame whose guessed index was wrong, are read one block at a time with
   every packet behind waiting; a Read, an RQ flush or deferred-completion work waits at the
-  engine's head until every set-aside packet has gone, and with eight lanes busy a ninth
-  waiting queue stops the engine's intake (*Responder*, Receive-WQE prefetch and set-aside).
+  engine's head until every set-aside packet has gone (*Responder*, Receive-WQE prefetch and
+  set-aside).
 - `omr_resp.v`, `omr_retx.v` and `omr_seg_ctl.v` are past the coding standard's size (mostly
   ports and wiring in the first two).
 - Responder ACK latency: about 20 core cycles from the RX descriptor to the ACK descriptor on a
