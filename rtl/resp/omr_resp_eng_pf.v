@@ -323,9 +323,10 @@ module omr_resp_eng_pf #(
   // Links: an append writes the old tail's next (or starts the list), a take moves the head to
   // its next; when the list's only packet leaves in the cycle one is appended, the appended
   // one is the new head (its link is not written yet).
-  wire    take_lane = disp_lane;
-  wire    last_one = (lc_reg[pick] == {{(CN_W - 1) {1'b0}}, 1'b1});
-  integer lw;
+  wire               take_lane = disp_lane;
+  wire               last_one = (lc_reg[pick] == {{(CN_W - 1) {1'b0}}, 1'b1});
+  wire    [SL_W-1:0] pick_next = nx_reg[lh_reg[pick]];  // the taken list's new head
+  integer            lw;
   always @(posedge clk) begin
     if (move && any_hit && !(take_lane && pick == mh_fe && last_one)) begin
       nx_reg[lt_reg[mh_fe]] <= mh_slot;
@@ -336,10 +337,10 @@ module omr_resp_eng_pf #(
         if (!any_hit || (take_lane && pick == lw[FE_W-1:0] && last_one)) begin
           lh_reg[lw] <= mh_slot;
         end else if (take_lane && pick == lw[FE_W-1:0]) begin
-          lh_reg[lw] <= nx_reg[lh_reg[lw]];
+          lh_reg[lw] <= pick_next;
         end
       end else if (take_lane && pick == lw[FE_W-1:0]) begin
-        lh_reg[lw] <= nx_reg[lh_reg[lw]];
+        lh_reg[lw] <= pick_next;
       end
     end
   end
