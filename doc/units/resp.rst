@@ -84,16 +84,14 @@ Packets flow through six stages in one order from classification on::
    entries, in the order it takes packets: classify order per queue, other queues' packets
    passing a packet whose receive WQE has not been answered yet (Receive-WQE prefetch and
    set-aside). ``omr_resp_eng_pf`` holds the packets in a slot RAM, queues each one's
-   receive-WQE control-block request as it arrives from classify, and chooses the next
-   packet; ``omr_resp_eng_pre`` (inside it) decodes an arriving control block into the slot's record (SGE
-   count, wrid, and the pieces of SGEs 0 and 1). The state machine is in ``omr_resp_eng``:
+   receive-WQE control-block request as it arrives from classify, and chooses the next packet;
+   ``omr_resp_eng_pre`` (inside it) decodes an arriving control block into the slot's record
+   (SGE count, wrid, and the pieces of SGEs 0 and 1). The state machine is in ``omr_resp_eng``:
    Writes take one cycle, a Send or raw frame one cycle plus one per SGE of its control block
-   placed; the SGEs of continuation blocks (and a raw frame whose WQE index was guessed
-   wrong) take the walk of ``omr_resp_eng_walk``
-   (blocks read one at a time from the descriptor cache, each SGE's overlap computed one
-   phase per strobe);
-   ``omr_resp_eng_req`` holds the block-request and placement-request output registers and the
-   placement-result credits.
+   placed; the SGEs of continuation blocks (and a raw frame whose WQE index was guessed wrong)
+   take the walk of ``omr_resp_eng_walk`` (blocks read one at a time from the descriptor cache,
+   each SGE's overlap computed one phase per strobe); ``omr_resp_eng_req`` holds the
+   block-request and placement-request output registers and the placement-result credits.
 
 ``omr_resp_scr`` (scatter)
    Pairs the key unit's pieces with the request-info entries and issues one DMA scatter per
@@ -1362,78 +1360,75 @@ select.
 Checkers
 --------
 
-``dv/checkers/omr_resp_chk.sv`` (ports: channel rules both ways, context requests only READ or
-a responder-group WRITE, response channels only while requests are outstanding, ACK
-descriptors header-only, CQE SEQ already issued, read-path outputs held until taken, at most four scatter
-errors unreported) and one checker per stage (``omr_resp_adm_chk``: READ only with an empty write
-queue; ``_fwd_chk``: one-hot match, writes to valid entries; ``_cls_chk``: tag FIFO never
-full, held payload, the selective-repeat rules of Selective repeat (placement out of order only
-as the table allows, EPSN advance by the whole run, Read advance by its PSN count and run, a
-deferred-completion record decided only for a message end out of order with a credit, a slot and
-no later record of its queue, the count of completions a packet releases equal to the recorded
-ends its advance passes, counted by the checker with a loop over the end bitmap, and RMSN
-moving by that count plus the packet's own end); ``_eng_chk``: blocks of the walk only while awaited (a packet's WQE block or a released Write
-with immediate's control block), pushes only with room, pieces of a decoded control block
-only in their state and for an SGE the WQE has; ``_eng_req_chk``: credits, one walk block
-request at a time; ``_eng_pf_chk`` (prefetch and set-aside, its own model of the slots:
-held, sent, queue, barrier flag, block asked and landed, arrival order): a packet sent to the
-engine once, after its block when it asked for one, never before an older packet of its
-queue, a barrier never passing or passed by an older packet, a block landing only for a held
-slot that asked and has none yet, allocation only of a free slot, the head replaced only when
-free or taken, no prefetch refused by the request FIFO, a packet moved into its queue's list
-only when the list holds packets or its record has not landed; it prints the number of lists
-started and, every 16,384 cycles, occupancy and stall tallies (for diagnosis, no check); ``omr_resp_chk`` at the ports: the walk's block requests
-at most one outstanding and each of its blocks answering one, a prefetched block only for a
-tag requested and unanswered, and no prefetch tag reused before its block; ``_scr_chk``: piece FIFO never full, one
-release per frame, scatter-error report FIFO never full at a push; ``_tail_chk``: paired
-retirement, suppressed packets silent, a record appended only while the pool takes it, no
-retirement while the release walker runs, no released record lost in its buffer; ``_ackt_chk``: descriptors offered only when taken,
-one entry per queue, output held until taken, a held entry sent within its bound of ACK
-coalescing (``max(cfg_ack_timer, 7)``, or the timer's largest value plus 7 when it changed
-over the entry's life) not counting cycles with the output FIFO full, and per queue the PSN
-of each ACK not before the previous ACK's). Read path: ``omr_resp_rdt_chk``
-(its own model of every queue's list: entries in arrival order with their PSN ranges, fill
-counts, refusal flags and flushed count, and of every queue's jobs in order, each with its
-entry, the fill it was made for and its kind, updated at each operation's D; against it, the
-queue-table row D decides on, after forwarding: head, tail, entries, live entries, jobs
-outstanding and refusal flag; each duplicate's walk result, the model's newest live entry
-holding the PSN; each new Read's and each duplicate's decision by the Window rule (a
-duplicate: replay, drop at two jobs, drop before the oldest live entry, else refuse);
-allocation only of an entry no queue holds, recycle only of the queue's oldest entry, a
-replay only below two jobs on its entry, each done report its queue's oldest job, each job
-offered to the generator its queue's oldest and marked abandoned exactly when made for an
-earlier fill; no overflow of the per-queue job FIFOs or the run FIFO, at most one push into
-the run FIFO per cycle from its three sources (a dequeued job, a
-push of D, a put-back job), refusals held until taken; refusal order: a NAK sent at once only for a
-queue with no entry and withheld only for a queue with one, at most one deferred refusal per
-queue, and a deferred refusal's job done only after as many done reports of its queue as the
-queue had jobs outstanding when it was deferred; a tail NAK sent now only for a queue with no
-entry, deferred only for a queue with an entry and no deferred refusal, on its newest entry,
-dropped otherwise, its job never offered to the generator), ``omr_resp_nakq_chk`` (ACK-class
+``dv/checkers/omr_resp_chk.sv`` (ports: channel rules both ways, context requests only READ or a
+responder-group WRITE, response channels only while requests are outstanding, ACK descriptors
+header-only, CQE SEQ already issued, read-path outputs held until taken, at most four scatter
+errors unreported; the walk's block requests at most one outstanding and each of its blocks
+answering one, a prefetched block only for a tag requested and unanswered, no prefetch tag reused
+before its block; it prints, every 16,384 cycles, port tallies and the RQ block round trip, for
+diagnosis, no check) and one checker per stage (``omr_resp_adm_chk``: READ only with an empty write
+queue; ``_fwd_chk``: one-hot match, writes to valid entries; ``_cls_chk``: tag FIFO never full,
+held payload, the selective-repeat rules of Selective repeat (placement out of order only as the
+table allows, EPSN advance by the whole run, Read advance by its PSN count and run, a
+deferred-completion record decided only for a message end out of order with a credit, a slot and no
+later record of its queue, the count of completions a packet releases equal to the recorded ends
+its advance passes, counted by the checker with a loop over the end bitmap, and RMSN moving by that
+count plus the packet's own end); ``_eng_chk``: blocks of the walk only while awaited (a packet's
+WQE block or a released Write with immediate's control block), pushes only with room, pieces of a
+decoded control block only in their state and for an SGE the WQE has (it prints engine tallies
+every 16,384 cycles); ``_eng_req_chk``: credits, one walk block request at a time; ``_eng_pf_chk``
+(prefetch and set-aside, its own model of the slots: held, sent, queue, barrier flag, block asked
+and landed, arrival order): a packet sent to the engine once, after its block when it asked for
+one, never before an older packet of its queue, a barrier never passing or passed by an older
+packet, a block landing only for a held slot that asked and has none yet, allocation only of a free
+slot, the head replaced only when free or taken, no prefetch refused by the request FIFO, a packet
+moved into its queue's list only when the list holds packets or its record has not landed; it
+prints the number of lists started and, every 16,384 cycles, occupancy and stall tallies (for
+diagnosis, no check); ``_scr_chk``: piece FIFO never full, one release per frame, scatter-error
+report FIFO never full at a push; ``_tail_chk``: paired retirement, suppressed packets silent, a
+record appended only while the pool takes it, no retirement while the release walker runs, no
+released record lost in its buffer; ``_ackt_chk``: descriptors offered only when taken, one entry
+per queue, output held until taken, a held entry sent within its bound of ACK coalescing
+(``max(cfg_ack_timer, 7)``, or the timer's largest value plus 7 when it changed over the entry's
+life) not counting cycles with the output FIFO full, and per queue the PSN of each ACK not before
+the previous ACK's). Read path: ``omr_resp_rdt_chk`` (its own model of every queue's list: entries
+in arrival order with their PSN ranges, fill counts, refusal flags and flushed count, and of every
+queue's jobs in order, each with its entry, the fill it was made for and its kind, updated at each
+operation's D; against it, the queue-table row D decides on, after forwarding: head, tail, entries,
+live entries, jobs outstanding and refusal flag; each duplicate's walk result, the model's newest
+live entry holding the PSN; each new Read's and each duplicate's decision by the Window rule (a
+duplicate: replay, drop at two jobs, drop before the oldest live entry, else refuse); allocation
+only of an entry no queue holds, recycle only of the queue's oldest entry, a replay only below two
+jobs on its entry, each done report its queue's oldest job, each job offered to the generator its
+queue's oldest and marked abandoned exactly when made for an earlier fill; no overflow of the
+per-queue job FIFOs or the run FIFO, at most one push into the run FIFO per cycle from its three
+sources (a dequeued job, a push of D, a put-back job), refusals held until taken; refusal order: a
+NAK sent at once only for a queue with no entry and withheld only for a queue with one, at most one
+deferred refusal per queue, and a deferred refusal's job done only after as many done reports of
+its queue as the queue had jobs outstanding when it was deferred; a tail NAK sent now only for a
+queue with no entry, deferred only for a queue with an entry and no deferred refusal, on its newest
+entry, dropped otherwise, its job never offered to the generator), ``omr_resp_nakq_chk`` (ACK-class
 output and the offer to the table held until taken, decisions and job turns only for slots the
 table holds, a slot's descriptor always a NAK access, invalid or operational and a passed one
-never, response frames returned never above those issued and fewer than 1,024 in flight, Reads
-in the release FIFO by the counts within 0 to 8, every held NAK sent, dropped or still held;
-it prints the counts at the end), ``omr_resp_rfq_chk`` (a refusal taken only
-with room in the report buffer and, when its NAK is sent, the descriptor buffer, both outputs
-held until taken, the descriptor a NAK invalid without payload, the code
-``OMR_ERR_REM_INV``, one report per refusal and one descriptor per refusal taken with its
-NAK) and ``omr_resp_rrg_chk`` (response-class blocks outstanding,
-counted from the descriptors with the TX frame builder's formula, never above
-``RSP_CREDITS`` and never negative; one ``m_rrd`` request per read-response descriptor, in
-order, with its PAYLEN; descriptors are read responses, NAK access or NAK invalid (a deferred
-refusal); every
-piece end on the gather response stream finds an issued packet; each refused packet queued,
-merged or dropped, offered to the refusal queue only when it takes it and dropped only when
-it is full; no packet issued for a job marked to end; channel rules on its outputs). Unit
-benches written with the design (``dv/unit/resp``, not independent tests: stimulus for these
-checkers with checks of their own): ``rdt_*`` (the table; also directed duplicates of known
-outcome: copies of a recycled Read at depth 1 across the PSN wrap dropped, a copy of the held
-Read replayed, a PSN after it refused, and on a queue below its depth a PSN before all its
-Reads dropped), ``rrg_*`` (the generator: key
-refusals mid-Read at random times, abandoned jobs, each refused Read's NAK access, no packet
-after a job's stop) and ``ackt_*`` (the ACK timer at timers 1, 5, 64 and 1,024: its bound,
-send-now order, no held ACK lost).
+never, response frames returned never above those issued and fewer than 1,024 in flight, Reads in
+the release FIFO by the counts within 0 to 8, every held NAK sent, dropped or still held; it prints
+the counts at the end), ``omr_resp_rfq_chk`` (a refusal taken only with room in the report buffer
+and, when its NAK is sent, the descriptor buffer, both outputs held until taken, the descriptor a
+NAK invalid without payload, the code ``OMR_ERR_REM_INV``, one report per refusal and one
+descriptor per refusal taken with its NAK) and ``omr_resp_rrg_chk`` (response-class blocks
+outstanding, counted from the descriptors with the TX frame builder's formula, never above
+``RSP_CREDITS`` and never negative; one ``m_rrd`` request per read-response descriptor, in order,
+with its PAYLEN; descriptors are read responses, NAK access or NAK invalid (a deferred refusal);
+every piece end on the gather response stream finds an issued packet; each refused packet queued,
+merged or dropped, offered to the refusal queue only when it takes it and dropped only when it is
+full; no packet issued for a job marked to end; channel rules on its outputs). Unit benches written
+with the design (``dv/unit/resp``, not independent tests: stimulus for these checkers with checks
+of their own): ``rdt_*`` (the table; also directed duplicates of known outcome: copies of a
+recycled Read at depth 1 across the PSN wrap dropped, a copy of the held Read replayed, a PSN after
+it refused, and on a queue below its depth a PSN before all its Reads dropped), ``rrg_*`` (the
+generator: key refusals mid-Read at random times, abandoned jobs, each refused Read's NAK access,
+no packet after a job's stop) and ``ackt_*`` (the ACK timer at timers 1, 5, 64 and 1,024: its
+bound, send-now order, no held ACK lost).
 
 Not built
 ---------

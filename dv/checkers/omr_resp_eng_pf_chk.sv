@@ -131,8 +131,8 @@ module omr_resp_eng_pf_chk #(
 
   // Occupancy tallies, printed every 16,384 cycles in which packets entered (for the reports,
   // not checks): packets in and sent, cycles with every slot held, with a barrier waiting at
-  // the head, with the engine's head not taken, with a prefetch request not taken, and the mean cycles from a packet's
-  // arrival to its record.
+  // the head, with the engine's head not taken, with a prefetch request not taken, and the
+  // mean cycles from a packet's arrival to its record.
   longint unsigned t_cyc, t_in, t_sent, t_full, t_bar, t_hold, t_pfw, t_rec, t_recw;
   longint unsigned arr[SLOTS];
   always_ff @(posedge clk) begin

@@ -194,8 +194,8 @@ module omr_resp_eng #(
   localparam [3:0] E_FAST = 4'd14;
   localparam integer DIR_W = $clog2(SRDC_DIR);
   localparam integer PK_W = `OMR_SRDC_WIM_CW + `OMR_SRDC_WIM_LW + 16 +
-      DIR_W + 1 + 8 + 1 + 16 + 2 + 16 + 1 + 2 + 2 + 1 + QID_W + FE_W + 8 + 24 + 4 + 64 + 96 + 26 + RXH_W + 1 +
-      1 + 1 + 24 + 8 + 24 + 1 + 16 + 1 + 144 + 16 + 16 + 48 + 5 + 16 + 8;
+      DIR_W + 1 + 8 + 1 + 16 + 2 + 16 + 1 + 2 + 2 + 1 + QID_W + FE_W + 8 + 24 + 4 + 64 + 96 + 26 +
+      RXH_W + 1 + 1 + 1 + 24 + 8 + 24 + 1 + 16 + 1 + 144 + 16 + 16 + 48 + 5 + 16 + 8;
 
   generate
     if (FE_N > 255) begin : g_bad_fe_n
@@ -990,7 +990,9 @@ module omr_resp_eng #(
   wire rpl_rdc = rpl_from_rdc0 || rpl_from_rdc1;
   // A piece of the decoded control block: SGE 0's starts at the payload's message offset.
   wire [`OMR_KEY_W-1:0] f_key = fk_reg ? r_key1 : r_key0;
-  wire [ `OMR_VA_W-1:0] f_va = (fk_reg ? r_addr1 : r_addr0) + {32'd0, fk_reg ? r_offin1 : h_send_off};
+  wire [`OMR_VA_W-1:0] f_va_base = fk_reg ? r_addr1 : r_addr0;
+  wire [31:0] f_va_off = fk_reg ? r_offin1 : h_send_off;
+  wire [`OMR_VA_W-1:0] f_va = f_va_base + {32'd0, f_va_off};
   wire [12:0] f_len = fk_reg ? r_plen1 : r_plen0;
   wire [`OMR_KEY_W-1:0] rpl_key = (rpl_from_write || rpl_rdc) ? h_rkey :
       (rpl_from_fast ? f_key : pc_key);

@@ -4,10 +4,10 @@
 //   before an earlier packet's context write landed uses the newer state, not the read data.
 // Fields per entry: qid and a count of packets in flight (admission/tail); classify state
 //   (EPSN, NAK_SENT, OPSEQ, SR bitmap, ACK_PEND, RMSN, the WQE index of message RMSN, messages
-//   completed by classify) with a state-valid bit; engine state (speculative RQ consumer index, messages applied); the
-//   committed RQ consumer index written by the tail when a message completes without error
-//   (the value written to the context and the start of an RQ flush); the queue-failed bit set
-//   by the scatter stage. Each group has one writer.
+//   completed by classify) with a state-valid bit; engine state (speculative RQ consumer
+//   index, messages applied); the committed RQ consumer index written by the tail when a
+//   message completes without error (the value written to the context and the start of an RQ
+//   flush); the queue-failed bit set by the scatter stage. Each group has one writer.
 // Lookup: the admission stage compares a qid with every valid entry (FE_N comparators, flops,
 //   no RAM) and gets the hit index or the lowest free index. An entry is freed when its count
 //   returns to zero; a lookup in that cycle still sees it valid and hits, so a packet admitted
