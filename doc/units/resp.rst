@@ -666,11 +666,13 @@ Sizing, against the architecture's figure of one 64-byte Send per 5 core_clk cyc
    register 2, the RQ array's 3, decode 2), so about two packets wait on hits at that rate. A
    refill from DRAM holds every packet of its queue that arrives meanwhile: at one Send per
    3.84 cycles (64-byte frames at the port's rate) and a refill answered about 40 cycles after
-   its request (the *DMA engine*'s read path on a 20-cycle memory), about a dozen packets wait.
-   The 32 slots equal the unit's bound of 32 packets (forwarding entries), the outer limit;
-   beyond it the RX buffer absorbs the wait. The RQ array's 16 pending requests bound the
-   refills the descriptor cache holds at once; its refused requests wait in the request FIFO.
-   Measured figures: Latency and throughput.
+   its request (the sizing's assumption for the *DMA engine*'s read path on a 20-cycle memory),
+   about a dozen packets wait. The 32 slots equal the unit's bound of 32 packets (forwarding
+   entries), the outer limit; beyond it the RX buffer absorbs the wait. The RQ array's 16
+   pending requests bound the refills the descriptor cache holds at once; its refused requests
+   wait in the request FIFO. At the top level the refill took far longer than assumed (139
+   cycles on average, Latency and throughput), and the bound of 32 packets, not the engine,
+   then sets the Send rate.
 
 Not prefetched: the continuation blocks of a WQE of more than two SGEs, the WQE of a raw frame
 whose guessed index was wrong, and the control blocks of released Write-with-immediate records
@@ -751,24 +753,43 @@ about 20 cycles on a context hit (9 to the engine, 2 to the key unit, the key un
 packet's last scatter to be issued, after the key unit's check, so that a cumulative ACK never
 covers a packet whose placement is refused. Meeting the budget needs the key check before or
 beside the context read; that is not built.
-Admission and classification take one packet per cycle, back to back on one queue; a raw
-frame stays two cycles in C1 (its RQ wait is decided from the previous cycle's state, so that
-C1's advance does not depend on the decision: a test that passed stays passed while the frame
-waits, since the engine only applies frames and RQ_PI in C1 is fixed). In the engine, by the
-structure (Receive-WQE prefetch and set-aside): a packet enters its slot in the cycle classify
-passes it, its control-block request leaves about two cycles later, a hit's record lands about
-seven cycles after the packet's arrival, and the packet is at the engine's head two cycles
-after it could go (main FIFO or list head, then the store's read). A Write takes one engine
-cycle, a Send or raw frame with its record one cycle plus one per control-block SGE examined
-(a 64-byte Send into a one-SGE WQE: two), so the engine takes a 64-byte Send every two cycles
-while records are there; ``make test TESTS='rc_perf_send_enc'`` measures the unit's Send rate:
-12.815 core cycles per Send with 16 slots and four FIFO lanes (missed, against at most 5; B's
-RX parser dropped 1,139 frames, resent by Go-Back-N), 13.184 with 32 slots and eight lanes;
-the lists per forwarding entry built are not measured yet. A Send whose record has not landed waits in its queue's list and costs the others
-nothing while a slot is free. Continuation blocks cost one descriptor round trip each and
-three cycles per SGE; a packet that releases Write-with-immediate records costs one round trip
-more per record (the record's WQE control block, read before its own work); the engine waits
-for both.
+Admission and classification take one packet per cycle, back to back on one queue; a raw frame
+stays two cycles in C1 (its RQ wait is decided from the previous cycle's state, so that C1's
+advance does not depend on the decision: a test that passed stays passed while the frame waits,
+since the engine only applies frames and RQ_PI in C1 is fixed). In the engine, by the structure
+(Receive-WQE prefetch and set-aside): a packet enters its slot in the cycle classify passes it, its
+control-block request leaves about two cycles later, a hit's record lands about seven cycles after
+the packet's arrival, and the packet is at the engine's head two cycles after it could go (main
+FIFO or list head, then the store's read). A Write takes one engine cycle, a Send or raw frame with
+its record one cycle plus one per control-block SGE examined (a 64-byte Send into a one-SGE WQE:
+two), so the engine takes a 64-byte Send every two cycles while records are there; ``make test
+TESTS='rc_perf_send_enc'`` measures the unit's Send rate: 12.815 core cycles per Send with 16 slots
+and four FIFO lanes, 13.184 with 32 slots and eight lanes (missed, against at most 5), not measured
+on the set-aside lists per forwarding entry (its run stopped at the runner's 600 s wall-clock limit
+on a shared machine); the base phase of ``make test TESTS='rc_perf_send_rq_enc'`` (the same
+traffic, another seed) measures 13.079, and its phase with one queue's RQ ring at 2,000-cycle
+memory 12.166 (ratio 1.0750 against at least 0.90: the slow queue costs the others nothing). Where
+the packets wait, from the checkers' tallies at B in that run's base phase (the first 81,920 cycles
+of the simulation, the set-up before the traffic included): the engine idle on 78,883 cycles (and
+on 15,152 and 15,587 of the next two windows of 16,384, inside the traffic); a packet's record
+landing 292.5 cycles after the packet arrived (mean); the descriptor cache answering an RQ block
+139.0 cycles (mean; 151 at most) after it took the request, every block a refill from DRAM (the RQ
+cells are cold: an RQ doorbell does not fill them, and a retransmitted Send's request falls before
+its cell's window and refills it again), and refusing requests on 11,763 cycles; the unit at its
+bound of 32 packets, with admission refusing the RX parser's descriptors on 11,456 cycles, and B's
+RX parser dropping frames (2,618 over both phases; A resent them by Go-Back-N). By Little's law
+about 30 packets waiting about 300 cycles each pass one every 10 cycles, near the measured rate:
+the RQ refill round trip decides it, not the engine's two cycles per Send. B's memory saw at most 8
+reads pending (the *Descriptor cache*'s refill engine tracks 8) and 4,356 read bursts of 16,900
+64-byte beats for the run's 4,096 Sends (not split by client). What the figure would need, by the
+same law (not built, not measured): receive WQEs in their RQ cells before their Sends arrive (the
+architecture's condition for the figure), or with refills on the Send path at this round trip about
+0.2 x 140 = 28 requests pending in the RQ array (16 built), and then about 0.2 x 160 = 32 packets
+in the unit at once, its whole bound. A Send whose record has not landed waits in its queue's list
+and costs the others nothing while a slot and the unit's bound allow. Continuation blocks cost one
+descriptor round trip each and three cycles per SGE; a packet that releases Write-with-immediate
+records costs one round trip more per record (the record's WQE control block, read before its own
+work); the engine waits for both.
 
 Timing
 ------
@@ -1465,6 +1486,11 @@ Not built
   frame behind a frame whose WQE took more than one block reads its WQE again from the control
   block on (its guessed index is wrong); the engine, and so every queue's packets behind,
   waits for those reads and their refills (Receive-WQE prefetch and set-aside).
+* The architecture's Send figure with every receive WQE refilled from DRAM: the responder
+  holds at most 32 packets and the descriptor cache 16 pending RQ requests, which at the
+  measured refill round trip (139 cycles) pass about one Send per 10 cycles (Latency and
+  throughput). Filling the RQ cells before the Sends arrive is the descriptor cache's (not
+  built there); the responder's own part would be a larger packet bound.
 * Barriers (Read requests, RQ flushes, packets with deferred-completion work) wait at the
   main FIFO's head until every set-aside list is empty, and every packet behind them waits
   too: a Read of one queue behind a Send of another waiting for its refill waits for that
