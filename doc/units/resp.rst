@@ -764,32 +764,31 @@ FIFO or list head, then the store's read). A Write takes one engine cycle, a Sen
 its record one cycle plus one per control-block SGE examined (a 64-byte Send into a one-SGE WQE:
 two), so the engine takes a 64-byte Send every two cycles while records are there; ``make test
 TESTS='rc_perf_send_enc'`` measures the unit's Send rate: 12.815 core cycles per Send with 16 slots
-and four FIFO lanes, 13.184 with 32 slots and eight lanes (missed, against at most 5), not measured
-on the set-aside lists per forwarding entry (its run stopped at the runner's 600 s wall-clock limit
-on a shared machine); the base phase of ``make test TESTS='rc_perf_send_rq_enc'`` (the same
-traffic, another seed) measures 13.079, and its phase with one queue's RQ ring at 2,000-cycle
-memory 12.166 (ratio 1.0750 against at least 0.90: the slow queue costs the others nothing). Where
-the packets wait, from the checkers' tallies at B in that run's base phase (the first 81,920 cycles
-of the simulation, the set-up before the traffic included): the engine idle on 78,883 cycles (and
-on 15,152 and 15,587 of the next two windows of 16,384, inside the traffic); a packet's record
-landing 292.5 cycles after the packet arrived (mean); the descriptor cache answering an RQ block
-139.0 cycles (mean; 151 at most) after it took the request, every block a refill from DRAM (the RQ
-cells are cold: an RQ doorbell does not fill them, and a retransmitted Send's request falls before
-its cell's window and refills it again), and refusing requests on 11,763 cycles; the unit at its
-bound of 32 packets, with admission refusing the RX parser's descriptors on 11,456 cycles, and B's
-RX parser dropping frames (2,618 over both phases; A resent them by Go-Back-N). By Little's law
-about 30 packets waiting about 300 cycles each pass one every 10 cycles, near the measured rate:
-the RQ refill round trip decides it, not the engine's two cycles per Send. B's memory saw at most 8
-reads pending (the *Descriptor cache*'s refill engine tracks 8) and 4,356 read bursts of 16,900
-64-byte beats for the run's 4,096 Sends (not split by client). What the figure would need, by the
-same law (not built, not measured): receive WQEs in their RQ cells before their Sends arrive (the
-architecture's condition for the figure), or with refills on the Send path at this round trip about
-0.2 x 140 = 28 requests pending in the RQ array (16 built), and then about 0.2 x 160 = 32 packets
-in the unit at once, its whole bound. A Send whose record has not landed waits in its queue's list
-and costs the others nothing while a slot and the unit's bound allow. Continuation blocks cost one
-descriptor round trip each and three cycles per SGE; a packet that releases Write-with-immediate
-records costs one round trip more per record (the record's WQE control block, read before its own
-work); the engine waits for both.
+and four FIFO lanes, 13.184 with 32 slots and eight lanes, 12.875 with the set-aside lists per
+forwarding entry (missed, against at most 5; B's RX parser dropped 1,016 frames, resent by
+Go-Back-N; all 2,304 CQEs matched); the base phase of ``make test TESTS='rc_perf_send_rq_enc'``
+(the same traffic, another seed) measures 13.079, and its phase with one queue's RQ ring at
+2,000-cycle memory 12.166 (ratio 1.0750, against at least 0.90). Where the packets wait, from the checkers' tallies at B in that run's base phase (the
+first 81,920 cycles of the simulation, the set-up before the traffic included): the engine idle on
+78,883 cycles (and on 15,152 and 15,587 of the next two windows of 16,384, inside the traffic); a
+packet's record landing 292.5 cycles after the packet arrived (mean); the descriptor cache
+answering an RQ block 139.0 cycles (mean; 151 at most) after it took the request, every block a
+refill from DRAM (the RQ cells are cold: an RQ doorbell does not fill them, and a retransmitted
+Send's request falls before its cell's window and refills it again), and refusing requests on
+11,763 cycles; the unit at its bound of 32 packets, with admission refusing the RX parser's
+descriptors on 11,456 cycles, and B's RX parser dropping frames (2,618 over both phases; A resent
+them by Go-Back-N). By Little's law about 30 packets waiting about 300 cycles each pass one every
+10 cycles, near the measured rate: the RQ refill round trip decides it, not the engine's two cycles
+per Send. B's memory saw at most 8 reads pending (the *Descriptor cache*'s refill engine tracks 8)
+and 4,356 read bursts of 16,900 64-byte beats for the run's 4,096 Sends (not split by client). What
+the figure would need, by the same law (not built, not measured): receive WQEs in their RQ cells
+before their Sends arrive (the architecture's condition for the figure), or with refills on the
+Send path at this round trip about 0.2 x 140 = 28 requests pending in the RQ array (16 built), and
+then about 0.2 x 160 = 32 packets in the unit at once, its whole bound. A Send whose record has not
+landed waits in its queue's list and costs the others nothing while a slot and the unit's bound
+allow. Continuation blocks cost one descriptor round trip each and three cycles per SGE; a packet
+that releases Write-with-immediate records costs one round trip more per record (the record's WQE
+control block, read before its own work); the engine waits for both.
 
 Timing
 ------

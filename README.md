@@ -276,7 +276,7 @@ Each figure names the make target that measured it; targets are the requirements
 | one-packet 64-byte signaled Writes, 64 and 256 QPs x 8, WQEs in DRAM, MACs always ready, an ACK per message: ACKs dropped by A's RX parser | none (no ACK dropped at the block's own frame rate) | 0 and 0 (3.841 and 3.840 core cycles per frame, no retransmit timeout) | `make test TESTS='rc_ack_rate_*'` |
 | the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | boot-25g: 8 of 520 (missed; 128 expiries); enclosure-100g (no idle cycle between RX frames): 9 of 2,123 (missed; 15 before this revision's admission change) | `make test TESTS='rc_ack_idle_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 3.840 (met; no RX drop): three 512-bit beats per frame at one beat per `mac_clk` cycle is the port's own rate, 3.84 core cycles | `make test TESTS='rc_perf_rate_enc'` |
-| 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 13.079 cycles per request descriptor taken at B in the base phase of `rc_perf_send_rq_enc` (the same traffic, another seed), with the set-aside lists per forwarding entry (missed; B's RX parser dropped 2,618 frames over the run's two phases, resent by Go-Back-N; every CQE matched); `rc_perf_send_enc` itself: not measured on this tree (its run stopped at the runner's 600 s wall-clock limit on a shared machine, a failure; the rerun with a longer limit did not get a build slot in time); earlier trees: 12.815 with four set-aside lanes of 16 slots, 13.184 with eight lanes of 32 slots, 42.500 before the prefetch. The checkers' tallies put the wait in the RQ refills of cold cells: 139 cycles on average from the descriptor cache taking an RQ block request to its answer (*Responder*, Latency and throughput) | `make test TESTS='rc_perf_send_rq_enc'`, `make test TESTS='rc_perf_send_enc'` |
+| 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 12.875 cycles per request descriptor taken at B with the set-aside lists per forwarding entry (missed; B's RX parser dropped 1,016 frames, resent by Go-Back-N; all 2,304 CQEs matched), 13.079 in the base phase of `rc_perf_send_rq_enc` (the same traffic, another seed; 2,618 frames dropped over its two phases); earlier trees: 12.815 with four set-aside lanes of 16 slots, 13.184 with eight lanes of 32 slots, 42.500 before the prefetch. The checkers' tallies put the wait in the RQ refills of cold cells: 139 cycles on average from the descriptor cache taking an RQ block request to its answer (*Responder*, Latency and throughput) | `make test TESTS='rc_perf_send_rq_enc'`, `make test TESTS='rc_perf_send_enc'` |
 | the same traffic, then a phase with one QP's RQ ring at B at 2,000-cycle memory: the Send rate against the base phase (the architecture's figure) | ratio at least 0.90 | 1.0750 (12.166 against 13.079 cycles per Send; met, both phases far above the 5-cycle figure) | `make test TESTS='rc_perf_send_rq_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
 | a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 0.000% (met, per-QP release with frame handles) | `make test TESTS='rc_cold_key_idle_enc'` |
@@ -308,15 +308,14 @@ reason and reported there as KNOWN-FAIL (not counted as a failure) until it pass
 
 Failing tests
 - `rc_perf_send_enc`: 64-byte Sends over 256 QPs run to their end (every CQE, byte and frame
-  checked); the responder takes a Send every 13.079 core_clk cycles against at most 5 (the base
-  phase of `rc_perf_send_rq_enc`, same traffic, with the set-aside lists per forwarding entry; its
-  own run on this tree stopped at the runner's 600 s wall-clock limit on a shared machine): every
-  receive WQE is refilled from DRAM (the RQ cells are cold: an RQ doorbell does not fill them), a
-  refill answers 139 cycles after its request on average, and the packets waiting for their WQEs
-  fill the responder's bound of 32 packets, so B's RX parser drops frames and A resends them by
-  Go-Back-N. `rc_perf_send_rq_enc` (the same traffic, then a phase with one QP's RQ refills at
-  2,000-cycle memory) passes (763 s in `.ci/run`, 1,061 s on a shared machine) and runs under a
-  wall-clock limit of its own (1,500 s).
+  checked); the responder takes a Send every 12.875 core_clk cycles against at most 5, with the
+  set-aside lists per forwarding entry (13.079 in the base phase of `rc_perf_send_rq_enc`, same
+  traffic, another seed): every receive WQE is refilled from DRAM (the RQ cells are cold: an RQ
+  doorbell does not fill them), a refill answers 139 cycles after its request on average, and the
+  packets waiting for their WQEs fill the responder's bound of 32 packets, so B's RX parser drops
+  frames and A resends them by Go-Back-N. `rc_perf_send_rq_enc` (the same traffic, then a phase
+  with one QP's RQ refills at 2,000-cycle memory) passes (763 s in `.ci/run`, 1,061 s on a shared
+  machine) and runs under a wall-clock limit of its own (1,500 s).
 - `rc_lat_db_enc`: doorbell to first TX beat 71 cycles against 60 (72 in one sample of
   `rc_lat_ack_enc`); per unit (budget): csr 2 (2), scheduler 3 (4), context and descriptor 5
   (5), segmenter 7 (3), key unit 8 (5), DMA to AR 4 (3), ROB to TX buffer 8 (4), TX frame
@@ -359,16 +358,16 @@ Targets missed or not measured
   four walks of up to 3,000 cycles `rc_cold_key_frames_enc` measures 21.6%: each walking 4 KB
   frame holds its TX buffer credits, four of them 264 of the 384 request credits, so the hot
   QPs' last frames go one at a time (from the dump and the credit counts, not traced).
-- The responder's 64-byte Send rate (the architecture's figure) is missed: 13.079 core cycles
-  per Send taken at B against at most 5 (`rc_perf_send_rq_enc`'s base phase; 12.815 and
-  13.184 on the trees with set-aside lanes, 42.500 before the prefetch), so B's RX buffer
-  overflows and Sends are resent. The placement engine is idle on over 90% of the cycles of the traffic; the wait is the
-  descriptor cache's RQ refills, 139 cycles from request to block on a 20-cycle memory, with
-  every RQ cell cold (the figure's condition, receive WQEs in their cells, is not met: an RQ
-  doorbell does not fill them). Meeting it needs the cells filled before the Sends, or, with
-  refills on the path at that round trip, about 28 pending RQ requests in the descriptor cache
-  (16 built) and the responder's whole bound of 32 packets (*Responder*, Latency and
-  throughput; by Little's law, not measured).
+- The responder's 64-byte Send rate (the architecture's figure) is missed: 12.875 core cycles per
+  Send taken at B against at most 5 (`rc_perf_send_enc`; 13.079 in `rc_perf_send_rq_enc`'s base
+  phase; 12.815 and 13.184 on the trees with set-aside lanes, 42.500 before the prefetch), so B's
+  RX buffer overflows and Sends are resent. The placement engine is idle on over 90% of the cycles
+  of the traffic; the wait is the descriptor cache's RQ refills, 139 cycles from request to block
+  on a 20-cycle memory, with every RQ cell cold (the figure's condition, receive WQEs in their
+  cells, is not met: an RQ doorbell does not fill them). Meeting it needs the cells filled before
+  the Sends, or, with refills on the path at that round trip, about 28 pending RQ requests in the
+  descriptor cache (16 built) and the responder's whole bound of 32 packets (*Responder*, Latency
+  and throughput; by Little's law, not measured).
 - Selective-repeat goodput: ratio 0.9999 against at least 0.90 (`rc_sr_goodput_enc`), in a
   run of 238 s in `.ci/run`, over the three-minute aim for that test.
 - Rate limiter: parking and wake-up are built and `rc_rate_park_*` shows no busy retry;
