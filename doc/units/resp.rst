@@ -19,7 +19,8 @@ Parameters and ports
 Parameters ``DATA_W``, ``QID_W``, ``NUM_QP``, ``NUM_RAW``, ``RXBUF_BYTES``, ``MAX_MTU`` and
 ``RXH_W = $clog2(RXBUF_BYTES / 256)``, checked at elaboration. Internal sizes (localparams of
 ``omr_resp``): 16 context tags (READs outstanding), 32 forwarding entries (packets inside the
-unit), 8 placement-result credits, a 16-entry tail FIFO, and for selective repeat's deferred
+unit), 32 engine slots (``PF_SLOTS`` of ``omr_resp_eng``: Receive-WQE prefetch and
+set-aside), 8 placement-result credits, a 16-entry tail FIFO, and for selective repeat's deferred
 completions ``SRDC_DIR`` directory slots and ``SRDC_POOL`` records (16 and 256 when ``NUM_QP``
 is at least 1,024, as at enclosure-100g; 8 and 128 otherwise, as at boot-25g). The other
 internal sizes are the same in both configurations.
@@ -44,8 +45,9 @@ Packets flow through six stages in one order from classification on::
    s_req/s_raw/s_rqflush -> adm -> [context READ] -> cls (R, C0, C1) -> eng -> [key unit]
                                                                           -> scr -> tail
    (each stage one file: omr_resp_adm, _cls, _eng, _scr, _tail; omr_resp_fwd is shared;
-   omr_resp_ackt, the ACK coalescing timer, sits in the tail; the engine's walk datapath and
-   request registers are omr_resp_eng_walk and omr_resp_eng_req)
+   omr_resp_ackt, the ACK coalescing timer, sits in the tail; the engine's prefetch and
+   set-aside, block decode, walk datapath and request registers are omr_resp_eng_pf,
+   omr_resp_eng_pre, omr_resp_eng_walk and omr_resp_eng_req)
 
 ``omr_resp_adm`` (admission, context port)
    Selects one input per cycle (RQ flush first, then the RX packet and raw ports alternately;
@@ -79,12 +81,17 @@ Packets flow through six stages in one order from classification on::
 
 ``omr_resp_eng`` (placement engine)
    Emits key-unit placement requests, request-info entries for the scatter stage and tail
-   entries, in packet order. Writes take one cycle; Sends, raw frames and Writes with
-   immediate read their receive WQE from the descriptor cache (one block outstanding) and
-   Sends walk the SGE list. The state machine is in ``omr_resp_eng``; ``omr_resp_eng_walk``
-   holds the WQE block and computes each SGE's overlap with the payload, one phase per strobe
-   of the state machine; ``omr_resp_eng_req`` holds the block-request and placement-request
-   output registers and the placement-result credits.
+   entries, in the order it takes packets: classify order per queue, other queues' packets
+   passing a packet whose receive WQE has not been answered yet (Receive-WQE prefetch and
+   set-aside). ``omr_resp_eng_pf`` holds the packets in a slot RAM, queues each one's
+   receive-WQE control-block request as it arrives from classify, and chooses the next packet;
+   ``omr_resp_eng_pre`` (inside it) decodes an arriving control block into the slot's record
+   (SGE count, wrid, and the pieces of SGEs 0 and 1). The state machine is in ``omr_resp_eng``:
+   Writes take one cycle, a Send or raw frame one cycle plus one per SGE of its control block
+   placed; the SGEs of continuation blocks (and a raw frame whose WQE index was guessed wrong)
+   take the walk of ``omr_resp_eng_walk`` (blocks read one at a time from the descriptor cache,
+   each SGE's overlap computed one phase per strobe); ``omr_resp_eng_req`` holds the
+   block-request and placement-request output registers and the placement-result credits.
 
 ``omr_resp_scr`` (scatter)
    Pairs the key unit's pieces with the request-info entries and issues one DMA scatter per
@@ -516,20 +523,26 @@ Send and raw frame
    The receive WQE of a reliable-connection queue is the one classify names: the WQE of the
    message's MSN at the queue's stride (Selective repeat, Receive WQE stride; in order it is the
    WQE of RMSN). A raw frame's WQE is at the engine's speculative RQ index, which advances by
-   each WQE's own block count. The engine reads the control block
-   (SGE count, wrid) and continuation blocks as the walk reaches them, and walks the SGEs from
-   the start of the message: each SGE ``[s, s + len)`` overlapping the packet's bytes
-   ``[OFFSET, OFFSET + PAYLEN)`` gives one placement request with the SGE's lkey, access local
-   write, VA = SGE address + (overlap start - s), length = overlap, and source offset PAYOFF +
-   (overlap start - OFFSET). A raw frame is a Send of offset 0 into its raw queue's RQ.
+   each WQE's own block count. The SGEs are walked from the start of the message: each SGE
+   ``[s, s + len)`` overlapping the packet's bytes ``[OFFSET, OFFSET + PAYLEN)`` gives one
+   placement request with the SGE's lkey, access local write, VA = SGE address + (overlap
+   start - s), length = overlap, and source offset PAYOFF + (overlap start - OFFSET), in SGE
+   order, up to the SGE that reaches the payload's end. A Send and a raw frame have their
+   WQE's control block (SGE count, wrid, SGEs 0 and 1) prefetched and decoded before they
+   reach the engine (Receive-WQE prefetch and set-aside): SGEs 0 and 1 are placed from the
+   decode, one SGE per cycle; a WQE of more SGEs goes on with its continuation blocks, read one
+   at a time from the descriptor cache as the walk reaches them, one SGE per three cycles. A
+   raw frame's prefetch uses a guessed index (below); when the guess is not the engine's RQ
+   index, its WQE is read from the control block on in the same way. A raw frame is a Send of
+   offset 0 into its raw queue's RQ.
    Payload beyond the SGEs is a local length error (NAK invalid, ``OMR_ERR_LOC_LEN``); an SGE
    count above 16, or a block count above the queue's stride (not on a raw queue), is a bad WQE
    (NAK operational, ``OMR_ERR_BAD_WQE``); a refill error is NAK operational with
    ``OMR_ERR_AXI_DESC``.
 
 Write with immediate
-   The last or only packet first reads the receive WQE's control block, then places as a Write
-   and consumes the WQE.
+   The last or only packet takes its receive WQE's control block, prefetched like a Send's (the
+   wrid, and the bad-WQE checks), then places as a Write and consumes the WQE.
 
 Completion
    The packet that ends a WQE-consuming message (Send last/only, Write with immediate
@@ -560,10 +573,111 @@ EPSN back to its PSN and NAK_SENT, so packets arriving before the error controll
 write are out of sequence and silently dropped; no CQE is requested for it and the committed
 RQ index stays at its WQE, which the RQ flush then completes with the cause.
 
-ACKs leave in packet order from the tail, after every earlier packet's fate is known, so a
-cumulative ACK never covers a packet that later fails. A frame whose earlier pieces were
+ACKs leave in packet order of their queue from the tail, after every earlier packet's fate is
+known, so a cumulative ACK never covers a packet that later fails. A frame whose earlier pieces were
 scattered is released with a zero-length scatter with free, which the DMA engine orders after
 those reads; a frame with no scatter is released on ``m_free``.
+
+Receive-WQE prefetch and set-aside
+----------------------------------
+
+The engine asks the descriptor cache for a packet's receive-WQE control block as soon as the
+packet leaves classify (classify names the WQE index), with several requests in flight, so
+that a Send finds its block decoded when it reaches the engine; and a Send whose block is not
+answered yet (an RQ refill from DRAM) waits beside the engine with its queue's later packets
+while other queues' packets go on.
+
+Structure (``omr_resp_eng_pf``, ``omr_resp_eng_pre``)
+   * A packet store of ``PF_SLOTS`` (32) slots: the packet's fields (the engine's input word,
+     about 1,000 bits) in one ``omr_ram_1r1w`` row, written once as the packet arrives and
+     read once when it goes to the engine; a free mask and two flags per slot on flops (asked
+     for a block, record landed) and the payload range (32 + 13 bits) for the decode.
+   * Prefetch: a Send (every packet of it), a raw frame and a Write with immediate at its end
+     queue, as they arrive, the request for their WQE's control block (queue, index, RQ_PI,
+     ring; tag = bit 7 and the slot) in a request FIFO of ``PF_SLOTS`` entries (one per slot,
+     so it never refuses one). A reliable connection's index is classify's; a raw frame's WQE
+     follows the WQEs of its queue's frames still in the engine, whose block counts are not
+     known yet, so its index is guessed as the forwarding entry's speculative RQ index plus one
+     block per such frame (a count per forwarding entry, at most three: classify holds a
+     fourth), and the record is used only when the guess equals the engine's RQ index as the
+     frame reaches the engine (an earlier WQE of more than one block makes it differ).
+     ``omr_resp_eng_req`` sends the requests to the RQ array after the walk's own block
+     request, from one output register. The RQ array answers a hit three
+     cycles after taking it and a pending request when its refill lands, per queue in request
+     order and across queues in any order (*Descriptor cache*, Requests); the answer's tag
+     names the slot. ``omr_resp_eng_pre`` decodes the block in two cycles (sums, then compares
+     and differences) into the slot's record in a second ``omr_ram_1r1w``: refill error, SGE
+     count (and whether it exceeds 16), block count, wrid, and for SGEs 0 and 1 their key,
+     address, overlap with the packet's bytes, whether each reaches the payload's end, and the
+     piece's length, offset inside the SGE and offset in the payload.
+   * Placement from the record: the engine takes a packet whose record has landed in one cycle
+     (the record's failures: refill error, bad WQE, local length error with no SGE), then one
+     cycle per SGE of the control block it examines: a placement request for each one that
+     overlaps the payload, the tail entry with the one that reaches the payload's end. A
+     64-byte Send into a one-SGE WQE takes two engine cycles. After SGE 1 of a longer WQE the
+     walk goes on from the record's end of SGE 1 into the first continuation block.
+   * Order: a main FIFO of slots in classify order (slot, forwarding entry, barrier flag) and
+     one set-aside list per forwarding entry, linked through the slots (a next-slot pointer per
+     slot, head, tail and count per entry), on flops. A queue with packets in the unit holds its
+     forwarding entry until the last of them retires, so the entry names the queue for every
+     packet in the store: whether the main FIFO's head has a list is a lookup by its entry, no
+     comparator and no search.
+
+Rules, one packet to the engine and one packet moved into a list per cycle:
+   * A list's head goes to the engine when its record has landed (or it asked for none); list
+     heads go first, round robin among the entries, as each is older than the main head.
+   * The main head goes to the engine when its record has landed (or it asked for none), its
+     queue's list is empty, and no list head is ready.
+   * A main head whose queue's list holds packets moves to its tail, ready or not; a main head
+     whose record has not landed starts its queue's list.
+   * Barriers: a Read request (accepted or duplicate), an RQ flush, and a packet with
+     deferred-completion work (a record to append, records to release, a queue's records to
+     take at its flush) leave only from the main head with every list empty; they are never
+     moved into a list. So no packet passes a barrier and a barrier passes none.
+
+Reasons
+   * Per queue, nothing changes: a list keeps every later packet of its queue behind the
+     waiting one, so each queue's packets reach the engine, the key unit, the scatter stage
+     and the tail in classify order (PSN order of placement; ACKs after every earlier packet's
+     fate, Failures and ordering; CQE order and the RQ index commit, Completion; the queue's
+     failed mark suppressing its later packets; its context writes). Across queues the order
+     is the engine's, and every stage after it keeps the engine's order: placement requests
+     and the key unit's results (*Key and translation unit*: placement streams in client
+     order, so the set-aside comes before the key-unit request, never after it), the
+     request-information FIFO, scatter tags and sequence numbers, the tail's pairing of
+     entries and results and so a CQE's SEQ (its packet's own last scatter).
+   * What is in classify order across all queues stays so through the barriers: the Read
+     order FIFO (one bit per packet, pushed at classify, popped at the tail) and the Read
+     request FIFO (pushed at classify, taken in retirement order); the deferred-completion
+     lists, whose directory slot another queue may take once a release has freed it, so a
+     record appended by the new holder must not reach the tail before the records the release
+     takes (Selective repeat, Deferred completion); the RQ flush's wait for every packet before
+     it. A barrier keeps its position in the sequence of packets (every packet before it goes
+     first, every packet after it later), so the ``k``-th packet to retire at the tail is a
+     Read exactly when the ``k``-th packet classified is one, and the Reads retire in their
+     classify order.
+   * Area: the wide fields wait in RAM and only slot numbers move (the architecture's rule on
+     wide descriptors); per-slot and per-entry state on flops is a few bits; the engine's
+     input FIFO of eight words is replaced by the store. A list per forwarding entry needs no
+     queue comparator and sets no limit of its own on the queues waiting at once.
+
+Sizing, against the architecture's figure of one 64-byte Send per 5 core_clk cycles
+   A hit's record lands about seven cycles after its packet arrives (request FIFO and output
+   register 2, the RQ array's 3, decode 2), so about two packets wait on hits at that rate. A
+   refill from DRAM holds every packet of its queue that arrives meanwhile: at one Send per
+   3.84 cycles (64-byte frames at the port's rate) and a refill answered about 40 cycles after
+   its request (the sizing's assumption for the *DMA engine*'s read path on a 20-cycle memory),
+   about a dozen packets wait. The 32 slots equal the unit's bound of 32 packets (forwarding
+   entries), the outer limit; beyond it the RX buffer absorbs the wait. The RQ array's 16
+   pending requests bound the refills the descriptor cache holds at once; its refused requests
+   wait in the request FIFO. At the top level the refill took far longer than assumed (139
+   cycles on average, Latency and throughput), and the bound of 32 packets, not the engine,
+   then sets the Send rate.
+
+Not prefetched: the continuation blocks of a WQE of more than two SGEs, the WQE of a raw frame
+whose guessed index was wrong, and the control blocks of released Write-with-immediate records
+(read one after another before the releasing packet's work); these are read by the engine with
+one block outstanding, and the engine waits for them, as every packet behind does.
 
 RQ flush
 --------
@@ -596,7 +710,16 @@ Hazards and flow control
   requests) takes two credits of the 8-entry piece
   FIFO (a request yields at most two pieces); the scatter stage returns one per piece consumed
   and one more for a request of one piece.
-* RQ blocks have no ready: one block request is outstanding at a time into a block register.
+* RQ blocks have no ready. A prefetched control block lands in the record RAM at the slot its
+  tag names (each slot asks once and keeps its slot until the engine takes it, so the slot is
+  held when its block lands); the walk has one block request outstanding, into its block
+  register (tag bit 7 clear). Up to ``PF_SLOTS`` prefetches and the walk's request are in
+  flight; the RQ array's own pending entries (16) bound how many it holds, and it refuses
+  further requests until a refill lands (its ready), which stops only the request output.
+* A packet waiting for its block holds its slot and its forwarding entry's count: with every
+  slot held the engine's input is not ready and classify waits; a waiting packet never stops
+  a packet that is ready unless every slot is held, or a barrier at the main FIFO's head
+  waits for the set-aside lists to empty.
 * Scatter tags are a running 8-bit count with at most 256 scatters outstanding, so the
   tag-to-queue RAM entry read at a completion is that scatter's.
 * Scatter error reports are never dropped. The DMA engine holds each failing responder
@@ -630,15 +753,42 @@ about 20 cycles on a context hit (9 to the engine, 2 to the key unit, the key un
 packet's last scatter to be issued, after the key unit's check, so that a cumulative ACK never
 covers a packet whose placement is refused. Meeting the budget needs the key check before or
 beside the context read; that is not built.
-Admission and classification take one packet per cycle, back to back on one queue; a raw
-frame stays two cycles in C1 (its RQ wait is decided from the previous cycle's state, so that
-C1's advance does not depend on the decision: a test that passed stays passed while the frame
-waits, since the engine only applies frames and RQ_PI in C1 is fixed). A Send
-walks one SGE per three cycles plus one descriptor round trip per WQE block, one packet at a
-time in the engine; packets behind it wait, those of other queues too (the receive-WQE
-prefetch and a walk of one SGE per cycle that other queues' packets pass are not built: Not
-built). A packet that releases Write-with-immediate records costs one descriptor round trip
-more per record (the record's WQE control block, read before its own work).
+Admission and classification take one packet per cycle, back to back on one queue; a raw frame
+stays two cycles in C1 (its RQ wait is decided from the previous cycle's state, so that C1's
+advance does not depend on the decision: a test that passed stays passed while the frame waits,
+since the engine only applies frames and RQ_PI in C1 is fixed). In the engine, by the structure
+(Receive-WQE prefetch and set-aside): a packet enters its slot in the cycle classify passes it, its
+control-block request leaves about two cycles later, a hit's record lands about seven cycles after
+the packet's arrival, and the packet is at the engine's head two cycles after it could go (main
+FIFO or list head, then the store's read). A Write takes one engine cycle, a Send or raw frame with
+its record one cycle plus one per control-block SGE examined (a 64-byte Send into a one-SGE WQE:
+two), so the engine takes a 64-byte Send every two cycles while records are there; ``make test
+TESTS='rc_perf_send_enc'`` measures the unit's Send rate: 12.815 core cycles per Send with 16 slots
+and four FIFO lanes, 13.184 with 32 slots and eight lanes, 12.875 with the set-aside lists per
+forwarding entry (missed, against at most 5; B's RX parser dropped 1,016 frames, resent by
+Go-Back-N; all 2,304 CQEs matched); the base phase of ``make test TESTS='rc_perf_send_rq_enc'``
+(the same traffic, another seed) measures 13.079, and its phase with one queue's RQ ring at
+2,000-cycle memory 12.166 (ratio 1.0750, against at least 0.90). Where the packets wait, from the checkers' tallies at B in that run's base phase (the
+first 81,920 cycles of the simulation, the set-up before the traffic included): the engine idle on
+78,883 cycles (and on 15,152 and 15,587 of the next two windows of 16,384, inside the traffic); a
+packet's record landing 292.5 cycles after the packet arrived (mean); the descriptor cache
+answering an RQ block 139.0 cycles (mean; 151 at most) after it took the request, every block a
+refill from DRAM (the RQ cells are cold: an RQ doorbell does not fill them, and a retransmitted
+Send's request falls before its cell's window and refills it again), and refusing requests on
+11,763 cycles; the unit at its bound of 32 packets, with admission refusing the RX parser's
+descriptors on 11,456 cycles, and B's RX parser dropping frames (2,618 over both phases; A resent
+them by Go-Back-N). By Little's law about 30 packets waiting about 300 cycles each pass one every
+10 cycles, near the measured rate: the RQ refill round trip decides it, not the engine's two cycles
+per Send. B's memory saw at most 8 reads pending (the *Descriptor cache*'s refill engine tracks 8)
+and 4,356 read bursts of 16,900 64-byte beats for the run's 4,096 Sends (not split by client). What
+the figure would need, by the same law (not built, not measured): receive WQEs in their RQ cells
+before their Sends arrive (the architecture's condition for the figure), or with refills on the
+Send path at this round trip about 0.2 x 140 = 28 requests pending in the RQ array (16 built), and
+then about 0.2 x 160 = 32 packets in the unit at once, its whole bound. A Send whose record has not
+landed waits in its queue's list and costs the others nothing while a slot and the unit's bound
+allow. Continuation blocks cost one descriptor round trip each and three cycles per SGE; a packet
+that releases Write-with-immediate records costs one round trip more per record (the record's WQE
+control block, read before its own work); the engine waits for both.
 
 Timing
 ------
@@ -1185,7 +1335,7 @@ bit    event (``ev_pulse``, registered)
 10     raw frame dropped: RQ empty
 11     key-unit refusal, invalid opcode or local length error
 12     scatter write error
-13     WQE block read
+13     WQE block read (a prefetched control block or a block of the walk)
 14     flush CQE requested
 15     stall: classify waits (a raw frame's first cycle in C1, or its RQ test waiting for the
        engine), or admission waits for a tag or entry
@@ -1230,68 +1380,75 @@ select.
 Checkers
 --------
 
-``dv/checkers/omr_resp_chk.sv`` (ports: channel rules both ways, context requests only READ or
-a responder-group WRITE, response channels only while requests are outstanding, ACK
-descriptors header-only, CQE SEQ already issued, read-path outputs held until taken, at most four scatter
-errors unreported) and one checker per stage (``omr_resp_adm_chk``: READ only with an empty write
-queue; ``_fwd_chk``: one-hot match, writes to valid entries; ``_cls_chk``: tag FIFO never
-full, held payload, the selective-repeat rules of Selective repeat (placement out of order only
-as the table allows, EPSN advance by the whole run, Read advance by its PSN count and run, a
-deferred-completion record decided only for a message end out of order with a credit, a slot and
-no later record of its queue, the count of completions a packet releases equal to the recorded
-ends its advance passes, counted by the checker with a loop over the end bitmap, and RMSN
-moving by that count plus the packet's own end); ``_eng_chk``: blocks only while awaited (a packet's WQE block or a released Write with
-immediate's control block), pushes only with room;
-``_eng_req_chk``: credits, one block outstanding; ``_scr_chk``: piece FIFO never full, one
-release per frame, scatter-error report FIFO never full at a push; ``_tail_chk``: paired
-retirement, suppressed packets silent, a record appended only while the pool takes it, no
-retirement while the release walker runs, no released record lost in its buffer; ``_ackt_chk``: descriptors offered only when taken,
-one entry per queue, output held until taken, a held entry sent within its bound of ACK
-coalescing (``max(cfg_ack_timer, 7)``, or the timer's largest value plus 7 when it changed
-over the entry's life) not counting cycles with the output FIFO full, and per queue the PSN
-of each ACK not before the previous ACK's). Read path: ``omr_resp_rdt_chk``
-(its own model of every queue's list: entries in arrival order with their PSN ranges, fill
-counts, refusal flags and flushed count, and of every queue's jobs in order, each with its
-entry, the fill it was made for and its kind, updated at each operation's D; against it, the
-queue-table row D decides on, after forwarding: head, tail, entries, live entries, jobs
-outstanding and refusal flag; each duplicate's walk result, the model's newest live entry
-holding the PSN; each new Read's and each duplicate's decision by the Window rule (a
-duplicate: replay, drop at two jobs, drop before the oldest live entry, else refuse);
-allocation only of an entry no queue holds, recycle only of the queue's oldest entry, a
-replay only below two jobs on its entry, each done report its queue's oldest job, each job
-offered to the generator its queue's oldest and marked abandoned exactly when made for an
-earlier fill; no overflow of the per-queue job FIFOs or the run FIFO, at most one push into
-the run FIFO per cycle from its three sources (a dequeued job, a
-push of D, a put-back job), refusals held until taken; refusal order: a NAK sent at once only for a
-queue with no entry and withheld only for a queue with one, at most one deferred refusal per
-queue, and a deferred refusal's job done only after as many done reports of its queue as the
-queue had jobs outstanding when it was deferred; a tail NAK sent now only for a queue with no
-entry, deferred only for a queue with an entry and no deferred refusal, on its newest entry,
-dropped otherwise, its job never offered to the generator), ``omr_resp_nakq_chk`` (ACK-class
+``dv/checkers/omr_resp_chk.sv`` (ports: channel rules both ways, context requests only READ or a
+responder-group WRITE, response channels only while requests are outstanding, ACK descriptors
+header-only, CQE SEQ already issued, read-path outputs held until taken, at most four scatter
+errors unreported; the walk's block requests at most one outstanding and each of its blocks
+answering one, a prefetched block only for a tag requested and unanswered, no prefetch tag reused
+before its block; it prints, every 16,384 cycles, port tallies and the RQ block round trip, for
+diagnosis, no check) and one checker per stage (``omr_resp_adm_chk``: READ only with an empty write
+queue; ``_fwd_chk``: one-hot match, writes to valid entries; ``_cls_chk``: tag FIFO never full,
+held payload, the selective-repeat rules of Selective repeat (placement out of order only as the
+table allows, EPSN advance by the whole run, Read advance by its PSN count and run, a
+deferred-completion record decided only for a message end out of order with a credit, a slot and no
+later record of its queue, the count of completions a packet releases equal to the recorded ends
+its advance passes, counted by the checker with a loop over the end bitmap, and RMSN moving by that
+count plus the packet's own end); ``_eng_chk``: blocks of the walk only while awaited (a packet's
+WQE block or a released Write with immediate's control block), pushes only with room, pieces of a
+decoded control block only in their state and for an SGE the WQE has (it prints engine tallies
+every 16,384 cycles); ``_eng_req_chk``: credits, one walk block request at a time; ``_eng_pf_chk``
+(prefetch and set-aside, its own model of the slots: held, sent, queue, barrier flag, block asked
+and landed, arrival order): a packet sent to the engine once, after its block when it asked for
+one, never before an older packet of its queue, a barrier never passing or passed by an older
+packet, a block landing only for a held slot that asked and has none yet, allocation only of a free
+slot, the head replaced only when free or taken, no prefetch refused by the request FIFO, a packet
+moved into its queue's list only when the list holds packets or its record has not landed; it
+prints the number of lists started and, every 16,384 cycles, occupancy and stall tallies (for
+diagnosis, no check); ``_scr_chk``: piece FIFO never full, one release per frame, scatter-error
+report FIFO never full at a push; ``_tail_chk``: paired retirement, suppressed packets silent, a
+record appended only while the pool takes it, no retirement while the release walker runs, no
+released record lost in its buffer; ``_ackt_chk``: descriptors offered only when taken, one entry
+per queue, output held until taken, a held entry sent within its bound of ACK coalescing
+(``max(cfg_ack_timer, 7)``, or the timer's largest value plus 7 when it changed over the entry's
+life) not counting cycles with the output FIFO full, and per queue the PSN of each ACK not before
+the previous ACK's). Read path: ``omr_resp_rdt_chk`` (its own model of every queue's list: entries
+in arrival order with their PSN ranges, fill counts, refusal flags and flushed count, and of every
+queue's jobs in order, each with its entry, the fill it was made for and its kind, updated at each
+operation's D; against it, the queue-table row D decides on, after forwarding: head, tail, entries,
+live entries, jobs outstanding and refusal flag; each duplicate's walk result, the model's newest
+live entry holding the PSN; each new Read's and each duplicate's decision by the Window rule (a
+duplicate: replay, drop at two jobs, drop before the oldest live entry, else refuse); allocation
+only of an entry no queue holds, recycle only of the queue's oldest entry, a replay only below two
+jobs on its entry, each done report its queue's oldest job, each job offered to the generator its
+queue's oldest and marked abandoned exactly when made for an earlier fill; no overflow of the
+per-queue job FIFOs or the run FIFO, at most one push into the run FIFO per cycle from its three
+sources (a dequeued job, a push of D, a put-back job), refusals held until taken; refusal order: a
+NAK sent at once only for a queue with no entry and withheld only for a queue with one, at most one
+deferred refusal per queue, and a deferred refusal's job done only after as many done reports of
+its queue as the queue had jobs outstanding when it was deferred; a tail NAK sent now only for a
+queue with no entry, deferred only for a queue with an entry and no deferred refusal, on its newest
+entry, dropped otherwise, its job never offered to the generator), ``omr_resp_nakq_chk`` (ACK-class
 output and the offer to the table held until taken, decisions and job turns only for slots the
 table holds, a slot's descriptor always a NAK access, invalid or operational and a passed one
-never, response frames returned never above those issued and fewer than 1,024 in flight, Reads
-in the release FIFO by the counts within 0 to 8, every held NAK sent, dropped or still held;
-it prints the counts at the end), ``omr_resp_rfq_chk`` (a refusal taken only
-with room in the report buffer and, when its NAK is sent, the descriptor buffer, both outputs
-held until taken, the descriptor a NAK invalid without payload, the code
-``OMR_ERR_REM_INV``, one report per refusal and one descriptor per refusal taken with its
-NAK) and ``omr_resp_rrg_chk`` (response-class blocks outstanding,
-counted from the descriptors with the TX frame builder's formula, never above
-``RSP_CREDITS`` and never negative; one ``m_rrd`` request per read-response descriptor, in
-order, with its PAYLEN; descriptors are read responses, NAK access or NAK invalid (a deferred
-refusal); every
-piece end on the gather response stream finds an issued packet; each refused packet queued,
-merged or dropped, offered to the refusal queue only when it takes it and dropped only when
-it is full; no packet issued for a job marked to end; channel rules on its outputs). Unit
-benches written with the design (``dv/unit/resp``, not independent tests: stimulus for these
-checkers with checks of their own): ``rdt_*`` (the table; also directed duplicates of known
-outcome: copies of a recycled Read at depth 1 across the PSN wrap dropped, a copy of the held
-Read replayed, a PSN after it refused, and on a queue below its depth a PSN before all its
-Reads dropped), ``rrg_*`` (the generator: key
-refusals mid-Read at random times, abandoned jobs, each refused Read's NAK access, no packet
-after a job's stop) and ``ackt_*`` (the ACK timer at timers 1, 5, 64 and 1,024: its bound,
-send-now order, no held ACK lost).
+never, response frames returned never above those issued and fewer than 1,024 in flight, Reads in
+the release FIFO by the counts within 0 to 8, every held NAK sent, dropped or still held; it prints
+the counts at the end), ``omr_resp_rfq_chk`` (a refusal taken only with room in the report buffer
+and, when its NAK is sent, the descriptor buffer, both outputs held until taken, the descriptor a
+NAK invalid without payload, the code ``OMR_ERR_REM_INV``, one report per refusal and one
+descriptor per refusal taken with its NAK) and ``omr_resp_rrg_chk`` (response-class blocks
+outstanding, counted from the descriptors with the TX frame builder's formula, never above
+``RSP_CREDITS`` and never negative; one ``m_rrd`` request per read-response descriptor, in order,
+with its PAYLEN; descriptors are read responses, NAK access or NAK invalid (a deferred refusal);
+every piece end on the gather response stream finds an issued packet; each refused packet queued,
+merged or dropped, offered to the refusal queue only when it takes it and dropped only when it is
+full; no packet issued for a job marked to end; channel rules on its outputs). Unit benches written
+with the design (``dv/unit/resp``, not independent tests: stimulus for these checkers with checks
+of their own): ``rdt_*`` (the table; also directed duplicates of known outcome: copies of a
+recycled Read at depth 1 across the PSN wrap dropped, a copy of the held Read replayed, a PSN after
+it refused, and on a queue below its depth a PSN before all its Reads dropped), ``rrg_*`` (the
+generator: key refusals mid-Read at random times, abandoned jobs, each refused Read's NAK access,
+no packet after a job's stop) and ``ackt_*`` (the ACK timer at timers 1, 5, 64 and 1,024: its
+bound, send-now order, no held ACK lost).
 
 Not built
 ---------
@@ -1323,7 +1480,19 @@ Not built
   dropped and resent; the
   opcode family of packets placed out of order is not kept, so they and the first packet taken
   in order after a run are not checked (Selective repeat).
-* The engine walks one Send at a time; a Send stalls the Writes behind it (the receive-WQE
-  prefetch and one SGE per cycle are not built).
+* Receive-WQE prefetch covers a WQE's control block only: a Send into a WQE of more than two
+  SGEs reads its continuation blocks one at a time, walked one SGE per three cycles, and a raw
+  frame behind a frame whose WQE took more than one block reads its WQE again from the control
+  block on (its guessed index is wrong); the engine, and so every queue's packets behind,
+  waits for those reads and their refills (Receive-WQE prefetch and set-aside).
+* The architecture's Send figure with every receive WQE refilled from DRAM: the responder
+  holds at most 32 packets and the descriptor cache 16 pending RQ requests, which at the
+  measured refill round trip (139 cycles) pass about one Send per 10 cycles (Latency and
+  throughput). Filling the RQ cells before the Sends arrive is the descriptor cache's (not
+  built there); the responder's own part would be a larger packet bound.
+* Barriers (Read requests, RQ flushes, packets with deferred-completion work) wait at the
+  main FIFO's head until every set-aside list is empty, and every packet behind them waits
+  too: a Read of one queue behind a Send of another waiting for its refill waits for that
+  refill. With every slot held the engine's intake stops.
 * The responder's group write covers byte 123 whole: OPSEQ in bits 988..989 and bits 984..987
   and 990..991 written as zero.

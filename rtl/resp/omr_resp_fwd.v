@@ -4,10 +4,10 @@
 //   before an earlier packet's context write landed uses the newer state, not the read data.
 // Fields per entry: qid and a count of packets in flight (admission/tail); classify state
 //   (EPSN, NAK_SENT, OPSEQ, SR bitmap, ACK_PEND, RMSN, the WQE index of message RMSN, messages
-//   completed by classify) with a state-valid bit; engine state (speculative RQ consumer index, messages applied); the
-//   committed RQ consumer index written by the tail when a message completes without error
-//   (the value written to the context and the start of an RQ flush); the queue-failed bit set
-//   by the scatter stage. Each group has one writer.
+//   completed by classify) with a state-valid bit; engine state (speculative RQ consumer
+//   index, messages applied); the committed RQ consumer index written by the tail when a
+//   message completes without error (the value written to the context and the start of an RQ
+//   flush); the queue-failed bit set by the scatter stage. Each group has one writer.
 // Lookup: the admission stage compares a qid with every valid entry (FE_N comparators, flops,
 //   no RAM) and gets the hit index or the lowest free index. An entry is freed when its count
 //   returns to zero; a lookup in that cycle still sees it valid and hits, so a packet admitted
@@ -62,6 +62,8 @@ module omr_resp_fwd #(
     input  wire [               1:0] eng_pdec,      // new engine message count
     output wire [               1:0] eng_pdec_rd,   // engine message count
     output wire [              15:0] eng_rqc_rd,    // committed RQ consumer index
+    input  wire [  $clog2(FE_N)-1:0] pf_idx,        // entry of the packet entering the engine
+    output wire [              15:0] pf_rqb_rd,     // its RQ consumer index (engine)
     // scatter stage: failed bit
     input  wire [  $clog2(FE_N)-1:0] scr_idx,       // entry of the packet in the scatter stage
     output wire                      scr_fail,      // queue failed
@@ -300,5 +302,8 @@ module omr_resp_fwd #(
   assign tl_rmsn     = rmsn_reg[tl_idx];
   assign tl_rqc_rd   = rqc_reg[tl_idx];
   assign eng_rqc_rd  = rqc_reg[eng_idx];
+  // A packet that enters the engine in the cycle classify loads its new entry sees the value
+  // loaded.
+  assign pf_rqb_rd   = (cls_we && cls_init && c1_idx == pf_idx) ? cls_rqb : rqb_reg[pf_idx];
 
 endmodule

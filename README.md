@@ -141,7 +141,11 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
   4-tuple or 2-tuple (40-byte key) through a 128-entry indirection table, non-IPv4 to a default
   queue, IPv4/UDP/TCP checks and the hash in the receive CQE.
 - Responder: PSN check (expected, duplicate, out of sequence with one NAK per gap), Write
-  placement, Send and Write with immediate into receive WQEs, receive CQEs, NAK access, RNR NAK
+  placement, Send and Write with immediate into receive WQEs (each packet's receive-WQE
+  control block requested as it leaves classification, up to 32 in flight, decoded on arrival
+  and placed one SGE per cycle; a packet whose block is not answered yet set aside with its
+  queue's later packets in its queue's list while other queues' packets pass; Reads, RQ
+  flushes and deferred-completion work keep their place among all packets), receive CQEs, NAK access, RNR NAK
   with the queue's RNR timer code, opcode-sequence checks (NAK invalid), ACK coalescing by count
   (`ACK_EVERY`) and by timer (`ACK_TIMER`; an expired held ACK goes before every other ACK
   source, oldest first, and leaves within max(`ACK_TIMER`, 7) cycles in which the ACK output has
@@ -212,9 +216,9 @@ common cells `common`. The specification: `doc/architecture.rst`, `doc/interface
 
 ## Not built yet
 
-The responder's receive-WQE prefetch, one-SGE-per-cycle walk and per-queue set-aside of a Send
-whose receive WQE is not yet in its cell (a Send stalls the packets behind it, and the Send rate
-is below its figure); more than four Write-with-immediate ends placed out of order per queue; the
+The responder's prefetch of continuation blocks (past a WQE's first two SGEs), still read one
+block at a time with the packets behind waiting; more
+than four Write-with-immediate ends placed out of order per queue; the
 segmenter's first packet command taken straight from the context and WQE words (its line of the
 doorbell-to-first-beat budget) and the key unit's, DMA's and TX frame builder's budget lines;
 the same release of TX buffer space for read responses (the read-response generator still
@@ -285,7 +289,8 @@ Each figure names the make target that measured it; targets are the requirements
 | the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | enclosure-100g (no idle cycle between RX frames): 0 of 2,128 with 293 expiries (538 before the retransmit timer's watch) (met; the test fails on B's RX parser dropping 100 of A's Writes at this input, the responder's rate); boot-25g: 0 of 512 with 60 expiries (met; 8 of 520 dropped before the kick kinds and the timer's watch) | `make test TESTS='rc_ack_idle_*'` |
 | B's 768 ACKs of 256 QPs held, then released into A at A's own frame rate (0.2604 per core cycle) or the MAC interface's (0.3905), without and with the expiries of 256 idle queues: ACK descriptors A takes per core cycle | at A's frame rate: no ACK dropped (the MAC interface's rate has no target) | 0.2604 and 0.2604 (0.0064 expiries besides: 19 in the window, against 0.0424 before the retransmit timer's watch); 0.3905 and 0.3905 (0.0107 expiries: 21, against 0.0509); no drop | `make test TESTS='rc_ack_burst_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 3.840 (met; no RX drop): three 512-bit beats per frame at one beat per `mac_clk` cycle is the port's own rate, 3.84 core cycles | `make test TESTS='rc_perf_rate_enc'` |
-| 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 42.500 cycles per request descriptor taken at B (missed; B's RX parser dropped 4,167 of A's 7,233 frames, resent by Go-Back-N; all CQEs checked) | `make test TESTS='rc_perf_send_enc'` |
+| 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 12.875 cycles per request descriptor taken at B with the set-aside lists per forwarding entry (missed; B's RX parser dropped 1,016 frames, resent by Go-Back-N; all 2,304 CQEs matched), 13.079 in the base phase of `rc_perf_send_rq_enc` (the same traffic, another seed; 2,618 frames dropped over its two phases); earlier trees: 12.815 with four set-aside lanes of 16 slots, 13.184 with eight lanes of 32 slots, 42.500 before the prefetch. The checkers' tallies put the wait in the RQ refills of cold cells: 139 cycles on average from the descriptor cache taking an RQ block request to its answer (*Responder*, Latency and throughput) | `make test TESTS='rc_perf_send_rq_enc'`, `make test TESTS='rc_perf_send_enc'` |
+| the same traffic, then a phase with one QP's RQ ring at B at 2,000-cycle memory: the Send rate against the base phase (the architecture's figure) | ratio at least 0.90 | 1.0750 (12.166 against 13.079 cycles per Send; met, both phases far above the 5-cycle figure) | `make test TESTS='rc_perf_send_rq_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
 | a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 0.000% (met, per-QP release with frame handles) | `make test TESTS='rc_cold_key_idle_enc'` |
 | four key walks of 200 to 3,000 cycles while 32 QPs send 4 KB Writes: those QPs' TX idle over the walks; every frame's payload against its header | under 3% (the test's, after the architecture's figure); no mismatch | 0.000% (met: TX buffer credits taken at the key unit's gather release); 132 frames, no mismatch | `make test TESTS='rc_cold_key_frames_enc'` |
@@ -320,17 +325,20 @@ reason and reported there as KNOWN-FAIL (not counted as a failure) until it pass
 
 Failing tests
 - `rc_perf_send_enc`: 64-byte Sends over 256 QPs run to their end (every CQE, byte and frame
-  checked); the responder takes a Send every 42.500 core_clk cycles against at most 5: B's RX
-  parser drops most of A's frames (4,167 of 7,233; the responder places one Send at a time)
-  and A resends them by Go-Back-N. `rc_perf_send_rq_enc`
-  (the same traffic, then a phase with one QP's RQ refills at 2,000-cycle memory) passes in
-  763 s (`.ci/run`) and runs under a wall-clock limit of its own (1,500 s).
+  checked); the responder takes a Send every 12.875 core_clk cycles against at most 5, with the
+  set-aside lists per forwarding entry (13.079 in the base phase of `rc_perf_send_rq_enc`, same
+  traffic, another seed): every receive WQE is refilled from DRAM (the RQ cells are cold: an RQ
+  doorbell does not fill them), a refill answers 139 cycles after its request on average, and the
+  packets waiting for their WQEs fill the responder's bound of 32 packets, so B's RX parser drops
+  frames and A resends them by Go-Back-N. `rc_perf_send_rq_enc` (the same traffic, then a phase
+  with one QP's RQ refills at 2,000-cycle memory) passes (763 s in `.ci/run`, 1,061 s on a shared
+  machine) and runs under a wall-clock limit of its own (1,500 s).
 - `rc_send_iso_enc`, `rc_send_iso_boot`: a Send waiting for its receive WQE (2,000-cycle RQ
   refills) delays every other queue's Send: at boot-25g the other queues' worst ACK latency is
   2,107 core cycles against 123 (the same test without the slow refills, 108, + 10% + 5); at
   enclosure-100g the reference phase itself drops 57 frames (the responder's Send rate) and the
   slow phase's median ACK latency is 6,175 against 396. The engine places one Send at a time
-  (receive-WQE prefetch and set-aside not built).
+  (measured on the responder before its receive-WQE prefetch and set-aside lists).
 - `rc_lat_db_enc`: doorbell to first TX beat 72 cycles against 60 on this revision and on
   revision 3da5d1d (the same split in both; 71 in earlier runs, with 13 for the last line, the
   mac_clk phase at the frame's egress); per unit (budget): csr 2 (2), scheduler 3 (4), context
@@ -341,12 +349,6 @@ Failing tests
   back at about 37 Gb/s against the 40 Gb/s of the boot-25g MAC interface (the port rate is
   25 Gb/s), so the later ones wait for the wire
   (`rc_cold_key_enc` passes). The test is left as written.
-- `rc_sr_send_all_boot`: at boot-25g B takes Sends more slowly than the link brings them, its
-  RX buffer overflows and a dropped Send is NAKed and resent, which the test counts as a resend
-  of a delivered packet (the responder's Send rate, not its selective-repeat placement);
-  `rc_sr_send_all_enc` and `rc_sr_send_all_wrap_enc` pass.
-- `rc_raw_burst_boot`: raw frames back to back at boot-25g: 24 of 201 dropped as CLASS_FULL;
-  the responder takes raw frames at about one per 60 cycles.
 - `rc_ack_idle_256qp_enc`: with no idle cycle between RX frames B's RX parser drops 100 of
   A's Writes (B's responder takes a request about every 4.05 cycles against A's 3.84), and A
   answers 57 NAK sequences and has 21 retransmit timeouts, which the test forbids; A's own
@@ -373,10 +375,16 @@ Targets missed or not measured
   for four walks of 200 to 3,000 cycles (0.000%, `rc_cold_key_frames_enc`), and for a
   walking queue with a 96-packet message rung first (0.000%, `rc_cold_key_hold_enc`; 100.000%
   before the segmenter stopped walking queues).
-- The responder's 64-byte Send rate (the architecture's figure) is missed: 42.500 core cycles
-  per Send taken at B against at most 5 (`rc_perf_send_enc`); the responder places one Send at
-  a time (prefetch, one SGE per cycle and set-aside not built), so B's RX buffer overflows and
-  most Sends are resent.
+- The responder's 64-byte Send rate (the architecture's figure) is missed: 12.875 core cycles per
+  Send taken at B against at most 5 (`rc_perf_send_enc`; 13.079 in `rc_perf_send_rq_enc`'s base
+  phase; 12.815 and 13.184 on the trees with set-aside lanes, 42.500 before the prefetch), so B's
+  RX buffer overflows and Sends are resent. The placement engine is idle on over 90% of the cycles
+  of the traffic; the wait is the descriptor cache's RQ refills, 139 cycles from request to block
+  on a 20-cycle memory, with every RQ cell cold (the figure's condition, receive WQEs in their
+  cells, is not met: an RQ doorbell does not fill them). Meeting it needs the cells filled before
+  the Sends, or, with refills on the path at that round trip, about 28 pending RQ requests in the
+  descriptor cache (16 built) and the responder's whole bound of 32 packets (*Responder*, Latency
+  and throughput; by Little's law, not measured).
 - Selective-repeat goodput: ratio 0.9999 against at least 0.90 (`rc_sr_goodput_enc`), in a
   run of 238 s in `.ci/run`, over the three-minute aim for that test.
 - Rate limiter: parking and wake-up are built and `rc_rate_park_*` shows no busy retry;
@@ -486,11 +494,13 @@ Weaknesses found by reasoning or probes
   not recorded (`QP_STATUS[1]`) and runs on the older context. The unit testbench runs the
   cache without the set (its scoreboard expects later fills of such a queue to succeed); only
   `rc_err_ctx_wb_*` run it.
-- Responder placement engine: it walks one Send at a time (one SGE per three cycles, one RQ
-  block read outstanding), so a Send stalls the packets of every queue behind it (at boot-25g
-  the Sends of `rc_sr_send_all_boot`, at the link rate, overflow B's RX buffer);
-  `omr_resp.v`, `omr_retx.v` and `omr_seg_ctl.v` are past the
-  coding standard's size (mostly ports and wiring in the first two).
+- Responder placement engine: the continuation blocks of a receive WQE of more than two SGEs,
+  and the WQE of a raw frame whose guessed index was wrong, are read one block at a time with
+  every packet behind waiting; a Read, an RQ flush or deferred-completion work waits at the
+  engine's head until every set-aside packet has gone (*Responder*, Receive-WQE prefetch and
+  set-aside).
+- `omr_resp.v`, `omr_retx.v` and `omr_seg_ctl.v` are past the coding standard's size (mostly
+  ports and wiring in the first two).
 - Responder ACK latency: about 20 core cycles from the RX descriptor to the ACK descriptor on a
   context hit, above its 12-cycle share, because the ACK waits for the key unit's check of the
   packet's placement.
