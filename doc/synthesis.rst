@@ -198,7 +198,41 @@ core_clk paths (+413.8 ps) end in the responder classify stage's tag FIFO (``u_r
 78,421, ``u_retx`` 78,060, ``u_ktu`` 64,812, ``u_desc`` 43,708, ``u_cq`` 43,350, ``u_sched``
 20,536, ``u_csr`` 16,185.
 
-The latest run, of revision 3da5d1d (``make synth-boot``, synthesis 66 minutes with 2 jobs on
+The latest run, of revision 0fa7863 (``make synth-boot``, synthesis 83 minutes with 2 jobs on
+a machine shared with simulations, timing 4 minutes), failed its report step on negative setup
+slack. It holds the TX frame builder's descriptors beside the header checksum stages and its
+queues in register-file macros, and the DMA engine's queues and FIFOs above 512 bits in
+register-file macros (*TX frame builder* and *DMA engine* chapters); nothing merged after it
+is synthesized as a whole:
+
+==========  ================  =======  ======
+unit        standard cells    flops    macros
+==========  ================  =======  ======
+u_resp      227,044           37,868   64
+u_ktu       145,881           27,076   13
+u_retx      105,728           19,170   26
+u_seg       97,158            16,384   17
+u_txb       94,029            16,193   77
+u_rxp       73,198            12,745   37
+u_ctx       57,860            7,495    59
+u_dma       56,558            9,466    40
+u_obs       52,788            7,535    5
+u_desc      44,937            8,365    4
+u_cq        44,521            8,297    21
+u_sched     20,138            2,900    5
+u_csr       15,967            3,362    0
+top glue    4,025             1,116    0
+total       1,039,832         177,972  368
+==========  ================  =======  ======
+
+Setup WNS at WC: core_clk -160.1 ps, mac_clk +1,844.8 ps, crossings +2,054.7 ps; hold WNS at
+BC (ideal clocks): core_clk -7.9 ps, mac_clk -50.0 ps. The 20 worst core_clk paths start at
+the responder classify stage's ``pre`` register (``u_resp/u_cls.c1_rd_pre_reg``) and end in
+the RQ index fields of the forwarding table (``u_resp/u_fwd.rqi_reg``, -160.1 ps) and the
+engine's packet queue RAM write data (``u_resp/u_eng.u_pkq``, -159.4 ps): the release count
+path.
+
+The run before, of revision 3da5d1d (``make synth-boot``, synthesis 66 minutes with 2 jobs on
 a machine shared with simulations, peak 2.5 GB, timing 4 minutes), failed its report step on
 negative setup slack:
 

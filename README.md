@@ -298,8 +298,8 @@ Each figure names the make target that measured it; targets are the requirements
 | rate limiter, five QPs at 128 to 2 bytes per tick: dispatches that found no tokens (`NOTOK_COUNT`); parks woken | no busy retry (the architecture's) | 0; 18 parks, 18 wake-ups (both configurations) | `make test TESTS='rc_rate_park_*'` |
 | 64 QPs at eight rates, each QP's rate against its setting over the steady state | within 2% (the architecture's) | worst 0.43% (0.958 no-tokens reports per frame sent, 0 parks counted: the test's retry check is too weak, Known issues) | `make test TESTS='rc_rate_8_enc'` |
 | selective repeat, 1 drop in 1,000 data frames (one drop, in a window of about 1,000 frames), 4 KB Writes, MACs paced: goodput against the loss-free run | at least 0.90 | 0.9999 (30.476 against 30.479 payload bytes per core_clk cycle; one frame sent again) | `make test TESTS='rc_sr_goodput_enc'` (238 s in `.ci/run`) |
-| boot-25g synthesis: standard cells, flops, macros (revision 3da5d1d) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,140,997 cells, 203,252 flops, 276 macros (missed; 1,139,844 at 1373198) | `make synth-boot` |
-| boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 3da5d1d) | no negative slack | core_clk -180.0 ps (missed; from the responder classify stage's `pre` register into the engine's packet queue and the forwarding table's RQ index, the release count path; -301.0 ps at 1373198 into the held Write-with-immediate end positions), mac_clk +1,840.9 ps, crossings +2,081.3 ps | `make synth-boot` (its timing step) |
+| boot-25g synthesis: standard cells, flops, macros (revision 0fa7863) | under 500,000 cells, each unit under 60,000 (the architecture's area rule) | 1,039,832 cells, 177,972 flops, 368 macros (missed; 1,140,997 at 3da5d1d) | `make synth-boot` |
+| boot-25g worst setup slack, slow corner, ideal clocks, no wires (revision 0fa7863) | no negative slack | core_clk -160.1 ps (missed; from the responder classify stage's `pre` register into the forwarding table's RQ index and the engine's packet queue, the release count path; -180.0 ps at 3da5d1d), mac_clk +1,844.8 ps, crossings +2,054.7 ps | `make synth-boot` (its timing step) |
 | boot-25g responder alone, worst setup slack, slow corner, ideal clocks, no wires (revision 3e5a45d) | no negative slack | core_clk -241.9 ps (missed): the classify stage's release count into the RQ index, no longer its advance (*Responder*, Timing); 208,220 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
 | the same on revision b17a019 (a Read's shift selected in C0) | no negative slack | core_clk -171.8 ps (missed): the release count from the shift amount into RMSN, the RQ index and the engine's FIFO (*Responder*, Timing); 206,926 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
 | the same on revision da24754 (four Write-with-immediate records per queue, their list updated in the releasing packet's C1) | no negative slack | core_clk -383.1 ps (missed): the release count into the Write-with-immediate list positions (`u_cls.m_pk_dc_wim_pos`, `u_srdc.wim_reg`; *Responder*, Timing); 226,079 cells | `make synth-unit UNIT=omr_resp SYN_CONFIG=boot` |
@@ -312,8 +312,8 @@ Each figure names the make target that measured it; targets are the requirements
 | boot-25g, `u_seg`: its sub-blocks alone | under 60,000 cells, or laid out as two or three sub-blocks | the unit 104,038 (17,034, 17) with its modules kept (the flow on a scratch copy of 4a09819, not a make target), missed; sub-blocks `u_ctl` 45,173 (5,691, 0; +818.4 ps) at fba6007, `u_eng` 23,833 (4,652, 0; +775.3 ps) at 6f701b9, the rest 31,368 in the kept-module run | `make synth-unit UNIT=omr_seg_ctl SYN_CONFIG=boot`, `UNIT=omr_seg_eng` |
 
 Not measured: enclosure-100g timing (below). The whole-block boot-25g figures are of revision
-3da5d1d, the tree before this revision's merges (synthesis 66 minutes with 2 jobs, timing 4
-minutes, on a machine shared with simulations; hold at the fast corner, ideal clocks: core_clk
+0fa7863, the tree before this revision's later merges (synthesis 83 minutes with 2 jobs,
+timing 4 minutes, on a machine shared with simulations; hold at the fast corner, ideal clocks: core_clk
 -7.9 ps, mac_clk -50.0 ps, with the ports' minimum delays at 0); nothing merged after it is
 synthesized as a whole, only the units named in the rows above (`make synth-unit`). The
 *Synthesis* chapter has the per-unit tables.
