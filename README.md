@@ -290,6 +290,7 @@ Each figure names the make target that measured it; targets are the requirements
 | B's 768 ACKs of 256 QPs held, then released into A at A's own frame rate (0.2604 per core cycle) or the MAC interface's (0.3905), without and with the expiries of 256 idle queues: ACK descriptors A takes per core cycle | at A's frame rate: no ACK dropped (the MAC interface's rate has no target) | 0.2604 and 0.2604 (0.0064 expiries besides: 19 in the window, against 0.0424 before the retransmit timer's watch); 0.3905 and 0.3905 (0.0107 expiries: 21, against 0.0509); no drop | `make test TESTS='rc_ack_burst_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 3.840 (met; no RX drop): three 512-bit beats per frame at one beat per `mac_clk` cycle is the port's own rate, 3.84 core cycles | `make test TESTS='rc_perf_rate_enc'` |
 | 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 12.875 cycles per request descriptor taken at B with the set-aside lists per forwarding entry (missed; B's RX parser dropped 1,016 frames, resent by Go-Back-N; all 2,304 CQEs matched), 13.079 in the base phase of `rc_perf_send_rq_enc` (the same traffic, another seed; 2,618 frames dropped over its two phases); earlier trees: 12.815 with four set-aside lanes of 16 slots, 13.184 with eight lanes of 32 slots, 42.500 before the prefetch. The checkers' tallies put the wait in the RQ refills of cold cells: 139 cycles on average from the descriptor cache taking an RQ block request to its answer (*Responder*, Latency and throughput) | `make test TESTS='rc_perf_send_rq_enc'`, `make test TESTS='rc_perf_send_enc'` |
+| one queue's Sends waiting for their receive WQEs (RQ refills at 2,000-cycle memory) beside other queues' paced 64-byte Sends: the other queues' worst ACK latency at B against the same traffic without the slow refills | within 10% of the run without it (the architecture's; the test allows + 5 cycles) | enclosure-100g 61 against 62, boot-25g 62 against 67 core cycles; CQE latency 94 against 94 (enclosure-100g); no RX drop | `make test TESTS='rc_send_iso_*'` |
 | the same traffic, then a phase with one QP's RQ ring at B at 2,000-cycle memory: the Send rate against the base phase (the architecture's figure) | ratio at least 0.90 | 1.0750 (12.166 against 13.079 cycles per Send; met, both phases far above the 5-cycle figure) | `make test TESTS='rc_perf_send_rq_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
 | a key walk at 2,000-cycle memory while 64 QPs send 4 KB Writes with key hits, MACs paced: those QPs' TX idle with work pending over the walk | under 3% | 0.000% (met, per-QP release with frame handles) | `make test TESTS='rc_cold_key_idle_enc'` |
@@ -333,12 +334,6 @@ Failing tests
   frames and A resends them by Go-Back-N. `rc_perf_send_rq_enc` (the same traffic, then a phase
   with one QP's RQ refills at 2,000-cycle memory) passes (763 s in `.ci/run`, 1,061 s on a shared
   machine) and runs under a wall-clock limit of its own (1,500 s).
-- `rc_send_iso_enc`, `rc_send_iso_boot`: a Send waiting for its receive WQE (2,000-cycle RQ
-  refills) delays every other queue's Send: at boot-25g the other queues' worst ACK latency is
-  2,107 core cycles against 123 (the same test without the slow refills, 108, + 10% + 5); at
-  enclosure-100g the reference phase itself drops 57 frames (the responder's Send rate) and the
-  slow phase's median ACK latency is 6,175 against 396. The engine places one Send at a time
-  (measured on the responder before its receive-WQE prefetch and set-aside lists).
 - `rc_lat_db_enc`: doorbell to first TX beat 72 cycles against 60 on this revision and on
   revision 3da5d1d (the same split in both; 71 in earlier runs, with 13 for the last line, the
   mac_clk phase at the frame's egress); per unit (budget): csr 2 (2), scheduler 3 (4), context
@@ -353,11 +348,12 @@ Failing tests
   A's Writes (B's responder takes a request about every 4.05 cycles against A's 3.84), and A
   answers 57 NAK sequences and has 21 retransmit timeouts, which the test forbids; A's own
   ACK path drops nothing (538 expiries).
-- `rc_wake_sr_read_boot`: a NAK sequence for a Write packet behind an unfinished Read of a
-  selective-repeat queue: A resends the Read request and the 9 Write packets (Go-Back-N from
-  the Read, as the Requester retransmission chapter states), then a retransmit timeout about
-  25,600 cycles later resends the Writes a third time (19 packets sent again in all), with
-  nothing lost (run on the RTL before the kick kinds).
+- `rc_wake_sr_read_boot`, `rc_wake_sr_read_enc`: a NAK sequence for a Write packet behind an
+  unfinished Read of a selective-repeat queue: A resends the Read request and the 9 Write
+  packets (Go-Back-N from the Read, as the Requester retransmission chapter states), then a
+  retransmit timeout about 25,600 cycles later (at boot-25g) resends the Writes a third time
+  (19 packets sent again in all), with nothing lost; the same on the RTL with the kick kinds
+  and the retransmit timer's watch.
 - `rc_wake_win_boot`: 4 queues of WINDOW 4 beside 48 idle queues whose ACKs arrive: window
   wake-ups of 2,135 to 4,224 cycles against the test's allowance of 2,000 (RTT 122 to 128);
   A's RX parser drops frames and A resends packets, so the loss-free check does not apply
