@@ -226,9 +226,9 @@ takes its response-class credits before its header, so a read-response packet wa
 walk holds them); a bound on the frame handles and key-unit request entries of several queues
 walking at once (each still holds what it emitted before its walk was known, about 19
 packets, Known issues); the enclosure-100g timing
-unit by unit; the sub-block layout of the RX parser and the area work of the other units over
-the per-unit rule (responder, TX frame builder, DMA, segmenter, requester retransmission, key
-unit); the CI stages that come once every unit runs at the top level (coverage, formal,
+unit by unit; the sub-block layouts of the RX parser, the TX frame builder and the segmenter
+(their cuts are chosen and synthesized, not laid out) and the area work of the other units over
+the per-unit rule (responder, requester retransmission, key unit); the CI stages that come once every unit runs at the top level (coverage, formal,
 mutants); and `make pnr`.
 
 ## Build and test
