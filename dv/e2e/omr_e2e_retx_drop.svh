@@ -9,9 +9,12 @@
 // From Requester retransmission (Retransmit timer) the checks are:
 //   * each rule dropped what it names (the case was hit);
 //   * last, ack, nak: the Write completes (model and scoreboard: data and CQE); A's first
-//     repeated packet of it comes no sooner than TIMEOUT - 1 ticks after the Write's first
-//     packet (the timer is armed at the record, re-armed only later) and no later than
-//     TIMEOUT + 4 ticks after its last first copy plus the port time of other QPs' frames;
+//     repeated packet of it comes no sooner than TIMEOUT - 1 ticks after the Write's doorbell
+//     (the timer is armed at the record, re-armed only later; the record's arm goes with the
+//     first packet command, before its key and gather reads, so the first copy reaches the
+//     wire later than the arm by the block's own time, which TIMEOUT covers: Requester
+//     retransmission, Retransmit timer) and no later than TIMEOUT + 4 ticks after its last
+//     first copy plus the port time of other QPs' frames;
 //     RETX_COUNT in A's context is 1 (one timeout, one rewind, nothing else lost);
 //   * NAK_COUNT in A's context is 0 (no NAK reaches A in any mode);
 //   * dead: the first packet is sent RETRY_LIM + 1 times, A's QP goes to ERROR with
@@ -38,15 +41,16 @@ class omr_e2e_retx_drop extends omr_e2e_base;
   endfunction
 
   virtual task body();
-    omr_cq                             cq;
-    omr_e2e_conn                       c0;
-    omr_wqe                            w;
-    omr_ref_msg                        wm;
-    omr_ref_msg                        m;
-    bit          [`OMR_CTX_LINE_W-1:0] l;
-    int                                r                          [$];
-    int unsigned                       tick = env.node[0].fw.tick;
-    bit                                dead = (mode == "dead");
+    omr_cq                                 cq;
+    omr_e2e_conn                           c0;
+    omr_wqe                                w;
+    omr_ref_msg                            wm;
+    omr_ref_msg                            m;
+    bit              [`OMR_CTX_LINE_W-1:0] l;
+    int                                    r                          [$];
+    int unsigned                           tick = env.node[0].fw.tick;
+    bit                                    dead = (mode == "dead");
+    longint unsigned                       t_db;
     info($sformatf("retransmit timer: mode %s, %0d connections", mode, n_qps));
     if (mode != "last" && mode != "ack" && mode != "nak" && !dead) error({"unknown +mode=", mode});
     setup_eq();
@@ -107,6 +111,7 @@ class omr_e2e_retx_drop extends omr_e2e_base;
       w = write_wqe(c0, 0, 1'b0, 100, 1, 1'b0);
       post(c0, 0, w, 1'b0, m);
     end
+    t_db = env.core.cycle;
     ring(c0, 0);
     if (dead) model.fail_held(0, c0.qp[0], `OMR_ERR_RETRY);
     fork
@@ -136,7 +141,7 @@ class omr_e2e_retx_drop extends omr_e2e_base;
                   r[i]
               ))
       ));
-    check_timing(c0, wm, tick);
+    check_timing(c0, wm, tick, t_db);
     env.node[0].fw.qp_read_line(c0.qp[0].qid, l);
     if (dead) begin
       void'(check(
@@ -185,7 +190,8 @@ class omr_e2e_retx_drop extends omr_e2e_base;
 
   // A's copies of the Write's packets: the first repeat against the timer (last, ack, nak);
   // for dead, the copies of its first packet.
-  function void check_timing(omr_e2e_conn c, omr_ref_msg wm, int unsigned tick);
+  function void check_timing(omr_e2e_conn c, omr_ref_msg wm, int unsigned tick,
+                             longint unsigned t_db);
     omr_frame        fa                         [$];
     omr_pkt          p;
     int unsigned     copies                     [bit [23:0]];
@@ -228,18 +234,22 @@ class omr_e2e_retx_drop extends omr_e2e_base;
         busy += fa[i].last_cycle - fa[i].first_cycle + 1;
     end
     info($sformatf(
-         "first repeat %0d cycles after the Write's first packet, %0d after its last",
+         {
+           "first repeat %0d cycles after the Write's doorbell, %0d after its first packet, ",
+           "%0d after its last"
+         },
+         t_rep - t_db,
          t_rep - t_first,
          t_rep - t_last1
          ));
     void'(check(
-        t_rep - t_first >= (tmo - 1) * 64'(tick) && t_rep - t_last1 <= (tmo + 4) * 64'(tick) + busy,
+        t_rep - t_db >= (tmo - 1) * 64'(tick) && t_rep - t_last1 <= (tmo + 4) * 64'(tick) + busy,
         $sformatf(
             {
-              "first repeat %0d cycles after the first packet (at least %0d) and %0d after the ",
-              "last (at most %0d)"
+              "first repeat %0d cycles after the doorbell (at least %0d) and %0d after the ",
+              "last first copy (at most %0d)"
             },
-            t_rep - t_first,
+            t_rep - t_db,
             (tmo - 1) * 64'(tick),
             t_rep - t_last1,
             (tmo + 4) * 64'(tick) + busy)

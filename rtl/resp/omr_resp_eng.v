@@ -1158,7 +1158,17 @@ module omr_resp_eng #(
   assign m_tl_dc_widx = dcw_widx;
 
   assign ev_wqe_blk = ((st_reg == E_BLK) && blk_in) || blk_pf;
-  assign ev_len_err = (st_reg == E_NEXT) && !cov_reg && k_last;
+  // A local length error, wherever the engine finds it (the cycle fcode_reg takes
+  // OMR_ERR_LOC_LEN): a decoded control block without SGEs for a payload, the decoded SGEs
+  // ending before the payload (E_FAST), a walked block without SGEs, the walk's last SGE.
+  wire len_rec = (st_reg == E_IDLE) && fast_go && (h_act == A_SEND) && r_fail && !r_err &&
+      !r_bad && !r_stride_bad;
+  wire len_fast = (st_reg == E_FAST) && (st_next == E_FIN);
+  wire len_blk = (st_reg == E_BLK) && blk_in && (h_act == A_SEND) && !s_rrsp_err &&
+      (cur_blk_reg == 3'd0) && !blk_bad && !stride_bad && (h_paylen != 13'd0) &&
+      (blk_nsge_c == 5'd0);
+  wire len_walk = (st_reg == E_NEXT) && !cov_reg && k_last;
+  assign ev_len_err   = len_rec || len_fast || len_blk || len_walk;
   assign ev_flush_cqe = tl_push && tl_fl_cqe;
 
 endmodule
