@@ -262,9 +262,10 @@ minutes before their first test; the longest tests are `rc_perf_send_rq_enc` (76
 port rate), `rc_perf_send_enc` (459 s), `rc_dbg_key_win_enc` (423 s), `rc_trace_wrap_ev_enc`
 (389 s) and `rc_trace_wrap_enc` (367 s). The runner's per-test wall-clock limit is 600 s; a
 test line may state a longer one (`timeout=S`, with the reason in a comment above it):
-`rc_ctx_1024_enc` 1,200 s, `rc_trace_wrap_enc`, `rc_trace_wrap_ev_enc` and
-`rc_dbg_key_win_enc` 900 s (they took 624, 481, 481 and 570 s in a run on a loaded machine),
-`rc_perf_send_rq_enc` 1,500 s. A time-out is a failure.
+`rc_ctx_1024_enc`, `rc_read_big_enc` and `rc_read_big_boot` 1,200 s, `rc_trace_wrap_enc`,
+`rc_trace_wrap_ev_enc` and `rc_dbg_key_win_enc` 900 s (they took 624, 481, 481 and 570 s in a
+run on a loaded machine; the big Reads 600 to 750 s and 503 s on a shared one),
+`rc_perf_send_rq_enc`, `rc_wake_rdlim_enc` and `rc_wake_rdlim_boot` 1,500 s. A time-out is a failure.
 
 Synthesis runs outside `make ci`: `make synth` (enclosure-100g), `make synth-boot` (boot-25g),
 `make synth-unit UNIT=omr_csr SYN_CONFIG=boot`, then `make synth-timing SYN_CONFIG=...`
