@@ -249,10 +249,10 @@ end-to-end scoreboard, and every one ends with the loss-free check of A's retran
 `dv/run_tests.py` starts the two bench builds first and together, builds and runs the unit benches
 beside them, and starts each build's tests longest first by `dv/test_durations.txt` (a table it
 generates; *Verification environment*, Running). `.ci/run` on a clean clone of this revision's
-tree before its last README, chapter and known-failing-reason edits took 66 minutes (`make test`
-3,811 s, 497 lines with lint and elab; 8 jobs on 8 cores, no other load; 43 minutes and 2,461 s
-for 485 lines before the 256-QP ACK tests, whose four `rc_ack_burst_*` lines hold four jobs
-each for their memory), far over the ten-minute aim (recorded as
+tree before its last README edit took 73 minutes (`make test` 4,236 s, 520 lines with lint and
+elab; 8 jobs on 8 cores, no other load; 66 minutes and 3,811 s for 497 lines on the revision
+before, 43 minutes and 2,461 s for 485 lines before the 256-QP ACK tests, whose four
+`rc_ack_burst_*` lines hold four jobs each for their memory), far over the ten-minute aim (recorded as
 missed after two attempts in earlier revisions: the runner's build order and shortened tests).
 What takes the time: the enclosure-100g bench simulates about 550 to 700 core_clk cycles per
 CPU second, and each of its tests spends its first 16,500 cycles (41.3 us simulated, about 25 s
