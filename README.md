@@ -285,12 +285,12 @@ Each figure names the make target that measured it; targets are the requirements
 | 1,024 QPs over 512 context entries, 200-cycle memory, 4 KB Writes, MAC paced: throughput against the all-hit case | within 10% | 30.520 against 30.519 payload bytes per cycle, ratio 1.000 (both at the paced port rate: the margin is not shown); not decided on the revision with the walking-queue stop (its run hit the runner's 1,200 s limit on a loaded machine) | `make test TESTS='rc_ctx_1024_enc'` |
 | key unit: other clients' hits during a 1,000-cycle walk | not delayed by the walk | mean 28.0, max 33 cycles (enclosure; 24.2 / 27 on the tree that released in client order, with the bench before its per-queue rewrite: the difference is not traced); other QPs on the walking client mean 36.1, max 42 | `make test TESTS='ktu_nonblock_*'` |
 | doorbell to first TX beat, descriptor and context hits, 20-cycle memory | at most 40 + 20 cycles | 72 enclosure (missed; 72 also on revision 3da5d1d, the same split; 71 in earlier runs), 77 boot | `make test TESTS='rc_lat_db_*'` |
-| last RX beat to the ACK's first TX beat | at most 60 cycles | 53 enclosure (met), 55 boot | `make test TESTS='rc_lat_ack_*'` |
+| last RX beat to the ACK's first TX beat | at most 60 cycles | 55 enclosure (met; 53 on earlier revisions), 56 boot (`.ci/run` of e49c1f5) | `make test TESTS='rc_lat_ack_*'` |
 | one-packet 64-byte signaled Writes, 64 and 256 QPs x 8, WQEs in DRAM, MACs always ready, an ACK per message: ACKs dropped by A's RX parser | none (no ACK dropped at the block's own frame rate) | 0 and 0 (3.841 and 3.840 core cycles per frame, no retransmit timeout) | `make test TESTS='rc_ack_rate_*'` |
 | the same with TIMEOUT 100 ticks of 64 cycles, burst 8, QPNs from 1 (queues go idle and their timers expire while others send): ACKs dropped by A's RX parser | none | enclosure-100g (no idle cycle between RX frames): 0 of 2,128 with 293 expiries (538 before the retransmit timer's watch) (met; the test fails on B's RX parser dropping 100 of A's Writes at this input, the responder's rate); boot-25g: 0 of 512 with 60 expiries (met; 8 of 520 dropped before the kick kinds and the timer's watch) | `make test TESTS='rc_ack_idle_*'` |
 | B's 768 ACKs of 256 QPs held, then released into A at A's own frame rate (0.2604 per core cycle) or the MAC interface's (0.3905), without and with the expiries of 256 idle queues: ACK descriptors A takes per core cycle | at A's frame rate: no ACK dropped (the MAC interface's rate has no target) | 0.2604 and 0.2604 (0.0064 expiries besides: 19 in the window, against 0.0424 before the retransmit timer's watch); 0.3905 and 0.3905 (0.0107 expiries: 21, against 0.0509); no drop | `make test TESTS='rc_ack_burst_*'` |
 | 64-byte Writes over 256 QPs, MAC always ready | at most 5 core_clk cycles per frame | 3.840 (met; no RX drop): three 512-bit beats per frame at one beat per `mac_clk` cycle is the port's own rate, 3.84 core cycles | `make test TESTS='rc_perf_rate_enc'` |
-| 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 12.875 cycles per request descriptor taken at B with the set-aside lists per forwarding entry (missed; B's RX parser dropped 1,016 frames, resent by Go-Back-N; all 2,304 CQEs matched), 13.079 in the base phase of `rc_perf_send_rq_enc` (the same traffic, another seed; 2,618 frames dropped over its two phases); earlier trees: 12.815 with four set-aside lanes of 16 slots, 13.184 with eight lanes of 32 slots, 42.500 before the prefetch. The checkers' tallies put the wait in the RQ refills of cold cells: 139 cycles on average from the descriptor cache taking an RQ block request to its answer (*Responder*, Latency and throughput) | `make test TESTS='rc_perf_send_rq_enc'`, `make test TESTS='rc_perf_send_enc'` |
+| 64-byte Sends over 256 QPs, MAC always ready: the responder's Send rate (the architecture's figure) | at most 5 core_clk cycles per Send | 12.636 cycles per request descriptor taken at B with the set-aside lists per forwarding entry in the `.ci/run` of e49c1f5 (12.875 in an earlier run of the same RTL; missed; B's RX parser dropped 1,016 frames, resent by Go-Back-N; all 2,304 CQEs matched), 13.079 in the base phase of `rc_perf_send_rq_enc` (the same traffic, another seed; 2,618 frames dropped over its two phases); earlier trees: 12.815 with four set-aside lanes of 16 slots, 13.184 with eight lanes of 32 slots, 42.500 before the prefetch. The checkers' tallies put the wait in the RQ refills of cold cells: 139 cycles on average from the descriptor cache taking an RQ block request to its answer (*Responder*, Latency and throughput) | `make test TESTS='rc_perf_send_rq_enc'`, `make test TESTS='rc_perf_send_enc'` |
 | one queue's Sends waiting for their receive WQEs (RQ refills at 2,000-cycle memory) beside other queues' paced 64-byte Sends: the other queues' worst ACK latency at B against the same traffic without the slow refills | within 10% of the run without it (the architecture's; the test allows + 5 cycles) | enclosure-100g 61 against 62, boot-25g 62 against 67 core cycles; CQE latency 94 against 94 (enclosure-100g); no RX drop | `make test TESTS='rc_send_iso_*'` |
 | the same traffic, then a phase with one QP's RQ ring at B at 2,000-cycle memory: the Send rate against the base phase (the architecture's figure) | ratio at least 0.90 | 1.0750 (12.166 against 13.079 cycles per Send; met, both phases far above the 5-cycle figure) | `make test TESTS='rc_perf_send_rq_enc'` |
 | 4 KB Writes on 64 QPs, MAC paced: TX idle with work pending | under 3% | 0.000% (the idle monitor itself has not been reviewed) | `make test TESTS='rc_perf_idle_enc'` |
